@@ -1,0 +1,553 @@
+Legazpi-FEC interface specification
+===================================
+
+Legazpi-FEC decodes and encodes LTE-Advanced turbo code blocks for many
+host processes at once. You submit a job by writing a 64-byte descriptor to
+one of eight work-queue portals. The block checks the write against the
+submitting PASID's entry in its permission table, queues the job fairly
+among the PASIDs of that work queue, reads the job's input LLRs through its
+own translation cache, decodes, writes the output and a 32-byte completion
+record into the submitter's address space, and can send an interrupt
+message. This document gives everything that is visible at the block's
+ports and registers. The decoder's arithmetic and schedule are in the
+microarchitecture document.
+
+Ports
+-----
+
+The block runs on one clock. Every port is synchronous to ``clk``.
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+=========  ===  =====  =====================================================
+port       dir  width  description
+=========  ===  =====  =====================================================
+clk        in   1      400 MHz clock
+rst_n      in   1      asynchronous active-low reset, deasserted through a
+                       two-stage synchronizer inside the block
+=========  ===  =====  =====================================================
+
+Portal slave (AXI4, prefix ``s_``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============  ===  =====  ================================================
+port           dir  width  description
+=============  ===  =====  ================================================
+s_awvalid      in   1
+s_awready      out  1
+s_awid         in   8
+s_awaddr       in   16
+s_awlen        in   8      must be 0
+s_awsize       in   3      must be 6 (64 bytes)
+s_awburst      in   2      ignored
+s_awuser       in   22     [19:0] PASID, [20] privileged, [21] deferrable
+s_wvalid       in   1
+s_wready       out  1
+s_wdata        in   512
+s_wstrb        in   64     must be all ones
+s_wlast        in   1
+s_bvalid       out  1
+s_bready       in   1
+s_bid          out  8
+s_bresp        out  2      OKAY, or SLVERR for a malformed write
+s_buser        out  1      1 accepted, 0 retry
+s_arvalid      in   1
+s_arready      out  1
+s_arid         in   8
+s_araddr       in   16
+s_arlen        in   8
+s_arsize       in   3
+s_arburst      in   2
+s_rvalid       out  1
+s_rready       in   1
+s_rid          out  8
+s_rdata        out  512    zero
+s_rresp        out  2      always SLVERR
+s_rlast        out  1
+=============  ===  =====  ================================================
+
+Memory master (AXI4, prefix ``m_``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============  ===  =====  ================================================
+port           dir  width  description
+=============  ===  =====  ================================================
+m_awvalid      out  1
+m_awready      in   1
+m_awid         out  4
+m_awaddr       out  64     physical address
+m_awlen        out  8      at most 63, bursts never cross 4 KB
+m_awsize       out  3      always 6
+m_awburst      out  2      always INCR
+m_awuser       out  21     [19:0] PASID, [20] privileged
+m_wvalid       out  1
+m_wready       in   1
+m_wdata        out  512
+m_wstrb        out  64
+m_wlast        out  1
+m_bvalid       in   1
+m_bready       out  1
+m_bid          in   4
+m_bresp        in   2
+m_arvalid      out  1
+m_arready      in   1
+m_arid         out  4
+m_araddr       out  64
+m_arlen        out  8
+m_arsize       out  3      always 6
+m_arburst      out  2      always INCR
+m_aruser       out  21     [19:0] PASID, [20] privileged
+m_rvalid       in   1
+m_rready       out  1
+m_rid          in   4
+m_rdata        in   512
+m_rresp        in   2
+m_rlast        in   1
+=============  ===  =====  ================================================
+
+Addresses on the memory master are aligned to 64 bytes. The block asserts
+the strobes of the bytes it writes and ignores the read bytes it does not
+need. Read data of one ID returns in order, and IDs may interleave. B
+responses may return in any order across IDs. The block keeps ``m_rready``
+and ``m_bready`` high outside reset, because it reserves buffer space before
+it issues a request.
+
+Translation streams
+~~~~~~~~~~~~~~~~~~~
+
+All four streams use valid/ready handshakes.
+
+================  ===  =====  ===============================================
+port              dir  width  description
+================  ===  =====  ===============================================
+xreq_valid        out  1      translation request
+xreq_ready        in   1
+xreq_tag          out  3      request slot, echoed by the completion
+xreq_pasid        out  20
+xreq_priv         out  1
+xreq_vpn          out  52     virtual 4 KB page number
+xcpl_valid        in   1      translation completion
+xcpl_ready        out  1
+xcpl_tag          in   3
+xcpl_ok           in   1      0: denied
+xcpl_ppn          in   52     physical 4 KB page number of the page base
+xcpl_size2m       in   1      1: a 2 MB page (ppn[8:0] and vpn[8:0] are
+                              ignored)
+xcpl_read         in   1      read permission
+xcpl_write        in   1      write permission
+inv_req_valid     in   1      invalidation request
+inv_req_ready     out  1
+inv_req_tag       in   8
+inv_req_pasid     in   20
+inv_req_all       in   1      1: every page of the PASID
+inv_req_vpn_first in   52     first page of the range, inclusive
+inv_req_vpn_last  in   52     last page of the range, inclusive
+inv_cpl_valid     out  1      invalidation completion
+inv_cpl_ready     in   1
+inv_cpl_tag       out  8
+================  ===  =====  ===============================================
+
+At most eight translation requests are outstanding, one per tag. A
+completion may come in any order. A denied completion, or one without the
+permission that the access needs, ends the job with FAULT.
+
+Interrupt messages
+~~~~~~~~~~~~~~~~~~
+
+============  ===  =====  ===================================================
+port          dir  width  description
+============  ===  =====  ===================================================
+irq_valid     out  1
+irq_ready     in   1
+irq_vector    out  11
+irq_pasid     out  20     the job's PASID, or 0 for the error interrupt
+============  ===  =====  ===================================================
+
+Configuration (APB4)
+~~~~~~~~~~~~~~~~~~~~
+
+============  ===  =====  ===================================================
+port          dir  width  description
+============  ===  =====  ===================================================
+psel          in   1
+penable       in   1
+pwrite        in   1
+paddr         in   12     byte address, bits [1:0] ignored
+pwdata        in   32
+pstrb         in   4      a write with any strobe clear is refused
+pprot         in   3      ignored
+pready        out  1      the block answers in the access phase's first cycle
+prdata        out  32
+pslverr       out  1
+============  ===  =====  ===================================================
+
+Reset
+-----
+
+The block has one clock domain and one reset. While ``rst_n`` is low, and
+for the two cycles of the synchronizer after it rises, every ready and
+valid output is low. A reset clears the permission table, the queues, the
+job table, the translation cache, the statistics and the error log, and
+abandons every outstanding AXI, translation and interrupt transfer. The
+environment must reset its side of those ports too. From the first cycle
+after the synchronizer, the portal answers writes (with retry until the
+table has an entry) and the APB port answers accesses. Decoding begins
+after an internal sweep that clears the deinterleave buffer (about 200
+cycles), which delays only the first job.
+
+Portal
+------
+
+The eight portals are the 4 KB pages at ``s_awaddr`` 0x0000 to 0x7FFF; work
+queue q is the page q (``s_awaddr[14:12]``). Any 64-byte aligned offset
+within the page is accepted. A write is malformed when ``s_awlen`` is not 0,
+``s_awsize`` is not 6, ``s_awaddr[5:0]`` is not 0, ``s_awaddr[15]`` is 1, or
+any ``s_wstrb`` bit is 0. A malformed write gets BRESP SLVERR with BUSER 0,
+changes no state, is counted and is logged.
+
+A well-formed write gets BRESP OKAY. It is accepted (BUSER 1) when all of
+the following hold, and otherwise retried (BUSER 0). The checks are listed
+in their order; the first failing one names the reason in the error log:
+
+1. A valid, enabled table entry holds the PASID (``CHK_PASID``).
+2. The entry does not require privilege, or the write is privileged
+   (``CHK_PRIV``).
+3. The entry allows the descriptor's opcode, and the opcode belongs to the
+   engine that the work queue is bound to (``CHK_OPCODE``).
+4. The entry's WQ mask has bit q (``CHK_WQ_MASK``).
+5. Work queue q is enabled (``CHK_WQ_DISABLED``).
+6. Work queue q holds fewer descriptors than its limit (``CHK_WQ_FULL``).
+7. The descriptor store has a free slot (``CHK_NO_SLOT``).
+8. The entry's outstanding count is below its quota (``CHK_QUOTA``).
+9. No abort or drain is pending for the entry or for work queue q
+   (``CHK_BLOCKED``).
+
+An accepted write stores the descriptor, takes a slot and increments the
+entry's outstanding count in one step. A retried write changes nothing but
+the statistics and the error log. Failures of checks 1 to 4 are logged.
+A write with the deferrable bit clear that is not accepted is also logged
+as dropped, because the host cannot resubmit it. The block can take one
+write per cycle. B responses come in the order of the writes.
+
+An accepted job stays outstanding, and counts against its entry's quota,
+until the B response of its completion record. The count is decremented in
+that cycle. When an accept and a retirement of the same entry fall in one
+cycle, both take effect, and the quota check uses the count before both.
+
+Permission table
+~~~~~~~~~~~~~~~~
+
+The table has 256 rows in 64 sets of 4 ways. The row index is set x 4 + way.
+A PASID may only live in the set::
+
+    set(pasid) = pasid[5:0] ^ pasid[11:6] ^ pasid[17:12] ^ {4'b0, pasid[19:18]}
+
+Software chooses the way. The block knows a queued job by its row; each job
+also keeps its own PASID and privilege from the portal write, and every
+memory access, record and interrupt of the job uses those.
+
+You write a row through the staging registers (``PTAB_*``). A row write
+that changes the PASID or the valid bit of a row whose outstanding count is
+not zero is refused, and so is a valid row in the wrong set or a valid
+PASID that is already valid in another way of its set. A refused write
+changes nothing and sets ``PTAB_CMD.refused``. The enable bit, privilege
+bit, opcode mask, WQ mask and quota can be changed at any time, and apply
+to the next portal write. A table write and a portal write in one cycle:
+the portal decision uses the row as it was before the write.
+
+Descriptor
+----------
+
+A descriptor is 64 bytes, read as sixteen little-endian 32-bit words.
+Reserved bits must be 0.
+
+====  =======  =============  ================================================
+word  bits     field          meaning
+====  =======  =============  ================================================
+0     7:0      opcode         0x01 decode, 0x02 encode
+0     8        overlap        overlapped half-iterations
+0     9        out_llr        output 8-bit LLRs instead of hard bits
+0     10       harq_in        combine with the stored HARQ image
+0     11       harq_out       write the combined HARQ image back
+0     12       irq            send an interrupt message after the record
+0     17:16    stop           0 none, 1 CB CRC24B, 2 TB CRC24A on the last CB
+0     18       tb_first       first CB of a transport block
+0     19       tb_last        last CB of a transport block
+0     20       cb_crc24b      the CB carries a CRC24B
+0     21       crc_attach     encoder: attach a CRC (CRC24B when cb_crc24b,
+                              else CRC24A)
+0     27:24    tb_ctx         TB CRC context, 0 to 15
+1     12:0     K              code block size
+1     21:16    F              filler bits
+1     28:24    half_iters     maximum half-iterations H
+2     12:0     f1             QPP coefficient
+2     28:16    f2             QPP coefficient
+3     16:0     E              rate-matched length
+3     30:24    W              window length in steps
+4     14:0     k0             circular-buffer start position
+4     30:16    Ncb            circular-buffer size
+5     10:0     vector         interrupt vector
+6     31:0     tag            returned in the record
+8-9            in_addr        virtual address of the E input LLRs
+10-11          harq_addr      virtual address of the HARQ image
+12-13          out_addr       virtual address of the output
+14-15          rec_addr       virtual address of the completion record
+====  =======  =============  ================================================
+
+Validation
+~~~~~~~~~~
+
+Every dispatched job is validated before it runs. A job that fails gets a
+record with status DESC_ERROR and the code of the first failing check in
+this order, and moves no data:
+
+======  =================  ==================================================
+code    field              fails when
+======  =================  ==================================================
+1       opcode             not 0x01 or 0x02
+2       K                  not one of the 188 LTE sizes
+3       F                  F > 63 or F >= K
+4       E                  E = 0 (E <= 2^17-1 by width)
+5       Ncb                Ncb = 0 or Ncb > 3 K_Pi, K_Pi = 32 ceil((K+4)/32)
+6       Ncb (empty)        every circular-buffer position below Ncb is NULL
+7       k0                 k0 >= Ncb
+8       half_iters         H < 2 or H > 16
+9       W                  W odd, W < 16 or W > 64
+10      reserved           a reserved bit is set
+11      stop               stop = 3, or stop = 2 on a CB without tb_last
+12      tb_ctx             TB context rules (below)
+13      f1, f2             f1 >= K or f2 >= K
+======  =================  ==================================================
+
+The QPP property of f1 and f2 is not checked. With coefficients that map
+two lanes to one bank, the record carries the QPP conflict flag, the output
+is undefined and the block goes on with the next job.
+
+Rate dematching
+---------------
+
+The input is E signed 8-bit LLRs at ``in_addr``, each first clamped to
+[-127, 127]. They are placed on the circular buffer of TS 36.212 section
+5.1.4.1: three streams d0, d1, d2 of D = K+4 positions, R = ceil(D/32) rows
+of the sub-block interleaver, ND = 32R - D dummy positions, the column
+permutation of Table 5.1.4-1, and w_k = v0_k for k < K_Pi, w_{K_Pi+2k} =
+v1_k, w_{K_Pi+2k+1} = v2_k. Positions d < F of d0 and d1 are filler and
+NULL, like the dummies. Input LLR j goes to the j-th non-NULL position of
+the sequence w_{(k0 + i) mod Ncb}, i = 0, 1, 2, .... Where a position
+receives more than one LLR, the values are summed in input order with
+saturation to [-127, 127] after each addition.
+
+The combined value of each stream position is sat127(H + A), where A is
+the saturated sum above (0 for a position that received nothing) and H is
+the stored HARQ value when harq_in is set, else 0. After combining, filler
+positions of d0 are set to +127 and those of d1 to 0.
+
+The HARQ image at ``harq_addr`` is 3K + 12 bytes. With P lanes and
+B = K/P (see the microarchitecture document), byte s K + r P + j holds
+stream s at position jB + r, for s = 0 to 2, r = 0 to B-1 and j = 0 to
+P-1. Byte 3K + 4s + t holds stream s at tail position K + t. With harq_out
+set, the block writes the combined values (after the filler values are set)
+back to the same image. You allocate and zero the image before a first
+transmission, or leave harq_in clear.
+
+Transport-block CRC contexts
+----------------------------
+
+Sixteen contexts check the CRC24A of a transport block that spans several
+code blocks. Each holds a running CRC, an open flag and the PASID that
+opened it. Validation updates the open flag and the owner in dispatch
+order:
+
+* A CB with tb_first needs a closed context. It opens the context for its
+  PASID, unless it also has tb_last, which leaves the context closed.
+* A CB without tb_first needs a context that is open and owned by its
+  PASID. A CB with tb_last closes the context.
+* Any other case fails with code 12, and a CB that fails any check leaves
+  the context as it was. An abort of a PASID row closes the contexts that
+  its PASID owns.
+
+The running CRC is cleared when a first CB's decode starts. When a CB's
+decode ends, the CRC24A of its payload positions F to K-1 (F to K-25 when
+cb_crc24b is set) is folded in as ctx x^len + crc mod g24A, in dispatch
+order. With stop rule 2 on the last CB, the TB check passes when that
+combined remainder is zero after a half-iteration, and the record's
+tb_crc_pass flag reports the last half-iteration's result.
+
+Output
+------
+
+The output at ``out_addr`` holds the K-F payload positions F to K-1 of the
+last half-iteration done. With out_llr clear, it holds ceil((K-F)/8)
+bytes, and payload bit j (position F+j) is bit j mod 8 of byte j/8, 1 for
+a negative a-posteriori LLR. Unused bits of the last byte are 0. With
+out_llr set, it holds K-F signed bytes, the 8-bit a-posteriori LLRs.
+
+Completion record
+-----------------
+
+The record is 32 bytes, eight little-endian words, written to
+``rec_addr`` under the job's PASID after every data write of the job has its
+B response. Exactly one record is written for every accepted descriptor.
+
+====  =======  ============  ================================================
+word  bits     field         meaning
+====  =======  ============  ================================================
+0     7:0      status        0 OK, 1 DESC_ERROR, 2 FAULT, 3 BUS_ERROR,
+                             4 ABORTED
+0     15:8     field         DESC_ERROR: failing check code; FAULT and
+                             BUS_ERROR: stream (1 input, 2 HARQ read,
+                             3 HARQ write, 4 output)
+0     16       cb_crc_pass   CRC24B check of the last half-iteration passed
+0     17       tb_crc_pass   the TB CRC24A passed on this last CB
+0     18       stop_fail     a stop rule was set and its CRC never passed
+0     19       qpp_conflict  two lanes met in one bank
+0     28:24    half_iters    half-iterations done
+0     31       done          always 1
+1     31:0     bytes         OK: output bytes written; FAULT: bytes of the
+                             faulting stream done before the fault
+2-3            fault_addr    FAULT: first address of the stream in the
+                             denied 4 KB page
+4     31:0     cycles        engine cycles of the microarchitecture document
+5     31:0     tag           the descriptor's tag
+6     19:0     pasid         the job's PASID
+6     26:24    wq            the job's work queue
+7              reserved      0
+====  =======  ============  ================================================
+
+Fields that do not apply to a status are 0. A FAULT or BUS_ERROR on one
+stream ends the job, and no later stream of the job starts. The streams of
+a decode job run in the order input, HARQ read and HARQ write (these two
+together), output. When a record's own write faults or gets an error
+response, the block logs it and sends the error interrupt.
+
+When irq is set, the interrupt message (vector, job PASID) follows the
+record's B response.
+
+Memory and translation
+----------------------
+
+Every host access is translated through the block's cache of 64
+translations, tagged by PASID and virtual page. The cache sends a request
+for a missing page and goes on serving hits to other pages. An
+invalidation request makes the matching translations unusable at once. Its
+completion is sent only when no access that used a matching translation is
+still outstanding on the memory master (the last R beat or the B response
+has been received) and no translation request that the invalidation
+overlapped is still outstanding. After an invalidation completion, no
+access uses a translation that it matched. Invalidations complete in the
+order of their requests.
+
+A job's HARQ read starts only after the HARQ writes of every earlier job
+have their B responses, so a retransmission always combines with its
+predecessor's image.
+
+Ordering
+--------
+
+Completion records of one PASID on one work queue are written in
+submission order. Jobs of different work queues, or different PASIDs, may
+complete in any order. Interrupt messages follow their records' B
+responses in the same order.
+
+Where two requests meet on one resource, the outcome is:
+
+======================================  =====================================
+requests                                outcome
+======================================  =====================================
+portal accept and record retirement     both apply; the quota check sees the
+on one table row in one cycle           count before both
+table write and portal lookup of one    the lookup sees the row before the
+row in one cycle                        write
+invalidation and an outstanding miss    the completion is not installed and
+on an overlapping page                  the waiting accesses ask again
+invalidation and an access in flight    the invalidation completes after the
+that used the page                      access retires
+abort and dispatch of the target's job  the job retires as ABORTED without
+in one cycle                            engine time
+======================================  =====================================
+
+Abort and drain
+---------------
+
+You start a command by writing ``CMD``. Abort by PASID row or work queue
+refuses new portal writes for the target (``CHK_BLOCKED``), completes its
+queued jobs with ABORTED records through the normal dispatch path, stops
+its jobs in flight at the next half-iteration or DMA burst boundary with
+ABORTED records, and reports done when the target has no outstanding job.
+Drain refuses new writes for the target and reports done when its
+outstanding count reaches zero. The target stays blocked until the next
+command. One command runs at a time; a write of ``CMD`` while one is busy is
+refused with PSLVERR.
+
+Registers
+---------
+
+Registers are 32 bits. Unused bits read 0. A read or write of an unmapped
+address, or a write to a read-only register, gets PSLVERR.
+
+======  ===============  ====  ==============================================
+offset  name             type  fields
+======  ===============  ====  ==============================================
+0x000   ID               RO    0x4C475A01
+0x004   CAPS             RO    [3:0] work queues (8), [16] encoder present
+0x008   STATUS           RO    [0] initialized, [1] command busy
+0x010   CMD              WO    [1:0] 1 abort, 2 drain, 3 release (unblock);
+                               [2] target
+                               0 row, 1 WQ; [15:8] row or WQ
+0x014   CMD_STATUS       RO    [0] busy, [1] done
+0x018   SALT_PERIOD      RW    [15:0] dispatches per salt rotation, 0 never
+0x01C   ERR_VECTOR       RW    [10:0] error interrupt vector, [31] enable
+0x020   PTAB_ROW         RW    [7:0] row
+0x024   PTAB_PASID       RW    [19:0] PASID, [31] valid
+0x028   PTAB_CTRL        RW    [0] enable, [1] privilege required,
+                               [15:8] opcode mask (bit n allows opcode n),
+                               [23:16] WQ mask
+0x02C   PTAB_QUOTA       RW    [9:0] quota; [25:16] outstanding count (RO)
+0x030   PTAB_CMD         RW    write 1: write the row from the staging
+                               registers; write 2: read it into them;
+                               [8] refused (RO, last write)
+0x100   WQ_CFG(q)        RW    at 0x100 + 16q: [0] enable, [1] engine
+                               (0 decoder, 1 encoder; RO 0 without an
+                               encoder), [15:8] WRR weight
+0x104   WQ_LIMIT(q)      RW    [9:0] descriptor limit, 0 means 512
+0x108   WQ_QUANTUM(q)    RW    [23:0] DRR quantum in engine cycles
+0x10C   WQ_DEPTH(q)      RO    [9:0] queued descriptors
+0x200   STAT_ACCEPTED    RW    accepted portal writes
+0x204   STAT_RETRIED     RW    retried well-formed writes
+0x208   STAT_MALFORMED   RW    malformed writes
+0x20C   STAT_DROPPED     RW    dropped non-deferrable writes
+0x210   STAT_COMPLETED   RW    records written
+0x214   STAT_DESC_ERROR  RW    DESC_ERROR records
+0x218   STAT_FAULT       RW    FAULT and BUS_ERROR records
+0x21C   STAT_ABORTED     RW    ABORTED records
+0x220   STAT_HALF_ITERS  RW    half-iterations done
+0x300   ERRLOG_COUNT     RO    [4:0] entries (up to 16), [31] overflow
+0x304   ERRLOG_HEAD      RO    [7:0] code, [11:8] reason, [14:12] WQ
+0x308   ERRLOG_PASID     RO    [19:0] PASID of the head entry
+0x30C   ERRLOG_POP       WO    any write removes the head entry
+======  ===============  ====  ==============================================
+
+Statistics wrap at 2^32 and are cleared by a write of any value. Error log
+codes are 1 portal retry, 2 portal drop, 3 record fault and 4 record bus
+error. The reason is the check number of the portal section.
+
+Errors
+------
+
+===========================================  ================================
+case                                         outcome
+===========================================  ================================
+malformed portal write                       SLVERR, retry, logged, counted
+PASID, privilege, opcode or WQ mask check    retry, logged, counted
+WQ disabled or full, no slot, quota,         retry, counted
+abort or drain pending
+non-deferrable write not accepted            dropped, logged
+descriptor fails validation                  DESC_ERROR record, no data
+translation denied or without permission     FAULT record, address and bytes
+SLVERR or DECERR on a data access            BUS_ERROR record
+two lanes in one bank                        normal record, conflict flag
+CRC still failing at the maximum count       normal record, stop_fail flag
+abort                                        ABORTED record
+record write faults or errs                  logged, error interrupt
+===========================================  ================================

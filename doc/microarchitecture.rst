@@ -1,0 +1,490 @@
+Legazpi-FEC microarchitecture
+=============================
+
+This document gives the decoder's arithmetic and schedule exactly enough
+that a transaction-level model reproduces every output bit, every
+completion-record field and every iteration count. It also gives the cost
+functions that the scheduler uses. What is visible at the ports and
+registers is in the interface specification (``interface.rst``).
+
+Constants
+---------
+
+=====================  =======  ==============================================
+name                   value    meaning
+=====================  =======  ==============================================
+``ACQ_LEN`` (A)        8        acquisition length in trellis steps
+``RD_LAT``             3        read issue to data at the SISO lane inputs
+``SISO_OUT_DELAY``     6        first beta cycle of a pair to its SISO output
+``WR_LAT``             3        SISO output to the extrinsic RAM write
+``PIPE`` (p)           12       ``RD_LAT + SISO_OUT_DELAY + WR_LAT``
+``INIT_PENALTY``       256      metric offset of the unknown states
+``CRC_LAT`` (V)        8        last hard bit of a half-iteration to verdict
+``JOB_GAP``            24       last write of job n to first read of job n+1
+=====================  =======  ==============================================
+
+Parallelism and folding
+-----------------------
+
+The code block of K bits is decoded by P lanes, where P is the largest of
+16, 8 and 4 for which K/P is even (every LTE K is a multiple of 8, so P is
+16 when K is a multiple of 32, 8 when K is an odd multiple of 16, and 4
+otherwise). Each lane decodes a sub-block of B = K/P trellis steps. Lane i
+owns natural positions iB to iB+B-1 in the natural half-iterations and
+interleaved positions iB to iB+B-1 in the interleaved half-iterations.
+
+Natural position n = jB + r is stored in column j (bank j) at offset r.
+Offsets are split by parity: offset r lives in the even RAM at row r/2 when
+r is even, and in the odd RAM at row (r-1)/2 when r is odd. The interleaver
+is pi(x) = (f1 x + f2 x^2) mod K. For a valid QPP the P positions
+pi(iB + r) of one step share one offset and fall in distinct banks, and
+pi(x) has the parity of x, so one even row and one odd row serve all lanes
+in every cycle.
+
+The parity-2 stream is indexed by the interleaved time, so both parity
+RAMs are read with the lane's own offset and need no permutation.
+
+Trellis
+-------
+
+The constituent code has the register bits r0 (newest), r1 and r2, and the
+state number S = 4 r0 + 2 r1 + r2. For input bit u, the feedback bit is
+a = u xor r1 xor r2, the parity bit is p = a xor r0 xor r2 and the next
+state is (a, r0, r1). In the tail, the input is u = r1 xor r2, so a = 0,
+p = r0 xor r2 and every state reaches state 0 in three steps.
+
+LLRs are log(P(0)/P(1)), so a positive LLR favours bit 0.
+
+Branch metrics
+--------------
+
+Every channel LLR entering the block is clamped to [-127, 127], and
+sat127 and sat255 below saturate symmetrically to those ranges. For step k
+of a half-iteration, with systematic LLR Ls, a-priori value La and parity
+LLR Lp::
+
+    x_k = sat127(Ls_k + La_k)
+    y_k = Lp_k
+    gamma_k(u, p) = ((u ? 0 : x_k) + (p ? 0 : y_k)) >>> 1
+
+``>>>`` is an arithmetic shift, so the halving rounds towards minus
+infinity. One step's branch metrics therefore span at most 127.
+
+State metrics
+-------------
+
+Alpha and beta follow the max-log-MAP recursion over single steps::
+
+    alpha_{k+1}(s') = max over (s, u) with next(s, u) = s' of alpha_k(s) + gamma_k(u, p(s, u))
+    beta_k(s)       = max over u of gamma_k(u, p(s, u)) + beta_{k+1}(next(s, u))
+
+The hardware performs two steps per cycle (radix-4) and keeps metrics
+modulo 2048 in 11 bits. Max is associative, so the radix-4 result at every
+even node equals two single steps. Every metric of one node lies within 381
+of the best metric three steps later, and with the radix-4 candidates the
+compared differences stay below 635, so the modulo compare is exact. An
+assertion in the SISO checks that every compared difference is below 1024.
+
+Three kinds of initial metric vector are used:
+
+* equal: every state 0;
+* known: state 0 at 0 and every other state at ``-INIT_PENALTY``;
+* stored: a vector saved earlier in the job (below).
+
+LLR and extrinsic
+-----------------
+
+For step k, with Lh_k the max-log LLR over the halved branch metrics::
+
+    Lh_k  = max over (s, u=0) [alpha_k(s) + gamma_k(0, p) + beta_{k+1}(next)]
+          - max over (s, u=1) [alpha_k(s) + gamma_k(1, p) + beta_{k+1}(next)]
+    e_k   = 2 Lh_k - x_k
+    Le_k  = sat255((11 e_k) >>> 4)
+    app_k = sat127(2 Lh_k)
+    hard_k = 1 when Lh_k < 0, else 0
+
+Le_k is the 9-bit extrinsic value (the scaling by 0.6875 is 11/16, done by
+shift and add). app_k is the 8-bit a-posteriori output. |Lh_k| stays below
+1024.
+
+Windows, acquisition and borders
+--------------------------------
+
+Each lane cuts its sub-block into windows of W steps, NW = ceil(B/W) of
+them. Window w covers steps wW to e_w - 1 with e_w = min((w+1)W, B), and
+has len_w = e_w - wW steps (even, because B and W are even). Nodes are
+numbered 0 to B within the sub-block, step r going from node r to node
+r+1.
+
+Alpha runs forward over the whole sub-block from the start vector at node
+0. For each window, beta runs backward from node e_w to node wW, starting
+from:
+
+* the end vector of the sub-block when w = NW-1;
+* otherwise the acquisition result at node (w+1)W. Acquisition runs the
+  beta recursion backward from node n_a = min((w+1)W + A, B) over the steps
+  n_a - 1 down to (w+1)W. Its start vector at n_a is the end vector of the
+  sub-block when n_a = B, and otherwise the stored acquisition vector at
+  node n_a.
+
+Start and end vectors of lane i in half-iteration h of code c (c = 1 for
+the natural, 2 for the interleaved half-iterations):
+
+=================  ==========================================================
+vector             value
+=================  ==========================================================
+start, lane 0      known
+start, lane i > 0  equal when h is the first half-iteration of code c in the
+                   job, else alpha at node B of lane i-1 from half-iteration
+                   h-2
+end, lane P-1      the tail vector of code c
+end, lane i < P-1  equal when h is the first of code c, else beta at node 0 of
+                   lane i+1 from half-iteration h-2
+acquisition at n   equal when h is the first of code c, else beta at node n of
+                   the same lane from half-iteration h-2
+=================  ==========================================================
+
+Only the main beta recursion stores vectors (at node 0 and at every node
+vW + A < B with v >= 1); the acquisition recursion stores nothing.
+Half-iterations 0 and 1 are the first of codes 1 and 2, so a job never sees
+a metric of an earlier job.
+
+The tail vector of code c is beta at node K of a three-step trellis that
+starts from the known vector at node K+3 and runs backward through the
+tail steps t = 2, 1, 0, each with the single terminating branch of every
+state and gamma from x = sat127(tail systematic LLR), y = tail parity LLR
+and no a-priori value. The tail LLRs come from positions K to K+3 of the
+three streams:
+
+======  ========================  ========================
+step t  code 1 (systematic, par)  code 2 (systematic, par)
+======  ========================  ========================
+0       d0[K], d1[K]              d0[K+2], d1[K+2]
+1       d2[K], d0[K+1]            d2[K+2], d0[K+3]
+2       d1[K+1], d2[K+1]          d1[K+3], d2[K+3]
+======  ========================  ========================
+
+Inputs of a half-iteration
+--------------------------
+
+In half-iteration h, lane i at step r (position k = iB + r of the code's
+own time) uses:
+
+=======  ===================================  ===============================
+input    code 1 (h even)                      code 2 (h odd)
+=======  ===================================  ===============================
+Ls       d0 at natural position k             d0 at natural position pi(k)
+Lp       d1 at position k                     d2 at position k
+La       extrinsic of natural position k      extrinsic of natural position
+                                              pi(k)
+output   extrinsic, app and hard bit of       the same, of natural position
+         natural position k                   pi(k)
+=======  ===================================  ===============================
+
+Half-iteration 0 uses La = 0 everywhere and reads no extrinsic RAM.
+
+Extrinsic storage
+-----------------
+
+There are two extrinsic copies. Half-iteration h writes copy h mod 2 and
+reads copy (h+1) mod 2. Every copy has a written flag per (parity, row),
+cleared when the job starts; a read of a row whose flag is clear returns 0.
+All P columns of a row are written in the same cycle. A read issued in
+cycle t returns the last value written in a cycle before t, so a write in
+the same cycle is not seen.
+
+Schedule
+--------
+
+Times are cycles relative to the first read of half-iteration 0. With
+L = W/2 + A + p::
+
+    start(h)      = h (B/2 + L)        overlap off
+    start(h)      = h B/2              overlap on
+    read(h, m)    = start(h) + m                       for pair m = 0 .. B/2-1
+    write(h, w, j) = start(h) + (w+1) W/2 + A + (len_w/2 - 1 - j) + p
+
+Pair m covers steps 2m (even RAM) and 2m+1 (odd RAM) of every lane. Pair
+(w, j) is pair m = wW/2 + j, so each window is written in reverse. The last
+write of h is at start(h) + B/2 - 1 + L. With overlap off, h+1 starts
+reading the cycle after h's last write. With overlap on, it starts the
+cycle after h's last read, so the reads of h+1 that come before the
+matching writes of h return the copy's older value. That value was written
+by h-2, of the same code as h, or is 0 when h-2 wrote no such row in this
+job.
+
+The core never stalls inside a job, so these times are exact.
+
+Stopping and iteration count
+----------------------------
+
+After each half-iteration, the CRC unit checks the hard bits of all K
+positions, with the F filler positions forced to 0. CRC24B passes when the
+remainder of the K-bit sequence (position 0 first, as the highest power)
+divided by g24B is zero. With stop rule CB, decoding stops after the first
+half-iteration h whose check passes. Otherwise it runs the maximum number
+of half-iterations H from the descriptor. The half-iterations done, Hd, is
+h+1 or H.
+
+The output is the app or hard values of the last half-iteration done. The
+verdict comes ``CRC_LAT`` cycles after the half-iteration's last hard bit,
+and the output RAM writes are delayed by the same amount, so the writes of
+an overlapped half-iteration that started before a passing verdict never
+reach the output.
+
+The record's engine cycles are Hd (B/2 + L) with overlap off and
+Hd B/2 + L with overlap on.
+
+Bank conflicts
+--------------
+
+For each interleaved pair m and parity, the conflict check compares the
+banks floor(pi(iB + 2m + parity) / B) of the P lanes. When two lanes share
+a bank in any pair, the record carries the QPP conflict flag. Output data,
+CRC flags and the iteration count of such a job are undefined, but the job
+ends at its normal time.
+
+Cost functions
+--------------
+
+The decoder cycle function of a job with H maximum half-iterations is::
+
+    cycles = H (B/2 + L) + JOB_GAP        overlap off
+    cycles = H B/2 + L + JOB_GAP          overlap on
+
+The scheduler charges this cost, computed at enqueue, to the flow's
+deficit counter. An encoder job is charged ceil((K+4)/8) + ceil(E/64) +
+JOB_GAP.
+
+Unit interfaces
+---------------
+
+The units talk through the interfaces below. Widths come from
+``rtl/include/lgz_params.vh``. A ``valid``/``ready`` pair transfers in a
+cycle where both are high; a signal without ``ready`` is a one-cycle pulse.
+
+Portal to scheduler
+~~~~~~~~~~~~~~~~~~~
+
+The portal owns the accept decision, so it keeps its own counts of queued
+descriptors per work queue and of used slots. It raises ``enq_valid`` in
+the cycle of the decision and the scheduler must take the descriptor.
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+enq_valid           1      accepted descriptor (portal to scheduler)
+enq_wq              3
+enq_handle          8      table row
+enq_pasid           20
+enq_priv            1
+enq_desc            512
+deq_dec_valid       1      a descriptor left the store (scheduler to portal)
+deq_dec_wq          3
+deq_enc_valid       1
+deq_enc_wq          3
+==================  =====  ==================================================
+
+Scheduler to job unit
+~~~~~~~~~~~~~~~~~~~~~
+
+One port per engine, prefixed ``dec_disp_`` and ``enc_disp_``: ``valid``,
+``ready``, ``desc`` (512), ``handle`` (8), ``pasid`` (20), ``priv`` (1),
+``wq`` (3). Until the encoder is built, ``enc_disp_ready`` is tied low and no
+work queue can be bound to the encoder.
+
+Job unit to portal and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+ret_valid           1      a record got its B response; decrement the count
+ret_handle          8
+blk_valid           1      an abort or drain blocks its target
+blk_is_wq           1
+blk_index           8      row, or work queue in bits [2:0]
+==================  =====  ==================================================
+
+Registers to portal
+~~~~~~~~~~~~~~~~~~~
+
+The register unit drives the work-queue configuration to the portal and the
+scheduler as flat buses (``cfg_wq_enable`` 8, ``cfg_wq_engine`` 8,
+``cfg_wq_limit`` 8x10, ``cfg_wq_weight`` 8x8, ``cfg_wq_quantum`` 8x24,
+``cfg_salt_period`` 16), queue q in bits [q*w +: w]. Table access is a
+request with a reply in the next cycle:
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+ptab_req            1      request (registers to portal)
+ptab_write          1      1 write, 0 read
+ptab_row            8
+ptab_wvalid         1      row fields to write
+ptab_wpasid         20
+ptab_wenable        1
+ptab_wpriv          1
+ptab_wopc           8
+ptab_wwqmask        8
+ptab_wquota         10
+ptab_ack            1      reply (portal to registers)
+ptab_refused        1
+ptab_rvalid         1      row fields read
+ptab_rpasid         20
+ptab_renable        1
+ptab_rpriv          1
+ptab_ropc           8
+ptab_rwqmask        8
+ptab_rquota         10
+ptab_rcount         10
+wq_depth            8x10   queued descriptors per work queue
+==================  =====  ==================================================
+
+Events for statistics and the error log are pulses: from the portal
+``ev_accept``, ``ev_retry``, ``ev_malformed``, ``ev_drop`` and a log push
+(``plog_valid``, ``plog_code`` 8, ``plog_reason`` 4, ``plog_wq`` 3,
+``plog_pasid`` 20); from the job unit ``ev_record`` with ``ev_status`` (8)
+and ``ev_half_iters`` (5), and a log push (``jlog_*``, same fields). The
+command interface from the register unit to the job unit is ``cmd_valid``,
+``cmd_op`` (2), ``cmd_is_wq``, ``cmd_index`` (8), answered by ``cmd_busy``
+and ``cmd_done``. The register unit also gives ``cfg_err_vector`` (11) and
+``cfg_err_enable`` to the job unit.
+
+DMA client streams
+~~~~~~~~~~~~~~~~~~
+
+Each client has its own prefix: ``rin_`` (rate dematcher input, read),
+``hrd_`` (HARQ read), ``hwr_`` (HARQ write), ``owr_`` (decoder output,
+write), ``erd_`` and ``ewr_`` (encoder, tied off until it is built) and
+``rec_`` (completion records, write).
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+cmd_valid/ready     1      open a stream (client to DMA)
+cmd_pasid           20
+cmd_priv            1
+cmd_addr            64     virtual byte address, any alignment
+cmd_len             32     bytes, at least 1
+rd_valid/ready      1      read data (DMA to client)
+rd_data             512    stream bytes 64n to 64n+63 in beat n, byte 0 in
+                           bits [7:0]; bytes past the end are 0
+rd_last             1      last beat of the stream
+wr_valid/ready      1      write data (client to DMA), packed the same way
+wr_data             512
+done_valid          1      the stream ended (DMA to client); for a write
+                           stream, every B response has arrived
+done_status         2      OK, FAULT, BUS_ERROR or CANCELLED
+done_bytes          32     bytes completed before the faulting page
+done_addr           64     first stream address in the faulting page
+cancel              1      level: stop issuing and end with CANCELLED
+==================  =====  ==================================================
+
+After a fault, a read stream delivers no more beats and ends; a write
+stream accepts and discards the client's remaining beats, then ends. A
+client has one stream open at a time.
+
+Job unit to rate dematcher
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+rdm_start_valid     1      start filling an input buffer (ready returned)
+rdm_start_ready     1
+rdm_start_job       3
+rdm_start_buf       1      input buffer to fill
+rdm_start_desc      512
+rdm_start_pasid     20
+rdm_start_priv      1
+rdm_done_valid      1      the buffer is full and every HARQ write has its
+                           B response, or the job ended early
+rdm_done_job        3
+rdm_done_status     2      DMA status of the first failing stream
+rdm_done_stream     8      STREAM_* code of that stream
+rdm_done_bytes      32
+rdm_done_addr       64
+rdm_cancel          1      level, with ``rdm_cancel_job``: stop the job
+rdm_cancel_job      3
+==================  =====  ==================================================
+
+The rate dematcher takes jobs one at a time, so a job's HARQ read always
+follows the earlier job's HARQ write responses. After any job that ends
+before its folding completes, it clears the deinterleave buffer before the
+next job.
+
+Rate dematcher to input buffers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+inw_valid           1      write one whole row
+inw_buf             1
+inw_sel             2      0 systematic even, 1 systematic odd, 2 parity 1,
+                           3 parity 2
+inw_row             8
+inw_data            256    systematic: column j in bits [8j +: 8]; parity:
+                           offset 2q of column j in [16j +: 8] and offset
+                           2q+1 in [16j+8 +: 8]
+tail_valid          1
+tail_buf            1
+tail_data           96     stream s position K+t in bits [8(4s+t) +: 8]
+==================  =====  ==================================================
+
+Job unit to decoder core
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+dec_start_valid     1      decode a full input buffer (ready returned)
+dec_start_ready     1
+dec_start_job       3
+dec_start_buf       1
+dec_start_desc      512
+dec_start_pasid     20
+dec_start_priv      1
+dec_buf_free        1      pulse with ``dec_buf_free_idx``: the core has read
+dec_buf_free_idx    1      the buffer for the last time
+dec_done_valid      1      output written with every B response
+dec_done_job        3
+dec_done_status     2      DMA status of the output stream, or CANCELLED
+dec_done_flags      4      record flags [19:16]
+dec_done_half_iters 5
+dec_done_cycles     32
+dec_done_bytes      32
+dec_done_addr       64
+dec_cancel          1      level, with ``dec_cancel_job``
+dec_cancel_job      3
+==================  =====  ==================================================
+
+Decoder core internals
+~~~~~~~~~~~~~~~~~~~~~~
+
+``lgz_siso`` holds the 16 lanes and their border exchange. Its data ports
+carry all lanes flat, lane i in slice i. The first pair of a half-iteration
+arrives with ``hi_start``, one pair per cycle, and the output of pair (w, j)
+leaves ``SISO_OUT_DELAY`` cycles after the first beta cycle of that pair, at
+lane time (w+1) W/2 + A + (len_w/2 - 1 - j) + ``SISO_OUT_DELAY``.
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+hi_start            1      first input pair of a half-iteration
+hi_code             1      0 natural, 1 interleaved
+hi_first            1      first half-iteration of this code in the job
+cfg_sub_len         9      B
+cfg_win             7      W
+cfg_lanes_log2      3      2, 3 or 4
+tail_llr            96     the job's 12 tail values, as ``tail_data``
+in_valid            1
+in_sys_even/odd     16x8
+in_apr_even/odd     16x9
+in_par_even/odd     16x8
+out_valid           1
+out_ext_even/odd    16x9
+out_app_even/odd    16x8
+out_hard_even/odd   16
+==================  =====  ==================================================

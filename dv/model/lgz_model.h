@@ -1,0 +1,46 @@
+/* Legazpi-FEC reference model */
+#ifndef LGZ_MODEL_H
+#define LGZ_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Model state and host memory */
+void lgz_model_reset(void);
+void lgz_model_mem_write8(int pasid, long long addr, int value);
+int lgz_model_mem_read8(int pasid, long long addr);
+void lgz_model_deny_page(int pasid, long long vpn);
+
+/* Job level: descriptor words 0..15, then run one dispatched job */
+void lgz_model_set_desc_word(int index, int value);
+int lgz_model_validate(void);
+int lgz_model_run(int pasid, int wq);
+int lgz_model_cost(void);
+int lgz_model_rec_word(int index);
+int lgz_model_out_bytes(void);
+
+/* Decoder level: direct inputs, bypassing rate dematching */
+void lgz_model_decode_setup(int k, int f, int f1, int f2, int half_iters,
+                            int window, int overlap, int stop,
+                            int cb_crc24b);
+void lgz_model_set_llr(int stream, int pos, int value);
+int lgz_model_decode_run(void);
+
+/* Results of the last run */
+int lgz_model_lanes(void);
+int lgz_model_llr(int stream, int pos);
+int lgz_model_half_iters(void);
+int lgz_model_apr(int half_iter, int pos);
+int lgz_model_ext(int half_iter, int pos);
+int lgz_model_app(int half_iter, int pos);
+int lgz_model_hard(int half_iter, int pos);
+int lgz_model_crc_pass(int half_iter);
+int lgz_model_conflict(void);
+int lgz_model_cycles(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
