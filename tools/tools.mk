@@ -1,0 +1,40 @@
+# Tool commands for the project's make targets
+
+SIM_CMD ?= poppy sim
+SIM_ARGS ?=
+ELAB_CMD ?= gatesyn lint --top lgz_fec --rules chip --no-latches -Irtl/include -f rtl/lgz_fec.f
+SYNTH_CMD ?= gatesyn
+EQUIV_CMD ?= eqcheck
+PNR_EXE ?= /usr/local/bin/laypnr
+
+export SIM_CMD
+export SIM_ARGS
+
+# Slow-corner libraries of the PDK, unpacked outside the repository
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_BUILD ?= build/synth
+SYNTH_TOP ?= lgz_fec
+SYNTH_LIST ?= rtl/lgz_fec.f
+SYNTH_MACROS ?= fakeram7_256x256 fakeregfile_128x64
+
+.PHONY: synth synth-libs
+
+synth-libs:
+	@mkdir -p $(SYNTH_BUILD)/lib
+	@for f in $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_*.lib*; do \
+	  base=$$(basename $$f .gz); \
+	  case $$f in *.gz) gunzip -c $$f > $(SYNTH_BUILD)/lib/$$base ;; *) cp $$f $(SYNTH_BUILD)/lib/$$base ;; esac; \
+	done
+	@for m in $(SYNTH_MACROS); do cp $(ASAP7_LIB_DIR)/$$m.lib $(SYNTH_BUILD)/lib/; done
+
+# Synthesize one top at the slow corner and report its worst slack
+synth: synth-libs
+	@echo "synth: $(SYNTH_TOP) at the slow corner, 400 MHz"
+	$(SYNTH_CMD) --top $(SYNTH_TOP) \
+	  $(foreach l,$(filter-out $(addprefix $(SYNTH_BUILD)/lib/,$(addsuffix .lib,$(SYNTH_MACROS))),$(wildcard $(SYNTH_BUILD)/lib/*.lib)),--lib $(l)) \
+	  $(foreach m,$(SYNTH_MACROS),--lib $(SYNTH_BUILD)/lib/$(m).lib) \
+	  --sdc syn/lgz_fec.sdc --same-polarity --threads $(JOBS) \
+	  -DLGZ_MACROS -Irtl/include -f $(SYNTH_LIST) \
+	  -o $(SYNTH_BUILD)/$(SYNTH_TOP).v > $(SYNTH_BUILD)/$(SYNTH_TOP).log 2>&1 \
+	  || { tail -30 $(SYNTH_BUILD)/$(SYNTH_TOP).log; exit 1; }
+	@grep -iE "slack|WNS|area|cells" $(SYNTH_BUILD)/$(SYNTH_TOP).log | tail -20
