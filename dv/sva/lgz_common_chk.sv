@@ -1,0 +1,144 @@
+// Common checkers
+
+// Valid/ready stability
+module lgz_hs_chk #(
+  parameter int WIDTH = 1
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic valid,
+  input logic ready,
+  input logic [WIDTH-1:0] data
+);
+  a_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    valid && !ready |=> valid && $stable(data))
+    else $error("handshake dropped or changed before ready");
+  a_known: assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown(valid))
+    else $error("valid is unknown");
+endmodule
+
+module lgz_fifo_chk #(
+  parameter int WIDTH = 8,
+  parameter int DEPTH = 4,
+  parameter int ADDR_W = 2
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic in_valid,
+  input logic in_ready,
+  input logic out_valid,
+  input logic out_ready,
+  input logic [WIDTH-1:0] out_data,
+  input logic [ADDR_W:0] count
+);
+  a_bound: assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH)
+    else $error("fifo count above depth");
+  a_full: assert property (@(posedge clk) disable iff (!rst_n)
+    (count == DEPTH) |-> !in_ready)
+    else $error("fifo takes data when full");
+  a_empty: assert property (@(posedge clk) disable iff (!rst_n)
+    (count == 0) |-> !out_valid)
+    else $error("fifo offers data when empty");
+  a_out_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(out_data))
+    else $error("fifo head changed before it was taken");
+endmodule
+
+module lgz_rr_arb_chk #(
+  parameter int N = 4
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic [N-1:0] req,
+  input logic [N-1:0] grant
+);
+  a_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
+    else $error("arbiter grants more than one");
+  a_subset: assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req) == '0)
+    else $error("arbiter grants without a request");
+  a_live: assert property (@(posedge clk) disable iff (!rst_n) (|req) |-> (|grant))
+    else $error("arbiter idles with a request");
+endmodule
+
+module lgz_ram_sp_chk #(
+  parameter int DEPTH = 192,
+  parameter int ADDR_W = 8
+) (
+  input logic clk,
+  input logic ce,
+  input logic [ADDR_W-1:0] addr
+);
+  a_range: assert property (@(posedge clk) ce |-> !$isunknown(addr) && addr < DEPTH)
+    else $error("single-port RAM address out of range");
+endmodule
+
+module lgz_ram_1r1w_chk #(
+  parameter int DEPTH = 192,
+  parameter int ADDR_W = 8
+) (
+  input logic clk,
+  input logic re,
+  input logic [ADDR_W-1:0] raddr,
+  input logic we,
+  input logic [ADDR_W-1:0] waddr
+);
+  a_rrange: assert property (@(posedge clk) re |-> !$isunknown(raddr) && raddr < DEPTH)
+    else $error("RAM read address out of range");
+  a_wrange: assert property (@(posedge clk) we |-> !$isunknown(waddr) && waddr < DEPTH)
+    else $error("RAM write address out of range");
+endmodule
+
+bind lgz_fifo lgz_fifo_chk #(
+  .WIDTH (WIDTH),
+  .DEPTH (DEPTH),
+  .ADDR_W(ADDR_W)
+) u_fifo_chk (
+  .clk      (clk),
+  .rst_n    (rst_n),
+  .in_valid (in_valid),
+  .in_ready (in_ready),
+  .out_valid(out_valid),
+  .out_ready(out_ready),
+  .out_data (out_data),
+  .count    (count)
+);
+
+bind lgz_fifo lgz_hs_chk #(
+  .WIDTH(WIDTH)
+) u_in_hs_chk (
+  .clk  (clk),
+  .rst_n(rst_n),
+  .valid(out_valid),
+  .ready(out_ready),
+  .data (out_data)
+);
+
+bind lgz_rr_arb lgz_rr_arb_chk #(
+  .N(N)
+) u_arb_chk (
+  .clk  (clk),
+  .rst_n(rst_n),
+  .req  (req),
+  .grant(grant)
+);
+
+bind lgz_ram_sp lgz_ram_sp_chk #(
+  .DEPTH (DEPTH),
+  .ADDR_W(ADDR_W)
+) u_ram_chk (
+  .clk (clk),
+  .ce  (ce),
+  .addr(addr)
+);
+
+bind lgz_ram_1r1w lgz_ram_1r1w_chk #(
+  .DEPTH (DEPTH),
+  .ADDR_W(ADDR_W)
+) u_ram_chk (
+  .clk  (clk),
+  .re   (re),
+  .raddr(raddr),
+  .we   (we),
+  .waddr(waddr)
+);
