@@ -1,0 +1,53 @@
+# Legazpi-FEC build and test targets
+
+include tools/tools.mk
+-include model/model.mk
+
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+TOP ?= lgz_fec
+RTL_LIST := rtl/lgz_fec.f
+BUILD := build
+
+.PHONY: all lint test elab mutants ci accuracy synth pnr clean
+
+all: lint test elab
+
+# Verilator and slang on the shipped build
+lint:
+	@mkdir -p $(BUILD)/lint
+	@pass=0; fail=0; \
+	echo "lint: verilator -Wall on $(TOP)"; \
+	if verilator --lint-only -Wall -Irtl/include dv/lint/waivers.vlt -f $(RTL_LIST) --top-module $(TOP) \
+	    > $(BUILD)/lint/verilator.log 2>&1; then pass=$$((pass+1)); echo "PASS  verilator"; \
+	else fail=$$((fail+1)); echo "FAIL  verilator"; grep -E '^%(Error|Warning)' $(BUILD)/lint/verilator.log | head -40; fi; \
+	echo "lint: slang on $(TOP)"; \
+	if slang -I rtl/include -f $(RTL_LIST) --top $(TOP) > $(BUILD)/lint/slang.log 2>&1 \
+	    && grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint/slang.log; then pass=$$((pass+1)); echo "PASS  slang"; \
+	else fail=$$((fail+1)); echo "FAIL  slang"; grep -E 'error|warning' $(BUILD)/lint/slang.log | head -40; fi; \
+	echo "lint: $$pass passed, $$fail failed"; test $$fail -eq 0
+
+# Self-checking simulation tests
+test:
+	@$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/tests
+
+# Whole-design read for latches, loops and drivers
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: reading $(TOP) for latches, loops, undriven and multiply driven nets"; \
+	if $(ELAB_CMD) > $(BUILD)/elab/elab.log 2>&1; then echo "PASS  elab"; echo "elab: 1 passed, 0 failed"; \
+	else tail -40 $(BUILD)/elab/elab.log; echo "FAIL  elab"; echo "elab: 0 passed, 1 failed"; exit 1; fi
+
+# Planted faults of the mutant table, each in a copy
+mutants:
+	@$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
+
+# Everything that CI runs, with one count at the end
+ci:
+	@bash dv/scripts/ci.sh
+
+accuracy:
+	@$(MAKE) -C dv/accuracy run
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+"""Run the registered simulation tests and count the results."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+
+def read_tests(paths):
+    tests = []
+    for path in paths:
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            words = line.split("#", 1)[0].split()
+            if not words:
+                continue
+            if len(words) < 4:
+                raise SystemExit(f"{path}:{number}: expected name, file list, top, seed")
+            tests.append({
+                "name": words[0],
+                "filelist": words[1],
+                "top": words[2],
+                "seed": words[3],
+                "plusargs": words[4:],
+                "group": path.stem,
+            })
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split("#", 1)[0].split(None, 1)
+            if words:
+                known[words[0]] = words[1].strip() if len(words) > 1 else ""
+    return known
+
+
+def run_one(test, build, timeout):
+    folder = build / test["group"] / test["name"]
+    folder.mkdir(parents=True, exist_ok=True)
+    command = shlex.split(os.environ.get("SIM_CMD", "")) + shlex.split(os.environ.get("SIM_ARGS", ""))
+    if not command:
+        return test, False, "no simulator command (SIM_CMD)", 0.0
+    command += ["-f", test["filelist"], "--top", test["top"], "--seed", test["seed"]]
+    command += test["plusargs"]
+    log = folder / "sim.log"
+    start = time.time()
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        return test, False, f"time-out after {timeout} s (log {log})", time.time() - start
+    except OSError as error:
+        return test, False, f"cannot start: {error}", time.time() - start
+    text = log.read_text(errors="replace")
+    passed = code == 0 and "TEST PASSED" in text
+    if passed:
+        why = ""
+    elif code != 0:
+        why = f"exit code {code} (log {log})"
+    else:
+        why = f"no TEST PASSED line (log {log})"
+    return test, passed, why, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/tests")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--only", action="append", default=[], help="test or group name")
+    parser.add_argument("lists", nargs="*")
+    args = parser.parse_args()
+
+    lists = [pathlib.Path(p) for p in args.lists] or sorted((ROOT / "dv/tests").glob("*.tests"))
+    tests = read_tests(lists)
+    if args.only:
+        tests = [t for t in tests if t["name"] in args.only or t["group"] in args.only]
+    known = read_known(ROOT / "dv/tests/known_issues.txt")
+    build = ROOT / args.build
+
+    passed = failed = known_failed = 0
+    print(f"running {len(tests)} tests on {args.jobs} workers", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, t, build, args.timeout) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, ok, why, seconds = future.result()
+            name = f"{test['group']}/{test['name']}"
+            if ok:
+                passed += 1
+                note = "  (listed as a known issue, now passing)" if test["name"] in known else ""
+                print(f"PASS  {name}  {seconds:.1f} s{note}", flush=True)
+            elif test["name"] in known:
+                known_failed += 1
+                print(f"KNOWN {name}  {why}  [{known[test['name']]}]", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {name}  {why}", flush=True)
+
+    print(f"tests: {known_failed} failing known issues (listed in dv/tests/known_issues.txt)")
+    print(f"test: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

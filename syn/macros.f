@@ -1,0 +1,1 @@
++define+LGZ_MACROS
