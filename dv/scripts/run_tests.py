@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shlex
 import subprocess
 import sys
@@ -34,12 +35,22 @@ def read_tests(paths):
 
 
 def read_known(path):
+    """Tests named in the README's known-issues list, with the line that names them."""
     known = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            words = line.split("#", 1)[0].split(None, 1)
-            if words:
-                known[words[0]] = words[1].strip() if len(words) > 1 else ""
+    if not path.exists():
+        return known
+    inside = False
+    lines = path.read_text().splitlines()
+    for index, line in enumerate(lines):
+        if line.strip() == "Known issues" and index + 1 < len(lines) and set(lines[index + 1].strip()) == {"-"}:
+            inside = True
+            continue
+        if inside and index + 1 < len(lines) and lines[index + 1].strip() and set(lines[index + 1].strip()) <= {"-", "="} and line.strip() and not line.startswith(" "):
+            break
+        if inside:
+            for token in re.findall(r"``([^` ]+)``", line):
+                if "/" in token:
+                    known[token.split("/")[-1]] = line.strip(" *-")
     return known
 
 
@@ -86,7 +97,7 @@ def main():
     tests = read_tests(lists)
     if args.only:
         tests = [t for t in tests if t["name"] in args.only or t["group"] in args.only]
-    known = read_known(ROOT / "dv/tests/known_issues.txt")
+    known = read_known(ROOT / "README.rst")
     build = ROOT / args.build
 
     passed = failed = known_failed = 0
@@ -107,7 +118,7 @@ def main():
                 failed += 1
                 print(f"FAIL  {name}  {why}", flush=True)
 
-    print(f"tests: {known_failed} failing known issues (listed in dv/tests/known_issues.txt)")
+    print(f"tests: {known_failed} failing tests named in the known-issues list of README.rst")
     print(f"test: {passed} passed, {failed} failed")
     return 1 if failed else 0
 

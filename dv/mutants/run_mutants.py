@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the sources and run its test.
+
+A mutant counts as killed when its test fails in simulation (a check, an
+assertion or the testbench's cycle watchdog). A mutant whose copy does not
+build is reported as such and is no kill. Only units listed in
+dv/mutants/ci_units.txt take part.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+UNITS = ROOT / "dv/mutants/ci_units.txt"
+WAIVED = ROOT / "dv/mutants/waived.txt"
+
+
+def read_rows():
+    lines = TABLE.read_text().splitlines()
+    names = lines[0].split("\t")
+    return [dict(zip(names, l.split("\t"))) for l in lines[1:] if l.strip()]
+
+
+def read_list(path):
+    if not path.exists():
+        return {}
+    entries = {}
+    for line in path.read_text().splitlines():
+        words = line.split("#", 1)[0].split(None, 1)
+        if words:
+            entries[words[0]] = words[1].strip() if len(words) > 1 else ""
+    return entries
+
+
+def find_test(name):
+    for path in sorted((ROOT / "dv/tests").glob("*.tests")):
+        for line in path.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if words and words[0] == name:
+                return words
+    return None
+
+
+def run(row, build):
+    copy = build / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("__pycache__"))
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].split("//", 1)[0].strip() != row["old"]:
+        return row, "gone", "the line is no longer in the file"
+    original = lines[number]
+    lines[number] = original.replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+
+    test = find_test(row["test"])
+    if not test:
+        return row, "error", f"test {row['test']} is not registered"
+    elaborate = os.environ.get("ELAB_SIM_CMD", "").split() + ["-f", test[1], "--top", test[2]]
+    with open(copy / "build.log", "w") as handle:
+        if subprocess.run(elaborate, cwd=copy, stdout=handle, stderr=subprocess.STDOUT).returncode != 0:
+            return row, "build", f"the copy did not build (log {copy / 'build.log'})"
+    command = os.environ.get("SIM_CMD", "").split() + os.environ.get("SIM_ARGS", "").split()
+    command += ["-f", test[1], "--top", test[2], "--seed", test[3]] + test[4:]
+    log = copy / "sim.log"
+    try:
+        with open(log, "w") as handle:
+            code = subprocess.run(command, cwd=copy, stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=900).returncode
+    except subprocess.TimeoutExpired:
+        return row, "timeout", "wall-clock time-out, no kill"
+    text = log.read_text(errors="replace")
+    if code == 0 and "TEST PASSED" in text:
+        return row, "survived", f"log {log}"
+    return row, "killed", ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+
+    units = read_list(UNITS)
+    waived = read_list(WAIVED)
+    rows = [r for r in read_rows() if r["unit"] in units] if TABLE.exists() else []
+    build = ROOT / args.build
+    build.mkdir(parents=True, exist_ok=True)
+    print(f"mutants: {len(rows)} rows of units {', '.join(sorted(units)) or 'none'}", flush=True)
+
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, why in pool.map(lambda r: run(r, build), rows):
+            label = f"{row['id']} {row['file']}:{row['line']} ({row['test']})"
+            if verdict == "killed":
+                passed += 1
+                print(f"PASS  {label} killed", flush=True)
+            elif verdict == "survived" and row["id"] in waived:
+                passed += 1
+                print(f"PASS  {label} survived, waived: {waived[row['id']]}", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {label} {verdict}: {why}", flush=True)
+    print(f"mutants: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
