@@ -204,30 +204,34 @@ queue q is the page q (``s_awaddr[14:12]``). Any 64-byte aligned offset
 within the page is accepted. A write is malformed when ``s_awlen`` is not 0,
 ``s_awsize`` is not 6, ``s_awaddr[5:0]`` is not 0, ``s_awaddr[15]`` is 1, or
 any ``s_wstrb`` bit is 0. A malformed write gets BRESP SLVERR with BUSER 0,
-changes no state, is counted and is logged.
+changes no state, is counted and is logged with reason 1.
 
 A well-formed write gets BRESP OKAY. It is accepted (BUSER 1) when all of
 the following hold, and otherwise retried (BUSER 0). The checks are listed
-in their order; the first failing one names the reason in the error log:
+in their order, each with its reason code; the first failing one names the
+reason in the error log:
 
-1. A valid, enabled table entry holds the PASID (``CHK_PASID``).
+1. A valid, enabled table entry holds the PASID (reason 2).
 2. The entry does not require privilege, or the write is privileged
-   (``CHK_PRIV``).
+   (reason 3).
 3. The entry allows the descriptor's opcode, and the opcode belongs to the
-   engine that the work queue is bound to (``CHK_OPCODE``).
-4. The entry's WQ mask has bit q (``CHK_WQ_MASK``).
-5. Work queue q is enabled (``CHK_WQ_DISABLED``).
-6. Work queue q holds fewer descriptors than its limit (``CHK_WQ_FULL``).
-7. The descriptor store has a free slot (``CHK_NO_SLOT``).
-8. The entry's outstanding count is below its quota (``CHK_QUOTA``).
+   engine that the work queue is bound to (reason 4).
+4. The entry's WQ mask has bit q (reason 5).
+5. Work queue q is enabled (reason 6).
+6. Work queue q holds fewer descriptors than its limit (reason 7).
+7. The descriptor store has a free slot (reason 8).
+8. The entry's outstanding count is below its quota (reason 9).
 9. No abort or drain is pending for the entry or for work queue q
-   (``CHK_BLOCKED``).
+   (reason 10).
 
 An accepted write stores the descriptor, takes a slot and increments the
 entry's outstanding count in one step. A retried write changes nothing but
-the statistics and the error log. Failures of checks 1 to 4 are logged.
-A write with the deferrable bit clear that is not accepted is also logged
-as dropped, because the host cannot resubmit it. The block can take one
+the statistics and the error log. A deferrable write that is malformed or
+fails reasons 2 to 5 logs one entry with code 1 (retry). A write with the
+deferrable bit clear that is not accepted is dropped, because the host
+cannot resubmit it, and logs one entry with code 2 (drop) whatever its
+reason. A dropped write also counts in ``STAT_DROPPED``, besides
+``STAT_MALFORMED`` or ``STAT_RETRIED``. The block can take one
 write per cycle. B responses come in the order of the writes.
 
 An accepted job stays outstanding, and counts against its entry's quota,
@@ -277,6 +281,7 @@ word  bits     field          meaning
 0     20       cb_crc24b      the CB carries a CRC24B
 0     21       crc_attach     encoder: attach a CRC (CRC24B when cb_crc24b,
                               else CRC24A)
+0     22       tb             the CB belongs to a transport block on tb_ctx
 0     27:24    tb_ctx         TB CRC context, 0 to 15
 1     12:0     K              code block size
 1     21:16    F              filler bits
@@ -305,7 +310,8 @@ this order, and moves no data:
 ======  =================  ==================================================
 code    field              fails when
 ======  =================  ==================================================
-1       opcode             not 0x01 or 0x02
+1       opcode             not 0x01 or 0x02 (the portal already retries
+                           such writes, so this guards other paths only)
 2       K                  not one of the 188 LTE sizes
 3       F                  F > 63 or F >= K
 4       E                  E = 0 (E <= 2^17-1 by width)
@@ -315,7 +321,8 @@ code    field              fails when
 8       half_iters         H < 2 or H > 16
 9       W                  W odd, W < 16 or W > 64
 10      reserved           a reserved bit is set
-11      stop               stop = 3, or stop = 2 on a CB without tb_last
+11      stop               stop = 3, or stop = 2 on a CB without tb and
+                           tb_last
 12      tb_ctx             TB context rules (below)
 13      f1, f2             f1 >= K or f2 >= K
 ======  =================  ==================================================
@@ -356,8 +363,9 @@ Transport-block CRC contexts
 
 Sixteen contexts check the CRC24A of a transport block that spans several
 code blocks. Each holds a running CRC, an open flag and the PASID that
-opened it. Validation updates the open flag and the owner in dispatch
-order:
+opened it. A CB with tb clear uses no context, and its tb_first and
+tb_last must be 0 (else code 12). For a CB with tb set, validation updates
+the open flag and the owner in dispatch order:
 
 * A CB with tb_first needs a closed context. It opens the context for its
   PASID, unless it also has tb_last, which leaves the context closed.
@@ -370,9 +378,13 @@ order:
 The running CRC is cleared when a first CB's decode starts. When a CB's
 decode ends, the CRC24A of its payload positions F to K-1 (F to K-25 when
 cb_crc24b is set) is folded in as ctx x^len + crc mod g24A, in dispatch
-order. With stop rule 2 on the last CB, the TB check passes when that
-combined remainder is zero after a half-iteration, and the record's
-tb_crc_pass flag reports the last half-iteration's result.
+order. The TB check of a last CB passes when that combined remainder,
+with the CB's own payload CRC of the half-iteration, is zero. With stop rule
+2, decoding stops after the first half-iteration whose TB check passes. The
+record's tb_crc_pass flag reports the check after the last half-iteration
+done for every OK last CB, whatever the stop rule. A job that faults on its
+input or HARQ read neither clears nor folds the running CRC, although its
+validation has opened or closed the context.
 
 Output
 ------
@@ -382,6 +394,16 @@ last half-iteration done. With out_llr clear, it holds ceil((K-F)/8)
 bytes, and payload bit j (position F+j) is bit j mod 8 of byte j/8, 1 for
 a negative a-posteriori LLR. Unused bits of the last byte are 0. With
 out_llr set, it holds K-F signed bytes, the 8-bit a-posteriori LLRs.
+
+Encoder jobs
+------------
+
+An encode job (opcode 0x02) reads the payload at ``in_addr``: K-F bits, or
+K-F-24 with crc_attach, packed like the hard-bit output. It prepends F zero
+filler bits, attaches the CRC when asked, encodes, and writes the E
+rate-matched bits from k0 at ``out_addr``, bit j at bit j mod 8 of byte j/8.
+Encode jobs are not available yet: no work queue can be bound to the
+encoder.
 
 Completion record
 -----------------
@@ -415,8 +437,12 @@ word  bits     field         meaning
 7              reserved      0
 ====  =======  ============  ================================================
 
-Fields that do not apply to a status are 0. A FAULT or BUS_ERROR on one
-stream ends the job, and no later stream of the job starts. The streams of
+A record carries tag, pasid, wq and done for every status. An OK record
+also carries flags, half_iters, bytes and cycles. A DESC_ERROR record
+carries field. A FAULT record carries field, bytes and fault_addr, and a
+BUS_ERROR record field. Every other field is 0. A FAULT or BUS_ERROR on one
+stream ends the job, and no later stream of the job starts. When the HARQ
+read or write faults, the HARQ image is undefined. The streams of
 a decode job run in the order input, HARQ read and HARQ write (these two
 together), output. When a record's own write faults or gets an error
 response, the block logs it and sends the error interrupt.
@@ -471,7 +497,7 @@ Abort and drain
 ---------------
 
 You start a command by writing ``CMD``. Abort by PASID row or work queue
-refuses new portal writes for the target (``CHK_BLOCKED``), completes its
+refuses new portal writes for the target (reason 10), completes its
 queued jobs with ABORTED records through the normal dispatch path, stops
 its jobs in flight at the next half-iteration or DMA burst boundary with
 ABORTED records, and reports done when the target has no outstanding job.
@@ -530,7 +556,8 @@ offset  name             type  fields
 
 Statistics wrap at 2^32 and are cleared by a write of any value. Error log
 codes are 1 portal retry, 2 portal drop, 3 record fault and 4 record bus
-error. The reason is the check number of the portal section.
+error. The reason is the portal reason code (1 malformed, 2 to 10 for the
+checks of the portal section), and 0 for codes 3 and 4.
 
 Errors
 ------

@@ -224,7 +224,9 @@ remainder of the K-bit sequence (position 0 first, as the highest power)
 divided by g24B is zero. With stop rule CB, decoding stops after the first
 half-iteration h whose check passes. Otherwise it runs the maximum number
 of half-iterations H from the descriptor. The half-iterations done, Hd, is
-h+1 or H.
+h+1 or H. Stop rule TB works the same way with the TB check of the
+interface specification. The record's stop_fail flag is set when a stop
+rule was given and its check failed after the last half-iteration done.
 
 The output is the app or hard values of the last half-iteration done. The
 verdict comes ``CRC_LAT`` cycles after the half-iteration's last hard bit,
@@ -301,7 +303,7 @@ signal              width  meaning
 ==================  =====  ==================================================
 ret_valid           1      a record got its B response; decrement the count
 ret_handle          8
-blk_valid           1      an abort or drain blocks its target
+blk_valid           1      level: the target is blocked while high
 blk_is_wq           1
 blk_index           8      row, or work queue in bits [2:0]
 ==================  =====  ==================================================
@@ -321,7 +323,7 @@ signal              width  meaning
 ptab_req            1      request (registers to portal)
 ptab_write          1      1 write, 0 read
 ptab_row            8
-ptab_wvalid         1      row fields to write
+ptab_wvalid         1      valid bit of the row to write
 ptab_wpasid         20
 ptab_wenable        1
 ptab_wpriv          1
@@ -330,7 +332,8 @@ ptab_wwqmask        8
 ptab_wquota         10
 ptab_ack            1      reply (portal to registers)
 ptab_refused        1
-ptab_rvalid         1      row fields read
+ptab_rvalid         1      valid bit of the row read (the reply is
+                           qualified by ptab_ack)
 ptab_rpasid         20
 ptab_renable        1
 ptab_rpriv          1
@@ -338,7 +341,8 @@ ptab_ropc           8
 ptab_rwqmask        8
 ptab_rquota         10
 ptab_rcount         10
-wq_depth            8x10   queued descriptors per work queue
+wq_depth            8x10   queued descriptors per work queue (portal to
+                           registers)
 ==================  =====  ==================================================
 
 Events for statistics and the error log are pulses: from the portal
@@ -410,7 +414,9 @@ rdm_cancel_job      3
 ==================  =====  ==================================================
 
 The rate dematcher takes jobs one at a time, so a job's HARQ read always
-follows the earlier job's HARQ write responses. After any job that ends
+follows the earlier job's HARQ write responses. A cancelled job is reported
+with status CANCELLED, stream 0, bytes and address 0, after every open
+stream of the job has ended. After any job that ends
 before its folding completes, it clears the deinterleave buffer before the
 next job.
 
@@ -422,10 +428,12 @@ signal              width  meaning
 ==================  =====  ==================================================
 inw_valid           1      write one whole row
 inw_buf             1
-inw_sel             2      0 systematic even, 1 systematic odd, 2 parity 1,
-                           3 parity 2
+inw_sel             2      0 systematic, 2 parity 1, 3 parity 2 (1 is
+                           unused)
 inw_row             8
-inw_data            256    systematic: column j in bits [8j +: 8]; parity:
+inw_data            256    systematic: offset 2q of column j in
+                           [8j +: 8] and offset 2q+1 in [128+8j +: 8], for
+                           the even and odd RAMs in one cycle; parity:
                            offset 2q of column j in [16j +: 8] and offset
                            2q+1 in [16j+8 +: 8]
 tail_valid          1

@@ -1,5 +1,7 @@
 // Descriptor fields (bit positions in the 512-bit descriptor)
 
+// Shared constants: a module uses only some of them
+/* verilator lint_off UNUSEDPARAM */
 localparam DESC_OPCODE_LSB = 0;
 localparam DESC_OPCODE_W = 8;
 localparam DESC_OVERLAP = 8;
@@ -13,6 +15,7 @@ localparam DESC_TB_FIRST = 18;
 localparam DESC_TB_LAST = 19;
 localparam DESC_CB_CRC24B = 20;
 localparam DESC_CRC_ATTACH = 21;
+localparam DESC_TB = 22;
 localparam DESC_TB_CTX_LSB = 24;
 localparam DESC_TB_CTX_W = 4;
 localparam DESC_K_LSB = 32;
@@ -41,7 +44,7 @@ localparam [255:0] DESC_RSVD_MASK = {
   32'h80FE_0000,
   32'hE000_E000,
   32'hE0C0_E000,
-  32'hF0C0_E000
+  32'hF080_E000
 };
 
 // Opcodes
@@ -52,3 +55,4 @@ localparam OP_ENCODE = 8'h02;
 localparam STOP_NONE = 2'd0;
 localparam STOP_CB = 2'd1;
 localparam STOP_TB = 2'd2;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,5 +1,7 @@
 // Block-wide widths and constants
 
+// Shared constants: a module uses only some of them
+/* verilator lint_off UNUSEDPARAM */
 // Identifiers
 localparam PASID_W = 20;
 localparam HANDLE_W = 8;
@@ -80,3 +82,4 @@ localparam CLIENT_OUT_WR = 3;
 localparam CLIENT_ENC_RD = 4;
 localparam CLIENT_ENC_WR = 5;
 localparam CLIENT_REC_WR = 6;
+/* verilator lint_on UNUSEDPARAM */

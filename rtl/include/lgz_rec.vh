@@ -1,5 +1,7 @@
 // Completion record fields and codes
 
+// Shared constants: a module uses only some of them
+/* verilator lint_off UNUSEDPARAM */
 localparam REC_STATUS_LSB = 0;
 localparam REC_FIELD_LSB = 8;
 localparam REC_FLAGS_LSB = 16;
@@ -64,3 +66,4 @@ localparam LOG_PORTAL_RETRY = 8'd1;
 localparam LOG_PORTAL_DROP = 8'd2;
 localparam LOG_REC_FAULT = 8'd3;
 localparam LOG_REC_BUS_ERROR = 8'd4;
+/* verilator lint_on UNUSEDPARAM */
