@@ -243,15 +243,16 @@ module lgz_fec (
   wire [PASID_W-1:0] dec_disp_pasid;
   wire dec_disp_priv;
   wire [WQ_W-1:0] dec_disp_wq;
-  wire enc_disp_valid;
-
   // Encoder dispatch, refused until the encoder is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire enc_disp_valid;
   wire enc_disp_ready;
   wire [DESC_W-1:0] enc_disp_desc;
   wire [HANDLE_W-1:0] enc_disp_handle;
   wire [PASID_W-1:0] enc_disp_pasid;
   wire enc_disp_priv;
   wire [WQ_W-1:0] enc_disp_wq;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Job unit to portal
   wire ret_valid;
@@ -452,6 +453,7 @@ module lgz_fec (
   wire rec_cancel;
 
   // DMA clients of the encoder, idle until it is built
+  /* verilator lint_off UNUSEDSIGNAL */
   wire erd_cmd_ready;
   wire erd_rd_valid;
   wire [BEAT_W-1:0] erd_rd_data;
@@ -466,6 +468,7 @@ module lgz_fec (
   wire [DMA_STATUS_W-1:0] ewr_done_status;
   wire [LEN_W-1:0] ewr_done_bytes;
   wire [ADDR_W-1:0] ewr_done_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Synchronize the reset release
   lgz_rst_sync u_rst_sync (
