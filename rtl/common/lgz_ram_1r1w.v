@@ -72,7 +72,8 @@ module lgz_ram_1r1w (
             .wclk     (clk),
             .wen_in   (we && (tile_wsel == row)),
             .waddr_in (tile_waddr),
-            .wdata_in (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH])
+            .wdata_in (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}})
           );
         end
       end
