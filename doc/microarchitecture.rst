@@ -254,8 +254,10 @@ The decoder cycle function of a job with H maximum half-iterations is::
     cycles = H (B/2 + L) + JOB_GAP        overlap off
     cycles = H B/2 + L + JOB_GAP          overlap on
 
-The scheduler charges this cost, computed at enqueue, to the flow's
-deficit counter. An encoder job is charged ceil((K+4)/8) + ceil(E/64) +
+The scheduler charges this cost, computed at enqueue from the raw fields
+before any validation, to the flow's deficit counter. For a descriptor that
+later fails validation, P is 16 when K is a multiple of 32, 8 when it is a
+multiple of 16 and 4 otherwise, and B and W/2 are rounded down. An encoder job is charged ceil((K+4)/8) + ceil(E/64) +
 JOB_GAP.
 
 Unit interfaces

@@ -21,6 +21,10 @@ def read_tests(paths):
             words = line.split("#", 1)[0].split()
             if not words:
                 continue
+            if len(words) >= 3 and words[1] == "-":
+                tests.append({"name": words[0], "command": line.split("#", 1)[0].split(None, 2)[2].strip(),
+                              "group": path.stem})
+                continue
             if len(words) < 4:
                 raise SystemExit(f"{path}:{number}: expected name, file list, top, seed")
             tests.append({
@@ -57,12 +61,15 @@ def read_known(path):
 def run_one(test, build, timeout):
     folder = build / test["group"] / test["name"]
     folder.mkdir(parents=True, exist_ok=True)
-    command = shlex.split(os.environ.get("SIM_CMD", "")) + shlex.split(os.environ.get("SIM_ARGS", ""))
-    if not command:
-        return test, False, "no simulator command (SIM_CMD)", 0.0
-    command += ["-f", test["filelist"], "--top", test["top"], "--seed", test["seed"]]
-    command += test["plusargs"]
-    log = folder / "sim.log"
+    if "command" in test:
+        command = ["bash", "-c", test["command"]]
+    else:
+        command = shlex.split(os.environ.get("SIM_CMD", "")) + shlex.split(os.environ.get("SIM_ARGS", ""))
+        if not command:
+            return test, False, "no simulator command (SIM_CMD)", 0.0
+        command += ["-f", test["filelist"], "--top", test["top"], "--seed", test["seed"]]
+        command += test["plusargs"]
+    log = folder / "run.log"
     start = time.time()
     try:
         with open(log, "w") as handle:
