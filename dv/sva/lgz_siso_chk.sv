@@ -1,0 +1,185 @@
+// SISO assertions
+
+module lgz_siso_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire hi_start,
+    input wire in_valid,
+    input wire [8:0] cfg_sub_len,
+    input wire [6:0] cfg_win,
+    input wire out_valid
+);
+  localparam int OUT_LAG_MAX = 64;
+  localparam int ACQ_STEPS = 8;
+  localparam int OUT_DELAY = 6;
+
+  int remaining;
+  logic [OUT_LAG_MAX-1:0] in_history;
+  int out_lag;
+
+  assign out_lag = cfg_win / 2 + ACQ_STEPS + OUT_DELAY;
+
+  // Track the pairs still due in this half-iteration
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remaining  <= 0;
+      in_history <= '0;
+    end else begin
+      if (hi_start) remaining <= cfg_sub_len / 2 - 1;
+      else if (remaining > 0) remaining <= remaining - 1;
+      in_history <= {in_history[OUT_LAG_MAX-2:0], in_valid};
+    end
+  end
+
+  // Inputs only in the B/2 cycles from hi_start, without a gap
+  a_start_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) hi_start |-> in_valid)
+  else $error("hi_start without in_valid");
+
+  a_start_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) hi_start |-> remaining == 0)
+  else $error("hi_start while %0d pairs of the previous half-iteration are due", remaining);
+
+  a_valid_window :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> hi_start || remaining > 0)
+  else $error("in_valid outside the B/2 cycles after hi_start");
+
+  a_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) remaining > 0 |-> in_valid)
+  else $error("in_valid dropped inside a half-iteration");
+
+  // One output per input pair, W/2 + A + SISO_OUT_DELAY cycles later
+  a_out_count :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == in_history[out_lag-1])
+  else $error("out_valid does not follow in_valid by %0d cycles", out_lag);
+
+endmodule
+
+module lgz_siso_win_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire acq_fire,
+    input wire acq_busy,
+    input wire beta_fire,
+    input wire beta_busy
+);
+
+  // A window starts only when the previous one has finished
+  a_acq_single :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_fire |-> !acq_busy)
+  else $error("acquisition started while another runs");
+
+  a_beta_single :
+  assert property (@(posedge clk) disable iff (!rst_n) beta_fire |-> !beta_busy)
+  else $error("beta window started while another runs");
+
+endmodule
+
+module lgz_siso_lane_chk (
+    input wire clk,
+    input wire lane_active,
+    input wire alpha_valid,
+    input wire [87:0] alpha_in,
+    input wire [479:0] alpha_delta,
+    input wire acq_valid,
+    input wire [1:0] acq_mode,
+    input wire [87:0] acq_in,
+    input wire [479:0] acq_delta,
+    input wire beta_valid,
+    input wire [87:0] beta_in,
+    input wire [479:0] beta_delta
+);
+  localparam int STATES = 8;
+  localparam int SM = 11;
+  localparam int DW = 10;
+  localparam int LIMIT = 1024;
+  localparam logic [1:0] MODE_LOAD_END = 2'd2;
+
+  // Metric index of candidate c of state s
+  function automatic int source(bit forward, int s, int c);
+    int r0, r1, r2, a1, a2;
+    if (forward) return 4 * (s & 1) + c;
+    r0 = (s >> 2) & 1;
+    r1 = (s >> 1) & 1;
+    r2 = s & 1;
+    a1 = ((c >> 1) & 1) ^ r1 ^ r2;
+    a2 = (c & 1) ^ r0 ^ r1;
+    return 4 * a2 + 2 * a1 + r0;
+  endfunction
+
+  // Largest compared difference of one radix-4 step
+  function automatic int widest(bit forward, logic [87:0] metric, logic [479:0] delta);
+    int first [6];
+    int second[6];
+    int high;
+    first  = '{0, 0, 0, 1, 1, 2};
+    second = '{1, 2, 3, 2, 3, 3};
+    high   = 0;
+    for (int s = 0; s < STATES; s++) begin
+      for (int k = 0; k < 6; k++) begin
+        logic [SM-1:0] diff;
+        int total;
+        diff = metric[source(forward, s, first[k])*SM+:SM] -
+            metric[source(forward, s, second[k])*SM+:SM];
+        total = int'($signed(diff)) + int'($signed(delta[(s*6+k)*DW+:DW]));
+        if (total < 0) total = -total;
+        if (total > high) high = total;
+      end
+    end
+    return high;
+  endfunction
+
+  // Every compared difference stays below the modulo range
+  a_alpha_bound :
+  assert property (@(posedge clk) lane_active && alpha_valid |-> widest(
+      1'b1, alpha_in, alpha_delta
+  ) < LIMIT)
+  else $error("alpha compare reaches %0d", widest(1'b1, alpha_in, alpha_delta));
+
+  a_acq_bound :
+  assert property (@(posedge clk) lane_active && acq_valid && acq_mode != MODE_LOAD_END |-> widest(
+      1'b0, acq_in, acq_delta
+  ) < LIMIT)
+  else $error("acquisition compare reaches %0d", widest(1'b0, acq_in, acq_delta));
+
+  a_beta_bound :
+  assert property (@(posedge clk) lane_active && beta_valid |-> widest(
+      1'b0, beta_in, beta_delta
+  ) < LIMIT)
+  else $error("beta compare reaches %0d", widest(1'b0, beta_in, beta_delta));
+
+endmodule
+
+bind lgz_siso lgz_siso_chk u_siso_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .hi_start   (hi_start),
+    .in_valid   (in_valid),
+    .cfg_sub_len(cfg_sub_len),
+    .cfg_win    (cfg_win),
+    .out_valid  (out_valid)
+);
+
+bind lgz_siso_win lgz_siso_win_chk u_siso_win_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .acq_fire (acq_fire),
+    .acq_busy (acq_busy),
+    .beta_fire(beta_fire),
+    .beta_busy(beta_busy)
+);
+
+bind lgz_siso_lane lgz_siso_lane_chk u_siso_lane_chk (
+    .clk        (clk),
+    .lane_active(lane_active),
+    .alpha_valid(alpha_valid),
+    .alpha_in   (alpha_in),
+    .alpha_delta(alpha_delta),
+    .acq_valid  (acq_valid),
+    .acq_mode   (acq_mode),
+    .acq_in     (acq_in),
+    .acq_delta  (acq_delta),
+    .beta_valid (beta_valid),
+    .beta_in    (beta_in),
+    .beta_delta (beta_delta)
+);

@@ -1,0 +1,411 @@
+// SISO window schedule
+
+module lgz_siso_win (
+    clk,
+    rst_n,
+    hi_start,
+    hi_code,
+    hi_first,
+    cfg_sub_len,
+    cfg_win,
+    in_valid,
+    alpha_valid,
+    alpha_load,
+    alpha_last,
+    alpha_code,
+    alpha_first,
+    ring_we,
+    ring_waddr,
+    acq_tap,
+    acq_re,
+    acq_raddr,
+    acq_valid,
+    acq_mode,
+    acq_ahead_code,
+    acq_ahead_pp,
+    acq_ahead_first,
+    acq_first,
+    acq_we,
+    acq_waddr,
+    ring_re,
+    ring_raddr,
+    beta_valid,
+    beta_load,
+    beta_load_end,
+    beta_store_border,
+    beta_code,
+    beta_pp,
+    beta_ahead_code,
+    beta_ahead_pp,
+    beta_ahead_first,
+    out_valid
+);
+  `include "lgz_params.vh"
+  `include "lgz_siso.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire hi_start;
+  input wire hi_code;
+  input wire hi_first;
+  // B and W are even, so bit 0 of each is never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SUB_W-1:0] cfg_sub_len;
+  input wire [WIN_W-1:0] cfg_win;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire in_valid;
+  output reg alpha_valid;
+  output reg alpha_load;
+  output reg alpha_last;
+  output reg alpha_code;
+  output reg alpha_first;
+  output wire ring_we;
+  output reg [SISO_RING_AW-1:0] ring_waddr;
+  output wire [1:0] acq_tap;
+  output wire acq_re;
+  output wire [SISO_ACQ_AW-1:0] acq_raddr;
+  output reg acq_valid;
+  output reg [1:0] acq_mode;
+  output wire acq_ahead_code;
+  output wire acq_ahead_pp;
+  output wire acq_ahead_first;
+  output reg acq_first;
+  output wire acq_we;
+  output wire [SISO_ACQ_AW-1:0] acq_waddr;
+  output wire ring_re;
+  output wire [SISO_RING_AW-1:0] ring_raddr;
+  output wire beta_valid;
+  output wire beta_load;
+  output wire beta_load_end;
+  output wire beta_store_border;
+  output wire beta_code;
+  output wire beta_pp;
+  output wire beta_ahead_code;
+  output wire beta_ahead_pp;
+  output wire beta_ahead_first;
+  output wire out_valid;
+
+  // Window event: {base, half_len, w, acq_pairs, from_end, last, first, pp, code}
+  localparam EV_CODE = 0;
+  localparam EV_PP = 1;
+  localparam EV_FIRST = 2;
+  localparam EV_LAST = 3;
+  localparam EV_FROM_END = 4;
+  localparam EV_ACQ_LSB = 5;
+  localparam EV_WIN_LSB = EV_ACQ_LSB + ACQ_PAIR_W;
+  localparam EV_LEN_LSB = EV_WIN_LSB + WIN_IDX_W;
+  localparam EV_BASE_LSB = EV_LEN_LSB + HALF_WIN_W;
+  localparam EV_W = EV_BASE_LSB + SISO_RING_AW;
+
+  // Beta control: {acq_waddr, store_acq, store_border, load_end, load, first, pp, code, valid}
+  localparam BC_VALID = 0;
+  localparam BC_CODE = 1;
+  localparam BC_PP = 2;
+  localparam BC_FIRST = 3;
+  localparam BC_LOAD = 4;
+  localparam BC_LOAD_END = 5;
+  localparam BC_BORDER = 6;
+  localparam BC_STORE_ACQ = 7;
+  localparam BC_WADDR_LSB = 8;
+  localparam BC_W = BC_WADDR_LSB + SISO_ACQ_AW;
+
+  wire [HALF_SUB_W-1:0] half_sub = cfg_sub_len[SUB_W-1:1];
+  wire [HALF_WIN_W-1:0] half_win = cfg_win[WIN_W-1:1];
+
+  // Arrival position
+  reg [WIN_IDX_W-1:0] arr_win;
+  reg [PAIR_IDX_W-1:0] arr_pair;
+  reg [HALF_SUB_W-1:0] arr_rem;
+  reg arr_code;
+  reg arr_first;
+  reg arr_pp;
+  reg [1:0] code_pp;
+  reg [SISO_RING_AW-1:0] ring_ptr;
+
+  wire [WIN_IDX_W-1:0] pair_win = hi_start ? {WIN_IDX_W{1'b0}} : arr_win;
+  wire [PAIR_IDX_W-1:0] pair_idx = hi_start ? {PAIR_IDX_W{1'b0}} : arr_pair;
+  wire [HALF_SUB_W-1:0] pair_rem = hi_start ? half_sub : arr_rem;
+  wire pair_code = hi_start ? hi_code : arr_code;
+  wire pair_first = hi_start ? hi_first : arr_first;
+  wire pair_pp = hi_start ? (!hi_first && !code_pp[hi_code]) : arr_pp;
+
+  wire pair_win_last = (pair_rem <= {2'b00, half_win});
+  wire [HALF_WIN_W-1:0] pair_half_len = pair_win_last ? pair_rem[HALF_WIN_W-1:0] : half_win;
+  wire pair_win_end = ({1'b0, pair_idx} == pair_half_len - 1'b1);
+  wire [HALF_SUB_W-1:0] rem_after = pair_rem - {2'b00, half_win};
+  wire pair_from_end = (rem_after <= ACQ_PAIRS);
+  wire [ACQ_PAIR_W-1:0] pair_acq = (rem_after > ACQ_PAIRS) ? ACQ_PAIRS[ACQ_PAIR_W-1:0] :
+      rem_after[ACQ_PAIR_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arr_win   <= {WIN_IDX_W{1'b0}};
+      arr_pair  <= {PAIR_IDX_W{1'b0}};
+      arr_rem   <= {HALF_SUB_W{1'b0}};
+      arr_code  <= 1'b0;
+      arr_first <= 1'b0;
+      arr_pp    <= 1'b0;
+      code_pp   <= 2'b00;
+      ring_ptr  <= {SISO_RING_AW{1'b0}};
+    end else begin
+      if (in_valid && hi_start) code_pp[hi_code] <= pair_pp;
+      if (in_valid) begin
+        arr_code  <= pair_code;
+        arr_first <= pair_first;
+        arr_pp    <= pair_pp;
+        if (pair_win_end) begin
+          arr_pair <= {PAIR_IDX_W{1'b0}};
+          arr_win  <= pair_win + 1'b1;
+          arr_rem  <= rem_after;
+        end else begin
+          arr_pair <= pair_idx + 1'b1;
+          arr_win  <= pair_win;
+          arr_rem  <= pair_rem;
+        end
+        ring_ptr <= (ring_ptr == SISO_RING_DEPTH - 1) ? {SISO_RING_AW{1'b0}} : ring_ptr + 1'b1;
+      end
+    end
+  end
+
+  // Alpha control two cycles after arrival
+  reg arr_valid_d;
+  reg arr_load_d;
+  reg arr_last_d;
+  reg arr_code_d;
+  reg arr_first_d;
+  reg [SISO_RING_AW-1:0] arr_ptr_d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arr_valid_d <= 1'b0;
+      arr_load_d  <= 1'b0;
+      arr_last_d  <= 1'b0;
+      arr_code_d  <= 1'b0;
+      arr_first_d <= 1'b0;
+      arr_ptr_d   <= {SISO_RING_AW{1'b0}};
+      alpha_valid <= 1'b0;
+      alpha_load  <= 1'b0;
+      alpha_last  <= 1'b0;
+      alpha_code  <= 1'b0;
+      alpha_first <= 1'b0;
+      ring_waddr  <= {SISO_RING_AW{1'b0}};
+    end else begin
+      arr_valid_d <= in_valid;
+      arr_load_d  <= in_valid && hi_start;
+      arr_last_d  <= in_valid && pair_win_last && pair_win_end;
+      arr_code_d  <= pair_code;
+      arr_first_d <= pair_first;
+      arr_ptr_d   <= ring_ptr;
+      alpha_valid <= arr_valid_d;
+      alpha_load  <= arr_load_d;
+      alpha_last  <= arr_last_d;
+      alpha_code  <= arr_code_d;
+      alpha_first <= arr_first_d;
+      ring_waddr  <= arr_ptr_d;
+    end
+  end
+
+  assign ring_we = alpha_valid;
+
+  // Delay window events to the acquisition start
+  reg [SISO_EVENT_DEPTH-1:0] ev_valid;
+  reg [EV_W-1:0] ev_data[0:SISO_EVENT_DEPTH-1];
+  wire [EV_W-1:0] ev_new = {
+    ring_ptr,
+    pair_half_len,
+    pair_win,
+    pair_acq,
+    pair_from_end,
+    pair_win_last,
+    pair_first,
+    pair_pp,
+    pair_code
+  };
+  integer e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_valid <= {SISO_EVENT_DEPTH{1'b0}};
+    end else begin
+      ev_valid <= {ev_valid[SISO_EVENT_DEPTH-2:0], in_valid && (pair_idx == 0)};
+    end
+  end
+
+  always @(posedge clk) begin
+    ev_data[0] <= ev_new;
+    for (e = 1; e < SISO_EVENT_DEPTH; e = e + 1) begin
+      ev_data[e] <= ev_data[e-1];
+    end
+  end
+
+  // Select the tap W/2 + 3, which leaves no event for a window over 64 steps
+  wire [HALF_WIN_W-1:0] tap_index = half_win + 6'd3;
+  reg tap_valid;
+  reg [EV_W-1:0] tap_data;
+  integer tap;
+
+  always @(*) begin
+    tap_valid = 1'b0;
+    tap_data  = ev_data[0];
+    for (tap = 0; tap < SISO_EVENT_DEPTH; tap = tap + 1) begin
+      if ({26'd0, tap_index} == tap) begin
+        tap_valid = ev_valid[tap];
+        tap_data  = ev_data[tap];
+      end
+    end
+  end
+
+  // Acquisition sequence, one pair per cycle for ACQ_PAIRS cycles
+  reg acq_busy;
+  reg [1:0] acq_step;
+  reg [EV_W-1:0] acq_event;
+
+  wire acq_fire = tap_valid && !tap_data[EV_LAST];
+  wire pre_valid = acq_fire || acq_busy;
+  wire [1:0] pre_step = acq_fire ? 2'd0 : acq_step;
+  wire [EV_W-1:0] pre_event = acq_fire ? tap_data : acq_event;
+  wire [ACQ_PAIR_W-1:0] pre_pairs = pre_event[EV_ACQ_LSB+:ACQ_PAIR_W];
+  wire [ACQ_PAIR_W-1:0] load_steps = ACQ_PAIRS[ACQ_PAIR_W-1:0] - pre_pairs;
+  wire [1:0] pre_mode = ({1'b0, pre_step} < load_steps) ? ACQ_LOAD_END :
+      (pre_step != 2'd0) ? ACQ_RUN : pre_event[EV_FROM_END] ? ACQ_FROM_END : ACQ_FROM_STORE;
+  wire [WIN_IDX_W-1:0] tap_next_win = tap_data[EV_WIN_LSB+:WIN_IDX_W] + 1'b1;
+
+  assign acq_tap = pre_step;
+  assign acq_ahead_code = pre_event[EV_CODE];
+  assign acq_ahead_pp = pre_event[EV_PP];
+  assign acq_ahead_first = pre_event[EV_FIRST];
+  assign acq_re = acq_fire && !tap_data[EV_FROM_END];
+  assign acq_raddr = (tap_data[EV_CODE] ? SISO_ACQ_CODE_BASE[SISO_ACQ_AW-1:0] : {SISO_ACQ_AW{1'b0}})
+      + {1'b0, tap_next_win};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_busy  <= 1'b0;
+      acq_step  <= 2'd0;
+      acq_event <= {EV_W{1'b0}};
+      acq_valid <= 1'b0;
+      acq_mode  <= ACQ_RUN;
+      acq_first <= 1'b0;
+    end else begin
+      if (acq_fire) begin
+        acq_busy  <= 1'b1;
+        acq_step  <= 2'd1;
+        acq_event <= tap_data;
+      end else if (acq_busy) begin
+        acq_step <= acq_step + 1'b1;
+        if (acq_step == 2'd3) acq_busy <= 1'b0;
+      end
+      acq_valid <= pre_valid;
+      acq_mode  <= pre_mode;
+      acq_first <= pre_event[EV_FIRST];
+    end
+  end
+
+  // Hold the window event until two cycles before its first beta
+  reg [SISO_BETA_LEAD-1:0] lead_valid;
+  reg [EV_W-1:0] lead_data[0:SISO_BETA_LEAD-1];
+  integer b;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_valid <= {SISO_BETA_LEAD{1'b0}};
+    end else begin
+      lead_valid <= {lead_valid[SISO_BETA_LEAD-2:0], tap_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    lead_data[0] <= tap_data;
+    for (b = 1; b < SISO_BETA_LEAD; b = b + 1) begin
+      lead_data[b] <= lead_data[b-1];
+    end
+  end
+
+  // Beta sequence, the window's pairs in reverse
+  wire beta_fire = lead_valid[SISO_BETA_LEAD-1];
+  wire [EV_W-1:0] fire_event = lead_data[SISO_BETA_LEAD-1];
+  reg beta_busy;
+  reg [PAIR_IDX_W-1:0] beta_pair;
+  reg [EV_W-1:0] beta_event;
+
+  wire [EV_W-1:0] read_event = beta_fire ? fire_event : beta_event;
+  wire [HALF_WIN_W-1:0] read_half_len = read_event[EV_LEN_LSB+:HALF_WIN_W];
+  wire [PAIR_IDX_W-1:0] read_pair = beta_fire ? read_half_len[PAIR_IDX_W-1:0] - 1'b1 : beta_pair;
+  wire [WIN_IDX_W-1:0] read_win = read_event[EV_WIN_LSB+:WIN_IDX_W];
+  wire [SISO_RING_AW:0] read_sum = {1'b0, read_event[EV_BASE_LSB+:SISO_RING_AW]} + {3'b000, read_pair};
+  wire read_valid = beta_fire || beta_busy;
+
+  assign ring_re = read_valid;
+  assign ring_raddr = (read_sum >= SISO_RING_DEPTH) ? read_sum[SISO_RING_AW-1:0] - SISO_RING_DEPTH[SISO_RING_AW-1:0] :
+      read_sum[SISO_RING_AW-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beta_busy  <= 1'b0;
+      beta_pair  <= {PAIR_IDX_W{1'b0}};
+      beta_event <= {EV_W{1'b0}};
+    end else begin
+      if (beta_fire) beta_event <= fire_event;
+      if (read_valid) begin
+        beta_busy <= (read_pair != 0);
+        beta_pair <= read_pair - 1'b1;
+      end
+    end
+  end
+
+  // Carry beta control from the ring read to the beta cycle. Beta runs one
+  // cycle after the specified first beta cycle, so that acquisition can finish,
+  // and the LLR pipeline has one stage fewer to keep the output time.
+  wire [BC_W-1:0] read_ctrl;
+  reg [BC_W-1:0] beta_ctrl[0:2];
+  wire [SISO_ACQ_AW-1:0] read_waddr = (read_event[EV_CODE] ? SISO_ACQ_CODE_BASE[SISO_ACQ_AW-1:0] : {SISO_ACQ_AW{1'b0}})
+      + {1'b0, read_win};
+
+  assign read_ctrl[BC_VALID] = read_valid;
+  assign read_ctrl[BC_CODE] = read_event[EV_CODE];
+  assign read_ctrl[BC_PP] = read_event[EV_PP];
+  assign read_ctrl[BC_FIRST] = read_event[EV_FIRST];
+  assign read_ctrl[BC_LOAD] = ({1'b0, read_pair} == read_half_len - 1'b1);
+  assign read_ctrl[BC_LOAD_END] = read_event[EV_LAST];
+  assign read_ctrl[BC_BORDER] = (read_win == 0) && (read_pair == 0);
+  assign read_ctrl[BC_STORE_ACQ] = read_valid && (read_win != 0) && (read_pair == ACQ_PAIRS);
+  assign read_ctrl[BC_WADDR_LSB+:SISO_ACQ_AW] = read_waddr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beta_ctrl[0] <= {BC_W{1'b0}};
+      beta_ctrl[1] <= {BC_W{1'b0}};
+      beta_ctrl[2] <= {BC_W{1'b0}};
+    end else begin
+      beta_ctrl[0] <= read_ctrl;
+      beta_ctrl[1] <= beta_ctrl[0];
+      beta_ctrl[2] <= beta_ctrl[1];
+    end
+  end
+
+  assign beta_valid = beta_ctrl[1][BC_VALID];
+  assign beta_code = beta_ctrl[1][BC_CODE];
+  assign beta_pp = beta_ctrl[1][BC_PP];
+  assign beta_ahead_code = beta_ctrl[0][BC_CODE];
+  assign beta_ahead_pp = beta_ctrl[0][BC_PP];
+  assign beta_ahead_first = beta_ctrl[0][BC_FIRST];
+  assign beta_load = beta_ctrl[1][BC_LOAD];
+  assign beta_load_end = beta_ctrl[1][BC_LOAD_END];
+  assign beta_store_border = beta_ctrl[1][BC_BORDER];
+  assign acq_we = beta_ctrl[2][BC_STORE_ACQ];
+  assign acq_waddr = beta_ctrl[2][BC_WADDR_LSB+:SISO_ACQ_AW];
+
+  // Output valid after the LLR pipeline
+  reg [SISO_LLR_STAGES-1:0] out_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_line <= {SISO_LLR_STAGES{1'b0}};
+    end else begin
+      out_line <= {out_line[SISO_LLR_STAGES-2:0], beta_valid};
+    end
+  end
+
+  assign out_valid = out_line[SISO_LLR_STAGES-1];
+
+endmodule
