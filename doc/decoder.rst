@@ -1,0 +1,222 @@
+Decoder core
+============
+
+The decoder core (``lgz_dec``) takes a filled input buffer and a descriptor
+from the job unit, runs the half-iterations on the 16 SISO lanes, checks
+the CB CRC24B after every half-iteration and writes the decoded block
+through its own DMA output stream. It holds four units side by side:
+``lgz_itc`` sequences jobs and half-iterations and streams the output,
+``lgz_qpp`` generates the interleaved addresses and owns every decoder RAM,
+``lgz_siso`` holds the lanes, and ``lgz_crc`` gives the stop verdict. The
+arithmetic, the schedule and the port lists are those of the
+microarchitecture document; this note describes how the core meets them.
+
+Jobs pass through three stages. While job n decodes, the start values and
+CRC tables of job n+1 are prepared, and the output of job n-1 is streamed
+from the other output buffer. A job is loaded only when no other job
+decodes and no decoded job waits for the streamer, so at most two output
+buffers are ever in use.
+
+Address generation
+------------------
+
+Every lane keeps its even-step and odd-step interleaved positions as a
+bank (4 bits) and an offset (9 bits). One step adds delta to pi and 8 f2
+mod K to delta. Each addition adds the offsets, subtracts B when the sum
+reaches B, and adds the carry into the bank modulo P. Because P B = K, this
+is addition modulo K without a divider.
+
+The start values of lane i are pi(iB), pi(iB+1) and the two deltas. A small
+sequential program (``lgz_qpp_init``) computes them in the same mixed
+radix while the previous job decodes:
+
+#. f1 and f2 are split into bank and offset by four compare-and-subtract
+   steps.
+#. f1 B, f2 B and f2 B^2 are formed by shift-and-add over the bits of B.
+#. The lane loop walks pi(iB) by first differences (f1 B + f2 B^2 plus
+   2 f2 B^2 per lane) and forms pi(iB+1) and both deltas from 2 f2 iB.
+
+The program takes about 4 + 2 x 9 + 2 x 9 + 4 + 2P cycles (76 for P = 16).
+The generators load these values when the job starts and reload them after
+the last pair of every interleaved half-iteration. Natural half-iterations
+do not use the generators.
+
+Networks
+--------
+
+A Batcher odd-even merge sort of 16 inputs (63 comparators in 10 layers)
+sorts the lanes' bank indices. Its swap bits drive slave networks of the
+same shape. The forward direction carries lane data to its bank, and the
+inverse direction (the layers in reverse order) carries bank data to its
+lane. Idle lanes (i >= P) use their own index as the key, so they never
+meet an active lane.
+
+There are four master sorts, one per side and parity. Each is split into
+two register stages of five layers, because a 16-input sort of 4-bit keys
+does not fit one 2.5 ns cycle. The read masters sort the generator outputs
+one cycle before the RAM read, so their settings are ready when the read
+data leaves the RAMs. The read side also stores each cycle's bank indices
+and rows in a 128-entry replay RAM addressed by a running read count. The
+write side reads the entry of the pair it writes, in reversed window
+order, and sorts it again in its own two masters. The longest
+distance between the read and the write of one pair is W/2 + W/2 - 1 + A +
+p = 83 reads for W = 64, so an entry is never overwritten before it is
+replayed.
+
+A duplicate index after any sort sets the job's QPP conflict flag. Nothing
+waits on it, so a job with bad f1 and f2 ends at its normal time.
+
+RAM map
+-------
+
+All RAMs are built from the ``lgz_ram_sp`` and ``lgz_ram_1r1w`` wrappers.
+
+=================  =====  ==========  ======  =========================================
+RAM                count  rows x bit  type    contents
+=================  =====  ==========  ======  =========================================
+systematic even    2      192 x 128   1-port  input buffer, column j offset 2q at row q
+systematic odd     2      192 x 128   1-port  offset 2q+1
+parity 1, 2        2 x 2  192 x 256   1-port  offsets 2q and 2q+1 of every column
+extrinsic          2 x 2  192 x 144   1R1W    copies A and B, even and odd
+output             64     192 x 8     1-port  2 buffers x 2 parities x 16 banks
+replay             1      128 x 144   1R1W    read-side bank indices and rows
+CRC offset terms   4      192 x 24    1R1W    2 sets x 2 parities
+=================  =====  ==========  ======  =========================================
+
+Natural position jB + r is held in column j of the even RAM (r even) or
+the odd RAM (r odd) at row r/2. The extrinsic copies use the same layout,
+so an interleaved half-iteration reads and writes them through the
+networks at the interleaved row. Each extrinsic copy has a written flag per
+parity and row. The flags are cleared when a job is loaded, and a read of
+a row whose flag is clear returns 0. Half-iteration 0 does not read the
+extrinsic RAMs.
+
+In the output buffers, row q of sub-block j is stored in bank (j + q) mod
+16 at row q, separately for even and odd offsets. A decoder step therefore
+writes 16 distinct banks, and the streamer can read rows q0 to q0+15 of
+one sub-block (32 offsets) in one cycle. A bank holds the 8-bit
+a-posteriori value for LLR output, or the hard bit in bit 0 for hard
+output.
+
+The rate dematcher writes the input buffer that is not being decoded.
+With ``inw_sel`` 0 it writes both systematic RAMs of a row in one cycle.
+
+Sequencing
+----------
+
+Time 0 is the first read of half-iteration 0, two cycles after the job is
+loaded. ``lgz_itc`` issues the reads and the write tokens at exactly the
+cycles of the microarchitecture document's schedule and never stalls
+inside a job.
+
+=====================  ====================================================
+event                  cycle
+=====================  ====================================================
+read token             read - 1 (generator step, first sort stage)
+read of pair m         start(h) + m
+lane input             read + ``RD_LAT``
+write token            write - 6 (replay read, replay register, two sort
+                       stages, capture, network)
+extrinsic write        start(h) + (w+1) W/2 + A + (len_w/2 - 1 - j) + p
+CRC verdict            last extrinsic write of h + ``CRC_LAT``
+output buffer write    extrinsic write + ``CRC_LAT``
+=====================  ====================================================
+
+With overlap off, the next half-iteration starts L cycles after the last
+read. With overlap on, it starts in the next cycle. Each first read
+token is delayed by W/2 + 14 cycles in a shift register to start the
+matching write tokens, because with overlap and small B several half-iterations can be in
+flight at once.
+
+A half-iteration starts only when fewer than H have started, no stop
+verdict has passed and no cancel is pending. A half-iteration that has
+started always runs to its end, because the lanes cannot be stopped. Once
+the final verdict is known, output writes are blocked, and the job ends
+when every started half-iteration has written its last extrinsic value and
+received its verdict. The input buffer is then released with
+``dec_buf_free``. Without an early stop, the next job's first read comes
+about 11 cycles after the last write.
+
+The record's engine cycles are counted from time 0 to the last extrinsic
+write of the last half-iteration done.
+
+CRC and stop
+------------
+
+``lgz_crc`` takes the hard bits of each write cycle after the write
+network, in bank order, with the even and odd offsets of the cycle. For a
+parity with offset r, it XORs the lane constants x^((P-1-j)B) mod g of the
+banks whose bit is 1 and whose position jB + r is not filler, multiplies
+the sum by the offset term x^(B-1-r+24) mod g, and adds the products of
+both parities into the remainder. The first cycle of a half-iteration
+restarts the remainder. The check passes when the remainder is 0.
+
+The offset terms are filled for r = B-1 down to 0 by repeated
+multiplication by x, together with x^B. The lane constants then take P
+multiplications by x^B. Preparation takes B + P + 2 cycles and uses the
+set that the decoding job does not use.
+
+With stop rule CB, the first passing verdict ends the job. The record's
+cb_crc_pass flag reports the verdict of the last half-iteration done, and
+stop_fail is set when a stop rule was given and its check did not pass.
+
+Output streamer
+---------------
+
+The streamer opens one ``owr_`` stream of ceil((K-F)/8) bytes for hard
+output or K-F bytes for LLR output. It then reads one chunk of up to 32
+offsets of one sub-block per cycle, rotates the banks back into offset
+order, drops the filler positions below F and appends the remaining values
+to a 768-bit accumulator. Bits and bytes are appended at any bit position,
+so values of neighbouring sub-blocks share a byte where B or F is not a
+multiple of 8. Every full 512-bit beat goes to a 4-entry FIFO, and a read
+is only issued while the FIFO has room for every chunk in flight. The last
+partial beat is padded with zeros.
+
+When the stream ends early (a fault or ``owr_cancel``), the remaining beats
+are discarded and the DMA status is reported in ``dec_done_status``.
+
+Cancel
+------
+
+``dec_cancel`` for the decoding job stops it at the next half-iteration
+boundary. The job drains as after a stop, skips the output stream and ends
+with status CANCELLED. A cancel of a job that waits for the streamer also
+skips the stream. A cancel of the streaming job drives ``owr_cancel``.
+
+Verification
+------------
+
+The core testbench runs ``lgz_dec`` against the reference model and checks
+every extrinsic write, the output bytes, the half-iterations done, the
+flags and the engine cycles. A second testbench checks the generators for
+all 188 block sizes and the networks on random permutations. The bound
+checkers assert distinct banks for every read and write cycle, one access
+per RAM port, unbroken read and write streams, lane outputs in step with
+the write tokens, and the verdict latency.
+
+=================================  ==================================================
+test                               case
+=================================  ==================================================
+core_k40_hard                      K=40 (P=4, B=10), F=5, hard output
+core_k40_llr_overlap               K=40, F=13, LLR output, overlap
+core_k48_p8                        K=48 (P=8), W=20
+core_k528_w32_overlap              K=528 (P=8, B=66), partial last window, overlap
+core_k1056_w64                     K=1056, F=21, W=64 over B=66
+core_k6144_hard                    K=6144, F=11, W=32
+core_k6144_llr_w16_overlap         K=6144, F=60, W=16, overlap
+core_crc_stop_natural              CB stop in a natural half-iteration
+core_crc_stop_interleaved          CB stop in an interleaved half-iteration
+core_crc_stop_interleaved_overlap  the same with overlap
+core_crc_never_passes              stop rule without a CRC, stop_fail set
+core_predecessors                  one K=40 overlapped job after two predecessors
+core_bad_qpp                       f1 = 18, conflict flag, then a good job
+core_back_to_back                  four K=6144 jobs, 11 half-iterations, W=32
+core_mixed_sizes                   six jobs of mixed K, W, overlap and output
+core_cancel                        cancel in mid-decode, then a good job
+core_qpp_addresses                 generators and networks alone
+=================================  ==================================================
+
+In core_back_to_back, ``make test`` measured 2,518 cycles from one job's
+first read to the next (the cost function allows 2,532) and a job gap of
+11 cycles.

@@ -1,0 +1,119 @@
+// Sequencer and job interface checker
+
+module lgz_itc_chk (
+    clk,
+    rst_n,
+    rd_valid,
+    rd_last_pair,
+    wr_valid,
+    wr_last,
+    siso_out_valid,
+    job_load,
+    dec_active,
+    owr_cmd_valid,
+    owr_cmd_ready,
+    owr_cmd_addr,
+    owr_cmd_len,
+    owr_wr_valid,
+    owr_wr_ready,
+    owr_wr_data,
+    dec_done_valid,
+    dec_start_valid,
+    dec_start_ready,
+    init_busy
+);
+  `include "lgz_params.vh"
+  `include "lgz_core.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire rd_valid;
+  input wire rd_last_pair;
+  input wire wr_valid;
+  input wire wr_last;
+  input wire siso_out_valid;
+  input wire job_load;
+  input wire dec_active;
+  input wire owr_cmd_valid;
+  input wire owr_cmd_ready;
+  input wire [ADDR_W-1:0] owr_cmd_addr;
+  input wire [LEN_W-1:0] owr_cmd_len;
+  input wire owr_wr_valid;
+  input wire owr_wr_ready;
+  input wire [BEAT_W-1:0] owr_wr_data;
+  input wire dec_done_valid;
+  input wire dec_start_valid;
+  input wire dec_start_ready;
+  input wire init_busy;
+
+  // Schedule: no stall inside a half-iteration
+  reads_unbroken :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_last_pair |=> rd_valid)
+  else $error("read stream broken inside a half-iteration");
+
+  writes_unbroken :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_last |=> wr_valid)
+  else $error("write stream broken inside a half-iteration");
+
+  lanes_match_tokens :
+  assert property (@(posedge clk) disable iff (!rst_n) siso_out_valid == $past(
+      wr_valid, WR_TOKEN_LEAD - WR_LAT
+  ))
+  else $error("lane output and write token out of step");
+
+  reads_only_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> dec_active)
+  else $error("read outside a job");
+
+  load_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) job_load |-> !dec_active && !init_busy)
+  else $error("job loaded while another decodes or start values are pending");
+
+  // Stream handshakes hold until taken
+  cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    owr_cmd_valid && !owr_cmd_ready |=> owr_cmd_valid && $stable(
+      owr_cmd_addr
+  ) && $stable(
+      owr_cmd_len
+  ))
+  else $error("output command dropped or changed before it was taken");
+
+  beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    owr_wr_valid && !owr_wr_ready |=> owr_wr_valid && $stable(
+      owr_wr_data
+  ))
+  else $error("output beat dropped or changed before it was taken");
+
+  done_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_done_valid |=> !dec_done_valid)
+  else $error("done held for two cycles");
+
+  cover_back_to_back :
+  cover property (@(posedge clk) dec_start_valid && dec_start_ready && dec_active);
+
+endmodule
+
+bind lgz_dec lgz_itc_chk u_itc_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rd_valid       (rd_valid),
+    .rd_last_pair   (rd_last_pair),
+    .wr_valid       (wr_valid),
+    .wr_last        (wr_last),
+    .siso_out_valid (siso_out_valid),
+    .job_load       (job_load),
+    .dec_active     (u_itc.dec_active),
+    .owr_cmd_valid  (owr_cmd_valid),
+    .owr_cmd_ready  (owr_cmd_ready),
+    .owr_cmd_addr   (owr_cmd_addr),
+    .owr_cmd_len    (owr_cmd_len),
+    .owr_wr_valid   (owr_wr_valid),
+    .owr_wr_ready   (owr_wr_ready),
+    .owr_wr_data    (owr_wr_data),
+    .dec_done_valid (dec_done_valid),
+    .dec_start_valid(dec_start_valid),
+    .dec_start_ready(dec_start_ready),
+    .init_busy      (init_busy)
+);

@@ -1,0 +1,964 @@
+// Decoder core testbench
+
+`timescale 1ns / 1ps
+
+module tb_core;
+  `include "lgz_params.vh"
+  `include "lgz_desc.vh"
+  `include "lgz_rec.vh"
+
+  import "DPI-C" function void lgz_model_reset();
+  import "DPI-C" function void lgz_model_decode_setup(
+    input int k,
+    input int f,
+    input int f1,
+    input int f2,
+    input int half_iters,
+    input int window,
+    input int overlap,
+    input int stop,
+    input int cb_crc24b
+  );
+  import "DPI-C" function void lgz_model_set_llr(
+    input int stream,
+    input int pos,
+    input int value
+  );
+  import "DPI-C" function int lgz_model_decode_run();
+  import "DPI-C" function int lgz_model_lanes();
+  import "DPI-C" function int lgz_model_llr(
+    input int stream,
+    input int pos
+  );
+  import "DPI-C" function int lgz_model_half_iters();
+  import "DPI-C" function int lgz_model_ext(
+    input int half_iter,
+    input int pos
+  );
+  import "DPI-C" function int lgz_model_app(
+    input int half_iter,
+    input int pos
+  );
+  import "DPI-C" function int lgz_model_hard(
+    input int half_iter,
+    input int pos
+  );
+  import "DPI-C" function int lgz_model_crc_pass(input int half_iter);
+  import "DPI-C" function int lgz_model_conflict();
+  import "DPI-C" function int lgz_model_cycles();
+
+  localparam SLOTS = JOB_NUM;
+  localparam OUT_MAX = K_MAX;
+  localparam WATCHDOG = 2_000_000;
+
+  reg clk;
+  reg rst_n;
+
+  // Job interface
+  reg dec_start_valid;
+  wire dec_start_ready;
+  reg [JOB_W-1:0] dec_start_job;
+  reg dec_start_buf;
+  reg [DESC_W-1:0] dec_start_desc;
+  reg [PASID_W-1:0] dec_start_pasid;
+  reg dec_start_priv;
+  wire dec_buf_free;
+  wire dec_buf_free_idx;
+  wire dec_done_valid;
+  wire [JOB_W-1:0] dec_done_job;
+  wire [DMA_STATUS_W-1:0] dec_done_status;
+  wire [3:0] dec_done_flags;
+  wire [HI_W-1:0] dec_done_half_iters;
+  wire [31:0] dec_done_cycles;
+  wire [LEN_W-1:0] dec_done_bytes;
+  wire [ADDR_W-1:0] dec_done_addr;
+  reg dec_cancel;
+  reg [JOB_W-1:0] dec_cancel_job;
+
+  // Input buffer port
+  reg inw_valid;
+  reg inw_buf;
+  reg [1:0] inw_sel;
+  reg [ROW_W-1:0] inw_row;
+  reg [2*LANES*LLR_W-1:0] inw_data;
+  reg tail_valid;
+  reg tail_buf;
+  reg [12*LLR_W-1:0] tail_data;
+
+  // Output stream client
+  wire owr_cmd_valid;
+  reg owr_cmd_ready;
+  wire [PASID_W-1:0] owr_cmd_pasid;
+  wire owr_cmd_priv;
+  wire [ADDR_W-1:0] owr_cmd_addr;
+  wire [LEN_W-1:0] owr_cmd_len;
+  wire owr_wr_valid;
+  reg owr_wr_ready;
+  wire [BEAT_W-1:0] owr_wr_data;
+  reg owr_done_valid;
+  reg [DMA_STATUS_W-1:0] owr_done_status;
+  reg [LEN_W-1:0] owr_done_bytes;
+  reg [ADDR_W-1:0] owr_done_addr;
+  wire owr_cancel;
+
+  lgz_dec dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dec_start_valid    (dec_start_valid),
+      .dec_start_ready    (dec_start_ready),
+      .dec_start_job      (dec_start_job),
+      .dec_start_buf      (dec_start_buf),
+      .dec_start_desc     (dec_start_desc),
+      .dec_start_pasid    (dec_start_pasid),
+      .dec_start_priv     (dec_start_priv),
+      .dec_buf_free       (dec_buf_free),
+      .dec_buf_free_idx   (dec_buf_free_idx),
+      .dec_done_valid     (dec_done_valid),
+      .dec_done_job       (dec_done_job),
+      .dec_done_status    (dec_done_status),
+      .dec_done_flags     (dec_done_flags),
+      .dec_done_half_iters(dec_done_half_iters),
+      .dec_done_cycles    (dec_done_cycles),
+      .dec_done_bytes     (dec_done_bytes),
+      .dec_done_addr      (dec_done_addr),
+      .dec_cancel         (dec_cancel),
+      .dec_cancel_job     (dec_cancel_job),
+      .inw_valid          (inw_valid),
+      .inw_buf            (inw_buf),
+      .inw_sel            (inw_sel),
+      .inw_row            (inw_row),
+      .inw_data           (inw_data),
+      .tail_valid         (tail_valid),
+      .tail_buf           (tail_buf),
+      .tail_data          (tail_data),
+      .owr_cmd_valid      (owr_cmd_valid),
+      .owr_cmd_ready      (owr_cmd_ready),
+      .owr_cmd_pasid      (owr_cmd_pasid),
+      .owr_cmd_priv       (owr_cmd_priv),
+      .owr_cmd_addr       (owr_cmd_addr),
+      .owr_cmd_len        (owr_cmd_len),
+      .owr_wr_valid       (owr_wr_valid),
+      .owr_wr_ready       (owr_wr_ready),
+      .owr_wr_data        (owr_wr_data),
+      .owr_done_valid     (owr_done_valid),
+      .owr_done_status    (owr_done_status),
+      .owr_done_bytes     (owr_done_bytes),
+      .owr_done_addr      (owr_done_addr),
+      .owr_cancel         (owr_cancel)
+  );
+
+  // Clock and watchdog
+  initial clk = 1'b0;
+  always #1.25 clk = !clk;
+
+  longint cycle;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+  end
+
+  // Deterministic random numbers
+  int unsigned rng_state;
+  function automatic int unsigned rnd();
+    rng_state = rng_state * 1664525 + 1013904223;
+    return rng_state >> 8;
+  endfunction
+
+  int errors;
+
+  // Expected results per job slot
+  int exp_valid[SLOTS];
+  int exp_k[SLOTS];
+  int exp_f[SLOTS];
+  int exp_llr[SLOTS];
+  int exp_hi[SLOTS];
+  int exp_flags[SLOTS];
+  int exp_cycles[SLOTS];
+  int exp_len[SLOTS];
+  int exp_conflict[SLOTS];
+  int exp_status[SLOTS];
+  byte exp_out[SLOTS][OUT_MAX];
+  int done_count;
+  int done_hi[SLOTS];
+  int done_status_seen[SLOTS];
+
+  // Output memory of the client responder
+  byte out_mem[OUT_MAX + 64];
+  int out_len;
+  int out_beats;
+  int out_open;
+  int out_got_beats;
+  int out_done_delay;
+  int backpressure;
+  int out_cancelled;
+  int fault_beat;
+  int out_faulted;
+
+  // Job under check in the lane monitor
+  int mon_job;
+  int mon_enable;
+  int mon_k;
+  int mon_sub;
+  int mon_lanes;
+  int mon_hi_model;
+
+  // Code block under construction
+  bit cb_bits[K_MAX];
+  bit cb_d[3][K_MAX+4];
+  int cb_llr[3][K_MAX+4];
+  int cb_perm[K_MAX];
+
+  // Fill in the QPP coefficients of the sizes used here
+  function automatic void qpp_coeffs(input int k, output int f1, output int f2);
+    case (k)
+      40: begin
+        f1 = 3;
+        f2 = 10;
+      end
+      48: begin
+        f1 = 7;
+        f2 = 12;
+      end
+      104: begin
+        f1 = 7;
+        f2 = 26;
+      end
+      512: begin
+        f1 = 31;
+        f2 = 64;
+      end
+      528: begin
+        f1 = 17;
+        f2 = 66;
+      end
+      1024: begin
+        f1 = 31;
+        f2 = 64;
+      end
+      1056: begin
+        f1 = 17;
+        f2 = 66;
+      end
+      6144: begin
+        f1 = 263;
+        f2 = 480;
+      end
+      default: begin
+        f1 = -1;
+        f2 = -1;
+      end
+    endcase
+  endfunction
+
+  // Compute CRC24B over bits [0, count)
+  function automatic int crc24b(input int count);
+    int unsigned crc;
+    crc = 0;
+    for (int n = 0; n < count; n++) begin
+      bit top;
+      top = crc[23] ^ cb_bits[n];
+      crc = (crc << 1) & 32'hFFFFFF;
+      if (top) crc = crc ^ 32'h800063;
+    end
+    return crc;
+  endfunction
+
+  // Encode one constituent code into parity bits and tail
+  task automatic rsc_encode(input int k, input int interleaved, output bit par[K_MAX+3],
+                            output bit sys_tail[3]);
+    bit r0, r1, r2, a, u;
+    r0 = 0;
+    r1 = 0;
+    r2 = 0;
+    for (int n = 0; n < k; n++) begin
+      u = interleaved ? cb_bits[cb_perm[n]] : cb_bits[n];
+      a = u ^ r1 ^ r2;
+      par[n] = a ^ r0 ^ r2;
+      r2 = r1;
+      r1 = r0;
+      r0 = a;
+    end
+    for (int t = 0; t < 3; t++) begin
+      u = r1 ^ r2;
+      sys_tail[t] = u;
+      par[k+t] = r0 ^ r2;
+      r2 = r1;
+      r1 = r0;
+      r0 = 1'b0;
+    end
+  endtask
+
+  // Build a code block, its channel LLRs, and run the model
+  task automatic make_block(input int k, input int f, input int f1, input int f2,
+                            input int with_crc, input int amplitude, input int noise,
+                            input int seed);
+    bit par1[K_MAX+3];
+    bit par2[K_MAX+3];
+    bit tail1[3];
+    bit tail2[3];
+    int crc;
+    rng_state = seed;
+    for (int n = 0; n < k; n++) begin
+      longint value;
+      value = (longint'(f1) * n + longint'(f2) * n % k * n) % k;
+      cb_perm[n] = int'(value);
+    end
+    for (int n = 0; n < k; n++) cb_bits[n] = (n < f) ? 1'b0 : rnd() % 2;
+    if (with_crc) begin
+      crc = crc24b(k - 24);
+      for (int n = 0; n < 24; n++) cb_bits[k-24+n] = crc[23-n];
+    end
+    rsc_encode(k, 0, par1, tail1);
+    rsc_encode(k, 1, par2, tail2);
+    for (int n = 0; n < k; n++) begin
+      cb_d[0][n] = cb_bits[n];
+      cb_d[1][n] = par1[n];
+      cb_d[2][n] = par2[n];
+    end
+    cb_d[0][k]   = tail1[0];
+    cb_d[1][k]   = par1[k];
+    cb_d[2][k]   = tail1[1];
+    cb_d[0][k+1] = par1[k+1];
+    cb_d[1][k+1] = tail1[2];
+    cb_d[2][k+1] = par1[k+2];
+    cb_d[0][k+2] = tail2[0];
+    cb_d[1][k+2] = par2[k];
+    cb_d[2][k+2] = tail2[1];
+    cb_d[0][k+3] = par2[k+1];
+    cb_d[1][k+3] = tail2[2];
+    cb_d[2][k+3] = par2[k+2];
+    for (int s = 0; s < 3; s++) begin
+      for (int n = 0; n < k + 4; n++) begin
+        int value;
+        value = (cb_d[s][n] ? -amplitude : amplitude) + int'(rnd() % (2 * noise + 1)) - noise;
+        if (value > 127) value = 127;
+        if (value < -127) value = -127;
+        if (s == 0 && n < f) value = 127;
+        if (s == 1 && n < f) value = 0;
+        cb_llr[s][n] = value;
+      end
+    end
+  endtask
+
+  // Run the model on the block and record the expected results
+  task automatic model_job(input int slot, input int k, input int f, input int f1, input int f2,
+                           input int hi, input int win, input int overlap, input int stop,
+                           input int cb_crc, input int llr_out);
+    int done;
+    int last;
+    int pass;
+    lgz_model_reset();
+    lgz_model_decode_setup(k, f, f1, f2, hi, win, overlap, stop, cb_crc);
+    for (int s = 0; s < 3; s++)
+      for (int n = 0; n < k + 4; n++) lgz_model_set_llr(s, n, cb_llr[s][n]);
+    done = lgz_model_decode_run();
+    last = done - 1;
+    pass = lgz_model_crc_pass(last);
+    exp_valid[slot] = 1;
+    exp_k[slot] = k;
+    exp_f[slot] = f;
+    exp_llr[slot] = llr_out;
+    exp_hi[slot] = done;
+    exp_conflict[slot] = lgz_model_conflict();
+    exp_flags[slot] = (pass ? 1 : 0) | ((stop != 0 && !pass) ? 4 : 0) | (exp_conflict[slot] ? 8 : 0);
+    exp_cycles[slot] = lgz_model_cycles();
+    exp_status[slot] = DMA_OK;
+    exp_len[slot] = llr_out ? k - f : (k - f + 7) / 8;
+    for (int n = 0; n < exp_len[slot]; n++) exp_out[slot][n] = 0;
+    for (int n = f; n < k; n++) begin
+      if (llr_out) exp_out[slot][n-f] = byte'(lgz_model_app(last, n));
+      else if (lgz_model_hard(last, n) != 0) exp_out[slot][(n-f)/8] |= byte'(1 << ((n - f) % 8));
+    end
+    mon_job = slot;
+    mon_k = k;
+    mon_lanes = lgz_model_lanes();
+    mon_sub = k / mon_lanes;
+    mon_hi_model = done;
+    $display(
+        "[%0d] model: job %0d K=%0d F=%0d H=%0d W=%0d overlap=%0d stop=%0d llr=%0d -> %0d half-iterations, cycles %0d, conflict %0d",
+        cycle, slot, k, f, hi, win, overlap, stop, llr_out, done, exp_cycles[slot],
+        exp_conflict[slot]);
+  endtask
+
+  // Write the model's decoder input into one input buffer
+  task automatic load_buffer(input int buffer, input int k);
+    int lanes;
+    int sub;
+    reg [2*LANES*LLR_W-1:0] row_data;
+    reg [12*LLR_W-1:0] tail_values;
+    lanes = (k % 32 == 0) ? 16 : (k % 16 == 0) ? 8 : 4;
+    sub   = k / lanes;
+    for (int sel = 0; sel < 4; sel++) begin
+      if (sel == 1) continue;
+      for (int row = 0; row < sub / 2; row++) begin
+        row_data = '0;
+        for (int j = 0; j < lanes; j++) begin
+          case (sel)
+            0: begin
+              row_data[8*j+:8] = lgz_model_llr(0, j * sub + 2 * row);
+              row_data[128+8*j+:8] = lgz_model_llr(0, j * sub + 2 * row + 1);
+            end
+            default: begin
+              row_data[16*j+:8]   = lgz_model_llr(sel - 1, j * sub + 2 * row);
+              row_data[16*j+8+:8] = lgz_model_llr(sel - 1, j * sub + 2 * row + 1);
+            end
+          endcase
+        end
+        inw_data  <= row_data;
+        inw_valid <= 1'b1;
+        inw_buf   <= buffer[0];
+        inw_sel   <= sel[1:0];
+        inw_row   <= row[ROW_W-1:0];
+        @(posedge clk);
+      end
+    end
+    inw_valid <= 1'b0;
+    for (int s = 0; s < 3; s++)
+      for (int t = 0; t < 4; t++) tail_values[8*(4*s+t)+:8] = lgz_model_llr(s, k + t);
+    tail_data  <= tail_values;
+    tail_valid <= 1'b1;
+    tail_buf   <= buffer[0];
+    @(posedge clk);
+    tail_valid <= 1'b0;
+  endtask
+
+  // Hand a job to the core
+  task automatic start_job(input int slot, input int buffer, input int k, input int f, input int f1,
+                           input int f2, input int hi, input int win, input int overlap,
+                           input int stop, input int cb_crc, input int llr_out);
+    reg [DESC_W-1:0] desc;
+    desc = '0;
+    desc[DESC_OPCODE_LSB+:8] = OP_DECODE;
+    desc[DESC_OVERLAP] = overlap[0];
+    desc[DESC_OUT_LLR] = llr_out[0];
+    desc[DESC_STOP_LSB+:2] = stop[1:0];
+    desc[DESC_CB_CRC24B] = cb_crc[0];
+    desc[DESC_K_LSB+:13] = k[12:0];
+    desc[DESC_F_LSB+:6] = f[5:0];
+    desc[DESC_HI_LSB+:5] = hi[4:0];
+    desc[DESC_F1_LSB+:13] = f1[12:0];
+    desc[DESC_F2_LSB+:13] = f2[12:0];
+    desc[DESC_WIN_LSB+:7] = win[6:0];
+    desc[DESC_OUT_ADDR_LSB+:64] = 64'h1000 * (slot + 1);
+    dec_start_valid <= 1'b1;
+    dec_start_job   <= slot[JOB_W-1:0];
+    dec_start_buf   <= buffer[0];
+    dec_start_desc  <= desc;
+    dec_start_pasid <= 20'h00100 + slot;
+    dec_start_priv  <= 1'b0;
+    @(posedge clk);
+    while (!dec_start_ready) @(posedge clk);
+    dec_start_valid <= 1'b0;
+    $display("[%0d] start: job %0d in buffer %0d", cycle, slot, buffer);
+  endtask
+
+  // Answer the output stream with random backpressure
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owr_cmd_ready <= 1'b0;
+      owr_wr_ready <= 1'b0;
+      owr_done_valid <= 1'b0;
+      out_open <= 0;
+      out_done_delay <= -1;
+    end else begin
+      owr_done_valid <= 1'b0;
+      owr_cmd_ready  <= !out_open && (rnd() % 4 != 0);
+      owr_wr_ready   <= (rnd() % 100) >= backpressure;
+      if (owr_cmd_valid && owr_cmd_ready) begin
+        out_open <= 1;
+        out_len <= owr_cmd_len;
+        out_beats <= (owr_cmd_len + 63) / 64;
+        out_got_beats <= 0;
+        out_cancelled <= 0;
+        out_faulted <= 0;
+        if (owr_cmd_pasid != 20'h00100 + dec_start_job && 0) $error("unexpected PASID");
+        for (int n = 0; n < OUT_MAX + 64; n++) out_mem[n] = 0;
+      end
+      if (out_open && owr_cancel && !out_cancelled) begin
+        out_cancelled  <= 1;
+        out_done_delay <= 3;
+      end
+      if (owr_wr_valid && owr_wr_ready) begin
+        if (!out_open) begin
+          $error("output beat outside a stream");
+          errors++;
+        end else if (out_got_beats >= out_beats) begin
+          if (!out_cancelled) begin
+            $error("output beat %0d past the %0d of the stream", out_got_beats, out_beats);
+            errors++;
+          end
+        end else begin
+          if (out_got_beats == fault_beat) out_faulted <= 1;
+          if (out_got_beats < fault_beat || fault_beat < 0)
+            for (int n = 0; n < 64; n++) out_mem[64*out_got_beats+n] = owr_wr_data[8*n+:8];
+          out_got_beats <= out_got_beats + 1;
+          if (out_got_beats + 1 == out_beats && !out_cancelled) out_done_delay <= rnd() % 16;
+        end
+      end
+      if (out_done_delay == 0) begin
+        owr_done_valid <= 1'b1;
+        owr_done_status <= out_cancelled ? DMA_CANCELLED : out_faulted ? DMA_FAULT : DMA_OK;
+        owr_done_bytes <= out_cancelled ? 0 : out_faulted ? 64 * fault_beat : out_len;
+        owr_done_addr <= out_faulted ? owr_cmd_addr + 64 * fault_beat : 64'd0;
+        out_open <= 0;
+        out_done_delay <= -1;
+      end else if (out_done_delay > 0) begin
+        out_done_delay <= out_done_delay - 1;
+      end
+    end
+  end
+
+  // Keep every ready and valid output low in reset
+  always @(posedge clk) begin
+    if (!rst_n && (dec_start_ready || dec_done_valid || owr_cmd_valid || owr_wr_valid ||
+                   dec_buf_free)) begin
+      $error("a ready or valid output is high in reset");
+      errors++;
+    end
+  end
+
+  // Check each finished job against the model
+  always @(posedge clk) begin
+    if (rst_n && dec_done_valid) begin
+      int slot;
+      int mismatches;
+      slot = dec_done_job;
+      mismatches = 0;
+      done_count++;
+      done_hi[slot] = dec_done_half_iters;
+      done_status_seen[slot] = dec_done_status;
+      $display("[%0d] done: job %0d status %0d flags %b half-iterations %0d cycles %0d bytes %0d",
+               cycle, slot, dec_done_status, dec_done_flags, dec_done_half_iters, dec_done_cycles,
+               dec_done_bytes);
+      if (!exp_valid[slot]) begin
+        $error("done for job %0d that was never started", slot);
+        errors++;
+      end else if (exp_status[slot] == DMA_FAULT && dec_done_status == DMA_FAULT) begin
+        if (dec_done_bytes != 64 * fault_beat || dec_done_addr != 64'h1000 * (slot + 1) + 64 * fault_beat) begin
+          $error("job %0d: fault bytes %0d address %0h, expected %0d and %0h", slot, dec_done_bytes,
+                 dec_done_addr, 64 * fault_beat, 64'h1000 * (slot + 1) + 64 * fault_beat);
+          errors++;
+        end
+      end else if (exp_status[slot] != dec_done_status) begin
+        $error("job %0d: status expected %0d, seen %0d", slot, exp_status[slot], dec_done_status);
+        errors++;
+      end else if (exp_status[slot] == DMA_OK) begin
+        if (exp_conflict[slot]) begin
+          if (!dec_done_flags[FLAG_QPP_CONFLICT]) begin
+            $error("job %0d: conflict flag expected", slot);
+            errors++;
+          end
+        end else begin
+          if (dec_done_half_iters != exp_hi[slot]) begin
+            $error("job %0d: half-iterations expected %0d, seen %0d", slot, exp_hi[slot],
+                   dec_done_half_iters);
+            errors++;
+          end
+          if (dec_done_flags != exp_flags[slot][3:0]) begin
+            $error("job %0d: flags expected %b, seen %b", slot, exp_flags[slot][3:0],
+                   dec_done_flags);
+            errors++;
+          end
+          if (dec_done_cycles != exp_cycles[slot]) begin
+            $error("job %0d: engine cycles expected %0d, seen %0d", slot, exp_cycles[slot],
+                   dec_done_cycles);
+            errors++;
+          end
+          if (dec_done_bytes != exp_len[slot]) begin
+            $error("job %0d: bytes expected %0d, seen %0d", slot, exp_len[slot], dec_done_bytes);
+            errors++;
+          end
+          for (int n = 0; n < exp_len[slot]; n++) begin
+            if (out_mem[n] != exp_out[slot][n]) begin
+              if (mismatches < 8)
+                $error(
+                    "job %0d: output byte %0d expected %02x, seen %02x",
+                    slot,
+                    n,
+                    exp_out[slot][n],
+                    out_mem[n]
+                );
+              mismatches++;
+            end
+          end
+          if (mismatches != 0) begin
+            $error("job %0d: %0d output bytes differ", slot, mismatches);
+            errors++;
+          end
+        end
+      end
+      exp_valid[slot] = 0;
+    end
+  end
+
+  // Compare every extrinsic write with the model while it holds this job
+  int mon_h;
+  always @(posedge clk) begin
+    if (!rst_n || dut.u_itc.job_load) begin
+      mon_h = -1;
+    end else if (mon_enable && dut.u_qpp.u_ext.wr_valid) begin
+      if (dut.u_qpp.crc_first) mon_h = mon_h + 1;
+      if (mon_h < mon_hi_model && dut.u_itc.d_job == mon_job) begin
+        for (int j = 0; j < mon_lanes; j++) begin
+          for (int parity = 0; parity < 2; parity++) begin
+            int row;
+            int pos;
+            int seen;
+            int expected;
+            row = parity ? dut.u_qpp.u_ext.wr_row_odd : dut.u_qpp.u_ext.wr_row_even;
+            pos = j * mon_sub + 2 * row + parity;
+            seen = parity ? $signed(dut.u_qpp.u_ext.wr_data_odd[9*j+:9]) :
+                $signed(dut.u_qpp.u_ext.wr_data_even[9*j+:9]);
+            expected = lgz_model_ext(mon_h, pos);
+            if (seen != expected) begin
+              if (errors < 20)
+                $error(
+                    "job %0d half-iteration %0d: extrinsic of position %0d expected %0d, seen %0d",
+                    mon_job,
+                    mon_h,
+                    pos,
+                    expected,
+                    seen
+                );
+              errors++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Measure the gap between jobs
+  longint last_write_cycle;
+  longint gap_max;
+  longint first_read_cycle[SLOTS];
+  int gap_pending;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gap_pending <= 0;
+    end else begin
+      if (dut.u_qpp.u_ext.wr_valid) last_write_cycle <= cycle;
+      if (dut.u_itc.job_load) gap_pending <= 1;
+      if (gap_pending && dut.u_qpp.rdx_valid) begin
+        gap_pending <= 0;
+        first_read_cycle[dut.u_itc.d_job] <= cycle;
+        if (last_write_cycle > 0 && cycle - last_write_cycle > gap_max)
+          gap_max <= cycle - last_write_cycle;
+      end
+    end
+  end
+
+  // Track the input buffers that a started job still reads
+  int buf_busy[2];
+  always @(posedge clk) begin
+    if (rst_n && dec_buf_free) buf_busy[dec_buf_free_idx] = 0;
+  end
+
+  // Queue one job on the next free input buffer
+  int next_buffer;
+  task automatic queue_job(input int slot, input int k, input int f, input int f1, input int f2,
+                           input int hi, input int win, input int overlap, input int stop,
+                           input int cb_crc, input int llr_out);
+    while (buf_busy[next_buffer]) @(posedge clk);
+    model_job(slot, k, f, f1, f2, hi, win, overlap, stop, cb_crc, llr_out);
+    load_buffer(next_buffer, k);
+    buf_busy[next_buffer] = 1;
+    start_job(slot, next_buffer, k, f, f1, f2, hi, win, overlap, stop, cb_crc, llr_out);
+    next_buffer = 1 - next_buffer;
+  endtask
+
+  // Find a block whose CRC first passes in a half-iteration of the wanted code
+  task automatic find_stop_block(input int k, input int f, input int hi, input int win,
+                                 input int overlap, input int want_code, input int base_seed,
+                                 output int found_seed);
+    int f1;
+    int f2;
+    qpp_coeffs(k, f1, f2);
+    found_seed = -1;
+    for (int attempt = 0; attempt < 200 && found_seed < 0; attempt++) begin
+      make_block(k, f, f1, f2, 1, 28 + attempt % 24, 70, base_seed + attempt);
+      model_job(0, k, f, f1, f2, hi, win, overlap, 1, 1, 0);
+      if (exp_hi[0] < hi && exp_hi[0] >= 2 && ((exp_hi[0] - 1) % 2) == want_code)
+        found_seed = base_seed + attempt;
+    end
+    exp_valid[0] = 0;
+    if (found_seed < 0) begin
+      $error("no block found whose CRC passes first in code %0d", want_code);
+      errors++;
+    end else begin
+      $display("block with seed %0d passes after %0d half-iterations", found_seed, exp_hi[0]);
+    end
+  endtask
+
+  // Wait until every started job has finished
+  task automatic wait_all(input int count);
+    while (done_count < count) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Run one job from block construction to done
+  task automatic run_one(input int slot, input int buffer, input int k, input int f, input int hi,
+                         input int win, input int overlap, input int stop, input int cb_crc,
+                         input int llr_out, input int amplitude, input int noise, input int seed);
+    int f1;
+    int f2;
+    qpp_coeffs(k, f1, f2);
+    make_block(k, f, f1, f2, cb_crc, amplitude, noise, seed);
+    queue_job(slot, k, f, f1, f2, hi, win, overlap, stop, cb_crc, llr_out);
+  endtask
+
+  string test_name;
+  int seed;
+  int started;
+
+  initial begin
+    errors = 0;
+    done_count = 0;
+    started = 0;
+    cycle = 0;
+    backpressure = 30;
+    fault_beat = -1;
+    mon_enable = 1;
+    gap_max = 0;
+    last_write_cycle = 0;
+    for (int s = 0; s < SLOTS; s++) exp_valid[s] = 0;
+    buf_busy[0] = 0;
+    buf_busy[1] = 0;
+    next_buffer = 0;
+    rst_n = 1'b0;
+    dec_start_valid = 1'b0;
+    dec_start_job = '0;
+    dec_start_buf = 1'b0;
+    dec_start_desc = '0;
+    dec_start_pasid = '0;
+    dec_start_priv = 1'b0;
+    dec_cancel = 1'b0;
+    dec_cancel_job = '0;
+    inw_valid = 1'b0;
+    inw_buf = 1'b0;
+    inw_sel = 2'd0;
+    inw_row = '0;
+    inw_data = '0;
+    tail_valid = 1'b0;
+    tail_buf = 1'b0;
+    tail_data = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "k40_hard";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("test %s", test_name);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    case (test_name)
+      "k40_hard": begin
+        run_one(0, 0, 40, 5, 6, 16, 0, 0, 0, 0, 40, 60, seed);
+        wait_all(1);
+      end
+      "k40_llr_overlap": begin
+        run_one(0, 0, 40, 13, 6, 16, 1, 0, 0, 1, 40, 60, seed);
+        wait_all(1);
+      end
+      "k48_p8": begin
+        run_one(0, 0, 48, 3, 5, 20, 0, 0, 0, 1, 30, 60, seed);
+        wait_all(1);
+      end
+      "k1056_w64": begin
+        run_one(0, 0, 1056, 21, 4, 64, 0, 0, 0, 0, 30, 70, seed);
+        wait_all(1);
+      end
+      "k528_w32_overlap": begin
+        run_one(0, 0, 528, 9, 5, 32, 1, 0, 0, 1, 30, 70, seed);
+        wait_all(1);
+      end
+      "k6144_hard": begin
+        run_one(0, 0, 6144, 11, 4, 32, 0, 0, 0, 0, 30, 70, seed);
+        wait_all(1);
+      end
+      "k6144_llr_w16_overlap": begin
+        run_one(0, 0, 6144, 60, 3, 16, 1, 0, 0, 1, 30, 70, seed);
+        wait_all(1);
+      end
+      "crc_stop_natural", "crc_stop_interleaved", "crc_stop_interleaved_overlap": begin
+        int found;
+        int overlap;
+        int want;
+        overlap = (test_name == "crc_stop_interleaved_overlap");
+        want = (test_name == "crc_stop_natural") ? 0 : 1;
+        find_stop_block(1056, 27, 12, 32, overlap, want, seed * 1000, found);
+        if (found >= 0) begin
+          int f1;
+          int f2;
+          qpp_coeffs(1056, f1, f2);
+          make_block(1056, 27, f1, f2, 1, 28 + (found - seed * 1000) % 24, 70, found);
+          queue_job(1, 1056, 27, f1, f2, 12, 32, overlap, 1, 1, 0);
+          wait_all(1);
+        end
+      end
+      "crc_never_passes": begin
+        int f1;
+        int f2;
+        qpp_coeffs(104, f1, f2);
+        make_block(104, 0, f1, f2, 0, 10, 90, seed);
+        queue_job(2, 104, 0, f1, f2, 4, 16, 0, 1, 1, 1);
+        wait_all(1);
+      end
+      "predecessors": begin
+        byte first_out[OUT_MAX];
+        int  f1;
+        int  f2;
+        int  len;
+        for (int round = 0; round < 2; round++) begin
+          qpp_coeffs(round == 0 ? 6144 : 1056, f1, f2);
+          make_block(round == 0 ? 6144 : 1056, 7, f1, f2, 0, 30, 60, seed + 17 * round + 5);
+          queue_job(2 * round, round == 0 ? 6144 : 1056, 7, f1, f2, 3, round == 0 ? 64 : 16, round,
+                    0, 0, 1);
+          qpp_coeffs(40, f1, f2);
+          make_block(40, 5, f1, f2, 0, 30, 60, seed);
+          queue_job(2 * round + 1, 40, 5, f1, f2, 6, 16, 1, 0, 0, 1);
+          wait_all(2 * round + 2);
+          len = 35;
+          if (round == 0) begin
+            for (int n = 0; n < len; n++) first_out[n] = out_mem[n];
+          end else begin
+            for (int n = 0; n < len; n++) begin
+              if (out_mem[n] != first_out[n]) begin
+                $error("K=40 output byte %0d differs after another predecessor: %02x then %02x", n,
+                       first_out[n], out_mem[n]);
+                errors++;
+              end
+            end
+            $display("K=40 output identical after both predecessors");
+          end
+        end
+      end
+      "bad_qpp": begin
+        int f1;
+        int f2;
+        make_block(1056, 0, 18, 66, 0, 30, 60, seed);
+        mon_enable = 0;
+        dut.u_qpp.u_chk.allow_conflict = 1'b1;
+        queue_job(3, 1056, 0, 18, 66, 4, 32, 0, 0, 0, 0);
+        if (!exp_conflict[3]) begin
+          $error("the model finds no conflict for f1=18 f2=66");
+          errors++;
+        end
+        wait_all(1);
+        mon_enable = 1;
+        dut.u_qpp.u_chk.allow_conflict = 1'b0;
+        qpp_coeffs(1056, f1, f2);
+        make_block(1056, 8, f1, f2, 0, 30, 60, seed + 1);
+        queue_job(4, 1056, 8, f1, f2, 4, 32, 0, 0, 0, 1);
+        wait_all(2);
+      end
+      "back_to_back": begin
+        int f1;
+        int f2;
+        int budget;
+        qpp_coeffs(6144, f1, f2);
+        backpressure = 10;
+        for (int job = 0; job < 4; job++) begin
+          make_block(6144, 0, f1, f2, 0, 30, 70, seed + job);
+          queue_job(job, 6144, 0, f1, f2, 11, 32, 0, 0, 0, 0);
+        end
+        wait_all(4);
+        budget = 11 * (192 + 16 + ACQ_LEN + PIPE) + JOB_GAP;
+        for (int job = 1; job < 4; job++) begin
+          $display("job %0d started reading %0d cycles after job %0d, budget %0d", job,
+                   first_read_cycle[job] - first_read_cycle[job-1], job - 1, budget);
+          if (first_read_cycle[job] - first_read_cycle[job-1] > budget) begin
+            $error("job %0d: %0d cycles after the previous job, over the cost %0d", job,
+                   first_read_cycle[job] - first_read_cycle[job-1], budget);
+            errors++;
+          end
+        end
+        if (gap_max > JOB_GAP) begin
+          $error("job gap %0d cycles exceeds %0d", gap_max, JOB_GAP);
+          errors++;
+        end
+      end
+      "mixed_sizes": begin
+        int f1;
+        int f2;
+        int sizes[6];
+        sizes = '{40, 6144, 48, 1056, 528, 40};
+        for (int job = 0; job < 6; job++) begin
+          qpp_coeffs(sizes[job], f1, f2);
+          make_block(sizes[job], 5 + 6 * job, f1, f2, 0, 30, 60, seed + job);
+          queue_job(job, sizes[job], 5 + 6 * job, f1, f2, 2 + job, 16 + 8 * (job % 4), job % 2, 0,
+                    0, job % 3 == 0);
+        end
+        wait_all(6);
+      end
+      "cancel": begin
+        int f1;
+        int f2;
+        qpp_coeffs(6144, f1, f2);
+        make_block(6144, 0, f1, f2, 0, 30, 60, seed);
+        queue_job(5, 6144, 0, f1, f2, 8, 32, 0, 0, 0, 0);
+        exp_status[5] = DMA_CANCELLED;
+        repeat (700) @(posedge clk);
+        dec_cancel <= 1'b1;
+        dec_cancel_job <= 3'd5;
+        repeat (3) @(posedge clk);
+        dec_cancel <= 1'b0;
+        wait_all(1);
+        if (done_hi[5] >= 8) begin
+          $error("cancelled job ran all %0d half-iterations", done_hi[5]);
+          errors++;
+        end
+        qpp_coeffs(1056, f1, f2);
+        make_block(1056, 8, f1, f2, 0, 30, 60, seed + 1);
+        queue_job(6, 1056, 8, f1, f2, 4, 32, 0, 0, 0, 1);
+        wait_all(2);
+      end
+      "stream_fault": begin
+        int f1;
+        int f2;
+        qpp_coeffs(6144, f1, f2);
+        make_block(6144, 16, f1, f2, 0, 30, 60, seed);
+        fault_beat = 37;
+        queue_job(1, 6144, 16, f1, f2, 2, 32, 1, 0, 0, 1);
+        exp_status[1] = DMA_FAULT;
+        wait_all(1);
+        fault_beat = -1;
+        qpp_coeffs(40, f1, f2);
+        make_block(40, 0, f1, f2, 0, 30, 60, seed + 1);
+        queue_job(2, 40, 0, f1, f2, 4, 16, 0, 0, 0, 0);
+        wait_all(2);
+      end
+      "reset_mid_job": begin
+        int f1;
+        int f2;
+        qpp_coeffs(6144, f1, f2);
+        make_block(6144, 0, f1, f2, 0, 30, 60, seed);
+        queue_job(0, 6144, 0, f1, f2, 6, 32, 0, 0, 0, 0);
+        qpp_coeffs(1056, f1, f2);
+        make_block(1056, 19, f1, f2, 0, 30, 60, seed + 1);
+        while (buf_busy[next_buffer]) @(posedge clk);
+        model_job(1, 1056, 19, f1, f2, 4, 32, 1, 0, 0, 1);
+        load_buffer(next_buffer, 1056);
+        repeat (300) @(posedge clk);
+        $display("[%0d] reset in mid-decode", cycle);
+        rst_n <= 1'b0;
+        repeat (4) @(posedge clk);
+        exp_valid[0] = 0;
+        done_count   = 0;
+        buf_busy[0]  = 0;
+        buf_busy[1]  = 0;
+        rst_n <= 1'b1;
+        start_job(1, next_buffer, 1056, 19, f1, f2, 4, 32, 1, 0, 0, 1);
+        wait_all(1);
+      end
+      default: begin
+        $error("unknown test %s", test_name);
+        errors++;
+      end
+    endcase
+
+    if (gap_max > 0) $display("largest job gap %0d cycles", gap_max);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/crc/lgz_crc.v

@@ -1,0 +1,3 @@
+rtl/itc/lgz_itc_stream.v
+rtl/itc/lgz_itc.v
+rtl/itc/lgz_dec.v

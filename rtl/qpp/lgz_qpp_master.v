@@ -1,0 +1,94 @@
+// Two-stage master sort
+
+module lgz_qpp_master (
+    clk,
+    keys_even,
+    keys_odd,
+    settings_even,
+    settings_odd,
+    duplicate
+);
+  `include "lgz_params.vh"
+  `include "lgz_core.vh"
+  `include "lgz_qpp.vh"
+
+  localparam SPLIT = SORT_LAYERS / 2;
+
+  input wire clk;
+  input wire [LANES*LANE_W-1:0] keys_even;
+  input wire [LANES*LANE_W-1:0] keys_odd;
+  output reg [SORT_SET_W-1:0] settings_even;
+  output reg [SORT_SET_W-1:0] settings_odd;
+  output wire duplicate;
+
+  wire [  SORT_SET_W-1:0] first_set_even;
+  wire [  SORT_SET_W-1:0] first_set_odd;
+  wire [LANES*LANE_W-1:0] middle_even;
+  wire [LANES*LANE_W-1:0] middle_odd;
+  reg  [  SORT_SET_W-1:0] first_set_even_q;
+  reg  [  SORT_SET_W-1:0] first_set_odd_q;
+  reg  [LANES*LANE_W-1:0] middle_even_q;
+  reg  [LANES*LANE_W-1:0] middle_odd_q;
+  wire [  SORT_SET_W-1:0] second_set_even;
+  wire [  SORT_SET_W-1:0] second_set_odd;
+  wire [LANES*LANE_W-1:0] sorted_even;
+  wire [LANES*LANE_W-1:0] sorted_odd;
+  reg  [LANES*LANE_W-1:0] sorted_even_q;
+  reg  [LANES*LANE_W-1:0] sorted_odd_q;
+
+  // Sort the first half of the layers
+  lgz_qpp_sort #(
+      .FIRST_LAYER(0),
+      .LAST_LAYER (SPLIT)
+  ) u_first_even (
+      .keys       (keys_even),
+      .settings   (first_set_even),
+      .sorted_keys(middle_even)
+  );
+
+  lgz_qpp_sort #(
+      .FIRST_LAYER(0),
+      .LAST_LAYER (SPLIT)
+  ) u_first_odd (
+      .keys       (keys_odd),
+      .settings   (first_set_odd),
+      .sorted_keys(middle_odd)
+  );
+
+  always @(posedge clk) begin
+    first_set_even_q <= first_set_even;
+    first_set_odd_q <= first_set_odd;
+    middle_even_q <= middle_even;
+    middle_odd_q <= middle_odd;
+  end
+
+  // Sort the second half and merge the switch settings
+  lgz_qpp_sort #(
+      .FIRST_LAYER(SPLIT),
+      .LAST_LAYER (SORT_LAYERS)
+  ) u_second_even (
+      .keys       (middle_even_q),
+      .settings   (second_set_even),
+      .sorted_keys(sorted_even)
+  );
+
+  lgz_qpp_sort #(
+      .FIRST_LAYER(SPLIT),
+      .LAST_LAYER (SORT_LAYERS)
+  ) u_second_odd (
+      .keys       (middle_odd_q),
+      .settings   (second_set_odd),
+      .sorted_keys(sorted_odd)
+  );
+
+  always @(posedge clk) begin
+    settings_even <= first_set_even_q | second_set_even;
+    settings_odd  <= first_set_odd_q | second_set_odd;
+    sorted_even_q <= sorted_even;
+    sorted_odd_q  <= sorted_odd;
+  end
+
+  // Flag a shared bank from the sorted keys
+  assign duplicate = has_duplicate(sorted_even_q) || has_duplicate(sorted_odd_q);
+
+endmodule
