@@ -1,0 +1,199 @@
+Rate dematcher
+==============
+
+The rate dematcher (``lgz_rdm``) turns the E input LLRs of a decode job into
+the decoder's input buffer. It places every LLR on its circular-buffer
+position, adds the repeats, combines each position with the stored HARQ
+image and writes whole folded rows into the input buffer that the job unit
+lends it. With harq_out set it writes the combined values back to the HARQ
+image. It runs one job at a time, so a job's HARQ read always follows the
+HARQ write responses of the job before it.
+
+Job sequence
+------------
+
+When you start a job on ``rdm_start_*``, the unit goes through four steps.
+
+1. **Set-up.** The descriptor is latched and the code sizes are derived:
+   R = (K+35)/32 by a shift, K_Pi = 32 R, ND = K_Pi - K - 4, P and B = K/P.
+   The column and row of k0 are found by a five-step shift-and-subtract
+   division by R (or 2R when k0 lies in the interlaced part). The input
+   stream (``rin_``) is opened for E bytes at in_addr.
+2. **Front end.** The circular buffer is walked from k0, one group of up to
+   32 positions per cycle, and the input LLRs are written into the
+   deinterleave buffer.
+3. **Folding.** The deinterleave buffer is read in folded order, combined
+   with the HARQ image and written to the input buffer. The HARQ streams
+   (``hrd_`` and ``hwr_``) are opened when the input stream has ended with
+   status OK.
+4. **Completion.** ``rdm_done_valid`` is pulsed when the last row and the
+   tail values are written and every open stream has ended, which for
+   ``hwr_`` means that every B response has arrived.
+
+Front end
+---------
+
+A group is a run of consecutive circular-buffer positions that stays inside
+one column of the sub-block interleaver and below Ncb. In the systematic
+part a column holds R positions. In the interlaced part it holds 2R, with
+d1 and d2 alternating, so a group carries up to 16 rows of each parity
+stream. Each slot of a group is marked NULL when it is a dummy or a filler
+position of d0 or d1, or the last position of column 31 of d2, which wraps
+to the dummy at y = 0. The non-NULL slots are numbered in order and take
+the next input LLRs from a two-beat window of the input stream. The group
+is cut short at the E-th LLR. A group without a non-NULL slot costs one
+walker cycle and is not passed on.
+
+Every input byte is clamped to [-127, 127] (-128 becomes -127).
+
+Deinterleave buffer
+-------------------
+
+Each of the three streams has 33 banks of 193 entries of 8 bits. Stream
+position y (dummies included) is at row y/32 and column y mod 32, in bank
+y mod 33 at address y/32. The 32 rows of a column segment and any 32
+consecutive positions therefore fall in distinct banks.
+
+Every placement is a read-modify-write. The bank is read in one cycle, and
+in the next cycle the sum is written back, saturated to [-127, 127]. The
+buffer holds 0 wherever nothing has been placed in the job, so the first
+visit of a position needs no special case. When the write of the previous
+cycle went to the same bank and address, that value is forwarded instead
+of the read data. This covers circles shorter than the pipeline, down to a
+single non-NULL position below Ncb, without a stall.
+
+Folding
+-------
+
+For each stream s and each w = 0, 1, ..., NW-1 with NW = ceil(B/32), the P
+segments at positions jB + 32w (j = 0 to P-1, up to 32 positions each) are
+read, one per cycle. Every read also writes 0 to the entries it reads, so
+the buffer is empty again when the job has folded. Three corner-turn
+buffers of 32 x 16 values turn the segments into rows of offset r, one
+value per lane. Three are used because a segment takes five cycles from its
+read to its buffer, and with two buffers every parity block would wait for
+that time.
+
+Each pair of offsets (2q, 2q+1) is then combined:
+
+* The stored value is taken from the HARQ image (2P bytes, offsets 2q and
+  2q+1 of lanes 0 to P-1) when harq_in is set, and is 0 otherwise.
+* The combined value is the saturated sum of the stored and the placed
+  value.
+* Filler positions (jB + r < F) of d0 are set to +127 and those of d1 to 0.
+
+Each pair is one write of ``inw_``: select 0 carries the systematic even
+and odd rows together, selects 2 and 3 the parity rows. With harq_out set
+the same 2P bytes go to the HARQ write stream.
+
+The twelve tail values (positions K to K+3 of each stream) are read last,
+combined with bytes 3K to 3K+11 of the image, written on ``tail_*`` and
+appended to the HARQ write stream. Filler forcing does not apply to them.
+
+Every HARQ chunk starts at a stream offset that is a multiple of its own
+size (2P bytes for a pair, 8 and then 4 bytes for the tails), so no chunk
+crosses a 64-byte beat.
+
+Errors, cancel and the sweep
+----------------------------
+
+A stream that ends with a status other than OK, or ``rdm_cancel`` naming
+the running job, ends the job. The unit stops its front end and folding,
+raises ``*_cancel`` on every stream still open, accepts and drops the read
+beats still arriving, and waits until every open stream has sent its done.
+It then pulses ``rdm_done_valid`` with the status, stream code, bytes and
+address of the first failing stream. For a cancel the status is CANCELLED
+and the stream code, bytes and address are 0. No later stream of the job
+is opened after a failure.
+
+After every job that ends this way, and after reset, the whole
+deinterleave buffer is cleared by a sweep of 193 cycles, in which
+``rdm_start_ready``, ``rin_rd_ready`` and ``hrd_rd_ready`` stay low. A start
+that you raise in the first cycle after reset is therefore taken when the
+sweep ends. ``init_done`` rises at the end of the first sweep after reset
+and stays high.
+
+Ports
+-----
+
+=====================  ===  =====  ==========================================
+port                   dir  width  description
+=====================  ===  =====  ==========================================
+clk                    in   1
+rst_n                  in   1      asynchronous, active low
+rdm_start_*            in          job start, as in the microarchitecture
+                                   document, "Job unit to rate dematcher"
+rdm_start_ready        out  1      high only while idle
+rdm_done_*             out         end of the job, a one-cycle pulse
+rdm_cancel, _job       in   1, 3   level, stops the named job
+init_done              out  1      the sweep after reset has finished
+inw_*, tail_*          out         input-buffer writes, as in "Rate
+                                   dematcher to input buffers"
+rin_*                  both        input LLR read stream
+hrd_*                  both        HARQ image read stream
+hwr_*                  both        HARQ image write stream
+=====================  ===  =====  ==========================================
+
+The three streams follow "DMA client streams". The read streams ignore
+``rd_last``, because their length is known.
+
+Verification
+------------
+
+The unit testbench (``dv/tb/rdm``) writes random LLRs and a random HARQ
+image into the reference model's memory, runs the model on the same
+descriptor and serves the three streams with its own responders. These
+add random backpressure and latency on every handshake (30 % by default,
+set by ``+busy``). Every input-buffer value, the twelve tails and, with
+harq_out, every byte of the written image are compared with the model.
+You run the tests with ``make test``. They are listed in
+``dv/tests/rdm.tests``.
+
+==================  ==========================================================
+test                case
+==================  ==========================================================
+rdm_k40             K=40 with and without filler, RV0 and RV2
+rdm_k6144           K=6144, F=32, E=18444, RV0
+rdm_k1024_rv        K=1024 with filler, each of the four redundancy versions
+rdm_lanes           K=104 (P=4) and K=528 (P=8), HARQ in and out
+rdm_harq            HARQ in only, out only, and both at K=6144
+rdm_short_e         E below K, so that systematic positions are punctured
+rdm_short_circle    K=40 with Ncb=2 (one non-NULL position) and Ncb=40,
+                    E=2000
+rdm_ncb             Ncb below 3 K_Pi with repeats
+rdm_rate_change     a rate-0.9 K=1024 job after a rate-1/3 K=6144 job
+rdm_cancel          cancels in the front end and in folding, each followed by
+                    a job whose unreceived positions must read 0
+rdm_fault           input stream FAULT mid-way, then a short job
+rdm_harq_fault      HARQ read FAULT mid-way, then a short job
+rdm_budget          K=6144, E=18444, RV0, HARQ in and out, no backpressure
+rdm_harq_busy       as rdm_harq with 70 % backpressure
+rdm_k40_busy        as rdm_k40 with 85 % backpressure
+rdm_odd_start       k0 on a d2 entry of the interlaced part, Ncb odd
+rdm_random          ten jobs with random K, F, E, k0, Ncb and HARQ flags
+rdm_random_busy     as rdm_random with another seed and 60 % backpressure
+rdm_reset           reset in the front end and in folding, each followed by
+                    a start in the first cycle after reset
+==================  ==========================================================
+
+Bound assertions (``dv/sva/lgz_rdm_chk.sv``) check that stream commands
+and HARQ write beats hold until taken, that the HARQ streams open only
+after the input stream ended, that the input buffer and tails are written
+only to the buffer of the running job and only between its start and its
+done, that every placed LLR and every folded position hits a bank of its
+own, and that no front-end write falls into the sweep or the folding.
+
+Results
+-------
+
+The figures below were measured by ``make test`` (test rdm_budget), from
+the start handshake to ``rdm_done_valid``. The testbench's HARQ write
+responder adds up to 20 cycles before its done.
+
+===========================================  ==========  ============  =======
+figure                                       target      measured      met
+===========================================  ==========  ============  =======
+K=6144, E=18444, RV0, HARQ in and out        1,300       1,281 cycles  yes
+front end of that job                                    653 cycles
+folding, tails and stream ends of that job               628 cycles
+===========================================  ==========  ============  =======

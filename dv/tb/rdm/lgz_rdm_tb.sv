@@ -1,0 +1,817 @@
+// Rate dematcher testbench
+
+module lgz_rdm_tb;
+  `include "lgz_params.vh"
+  `include "lgz_desc.vh"
+  `include "lgz_rec.vh"
+
+  import "DPI-C" function void lgz_model_reset();
+  import "DPI-C" function void lgz_model_mem_write8(
+    input int pasid,
+    input longint addr,
+    input int value
+  );
+  import "DPI-C" function int lgz_model_mem_read8(
+    input int pasid,
+    input longint addr
+  );
+  import "DPI-C" function void lgz_model_set_desc_word(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function int lgz_model_validate();
+  import "DPI-C" function int lgz_model_run(
+    input int pasid,
+    input int wq
+  );
+  import "DPI-C" function int lgz_model_llr(
+    input int stream,
+    input int pos
+  );
+  import "DPI-C" function int lgz_model_lanes();
+
+  localparam int WATCHDOG = 400000;
+  localparam longint IN_BASE = 64'h0000_0001_0000_0000;
+  localparam longint HARQ_BASE = 64'h0000_0002_0000_0000;
+  localparam longint OUT_BASE = 64'h0000_0003_0000_0000;
+  localparam longint REC_BASE = 64'h0000_0004_0000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // Job interface
+  logic rdm_start_valid = 1'b0;
+  logic rdm_start_ready;
+  logic [JOB_W-1:0] rdm_start_job = '0;
+  logic rdm_start_buf = 1'b0;
+  logic [DESC_W-1:0] rdm_start_desc = '0;
+  logic [PASID_W-1:0] rdm_start_pasid = '0;
+  logic rdm_start_priv = 1'b0;
+  logic rdm_done_valid;
+  logic [JOB_W-1:0] rdm_done_job;
+  logic [DMA_STATUS_W-1:0] rdm_done_status;
+  logic [7:0] rdm_done_stream;
+  logic [LEN_W-1:0] rdm_done_bytes;
+  logic [ADDR_W-1:0] rdm_done_addr;
+  logic rdm_cancel = 1'b0;
+  logic [JOB_W-1:0] rdm_cancel_job = '0;
+  logic init_done;
+  logic inw_valid;
+  logic inw_buf;
+  logic [1:0] inw_sel;
+  logic [ROW_W-1:0] inw_row;
+  logic [255:0] inw_data;
+  logic tail_valid;
+  logic tail_buf;
+  logic [95:0] tail_data;
+
+  // Stream ports
+  logic rin_cmd_valid, rin_cmd_ready;
+  logic [PASID_W-1:0] rin_cmd_pasid;
+  logic rin_cmd_priv;
+  logic [ADDR_W-1:0] rin_cmd_addr;
+  logic [LEN_W-1:0] rin_cmd_len;
+  logic rin_rd_valid, rin_rd_ready, rin_rd_last;
+  logic [BEAT_W-1:0] rin_rd_data;
+  logic rin_done_valid;
+  logic [DMA_STATUS_W-1:0] rin_done_status;
+  logic [LEN_W-1:0] rin_done_bytes;
+  logic [ADDR_W-1:0] rin_done_addr;
+  logic rin_cancel;
+  logic hrd_cmd_valid, hrd_cmd_ready;
+  logic [PASID_W-1:0] hrd_cmd_pasid;
+  logic hrd_cmd_priv;
+  logic [ADDR_W-1:0] hrd_cmd_addr;
+  logic [LEN_W-1:0] hrd_cmd_len;
+  logic hrd_rd_valid, hrd_rd_ready, hrd_rd_last;
+  logic [BEAT_W-1:0] hrd_rd_data;
+  logic hrd_done_valid;
+  logic [DMA_STATUS_W-1:0] hrd_done_status;
+  logic [LEN_W-1:0] hrd_done_bytes;
+  logic [ADDR_W-1:0] hrd_done_addr;
+  logic hrd_cancel;
+  logic hwr_cmd_valid, hwr_cmd_ready;
+  logic [PASID_W-1:0] hwr_cmd_pasid;
+  logic hwr_cmd_priv;
+  logic [ADDR_W-1:0] hwr_cmd_addr;
+  logic [LEN_W-1:0] hwr_cmd_len;
+  logic hwr_wr_valid, hwr_wr_ready;
+  logic [BEAT_W-1:0] hwr_wr_data;
+  logic hwr_done_valid;
+  logic [DMA_STATUS_W-1:0] hwr_done_status;
+  logic [LEN_W-1:0] hwr_done_bytes;
+  logic [ADDR_W-1:0] hwr_done_addr;
+  logic hwr_cancel;
+
+  lgz_rdm u_dut (.*);
+
+  // Test settings
+  int busy_pct;
+  int rin_fault_beat;
+  int hrd_fault_beat;
+  int errors;
+  longint cycle;
+  string test_name;
+
+  // Host copy of the HARQ image that the job reads
+  byte harq_image[longint];
+  byte hwr_image[longint];
+  int hwr_bytes_seen;
+  int hwr_streams;
+
+  // Captured input-buffer rows
+  logic [255:0] row_data[2][4][ROWS];
+  bit row_written[2][4][ROWS];
+  logic [95:0] tail_seen[2];
+  bit tail_written[2];
+
+  // Count cycles
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Note when folding starts
+  longint fold_cycle;
+  longint job_first;
+  longint release_cycle;
+  always @(posedge clk) begin
+    if (u_dut.fold_start) fold_cycle <= cycle;
+  end
+
+  initial begin
+    cycle = 0;
+    #(WATCHDOG * 2);
+    $fatal(1, "watchdog: no end after %0d cycles in test %s", WATCHDOG, test_name);
+  end
+
+  function automatic bit coin();
+    return ($urandom_range(99) < busy_pct);
+  endfunction
+
+  // Sample the handshakes at the rising edge
+  logic start_fire = 1'b0;
+  logic rin_cmd_fire = 1'b0;
+  logic rin_beat_fire = 1'b0;
+  logic hrd_cmd_fire = 1'b0;
+  logic hrd_beat_fire = 1'b0;
+  logic hwr_cmd_fire = 1'b0;
+  logic hwr_beat_fire = 1'b0;
+  logic [BEAT_W-1:0] hwr_beat_data;
+
+  always @(posedge clk) begin
+    start_fire <= rst_n && rdm_start_valid && rdm_start_ready;
+    rin_cmd_fire <= rst_n && rin_cmd_valid && rin_cmd_ready;
+    rin_beat_fire <= rst_n && rin_rd_valid && rin_rd_ready;
+    hrd_cmd_fire <= rst_n && hrd_cmd_valid && hrd_cmd_ready;
+    hrd_beat_fire <= rst_n && hrd_rd_valid && hrd_rd_ready;
+    hwr_cmd_fire <= rst_n && hwr_cmd_valid && hwr_cmd_ready;
+    hwr_beat_fire <= rst_n && hwr_wr_valid && hwr_wr_ready;
+    hwr_beat_data <= hwr_wr_data;
+  end
+
+  // Input LLR stream
+  initial begin
+    rin_cmd_ready = 1'b0;
+    rin_rd_valid = 1'b0;
+    rin_rd_last = 1'b0;
+    rin_rd_data = '0;
+    rin_done_valid = 1'b0;
+    rin_done_status = DMA_OK;
+    rin_done_bytes = '0;
+    rin_done_addr = '0;
+    forever begin
+      longint addr;
+      int len;
+      int pasid;
+      int beats;
+      int beat;
+      bit cut;
+      logic [BEAT_W-1:0] beat_data;
+      @(negedge clk);
+      rin_cmd_ready <= !coin();
+      if (!rin_cmd_fire) continue;
+      addr  = rin_cmd_addr;
+      len   = rin_cmd_len;
+      pasid = rin_cmd_pasid;
+      rin_cmd_ready <= 1'b0;
+      beats = (len + 63) / 64;
+      cut   = 1'b0;
+      beat  = 0;
+      while (beat < beats) begin
+        if (!rst_n || rin_cancel || ((rin_fault_beat >= 0) && (beat == rin_fault_beat))) begin
+          cut = 1'b1;
+          break;
+        end
+        if (coin()) begin
+          rin_rd_valid <= 1'b0;
+          @(negedge clk);
+          continue;
+        end
+        for (int i = 0; i < 64; i++) begin
+          int value = 0;
+          if (beat * 64 + i < len) value = lgz_model_mem_read8(pasid, addr + beat * 64 + i);
+          beat_data[i*8+:8] = value[7:0];
+        end
+        rin_rd_data  <= beat_data;
+        rin_rd_valid <= 1'b1;
+        rin_rd_last  <= (beat == beats - 1);
+        do @(negedge clk); while (!rin_beat_fire && rst_n);
+        beat++;
+      end
+      rin_rd_valid <= 1'b0;
+      rin_rd_last  <= 1'b0;
+      if (!rst_n) continue;
+      repeat ($urandom_range(3)) @(negedge clk);
+      rin_done_valid <= 1'b1;
+      if (cut && !rin_cancel) begin
+        rin_done_status <= DMA_FAULT;
+        rin_done_bytes  <= beat * 64;
+        rin_done_addr   <= addr + beat * 64;
+        $display("[%0d] input stream ends with FAULT after %0d beats", cycle, beat);
+      end else begin
+        rin_done_status <= cut ? DMA_CANCELLED : DMA_OK;
+        rin_done_bytes  <= cut ? beat * 64 : len;
+        rin_done_addr   <= '0;
+      end
+      @(negedge clk);
+      rin_done_valid <= 1'b0;
+    end
+  end
+
+  // HARQ read stream
+  initial begin
+    hrd_cmd_ready = 1'b0;
+    hrd_rd_valid = 1'b0;
+    hrd_rd_last = 1'b0;
+    hrd_rd_data = '0;
+    hrd_done_valid = 1'b0;
+    hrd_done_status = DMA_OK;
+    hrd_done_bytes = '0;
+    hrd_done_addr = '0;
+    forever begin
+      longint addr;
+      int len;
+      int beats;
+      int beat;
+      bit cut;
+      logic [BEAT_W-1:0] beat_data;
+      @(negedge clk);
+      hrd_cmd_ready <= !coin();
+      if (!hrd_cmd_fire) continue;
+      addr = hrd_cmd_addr;
+      len  = hrd_cmd_len;
+      hrd_cmd_ready <= 1'b0;
+      beats = (len + 63) / 64;
+      beat  = 0;
+      cut   = 1'b0;
+      repeat ($urandom_range(6)) @(negedge clk);
+      while (beat < beats) begin
+        if (!rst_n || hrd_cancel || ((hrd_fault_beat >= 0) && (beat == hrd_fault_beat))) begin
+          cut = 1'b1;
+          break;
+        end
+        if (coin()) begin
+          hrd_rd_valid <= 1'b0;
+          @(negedge clk);
+          continue;
+        end
+        for (int i = 0; i < 64; i++) begin
+          beat_data[i*8+:8] = (beat * 64 + i < len) ? harq_image[addr+beat*64+i] : 8'd0;
+        end
+        hrd_rd_data  <= beat_data;
+        hrd_rd_valid <= 1'b1;
+        hrd_rd_last  <= (beat == beats - 1);
+        do @(negedge clk); while (!hrd_beat_fire && rst_n);
+        beat++;
+      end
+      hrd_rd_valid <= 1'b0;
+      hrd_rd_last  <= 1'b0;
+      if (!rst_n) continue;
+      hrd_done_valid <= 1'b1;
+      if (cut && !hrd_cancel) begin
+        hrd_done_status <= DMA_FAULT;
+        hrd_done_addr   <= addr + beat * 64;
+        $display("[%0d] HARQ read stream ends with FAULT after %0d beats", cycle, beat);
+      end else begin
+        hrd_done_status <= cut ? DMA_CANCELLED : DMA_OK;
+        hrd_done_addr   <= '0;
+      end
+      hrd_done_bytes <= cut ? beat * 64 : len;
+      @(negedge clk);
+      hrd_done_valid <= 1'b0;
+    end
+  end
+
+  // HARQ write stream
+  initial begin
+    hwr_cmd_ready = 1'b0;
+    hwr_wr_ready = 1'b0;
+    hwr_done_valid = 1'b0;
+    hwr_done_status = DMA_OK;
+    hwr_done_bytes = '0;
+    hwr_done_addr = '0;
+    hwr_streams = 0;
+    forever begin
+      longint addr;
+      int len;
+      int beats;
+      int beat;
+      bit cut;
+      @(negedge clk);
+      hwr_cmd_ready <= !coin();
+      if (!hwr_cmd_fire) continue;
+      addr = hwr_cmd_addr;
+      len  = hwr_cmd_len;
+      hwr_cmd_ready <= 1'b0;
+      hwr_streams++;
+      beats = (len + 63) / 64;
+      beat  = 0;
+      cut   = 1'b0;
+      while (beat < beats) begin
+        hwr_wr_ready <= !coin();
+        @(negedge clk);
+        if (!rst_n || hwr_cancel) begin
+          cut = 1'b1;
+          break;
+        end
+        if (hwr_beat_fire) begin
+          for (int i = 0; i < 64; i++) begin
+            if (beat * 64 + i < len) hwr_image[addr+beat*64+i] = hwr_beat_data[i*8+:8];
+          end
+          beat++;
+        end
+      end
+      hwr_wr_ready <= 1'b0;
+      if (!rst_n) continue;
+      hwr_bytes_seen = cut ? beat * 64 : len;
+      repeat ($urandom_range(20)) @(negedge clk);
+      hwr_done_valid  <= 1'b1;
+      hwr_done_status <= cut ? DMA_CANCELLED : DMA_OK;
+      hwr_done_bytes  <= hwr_bytes_seen;
+      @(negedge clk);
+      hwr_done_valid <= 1'b0;
+    end
+  end
+
+  // Capture the input-buffer writes
+  always @(posedge clk) begin
+    if (inw_valid) begin
+      row_data[inw_buf][inw_sel][inw_row] <= inw_data;
+      row_written[inw_buf][inw_sel][inw_row] <= 1'b1;
+    end
+    if (tail_valid) begin
+      tail_seen[tail_buf] <= tail_data;
+      tail_written[tail_buf] <= 1'b1;
+    end
+  end
+
+  // Job description
+  typedef struct {
+    int k;
+    int f;
+    int e;
+    int rv;
+    int k0;
+    int ncb;
+    bit harq_in;
+    bit harq_out;
+    int pasid;
+    int buffer;
+    int job;
+    longint in_addr;
+    longint harq_addr;
+  } job_t;
+
+  function automatic int rows_of(int k);
+    return (k + 4 + 31) / 32;
+  endfunction
+
+  // Start position of a redundancy version per TS 36.212 section 5.1.4.1.2
+  function automatic int k0_of(int k, int ncb, int rv);
+    int r = rows_of(k);
+    return r * (2 * ((ncb + 8 * r - 1) / (8 * r)) * rv + 2);
+  endfunction
+
+  function automatic int qpp_f1(int k);
+    case (k)
+      40: return 3;
+      104: return 7;
+      528: return 17;
+      1024: return 31;
+      default: return 263;
+    endcase
+  endfunction
+
+  function automatic int qpp_f2(int k);
+    case (k)
+      40: return 10;
+      104: return 26;
+      528: return 66;
+      1024: return 64;
+      default: return 480;
+    endcase
+  endfunction
+
+  function automatic job_t new_job(int k, int f, int e, int rv, int ncb, bit harq_in, bit harq_out,
+                                   int job);
+    job_t j;
+    j.k = k;
+    j.f = f;
+    j.e = e;
+    j.rv = rv;
+    j.ncb = (ncb > 0) ? ncb : 3 * 32 * rows_of(k);
+    j.k0 = k0_of(k, j.ncb, rv) % j.ncb;
+    j.harq_in = harq_in;
+    j.harq_out = harq_out;
+    j.pasid = 16'h100 + job;
+    j.buffer = job % 2;
+    j.job = job % 8;
+    j.in_addr = IN_BASE + 64'(job) * 64'h20000 + 64'($urandom_range(63));
+    j.harq_addr = HARQ_BASE + 64'(job) * 64'h8000 + 64'($urandom_range(63));
+    return j;
+  endfunction
+
+  function automatic logic [511:0] desc_of(job_t j);
+    logic [ 31:0] w [16];
+    logic [511:0] d;
+    foreach (w[i]) w[i] = '0;
+    w[0]  = 32'(OP_DECODE) | (32'(j.harq_in) << DESC_HARQ_IN) | (32'(j.harq_out) << DESC_HARQ_OUT);
+    w[1]  = 32'(j.k) | (32'(j.f) << 16) | (32'd2 << 24);
+    w[2]  = 32'(qpp_f1(j.k)) | (32'(qpp_f2(j.k)) << 16);
+    w[3]  = 32'(j.e) | (32'd32 << 24);
+    w[4]  = 32'(j.k0) | (32'(j.ncb) << 16);
+    w[6]  = 32'(j.job);
+    w[8]  = j.in_addr[31:0];
+    w[9]  = j.in_addr[63:32];
+    w[10] = j.harq_addr[31:0];
+    w[11] = j.harq_addr[63:32];
+    w[12] = 32'(OUT_BASE[31:0]) + 32'(j.job) * 32'h4000;
+    w[13] = OUT_BASE[63:32];
+    w[14] = 32'(REC_BASE[31:0]) + 32'(j.job) * 32'h40;
+    w[15] = REC_BASE[63:32];
+    foreach (w[i]) d[i*32+:32] = w[i];
+    return d;
+  endfunction
+
+  // Write the job's inputs to host memory
+  task automatic load_job(job_t j);
+    int len = 3 * j.k + 12;
+    for (int i = 0; i < j.e; i++) begin
+      lgz_model_mem_write8(j.pasid, j.in_addr + i, $urandom_range(255));
+    end
+    for (int i = 0; i < len; i++) begin
+      byte value = byte'($urandom_range(255));
+      harq_image[j.harq_addr+i] = value;
+      lgz_model_mem_write8(j.pasid, j.harq_addr + i, value);
+      hwr_image.delete(j.harq_addr + i);
+    end
+  endtask
+
+  // Run the model for the job
+  task automatic model_job(job_t j);
+    logic [511:0] d = desc_of(j);
+    int code;
+    for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, int'(d[i*32+:32]));
+    code = lgz_model_validate();
+    if (code != 0) $fatal(1, "test %s: the model refuses the descriptor (0x%0h)", test_name, code);
+    code = lgz_model_run(j.pasid, 0);
+    $display("[%0d] model ran K=%0d F=%0d E=%0d k0=%0d Ncb=%0d harq %0d/%0d, status %0d", cycle,
+             j.k, j.f, j.e, j.k0, j.ncb, j.harq_in, j.harq_out, code);
+  endtask
+
+  // Start the job and wait for its end
+  task automatic run_job(job_t j, output int status, output int cycles, input int cancel_at = -1);
+    longint first;
+    for (int s = 0; s < 4; s++) begin
+      for (int r = 0; r < ROWS; r++) row_written[j.buffer][s][r] = 1'b0;
+    end
+    tail_written[j.buffer] = 1'b0;
+    @(negedge clk);
+    rdm_start_valid <= 1'b1;
+    rdm_start_job   <= JOB_W'(j.job);
+    rdm_start_buf   <= j.buffer[0];
+    rdm_start_desc  <= desc_of(j);
+    rdm_start_pasid <= PASID_W'(j.pasid);
+    rdm_start_priv  <= 1'b0;
+    do @(negedge clk); while (!start_fire);
+    first = cycle;
+    job_first = first;
+    fold_cycle = -1;
+    rdm_start_valid <= 1'b0;
+    while (!rdm_done_valid) begin
+      if ((cancel_at >= 0) && (cycle - first == cancel_at)) begin
+        rdm_cancel <= 1'b1;
+        rdm_cancel_job <= JOB_W'(j.job);
+        $display("[%0d] cancel job %0d", cycle, j.job);
+      end
+      @(negedge clk);
+    end
+    rdm_cancel <= 1'b0;
+    cycles = int'(cycle - first);
+    status = rdm_done_status;
+    if (rdm_done_job != JOB_W'(j.job)) begin
+      $error("job %0d: done names job %0d", j.job, rdm_done_job);
+      errors++;
+    end
+    $display("[%0d] job %0d done, status %0d stream %0d, %0d cycles (front end %0d)", cycle, j.job,
+             rdm_done_status, rdm_done_stream, cycles,
+             (fold_cycle >= first) ? fold_cycle - first : cycles);
+  endtask
+
+  // Start a job without waiting for its end
+  task automatic start_job(job_t j);
+    @(negedge clk);
+    rdm_start_valid <= 1'b1;
+    rdm_start_job   <= JOB_W'(j.job);
+    rdm_start_buf   <= j.buffer[0];
+    rdm_start_desc  <= desc_of(j);
+    rdm_start_pasid <= PASID_W'(j.pasid);
+    do @(negedge clk); while (!start_fire);
+    rdm_start_valid <= 1'b0;
+    $display("[%0d] job %0d started", cycle, j.job);
+  endtask
+
+  // Pulse the reset and check that the unit is quiet meanwhile
+  task automatic reset_pulse(int length);
+    $display("[%0d] reset for %0d cycles", cycle, length);
+    rst_n <= 1'b0;
+    repeat (length) begin
+      @(negedge clk);
+      if ({rdm_start_ready, rdm_done_valid, inw_valid, tail_valid, rin_cmd_valid, rin_rd_ready,
+           hrd_cmd_valid, hrd_rd_ready, hwr_cmd_valid, hwr_wr_valid, init_done} != '0) begin
+        $error("a ready, valid or init_done output is high in reset");
+        errors++;
+      end
+    end
+    rst_n <= 1'b1;
+    release_cycle = cycle;
+  endtask
+
+  // Compare every decoder input with the model
+  task automatic check_job(job_t j);
+    int lanes = (j.k % 32 == 0) ? 16 : (j.k % 16 == 0) ? 8 : 4;
+    int sub = j.k / lanes;
+    int bad = 0;
+    if (lgz_model_lanes() != lanes) begin
+      $error("K=%0d: model uses %0d lanes, testbench %0d", j.k, lgz_model_lanes(), lanes);
+      errors++;
+    end
+    for (int s = 0; s < 3; s++) begin
+      for (int pos = 0; pos < j.k; pos++) begin
+        int  lane = pos / sub;
+        int  r = pos % sub;
+        int  sel = (s == 0) ? 0 : s + 1;
+        int  byte_index = (s == 0) ? lane + 16 * (r % 2) : 2 * lane + r % 2;
+        int  row = r / 2;
+        byte expected = byte'(lgz_model_llr(s, pos));
+        byte seen;
+        if (!row_written[j.buffer][sel][row]) begin
+          if (bad < 10) $error("K=%0d: row %0d of select %0d never written", j.k, row, sel);
+          bad++;
+          continue;
+        end
+        seen = row_data[j.buffer][sel][row][byte_index*8+:8];
+        if (seen !== expected) begin
+          if (bad < 10) begin
+            $error(
+                "K=%0d E=%0d k0=%0d: stream %0d position %0d (select %0d row %0d byte %0d) expected %0d seen %0d",
+                j.k, j.e, j.k0, s, pos, sel, row, byte_index, expected, seen);
+          end
+          bad++;
+        end
+      end
+      for (int t = 0; t < 4; t++) begin
+        byte expected = byte'(lgz_model_llr(s, j.k + t));
+        byte seen = tail_seen[j.buffer][(4*s+t)*8+:8];
+        if (!tail_written[j.buffer] || seen !== expected) begin
+          if (bad < 10)
+            $error(
+                "K=%0d: tail %0d of stream %0d expected %0d seen %0d", j.k, t, s, expected, seen
+            );
+          bad++;
+        end
+      end
+    end
+    if (j.harq_out) begin
+      for (int i = 0; i < 3 * j.k + 12; i++) begin
+        byte expected = byte'(lgz_model_mem_read8(j.pasid, j.harq_addr + i));
+        if (!hwr_image.exists(j.harq_addr + i) || hwr_image[j.harq_addr+i] !== expected) begin
+          if (bad < 10) begin
+            $error("K=%0d: HARQ byte %0d expected %0d seen %0d", j.k, i, expected,
+                   hwr_image.exists(j.harq_addr + i) ? hwr_image[j.harq_addr+i] : 0);
+          end
+          bad++;
+        end
+      end
+    end
+    $display("[%0d] checked K=%0d: %0d values, %0d HARQ bytes, %0d mismatches", cycle, j.k,
+             3 * (j.k + 4), j.harq_out ? 3 * j.k + 12 : 0, bad);
+    errors += bad;
+  endtask
+
+  // Run one job end to end against the model
+  task automatic full_job(job_t j, output int cycles);
+    int status;
+    load_job(j);
+    model_job(j);
+    run_job(j, status, cycles);
+    if (status != DMA_OK) begin
+      $error("job %0d: status %0d, expected OK", j.job, status);
+      errors++;
+    end
+    check_job(j);
+  endtask
+
+  initial begin
+    job_t j;
+    int   cycles;
+    int   status;
+    int   rate_e;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "k40";
+    if (!$value$plusargs("busy=%d", busy_pct)) busy_pct = (test_name == "budget") ? 0 : 30;
+    rin_fault_beat = -1;
+    hrd_fault_beat = -1;
+    errors = 0;
+    lgz_model_reset();
+    $display("test %s, busy %0d%%", test_name, busy_pct);
+
+    repeat (5) @(negedge clk);
+    rst_n <= 1'b1;
+    wait (init_done);
+    $display("[%0d] buffer initialized", cycle);
+
+    case (test_name)
+      "k40": begin
+        j = new_job(40, 8, 132, 0, 0, 0, 0, 1);
+        full_job(j, cycles);
+        j = new_job(40, 0, 150, 2, 0, 0, 0, 2);
+        full_job(j, cycles);
+      end
+      "k6144": begin
+        j = new_job(6144, 32, 18444, 0, 0, 0, 0, 1);
+        full_job(j, cycles);
+      end
+      "k1024_rv": begin
+        for (int rv = 0; rv < 4; rv++) begin
+          j = new_job(1024, 16, 2000 + 500 * rv, rv, 0, 0, 0, rv);
+          full_job(j, cycles);
+        end
+      end
+      "lanes": begin
+        j = new_job(104, 8, 400, 1, 0, 1, 1, 1);
+        full_job(j, cycles);
+        j = new_job(528, 24, 1700, 3, 0, 1, 1, 2);
+        full_job(j, cycles);
+      end
+      "harq": begin
+        j = new_job(1024, 16, 3000, 0, 0, 1, 0, 1);
+        full_job(j, cycles);
+        j = new_job(1024, 16, 3000, 1, 0, 0, 1, 2);
+        full_job(j, cycles);
+        j = new_job(6144, 40, 9000, 2, 0, 1, 1, 3);
+        full_job(j, cycles);
+      end
+      "short_e": begin
+        j = new_job(1024, 16, 700, 0, 0, 0, 1, 1);
+        full_job(j, cycles);
+        j = new_job(6144, 0, 5000, 3, 0, 1, 1, 2);
+        full_job(j, cycles);
+      end
+      "short_circle": begin
+        j = new_job(40, 0, 2000, 0, 2, 0, 1, 1);
+        j.k0 = 0;
+        full_job(j, cycles);
+        j = new_job(40, 8, 2000, 0, 40, 1, 1, 2);
+        j.k0 = 7;
+        full_job(j, cycles);
+      end
+      "ncb": begin
+        j = new_job(1024, 16, 4000, 1, 2100, 0, 1, 1);
+        full_job(j, cycles);
+        j = new_job(6144, 24, 15000, 3, 9000, 1, 1, 2);
+        full_job(j, cycles);
+      end
+      "rate_change": begin
+        j = new_job(6144, 0, 18444, 0, 0, 0, 1, 1);
+        full_job(j, cycles);
+        rate_e = 1024 * 10 / 9;
+        j = new_job(1024, 16, rate_e, 0, 0, 0, 1, 2);
+        full_job(j, cycles);
+      end
+      "cancel": begin
+        j = new_job(6144, 0, 18444, 0, 0, 1, 1, 1);
+        load_job(j);
+        run_job(j, status, cycles, 300);
+        if (status != DMA_CANCELLED) begin
+          $error("cancelled job: status %0d, expected CANCELLED", status);
+          errors++;
+        end
+        j = new_job(1024, 8, 1000, 2, 0, 0, 1, 2);
+        full_job(j, cycles);
+        j = new_job(6144, 16, 18444, 0, 0, 1, 1, 3);
+        load_job(j);
+        run_job(j, status, cycles, 1000);
+        if (status != DMA_CANCELLED) begin
+          $error("job cancelled while folding: status %0d, expected CANCELLED", status);
+          errors++;
+        end
+        j = new_job(1024, 0, 1300, 3, 0, 1, 1, 4);
+        full_job(j, cycles);
+      end
+      "harq_fault": begin
+        j = new_job(6144, 0, 18444, 0, 0, 1, 1, 1);
+        load_job(j);
+        hrd_fault_beat = 100;
+        run_job(j, status, cycles);
+        hrd_fault_beat = -1;
+        if (status != DMA_FAULT || u_dut.rdm_done_stream != STREAM_HARQ_RD) begin
+          $error("faulted job: status %0d stream %0d, expected FAULT on the HARQ read", status,
+                 u_dut.rdm_done_stream);
+          errors++;
+        end
+        j = new_job(104, 8, 300, 2, 0, 1, 1, 2);
+        full_job(j, cycles);
+      end
+      "fault": begin
+        j = new_job(6144, 0, 18444, 0, 0, 1, 1, 1);
+        load_job(j);
+        rin_fault_beat = 120;
+        run_job(j, status, cycles);
+        rin_fault_beat = -1;
+        hrd_fault_beat = -1;
+        if (status != DMA_FAULT || u_dut.rdm_done_stream != STREAM_INPUT) begin
+          $error("faulted job: status %0d stream %0d, expected FAULT on the input", status,
+                 u_dut.rdm_done_stream);
+          errors++;
+        end
+        j = new_job(1024, 8, 900, 1, 0, 0, 1, 2);
+        full_job(j, cycles);
+      end
+      "odd_start": begin
+        j = new_job(1024, 16, 3000, 0, 2101, 1, 1, 1);
+        j.k0 = 32 * rows_of(1024) + 33;
+        full_job(j, cycles);
+        j = new_job(6144, 8, 20000, 0, 18527, 0, 1, 2);
+        j.k0 = 32 * rows_of(6144) + 1;
+        full_job(j, cycles);
+      end
+      "random": begin
+        int sizes[5] = '{40, 104, 528, 1024, 6144};
+        for (int n = 0; n < 10; n++) begin
+          int k = sizes[$urandom_range(4)];
+          int kpi = 32 * rows_of(k);
+          int f = $urandom_range((k > 63) ? 63 : k - 1);
+          int ncb = $urandom_range(3 * kpi, kpi / 2);
+          int e = $urandom_range(3 * ncb, 1);
+          int rv = $urandom_range(3);
+          bit harq_in = $urandom_range(1);
+          bit harq_out = $urandom_range(1);
+          j = new_job(k, f, e, rv, ncb, harq_in, harq_out, n + 1);
+          j.k0 = $urandom_range(ncb - 1);
+          full_job(j, cycles);
+        end
+      end
+      "reset": begin
+        j = new_job(6144, 0, 18444, 0, 0, 1, 1, 1);
+        load_job(j);
+        start_job(j);
+        repeat (300) @(negedge clk);
+        reset_pulse(3);
+        j = new_job(1024, 16, 2500, 1, 0, 1, 1, 2);
+        full_job(j, cycles);
+        if ((job_first - release_cycle < 193) || (job_first - release_cycle > 203)) begin
+          $error(
+              "the first start after reset was taken %0d cycles after the release, expected the 193-cycle sweep first",
+              job_first - release_cycle);
+          errors++;
+        end
+        j = new_job(6144, 8, 12000, 2, 0, 1, 1, 3);
+        load_job(j);
+        start_job(j);
+        repeat (900) @(negedge clk);
+        reset_pulse(5);
+        j = new_job(40, 8, 300, 3, 0, 1, 1, 4);
+        full_job(j, cycles);
+      end
+      "budget": begin
+        j = new_job(6144, 0, 18444, 0, 0, 1, 1, 1);
+        full_job(j, cycles);
+        $display("budget: K=6144 E=18444 RV0 with HARQ in and out takes %0d cycles (limit 1300)",
+                 cycles);
+        $display("budget: front end %0d cycles, folding to done %0d cycles",
+                 fold_cycle - job_first, cycles - (fold_cycle - job_first));
+        if (cycles > 1300) begin
+          $error("budget: %0d cycles is above the limit of 1300", cycles);
+          errors++;
+        end
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    repeat (10) @(negedge clk);
+    errors += u_dut.u_rdm_chk.failures + u_dut.u_dibuf.u_dibuf_chk.failures;
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,662 @@
+// Rate dematcher
+
+module lgz_rdm (
+    clk,
+    rst_n,
+    rdm_start_valid,
+    rdm_start_ready,
+    rdm_start_job,
+    rdm_start_buf,
+    rdm_start_desc,
+    rdm_start_pasid,
+    rdm_start_priv,
+    rdm_done_valid,
+    rdm_done_job,
+    rdm_done_status,
+    rdm_done_stream,
+    rdm_done_bytes,
+    rdm_done_addr,
+    rdm_cancel,
+    rdm_cancel_job,
+    init_done,
+    inw_valid,
+    inw_buf,
+    inw_sel,
+    inw_row,
+    inw_data,
+    tail_valid,
+    tail_buf,
+    tail_data,
+    rin_cmd_valid,
+    rin_cmd_ready,
+    rin_cmd_pasid,
+    rin_cmd_priv,
+    rin_cmd_addr,
+    rin_cmd_len,
+    rin_rd_valid,
+    rin_rd_ready,
+    rin_rd_data,
+    rin_rd_last,
+    rin_done_valid,
+    rin_done_status,
+    rin_done_bytes,
+    rin_done_addr,
+    rin_cancel,
+    hrd_cmd_valid,
+    hrd_cmd_ready,
+    hrd_cmd_pasid,
+    hrd_cmd_priv,
+    hrd_cmd_addr,
+    hrd_cmd_len,
+    hrd_rd_valid,
+    hrd_rd_ready,
+    hrd_rd_data,
+    hrd_rd_last,
+    hrd_done_valid,
+    hrd_done_status,
+    hrd_done_bytes,
+    hrd_done_addr,
+    hrd_cancel,
+    hwr_cmd_valid,
+    hwr_cmd_ready,
+    hwr_cmd_pasid,
+    hwr_cmd_priv,
+    hwr_cmd_addr,
+    hwr_cmd_len,
+    hwr_wr_valid,
+    hwr_wr_ready,
+    hwr_wr_data,
+    hwr_done_valid,
+    hwr_done_status,
+    hwr_done_bytes,
+    hwr_done_addr,
+    hwr_cancel
+);
+  `include "lgz_params.vh"
+  `include "lgz_desc.vh"
+  `include "lgz_rec.vh"
+  `include "lgz_rdm.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire rdm_start_valid;
+  output wire rdm_start_ready;
+  input wire [JOB_W-1:0] rdm_start_job;
+  input wire rdm_start_buf;
+  input wire [DESC_W-1:0] rdm_start_desc;
+  input wire [PASID_W-1:0] rdm_start_pasid;
+  input wire rdm_start_priv;
+  output reg rdm_done_valid;
+  output reg [JOB_W-1:0] rdm_done_job;
+  output reg [DMA_STATUS_W-1:0] rdm_done_status;
+  output reg [7:0] rdm_done_stream;
+  output reg [LEN_W-1:0] rdm_done_bytes;
+  output reg [ADDR_W-1:0] rdm_done_addr;
+  input wire rdm_cancel;
+  input wire [JOB_W-1:0] rdm_cancel_job;
+  output reg init_done;
+  output wire inw_valid;
+  output wire inw_buf;
+  output wire [1:0] inw_sel;
+  output wire [ROW_W-1:0] inw_row;
+  output wire [255:0] inw_data;
+  output wire tail_valid;
+  output wire tail_buf;
+  output wire [95:0] tail_data;
+  output wire rin_cmd_valid;
+  input wire rin_cmd_ready;
+  output wire [PASID_W-1:0] rin_cmd_pasid;
+  output wire rin_cmd_priv;
+  output wire [ADDR_W-1:0] rin_cmd_addr;
+  output wire [LEN_W-1:0] rin_cmd_len;
+  input wire rin_rd_valid;
+  output wire rin_rd_ready;
+  input wire [BEAT_W-1:0] rin_rd_data;
+  // The stream length is known, so the last-beat flags are not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire rin_rd_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire rin_done_valid;
+  input wire [DMA_STATUS_W-1:0] rin_done_status;
+  input wire [LEN_W-1:0] rin_done_bytes;
+  input wire [ADDR_W-1:0] rin_done_addr;
+  output wire rin_cancel;
+  output wire hrd_cmd_valid;
+  input wire hrd_cmd_ready;
+  output wire [PASID_W-1:0] hrd_cmd_pasid;
+  output wire hrd_cmd_priv;
+  output wire [ADDR_W-1:0] hrd_cmd_addr;
+  output wire [LEN_W-1:0] hrd_cmd_len;
+  input wire hrd_rd_valid;
+  output wire hrd_rd_ready;
+  input wire [BEAT_W-1:0] hrd_rd_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire hrd_rd_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire hrd_done_valid;
+  input wire [DMA_STATUS_W-1:0] hrd_done_status;
+  input wire [LEN_W-1:0] hrd_done_bytes;
+  input wire [ADDR_W-1:0] hrd_done_addr;
+  output wire hrd_cancel;
+  output wire hwr_cmd_valid;
+  input wire hwr_cmd_ready;
+  output wire [PASID_W-1:0] hwr_cmd_pasid;
+  output wire hwr_cmd_priv;
+  output wire [ADDR_W-1:0] hwr_cmd_addr;
+  output wire [LEN_W-1:0] hwr_cmd_len;
+  output wire hwr_wr_valid;
+  input wire hwr_wr_ready;
+  output wire [BEAT_W-1:0] hwr_wr_data;
+  input wire hwr_done_valid;
+  input wire [DMA_STATUS_W-1:0] hwr_done_status;
+  input wire [LEN_W-1:0] hwr_done_bytes;
+  input wire [ADDR_W-1:0] hwr_done_addr;
+  output wire hwr_cancel;
+
+  localparam [RDM_ADDR_W-1:0] SWEEP_LAST = RDM_DEPTH - 1;
+  localparam RIN_FIFO_DEPTH = 4;
+  localparam RIN_FIFO_AW = 2;
+
+  reg [2:0] state;
+  reg [RDM_ADDR_W-1:0] sweep_addr;
+
+  // Job fields
+  reg [JOB_W-1:0] job_id;
+  reg job_buf;
+  reg [PASID_W-1:0] job_pasid;
+  reg job_priv;
+  reg [K_W-1:0] job_k;
+  reg [F_W-1:0] job_f;
+  reg [E_W-1:0] job_e;
+  reg [RDM_POS_W-1:0] job_k0;
+  reg [RDM_POS_W-1:0] job_ncb;
+  reg job_harq_in;
+  reg job_harq_out;
+  reg [ADDR_W-1:0] job_in_addr;
+  reg [ADDR_W-1:0] job_harq_addr;
+
+  // Derived code sizes
+  reg [RDM_ADDR_W-1:0] rows;
+  reg [RDM_POS_W-1:0] kpi;
+  reg [4:0] nd;
+  reg [6:0] ndf;
+  reg [2:0] lanes_log2;
+  reg [SUB_W-1:0] sub_len;
+  reg [LEN_W-1:0] harq_len;
+  wire [K_W:0] rows_sum;
+
+  // Streams
+  reg rin_req;
+  reg rin_open;
+  reg rin_ok;
+  reg hrd_req;
+  reg hrd_open;
+  reg hrd_ok;
+  reg hwr_req;
+  reg hwr_open;
+  reg hwr_ok;
+  reg fail_seen;
+  reg [DMA_STATUS_W-1:0] fail_status;
+  reg [7:0] fail_stream;
+  reg [LEN_W-1:0] fail_bytes;
+  reg [ADDR_W-1:0] fail_addr;
+  wire rin_fail;
+  wire hrd_fail;
+  wire hwr_fail;
+  wire cancel_hit;
+  wire job_active;
+  wire fail_now;
+  wire streams_idle;
+
+  // Sub-module links
+  wire walk_start;
+  wire walk_clear;
+  wire walk_finished;
+  wire grp_valid;
+  wire grp_ready;
+  wire grp_region;
+  wire [4:0] grp_col;
+  wire [RDM_OFF_W-1:0] grp_off;
+  wire [RDM_SLOTS-1:0] grp_mask;
+  wire [RDM_SLOTS*5-1:0] grp_index;
+  wire [RDM_LEN_W-1:0] grp_count;
+  wire beat_valid;
+  wire beat_ready;
+  wire [BEAT_W-1:0] beat_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RIN_FIFO_AW:0] rin_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire put_valid;
+  wire put_region;
+  wire [4:0] put_col;
+  wire [RDM_OFF_W-1:0] put_off;
+  wire [RDM_SLOTS-1:0] put_mask;
+  wire [RDM_SLOTS*LLR_W-1:0] put_data;
+  wire front_busy;
+  wire fold_start;
+  wire fold_finished;
+  wire rd_valid;
+  wire [1:0] rd_stream;
+  wire [K_W-1:0] rd_pos;
+  wire [RDM_LEN_W-1:0] rd_len;
+  wire seg_valid;
+  wire [RDM_SLOTS*LLR_W-1:0] seg_data;
+  wire hin_valid;
+  wire [RDM_CHUNK_BYTES*8-1:0] hin_data;
+  wire hin_take;
+  wire [RDM_SIZE_W:0] hin_size;
+  wire hin_flush;
+  wire hout_valid;
+  wire [RDM_SIZE_W:0] hout_size;
+  wire [RDM_CHUNK_BYTES*8-1:0] hout_data;
+  wire hout_room;
+  wire hout_flush;
+  wire harq_drain;
+  wire hwr_beat_valid;
+  wire front_done;
+  wire rin_fifo_ready;
+  wire hrd_fifo_ready;
+
+  assign rdm_start_ready = (state == RDM_ST_IDLE);
+  assign job_active = (state == RDM_ST_SETUP) || (state == RDM_ST_FRONT) ||
+                      (state == RDM_ST_FOLD) || (state == RDM_ST_WAIT);
+
+  // Watch for a failed stream or a cancel
+  assign rin_fail = rin_done_valid && (rin_done_status != DMA_OK);
+  assign hrd_fail = hrd_done_valid && (hrd_done_status != DMA_OK);
+  assign hwr_fail = hwr_done_valid && (hwr_done_status != DMA_OK);
+  assign cancel_hit = rdm_cancel && (rdm_cancel_job == job_id);
+  assign fail_now = job_active && (rin_fail || hrd_fail || hwr_fail || cancel_hit);
+  assign streams_idle = !rin_req && !rin_open && !hrd_req && !hrd_open && !hwr_req && !hwr_open;
+
+  // Size the circular buffer
+  assign rows_sum = {1'b0, rdm_start_desc[DESC_K_LSB+:K_W]} + 14'd35;
+
+  assign walk_start = (state == RDM_ST_SETUP);
+  assign walk_clear = (state == RDM_ST_ABORT) || (state == RDM_ST_SWEEP);
+  assign front_done = walk_finished && !put_valid && !front_busy && rin_ok && !rin_open;
+  assign fold_start = (state == RDM_ST_FRONT) && front_done;
+  assign harq_drain = (state == RDM_ST_ABORT) || (state == RDM_ST_SWEEP) || (state == RDM_ST_IDLE);
+
+  // Sequence the job
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= RDM_ST_SWEEP;
+      sweep_addr <= {RDM_ADDR_W{1'b0}};
+      init_done <= 1'b0;
+      job_id <= {JOB_W{1'b0}};
+      job_buf <= 1'b0;
+      job_pasid <= {PASID_W{1'b0}};
+      job_priv <= 1'b0;
+      job_k <= {K_W{1'b0}};
+      job_f <= {F_W{1'b0}};
+      job_e <= {E_W{1'b0}};
+      job_k0 <= {RDM_POS_W{1'b0}};
+      job_ncb <= {RDM_POS_W{1'b0}};
+      job_harq_in <= 1'b0;
+      job_harq_out <= 1'b0;
+      job_in_addr <= {ADDR_W{1'b0}};
+      job_harq_addr <= {ADDR_W{1'b0}};
+      rows <= {RDM_ADDR_W{1'b0}};
+      kpi <= {RDM_POS_W{1'b0}};
+      nd <= 5'd0;
+      ndf <= 7'd0;
+      lanes_log2 <= 3'd2;
+      sub_len <= {SUB_W{1'b0}};
+      harq_len <= {LEN_W{1'b0}};
+      rdm_done_valid <= 1'b0;
+      rdm_done_job <= {JOB_W{1'b0}};
+      rdm_done_status <= DMA_OK;
+      rdm_done_stream <= 8'd0;
+      rdm_done_bytes <= {LEN_W{1'b0}};
+      rdm_done_addr <= {ADDR_W{1'b0}};
+    end else begin
+      rdm_done_valid <= 1'b0;
+      case (state)
+        RDM_ST_SWEEP: begin
+          sweep_addr <= sweep_addr + 1'b1;
+          if (sweep_addr == SWEEP_LAST) begin
+            sweep_addr <= {RDM_ADDR_W{1'b0}};
+            init_done <= 1'b1;
+            state <= RDM_ST_IDLE;
+          end
+        end
+        RDM_ST_IDLE: begin
+          if (rdm_start_valid) begin
+            job_id <= rdm_start_job;
+            job_buf <= rdm_start_buf;
+            job_pasid <= rdm_start_pasid;
+            job_priv <= rdm_start_priv;
+            job_k <= rdm_start_desc[DESC_K_LSB+:K_W];
+            job_f <= rdm_start_desc[DESC_F_LSB+:F_W];
+            job_e <= rdm_start_desc[DESC_E_LSB+:E_W];
+            job_k0 <= rdm_start_desc[DESC_K0_LSB+:RDM_POS_W];
+            job_ncb <= rdm_start_desc[DESC_NCB_LSB+:RDM_POS_W];
+            job_harq_in <= rdm_start_desc[DESC_HARQ_IN];
+            job_harq_out <= rdm_start_desc[DESC_HARQ_OUT];
+            job_in_addr <= rdm_start_desc[DESC_IN_ADDR_LSB+:ADDR_W];
+            job_harq_addr <= rdm_start_desc[DESC_HARQ_ADDR_LSB+:ADDR_W];
+            state <= RDM_ST_SETUP;
+          end
+        end
+        RDM_ST_SETUP: begin
+          state <= RDM_ST_FRONT;
+        end
+        RDM_ST_FRONT: begin
+          if (fold_start) state <= RDM_ST_FOLD;
+        end
+        RDM_ST_FOLD: begin
+          if (fold_finished) state <= RDM_ST_WAIT;
+        end
+        RDM_ST_WAIT: begin
+          if ((!job_harq_in || hrd_ok) && (!job_harq_out || hwr_ok) && streams_idle) begin
+            state <= RDM_ST_DONE;
+          end
+        end
+        RDM_ST_DONE: begin
+          rdm_done_valid <= 1'b1;
+          rdm_done_job <= job_id;
+          rdm_done_status <= DMA_OK;
+          rdm_done_stream <= 8'd0;
+          rdm_done_bytes <= {LEN_W{1'b0}};
+          rdm_done_addr <= {ADDR_W{1'b0}};
+          state <= RDM_ST_IDLE;
+        end
+        default: begin
+          if (streams_idle && !put_valid && !front_busy) begin
+            rdm_done_valid <= 1'b1;
+            rdm_done_job <= job_id;
+            rdm_done_status <= fail_status;
+            rdm_done_stream <= fail_stream;
+            rdm_done_bytes <= fail_bytes;
+            rdm_done_addr <= fail_addr;
+            state <= RDM_ST_SWEEP;
+          end
+        end
+      endcase
+
+      // Work out the code sizes while the job sets up
+      if (state == RDM_ST_IDLE) begin
+        rows <= rows_sum[K_W-1:5];
+        kpi  <= {1'b0, rows_sum[K_W:5], 5'd0};
+        nd   <= 5'd31 - rows_sum[4:0];
+      end
+      if (state == RDM_ST_SETUP) begin
+        ndf <= {2'd0, nd} + {1'b0, job_f};
+        if (job_k[4:0] == 5'd0) begin
+          lanes_log2 <= 3'd4;
+          sub_len <= job_k[K_W-1:4];
+        end else if (job_k[3:0] == 4'd0) begin
+          lanes_log2 <= 3'd3;
+          sub_len <= job_k[SUB_W+2:3];
+        end else begin
+          lanes_log2 <= 3'd2;
+          sub_len <= job_k[SUB_W+1:2];
+        end
+        harq_len <= {18'd0, job_k, 1'b0} + {19'd0, job_k} + 32'd12;
+      end
+
+      if (fail_now) state <= RDM_ST_ABORT;
+    end
+  end
+
+  // Open, watch and cancel the three streams
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rin_req <= 1'b0;
+      rin_open <= 1'b0;
+      rin_ok <= 1'b0;
+      hrd_req <= 1'b0;
+      hrd_open <= 1'b0;
+      hrd_ok <= 1'b0;
+      hwr_req <= 1'b0;
+      hwr_open <= 1'b0;
+      hwr_ok <= 1'b0;
+      fail_seen <= 1'b0;
+      fail_status <= DMA_OK;
+      fail_stream <= 8'd0;
+      fail_bytes <= {LEN_W{1'b0}};
+      fail_addr <= {ADDR_W{1'b0}};
+    end else begin
+      if (state == RDM_ST_SETUP) begin
+        rin_req <= !fail_now;
+        rin_ok <= 1'b0;
+        hrd_ok <= 1'b0;
+        hwr_ok <= 1'b0;
+        fail_seen <= 1'b0;
+      end
+      if (rin_cmd_valid && rin_cmd_ready) begin
+        rin_req  <= 1'b0;
+        rin_open <= 1'b1;
+      end
+      if (rin_done_valid) begin
+        rin_open <= 1'b0;
+        if (!fail_now && (state != RDM_ST_ABORT)) begin
+          rin_ok  <= 1'b1;
+          hrd_req <= job_harq_in;
+          hwr_req <= job_harq_out;
+        end
+      end
+      if (hrd_cmd_valid && hrd_cmd_ready) begin
+        hrd_req  <= 1'b0;
+        hrd_open <= 1'b1;
+      end
+      if (hrd_done_valid) begin
+        hrd_open <= 1'b0;
+        hrd_ok   <= !hrd_fail;
+      end
+      if (hwr_cmd_valid && hwr_cmd_ready) begin
+        hwr_req  <= 1'b0;
+        hwr_open <= 1'b1;
+      end
+      if (hwr_done_valid) begin
+        hwr_open <= 1'b0;
+        hwr_ok   <= !hwr_fail;
+      end
+
+      // Keep the first failure for the report
+      if (fail_now && !fail_seen && (state != RDM_ST_ABORT)) begin
+        fail_seen <= 1'b1;
+        if (rin_fail) begin
+          fail_status <= rin_done_status;
+          fail_stream <= STREAM_INPUT;
+          fail_bytes  <= rin_done_bytes;
+          fail_addr   <= rin_done_addr;
+        end else if (hrd_fail) begin
+          fail_status <= hrd_done_status;
+          fail_stream <= STREAM_HARQ_RD;
+          fail_bytes  <= hrd_done_bytes;
+          fail_addr   <= hrd_done_addr;
+        end else if (hwr_fail) begin
+          fail_status <= hwr_done_status;
+          fail_stream <= STREAM_HARQ_WR;
+          fail_bytes  <= hwr_done_bytes;
+          fail_addr   <= hwr_done_addr;
+        end else begin
+          fail_status <= DMA_CANCELLED;
+          fail_stream <= 8'd0;
+          fail_bytes  <= {LEN_W{1'b0}};
+          fail_addr   <= {ADDR_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // Stream commands
+  assign rin_cmd_valid = rin_req;
+  assign rin_cmd_pasid = job_pasid;
+  assign rin_cmd_priv = job_priv;
+  assign rin_cmd_addr = job_in_addr;
+  assign rin_cmd_len = {15'd0, job_e};
+  assign rin_cancel = (state == RDM_ST_ABORT) && rin_open;
+  assign hrd_cmd_valid = hrd_req;
+  assign hrd_cmd_pasid = job_pasid;
+  assign hrd_cmd_priv = job_priv;
+  assign hrd_cmd_addr = job_harq_addr;
+  assign hrd_cmd_len = harq_len;
+  assign hrd_cancel = (state == RDM_ST_ABORT) && hrd_open;
+  assign hwr_cmd_valid = hwr_req;
+  assign hwr_cmd_pasid = job_pasid;
+  assign hwr_cmd_priv = job_priv;
+  assign hwr_cmd_addr = job_harq_addr;
+  assign hwr_cmd_len = harq_len;
+  assign hwr_cancel = (state == RDM_ST_ABORT) && hwr_open;
+  assign hwr_wr_valid = hwr_beat_valid && !harq_drain;
+
+  // Take no read beat while in reset or sweeping
+  assign rin_rd_ready = rin_fifo_ready && (state != RDM_ST_SWEEP);
+  assign hrd_rd_ready = hrd_fifo_ready && (state != RDM_ST_SWEEP);
+
+  // Queue the input beats
+  lgz_fifo #(
+      .WIDTH (BEAT_W),
+      .DEPTH (RIN_FIFO_DEPTH),
+      .ADDR_W(RIN_FIFO_AW)
+  ) u_rin_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rin_rd_valid),
+      .in_ready (rin_fifo_ready),
+      .in_data  (rin_rd_data),
+      .out_valid(beat_valid),
+      .out_ready(beat_ready || (state != RDM_ST_FRONT)),
+      .out_data (beat_data),
+      .count    (rin_count)
+  );
+
+  lgz_rdm_walk u_walk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (walk_clear),
+      .start     (walk_start),
+      .cfg_rows  (rows),
+      .cfg_kpi   (kpi),
+      .cfg_ncb   (job_ncb),
+      .cfg_k0    (job_k0),
+      .cfg_e     (job_e),
+      .cfg_nd    (nd),
+      .cfg_ndf   (ndf),
+      .grp_valid (grp_valid),
+      .grp_ready (grp_ready),
+      .grp_region(grp_region),
+      .grp_col   (grp_col),
+      .grp_off   (grp_off),
+      .grp_mask  (grp_mask),
+      .grp_index (grp_index),
+      .grp_count (grp_count),
+      .finished  (walk_finished)
+  );
+
+  lgz_rdm_llr u_llr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (state != RDM_ST_FRONT),
+      .beat_valid(beat_valid && (state == RDM_ST_FRONT)),
+      .beat_ready(beat_ready),
+      .beat_data (beat_data),
+      .grp_valid (grp_valid),
+      .grp_ready (grp_ready),
+      .grp_region(grp_region),
+      .grp_col   (grp_col),
+      .grp_off   (grp_off),
+      .grp_mask  (grp_mask),
+      .grp_index (grp_index),
+      .grp_count (grp_count),
+      .put_valid (put_valid),
+      .put_region(put_region),
+      .put_col   (put_col),
+      .put_off   (put_off),
+      .put_mask  (put_mask),
+      .put_data  (put_data)
+  );
+
+  lgz_rdm_dibuf u_dibuf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sweep     (state == RDM_ST_SWEEP),
+      .sweep_addr(sweep_addr),
+      .fold_mode (state == RDM_ST_FOLD),
+      .put_valid (put_valid),
+      .put_region(put_region),
+      .put_col   (put_col),
+      .put_off   (put_off),
+      .put_mask  (put_mask),
+      .put_data  (put_data),
+      .front_busy(front_busy),
+      .rd_valid  (rd_valid),
+      .rd_stream (rd_stream),
+      .rd_pos    (rd_pos),
+      .rd_len    (rd_len),
+      .seg_valid (seg_valid),
+      .seg_data  (seg_data)
+  );
+
+  lgz_rdm_fold u_fold (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (harq_drain),
+      .start         (fold_start),
+      .cfg_nd        (nd),
+      .cfg_k         (job_k),
+      .cfg_f         (job_f),
+      .cfg_sub       (sub_len),
+      .cfg_lanes_log2(lanes_log2),
+      .cfg_harq_in   (job_harq_in),
+      .cfg_harq_out  (job_harq_out),
+      .cfg_buf       (job_buf),
+      .finished      (fold_finished),
+      .rd_valid      (rd_valid),
+      .rd_stream     (rd_stream),
+      .rd_pos        (rd_pos),
+      .rd_len        (rd_len),
+      .seg_valid     (seg_valid),
+      .seg_data      (seg_data),
+      .hin_valid     (hin_valid),
+      .hin_data      (hin_data),
+      .hin_take      (hin_take),
+      .hin_size      (hin_size),
+      .hin_flush     (hin_flush),
+      .hout_valid    (hout_valid),
+      .hout_size     (hout_size),
+      .hout_data     (hout_data),
+      .hout_room     (hout_room),
+      .hout_flush    (hout_flush),
+      .inw_valid     (inw_valid),
+      .inw_buf       (inw_buf),
+      .inw_sel       (inw_sel),
+      .inw_row       (inw_row),
+      .inw_data      (inw_data),
+      .tail_valid    (tail_valid),
+      .tail_buf      (tail_buf),
+      .tail_data     (tail_data)
+  );
+
+  lgz_rdm_hunpack u_hunpack (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .drain      (harq_drain),
+      .beat_valid (hrd_rd_valid),
+      .beat_ready (hrd_fifo_ready),
+      .beat_data  (hrd_rd_data),
+      .chunk_valid(hin_valid),
+      .chunk_data (hin_data),
+      .chunk_take (hin_take),
+      .chunk_size (hin_size),
+      .flush      (hin_flush)
+  );
+
+  lgz_rdm_hpack u_hpack (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .drain      (harq_drain),
+      .chunk_valid(hout_valid),
+      .chunk_size (hout_size),
+      .chunk_data (hout_data),
+      .room       (hout_room),
+      .flush      (hout_flush),
+      .beat_valid (hwr_beat_valid),
+      .beat_ready (hwr_wr_ready),
+      .beat_data  (hwr_wr_data)
+  );
+
+endmodule
