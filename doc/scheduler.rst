@@ -1,0 +1,155 @@
+Scheduler
+=========
+
+The scheduler (``lgz_sfq``) holds every accepted descriptor until an engine
+takes it. It keeps the jobs of each work queue in 64 buckets, chooses a
+bucket by a salted hash of the PASID, and serves the buckets of a work queue
+by deficit round robin, charging each job its cost in engine cycles. Work
+queues bound to the same engine share it by weighted round robin. The portal
+(``lgz_portal``) admits the descriptors and keeps the counts that bound the
+store, so the scheduler never refuses an enqueue.
+
+Storage
+-------
+
+=================  ========  ===================================================
+structure          size      content
+=================  ========  ===================================================
+descriptor store   512 x 533 descriptor, PASID and privileged bit, single port
+slot side table    512 x 24  table row and cost of the queued job
+next pointers      512 x 9   successor of a slot in its bucket or parked list
+flow records       2048 x 50 per (row, work queue): bucket, queued count, and
+                             the parked list (head, tail, count, target bucket)
+deficits           512 x 25  deficit carried by a bucket between its turns
+bucket heads/tails 512 x 9   registers, with a busy bit per bucket
+free list          512 x 9   flop FIFO of released slots
+=================  ========  ===================================================
+
+A slot that was never used since reset is handed out from a counter, so the
+store needs no clearing sweep. Flow records and deficits have a valid bit
+per entry, cleared by reset.
+
+Enqueue and dispatch updates
+----------------------------
+
+Every change to the lists goes through one two-stage pipeline. In the first
+stage the flow record is read, the bucket hash and the job cost are
+computed and the descriptor is written to its slot. In the second stage the
+record is updated and the slot is linked. A record written in the cycle of
+a read is forwarded. An enqueue enters the pipeline in the cycle of the
+portal's decision, every cycle if need be. A dispatch takes the first cycle
+without an enqueue, so a long burst of enqueues delays dispatch by at most
+the 512 cycles that fill the store.
+
+A job that leaves the store frees its slot and pulses ``deq_dec_valid`` or
+``deq_enc_valid`` in the second stage of its update. The slot can be handed
+out again in the next cycle.
+
+Bucket hash and salt
+--------------------
+
+Each work queue q has a 16-bit salt. Its bucket for a PASID p is::
+
+    m      = p ^ {salt[3:0], salt[15:0]}                  (20 bits)
+    r      = m rotated left by salt[3:0] places            (20 bits)
+    bucket = (r * 20'h9E377) mod 2^20, bits [19:14]
+
+The rotation and the carries of the product make the set of colliding
+PASID pairs depend on the salt. A plain XOR of PASID and salt would only
+rename the buckets and keep every collision.
+
+The salt is a Fibonacci LFSR with the polynomial x^16 + x^14 + x^13 + x^11 +
+1 and a period of 65,535 steps::
+
+    salt_next = {salt[14:0], salt[15] ^ salt[13] ^ salt[12] ^ salt[10]}
+
+After reset the salt of work queue q is 16'hACE1 ^ q. It advances one step
+after every ``SALT_PERIOD`` dispatches from the work queue. A period of 0
+keeps the salt.
+
+Order across salt rotations
+---------------------------
+
+A job of a flow goes to the newly hashed bucket only when that keeps the
+flow's order. It is parked on the flow's own list when the flow still has
+queued jobs in another bucket, or when its parked list is not empty. The
+first parked job fixes the list's target bucket. When the flow's last job
+in its old bucket is dispatched, the parked list is spliced onto the tail of
+the target bucket in the same update, and the target becomes the flow's
+bucket.
+
+The rule compares buckets, not salt epochs, so it holds however many
+rotations pass while a flow waits. A flow that pauses with jobs queued
+across two or more rotations and then submits again is parked like any
+other. Rotations therefore do not wait for parked flows, and a flow has at
+most one parked list.
+
+Dispatch
+--------
+
+A dispatch takes about six cycles. The scheduler keeps one descriptor
+ready in each engine's output register (``dec_disp_*``, ``enc_disp_*``),
+which holds it until the engine takes it.
+
+1. An engine is chosen among those with an empty output register and a
+   non-empty work queue bound to them, alternating when both qualify.
+2. The engine's current work queue keeps its turn for ``WQ_CFG.weight``
+   dispatches while it has jobs, then the next non-empty work queue of the
+   engine takes over. A weight of 0 acts as 1.
+3. In the work queue, the current bucket is served while its turn lasts.
+   A new turn goes to the next non-empty bucket in index order and adds
+   ``WQ_QUANTUM`` to the deficit that bucket carried. The head job is
+   dispatched when its cost is at most the deficit, and the cost is
+   subtracted. Otherwise the deficit is saved and the turn ends. A bucket
+   that empties loses its deficit.
+
+The cost is the decoder or encoder cycle function of the microarchitecture
+document (section Cost functions), by the work queue's engine at the time
+of the enqueue. For a turn to serve at least one job, set the quantum to at
+least the largest cost that the queue sees (3,928 cycles for K = 6,144 with
+16 half-iterations and W = 64). A smaller quantum is correct but takes
+several visits per job. A quantum of 0 acts as 1.
+
+Admission timing
+----------------
+
+A portal write is decided two cycles after both its address and its last
+data beat are in, and one write can be decided per cycle. The rules of the
+interface specification for requests "in one cycle" refer to this decision
+cycle: a retirement (``ret_valid``) or a table request (``ptab_req``) in
+the decision cycle meets the write's decision. A table write changes the
+row at the end of its request cycle and is answered in the next one.
+
+Verification
+------------
+
+The scheduler's testbench checks every dispatch against the flow's
+submission order and the descriptor's contents, every cost and bucket
+against its own implementation of the formulas above, and every salt step.
+The portal's testbench predicts each response, enqueue and log entry from
+its own model of the checks. Bound assertions check slot ownership, flow
+order, the portal's counts and the handshakes. All results below come from
+``make test``.
+
+========================  ===============================================
+test                      result
+========================  ===============================================
+``sfq_fair``              Jain's index of decoder time 0.9968 over 4,000
+                          jobs of 8 PASIDs on one work queue, one PASID
+                          submitting ten times as often, salt period 64,
+                          K drawn from the LTE sizes, 11 half-iterations
+                          (target 0.95)
+``sfq_drr``               decoder time of 4 backlogged flows with 2 to 16
+                          half-iterations within 4 % of their mean
+``sfq_wrr``               dispatches of two work queues with weights 1
+                          and 3 in the ratio 1:3, within 4 jobs
+``sfq_rotate``            3,000 jobs with salt period 2, of which about
+                          2,600 hashed away from their flow's queued jobs
+                          and about 2,000 after two or more rotations,
+                          all in flow order
+``portal_back_to_back``   64 writes answered in 64 consecutive cycles
+========================  ===============================================
+
+The decoder stand-in of the fairness test is busy for exactly the decoder
+cycle function of each job. Each PASID may have 48 jobs queued, as a
+per-row quota would allow, and the test counts decoder time from reset.

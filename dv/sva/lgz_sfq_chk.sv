@@ -1,0 +1,138 @@
+// Scheduler checker
+
+module lgz_sfq_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire enq_valid,
+    input wire [2:0] enq_wq,
+    input wire [7:0] enq_handle,
+    input wire alloc_valid,
+    input wire [8:0] alloc_slot,
+    input wire w_disp,
+    input wire [8:0] w_slot,
+    input wire [10:0] w_flow,
+    input wire dec_disp_valid,
+    input wire dec_disp_ready,
+    input wire [511:0] dec_disp_desc,
+    input wire [7:0] dec_disp_handle,
+    input wire [19:0] dec_disp_pasid,
+    input wire [2:0] dec_disp_wq,
+    input wire enc_disp_valid,
+    input wire enc_disp_ready,
+    input wire [511:0] enc_disp_desc,
+    input wire [7:0] enc_disp_handle,
+    input wire [19:0] enc_disp_pasid,
+    input wire [2:0] enc_disp_wq
+);
+
+  // Shadow of queued slots and per-flow sequence numbers
+  bit [511:0] slot_queued;
+  int unsigned slot_seq[512];
+  int unsigned flow_in[2048];
+  int unsigned flow_out[2048];
+  wire [10:0] enq_flow = {enq_wq, enq_handle};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_queued <= '0;
+      for (int f = 0; f < 2048; f++) begin
+        flow_in[f]  <= 0;
+        flow_out[f] <= 0;
+      end
+    end else begin
+      if (enq_valid) begin
+        slot_queued[alloc_slot] <= 1'b1;
+        slot_seq[alloc_slot] <= flow_in[enq_flow];
+        flow_in[enq_flow] <= flow_in[enq_flow] + 1;
+      end
+      if (w_disp) begin
+        slot_queued[w_slot] <= 1'b0;
+        flow_out[w_flow] <= flow_out[w_flow] + 1;
+      end
+    end
+  end
+
+  // Enqueue only into a free slot
+  a_enq_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> alloc_valid)
+  else $error("enqueue with no free descriptor slot");
+
+  a_enq_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> !slot_queued[alloc_slot])
+  else $error("slot %0d handed out while still queued", $sampled(alloc_slot));
+
+  // Release only queued slots
+  a_release_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) w_disp |-> slot_queued[w_slot])
+  else $error("slot %0d released while free", $sampled(w_slot));
+
+  // Leave each flow in its enqueue order
+  a_flow_order :
+  assert property (@(posedge clk) disable iff (!rst_n) w_disp |-> slot_seq[w_slot] == flow_out[w_flow])
+  else
+    $error(
+        "flow %0d dispatched job %0d of its sequence, expected %0d",
+        $sampled(
+            w_flow
+        ),
+        $sampled(
+            slot_seq[w_slot]
+        ),
+        $sampled(
+            flow_out[w_flow]
+        )
+    );
+
+  // Hold each dispatch until it is taken
+  a_dec_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_disp_valid && !dec_disp_ready |=>
+                   dec_disp_valid && $stable(
+      dec_disp_desc
+  ) && $stable(
+      dec_disp_handle
+  ) && $stable(
+      dec_disp_pasid
+  ) && $stable(
+      dec_disp_wq
+  ))
+  else $error("decoder dispatch changed before it was taken");
+
+  a_enc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_disp_valid && !enc_disp_ready |=>
+                   enc_disp_valid && $stable(
+      enc_disp_desc
+  ) && $stable(
+      enc_disp_handle
+  ) && $stable(
+      enc_disp_pasid
+  ) && $stable(
+      enc_disp_wq
+  ))
+  else $error("encoder dispatch changed before it was taken");
+
+endmodule
+
+bind lgz_sfq lgz_sfq_chk u_sfq_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .enq_valid      (enq_valid),
+    .enq_wq         (enq_wq),
+    .enq_handle     (enq_handle),
+    .alloc_valid    (alloc_valid),
+    .alloc_slot     (alloc_slot),
+    .w_disp         (w_disp),
+    .w_slot         (w_slot),
+    .w_flow         (w_flow),
+    .dec_disp_valid (dec_disp_valid),
+    .dec_disp_ready (dec_disp_ready),
+    .dec_disp_desc  (dec_disp_desc),
+    .dec_disp_handle(dec_disp_handle),
+    .dec_disp_pasid (dec_disp_pasid),
+    .dec_disp_wq    (dec_disp_wq),
+    .enc_disp_valid (enc_disp_valid),
+    .enc_disp_ready (enc_disp_ready),
+    .enc_disp_desc  (enc_disp_desc),
+    .enc_disp_handle(enc_disp_handle),
+    .enc_disp_pasid (enc_disp_pasid),
+    .enc_disp_wq    (enc_disp_wq)
+);

@@ -1,0 +1,5 @@
++incdir+rtl/include
+-f rtl/common/files.f
+-f rtl/portal/files.f
+dv/sva/lgz_portal_chk.sv
+dv/tb/portal/tb_portal.sv

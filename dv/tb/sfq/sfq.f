@@ -1,0 +1,5 @@
++incdir+rtl/include
+-f rtl/common/files.f
+-f rtl/sfq/files.f
+dv/sva/lgz_sfq_chk.sv
+dv/tb/sfq/tb_sfq.sv

@@ -1,0 +1,750 @@
+// Scheduler unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_sfq;
+  `include "lgz_params.vh"
+  `include "lgz_desc.vh"
+
+  localparam WEIGHT_W = 8;
+  localparam QUANTUM_W = 24;
+  localparam FLOWS = 2048;
+
+  // Clock and reset
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  // DUT ports
+  reg enq_valid = 1'b0;
+  reg [WQ_W-1:0] enq_wq = '0;
+  reg [HANDLE_W-1:0] enq_handle = '0;
+  reg [PASID_W-1:0] enq_pasid = '0;
+  reg enq_priv = 1'b0;
+  reg [DESC_W-1:0] enq_desc = '0;
+  wire deq_dec_valid;
+  wire [WQ_W-1:0] deq_dec_wq;
+  wire deq_enc_valid;
+  wire [WQ_W-1:0] deq_enc_wq;
+  wire dec_disp_valid;
+  reg dec_disp_ready = 1'b0;
+  wire [DESC_W-1:0] dec_disp_desc;
+  wire [HANDLE_W-1:0] dec_disp_handle;
+  wire [PASID_W-1:0] dec_disp_pasid;
+  wire dec_disp_priv;
+  wire [WQ_W-1:0] dec_disp_wq;
+  wire enc_disp_valid;
+  reg enc_disp_ready = 1'b0;
+  wire [DESC_W-1:0] enc_disp_desc;
+  wire [HANDLE_W-1:0] enc_disp_handle;
+  wire [PASID_W-1:0] enc_disp_pasid;
+  wire enc_disp_priv;
+  wire [WQ_W-1:0] enc_disp_wq;
+  reg [WQ_NUM-1:0] cfg_wq_engine = '0;
+  reg [WQ_NUM*WEIGHT_W-1:0] cfg_wq_weight = {WQ_NUM{8'd1}};
+  reg [WQ_NUM*QUANTUM_W-1:0] cfg_wq_quantum = {WQ_NUM{24'd4096}};
+  reg [15:0] cfg_salt_period = 16'd0;
+
+  lgz_sfq dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enq_valid      (enq_valid),
+      .enq_wq         (enq_wq),
+      .enq_handle     (enq_handle),
+      .enq_pasid      (enq_pasid),
+      .enq_priv       (enq_priv),
+      .enq_desc       (enq_desc),
+      .deq_dec_valid  (deq_dec_valid),
+      .deq_dec_wq     (deq_dec_wq),
+      .deq_enc_valid  (deq_enc_valid),
+      .deq_enc_wq     (deq_enc_wq),
+      .dec_disp_valid (dec_disp_valid),
+      .dec_disp_ready (dec_disp_ready),
+      .dec_disp_desc  (dec_disp_desc),
+      .dec_disp_handle(dec_disp_handle),
+      .dec_disp_pasid (dec_disp_pasid),
+      .dec_disp_priv  (dec_disp_priv),
+      .dec_disp_wq    (dec_disp_wq),
+      .enc_disp_valid (enc_disp_valid),
+      .enc_disp_ready (enc_disp_ready),
+      .enc_disp_desc  (enc_disp_desc),
+      .enc_disp_handle(enc_disp_handle),
+      .enc_disp_pasid (enc_disp_pasid),
+      .enc_disp_priv  (enc_disp_priv),
+      .enc_disp_wq    (enc_disp_wq),
+      .cfg_wq_engine  (cfg_wq_engine),
+      .cfg_wq_weight  (cfg_wq_weight),
+      .cfg_wq_quantum (cfg_wq_quantum),
+      .cfg_salt_period(cfg_salt_period)
+  );
+
+  //--------------------------------------------------------------------------
+  // Reference functions
+  //--------------------------------------------------------------------------
+
+  // Return the n-th LTE code block size, n = 0 .. 187
+  function automatic int lte_k(int n);
+    if (n < 60) return 40 + 8 * n;
+    if (n < 92) return 512 + 16 * (n - 59);
+    if (n < 124) return 1024 + 32 * (n - 91);
+    return 2048 + 64 * (n - 123);
+  endfunction
+
+  // Decoder and encoder cost as written in the cost functions
+  function automatic int model_cost(bit [DESC_W-1:0] desc, bit encoder);
+    int k, h, w, e, lanes, sub, lat;
+    k = desc[DESC_K_LSB+:13];
+    h = desc[DESC_HI_LSB+:5];
+    w = desc[DESC_WIN_LSB+:7];
+    e = desc[DESC_E_LSB+:17];
+    if (encoder) return (k + 4 + 7) / 8 + (e + 63) / 64 + JOB_GAP;
+    lanes = 4;
+    if ((k % 16) == 0 && ((k / 16) % 2) == 0) lanes = 16;
+    else if ((k % 8) == 0 && ((k / 8) % 2) == 0) lanes = 8;
+    sub = k / lanes;
+    lat = w / 2 + ACQ_LEN + PIPE;
+    if (desc[DESC_OVERLAP]) return h * (sub / 2) + lat + JOB_GAP;
+    return h * (sub / 2 + lat) + JOB_GAP;
+  endfunction
+
+  // Bucket hash and salt LFSR as defined for the scheduler
+  function automatic int model_bucket(int pasid, int salt);
+    longint mixed, rotated, product;
+    int amount;
+    mixed   = (pasid ^ (((salt & 15) << 16) | (salt & 'hFFFF))) & 'hFFFFF;
+    amount  = salt & 15;
+    rotated = ((mixed << amount) | (mixed >> (20 - amount))) & 'hFFFFF;
+    product = (rotated * 'h9E377) & 'hFFFFF;
+    return product >> 14;
+  endfunction
+
+  function automatic int model_salt_step(int salt);
+    bit [15:0] value;
+    value = salt[15:0];
+    return {value[14:0], value[15] ^ value[13] ^ value[12] ^ value[10]};
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Scoreboard
+  //--------------------------------------------------------------------------
+
+  typedef struct {
+    bit [DESC_W-1:0] desc;
+    int pasid;
+    bit priv;
+    int cost;
+  } job_t;
+
+  job_t jobs[int];
+  int flow_queue[int][$];
+  int tag_next = 1;
+  int enq_total = 0;
+  int disp_total = 0;
+  int deq_total = 0;
+  int queued[WQ_NUM];
+  int flow_queued[FLOWS];
+  longint flow_time[FLOWS];
+  int flow_jobs[FLOWS];
+  longint wq_time[WQ_NUM];
+  int wq_disp[WQ_NUM];
+  int errors = 0;
+  int cycle = 0;
+  int watchdog_limit = 2000000;
+  int cost_checked = 0;
+  int wq_rotations[WQ_NUM];
+  int wq_salt[WQ_NUM];
+  int wq_since_rotate[WQ_NUM];
+  int flow_bucket[FLOWS];
+  int flow_rotation_seen[FLOWS];
+  int moved_busy = 0;
+  int moved_paused = 0;
+  int cost_expected[$];
+  bit [DESC_W-1:0] cost_desc[$];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Stop a hung test
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit)
+      $fatal(1, "watchdog: %0d cycles, %0d of %0d jobs dispatched", cycle, disp_total, enq_total);
+  end
+
+  function automatic int flow_of(int wq, int handle);
+    return wq * 256 + handle;
+  endfunction
+
+  // Enqueue one job in this cycle
+  task automatic enqueue(input int wq, input int handle, input int pasid, input bit priv,
+                         input bit [DESC_W-1:0] desc_in);
+    bit [DESC_W-1:0] desc;
+    int tag, flow, bucket;
+    desc = desc_in;
+    tag = tag_next++;
+    desc[DESC_TAG_LSB+:32] = tag;
+    flow = flow_of(wq, handle);
+    jobs[tag] = '{
+        desc: desc,
+        pasid: pasid,
+        priv: priv,
+        cost: model_cost(desc, cfg_wq_engine[wq])
+    };
+    flow_queue[flow].push_back(tag);
+
+    // Count moves of a flow that still has queued jobs
+    bucket = model_bucket(pasid, wq_salt[wq]);
+    if (flow_queued[flow] > 0 && bucket != flow_bucket[flow]) begin
+      moved_busy++;
+      if (wq_rotations[wq] - flow_rotation_seen[flow] >= 2) moved_paused++;
+    end
+    flow_bucket[flow] = bucket;
+    flow_rotation_seen[flow] = wq_rotations[wq];
+    flow_queued[flow]++;
+    queued[wq]++;
+    enq_total++;
+
+    enq_valid = 1'b1;
+    enq_wq = wq[WQ_W-1:0];
+    enq_handle = handle[HANDLE_W-1:0];
+    enq_pasid = pasid[PASID_W-1:0];
+    enq_priv = priv;
+    enq_desc = desc;
+    cost_expected.push_back(jobs[tag].cost);
+    cost_desc.push_back(desc);
+    @(negedge clk);
+    enq_valid = 1'b0;
+  endtask
+
+  // Compare the cost computed at enqueue with the model
+  int cost_seen_expected;
+  bit [DESC_W-1:0] cost_seen_desc;
+  wire cost_check_enq = dut.w_enq;
+  wire [15:0] cost_check_value = dut.w_cost;
+
+  always @(negedge clk) begin
+    if (rst_n && cost_check_enq) begin
+      cost_seen_expected = cost_expected.pop_front();
+      cost_seen_desc = cost_desc.pop_front();
+      if (cost_check_value !== cost_seen_expected[15:0]) begin
+        $error("cost mismatch: K=%0d H=%0d W=%0d overlap=%0d: expected %0d, seen %0d",
+               cost_seen_desc[DESC_K_LSB+:13], cost_seen_desc[DESC_HI_LSB+:5],
+               cost_seen_desc[DESC_WIN_LSB+:7], cost_seen_desc[DESC_OVERLAP], cost_seen_expected,
+               cost_check_value);
+        errors++;
+      end
+      cost_checked++;
+    end
+  end
+
+  // Compare the bucket with the hash of the salt in use, and the salt steps
+  int hash_expected[$];
+  int hash_checked = 0;
+  int salt_seen[WQ_NUM];
+  int salt_steps = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && enq_valid) hash_expected.push_back(model_bucket(enq_pasid, dut.salt[enq_wq]));
+    for (int q = 0; q < WQ_NUM; q++) begin
+      if (rst_n && dut.salt[q] != salt_seen[q][15:0]) begin
+        if (dut.salt[q] != model_salt_step(salt_seen[q])) begin
+          $error("WQ %0d salt went from %04h to %04h, expected %04h", q, salt_seen[q], dut.salt[q],
+                 model_salt_step(salt_seen[q]));
+          errors++;
+        end
+        salt_steps++;
+      end
+      salt_seen[q] = dut.salt[q];
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && dut.w_enq) begin
+      int expected;
+      expected = hash_expected.pop_front();
+      if (dut.w_bucket != expected[5:0]) begin
+        $error("bucket mismatch: expected %0d, seen %0d", expected, dut.w_bucket);
+        errors++;
+      end
+      hash_checked++;
+    end
+  end
+
+  // Build a random decode descriptor
+  function automatic bit [DESC_W-1:0] random_desc(int half_iters);
+    bit [DESC_W-1:0] desc;
+    desc = '0;
+    desc[DESC_OPCODE_LSB+:8] = OP_DECODE;
+    desc[DESC_K_LSB+:13] = lte_k($urandom_range(0, 187));
+    desc[DESC_HI_LSB+:5] = half_iters;
+    desc[DESC_WIN_LSB+:7] = 32;
+    desc[DESC_E_LSB+:17] = $urandom_range(1, 20000);
+    desc[DESC_IN_ADDR_LSB+:64] = {$urandom, $urandom};
+    return desc;
+  endfunction
+
+  // Vary the window and overlap as well
+  function automatic bit [DESC_W-1:0] random_desc_any();
+    bit [DESC_W-1:0] desc;
+    desc = random_desc($urandom_range(2, 16));
+    desc[DESC_WIN_LSB+:7] = 2 * $urandom_range(8, 32);
+    desc[DESC_OVERLAP] = $urandom_range(0, 1);
+    return desc;
+  endfunction
+
+  // Check each dispatch against the head of its flow
+  task automatic check_dispatch(input int engine, input bit [DESC_W-1:0] desc, input int handle,
+                                input int pasid, input bit priv, input int wq);
+    int tag, flow, expected;
+    tag  = desc[DESC_TAG_LSB+:32];
+    flow = flow_of(wq, handle);
+    if (cfg_wq_engine[wq] != engine) begin
+      $error("job tag %0d of WQ %0d left on engine %0d", tag, wq, engine);
+      errors++;
+    end
+    if (flow_queue[flow].size() == 0) begin
+      $error("dispatch of tag %0d for flow (row %0d, WQ %0d) with nothing queued", tag, handle, wq);
+      errors++;
+      return;
+    end
+    expected = flow_queue[flow].pop_front();
+    if (tag != expected) begin
+      $error("flow (row %0d, WQ %0d) order: expected tag %0d, seen tag %0d", handle, wq, expected,
+             tag);
+      errors++;
+    end
+    if (!jobs.exists(tag)) begin
+      $error("dispatch of unknown tag %0d", tag);
+      errors++;
+      return;
+    end
+    if (jobs[tag].desc !== desc || jobs[tag].pasid != pasid || jobs[tag].priv != priv) begin
+      $error(
+          "tag %0d contents: expected PASID %0h priv %0d, seen PASID %0h priv %0d (descriptor equal %0d)",
+          tag, jobs[tag].pasid, jobs[tag].priv, pasid, priv, jobs[tag].desc === desc);
+      errors++;
+    end
+    flow_time[flow] += jobs[tag].cost;
+    flow_jobs[flow]++;
+    flow_queued[flow]--;
+    wq_time[wq] += jobs[tag].cost;
+    wq_disp[wq]++;
+    jobs.delete(tag);
+    disp_total++;
+
+    // Follow the salt of the work queue
+    wq_since_rotate[wq]++;
+    if (cfg_salt_period != 0 && wq_since_rotate[wq] >= cfg_salt_period) begin
+      wq_since_rotate[wq] = 0;
+      wq_salt[wq] = model_salt_step(wq_salt[wq]);
+      wq_rotations[wq]++;
+    end
+  endtask
+
+  // Decoder stand-in busy for the job's cost, when enabled
+  bit standin_mode = 1'b0;
+  int ready_percent = 100;
+  int busy = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dec_disp_valid && dec_disp_ready) begin
+      check_dispatch(0, dec_disp_desc, dec_disp_handle, dec_disp_pasid, dec_disp_priv, dec_disp_wq);
+      if (standin_mode) busy = model_cost(dec_disp_desc, 1'b0) - 1;
+    end
+    if (rst_n && enc_disp_valid && enc_disp_ready)
+      check_dispatch(1, enc_disp_desc, enc_disp_handle, enc_disp_pasid, enc_disp_priv, enc_disp_wq);
+    if (rst_n && deq_dec_valid) begin
+      deq_total++;
+      queued[deq_dec_wq]--;
+    end
+    if (rst_n && deq_enc_valid) begin
+      deq_total++;
+      queued[deq_enc_wq]--;
+    end
+    if (standin_mode) begin
+      if (busy > 0) busy = busy - 1;
+      dec_disp_ready <= (busy == 0) && !(dec_disp_valid && dec_disp_ready);
+    end else begin
+      dec_disp_ready <= ($urandom_range(1, 100) <= ready_percent);
+    end
+    enc_disp_ready <= ($urandom_range(1, 100) <= ready_percent);
+  end
+
+  //--------------------------------------------------------------------------
+  // Helpers
+  //--------------------------------------------------------------------------
+
+  int used_slots;
+  always @(*) used_slots = enq_total - deq_total;
+
+  task automatic do_reset();
+    enq_valid = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    for (int q = 0; q < WQ_NUM; q++) begin
+      wq_salt[q] = 16'hACE1 ^ q;
+      wq_rotations[q] = 0;
+      wq_since_rotate[q] = 0;
+    end
+  endtask
+
+  task automatic drain(input int limit);
+    int start;
+    start = cycle;
+    while (disp_total < enq_total && cycle - start < limit) @(negedge clk);
+    repeat (5) @(negedge clk);
+  endtask
+
+  task automatic final_checks();
+    int left;
+    left = 0;
+    foreach (flow_queue[f]) left += flow_queue[f].size();
+    if (left != 0 || disp_total != enq_total) begin
+      $error("lost jobs: %0d enqueued, %0d dispatched, %0d still expected", enq_total, disp_total,
+             left);
+      errors++;
+    end
+    if (deq_total != disp_total) begin
+      $error("deq pulses: %0d, dispatches: %0d", deq_total, disp_total);
+      errors++;
+    end
+    if (cost_checked != enq_total) begin
+      $error("cost checked for %0d of %0d jobs", cost_checked, enq_total);
+      errors++;
+    end
+    if (hash_checked != enq_total) begin
+      $error("bucket checked for %0d of %0d jobs", hash_checked, enq_total);
+      errors++;
+    end
+    $display("checks: %0d jobs dispatched in flow order, %0d costs, %0d buckets, %0d salt steps",
+             enq_total, cost_checked, hash_checked, salt_steps);
+  endtask
+
+  // Random traffic on several flows and work queues
+  task automatic random_traffic(input int count, input int wqs, input int handles,
+                                input int enq_percent);
+    int sent;
+    sent = 0;
+    while (sent < count) begin
+      int wq, handle;
+      wq = $urandom_range(0, wqs - 1);
+      handle = $urandom_range(0, handles - 1);
+      if (used_slots < SLOT_NUM - 1 && $urandom_range(1, 100) <= enq_percent) begin
+        enqueue(wq, handle, 'h1000 + handle * 7 + wq, handle[0], random_desc_any());
+        sent++;
+      end else begin
+        @(negedge clk);
+      end
+      if (sent % 500 == 0 && sent != 0 && enq_valid)
+        $display("[%0d] %0d jobs sent, %0d dispatched", cycle, sent, disp_total);
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Tests
+  //--------------------------------------------------------------------------
+
+  string test_name;
+
+  // One flow, then a few flows, with random engine backpressure
+  task automatic test_basic();
+    $display("basic: one flow of 20 jobs");
+    for (int i = 0; i < 20; i++) enqueue(0, 5, 'h12345, 1'b1, random_desc(4));
+    drain(200000);
+    $display("basic: 400 jobs on 16 flows of 3 work queues, ready %0d%%", ready_percent);
+    random_traffic(400, 3, 6, 40);
+    drain(400000);
+  endtask
+
+  // Fill the whole store with the engine stopped, drain it, and fill it again
+  task automatic test_full();
+    for (int round = 0; round < 2; round++) begin
+      int disp_start;
+      disp_start = disp_total;
+      ready_percent = 0;
+      $display("full: round %0d, filling %0d slots", round, SLOT_NUM);
+      for (int i = 0; i < SLOT_NUM; i++)
+      enqueue(i % 4, i % 37, 'h200 + (i % 37), 1'b0, random_desc(2));
+      repeat (50) @(negedge clk);
+      if (disp_total - disp_start > 1) begin
+        $error("full: %0d jobs left with the engine stopped", disp_total - disp_start);
+        errors++;
+      end
+      ready_percent = 100;
+      drain(200000);
+      $display("full: round %0d drained, %0d dispatched", round, disp_total);
+    end
+  endtask
+
+  // Store full under steady traffic: enqueue in the cycle after each freed slot
+  task automatic test_refill();
+    ready_percent = 30;
+    $display("refill: keep the store full for 3000 jobs");
+    while (enq_total < 3000) begin
+      if (used_slots < SLOT_NUM)
+        enqueue($urandom_range(0, 7), $urandom_range(0, 255), $urandom_range(0, 'hFFFFF), 1'b0,
+                random_desc(2));
+      else @(negedge clk);
+    end
+    drain(400000);
+  endtask
+
+  // Free-list corners: slots through the RAM while the store is full
+  int cover_arrival = 0;
+  int cover_ram_full = 0;
+  int cover_read_full = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_free.take_arrival) cover_arrival++;
+    if (rst_n && dut.u_free.ram_write && used_slots >= SLOT_NUM - 8) cover_ram_full++;
+    if (rst_n && dut.u_free.ram_read && used_slots >= SLOT_NUM - 8) cover_read_full++;
+  end
+
+  task automatic test_churn();
+    $display("churn: 6 rounds of fill, partial drain and refill at full speed");
+    for (int round = 0; round < 6; round++) begin
+      int stop_at;
+      ready_percent = 0;
+      while (used_slots < SLOT_NUM)
+      enqueue($urandom_range(0, 3), $urandom_range(0, 63), $urandom_range(0, 'hFFFFF), 1'b0,
+              random_desc(2));
+      ready_percent = 100;
+      repeat ($urandom_range(100, 2000)) @(negedge clk);
+      ready_percent = 50;
+      stop_at = cycle + 1000;
+      while (cycle < stop_at) begin
+        if (used_slots < SLOT_NUM)
+          enqueue($urandom_range(0, 3), $urandom_range(0, 63), $urandom_range(0, 'hFFFFF), 1'b0,
+                  random_desc(2));
+        else @(negedge clk);
+      end
+      $display("churn: round %0d, %0d jobs", round, enq_total);
+    end
+    ready_percent = 100;
+    drain(400000);
+    $display("churn: near a full store, %0d releases to the RAM and %0d reads from it",
+             cover_ram_full, cover_read_full);
+    $display("churn: %0d slots handed out in the cycle they arrived from the RAM", cover_arrival);
+    if (cover_ram_full == 0 || cover_read_full == 0) begin
+      $error("churn: the RAM part of the free list was not used near a full store");
+      errors++;
+    end
+  endtask
+
+  // Backlogged flows with different costs get equal decoder time
+  task automatic test_drr();
+    int handles[4] = '{3, 9, 17, 40};
+    int halves[4] = '{2, 6, 12, 16};
+    int buckets[int];
+    longint window_time[4];
+    longint mean, bound, max_cost;
+    int stop_at;
+    cfg_wq_quantum[0+:24] = 24'd1500;
+    ready_percent = 100;
+    standin_mode = 1'b1;
+    for (int f = 0; f < 4; f++) begin
+      int b;
+      b = model_bucket('h3000 + handles[f], wq_salt[0]);
+      if (buckets.exists(b))
+        $display("drr: rows %0d and %0d share bucket %0d", buckets[b], handles[f], b);
+      buckets[b] = handles[f];
+    end
+    if (buckets.size() != 4) begin
+      $error(
+          "drr: the chosen PASIDs do not fall in four buckets, the share check needs them apart");
+      errors++;
+    end
+    $display("drr: 4 flows with 2, 6, 12 and 16 half-iterations, quantum 1500");
+    stop_at = 300;
+    while (disp_total < stop_at) begin
+      int f;
+      f = $urandom_range(0, 3);
+      if (flow_queued[flow_of(0, handles[f])] < 30)
+        enqueue(0, handles[f], 'h3000 + handles[f], 1'b0, random_desc(halves[f]));
+      else @(negedge clk);
+    end
+    max_cost = 0;
+    mean = 0;
+    for (int f = 0; f < 4; f++) begin
+      window_time[f] = flow_time[flow_of(0, handles[f])];
+      mean += window_time[f];
+    end
+    mean  = mean / 4;
+    bound = 2 * (1500 + 4000);
+    for (int f = 0; f < 4; f++) begin
+      $display("drr: row %0d: %0d jobs, %0d cycles (mean %0d)", handles[f], flow_jobs[flow_of(
+               0, handles[f])], window_time[f], mean);
+      if (window_time[f] > mean + bound || window_time[f] + bound < mean) begin
+        $error("drr: row %0d got %0d cycles, expected %0d within %0d", handles[f], window_time[f],
+               mean, bound);
+        errors++;
+      end
+    end
+    drain(2000000);
+  endtask
+
+  // Weighted round robin between two work queues of the decoder
+  task automatic test_wrr();
+    int per_wq[2];
+    cfg_wq_weight[0+:8] = 8'd1;
+    cfg_wq_weight[8+:8] = 8'd3;
+    ready_percent = 100;
+    $display("wrr: WQ 0 weight 1, WQ 1 weight 3, both backlogged");
+    while (disp_total < 400) begin
+      int wq;
+      wq = $urandom_range(0, 1);
+      if (queued[wq] < 40 && used_slots < 200) enqueue(wq, 7, 'h77, 1'b0, random_desc(2));
+      else @(negedge clk);
+    end
+    per_wq[0] = wq_disp[0];
+    per_wq[1] = wq_disp[1];
+    $display("wrr: dispatched %0d from WQ 0 and %0d from WQ 1", per_wq[0], per_wq[1]);
+    if (per_wq[1] < 3 * per_wq[0] - 4 || per_wq[1] > 3 * per_wq[0] + 4) begin
+      $error("wrr: expected a 1:3 split within 4, seen %0d:%0d", per_wq[0], per_wq[1]);
+      errors++;
+    end
+    drain(400000);
+  endtask
+
+  // Encoder work queues dispatch on their own port
+  task automatic test_engines();
+    cfg_wq_engine = 8'b1100_0000;
+    ready_percent = 60;
+    $display("engines: WQ 6 and 7 on the encoder, 600 jobs on all queues");
+    random_traffic(600, 8, 10, 50);
+    drain(400000);
+    if (wq_disp[6] == 0 || wq_disp[0] == 0) begin
+      $error("engines: no traffic on one of the engines");
+      errors++;
+    end
+  endtask
+
+  // Salt rotation while flows still have queued jobs, and paused flows
+  task automatic test_rotate();
+    cfg_salt_period = 16'd2;
+    ready_percent   = 50;
+    $display("rotate: salt period 2, 3000 jobs on 24 flows with pauses");
+    while (enq_total < 3000) begin
+      int handle;
+      handle = $urandom_range(0, 23);
+      // Let some rows pause while others run
+      if (handle < 8 && ((cycle / 700) % 2) == 1) begin
+        @(negedge clk);
+        continue;
+      end
+      if (used_slots < 300 && $urandom_range(1, 100) <= 30)
+        enqueue(handle % 2, handle, 'h4000 + 13 * handle, 1'b0, random_desc(2));
+      else @(negedge clk);
+    end
+    drain(800000);
+    $display(
+        "rotate: %0d jobs hashed away from their flow's queued jobs, %0d of them after two rotations",
+        moved_busy, moved_paused);
+    if (moved_busy < 50 || moved_paused < 10) begin
+      $error("rotate: too few moves of busy flows (%0d) or paused flows (%0d) to test parking",
+             moved_busy, moved_paused);
+      errors++;
+    end
+  endtask
+
+  // Fairness: 8 PASIDs on one WQ, one submitting ten times as often
+  task automatic test_fair();
+    int pasids[8];
+    int quota = 48;
+    real sum, sum_sq, jain;
+    longint per_pasid[8];
+    int target = 4000;
+    cfg_salt_period = 16'd64;
+    cfg_wq_quantum[0+:24] = 24'd4096;
+    standin_mode = 1'b1;
+    for (int p = 0; p < 8; p++) pasids[p] = $urandom_range(1, 'hFFFFF);
+    $display(
+        "fair: 8 PASIDs, PASID 0 (%05h) submits ten times as often, quota %0d each, salt period 64",
+        pasids[0], quota);
+    while (disp_total < target) begin
+      int p, pick;
+      pick = $urandom_range(0, 16);
+      p = (pick < 10) ? 0 : pick - 9;
+      if (flow_queued[flow_of(0, p)] < quota) enqueue(0, p, pasids[p], 1'b0, random_desc(11));
+      else @(negedge clk);
+      if (disp_total % 500 == 0 && enq_valid)
+        $display("[%0d] fair: %0d jobs dispatched", cycle, disp_total);
+    end
+    sum = 0;
+    sum_sq = 0;
+    for (int p = 0; p < 8; p++) begin
+      per_pasid[p] = flow_time[flow_of(0, p)];
+      sum += per_pasid[p];
+      sum_sq += real'(per_pasid[p]) * real'(per_pasid[p]);
+      $display("fair: PASID %05h: %0d jobs, %0d decoder cycles", pasids[p], flow_jobs[flow_of(0, p
+               )], per_pasid[p]);
+    end
+    jain = sum * sum / (8.0 * sum_sq);
+    $display("fair: Jain's index of decoder time over %0d jobs: %0.4f (target 0.95)", disp_total,
+             jain);
+    if (jain < 0.95) begin
+      $error("fair: Jain's index %0.4f below 0.95", jain);
+      errors++;
+    end
+    standin_mode = 1'b0;
+    drain(8000000);
+  endtask
+
+  // Reset in mid-traffic, then traffic from the first cycle after reset
+  task automatic test_reset();
+    ready_percent = 50;
+    $display("reset: 200 jobs, reset with jobs queued");
+    random_traffic(200, 4, 8, 60);
+    rst_n = 1'b0;
+    @(negedge clk);
+    jobs.delete();
+    cost_expected.delete();
+    cost_desc.delete();
+    hash_expected.delete();
+    hash_checked = 0;
+    foreach (flow_queue[f]) flow_queue[f].delete();
+    for (int f = 0; f < FLOWS; f++) flow_queued[f] = 0;
+    for (int q = 0; q < WQ_NUM; q++) queued[q] = 0;
+    enq_total = 0;
+    disp_total = 0;
+    deq_total = 0;
+    cost_checked = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int q = 0; q < WQ_NUM; q++) begin
+      wq_salt[q] = 16'hACE1 ^ q;
+      wq_since_rotate[q] = 0;
+    end
+    $display("reset: enqueue in the first cycle after reset");
+    enqueue(2, 9, 'h999, 1'b1, random_desc(3));
+    random_traffic(300, 4, 8, 60);
+    drain(400000);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    $display("tb_sfq: test %s", test_name);
+    do_reset();
+    case (test_name)
+      "basic": test_basic();
+      "full": test_full();
+      "refill": test_refill();
+      "churn": test_churn();
+      "drr": test_drr();
+      "wrr": test_wrr();
+      "engines": test_engines();
+      "rotate": test_rotate();
+      "fair": begin
+        watchdog_limit = 20000000;
+        test_fair();
+      end
+      "reset": test_reset();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    final_checks();
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

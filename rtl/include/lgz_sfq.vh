@@ -1,0 +1,26 @@
+// Scheduler widths and constants
+
+// Flow records, one per (row, work queue)
+localparam FLOW_NUM = 2048;
+localparam FLOW_W = 11;
+localparam FLOW_COUNT_W = 10;
+localparam FLOW_REC_W = 50;
+
+// Buckets of all work queues
+localparam QBUCKET_NUM = 512;
+localparam QBUCKET_W = 9;
+
+// Cost and deficit
+localparam COST_W = 16;
+localparam QUANTUM_W = 24;
+localparam DEFICIT_W = 25;
+localparam WEIGHT_W = 8;
+
+// Salt LFSR, x^16 + x^14 + x^13 + x^11 + 1
+localparam SALT_W = 16;
+localparam [SALT_W-1:0] SALT_SEED = 16'hACE1;
+localparam PERIOD_W = 16;
+
+// Descriptor store entry
+localparam STORE_W = DESC_W + PASID_W + 1;
+localparam META_W = HANDLE_W + COST_W;

@@ -1,0 +1,2 @@
+rtl/portal/lgz_portal_table.v
+rtl/portal/lgz_portal.v

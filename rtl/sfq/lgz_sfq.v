@@ -1,0 +1,662 @@
+// Stochastic fair queue
+
+module lgz_sfq (
+    clk,
+    rst_n,
+    enq_valid,
+    enq_wq,
+    enq_handle,
+    enq_pasid,
+    enq_priv,
+    enq_desc,
+    deq_dec_valid,
+    deq_dec_wq,
+    deq_enc_valid,
+    deq_enc_wq,
+    dec_disp_valid,
+    dec_disp_ready,
+    dec_disp_desc,
+    dec_disp_handle,
+    dec_disp_pasid,
+    dec_disp_priv,
+    dec_disp_wq,
+    enc_disp_valid,
+    enc_disp_ready,
+    enc_disp_desc,
+    enc_disp_handle,
+    enc_disp_pasid,
+    enc_disp_priv,
+    enc_disp_wq,
+    cfg_wq_engine,
+    cfg_wq_weight,
+    cfg_wq_quantum,
+    cfg_salt_period
+);
+  `include "lgz_params.vh"
+  `include "lgz_sfq.vh"
+  input wire clk;
+  input wire rst_n;
+  input wire enq_valid;
+  input wire [WQ_W-1:0] enq_wq;
+  input wire [HANDLE_W-1:0] enq_handle;
+  input wire [PASID_W-1:0] enq_pasid;
+  input wire enq_priv;
+  input wire [DESC_W-1:0] enq_desc;
+  output wire deq_dec_valid;
+  output wire [WQ_W-1:0] deq_dec_wq;
+  output wire deq_enc_valid;
+  output wire [WQ_W-1:0] deq_enc_wq;
+  output reg dec_disp_valid;
+  input wire dec_disp_ready;
+  output reg [DESC_W-1:0] dec_disp_desc;
+  output reg [HANDLE_W-1:0] dec_disp_handle;
+  output reg [PASID_W-1:0] dec_disp_pasid;
+  output reg dec_disp_priv;
+  output reg [WQ_W-1:0] dec_disp_wq;
+  output reg enc_disp_valid;
+  input wire enc_disp_ready;
+  output reg [DESC_W-1:0] enc_disp_desc;
+  output reg [HANDLE_W-1:0] enc_disp_handle;
+  output reg [PASID_W-1:0] enc_disp_pasid;
+  output reg enc_disp_priv;
+  output reg [WQ_W-1:0] enc_disp_wq;
+  input wire [WQ_NUM-1:0] cfg_wq_engine;
+  input wire [WQ_NUM*WEIGHT_W-1:0] cfg_wq_weight;
+  input wire [WQ_NUM*QUANTUM_W-1:0] cfg_wq_quantum;
+  input wire [PERIOD_W-1:0] cfg_salt_period;
+
+  // Flow record fields
+  localparam REC_BUCKET_LSB = 0;
+  localparam REC_COUNT_LSB = REC_BUCKET_LSB + BUCKET_W;
+  localparam REC_PCOUNT_LSB = REC_COUNT_LSB + FLOW_COUNT_W;
+  localparam REC_PBUCKET_LSB = REC_PCOUNT_LSB + FLOW_COUNT_W;
+  localparam REC_PHEAD_LSB = REC_PBUCKET_LSB + BUCKET_W;
+  localparam REC_PTAIL_LSB = REC_PHEAD_LSB + SLOT_W;
+
+  // Dispatch states
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] S_IDLE = 3'd0;
+  localparam [STATE_W-1:0] S_TURN = 3'd1;
+  localparam [STATE_W-1:0] S_DEFICIT = 3'd2;
+  localparam [STATE_W-1:0] S_HEAD = 3'd3;
+  localparam [STATE_W-1:0] S_EVAL = 3'd4;
+  localparam [STATE_W-1:0] S_COMMIT = 3'd5;
+  localparam [STATE_W-1:0] S_DONE = 3'd6;
+
+  localparam [FLOW_COUNT_W-1:0] COUNT_ONE = 1;
+
+  // Bucket lists
+  // Heads and tails are wide registers, not RAMs, because the write stage
+  // reads and writes up to two buckets of each in one cycle.
+  reg [QBUCKET_NUM*SLOT_W-1:0] bucket_head;
+  reg [QBUCKET_NUM*SLOT_W-1:0] bucket_tail;
+  reg [QBUCKET_NUM-1:0] bucket_busy;
+  reg [QBUCKET_NUM-1:0] deficit_valid;
+  reg [FLOW_NUM-1:0] flow_valid;
+
+  // Per work queue scheduling state
+  reg [SALT_W-1:0] salt[0:WQ_NUM-1];
+  reg [PERIOD_W-1:0] rotate_count[0:WQ_NUM-1];
+  reg [BUCKET_W-1:0] drr_bucket[0:WQ_NUM-1];
+  reg [WQ_NUM-1:0] drr_turn;
+  reg [DEFICIT_W-1:0] drr_deficit[0:WQ_NUM-1];
+  reg [WQ_W-1:0] wrr_wq[0:1];
+  reg [WEIGHT_W-1:0] wrr_credit[0:1];
+  reg last_engine;
+
+  // Dispatch state machine
+  reg [STATE_W-1:0] state;
+  reg fsm_engine;
+  reg [WQ_W-1:0] fsm_wq;
+  reg [BUCKET_W-1:0] fsm_bucket;
+  reg [SLOT_W-1:0] fsm_slot;
+  reg [HANDLE_W-1:0] fsm_handle;
+  reg [COST_W-1:0] fsm_cost;
+  reg snoop_hit;
+  reg [SLOT_W-1:0] snoop_slot;
+
+  // Update pipeline, read stage
+  wire disp_req;
+  wire disp_grant;
+  wire r_valid;
+  wire [FLOW_W-1:0] r_flow;
+  wire [BUCKET_W-1:0] r_bucket;
+  wire [COST_W-1:0] r_cost;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker only, because the portal counts the slots
+  wire alloc_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOT_W-1:0] alloc_slot;
+  wire [SLOT_W-1:0] next_eff;
+
+  // Update pipeline, write stage
+  reg w_enq;
+  reg w_disp;
+  reg [FLOW_W-1:0] w_flow;
+  reg w_flow_valid;
+  reg [WQ_W-1:0] w_wq;
+  reg [HANDLE_W-1:0] w_handle;
+  reg [BUCKET_W-1:0] w_bucket;
+  reg [COST_W-1:0] w_cost;
+  reg [SLOT_W-1:0] w_slot;
+  reg [SLOT_W-1:0] w_next;
+  reg w_engine;
+  reg fwd_valid;
+  reg [FLOW_W-1:0] fwd_flow;
+  reg [FLOW_REC_W-1:0] fwd_rec;
+  wire [FLOW_REC_W-1:0] flow_rdata;
+  wire [FLOW_REC_W-1:0] rec_in;
+  reg [FLOW_REC_W-1:0] rec_out;
+  wire [BUCKET_W-1:0] rec_bucket;
+  wire [FLOW_COUNT_W-1:0] rec_count;
+  wire [FLOW_COUNT_W-1:0] rec_pcount;
+  wire [BUCKET_W-1:0] rec_pbucket;
+  wire [SLOT_W-1:0] rec_phead;
+  wire [SLOT_W-1:0] rec_ptail;
+  wire [QBUCKET_W-1:0] enq_qbucket;
+  wire [QBUCKET_W-1:0] disp_qbucket;
+  wire [QBUCKET_W-1:0] splice_qbucket;
+  wire [SLOT_W-1:0] enq_tail;
+  wire [SLOT_W-1:0] disp_tail;
+  wire [SLOT_W-1:0] splice_tail;
+  wire [SLOT_W-1:0] fsm_head;
+  wire park;
+  wire last_in_bucket;
+  wire splice;
+  wire next_we;
+  wire [SLOT_W-1:0] next_waddr;
+  wire [SLOT_W-1:0] next_wdata;
+  wire [SLOT_W-1:0] next_rdata;
+  wire [META_W-1:0] meta_rdata;
+  wire [STORE_W-1:0] store_rdata;
+  wire [DEFICIT_W-1:0] deficit_rdata;
+
+  // Dispatch selection
+  wire [WQ_NUM-1:0] wq_busy;
+  wire [WQ_NUM-1:0] eligible_dec;
+  wire [WQ_NUM-1:0] eligible_enc;
+  wire can_dec;
+  wire can_enc;
+  wire pick_engine;
+  wire [WQ_NUM-1:0] pick_eligible;
+  wire [WQ_W-1:0] pick_current;
+  wire pick_keep;
+  wire [WQ_W-1:0] pick_wq;
+  wire [WEIGHT_W-1:0] pick_weight;
+  wire [QBUCKET_W-1:0] fsm_qbucket;
+  wire [BUCKET_NUM-1:0] fsm_map;
+  wire [BUCKET_W-1:0] turn_next;
+  wire [QUANTUM_W-1:0] fsm_quantum;
+  wire [DEFICIT_W-1:0] fsm_deficit;
+  wire [QUANTUM_W-1:0] quantum_eff;
+  wire deficit_we;
+  wire deficit_re;
+  wire meta_re;
+  integer index;
+
+  // Find the next set bit after a position, wrapping round
+  function [BUCKET_W-1:0] next_bucket;
+    input [BUCKET_NUM-1:0] map;
+    input [BUCKET_W-1:0] from;
+    reg found;
+    reg [BUCKET_W-1:0] probe;
+    integer step;
+    begin
+      found = 1'b0;
+      next_bucket = from;
+      for (step = 1; step <= BUCKET_NUM; step = step + 1) begin
+        probe = from + step[BUCKET_W-1:0];
+        if (!found && map[probe]) begin
+          found = 1'b1;
+          next_bucket = probe;
+        end
+      end
+    end
+  endfunction
+
+  function [WQ_W-1:0] next_wq;
+    input [WQ_NUM-1:0] map;
+    input [WQ_W-1:0] from;
+    reg found;
+    reg [WQ_W-1:0] probe;
+    integer step;
+    begin
+      found   = 1'b0;
+      next_wq = from;
+      for (step = 1; step <= WQ_NUM; step = step + 1) begin
+        probe = from + step[WQ_W-1:0];
+        if (!found && map[probe]) begin
+          found   = 1'b1;
+          next_wq = probe;
+        end
+      end
+    end
+  endfunction
+
+  // Step the salt LFSR
+  function [SALT_W-1:0] salt_step;
+    input [SALT_W-1:0] value;
+    begin
+      salt_step = {value[SALT_W-2:0], value[15] ^ value[13] ^ value[12] ^ value[10]};
+    end
+  endfunction
+
+  // Give the read stage to an enqueue first
+  assign disp_req = (state == S_COMMIT);
+  assign disp_grant = disp_req && !enq_valid;
+  assign r_valid = enq_valid || disp_grant;
+  assign r_flow = enq_valid ? {enq_wq, enq_handle} : {fsm_wq, fsm_handle};
+
+  lgz_sfq_hash u_hash (
+      .pasid (enq_pasid),
+      .salt  (salt[enq_wq]),
+      .bucket(r_bucket)
+  );
+
+  lgz_sfq_cost u_cost (
+      .desc  (enq_desc),
+      .engine(cfg_wq_engine[enq_wq]),
+      .cost  (r_cost)
+  );
+
+  lgz_sfq_free u_free (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc        (enq_valid),
+      .alloc_valid  (alloc_valid),
+      .alloc_slot   (alloc_slot),
+      .release_valid(w_disp),
+      .release_slot (w_slot)
+  );
+
+  lgz_ram_sp #(
+      .DEPTH (SLOT_NUM),
+      .WIDTH (STORE_W),
+      .ADDR_W(SLOT_W)
+  ) u_store (
+      .clk  (clk),
+      .ce   (r_valid),
+      .we   (enq_valid),
+      .addr (enq_valid ? alloc_slot : fsm_slot),
+      .wdata({enq_priv, enq_pasid, enq_desc}),
+      .rdata(store_rdata)
+  );
+
+  lgz_ram_1r1w #(
+      .DEPTH (FLOW_NUM),
+      .WIDTH (FLOW_REC_W),
+      .ADDR_W(FLOW_W)
+  ) u_flow (
+      .clk  (clk),
+      .re   (r_valid),
+      .raddr(r_flow),
+      .rdata(flow_rdata),
+      .we   (w_enq || w_disp),
+      .waddr(w_flow),
+      .wdata(rec_out)
+  );
+
+  // Take a next pointer written in this cycle, then one written since the read
+  assign next_eff = (next_we && (next_waddr == fsm_slot)) ? next_wdata :
+                    snoop_hit ? snoop_slot : next_rdata;
+
+  // Register the read stage
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_enq  <= 1'b0;
+      w_disp <= 1'b0;
+    end else begin
+      w_enq  <= enq_valid;
+      w_disp <= disp_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_valid) begin
+      w_flow <= r_flow;
+      w_flow_valid <= flow_valid[r_flow];
+    end
+    if (enq_valid) begin
+      w_wq <= enq_wq;
+      w_handle <= enq_handle;
+      w_bucket <= r_bucket;
+      w_cost <= r_cost;
+      w_slot <= alloc_slot;
+    end else if (disp_grant) begin
+      w_wq <= fsm_wq;
+      w_handle <= fsm_handle;
+      w_bucket <= fsm_bucket;
+      w_slot <= fsm_slot;
+      w_next <= next_eff;
+      w_engine <= fsm_engine;
+    end
+  end
+
+  // Forward the record written in the cycle of this record's read
+  assign rec_in = (fwd_valid && (fwd_flow == w_flow)) ? fwd_rec :
+                  w_flow_valid ? flow_rdata : {FLOW_REC_W{1'b0}};
+  assign rec_bucket = rec_in[REC_BUCKET_LSB+:BUCKET_W];
+  assign rec_count = rec_in[REC_COUNT_LSB+:FLOW_COUNT_W];
+  assign rec_pcount = rec_in[REC_PCOUNT_LSB+:FLOW_COUNT_W];
+  assign rec_pbucket = rec_in[REC_PBUCKET_LSB+:BUCKET_W];
+  assign rec_phead = rec_in[REC_PHEAD_LSB+:SLOT_W];
+  assign rec_ptail = rec_in[REC_PTAIL_LSB+:SLOT_W];
+
+  // Look up the buckets of this update
+  assign enq_tail = bucket_tail[enq_qbucket*SLOT_W+:SLOT_W];
+  assign disp_tail = bucket_tail[disp_qbucket*SLOT_W+:SLOT_W];
+  assign splice_tail = bucket_tail[splice_qbucket*SLOT_W+:SLOT_W];
+  assign fsm_head = bucket_head[fsm_qbucket*SLOT_W+:SLOT_W];
+
+  // Park behind the flow's old bucket or behind earlier parked jobs
+  assign enq_qbucket = {w_wq, w_bucket};
+  assign park = ((rec_count != {FLOW_COUNT_W{1'b0}}) && (rec_bucket != w_bucket)) ||
+                (rec_pcount != {FLOW_COUNT_W{1'b0}});
+
+  // Splice the parked list when the old bucket's last job leaves
+  assign disp_qbucket = {w_wq, w_bucket};
+  assign splice_qbucket = {w_wq, rec_pbucket};
+  assign last_in_bucket = (disp_tail == w_slot);
+  assign splice = (rec_count == COUNT_ONE) && (rec_pcount != {FLOW_COUNT_W{1'b0}});
+
+  // Link one next pointer
+  assign next_we = (w_enq && park && (rec_pcount != {FLOW_COUNT_W{1'b0}})) ||
+                   (w_enq && !park && bucket_busy[enq_qbucket]) ||
+                   (w_disp && splice && bucket_busy[splice_qbucket]);
+  assign next_waddr = w_enq ? (park ? rec_ptail : enq_tail) : splice_tail;
+  assign next_wdata = w_enq ? w_slot : rec_phead;
+
+  lgz_ram_1r1w #(
+      .DEPTH (SLOT_NUM),
+      .WIDTH (SLOT_W),
+      .ADDR_W(SLOT_W)
+  ) u_next (
+      .clk  (clk),
+      .re   (meta_re),
+      .raddr(fsm_head),
+      .rdata(next_rdata),
+      .we   (next_we),
+      .waddr(next_waddr),
+      .wdata(next_wdata)
+  );
+
+  lgz_ram_1r1w #(
+      .DEPTH (SLOT_NUM),
+      .WIDTH (META_W),
+      .ADDR_W(SLOT_W)
+  ) u_meta (
+      .clk  (clk),
+      .re   (meta_re),
+      .raddr(fsm_head),
+      .rdata(meta_rdata),
+      .we   (w_enq),
+      .waddr(w_slot),
+      .wdata({w_handle, w_cost})
+  );
+
+  // Build the new flow record
+  always @(*) begin
+    rec_out = rec_in;
+    if (w_enq) begin
+      if (park) begin
+        if (rec_pcount == {FLOW_COUNT_W{1'b0}}) begin
+          rec_out[REC_PHEAD_LSB+:SLOT_W] = w_slot;
+          rec_out[REC_PBUCKET_LSB+:BUCKET_W] = w_bucket;
+        end
+        rec_out[REC_PTAIL_LSB+:SLOT_W] = w_slot;
+        rec_out[REC_PCOUNT_LSB+:FLOW_COUNT_W] = rec_pcount + 1'b1;
+      end else begin
+        rec_out[REC_BUCKET_LSB+:BUCKET_W] = w_bucket;
+        rec_out[REC_COUNT_LSB+:FLOW_COUNT_W] = rec_count + 1'b1;
+      end
+    end else if (splice) begin
+      rec_out[REC_BUCKET_LSB+:BUCKET_W] = rec_pbucket;
+      rec_out[REC_COUNT_LSB+:FLOW_COUNT_W] = rec_pcount;
+      rec_out[REC_PCOUNT_LSB+:FLOW_COUNT_W] = {FLOW_COUNT_W{1'b0}};
+    end else begin
+      rec_out[REC_COUNT_LSB+:FLOW_COUNT_W] = rec_count - 1'b1;
+    end
+  end
+
+  // Update heads and tails
+  always @(posedge clk) begin
+    if (w_enq && !park) begin
+      if (!bucket_busy[enq_qbucket]) bucket_head[enq_qbucket*SLOT_W+:SLOT_W] <= w_slot;
+      bucket_tail[enq_qbucket*SLOT_W+:SLOT_W] <= w_slot;
+    end
+    if (w_disp) begin
+      if (!last_in_bucket) bucket_head[disp_qbucket*SLOT_W+:SLOT_W] <= w_next;
+      if (splice) begin
+        if (!bucket_busy[splice_qbucket]) bucket_head[splice_qbucket*SLOT_W+:SLOT_W] <= rec_phead;
+        bucket_tail[splice_qbucket*SLOT_W+:SLOT_W] <= rec_ptail;
+      end
+    end
+  end
+
+  // Update occupancy, flow validity and the forwarding register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bucket_busy <= {QBUCKET_NUM{1'b0}};
+      flow_valid <= {FLOW_NUM{1'b0}};
+      fwd_valid <= 1'b0;
+      fwd_flow <= {FLOW_W{1'b0}};
+      fwd_rec <= {FLOW_REC_W{1'b0}};
+    end else begin
+      if (w_enq && !park) bucket_busy[enq_qbucket] <= 1'b1;
+      if (w_disp && last_in_bucket) bucket_busy[disp_qbucket] <= 1'b0;
+      if (w_disp && splice) bucket_busy[splice_qbucket] <= 1'b1;
+      if (w_enq || w_disp) flow_valid[w_flow] <= 1'b1;
+      fwd_valid <= w_enq || w_disp;
+      fwd_flow  <= w_flow;
+      fwd_rec   <= rec_out;
+    end
+  end
+
+  // Rotate the salt every period of dispatches
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (index = 0; index < WQ_NUM; index = index + 1) begin
+        salt[index] <= SALT_SEED ^ index[SALT_W-1:0];
+        rotate_count[index] <= {PERIOD_W{1'b0}};
+      end
+    end else if (w_disp && (cfg_salt_period != {PERIOD_W{1'b0}})) begin
+      if (rotate_count[w_wq] + 1'b1 >= cfg_salt_period) begin
+        salt[w_wq] <= salt_step(salt[w_wq]);
+        rotate_count[w_wq] <= {PERIOD_W{1'b0}};
+      end else begin
+        rotate_count[w_wq] <= rotate_count[w_wq] + 1'b1;
+      end
+    end
+  end
+
+  // Report the freed slot to the portal
+  assign deq_dec_valid = w_disp && !w_engine;
+  assign deq_dec_wq = w_wq;
+  assign deq_enc_valid = w_disp && w_engine;
+  assign deq_enc_wq = w_wq;
+
+  // Flag the work queues with jobs
+  genvar queue;
+  generate
+    for (queue = 0; queue < WQ_NUM; queue = queue + 1) begin : g_wq_busy
+      assign wq_busy[queue] = |bucket_busy[queue*BUCKET_NUM+:BUCKET_NUM];
+    end
+  endgenerate
+
+  // Choose an engine with a free output and a waiting work queue
+  assign eligible_dec = wq_busy & ~cfg_wq_engine;
+  assign eligible_enc = wq_busy & cfg_wq_engine;
+  assign can_dec = (|eligible_dec) && !dec_disp_valid;
+  assign can_enc = (|eligible_enc) && !enc_disp_valid;
+  assign pick_engine = (can_dec && can_enc) ? !last_engine : can_enc;
+
+  // Stay on the current work queue while it has credit
+  assign pick_eligible = pick_engine ? eligible_enc : eligible_dec;
+  assign pick_current = wrr_wq[pick_engine];
+  assign pick_keep = pick_eligible[pick_current] && (wrr_credit[pick_engine] != {WEIGHT_W{1'b0}});
+  assign pick_wq = pick_keep ? pick_current : next_wq(pick_eligible, pick_current);
+  assign pick_weight = cfg_wq_weight[pick_wq*WEIGHT_W+:WEIGHT_W];
+
+  // Look at the current bucket of the chosen work queue
+  assign fsm_qbucket = {fsm_wq, fsm_bucket};
+  assign fsm_map = bucket_busy[fsm_wq*BUCKET_NUM+:BUCKET_NUM];
+  assign turn_next = next_bucket(fsm_map, drr_bucket[fsm_wq]);
+  assign fsm_quantum = cfg_wq_quantum[fsm_wq*QUANTUM_W+:QUANTUM_W];
+  assign fsm_deficit = drr_deficit[fsm_wq];
+
+  // Treat a zero quantum as one cycle, so a turn always makes progress
+  assign quantum_eff = (fsm_quantum == {QUANTUM_W{1'b0}}) ? {{(QUANTUM_W - 1) {1'b0}}, 1'b1} : fsm_quantum;
+
+  assign deficit_re = (state == S_TURN);
+  assign deficit_we = (state == S_EVAL) && (fsm_deficit < {{(DEFICIT_W - COST_W) {1'b0}}, meta_rdata[COST_W-1:0]});
+  assign meta_re = (state == S_HEAD);
+
+  lgz_ram_1r1w #(
+      .DEPTH (QBUCKET_NUM),
+      .WIDTH (DEFICIT_W),
+      .ADDR_W(QBUCKET_W)
+  ) u_deficit (
+      .clk  (clk),
+      .re   (deficit_re),
+      .raddr({fsm_wq, turn_next}),
+      .rdata(deficit_rdata),
+      .we   (deficit_we),
+      .waddr(fsm_qbucket),
+      .wdata(fsm_deficit)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= S_IDLE;
+      fsm_engine <= 1'b0;
+      fsm_wq <= {WQ_W{1'b0}};
+      fsm_bucket <= {BUCKET_W{1'b0}};
+      fsm_slot <= {SLOT_W{1'b0}};
+      fsm_handle <= {HANDLE_W{1'b0}};
+      fsm_cost <= {COST_W{1'b0}};
+      snoop_hit <= 1'b0;
+      snoop_slot <= {SLOT_W{1'b0}};
+      last_engine <= 1'b0;
+      drr_turn <= {WQ_NUM{1'b0}};
+      deficit_valid <= {QBUCKET_NUM{1'b0}};
+      for (index = 0; index < WQ_NUM; index = index + 1) begin
+        drr_bucket[index]  <= {BUCKET_W{1'b0}};
+        drr_deficit[index] <= {DEFICIT_W{1'b0}};
+      end
+      for (index = 0; index < 2; index = index + 1) begin
+        wrr_wq[index] <= {WQ_W{1'b0}};
+        wrr_credit[index] <= {WEIGHT_W{1'b0}};
+      end
+    end else begin
+      // Watch for a write to the next pointer of the slot in hand
+      if (state == S_HEAD) begin
+        snoop_hit  <= next_we && (next_waddr == fsm_head);
+        snoop_slot <= next_wdata;
+      end else if (next_we && (next_waddr == fsm_slot)) begin
+        snoop_hit  <= 1'b1;
+        snoop_slot <= next_wdata;
+      end
+
+      case (state)
+        // Pick an engine and a work queue
+        S_IDLE: begin
+          if (can_dec || can_enc) begin
+            fsm_engine <= pick_engine;
+            fsm_wq <= pick_wq;
+            last_engine <= pick_engine;
+            wrr_wq[pick_engine] <= pick_wq;
+            if (!pick_keep)
+              wrr_credit[pick_engine] <= (pick_weight == {WEIGHT_W{1'b0}}) ? 1 : pick_weight;
+            state <= S_TURN;
+          end
+        end
+
+        // Keep the bucket while its turn lasts, else move on
+        S_TURN: begin
+          if (drr_turn[fsm_wq] && bucket_busy[{fsm_wq, drr_bucket[fsm_wq]}]) begin
+            fsm_bucket <= drr_bucket[fsm_wq];
+            state <= S_HEAD;
+          end else begin
+            if (drr_turn[fsm_wq]) deficit_valid[{fsm_wq, drr_bucket[fsm_wq]}] <= 1'b0;
+            drr_turn[fsm_wq] <= 1'b0;
+            drr_bucket[fsm_wq] <= turn_next;
+            fsm_bucket <= turn_next;
+            state <= S_DEFICIT;
+          end
+        end
+
+        // Start a turn with the carried deficit plus one quantum
+        S_DEFICIT: begin
+          drr_deficit[fsm_wq] <= (deficit_valid[fsm_qbucket] ? deficit_rdata : {DEFICIT_W{1'b0}}) +
+              {1'b0, quantum_eff};
+          drr_turn[fsm_wq] <= 1'b1;
+          state <= S_HEAD;
+        end
+
+        // Read the head's cost and successor
+        S_HEAD: begin
+          fsm_slot <= fsm_head;
+          state <= S_EVAL;
+        end
+
+        // Serve the head, or save the deficit and end the turn
+        S_EVAL: begin
+          if (deficit_we) begin
+            deficit_valid[fsm_qbucket] <= 1'b1;
+            drr_turn[fsm_wq] <= 1'b0;
+            state <= S_TURN;
+          end else begin
+            fsm_handle <= meta_rdata[COST_W+:HANDLE_W];
+            fsm_cost <= meta_rdata[COST_W-1:0];
+            state <= S_COMMIT;
+          end
+        end
+
+        // Wait for a cycle without an enqueue
+        S_COMMIT: begin
+          if (disp_grant) begin
+            drr_deficit[fsm_wq] <= fsm_deficit - {{(DEFICIT_W - COST_W) {1'b0}}, fsm_cost};
+            wrr_credit[fsm_engine] <= wrr_credit[fsm_engine] - 1'b1;
+            state <= S_DONE;
+          end
+        end
+
+        // Let the write stage fill the output register
+        default: begin
+          state <= S_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Hold each dispatch until it is taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_disp_valid <= 1'b0;
+      enc_disp_valid <= 1'b0;
+    end else begin
+      if (w_disp && !w_engine) dec_disp_valid <= 1'b1;
+      else if (dec_disp_ready) dec_disp_valid <= 1'b0;
+      if (w_disp && w_engine) enc_disp_valid <= 1'b1;
+      else if (enc_disp_ready) enc_disp_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_disp && !w_engine) begin
+      dec_disp_desc <= store_rdata[DESC_W-1:0];
+      dec_disp_pasid <= store_rdata[DESC_W+:PASID_W];
+      dec_disp_priv <= store_rdata[STORE_W-1];
+      dec_disp_handle <= w_handle;
+      dec_disp_wq <= w_wq;
+    end
+    if (w_disp && w_engine) begin
+      enc_disp_desc <= store_rdata[DESC_W-1:0];
+      enc_disp_pasid <= store_rdata[DESC_W+:PASID_W];
+      enc_disp_priv <= store_rdata[STORE_W-1];
+      enc_disp_handle <= w_handle;
+      enc_disp_wq <= w_wq;
+    end
+  end
+
+endmodule

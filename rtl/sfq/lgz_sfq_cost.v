@@ -1,0 +1,68 @@
+// Scheduler job cost
+
+module lgz_sfq_cost (
+    desc,
+    engine,
+    cost
+);
+  `include "lgz_params.vh"
+  `include "lgz_desc.vh"
+  `include "lgz_sfq.vh"
+  input wire [DESC_W-1:0] desc;
+  input wire engine;
+  output wire [COST_W-1:0] cost;
+
+  localparam LAT_W = 11;
+  localparam [LAT_W-1:0] HALF_ITER_TAIL = ACQ_LEN + PIPE;
+
+  wire [K_W-1:0] k;
+  wire [HI_W-1:0] half_iters;
+  wire [WIN_W-2:0] window_half;
+  wire [E_W-1:0] e;
+  wire overlap;
+  wire [LAT_W-1:0] half_sub;
+  wire [LAT_W-1:0] latency;
+  wire [LAT_W-1:0] per_half;
+  reg [COST_W-1:0] product;
+  wire [COST_W-1:0] dec_cost;
+  wire [COST_W-1:0] enc_cost;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The low bits of the rounded sums fall away in the shifts
+  wire [K_W:0] k_round;
+  wire [E_W:0] e_round;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer bit_index;
+
+  assign k = desc[DESC_K_LSB+:K_W];
+  assign half_iters = desc[DESC_HI_LSB+:HI_W];
+  assign window_half = desc[DESC_WIN_LSB+1+:WIN_W-1];
+  assign e = desc[DESC_E_LSB+:E_W];
+  assign overlap = desc[DESC_OVERLAP];
+
+  // Take B/2 as K >> (log2 P + 1)
+  assign half_sub = (k[4:0] == 5'd0) ? {3'b000, k[K_W-1:5]} :
+                    (k[3:0] == 4'd0) ? {2'b00, k[K_W-1:4]} : {1'b0, k[K_W-1:3]};
+
+  // Add the window drain, acquisition and pipeline
+  assign latency = {{(LAT_W - WIN_W + 1) {1'b0}}, window_half} + HALF_ITER_TAIL;
+  assign per_half = overlap ? half_sub : half_sub + latency;
+
+  // Multiply by the half-iteration count
+  always @(*) begin
+    product = {COST_W{1'b0}};
+    for (bit_index = 0; bit_index < HI_W; bit_index = bit_index + 1) begin
+      if (half_iters[bit_index])
+        product = product + ({{(COST_W - LAT_W) {1'b0}}, per_half} << bit_index);
+    end
+  end
+
+  assign dec_cost = product + (overlap ? {{(COST_W - LAT_W) {1'b0}}, latency} : {COST_W{1'b0}}) + JOB_GAP;
+
+  // Charge an encoder job ceil((K+4)/8) + ceil(E/64) + gap
+  assign k_round = {1'b0, k} + 14'd11;
+  assign e_round = {1'b0, e} + 18'd63;
+  assign enc_cost = {5'b00000, k_round[K_W:3]} + {4'b0000, e_round[E_W:6]} + JOB_GAP;
+
+  assign cost = engine ? enc_cost : dec_cost;
+
+endmodule
