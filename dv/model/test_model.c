@@ -1,0 +1,724 @@
+/* Reference model self-test */
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "lgz_model.h"
+#include "lgz_model_util.h"
+
+static int failures;
+static int checks;
+
+static void check(int condition, const char *what, long long expected,
+                  long long seen) {
+  checks++;
+  if (condition) return;
+  failures++;
+  if (failures <= 40)
+    printf("  FAIL %s: expected %lld, seen %lld\n", what, expected, seen);
+}
+
+static void check_eq(const char *what, long long expected, long long seen) {
+  check(expected == seen, what, expected, seen);
+}
+
+static uint32_t rng_state = 12345u;
+
+static uint32_t rng(void) {
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 17;
+  rng_state ^= rng_state << 5;
+  return rng_state;
+}
+
+struct job {
+  int opcode, overlap, out_llr, harq_in, harq_out, stop;
+  int tb, tb_first, tb_last, cb_crc24b, crc_attach, tb_ctx;
+  int k, f, half_iters, f1, f2, e, window, k0, ncb;
+  uint32_t tag;
+  long long in_addr, harq_addr, out_addr, rec_addr;
+};
+
+static struct job job_default(int k) {
+  struct job j;
+  memset(&j, 0, sizeof j);
+  j.opcode = 1;
+  j.k = k;
+  j.half_iters = 8;
+  j.f1 = lgz_model_qpp_f1(k);
+  j.f2 = lgz_model_qpp_f2(k);
+  j.e = 3 * k + 12;
+  j.window = 32;
+  j.ncb = 3 * 32 * ((k + 4 + 31) / 32);
+  j.tag = 0xC0DE0000u | (uint32_t)k;
+  j.in_addr = 0x100000;
+  j.harq_addr = 0x200000;
+  j.out_addr = 0x300000;
+  j.rec_addr = 0x400040;
+  return j;
+}
+
+static void job_load(const struct job *j) {
+  uint32_t w[16];
+  memset(w, 0, sizeof w);
+  w[0] = (uint32_t)j->opcode | (uint32_t)j->overlap << 8 |
+         (uint32_t)j->out_llr << 9 | (uint32_t)j->harq_in << 10 |
+         (uint32_t)j->harq_out << 11 | (uint32_t)j->stop << 16 |
+         (uint32_t)j->tb_first << 18 | (uint32_t)j->tb_last << 19 |
+         (uint32_t)j->cb_crc24b << 20 | (uint32_t)j->crc_attach << 21 |
+         (uint32_t)j->tb << 22 |
+         (uint32_t)j->tb_ctx << 24;
+  w[1] = (uint32_t)j->k | (uint32_t)j->f << 16 | (uint32_t)j->half_iters << 24;
+  w[2] = (uint32_t)j->f1 | (uint32_t)j->f2 << 16;
+  w[3] = (uint32_t)j->e | (uint32_t)j->window << 24;
+  w[4] = (uint32_t)j->k0 | (uint32_t)j->ncb << 16;
+  w[6] = j->tag;
+  w[8] = (uint32_t)j->in_addr;
+  w[9] = (uint32_t)(j->in_addr >> 32);
+  w[10] = (uint32_t)j->harq_addr;
+  w[11] = (uint32_t)(j->harq_addr >> 32);
+  w[12] = (uint32_t)j->out_addr;
+  w[13] = (uint32_t)(j->out_addr >> 32);
+  w[14] = (uint32_t)j->rec_addr;
+  w[15] = (uint32_t)(j->rec_addr >> 32);
+  for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, (int)w[i]);
+}
+
+/* CRC known answers */
+static void test_crc(void) {
+  unsigned char bits[6200];
+  printf("crc: known answers and codeword property\n");
+
+  /* Derive x^24 and x^25 modulo each generator by hand */
+  bits[0] = 1;
+  check_eq("crc24a of 1", 0x864CFB, lgz_model_crc24(0, bits, 1));
+  check_eq("crc24b of 1", 0x800063, lgz_model_crc24(1, bits, 1));
+  bits[1] = 0;
+  check_eq("crc24a of 10", 0x8AD50D, lgz_model_crc24(0, bits, 2));
+  check_eq("crc24b of 10", 0x8000A5, lgz_model_crc24(1, bits, 2));
+  memset(bits, 0, sizeof bits);
+  check_eq("crc24a of zeros", 0, lgz_model_crc24(0, bits, 100));
+
+  /* Append the parity and expect a zero remainder */
+  for (int trial = 0; trial < 50; trial++) {
+    int length = 1 + (int)(rng() % 6000);
+    for (int which = 0; which < 2; which++) {
+      for (int i = 0; i < length; i++) bits[i] = rng() & 1;
+      int crc = lgz_model_crc24(which, bits, length);
+      for (int t = 0; t < 24; t++) bits[length + t] = (crc >> (23 - t)) & 1;
+      check_eq("crc of codeword", 0, lgz_model_crc24(which, bits, length + 24));
+    }
+  }
+}
+
+/* Table of sizes and the QPP property for every size */
+static void test_qpp(void) {
+  static int seen[6144];
+  printf("qpp: 188 sizes, permutation and contention-free banks\n");
+  check_eq("size 0", 40, lgz_model_k_size(0));
+  check_eq("size 59", 512, lgz_model_k_size(59));
+  check_eq("size 60", 528, lgz_model_k_size(60));
+  check_eq("size 91", 1024, lgz_model_k_size(91));
+  check_eq("size 92", 1056, lgz_model_k_size(92));
+  check_eq("size 123", 2048, lgz_model_k_size(123));
+  check_eq("size 124", 2112, lgz_model_k_size(124));
+  check_eq("size 187", 6144, lgz_model_k_size(187));
+  check_eq("size 188", -1, lgz_model_k_size(188));
+  check_eq("f1 of 40", 3, lgz_model_qpp_f1(40));
+  check_eq("f2 of 40", 10, lgz_model_qpp_f2(40));
+  check_eq("f1 of 6144", 263, lgz_model_qpp_f1(6144));
+  check_eq("f2 of 6144", 480, lgz_model_qpp_f2(6144));
+  check_eq("f1 of 44", -1, lgz_model_qpp_f1(44));
+
+  int sizes = 0;
+  for (int k = 1; k <= 6200; k++) {
+    if (lgz_model_qpp_f1(k) < 0) continue;
+    sizes++;
+    long long f1 = lgz_model_qpp_f1(k);
+    long long f2 = lgz_model_qpp_f2(k);
+    int lanes = k % 32 == 0 ? 16 : (k % 16 == 0 ? 8 : 4);
+    int sub = k / lanes;
+    int bad_perm = 0;
+    int bad_bank = 0;
+    int bad_parity = 0;
+    memset(seen, 0, sizeof seen);
+    for (long long x = 0; x < k; x++) {
+      int p = (int)((f1 * x + f2 * x % k * x) % k);
+      if (seen[p]++) bad_perm++;
+      if ((p & 1) != (x & 1)) bad_parity++;
+    }
+    for (int r = 0; r < sub; r++) {
+      unsigned used = 0;
+      for (int lane = 0; lane < lanes; lane++) {
+        long long x = (long long)lane * sub + r;
+        int p = (int)((f1 * x + f2 * x % k * x) % k);
+        if (used & (1u << (p / sub))) bad_bank++;
+        used |= 1u << (p / sub);
+      }
+    }
+    char what[64];
+    snprintf(what, sizeof what, "K=%d repeated positions", k);
+    check_eq(what, 0, bad_perm);
+    snprintf(what, sizeof what, "K=%d bank conflicts", k);
+    check_eq(what, 0, bad_bank);
+    snprintf(what, sizeof what, "K=%d parity changes", k);
+    check_eq(what, 0, bad_parity);
+    check(lanes * sub == k && sub % 2 == 0, "K/P even", 0, k);
+  }
+  check_eq("LTE sizes", 188, sizes);
+}
+
+/* Validation codes in check order */
+static void test_validation(void) {
+  struct job j;
+  printf("validation: every check code\n");
+  lgz_model_reset();
+
+#define EXPECT_CODE(code, what)                                    \
+  do {                                                             \
+    job_load(&j);                                                  \
+    check_eq(what, (code) ? (1 << 8) | (code) : 0, lgz_model_validate_for(7)); \
+  } while (0)
+
+  j = job_default(6144);
+  EXPECT_CODE(0, "valid decode");
+  j.opcode = 2;
+  EXPECT_CODE(0, "valid encode");
+  j.opcode = 3;
+  EXPECT_CODE(1, "opcode 3");
+  j = job_default(6144);
+  j.k = 6100;
+  EXPECT_CODE(2, "K 6100");
+  j.k = 0;
+  EXPECT_CODE(2, "K 0");
+  j = job_default(40);
+  j.f = 40;
+  EXPECT_CODE(3, "F = K");
+  j = job_default(1024);
+  j.f = 63;
+  EXPECT_CODE(0, "F 63");
+  j.e = 0;
+  EXPECT_CODE(4, "E 0");
+  j = job_default(40);
+  j.ncb = 0;
+  EXPECT_CODE(5, "Ncb 0");
+  j.ncb = 193;
+  EXPECT_CODE(5, "Ncb 3 K_Pi + 1");
+  j.ncb = 192;
+  EXPECT_CODE(0, "Ncb 3 K_Pi");
+
+  /* K=40 has 20 dummies, and w_0 is a dummy while w_1 is d0[12] */
+  j.ncb = 1;
+  EXPECT_CODE(6, "Ncb 1 all NULL");
+  j.ncb = 2;
+  EXPECT_CODE(0, "Ncb 2 one position");
+  j.k0 = 2;
+  EXPECT_CODE(7, "k0 = Ncb");
+  j = job_default(40);
+  j.half_iters = 1;
+  EXPECT_CODE(8, "H 1");
+  j.half_iters = 17;
+  EXPECT_CODE(8, "H 17");
+  j.half_iters = 16;
+  EXPECT_CODE(0, "H 16");
+  j.window = 15;
+  EXPECT_CODE(9, "W 15");
+  j.window = 14;
+  EXPECT_CODE(9, "W 14");
+  j.window = 66;
+  EXPECT_CODE(9, "W 66");
+  j.window = 64;
+  EXPECT_CODE(0, "W 64");
+  j = job_default(40);
+  job_load(&j);
+  lgz_model_set_desc_word(7, 1);
+  check_eq("reserved word 7", (1 << 8) | 10, lgz_model_validate_for(7));
+  lgz_model_set_desc_word(7, 0);
+  lgz_model_set_desc_word(0, 0x000C2001);
+  check_eq("reserved bit 13", (1 << 8) | 10, lgz_model_validate_for(7));
+  j.stop = 3;
+  EXPECT_CODE(11, "stop 3");
+  j.stop = 2;
+  EXPECT_CODE(11, "stop 2 without tb");
+  j.tb = 1;
+  j.tb_first = 1;
+  EXPECT_CODE(11, "stop 2 without tb_last");
+  j.tb_last = 1;
+  EXPECT_CODE(0, "stop 2 on a single-CB TB");
+  j = job_default(40);
+  j.tb = 1;
+  EXPECT_CODE(12, "middle CB on closed context");
+  j.tb = 0;
+  j.tb_first = 1;
+  EXPECT_CODE(12, "tb_first without tb");
+  j.tb_first = 0;
+  j.tb_last = 1;
+  EXPECT_CODE(12, "tb_last without tb");
+  j = job_default(40);
+  j.f1 = 40;
+  EXPECT_CODE(13, "f1 = K");
+  j.f1 = 3;
+  j.f2 = 41;
+  EXPECT_CODE(13, "f2 > K");
+
+  /* An earlier check wins over a later one */
+  j = job_default(40);
+  j.f = 63;
+  j.half_iters = 0;
+  EXPECT_CODE(3, "F before H");
+#undef EXPECT_CODE
+}
+
+/* TB contexts across runs */
+static void test_contexts(void) {
+  struct job j = job_default(40);
+  printf("contexts: open, owner and close\n");
+  lgz_model_reset();
+  j.e = 132;
+  j.tb_ctx = 5;
+  j.tb = 1;
+  j.tb_first = 1;
+  job_load(&j);
+  check_eq("first CB", 0, lgz_model_run(7, 1));
+  j.tb_first = 1;
+  job_load(&j);
+  check_eq("second first CB", 1, lgz_model_run(7, 1));
+  check_eq("second first CB field", (1u << 31) | (12u << 8) | 1u, (uint32_t)lgz_model_rec_word(0));
+  j.tb = 0;
+  j.tb_first = 0;
+  job_load(&j);
+  check_eq("standalone CB on the same context", 0, lgz_model_run(8, 1));
+  j.tb = 1;
+  job_load(&j);
+  check_eq("middle CB of another PASID", 1, lgz_model_run(8, 1));
+  check_eq("middle CB of owner", 0, lgz_model_run(7, 1));
+  j.tb_last = 1;
+  job_load(&j);
+  check_eq("last CB", 0, lgz_model_run(7, 1));
+  check_eq("after last CB", 1, lgz_model_run(7, 1));
+  j.tb_first = 1;
+  job_load(&j);
+  check_eq("single CB TB", 0, lgz_model_run(8, 2));
+  check_eq("second single CB TB", 0, lgz_model_run(9, 2));
+}
+
+/* Encode a payload with the model's encoder job, return its E bits */
+static void encode_job(struct job j, const unsigned char *payload_bytes,
+                       int payload_len, unsigned char *coded) {
+  j.opcode = 2;
+  j.out_addr = 0x500000;
+  lgz_model_mem_write_block(3, j.in_addr, payload_bytes, payload_len);
+  job_load(&j);
+  int status = lgz_model_run(3, 0);
+  check_eq("encode status", 0, status);
+  lgz_model_mem_read_block(3, j.out_addr, coded, (j.e + 7) / 8);
+}
+
+/* Map coded bits to LLRs of a given size with occasional sign errors */
+static void write_llrs(int pasid, long long addr, const unsigned char *coded,
+                       int e, int size, int flip_every) {
+  for (int i = 0; i < e; i++) {
+    int bit = (coded[i / 8] >> (i % 8)) & 1;
+    int value = bit ? -size : size;
+    if (flip_every && (int)(rng() % (unsigned)flip_every) == 0) value = -value / 2;
+    lgz_model_mem_write8(pasid, addr + i, value & 0xFF);
+  }
+}
+
+/* Encoder, channel at high SNR and decoder give back the payload */
+static void test_round_trip(void) {
+  static const int sizes[] = {40, 48, 56, 104, 512, 528, 1008, 1024, 1056,
+                              2048, 2112, 4032, 6144};
+  static unsigned char payload[800];
+  static unsigned char coded[20000];
+  static unsigned char output[6200];
+  printf("round trip: encode, rate match, dematch, decode\n");
+  lgz_model_reset();
+
+  for (unsigned n = 0; n < sizeof sizes / sizeof sizes[0]; n++) {
+    for (int variant = 0; variant < 4; variant++) {
+      int k = sizes[n];
+      struct job j = job_default(k);
+      j.f = variant == 1 ? (k > 63 ? 61 : 13) : (variant == 3 ? 8 : 0);
+      j.overlap = variant & 1;
+      j.out_llr = variant == 2;
+      j.window = 16 + 8 * variant * 2;
+      j.half_iters = 10;
+      if (variant == 3) {
+        j.e = (k * 10 + 8) / 9;
+        j.k0 = 2 * ((k + 4 + 31) / 32);
+      }
+      int payload_bits = k - j.f;
+      for (int i = 0; i < (payload_bits + 7) / 8; i++) payload[i] = rng() & 0xFF;
+      if (payload_bits % 8) payload[payload_bits / 8] &= (1 << (payload_bits % 8)) - 1;
+      encode_job(j, payload, (payload_bits + 7) / 8, coded);
+      write_llrs(4, j.in_addr, coded, j.e, 40, variant == 3 ? 0 : 40);
+      job_load(&j);
+      int status = lgz_model_run(4, 6);
+      char what[80];
+      snprintf(what, sizeof what, "K=%d variant %d status", k, variant);
+      check_eq(what, 0, status);
+      int out_len = j.out_llr ? payload_bits : (payload_bits + 7) / 8;
+      snprintf(what, sizeof what, "K=%d variant %d output bytes", k, variant);
+      check_eq(what, out_len, lgz_model_out_bytes());
+      lgz_model_mem_read_block(4, j.out_addr, output, out_len);
+      int errors = 0;
+      for (int i = 0; i < payload_bits; i++) {
+        int bit = (payload[i / 8] >> (i % 8)) & 1;
+        int seen = j.out_llr ? ((signed char)output[i] < 0) : ((output[i / 8] >> (i % 8)) & 1);
+        errors += bit != seen;
+      }
+      snprintf(what, sizeof what, "K=%d variant %d bit errors", k, variant);
+      check_eq(what, 0, errors);
+      if (!j.out_llr && payload_bits % 8) {
+        snprintf(what, sizeof what, "K=%d variant %d unused bits", k, variant);
+        check_eq(what, 0, output[payload_bits / 8] >> (payload_bits % 8));
+      }
+    }
+  }
+}
+
+/* Rate dematching: placement, repeats, saturation, filler and HARQ image */
+static void test_rate_dematching(void) {
+  struct job j = job_default(40);
+  printf("rate dematching: placement, repeats and HARQ image\n");
+  lgz_model_reset();
+
+  /* K=40: w_1 is d0[12], w_64 is a dummy of d1, w_65 a dummy of d2 */
+  j.ncb = 2;
+  j.e = 3;
+  lgz_model_mem_write8(1, j.in_addr, 50);
+  lgz_model_mem_write8(1, j.in_addr + 1, 100);
+  lgz_model_mem_write8(1, j.in_addr + 2, 0x80);
+  job_load(&j);
+  check_eq("single position status", 0, lgz_model_run(1, 0));
+  check_eq("50 + 100 - 127 saturates after each add", 0, lgz_model_llr(0, 12));
+  check_eq("untouched position", 0, lgz_model_llr(0, 13));
+
+  /* Every position twice: 100 + 100 saturates to 127 */
+  j = job_default(40);
+  j.e = 2 * 132;
+  for (int i = 0; i < j.e; i++) lgz_model_mem_write8(1, j.in_addr + i, i < 132 ? 100 : -30);
+  job_load(&j);
+  check_eq("repeat status", 0, lgz_model_run(1, 0));
+  int wrong = 0;
+  for (int s = 0; s < 3; s++)
+    for (int pos = 0; pos < 44; pos++) wrong += lgz_model_llr(s, pos) != 70;
+  check_eq("every position 100 - 30", 0, wrong);
+
+  /* Filler forcing and the HARQ image layout */
+  j = job_default(40);
+  j.f = 5;
+  j.e = 3 * 44 - 10;
+  j.harq_out = 1;
+  for (int i = 0; i < j.e; i++) lgz_model_mem_write8(1, j.in_addr + i, (i % 200) - 100);
+  job_load(&j);
+  check_eq("filler status", 0, lgz_model_run(1, 0));
+  for (int pos = 0; pos < 5; pos++) {
+    check_eq("d0 filler", 127, lgz_model_llr(0, pos));
+    check_eq("d1 filler", 0, lgz_model_llr(1, pos));
+  }
+  wrong = 0;
+  for (int s = 0; s < 3; s++) {
+    for (int pos = 0; pos < 40; pos++) {
+      int offset = s * 40 + (pos % 10) * 4 + pos / 10;
+      wrong += (signed char)lgz_model_mem_read8(1, j.harq_addr + offset) != lgz_model_llr(s, pos);
+    }
+    for (int t = 0; t < 4; t++)
+      wrong += (signed char)lgz_model_mem_read8(1, j.harq_addr + 120 + 4 * s + t) !=
+               lgz_model_llr(s, 40 + t);
+  }
+  check_eq("HARQ image layout", 0, wrong);
+
+  /* Combine with the stored image, which may hold -128 */
+  j = job_default(40);
+  j.harq_in = 1;
+  j.e = 132;
+  for (int i = 0; i < 132; i++) lgz_model_mem_write8(1, j.in_addr + i, 120);
+  for (int i = 0; i < 132; i++) lgz_model_mem_write8(1, j.harq_addr + i, i == 0 ? 0x80 : 120);
+  job_load(&j);
+  check_eq("combine status", 0, lgz_model_run(1, 0));
+  check_eq("combine saturates", 127, lgz_model_llr(1, 20));
+  check_eq("HARQ -128 plus 120", -8, lgz_model_llr(0, 0));
+}
+
+/* Extrinsic exchange timing with overlap off and on */
+static void test_schedule(void) {
+  static unsigned char bits[6144], d0[6148], d1[6148], d2[6148];
+  printf("schedule: a-priori reads with overlap off and on\n");
+  for (int overlap = 0; overlap < 2; overlap++) {
+    int k = 6144;
+    for (int i = 0; i < k; i++) bits[i] = rng() & 1;
+    lgz_model_encode(k, bits, d0, d1, d2);
+    lgz_model_decode_setup(k, 0, 263, 480, 6, 32, overlap, 0, 0);
+    for (int i = 0; i < k + 4; i++) {
+      lgz_model_set_llr(0, i, (d0[i] ? -6 : 6) + (int)(rng() % 25) - 12);
+      lgz_model_set_llr(1, i, (d1[i] ? -6 : 6) + (int)(rng() % 25) - 12);
+      lgz_model_set_llr(2, i, (d2[i] ? -6 : 6) + (int)(rng() % 25) - 12);
+    }
+    check_eq("half-iterations", 6, lgz_model_decode_run());
+    int fresh = 0;
+    int older = 0;
+    int zero_h0 = 0;
+    for (int h = 1; h < 6; h++) {
+      for (int pos = 0; pos < k; pos++) {
+        int apr = lgz_model_apr(h, pos);
+        if (apr == lgz_model_ext(h - 1, pos)) fresh++;
+        else if (h >= 3 && apr == lgz_model_ext(h - 3, pos)) older++;
+        else if (h < 3 && apr == 0) older++;
+      }
+    }
+    for (int pos = 0; pos < k; pos++) zero_h0 += lgz_model_apr(0, pos) == 0;
+    check_eq("half-iteration 0 reads nothing", k, zero_h0);
+    if (!overlap) {
+      check_eq("overlap off reads h-1", 5 * k, fresh);
+      check_eq("overlap off cycles", 6 * (96 * 2 + 36), lgz_model_cycles());
+    } else {
+      check(fresh > 0 && older > 0, "overlap reads some older values", 1, older);
+      check_eq("overlap reads h-1 or older", 5 * k, fresh + older);
+      check_eq("overlap on cycles", 6 * 192 + 36, lgz_model_cycles());
+    }
+  }
+
+}
+
+/* Rebuild every a-priori read from the cycle stamps of the schedule */
+static void test_stamps(void) {
+  static const int cases[][3] = {{40, 16, 1},   {40, 64, 0},   {1056, 16, 1},
+                                 {1056, 48, 0}, {6144, 32, 1}, {6144, 64, 1},
+                                 {1008, 18, 1}, {1008, 22, 0}};
+  static int inverse[6144];
+  static int stamp[16][6144];
+  printf("stamps: a-priori source of every read\n");
+  for (unsigned n = 0; n < sizeof cases / sizeof cases[0]; n++) {
+    int k = cases[n][0];
+    int window = cases[n][1];
+    int overlap = cases[n][2];
+    int lanes = k % 32 == 0 ? 16 : (k % 16 == 0 ? 8 : 4);
+    int sub = k / lanes;
+    int length = window / 2 + 8 + 12;
+    int hi = 9;
+    long long f1 = lgz_model_qpp_f1(k);
+    long long f2 = lgz_model_qpp_f2(k);
+
+    /* Decode noisy LLRs */
+    lgz_model_decode_setup(k, 0, (int)f1, (int)f2, hi, window, overlap, 0, 0);
+    for (int s = 0; s < 3; s++)
+      for (int i = 0; i < k + 4; i++) lgz_model_set_llr(s, i, (int)(rng() % 61) - 30);
+    check_eq("stamps half-iterations", hi, lgz_model_decode_run());
+
+    /* Write stamps of every half-iteration at each natural position */
+    for (long long x = 0; x < k; x++) inverse[(f1 * x + f2 * x % k * x) % k] = (int)x;
+    for (int h = 0; h < hi; h++) {
+      int start = overlap ? h * (sub / 2) : h * (sub / 2 + length);
+      for (int pos = 0; pos < k; pos++) {
+        int step = (h & 1) ? inverse[pos] % sub : pos % sub;
+        int w = step / window;
+        int begin = w * window;
+        int end = begin + window < sub ? begin + window : sub;
+        int j = step / 2 - begin / 2;
+        stamp[h][pos] = start + (w + 1) * (window / 2) + 8 + ((end - begin) / 2 - 1 - j) + 12;
+      }
+    }
+
+    /* Expect the newest earlier write of the read copy, else 0 */
+    int wrong = 0;
+    int older = 0;
+    for (int h = 1; h < hi; h++) {
+      int start = overlap ? h * (sub / 2) : h * (sub / 2 + length);
+      for (int pos = 0; pos < k; pos++) {
+        int step = (h & 1) ? inverse[pos] % sub : pos % sub;
+        int read = start + step / 2;
+        int expected = 0;
+        for (int g = h - 1; g >= 0; g -= 2) {
+          if (stamp[g][pos] < read) {
+            expected = lgz_model_ext(g, pos);
+            older += g != h - 1;
+            break;
+          }
+        }
+        if (lgz_model_apr(h, pos) != expected) wrong++;
+      }
+    }
+    char what[80];
+    snprintf(what, sizeof what, "K=%d W=%d overlap %d a-priori mismatches", k, window, overlap);
+    check_eq(what, 0, wrong);
+    if (!overlap) check_eq("overlap off reads only h-1", 0, older);
+  }
+}
+
+/* Saturated inputs keep every compared metric difference below the bound */
+static void test_saturation(void) {
+  printf("saturation: full-scale LLRs of random sign\n");
+  for (int trial = 0; trial < 4; trial++) {
+    int k = trial < 2 ? 6144 : 40;
+    lgz_model_decode_setup(k, 0, lgz_model_qpp_f1(k), lgz_model_qpp_f2(k), 16, 16 + 48 * (trial & 1),
+                           trial & 1, 0, 0);
+    for (int s = 0; s < 3; s++)
+      for (int i = 0; i < k + 4; i++) lgz_model_set_llr(s, i, (rng() & 1) ? 127 : -128);
+    check_eq("saturated run completes", 16, lgz_model_decode_run());
+    int outside = 0;
+    for (int h = 0; h < 16; h++) {
+      for (int pos = 0; pos < k; pos++) {
+        outside += abs(lgz_model_ext(h, pos)) > 255 || abs(lgz_model_app(h, pos)) > 127;
+        outside += abs(lgz_model_apr(h, pos)) > 255;
+      }
+    }
+    check_eq("values outside their widths", 0, outside);
+  }
+}
+
+/* A job's result never depends on the previous job */
+static void test_isolation(void) {
+  static unsigned char first[800];
+  static unsigned char second[800];
+  printf("isolation: same job after different predecessors\n");
+  for (int overlap = 0; overlap < 2; overlap++) {
+    for (int round = 0; round < 2; round++) {
+      lgz_model_reset();
+      struct job big = job_default(6144);
+      big.overlap = overlap;
+      big.half_iters = 4;
+      for (int i = 0; i < big.e; i++)
+        lgz_model_mem_write8(2, big.in_addr + i, round ? (int)(rng() & 0xFF) : 60);
+      job_load(&big);
+      lgz_model_run(2, 0);
+      struct job small = job_default(40);
+      small.overlap = overlap;
+      small.out_llr = 1;
+      small.in_addr = 0x900000;
+      small.out_addr = 0x910000;
+      for (int i = 0; i < small.e; i++)
+        lgz_model_mem_write8(5, small.in_addr + i, (i * 37) % 256);
+      job_load(&small);
+      check_eq("small job status", 0, lgz_model_run(5, 1));
+      lgz_model_mem_read_block(5, small.out_addr, round ? second : first, 40);
+    }
+    check_eq("same output after either predecessor", 0, memcmp(first, second, 40));
+  }
+}
+
+/* Stop rule, record fields, cost and faults */
+static void test_record(void) {
+  static unsigned char zeros[20000];
+  printf("record: stop rule, fields, cost and faults\n");
+  lgz_model_reset();
+
+  /* An all-zero block passes CRC24B at once */
+  struct job j = job_default(6144);
+  j.stop = 1;
+  j.cb_crc24b = 1;
+  j.tb = 1;
+  j.tb_first = 1;
+  j.tb_last = 1;
+  j.half_iters = 11;
+  memset(zeros, 100, sizeof zeros);
+  lgz_model_mem_write_block(9, j.in_addr, zeros, j.e);
+  job_load(&j);
+  check_eq("cost overlap off", 11 * (192 + 36) + 24, lgz_model_cost());
+  check_eq("zero block status", 0, lgz_model_run(9, 5));
+  check_eq("word 0", (1u << 31) | (1u << 24) | (1u << 16) | (1u << 17), (uint32_t)lgz_model_rec_word(0));
+  check_eq("bytes", 768, lgz_model_rec_word(1));
+  check_eq("cycles", 192 + 36, lgz_model_rec_word(4));
+  check_eq("tag", (int)j.tag, lgz_model_rec_word(5));
+  check_eq("pasid and wq", 9 | (5 << 24), lgz_model_rec_word(6));
+  check_eq("record byte 3", 0x81, lgz_model_mem_read8(9, j.rec_addr + 3));
+  check_eq("record tag byte 1", 0x18, lgz_model_mem_read8(9, j.rec_addr + 21));
+  check_eq("record tag byte 2", 0xDE, lgz_model_mem_read8(9, j.rec_addr + 22));
+  check_eq("record wq byte", 5, lgz_model_mem_read8(9, j.rec_addr + 27));
+
+  /* Cost with overlap and for the encoder */
+  j.overlap = 1;
+  job_load(&j);
+  check_eq("cost overlap on", 11 * 192 + 36 + 24, lgz_model_cost());
+  j.opcode = 2;
+  j.e = 100;
+  job_load(&j);
+  check_eq("cost encoder", 769 + 2 + 24, lgz_model_cost());
+
+  /* Flip all systematic signs: CRC never passes, so stop_fail */
+  j = job_default(1024);
+  j.stop = 1;
+  j.half_iters = 4;
+  for (int i = 0; i < j.e; i++) lgz_model_mem_write8(9, j.in_addr + i, (i * 97 + 13) & 0xFF);
+  job_load(&j);
+  check_eq("noise block status", 0, lgz_model_run(9, 0));
+  check_eq("stop_fail and count", (1u << 31) | (4u << 24) | (1u << 18), (uint32_t)lgz_model_rec_word(0) & 0xFF0F00FFu);
+
+  /* Fault on the second input page */
+  j = job_default(6144);
+  j.in_addr = 0x7FF000 + 100;
+  lgz_model_deny_page(9, 0x800);
+  job_load(&j);
+  check_eq("input fault status", 2, lgz_model_run(9, 0));
+  check_eq("input fault word 0", (1u << 31) | (1u << 8) | 2u, (uint32_t)lgz_model_rec_word(0));
+  check_eq("input fault bytes", 4096 - 100, lgz_model_rec_word(1));
+  check_eq("input fault address", 0x800000, lgz_model_rec_word(2));
+
+  /* Fault on the first output page: address is the stream start */
+  j = job_default(40);
+  j.out_addr = 0xA00010;
+  lgz_model_deny_page(9, 0xA00);
+  job_load(&j);
+  check_eq("output fault status", 2, lgz_model_run(9, 0));
+  check_eq("output fault field", 4, (lgz_model_rec_word(0) >> 8) & 0xFF);
+  check_eq("output fault bytes", 0, lgz_model_rec_word(1));
+  check_eq("output fault address", 0xA00010, lgz_model_rec_word(2));
+
+  /* HARQ read comes before HARQ write */
+  j = job_default(40);
+  j.harq_in = 1;
+  j.harq_out = 1;
+  j.harq_addr = 0xB00000 - 20;
+  lgz_model_deny_page(9, 0xB00);
+  job_load(&j);
+  check_eq("HARQ fault status", 2, lgz_model_run(9, 0));
+  check_eq("HARQ fault field", 2, (lgz_model_rec_word(0) >> 8) & 0xFF);
+  check_eq("HARQ fault bytes", 20, lgz_model_rec_word(1));
+  j.harq_in = 0;
+  job_load(&j);
+  check_eq("HARQ write fault status", 2, lgz_model_run(9, 0));
+  check_eq("HARQ write fault field", 3, (lgz_model_rec_word(0) >> 8) & 0xFF);
+
+  /* Descriptor error record */
+  j = job_default(40);
+  j.window = 3;
+  job_load(&j);
+  check_eq("desc error status", 1, lgz_model_run(9, 7));
+  check_eq("desc error word 0", (1u << 31) | (9u << 8) | 1u, (uint32_t)lgz_model_rec_word(0));
+  check_eq("desc error bytes", 0, lgz_model_rec_word(1));
+}
+
+/* Bank conflict with a bad coefficient still ends */
+static void test_conflict(void) {
+  printf("conflict: bad f1, f2 set the flag\n");
+  lgz_model_decode_setup(6144, 0, 262, 480, 4, 32, 1, 0, 0);
+  check_eq("bad QPP runs", 4, lgz_model_decode_run());
+  check_eq("conflict flag", 1, lgz_model_conflict());
+  lgz_model_decode_setup(6144, 0, 263, 480, 4, 32, 1, 0, 0);
+  lgz_model_decode_run();
+  check_eq("no conflict", 0, lgz_model_conflict());
+}
+
+int main(void) {
+  test_crc();
+  test_qpp();
+  test_validation();
+  test_contexts();
+  test_rate_dematching();
+  test_round_trip();
+  test_schedule();
+  test_stamps();
+  test_saturation();
+  test_isolation();
+  test_record();
+  test_conflict();
+  printf("%d checks, %d failed\n", checks, failures);
+  if (failures) {
+    printf("TEST FAILED\n");
+    return 1;
+  }
+  printf("TEST PASSED\n");
+  return 0;
+}
