@@ -1,0 +1,290 @@
+// Host memory slave model
+
+module lgz_mem_bfm #(
+    parameter int ID_W   = 4,
+    parameter int USER_W = 21
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic              m_awvalid,
+    output logic              m_awready,
+    input  logic [  ID_W-1:0] m_awid,
+    input  logic [      63:0] m_awaddr,
+    input  logic [       7:0] m_awlen,
+    input  logic [       2:0] m_awsize,
+    input  logic [       1:0] m_awburst,
+    input  logic [USER_W-1:0] m_awuser,
+    input  logic              m_wvalid,
+    output logic              m_wready,
+    input  logic [     511:0] m_wdata,
+    input  logic [      63:0] m_wstrb,
+    input  logic              m_wlast,
+    output logic              m_bvalid,
+    input  logic              m_bready,
+    output logic [  ID_W-1:0] m_bid,
+    output logic [       1:0] m_bresp,
+    input  logic              m_arvalid,
+    output logic              m_arready,
+    input  logic [  ID_W-1:0] m_arid,
+    input  logic [      63:0] m_araddr,
+    input  logic [       7:0] m_arlen,
+    input  logic [       2:0] m_arsize,
+    input  logic [       1:0] m_arburst,
+    input  logic [USER_W-1:0] m_aruser,
+    output logic              m_rvalid,
+    input  logic              m_rready,
+    output logic [  ID_W-1:0] m_rid,
+    output logic [     511:0] m_rdata,
+    output logic [       1:0] m_rresp,
+    output logic              m_rlast
+);
+  import lgz_bfm_pkg::*;
+
+  // Usage
+  //   The memory and the page tables live in lgz_bfm_pkg; map buffers with
+  //   lgz_bfm_pkg::alloc_buffer() and fill them with va_write8(). Every access
+  //   must fall in a page that a translation from the agent still covers.
+  //   Knobs below may be changed at any time by hierarchical assignment; the
+  //   write latency counts from the last W beat to the B response.
+  //   Completed write bursts are pushed to lgz_bfm_pkg::write_events.
+  //   Error responses come from lgz_bfm_pkg::inject_error(pa, resp).
+  int unsigned latency_min = 4;
+  int unsigned latency_max = 40;
+  int unsigned write_latency_min = 4;
+  int unsigned write_latency_max = 40;
+  int unsigned ready_percent = 80;
+  int unsigned data_percent = 85;
+  bit interleave = 1;
+
+  localparam int ID_NUM = 1 << ID_W;
+
+  typedef struct {
+    int unsigned serial;
+    int unsigned pasid;
+    longint unsigned addr;
+    int unsigned beats;
+    int unsigned sent;
+    bit [1:0] resp;
+    longint ready_time;
+  } burst_t;
+
+  typedef struct {
+    logic [ID_W-1:0] id;
+    longint unsigned addr;
+    int unsigned beats;
+    int unsigned pasid;
+    int unsigned serial;
+  } aw_t;
+
+  typedef struct {
+    logic [511:0] data;
+    logic [63:0] strb;
+    logic last;
+  } w_t;
+
+  burst_t read_q[ID_NUM][$];
+  burst_t resp_q[ID_NUM][$];
+  aw_t aw_q[$];
+  w_t w_q[$];
+  bit r_hold;
+  bit b_hold;
+  logic [ID_W-1:0] r_current;
+  logic [ID_W-1:0] b_current;
+  int unsigned reads_done;
+  int unsigned writes_done;
+  int unsigned max_reads;
+  int unsigned max_writes;
+  longint cycle;
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic longint delay();
+    return longint'($urandom_range(latency_max, latency_min));
+  endfunction
+
+  function automatic longint write_delay();
+    return longint'($urandom_range(write_latency_max, write_latency_min));
+  endfunction
+
+  function automatic int unsigned reads_outstanding();
+    int unsigned count;
+    foreach (read_q[id]) count += read_q[id].size();
+    return count;
+  endfunction
+
+  function automatic int unsigned writes_outstanding();
+    int unsigned count;
+    foreach (resp_q[id]) count += resp_q[id].size();
+    return count + aw_q.size();
+  endfunction
+
+  // Check the form of one request
+  function automatic void check_request(string kind, logic [63:0] addr, logic [7:0] len,
+                                        logic [2:0] size, logic [1:0] burst);
+    if (addr[5:0] != 0)
+      report_error($sformatf("memory: %s address %h not 64-byte aligned", kind, addr));
+    if (size != 3'd6) report_error($sformatf("memory: %s size %0d, expected 6", kind, size));
+    if (burst != 2'b01)
+      report_error($sformatf("memory: %s burst type %0d, expected INCR", kind, burst));
+    if (len > 8'd63) report_error($sformatf("memory: %s length %0d beats", kind, len + 1));
+    if ((addr & 64'hFFF) + (64'(len) + 1) * 64 > 64'd4096) begin
+      report_error($sformatf("memory: %s at %h of %0d beats crosses 4 KB", kind, addr, len + 1));
+    end
+  endfunction
+
+  // Pick a random ID whose head is due
+  function automatic int pick(ref burst_t queue[ID_NUM][$]);
+    int candidates[$];
+    for (int id = 0; id < ID_NUM; id++) begin
+      if (queue[id].size() != 0 && queue[id][0].ready_time <= cycle) candidates.push_back(id);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1, 0)];
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (read_q[id]) read_q[id].delete();
+      foreach (resp_q[id]) resp_q[id].delete();
+      aw_q.delete();
+      w_q.delete();
+      r_hold = 0;
+      b_hold = 0;
+      reset_block_side();
+      m_arready <= 0;
+      m_awready <= 0;
+      m_wready <= 0;
+      m_rvalid <= 0;
+      m_bvalid <= 0;
+      m_rid <= '0;
+      m_bid <= '0;
+      m_rdata <= '0;
+      m_rresp <= '0;
+      m_bresp <= '0;
+      m_rlast <= 0;
+    end else begin
+      burst_t burst;
+      aw_t aw;
+      int chosen;
+
+      cycle++;
+
+      // Take a read request
+      if (m_arvalid && m_arready) begin
+        check_request("read", m_araddr, m_arlen, m_arsize, m_arburst);
+        burst.pasid = m_aruser[19:0];
+        burst.addr = m_araddr & ~64'h3F;
+        burst.beats = m_arlen + 1;
+        burst.sent = 0;
+        burst.resp = response_for(burst.addr);
+        burst.ready_time = cycle + delay();
+        burst.serial = access_issue(burst.pasid, burst.addr, burst.beats, 0, $time);
+        read_q[m_arid].push_back(burst);
+        if (reads_outstanding() > max_reads) max_reads = reads_outstanding();
+      end
+
+      // Take a write request and write data
+      if (m_awvalid && m_awready) begin
+        check_request("write", m_awaddr, m_awlen, m_awsize, m_awburst);
+        aw.id = m_awid;
+        aw.addr = m_awaddr & ~64'h3F;
+        aw.beats = m_awlen + 1;
+        aw.pasid = m_awuser[19:0];
+        aw.serial = access_issue(aw.pasid, aw.addr, aw.beats, 1, $time);
+        aw_q.push_back(aw);
+        if (writes_outstanding() > max_writes) max_writes = writes_outstanding();
+      end
+      if (m_wvalid && m_wready) w_q.push_back('{data: m_wdata, strb: m_wstrb, last: m_wlast});
+
+      // Retire a read beat
+      if (m_rvalid && m_rready) begin
+        r_hold = 0;
+        read_q[r_current][0].sent++;
+        if (read_q[r_current][0].sent == read_q[r_current][0].beats) begin
+          access_retire(read_q[r_current][0].serial);
+          void'(read_q[r_current].pop_front());
+          reads_done++;
+        end
+      end
+
+      // Retire a write response
+      if (m_bvalid && m_bready) begin
+        b_hold = 0;
+        burst  = resp_q[b_current].pop_front();
+        access_retire(burst.serial);
+        write_events.push_back('{pasid: burst.pasid, addr: burst.addr, beats: burst.beats,
+                               resp: burst.resp, time_done: $time});
+        writes_done++;
+      end
+
+      // Commit whole write bursts
+      while (aw_q.size() != 0 && w_q.size() >= aw_q[0].beats) begin
+        aw = aw_q.pop_front();
+        burst.serial = aw.serial;
+        burst.pasid = aw.pasid;
+        burst.addr = aw.addr;
+        burst.beats = aw.beats;
+        burst.sent = 0;
+        burst.resp = response_for(aw.addr);
+        burst.ready_time = cycle + write_delay();
+        for (int beat = 0; beat < aw.beats; beat++) begin
+          w_t w;
+          w = w_q.pop_front();
+          if (w.last != (beat == aw.beats - 1)) begin
+            report_error(
+                $sformatf(
+                "memory: write at %h beat %0d of %0d has wlast %0d", aw.addr, beat, aw.beats, w.last
+                ));
+          end
+          if (burst.resp == 2'b00) phys_write_line(aw.addr + 64 * beat, w.data, w.strb);
+        end
+        resp_q[aw.id].push_back(burst);
+      end
+
+      // Offer the next read beat
+      if (!r_hold) begin
+        chosen = -1;
+        if (chance(data_percent)) begin
+          if (!interleave && read_q[r_current].size() != 0 && read_q[r_current][0].sent != 0)
+            chosen = r_current;
+          else chosen = pick(read_q);
+        end
+        if (chosen >= 0) begin
+          burst = read_q[chosen][0];
+          r_current = chosen[ID_W-1:0];
+          r_hold = 1;
+          m_rvalid <= 1;
+          m_rid <= chosen[ID_W-1:0];
+          m_rresp <= burst.resp;
+          m_rdata <= burst.resp == 2'b00 ? phys_read_line(burst.addr + 64 * burst.sent) : '0;
+          m_rlast <= burst.sent == burst.beats - 1;
+        end else begin
+          m_rvalid <= 0;
+          m_rlast  <= 0;
+        end
+      end
+
+      // Offer the next write response
+      if (!b_hold) begin
+        chosen = chance(data_percent) ? pick(resp_q) : -1;
+        if (chosen >= 0) begin
+          b_current = chosen[ID_W-1:0];
+          b_hold = 1;
+          m_bvalid <= 1;
+          m_bid <= chosen[ID_W-1:0];
+          m_bresp <= resp_q[chosen][0].resp;
+        end else begin
+          m_bvalid <= 0;
+        end
+      end
+
+      m_arready <= chance(ready_percent);
+      m_awready <= chance(ready_percent);
+      m_wready  <= chance(ready_percent);
+    end
+  end
+
+endmodule
