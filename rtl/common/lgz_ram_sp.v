@@ -29,9 +29,15 @@ module lgz_ram_sp (
   localparam SEL_W = (ADDR_W > MACRO_AW) ? ADDR_W - MACRO_AW : 1;
 `endif
 
-  generate
 `ifdef LGZ_MACROS
-    if (BITS > 4096) begin : g_macro
+  localparam USE_MACRO = (BITS > 4096);
+`else
+  localparam USE_MACRO = 0;
+`endif
+
+  generate
+    if (USE_MACRO) begin : g_macro
+`ifdef LGZ_MACROS
       wire [COL_TILES*MACRO_WIDTH-1:0] tile_rdata[0:ROW_TILES-1];
       wire [COL_TILES*MACRO_WIDTH-1:0] wdata_wide;
       wire [MACRO_AW-1:0] tile_addr;
@@ -68,10 +74,8 @@ module lgz_ram_sp (
       end
 
       assign rdata = tile_rdata[tile_sel_q][WIDTH-1:0];
-    end else begin : g_flops
-`else
-    begin : g_flops
 `endif
+    end else begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
 
