@@ -554,7 +554,13 @@ offset  name             type  fields
 0x30C   ERRLOG_POP       WO    any write removes the head entry
 ======  ===============  ====  ==============================================
 
-Statistics wrap at 2^32 and are cleared by a write of any value. Error log
+Every RW register resets to 0, and ID and CAPS are constants. Statistics
+wrap at 2^32 and are cleared by a write of any value; an event in the cycle
+of that write counts from the new value. ``ERRLOG_COUNT.overflow`` is set
+when an entry is lost to a full log and cleared when a pop empties the log.
+A ``CMD`` write with operation 0 runs as a command that does nothing. When a
+record write fails, the job's own interrupt is still sent, followed by the
+error interrupt. Error log
 codes are 1 portal retry, 2 portal drop, 3 record fault and 4 record bus
 error. The reason is the portal reason code (1 malformed, 2 to 10 for the
 checks of the portal section), and 0 for codes 3 and 4.

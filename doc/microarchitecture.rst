@@ -352,9 +352,18 @@ Events for statistics and the error log are pulses: from the portal
 (``plog_valid``, ``plog_code`` 8, ``plog_reason`` 4, ``plog_wq`` 3,
 ``plog_pasid`` 20); from the job unit ``ev_record`` with ``ev_status`` (8)
 and ``ev_half_iters`` (5), and a log push (``jlog_*``, same fields). The
-command interface from the register unit to the job unit is ``cmd_valid``,
-``cmd_op`` (2), ``cmd_is_wq``, ``cmd_index`` (8), answered by ``cmd_busy``
-and ``cmd_done``. The register unit also gives ``cfg_err_vector`` (11) and
+command interface from the register unit to the job unit is ``cmd_valid``
+(one cycle), ``cmd_op`` (2), ``cmd_is_wq``, ``cmd_index`` (8). The job unit
+answers with ``cmd_busy``, a level that is high while the command's target
+is blocked and the job unit still holds a job of it, and ``cmd_done``, a
+pulse in the first cycle, at least two cycles after ``cmd_valid``, in which
+it holds no job of the target. The job unit cannot see queued jobs, so the
+register unit decides ``CMD_STATUS.done``: for a row it reads the row's
+outstanding count through the table port until it is 0, for a work queue it
+waits for ``wq_depth`` of the queue to be 0, and in both cases
+``cmd_busy`` must also have been low for four cycles in a row. A job that
+has left the work-queue count reaches ``dec_disp_valid`` within three
+cycles. The register unit also gives ``cfg_err_vector`` (11) and
 ``cfg_err_enable`` to the job unit.
 
 DMA client streams
@@ -382,7 +391,8 @@ wr_data             512
 done_valid          1      the stream ended (DMA to client); for a write
                            stream, every B response has arrived
 done_status         2      OK, FAULT, BUS_ERROR or CANCELLED
-done_bytes          32     bytes completed before the faulting page
+done_bytes          32     OK: the length; FAULT: bytes completed before
+                           the faulting page; BUS_ERROR and CANCELLED: 0
 done_addr           64     first stream address in the faulting page
 cancel              1      level: stop issuing and end with CANCELLED
 ==================  =====  ==================================================
