@@ -177,7 +177,8 @@ paddr         in   12     byte address, bits [1:0] ignored
 pwdata        in   32
 pstrb         in   4      a write with any strobe clear is refused
 pprot         in   3      ignored
-pready        out  1      the block answers in the access phase's first cycle
+pready        out  1      outside reset the block answers in the access
+                          phase's first cycle
 prdata        out  32
 pslverr       out  1
 ============  ===  =====  ===================================================
@@ -192,7 +193,10 @@ job table, the translation cache, the statistics and the error log, and
 abandons every outstanding AXI, translation and interrupt transfer. The
 environment must reset its side of those ports too. From the first cycle
 after the synchronizer, the portal answers writes (with retry until the
-table has an entry) and the APB port answers accesses. Decoding begins
+table has an entry) and the APB port answers accesses. An APB access whose
+setup or access phase falls in those cycles waits with ``pready`` low and
+then completes normally, with the data and ``pslverr`` of an access made
+after reset. Decoding begins
 after an internal sweep that clears the deinterleave buffer (about 200
 cycles), which delays only the first job.
 
