@@ -1,0 +1,273 @@
+// Job unit checker
+
+module lgz_job_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire dec_disp_valid,
+    input wire dec_disp_ready,
+    input wire [511:0] dec_disp_desc,
+    input wire [7:0] dec_disp_handle,
+    input wire [19:0] dec_disp_pasid,
+    input wire enc_disp_ready,
+    input wire ret_valid,
+    input wire [7:0] ret_handle,
+    input wire blk_valid,
+    input wire blk_is_wq,
+    input wire [7:0] blk_index,
+    input wire cmd_valid,
+    input wire cmd_done,
+    input wire rdm_start_valid,
+    input wire rdm_start_ready,
+    input wire [2:0] rdm_start_job,
+    input wire rdm_start_buf,
+    input wire [511:0] rdm_start_desc,
+    input wire [19:0] rdm_start_pasid,
+    input wire rdm_start_priv,
+    input wire rdm_done_valid,
+    input wire [2:0] rdm_done_job,
+    input wire dec_start_valid,
+    input wire dec_start_ready,
+    input wire [2:0] dec_start_job,
+    input wire dec_start_buf,
+    input wire [511:0] dec_start_desc,
+    input wire [19:0] dec_start_pasid,
+    input wire dec_start_priv,
+    input wire dec_done_valid,
+    input wire [2:0] dec_done_job,
+    input wire rec_cmd_valid,
+    input wire rec_cmd_ready,
+    input wire [19:0] rec_cmd_pasid,
+    input wire rec_cmd_priv,
+    input wire [63:0] rec_cmd_addr,
+    input wire [31:0] rec_cmd_len,
+    input wire rec_wr_valid,
+    input wire rec_wr_ready,
+    input wire [511:0] rec_wr_data,
+    input wire rec_done_valid,
+    input wire irq_valid,
+    input wire irq_ready,
+    input wire [10:0] irq_vector,
+    input wire [19:0] irq_pasid
+);
+
+  // Shadow of dispatched jobs in dispatch order
+  bit [7:0] disp_handle_q[$];
+  bit [31:0] disp_tag_q[$];
+  bit [19:0] disp_pasid_q[$];
+  int records_open;
+  bit [7:0] in_rdm;
+  bit [7:0] in_dec;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_handle_q.delete();
+      disp_tag_q.delete();
+      disp_pasid_q.delete();
+      records_open <= 0;
+      in_rdm <= '0;
+      in_dec <= '0;
+    end else begin
+      if (dec_disp_valid && dec_disp_ready) begin
+        disp_handle_q.push_back(dec_disp_handle);
+        disp_tag_q.push_back(dec_disp_desc[223:192]);
+        disp_pasid_q.push_back(dec_disp_pasid);
+      end
+      if (ret_valid && disp_handle_q.size() > 0) begin
+        void'(disp_handle_q.pop_front());
+        void'(disp_tag_q.pop_front());
+        void'(disp_pasid_q.pop_front());
+      end
+      if (rec_wr_valid && rec_wr_ready && !ret_valid) records_open <= records_open + 1;
+      else if (ret_valid && !(rec_wr_valid && rec_wr_ready)) records_open <= records_open - 1;
+      if (rdm_start_valid && rdm_start_ready) in_rdm[rdm_start_job] <= 1'b1;
+      if (rdm_done_valid) in_rdm[rdm_done_job] <= 1'b0;
+      if (dec_start_valid && dec_start_ready) in_dec[dec_start_job] <= 1'b1;
+      if (dec_done_valid) in_dec[dec_done_job] <= 1'b0;
+    end
+  end
+
+  // Handshakes hold their payload
+  a_rdm_start_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rdm_start_valid && !rdm_start_ready |=>
+                   rdm_start_valid && $stable(
+      rdm_start_job
+  ) && $stable(
+      rdm_start_buf
+  ) && $stable(
+      rdm_start_desc
+  ) && $stable(
+      rdm_start_pasid
+  ) && $stable(
+      rdm_start_priv
+  ))
+  else $error("rdm_start dropped or changed before ready");
+
+  a_dec_start_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_start_valid && !dec_start_ready |=>
+                   dec_start_valid && $stable(
+      dec_start_job
+  ) && $stable(
+      dec_start_buf
+  ) && $stable(
+      dec_start_desc
+  ) && $stable(
+      dec_start_pasid
+  ) && $stable(
+      dec_start_priv
+  ))
+  else $error("dec_start dropped or changed before ready");
+
+  a_rec_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_cmd_valid && !rec_cmd_ready |=>
+                   rec_cmd_valid && $stable(
+      rec_cmd_pasid
+  ) && $stable(
+      rec_cmd_priv
+  ) && $stable(
+      rec_cmd_addr
+  ) && $stable(
+      rec_cmd_len
+  ))
+  else $error("rec_cmd dropped or changed before ready");
+
+  a_rec_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && !rec_wr_ready |=>
+                   rec_wr_valid && $stable(
+      rec_wr_data
+  ))
+  else $error("rec_wr dropped or changed before ready");
+
+  a_irq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_valid && !irq_ready |=>
+                   irq_valid && $stable(
+      irq_vector
+  ) && $stable(
+      irq_pasid
+  ))
+  else $error("interrupt message dropped or changed before ready");
+
+  a_disp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_disp_valid && !dec_disp_ready |=>
+                   dec_disp_valid && $stable(
+      dec_disp_desc
+  ) && $stable(
+      dec_disp_handle
+  ))
+  else $error("dispatch dropped or changed before ready");
+
+  // Records follow dispatch order, one each
+  a_ret_has_job :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> disp_handle_q.size() > 0)
+  else $error("ret_valid for handle %0d with no dispatched job outstanding", ret_handle);
+
+  a_ret_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ret_valid && disp_handle_q.size() > 0 |-> ret_handle == disp_handle_q[0])
+  else $error("ret_handle %0d out of dispatch order", ret_handle);
+
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && rec_wr_ready |->
+                   disp_tag_q.size() > 0 && rec_wr_data[191:160] == disp_tag_q[0] &&
+                   rec_wr_data[211:192] == disp_pasid_q[0] && rec_wr_data[31])
+  else $error("record with tag %h is not the oldest dispatched job", rec_wr_data[191:160]);
+
+  a_record_single :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && rec_wr_ready |-> records_open == 0)
+  else $error("second record written before the first retired");
+
+  a_record_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_cmd_valid |-> rec_cmd_len == 32)
+  else $error("record stream of %0d bytes", rec_cmd_len);
+
+  a_jobs_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_handle_q.size() <= 8)
+  else $error("%0d jobs outstanding in an 8-entry table", disp_handle_q.size());
+
+  // Engines take each job once
+  a_rdm_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rdm_start_valid && rdm_start_ready |-> !in_rdm[rdm_start_job] && !in_dec[rdm_start_job])
+  else $error("job %0d started on the rate dematcher twice", rdm_start_job);
+
+  a_dec_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dec_start_valid && dec_start_ready |-> !in_dec[dec_start_job])
+  else $error("job %0d started on the core twice", dec_start_job);
+
+  // Engines end only jobs they hold
+  a_rdm_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rdm_done_valid |-> in_rdm[rdm_done_job])
+  else $error("rdm_done for job %0d that the rate dematcher does not hold", rdm_done_job);
+
+  a_dec_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_done_valid |-> in_dec[dec_done_job])
+  else $error("dec_done for job %0d that the core does not hold", dec_done_job);
+
+  // Commands
+  a_cmd_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_done |=> !cmd_done)
+  else $error("cmd_done longer than one cycle");
+
+  a_blk_by_command :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      {blk_valid, blk_is_wq, blk_index}
+  ) |-> $past(
+      cmd_valid
+  ))
+  else $error("block target changed without a command");
+
+  a_no_encoder :
+  assert property (@(posedge clk) disable iff (!rst_n) !enc_disp_ready)
+  else $error("encoder dispatch taken without an encoder");
+
+endmodule
+
+bind lgz_job lgz_job_chk u_lgz_job_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .dec_disp_valid (dec_disp_valid),
+    .dec_disp_ready (dec_disp_ready),
+    .dec_disp_desc  (dec_disp_desc),
+    .dec_disp_handle(dec_disp_handle),
+    .dec_disp_pasid (dec_disp_pasid),
+    .enc_disp_ready (enc_disp_ready),
+    .ret_valid      (ret_valid),
+    .ret_handle     (ret_handle),
+    .blk_valid      (blk_valid),
+    .blk_is_wq      (blk_is_wq),
+    .blk_index      (blk_index),
+    .cmd_valid      (cmd_valid),
+    .cmd_done       (cmd_done),
+    .rdm_start_valid(rdm_start_valid),
+    .rdm_start_ready(rdm_start_ready),
+    .rdm_start_job  (rdm_start_job),
+    .rdm_start_buf  (rdm_start_buf),
+    .rdm_start_desc (rdm_start_desc),
+    .rdm_start_pasid(rdm_start_pasid),
+    .rdm_start_priv (rdm_start_priv),
+    .rdm_done_valid (rdm_done_valid),
+    .rdm_done_job   (rdm_done_job),
+    .dec_start_valid(dec_start_valid),
+    .dec_start_ready(dec_start_ready),
+    .dec_start_job  (dec_start_job),
+    .dec_start_buf  (dec_start_buf),
+    .dec_start_desc (dec_start_desc),
+    .dec_start_pasid(dec_start_pasid),
+    .dec_start_priv (dec_start_priv),
+    .dec_done_valid (dec_done_valid),
+    .dec_done_job   (dec_done_job),
+    .rec_cmd_valid  (rec_cmd_valid),
+    .rec_cmd_ready  (rec_cmd_ready),
+    .rec_cmd_pasid  (rec_cmd_pasid),
+    .rec_cmd_priv   (rec_cmd_priv),
+    .rec_cmd_addr   (rec_cmd_addr),
+    .rec_cmd_len    (rec_cmd_len),
+    .rec_wr_valid   (rec_wr_valid),
+    .rec_wr_ready   (rec_wr_ready),
+    .rec_wr_data    (rec_wr_data),
+    .rec_done_valid (rec_done_valid),
+    .irq_valid      (irq_valid),
+    .irq_ready      (irq_ready),
+    .irq_vector     (irq_vector),
+    .irq_pasid      (irq_pasid)
+);

@@ -1,0 +1,945 @@
+// Job testbench environment
+
+typedef struct {
+  int opcode;
+  int overlap;
+  int out_llr;
+  int harq_in;
+  int harq_out;
+  int irq;
+  int stop;
+  int tb;
+  int tb_first;
+  int tb_last;
+  int cb_crc24b;
+  int crc_attach;
+  int tb_ctx;
+  int k;
+  int f;
+  int hi;
+  int f1;
+  int f2;
+  int e;
+  int w;
+  int k0;
+  int ncb;
+  int vector;
+  int unsigned tag;
+  longint in_addr;
+  longint harq_addr;
+  longint out_addr;
+  longint rec_addr;
+  logic [255:0] rsvd;
+} desc_t;
+
+// Per-job bookkeeping, by tag
+logic [DESC_W-1:0] job_desc[int unsigned];
+int job_handle[int unsigned];
+int job_pasid[int unsigned];
+int job_priv[int unsigned];
+int job_wq[int unsigned];
+logic [REC_W-1:0] job_expect[int unsigned];
+bit job_valid[int unsigned];
+bit job_may_abort[int unsigned];
+bit job_must_abort[int unsigned];
+bit job_cancelled[int unsigned];
+bit job_retired[int unsigned];
+bit job_in_core[int unsigned];
+bit buf_used[2];
+int job_buf[int unsigned];
+
+// Stand-in programs, by tag
+int prog_rdm_status[int unsigned];
+int prog_rdm_stream[int unsigned];
+int prog_rdm_bytes[int unsigned];
+longint prog_rdm_addr[int unsigned];
+int prog_rdm_delay[int unsigned];
+int prog_dec_status[int unsigned];
+int prog_dec_flags[int unsigned];
+int prog_dec_hi[int unsigned];
+int prog_dec_cycles[int unsigned];
+int prog_dec_bytes[int unsigned];
+longint prog_dec_addr[int unsigned];
+int prog_dec_delay[int unsigned];
+int prog_out_delay[int unsigned];
+int prog_rec_status[int unsigned];
+
+// Queues in submission and dispatch order
+int unsigned sub_q[$];
+int unsigned disp_q[$];
+int unsigned retire_q[$];
+int tb_wq_queued[WQ_NUM];
+int row_count[256];
+
+// Expected interrupts and log entries
+logic [VECTOR_W+PASID_W-1:0] irq_expect_q[$];
+logic [LOG_CODE_W+LOG_REASON_W+WQ_W+PASID_W-1:0] log_model_q[$];
+bit log_model_overflow;
+
+// Knobs
+int rdm_ready_pct = 100;
+int dec_ready_pct = 100;
+int rec_ready_pct = 100;
+int irq_ready_pct = 100;
+int disp_gap_max = 0;
+bit dispatch_hold = 0;
+bit tb_abort_cmd = 0;
+bit rec_busy = 0;
+bit disp_busy = 0;
+int epoch = 0;
+longint last_disp_cycle = 0;
+longint disp_spacing_min = 1000000;
+bit ptab_refuse = 0;
+bit log_push_on_rec_fail = 0;
+logic [LOG_CODE_W+LOG_REASON_W+WQ_W+PASID_W-1:0] log_push_entry;
+
+// Results
+int checks = 0;
+int errors = 0;
+int records_seen = 0;
+int tally_completed = 0;
+int outcome_seen[string];
+int tally_desc_error = 0;
+int tally_fault = 0;
+int tally_aborted = 0;
+longint tally_half_iters = 0;
+int tb_buf_busy[2];
+int unsigned tb_buf_owner[2];
+int unsigned next_tag = 1;
+longint cycle = 0;
+string test_name;
+
+// Portal table stand-in
+logic row_valid[256];
+logic [PASID_W-1:0] row_pasid[256];
+logic row_enable[256];
+logic row_priv[256];
+logic [7:0] row_opc[256];
+logic [WQ_NUM-1:0] row_wqmask[256];
+logic [9:0] row_quota[256];
+int ptab_requests = 0;
+logic last_ptab_write;
+logic [HANDLE_W-1:0] last_ptab_row;
+
+// Tally a check
+task automatic expect_eq(string what, longint expected, longint seen);
+  checks++;
+  if (expected !== seen) begin
+    errors++;
+    $error("%s: expected 0x%0h, seen 0x%0h", what, expected, seen);
+  end
+endtask
+
+task automatic expect_true(string what, bit condition);
+  checks++;
+  if (!condition) begin
+    errors++;
+    $error("%s", what);
+  end
+endtask
+
+// Count cycles and stop a hung test
+always @(posedge clk) begin
+  cycle <= cycle + 1;
+  if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles in test %s", cycle, test_name);
+end
+
+// Work-queue depths seen by the register unit
+for (genvar q = 0; q < WQ_NUM; q++) begin : g_depth
+  assign wq_depth[q*WQ_DEPTH_W+:WQ_DEPTH_W] = tb_wq_queued[q][WQ_DEPTH_W-1:0];
+end
+
+// Answer table requests in the next cycle
+always @(posedge clk or negedge rst_n) begin
+  if (!rst_n) begin
+    ptab_ack <= 1'b0;
+    ptab_refused <= 1'b0;
+    ptab_rvalid <= 1'b0;
+    ptab_rpasid <= '0;
+    ptab_renable <= 1'b0;
+    ptab_rpriv <= 1'b0;
+    ptab_ropc <= '0;
+    ptab_rwqmask <= '0;
+    ptab_rquota <= '0;
+    ptab_rcount <= '0;
+  end else begin
+    ptab_ack <= ptab_req;
+    if (ptab_req) begin
+      ptab_requests++;
+      last_ptab_write = ptab_write;
+      last_ptab_row   = ptab_row;
+      ptab_refused <= ptab_write && ptab_refuse;
+      if (ptab_write && !ptab_refuse) begin
+        row_valid[ptab_row] = ptab_wvalid;
+        row_pasid[ptab_row] = ptab_wpasid;
+        row_enable[ptab_row] = ptab_wenable;
+        row_priv[ptab_row] = ptab_wpriv;
+        row_opc[ptab_row] = ptab_wopc;
+        row_wqmask[ptab_row] = ptab_wwqmask;
+        row_quota[ptab_row] = ptab_wquota;
+      end
+      ptab_rvalid <= row_valid[ptab_row];
+      ptab_rpasid <= row_pasid[ptab_row];
+      ptab_renable <= row_enable[ptab_row];
+      ptab_rpriv <= row_priv[ptab_row];
+      ptab_ropc <= row_opc[ptab_row];
+      ptab_rwqmask <= row_wqmask[ptab_row];
+      ptab_rquota <= row_quota[ptab_row];
+      ptab_rcount <= row_count[ptab_row][9:0];
+    end
+  end
+end
+
+// LTE block size of an index, from the size table's ranges
+function automatic int lte_k(int index);
+  if (index < 60) return 40 + 8 * index;
+  if (index < 92) return 512 + 16 * (index - 59);
+  if (index < 124) return 1024 + 32 * (index - 91);
+  return 2048 + 64 * (index - 123);
+endfunction
+
+function automatic int k_pi(int k);
+  return 32 * ((k + 4 + 31) / 32);
+endfunction
+
+// Build a valid decode descriptor
+function automatic desc_t base_desc(int k);
+  desc_t d;
+  d.opcode = OP_DECODE;
+  d.overlap = $urandom_range(0, 1);
+  d.out_llr = $urandom_range(0, 1);
+  d.harq_in = 0;
+  d.harq_out = 0;
+  d.irq = 0;
+  d.stop = $urandom_range(0, 1);
+  d.tb = 0;
+  d.tb_first = 0;
+  d.tb_last = 0;
+  d.cb_crc24b = 0;
+  d.crc_attach = 0;
+  d.tb_ctx = $urandom_range(0, 15);
+  d.k = k;
+  d.f = 0;
+  d.hi = 2;
+  d.f1 = 3;
+  d.f2 = 10;
+  d.e = 3 * k + 12;
+  d.w = 32;
+  d.k0 = 0;
+  d.ncb = 3 * k_pi(k);
+  d.vector = $urandom_range(0, 2047);
+  d.tag = 0;
+  d.in_addr = {$urandom_range(1, 255), 12'h000};
+  d.harq_addr = {$urandom_range(256, 511), 12'h000};
+  d.out_addr = {$urandom_range(512, 767), 12'h040};
+  d.rec_addr = {$urandom(), 5'd0};
+  d.rsvd = '0;
+  return d;
+endfunction
+
+function automatic logic [DESC_W-1:0] pack_desc(desc_t d);
+  logic [DESC_W-1:0] v;
+  v = '0;
+  v[7:0] = d.opcode[7:0];
+  v[8] = d.overlap[0];
+  v[9] = d.out_llr[0];
+  v[10] = d.harq_in[0];
+  v[11] = d.harq_out[0];
+  v[12] = d.irq[0];
+  v[17:16] = d.stop[1:0];
+  v[22] = d.tb[0];
+  v[18] = d.tb_first[0];
+  v[19] = d.tb_last[0];
+  v[20] = d.cb_crc24b[0];
+  v[21] = d.crc_attach[0];
+  v[27:24] = d.tb_ctx[3:0];
+  v[44:32] = d.k[12:0];
+  v[53:48] = d.f[5:0];
+  v[60:56] = d.hi[4:0];
+  v[76:64] = d.f1[12:0];
+  v[92:80] = d.f2[12:0];
+  v[112:96] = d.e[16:0];
+  v[126:120] = d.w[6:0];
+  v[142:128] = d.k0[14:0];
+  v[158:144] = d.ncb[14:0];
+  v[170:160] = d.vector[10:0];
+  v[223:192] = d.tag;
+  v[319:256] = d.in_addr;
+  v[383:320] = d.harq_addr;
+  v[447:384] = d.out_addr;
+  v[511:448] = d.rec_addr;
+  v[255:0] = v[255:0] | (d.rsvd & DESC_RSVD_MASK);
+  return v;
+endfunction
+
+// Expected records
+function automatic logic [REC_W-1:0] rec_base(int unsigned tag, int pasid, int wq, int status);
+  logic [REC_W-1:0] r;
+  r = '0;
+  r[7:0] = status[7:0];
+  r[31] = 1'b1;
+  r[191:160] = tag;
+  r[211:192] = pasid[19:0];
+  r[218:216] = wq[2:0];
+  return r;
+endfunction
+
+function automatic logic [REC_W-1:0] rec_from_model();
+  logic [REC_W-1:0] r;
+  for (int i = 0; i < 8; i++) r[32*i+:32] = lgz_model_rec_word(i);
+  return r;
+endfunction
+
+function automatic logic [REC_W-1:0] rec_expected_run(int unsigned tag);
+  logic [REC_W-1:0] r;
+  int pasid = job_pasid[tag];
+  int wq = job_wq[tag];
+  if (prog_rdm_status[tag] == DMA_FAULT) begin
+    r = rec_base(tag, pasid, wq, ST_FAULT);
+    r[15:8] = prog_rdm_stream[tag][7:0];
+    r[63:32] = prog_rdm_bytes[tag];
+    r[127:64] = prog_rdm_addr[tag];
+  end else if (prog_rdm_status[tag] == DMA_BUS_ERROR) begin
+    r = rec_base(tag, pasid, wq, ST_BUS_ERROR);
+    r[15:8] = prog_rdm_stream[tag][7:0];
+  end else if (prog_dec_status[tag] == DMA_FAULT) begin
+    r = rec_base(tag, pasid, wq, ST_FAULT);
+    r[15:8] = STREAM_OUTPUT;
+    r[63:32] = prog_dec_bytes[tag];
+    r[127:64] = prog_dec_addr[tag];
+  end else if (prog_dec_status[tag] == DMA_BUS_ERROR) begin
+    r = rec_base(tag, pasid, wq, ST_BUS_ERROR);
+    r[15:8] = STREAM_OUTPUT;
+  end else begin
+    r = rec_base(tag, pasid, wq, ST_OK);
+    r[19:16] = prog_dec_flags[tag][3:0];
+    r[28:24] = prog_dec_hi[tag][4:0];
+    r[63:32] = prog_dec_bytes[tag];
+    r[159:128] = prog_dec_cycles[tag];
+  end
+  return r;
+endfunction
+
+// Give a job a normal random program
+task automatic program_job(int unsigned tag, int fault_pct);
+  int pick = $urandom_range(0, 99);
+  prog_rdm_status[tag] = DMA_OK;
+  prog_dec_status[tag] = DMA_OK;
+  prog_rdm_stream[tag] = $urandom_range(1, 3);
+  prog_rdm_bytes[tag] = $urandom_range(0, 100000);
+  prog_rdm_addr[tag] = {$urandom(), $urandom()};
+  prog_dec_flags[tag] = $urandom_range(0, 15);
+  prog_dec_hi[tag] = $urandom_range(1, 16);
+  prog_dec_cycles[tag] = $urandom();
+  prog_dec_bytes[tag] = $urandom_range(1, 6144);
+  prog_dec_addr[tag] = {$urandom(), $urandom()};
+  prog_rdm_delay[tag] = $urandom_range(0, 40);
+  prog_dec_delay[tag] = $urandom_range(0, 60);
+  prog_out_delay[tag] = $urandom_range(0, 30);
+  prog_rec_status[tag] = DMA_OK;
+  if (pick < fault_pct) prog_rdm_status[tag] = DMA_FAULT;
+  else if (pick < fault_pct + fault_pct / 2) prog_rdm_status[tag] = DMA_BUS_ERROR;
+  else if (pick < 2 * fault_pct) prog_dec_status[tag] = DMA_FAULT;
+  else if (pick < 2 * fault_pct + fault_pct / 2) prog_dec_status[tag] = DMA_BUS_ERROR;
+endtask
+
+// Submit through the portal stand-in; returns 0 when blocked
+function automatic bit target_hit(int handle, int wq, bit is_wq, int index);
+  return is_wq ? (wq == (index & 7)) : (handle == index);
+endfunction
+
+task automatic submit(desc_t d, int handle, int pasid, int priv, int wq, output int unsigned tag,
+                      output bit accepted);
+  if (d.tag == 0) begin
+    d.tag = next_tag;
+    next_tag++;
+  end
+  tag = d.tag;
+  accepted = !(blk_valid && target_hit(handle, wq, blk_is_wq, blk_index));
+  if (!accepted) return;
+  job_desc[tag] = pack_desc(d);
+  job_handle[tag] = handle;
+  job_pasid[tag] = pasid;
+  job_priv[tag] = priv;
+  job_wq[tag] = wq;
+  job_may_abort[tag] = 0;
+  job_must_abort[tag] = 0;
+  job_cancelled[tag] = 0;
+  job_retired[tag] = 0;
+  if (!prog_rdm_status.exists(tag)) program_job(tag, 0);
+  sub_q.push_back(tag);
+  tb_wq_queued[wq]++;
+  row_count[handle]++;
+endtask
+
+// Work out the record a dispatched job must get
+task automatic expect_at_dispatch(int unsigned tag);
+  int status;
+  logic [DESC_W-1:0] v = job_desc[tag];
+  if (blk_valid && tb_abort_cmd && target_hit(
+          job_handle[tag], job_wq[tag], blk_is_wq, blk_index
+      )) begin
+    job_must_abort[tag] = 1;
+    job_valid[tag] = 0;
+    job_expect[tag] = rec_base(tag, job_pasid[tag], job_wq[tag], ST_ABORTED);
+    return;
+  end
+  for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, v[32*i+:32]);
+  status = lgz_model_run(job_pasid[tag], job_wq[tag]);
+  if (status == ST_DESC_ERROR) begin
+    job_valid[tag]  = 0;
+    job_expect[tag] = rec_from_model();
+  end else begin
+    job_valid[tag]  = 1;
+    job_expect[tag] = rec_expected_run(tag);
+  end
+endtask
+
+// Scheduler stand-in
+initial begin
+  dec_disp_valid = 1'b0;
+  dec_disp_desc = '0;
+  dec_disp_handle = '0;
+  dec_disp_pasid = '0;
+  dec_disp_priv = 1'b0;
+  dec_disp_wq = '0;
+  forever begin
+    @(posedge clk);
+    if (rst_n && !dispatch_hold && sub_q.size() > 0) begin
+      automatic int unsigned tag = sub_q.pop_front();
+      automatic int my_epoch = epoch;
+      disp_busy = 1;
+      repeat ($urandom_range(0, disp_gap_max)) @(posedge clk);
+      dec_disp_valid <= 1'b1;
+      dec_disp_desc <= job_desc[tag];
+      dec_disp_handle <= job_handle[tag][HANDLE_W-1:0];
+      dec_disp_pasid <= job_pasid[tag][PASID_W-1:0];
+      dec_disp_priv <= job_priv[tag][0];
+      dec_disp_wq <= job_wq[tag][WQ_W-1:0];
+      do @(posedge clk); while (!dec_disp_ready && epoch == my_epoch);
+      dec_disp_valid <= 1'b0;
+      if (epoch != my_epoch) begin
+        disp_busy = 0;
+        continue;
+      end
+      tb_wq_queued[job_wq[tag]]--;
+      if (last_disp_cycle > 0 && cycle - last_disp_cycle < disp_spacing_min)
+        disp_spacing_min = cycle - last_disp_cycle;
+      last_disp_cycle = cycle;
+      expect_at_dispatch(tag);
+      disp_q.push_back(tag);
+      disp_busy = 0;
+    end
+  end
+end
+
+// An engine job of an abort target must see its cancel within a few cycles
+int rdm_cancels = 0;
+int unsigned rdm_cur_tag = 0;
+int unsigned dec_cur_tag = 0;
+int dec_cancels = 0;
+int abort_seen_cycles[int unsigned];
+
+task automatic check_cancel_due(int unsigned tag, string engine);
+  if (tb_abort_cmd && blk_valid && target_hit(
+          job_handle[tag], job_wq[tag], blk_is_wq, blk_index
+      )) begin
+    abort_seen_cycles[tag]++;
+    if (abort_seen_cycles[tag] == 4) begin
+      errors++;
+      $error("tag %0d still running on the %s 4 cycles into an abort of its target", tag, engine);
+    end
+  end
+endtask
+
+// Rate dematcher stand-in
+initial begin
+  rdm_start_ready = 1'b0;
+  rdm_done_valid = 1'b0;
+  rdm_done_job = '0;
+  rdm_done_status = '0;
+  rdm_done_stream = '0;
+  rdm_done_bytes = '0;
+  rdm_done_addr = '0;
+  forever begin
+    @(posedge clk);
+    rdm_done_valid  <= 1'b0;
+    rdm_start_ready <= ($urandom_range(0, 99) < rdm_ready_pct);
+    if (rst_n && rdm_start_valid && rdm_start_ready) begin
+      automatic int unsigned tag = rdm_start_desc[223:192];
+      automatic int job = rdm_start_job;
+      automatic int buffer = rdm_start_buf;
+      automatic bit cancelled = 0;
+      automatic int my_epoch = epoch;
+      rdm_start_ready <= 1'b0;
+      expect_true($sformatf("rate dematcher start of unknown tag %0d", tag), job_desc.exists(tag));
+      if (job_desc.exists(tag)) begin
+        expect_eq($sformatf("rdm_start_desc of tag %0d", tag), job_desc[tag] != rdm_start_desc, 0);
+        expect_eq($sformatf("rdm_start_pasid of tag %0d", tag), job_pasid[tag], rdm_start_pasid);
+        expect_eq($sformatf("rdm_start_priv of tag %0d", tag), job_priv[tag], rdm_start_priv);
+        expect_true($sformatf("tag %0d aborted at dispatch reached the rate dematcher", tag),
+                    !job_must_abort[tag]);
+        expect_true($sformatf("tag %0d failed validation but reached the rate dematcher", tag),
+                    job_valid[tag]);
+      end
+      // A filled buffer whose job was aborted before the core took it is free again
+      if (tb_buf_busy[buffer] && !job_in_core[tb_buf_owner[buffer]] && (job_retired[tb_buf_owner[buffer]] ||
+          (tb_abort_cmd && blk_valid && target_hit(
+              job_handle[tb_buf_owner[buffer]], job_wq[tb_buf_owner[buffer]], blk_is_wq, blk_index
+          ))))
+        tb_buf_busy[buffer] = 0;
+      expect_eq($sformatf("input buffer %0d busy at rdm_start of tag %0d", buffer, tag),
+                tb_buf_busy[buffer], 0);
+      tb_buf_busy[buffer] = 1;
+      buf_used[buffer] = 1;
+      tb_buf_owner[buffer] = tag;
+      rdm_cur_tag = tag;
+      job_buf[tag] = buffer;
+      for (int c = 0; c < prog_rdm_delay[tag]; c++) begin
+        @(posedge clk);
+        if (rdm_cancel && rdm_cancel_job == job) begin
+          cancelled = 1;
+          rdm_cancels++;
+          break;
+        end
+        check_cancel_due(tag, "rate dematcher");
+        if (epoch != my_epoch) break;
+      end
+      if (epoch != my_epoch) continue;
+      rdm_cur_tag = 0;
+      rdm_done_valid <= 1'b1;
+      rdm_done_job   <= job[JOB_W-1:0];
+      if (cancelled) begin
+        job_cancelled[tag] = 1;
+        rdm_done_status <= DMA_CANCELLED;
+      end else begin
+        rdm_done_status <= prog_rdm_status[tag][1:0];
+      end
+      rdm_done_stream <= prog_rdm_stream[tag][7:0];
+      rdm_done_bytes  <= prog_rdm_bytes[tag];
+      rdm_done_addr   <= prog_rdm_addr[tag];
+      if (cancelled || prog_rdm_status[tag] != DMA_OK) tb_buf_busy[buffer] = 0;
+    end
+  end
+end
+
+// Decoder core stand-in: the core reads a buffer, then the output streamer finishes
+int unsigned out_q[$];
+int out_job_q[$];
+
+initial begin
+  dec_start_ready = 1'b0;
+  dec_buf_free = 1'b0;
+  dec_buf_free_idx = 1'b0;
+  forever begin
+    @(posedge clk);
+    dec_buf_free <= 1'b0;
+    dec_start_ready <= ($urandom_range(0, 99) < dec_ready_pct) && (out_q.size() < 2);
+    if (rst_n && dec_start_valid && dec_start_ready) begin
+      automatic int unsigned tag = dec_start_desc[223:192];
+      automatic int job = dec_start_job;
+      automatic int buffer = dec_start_buf;
+      automatic int my_epoch = epoch;
+      dec_start_ready <= 1'b0;
+      expect_true($sformatf("decoder start of unknown tag %0d", tag), job_desc.exists(tag));
+      if (job_desc.exists(tag)) begin
+        expect_eq($sformatf("dec_start_desc of tag %0d", tag), job_desc[tag] != dec_start_desc, 0);
+        expect_eq($sformatf("dec_start_pasid of tag %0d", tag), job_pasid[tag], dec_start_pasid);
+        expect_eq($sformatf("dec_start_priv of tag %0d", tag), job_priv[tag], dec_start_priv);
+        expect_eq($sformatf("dec_start_buf of tag %0d", tag), job_buf[tag], buffer);
+        expect_true($sformatf("tag %0d reached the core after a failed fill", tag),
+                    prog_rdm_status[tag] == DMA_OK && !job_cancelled[tag]);
+        expect_eq($sformatf("buffer owner at dec_start of tag %0d", tag), tb_buf_owner[buffer],
+                  tag);
+      end
+      dec_cur_tag = tag;
+      job_in_core[tag] = 1;
+      for (int c = 0; c < prog_dec_delay[tag]; c++) begin
+        @(posedge clk);
+        if (dec_cancel && dec_cancel_job == job) begin
+          job_cancelled[tag] = 1;
+          dec_cancels++;
+          break;
+        end
+        check_cancel_due(tag, "core");
+        if (epoch != my_epoch) break;
+      end
+      if (epoch != my_epoch) continue;
+      dec_cur_tag = 0;
+      dec_buf_free <= 1'b1;
+      dec_buf_free_idx <= buffer[0];
+      tb_buf_busy[buffer] = 0;
+      out_q.push_back(tag);
+      out_job_q.push_back(job);
+    end
+  end
+end
+
+initial begin
+  dec_done_valid = 1'b0;
+  dec_done_job = '0;
+  dec_done_status = '0;
+  dec_done_flags = '0;
+  dec_done_half_iters = '0;
+  dec_done_cycles = '0;
+  dec_done_bytes = '0;
+  dec_done_addr = '0;
+  forever begin
+    @(posedge clk);
+    dec_done_valid <= 1'b0;
+    if (rst_n && out_q.size() > 0) begin
+      automatic int unsigned tag = out_q[0];
+      automatic int job = out_job_q[0];
+      automatic int my_epoch = epoch;
+      for (int c = 0; c < prog_out_delay[tag] && !job_cancelled[tag]; c++) begin
+        @(posedge clk);
+        if (dec_cancel && dec_cancel_job == job) begin
+          job_cancelled[tag] = 1;
+          dec_cancels++;
+        end
+        if (epoch != my_epoch) break;
+      end
+      if (epoch != my_epoch) continue;
+      dec_done_valid <= 1'b1;
+      dec_done_job <= job[JOB_W-1:0];
+      dec_done_status <= job_cancelled[tag] ? DMA_CANCELLED : prog_dec_status[tag][1:0];
+      dec_done_flags <= prog_dec_flags[tag][3:0];
+      dec_done_half_iters <= prog_dec_hi[tag][4:0];
+      dec_done_cycles <= prog_dec_cycles[tag];
+      dec_done_bytes <= prog_dec_bytes[tag];
+      dec_done_addr <= prog_dec_addr[tag];
+      void'(out_q.pop_front());
+      void'(out_job_q.pop_front());
+    end
+  end
+end
+
+// Record stream stand-in and scoreboard
+initial begin
+  rec_cmd_ready = 1'b0;
+  rec_wr_ready = 1'b0;
+  rec_done_valid = 1'b0;
+  rec_done_status = '0;
+  plog_valid = 1'b0;
+  forever begin
+    @(posedge clk);
+    rec_done_valid <= 1'b0;
+    rec_cmd_ready  <= ($urandom_range(0, 99) < rec_ready_pct);
+    if (rst_n && rec_cmd_valid && rec_cmd_ready) begin
+      automatic logic [PASID_W-1:0] pasid = rec_cmd_pasid;
+      automatic logic priv = rec_cmd_priv;
+      automatic logic [ADDR_W-1:0] addr = rec_cmd_addr;
+      automatic logic [LEN_W-1:0] len = rec_cmd_len;
+      logic [BEAT_W-1:0] beat;
+      int unsigned tag;
+      int status;
+      automatic int my_epoch = epoch;
+      rec_cmd_ready <= 1'b0;
+      rec_busy = 1;
+      do begin
+        @(posedge clk);
+        rec_wr_ready <= ($urandom_range(0, 99) < rec_ready_pct);
+      end while (!(rec_wr_valid && rec_wr_ready) && epoch == my_epoch);
+      if (epoch != my_epoch) begin
+        rec_wr_ready <= 1'b0;
+        rec_busy = 0;
+        continue;
+      end
+      beat = rec_wr_data;
+      rec_wr_ready <= 1'b0;
+      records_seen++;
+      if (disp_q.size() == 0) begin
+        errors++;
+        $error("record written with no dispatched job outstanding: %h", beat[255:0]);
+        rec_busy = 0;
+        continue;
+      end
+      tag = disp_q.pop_front();
+      check_record(tag, pasid, priv, addr, len, beat);
+      status = prog_rec_status[tag];
+      repeat ($urandom_range(0, 12)) @(posedge clk);
+      if (epoch != my_epoch) begin
+        rec_busy = 0;
+        continue;
+      end
+      rec_done_valid  <= 1'b1;
+      rec_done_status <= status[1:0];
+      retire_q.push_back(tag);
+      if (job_desc[tag][DESC_IRQ])
+        irq_expect_q.push_back(
+            {job_desc[tag][DESC_VECTOR_LSB+:VECTOR_W], job_pasid[tag][PASID_W-1:0]});
+      if (status != DMA_OK) begin
+        log_model_push({
+                       (status == DMA_FAULT) ? LOG_REC_FAULT : LOG_REC_BUS_ERROR,
+                       4'd0,
+                       job_wq[tag][WQ_W-1:0],
+                       job_pasid[tag][PASID_W-1:0]
+                       }, log_push_on_rec_fail);
+        if (cfg_err_enable) irq_expect_q.push_back({cfg_err_vector, {PASID_W{1'b0}}});
+        if (log_push_on_rec_fail) begin
+          @(posedge clk);
+          rec_done_valid <= 1'b0;
+          plog_valid <= 1'b1;
+          {plog_code, plog_reason, plog_wq, plog_pasid} <= log_push_entry;
+          @(posedge clk);
+          plog_valid <= 1'b0;
+        end
+      end
+      rec_busy = 0;
+    end
+  end
+end
+
+// Error log model, portal entry first when both push in one cycle
+task automatic log_model_push(logic [LOG_CODE_W+LOG_REASON_W+WQ_W+PASID_W-1:0] job_entry,
+                              bit with_portal);
+  if (with_portal) begin
+    if (log_model_q.size() < ERRLOG_DEPTH) log_model_q.push_back(log_push_entry);
+    else log_model_overflow = 1;
+  end
+  if (log_model_q.size() < ERRLOG_DEPTH) log_model_q.push_back(job_entry);
+  else log_model_overflow = 1;
+endtask
+
+task automatic check_record(int unsigned tag, logic [PASID_W-1:0] pasid, logic priv,
+                            logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len,
+                            logic [BEAT_W-1:0] beat);
+  logic [REC_W-1:0] seen = beat[REC_W-1:0];
+  logic [REC_W-1:0] aborted = rec_base(tag, job_pasid[tag], job_wq[tag], ST_ABORTED);
+  logic [REC_W-1:0] expected = job_expect[tag];
+  bit match;
+  expect_eq($sformatf("record pasid of tag %0d", tag), job_pasid[tag], pasid);
+  expect_eq($sformatf("record priv of tag %0d", tag), job_priv[tag], priv);
+  expect_eq($sformatf("record address of tag %0d", tag), job_desc[tag][DESC_REC_ADDR_LSB+:ADDR_W],
+            addr);
+  expect_eq($sformatf("record length of tag %0d", tag), 32, len);
+  expect_eq($sformatf("record beat upper bytes of tag %0d", tag), beat[BEAT_W-1:REC_W] != 0, 0);
+  if (job_cancelled[tag]) begin
+    expect_true($sformatf("tag %0d cancelled outside an abort target", tag), job_may_abort[tag]);
+    expected = aborted;
+  end
+  match = (seen === expected) || (job_may_abort[tag] && seen === aborted);
+  checks++;
+  if (!match) begin
+    errors++;
+    $error(
+        "record of tag %0d (pasid %0h wq %0d, descriptor words 0-4 %h):\n  expected %h\n  seen     %h",
+        tag, job_pasid[tag], job_wq[tag], job_desc[tag][159:0], expected, seen);
+  end
+  job_retired[tag] = 1;
+  tally_completed++;
+  if (seen[7:0] == ST_DESC_ERROR) outcome_seen[$sformatf("desc%0d", seen[15:8])]++;
+  else outcome_seen[$sformatf("status%0d", seen[7:0])]++;
+  case (seen[7:0])
+    ST_DESC_ERROR: tally_desc_error++;
+    ST_FAULT, ST_BUS_ERROR: tally_fault++;
+    ST_ABORTED: tally_aborted++;
+    default: ;
+  endcase
+  tally_half_iters += seen[28:24];
+endtask
+
+// Retirement pulses in record order
+always @(posedge clk) begin
+  if (rst_n && ret_valid) begin
+    if (retire_q.size() == 0) begin
+      errors++;
+      $error("ret_valid for handle %0d with no record done", ret_handle);
+    end else begin
+      automatic int unsigned tag = retire_q.pop_front();
+      expect_eq($sformatf("ret_handle of tag %0d", tag), job_handle[tag], ret_handle);
+      row_count[ret_handle]--;
+    end
+  end
+end
+
+// Interrupt sink
+initial begin
+  irq_ready = 1'b0;
+  forever begin
+    @(posedge clk);
+    irq_ready <= ($urandom_range(0, 99) < irq_ready_pct);
+    if (rst_n && irq_valid && irq_ready) begin
+      if (irq_expect_q.size() == 0) begin
+        errors++;
+        $error("unexpected interrupt vector %0d pasid %0h", irq_vector, irq_pasid);
+      end else begin
+        automatic logic [VECTOR_W+PASID_W-1:0] expected = irq_expect_q.pop_front();
+        expect_eq("interrupt vector and pasid", expected, {irq_vector, irq_pasid});
+      end
+    end
+  end
+end
+
+// APB transfers
+task automatic apb_access(bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                          output logic [31:0] rdata, output logic err);
+  @(posedge clk);
+  psel <= 1'b1;
+  penable <= 1'b0;
+  pwrite <= write;
+  paddr <= addr;
+  pwdata <= data;
+  pstrb <= write ? strb : 4'h0;
+  @(posedge clk);
+  penable <= 1'b1;
+  @(posedge clk);
+  expect_eq("pready in the first access cycle", 1, pready);
+  rdata = prdata;
+  err   = pslverr;
+  psel <= 1'b0;
+  penable <= 1'b0;
+endtask
+
+task automatic apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
+                         bit want_err = 0);
+  logic [31:0] rdata;
+  logic err;
+  apb_access(1, addr, data, strb, rdata, err);
+  expect_eq($sformatf("pslverr of write 0x%08h strobes %b to 0x%03h", data, strb, addr), want_err,
+            err);
+endtask
+
+task automatic apb_read(logic [11:0] addr, output logic [31:0] data, input bit want_err = 0);
+  logic err;
+  apb_access(0, addr, 0, 0, data, err);
+  expect_eq($sformatf("pslverr of read of 0x%03h", addr), want_err, err);
+endtask
+
+task automatic apb_expect(logic [11:0] addr, logic [31:0] expected,
+                          logic [31:0] mask = 32'hFFFF_FFFF);
+  logic [31:0] data;
+  apb_read(addr, data);
+  expect_eq($sformatf("read of 0x%03h (mask %h)", addr, mask), expected & mask, data & mask);
+endtask
+
+// Every valid and ready output stays low in reset
+task automatic check_reset_outputs();
+  expect_eq("outputs in reset", 0, {
+            dec_disp_ready,
+            enc_disp_ready,
+            ret_valid,
+            blk_valid,
+            cmd_busy,
+            cmd_done,
+            ev_record,
+            jlog_valid,
+            rdm_start_valid,
+            rdm_cancel,
+            dec_start_valid,
+            dec_cancel,
+            rec_cmd_valid,
+            rec_wr_valid,
+            irq_valid,
+            pready,
+            cmd_valid,
+            ptab_req
+            });
+endtask
+
+// Reset and idle
+task automatic reset_all(bit read_on_release = 0);
+  rst_n = 1'b0;
+  epoch++;
+  sub_q.delete();
+  disp_q.delete();
+  retire_q.delete();
+  irq_expect_q.delete();
+  out_q.delete();
+  out_job_q.delete();
+  log_model_q.delete();
+  log_model_overflow = 0;
+  rdm_cur_tag = 0;
+  dec_cur_tag = 0;
+  tb_abort_cmd = 0;
+  tally_completed = 0;
+  tally_desc_error = 0;
+  tally_fault = 0;
+  tally_aborted = 0;
+  tally_half_iters = 0;
+  psel = 1'b0;
+  penable = 1'b0;
+  pwrite = 1'b0;
+  paddr = '0;
+  pwdata = '0;
+  pstrb = '0;
+  ev_accept = 1'b0;
+  ev_retry = 1'b0;
+  ev_malformed = 1'b0;
+  ev_drop = 1'b0;
+  plog_valid = 1'b0;
+  plog_code = '0;
+  plog_reason = '0;
+  plog_wq = '0;
+  plog_pasid = '0;
+  init_done = 1'b0;
+  for (int q = 0; q < WQ_NUM; q++) tb_wq_queued[q] = 0;
+  for (int r = 0; r < 256; r++) begin
+    row_count[r] = 0;
+    row_valid[r] = 0;
+    row_pasid[r] = 0;
+    row_enable[r] = 0;
+    row_priv[r] = 0;
+    row_opc[r] = 0;
+    row_wqmask[r] = 0;
+    row_quota[r] = 0;
+  end
+  tb_buf_busy[0] = 0;
+  tb_buf_busy[1] = 0;
+  lgz_model_reset();
+  repeat (5) begin
+    @(posedge clk);
+    check_reset_outputs();
+  end
+
+  // Release reset like a synchronizer flop, optionally with an APB setup
+  // phase in the last reset cycle and the access in the first cycle after it
+  if (read_on_release) begin
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= REG_ID;
+    @(posedge clk);
+    rst_n   <= 1'b1;
+    penable <= 1'b1;
+    @(posedge clk);
+    expect_eq("pready in the first access after reset", 1, pready);
+    expect_eq("pslverr in the first access after reset", 0, pslverr);
+    expect_eq("ID in the first access after reset", ID_VALUE, prdata);
+    psel <= 1'b0;
+    penable <= 1'b0;
+  end else begin
+    rst_n <= 1'b1;
+  end
+  repeat (2) @(posedge clk);
+endtask
+
+// Wait until every submitted job has its record and retirement
+task automatic wait_quiet(int limit = 200000);
+  int waited = 0;
+  while ((sub_q.size() > 0 || disp_q.size() > 0 || retire_q.size() > 0 || irq_expect_q.size() > 0 ||
+            disp_busy || rec_busy) && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_true($sformatf(
+              "traffic drained within %0d cycles (submitted %0d dispatched-open %0d)",
+              limit,
+              sub_q.size(),
+              disp_q.size()
+              ), waited < limit);
+  repeat (4) @(posedge clk);
+endtask
+
+task automatic finish_test();
+  string summary = "";
+  wait_quiet();
+  foreach (outcome_seen[key]) summary = {summary, $sformatf(" %s:%0d", key, outcome_seen[key])};
+  $display("[%0d] %s: record outcomes%s", cycle, test_name, summary);
+  $display("[%0d] %s: closest dispatches %0d cycles apart", cycle, test_name, disp_spacing_min);
+  $display("[%0d] %s: %0d records, %0d checks, %0d errors", cycle, test_name, records_seen, checks,
+           errors);
+  if (errors == 0 && checks > 0) $display("TEST PASSED");
+  else $error("TEST FAILED with %0d errors in %0d checks", errors, checks);
+  $finish;
+endtask

@@ -1,0 +1,845 @@
+// Job testbench tests
+
+localparam int ROWS_USED = 4;
+int pasid_of_row[ROWS_USED + 1] = '{0, 'h1_2345, 'h0_00A7, 'hF_FF01, 'h4_0000};
+
+// Submit and report refusals
+task automatic send(desc_t d, int row, int wq, output int unsigned tag);
+  bit accepted;
+  submit(d, row, pasid_of_row[row], row & 1, wq, tag, accepted);
+  expect_true($sformatf("submission of row %0d wq %0d was not blocked", row, wq), accepted);
+endtask
+
+function automatic desc_t small_desc();
+  return base_desc(lte_k($urandom_range(0, 40)));
+endfunction
+
+// Registers: reset values, access types and refusals
+typedef struct {
+  logic [11:0] addr;
+  logic [31:0] reset;
+  logic [31:0] rw_mask;
+  bit read_only;
+} reg_t;
+
+task automatic test_regs();
+  reg_t regs[$];
+  logic [31:0] data;
+  logic [11:0] unmapped[] = '{
+      12'h00C,
+      12'h034,
+      12'h0FC,
+      12'h180,
+      12'h1FC,
+      12'h224,
+      12'h2FC,
+      12'h310,
+      12'h400,
+      12'hFFC
+  };
+
+  // List every register
+  regs.push_back('{REG_ID, ID_VALUE, 0, 1});
+  regs.push_back('{REG_CAPS, 32'h0000_0008, 0, 1});
+  regs.push_back('{REG_STATUS, 32'h0, 0, 1});
+  regs.push_back('{REG_CMD_STATUS, 32'h0, 0, 1});
+  regs.push_back('{REG_SALT_PERIOD, 32'h0, 32'h0000_FFFF, 0});
+  regs.push_back('{REG_ERR_VECTOR, 32'h0, 32'h8000_07FF, 0});
+  regs.push_back('{REG_PTAB_ROW, 32'h0, 32'h0000_00FF, 0});
+  regs.push_back('{REG_PTAB_PASID, 32'h0, 32'h800F_FFFF, 0});
+  regs.push_back('{REG_PTAB_CTRL, 32'h0, 32'h00FF_FF03, 0});
+  regs.push_back('{REG_PTAB_QUOTA, 32'h0, 32'h0000_03FF, 0});
+  for (int q = 0; q < WQ_NUM; q++) begin
+    regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_CFG, 32'h0, 32'h0000_FF01, 0});
+    regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_LIMIT, 32'h0, 32'h0000_03FF, 0});
+    regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_QUANTUM, 32'h0, 32'h00FF_FFFF, 0});
+    regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_DEPTH, 32'h0, 0, 1});
+  end
+  regs.push_back('{REG_ERRLOG_COUNT, 32'h0, 0, 1});
+  regs.push_back('{REG_ERRLOG_HEAD, 32'h0, 0, 1});
+  regs.push_back('{REG_ERRLOG_PASID, 32'h0, 0, 1});
+
+  // Check reset values
+  $display("[%0d] regs: reset values of %0d registers", cycle, regs.size());
+  foreach (regs[i]) apb_expect(regs[i].addr, regs[i].reset);
+  for (int a = REG_STAT_ACCEPTED; a <= REG_STAT_HALF_ITERS; a += 4) apb_expect(a[11:0], 0);
+  apb_expect(REG_CMD, 0);
+  apb_expect(REG_ERRLOG_POP, 0);
+  apb_expect(REG_PTAB_CMD, 0);
+
+  // Follow init_done
+  init_done = 1'b1;
+  apb_expect(REG_STATUS, 32'h1);
+
+  // Write patterns to read-write registers
+  $display("[%0d] regs: read-write patterns", cycle);
+  foreach (regs[i]) begin
+    if (regs[i].read_only) continue;
+    apb_write(regs[i].addr, 32'hFFFF_FFFF);
+    apb_expect(regs[i].addr, regs[i].rw_mask);
+    apb_write(regs[i].addr, 32'hA5A5_5A5A);
+    apb_expect(regs[i].addr, 32'hA5A5_5A5A & regs[i].rw_mask);
+  end
+
+  // Check the configuration outputs
+  for (int q = 0; q < WQ_NUM; q++) begin
+    apb_write(REG_WQ_BASE + 16 * q + REG_WQ_CFG, 32'h0000_0003 | (q << 8));
+    apb_write(REG_WQ_BASE + 16 * q + REG_WQ_LIMIT, 100 + q);
+    apb_write(REG_WQ_BASE + 16 * q + REG_WQ_QUANTUM, 32'h12_3400 + q);
+  end
+  apb_write(REG_SALT_PERIOD, 64);
+  apb_write(REG_ERR_VECTOR, 32'h8000_0123);
+  repeat (2) @(posedge clk);
+  for (int q = 0; q < WQ_NUM; q++) begin
+    expect_eq($sformatf("cfg_wq_enable[%0d]", q), 1, cfg_wq_enable[q]);
+    expect_eq($sformatf("cfg_wq_engine[%0d] without an encoder", q), 0, cfg_wq_engine[q]);
+    expect_eq($sformatf("cfg_wq_weight[%0d]", q), q, cfg_wq_weight[q*8+:8]);
+    expect_eq($sformatf("cfg_wq_limit[%0d]", q), 100 + q, cfg_wq_limit[q*10+:10]);
+    expect_eq($sformatf("cfg_wq_quantum[%0d]", q), 32'h12_3400 + q, cfg_wq_quantum[q*24+:24]);
+  end
+  expect_eq("cfg_salt_period", 64, cfg_salt_period);
+  expect_eq("cfg_err_vector", 'h123, cfg_err_vector);
+  expect_eq("cfg_err_enable", 1, cfg_err_enable);
+
+  // Refuse writes to read-only registers
+  $display("[%0d] regs: read-only and unmapped refusals", cycle);
+  foreach (regs[i]) begin
+    if (!regs[i].read_only) continue;
+    apb_read(regs[i].addr, data);
+    apb_write(regs[i].addr, ~data, 4'hF, 1);
+    apb_expect(regs[i].addr, data);
+  end
+  foreach (unmapped[i]) begin
+    apb_read(unmapped[i], data, 1);
+    apb_write(unmapped[i], 32'h1, 4'hF, 1);
+  end
+
+  // Refuse partial strobes
+  apb_write(REG_SALT_PERIOD, 32'h0000_1111);
+  for (int strb = 0; strb < 15; strb++) apb_write(REG_SALT_PERIOD, 32'h0000_2222, strb[3:0], 1);
+  apb_expect(REG_SALT_PERIOD, 32'h0000_1111);
+  apb_write(REG_CMD, 32'h0000_0102, 4'h7, 1);
+  expect_eq("blk_valid after a refused command", 0, blk_valid);
+
+  // Show the queue depths
+  for (int q = 0; q < WQ_NUM; q++) tb_wq_queued[q] = 3 * q + 1;
+  @(posedge clk);
+  for (int q = 0; q < WQ_NUM; q++) apb_expect(REG_WQ_BASE + 16 * q + REG_WQ_DEPTH, 3 * q + 1);
+  for (int q = 0; q < WQ_NUM; q++) tb_wq_queued[q] = 0;
+
+  // Write, refuse and read a table row
+  $display("[%0d] regs: permission table access", cycle);
+  apb_write(REG_PTAB_ROW, 8'h25);
+  apb_write(REG_PTAB_PASID, 32'h8001_2345);
+  apb_write(REG_PTAB_CTRL, 32'h00A5_0303);
+  apb_write(REG_PTAB_QUOTA, 32'h0155);
+  apb_write(REG_PTAB_CMD, 1);
+  repeat (2) @(posedge clk);
+  expect_eq("table write request", 1, last_ptab_write);
+  expect_eq("table write row", 8'h25, last_ptab_row);
+  expect_eq("row valid", 1, row_valid[8'h25]);
+  expect_eq("row pasid", 'h12345, row_pasid[8'h25]);
+  expect_eq("row enable", 1, row_enable[8'h25]);
+  expect_eq("row priv", 1, row_priv[8'h25]);
+  expect_eq("row opcode mask", 8'h03, row_opc[8'h25]);
+  expect_eq("row wq mask", 8'hA5, row_wqmask[8'h25]);
+  expect_eq("row quota", 'h155, row_quota[8'h25]);
+  apb_expect(REG_PTAB_CMD, 32'h0);
+  ptab_refuse = 1;
+  apb_write(REG_PTAB_PASID, 32'h8005_4321);
+  apb_write(REG_PTAB_CMD, 1);
+  apb_expect(REG_PTAB_CMD, 32'h100);
+  repeat (2) @(posedge clk);
+  expect_eq("row pasid after a refused write", 'h12345, row_pasid[8'h25]);
+  ptab_refuse = 0;
+  row_count[8'h25] = 7;
+  apb_write(REG_PTAB_PASID, 32'h0);
+  apb_write(REG_PTAB_CTRL, 32'h0);
+  apb_write(REG_PTAB_QUOTA, 32'h0);
+  apb_write(REG_PTAB_CMD, 2);
+  repeat (2) @(posedge clk);
+  expect_eq("table read request", 0, last_ptab_write);
+  apb_expect(REG_PTAB_PASID, 32'h8001_2345);
+  apb_expect(REG_PTAB_CTRL, 32'h00A5_0303);
+  apb_expect(REG_PTAB_QUOTA, 32'h0007_0155);
+  apb_expect(REG_PTAB_CMD, 32'h100);
+  apb_expect(REG_PTAB_ROW, 32'h25);
+  row_count[8'h25] = 0;
+  apb_write(REG_PTAB_QUOTA, 32'h03FF_0000);
+  apb_expect(REG_PTAB_QUOTA, 32'h0007_0000);
+
+  // Pop an empty log
+  apb_write(REG_ERRLOG_POP, 0);
+  apb_expect(REG_ERRLOG_COUNT, 0);
+
+  // Run a command with operation 0
+  run_command(CMD_OP_NONE, 0, 5);
+  expect_eq("blk_valid after operation 0", 0, blk_valid);
+endtask
+
+// Statistics from portal events and records
+task automatic test_stats();
+  int unsigned tag;
+  int accepted = 0;
+  int retried = 0;
+  int malformed = 0;
+  int dropped = 0;
+  rdm_ready_pct = 70;
+  dec_ready_pct = 70;
+  fork
+    begin
+      for (int n = 0; n < 120; n++) begin
+        desc_t d = small_desc();
+        if ($urandom_range(0, 3) == 0) d.w = 17;
+        d.tag = next_tag++;
+        program_job(d.tag, 15);
+        send(d, $urandom_range(1, ROWS_USED), $urandom_range(0, 7), tag);
+        repeat ($urandom_range(0, 10)) @(posedge clk);
+      end
+    end
+    begin
+      for (int c = 0; c < 1500; c++) begin
+        @(posedge clk);
+        ev_accept <= $urandom_range(0, 1);
+        ev_retry <= $urandom_range(0, 2) == 0;
+        ev_malformed <= $urandom_range(0, 4) == 0;
+        ev_drop <= $urandom_range(0, 6) == 0;
+        @(negedge clk);
+        accepted += ev_accept;
+        retried += ev_retry;
+        malformed += ev_malformed;
+        dropped += ev_drop;
+      end
+      @(posedge clk);
+      ev_accept <= 0;
+      ev_retry <= 0;
+      ev_malformed <= 0;
+      ev_drop <= 0;
+    end
+  join
+  wait_quiet();
+  $display("[%0d] stats: %0d accepted, %0d retried, %0d malformed, %0d dropped events; %0d records",
+           cycle, accepted, retried, malformed, dropped, tally_completed);
+  apb_expect(REG_STAT_ACCEPTED, accepted);
+  apb_expect(REG_STAT_RETRIED, retried);
+  apb_expect(REG_STAT_MALFORMED, malformed);
+  apb_expect(REG_STAT_DROPPED, dropped);
+  apb_expect(REG_STAT_COMPLETED, tally_completed);
+  apb_expect(REG_STAT_DESC_ERROR, tally_desc_error);
+  apb_expect(REG_STAT_FAULT, tally_fault);
+  apb_expect(REG_STAT_ABORTED, tally_aborted);
+  apb_expect(REG_STAT_HALF_ITERS, tally_half_iters);
+  expect_true("stats traffic had descriptor errors and faults",
+              tally_desc_error > 0 && tally_fault > 0);
+
+  // Clear by writing any value
+  for (int a = REG_STAT_ACCEPTED; a <= REG_STAT_HALF_ITERS; a += 4) begin
+    apb_write(a[11:0], $urandom());
+    apb_expect(a[11:0], 0);
+  end
+endtask
+
+// Descriptor validation against the model
+task automatic test_validate();
+  int unsigned tag;
+  desc_t d;
+  int row;
+
+  $display("[%0d] validate: one descriptor per check", cycle);
+  for (int code = 1; code <= 13; code++) begin
+    for (int variant = 0; variant < 4; variant++) begin
+      d = small_desc();
+      case (code)
+        1:  d.opcode = (variant == 0) ? 0 : $urandom_range(3, 255);
+        2:  d.k = (variant == 0) ? 41 : (variant == 1) ? 6208 : (variant == 2) ? 32 : 520;
+        3: begin
+          d.k   = 40;
+          d.ncb = 3 * k_pi(40);
+          d.f   = 40 + variant;
+        end
+        4:  d.e = 0;
+        5:  d.ncb = (variant < 2) ? 0 : 3 * k_pi(d.k) + variant - 1;
+        6: begin
+          d.k   = 40;
+          d.f   = 30 + variant;
+          d.ncb = 1 + variant;
+          d.k0  = 0;
+        end
+        7:  d.k0 = d.ncb + variant;
+        8:  d.hi = (variant == 0) ? 0 : (variant == 1) ? 1 : (variant == 2) ? 17 : 31;
+        9:  d.w = (variant == 0) ? 15 : (variant == 1) ? 14 : (variant == 2) ? 66 : 33;
+        10: d.rsvd[32*$urandom_range(0, 7)+:32] = $urandom() | 32'h8000_0000;
+        11: begin
+          d.stop = (variant < 2) ? 3 : 2;
+          d.tb = variant & 1;
+          d.tb_first = d.tb;
+          d.tb_last = (variant < 2) && d.tb;
+        end
+        12: begin
+          d.tb = (variant < 2);
+          d.tb_first = !d.tb && (variant == 2);
+          d.tb_last = (variant != 2);
+        end
+        default: begin
+          d.f1 = (variant & 1) ? d.k : 3;
+          d.f2 = (variant & 1) ? 10 : d.k + variant;
+        end
+      endcase
+      d.tag = next_tag++;
+      program_job(d.tag, 0);
+      send(d, 1 + variant, variant, tag);
+    end
+  end
+  wait_quiet();
+
+  $display("[%0d] validate: empty circular buffers", cycle);
+  for (int n = 0; n < 300; n++) begin
+    d = base_desc(lte_k($urandom_range(0, 12)));
+    d.f = $urandom_range(0, (d.k - 1 > 63) ? 63 : d.k - 1);
+    d.ncb = $urandom_range(1, 130);
+    d.k0 = $urandom_range(0, d.ncb - 1);
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    send(d, 1 + n % ROWS_USED, n % 8, tag);
+  end
+  wait_quiet();
+
+  $display("[%0d] validate: random field mutations", cycle);
+  for (int n = 0; n < 400; n++) begin
+    d = small_desc();
+    repeat ($urandom_range(
+        1, 3
+    )) begin
+      case ($urandom_range(
+          0, 12
+      ))
+        0: d.opcode = $urandom_range(0, 3);
+        1: d.k = $urandom_range(0, 8191);
+        2: d.f = $urandom_range(0, 63);
+        3: d.e = $urandom_range(0, 2);
+        4: d.ncb = $urandom_range(0, 32767);
+        5: d.k0 = $urandom_range(0, 32767);
+        6: d.hi = $urandom_range(0, 31);
+        7: d.w = $urandom_range(0, 127);
+        8: d.rsvd[$urandom_range(0, 255)] = 1'b1;
+        9: d.stop = $urandom_range(0, 3);
+        10: {d.tb, d.tb_first, d.tb_last} = 3'($urandom_range(0, 7));
+        11: d.f1 = $urandom_range(0, 8191);
+        default: d.f2 = $urandom_range(0, 8191);
+      endcase
+    end
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    row = 1 + $urandom_range(0, ROWS_USED - 1);
+    send(d, row, $urandom_range(0, 7), tag);
+  end
+endtask
+
+// Every block size from 0 to past the largest
+task automatic test_kscan();
+  int unsigned tag;
+  desc_t d;
+  int sizes[$];
+  for (int k = 0; k <= 6300; k += 4) sizes.push_back(k);
+  sizes.push_back(8191);
+  sizes.push_back(6145);
+  sizes.push_back(6143);
+  $display("[%0d] kscan: %0d block sizes", cycle, sizes.size());
+  foreach (sizes[i]) begin
+    d = base_desc(40);
+    d.k = sizes[i];
+    d.ncb = (d.k >= 40) ? 3 * k_pi(d.k) : 100;
+    d.e = 64;
+    d.f1 = 1;
+    d.f2 = 2;
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    prog_rdm_delay[d.tag] = 0;
+    prog_dec_delay[d.tag] = 0;
+    prog_out_delay[d.tag] = 0;
+    send(d, 1 + i % ROWS_USED, i % 8, tag);
+    if (sub_q.size() > 16) wait (sub_q.size() < 8);
+  end
+endtask
+
+// Mixed traffic with random delays, faults and interrupts
+task automatic test_order();
+  int unsigned tag;
+  desc_t d;
+  rdm_ready_pct = 60;
+  dec_ready_pct = 50;
+  rec_ready_pct = 60;
+  irq_ready_pct = 40;
+  disp_gap_max  = 6;
+  apb_write(REG_ERR_VECTOR, 32'h8000_0042);
+  for (int n = 0; n < 300; n++) begin
+    d = small_desc();
+    d.irq = ($urandom_range(0, 2) == 0);
+    if ($urandom_range(0, 4) == 0) d.hi = 0;
+    d.tag = next_tag++;
+    program_job(d.tag, 12);
+    prog_rdm_delay[d.tag] = $urandom_range(0, 80);
+    prog_dec_delay[d.tag] = $urandom_range(0, 120);
+    prog_out_delay[d.tag] = $urandom_range(0, 60);
+    send(d, 1 + $urandom_range(0, ROWS_USED - 1), $urandom_range(0, 7), tag);
+    if ($urandom_range(0, 9) == 0) repeat ($urandom_range(1, 300)) @(posedge clk);
+  end
+endtask
+
+// TB context rules in dispatch order
+int unsigned last_ctx_tag;
+
+task automatic ctx_job(int row, int ctx, bit first, bit last, int stop = 0, bit bad_qpp = 0,
+                       bit no_tb = 0);
+  int unsigned tag;
+  desc_t d = base_desc(lte_k($urandom_range(0, 10)));
+  d.tb_ctx = ctx;
+  d.tb = !no_tb;
+  d.tb_first = first;
+  d.tb_last = last;
+  d.stop = stop;
+  if (bad_qpp) d.f1 = d.k;
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  prog_rdm_delay[d.tag] = $urandom_range(0, 200);
+  send(d, row, row, tag);
+  last_ctx_tag = tag;
+endtask
+
+task automatic test_ctx();
+  int unsigned single_first;
+  int unsigned single_second;
+  $display("[%0d] ctx: directed sequence", cycle);
+  ctx_job(1, 3, 1, 0);
+  ctx_job(2, 3, 0, 0);
+  ctx_job(1, 3, 0, 0);
+  ctx_job(1, 3, 1, 0);
+  ctx_job(1, 3, 0, 1, 2);
+  ctx_job(1, 3, 0, 0);
+  ctx_job(2, 3, 1, 0, 2);
+  ctx_job(2, 3, 1, 1, 2, 1);
+  ctx_job(3, 3, 1, 0);
+  ctx_job(3, 3, 0, 1);
+
+  // Back-to-back single-CB blocks on one context, both valid
+  ctx_job(4, 5, 1, 1, 2);
+  single_first = last_ctx_tag;
+  ctx_job(4, 5, 1, 1, 2);
+  single_second = last_ctx_tag;
+  ctx_job(2, 5, 1, 1);
+  ctx_job(1, 5, 0, 1);
+
+  // Code blocks outside any transport block
+  ctx_job(1, 5, 0, 0, 0, 0, 1);
+  ctx_job(1, 5, 1, 0, 0, 0, 1);
+  ctx_job(1, 5, 0, 1, 2, 0, 1);
+  ctx_job(2, 5, 1, 0);
+  ctx_job(1, 5, 0, 0, 1, 0, 1);
+  ctx_job(2, 5, 0, 1, 2);
+  wait_quiet();
+
+  expect_true("first single-CB block valid", job_valid[single_first]);
+  expect_true("second single-CB block valid", job_valid[single_second]);
+
+  // Close the owner's contexts on a row abort
+  $display("[%0d] ctx: row abort closes its contexts", cycle);
+  ctx_job(1, 7, 1, 0);
+  ctx_job(2, 8, 1, 0);
+  wait_quiet();
+  run_command(CMD_OP_ABORT, 0, 1);
+  run_command(CMD_OP_RELEASE, 0, 0);
+  begin
+    desc_t d = base_desc(40);
+    d.tb_ctx = 7;
+    d.tb = 1;
+    d.tb_first = 0;
+    d.tb_last = 1;
+    for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, pack_desc(d) >> (32 * i));
+    void'(lgz_model_run(pasid_of_row[1], 0));
+  end
+  ctx_job(3, 7, 1, 1);
+  ctx_job(3, 8, 1, 1);
+  ctx_job(2, 8, 0, 1);
+  wait_quiet();
+
+  $display("[%0d] ctx: random sequence", cycle);
+  for (int n = 0; n < 250; n++) begin
+    ctx_job(1 + $urandom_range(0, 2), $urandom_range(0, 3), $urandom_range(0, 1), $urandom_range(
+            0, 1), $urandom_range(0, 2), $urandom_range(0, 9) == 0, $urandom_range(0, 7) == 0);
+  end
+endtask
+
+// Run a command and wait for it to finish
+task automatic run_command_start(int op, bit is_wq, int index);
+  tb_abort_cmd = (op == CMD_OP_ABORT);
+  apb_write(REG_CMD, op | (is_wq << 2) | (index << 8));
+endtask
+
+task automatic run_command(int op, bit is_wq, int index);
+  run_command_start(op, is_wq, index);
+  run_command_wait(op, is_wq, index);
+endtask
+
+task automatic run_command_wait(int op, bit is_wq, int index, int limit = 100000);
+  logic [31:0] data;
+  int waited = 0;
+  do begin
+    apb_read(REG_CMD_STATUS, data);
+    waited++;
+  end while (data[0] && waited < limit);
+  expect_eq($sformatf("command %0d on %s %0d done", op, is_wq ? "wq" : "row", index), 2'b10,
+            data[1:0]);
+  if (op == CMD_OP_RELEASE) tb_abort_cmd = 0;
+endtask
+
+// Outstanding jobs of a target, in the queue or not yet retired
+function automatic int outstanding(bit is_wq, int index);
+  int count = 0;
+  foreach (job_desc[tag]) begin
+    if (target_hit(job_handle[tag], job_wq[tag], is_wq, index) && !job_retired[tag]) count++;
+  end
+  return count;
+endfunction
+
+// Abort or drain in the middle of traffic
+task automatic test_block(int op, bit is_wq);
+  int unsigned tag;
+  int index = is_wq ? 1 : 2;
+  int refused = 0;
+  int after_done;
+  bit accepted;
+  logic [31:0] data;
+  desc_t d;
+  rdm_ready_pct = 70;
+  dec_ready_pct = 60;
+  rec_ready_pct = 70;
+
+  // Start traffic, catch target jobs on the engines, then let a queue build
+  $display("[%0d] %s: traffic before the command", cycle, test_name);
+  for (int n = 0; n < 40; n++) begin
+    d = small_desc();
+    if ($urandom_range(0, 5) == 0) d.w = 3;
+    d.tag = next_tag++;
+    program_job(d.tag, 5);
+    prog_rdm_delay[d.tag] = $urandom_range(10, 120);
+    prog_dec_delay[d.tag] = $urandom_range(10, 160);
+    prog_out_delay[d.tag] = $urandom_range(0, 60);
+    if (n >= 12 && n < 20) begin
+      prog_rdm_delay[d.tag] = $urandom_range(150, 300);
+      prog_dec_delay[d.tag] = $urandom_range(200, 400);
+      send(d, is_wq ? 1 + n % ROWS_USED : index, is_wq ? index : n % 4, tag);
+    end else begin
+      send(d, 1 + n % ROWS_USED, n % 4, tag);
+    end
+    if (n == 19) begin
+      for (int c = 0; c < 6000; c++) begin
+        @(posedge clk);
+        if (op != CMD_OP_ABORT && c == 300) break;
+        if (rdm_cur_tag != 0 && dec_cur_tag != 0 && target_hit(
+                job_handle[rdm_cur_tag], job_wq[rdm_cur_tag], is_wq, index
+            ) && target_hit(
+                job_handle[dec_cur_tag], job_wq[dec_cur_tag], is_wq, index
+            ))
+          break;
+      end
+      dispatch_hold = 1;
+    end
+  end
+
+  // Start the command while jobs are queued and in flight
+  $display("[%0d] %s: command with %0d target jobs outstanding", cycle, test_name, outstanding(
+           is_wq, index));
+  expect_true("target has queued jobs at the command", outstanding(is_wq, index) > 2);
+  if (op == CMD_OP_ABORT) begin
+    foreach (job_desc[t]) begin
+      if (target_hit(job_handle[t], job_wq[t], is_wq, index) && !job_retired[t])
+        job_may_abort[t] = 1;
+    end
+  end
+  tb_abort_cmd = (op == CMD_OP_ABORT);
+  apb_write(REG_CMD, op | (is_wq << 2) | (index << 8));
+  repeat (3) @(posedge clk);
+  expect_eq("blk_valid after the command", 1, blk_valid);
+  expect_eq("blk_is_wq after the command", is_wq, blk_is_wq);
+  expect_eq("blk_index after the command", index, blk_index);
+  apb_expect(REG_CMD_STATUS, 32'h1);
+  apb_expect(REG_STATUS, 32'h2, 32'h2);
+  apb_write(REG_CMD, CMD_OP_RELEASE, 4'hF, 1);
+
+  // Keep submitting, the target's writes are refused
+  for (int n = 0; n < 16; n++) begin
+    d = small_desc();
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    submit(d, 1 + n % ROWS_USED, pasid_of_row[1+n%ROWS_USED], 0, n % 4, tag, accepted);
+    if (!accepted) refused++;
+  end
+  expect_true("the blocked target refused submissions", refused > 0);
+
+  // Hold the queue, the command stays busy while target jobs are queued
+  repeat (600) @(posedge clk);
+  apb_read(REG_CMD_STATUS, data);
+  $display("[%0d] %s: queue held with %0d target jobs outstanding", cycle, test_name, outstanding(
+           is_wq, index));
+  if (outstanding(is_wq, index) > 0)
+    expect_eq("CMD_STATUS while target jobs are queued", 2'b01, data[1:0]);
+
+  // Use the table port while the command polls it
+  row_valid[8'h31] = 1;
+  row_pasid[8'h31] = 20'h5A5A5;
+  row_quota[8'h31] = 10'h123;
+  row_count[8'h31] = 9;
+  apb_write(REG_PTAB_ROW, 8'h31);
+  apb_write(REG_PTAB_CMD, 2);
+  apb_expect(REG_PTAB_PASID, 32'h8005_A5A5);
+  apb_expect(REG_PTAB_QUOTA, 32'h0009_0123);
+  row_count[8'h31] = 0;
+  dispatch_hold = 0;
+
+  // Wait for done
+  for (int polls = 0; polls < 20000; polls++) begin
+    apb_read(REG_CMD_STATUS, data);
+    if (data[1]) break;
+  end
+  after_done = outstanding(is_wq, index);
+  $display("[%0d] %s: done with %0d target jobs outstanding", cycle, test_name, after_done);
+  expect_eq("target jobs outstanding at done", 0, after_done);
+  expect_eq("CMD_STATUS at done", 2'b10, data[1:0]);
+  expect_eq("blk_valid stays until the next command", 1, blk_valid);
+
+  // Release and run the target again
+  run_command(CMD_OP_RELEASE, 0, 0);
+  expect_eq("blk_valid after release", 0, blk_valid);
+  for (int n = 0; n < 8; n++) begin
+    d = small_desc();
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    send(d, is_wq ? 1 + n % ROWS_USED : index, is_wq ? index : n % 4, tag);
+  end
+  wait_quiet();
+
+  // Command again while filled buffers wait for a stalled core
+  $display("[%0d] %s: command while jobs wait for the core", cycle, test_name);
+  dec_ready_pct = 0;
+  for (int n = 0; n < 6; n++) begin
+    d = small_desc();
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    prog_rdm_delay[d.tag] = $urandom_range(0, 10);
+    send(d, is_wq ? 1 + n % ROWS_USED : index, is_wq ? index : n % 4, tag);
+    if (op == CMD_OP_ABORT) job_may_abort[tag] = 1;
+  end
+  repeat (200) @(posedge clk);
+  expect_eq("input buffers filled while the core stalls", 2, tb_buf_busy[0] + tb_buf_busy[1]);
+  run_command_start(op, is_wq, index);
+  repeat (50) @(posedge clk);
+  dec_ready_pct = 60;
+  run_command_wait(op, is_wq, index);
+  run_command(CMD_OP_RELEASE, 0, 0);
+  buf_used[0]   = 0;
+  buf_used[1]   = 0;
+  dec_ready_pct = 20;
+  for (int n = 0; n < 8; n++) begin
+    d = small_desc();
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    prog_dec_delay[d.tag] = $urandom_range(40, 80);
+    send(d, is_wq ? 1 + n % ROWS_USED : index, is_wq ? index : n % 4, tag);
+  end
+  wait_quiet();
+  expect_true("both input buffers in use after the command", buf_used[0] && buf_used[1]);
+  apb_expect(REG_STAT_ABORTED, tally_aborted);
+  $display("[%0d] %s: %0d rate dematcher and %0d core cancels", cycle, test_name, rdm_cancels,
+           dec_cancels);
+  if (op == CMD_OP_ABORT) begin
+    expect_true("the abort produced ABORTED records", tally_aborted > 0);
+    expect_true("the abort cancelled jobs on both engines", rdm_cancels > 0 && dec_cancels > 0);
+  end else expect_eq("ABORTED records after a drain", 0, tally_aborted);
+endtask
+
+// Record writes that fail
+task automatic pop_log_and_check();
+  logic [31:0] count;
+  logic [31:0] head;
+  logic [31:0] pasid;
+  apb_read(REG_ERRLOG_COUNT, count);
+  expect_eq("ERRLOG_COUNT entries", log_model_q.size(), count[4:0]);
+  expect_eq("ERRLOG_COUNT overflow", log_model_overflow, count[31]);
+  while (log_model_q.size() > 0) begin
+    logic [LOG_CODE_W+LOG_REASON_W+WQ_W+PASID_W-1:0] entry = log_model_q.pop_front();
+    apb_read(REG_ERRLOG_HEAD, head);
+    apb_read(REG_ERRLOG_PASID, pasid);
+    expect_eq("ERRLOG_HEAD", {
+              17'd0,
+              entry[PASID_W+:WQ_W],
+              entry[PASID_W+WQ_W+:LOG_REASON_W],
+              entry[PASID_W+WQ_W+LOG_REASON_W+:LOG_CODE_W]
+              }, head);
+    expect_eq("ERRLOG_PASID", entry[PASID_W-1:0], pasid);
+    apb_write(REG_ERRLOG_POP, 0);
+    if (log_model_q.size() == 0) log_model_overflow = 0;
+    apb_expect(REG_ERRLOG_COUNT, {log_model_overflow, 26'd0, 5'(log_model_q.size())});
+  end
+endtask
+
+task automatic test_recfault();
+  int unsigned tag;
+  desc_t d;
+  for (int phase = 0; phase < 2; phase++) begin
+    $display("[%0d] recfault: error interrupt %s", cycle, phase ? "enabled" : "disabled");
+    apb_write(REG_ERR_VECTOR, phase ? 32'h8000_0555 : 32'h0000_0555);
+    for (int n = 0; n < 24; n++) begin
+      d = small_desc();
+      d.irq = $urandom_range(0, 1);
+      d.tag = next_tag++;
+      program_job(d.tag, 10);
+      if (n % 3 == 0) prog_rec_status[d.tag] = (n % 2) ? DMA_BUS_ERROR : DMA_FAULT;
+      send(d, 1 + n % ROWS_USED, n % 8, tag);
+    end
+    wait_quiet();
+    pop_log_and_check();
+  end
+endtask
+
+// Error log overflow with two pushes in one cycle
+task automatic portal_log(int n);
+  for (int i = 0; i < n; i++) begin
+    logic [LOG_CODE_W+LOG_REASON_W+WQ_W+PASID_W-1:0] entry = {
+      8'd1, 4'($urandom_range(2, 5)), 3'($urandom_range(0, 7)), 20'($urandom())
+    };
+    @(posedge clk);
+    plog_valid <= 1'b1;
+    {plog_code, plog_reason, plog_wq, plog_pasid} <= entry;
+    @(posedge clk);
+    plog_valid <= 1'b0;
+    if (log_model_q.size() < ERRLOG_DEPTH) log_model_q.push_back(entry);
+    else log_model_overflow = 1;
+  end
+endtask
+
+task automatic fault_record_with_portal_log();
+  int unsigned tag;
+  desc_t d = small_desc();
+  log_push_entry = {8'd2, 4'd9, 3'd5, 20'($urandom())};
+  log_push_on_rec_fail = 1;
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  prog_rec_status[d.tag] = DMA_FAULT;
+  send(d, 3, 5, tag);
+  wait_quiet();
+  log_push_on_rec_fail = 0;
+endtask
+
+task automatic test_errlog();
+  $display("[%0d] errlog: two pushes into an empty log", cycle);
+  fault_record_with_portal_log();
+  apb_expect(REG_ERRLOG_COUNT, 2);
+  apb_expect(REG_ERRLOG_HEAD, {17'd0, 3'd5, 4'd9, 8'd2});
+  $display("[%0d] errlog: fill to the last slot, then two pushes", cycle);
+  portal_log(13);
+  apb_expect(REG_ERRLOG_COUNT, 15);
+  fault_record_with_portal_log();
+  apb_expect(REG_ERRLOG_COUNT, 32'h8000_0010);
+  portal_log(3);
+  $display("[%0d] errlog: pop and compare", cycle);
+  pop_log_and_check();
+  apb_expect(REG_ERRLOG_COUNT, 0);
+
+  // Pop while pushing at the full mark
+  portal_log(16);
+  fork
+    apb_write(REG_ERRLOG_POP, 0);
+    begin
+      repeat (2) @(posedge clk);
+      plog_valid <= 1'b1;
+      {plog_code, plog_reason, plog_wq, plog_pasid} <= {8'd1, 4'd3, 3'd1, 20'h0ABCD};
+      @(posedge clk);
+      plog_valid <= 1'b0;
+    end
+  join
+  void'(log_model_q.pop_front());
+  log_model_q.push_back({8'd1, 4'd3, 3'd1, 20'h0ABCD});
+  pop_log_and_check();
+endtask
+
+// Reset in the middle of traffic
+task automatic traffic(int jobs);
+  int unsigned tag;
+  desc_t d;
+  for (int n = 0; n < jobs; n++) begin
+    d = small_desc();
+    d.irq = $urandom_range(0, 1);
+    if ($urandom_range(0, 4) == 0) d.k = 44;
+    d.tag = next_tag++;
+    program_job(d.tag, 10);
+    prog_rdm_delay[d.tag] = $urandom_range(20, 100);
+    prog_dec_delay[d.tag] = $urandom_range(20, 100);
+    send(d, 1 + $urandom_range(0, ROWS_USED - 1), $urandom_range(0, 7), tag);
+  end
+endtask
+
+task automatic test_reset();
+  logic [31:0] data;
+  for (int round = 0; round < 3; round++) begin
+    $display("[%0d] reset: traffic, round %0d", cycle, round);
+    apb_write(REG_SALT_PERIOD, 32'h1234);
+    apb_write(REG_ERR_VECTOR, 32'h8000_0077);
+    traffic(30);
+    tb_abort_cmd = 0;
+    apb_write(REG_CMD, CMD_OP_DRAIN | (3 << 8));
+
+    // Catch the unit busy, each round at another place
+    case (round)
+      0: wait (rdm_cur_tag != 0);
+      1: wait (dec_cur_tag != 0 && sub_q.size() > 0);
+      default: wait (rec_busy);
+    endcase
+    repeat ($urandom_range(0, 3)) @(posedge clk);
+    $display("[%0d] reset: asserted with %0d queued and %0d dispatched jobs open", cycle,
+             sub_q.size(), disp_q.size());
+    reset_all(1);
+
+    // Access in the first cycle after reset
+    apb_expect(REG_ID, ID_VALUE);
+    apb_expect(REG_SALT_PERIOD, 0);
+    apb_expect(REG_ERR_VECTOR, 0);
+    apb_expect(REG_CMD_STATUS, 0);
+    apb_expect(REG_STAT_COMPLETED, 0);
+    apb_expect(REG_ERRLOG_COUNT, 0);
+    expect_eq("blk_valid after reset", 0, blk_valid);
+    init_done = 1'b1;
+
+    // Run clean traffic
+    traffic(20);
+    wait_quiet();
+    apb_expect(REG_STAT_COMPLETED, tally_completed);
+  end
+endtask
+
+// Pick the test
+initial begin
+  if (!$value$plusargs("test=%s", test_name)) test_name = "order";
+  $display("[0] test %s", test_name);
+  reset_all();
+  init_done = 1'b1;
+  case (test_name)
+    "regs": begin
+      init_done = 1'b0;
+      test_regs();
+    end
+    "stats": test_stats();
+    "validate": test_validate();
+    "kscan": test_kscan();
+    "order": test_order();
+    "ctx": test_ctx();
+    "abort_row": test_block(CMD_OP_ABORT, 0);
+    "abort_wq": test_block(CMD_OP_ABORT, 1);
+    "drain_row": test_block(CMD_OP_DRAIN, 0);
+    "drain_wq": test_block(CMD_OP_DRAIN, 1);
+    "recfault": test_recfault();
+    "errlog": test_errlog();
+    "reset": test_reset();
+    default: $fatal(1, "unknown test %s", test_name);
+  endcase
+  finish_test();
+end

@@ -1,0 +1,554 @@
+// Register file
+
+module lgz_csr (
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    pready,
+    prdata,
+    pslverr,
+    cfg_wq_enable,
+    cfg_wq_engine,
+    cfg_wq_limit,
+    cfg_wq_weight,
+    cfg_wq_quantum,
+    cfg_salt_period,
+    ptab_req,
+    ptab_write,
+    ptab_row,
+    ptab_wvalid,
+    ptab_wpasid,
+    ptab_wenable,
+    ptab_wpriv,
+    ptab_wopc,
+    ptab_wwqmask,
+    ptab_wquota,
+    ptab_ack,
+    ptab_refused,
+    ptab_rvalid,
+    ptab_rpasid,
+    ptab_renable,
+    ptab_rpriv,
+    ptab_ropc,
+    ptab_rwqmask,
+    ptab_rquota,
+    ptab_rcount,
+    wq_depth,
+    ev_accept,
+    ev_retry,
+    ev_malformed,
+    ev_drop,
+    plog_valid,
+    plog_code,
+    plog_reason,
+    plog_wq,
+    plog_pasid,
+    ev_record,
+    ev_status,
+    ev_half_iters,
+    jlog_valid,
+    jlog_code,
+    jlog_reason,
+    jlog_wq,
+    jlog_pasid,
+    cmd_valid,
+    cmd_op,
+    cmd_is_wq,
+    cmd_index,
+    cmd_busy,
+    cmd_done,
+    cfg_err_vector,
+    cfg_err_enable,
+    init_done
+);
+  `include "lgz_params.vh"
+  `include "lgz_rec.vh"
+  `include "lgz_regs.vh"
+
+  parameter ENCODER = 0;
+
+  localparam STAT_NUM = 9;
+  localparam LOG_W = LOG_CODE_W + LOG_REASON_W + WQ_W + PASID_W;
+  localparam POLL_W = 4;
+  localparam QUIET_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Byte lanes within a word are ignored.
+  input wire [APB_ADDR_W-1:0] paddr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [31:0] pwdata;
+  input wire [3:0] pstrb;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Protection attributes do not change any access.
+  input wire [2:0] pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire pready;
+  output reg [31:0] prdata;
+  output wire pslverr;
+  output wire [WQ_NUM-1:0] cfg_wq_enable;
+  output wire [WQ_NUM-1:0] cfg_wq_engine;
+  output wire [WQ_NUM*WQ_LIMIT_W-1:0] cfg_wq_limit;
+  output wire [WQ_NUM*WQ_WEIGHT_W-1:0] cfg_wq_weight;
+  output wire [WQ_NUM*WQ_QUANTUM_W-1:0] cfg_wq_quantum;
+  output wire [SALT_PERIOD_W-1:0] cfg_salt_period;
+  output wire ptab_req;
+  output wire ptab_write;
+  output wire [HANDLE_W-1:0] ptab_row;
+  output wire ptab_wvalid;
+  output wire [PASID_W-1:0] ptab_wpasid;
+  output wire ptab_wenable;
+  output wire ptab_wpriv;
+  output wire [7:0] ptab_wopc;
+  output wire [WQ_NUM-1:0] ptab_wwqmask;
+  output wire [PTAB_QUOTA_W-1:0] ptab_wquota;
+  input wire ptab_ack;
+  input wire ptab_refused;
+  input wire ptab_rvalid;
+  input wire [PASID_W-1:0] ptab_rpasid;
+  input wire ptab_renable;
+  input wire ptab_rpriv;
+  input wire [7:0] ptab_ropc;
+  input wire [WQ_NUM-1:0] ptab_rwqmask;
+  input wire [PTAB_QUOTA_W-1:0] ptab_rquota;
+  input wire [PTAB_QUOTA_W-1:0] ptab_rcount;
+  input wire [WQ_NUM*WQ_DEPTH_W-1:0] wq_depth;
+  input wire ev_accept;
+  input wire ev_retry;
+  input wire ev_malformed;
+  input wire ev_drop;
+  input wire plog_valid;
+  input wire [LOG_CODE_W-1:0] plog_code;
+  input wire [LOG_REASON_W-1:0] plog_reason;
+  input wire [WQ_W-1:0] plog_wq;
+  input wire [PASID_W-1:0] plog_pasid;
+  input wire ev_record;
+  input wire [7:0] ev_status;
+  input wire [HI_W-1:0] ev_half_iters;
+  input wire jlog_valid;
+  input wire [LOG_CODE_W-1:0] jlog_code;
+  input wire [LOG_REASON_W-1:0] jlog_reason;
+  input wire [WQ_W-1:0] jlog_wq;
+  input wire [PASID_W-1:0] jlog_pasid;
+  output reg cmd_valid;
+  output reg [1:0] cmd_op;
+  output reg cmd_is_wq;
+  output reg [HANDLE_W-1:0] cmd_index;
+  input wire cmd_busy;
+  input wire cmd_done;
+  output wire [VECTOR_W-1:0] cfg_err_vector;
+  output wire cfg_err_enable;
+  input wire init_done;
+
+  // Statistics order
+  localparam ST_ACCEPTED = 0;
+  localparam ST_RETRIED = 1;
+  localparam ST_MALFORMED = 2;
+  localparam ST_DROPPED = 3;
+  localparam ST_COMPLETED = 4;
+  localparam ST_DESC_ERRORS = 5;
+  localparam ST_FAULTS = 6;
+  localparam ST_ABORTS = 7;
+  localparam ST_HALF_ITERS = 8;
+
+  // Configuration
+  reg [SALT_PERIOD_W-1:0] salt_period;
+  reg [VECTOR_W-1:0] err_vector;
+  reg err_enable;
+  reg [WQ_NUM-1:0] wq_enable;
+  reg [WQ_NUM-1:0] wq_engine;
+  reg [WQ_WEIGHT_W-1:0] wq_weight[0:WQ_NUM-1];
+  reg [WQ_LIMIT_W-1:0] wq_limit[0:WQ_NUM-1];
+  reg [WQ_QUANTUM_W-1:0] wq_quantum[0:WQ_NUM-1];
+
+  // Table staging
+  reg [HANDLE_W-1:0] stage_row;
+  reg stage_valid;
+  reg [PASID_W-1:0] stage_pasid;
+  reg stage_enable;
+  reg stage_priv;
+  reg [7:0] stage_opc;
+  reg [WQ_NUM-1:0] stage_wqmask;
+  reg [PTAB_QUOTA_W-1:0] stage_quota;
+  reg [PTAB_QUOTA_W-1:0] stage_count;
+  reg stage_refused;
+  reg pending_write;
+  reg pending_read;
+  reg pending_poll;
+
+  // Command progress
+  reg run_busy;
+  reg run_done;
+  reg run_wait_job;
+  reg run_is_wq;
+  reg [HANDLE_W-1:0] run_index;
+  reg [1:0] run_op;
+  reg row_idle;
+  reg [POLL_W-1:0] poll_timer;
+  reg [QUIET_W-1:0] quiet_count;
+
+  // Statistics
+  reg [31:0] stat[0:STAT_NUM-1];
+  reg [31:0] stat_step[0:STAT_NUM-1];
+
+  wire [ERRLOG_COUNT_W-1:0] log_count;
+  wire log_overflow;
+  wire [LOG_W-1:0] log_head;
+
+  wire access = psel && penable && pready;
+  wire [11:0] offset = {paddr[11:2], 2'b00};
+  wire [WQ_W-1:0] wq_sel = paddr[6:4];
+  wire in_wq_space = (paddr[11:7] == 5'b00010);
+  wire [11:0] wq_reg = {8'd0, paddr[3:2], 2'b00};
+  wire in_stat_space = (paddr[11:8] == 4'h2) && (paddr[7:2] < STAT_NUM);
+  wire [3:0] stat_sel = paddr[5:2];
+
+  reg mapped;
+  reg read_only;
+  reg write_ok;
+  wire write_err;
+  wire write_go;
+  wire apb_ptab_write;
+  wire apb_ptab_read;
+  wire poll_go;
+  wire queue_idle;
+  wire target_quiet;
+  wire [WQ_DEPTH_W-1:0] run_depth;
+  wire [WQ_DEPTH_W-1:0] depth_sel;
+  integer q;
+  integer r;
+  integer s;
+
+  // Answer accesses from the first cycle after reset
+  assign pready = rst_n;
+  assign depth_sel = wq_depth[wq_sel*WQ_DEPTH_W+:WQ_DEPTH_W];
+
+  // Decode the address
+  always @(*) begin
+    mapped = 1'b1;
+    read_only = 1'b0;
+    if (in_wq_space) begin
+      read_only = (wq_reg == REG_WQ_DEPTH);
+    end else if (in_stat_space) begin
+      read_only = 1'b0;
+    end else begin
+      case (offset)
+        REG_ID, REG_CAPS, REG_STATUS, REG_CMD_STATUS: read_only = 1'b1;
+        REG_ERRLOG_COUNT, REG_ERRLOG_HEAD, REG_ERRLOG_PASID: read_only = 1'b1;
+        REG_CMD, REG_SALT_PERIOD, REG_ERR_VECTOR, REG_ERRLOG_POP: read_only = 1'b0;
+        REG_PTAB_ROW, REG_PTAB_PASID, REG_PTAB_CTRL, REG_PTAB_QUOTA, REG_PTAB_CMD: read_only = 1'b0;
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // Refuse unmapped, read-only, partial and busy-command writes
+  always @(*) begin
+    write_ok = mapped && !read_only && (pstrb == 4'hF);
+    if (!in_wq_space && !in_stat_space && (offset == REG_CMD) && run_busy) write_ok = 1'b0;
+  end
+
+  assign write_err = pwrite && !write_ok;
+  assign pslverr   = access && (pwrite ? write_err : !mapped);
+  assign write_go  = access && pwrite && write_ok;
+
+  // Read mux
+  always @(*) begin
+    prdata = 32'd0;
+    if (in_wq_space) begin
+      case (wq_reg)
+        REG_WQ_CFG: begin
+          prdata[WQ_CFG_ENABLE] = wq_enable[wq_sel];
+          prdata[WQ_CFG_ENGINE] = wq_engine[wq_sel];
+          prdata[WQ_CFG_WEIGHT_LSB+:WQ_WEIGHT_W] = wq_weight[wq_sel];
+        end
+        REG_WQ_LIMIT: prdata[WQ_LIMIT_W-1:0] = wq_limit[wq_sel];
+        REG_WQ_QUANTUM: prdata[WQ_QUANTUM_W-1:0] = wq_quantum[wq_sel];
+        default: prdata[WQ_DEPTH_W-1:0] = depth_sel;
+      endcase
+    end else if (in_stat_space) begin
+      for (r = 0; r < STAT_NUM; r = r + 1) begin
+        if (stat_sel == r[3:0]) prdata = stat[r];
+      end
+    end else begin
+      case (offset)
+        REG_ID: prdata = ID_VALUE;
+        REG_CAPS: begin
+          prdata[CAPS_WQ_LSB+:4] = WQ_NUM[3:0];
+          prdata[CAPS_ENCODER]   = (ENCODER != 0);
+        end
+        REG_STATUS: begin
+          prdata[STATUS_INITIALIZED] = init_done;
+          prdata[STATUS_CMD_BUSY] = run_busy;
+        end
+        REG_CMD_STATUS: begin
+          prdata[CMD_STATUS_BUSY] = run_busy;
+          prdata[CMD_STATUS_DONE] = run_done;
+        end
+        REG_SALT_PERIOD: prdata[SALT_PERIOD_W-1:0] = salt_period;
+        REG_ERR_VECTOR: begin
+          prdata[ERR_VECTOR_LSB+:VECTOR_W] = err_vector;
+          prdata[ERR_VECTOR_ENABLE] = err_enable;
+        end
+        REG_PTAB_ROW: prdata[PTAB_ROW_W-1:0] = stage_row;
+        REG_PTAB_PASID: begin
+          prdata[PASID_W-1:0] = stage_pasid;
+          prdata[PTAB_PASID_VALID] = stage_valid;
+        end
+        REG_PTAB_CTRL: begin
+          prdata[PTAB_CTRL_ENABLE] = stage_enable;
+          prdata[PTAB_CTRL_PRIV] = stage_priv;
+          prdata[PTAB_CTRL_OPC_LSB+:8] = stage_opc;
+          prdata[PTAB_CTRL_WQMASK_LSB+:WQ_NUM] = stage_wqmask;
+        end
+        REG_PTAB_QUOTA: begin
+          prdata[PTAB_QUOTA_LSB+:PTAB_QUOTA_W] = stage_quota;
+          prdata[PTAB_COUNT_LSB+:PTAB_QUOTA_W] = stage_count;
+        end
+        REG_PTAB_CMD: prdata[PTAB_CMD_REFUSED] = stage_refused;
+        REG_ERRLOG_COUNT: begin
+          prdata[ERRLOG_COUNT_W-1:0] = log_count;
+          prdata[ERRLOG_OVERFLOW] = log_overflow;
+        end
+        REG_ERRLOG_HEAD: begin
+          prdata[ERRLOG_CODE_LSB+:LOG_CODE_W] = log_head[LOG_W-1-:LOG_CODE_W];
+          prdata[ERRLOG_REASON_LSB+:LOG_REASON_W] = log_head[PASID_W+WQ_W+:LOG_REASON_W];
+          prdata[ERRLOG_WQ_LSB+:WQ_W] = log_head[PASID_W+:WQ_W];
+        end
+        REG_ERRLOG_PASID: prdata[PASID_W-1:0] = log_head[PASID_W-1:0];
+        default: prdata = 32'd0;
+      endcase
+    end
+  end
+
+  // Store configuration writes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      salt_period <= {SALT_PERIOD_W{1'b0}};
+      err_vector  <= {VECTOR_W{1'b0}};
+      err_enable  <= 1'b0;
+      wq_enable   <= {WQ_NUM{1'b0}};
+      wq_engine   <= {WQ_NUM{1'b0}};
+      for (q = 0; q < WQ_NUM; q = q + 1) begin
+        wq_weight[q]  <= {WQ_WEIGHT_W{1'b0}};
+        wq_limit[q]   <= {WQ_LIMIT_W{1'b0}};
+        wq_quantum[q] <= {WQ_QUANTUM_W{1'b0}};
+      end
+    end else if (write_go) begin
+      if (in_wq_space) begin
+        case (wq_reg)
+          REG_WQ_CFG: begin
+            wq_enable[wq_sel] <= pwdata[WQ_CFG_ENABLE];
+            wq_engine[wq_sel] <= (ENCODER != 0) && pwdata[WQ_CFG_ENGINE];
+            wq_weight[wq_sel] <= pwdata[WQ_CFG_WEIGHT_LSB+:WQ_WEIGHT_W];
+          end
+          REG_WQ_LIMIT: wq_limit[wq_sel] <= pwdata[WQ_LIMIT_W-1:0];
+          REG_WQ_QUANTUM: wq_quantum[wq_sel] <= pwdata[WQ_QUANTUM_W-1:0];
+          default: ;
+        endcase
+      end else if (!in_stat_space) begin
+        case (offset)
+          REG_SALT_PERIOD: salt_period <= pwdata[SALT_PERIOD_W-1:0];
+          REG_ERR_VECTOR: begin
+            err_vector <= pwdata[ERR_VECTOR_LSB+:VECTOR_W];
+            err_enable <= pwdata[ERR_VECTOR_ENABLE];
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < WQ_NUM; g = g + 1) begin : g_wq
+      assign cfg_wq_limit[g*WQ_LIMIT_W+:WQ_LIMIT_W] = wq_limit[g];
+      assign cfg_wq_weight[g*WQ_WEIGHT_W+:WQ_WEIGHT_W] = wq_weight[g];
+      assign cfg_wq_quantum[g*WQ_QUANTUM_W+:WQ_QUANTUM_W] = wq_quantum[g];
+    end
+  endgenerate
+
+  assign cfg_wq_enable = wq_enable;
+  assign cfg_wq_engine = wq_engine;
+  assign cfg_salt_period = salt_period;
+  assign cfg_err_vector = err_vector;
+  assign cfg_err_enable = err_enable;
+
+  // Table requests, the register port ahead of the command poll
+  assign apb_ptab_write = write_go && !in_wq_space && !in_stat_space && (offset == REG_PTAB_CMD) &&
+                          (pwdata[1:0] == PTAB_CMD_WRITE);
+  assign apb_ptab_read = write_go && !in_wq_space && !in_stat_space && (offset == REG_PTAB_CMD) &&
+                         (pwdata[1:0] == PTAB_CMD_READ);
+  assign poll_go = run_busy && !run_wait_job && !run_is_wq && (run_op != CMD_OP_RELEASE) &&
+                   (poll_timer == {POLL_W{1'b0}}) && !pending_poll && !apb_ptab_write && !apb_ptab_read;
+
+  assign ptab_req = apb_ptab_write || apb_ptab_read || poll_go;
+  assign ptab_write = apb_ptab_write;
+  assign ptab_row = poll_go ? run_index : stage_row;
+  assign ptab_wvalid = stage_valid;
+  assign ptab_wpasid = stage_pasid;
+  assign ptab_wenable = stage_enable;
+  assign ptab_wpriv = stage_priv;
+  assign ptab_wopc = stage_opc;
+  assign ptab_wwqmask = stage_wqmask;
+  assign ptab_wquota = stage_quota;
+
+  // Keep the staging registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_row <= {HANDLE_W{1'b0}};
+      stage_valid <= 1'b0;
+      stage_pasid <= {PASID_W{1'b0}};
+      stage_enable <= 1'b0;
+      stage_priv <= 1'b0;
+      stage_opc <= 8'd0;
+      stage_wqmask <= {WQ_NUM{1'b0}};
+      stage_quota <= {PTAB_QUOTA_W{1'b0}};
+      stage_count <= {PTAB_QUOTA_W{1'b0}};
+      stage_refused <= 1'b0;
+      pending_write <= 1'b0;
+      pending_read <= 1'b0;
+      pending_poll <= 1'b0;
+    end else begin
+      if (write_go && !in_wq_space && !in_stat_space) begin
+        case (offset)
+          REG_PTAB_ROW: stage_row <= pwdata[PTAB_ROW_W-1:0];
+          REG_PTAB_PASID: begin
+            stage_pasid <= pwdata[PASID_W-1:0];
+            stage_valid <= pwdata[PTAB_PASID_VALID];
+          end
+          REG_PTAB_CTRL: begin
+            stage_enable <= pwdata[PTAB_CTRL_ENABLE];
+            stage_priv <= pwdata[PTAB_CTRL_PRIV];
+            stage_opc <= pwdata[PTAB_CTRL_OPC_LSB+:8];
+            stage_wqmask <= pwdata[PTAB_CTRL_WQMASK_LSB+:WQ_NUM];
+          end
+          REG_PTAB_QUOTA: stage_quota <= pwdata[PTAB_QUOTA_LSB+:PTAB_QUOTA_W];
+          default: ;
+        endcase
+      end
+
+      pending_write <= apb_ptab_write;
+      pending_read  <= apb_ptab_read;
+      pending_poll  <= poll_go;
+
+      if (ptab_ack && pending_write) stage_refused <= ptab_refused;
+      if (ptab_ack && pending_read) begin
+        stage_valid <= ptab_rvalid;
+        stage_pasid <= ptab_rpasid;
+        stage_enable <= ptab_renable;
+        stage_priv <= ptab_rpriv;
+        stage_opc <= ptab_ropc;
+        stage_wqmask <= ptab_rwqmask;
+        stage_quota <= ptab_rquota;
+        stage_count <= ptab_rcount;
+      end
+    end
+  end
+
+  // Run commands until the target has nothing outstanding
+  assign run_depth = wq_depth[run_index[WQ_W-1:0]*WQ_DEPTH_W+:WQ_DEPTH_W];
+  assign queue_idle = run_is_wq ? (run_depth == {WQ_DEPTH_W{1'b0}}) : row_idle;
+  assign target_quiet = !cmd_busy && queue_idle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+      cmd_op <= CMD_OP_NONE;
+      cmd_is_wq <= 1'b0;
+      cmd_index <= {HANDLE_W{1'b0}};
+      run_busy <= 1'b0;
+      run_done <= 1'b0;
+      run_wait_job <= 1'b0;
+      run_is_wq <= 1'b0;
+      run_index <= {HANDLE_W{1'b0}};
+      run_op <= CMD_OP_NONE;
+      row_idle <= 1'b0;
+      poll_timer <= {POLL_W{1'b0}};
+      quiet_count <= {QUIET_W{1'b0}};
+    end else begin
+      cmd_valid <= 1'b0;
+      if (write_go && !in_wq_space && !in_stat_space && (offset == REG_CMD)) begin
+        cmd_valid <= 1'b1;
+        cmd_op <= pwdata[CMD_OP_LSB+:CMD_OP_W];
+        cmd_is_wq <= pwdata[CMD_TARGET];
+        cmd_index <= pwdata[CMD_INDEX_LSB+:CMD_INDEX_W];
+        run_busy <= 1'b1;
+        run_done <= 1'b0;
+        run_wait_job <= 1'b1;
+        run_is_wq <= pwdata[CMD_TARGET];
+        run_index <= pwdata[CMD_INDEX_LSB+:CMD_INDEX_W];
+        run_op <= pwdata[CMD_OP_LSB+:CMD_OP_W];
+        row_idle <= 1'b0;
+        poll_timer <= {POLL_W{1'b0}};
+        quiet_count <= {QUIET_W{1'b0}};
+      end else if (run_busy) begin
+        if (cmd_done) run_wait_job <= 1'b0;
+        if (poll_go || (poll_timer != {POLL_W{1'b0}})) poll_timer <= poll_timer + 1'b1;
+        if (ptab_ack && pending_poll) row_idle <= (ptab_rcount == {PTAB_QUOTA_W{1'b0}});
+
+        // Ask for four quiet cycles in a row, because a job can leave the
+        // queue count a cycle or two before it shows on the dispatch port.
+        if (!run_wait_job && target_quiet) quiet_count <= quiet_count + 1'b1;
+        else quiet_count <= {QUIET_W{1'b0}};
+        if (!run_wait_job && ((run_op == CMD_OP_RELEASE) || (run_op == CMD_OP_NONE) ||
+                              (target_quiet && (&quiet_count)))) begin
+          run_busy <= 1'b0;
+          run_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count events
+  always @(*) begin
+    for (s = 0; s < STAT_NUM; s = s + 1) stat_step[s] = 32'd0;
+    stat_step[ST_ACCEPTED][0] = ev_accept;
+    stat_step[ST_RETRIED][0] = ev_retry;
+    stat_step[ST_MALFORMED][0] = ev_malformed;
+    stat_step[ST_DROPPED][0] = ev_drop;
+    stat_step[ST_COMPLETED][0] = ev_record;
+    stat_step[ST_DESC_ERRORS][0] = ev_record && (ev_status == ST_DESC_ERROR);
+    stat_step[ST_FAULTS][0] = ev_record && ((ev_status == ST_FAULT) || (ev_status == ST_BUS_ERROR));
+    stat_step[ST_ABORTS][0] = ev_record && (ev_status == ST_ABORTED);
+    if (ev_record) stat_step[ST_HALF_ITERS][HI_W-1:0] = ev_half_iters;
+  end
+
+  // Clear on write, keeping the same cycle's events
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < STAT_NUM; s = s + 1) stat[s] <= 32'd0;
+    end else begin
+      for (s = 0; s < STAT_NUM; s = s + 1) begin
+        if (write_go && in_stat_space && (stat_sel == s[3:0])) stat[s] <= stat_step[s];
+        else stat[s] <= stat[s] + stat_step[s];
+      end
+    end
+  end
+
+  lgz_csr_errlog #(
+      .ENTRY_W(LOG_W)
+  ) u_errlog (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (plog_valid),
+      .first_entry ({plog_code, plog_reason, plog_wq, plog_pasid}),
+      .second_valid(jlog_valid),
+      .second_entry({jlog_code, jlog_reason, jlog_wq, jlog_pasid}),
+      .pop         (write_go && !in_wq_space && !in_stat_space && (offset == REG_ERRLOG_POP)),
+      .count       (log_count),
+      .overflow    (log_overflow),
+      .head_entry  (log_head)
+  );
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/job/lgz_job_check.v
+rtl/job/lgz_job_rec.v
+rtl/job/lgz_job.v
