@@ -1,0 +1,230 @@
+Memory path
+===========
+
+The memory path moves every host byte of the block. ``lgz_dma`` is the
+module that the top level instantiates. It holds the seven client streams,
+the AXI4 memory master and the translation cache ``lgz_atc``, which sits
+inside it and owns the four translation streams. The ports of ``lgz_dma`` are
+those of the interface specification (memory master, translation streams) and
+of the microarchitecture document (DMA client streams).
+
+======================  =======================================================
+module                  role
+======================  =======================================================
+``lgz_dma``             lookup, AR and AW arbitration, write data order, routing
+                        of R and B by ID, outstanding counts
+``lgz_dma_rd``          one read stream: landing buffer, burst tracking,
+                        shifting memory beats into stream beats
+``lgz_dma_wr``          one write stream: shifting stream beats into memory
+                        beats with strobes, write buffer, burst tracking
+``lgz_dma_walk``        cuts a stream into bursts and translates each one
+``lgz_dma_buf``         RAM-backed FIFO with a two-entry output stage
+``lgz_atc``             translation cache, request slots, invalidation
+======================  =======================================================
+
+Streams and bursts
+------------------
+
+A client opens a stream with its PASID, privilege, virtual byte address and
+length, and then moves packed 64-byte beats. ``lgz_dma`` cuts the stream into
+bursts at every 512-byte boundary of the address, so a burst has at most 8
+beats and never crosses a 4 KB page. Each burst is translated on its own and
+carries ``{priv, PASID}`` on AxUSER. Addresses on the bus are 64-byte aligned,
+and a write marks the stream's bytes with its strobes.
+
+=======  ======  =========  =====================================================
+client   ID      direction  buffer
+=======  ======  =========  =====================================================
+rin      0       read       256-beat landing buffer
+hrd      1       read       256-beat landing buffer
+hwr      2       write      32-beat write buffer
+owr      3       write      32-beat write buffer
+erd      4       read       256-beat landing buffer
+ewr      5       write      32-beat write buffer
+rec      6       write      32-beat write buffer
+=======  ======  =========  =====================================================
+
+Each client has its own ID on the bus, so the data of a read stream returns in
+order. A read stream reserves landing space for a burst before it looks the
+burst up, and the burst's AR follows its translation, so ``m_rready`` and
+``m_bready`` stay high outside reset. A write stream looks a burst up only when
+all of the burst's beats are in its write buffer, and its AW follows the
+translation. A translation that a burst holds therefore never waits on a
+client, and a B response never depends on one. Translation still runs ahead of
+the data: while one burst is translated, the client goes on filling the next
+ones.
+
+The lookup, AR and AW channels are each shared by round-robin arbitration
+(``lgz_rr_arb``). At most 64 reads and 32 writes are outstanding on the bus;
+a write counts from its AW to its B. W beats follow the order of the AWs.
+
+Stream ends
+-----------
+
+A stream ends with a one-cycle ``done_valid``. A read stream ends after its
+last beat has been taken, a write stream after its last B response.
+
+============  ==============================  ===============  ================
+status        cause                           done_bytes       done_addr
+============  ==============================  ===============  ================
+OK            every byte moved                the length       0
+FAULT         a translation denied, or        first stream     first stream
+              without the needed permission   address in the   address in the
+                                              denied 4 KB      denied 4 KB page
+                                              page, minus the
+                                              start
+BUS_ERROR     SLVERR or DECERR on R or B      0                0
+CANCELLED     ``cancel`` was raised           0                0
+============  ==============================  ===============  ================
+
+After a fault or a bus error the stream issues no new burst and waits for the
+bursts already issued. A read stream delivers the beats already in its output
+stage, drops the rest of the landing data and never raises ``rd_last``. A write
+stream writes the bursts that were translated before the fault, accepts and
+drops the client's remaining beats, and ends when it has all of them. A cancel
+stops the stream at the next burst boundary. A cancelled read stream drops its
+undelivered beats at once, a cancelled write stream drops its untranslated
+buffered beats and accepts beats while ``cancel`` is high. Both end after their
+issued bursts retire. When a fault is found on a burst inside a page whose
+earlier bursts were already written (the page was invalidated and then denied
+in between), those earlier bursts are not counted in ``done_bytes``.
+
+Translation cache
+-----------------
+
+The cache has 64 entries tagged by PASID, privilege and virtual page, for
+4 KB and 2 MB pages, each with its read and write permission and an in-use
+count. A lookup takes two cycles: stage 1 compares the tags, stage 2 checks the
+hit again and answers.
+
+=========  ==============================================================
+answer     meaning
+=========  ==============================================================
+HIT        the physical page; the entry's in-use count goes up by one
+FAULT      the entry lacks the permission that the burst needs
+WAIT       a miss; the burst waits on one of the 8 request slots, either
+           one already outstanding for the same page or a new one
+RETRY      no slot is free, or the stage-2 check failed; ask again
+=========  ==============================================================
+
+The count goes down when the burst retires: at its last R beat or at its B
+response. A slot sends ``xreq_*`` with the slot number as its tag. A denied
+completion frees the slot and fails every burst that waits on it with FAULT.
+A granted completion is parked in its slot until it is installed, and every
+burst that waits on the slot then asks again, so hits to other pages go on
+while a miss is outstanding.
+
+An install takes a free entry if there is one, and otherwise a visible entry
+whose in-use count is zero, chosen round-robin. While no such entry exists,
+completions stay parked and their bursts wait (DR-8).
+
+Invalidation
+------------
+
+Invalidation requests wait in a two-entry queue and run one at a time in three
+steps:
+
+1. Apply (one cycle): every visible entry of the PASID whose page overlaps the
+   range becomes invisible and is marked. Every outstanding slot of the PASID
+   whose 2 MB region overlaps the range is marked stale, because its
+   completion may return a 2 MB page. No install happens in this cycle.
+2. Wait: a marked entry is freed once its count is zero. The step ends when no
+   marked entry is left and no stale slot is still outstanding at the agent.
+3. Complete: ``inv_cpl_valid`` is raised with the request's tag.
+
+A stale completion is never installed, and its bursts ask again, so they
+translate the page anew. The stale bit is read when the slot is installed,
+not when its completion arrives.
+
+Rules found by the models
+-------------------------
+
+The Murphi models (``model/README.rst``) found each rule below necessary: with
+any one of them removed, they give a counterexample. Each counterexample has a
+directed test that reaches its race.
+
+==================================================  ==========================
+rule                                                test
+==================================================  ==========================
+Stage 2 counts a hit only if the entry is still     mem_cx_requalify
+visible. Otherwise a hit that passed stage 1 in an
+invalidation's apply cycle is counted after the
+invalidation has read the counts.
+No install in the apply cycle.                      mem_cx_requalify
+An install cancels a stage-1 hit on the entry it    mem_cx_kill
+replaces.
+The victim is never the entry that stage 2 counts   mem_cx_kill
+in the same cycle.
+Victims are visible entries with a zero count       mem_inval_slow_write
+(DR-8).
+A slot that an invalidation overlapped is never     mem_cx_stale,
+installed, and its stale bit is read at install.    mem_cx_requalify
+A lookup that would merge into a slot freed in the  mem_cx_merge
+same cycle asks again, because that slot's wake-up
+has already gone out.
+==================================================  ==========================
+
+Decisions
+---------
+
+These points are not fixed by the specification and were decided here:
+
+* ``lgz_atc`` sits inside ``lgz_dma``.
+* Bursts are at most 8 beats (512 bytes), which keeps the landing buffers at
+  256 beats per read client while 64 reads can still be outstanding.
+* Privilege is part of an entry's tag. An invalidation matches both privilege
+  levels of its PASID.
+* A hit without the needed permission is a FAULT; the page is not requested
+  again.
+* BUS_ERROR and CANCELLED report 0 bytes and address 0.
+* Invalidation completions follow request order because requests run one at a
+  time.
+
+Verification
+------------
+
+The testbench in ``dv/tb/mem`` drives all seven clients against the memory
+model and translation agent of ``dv/bfm``, with the checkers
+``dv/sva/lgz_atc_chk.sv`` and ``dv/sva/lgz_dma_chk.sv`` bound in. Read data is
+compared byte by byte with the memory image, and after a write every byte of
+the stream and 64 bytes on either side are compared with what the client sent
+and what was there before. The tests are listed in ``dv/tests/mem.tests`` and
+run with ``make test``.
+
+=====================  =========================================================
+test                   case
+=====================  =========================================================
+mem_align              lengths 1 to 9,000 at 7 offsets, within a beat, across
+                       beats and across 4 KB
+mem_page2m             2 MB pages and their borders
+mem_long               64 KB streams on all seven clients at once
+mem_outstanding        64 reads and 32 writes outstanding are reached
+mem_fault              denial in mid-stream, on the first page, and a write to
+                       a read-only page, with address and bytes checked
+mem_pressure           280 pages over 64 entries
+mem_inval_slow_write   an invalidation of a page that a write still uses, after
+                       100 replacements, completes only after the write's B
+mem_inval_random       60 random invalidations during traffic
+mem_cx_stale           completions that an invalidation made stale
+mem_cx_requalify       hits and installs that meet an invalidation's apply cycle
+mem_cx_merge           merges into slots that are freed in the same cycle
+mem_cx_kill            hits on entries that are replaced in the same cycle, and
+                       replacements in the cycle of a counted hit
+mem_backpressure       random streams with backpressure on every channel
+mem_reset              reset in mid-traffic, then streams opened in the first
+                       cycle after it
+mem_cancel             cancel of a read and a write with transfers outstanding
+mem_bus_error          SLVERR on a read and DECERR on a write
+=====================  =========================================================
+
+Each ``mem_cx_`` test checks that its race was reached at least once, by
+counting the event inside the cache.
+
+Known limits
+------------
+
+The translation agent computes a completion when it sends it. A stale
+completion therefore carries the current translation, and a cache that
+installed it would still move correct data. Only the checker's assertion that
+no stale slot is installed, and the count in ``mem_cx_stale``, show that the
+rule holds.

@@ -1,0 +1,170 @@
+// Translation cache checker
+
+module lgz_atc_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [63:0] ent_valid,
+    input logic [63:0] ent_visible,
+    input logic [63:0] ent_matched,
+    input logic [6:0] ent_inuse[0:63],
+    input logic [63:0] use_vec,
+    input logic [63:0] ret_rd_vec,
+    input logic [63:0] ret_wr_vec,
+    input logic install,
+    input logic [5:0] victim_entry,
+    input logic l2_use,
+    input logic [5:0] l2_entry,
+    input logic [1:0] slot_state[0:7],
+    input logic [7:0] slot_stale,
+    input logic [7:0] inv_slot_match,
+    input logic [2:0] inst_slot,
+    input logic inv_apply,
+    input logic xreq_valid,
+    input logic xreq_ready,
+    input logic [2:0] xreq_tag,
+    input logic [19:0] xreq_pasid,
+    input logic [51:0] xreq_vpn,
+    input logic xcpl_valid,
+    input logic xcpl_ready,
+    input logic [2:0] xcpl_tag,
+    input logic inv_req_valid,
+    input logic inv_req_ready,
+    input logic [7:0] inv_req_tag,
+    input logic inv_cpl_valid,
+    input logic inv_cpl_ready,
+    input logic [7:0] inv_cpl_tag
+);
+  localparam logic [1:0] SLOT_SENT = 2'd2;
+
+  logic [7:0] inv_order[$];
+  bit [7:0] tag_out;
+
+  // Handshakes
+  lgz_hs_chk #(
+      .WIDTH(3 + 20 + 52)
+  ) u_xreq_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(xreq_valid),
+      .ready(xreq_ready),
+      .data ({xreq_tag, xreq_pasid, xreq_vpn})
+  );
+
+  lgz_hs_chk #(
+      .WIDTH(8)
+  ) u_inv_cpl_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(inv_cpl_valid),
+      .ready(inv_cpl_ready),
+      .data (inv_cpl_tag)
+  );
+
+  // Counts never wrap
+  for (genvar e = 0; e < 64; e++) begin : g_entry
+    a_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(ent_inuse[e]) + int'(use_vec[e]) >= int'(ret_rd_vec[e]) + int'(ret_wr_vec[e]))
+    else $error("entry %0d: retire notice with an in-use count of %0d", e, ent_inuse[e]);
+
+    a_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(use_vec[e] && ent_inuse[e] == 7'h7F))
+    else $error("entry %0d: in-use count overflows", e);
+
+    a_free_unused :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !ent_valid[e] |-> ent_inuse[e] == 7'd0)
+    else $error("entry %0d: free with an in-use count of %0d", e, ent_inuse[e]);
+
+    a_matched_hidden :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ent_matched[e] |-> !ent_visible[e])
+    else $error("entry %0d: matched by an invalidation but still visible", e);
+  end
+
+  // Uses and replacements
+  a_use_visible :
+  assert property (@(posedge clk) disable iff (!rst_n) l2_use |-> ent_visible[l2_entry])
+  else $error("entry %0d counted for a hit while invisible", l2_entry);
+
+  a_victim_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    install |-> !ent_valid[victim_entry] ||
+                (ent_visible[victim_entry] && ent_inuse[victim_entry] == 7'd0))
+  else $error("entry %0d replaced while in use or reserved", victim_entry);
+
+  a_no_stale_install :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    install |-> !slot_stale[inst_slot] && !(inv_apply && inv_slot_match[inst_slot]))
+  else $error("slot %0d installed although an invalidation overlapped it", inst_slot);
+
+  a_victim_not_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(install && l2_use && victim_entry == l2_entry))
+  else $error("entry %0d replaced in the cycle of a counted hit", victim_entry);
+
+  // Completions match waiting slots
+  a_cpl_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xcpl_valid && xcpl_ready |-> slot_state[xcpl_tag] == SLOT_SENT)
+  else $error("translation completion for slot %0d, which is not waiting", xcpl_tag);
+
+  a_inv_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(inv_cpl_valid) |-> !(|($past(ent_valid) & $past(ent_matched))))
+  else $error("invalidation completed with matched entries left");
+
+  // Invalidation completions in request order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_order.delete();
+    end else begin
+      if (inv_cpl_valid && inv_cpl_ready) begin
+        if (inv_order.size() == 0) $error("invalidation completion %0d with none taken", inv_cpl_tag);
+        else begin
+          tag_out = inv_order.pop_front();
+          if (tag_out != inv_cpl_tag)
+            $error("invalidation completion %0d, expected %0d", inv_cpl_tag, tag_out);
+        end
+      end
+      if (inv_req_valid && inv_req_ready) inv_order.push_back(inv_req_tag);
+    end
+  end
+
+endmodule
+
+bind lgz_atc lgz_atc_chk u_atc_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ent_valid    (ent_valid),
+    .ent_visible  (ent_visible),
+    .ent_matched  (ent_matched),
+    .ent_inuse    (ent_inuse),
+    .use_vec      (use_vec),
+    .ret_rd_vec   (ret_rd_vec),
+    .ret_wr_vec   (ret_wr_vec),
+    .install      (install),
+    .victim_entry (victim_entry),
+    .l2_use       (l2_use),
+    .l2_entry     (l2_entry),
+    .slot_state   (slot_state),
+    .slot_stale   (slot_stale),
+    .inv_slot_match(inv_slot_match),
+    .inst_slot    (inst_slot),
+    .inv_apply    (inv_state == 2'd1),
+    .xreq_valid   (xreq_valid),
+    .xreq_ready   (xreq_ready),
+    .xreq_tag     (xreq_tag),
+    .xreq_pasid   (xreq_pasid),
+    .xreq_vpn     (xreq_vpn),
+    .xcpl_valid   (xcpl_valid),
+    .xcpl_ready   (xcpl_ready),
+    .xcpl_tag     (xcpl_tag),
+    .inv_req_valid(inv_req_valid),
+    .inv_req_ready(inv_req_ready),
+    .inv_req_tag  (inv_req_tag),
+    .inv_cpl_valid(inv_cpl_valid),
+    .inv_cpl_ready(inv_cpl_ready),
+    .inv_cpl_tag  (inv_cpl_tag)
+);

@@ -1,0 +1,285 @@
+// DMA engine checker
+
+module lgz_dma_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic m_awvalid,
+    input logic m_awready,
+    input logic [3:0] m_awid,
+    input logic [63:0] m_awaddr,
+    input logic [7:0] m_awlen,
+    input logic [20:0] m_awuser,
+    input logic m_wvalid,
+    input logic m_wready,
+    input logic [511:0] m_wdata,
+    input logic [63:0] m_wstrb,
+    input logic m_wlast,
+    input logic m_bvalid,
+    input logic m_bready,
+    input logic [3:0] m_bid,
+    input logic m_arvalid,
+    input logic m_arready,
+    input logic [3:0] m_arid,
+    input logic [63:0] m_araddr,
+    input logic [7:0] m_arlen,
+    input logic [20:0] m_aruser,
+    input logic m_rvalid,
+    input logic m_rready,
+    input logic [3:0] m_rid,
+    input logic m_rlast,
+    input logic [2:0] ar_grant,
+    input logic [3:0] aw_grant,
+    input logic [5:0] rd_entry[0:2],
+    input logic [5:0] wr_entry[0:3],
+    input logic [51:0] rd_vpn[0:2],
+    input logic [51:0] wr_vpn[0:3],
+    input logic [19:0] rd_pasid[0:2],
+    input logic [19:0] wr_pasid[0:3],
+    input logic [6:0] ent_inuse[0:63],
+    input logic [63:0] ent_visible,
+    input logic install,
+    input logic [5:0] victim_entry,
+    input logic inv_apply,
+    input logic [63:0] inv_entry_match,
+    input logic inv_req_valid,
+    input logic inv_req_ready,
+    input logic [19:0] inv_req_pasid,
+    input logic inv_req_all,
+    input logic [51:0] inv_req_vpn_first,
+    input logic [51:0] inv_req_vpn_last,
+    input logic inv_cpl_valid,
+    input logic inv_cpl_ready,
+    input logic [2:0] walk_state[0:6],
+    input logic [2:0] walk_slot[0:6],
+    input logic [1:0] slot_state[0:7]
+);
+  localparam logic [2:0] W_SLEEP = 3'd5;
+  localparam logic [1:0] SLOT_FREE = 2'd0;
+  typedef struct {
+    logic [3:0] id;
+    logic [19:0] pasid;
+    logic [51:0] vpn;
+    int entry;
+    int generation;
+    longint issued;
+  } access_t;
+
+  typedef struct {
+    logic [19:0] pasid;
+    logic all;
+    logic [51:0] first;
+    logic [51:0] last;
+  } inv_t;
+
+  int generation[64];
+  int matched_generation[64];
+  bit [63:0] matched;
+  longint apply_cycle;
+  longint cycle;
+  access_t reads[$];
+  access_t writes[$];
+  inv_t invs[$];
+  int reads_out;
+  int writes_out;
+  int index;
+
+  function automatic bit old_use(access_t access, inv_t inv);
+    bit in_range;
+    in_range = access.pasid == inv.pasid &&
+        (inv.all || (access.vpn >= inv.first && access.vpn <= inv.last));
+    return (in_range && access.issued <= apply_cycle) ||
+        (matched[access.entry] && access.generation == matched_generation[access.entry]);
+  endfunction
+
+  // Channel handshakes
+  lgz_hs_chk #(
+      .WIDTH(4 + 64 + 8 + 21)
+  ) u_aw_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_awvalid),
+      .ready(m_awready),
+      .data ({m_awid, m_awaddr, m_awlen, m_awuser})
+  );
+
+  lgz_hs_chk #(
+      .WIDTH(512 + 64 + 1)
+  ) u_w_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_wvalid),
+      .ready(m_wready),
+      .data ({m_wdata, m_wstrb, m_wlast})
+  );
+
+  lgz_hs_chk #(
+      .WIDTH(4 + 64 + 8 + 21)
+  ) u_ar_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_arvalid),
+      .ready(m_arready),
+      .data ({m_arid, m_araddr, m_arlen, m_aruser})
+  );
+
+  // A stream that waits for a translation waits on a busy slot
+  for (genvar c = 0; c < 7; c++) begin : g_walk
+    a_sleep_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_state[c] == W_SLEEP |-> slot_state[walk_slot[c]] != SLOT_FREE)
+    else $error("client %0d waits on slot %0d, which is free", c, walk_slot[c]);
+  end
+
+  // Burst form
+  a_ar_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_arvalid |-> m_araddr[5:0] == 6'd0 && {1'b0, m_araddr[11:6]} + {1'b0, m_arlen[5:0]} < 7'd64
+                  && m_arlen < 8'd64)
+  else $error("read burst at %h of %0d beats crosses 4 KB", m_araddr, m_arlen + 1);
+
+  a_aw_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_awvalid |-> m_awaddr[5:0] == 6'd0 && {1'b0, m_awaddr[11:6]} + {1'b0, m_awlen[5:0]} < 7'd64
+                  && m_awlen < 8'd64)
+  else $error("write burst at %h of %0d beats crosses 4 KB", m_awaddr, m_awlen + 1);
+
+  a_ready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_rready && m_bready)
+  else $error("m_rready or m_bready low outside reset");
+
+  // Outstanding limits and issue under a counted translation
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads.delete();
+      writes.delete();
+      invs.delete();
+      reads_out = 0;
+      writes_out = 0;
+      matched = '0;
+      cycle = 0;
+    end else begin
+      cycle++;
+      if (install) generation[victim_entry]++;
+      if (inv_apply) begin
+        matched = inv_entry_match;
+        apply_cycle = cycle;
+        foreach (matched_generation[e]) matched_generation[e] = generation[e];
+      end
+      for (int r = 0; r < 3; r++) begin
+        if (ar_grant[r]) begin
+          if (!ent_visible[rd_entry[r]] && ent_inuse[rd_entry[r]] == 0)
+            $error("read issued with entry %0d, which no count holds", rd_entry[r]);
+          reads.push_back('{id: 4'(r == 2 ? 4 : r), pasid: rd_pasid[r], vpn: rd_vpn[r],
+                            entry: rd_entry[r], generation: generation[rd_entry[r]],
+                            issued: cycle});
+        end
+      end
+      for (int w = 0; w < 4; w++) begin
+        if (aw_grant[w]) begin
+          if (!ent_visible[wr_entry[w]] && ent_inuse[wr_entry[w]] == 0)
+            $error("write issued with entry %0d, which no count holds", wr_entry[w]);
+          writes.push_back('{id: 4'(w < 2 ? w + 2 : w + 3), pasid: wr_pasid[w], vpn: wr_vpn[w],
+                             entry: wr_entry[w], generation: generation[wr_entry[w]],
+                             issued: cycle});
+        end
+      end
+      if (m_arvalid && m_arready) reads_out++;
+      if (m_awvalid && m_awready) writes_out++;
+      if (m_rvalid && m_rready && m_rlast) begin
+        reads_out--;
+        index = -1;
+        foreach (reads[i]) if (index < 0 && reads[i].id == m_rid) index = i;
+        if (index < 0) $error("read data for ID %0d with nothing outstanding", m_rid);
+        else reads.delete(index);
+      end
+      if (m_bvalid && m_bready) begin
+        writes_out--;
+        index = -1;
+        foreach (writes[i]) if (index < 0 && writes[i].id == m_bid) index = i;
+        if (index < 0) $error("write response for ID %0d with nothing outstanding", m_bid);
+        else writes.delete(index);
+      end
+      if (reads_out > 64) $error("%0d reads outstanding", reads_out);
+      if (writes_out > 32) $error("%0d writes outstanding", writes_out);
+
+      // Nothing issued before the invalidation applied to a page in its range,
+      // and nothing that used a matched entry, is outstanding at its completion
+      if (inv_req_valid && inv_req_ready) begin
+        invs.push_back('{pasid: inv_req_pasid, all: inv_req_all, first: inv_req_vpn_first,
+                         last: inv_req_vpn_last});
+      end
+      if (inv_cpl_valid && inv_cpl_ready && invs.size() != 0) begin
+        inv_t inv;
+        inv = invs.pop_front();
+        foreach (reads[i]) begin
+          if (old_use(reads[i], inv))
+            $error("invalidation completed while a read of page %h is outstanding", reads[i].vpn);
+        end
+        foreach (writes[i]) begin
+          if (old_use(writes[i], inv))
+            $error("invalidation completed while a write of page %h is outstanding",
+                   writes[i].vpn);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind lgz_dma lgz_dma_chk u_dma_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .m_awvalid        (m_awvalid),
+    .m_awready        (m_awready),
+    .m_awid           (m_awid),
+    .m_awaddr         (m_awaddr),
+    .m_awlen          (m_awlen),
+    .m_awuser         (m_awuser),
+    .m_wvalid         (m_wvalid),
+    .m_wready         (m_wready),
+    .m_wdata          (m_wdata),
+    .m_wstrb          (m_wstrb),
+    .m_wlast          (m_wlast),
+    .m_bvalid         (m_bvalid),
+    .m_bready         (m_bready),
+    .m_bid            (m_bid),
+    .m_arvalid        (m_arvalid),
+    .m_arready        (m_arready),
+    .m_arid           (m_arid),
+    .m_araddr         (m_araddr),
+    .m_arlen          (m_arlen),
+    .m_aruser         (m_aruser),
+    .m_rvalid         (m_rvalid),
+    .m_rready         (m_rready),
+    .m_rid            (m_rid),
+    .m_rlast          (m_rlast),
+    .ar_grant         (ar_grant),
+    .aw_grant         (aw_grant),
+    .rd_entry         ('{u_rin.ch_entry, u_hrd.ch_entry, u_erd.ch_entry}),
+    .wr_entry         ('{u_hwr.ch_entry, u_owr.ch_entry, u_ewr.ch_entry, u_rec.ch_entry}),
+    .rd_vpn           ('{u_rin.lk_vpn, u_hrd.lk_vpn, u_erd.lk_vpn}),
+    .wr_vpn           ('{u_hwr.lk_vpn, u_owr.lk_vpn, u_ewr.lk_vpn, u_rec.lk_vpn}),
+    .rd_pasid         ('{ar_pasid[0], ar_pasid[1], ar_pasid[2]}),
+    .wr_pasid         ('{aw_pasid[0], aw_pasid[1], aw_pasid[2], aw_pasid[3]}),
+    .ent_inuse        (u_atc.ent_inuse),
+    .ent_visible      (u_atc.ent_visible),
+    .install          (u_atc.install),
+    .victim_entry     (u_atc.victim_entry),
+    .inv_apply        (u_atc.inv_state == 2'd1),
+    .inv_entry_match  (u_atc.inv_entry_match),
+    .inv_req_valid    (inv_req_valid),
+    .inv_req_ready    (inv_req_ready),
+    .inv_req_pasid    (inv_req_pasid),
+    .inv_req_all      (inv_req_all),
+    .inv_req_vpn_first(inv_req_vpn_first),
+    .inv_req_vpn_last (inv_req_vpn_last),
+    .inv_cpl_valid    (inv_cpl_valid),
+    .inv_cpl_ready    (inv_cpl_ready),
+    .walk_state       ('{u_rin.u_walk.state, u_hrd.u_walk.state, u_hwr.u_walk.state,
+                         u_owr.u_walk.state, u_erd.u_walk.state, u_ewr.u_walk.state,
+                         u_rec.u_walk.state}),
+    .walk_slot        ('{u_rin.u_walk.sleep_slot, u_hrd.u_walk.sleep_slot, u_hwr.u_walk.sleep_slot,
+                         u_owr.u_walk.sleep_slot, u_erd.u_walk.sleep_slot, u_ewr.u_walk.sleep_slot,
+                         u_rec.u_walk.sleep_slot}),
+    .slot_state       (u_atc.slot_state)
+);

@@ -1,0 +1,1219 @@
+// Memory path testbench
+
+module lgz_mem_tb;
+  `include "lgz_params.vh"
+  import lgz_bfm_pkg::*;
+
+  localparam longint WATCHDOG = 400000;
+  localparam int unsigned PASID_A = 20'h00011;
+  localparam int unsigned PASID_B = 20'h00ABC;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  string test_name;
+  longint cycle = 0;
+  int unsigned checks = 0;
+  int unsigned failures = 0;
+
+  // Memory master
+  logic m_awvalid, m_awready, m_wvalid, m_wready, m_wlast, m_bvalid, m_bready;
+  logic [MEM_ID_W-1:0] m_awid, m_bid, m_arid, m_rid;
+  logic [ADDR_W-1:0] m_awaddr, m_araddr;
+  logic [7:0] m_awlen, m_arlen;
+  logic [2:0] m_awsize, m_arsize;
+  logic [1:0] m_awburst, m_arburst, m_bresp, m_rresp;
+  logic [MEM_USER_W-1:0] m_awuser, m_aruser;
+  logic [BEAT_W-1:0] m_wdata, m_rdata;
+  logic [STRB_W-1:0] m_wstrb;
+  logic m_arvalid, m_arready, m_rvalid, m_rready, m_rlast;
+
+  // Translation streams
+  logic xreq_valid, xreq_ready, xreq_priv;
+  logic [XTAG_W-1:0] xreq_tag, xcpl_tag;
+  logic [PASID_W-1:0] xreq_pasid, inv_req_pasid;
+  logic [VPN_W-1:0] xreq_vpn, xcpl_ppn, inv_req_vpn_first, inv_req_vpn_last;
+  logic xcpl_valid, xcpl_ready, xcpl_ok, xcpl_size2m, xcpl_read, xcpl_write;
+  logic inv_req_valid, inv_req_ready, inv_req_all, inv_cpl_valid, inv_cpl_ready;
+  logic [ITAG_W-1:0] inv_req_tag, inv_cpl_tag;
+
+  // Client streams
+  logic rin_cmd_valid, rin_cmd_ready, rin_cmd_priv;
+  logic [PASID_W-1:0] rin_cmd_pasid;
+  logic [ADDR_W-1:0] rin_cmd_addr;
+  logic [LEN_W-1:0] rin_cmd_len;
+  logic rin_rd_valid, rin_rd_ready, rin_rd_last;
+  logic [BEAT_W-1:0] rin_rd_data;
+  logic rin_done_valid, rin_cancel;
+  logic [DMA_STATUS_W-1:0] rin_done_status;
+  logic [LEN_W-1:0] rin_done_bytes;
+  logic [ADDR_W-1:0] rin_done_addr;
+
+  logic hrd_cmd_valid, hrd_cmd_ready, hrd_cmd_priv;
+  logic [PASID_W-1:0] hrd_cmd_pasid;
+  logic [ADDR_W-1:0] hrd_cmd_addr;
+  logic [LEN_W-1:0] hrd_cmd_len;
+  logic hrd_rd_valid, hrd_rd_ready, hrd_rd_last;
+  logic [BEAT_W-1:0] hrd_rd_data;
+  logic hrd_done_valid, hrd_cancel;
+  logic [DMA_STATUS_W-1:0] hrd_done_status;
+  logic [LEN_W-1:0] hrd_done_bytes;
+  logic [ADDR_W-1:0] hrd_done_addr;
+
+  logic erd_cmd_valid, erd_cmd_ready, erd_cmd_priv;
+  logic [PASID_W-1:0] erd_cmd_pasid;
+  logic [ADDR_W-1:0] erd_cmd_addr;
+  logic [LEN_W-1:0] erd_cmd_len;
+  logic erd_rd_valid, erd_rd_ready, erd_rd_last;
+  logic [BEAT_W-1:0] erd_rd_data;
+  logic erd_done_valid, erd_cancel;
+  logic [DMA_STATUS_W-1:0] erd_done_status;
+  logic [LEN_W-1:0] erd_done_bytes;
+  logic [ADDR_W-1:0] erd_done_addr;
+
+  logic hwr_cmd_valid, hwr_cmd_ready, hwr_cmd_priv;
+  logic [PASID_W-1:0] hwr_cmd_pasid;
+  logic [ADDR_W-1:0] hwr_cmd_addr;
+  logic [LEN_W-1:0] hwr_cmd_len;
+  logic hwr_wr_valid, hwr_wr_ready;
+  logic [BEAT_W-1:0] hwr_wr_data;
+  logic hwr_done_valid, hwr_cancel;
+  logic [DMA_STATUS_W-1:0] hwr_done_status;
+  logic [LEN_W-1:0] hwr_done_bytes;
+  logic [ADDR_W-1:0] hwr_done_addr;
+
+  logic owr_cmd_valid, owr_cmd_ready, owr_cmd_priv;
+  logic [PASID_W-1:0] owr_cmd_pasid;
+  logic [ADDR_W-1:0] owr_cmd_addr;
+  logic [LEN_W-1:0] owr_cmd_len;
+  logic owr_wr_valid, owr_wr_ready;
+  logic [BEAT_W-1:0] owr_wr_data;
+  logic owr_done_valid, owr_cancel;
+  logic [DMA_STATUS_W-1:0] owr_done_status;
+  logic [LEN_W-1:0] owr_done_bytes;
+  logic [ADDR_W-1:0] owr_done_addr;
+
+  logic ewr_cmd_valid, ewr_cmd_ready, ewr_cmd_priv;
+  logic [PASID_W-1:0] ewr_cmd_pasid;
+  logic [ADDR_W-1:0] ewr_cmd_addr;
+  logic [LEN_W-1:0] ewr_cmd_len;
+  logic ewr_wr_valid, ewr_wr_ready;
+  logic [BEAT_W-1:0] ewr_wr_data;
+  logic ewr_done_valid, ewr_cancel;
+  logic [DMA_STATUS_W-1:0] ewr_done_status;
+  logic [LEN_W-1:0] ewr_done_bytes;
+  logic [ADDR_W-1:0] ewr_done_addr;
+
+  logic rec_cmd_valid, rec_cmd_ready, rec_cmd_priv;
+  logic [PASID_W-1:0] rec_cmd_pasid;
+  logic [ADDR_W-1:0] rec_cmd_addr;
+  logic [LEN_W-1:0] rec_cmd_len;
+  logic rec_wr_valid, rec_wr_ready;
+  logic [BEAT_W-1:0] rec_wr_data;
+  logic rec_done_valid, rec_cancel;
+  logic [DMA_STATUS_W-1:0] rec_done_status;
+  logic [LEN_W-1:0] rec_done_bytes;
+  logic [ADDR_W-1:0] rec_done_addr;
+
+  lgz_dma u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_awvalid(m_awvalid),
+      .m_awready(m_awready),
+      .m_awid(m_awid),
+      .m_awaddr(m_awaddr),
+      .m_awlen(m_awlen),
+      .m_awsize(m_awsize),
+      .m_awburst(m_awburst),
+      .m_awuser(m_awuser),
+      .m_wvalid(m_wvalid),
+      .m_wready(m_wready),
+      .m_wdata(m_wdata),
+      .m_wstrb(m_wstrb),
+      .m_wlast(m_wlast),
+      .m_bvalid(m_bvalid),
+      .m_bready(m_bready),
+      .m_bid(m_bid),
+      .m_bresp(m_bresp),
+      .m_arvalid(m_arvalid),
+      .m_arready(m_arready),
+      .m_arid(m_arid),
+      .m_araddr(m_araddr),
+      .m_arlen(m_arlen),
+      .m_arsize(m_arsize),
+      .m_arburst(m_arburst),
+      .m_aruser(m_aruser),
+      .m_rvalid(m_rvalid),
+      .m_rready(m_rready),
+      .m_rid(m_rid),
+      .m_rdata(m_rdata),
+      .m_rresp(m_rresp),
+      .m_rlast(m_rlast),
+      .xreq_valid(xreq_valid),
+      .xreq_ready(xreq_ready),
+      .xreq_tag(xreq_tag),
+      .xreq_pasid(xreq_pasid),
+      .xreq_priv(xreq_priv),
+      .xreq_vpn(xreq_vpn),
+      .xcpl_valid(xcpl_valid),
+      .xcpl_ready(xcpl_ready),
+      .xcpl_tag(xcpl_tag),
+      .xcpl_ok(xcpl_ok),
+      .xcpl_ppn(xcpl_ppn),
+      .xcpl_size2m(xcpl_size2m),
+      .xcpl_read(xcpl_read),
+      .xcpl_write(xcpl_write),
+      .inv_req_valid(inv_req_valid),
+      .inv_req_ready(inv_req_ready),
+      .inv_req_tag(inv_req_tag),
+      .inv_req_pasid(inv_req_pasid),
+      .inv_req_all(inv_req_all),
+      .inv_req_vpn_first(inv_req_vpn_first),
+      .inv_req_vpn_last(inv_req_vpn_last),
+      .inv_cpl_valid(inv_cpl_valid),
+      .inv_cpl_ready(inv_cpl_ready),
+      .inv_cpl_tag(inv_cpl_tag),
+      .rin_cmd_valid(rin_cmd_valid),
+      .rin_cmd_ready(rin_cmd_ready),
+      .rin_cmd_pasid(rin_cmd_pasid),
+      .rin_cmd_priv(rin_cmd_priv),
+      .rin_cmd_addr(rin_cmd_addr),
+      .rin_cmd_len(rin_cmd_len),
+      .rin_rd_valid(rin_rd_valid),
+      .rin_rd_ready(rin_rd_ready),
+      .rin_rd_data(rin_rd_data),
+      .rin_rd_last(rin_rd_last),
+      .rin_done_valid(rin_done_valid),
+      .rin_done_status(rin_done_status),
+      .rin_done_bytes(rin_done_bytes),
+      .rin_done_addr(rin_done_addr),
+      .rin_cancel(rin_cancel),
+      .hrd_cmd_valid(hrd_cmd_valid),
+      .hrd_cmd_ready(hrd_cmd_ready),
+      .hrd_cmd_pasid(hrd_cmd_pasid),
+      .hrd_cmd_priv(hrd_cmd_priv),
+      .hrd_cmd_addr(hrd_cmd_addr),
+      .hrd_cmd_len(hrd_cmd_len),
+      .hrd_rd_valid(hrd_rd_valid),
+      .hrd_rd_ready(hrd_rd_ready),
+      .hrd_rd_data(hrd_rd_data),
+      .hrd_rd_last(hrd_rd_last),
+      .hrd_done_valid(hrd_done_valid),
+      .hrd_done_status(hrd_done_status),
+      .hrd_done_bytes(hrd_done_bytes),
+      .hrd_done_addr(hrd_done_addr),
+      .hrd_cancel(hrd_cancel),
+      .erd_cmd_valid(erd_cmd_valid),
+      .erd_cmd_ready(erd_cmd_ready),
+      .erd_cmd_pasid(erd_cmd_pasid),
+      .erd_cmd_priv(erd_cmd_priv),
+      .erd_cmd_addr(erd_cmd_addr),
+      .erd_cmd_len(erd_cmd_len),
+      .erd_rd_valid(erd_rd_valid),
+      .erd_rd_ready(erd_rd_ready),
+      .erd_rd_data(erd_rd_data),
+      .erd_rd_last(erd_rd_last),
+      .erd_done_valid(erd_done_valid),
+      .erd_done_status(erd_done_status),
+      .erd_done_bytes(erd_done_bytes),
+      .erd_done_addr(erd_done_addr),
+      .erd_cancel(erd_cancel),
+      .hwr_cmd_valid(hwr_cmd_valid),
+      .hwr_cmd_ready(hwr_cmd_ready),
+      .hwr_cmd_pasid(hwr_cmd_pasid),
+      .hwr_cmd_priv(hwr_cmd_priv),
+      .hwr_cmd_addr(hwr_cmd_addr),
+      .hwr_cmd_len(hwr_cmd_len),
+      .hwr_wr_valid(hwr_wr_valid),
+      .hwr_wr_ready(hwr_wr_ready),
+      .hwr_wr_data(hwr_wr_data),
+      .hwr_done_valid(hwr_done_valid),
+      .hwr_done_status(hwr_done_status),
+      .hwr_done_bytes(hwr_done_bytes),
+      .hwr_done_addr(hwr_done_addr),
+      .hwr_cancel(hwr_cancel),
+      .owr_cmd_valid(owr_cmd_valid),
+      .owr_cmd_ready(owr_cmd_ready),
+      .owr_cmd_pasid(owr_cmd_pasid),
+      .owr_cmd_priv(owr_cmd_priv),
+      .owr_cmd_addr(owr_cmd_addr),
+      .owr_cmd_len(owr_cmd_len),
+      .owr_wr_valid(owr_wr_valid),
+      .owr_wr_ready(owr_wr_ready),
+      .owr_wr_data(owr_wr_data),
+      .owr_done_valid(owr_done_valid),
+      .owr_done_status(owr_done_status),
+      .owr_done_bytes(owr_done_bytes),
+      .owr_done_addr(owr_done_addr),
+      .owr_cancel(owr_cancel),
+      .ewr_cmd_valid(ewr_cmd_valid),
+      .ewr_cmd_ready(ewr_cmd_ready),
+      .ewr_cmd_pasid(ewr_cmd_pasid),
+      .ewr_cmd_priv(ewr_cmd_priv),
+      .ewr_cmd_addr(ewr_cmd_addr),
+      .ewr_cmd_len(ewr_cmd_len),
+      .ewr_wr_valid(ewr_wr_valid),
+      .ewr_wr_ready(ewr_wr_ready),
+      .ewr_wr_data(ewr_wr_data),
+      .ewr_done_valid(ewr_done_valid),
+      .ewr_done_status(ewr_done_status),
+      .ewr_done_bytes(ewr_done_bytes),
+      .ewr_done_addr(ewr_done_addr),
+      .ewr_cancel(ewr_cancel),
+      .rec_cmd_valid(rec_cmd_valid),
+      .rec_cmd_ready(rec_cmd_ready),
+      .rec_cmd_pasid(rec_cmd_pasid),
+      .rec_cmd_priv(rec_cmd_priv),
+      .rec_cmd_addr(rec_cmd_addr),
+      .rec_cmd_len(rec_cmd_len),
+      .rec_wr_valid(rec_wr_valid),
+      .rec_wr_ready(rec_wr_ready),
+      .rec_wr_data(rec_wr_data),
+      .rec_done_valid(rec_done_valid),
+      .rec_done_status(rec_done_status),
+      .rec_done_bytes(rec_done_bytes),
+      .rec_done_addr(rec_done_addr),
+      .rec_cancel(rec_cancel)
+  );
+
+  lgz_mem_bfm u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_awvalid(m_awvalid),
+      .m_awready(m_awready),
+      .m_awid(m_awid),
+      .m_awaddr(m_awaddr),
+      .m_awlen(m_awlen),
+      .m_awsize(m_awsize),
+      .m_awburst(m_awburst),
+      .m_awuser(m_awuser),
+      .m_wvalid(m_wvalid),
+      .m_wready(m_wready),
+      .m_wdata(m_wdata),
+      .m_wstrb(m_wstrb),
+      .m_wlast(m_wlast),
+      .m_bvalid(m_bvalid),
+      .m_bready(m_bready),
+      .m_bid(m_bid),
+      .m_bresp(m_bresp),
+      .m_arvalid(m_arvalid),
+      .m_arready(m_arready),
+      .m_arid(m_arid),
+      .m_araddr(m_araddr),
+      .m_arlen(m_arlen),
+      .m_arsize(m_arsize),
+      .m_arburst(m_arburst),
+      .m_aruser(m_aruser),
+      .m_rvalid(m_rvalid),
+      .m_rready(m_rready),
+      .m_rid(m_rid),
+      .m_rdata(m_rdata),
+      .m_rresp(m_rresp),
+      .m_rlast(m_rlast)
+  );
+
+  lgz_xlate_agent u_xlate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .xreq_valid(xreq_valid),
+      .xreq_ready(xreq_ready),
+      .xreq_tag(xreq_tag),
+      .xreq_pasid(xreq_pasid),
+      .xreq_priv(xreq_priv),
+      .xreq_vpn(xreq_vpn),
+      .xcpl_valid(xcpl_valid),
+      .xcpl_ready(xcpl_ready),
+      .xcpl_tag(xcpl_tag),
+      .xcpl_ok(xcpl_ok),
+      .xcpl_ppn(xcpl_ppn),
+      .xcpl_size2m(xcpl_size2m),
+      .xcpl_read(xcpl_read),
+      .xcpl_write(xcpl_write),
+      .inv_req_valid(inv_req_valid),
+      .inv_req_ready(inv_req_ready),
+      .inv_req_tag(inv_req_tag),
+      .inv_req_pasid(inv_req_pasid),
+      .inv_req_all(inv_req_all),
+      .inv_req_vpn_first(inv_req_vpn_first),
+      .inv_req_vpn_last(inv_req_vpn_last),
+      .inv_cpl_valid(inv_cpl_valid),
+      .inv_cpl_ready(inv_cpl_ready),
+      .inv_cpl_tag(inv_cpl_tag)
+  );
+
+  lgz_mem_rd_client u_rin (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(rin_cmd_valid),
+      .cmd_ready(rin_cmd_ready),
+      .cmd_pasid(rin_cmd_pasid),
+      .cmd_priv(rin_cmd_priv),
+      .cmd_addr(rin_cmd_addr),
+      .cmd_len(rin_cmd_len),
+      .rd_valid(rin_rd_valid),
+      .rd_ready(rin_rd_ready),
+      .rd_data(rin_rd_data),
+      .rd_last(rin_rd_last),
+      .done_valid(rin_done_valid),
+      .done_status(rin_done_status),
+      .done_bytes(rin_done_bytes),
+      .done_addr(rin_done_addr),
+      .cancel(rin_cancel)
+  );
+
+  lgz_mem_rd_client u_hrd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(hrd_cmd_valid),
+      .cmd_ready(hrd_cmd_ready),
+      .cmd_pasid(hrd_cmd_pasid),
+      .cmd_priv(hrd_cmd_priv),
+      .cmd_addr(hrd_cmd_addr),
+      .cmd_len(hrd_cmd_len),
+      .rd_valid(hrd_rd_valid),
+      .rd_ready(hrd_rd_ready),
+      .rd_data(hrd_rd_data),
+      .rd_last(hrd_rd_last),
+      .done_valid(hrd_done_valid),
+      .done_status(hrd_done_status),
+      .done_bytes(hrd_done_bytes),
+      .done_addr(hrd_done_addr),
+      .cancel(hrd_cancel)
+  );
+
+  lgz_mem_rd_client u_erd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(erd_cmd_valid),
+      .cmd_ready(erd_cmd_ready),
+      .cmd_pasid(erd_cmd_pasid),
+      .cmd_priv(erd_cmd_priv),
+      .cmd_addr(erd_cmd_addr),
+      .cmd_len(erd_cmd_len),
+      .rd_valid(erd_rd_valid),
+      .rd_ready(erd_rd_ready),
+      .rd_data(erd_rd_data),
+      .rd_last(erd_rd_last),
+      .done_valid(erd_done_valid),
+      .done_status(erd_done_status),
+      .done_bytes(erd_done_bytes),
+      .done_addr(erd_done_addr),
+      .cancel(erd_cancel)
+  );
+
+  lgz_mem_wr_client u_hwr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(hwr_cmd_valid),
+      .cmd_ready(hwr_cmd_ready),
+      .cmd_pasid(hwr_cmd_pasid),
+      .cmd_priv(hwr_cmd_priv),
+      .cmd_addr(hwr_cmd_addr),
+      .cmd_len(hwr_cmd_len),
+      .wr_valid(hwr_wr_valid),
+      .wr_ready(hwr_wr_ready),
+      .wr_data(hwr_wr_data),
+      .done_valid(hwr_done_valid),
+      .done_status(hwr_done_status),
+      .done_bytes(hwr_done_bytes),
+      .done_addr(hwr_done_addr),
+      .cancel(hwr_cancel)
+  );
+
+  lgz_mem_wr_client u_owr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(owr_cmd_valid),
+      .cmd_ready(owr_cmd_ready),
+      .cmd_pasid(owr_cmd_pasid),
+      .cmd_priv(owr_cmd_priv),
+      .cmd_addr(owr_cmd_addr),
+      .cmd_len(owr_cmd_len),
+      .wr_valid(owr_wr_valid),
+      .wr_ready(owr_wr_ready),
+      .wr_data(owr_wr_data),
+      .done_valid(owr_done_valid),
+      .done_status(owr_done_status),
+      .done_bytes(owr_done_bytes),
+      .done_addr(owr_done_addr),
+      .cancel(owr_cancel)
+  );
+
+  lgz_mem_wr_client u_ewr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(ewr_cmd_valid),
+      .cmd_ready(ewr_cmd_ready),
+      .cmd_pasid(ewr_cmd_pasid),
+      .cmd_priv(ewr_cmd_priv),
+      .cmd_addr(ewr_cmd_addr),
+      .cmd_len(ewr_cmd_len),
+      .wr_valid(ewr_wr_valid),
+      .wr_ready(ewr_wr_ready),
+      .wr_data(ewr_wr_data),
+      .done_valid(ewr_done_valid),
+      .done_status(ewr_done_status),
+      .done_bytes(ewr_done_bytes),
+      .done_addr(ewr_done_addr),
+      .cancel(ewr_cancel)
+  );
+
+  lgz_mem_wr_client u_rec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(rec_cmd_valid),
+      .cmd_ready(rec_cmd_ready),
+      .cmd_pasid(rec_cmd_pasid),
+      .cmd_priv(rec_cmd_priv),
+      .cmd_addr(rec_cmd_addr),
+      .cmd_len(rec_cmd_len),
+      .wr_valid(rec_wr_valid),
+      .wr_ready(rec_wr_ready),
+      .wr_data(rec_wr_data),
+      .done_valid(rec_done_valid),
+      .done_status(rec_done_status),
+      .done_bytes(rec_done_bytes),
+      .done_addr(rec_done_addr),
+      .cancel(rec_cancel)
+  );
+
+  // Count the cache's rare cases as they happen
+  int unsigned seen_requalify;
+  int unsigned seen_kill;
+  int unsigned seen_apply_block;
+  int unsigned seen_stale_drop;
+  int unsigned seen_lost_wake;
+  int unsigned seen_victim_wait;
+  int unsigned seen_replace;
+  int unsigned seen_inuse_skip;
+  int unsigned seen_hit_skip;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      if (u_dut.u_atc.l2_valid && u_dut.u_atc.l2_hit && !u_dut.u_atc.l2_visible) seen_requalify++;
+      if (u_dut.u_atc.l2_valid && u_dut.u_atc.l2_killed) seen_kill++;
+      if (u_dut.u_atc.inst_any && !u_dut.u_atc.inst_stale &&
+          u_dut.u_atc.inv_state == 2'd1) seen_apply_block++;
+      if (u_dut.u_atc.drop || (u_dut.u_atc.cpl_free && u_dut.u_atc.slot_stale[xcpl_tag]))
+        seen_stale_drop++;
+      if (u_dut.u_atc.l2_merge && u_dut.u_atc.slot_freed_now[u_dut.u_atc.l2_merge_slot])
+        seen_lost_wake++;
+      if (u_dut.u_atc.inst_any && !u_dut.u_atc.inst_stale && !u_dut.u_atc.victim_ok)
+        seen_victim_wait++;
+      if (u_dut.u_atc.install && !(|u_dut.u_atc.victim_free)) seen_replace++;
+      if (u_dut.u_atc.install && u_dut.u_atc.l2_valid && u_dut.u_atc.l2_hit &&
+          u_dut.u_atc.ent_visible[u_dut.u_atc.l2_entry] &&
+          u_dut.u_atc.ent_inuse[u_dut.u_atc.l2_entry] == 0)
+        seen_hit_skip++;
+      if (u_dut.u_atc.install && !(|u_dut.u_atc.victim_free) &&
+          (|(u_dut.u_atc.ent_valid & u_dut.u_atc.ent_visible & ~u_dut.u_atc.victim_idle)))
+        seen_inuse_skip++;
+    end
+  end
+
+  // Check that every burst carries its stream's PASID and privilege
+  always @(posedge clk) begin
+    if (rst_n && m_arvalid && m_arready) begin
+      case (m_arid)
+        4'd0: check(m_aruser == {u_rin.priv, u_rin.cmd_pasid}, "AR user bits of rin");
+        4'd1: check(m_aruser == {u_hrd.priv, u_hrd.cmd_pasid}, "AR user bits of hrd");
+        4'd4: check(m_aruser == {u_erd.priv, u_erd.cmd_pasid}, "AR user bits of erd");
+        default: check(0, $sformatf("AR with ID %0d, which no read client has", m_arid));
+      endcase
+    end
+    if (rst_n && m_awvalid && m_awready) begin
+      case (m_awid)
+        4'd2: check(m_awuser == {u_hwr.priv, u_hwr.cmd_pasid}, "AW user bits of hwr");
+        4'd3: check(m_awuser == {u_owr.priv, u_owr.cmd_pasid}, "AW user bits of owr");
+        4'd5: check(m_awuser == {u_ewr.priv, u_ewr.cmd_pasid}, "AW user bits of ewr");
+        4'd6: check(m_awuser == {u_rec.priv, u_rec.cmd_pasid}, "AW user bits of rec");
+        default: check(0, $sformatf("AW with ID %0d, which no write client has", m_awid));
+      endcase
+    end
+  end
+
+  // End a hung test
+  initial begin
+    #(2 * WATCHDOG);
+    $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, WATCHDOG);
+  end
+
+  function automatic void check(bit condition, string text);
+    checks++;
+    if (!condition) begin
+      failures++;
+      $error("test %s: %s", test_name, text);
+    end
+  endfunction
+
+  task automatic reset_block(int unsigned cycles = 5);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic all_ready_percent(int unsigned percent);
+    u_rin.ready_percent = percent;
+    u_hrd.ready_percent = percent;
+    u_erd.ready_percent = percent;
+    u_hwr.valid_percent = percent;
+    u_owr.valid_percent = percent;
+    u_ewr.valid_percent = percent;
+    u_rec.valid_percent = percent;
+  endtask
+
+  // Fill a buffer with noise through the page tables
+  task automatic fill(int unsigned pasid, longint unsigned va, longint unsigned bytes);
+    for (longint unsigned i = 0; i < bytes; i++) va_write8(pasid, va + i, byte'($urandom_range(255, 0)));
+  endtask
+
+  // Keep the bytes around a write stream and compare them afterwards
+  typedef struct {
+    int unsigned pasid;
+    longint unsigned va;
+    byte unsigned head_bytes[64];
+    byte unsigned tail_bytes[64];
+  } guard_t;
+
+  function automatic guard_t guard_take(int unsigned pasid, longint unsigned va, int unsigned len);
+    guard_t guard;
+    guard.pasid = pasid;
+    guard.va = va;
+    for (int i = 0; i < 64; i++) begin
+      guard.head_bytes[i] = va_read8(pasid, va - 64 + i);
+      guard.tail_bytes[i] = va_read8(pasid, va + len + i);
+    end
+    return guard;
+  endfunction
+
+  function automatic void guard_check(guard_t guard, int unsigned len);
+    for (int i = 0; i < 64; i++) begin
+      check(va_read8(guard.pasid, guard.va - 64 + i) == guard.head_bytes[i],
+            $sformatf("byte %0d before the stream at %h changed", 64 - i, guard.va));
+      check(va_read8(guard.pasid, guard.va + len + i) == guard.tail_bytes[i],
+            $sformatf("byte %0d after the stream at %h+%0d changed", i, guard.va, len));
+    end
+  endfunction
+
+  // One read and one write stream of a length at an offset in fresh buffers
+  task automatic pair(int unsigned len, int unsigned offset, bit use_2m = 0);
+    longint unsigned read_va;
+    longint unsigned write_va;
+    guard_t guard;
+    read_va = alloc_buffer(PASID_A, len + offset + 128, use_2m, 1) + offset;
+    write_va = alloc_buffer(PASID_A, len + offset + 128, use_2m, 1) + offset + 64;
+    fill(PASID_A, read_va, len);
+    fill(PASID_A, write_va - 64, len + 128);
+    guard = guard_take(PASID_A, write_va, len);
+    fork
+      u_rin.read_stream(PASID_A, read_va, len);
+      u_hwr.write_stream(PASID_A, write_va, len);
+    join
+    guard_check(guard, len);
+  endtask
+
+  // Every alignment and length class
+  task automatic test_align();
+    int unsigned lengths[] = '{1, 2, 63, 64, 65, 100, 127, 128, 129, 511, 512, 513, 1000, 4095,
+                               4096, 4097, 9000};
+    int unsigned offsets[] = '{0, 1, 31, 63, 500, 4000, 4095};
+    foreach (lengths[l]) begin
+      $display("align: length %0d", lengths[l]);
+      foreach (offsets[o]) pair(lengths[l], offsets[o]);
+    end
+  endtask
+
+  // Streams across 2 MB pages and their borders
+  task automatic test_page2m();
+    int unsigned backs[] = '{1, 64, 100, 4101, 70000};
+    foreach (backs[b]) begin
+      longint unsigned read_va;
+      longint unsigned write_va;
+      guard_t guard;
+      $display("page2m: start %0d bytes before a 2 MB border", backs[b]);
+      read_va = alloc_buffer(PASID_B, 64'd4194304, 1, 1) + 64'd2097152 - backs[b];
+      write_va = alloc_buffer(PASID_B, 64'd4194304, 1, 1) + 64'd2097152 - backs[b];
+      fill(PASID_B, read_va, 9000);
+      fill(PASID_B, write_va - 64, 9000 + 128);
+      guard = guard_take(PASID_B, write_va, 9000);
+      fork
+        u_hrd.read_stream(PASID_B, read_va, 9000);
+        u_owr.write_stream(PASID_B, write_va, 9000);
+      join
+      guard_check(guard, 9000);
+    end
+  endtask
+
+  // Long streams on every client at once
+  task automatic test_long(int unsigned bytes, int unsigned rounds);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      longint unsigned va[7];
+      $display("long: round %0d, %0d bytes on seven clients", round, bytes);
+      for (int c = 0; c < 7; c++) begin
+        va[c] = alloc_buffer(c % 2 ? PASID_B : PASID_A, bytes + 64, 0, 0);
+        fill(c % 2 ? PASID_B : PASID_A, va[c], bytes);
+      end
+      fork
+        u_rin.read_stream(PASID_A, va[0], bytes);
+        u_hrd.read_stream(PASID_B, va[1], bytes);
+        u_erd.read_stream(PASID_A, va[2], bytes);
+        u_hwr.write_stream(PASID_B, va[3], bytes);
+        u_owr.write_stream(PASID_A, va[4], bytes);
+        u_ewr.write_stream(PASID_B, va[5], bytes);
+        u_rec.write_stream(PASID_A, va[6], bytes);
+      join
+    end
+  endtask
+
+  // Reach the outstanding limits with slow memory
+  task automatic test_outstanding();
+    longint unsigned va[4];
+    u_mem.latency_min = 600;
+    u_mem.latency_max = 700;
+    u_mem.ready_percent = 100;
+    $display("outstanding: reads");
+    for (int c = 0; c < 3; c++) begin
+      va[c] = alloc_buffer(PASID_A, 65536, 0, 1);
+      fill(PASID_A, va[c], 65536);
+    end
+    fork
+      u_rin.read_stream(PASID_A, va[0], 65536);
+      u_hrd.read_stream(PASID_A, va[1], 65536);
+      u_erd.read_stream(PASID_A, va[2], 65536);
+    join
+    $display("outstanding: most reads seen %0d", u_mem.max_reads);
+    check(u_mem.max_reads == 64, $sformatf("%0d reads outstanding at most, expected 64",
+                                           u_mem.max_reads));
+    u_mem.latency_min = 4;
+    u_mem.latency_max = 40;
+    u_mem.write_latency_min = 600;
+    u_mem.write_latency_max = 700;
+    $display("outstanding: writes");
+    for (int c = 0; c < 4; c++) va[c] = alloc_buffer(PASID_B, 32768, 0, 1);
+    fork
+      u_hwr.write_stream(PASID_B, va[0], 32768);
+      u_owr.write_stream(PASID_B, va[1], 32768);
+      u_ewr.write_stream(PASID_B, va[2], 32768);
+      u_rec.write_stream(PASID_B, va[3], 32768);
+    join
+    $display("outstanding: most writes seen %0d", u_mem.max_writes);
+    check(u_mem.max_writes == 32, $sformatf("%0d writes outstanding at most, expected 32",
+                                            u_mem.max_writes));
+  endtask
+
+  // A denied page in mid-stream, a first page denied, and a missing write permission
+  task automatic test_fault();
+    longint unsigned read_va;
+    longint unsigned write_va;
+    longint unsigned page;
+    $display("fault: denial in mid-stream");
+    read_va = alloc_buffer(PASID_A, 5 * 4096, 0, 1) + 100;
+    write_va = alloc_buffer(PASID_A, 5 * 4096, 0, 1) + 300;
+    fill(PASID_A, read_va, 5 * 4096 - 200);
+    deny_4k(PASID_A, (read_va >> 12) + 2);
+    deny_4k(PASID_A, (write_va >> 12) + 3);
+    fork
+      u_rin.read_stream(PASID_A, read_va, 5 * 4096 - 200, 2'd1, ((read_va >> 12) + 2) << 12);
+      u_hwr.write_stream(PASID_A, write_va, 5 * 4096 - 400, 2'd1, ((write_va >> 12) + 3) << 12);
+    join
+
+    $display("fault: first page denied");
+    read_va = alloc_buffer(PASID_A, 8192, 0, 1) + 4000;
+    deny_4k(PASID_A, read_va >> 12);
+    u_hrd.read_stream(PASID_A, read_va, 3000, 2'd1, read_va);
+
+    $display("fault: write to a read-only buffer");
+    write_va = alloc_buffer(PASID_B, 8192, 0, 1, 1, 0) + 10;
+    u_owr.write_stream(PASID_B, write_va, 5000, 2'd1, write_va);
+
+    $display("fault: read from a write-only buffer");
+    read_va = alloc_buffer(PASID_B, 8192, 0, 1, 0, 1) + 4000;
+    u_erd.read_stream(PASID_B, read_va, 1000, 2'd1, read_va);
+
+    $display("fault: the stream after a fault runs normally");
+    read_va = alloc_buffer(PASID_A, 3000, 0, 0);
+    fill(PASID_A, read_va, 3000);
+    u_rin.read_stream(PASID_A, read_va, 3000);
+    page = 0;
+  endtask
+
+  // More pages than entries, so entries are replaced under use
+  task automatic test_pressure();
+    longint unsigned va[7];
+    int unsigned bytes = 40 * 4096;
+    $display("pressure: seven streams over %0d pages", 7 * 40);
+    for (int c = 0; c < 7; c++) begin
+      va[c] = alloc_buffer(PASID_A, bytes, 0, 0);
+      fill(PASID_A, va[c], bytes);
+    end
+    fork
+      u_rin.read_stream(PASID_A, va[0], bytes);
+      u_hrd.read_stream(PASID_A, va[1], bytes);
+      u_erd.read_stream(PASID_A, va[2], bytes);
+      u_hwr.write_stream(PASID_A, va[3], bytes);
+      u_owr.write_stream(PASID_A, va[4], bytes);
+      u_ewr.write_stream(PASID_A, va[5], bytes);
+      u_rec.write_stream(PASID_A, va[6], bytes);
+    join
+    $display("pressure: %0d replacements", seen_replace);
+    check(seen_replace != 0, "no entry was replaced");
+  endtask
+
+  // An invalidation of a page that a slow write uses completes after its B
+  task automatic test_inval_slow_write();
+    longint unsigned write_va;
+    longint unsigned pa;
+    longint unsigned read_va;
+    longint inv_time;
+    longint inv_issue;
+    logic [7:0] tag;
+    bit found;
+    longint unsigned more_va[2];
+    write_va = alloc_buffer(PASID_B, 4096, 0, 1) + 512;
+    read_va = alloc_buffer(PASID_A, 100 * 4096, 0, 0);
+    more_va[0] = alloc_buffer(PASID_A, 100 * 4096, 0, 0);
+    more_va[1] = alloc_buffer(PASID_A, 100 * 4096, 0, 0);
+    fill(PASID_A, read_va, 100 * 4096);
+    fill(PASID_A, more_va[0], 100 * 4096);
+    fill(PASID_A, more_va[1], 100 * 4096);
+    void'(va_to_pa(PASID_B, write_va, pa));
+    u_mem.write_latency_min = 20000;
+    u_mem.write_latency_max = 20000;
+    write_events.delete();
+    $display("inval_slow_write: write to pa %h, B after 20000 cycles", pa);
+    fork
+      u_hwr.write_stream(PASID_B, write_va, 256);
+      begin
+        while (!(m_awvalid && m_awready)) @(posedge clk);
+        fork
+          u_rin.read_stream(PASID_A, read_va, 100 * 4096);
+          u_hrd.read_stream(PASID_A, more_va[0], 100 * 4096);
+          u_erd.read_stream(PASID_A, more_va[1], 100 * 4096);
+        join
+      end
+      begin
+        while (!(m_awvalid && m_awready && (m_awaddr >> 12) == (pa >> 12))) @(posedge clk);
+        while (seen_replace < 100) @(posedge clk);
+        $display("inval_slow_write: invalidating the page at cycle %0d", cycle);
+        inv_issue = $time;
+        tag = u_xlate.invalidate(PASID_B, 0, write_va >> 12, write_va >> 12);
+        u_xlate.wait_invalidation(tag);
+        inv_time = $time;
+        $display("inval_slow_write: completion at cycle %0d", cycle);
+      end
+    join
+    found = 0;
+    foreach (write_events[i]) begin
+      if ((write_events[i].addr >> 12) == (pa >> 12)) begin
+        found = 1;
+        check(write_events[i].time_done > inv_issue,
+              "the invalidation was not issued while the write was outstanding");
+        check(write_events[i].time_done < inv_time,
+              $sformatf("B of the write at %0t came after the completion at %0t",
+                        write_events[i].time_done, inv_time));
+      end
+    end
+    check(found, "the slow write was not seen");
+    check(seen_replace != 0, "no entry was replaced while the write was outstanding");
+    check(seen_inuse_skip != 0, "no in-use entry was passed over by a replacement");
+  endtask
+
+  // Random invalidations while every client streams
+  task automatic inval_storm(int unsigned count, int unsigned gap, longint unsigned va[7],
+                             int unsigned bytes);
+    for (int unsigned n = 0; n < count; n++) begin
+      int c;
+      longint unsigned page;
+      logic [7:0] tag;
+      repeat ($urandom_range(gap, 1)) @(posedge clk);
+      c = $urandom_range(6, 0);
+      page = (va[c] >> 12) + $urandom_range(bytes / 4096, 0);
+      case ($urandom_range(3, 0))
+        0: tag = u_xlate.invalidate(PASID_A, 1, 0, 0);
+        1: tag = u_xlate.invalidate(PASID_A, 0, page, page + $urandom_range(3, 0));
+        default: tag = u_xlate.invalidate(PASID_A, 0, page, page);
+      endcase
+      if ($urandom_range(1, 0)) u_xlate.wait_invalidation(tag);
+    end
+  endtask
+
+  task automatic test_inval_random(int unsigned bytes, int unsigned count, int unsigned gap);
+    longint unsigned va[7];
+    for (int c = 0; c < 7; c++) begin
+      va[c] = alloc_buffer(PASID_A, bytes, 0, 0);
+      fill(PASID_A, va[c], bytes);
+    end
+    $display("inval_random: %0d invalidations during seven streams of %0d bytes", count, bytes);
+    fork
+      begin
+        fork
+          u_rin.read_stream(PASID_A, va[0], bytes);
+          u_hrd.read_stream(PASID_A, va[1], bytes);
+          u_erd.read_stream(PASID_A, va[2], bytes);
+          u_hwr.write_stream(PASID_A, va[3], bytes);
+          u_owr.write_stream(PASID_A, va[4], bytes);
+          u_ewr.write_stream(PASID_A, va[5], bytes);
+          u_rec.write_stream(PASID_A, va[6], bytes);
+        join
+      end
+      inval_storm(count, gap, va, bytes);
+    join
+    while (!u_xlate.idle()) @(posedge clk);
+    $display("inval_random: %0d invalidations done", u_xlate.invalidations_done);
+  endtask
+
+  // Misses that an invalidation overlaps, with a slow translation agent
+  task automatic test_cx_stale();
+    for (int n = 0; n < 20; n++) begin
+      longint unsigned va;
+      logic [7:0] tag;
+      va = alloc_buffer(PASID_A, 8192, 0, 0);
+      fill(PASID_A, va, 6000);
+      u_xlate.latency_min = 100;
+      u_xlate.latency_max = 150;
+      fork
+        u_rin.read_stream(PASID_A, va, 6000);
+        begin
+          repeat ($urandom_range(60, 5)) @(posedge clk);
+          tag = u_xlate.invalidate(PASID_A, 0, va >> 12, (va >> 12) + 1);
+          u_xlate.wait_invalidation(tag);
+        end
+      join
+    end
+    $display("cx_stale: %0d stale completions dropped", seen_stale_drop);
+    check(seen_stale_drop != 0, "no completion was dropped as stale");
+  endtask
+
+  // Hits in flight while invalidations of the same pages apply
+  task automatic test_cx_requalify();
+    longint unsigned va;
+    va = alloc_buffer(PASID_A, 16384, 0, 1);
+    fill(PASID_A, va, 16384);
+    u_xlate.latency_min = 1;
+    u_xlate.latency_max = 3;
+    u_xlate.ready_percent = 100;
+    for (int n = 0; n < 20; n++) begin
+      fork
+        u_rin.read_stream(PASID_A, va, 16384);
+        u_hrd.read_stream(PASID_A, va, 16384);
+        u_hwr.write_stream(PASID_A, va + 16384 - 4096, 4096);
+        repeat (8) begin
+          logic [7:0] tag;
+          repeat ($urandom_range(40, 1)) @(posedge clk);
+          tag = u_xlate.invalidate(PASID_A, 0, va >> 12, (va >> 12) + 3);
+          u_xlate.wait_invalidation(tag);
+        end
+      join
+    end
+    $display("cx_requalify: %0d hits dropped in stage 2, %0d installs held by an invalidation",
+             seen_requalify, seen_apply_block);
+    check(seen_requalify != 0, "no hit met an invalidation in stage 2");
+    check(seen_apply_block != 0, "no install met the invalidation's apply cycle");
+  endtask
+
+  // Two clients missing on the same pages, so merges race the installs
+  task automatic test_cx_merge();
+    for (int n = 0; n < 100; n++) begin
+      longint unsigned va;
+      va = alloc_buffer(PASID_B, 4 * 4096, 0, 1);
+      fill(PASID_B, va, 4 * 4096);
+      u_xlate.latency_min = 1;
+      u_xlate.latency_max = 6;
+      fork
+        u_rin.read_stream(PASID_B, va, 4 * 4096);
+        begin
+          repeat ($urandom_range(12, 0)) @(posedge clk);
+          u_hrd.read_stream(PASID_B, va + 64, 4 * 4096 - 64);
+        end
+        begin
+          repeat ($urandom_range(12, 0)) @(posedge clk);
+          u_erd.read_stream(PASID_B, va + 4096, 3 * 4096);
+        end
+      join
+    end
+    $display("cx_merge: %0d merges turned into retries, %0d stage-2 kills", seen_lost_wake,
+             seen_kill);
+    check(seen_lost_wake != 0, "no merge met the freeing of its slot");
+  endtask
+
+  // Hits on entries that a replacement picks in the same cycle
+  task automatic test_cx_kill();
+    longint unsigned hot_va;
+    longint unsigned va[3];
+    int unsigned bytes = 400 * 4096;
+    u_mem.latency_min = 1;
+    u_mem.latency_max = 4;
+    u_mem.write_latency_min = 1;
+    u_mem.write_latency_max = 4;
+    hot_va = alloc_buffer(PASID_A, 8192, 0, 1);
+    fill(PASID_A, hot_va, 8192);
+    for (int c = 0; c < 3; c++) va[c] = alloc_buffer(PASID_B, bytes, 0, 1);
+    fill(PASID_B, va[0], bytes);
+    $display("cx_kill: hits on two pages while three streams replace entries");
+    fork
+      u_hrd.read_stream(PASID_B, va[0], bytes);
+      u_hwr.write_stream(PASID_B, va[1], bytes);
+      u_owr.write_stream(PASID_B, va[2], bytes);
+      while (u_owr.busy || u_hwr.busy || u_hrd.busy || seen_replace == 0) begin
+        u_rin.read_stream(PASID_A, hot_va + 64 * $urandom_range(127, 0), 64);
+      end
+      while (u_owr.busy || u_hwr.busy || u_hrd.busy || seen_replace == 0) begin
+        u_erd.read_stream(PASID_A, hot_va + 64 * $urandom_range(127, 0), 64);
+      end
+    join
+    $display("cx_kill: %0d hits killed by a replacement, %0d counted hits kept from replacement",
+             seen_kill, seen_hit_skip);
+    check(seen_kill != 0, "no hit met the replacement of its entry");
+    check(seen_hit_skip != 0, "no replacement met a hit counted in the same cycle");
+  endtask
+
+  // Random streams with backpressure on every channel
+  task automatic random_client_streams(int unsigned client, int unsigned count);
+    for (int unsigned n = 0; n < count; n++) begin
+      int unsigned len;
+      longint unsigned va;
+      guard_t guard;
+      len = $urandom_range(3, 0) == 0 ? $urandom_range(64, 1) : $urandom_range(12000, 1);
+      va = alloc_buffer(PASID_B, len + 256, $urandom_range(7, 0) == 0, 0) + 64;
+      fill(PASID_B, va - 64, len + 128);
+      guard = guard_take(PASID_B, va, len);
+      case (client)
+        0: u_rin.read_stream(PASID_B, va, len);
+        1: u_hrd.read_stream(PASID_B, va, len);
+        2: u_erd.read_stream(PASID_B, va, len);
+        3: u_hwr.write_stream(PASID_B, va, len);
+        4: u_owr.write_stream(PASID_B, va, len);
+        5: u_ewr.write_stream(PASID_B, va, len);
+        default: u_rec.write_stream(PASID_B, va, len);
+      endcase
+      guard_check(guard, len);
+    end
+  endtask
+
+  task automatic test_backpressure(int unsigned count);
+    u_mem.ready_percent = 30;
+    u_mem.data_percent = 40;
+    u_xlate.ready_percent = 40;
+    u_xlate.answer_percent = 40;
+    all_ready_percent(40);
+    u_hrd.priv = 1;
+    u_owr.priv = 1;
+    $display("backpressure: %0d random streams per client", count);
+    fork
+      random_client_streams(0, count);
+      random_client_streams(1, count);
+      random_client_streams(2, count);
+      random_client_streams(3, count);
+      random_client_streams(4, count);
+      random_client_streams(5, count);
+      random_client_streams(6, count);
+    join
+  endtask
+
+  // Every ready and valid output is low in reset and in the cycle after it
+  function automatic bit outputs_quiet();
+    return !(rin_cmd_ready || hrd_cmd_ready || erd_cmd_ready || hwr_cmd_ready || owr_cmd_ready ||
+             ewr_cmd_ready || rec_cmd_ready || rin_rd_valid || hrd_rd_valid || erd_rd_valid ||
+             hwr_wr_ready || owr_wr_ready || ewr_wr_ready || rec_wr_ready || rin_done_valid ||
+             hrd_done_valid || erd_done_valid || hwr_done_valid || owr_done_valid ||
+             ewr_done_valid || rec_done_valid || m_arvalid || m_awvalid || m_wvalid ||
+             m_rready || m_bready || xreq_valid || xcpl_ready || inv_req_ready || inv_cpl_valid);
+  endfunction
+
+  task automatic quiet_clients();
+    u_rin.cmd_valid = 0;
+    u_hrd.cmd_valid = 0;
+    u_erd.cmd_valid = 0;
+    u_hwr.cmd_valid = 0;
+    u_owr.cmd_valid = 0;
+    u_ewr.cmd_valid = 0;
+    u_rec.cmd_valid = 0;
+    u_hwr.wr_valid = 0;
+    u_owr.wr_valid = 0;
+    u_ewr.wr_valid = 0;
+    u_rec.wr_valid = 0;
+    u_rin.cancel = 0;
+    u_hrd.cancel = 0;
+    u_erd.cancel = 0;
+    u_hwr.cancel = 0;
+    u_owr.cancel = 0;
+    u_ewr.cancel = 0;
+    u_rec.cancel = 0;
+  endtask
+
+  // Reset in mid-traffic, then streams that start in the first cycle after it
+  task automatic test_reset(int unsigned rounds);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      longint unsigned va[7];
+      longint unsigned read_va;
+      longint unsigned write_va;
+      int unsigned bytes = 30000;
+      for (int c = 0; c < 7; c++) begin
+        va[c] = alloc_buffer(PASID_A, bytes, 0, 0);
+        fill(PASID_A, va[c], bytes);
+      end
+      $display("reset: round %0d, traffic on seven clients", round);
+      fork
+        begin
+          fork
+            u_rin.read_stream(PASID_A, va[0], bytes);
+            u_hrd.read_stream(PASID_A, va[1], bytes);
+            u_erd.read_stream(PASID_A, va[2], bytes);
+            u_hwr.write_stream(PASID_A, va[3], bytes);
+            u_owr.write_stream(PASID_A, va[4], bytes);
+            u_ewr.write_stream(PASID_A, va[5], bytes);
+            u_rec.write_stream(PASID_A, va[6], bytes);
+            begin
+              logic [7:0] tag;
+              repeat ($urandom_range(300, 100)) @(posedge clk);
+              tag = u_xlate.invalidate(PASID_A, 1, 0, 0);
+            end
+          join
+        end
+        repeat ($urandom_range(1500, 300)) @(posedge clk);
+      join_any
+      disable fork;
+
+      $display("reset: asserted at cycle %0d", cycle);
+      @(negedge clk);
+      rst_n = 1'b0;
+      quiet_clients();
+      read_va = alloc_buffer(PASID_B, 5000, 0, 0);
+      write_va = alloc_buffer(PASID_B, 5000, 0, 0);
+      fill(PASID_B, read_va, 5000);
+      repeat (3) begin
+        @(posedge clk);
+        check(outputs_quiet(), "a ready or valid output is high in reset");
+      end
+      fork
+        u_rin.read_stream(PASID_B, read_va, 5000);
+        u_hwr.write_stream(PASID_B, write_va, 5000);
+        begin
+          @(negedge clk);
+          rst_n = 1'b1;
+          @(posedge clk);
+          check(outputs_quiet(), "a ready or valid output is high in the first cycle after reset");
+        end
+      join
+      $display("reset: streams after reset done at cycle %0d", cycle);
+    end
+  endtask
+
+  // Cancel while transfers are outstanding
+  task automatic test_cancel();
+    longint unsigned read_va;
+    longint unsigned write_va;
+    byte unsigned old[];
+    guard_t guard;
+    u_mem.latency_min = 100;
+    u_mem.latency_max = 200;
+    u_mem.write_latency_min = 100;
+    u_mem.write_latency_max = 200;
+    for (int n = 0; n < 4; n++) begin
+      $display("cancel: round %0d", n);
+      read_va = alloc_buffer(PASID_A, 32768, 0, 0);
+      write_va = alloc_buffer(PASID_A, 32768 + 128, 0, 0) + 64;
+      fill(PASID_A, read_va, 32768);
+      fill(PASID_A, write_va - 64, 32768 + 128);
+      old = new[32768];
+      foreach (old[i]) old[i] = va_read8(PASID_A, write_va + i);
+      guard = guard_take(PASID_A, write_va, 32768);
+      fork
+        u_rin.cancel_stream(PASID_A, read_va, 32768, 5 + 20 * n);
+        u_hwr.cancel_stream(PASID_A, write_va, 32768, 10 + 30 * n);
+      join
+      guard_check(guard, 32768);
+      foreach (old[i]) begin
+        byte unsigned seen;
+        seen = va_read8(PASID_A, write_va + i);
+        if (seen != old[i] && seen != u_hwr.data_now[i]) begin
+          check(0, $sformatf("byte %0d of the cancelled write holds %02h, neither old nor new",
+                             i, seen));
+          break;
+        end
+      end
+    end
+    $display("cancel: streams after a cancel");
+    read_va = alloc_buffer(PASID_A, 3000, 0, 0);
+    write_va = alloc_buffer(PASID_A, 3000, 0, 0);
+    fill(PASID_A, read_va, 3000);
+    fork
+      u_rin.read_stream(PASID_A, read_va, 3000);
+      u_hwr.write_stream(PASID_A, write_va, 3000);
+    join
+  endtask
+
+  // Error responses end the stream with BUS_ERROR
+  task automatic test_bus_error();
+    longint unsigned read_va;
+    longint unsigned write_va;
+    longint unsigned pa;
+    read_va = alloc_buffer(PASID_A, 3 * 4096, 0, 1) + 7;
+    write_va = alloc_buffer(PASID_A, 3 * 4096, 0, 1) + 9;
+    fill(PASID_A, read_va, 3 * 4096 - 20);
+    void'(va_to_pa(PASID_A, read_va + 4096, pa));
+    inject_error(pa, 2'b10);
+    void'(va_to_pa(PASID_A, write_va + 2 * 4096, pa));
+    inject_error(pa, 2'b11);
+    $display("bus_error: SLVERR on a read page, DECERR on a write page");
+    fork
+      u_erd.read_stream(PASID_A, read_va, 3 * 4096 - 20, 2'd2);
+      u_rec.write_stream(PASID_A, write_va, 3 * 4096 - 20, 2'd2);
+    join
+    $display("bus_error: streams after the errors");
+    read_va = alloc_buffer(PASID_A, 3000, 0, 0);
+    write_va = alloc_buffer(PASID_A, 3000, 0, 0);
+    fill(PASID_A, read_va, 3000);
+    fork
+      u_erd.read_stream(PASID_A, read_va, 3000);
+      u_rec.write_stream(PASID_A, write_va, 3000);
+    join
+  endtask
+
+  initial begin
+    int unsigned errors;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "align";
+    $display("test %s: start", test_name);
+    reset_all();
+    reset_block();
+    repeat (3) @(negedge clk);
+
+    case (test_name)
+      "align": test_align();
+      "page2m": test_page2m();
+      "long": test_long(65536, 2);
+      "outstanding": test_outstanding();
+      "fault": test_fault();
+      "pressure": test_pressure();
+      "inval_slow_write": test_inval_slow_write();
+      "inval_random": test_inval_random(40000, 60, 200);
+      "cx_stale": test_cx_stale();
+      "cx_requalify": test_cx_requalify();
+      "cx_merge": test_cx_merge();
+      "cx_kill": test_cx_kill();
+      "backpressure": test_backpressure(12);
+      "reset": test_reset(3);
+      "cancel": test_cancel();
+      "bus_error": test_bus_error();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    // Let the agents settle and sum up
+    repeat (200) @(posedge clk);
+    check(u_xlate.idle(), "the translation agent still has work");
+    errors = failures + check_errors + u_rin.mismatches + u_hrd.mismatches + u_erd.mismatches +
+        u_hwr.mismatches + u_owr.mismatches + u_ewr.mismatches + u_rec.mismatches;
+    $display("test %s: %0d checks, %0d streams, %0d translation requests, %0d invalidations",
+             test_name, checks, u_rin.streams + u_hrd.streams + u_erd.streams + u_hwr.streams +
+             u_owr.streams + u_ewr.streams + u_rec.streams, u_xlate.requests_seen,
+             u_xlate.invalidations_done);
+    $display("test %s: most reads %0d, most writes %0d, %0d errors", test_name, u_mem.max_reads,
+             u_mem.max_writes, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("test %s failed with %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/atc/lgz_atc.v

@@ -1,0 +1,5 @@
+rtl/dma/lgz_dma.v
+rtl/dma/lgz_dma_rd.v
+rtl/dma/lgz_dma_wr.v
+rtl/dma/lgz_dma_walk.v
+rtl/dma/lgz_dma_buf.v

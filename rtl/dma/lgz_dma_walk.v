@@ -1,0 +1,228 @@
+// Burst walker with translation
+
+module lgz_dma_walk (
+    clk,
+    rst_n,
+    start,
+    start_pasid,
+    start_priv,
+    start_addr,
+    start_len,
+    stop,
+    next_beats,
+    reserve_ok,
+    reserve,
+    unreserve,
+    lk_req,
+    lk_pasid,
+    lk_priv,
+    lk_vpn,
+    lk_grant,
+    res_valid,
+    res_kind,
+    res_ppn,
+    res_entry,
+    res_slot,
+    wake_cpl_valid,
+    wake_cpl_slot,
+    wake_cpl_fault,
+    wake_inst_valid,
+    wake_inst_slot,
+    ch_valid,
+    ch_ready,
+    ch_addr,
+    ch_len,
+    ch_entry,
+    ch_pasid,
+    ch_priv,
+    busy,
+    fault,
+    fault_addr,
+    fault_bytes
+);
+  `include "lgz_params.vh"
+  `include "lgz_mem.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire start;
+  input wire [PASID_W-1:0] start_pasid;
+  input wire start_priv;
+  input wire [ADDR_W-1:0] start_addr;
+  input wire [LEN_W-1:0] start_len;
+  input wire stop;
+  output reg [BEATS_W-1:0] next_beats;
+  input wire reserve_ok;
+  output wire reserve;
+  output wire unreserve;
+  output wire lk_req;
+  output wire [PASID_W-1:0] lk_pasid;
+  output wire lk_priv;
+  output wire [VPN_W-1:0] lk_vpn;
+  input wire lk_grant;
+  input wire res_valid;
+  input wire [XL_KIND_W-1:0] res_kind;
+  input wire [VPN_W-1:0] res_ppn;
+  input wire [ATC_ENTRY_W-1:0] res_entry;
+  input wire [XTAG_W-1:0] res_slot;
+  input wire wake_cpl_valid;
+  input wire [XTAG_W-1:0] wake_cpl_slot;
+  input wire wake_cpl_fault;
+  input wire wake_inst_valid;
+  input wire [XTAG_W-1:0] wake_inst_slot;
+  output wire ch_valid;
+  input wire ch_ready;
+  output wire [ADDR_W-1:0] ch_addr;
+  output wire [AXI_LEN_W-1:0] ch_len;
+  output reg [ATC_ENTRY_W-1:0] ch_entry;
+  output reg [PASID_W-1:0] ch_pasid;
+  output reg ch_priv;
+  output wire busy;
+  output reg fault;
+  output reg [ADDR_W-1:0] fault_addr;
+  output reg [LEN_W-1:0] fault_bytes;
+
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] W_IDLE = 3'd0;
+  localparam [STATE_W-1:0] W_CALC = 3'd1;
+  localparam [STATE_W-1:0] W_RESV = 3'd2;
+  localparam [STATE_W-1:0] W_ASK = 3'd3;
+  localparam [STATE_W-1:0] W_PEND = 3'd4;
+  localparam [STATE_W-1:0] W_SLEEP = 3'd5;
+  localparam [STATE_W-1:0] W_OUT = 3'd6;
+  localparam [STATE_W-1:0] W_END = 3'd7;
+
+  localparam [BURST_OFF_W:0] BURST_ROOM = BURST_BYTES[BURST_OFF_W:0];
+
+  reg [STATE_W-1:0] state;
+  reg [ADDR_W-1:0] first_addr;
+  reg [ADDR_W-1:0] next_addr;
+  reg [LEN_W-1:0] remain;
+  reg [LEN_W-1:0] offset;
+  reg [BURST_OFF_W:0] chunk_bytes;
+  reg chunk_last;
+  reg [VPN_W-1:0] chunk_ppn;
+  reg [XTAG_W-1:0] sleep_slot;
+
+  wire [BURST_OFF_W:0] room;
+  wire fits;
+  wire [BURST_OFF_W:0] calc_bytes;
+  // Only the beat bits of the burst's last byte are needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BURST_OFF_W-1:0] calc_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BEATS_W-1:0] calc_beats;
+  wire same_page;
+  wire wake_retry;
+  wire wake_fault;
+  wire take_fault;
+
+  // Size the next burst within its 512-byte block
+  assign room = BURST_ROOM - {1'b0, next_addr[BURST_OFF_W-1:0]};
+  assign fits = (remain[LEN_W-1:BURST_OFF_W+1] == {(LEN_W - BURST_OFF_W - 1) {1'b0}}) &&
+      (remain[BURST_OFF_W:0] <= room);
+  assign calc_bytes = fits ? remain[BURST_OFF_W:0] : room;
+  assign calc_end = next_addr[BURST_OFF_W-1:0] + calc_bytes[BURST_OFF_W-1:0] - 1'b1;
+  assign calc_beats = {1'b0, calc_end[BURST_OFF_W-1:BEAT_OFF_W]} -
+      {1'b0, next_addr[BURST_OFF_W-1:BEAT_OFF_W]} + 1'b1;
+
+  assign lk_req = (state == W_ASK) && !stop;
+  assign lk_pasid = ch_pasid;
+  assign lk_priv = ch_priv;
+  assign lk_vpn = next_addr[ADDR_W-1:PAGE_OFF_W];
+
+  assign reserve = (state == W_RESV) && !stop && reserve_ok;
+  assign unreserve = ((state == W_ASK) && stop) || ((state == W_SLEEP) && (stop || wake_fault)) ||
+      ((state == W_PEND) && res_valid && (res_kind != XL_HIT) &&
+       ((res_kind == XL_FAULT) || stop));
+
+  assign ch_valid = (state == W_OUT);
+  assign ch_addr = {chunk_ppn, next_addr[PAGE_OFF_W-1:BEAT_OFF_W], {BEAT_OFF_W{1'b0}}};
+  assign ch_len = {{(AXI_LEN_W - BEATS_W) {1'b0}}, next_beats - 1'b1};
+  assign busy = (state != W_IDLE) && (state != W_END);
+
+  assign wake_retry = (wake_cpl_valid && (wake_cpl_slot == sleep_slot) && !wake_cpl_fault) ||
+      (wake_inst_valid && (wake_inst_slot == sleep_slot));
+  assign wake_fault = wake_cpl_valid && (wake_cpl_slot == sleep_slot) && wake_cpl_fault;
+  assign take_fault = ((state == W_PEND) && res_valid && (res_kind == XL_FAULT)) ||
+      ((state == W_SLEEP) && wake_fault && !stop);
+
+  // The fault names the first stream byte in the denied 4 KB page
+  assign same_page = (next_addr[ADDR_W-1:PAGE_OFF_W] == first_addr[ADDR_W-1:PAGE_OFF_W]);
+
+  // Walk the stream
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= W_IDLE;
+      fault <= 1'b0;
+    end else begin
+      case (state)
+        W_IDLE, W_END: begin
+          if (start) begin
+            state <= W_CALC;
+            fault <= 1'b0;
+          end
+        end
+        W_CALC: state <= W_RESV;
+        W_RESV: begin
+          if (stop) state <= W_END;
+          else if (reserve_ok) state <= W_ASK;
+        end
+        W_ASK: begin
+          if (stop) state <= W_END;
+          else if (lk_grant) state <= W_PEND;
+        end
+        W_PEND: begin
+          if (res_valid) begin
+            case (res_kind)
+              XL_HIT:   state <= W_OUT;
+              XL_WAIT:  state <= stop ? W_END : W_SLEEP;
+              XL_RETRY: state <= stop ? W_END : W_ASK;
+              default:  state <= W_END;
+            endcase
+          end
+        end
+        W_SLEEP: begin
+          if (stop || wake_fault) state <= W_END;
+          else if (wake_retry) state <= W_ASK;
+        end
+        default: begin
+          if (ch_ready) state <= chunk_last ? W_END : W_CALC;
+        end
+      endcase
+      if (take_fault) fault <= 1'b1;
+    end
+  end
+
+  // Track the stream position
+  always @(posedge clk) begin
+    if (start && ((state == W_IDLE) || (state == W_END))) begin
+      ch_pasid <= start_pasid;
+      ch_priv <= start_priv;
+      first_addr <= start_addr;
+      next_addr <= start_addr;
+      remain <= start_len;
+      offset <= {LEN_W{1'b0}};
+    end else if ((state == W_OUT) && ch_ready) begin
+      next_addr <= next_addr + {{(ADDR_W - BURST_OFF_W - 1) {1'b0}}, chunk_bytes};
+      remain <= remain - {{(LEN_W - BURST_OFF_W - 1) {1'b0}}, chunk_bytes};
+      offset <= offset + {{(LEN_W - BURST_OFF_W - 1) {1'b0}}, chunk_bytes};
+    end
+    if (state == W_CALC) begin
+      chunk_bytes <= calc_bytes;
+      chunk_last  <= fits;
+      next_beats  <= calc_beats;
+    end
+    if ((state == W_PEND) && res_valid) begin
+      chunk_ppn  <= res_ppn;
+      ch_entry   <= res_entry;
+      sleep_slot <= res_slot;
+    end
+    if (take_fault) begin
+      fault_addr <= same_page ? first_addr : {next_addr[ADDR_W-1:PAGE_OFF_W], {PAGE_OFF_W{1'b0}}};
+      fault_bytes <= same_page ? {LEN_W{1'b0}} :
+          offset - {{(LEN_W - PAGE_OFF_W) {1'b0}}, next_addr[PAGE_OFF_W-1:0]};
+    end
+  end
+
+endmodule
