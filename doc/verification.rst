@@ -1,0 +1,370 @@
+Legazpi-FEC verification plan
+=============================
+
+The block is verified at the top level by a module-based SystemVerilog
+testbench that drives every port of ``lgz_fec`` through bus-functional
+models and compares every completion record, output buffer and HARQ image
+with the C reference model. The testbench is written from the interface
+specification and the top's port list alone. Units with testbenches of
+their own are described in their design notes.
+
+Testbench
+---------
+
+The testbench ``tb_lgz_fec`` (``dv/tb/top``) instantiates the block, the
+models below, a handshake checker on each valid/ready pair that the block
+drives, and a cycle watchdog that ends a hung test with ``$fatal`` and lists
+the jobs still waiting for a record. The clock period is two time units, so
+all figures are in cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - model
+     - behaviour
+   * - ``lgz_portal_bfm``
+     - Issues 64-byte portal writes for software threads, one thread per
+       (PASID, WQ). A thread has one write on the bus at a time. A retried
+       deferrable write is sent again after a random delay of 1 to 60
+       cycles, and a refused non-deferrable write is dropped. Random offset
+       within the portal page and random B backpressure. Raw writes and reads
+       for malformed cases.
+   * - ``lgz_mem_bfm``
+     - AXI4 slave with physical memory in 64-byte lines. Random read and
+       write latency, random AR, AW and W ready, R beats of different IDs
+       interleaved and B responses out of order across IDs, SLVERR or DECERR
+       on chosen physical pages. Checks alignment, size, INCR, 4 KB
+       crossing, WLAST, and that every access uses a live translation.
+   * - ``lgz_xlate_agent``
+     - Answers translation requests from the per-PASID page tables (4 KB and
+       2 MB pages) in random order after a random latency, with denials for
+       denied or unmapped pages and noise in the ignored low bits of a 2 MB
+       page number. Sends invalidations on request and checks their tags
+       and order.
+   * - ``lgz_apb_bfm``
+     - APB4 reads and writes with a PSLVERR check, and a check that the block
+       answers in the first cycle of the access phase.
+   * - ``lgz_irq_mon``
+     - Collects interrupt messages with random ready and matches each, in
+       order, against a record that asked for one and had its B response in
+       an earlier cycle.
+
+Memory, page tables and the live-translation bookkeeping sit in
+``lgz_bfm_pkg``, which the memory model and the translation agent share. A
+translation is live from its completion until the completion of an
+invalidation that matches it and was requested after it. An access is an
+error when no live translation with the needed permission covers its
+physical page at AR or AW. At each invalidation completion, an access that
+is still outstanding and no longer covered by a live translation is an
+error.
+
+Scoreboard
+----------
+
+The scoreboard follows every descriptor from its portal write to its record.
+For each job it maps fresh buffers for the input, the HARQ image, the
+output (with a 64-byte guard band filled with 0xA5) and the record, in
+pages of their own with an unmapped page after each buffer. The input and
+HARQ bytes are written to host memory and to the model's memory alike.
+
+A record is recognized by the B response of a write that covers its
+32-byte-aligned address. The checks are:
+
+* Each accepted write gets exactly one record. A second record, a record
+  for a dropped or never accepted write, or a job without a record at the
+  end is an error.
+* Records of one (PASID, WQ) come in submission order.
+* The model runs each job when its record lands. Decoder jobs retire in
+  dispatch order, so record order is dispatch order for jobs that share
+  HARQ buffers or TB contexts.
+* All eight record words equal the model's. For a job with an injected bus
+  error, the expected record is built from the interface rules (status,
+  field, tag, pasid, wq, done, every other word 0).
+* For OK and DESC_ERROR records, the whole output buffer with its guard band
+  and the whole HARQ image equal the model's memory. The HARQ image is
+  checked with the last job that uses it. A DESC_ERROR job must not have
+  read its input.
+* Each job carries the status its test intends (OK unless the test says
+  otherwise), and the model must agree. This keeps a test from passing on
+  records that are all refused.
+* An ABORTED record, allowed only where the test expects an abort, is built
+  from the interface rules (status, tag, pasid, wq, done, every other word
+  0) and the job does not run in the model.
+* At the end, every WQ depth reads 0, and the statistics registers equal the
+  scoreboard's counts (accepted, completed, refused, faulted, aborted,
+  dropped, malformed, retried and half-iterations).
+* Ready and valid outputs are low in reset and in the two synchronizer
+  cycles, and ``m_rready`` and ``m_bready`` are high outside reset.
+
+Input LLRs come in four patterns: an all-zero codeword with noise (mean 8,
+spread ±16) that decodes in a few half-iterations, the same with a lower
+mean (6 to 9) for tests that need a chosen stopping point, strong values
+(20 ± 8), and uniform random bytes including -128.
+
+Running
+-------
+
+Each test is one line of ``dv/tests/top.tests``. The runner of ``make
+test`` compiles ``dv/tb/top/top.f`` with assertions on and runs the top
+module with the test's seed and plusargs. A test passes when the simulator
+exits with 0 and prints ``TEST PASSED``. ``+TEST=name`` selects the test,
+``+MAX_CYCLES=n`` sets the watchdog (400,000 cycles unless given) and
+``+JOBS=n`` sets the job count of the random and multi-PASID tests.
+
+Tests
+-----
+
+Dispatch order between PASIDs is free, so where a test needs a job of one
+PASID to run after a job of another, it submits the second job only once
+the first has started reading its input.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - what it checks
+   * - ``smoke``
+     - One PASID and WQ configured through APB, one K=6144 rate-1/3 decode
+       with a random stored HARQ image combined and written back, with an
+       interrupt.
+   * - ``k40_k6144_filler``
+     - K=40, 6144 and 1056 with F = 13, 45 and 27 back to back, hard and LLR
+       output, on two WQs (DR-1).
+   * - ``e_below_k``
+     - E below K (K=40 E=30, K=1024 E=600, K=6144 E=4000), so systematic bits
+       are punctured and unreceived positions are 0 in the HARQ image.
+   * - ``e_beyond_ncb``
+     - Repeats accumulated with saturation: E three times the buffer for
+       K=40, K=512 with F=9, Ncb 900, k0 850 and random bytes, K=6144 with
+       Ncb 12000 and E 30000.
+   * - ``high_rate_after_low_rate``
+     - K=6144 rate 1/3 of one PASID, then K=1024 E=1138 and K=6144 rv2 of
+       another PASID back to back, with HARQ images checked (DR-6).
+   * - ``same_job_predecessors``
+     - The same K=40 job after a K=6144 and after a K=2048 job of other
+       PASIDs, with overlap off and on; the two outputs and records must be
+       equal (DR-2).
+   * - ``multi_pasid``
+     - Five PASIDs (two in one set) on four WQs with quota 3 and WQ limit
+       6, so that writes are retried; random sizes, filler and output
+       format, per-(PASID, WQ) order.
+   * - ``desc_errors``
+     - Validation codes 2 to 13, two variants each where the field allows,
+       including N' = 0 (K=40, Ncb=1, DR-7), each followed by a good job.
+       The model is asked first that each descriptor fails with the intended
+       code. Opcodes that do not belong to a decoder WQ are retried at the
+       portal and, sent non-deferrable, dropped.
+   * - ``fault``
+     - A denied input page in the middle of a K=6144 job (field, bytes and
+       fault address), a denied HARQ page on the write, SLVERR on the output
+       and DECERR on the input, each followed by a good job of another PASID.
+   * - ``invalidate``
+     - Three rounds of an invalidation of a HARQ image while its first write
+       burst waits 300 to 600 cycles for B, with three other PASIDs' jobs
+       filling the translation cache (DR-8).
+   * - ``tb_context``
+     - A 2-CB TB of one PASID on context 5, then a 3-CB TB of another PASID
+       on the same context back to back (DR-4), then two single-CB TBs on
+       context 6 back to back (R-5).
+   * - ``harq_retx``
+     - K=40 and K=6144, rv0 then rv2 on one HARQ buffer back to back; the
+       second must combine with the first's written image (R-3).
+   * - ``fault_then_short``
+     - A K=6144 job denied on its last input page, then short jobs of
+       another PASID whose unreceived positions must be 0 (R-4).
+   * - ``pasid_row_rewrite``
+     - PASID change and valid clear of a row with four jobs queued are
+       refused, a quota change is not; after the jobs retire the change is
+       taken and the old PASID is refused (R-1).
+   * - ``reset_mid_traffic``
+     - Reset with jobs in flight, then a portal write, a portal read, an APB
+       read and an invalidation presented from the cycle reset rises. The
+       write must be retried, the read answered with SLVERR, the APB read
+       answered in its first access cycle and the invalidation completed.
+       New jobs then run.
+   * - ``random_1`` to ``random_3``
+     - Random sizes, filler, Ncb, E, k0, W, H, overlap, output format, HARQ
+       flags, stop rule and interrupts over four PASIDs and four WQs, with
+       random memory and translation latency and backpressure, 2 MB pages,
+       non-deferrable writes and invalidations of whole PASIDs.
+   * - ``cycle_function``
+     - The record's engine cycles for P = 4, 8 and 16 (K=40, 48, 6144), with
+       overlap off and on, equal the microarchitecture's function
+       H (B/2 + L) or H B/2 + L, computed in the testbench (DR-11).
+   * - ``throughput``
+     - 20 back-to-back K=6144 rate-1/3 jobs with HARQ in and out, 11
+       half-iterations, W=32, no early stop, overlap off, from the first
+       accepted portal write to the 20th record's B response, printed in
+       Mb/s at 400 MHz. Fails below 900 Mb/s (DR-9).
+   * - ``throughput_overlap``
+     - The same with overlap on, reported without a threshold.
+   * - ``portal_apb_irq``
+     - Portal reads (one and four beats) get SLVERR with zero data; five
+       malformed writes get SLVERR and are logged with code 1 and reason 1;
+       APB errors for an unmapped address, a read-only register and a
+       partial strobe; interrupts of several PASIDs follow their records.
+   * - ``crc_pass_interleaved``
+     - K=1056 and K=6144 with stop rule CB, overlap off and on. Noisy inputs
+       are drawn until the model stops in an interleaved half-iteration
+       before the maximum, and the job's record must show that count.
+   * - ``abort_drain``
+     - Abort of a row with six K=6144 jobs: the two last, still queued, must
+       end ABORTED and the others OK or ABORTED; a second command while one
+       is busy gets PSLVERR; the row refuses writes until release. Then a
+       drain of a WQ with jobs queued, which complete normally while new
+       writes to the WQ are refused.
+   * - ``record_fault``
+     - A job whose record page is denied: no record, one error-log entry
+       with code 3 and the job's PASID, the error interrupt with the vector
+       of ``ERR_VECTOR`` and PASID 0, and a following job runs.
+
+For the throughput tests the memory answers in 20 to 40 cycles without
+backpressure, which stands for an idle host. The other tests use the
+models' random defaults.
+
+Results
+-------
+
+The figures below come from one run of the top-level tests through the
+runner of ``make test`` (``dv/tests/top.tests``), two tests at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - figure
+     - target
+     - measured
+   * - throughput, overlap off (``throughput``)
+     - at least 900 Mb/s
+     - 938.8 Mb/s (52,355 cycles)
+   * - throughput, overlap on (``throughput_overlap``)
+     - reported
+     - 1,088.4 Mb/s (45,159 cycles)
+   * - tests passing
+     - all
+     - 25 of 26 (``reset_mid_traffic`` fails, below)
+   * - most reads and writes outstanding at the memory master
+     - 64 and 32
+     - 18 and 32
+
+``reset_mid_traffic`` fails because the first APB access after reset
+needs one wait state: ``pready`` is low in the first cycle after the
+synchronizer. Every cover point of the table below was hit in that run.
+With two tests running at a time, seven tests (``invalidate``,
+``pasid_row_rewrite``, the three random tests and both throughput tests)
+took 66 to 106 seconds of wall time, above the 60-second aim. Run alone,
+``invalidate`` took 44 seconds and ``throughput`` 34.
+
+Cover points
+------------
+
+Each test prints the cover points it hit (``cover: name count``). The
+testbench counts them itself, because covergroup results are not portable
+across the simulators that run it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - cover point
+     - meant to be hit by
+   * - ``lanes_4``, ``lanes_8``, ``lanes_16``
+     - ``cycle_function``, ``random_*``
+   * - ``output_hard``, ``output_llr``
+     - ``k40_k6144_filler``
+   * - ``filler_not_byte_aligned``
+     - ``k40_k6144_filler``, ``e_beyond_ncb``
+   * - ``e_below_k``
+     - ``e_below_k``
+   * - ``e_repeats``, ``ncb_limited``
+     - ``e_beyond_ncb``
+   * - ``harq_in``, ``harq_out``
+     - ``smoke``, ``harq_retx``
+   * - ``overlap_on``, ``overlap_off``
+     - ``same_job_predecessors``, ``cycle_function``
+   * - ``stop_1_early``, ``stop_2_early``
+     - ``tb_context``, ``random_*``
+   * - ``stop_1_interleaved_half``, ``crc_pass_interleaved_overlap``
+     - ``crc_pass_interleaved``
+   * - ``stop_fail``, ``tb_crc_pass``, ``tb_multi_cb``
+     - ``tb_context``, ``random_*``
+   * - ``desc_error_2`` to ``desc_error_13``
+     - ``desc_errors``
+   * - ``fault_stream_1``, ``fault_stream_3``
+     - ``fault``, ``fault_then_short``
+   * - ``bus_error_stream_1``, ``bus_error_stream_4``
+     - ``fault``
+   * - ``irq``
+     - ``smoke``, ``portal_apb_irq``, ``multi_pasid``
+   * - ``pages_2m``
+     - ``random_*``
+   * - ``portal_retry``, ``portal_drop``
+     - ``multi_pasid``, ``desc_errors``, ``pasid_row_rewrite``
+   * - ``reads_overlapped``
+     - every test with more than one read outstanding
+   * - ``translation_denied``
+     - ``fault``
+   * - ``invalidation``, ``invalidation_under_harq_write``
+     - ``invalidate``, ``random_*``
+   * - ``aborted``
+     - ``abort_drain``
+
+Design review cases
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - case
+     - top-level test
+   * - DR-1
+     - ``k40_k6144_filler``, ``throughput``
+   * - DR-2
+     - ``same_job_predecessors``
+   * - DR-3
+     - none at the top level (rate dematcher unit tests)
+   * - DR-4
+     - ``tb_context``
+   * - DR-5
+     - none at the top level (decoder core tests and assertions)
+   * - DR-6
+     - ``high_rate_after_low_rate``
+   * - DR-7
+     - ``desc_errors`` (code 6)
+   * - DR-8
+     - ``invalidate``, with the live-translation checks of the memory model
+   * - DR-9
+     - ``throughput``
+   * - DR-10
+     - none at the top level (SISO unit test and bound assertion)
+   * - DR-11
+     - ``cycle_function``
+   * - R-1
+     - ``pasid_row_rewrite``
+   * - R-2
+     - none at the top level (scheduler unit test)
+   * - R-3
+     - ``harq_retx``
+   * - R-4
+     - ``fault_then_short``
+   * - R-5
+     - ``tb_context``
+
+Not yet covered
+---------------
+
+The following are not checked at the top level:
+
+* An abort that stops a job in flight at a chosen point (the test accepts
+  either outcome for jobs that may have started), and abort by WQ.
+* The encoder, which is not built.
+* Salt rotation and fairness, which the scheduler testbench measures.
+* The rate dematcher's cycle budget, which is not visible at the ports.
+* Record addresses that are not 32-byte aligned, and privileged PASIDs.
+* Register reset values other than ``ID``, ``CAPS`` and ``STATUS``.
+* 64 reads outstanding at the memory master (18 is the most seen).
+* The accuracy study against a floating-point decoder.
