@@ -3,13 +3,13 @@ Decoder core
 
 The decoder core (``lgz_dec``) takes a filled input buffer and a descriptor
 from the job unit, runs the half-iterations on the 16 SISO lanes, checks
-the CB CRC24B after every half-iteration and writes the decoded block
+the CB and TB CRCs after every half-iteration and writes the decoded block
 through its own DMA output stream. It holds four units side by side:
 ``lgz_itc`` sequences jobs and half-iterations and streams the output,
 ``lgz_qpp`` generates the interleaved addresses and owns every decoder RAM,
 ``lgz_siso`` holds the lanes, and ``lgz_crc`` gives the stop verdict. The
-arithmetic, the schedule and the port lists are those of the
-microarchitecture document; this note describes how the core meets them.
+arithmetic, the schedule and the port lists are those of the Legazpi-FEC
+microarchitecture specification.
 
 Jobs pass through three stages. While job n decodes, the start values and
 CRC tables of job n+1 are prepared, and the output of job n-1 is streamed
@@ -58,10 +58,9 @@ one cycle before the RAM read, so their settings are ready when the read
 data leaves the RAMs. The read side also stores each cycle's bank indices
 and rows in a 128-entry replay RAM addressed by a running read count. The
 write side reads the entry of the pair it writes, in reversed window
-order, and sorts it again in its own two masters. The longest
-distance between the read and the write of one pair is W/2 + W/2 - 1 + A +
-p = 83 reads for W = 64, so an entry is never overwritten before it is
-replayed.
+order, and sorts it again in its own two masters. The read and
+the write of one pair are at most W/2 + W/2 - 1 + A + p = 83 cycles apart
+(W = 64), so an entry is never overwritten before it is replayed.
 
 A duplicate index after any sort sets the job's QPP conflict flag. Nothing
 waits on it, so a job with bad f1 and f2 ends at its normal time.
@@ -80,7 +79,7 @@ parity 1, 2        2 x 2  192 x 256   1-port  offsets 2q and 2q+1 of every colum
 extrinsic          2 x 2  192 x 144   1R1W    copies A and B, even and odd
 output             64     192 x 8     1-port  2 buffers x 2 parities x 16 banks
 replay             1      128 x 144   1R1W    read-side bank indices and rows
-CRC offset terms   4      192 x 24    1R1W    2 sets x 2 parities
+CRC offset terms   4      192 x 48    1R1W    2 sets x 2 parities, both generators
 =================  =====  ==========  ======  =========================================
 
 Natural position jB + r is held in column j of the even RAM (r even) or
@@ -106,8 +105,8 @@ Sequencing
 
 Time 0 is the first read of half-iteration 0, two cycles after the job is
 loaded. ``lgz_itc`` issues the reads and the write tokens at exactly the
-cycles of the microarchitecture document's schedule and never stalls
-inside a job.
+cycles of the schedule in the microarchitecture specification (section
+Schedule) and never stalls inside a job.
 
 =====================  ====================================================
 event                  cycle
@@ -123,10 +122,10 @@ output buffer write    extrinsic write + ``CRC_LAT``
 =====================  ====================================================
 
 With overlap off, the next half-iteration starts L cycles after the last
-read. With overlap on, it starts in the next cycle. Each first read
-token is delayed by W/2 + 14 cycles in a shift register to start the
-matching write tokens, because with overlap and small B several half-iterations can be in
-flight at once.
+read. With overlap on, it starts in the next cycle. The first read token of
+each half-iteration is delayed by W/2 + 14 cycles in a shift register to
+start its write tokens, because with overlap and a small B several
+half-iterations are in flight at once.
 
 A half-iteration starts only when fewer than H have started, no stop
 verdict has passed and no cancel is pending. A half-iteration that has
@@ -135,7 +134,7 @@ the final verdict is known, output writes are blocked, and the job ends
 when every started half-iteration has written its last extrinsic value and
 received its verdict. The input buffer is then released with
 ``dec_buf_free``. Without an early stop, the next job's first read comes
-about 11 cycles after the last write.
+12 cycles after the last write (test core_back_to_back).
 
 The record's engine cycles are counted from time 0 to the last extrinsic
 write of the last half-iteration done.
@@ -149,16 +148,39 @@ parity with offset r, it XORs the lane constants x^((P-1-j)B) mod g of the
 banks whose bit is 1 and whose position jB + r is not filler, multiplies
 the sum by the offset term x^(B-1-r+24) mod g, and adds the products of
 both parities into the remainder. The first cycle of a half-iteration
-restarts the remainder. The check passes when the remainder is 0.
+restarts the remainder. The CB check passes when the CRC24B remainder is 0.
 
-The offset terms are filled for r = B-1 down to 0 by repeated
-multiplication by x, together with x^B. The lane constants then take P
-multiplications by x^B. Preparation takes B + P + 2 cycles and uses the
-set that the decoding job does not use.
+The same pipeline runs a CRC24A over the payload positions F to K-1 (F to
+K-25 when the CB carries a CRC24B). Its lane masks also drop the positions
+past the payload, and its offset terms leave out the x^24 factor when the
+payload ends 24 positions before K. The TB check adds the running context
+multiplied by x^len mod g24A, where len is the payload length, and passes
+when the sum is 0.
 
-With stop rule CB, the first passing verdict ends the job. The record's
-cb_crc_pass flag reports the verdict of the last half-iteration done, and
-stop_fail is set when a stop rule was given and its check did not pass.
+The offset terms of both generators are filled two offsets per cycle, for
+r = B-1 down to 0, by repeated multiplication by x, together with x^B. The
+lane constants then take P multiplications by x^B, and x^len takes 13
+square-and-multiply steps. Preparation takes B/2 + P + 15 cycles (223 for
+K=6144) and uses the table set that the decoding job does not use.
+
+=================  ==========================================================
+stop rule          the job ends after
+=================  ==========================================================
+0, none            H half-iterations
+1, CB              the first half-iteration whose CRC24B check passes, or H
+2, TB              the first half-iteration whose TB check passes, or H
+=================  ==========================================================
+
+The record's cb_crc_pass flag reports the CRC24B check of the last
+half-iteration done. tb_crc_pass reports the TB check of the last
+half-iteration done for a CB with tb and tb_last. stop_fail is set when a
+stop rule was given and its own check did not pass.
+
+The sixteen TB contexts hold the running CRC24A. When a CB with tb and
+tb_first is loaded, its context is cleared. When a CB with tb ends its
+decode, the TB total of its last half-iteration done is written back into
+its context. Cancelled CBs write nothing back. The open flag and the owner
+of a context are kept by the job unit.
 
 Output streamer
 ---------------
@@ -205,6 +227,8 @@ core_k528_w32_overlap              K=528 (P=8, B=66), partial last window, overl
 core_k1056_w64                     K=1056, F=21, W=64 over B=66
 core_k6144_hard                    K=6144, F=11, W=32
 core_k6144_llr_w16_overlap         K=6144, F=60, W=16, overlap
+core_k40_w64_overlap_long          K=40, W=64, overlap, 16 half-iterations in flight
+core_k6144_w64_overlap             K=6144, F=40, W=64, overlap
 core_crc_stop_natural              CB stop in a natural half-iteration
 core_crc_stop_interleaved          CB stop in an interleaved half-iteration
 core_crc_stop_interleaved_overlap  the same with overlap
@@ -214,9 +238,13 @@ core_bad_qpp                       f1 = 18, conflict flag, then a good job
 core_back_to_back                  four K=6144 jobs, 11 half-iterations, W=32
 core_mixed_sizes                   six jobs of mixed K, W, overlap and output
 core_cancel                        cancel in mid-decode, then a good job
+core_stream_fault                  output stream fault, then a good job
+core_reset_mid_job                 reset in mid-decode, a job in the first cycle after
+core_tb_single_cb                  stop rule TB on a CB that is a whole TB
+core_tb_three_cbs                  three CBs of one TB, the last with stop rule TB
 core_qpp_addresses                 generators and networks alone
 =================================  ==================================================
 
-In core_back_to_back, ``make test`` measured 2,518 cycles from one job's
-first read to the next (the cost function allows 2,532) and a job gap of
-11 cycles.
+The test core_back_to_back, run by ``make test``, measures 2,519 cycles
+from one K=6144 job's first read to the next (the cost function gives
+2,532) and a job gap of 12 cycles.

@@ -165,7 +165,8 @@ rdm_rate_change     a rate-0.9 K=1024 job after a rate-1/3 K=6144 job
 rdm_cancel          cancels in the front end and in folding, each followed by
                     a job whose unreceived positions must read 0
 rdm_fault           input stream FAULT mid-way, then a short job
-rdm_harq_fault      HARQ read FAULT mid-way, then a short job
+rdm_harq_fault      HARQ read FAULT and HARQ write FAULT mid-way, each followed
+                    by a job
 rdm_budget          K=6144, E=18444, RV0, HARQ in and out, no backpressure
 rdm_harq_busy       as rdm_harq with 70 % backpressure
 rdm_k40_busy        as rdm_k40 with 85 % backpressure

@@ -12,18 +12,21 @@ store, so the scheduler never refuses an enqueue.
 Storage
 -------
 
-=================  ========  ===================================================
-structure          size      content
-=================  ========  ===================================================
-descriptor store   512 x 533 descriptor, PASID and privileged bit, single port
-slot side table    512 x 24  table row and cost of the queued job
-next pointers      512 x 9   successor of a slot in its bucket or parked list
-flow records       2048 x 50 per (row, work queue): bucket, queued count, and
-                             the parked list (head, tail, count, target bucket)
-deficits           512 x 25  deficit carried by a bucket between its turns
-bucket heads/tails 512 x 9   registers, with a busy bit per bucket
-free list          512 x 9   flop FIFO of released slots
-=================  ========  ===================================================
+==================  =========  ================================================
+structure           size       content
+==================  =========  ================================================
+descriptor store    512 x 533  descriptor, PASID and privileged bit, single
+                               port
+slot side table     512 x 24   table row and cost of the queued job
+next pointers       512 x 9    successor of a slot in its bucket or parked
+                               list
+flow records        2048 x 50  per (row, work queue): bucket, queued count,
+                               and the parked list (head, tail, count, target
+                               bucket)
+deficits            512 x 25   deficit carried by a bucket between its turns
+heads and tails     512 x 9    registers, with a busy bit per bucket
+free list           512 x 9    RAM ring behind a four-entry flop buffer
+==================  =========  ================================================
 
 A slot that was never used since reset is handed out from a counter, so the
 store needs no clearing sweep. Flow records and deficits have a valid bit
@@ -134,19 +137,19 @@ order, the portal's counts and the handshakes. All results below come from
 ========================  ===============================================
 test                      result
 ========================  ===============================================
-``sfq_fair``              Jain's index of decoder time 0.9968 over 4,000
+``sfq_fair``              Jain's index of decoder time 0.9980 over 4,000
                           jobs of 8 PASIDs on one work queue, one PASID
                           submitting ten times as often, salt period 64,
                           K drawn from the LTE sizes, 11 half-iterations
                           (target 0.95)
 ``sfq_drr``               decoder time of 4 backlogged flows with 2 to 16
-                          half-iterations within 4 % of their mean
-``sfq_wrr``               dispatches of two work queues with weights 1
-                          and 3 in the ratio 1:3, within 4 jobs
-``sfq_rotate``            3,000 jobs with salt period 2, of which about
-                          2,600 hashed away from their flow's queued jobs
-                          and about 2,000 after two or more rotations,
-                          all in flow order
+                          half-iterations within 3 % of their mean
+``sfq_wrr``               100 and 300 dispatches from two work queues
+                          with weights 1 and 3
+``sfq_rotate``            3,000 jobs with salt period 2, of which 2,550
+                          hashed away from their flow's queued jobs and
+                          2,008 after two or more rotations, all in flow
+                          order
 ``portal_back_to_back``   64 writes answered in 64 consecutive cycles
 ========================  ===============================================
 

@@ -104,21 +104,26 @@ Storage
 =========================  ===========================  ======================
 store                      size per lane                contents
 =========================  ===========================  ======================
-ring                       72 x 120 bits                alpha at node 2m and
+ring                       128 x 120 bits               alpha at node 2m and
                                                         x, y of both steps
-acquisition store          48 x 88 bits                 beta at node vW + A
+acquisition store          64 x 88 bits                 beta at node vW + A
                                                         per code
 alpha border               2 x 88 bits                  alpha at node B per
                                                         code
 beta border                4 x 88 bits                  beta at node 0 per
                                                         code and iteration
                                                         parity
+end vectors                2 x 88 bits                  acquisition and beta
+                                                        end vector, selected
+                                                        a cycle ahead
 =========================  ===========================  ======================
 
 A pair stays in the ring from its alpha cycle to its ring read, at most
-W + ``ACQ_LEN`` - 4 cycles, so 72 entries hold every pair still needed when
-the next half-iteration writes behind it with overlap on. The write address
-advances once per input pair and wraps at 72.
+W + ``ACQ_LEN`` - 4 cycles (68 for W = 64). The write address advances once
+per input pair and wraps at 128, so no pair is overwritten while it is
+still needed, also when the next half-iteration writes behind it with
+overlap on. The acquisition store keeps the vector of window v of code c
+at address 32 c + v.
 
 The beta border needs two entries per code. Lane i reads lane i+1's beta at
 node 0 from half-iteration h-2 when its last window starts, and with two or
@@ -137,18 +142,20 @@ Timing
 
 The synthesis figures below are for the whole of ``lgz_siso`` with the RAM
 wrappers mapped to macros, at the slow corner (RVT, SS) with a 2,500 ps
-clock and the block's port delays. They were measured with
+clock and the block's port delays. Synthesis gives up spare time for area,
+so the slack is small by construction. Its own estimate for a build for
+speed is about 740 ps to spare. The figures were measured with
 ``make synth SYNTH_TOP=lgz_siso SYNTH_LIST="rtl/siso/files.f
 rtl/common/lgz_ram_1r1w.v"``. No layout has been run.
 
 ==========================  =================================================
 figure                      value
 ==========================  =================================================
-cells                       248,506 (area 51,158 um2)
-registers                   45,116
-worst setup slack           +18 ps, by the synthesis estimate of the layout
-worst path                  ``cfg_win`` to the acquisition branch
-                            differences of lane 3
+cells                       249,237 (area 51,926 um2)
+registers                   47,952
+worst setup slack           +3 ps, by the synthesis estimate of the layout
+worst path                  alpha load control to the alpha metrics
+                            of lane 15
 ==========================  =================================================
 
 Verification
@@ -179,16 +186,20 @@ two different predecessors     ``siso_predecessors_overlap``,
                                ``siso_predecessors_plain``
 gaps between half-iterations   ``siso_k1056_w16_jitter``
 reset in mid-traffic           ``siso_reset_mid_job``
+W changed between jobs         ``siso_window_change``
 =============================  ==============================================
 
-A sweep test runs one job for every even W from 16 to 64 back to back
-without a reset, so it also checks that no job depends on the one before.
+A multi-job test configures each job two cycles after the previous job's
+last output and starts it ``JOB_GAP`` cycles later, without a reset. A
+sweep test runs one job for every even W from 16 to 64 in this way, so it
+also checks that no job depends on the one before.
 
 The bound checker (``dv/sva/lgz_siso_chk.sv``) asserts that every compared
 difference of the alpha, acquisition and beta units of an active lane is
 below 1024, that ``in_valid`` is high exactly in the B/2 cycles from
 ``hi_start``, and that ``out_valid`` follows ``in_valid`` by W/2 +
-``ACQ_LEN`` + ``SISO_OUT_DELAY`` cycles, which gives one output per input
-pair in every half-iteration. The checker computes the compared difference
-from the 11-bit modulo metric difference, so it cannot see a metric spread
-that has already wrapped past 1024.
+``ACQ_LEN`` + ``SISO_OUT_DELAY`` cycles, with the W in force when the pair
+arrived. This gives one output per input pair in every half-iteration.
+The checker computes the compared difference from the 11-bit modulo metric
+difference, so it cannot see a metric spread that has already wrapped past
+1024.

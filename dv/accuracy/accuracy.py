@@ -14,8 +14,8 @@ import numpy as np
 import model_lib
 import turbo_float
 
-HALF_ITERS = 11
-WINDOWS = (32, 64)
+HALF_ITERS = 16
+WINDOWS = (64, 32)
 OVERLAP = False
 QUANT_SCALE = 4.0
 LLR_LIMIT = 127
@@ -24,9 +24,9 @@ MAX_GAP_DB = 0.3
 BATCH = 100
 
 CASES = {
-    "k6144_r1_3": {"k": 6144, "e": 3 * 6144 + 12, "grid": [round(0.2 + 0.1 * i, 2) for i in range(11)],
+    "k6144_r1_3": {"k": 6144, "e": 3 * 6144 + 12, "grid": [round(0.1 + 0.1 * i, 2) for i in range(10)],
                    "seed": 61440},
-    "k1024_r0_9": {"k": 1024, "e": 1138, "grid": [round(3.6 + 0.2 * i, 2) for i in range(11)],
+    "k1024_r0_9": {"k": 1024, "e": 1138, "grid": [round(3.6 + 0.2 * i, 2) for i in range(10)],
                    "seed": 10240},
 }
 
@@ -41,7 +41,7 @@ def case_geometry(case):
 
 def run_point(job):
     """Frame errors of both decoders at one SNR, on the same channel blocks."""
-    name, point, snr_db, blocks = job
+    name, point, snr_db, blocks, half_iters, windows = job
     case = CASES[name]
     k, e = case["k"], case["e"]
     geometry = case_geometry(case)
@@ -51,7 +51,7 @@ def run_point(job):
     sigma2 = 1.0 / (2.0 * rate * 10 ** (snr_db / 10.0))
     picks = turbo_float.selection(k, e, geometry["k0"], geometry["ncb"])
     errors_float = 0
-    errors_model = {window: 0 for window in WINDOWS}
+    errors_model = {window: 0 for window in windows}
     clipped = 0
     started = time.time()
 
@@ -63,17 +63,17 @@ def run_point(job):
         llr = 2.0 * received / sigma2
 
         # Floating-point decoder on unquantised LLRs
-        hard = turbo_float.decode(turbo_float.dematch(llr, picks, k), HALF_ITERS)
+        hard = turbo_float.decode(turbo_float.dematch(llr, picks, k), half_iters)
         errors_float += int(np.any(hard != bits, axis=1).sum())
 
         # Fixed-point model on 8-bit LLRs
         scaled = np.rint(QUANT_SCALE * llr)
         clipped += int((np.abs(scaled) > LLR_LIMIT).sum())
         quantised = np.clip(scaled, -LLR_LIMIT, LLR_LIMIT).astype(np.int8)
-        for window in WINDOWS:
+        for window in windows:
             for row in range(count):
                 out = model.decode_job(quantised[row], k, e, geometry["k0"], geometry["ncb"],
-                                       HALF_ITERS, window, OVERLAP)
+                                       half_iters, window, OVERLAP)
                 errors_model[window] += int(np.any(out != bits[row]))
 
     return {"case": name, "point": point, "snr_db": snr_db, "blocks": blocks,
@@ -100,16 +100,22 @@ def main():
     parser.add_argument("--blocks", type=int, default=1000, help="blocks per SNR point")
     parser.add_argument("--jobs", type=int, default=2, help="worker processes")
     parser.add_argument("--cases", nargs="+", default=list(CASES), choices=list(CASES))
+    parser.add_argument("--half-iters", type=int, default=HALF_ITERS,
+                        help="half-iterations of both decoders")
+    parser.add_argument("--windows", type=int, nargs="+", default=list(WINDOWS),
+                        help="model windows, the first one checked")
     parser.add_argument("--build", default=str(model_lib.ROOT / "build" / "accuracy"))
     args = parser.parse_args()
+    windows = tuple(args.windows)
 
     build = pathlib.Path(args.build)
     LIBRARY = model_lib.build(build)
 
     print("settings:")
     print(f"  channel: BPSK over AWGN, Eb/N0 with rate K/E, LLR = 2y/sigma^2")
-    print(f"  half-iterations {HALF_ITERS} for both decoders, no early stop")
-    print(f"  fixed point: window {WINDOWS[0]} checked, {WINDOWS[1]} for information, "
+    print(f"  half-iterations {args.half_iters} for both decoders, no early stop")
+    others = ", ".join(str(window) for window in windows[1:]) or "none"
+    print(f"  fixed point: window {windows[0]} checked, {others} for information, "
           f"overlap {'on' if OVERLAP else 'off'}, "
           f"LLR x {QUANT_SCALE} rounded and clamped to +-{LLR_LIMIT}")
     print("  floating point: exact log-MAP (log-sum-exp), whole block, no extrinsic scaling")
@@ -123,7 +129,7 @@ def main():
               f"Ncb={geometry['ncb']} seed {case['seed']}+point, Eb/N0 grid [{grid}] dB")
     sys.stdout.flush()
 
-    jobs = [(name, point, snr, args.blocks) for name in args.cases
+    jobs = [(name, point, snr, args.blocks, args.half_iters, windows) for name in args.cases
             for point, snr in enumerate(CASES[name]["grid"])]
     results = []
     with multiprocessing.Pool(args.jobs, initializer=_set_library, initargs=(LIBRARY,)) as pool:
@@ -138,21 +144,22 @@ def main():
     failed = False
     summary = {}
     print("results:")
-    header = "".join(f" {'W=' + str(window) + ' FER':>10s}" for window in WINDOWS)
+    header = "".join(f" {'W=' + str(window) + ' FER':>10s}" for window in windows)
     print(f"  {'case':12s} {'Eb/N0':>6s} {'float FER':>10s}{header}")
     for name in args.cases:
         rows = sorted((r for r in results if r["case"] == name), key=lambda r: r["snr_db"])
         snrs = [r["snr_db"] for r in rows]
         fer_float = [r["errors_float"] / r["blocks"] for r in rows]
         for r in rows:
-            cells = "".join(f" {r['errors_model'][window] / r['blocks']:10.4f}" for window in WINDOWS)
+            cells = "".join(f" {r['errors_model'][window] / r['blocks']:10.4f}"
+                            for window in windows)
             print(f"  {name:12s} {r['snr_db']:6.2f} {r['errors_float'] / r['blocks']:10.4f}{cells}")
         at_float = snr_at_target(snrs, fer_float, args.blocks)
         summary[name] = {"float_db": at_float}
-        for window in WINDOWS:
+        for window in windows:
             fer_model = [r["errors_model"][window] / r["blocks"] for r in rows]
             at_model = snr_at_target(snrs, fer_model, args.blocks)
-            primary = window == WINDOWS[0]
+            primary = window == windows[0]
             role = "checked" if primary else "for information"
             if at_float is None or at_model is None:
                 print(f"  {name} W={window} ({role}): FER {TARGET_FER} is not bracketed "

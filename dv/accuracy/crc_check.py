@@ -137,9 +137,10 @@ def main():
     print("checking the TB CRC24A fold over two CBs")
     failures += check_transport_block(model, rng)
     if mismatches or failures:
-        print(f"CRC CHECK FAILED: {mismatches} parity mismatches, {failures} verdict mismatches")
+        print(f"{mismatches} parity mismatches, {failures} verdict mismatches")
+        print("TEST FAILED")
         return 1
-    print("CRC CHECK PASSED")
+    print("TEST PASSED")
     return 0
 
 

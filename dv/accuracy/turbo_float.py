@@ -152,21 +152,25 @@ def _siso(sys, par, apr, beta_end):
     from0 = 0.5 * (xt + sp[:, 0][None, None, :] * yt)
     from1 = 0.5 * (-xt + sp[:, 1][None, None, :] * yt)
 
-    # Forward recursion, normalized to state 0
+    # Forward recursion over both predecessors at once, normalized to state 0
+    into = np.concatenate([into0, into1], axis=2)
+    pred = np.concatenate([PRED_STATE[0], PRED_STATE[1]])
     alpha = np.empty((k + 1, batch, 8))
     alpha[0] = -np.inf
     alpha[0][:, 0] = 0.0
     for i in range(k):
-        prev = alpha[i]
-        nxt = np.logaddexp(prev[:, PRED_STATE[0]] + into0[i], prev[:, PRED_STATE[1]] + into1[i])
+        both = alpha[i][:, pred] + into[i]
+        nxt = np.logaddexp(both[:, :8], both[:, 8:])
         alpha[i + 1] = nxt - nxt[:, :1]
 
     # Backward recursion
+    out = np.concatenate([from0, from1], axis=2)
+    succ = np.concatenate([NEXT[:, 0], NEXT[:, 1]])
     beta = np.empty((k + 1, batch, 8))
     beta[k] = beta_end - beta_end[:, :1]
     for i in range(k - 1, -1, -1):
-        after = beta[i + 1]
-        prev = np.logaddexp(from0[i] + after[:, NEXT[:, 0]], from1[i] + after[:, NEXT[:, 1]])
+        both = beta[i + 1][:, succ] + out[i]
+        prev = np.logaddexp(both[:, :8], both[:, 8:])
         beta[i] = prev - prev[:, :1]
 
     # A-posteriori LLR of every step

@@ -356,7 +356,7 @@ def main():
             print(f"match {label}: {done} half-iterations", flush=True)
     print("checking rate dematching against the NumPy circular buffer")
     failures += check_dematching(lib, rng)
-    print("DECODER CHECK FAILED" if failures else "DECODER CHECK PASSED")
+    print("TEST FAILED" if failures else "TEST PASSED")
     return 1 if failures else 0
 
 

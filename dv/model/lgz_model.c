@@ -56,7 +56,7 @@ static struct page *page_find(int pasid, uint64_t vpn, int create) {
   for (struct page *p = pages[slot]; p; p = p->next)
     if (p->pasid == pasid && p->vpn == vpn) return p;
   if (!create) return NULL;
-  struct page *p = calloc(1, sizeof *p);
+  struct page *p = (struct page *)calloc(1, sizeof *p);
   p->pasid = pasid;
   p->vpn = vpn;
   p->next = pages[slot];
@@ -66,7 +66,7 @@ static struct page *page_find(int pasid, uint64_t vpn, int create) {
 
 static void mem_write(int pasid, uint64_t addr, uint8_t value) {
   struct page *p = page_find(pasid, addr >> PAGE_BITS, 1);
-  if (!p->data) p->data = calloc(PAGE_SIZE, 1);
+  if (!p->data) p->data = (uint8_t *)calloc(PAGE_SIZE, 1);
   p->data[addr & (PAGE_SIZE - 1)] = value;
 }
 
@@ -356,18 +356,17 @@ static int run_decode(int pasid) {
   /* Decode */
   struct tb_context *ctx = &contexts[D_TB_CTX];
   if (D_TB && D_TB_FIRST) ctx->crc = 0;
-  struct lgz_dec_cfg setup = {
-      .k = k,
-      .f = f,
-      .f1 = (int)D_F1,
-      .f2 = (int)D_F2,
-      .half_iters = (int)D_HI,
-      .window = (int)D_W,
-      .overlap = (int)D_OVERLAP,
-      .stop = (int)D_STOP,
-      .cb_crc24b = (int)D_CB_CRC24B,
-      .tb_ctx = D_TB ? ctx->crc : 0,
-  };
+  struct lgz_dec_cfg setup;
+  setup.k = k;
+  setup.f = f;
+  setup.f1 = (int)D_F1;
+  setup.f2 = (int)D_F2;
+  setup.half_iters = (int)D_HI;
+  setup.window = (int)D_W;
+  setup.overlap = (int)D_OVERLAP;
+  setup.stop = (int)D_STOP;
+  setup.cb_crc24b = (int)D_CB_CRC24B;
+  setup.tb_ctx = D_TB ? ctx->crc : 0;
   int done = lgz_dec_run(&setup);
   int last = done - 1;
   if (D_TB) ctx->crc = lgz_dec_tb_crc(last);

@@ -4,6 +4,10 @@
 
 #include <stdint.h>
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define LGZ_K_MAX 6144
 #define LGZ_POS_MAX (LGZ_K_MAX + 4)
 #define LGZ_HI_MAX 16
@@ -67,5 +71,9 @@ int lgz_dec_hard(int half_iter, int pos);
 /* Encoder: d streams of K+4 bits from K code-block bits */
 void lgz_enc_turbo(int k, int f1, int f2, const uint8_t *bits, uint8_t *d0,
                    uint8_t *d1, uint8_t *d2);
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif

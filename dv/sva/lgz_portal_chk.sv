@@ -61,7 +61,7 @@ module lgz_portal_chk (
   assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> wq_depth[enq_wq*10+:10] < enq_limit)
   else $error("enqueue to WQ %0d at its limit", $sampled(enq_wq));
 
-  // Commit all or nothing: an enqueue is exactly an accepted well-formed write
+  // Enqueue exactly the accepted well-formed writes
   a_enq_is_accept :
   assert property (@(posedge clk) disable iff (!rst_n) enq_valid == (p1_valid && !p1_malformed && accept))
   else $error("enqueue and accept disagree");

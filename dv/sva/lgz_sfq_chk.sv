@@ -11,6 +11,8 @@ module lgz_sfq_chk (
     input wire w_disp,
     input wire [8:0] w_slot,
     input wire [10:0] w_flow,
+    input wire deq_dec_valid,
+    input wire deq_enc_valid,
     input wire dec_disp_valid,
     input wire dec_disp_ready,
     input wire [511:0] dec_disp_desc,
@@ -83,6 +85,15 @@ module lgz_sfq_chk (
         )
     );
 
+  // Show a job that left the queue count at the engine port in the next cycle
+  a_dec_follows_deq :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_dec_valid |=> dec_disp_valid)
+  else $error("decoder job left the queue count but is not offered in the next cycle");
+
+  a_enc_follows_deq :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_enc_valid |=> enc_disp_valid)
+  else $error("encoder job left the queue count but is not offered in the next cycle");
+
   // Hold each dispatch until it is taken
   a_dec_stable :
   assert property (@(posedge clk) disable iff (!rst_n) dec_disp_valid && !dec_disp_ready |=>
@@ -122,6 +133,8 @@ bind lgz_sfq lgz_sfq_chk u_sfq_chk (
     .alloc_slot     (alloc_slot),
     .w_disp         (w_disp),
     .w_slot         (w_slot),
+    .deq_dec_valid  (deq_dec_valid),
+    .deq_enc_valid  (deq_enc_valid),
     .w_flow         (w_flow),
     .dec_disp_valid (dec_disp_valid),
     .dec_disp_ready (dec_disp_ready),
@@ -135,4 +148,50 @@ bind lgz_sfq lgz_sfq_chk u_sfq_chk (
     .enc_disp_handle(enc_disp_handle),
     .enc_disp_pasid (enc_disp_pasid),
     .enc_disp_wq    (enc_disp_wq)
+);
+
+// Free list checker
+
+module lgz_sfq_free_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire alloc,
+    input wire alloc_valid,
+    input wire release_valid,
+    input wire [9:0] fresh,
+    input wire [9:0] stored,
+    input wire [2:0] buffer_count,
+    input wire read_pending
+);
+
+  // Slots handed out and not yet released
+  int unsigned taken;
+  wire [11:0] held = 12'd512 - fresh + stored + buffer_count + read_pending;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) taken <= 0;
+    else taken <= taken + (alloc ? 1 : 0) - (release_valid ? 1 : 0);
+  end
+
+  // Lose no slot and hand out none twice
+  a_slots_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) held + taken == 512)
+  else $error("free list holds %0d slots with %0d handed out", $sampled(held), $sampled(taken));
+
+  a_alloc_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> alloc_valid)
+  else $error("slot taken from an empty free list");
+
+endmodule
+
+bind lgz_sfq_free lgz_sfq_free_chk u_free_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .alloc        (alloc),
+    .alloc_valid  (alloc_valid),
+    .release_valid(release_valid),
+    .fresh        (fresh),
+    .stored       (stored),
+    .buffer_count (buffer_count),
+    .read_pending (read_pending)
 );

@@ -14,20 +14,20 @@ module lgz_siso_chk (
   localparam int OUT_DELAY = 6;
 
   int remaining;
-  logic [OUT_LAG_MAX-1:0] in_history;
+  logic [OUT_LAG_MAX-1:0] out_due;
   int out_lag;
 
   assign out_lag = cfg_win / 2 + ACQ_STEPS + OUT_DELAY;
 
-  // Track the pairs still due in this half-iteration
+  // Track the pairs still due in this half-iteration and the outputs due
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      remaining  <= 0;
-      in_history <= '0;
+      remaining <= 0;
+      out_due   <= '0;
     end else begin
       if (hi_start) remaining <= cfg_sub_len / 2 - 1;
       else if (remaining > 0) remaining <= remaining - 1;
-      in_history <= {in_history[OUT_LAG_MAX-2:0], in_valid};
+      out_due <= (out_due >> 1) | (in_valid ? (OUT_LAG_MAX'(1) << (out_lag - 1)) : '0);
     end
   end
 
@@ -48,10 +48,11 @@ module lgz_siso_chk (
   assert property (@(posedge clk) disable iff (!rst_n) remaining > 0 |-> in_valid)
   else $error("in_valid dropped inside a half-iteration");
 
-  // One output per input pair, W/2 + A + SISO_OUT_DELAY cycles later
+  // One output per input pair, W/2 + A + SISO_OUT_DELAY cycles later, with
+  // the lag of the window length in force when the pair arrived
   a_out_count :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == in_history[out_lag-1])
-  else $error("out_valid does not follow in_valid by %0d cycles", out_lag);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == out_due[0])
+  else $error("out_valid does not follow in_valid by W/2 + %0d cycles", ACQ_STEPS + OUT_DELAY);
 
 endmodule
 

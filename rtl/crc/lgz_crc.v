@@ -4,11 +4,16 @@ module lgz_crc (
     clk,
     rst_n,
     prep_start,
+    prep_k,
     prep_sub_len,
     prep_lanes_log2,
     prep_filler,
+    prep_cb_crc24b,
     prep_busy,
     job_load,
+    job_tb,
+    job_tb_first,
+    job_tb_ctx,
     in_valid,
     in_first,
     in_last,
@@ -17,7 +22,10 @@ module lgz_crc (
     in_hard_even,
     in_hard_odd,
     verdict_valid,
-    verdict_pass
+    verdict_pass,
+    verdict_tb_pass,
+    fold_capture,
+    fold
 );
   `include "lgz_params.vh"
   `include "lgz_core.vh"
@@ -25,11 +33,16 @@ module lgz_crc (
   input wire clk;
   input wire rst_n;
   input wire prep_start;
+  input wire [K_W-1:0] prep_k;
   input wire [SUB_W-1:0] prep_sub_len;
   input wire [2:0] prep_lanes_log2;
   input wire [F_W-1:0] prep_filler;
+  input wire prep_cb_crc24b;
   output wire prep_busy;
   input wire job_load;
+  input wire job_tb;
+  input wire job_tb_first;
+  input wire [3:0] job_tb_ctx;
   input wire in_valid;
   input wire in_first;
   input wire in_last;
@@ -39,11 +52,16 @@ module lgz_crc (
   input wire [LANES-1:0] in_hard_odd;
   output wire verdict_valid;
   output wire verdict_pass;
+  output wire verdict_tb_pass;
+  input wire fold_capture;
+  input wire fold;
 
   localparam [1:0] PREP_IDLE = 2'd0;
   localparam [1:0] PREP_TABLE = 2'd1;
   localparam [1:0] PREP_LANES = 2'd2;
+  localparam [1:0] PREP_LENGTH = 2'd3;
   localparam VERDICT_DELAY = CRC_LAT - 5;
+  localparam [CRC_W-1:0] ONE = {{(CRC_W - 1) {1'b0}}, 1'b1};
 
   // Preparation state
   reg [1:0] prep_state;
@@ -52,15 +70,35 @@ module lgz_crc (
   reg [LANE_W-1:0] prep_lane;
   reg [LANE_W-1:0] prep_last_lane;
   reg [SUB_W-1:0] prep_len;
-  reg [CRC_W-1:0] prep_term;
-  reg [CRC_W-1:0] prep_block_shift;
-  reg [CRC_W-1:0] prep_lane_const;
-  reg signed [K_W:0] prep_filler_left;
+  reg [3:0] prep_bit;
+  reg [K_W-1:0] prep_payload;
+  reg [CRC_W-1:0] prep_term_b;
+  reg [CRC_W-1:0] prep_term_a;
+  reg [CRC_W-1:0] prep_shift_b;
+  reg [CRC_W-1:0] prep_shift_a;
+  reg [CRC_W-1:0] prep_const_b;
+  reg [CRC_W-1:0] prep_const_a;
+  reg [CRC_W-1:0] prep_power;
+  reg signed [K_W+1:0] prep_low_left;
+  reg signed [K_W+1:0] prep_high_left;
 
   // Per-job constants, two sets
-  reg [CRC_W-1:0] lane_const[0:1][0:LANES-1];
-  reg [F_W-1:0] lane_filler[0:1][0:LANES-1];
+  reg [CRC_W-1:0] lane_const_b[0:1][0:LANES-1];
+  reg [CRC_W-1:0] lane_const_a[0:1][0:LANES-1];
+  reg [F_W-1:0] lane_low[0:1][0:LANES-1];
+  reg [SUB_W-1:0] lane_high[0:1][0:LANES-1];
+  reg [CRC_W-1:0] length_shift[0:1];
   reg active_set;
+
+  // Transport-block contexts
+  reg [CRC_W-1:0] tb_context[0:TB_CTX_NUM-1];
+  reg job_tb_q;
+  reg [3:0] job_ctx_q;
+  reg [CRC_W-1:0] base_value;
+  reg [CRC_W-1:0] base_shifted;
+  reg base_pending;
+  reg [CRC_W-1:0] fold_value;
+  reg fold_ready;
 
   // Accumulation pipeline
   reg [2:0] stage_valid;
@@ -70,25 +108,44 @@ module lgz_crc (
   reg [ROW_W-1:0] row_odd_q;
   reg [LANES-1:0] hard_even_q;
   reg [LANES-1:0] hard_odd_q;
-  reg [CRC_W-1:0] sum_even_q;
-  reg [CRC_W-1:0] sum_odd_q;
-  reg [CRC_W-1:0] term_even_q;
-  reg [CRC_W-1:0] term_odd_q;
-  reg [CRC_W-1:0] product_q;
-  reg [CRC_W-1:0] remainder;
+  reg [CRC_W-1:0] sum_b_even_q;
+  reg [CRC_W-1:0] sum_b_odd_q;
+  reg [CRC_W-1:0] sum_a_even_q;
+  reg [CRC_W-1:0] sum_a_odd_q;
+  reg [CRC_W-1:0] term_b_even_q;
+  reg [CRC_W-1:0] term_b_odd_q;
+  reg [CRC_W-1:0] term_a_even_q;
+  reg [CRC_W-1:0] term_a_odd_q;
+  reg [CRC_W-1:0] product_b_q;
+  reg [CRC_W-1:0] product_a_q;
+  reg [CRC_W-1:0] remainder_b;
+  reg [CRC_W-1:0] remainder_a;
   reg [VERDICT_DELAY:0] verdict_valid_q;
   reg [VERDICT_DELAY:0] verdict_pass_q;
-  wire [CRC_W-1:0] table_even[0:1];
-  wire [CRC_W-1:0] table_odd[0:1];
-  reg [CRC_W-1:0] sum_even;
-  reg [CRC_W-1:0] sum_odd;
+  reg [VERDICT_DELAY:0] verdict_tb_pass_q;
+  reg [CRC_W-1:0] verdict_total_q[0:VERDICT_DELAY];
+  wire [CRC_W-1:0] table_b_even[0:1];
+  wire [CRC_W-1:0] table_b_odd[0:1];
+  wire [CRC_W-1:0] table_a_even[0:1];
+  wire [CRC_W-1:0] table_a_odd[0:1];
+  wire [CRC_W-1:0] total_a;
+  reg [CRC_W-1:0] sum_b_even;
+  reg [CRC_W-1:0] sum_b_odd;
+  reg [CRC_W-1:0] sum_a_even;
+  reg [CRC_W-1:0] sum_a_odd;
+  reg [SUB_W-1:0] offset_even;
+  reg [SUB_W-1:0] offset_odd;
+  reg payload_even;
+  reg payload_odd;
 
   integer lane;
+  integer stage;
 
-  // Multiply two residues modulo the generator
+  // Multiply two residues modulo a generator
   function automatic [CRC_W-1:0] gf_mul;
     input [CRC_W-1:0] a;
     input [CRC_W-1:0] b;
+    input [CRC_W-1:0] poly;
     integer bit_index;
     reg [CRC_W-1:0] shifted;
     begin
@@ -96,7 +153,7 @@ module lgz_crc (
       shifted = a;
       for (bit_index = 0; bit_index < CRC_W; bit_index = bit_index + 1) begin
         if (b[bit_index]) gf_mul = gf_mul ^ shifted;
-        shifted = {shifted[CRC_W-2:0], 1'b0} ^ (shifted[CRC_W-1] ? CRC24B_POLY : {CRC_W{1'b0}});
+        shifted = {shifted[CRC_W-2:0], 1'b0} ^ (shifted[CRC_W-1] ? poly : {CRC_W{1'b0}});
       end
     end
   endfunction
@@ -104,14 +161,15 @@ module lgz_crc (
   // Multiply a residue by x
   function automatic [CRC_W-1:0] times_x;
     input [CRC_W-1:0] a;
+    input [CRC_W-1:0] poly;
     begin
-      times_x = {a[CRC_W-2:0], 1'b0} ^ (a[CRC_W-1] ? CRC24B_POLY : {CRC_W{1'b0}});
+      times_x = {a[CRC_W-2:0], 1'b0} ^ (a[CRC_W-1] ? poly : {CRC_W{1'b0}});
     end
   endfunction
 
   assign prep_busy = (prep_state != PREP_IDLE);
 
-  // Walk the offsets from B-1 down, then the lanes
+  // Walk the rows from B/2-1 down, then the lanes, then the payload length
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prep_state <= PREP_IDLE;
@@ -120,6 +178,7 @@ module lgz_crc (
       prep_lane <= {LANE_W{1'b0}};
       prep_last_lane <= {LANE_W{1'b0}};
       prep_len <= {SUB_W{1'b0}};
+      prep_bit <= 4'd0;
       active_set <= 1'b0;
     end else begin
       if (job_load) active_set <= prep_set;
@@ -128,7 +187,7 @@ module lgz_crc (
           if (prep_start) begin
             prep_state <= PREP_TABLE;
             prep_set <= job_load ? !prep_set : !active_set;
-            prep_offset <= prep_sub_len - 1'b1;
+            prep_offset <= {1'b0, prep_sub_len[SUB_W-1:1]} - 1'b1;
             prep_len <= prep_sub_len;
             prep_last_lane <= (4'd1 << prep_lanes_log2) - 4'd1;
           end
@@ -143,36 +202,70 @@ module lgz_crc (
         end
         PREP_LANES: begin
           prep_lane <= prep_lane + 1'b1;
-          if (prep_lane == prep_last_lane) prep_state <= PREP_IDLE;
+          if (prep_lane == prep_last_lane) begin
+            prep_state <= PREP_LENGTH;
+            prep_bit   <= K_W - 1;
+          end
+        end
+        PREP_LENGTH: begin
+          prep_bit <= prep_bit - 1'b1;
+          if (prep_bit == 4'd0) prep_state <= PREP_IDLE;
         end
         default: prep_state <= PREP_IDLE;
       endcase
     end
   end
 
-  // Form the offset terms, x^B, the lane constants and filler limits
+  // Form the offset terms, x^B, the lane constants, the limits and x^len
   always @(posedge clk) begin
     case (prep_state)
       PREP_IDLE: begin
-        prep_term <= CRC24B_POLY;
-        prep_block_shift <= {{(CRC_W - 1) {1'b0}}, 1'b1};
-        prep_lane_const <= {{(CRC_W - 1) {1'b0}}, 1'b1};
-        prep_filler_left <= {{(K_W + 1 - F_W) {1'b0}}, prep_filler};
+        prep_term_b <= CRC24B_POLY;
+        prep_term_a <= prep_cb_crc24b ? ONE : CRC24A_POLY;
+        prep_shift_b <= ONE;
+        prep_shift_a <= ONE;
+        prep_const_b <= ONE;
+        prep_const_a <= ONE;
+        prep_power <= ONE;
+        prep_low_left <= {{(K_W + 2 - F_W) {1'b0}}, prep_filler};
+        prep_high_left <= {2'b00, prep_k} - (prep_cb_crc24b ? 15'sd24 : 15'sd0);
+        prep_payload <= (prep_cb_crc24b && ({1'b0, prep_k} < {{(K_W - F_W + 1) {1'b0}}, prep_filler} + 14'd24)) ?
+            {K_W{1'b0}} : prep_k - {{(K_W - F_W) {1'b0}}, prep_filler} - (prep_cb_crc24b ? 13'd24 : 13'd0);
       end
       PREP_TABLE: begin
-        prep_term <= times_x(prep_term);
-        prep_block_shift <= times_x(prep_block_shift);
+        prep_term_b  <= times_x(times_x(prep_term_b, CRC24B_POLY), CRC24B_POLY);
+        prep_term_a  <= times_x(times_x(prep_term_a, CRC24A_POLY), CRC24A_POLY);
+        prep_shift_b <= times_x(times_x(prep_shift_b, CRC24B_POLY), CRC24B_POLY);
+        prep_shift_a <= times_x(times_x(prep_shift_a, CRC24A_POLY), CRC24A_POLY);
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-          lane_const[prep_set][lane]  <= {CRC_W{1'b0}};
-          lane_filler[prep_set][lane] <= {F_W{1'b0}};
+          lane_const_b[prep_set][lane] <= {CRC_W{1'b0}};
+          lane_const_a[prep_set][lane] <= {CRC_W{1'b0}};
+          lane_low[prep_set][lane] <= {F_W{1'b0}};
+          lane_high[prep_set][lane] <= {SUB_W{1'b0}};
         end
       end
       PREP_LANES: begin
-        lane_const[prep_set][prep_last_lane-prep_lane] <= prep_lane_const;
-        prep_lane_const <= gf_mul(prep_lane_const, prep_block_shift);
-        lane_filler[prep_set][prep_lane] <= (prep_filler_left > 0) ?
-            prep_filler_left[F_W-1:0] : {F_W{1'b0}};
-        prep_filler_left <= prep_filler_left - $signed({{(K_W + 1 - SUB_W) {1'b0}}, prep_len});
+        lane_const_b[prep_set][prep_last_lane-prep_lane] <= prep_const_b;
+        lane_const_a[prep_set][prep_last_lane-prep_lane] <= prep_const_a;
+        prep_const_b <= gf_mul(prep_const_b, prep_shift_b, CRC24B_POLY);
+        prep_const_a <= gf_mul(prep_const_a, prep_shift_a, CRC24A_POLY);
+        lane_low[prep_set][prep_lane] <= (prep_low_left > 0) ? prep_low_left[F_W-1:0] : {F_W{1'b0}};
+        lane_high[prep_set][prep_lane] <= (prep_high_left <= 0) ? {SUB_W{1'b0}} :
+            (prep_high_left >= $signed(
+            {{(K_W + 2 - SUB_W) {1'b0}}, prep_len}
+        )) ? prep_len : prep_high_left[SUB_W-1:0];
+        prep_low_left <= prep_low_left - $signed({{(K_W + 2 - SUB_W) {1'b0}}, prep_len});
+        prep_high_left <= prep_high_left - $signed({{(K_W + 2 - SUB_W) {1'b0}}, prep_len});
+      end
+      PREP_LENGTH: begin
+        if (prep_payload[prep_bit])
+          prep_power <= times_x(gf_mul(prep_power, prep_power, CRC24A_POLY), CRC24A_POLY);
+        else prep_power <= gf_mul(prep_power, prep_power, CRC24A_POLY);
+        if (prep_bit == 4'd0) begin
+          length_shift[prep_set] <= prep_payload[0] ?
+              times_x(gf_mul(prep_power, prep_power, CRC24A_POLY), CRC24A_POLY) :
+              gf_mul(prep_power, prep_power, CRC24A_POLY);
+        end
       end
       default: begin
       end
@@ -188,33 +281,63 @@ module lgz_crc (
 
       lgz_ram_1r1w #(
           .DEPTH (ROWS),
-          .WIDTH (CRC_W),
+          .WIDTH (2 * CRC_W),
           .ADDR_W(ROW_W)
       ) u_table_even (
           .clk  (clk),
           .re   (in_valid && active_set == set),
           .raddr(in_row_even),
-          .rdata(table_even[set]),
-          .we   (fill && !prep_offset[0]),
-          .waddr(prep_offset[SUB_W-1:1]),
-          .wdata(prep_term)
+          .rdata({table_a_even[set], table_b_even[set]}),
+          .we   (fill),
+          .waddr(prep_offset[ROW_W-1:0]),
+          .wdata({times_x(prep_term_a, CRC24A_POLY), times_x(prep_term_b, CRC24B_POLY)})
       );
 
       lgz_ram_1r1w #(
           .DEPTH (ROWS),
-          .WIDTH (CRC_W),
+          .WIDTH (2 * CRC_W),
           .ADDR_W(ROW_W)
       ) u_table_odd (
           .clk  (clk),
           .re   (in_valid && active_set == set),
           .raddr(in_row_odd),
-          .rdata(table_odd[set]),
-          .we   (fill && prep_offset[0]),
-          .waddr(prep_offset[SUB_W-1:1]),
-          .wdata(prep_term)
+          .rdata({table_a_odd[set], table_b_odd[set]}),
+          .we   (fill),
+          .waddr(prep_offset[ROW_W-1:0]),
+          .wdata({prep_term_a, prep_term_b})
       );
     end
   endgenerate
+
+  // Start the job from a cleared or a running context
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (lane = 0; lane < TB_CTX_NUM; lane = lane + 1) tb_context[lane] <= {CRC_W{1'b0}};
+      job_tb_q <= 1'b0;
+      job_ctx_q <= 4'd0;
+      base_pending <= 1'b0;
+      fold_ready <= 1'b0;
+    end else begin
+      base_pending <= job_load;
+      if (job_load) begin
+        job_tb_q   <= job_tb;
+        job_ctx_q  <= job_tb_ctx;
+        fold_ready <= 1'b0;
+        if (job_tb && job_tb_first) tb_context[job_tb_ctx] <= {CRC_W{1'b0}};
+      end else if (fold_capture) begin
+        fold_ready <= 1'b1;
+      end else if (fold && fold_ready && job_tb_q) begin
+        tb_context[job_ctx_q] <= fold_value;
+        fold_ready <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job_load) base_value <= (job_tb && !job_tb_first) ? tb_context[job_tb_ctx] : {CRC_W{1'b0}};
+    if (base_pending) base_shifted <= gf_mul(base_value, length_shift[active_set], CRC24A_POLY);
+    if (fold_capture) fold_value <= verdict_total_q[VERDICT_DELAY];
+  end
 
   // Register the bits while the tables read
   always @(posedge clk) begin
@@ -224,29 +347,57 @@ module lgz_crc (
     hard_odd_q  <= in_hard_odd;
   end
 
-  // Add the lane constants selected by the bits, filler forced to 0
+  // Add the lane constants selected by the bits, filler and CRC24B bits left out of CRC24A
   always @(*) begin
-    sum_even = {CRC_W{1'b0}};
-    sum_odd  = {CRC_W{1'b0}};
+    sum_b_even  = {CRC_W{1'b0}};
+    sum_b_odd   = {CRC_W{1'b0}};
+    sum_a_even  = {CRC_W{1'b0}};
+    sum_a_odd   = {CRC_W{1'b0}};
+    offset_even = {row_even_q, 1'b0};
+    offset_odd  = {row_odd_q, 1'b1};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      if (hard_even_q[lane] && ({row_even_q, 1'b0} >= {3'b000, lane_filler[active_set][lane]}))
-        sum_even = sum_even ^ lane_const[active_set][lane];
-      if (hard_odd_q[lane] && ({row_odd_q, 1'b1} >= {3'b000, lane_filler[active_set][lane]}))
-        sum_odd = sum_odd ^ lane_const[active_set][lane];
+      payload_even = (offset_even >= {3'b000, lane_low[active_set][lane]});
+      payload_odd  = (offset_odd >= {3'b000, lane_low[active_set][lane]});
+      if (hard_even_q[lane] && payload_even)
+        sum_b_even = sum_b_even ^ lane_const_b[active_set][lane];
+      if (hard_odd_q[lane] && payload_odd) sum_b_odd = sum_b_odd ^ lane_const_b[active_set][lane];
+      if (hard_even_q[lane] && payload_even && offset_even < lane_high[active_set][lane])
+        sum_a_even = sum_a_even ^ lane_const_a[active_set][lane];
+      if (hard_odd_q[lane] && payload_odd && offset_odd < lane_high[active_set][lane])
+        sum_a_odd = sum_a_odd ^ lane_const_a[active_set][lane];
     end
   end
 
-  // Scale by the offset term and accumulate
+  // Scale by the offset terms and accumulate
   always @(posedge clk) begin
-    sum_even_q  <= sum_even;
-    sum_odd_q   <= sum_odd;
-    term_even_q <= table_even[active_set];
-    term_odd_q  <= table_odd[active_set];
-    product_q   <= gf_mul(sum_even_q, term_even_q) ^ gf_mul(sum_odd_q, term_odd_q);
-    if (stage_valid[2]) remainder <= stage_first[2] ? product_q : remainder ^ product_q;
+    sum_b_even_q <= sum_b_even;
+    sum_b_odd_q <= sum_b_odd;
+    sum_a_even_q <= sum_a_even;
+    sum_a_odd_q <= sum_a_odd;
+    term_b_even_q <= table_b_even[active_set];
+    term_b_odd_q <= table_b_odd[active_set];
+    term_a_even_q <= table_a_even[active_set];
+    term_a_odd_q <= table_a_odd[active_set];
+    product_b_q <= gf_mul(
+        sum_b_even_q, term_b_even_q, CRC24B_POLY
+    ) ^ gf_mul(
+        sum_b_odd_q, term_b_odd_q, CRC24B_POLY
+    );
+    product_a_q <= gf_mul(
+        sum_a_even_q, term_a_even_q, CRC24A_POLY
+    ) ^ gf_mul(
+        sum_a_odd_q, term_a_odd_q, CRC24A_POLY
+    );
+    if (stage_valid[2]) begin
+      remainder_b <= stage_first[2] ? product_b_q : remainder_b ^ product_b_q;
+      remainder_a <= stage_first[2] ? product_a_q : remainder_a ^ product_a_q;
+    end
   end
 
-  // Hand the verdict out CRC_LAT cycles after the last bit
+  // Fold the running context in front of this block's payload
+  assign total_a = base_shifted ^ remainder_a;
+
+  // Hand the verdicts out CRC_LAT cycles after the last bit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid <= 3'd0;
@@ -254,16 +405,25 @@ module lgz_crc (
       stage_last <= 4'd0;
       verdict_valid_q <= {(VERDICT_DELAY + 1) {1'b0}};
       verdict_pass_q <= {(VERDICT_DELAY + 1) {1'b0}};
+      verdict_tb_pass_q <= {(VERDICT_DELAY + 1) {1'b0}};
     end else begin
       stage_valid <= {stage_valid[1:0], in_valid};
       stage_first <= {stage_first[1:0], in_valid && in_first};
       stage_last <= {stage_last[2:0], in_valid && in_last};
       verdict_valid_q <= {verdict_valid_q[VERDICT_DELAY-1:0], stage_last[3]};
-      verdict_pass_q <= {verdict_pass_q[VERDICT_DELAY-1:0], remainder == {CRC_W{1'b0}}};
+      verdict_pass_q <= {verdict_pass_q[VERDICT_DELAY-1:0], remainder_b == {CRC_W{1'b0}}};
+      verdict_tb_pass_q <= {verdict_tb_pass_q[VERDICT_DELAY-1:0], total_a == {CRC_W{1'b0}}};
     end
   end
 
+  always @(posedge clk) begin
+    verdict_total_q[0] <= total_a;
+    for (stage = 1; stage <= VERDICT_DELAY; stage = stage + 1)
+    verdict_total_q[stage] <= verdict_total_q[stage-1];
+  end
+
   assign verdict_valid = verdict_valid_q[VERDICT_DELAY];
-  assign verdict_pass  = verdict_pass_q[VERDICT_DELAY];
+  assign verdict_pass = verdict_pass_q[VERDICT_DELAY];
+  assign verdict_tb_pass = verdict_tb_pass_q[VERDICT_DELAY];
 
 endmodule

@@ -20,9 +20,11 @@ localparam WR_TOKEN_LEAD = 6;
 localparam WR_START_DELAY = ACQ_LEN + PIPE + RD_TOKEN_LEAD - WR_TOKEN_LEAD;
 localparam WR_DELAY_MAX = 64;
 
-// CRC24B generator without the x^24 term
+// CRC generators without the x^24 term
 localparam CRC_W = 24;
+localparam [CRC_W-1:0] CRC24A_POLY = 24'h864CFB;
 localparam [CRC_W-1:0] CRC24B_POLY = 24'h800063;
+localparam TB_CTX_NUM = 16;
 
 // Output streamer
 localparam CHUNK = 32;

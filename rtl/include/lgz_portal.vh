@@ -1,5 +1,8 @@
 // Portal widths and constants
 
+// Shared by the unit's modules: each uses only some of them
+/* verilator lint_off UNUSEDPARAM */
+
 // Permission table
 localparam ROW_NUM = 256;
 localparam SET_W = 6;
@@ -18,3 +21,4 @@ localparam [1:0] RESP_SLVERR = 2'b10;
 localparam [2:0] PORTAL_SIZE = 3'd6;
 localparam B_DEPTH = 4;
 localparam B_ADDR_W = 2;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,5 +1,8 @@
 // Scheduler widths and constants
 
+// Shared by the unit's modules: each uses only some of them
+/* verilator lint_off UNUSEDPARAM */
+
 // Flow records, one per (row, work queue)
 localparam FLOW_NUM = 2048;
 localparam FLOW_W = 11;
@@ -24,3 +27,4 @@ localparam PERIOD_W = 16;
 // Descriptor store entry
 localparam STORE_W = DESC_W + PASID_W + 1;
 localparam META_W = HANDLE_W + COST_W;
+/* verilator lint_on UNUSEDPARAM */

@@ -21,16 +21,17 @@ localparam WIN_IDX_W = 5;
 localparam PAIR_IDX_W = 5;
 
 // The ring holds a pair from its alpha cycle to its beta read, at most
-// W + ACQ_LEN - 4 cycles, so 72 entries cover W = 64 under overlap.
-localparam SISO_RING_DEPTH = 72;
+// W + ACQ_LEN - 4 cycles, so 72 entries would cover W = 64 under overlap.
+// It has 128, which fill one macro tile and keep every address in range.
+localparam SISO_RING_DEPTH = 128;
 localparam SISO_RING_AW = 7;
 localparam SISO_XY_W = 4 * LLR_W;
 localparam SISO_RING_W = SISO_VEC_W + SISO_XY_W;
 
-// Acquisition vectors of both codes, window v of code c at v + 24 c
-localparam SISO_ACQ_DEPTH = 48;
+// Acquisition vectors of both codes, window v of code c at v + 32 c
+localparam SISO_ACQ_DEPTH = 64;
 localparam SISO_ACQ_AW = 6;
-localparam SISO_ACQ_CODE_BASE = 24;
+localparam SISO_ACQ_CODE_BASE = 32;
 
 // Event line up to the acquisition start, W/2 + 4 cycles after a window opens
 localparam SISO_EVENT_DEPTH = 36;

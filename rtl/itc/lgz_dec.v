@@ -106,8 +106,13 @@ module lgz_dec (
   wire [K_W-1:0] init_f2;
   wire init_busy;
   wire prep_start;
+  wire [K_W-1:0] prep_k;
   wire [F_W-1:0] prep_filler;
+  wire prep_cb_crc24b;
   wire prep_busy;
+  wire job_tb;
+  wire job_tb_first;
+  wire [3:0] job_tb_ctx;
 
   // Job configuration
   wire job_load;
@@ -169,6 +174,9 @@ module lgz_dec (
   wire [LANES-1:0] crc_hard_odd;
   wire verdict_valid;
   wire verdict_pass;
+  wire verdict_tb_pass;
+  wire fold_capture;
+  wire fold;
   wire out_block;
   wire str_valid;
   wire str_buf;
@@ -219,8 +227,13 @@ module lgz_dec (
       .init_f2            (init_f2),
       .init_busy          (init_busy),
       .prep_start         (prep_start),
+      .prep_k             (prep_k),
       .prep_filler        (prep_filler),
+      .prep_cb_crc24b     (prep_cb_crc24b),
       .prep_busy          (prep_busy),
+      .job_tb             (job_tb),
+      .job_tb_first       (job_tb_first),
+      .job_tb_ctx         (job_tb_ctx),
       .job_load           (job_load),
       .cfg_sub_len        (cfg_sub_len),
       .cfg_win            (cfg_win),
@@ -246,6 +259,9 @@ module lgz_dec (
       .wr_last            (wr_last),
       .verdict_valid      (verdict_valid),
       .verdict_pass       (verdict_pass),
+      .verdict_tb_pass    (verdict_tb_pass),
+      .fold_capture       (fold_capture),
+      .fold               (fold),
       .out_block          (out_block),
       .str_valid          (str_valid),
       .str_buf            (str_buf),
@@ -355,11 +371,16 @@ module lgz_dec (
       .clk            (clk),
       .rst_n          (rst_n),
       .prep_start     (prep_start),
+      .prep_k         (prep_k),
       .prep_sub_len   (init_sub_len),
       .prep_lanes_log2(init_lanes_log2),
       .prep_filler    (prep_filler),
+      .prep_cb_crc24b (prep_cb_crc24b),
       .prep_busy      (prep_busy),
       .job_load       (job_load),
+      .job_tb         (job_tb),
+      .job_tb_first   (job_tb_first),
+      .job_tb_ctx     (job_tb_ctx),
       .in_valid       (crc_valid),
       .in_first       (crc_first),
       .in_last        (crc_last),
@@ -368,7 +389,10 @@ module lgz_dec (
       .in_hard_even   (crc_hard_even),
       .in_hard_odd    (crc_hard_odd),
       .verdict_valid  (verdict_valid),
-      .verdict_pass   (verdict_pass)
+      .verdict_pass   (verdict_pass),
+      .verdict_tb_pass(verdict_tb_pass),
+      .fold_capture   (fold_capture),
+      .fold           (fold)
   );
 
 endmodule

@@ -43,8 +43,13 @@ module lgz_itc (
     init_f2,
     init_busy,
     prep_start,
+    prep_k,
     prep_filler,
+    prep_cb_crc24b,
     prep_busy,
+    job_tb,
+    job_tb_first,
+    job_tb_ctx,
     job_load,
     cfg_sub_len,
     cfg_win,
@@ -70,6 +75,9 @@ module lgz_itc (
     wr_last,
     verdict_valid,
     verdict_pass,
+    verdict_tb_pass,
+    fold_capture,
+    fold,
     out_block,
     str_valid,
     str_buf,
@@ -129,8 +137,13 @@ module lgz_itc (
   output wire [K_W-1:0] init_f2;
   input wire init_busy;
   output wire prep_start;
+  output wire [K_W-1:0] prep_k;
   output wire [F_W-1:0] prep_filler;
+  output wire prep_cb_crc24b;
   input wire prep_busy;
+  output wire job_tb;
+  output wire job_tb_first;
+  output wire [DESC_TB_CTX_W-1:0] job_tb_ctx;
 
   output wire job_load;
   output reg [SUB_W-1:0] cfg_sub_len;
@@ -160,6 +173,9 @@ module lgz_itc (
 
   input wire verdict_valid;
   input wire verdict_pass;
+  input wire verdict_tb_pass;
+  output wire fold_capture;
+  output wire fold;
   output wire out_block;
 
   output wire str_valid;
@@ -209,6 +225,11 @@ module lgz_itc (
   reg [DESC_STOP_W-1:0] pend_stop;
   reg [ADDR_W-1:0] pend_addr;
   reg [2:0] pend_lanes_log2;
+  reg pend_cb_crc24b;
+  reg pend_tb;
+  reg pend_tb_first;
+  reg pend_tb_last;
+  reg [DESC_TB_CTX_W-1:0] pend_tb_ctx;
   wire [K_W-1:0] start_k;
   wire [2:0] start_lanes_log2;
 
@@ -223,6 +244,7 @@ module lgz_itc (
   reg d_overlap;
   reg [DESC_STOP_W-1:0] d_stop;
   reg [ADDR_W-1:0] d_addr;
+  reg d_tb_last_cb;
   reg [ROW_W-1:0] d_last_pair;
   reg [ROW_W-1:0] d_pairs;
   reg [5:0] d_win_half;
@@ -261,7 +283,9 @@ module lgz_itc (
   reg cancel_req;
   reg [HI_W-1:0] hi_done;
   reg cb_pass;
+  reg tb_pass;
   reg conflict;
+  wire final_verdict;
   reg [31:0] job_cycle;
   reg [31:0] engine_cycles;
   wire drained;
@@ -291,7 +315,12 @@ module lgz_itc (
   assign init_f1 = pend_f1;
   assign init_f2 = pend_f2;
   assign prep_start = init_start;
+  assign prep_k = pend_k;
   assign prep_filler = pend_f;
+  assign prep_cb_crc24b = pend_cb_crc24b;
+  assign job_tb = pend_tb;
+  assign job_tb_first = pend_tb_first;
+  assign job_tb_ctx = pend_tb_ctx;
 
   assign job_load = (pend_state == PEND_READY) && !dec_active && !dd_valid;
 
@@ -344,6 +373,11 @@ module lgz_itc (
       pend_stop <= dec_start_desc[DESC_STOP_LSB+:DESC_STOP_W];
       pend_addr <= dec_start_desc[DESC_OUT_ADDR_LSB+:ADDR_W];
       pend_lanes_log2 <= start_lanes_log2;
+      pend_cb_crc24b <= dec_start_desc[DESC_CB_CRC24B];
+      pend_tb <= dec_start_desc[DESC_TB];
+      pend_tb_first <= dec_start_desc[DESC_TB_FIRST];
+      pend_tb_last <= dec_start_desc[DESC_TB_LAST];
+      pend_tb_ctx <= dec_start_desc[DESC_TB_CTX_LSB+:DESC_TB_CTX_W];
     end
   end
 
@@ -383,6 +417,7 @@ module lgz_itc (
       d_overlap <= pend_overlap;
       d_stop <= pend_stop;
       d_addr <= pend_addr;
+      d_tb_last_cb <= pend_tb && pend_tb_last;
       d_pairs <= init_sub_len[SUB_W-1:1];
       d_last_pair <= init_sub_len[SUB_W-1:1] - 1'b1;
       d_win_half <= pend_win[WIN_W-1:1];
@@ -517,6 +552,7 @@ module lgz_itc (
       cancel_req <= 1'b0;
       hi_done <= {HI_W{1'b0}};
       cb_pass <= 1'b0;
+      tb_pass <= 1'b0;
       conflict <= 1'b0;
       job_cycle <= 32'd0;
       engine_cycles <= 32'd0;
@@ -527,6 +563,7 @@ module lgz_itc (
       cancel_req <= dec_cancel && dec_cancel_job == pend_job;
       hi_done <= {HI_W{1'b0}};
       cb_pass <= 1'b0;
+      tb_pass <= 1'b0;
       conflict <= 1'b0;
       job_cycle <= 32'd0;
       engine_cycles <= 32'd0;
@@ -536,12 +573,12 @@ module lgz_itc (
       if (dec_cancel && dec_cancel_job == d_job) cancel_req <= 1'b1;
       if (verdict_valid) begin
         vd_h <= vd_h + 1'b1;
-        if (!final_done && ((d_stop == STOP_CB && verdict_pass) || vd_h == {1'b0, d_hi} - 1'b1 ||
-                            (cancel_req && vd_h + 1'b1 == rd_started && !rd_run && !rd_wait_run))) begin
+        if (final_verdict) begin
           final_done <= 1'b1;
           stopped <= 1'b1;
           hi_done <= vd_h[HI_W-1:0] + 1'b1;
           cb_pass <= verdict_pass;
+          tb_pass <= verdict_tb_pass;
           engine_cycles <= job_cycle + 1 - CRC_LAT - RD_TOKEN_LEAD;
         end
       end else if (!final_done && cancel_req && vd_h == rd_started && !rd_run && !rd_wait_run) begin
@@ -552,15 +589,25 @@ module lgz_itc (
     end
   end
 
+  // Decide the last half-iteration at its verdict
+  assign final_verdict = dec_active && !job_load && verdict_valid && !final_done &&
+      ((d_stop == STOP_CB && verdict_pass) || (d_stop == STOP_TB && verdict_tb_pass) ||
+       vd_h == {1'b0, d_hi} - 1'b1 ||
+       (cancel_req && vd_h + 1'b1 == rd_started && !rd_run && !rd_wait_run));
+  assign fold_capture = final_verdict;
+  assign fold = drained && !cancel_req;
+
   assign out_block = stopped;
 
-  // End the decode once every started half-iteration has drained
+  // End the decode once every started half-iteration has drained. The lanes
+  // cannot be stopped, so a half-iteration past the final verdict still runs
+  // to its end with its output writes blocked.
   assign drained = dec_active && final_done && !job_load && !rd_run && !rd_wait_run && !wr_run &&
       (start_pipe == {WR_DELAY_MAX{1'b0}}) && (vd_h == rd_started) && !verdict_valid;
 
   assign flags[FLAG_CB_CRC_PASS] = cb_pass;
-  assign flags[FLAG_TB_CRC_PASS] = 1'b0;
-  assign flags[FLAG_STOP_FAIL] = (d_stop != STOP_NONE) && !(d_stop == STOP_CB && cb_pass);
+  assign flags[FLAG_TB_CRC_PASS] = d_tb_last_cb && tb_pass;
+  assign flags[FLAG_STOP_FAIL] = (d_stop != STOP_NONE) && !((d_stop == STOP_CB) ? cb_pass : tb_pass);
   assign flags[FLAG_QPP_CONFLICT] = conflict;
 
   assign d_res = {

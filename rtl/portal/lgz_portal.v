@@ -196,7 +196,6 @@ module lgz_portal (
   wire [2:0] aw_size;
   wire [PORTAL_AWUSER_W-1:0] aw_user;
   reg [7:0] beat_count;
-  reg burst_bad;
 
   // Pairing stage
   /* verilator lint_off UNUSEDSIGNAL */
@@ -294,18 +293,13 @@ module lgz_portal (
   assign aw_pop = issue;
 
   assign issue_malformed = (aw_len != 8'd0) || (aw_size != PORTAL_SIZE) || (aw_addr[5:0] != 6'd0) ||
-                           aw_addr[PORTAL_ADDR_W-1] || !w_data[DESC_W] || burst_bad;
+                           aw_addr[PORTAL_ADDR_W-1] || !w_data[DESC_W];
   assign issue_pasid = aw_user[PASID_W-1:0];
 
   // Count the beats of a burst
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_count <= 8'd0;
-      burst_bad  <= 1'b0;
-    end else if (w_pop) begin
-      beat_count <= last_beat ? 8'd0 : beat_count + 1'b1;
-      burst_bad  <= last_beat ? 1'b0 : 1'b1;
-    end
+    if (!rst_n) beat_count <= 8'd0;
+    else if (w_pop) beat_count <= last_beat ? 8'd0 : beat_count + 1'b1;
   end
 
   // Register the write for its decision

@@ -357,6 +357,8 @@ module lgz_qpp (
     end
   end
 
+  // Keep the banks and rows of every read at the running read count. A pair
+  // is replayed at most 83 reads later, well inside the 128 entries.
   lgz_ram_1r1w #(
       .DEPTH (REPLAY_DEPTH),
       .WIDTH (REPLAY_W),

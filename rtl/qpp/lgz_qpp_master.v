@@ -36,7 +36,8 @@ module lgz_qpp_master (
   reg  [LANES*LANE_W-1:0] sorted_even_q;
   reg  [LANES*LANE_W-1:0] sorted_odd_q;
 
-  // Sort the first half of the layers
+  // Sort the first half of the layers. Ten layers do not fit one cycle at
+  // 400 MHz, so the settings come two cycles after the keys.
   lgz_qpp_sort #(
       .FIRST_LAYER(0),
       .LAST_LAYER (SPLIT)

@@ -244,7 +244,7 @@ module lgz_rdm (
   wire hin_valid;
   wire [RDM_CHUNK_BYTES*8-1:0] hin_data;
   wire hin_take;
-  wire [RDM_SIZE_W:0] hin_size;
+  wire [3:0] hin_words;
   wire hin_flush;
   wire hout_valid;
   wire [RDM_SIZE_W:0] hout_size;
@@ -614,7 +614,7 @@ module lgz_rdm (
       .hin_valid     (hin_valid),
       .hin_data      (hin_data),
       .hin_take      (hin_take),
-      .hin_size      (hin_size),
+      .hin_words     (hin_words),
       .hin_flush     (hin_flush),
       .hout_valid    (hout_valid),
       .hout_size     (hout_size),
@@ -641,7 +641,7 @@ module lgz_rdm (
       .chunk_valid(hin_valid),
       .chunk_data (hin_data),
       .chunk_take (hin_take),
-      .chunk_size (hin_size),
+      .chunk_words(hin_words),
       .flush      (hin_flush)
   );
 

@@ -43,6 +43,7 @@ module lgz_rdm_dibuf (
   output reg [RDM_SLOTS*LLR_W-1:0] seg_data;
 
   localparam CELLS = RDM_STREAMS * RDM_BANKS;
+  localparam CELL_W = 7;
   localparam [LLR_W-1:0] SAT_POS = 8'd127;
   localparam [LLR_W-1:0] SAT_NEG = 8'h81;
 
@@ -118,8 +119,7 @@ module lgz_rdm_dibuf (
   reg [1:0] f2_stream;
   reg [RDM_BANK_W-1:0] f2_bank;
   reg f3_valid;
-  reg [1:0] f3_stream;
-  reg [RDM_BANK_W-1:0] f3_bank;
+  reg [CELL_W-1:0] f3_cell[0:RDM_SLOTS-1];
 
   wire [4:0] perm;
   wire [RDM_ADDR_W-1:0] row_even;
@@ -142,6 +142,7 @@ module lgz_rdm_dibuf (
   reg [LLR_W-1:0] data_next[0:CELLS-1];
   reg [RDM_BANK_W-1:0] fold_index;
   reg [RDM_BANK_W-1:0] seg_index;
+  reg [CELL_W-1:0] cell_next[0:RDM_SLOTS-1];
   reg [RDM_BANKS-1:0] f_hit_next;
   reg [RDM_ADDR_W-1:0] f_addr_next[0:RDM_BANKS-1];
   reg [RDM_SLOTS*LLR_W-1:0] seg_next;
@@ -257,8 +258,7 @@ module lgz_rdm_dibuf (
     end
     f2_stream <= f1_stream;
     f2_bank   <= f1_bank;
-    f3_stream <= f2_stream;
-    f3_bank   <= f2_bank;
+    for (b = 0; b < RDM_SLOTS; b = b + 1) f3_cell[b] <= cell_next[b];
     for (b = 0; b < RDM_BANKS; b = b + 1) f2_addr[b] <= f_addr_next[b];
     if (f3_valid) seg_data <= seg_next;
   end
@@ -272,13 +272,20 @@ module lgz_rdm_dibuf (
     end
   end
 
+  // Work out each slot's bank a cycle ahead of the data
+  always @* begin
+    for (b = 0; b < RDM_SLOTS; b = b + 1) begin
+      if (f2_bank + b[RDM_BANK_W-1:0] > 6'd32) seg_index = f2_bank + b[RDM_BANK_W-1:0] - 6'd33;
+      else seg_index = f2_bank + b[RDM_BANK_W-1:0];
+      cell_next[b] = f2_stream * RDM_BANKS[CELL_W-1:0] + {1'b0, seg_index};
+    end
+  end
+
   // Rotate the banks back into segment order
   always @* begin
     seg_next = {RDM_SLOTS * LLR_W{1'b0}};
     for (b = 0; b < RDM_SLOTS; b = b + 1) begin
-      if (f3_bank + b[RDM_BANK_W-1:0] > 6'd32) seg_index = f3_bank + b[RDM_BANK_W-1:0] - 6'd33;
-      else seg_index = f3_bank + b[RDM_BANK_W-1:0];
-      seg_next[b*LLR_W+:LLR_W] = rdata[f3_stream*RDM_BANKS+seg_index];
+      seg_next[b*LLR_W+:LLR_W] = rdata[f3_cell[b]];
     end
   end
 

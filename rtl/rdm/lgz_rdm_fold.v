@@ -23,7 +23,7 @@ module lgz_rdm_fold (
     hin_valid,
     hin_data,
     hin_take,
-    hin_size,
+    hin_words,
     hin_flush,
     hout_valid,
     hout_size,
@@ -64,7 +64,7 @@ module lgz_rdm_fold (
   input wire hin_valid;
   input wire [RDM_CHUNK_BYTES*8-1:0] hin_data;
   output wire hin_take;
-  output wire [RDM_SIZE_W:0] hin_size;
+  output wire [3:0] hin_words;
   output wire hin_flush;
   output reg hout_valid;
   output reg [RDM_SIZE_W:0] hout_size;
@@ -318,7 +318,13 @@ module lgz_rdm_fold (
       end
     end
     if (seg_valid && tag_tail) begin
-      for (t = 0; t < 4; t = t + 1) tail_acc[tag_stream*4+t] <= seg_data[t*LLR_W+:LLR_W];
+      for (t = 0; t < 4; t = t + 1) begin
+        case (tag_stream)
+          2'd0: tail_acc[t] <= seg_data[t*LLR_W+:LLR_W];
+          2'd1: tail_acc[4+t] <= seg_data[t*LLR_W+:LLR_W];
+          default: tail_acc[8+t] <= seg_data[t*LLR_W+:LLR_W];
+        endcase
+      end
     end
   end
 
@@ -380,7 +386,12 @@ module lgz_rdm_fold (
     filler_pos = {(K_W + 1) {1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
       h_even = cfg_harq_in ? hin_data[i*LLR_W+:LLR_W] : {LLR_W{1'b0}};
-      h_odd  = cfg_harq_in ? hin_data[(i+{27'd0, lanes})*LLR_W+:LLR_W] : {LLR_W{1'b0}};
+      case (cfg_lanes_log2)
+        3'd4: h_odd = hin_data[(16+i)*LLR_W+:LLR_W];
+        3'd3: h_odd = hin_data[(8+i)*LLR_W+:LLR_W];
+        default: h_odd = hin_data[(4+i)*LLR_W+:LLR_W];
+      endcase
+      if (!cfg_harq_in) h_odd = {LLR_W{1'b0}};
       if (i < lanes) begin
         c_even[i*LLR_W+:LLR_W] = sat_add(a_even[i*LLR_W+:LLR_W], h_even);
         c_odd[i*LLR_W+:LLR_W] = sat_add(a_odd[i*LLR_W+:LLR_W], h_odd);
@@ -394,7 +405,11 @@ module lgz_rdm_fold (
           if (wo_stream == 2'd1) c_odd[i*LLR_W+:LLR_W] = {LLR_W{1'b0}};
         end
         pair_chunk[i*LLR_W+:LLR_W] = c_even[i*LLR_W+:LLR_W];
-        pair_chunk[(i+{27'd0, lanes})*LLR_W+:LLR_W] = c_odd[i*LLR_W+:LLR_W];
+        case (cfg_lanes_log2)
+          3'd4: pair_chunk[(16+i)*LLR_W+:LLR_W] = c_odd[i*LLR_W+:LLR_W];
+          3'd3: pair_chunk[(8+i)*LLR_W+:LLR_W] = c_odd[i*LLR_W+:LLR_W];
+          default: pair_chunk[(4+i)*LLR_W+:LLR_W] = c_odd[i*LLR_W+:LLR_W];
+        endcase
       end
     end
     for (i = 0; i < LANES; i = i + 1) begin
@@ -420,7 +435,7 @@ module lgz_rdm_fold (
   end
 
   assign hin_take   = cfg_harq_in && (wo_step || tail_step);
-  assign hin_size   = tail_step ? ((state == F_TAIL_LOW) ? 7'd8 : 7'd4) : {1'b0, lanes, 1'b0};
+  assign hin_words  = tail_step ? ((state == F_TAIL_LOW) ? 4'd2 : 4'd1) : lanes[4:1];
   assign hin_flush  = cfg_harq_in && (state == F_FLUSH);
   assign hout_flush = cfg_harq_out && (state == F_FLUSH);
 

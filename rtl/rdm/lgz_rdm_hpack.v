@@ -31,9 +31,9 @@ module lgz_rdm_hpack (
   localparam [RDM_HFIFO_AW:0] ROOM_LIMIT = RDM_HFIFO_DEPTH - 2;
 
   reg [BEAT_W-1:0] pack;
-  reg [5:0] ptr;
+  reg [3:0] ptr;
   reg [RDM_CHUNK_BYTES*8-1:0] masked;
-  wire [6:0] ptr_sum;
+  wire [4:0] ptr_sum;
   wire [BEAT_W-1:0] merged;
   wire push;
   // The room check keeps a slot free for every push, so the ready is not needed.
@@ -50,22 +50,23 @@ module lgz_rdm_hpack (
     end
   end
 
-  assign ptr_sum = {1'b0, ptr} + chunk_size;
-  assign merged = pack | ({{(BEAT_W - RDM_CHUNK_BYTES * 8) {1'b0}}, masked} << {ptr, 3'd0});
-  assign push = !drain && ((chunk_valid && ptr_sum[6]) ||
-                           (flush && (chunk_valid ? (ptr_sum[5:0] != 6'd0) : (ptr != 6'd0))));
+  // Count in 4-byte words, because every chunk size and offset is a multiple of 4
+  assign ptr_sum = {1'b0, ptr} + chunk_size[RDM_SIZE_W:2];
+  assign merged = pack | ({{(BEAT_W - RDM_CHUNK_BYTES * 8) {1'b0}}, masked} << {ptr, 5'd0});
+  assign push = !drain && ((chunk_valid && ptr_sum[4]) ||
+                           (flush && (chunk_valid ? (ptr_sum[3:0] != 4'd0) : (ptr != 4'd0))));
   assign room = (count <= ROOM_LIMIT);
 
   // Fill the beat
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ptr  <= 6'd0;
+      ptr  <= 4'd0;
       pack <= {BEAT_W{1'b0}};
     end else if (drain || push) begin
-      ptr  <= 6'd0;
+      ptr  <= 4'd0;
       pack <= {BEAT_W{1'b0}};
     end else if (chunk_valid) begin
-      ptr  <= ptr_sum[5:0];
+      ptr  <= ptr_sum[3:0];
       pack <= merged;
     end
   end

@@ -10,7 +10,7 @@ module lgz_rdm_hunpack (
     chunk_valid,
     chunk_data,
     chunk_take,
-    chunk_size,
+    chunk_words,
     flush
 );
   `include "lgz_params.vh"
@@ -25,32 +25,33 @@ module lgz_rdm_hunpack (
   output wire chunk_valid;
   output wire [RDM_CHUNK_BYTES*8-1:0] chunk_data;
   input wire chunk_take;
-  input wire [RDM_SIZE_W:0] chunk_size;
+  input wire [3:0] chunk_words;
   input wire flush;
 
-  reg [5:0] ptr;
+  reg [3:0] ptr;
   wire head_valid;
   wire [BEAT_W-1:0] head_data;
   wire head_pop;
-  wire [6:0] ptr_sum;
+  wire [4:0] ptr_sum;
   reg [RDM_CHUNK_BYTES*8-1:0] picked;
-  reg [6:0] byte_index;
+  reg [4:0] word_index;
   integer i;
   // The queue depth is not needed, because the head beat is read in place.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RDM_HFIFO_AW:0] count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ptr_sum = {1'b0, ptr} + chunk_size;
-  assign head_pop = drain || (chunk_take && ptr_sum[6]) || (flush && (ptr != 6'd0));
+  // Count in 4-byte words, because every chunk size and offset is a multiple of 4
+  assign ptr_sum = {1'b0, ptr} + {1'b0, chunk_words};
+  assign head_pop = drain || (chunk_take && ptr_sum[4]) || (flush && (ptr != 4'd0));
   assign chunk_valid = head_valid && !drain;
   assign chunk_data = picked;
 
-  // Take the bytes from the pointer on
+  // Take the words from the pointer on
   always @* begin
-    for (i = 0; i < RDM_CHUNK_BYTES; i = i + 1) begin
-      byte_index = {1'b0, ptr} + i[6:0];
-      picked[i*8+:8] = byte_index[6] ? 8'd0 : head_data[byte_index[5:0]*8+:8];
+    for (i = 0; i < RDM_CHUNK_BYTES / 4; i = i + 1) begin
+      word_index = {1'b0, ptr} + i[4:0];
+      picked[i*32+:32] = word_index[4] ? 32'd0 : head_data[word_index[3:0]*32+:32];
     end
   end
 
@@ -73,9 +74,9 @@ module lgz_rdm_hunpack (
 
   // Step through the head beat
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ptr <= 6'd0;
-    else if (drain || flush) ptr <= 6'd0;
-    else if (chunk_take) ptr <= ptr_sum[5:0];
+    if (!rst_n) ptr <= 4'd0;
+    else if (drain || flush) ptr <= 4'd0;
+    else if (chunk_take) ptr <= ptr_sum[3:0];
   end
 
 endmodule

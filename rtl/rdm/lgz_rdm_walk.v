@@ -56,8 +56,8 @@ module lgz_rdm_walk (
   reg region;
   reg [4:0] col;
   reg [RDM_OFF_W-1:0] off;
-  reg [RDM_POS_W-1:0] pos;
-  reg [RDM_POS_W-1:0] col_end;
+  reg [RDM_OFF_W-1:0] room_col;
+  reg [RDM_POS_W-1:0] room_ncb;
   reg [RDM_POS_W-1:0] rem;
   reg [RDM_OFF_W-1:0] divisor;
   reg [E_W-1:0] remaining;
@@ -79,8 +79,6 @@ module lgz_rdm_walk (
   reg [RDM_LEN_W-1:0] s2_pop;
 
   wire advance;
-  wire [RDM_POS_W-1:0] room_col;
-  wire [RDM_POS_W-1:0] room_ncb;
   wire [RDM_POS_W-1:0] room;
   wire [RDM_LEN_W-1:0] len;
   wire hit_ncb;
@@ -91,14 +89,15 @@ module lgz_rdm_walk (
   wire [4:0] perm;
   wire [1:0] null_rows;
   wire null_rows_d2;
-  wire [RDM_ADDR_W-1:0] last_row;
+  wire [2:0] null_even;
+  wire [2:0] skip_low;
+  wire [1:0] skip_d2;
+  wire wrap_null;
   reg [RDM_SLOTS-1:0] mask_next;
   reg [RDM_SLOTS*5-1:0] index_next;
   reg [RDM_LEN_W-1:0] pop_next;
   reg [RDM_SLOTS-1:0] trunc_mask;
   reg [RDM_LEN_W-1:0] count_next;
-  reg [RDM_OFF_W-1:0] slot_off;
-  reg [RDM_OFF_W-1:0] slot_row;
   reg slot_null;
   reg [3:0] part_count[0:3];
   reg [5:0] part_base;
@@ -109,12 +108,14 @@ module lgz_rdm_walk (
   assign finished = done_q && !grp_valid;
 
   // Size the next group
-  assign room_col = col_end - pos;
-  assign room_ncb = cfg_ncb - pos;
-  assign room = (room_col < room_ncb) ? room_col : room_ncb;
+  assign room = ({6'd0, room_col} < room_ncb) ? {6'd0, room_col} : room_ncb;
   assign len = (room < SLOTS_POS) ? room[RDM_LEN_W-1:0] : RDM_SLOTS[RDM_LEN_W-1:0];
-  assign hit_ncb = (room_ncb <= SLOTS_POS) && (room_ncb <= room_col);
-  assign hit_col = (room_col <= SLOTS_POS) && !hit_ncb;
+  assign hit_ncb = (room_ncb <= SLOTS_POS) && (room_ncb <= {6'd0, room_col});
+  assign hit_col = ({6'd0, room_col} <= SLOTS_POS) && !hit_ncb;
+
+  // Drop the last d2 entry of column 31, which wraps to the dummy at position 0
+  assign wrap_null = region && (col == 5'd31) && ({6'd0, room_col} <= room_ncb) &&
+                     ({6'd0, room_col} <= SLOTS_POS);
   assign div_sub = {{(RDM_POS_W - RDM_OFF_W) {1'b0}}, divisor} << div_step;
   assign rem_next = (rem >= div_sub) ? rem - div_sub : rem;
   assign last_group = s2_valid && advance && (remaining <= {11'd0, s2_pop});
@@ -129,8 +130,8 @@ module lgz_rdm_walk (
       region <= 1'b0;
       col <= 5'd0;
       off <= {RDM_OFF_W{1'b0}};
-      pos <= {RDM_POS_W{1'b0}};
-      col_end <= {RDM_POS_W{1'b0}};
+      room_col <= {RDM_OFF_W{1'b0}};
+      room_ncb <= {RDM_POS_W{1'b0}};
       rem <= {RDM_POS_W{1'b0}};
       divisor <= {RDM_OFF_W{1'b0}};
       s1_valid <= 1'b0;
@@ -152,7 +153,7 @@ module lgz_rdm_walk (
       running <= 1'b0;
       done_q <= 1'b0;
       col <= 5'd0;
-      pos <= cfg_k0;
+      room_ncb <= cfg_ncb - cfg_k0;
       if (cfg_k0 >= cfg_kpi) begin
         region <= 1'b1;
         rem <= cfg_k0 - cfg_kpi;
@@ -170,7 +171,7 @@ module lgz_rdm_walk (
         dividing <= 1'b0;
         running <= 1'b1;
         off <= rem_next[RDM_OFF_W-1:0];
-        col_end <= pos - rem_next + {{(RDM_POS_W - RDM_OFF_W) {1'b0}}, divisor};
+        room_col <= divisor - rem_next[RDM_OFF_W-1:0];
       end else begin
         div_step <= div_step - 1'b1;
       end
@@ -179,26 +180,27 @@ module lgz_rdm_walk (
       s1_region <= region;
       s1_col <= col;
       s1_off <= off;
-      s1_len <= len;
+      s1_len <= len - {5'd0, wrap_null};
       if (hit_ncb) begin
         region <= 1'b0;
         col <= 5'd0;
         off <= {RDM_OFF_W{1'b0}};
-        pos <= {RDM_POS_W{1'b0}};
-        col_end <= {{(RDM_POS_W - RDM_ADDR_W) {1'b0}}, cfg_rows};
+        room_col <= {1'b0, cfg_rows};
+        room_ncb <= cfg_ncb;
       end else if (hit_col) begin
         off <= {RDM_OFF_W{1'b0}};
-        pos <= col_end;
         col <= col + 1'b1;
+        room_ncb <= room_ncb - {{(RDM_POS_W - RDM_LEN_W) {1'b0}}, len};
         if (region || (col == 5'd31)) begin
-          region  <= 1'b1;
-          col_end <= col_end + {{(RDM_POS_W - RDM_ADDR_W - 1) {1'b0}}, cfg_rows, 1'b0};
+          region   <= 1'b1;
+          room_col <= {cfg_rows, 1'b0};
         end else begin
-          col_end <= col_end + {{(RDM_POS_W - RDM_ADDR_W) {1'b0}}, cfg_rows};
+          room_col <= {1'b0, cfg_rows};
         end
       end else begin
         off <= off + {{(RDM_OFF_W - RDM_LEN_W) {1'b0}}, len};
-        pos <= pos + {{(RDM_POS_W - RDM_LEN_W) {1'b0}}, len};
+        room_col <= room_col - {{(RDM_OFF_W - RDM_LEN_W) {1'b0}}, len};
+        room_ncb <= room_ncb - {{(RDM_POS_W - RDM_LEN_W) {1'b0}}, len};
       end
     end else if (advance) begin
       s1_valid <= 1'b0;
@@ -211,24 +213,19 @@ module lgz_rdm_walk (
                      ({2'd0, perm} + 7'd32 < cfg_ndf) ? 2'd2 :
                      ({2'd0, perm} < cfg_ndf) ? 2'd1 : 2'd0;
   assign null_rows_d2 = ({1'b0, perm} + 6'd1 < {1'b0, cfg_nd});
-  assign last_row = cfg_rows - 1'b1;
+  assign null_even = {null_rows, 1'b0};
+  assign skip_low = (s1_off < {6'd0, s1_region ? null_even : {1'b0, null_rows}}) ?
+      ((s1_region ? null_even : {1'b0, null_rows}) - s1_off[2:0]) : 3'd0;
+  assign skip_d2 = (null_rows_d2 && (s1_off < 9'd2)) ? (2'd2 - s1_off[1:0]) : 2'd0;
 
+  // Compare each slot with the few NULL limits of its column
   always @* begin
     mask_next = {RDM_SLOTS{1'b0}};
     for (i = 0; i < RDM_SLOTS; i = i + 1) begin
-      slot_off = s1_off + i[RDM_OFF_W-1:0];
-      if (s1_region) begin
-        slot_row = {1'b0, slot_off[RDM_OFF_W-1:1]};
-        // The last d2 entry of column 31 wraps to the dummy at position 0.
-        if (slot_off[0]) begin
-          slot_null = (null_rows_d2 && (slot_row == {RDM_OFF_W{1'b0}})) ||
-                      ((s1_col == 5'd31) && (slot_row == {1'b0, last_row}));
-        end else begin
-          slot_null = (slot_row < {7'd0, null_rows});
-        end
+      if (s1_region && (s1_off[0] ^ i[0])) begin
+        slot_null = (i < skip_d2);
       end else begin
-        slot_row  = slot_off;
-        slot_null = (slot_row < {7'd0, null_rows});
+        slot_null = (i < skip_low);
       end
       mask_next[i] = (i < s1_len) && !slot_null;
     end

@@ -162,7 +162,7 @@ module lgz_siso_win (
           arr_win  <= pair_win;
           arr_rem  <= pair_rem;
         end
-        ring_ptr <= (ring_ptr == SISO_RING_DEPTH - 1) ? {SISO_RING_AW{1'b0}} : ring_ptr + 1'b1;
+        ring_ptr <= ring_ptr + 1'b1;
       end
     end
   end
@@ -221,13 +221,23 @@ module lgz_siso_win (
     pair_pp,
     pair_code
   };
+  wire [HALF_WIN_W-1:0] tap_index = half_win + 6'd3;
+  wire [SISO_EVENT_DEPTH-2:0] ev_keep;
   integer e;
+  genvar k;
+
+  // Drop an event at the tap, so that a later change of W cannot tap it again
+  generate
+    for (k = 0; k < SISO_EVENT_DEPTH - 1; k = k + 1) begin : g_keep
+      assign ev_keep[k] = ({26'd0, tap_index} > k);
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_valid <= {SISO_EVENT_DEPTH{1'b0}};
     end else begin
-      ev_valid <= {ev_valid[SISO_EVENT_DEPTH-2:0], in_valid && (pair_idx == 0)};
+      ev_valid <= {ev_valid[SISO_EVENT_DEPTH-2:0] & ev_keep, in_valid && (pair_idx == 0)};
     end
   end
 
@@ -239,7 +249,6 @@ module lgz_siso_win (
   end
 
   // Select the tap W/2 + 3, which leaves no event for a window over 64 steps
-  wire [HALF_WIN_W-1:0] tap_index = half_win + 6'd3;
   reg tap_valid;
   reg [EV_W-1:0] tap_data;
   integer tap;
@@ -332,12 +341,11 @@ module lgz_siso_win (
   wire [HALF_WIN_W-1:0] read_half_len = read_event[EV_LEN_LSB+:HALF_WIN_W];
   wire [PAIR_IDX_W-1:0] read_pair = beta_fire ? read_half_len[PAIR_IDX_W-1:0] - 1'b1 : beta_pair;
   wire [WIN_IDX_W-1:0] read_win = read_event[EV_WIN_LSB+:WIN_IDX_W];
-  wire [SISO_RING_AW:0] read_sum = {1'b0, read_event[EV_BASE_LSB+:SISO_RING_AW]} + {3'b000, read_pair};
+  wire [SISO_RING_AW-1:0] read_addr = read_event[EV_BASE_LSB+:SISO_RING_AW] + {2'b00, read_pair};
   wire read_valid = beta_fire || beta_busy;
 
   assign ring_re = read_valid;
-  assign ring_raddr = (read_sum >= SISO_RING_DEPTH) ? read_sum[SISO_RING_AW-1:0] - SISO_RING_DEPTH[SISO_RING_AW-1:0] :
-      read_sum[SISO_RING_AW-1:0];
+  assign ring_raddr = read_addr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

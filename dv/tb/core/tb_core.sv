@@ -181,6 +181,7 @@ module tb_core;
   int done_count;
   int done_hi[SLOTS];
   int done_status_seen[SLOTS];
+  int done_flags_seen[SLOTS];
 
   // Output memory of the client responder
   byte out_mem[OUT_MAX + 64];
@@ -201,6 +202,14 @@ module tb_core;
   int mon_sub;
   int mon_lanes;
   int mon_hi_model;
+
+  // Transport block state: earlier CBs' payload bits and the current CB's flags
+  bit tb_prefix[$];
+  int tb_insert;
+  int cur_tb;
+  int cur_tb_first;
+  int cur_tb_last;
+  int cur_tb_ctx;
 
   // Code block under construction
   bit cb_bits[K_MAX];
@@ -263,6 +272,35 @@ module tb_core;
     return crc;
   endfunction
 
+  // Advance a CRC by one message bit
+  function automatic int unsigned crc_step(input int unsigned crc, input bit data,
+                                           input int unsigned poly);
+    bit top;
+    top = crc[23] ^ data;
+    crc = (crc << 1) & 32'hFFFFFF;
+    if (top) crc = crc ^ poly;
+    return crc;
+  endfunction
+
+  // Compute CRC24A over the TB prefix followed by cb_bits [first, last)
+  function automatic int unsigned tb_crc24a(input int first, input int last);
+    int unsigned crc;
+    crc = 0;
+    foreach (tb_prefix[n]) crc = crc_step(crc, tb_prefix[n], 32'h864CFB);
+    for (int n = first; n < last; n++) crc = crc_step(crc, cb_bits[n], 32'h864CFB);
+    return crc;
+  endfunction
+
+  // Check the TB CRC of half-iteration h of the model's last run
+  function automatic bit tb_check(input int h, input int k, input int f, input int cb_crc);
+    int unsigned crc;
+    crc = 0;
+    foreach (tb_prefix[n]) crc = crc_step(crc, tb_prefix[n], 32'h864CFB);
+    for (int n = f; n < (cb_crc ? k - 24 : k); n++)
+    crc = crc_step(crc, lgz_model_hard(h, n) != 0, 32'h864CFB);
+    return crc == 0;
+  endfunction
+
   // Encode one constituent code into parity bits and tail
   task automatic rsc_encode(input int k, input int interleaved, output bit par[K_MAX+3],
                             output bit sys_tail[3]);
@@ -304,6 +342,13 @@ module tb_core;
       cb_perm[n] = int'(value);
     end
     for (int n = 0; n < k; n++) cb_bits[n] = (n < f) ? 1'b0 : rnd() % 2;
+    if (tb_insert) begin
+      int stop_at;
+      int unsigned tb_crc;
+      stop_at = with_crc ? k - 24 : k;
+      tb_crc  = tb_crc24a(f, stop_at - 24);
+      for (int n = 0; n < 24; n++) cb_bits[stop_at-24+n] = tb_crc[23-n];
+    end
     if (with_crc) begin
       crc = crc24b(k - 24);
       for (int n = 0; n < 24; n++) cb_bits[k-24+n] = crc[23-n];
@@ -347,27 +392,57 @@ module tb_core;
     int done;
     int last;
     int pass;
+    int tb_pass;
+    int tb_expected_cycles;
     lgz_model_reset();
     lgz_model_decode_setup(k, f, f1, f2, hi, win, overlap, stop, cb_crc);
     for (int s = 0; s < 3; s++)
       for (int n = 0; n < k + 4; n++) lgz_model_set_llr(s, n, cb_llr[s][n]);
+    if (stop == STOP_TB) begin
+      lgz_model_decode_setup(k, f, f1, f2, hi, win, overlap, STOP_NONE, cb_crc);
+      for (int s = 0; s < 3; s++)
+      for (int n = 0; n < k + 4; n++) lgz_model_set_llr(s, n, cb_llr[s][n]);
+    end
     done = lgz_model_decode_run();
+    if (stop == STOP_TB) begin
+      int lanes_now;
+      int half;
+      done = hi;
+      for (int h = 0; h < hi; h++) begin
+        if (tb_check(h, k, f, cb_crc)) begin
+          done = h + 1;
+          break;
+        end
+      end
+      lanes_now = lgz_model_lanes();
+      half = k / lanes_now / 2;
+      tb_expected_cycles = overlap ? done * half + win / 2 + ACQ_LEN + PIPE :
+          done * (half + win / 2 + ACQ_LEN + PIPE);
+    end
     last = done - 1;
     pass = lgz_model_crc_pass(last);
+    tb_pass = cur_tb && tb_check(last, k, f, cb_crc);
     exp_valid[slot] = 1;
     exp_k[slot] = k;
     exp_f[slot] = f;
     exp_llr[slot] = llr_out;
     exp_hi[slot] = done;
     exp_conflict[slot] = lgz_model_conflict();
-    exp_flags[slot] = (pass ? 1 : 0) | ((stop != 0 && !pass) ? 4 : 0) | (exp_conflict[slot] ? 8 : 0);
-    exp_cycles[slot] = lgz_model_cycles();
+    exp_flags[slot] = (pass ? 1 : 0) | ((cur_tb_last && tb_pass) ? 2 : 0) |
+        ((stop == STOP_CB && !pass) || (stop == STOP_TB && !tb_pass) ? 4 : 0) |
+        (exp_conflict[slot] ? 8 : 0);
+    exp_cycles[slot] = (stop == STOP_TB) ? tb_expected_cycles : lgz_model_cycles();
     exp_status[slot] = DMA_OK;
     exp_len[slot] = llr_out ? k - f : (k - f + 7) / 8;
     for (int n = 0; n < exp_len[slot]; n++) exp_out[slot][n] = 0;
     for (int n = f; n < k; n++) begin
       if (llr_out) exp_out[slot][n-f] = byte'(lgz_model_app(last, n));
       else if (lgz_model_hard(last, n) != 0) exp_out[slot][(n-f)/8] |= byte'(1 << ((n - f) % 8));
+    end
+    if (cur_tb && !cur_tb_last) begin
+      if (cur_tb_first) tb_prefix.delete();
+      for (int n = f; n < (cb_crc ? k - 24 : k); n++)
+      tb_prefix.push_back(lgz_model_hard(last, n) != 0);
     end
     mon_job = slot;
     mon_k = k;
@@ -433,6 +508,10 @@ module tb_core;
     desc[DESC_OUT_LLR] = llr_out[0];
     desc[DESC_STOP_LSB+:2] = stop[1:0];
     desc[DESC_CB_CRC24B] = cb_crc[0];
+    desc[DESC_TB] = cur_tb[0];
+    desc[DESC_TB_FIRST] = cur_tb_first[0];
+    desc[DESC_TB_LAST] = cur_tb_last[0];
+    desc[DESC_TB_CTX_LSB+:4] = cur_tb_ctx[3:0];
     desc[DESC_K_LSB+:13] = k[12:0];
     desc[DESC_F_LSB+:6] = f[5:0];
     desc[DESC_HI_LSB+:5] = hi[4:0];
@@ -527,6 +606,7 @@ module tb_core;
       done_count++;
       done_hi[slot] = dec_done_half_iters;
       done_status_seen[slot] = dec_done_status;
+      done_flags_seen[slot] = dec_done_flags;
       $display("[%0d] done: job %0d status %0d flags %b half-iterations %0d cycles %0d bytes %0d",
                cycle, slot, dec_done_status, dec_done_flags, dec_done_half_iters, dec_done_cycles,
                dec_done_bytes);
@@ -697,9 +777,9 @@ module tb_core;
   endtask
 
   // Run one job from block construction to done
-  task automatic run_one(input int slot, input int buffer, input int k, input int f, input int hi,
-                         input int win, input int overlap, input int stop, input int cb_crc,
-                         input int llr_out, input int amplitude, input int noise, input int seed);
+  task automatic run_one(input int slot, input int k, input int f, input int hi, input int win,
+                         input int overlap, input int stop, input int cb_crc, input int llr_out,
+                         input int amplitude, input int noise, input int seed);
     int f1;
     int f2;
     qpp_coeffs(k, f1, f2);
@@ -718,6 +798,11 @@ module tb_core;
     cycle = 0;
     backpressure = 30;
     fault_beat = -1;
+    tb_insert = 0;
+    cur_tb = 0;
+    cur_tb_first = 0;
+    cur_tb_last = 0;
+    cur_tb_ctx = 0;
     mon_enable = 1;
     gap_max = 0;
     last_write_cycle = 0;
@@ -751,31 +836,39 @@ module tb_core;
 
     case (test_name)
       "k40_hard": begin
-        run_one(0, 0, 40, 5, 6, 16, 0, 0, 0, 0, 40, 60, seed);
+        run_one(0, 40, 5, 6, 16, 0, 0, 0, 0, 40, 60, seed);
         wait_all(1);
       end
       "k40_llr_overlap": begin
-        run_one(0, 0, 40, 13, 6, 16, 1, 0, 0, 1, 40, 60, seed);
+        run_one(0, 40, 13, 6, 16, 1, 0, 0, 1, 40, 60, seed);
         wait_all(1);
       end
       "k48_p8": begin
-        run_one(0, 0, 48, 3, 5, 20, 0, 0, 0, 1, 30, 60, seed);
+        run_one(0, 48, 3, 5, 20, 0, 0, 0, 1, 30, 60, seed);
         wait_all(1);
       end
       "k1056_w64": begin
-        run_one(0, 0, 1056, 21, 4, 64, 0, 0, 0, 0, 30, 70, seed);
+        run_one(0, 1056, 21, 4, 64, 0, 0, 0, 0, 30, 70, seed);
         wait_all(1);
       end
       "k528_w32_overlap": begin
-        run_one(0, 0, 528, 9, 5, 32, 1, 0, 0, 1, 30, 70, seed);
+        run_one(0, 528, 9, 5, 32, 1, 0, 0, 1, 30, 70, seed);
+        wait_all(1);
+      end
+      "k40_w64_overlap_long": begin
+        run_one(0, 40, 0, 16, 64, 1, 0, 0, 1, 40, 60, seed);
+        wait_all(1);
+      end
+      "k6144_w64_overlap": begin
+        run_one(0, 6144, 40, 3, 64, 1, 0, 0, 0, 30, 70, seed);
         wait_all(1);
       end
       "k6144_hard": begin
-        run_one(0, 0, 6144, 11, 4, 32, 0, 0, 0, 0, 30, 70, seed);
+        run_one(0, 6144, 11, 4, 32, 0, 0, 0, 0, 30, 70, seed);
         wait_all(1);
       end
       "k6144_llr_w16_overlap": begin
-        run_one(0, 0, 6144, 60, 3, 16, 1, 0, 0, 1, 30, 70, seed);
+        run_one(0, 6144, 60, 3, 16, 1, 0, 0, 1, 30, 70, seed);
         wait_all(1);
       end
       "crc_stop_natural", "crc_stop_interleaved", "crc_stop_interleaved_overlap": begin
@@ -807,27 +900,32 @@ module tb_core;
         int  f1;
         int  f2;
         int  len;
-        for (int round = 0; round < 2; round++) begin
-          qpp_coeffs(round == 0 ? 6144 : 1056, f1, f2);
-          make_block(round == 0 ? 6144 : 1056, 7, f1, f2, 0, 30, 60, seed + 17 * round + 5);
-          queue_job(2 * round, round == 0 ? 6144 : 1056, 7, f1, f2, 3, round == 0 ? 64 : 16, round,
-                    0, 0, 1);
-          qpp_coeffs(40, f1, f2);
-          make_block(40, 5, f1, f2, 0, 30, 60, seed);
-          queue_job(2 * round + 1, 40, 5, f1, f2, 6, 16, 1, 0, 0, 1);
-          wait_all(2 * round + 2);
-          len = 35;
-          if (round == 0) begin
-            for (int n = 0; n < len; n++) first_out[n] = out_mem[n];
-          end else begin
-            for (int n = 0; n < len; n++) begin
-              if (out_mem[n] != first_out[n]) begin
-                $error("K=40 output byte %0d differs after another predecessor: %02x then %02x", n,
-                       first_out[n], out_mem[n]);
-                errors++;
+        int  jobs;
+        jobs = 0;
+        len  = 35;
+        for (int overlap = 1; overlap >= 0; overlap--) begin
+          for (int round = 0; round < 2; round++) begin
+            qpp_coeffs(round == 0 ? 6144 : 1056, f1, f2);
+            make_block(round == 0 ? 6144 : 1056, 7, f1, f2, 0, 30, 60, seed + 17 * round + 5);
+            queue_job(jobs % SLOTS, round == 0 ? 6144 : 1056, 7, f1, f2, 3, round == 0 ? 64 : 16,
+                      round, 0, 0, 1);
+            qpp_coeffs(40, f1, f2);
+            make_block(40, 5, f1, f2, 0, 30, 60, seed);
+            queue_job((jobs + 1) % SLOTS, 40, 5, f1, f2, 6, 16, overlap, 0, 0, 1);
+            jobs = jobs + 2;
+            wait_all(jobs);
+            if (round == 0) begin
+              for (int n = 0; n < len; n++) first_out[n] = out_mem[n];
+            end else begin
+              for (int n = 0; n < len; n++) begin
+                if (out_mem[n] != first_out[n]) begin
+                  $error("K=40 output byte %0d differs after another predecessor: %02x then %02x",
+                         n, first_out[n], out_mem[n]);
+                  errors++;
+                end
               end
+              $display("K=40 output with overlap %0d identical after both predecessors", overlap);
             end
-            $display("K=40 output identical after both predecessors");
           end
         end
       end
@@ -911,6 +1009,55 @@ module tb_core;
         queue_job(6, 1056, 8, f1, f2, 4, 32, 0, 0, 0, 1);
         wait_all(2);
       end
+      "tb_single_cb": begin
+        int f1;
+        int f2;
+        int found;
+        qpp_coeffs(1056, f1, f2);
+        cur_tb = 1;
+        cur_tb_first = 1;
+        cur_tb_last = 1;
+        cur_tb_ctx = 5;
+        tb_insert = 1;
+        found = 0;
+        for (int attempt = 0; attempt < 100 && !found; attempt++) begin
+          tb_prefix.delete();
+          make_block(1056, 14, f1, f2, 0, 28 + attempt % 24, 70, seed * 100 + attempt);
+          model_job(0, 1056, 14, f1, f2, 12, 32, 1, STOP_TB, 0, 0);
+          if (exp_hi[0] < 12 && exp_hi[0] >= 2 && exp_flags[0][1]) found = 1;
+        end
+        exp_valid[0] = 0;
+        if (!found) begin
+          $error("no block found whose TB CRC passes early");
+          errors++;
+        end else begin
+          queue_job(0, 1056, 14, f1, f2, 12, 32, 1, STOP_TB, 0, 0);
+          wait_all(1);
+        end
+      end
+      "tb_three_cbs": begin
+        int f1;
+        int f2;
+        int sizes[3];
+        sizes = '{1056, 6144, 1024};
+        cur_tb = 1;
+        cur_tb_ctx = 9;
+        tb_prefix.delete();
+        for (int cb = 0; cb < 3; cb++) begin
+          qpp_coeffs(sizes[cb], f1, f2);
+          cur_tb_first = (cb == 0);
+          cur_tb_last = (cb == 2);
+          tb_insert = (cb == 2);
+          make_block(sizes[cb], cb == 0 ? 20 : 0, f1, f2, 1, 45, 60, seed + cb);
+          queue_job(cb, sizes[cb], cb == 0 ? 20 : 0, f1, f2, 10, 32, cb % 2,
+                    cb == 2 ? STOP_TB : STOP_CB, 1, 1);
+        end
+        wait_all(3);
+        if (!(done_flags_seen[2] & 2)) begin
+          $error("the last CB of the TB did not pass its TB CRC");
+          errors++;
+        end
+      end
       "stream_fault": begin
         int f1;
         int f2;
@@ -921,6 +1068,11 @@ module tb_core;
         exp_status[1] = DMA_FAULT;
         wait_all(1);
         fault_beat = -1;
+        tb_insert = 0;
+        cur_tb = 0;
+        cur_tb_first = 0;
+        cur_tb_last = 0;
+        cur_tb_ctx = 0;
         qpp_coeffs(40, f1, f2);
         make_block(40, 0, f1, f2, 0, 30, 60, seed + 1);
         queue_job(2, 40, 0, f1, f2, 4, 16, 0, 0, 0, 0);

@@ -1,7 +1,5 @@
 // Portal unit testbench
 
-`timescale 1ns / 1ps
-
 module tb_portal;
   `include "lgz_params.vh"
   `include "lgz_desc.vh"
@@ -10,7 +8,7 @@ module tb_portal;
   // Clock and reset
   reg clk = 1'b0;
   reg rst_n = 1'b0;
-  always #1.25 clk = ~clk;
+  always #5 clk = ~clk;
 
   // AXI slave port
   reg s_awvalid = 1'b0;
@@ -183,9 +181,7 @@ module tb_portal;
       .plog_pasid   (plog_pasid)
   );
 
-  //--------------------------------------------------------------------------
   // Reference model of the table, the counts and the checks
-  //--------------------------------------------------------------------------
 
   typedef struct {
     bit valid;
@@ -227,6 +223,25 @@ module tb_portal;
   enq_exp_t enq_expected[$];
   log_exp_t log_expected[$];
   int ev_count[4];
+  bit storm = 1'b0;
+  int storm_b = 0;
+  int storm_b_accepted = 0;
+  int storm_b_slverr = 0;
+  int storm_enq = 0;
+  int storm_log = 0;
+  int storm_row_out[256];
+  int storm_wq_out[8];
+  int cover_accept_retire = 0;
+  int cover_retry_retire = 0;
+  int cover_accept_deq = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.accept && ret_valid && ret_handle == dut.look_row) cover_accept_retire++;
+    if (rst_n && dut.p1_valid && !dut.accept && ret_valid && ret_handle == dut.look_row)
+      cover_retry_retire++;
+    if (rst_n && dut.accept && deq_dec_valid && deq_dec_wq == dut.p1_wq) cover_accept_deq++;
+  end
+  int reason_seen[11];
   int ev_expected[4];
   int errors = 0;
   int cycle = 0;
@@ -279,9 +294,7 @@ module tb_portal;
     return CHK_OK;
   endfunction
 
-  //--------------------------------------------------------------------------
   // Bus drivers
-  //--------------------------------------------------------------------------
 
   int next_id = 0;
 
@@ -333,6 +346,7 @@ module tb_portal;
     malformed = (len != 0) || (size != 6) || (addr[5:0] != 0) || addr[15] || (strb != '1);
     reason = malformed ? CHK_MALFORMED : decide(pasid, user[20], wq, data[7:0], row);
     accepted = (reason == CHK_OK);
+    reason_seen[reason]++;
     b_expected.push_back('{id: id, resp: malformed ? 2 : 0, accepted: accepted});
     if (accepted) begin
       enq_expected.push_back('{wq: wq, row: row, pasid: pasid, priv: user[20], desc: data});
@@ -402,7 +416,7 @@ module tb_portal;
     ptab_wquota = quota;
     @(negedge clk);
     ptab_req = 1'b0;
-    #0.1;
+    #1;
     if (!ptab_ack || ptab_refused != expect_refused) begin
       $error(
           "table write row %0d PASID %05h valid %0d: expected ack with refused %0d, seen ack %0d refused %0d",
@@ -433,7 +447,7 @@ module tb_portal;
     ptab_row   = row;
     @(negedge clk);
     ptab_req = 1'b0;
-    #0.1;
+    #1;
     if (!ptab_ack || ptab_rvalid != rows[row].valid || ptab_rcount != rows[row].count ||
         (rows[row].valid && (ptab_rpasid != rows[row].pasid || ptab_renable != rows[row].enable ||
          ptab_rquota != rows[row].quota || ptab_ropc != rows[row].opc || ptab_rwqmask != rows[row].wqmask))) begin
@@ -472,16 +486,18 @@ module tb_portal;
     rows[row].count--;
   endtask
 
-  //--------------------------------------------------------------------------
   // Monitors
-  //--------------------------------------------------------------------------
 
   always @(posedge clk) begin
     if (rst_n && s_bvalid && s_bready) begin
       if (b_seen == 0) first_b_cycle = cycle;
       last_b_cycle = cycle;
       b_seen++;
-      if (b_expected.size() == 0) begin
+      if (storm) begin
+        storm_b++;
+        storm_b_accepted += s_buser;
+        if (s_bresp == 2'b10) storm_b_slverr++;
+      end else if (b_expected.size() == 0) begin
         $error("B response id %0d with none expected", s_bid);
         errors++;
       end else begin
@@ -495,7 +511,11 @@ module tb_portal;
       end
     end
     if (rst_n && enq_valid) begin
-      if (enq_expected.size() == 0) begin
+      if (storm) begin
+        storm_row_out[enq_handle]++;
+        storm_wq_out[enq_wq]++;
+        storm_enq++;
+      end else if (enq_expected.size() == 0) begin
         $error("enqueue of PASID %05h with none expected", enq_pasid);
         errors++;
       end else begin
@@ -511,7 +531,9 @@ module tb_portal;
       end
     end
     if (rst_n && plog_valid) begin
-      if (log_expected.size() == 0) begin
+      if (storm) begin
+        storm_log++;
+      end else if (log_expected.size() == 0) begin
         $error("log entry code %0d reason %0d with none expected", plog_code, plog_reason);
         errors++;
       end else begin
@@ -533,9 +555,14 @@ module tb_portal;
     end
   end
 
+  // Hold B back at random when asked
+  int bready_percent = 100;
+
+  always @(negedge clk) s_bready = ($urandom_range(1, 100) <= bready_percent);
+
   // Every ready and valid output stays low in reset
   always @(posedge clk) begin
-    #0.1;
+    #1;
     if (!rst_n && (s_awready || s_wready || s_bvalid || s_arready || s_rvalid || enq_valid || ptab_ack)) begin
       $error("a ready or valid output is high in reset");
       errors++;
@@ -579,9 +606,7 @@ module tb_portal;
     log_expected.delete();
   endtask
 
-  //--------------------------------------------------------------------------
   // Tests
-  //--------------------------------------------------------------------------
 
   localparam int P1 = 'h12345;
   localparam int P2 = 'h0ABCD;
@@ -823,7 +848,7 @@ module tb_portal;
     ptab_wenable = 1'b1;
     @(negedge clk);
     ptab_req = 1'b0;
-    #0.1;
+    #1;
     if (!ptab_ack || !ptab_refused) begin
       $error("PASID change in the cycle of an accept: expected refused, seen ack %0d refused %0d",
              ptab_ack, ptab_refused);
@@ -841,7 +866,6 @@ module tb_portal;
     ret_reg = 1'b0;
   endtask
 
-  // One write per cycle, AW and W together, with distinct and repeated PASIDs
   // Issue writes one per cycle, AW and W together
   task automatic burst(input int n, input int pasid_list[$], input int wq_list[$]);
     for (int i = 0; i < n; i++) begin
@@ -990,7 +1014,7 @@ module tb_portal;
     @(negedge clk);
     ev_count = '{0, 0, 0, 0};
     rst_n = 1'b1;
-    #0.1;
+    #1;
     $display("reset: write and table write in the first cycle after reset");
     if (!s_awready || !s_wready) begin
       $error("portal not ready in the first cycle after reset: AWREADY %0d WREADY %0d", s_awready,
@@ -1007,6 +1031,222 @@ module tb_portal;
     check_row(set_of(P1) * 4);
     check_row(set_of(P2) * 4);
     check_depths();
+  endtask
+
+  // Random operations against the model, one at a time
+  task automatic test_random();
+    int pasids[6];
+    int ops;
+    ops = 3000;
+    for (int i = 0; i < 6; i++) pasids[i] = $urandom_range(0, 'hFFFFF);
+    bready_percent = 60;
+    $display("random: %0d operations on 6 PASIDs, random table, limits and blocks", ops);
+    for (int op = 0; op < ops; op++) begin
+      int kind, p, row, way, limit_wq;
+      kind = $urandom_range(0, 99);
+      p = pasids[$urandom_range(0, 5)];
+      if (kind < 55) begin
+        bit [7:0] opcode;
+        int len, size, addr;
+        bit [63:0] strb;
+        opcode = ($urandom_range(0, 9) == 0) ? $urandom_range(0, 9) : OP_DECODE;
+        len = ($urandom_range(0, 19) == 0) ? $urandom_range(1, 3) : 0;
+        size = ($urandom_range(0, 19) == 0) ? $urandom_range(0, 7) : 6;
+        addr = ($urandom_range(0, 7) << 12) |
+            (($urandom_range(0, 29) == 0) ? $urandom_range(0, 63) : 0);
+        if ($urandom_range(0, 39) == 0) addr = addr | 'h8000;
+        strb = ($urandom_range(0, 19) == 0) ? {$urandom, $urandom} : '1;
+        write(addr, user_of(p, $urandom_range(0, 1), $urandom_range(0, 3) != 0), make_desc(opcode),
+              len, size, strb, $urandom_range(0, 4) - 2);
+      end else if (kind < 70) begin
+        bit new_valid, refuse;
+        way = $urandom_range(0, 3);
+        row = set_of(p) * 4 + way;
+        if (find_row(p) >= 0) row = find_row(p);
+        new_valid = $urandom_range(0, 5) != 0;
+        refuse = (rows[row].count != 0) && (rows[row].valid != new_valid || rows[row].pasid != p);
+        table_write(row, new_valid, p, $urandom_range(0, 7) != 0, $urandom_range(0, 3) == 0,
+                    ($urandom_range(0, 3) == 0) ? $urandom : 8'h02, ($urandom_range(0, 3
+                    ) == 0) ? $urandom : 8'hFF, $urandom_range(0, 12), refuse);
+      end else if (kind < 82) begin
+        int candidates[$];
+        for (int r = 0; r < 256; r++) if (rows[r].count > 0) candidates.push_back(r);
+        if (candidates.size() > 0) retire(candidates[$urandom_range(0, candidates.size()-1)]);
+      end else if (kind < 94) begin
+        int wq;
+        wq = $urandom_range(0, 7);
+        if (m_queued[wq] > 0) dequeue(wq);
+      end else if (kind < 97) begin
+        limit_wq = $urandom_range(0, 7);
+        cfg_wq_limit[limit_wq*10+:10] = $urandom_range(0, 6);
+        cfg_wq_enable[$urandom_range(0, 7)] = $urandom_range(0, 4) != 0;
+      end else begin
+        blk_valid = $urandom_range(0, 1);
+        blk_is_wq = $urandom_range(0, 1);
+        blk_index = blk_is_wq ? $urandom_range(0, 7) : set_of(p) * 4 + $urandom_range(0, 3);
+      end
+      settle();
+      if (op % 500 == 0) $display("[%0d] random: %0d operations", cycle, op);
+    end
+    for (int reason = 0; reason <= 10; reason++) begin
+      $display("random: outcome %0d seen %0d times", reason, reason_seen[reason]);
+      // A full store needs 512 queued jobs, which the queue test builds
+      if (reason_seen[reason] == 0 && reason != CHK_NO_SLOT) begin
+        $error("random: outcome %0d never reached", reason);
+        errors++;
+      end
+    end
+    for (int r = 0; r < 256; r++) if (rows[r].valid || rows[r].count != 0) check_row(r);
+    check_depths();
+  endtask
+
+  // Writes, retirements, dequeues and table changes all at once, checked
+  // through the counts and the bound assertions
+  task automatic test_storm();
+    int pasids[$];
+    int writes, retired, dequeued, reads;
+    int row_left[256];
+    int wq_left [  8];
+    bit done;
+    for (int i = 0; i < 8; i++) begin
+      pasids.push_back('h2000 + 'h80 * i + i);
+      add_row(pasids[i], i % 4, 12);
+    end
+    cfg_wq_limit = {8{10'd9}};
+    bready_percent = 40;
+    storm = 1'b1;
+    writes = 0;
+    retired = 0;
+    dequeued = 0;
+    reads = 0;
+    done = 1'b0;
+    $display("storm: 4000 writes with retirements, dequeues and quota changes in the same cycles");
+    fork
+      begin
+        for (int i = 0; i < 4000; i++) begin
+          int wq;
+          wq = $urandom_range(0, 3);
+          if ($urandom_range(0, 19) == 0)
+            write((wq << 12) | 'h20, user_of(pasids[$urandom_range(0, 7)]), make_desc(OP_DECODE));
+          else burst(1, '{pasids[$urandom_range(0, 7)]}, '{wq});
+          writes++;
+          if (i % 1000 == 0) $display("[%0d] storm: %0d writes", cycle, i);
+        end
+        done = 1'b1;
+      end
+      begin
+        while (!done) begin
+          int r;
+          r = $urandom_range(0, 255);
+          for (int step = 0; step < 256; step++) begin
+            if (storm_row_out[(r+step)%256] - row_left[(r+step)%256] > 0) begin
+              r = (r + step) % 256;
+              break;
+            end
+          end
+          if ($urandom_range(0, 2) == 0 && storm_row_out[r] - row_left[r] > 0) begin
+            ret_reg = 1'b1;
+            ret_handle = r;
+            row_left[r]++;
+            retired++;
+          end else ret_reg = 1'b0;
+          @(negedge clk);
+        end
+        ret_reg = 1'b0;
+      end
+      begin
+        while (!done) begin
+          int wq;
+          wq = $urandom_range(0, 3);
+          if ($urandom_range(0, 2) == 0 && storm_wq_out[wq] - wq_left[wq] > 0) begin
+            deq_dec_valid = 1'b1;
+            deq_dec_wq = wq;
+            wq_left[wq]++;
+            dequeued++;
+          end else deq_dec_valid = 1'b0;
+          @(negedge clk);
+        end
+        deq_dec_valid = 1'b0;
+      end
+      begin
+        while (!done) begin
+          bit ready, handshake, last;
+          int beats, len;
+          len = $urandom_range(0, 5);
+          s_arvalid = 1'b1;
+          s_arid = reads;
+          s_arlen = len;
+          do begin
+            ready = s_arready;
+            @(negedge clk);
+          end while (!ready);
+          s_arvalid = 1'b0;
+          beats = 0;
+          do begin
+            s_rready = $urandom_range(0, 1);
+            handshake = s_rvalid && s_rready;
+            last = s_rlast;
+            if (handshake && (s_rid != reads[7:0] || s_rresp != 2'b10)) begin
+              $error("storm: read %0d answered with id %0d resp %0d", reads, s_rid, s_rresp);
+              errors++;
+            end
+            @(negedge clk);
+            if (handshake) beats++;
+          end while (!(handshake && last));
+          if (beats != len + 1) begin
+            $error("storm: read %0d with ARLEN %0d got %0d beats", reads, len, beats);
+            errors++;
+          end
+          reads++;
+        end
+      end
+      begin
+        while (!done) begin
+          repeat ($urandom_range(20, 200)) @(negedge clk);
+          if (!done) begin
+            int p;
+            p = $urandom_range(0, 7);
+            table_write(set_of(pasids[p]) * 4 + p % 4, 1'b1, pasids[p], $urandom_range(0, 5) != 0,
+                        1'b0, 8'h06, 8'hFF, $urandom_range(4, 16), 1'b0);
+          end
+        end
+      end
+    join
+    repeat (20) @(negedge clk);
+    storm = 1'b0;
+    $display(
+        "storm: %0d writes, %0d accepted, %0d malformed, %0d retirements, %0d dequeues, %0d reads",
+        storm_b, storm_b_accepted, storm_b_slverr, retired, dequeued, reads);
+    if (storm_b != writes || storm_enq != storm_b_accepted || storm_b_accepted < 500) begin
+      $error("storm: %0d writes, %0d B responses, %0d accepted, %0d enqueues", writes, storm_b,
+             storm_b_accepted, storm_enq);
+      errors++;
+    end
+    for (int i = 0; i < 8; i++) begin
+      int r;
+      r = set_of(pasids[i]) * 4 + i % 4;
+      rows[r].count = storm_row_out[r] - row_left[r];
+      check_row(r);
+    end
+    for (int q = 0; q < 8; q++) m_queued[q] = storm_wq_out[q] - wq_left[q];
+    check_depths();
+    $display(
+        "storm: same-cycle retirement with %0d accepts and %0d retries of its row, %0d accepts with a dequeue",
+        cover_accept_retire, cover_retry_retire, cover_accept_deq);
+    if (cover_accept_retire == 0 || cover_retry_retire == 0 || cover_accept_deq == 0) begin
+      $error("storm: a same-cycle case was not reached");
+      errors++;
+    end
+    if (ev_count[0] != storm_b_accepted || ev_count[2] != storm_b_slverr ||
+        ev_count[0] + ev_count[1] + ev_count[2] != storm_b) begin
+      $error("storm: events accept %0d retry %0d malformed %0d against %0d writes, %0d accepted",
+             ev_count[0], ev_count[1], ev_count[2], storm_b, storm_b_accepted);
+      errors++;
+    end
+    for (int i = 0; i < 4; i++) ev_expected[i] = ev_count[i];
+    b_expected.delete();
+    enq_expected.delete();
+    log_expected.delete();
   endtask
 
   string test_name;
@@ -1029,6 +1269,8 @@ module tb_portal;
       "back_to_back": test_back_to_back();
       "read": test_read();
       "reset": test_reset();
+      "random": test_random();
+      "storm": test_storm();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     settle();

@@ -110,6 +110,7 @@ module lgz_rdm_tb;
   int busy_pct;
   int rin_fault_beat;
   int hrd_fault_beat;
+  int hwr_fault_beat;
   int errors;
   longint cycle;
   string test_name;
@@ -146,6 +147,39 @@ module lgz_rdm_tb;
   function automatic bit coin();
     return ($urandom_range(99) < busy_pct);
   endfunction
+
+  // Job description
+  typedef struct {
+    int k;
+    int f;
+    int e;
+    int rv;
+    int k0;
+    int ncb;
+    bit harq_in;
+    bit harq_out;
+    int pasid;
+    bit priv;
+    int buffer;
+    int job;
+    longint in_addr;
+    longint harq_addr;
+  } job_t;
+
+  job_t current;
+
+  // Check a stream command against the running job
+  task automatic check_command(string name, logic [PASID_W-1:0] pasid, logic priv,
+                               logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len,
+                               longint expected_addr, int expected_len);
+    if ((pasid != PASID_W'(current.pasid)) || (priv != current.priv) ||
+        (addr != expected_addr) || (len != LEN_W'(expected_len))) begin
+      $error(
+          "%s stream opened with PASID %0h priv %0d address %0h length %0d, expected %0h %0d %0h %0d",
+          name, pasid, priv, addr, len, current.pasid, current.priv, expected_addr, expected_len);
+      errors++;
+    end
+  endtask
 
   // Sample the handshakes at the rising edge
   logic start_fire = 1'b0;
@@ -189,6 +223,8 @@ module lgz_rdm_tb;
       @(negedge clk);
       rin_cmd_ready <= !coin();
       if (!rin_cmd_fire) continue;
+      check_command("input", rin_cmd_pasid, rin_cmd_priv, rin_cmd_addr, rin_cmd_len,
+                    current.in_addr, current.e);
       addr  = rin_cmd_addr;
       len   = rin_cmd_len;
       pasid = rin_cmd_pasid;
@@ -257,6 +293,8 @@ module lgz_rdm_tb;
       @(negedge clk);
       hrd_cmd_ready <= !coin();
       if (!hrd_cmd_fire) continue;
+      check_command("HARQ read", hrd_cmd_pasid, hrd_cmd_priv, hrd_cmd_addr, hrd_cmd_len,
+                    current.harq_addr, 3 * current.k + 12);
       addr = hrd_cmd_addr;
       len  = hrd_cmd_len;
       hrd_cmd_ready <= 1'b0;
@@ -319,6 +357,8 @@ module lgz_rdm_tb;
       @(negedge clk);
       hwr_cmd_ready <= !coin();
       if (!hwr_cmd_fire) continue;
+      check_command("HARQ write", hwr_cmd_pasid, hwr_cmd_priv, hwr_cmd_addr, hwr_cmd_len,
+                    current.harq_addr, 3 * current.k + 12);
       addr = hwr_cmd_addr;
       len  = hwr_cmd_len;
       hwr_cmd_ready <= 1'b0;
@@ -334,8 +374,10 @@ module lgz_rdm_tb;
           break;
         end
         if (hwr_beat_fire) begin
-          for (int i = 0; i < 64; i++) begin
-            if (beat * 64 + i < len) hwr_image[addr+beat*64+i] = hwr_beat_data[i*8+:8];
+          if ((hwr_fault_beat < 0) || (beat < hwr_fault_beat)) begin
+            for (int i = 0; i < 64; i++) begin
+              if (beat * 64 + i < len) hwr_image[addr+beat*64+i] = hwr_beat_data[i*8+:8];
+            end
           end
           beat++;
         end
@@ -344,9 +386,17 @@ module lgz_rdm_tb;
       if (!rst_n) continue;
       hwr_bytes_seen = cut ? beat * 64 : len;
       repeat ($urandom_range(20)) @(negedge clk);
-      hwr_done_valid  <= 1'b1;
-      hwr_done_status <= cut ? DMA_CANCELLED : DMA_OK;
-      hwr_done_bytes  <= hwr_bytes_seen;
+      hwr_done_valid <= 1'b1;
+      if (!cut && (hwr_fault_beat >= 0)) begin
+        hwr_done_status <= DMA_FAULT;
+        hwr_done_bytes  <= hwr_fault_beat * 64;
+        hwr_done_addr   <= addr + hwr_fault_beat * 64;
+        $display("[%0d] HARQ write stream ends with FAULT after %0d beats", cycle, hwr_fault_beat);
+      end else begin
+        hwr_done_status <= cut ? DMA_CANCELLED : DMA_OK;
+        hwr_done_bytes  <= hwr_bytes_seen;
+        hwr_done_addr   <= '0;
+      end
       @(negedge clk);
       hwr_done_valid <= 1'b0;
     end
@@ -363,23 +413,6 @@ module lgz_rdm_tb;
       tail_written[tail_buf] <= 1'b1;
     end
   end
-
-  // Job description
-  typedef struct {
-    int k;
-    int f;
-    int e;
-    int rv;
-    int k0;
-    int ncb;
-    bit harq_in;
-    bit harq_out;
-    int pasid;
-    int buffer;
-    int job;
-    longint in_addr;
-    longint harq_addr;
-  } job_t;
 
   function automatic int rows_of(int k);
     return (k + 4 + 31) / 32;
@@ -423,6 +456,7 @@ module lgz_rdm_tb;
     j.harq_in = harq_in;
     j.harq_out = harq_out;
     j.pasid = 16'h100 + job;
+    j.priv = $urandom_range(1);
     j.buffer = job % 2;
     j.job = job % 8;
     j.in_addr = IN_BASE + 64'(job) * 64'h20000 + 64'($urandom_range(63));
@@ -491,7 +525,8 @@ module lgz_rdm_tb;
     rdm_start_buf   <= j.buffer[0];
     rdm_start_desc  <= desc_of(j);
     rdm_start_pasid <= PASID_W'(j.pasid);
-    rdm_start_priv  <= 1'b0;
+    rdm_start_priv  <= j.priv;
+    current = j;
     do @(negedge clk); while (!start_fire);
     first = cycle;
     job_first = first;
@@ -525,6 +560,8 @@ module lgz_rdm_tb;
     rdm_start_buf   <= j.buffer[0];
     rdm_start_desc  <= desc_of(j);
     rdm_start_pasid <= PASID_W'(j.pasid);
+    rdm_start_priv  <= j.priv;
+    current = j;
     do @(negedge clk); while (!start_fire);
     rdm_start_valid <= 1'b0;
     $display("[%0d] job %0d started", cycle, j.job);
@@ -630,6 +667,7 @@ module lgz_rdm_tb;
     if (!$value$plusargs("busy=%d", busy_pct)) busy_pct = (test_name == "budget") ? 0 : 30;
     rin_fault_beat = -1;
     hrd_fault_beat = -1;
+    hwr_fault_beat = -1;
     errors = 0;
     lgz_model_reset();
     $display("test %s, busy %0d%%", test_name, busy_pct);
@@ -729,6 +767,20 @@ module lgz_rdm_tb;
           errors++;
         end
         j = new_job(104, 8, 300, 2, 0, 1, 1, 2);
+        full_job(j, cycles);
+        j = new_job(6144, 0, 18444, 0, 0, 1, 1, 3);
+        load_job(j);
+        hwr_fault_beat = 50;
+        run_job(j, status, cycles);
+        hwr_fault_beat = -1;
+        if (status != DMA_FAULT || u_dut.rdm_done_stream != STREAM_HARQ_WR ||
+            u_dut.rdm_done_bytes != 50 * 64) begin
+          $error(
+              "faulted job: status %0d stream %0d bytes %0d, expected FAULT on the HARQ write after 3200 bytes",
+              status, u_dut.rdm_done_stream, u_dut.rdm_done_bytes);
+          errors++;
+        end
+        j = new_job(1024, 8, 1500, 1, 0, 1, 1, 4);
         full_job(j, cycles);
       end
       "fault": begin

@@ -1,7 +1,5 @@
 // Scheduler unit testbench
 
-`timescale 1ns / 1ps
-
 module tb_sfq;
   `include "lgz_params.vh"
   `include "lgz_desc.vh"
@@ -13,7 +11,7 @@ module tb_sfq;
   // Clock and reset
   reg clk = 1'b0;
   reg rst_n = 1'b0;
-  always #1.25 clk = ~clk;
+  always #5 clk = ~clk;
 
   // DUT ports
   reg enq_valid = 1'b0;
@@ -78,9 +76,7 @@ module tb_sfq;
       .cfg_salt_period(cfg_salt_period)
   );
 
-  //--------------------------------------------------------------------------
   // Reference functions
-  //--------------------------------------------------------------------------
 
   // Return the n-th LTE code block size, n = 0 .. 187
   function automatic int lte_k(int n);
@@ -124,9 +120,7 @@ module tb_sfq;
     return {value[14:0], value[15] ^ value[13] ^ value[12] ^ value[10]};
   endfunction
 
-  //--------------------------------------------------------------------------
   // Scoreboard
-  //--------------------------------------------------------------------------
 
   typedef struct {
     bit [DESC_W-1:0] desc;
@@ -368,9 +362,7 @@ module tb_sfq;
     enc_disp_ready <= ($urandom_range(1, 100) <= ready_percent);
   end
 
-  //--------------------------------------------------------------------------
   // Helpers
-  //--------------------------------------------------------------------------
 
   int used_slots;
   always @(*) used_slots = enq_total - deq_total;
@@ -440,9 +432,7 @@ module tb_sfq;
     end
   endtask
 
-  //--------------------------------------------------------------------------
   // Tests
-  //--------------------------------------------------------------------------
 
   string test_name;
 
@@ -476,7 +466,7 @@ module tb_sfq;
     end
   endtask
 
-  // Store full under steady traffic: enqueue in the cycle after each freed slot
+  // Keep the store full, enqueueing in the cycle after each freed slot
   task automatic test_refill();
     ready_percent = 30;
     $display("refill: keep the store full for 3000 jobs");
@@ -489,15 +479,17 @@ module tb_sfq;
     drain(400000);
   endtask
 
-  // Free-list corners: slots through the RAM while the store is full
+  // Push free slots through the RAM near a full store
   int cover_arrival = 0;
   int cover_ram_full = 0;
   int cover_read_full = 0;
+  int cover_arrival_release = 0;
 
   always @(posedge clk) begin
     if (rst_n && dut.u_free.take_arrival) cover_arrival++;
     if (rst_n && dut.u_free.ram_write && used_slots >= SLOT_NUM - 8) cover_ram_full++;
     if (rst_n && dut.u_free.ram_read && used_slots >= SLOT_NUM - 8) cover_read_full++;
+    if (rst_n && dut.u_free.push_arrival && dut.u_free.release_valid) cover_arrival_release++;
   end
 
   task automatic test_churn();
@@ -518,6 +510,14 @@ module tb_sfq;
                   random_desc(2));
         else @(negedge clk);
       end
+      ready_percent = 100;
+      stop_at = cycle + 2000;
+      while (cycle < stop_at) begin
+        if (used_slots < SLOT_NUM && $urandom_range(0, 3) == 0)
+          enqueue($urandom_range(0, 3), $urandom_range(0, 63), $urandom_range(0, 'hFFFFF), 1'b0,
+                  random_desc(2));
+        else @(negedge clk);
+      end
       $display("churn: round %0d, %0d jobs", round, enq_total);
     end
     ready_percent = 100;
@@ -525,6 +525,7 @@ module tb_sfq;
     $display("churn: near a full store, %0d releases to the RAM and %0d reads from it",
              cover_ram_full, cover_read_full);
     $display("churn: %0d slots handed out in the cycle they arrived from the RAM", cover_arrival);
+    $display("churn: %0d releases in the cycle of an arrival from the RAM", cover_arrival_release);
     if (cover_ram_full == 0 || cover_read_full == 0) begin
       $error("churn: the RAM part of the free list was not used near a full store");
       errors++;
@@ -647,7 +648,7 @@ module tb_sfq;
     end
   endtask
 
-  // Fairness: 8 PASIDs on one WQ, one submitting ten times as often
+  // Measure fairness of 8 PASIDs on one WQ, one submitting ten times as often
   task automatic test_fair();
     int pasids[8];
     int quota = 48;

@@ -312,7 +312,7 @@ module tb_siso;
 
     // Schedule the half-iterations and their outputs
     start_time = new[half];
-    base = after_reset ? 0 : 4;
+    base = after_reset ? 0 : JOB_GAP;
     for (h = 0; h < half; h++) begin
       if (h == 0) start_time[h] = base;
       else start_time[h] = start_time[h-1] + (overlap ? half_sub : half_sub + latency);
@@ -338,8 +338,8 @@ module tb_siso;
       end
     end
 
-    // Configure the lanes, in the first cycle after a reset if one came before
-    if (!after_reset) @(negedge clk);
+    // Configure the lanes right after the previous job's last output, and
+    // start JOB_GAP cycles later or in the first cycle after a reset
     after_reset = 0;
     cfg_sub_len = sub[SUB_W-1:0];
     cfg_win = win[WIN_W-1:0];
@@ -481,9 +481,6 @@ module tb_siso;
       return;
     end
     job_whole[index] = 1;
-
-    // Drain before the next job
-    repeat (JOB_GAP) @(negedge clk);
     $display("job %0d: done, %0d mismatches, output signature %08x", index, mismatches, sum);
   endtask
 
