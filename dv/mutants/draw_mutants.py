@@ -101,11 +101,16 @@ def main():
         quota = (want + 1) // 2 if row[1] == "control" else want // 2
         if len(drawn[row[1]]) < quota:
             drawn[row[1]].append(row)
+    first_test = {}
+    for line in (ROOT / "dv/mutants/unit_tests.txt").read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if len(words) == 3:
+            first_test[words[0]] = words[2]
     rows = existing[:]
     next_id = len(existing) + 1
     for row in drawn["control"] + drawn["data"]:
         unit, kind, path, number, old, new = row
-        rows.append(f"M{next_id:02d}\t{unit}\t{kind}\t{path}\t{number}\t{old.strip()}\t{new.strip()}\t")
+        rows.append(f"M{next_id:02d}\t{unit}\t{kind}\t{path}\t{number}\t{old.strip()}\t{new.strip()}\t{first_test.get(unit, '')}")
         next_id += 1
     TABLE.write_text(HEADER + "\n" + "\n".join(rows) + "\n")
     print(f"mutants: {len(rows) - len(existing)} rows drawn into {TABLE.relative_to(ROOT)}")

@@ -47,6 +47,16 @@ def find_test(name):
     return None
 
 
+def group_tests(unit):
+    """Tests of the unit's group, for finding a test that kills a survivor."""
+    for line in (ROOT / "dv/mutants/unit_tests.txt").read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if len(words) == 3 and words[0] == unit:
+            path = ROOT / "dv/tests" / f"{words[1]}.tests"
+            return [l.split()[0] for l in path.read_text().splitlines() if l.split("#", 1)[0].split()]
+    return []
+
+
 def run(row, build):
     copy = build / row["id"]
     if copy.exists():
@@ -89,11 +99,16 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--all-units", action="store_true", help="ignore ci_units.txt")
+    parser.add_argument("--search", action="store_true",
+                        help="for a survivor, try the other tests of its unit and print the first that kills")
     args = parser.parse_args()
 
     units = read_list(UNITS)
     waived = read_list(WAIVED)
-    rows = [r for r in read_rows() if r["unit"] in units] if TABLE.exists() else []
+    rows = read_rows() if TABLE.exists() else []
+    if not args.all_units:
+        rows = [r for r in rows if r["unit"] in units]
     build = ROOT / args.build
     build.mkdir(parents=True, exist_ok=True)
     print(f"mutants: {len(rows)} rows of units {', '.join(sorted(units)) or 'none'}", flush=True)
@@ -111,6 +126,16 @@ def main():
             else:
                 failed += 1
                 print(f"FAIL  {label} {verdict}: {why}", flush=True)
+                if verdict == "survived" and args.search:
+                    for name in group_tests(row["unit"]):
+                        if name == row["test"]:
+                            continue
+                        trial = dict(row, test=name, id=f"{row['id']}-{name}")
+                        if run(trial, build)[1] == "killed":
+                            print(f"      {row['id']} is killed by {name}", flush=True)
+                            break
+                    else:
+                        print(f"      {row['id']} survives every test of its unit", flush=True)
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
