@@ -3,6 +3,7 @@
 SIM_CMD ?= poppy sim
 SIM_ARGS ?=
 ELAB_SIM_CMD ?= poppy elab
+SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
 ELAB_CMD ?= gatesyn lint --top lgz_fec --rules chip --no-latches -Irtl/include -f rtl/lgz_fec.f
 SYNTH_CMD ?= gatesyn
 EQUIV_CMD ?= eqcheck
@@ -11,6 +12,7 @@ PNR_EXE ?= /usr/local/bin/laypnr
 export SIM_CMD
 export SIM_ARGS
 export ELAB_SIM_CMD
+export SIM_RANDOM_INIT
 
 # Slow-corner libraries of the PDK, unpacked outside the repository
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
