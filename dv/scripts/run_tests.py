@@ -68,7 +68,15 @@ def run_one(test, build, timeout):
         if not command:
             return test, False, "no simulator command (SIM_CMD)", 0.0
         command += ["-f", test["filelist"], "--top", test["top"], "--seed", test["seed"]]
-        command += test["plusargs"]
+        for word in test["plusargs"]:
+            # Start the named module from random register and memory values
+            if word.startswith("init=random:"):
+                template = os.environ.get("SIM_RANDOM_INIT", "")
+                if not template:
+                    return test, False, "no random-initial-state command (SIM_RANDOM_INIT)", 0.0
+                command += shlex.split(template.format(seed=test["seed"], module=word.split(":", 1)[1]))
+            else:
+                command.append(word)
     log = folder / "run.log"
     start = time.time()
     try:
