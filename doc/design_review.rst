@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in
 it and worked from the requirements and the plan alone. Each finding below
 is a case that failed on the plan, with its severity, the fix that the
 architecture now carries, and the test or run that covers it. A second
-reading of the plan added R-1 to R-5.
+reading of the plan added R-1 to R-5. The tests named here are registered in
+``dv/tests`` and run by ``make test``; ``make model`` and ``make synth`` run
+outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +27,7 @@ reading of the plan added R-1 to R-5.
      - Output RAM in 16 narrow banks per parity, offset m of sub-block j in
        bank (j+m) mod 16; the streamer reads 32 positions of one sub-block
        per cycle and merges partial bytes itself.
-     - ``top/k40_k6144_filler``, ``core`` output tests, ``top/throughput``
+     - ``k40_k6144_filler``, ``core_k40_hard``, ``core_k40_llr_overlap``, ``throughput``
    * - DR-2
      - A K=40 job with overlap after a K=6144 job of another PASID reads the
        earlier job's extrinsic values and metrics in half-iterations 0 and 1.
@@ -33,7 +35,7 @@ reading of the plan added R-1 to R-5.
      - Half-iteration 0 uses a-priori 0; per-row written flags per copy,
        cleared at job start; border and acquisition stores unused in the
        first half-iteration of each code.
-     - ``siso`` and ``core`` predecessor tests, ``top/same_job_predecessors``
+     - ``siso_predecessors_plain``, ``siso_predecessors_overlap``, ``core_predecessors``, ``same_job_predecessors``
    * - DR-3
      - Deinterleave banks shared by the three streams collide in every parity
        cycle, at column ends and for R < 32, which makes the rate dematcher
@@ -41,45 +43,45 @@ reading of the plan added R-1 to R-5.
      - high
      - 33 banks per stream at (column - row) mod 33; groups never cross a
        column end; folding through a corner-turn buffer.
-     - ``rdm`` unit tests, rdm cycle count in ``rdm/k6144_budget``
+     - ``rdm_k40``, ``rdm_k1024_rv``, ``rdm_k6144``, ``rdm_budget``
    * - DR-4
      - A TB context opened at decode end makes the next CB, validated while
        the first still decodes, fail with DESC_ERROR.
      - high
      - Contexts opened, checked and closed at validation in dispatch order.
-     - ``top/tb_context``, ``job`` TB context test
+     - ``tb_context``, ``job_ctx``, ``core_tb_three_cbs``
    * - DR-5
      - One master network cannot serve reads and writes, which differ in
        latency, order, code and parity.
      - high
      - Four master sorts; write indices replayed from a per-window LIFO.
-     - ``core`` interleaved and overlap tests, distinct-bank assertions
+     - ``core_crc_stop_interleaved_overlap``, ``core_qpp_addresses``, the distinct-bank assertions of the QPP checker
    * - DR-6
      - A per-row valid map leaves a K=6144 job's LLRs in partly written
        columns, which a following rate-0.9 job decodes and writes to its
        HARQ image.
      - high
      - Folding reads each entry once and writes 0 back; a clearing sweep.
-     - ``rdm/high_rate_after_low_rate``, ``top/high_rate_after_low_rate``
+     - ``rdm_rate_change``, ``high_rate_after_low_rate``
    * - DR-7
      - Ncb with only NULL positions below it hangs the front end for every
        PASID; short circles re-read positions still in the pipeline.
      - high
      - The validator counts N' and rejects 0; groups stop at the wrap;
        forwarding or a stall for short circles.
-     - ``top/desc_errors``, ``rdm/short_circle``
+     - ``desc_errors``, ``rdm_short_circle``
    * - DR-8
      - A replaced entry lets an invalidation complete while a HARQ write
        that used the old page is still outstanding.
      - high
      - Victims only among visible entries with in-use 0; invisible entries
        stay reserved; AW only when the W data is buffered.
-     - ``make model``, ``mem`` invalidation tests, ``top/invalidate``
+     - ``make model``, ``mem_inval_slow_write``, ``mem_pressure``, ``invalidate``
    * - DR-9
      - The plan's latency figures miss 900 Mb/s over 20 jobs end to end.
      - high
      - L = W/2 + A + p with A + p <= 20, job gap <= 24.
-     - ``top/throughput``
+     - ``throughput``
    * - DR-10
      - With 8-bit channel and 9-bit a-priori values, 11-bit modulo metrics
        mis-select, and add-then-compare misses the clock.
@@ -87,46 +89,46 @@ reading of the plan added R-1 to R-5.
      - L_sys + L_a saturated to 8 bits and the branch metric halved, which
        bounds compared differences to 635; compares on precomputed branch
        differences.
-     - ``siso`` saturated-input test, bound assertion, ``siso`` timing run
+     - ``siso_k1056_w32_saturated``, ``siso_k6144_w22_saturated``, the bound assertion of the SISO checker, ``make synth SYNTH_TOP=lgz_siso``
    * - DR-11
      - 4,000 top-level jobs are far beyond the CI budget.
      - medium
      - Fairness measured in the scheduler testbench with a decoder stand-in
        busy for the per-job cycle function; top-level tests check that
        function.
-     - ``sfq/fairness``, ``top/cycle_function``
+     - ``sfq_fair``, ``cycle_function``
    * - R-1
      - Rewriting a table row's PASID while its jobs are queued sends their
        DMA and records to another process and corrupts the row's count.
      - high
      - Each job keeps its own PASID; a change of PASID or valid bit of a row
        with a non-zero count is refused.
-     - ``portal`` table tests, ``top/pasid_row_rewrite``
+     - ``portal_table``, ``pasid_row_rewrite``
    * - R-2
      - A one-bit salt epoch aliases after two rotations with a paused flow,
        so a new job overtakes about 70 older ones of its PASID.
      - high
      - A new job is parked whenever its flow has queued jobs in another
        bucket or a non-empty parked list.
-     - ``sfq`` paused-flow rotation test
+     - ``sfq_rotate``, ``sfq_rotate_seed2``
    * - R-3
      - A retransmission's HARQ read can overtake the previous job's HARQ
        write, which AXI does not order.
      - high
      - The rate dematcher takes jobs one at a time and finishes a job only
        after its HARQ writes have their B responses.
-     - ``top/harq_retx``
+     - ``harq_retx``
    * - R-4
      - LLRs of a job that faults before folding remain in the deinterleave
        buffer and enter the next job of another PASID.
      - high
      - The clearing sweep runs after every job that ends before folding
        completes.
-     - ``rdm/fault_then_short``, ``top/fault_then_short``
+     - ``rdm_fault``, ``fault_then_short``
    * - R-5
      - Two single-CB transport blocks on one context back to back fail or
        pass depending on timing.
      - medium
      - Open flag and owner updated in dispatch order at validation; the
        running CRC cleared when a first CB's decode starts.
-     - ``job`` TB context test, ``top/tb_context``
+     - ``job_ctx``, ``core_tb_single_cb``, ``tb_context``
