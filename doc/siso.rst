@@ -144,18 +144,18 @@ The synthesis figures below are for the whole of ``lgz_siso`` with the RAM
 wrappers mapped to macros, at the slow corner (RVT, SS) with a 2,500 ps
 clock and the block's port delays. Synthesis gives up spare time for area,
 so the slack is small by construction. Its own estimate for a build for
-speed is about 740 ps to spare. The figures were measured with
+speed is about 760 ps to spare. The figures were measured with
 ``make synth SYNTH_TOP=lgz_siso SYNTH_LIST="rtl/siso/files.f
 rtl/common/lgz_ram_1r1w.v"``. No layout has been run.
 
 ==========================  =================================================
 figure                      value
 ==========================  =================================================
-cells                       249,237 (area 51,926 um2)
-registers                   47,952
-worst setup slack           +3 ps, by the synthesis estimate of the layout
+cells                       252,476 (area 52,104 um2)
+registers                   47,953
+worst setup slack           +1 ps, by the synthesis estimate of the layout
 worst path                  alpha load control to the alpha metrics
-                            of lane 15
+                            of lane 0
 ==========================  =================================================
 
 Verification

@@ -52,7 +52,7 @@ module lgz_siso (
   output wire [LANES-1:0] out_hard_even;
   output wire [LANES-1:0] out_hard_odd;
 
-  // Shared schedule
+  // Run the shared schedule
   wire alpha_valid;
   wire alpha_load;
   wire alpha_last;
@@ -66,7 +66,7 @@ module lgz_siso (
   wire acq_valid;
   wire [1:0] acq_mode;
   wire acq_ahead_code;
-  wire acq_ahead_pp;
+  wire acq_ahead_parity;
   wire acq_ahead_first;
   wire acq_first;
   wire acq_we;
@@ -78,9 +78,9 @@ module lgz_siso (
   wire beta_load_end;
   wire beta_store_border;
   wire beta_code;
-  wire beta_pp;
+  wire beta_parity;
   wire beta_ahead_code;
-  wire beta_ahead_pp;
+  wire beta_ahead_parity;
   wire beta_ahead_first;
 
   lgz_siso_win u_win (
@@ -105,7 +105,7 @@ module lgz_siso (
       .acq_valid        (acq_valid),
       .acq_mode         (acq_mode),
       .acq_ahead_code   (acq_ahead_code),
-      .acq_ahead_pp     (acq_ahead_pp),
+      .acq_ahead_parity (acq_ahead_parity),
       .acq_ahead_first  (acq_ahead_first),
       .acq_first        (acq_first),
       .acq_we           (acq_we),
@@ -117,14 +117,14 @@ module lgz_siso (
       .beta_load_end    (beta_load_end),
       .beta_store_border(beta_store_border),
       .beta_code        (beta_code),
-      .beta_pp          (beta_pp),
+      .beta_parity      (beta_parity),
       .beta_ahead_code  (beta_ahead_code),
-      .beta_ahead_pp    (beta_ahead_pp),
+      .beta_ahead_parity(beta_ahead_parity),
       .beta_ahead_first (beta_ahead_first),
       .out_valid        (out_valid)
   );
 
-  // Tail vectors of both codes
+  // Compute the tail vectors of both codes
   wire [2*SISO_VEC_W-1:0] tail_vec;
 
   lgz_siso_tail u_tail (
@@ -145,7 +145,7 @@ module lgz_siso (
     end
   endgenerate
 
-  // Border vectors between neighbours
+  // Chain the border vectors between neighbours
   wire [2*SISO_VEC_W-1:0] alpha_border[0:LANES];
   wire [4*SISO_VEC_W-1:0] beta_border [0:LANES];
 
@@ -186,7 +186,7 @@ module lgz_siso (
           .acq_valid        (acq_valid),
           .acq_mode         (acq_mode),
           .acq_ahead_code   (acq_ahead_code),
-          .acq_ahead_pp     (acq_ahead_pp),
+          .acq_ahead_parity (acq_ahead_parity),
           .acq_ahead_first  (acq_ahead_first),
           .acq_first        (acq_first),
           .acq_we           (acq_we),
@@ -198,9 +198,9 @@ module lgz_siso (
           .beta_load_end    (beta_load_end),
           .beta_store_border(beta_store_border),
           .beta_code        (beta_code),
-          .beta_pp          (beta_pp),
+          .beta_parity      (beta_parity),
           .beta_ahead_code  (beta_ahead_code),
-          .beta_ahead_pp    (beta_ahead_pp),
+          .beta_ahead_parity(beta_ahead_parity),
           .beta_ahead_first (beta_ahead_first),
           .prev_alpha       (prev_alpha),
           .next_beta        (beta_border[i+1]),

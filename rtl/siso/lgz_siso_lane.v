@@ -24,7 +24,7 @@ module lgz_siso_lane (
     acq_valid,
     acq_mode,
     acq_ahead_code,
-    acq_ahead_pp,
+    acq_ahead_parity,
     acq_ahead_first,
     acq_first,
     acq_we,
@@ -36,9 +36,9 @@ module lgz_siso_lane (
     beta_load_end,
     beta_store_border,
     beta_code,
-    beta_pp,
+    beta_parity,
     beta_ahead_code,
-    beta_ahead_pp,
+    beta_ahead_parity,
     beta_ahead_first,
     prev_alpha,
     next_beta,
@@ -78,7 +78,7 @@ module lgz_siso_lane (
   input wire acq_valid;
   input wire [1:0] acq_mode;
   input wire acq_ahead_code;
-  input wire acq_ahead_pp;
+  input wire acq_ahead_parity;
   input wire acq_ahead_first;
   input wire acq_first;
   input wire acq_we;
@@ -90,9 +90,9 @@ module lgz_siso_lane (
   input wire beta_load_end;
   input wire beta_store_border;
   input wire beta_code;
-  input wire beta_pp;
+  input wire beta_parity;
   input wire beta_ahead_code;
-  input wire beta_ahead_pp;
+  input wire beta_ahead_parity;
   input wire beta_ahead_first;
   input wire [2*SISO_VEC_W-1:0] prev_alpha;
   input wire [4*SISO_VEC_W-1:0] next_beta;
@@ -139,7 +139,7 @@ module lgz_siso_lane (
     end
   end
 
-  // Alpha branch metrics
+  // Form alpha branch metrics
   wire [SISO_COMBOS*SISO_BRANCH_W-1:0] alpha_branch;
   wire [SISO_STATES*SISO_COMPARES*SISO_DELTA_W-1:0] alpha_delta;
   // Only the LLR uses single-step gammas, so synthesis drops these registers
@@ -162,7 +162,7 @@ module lgz_siso_lane (
       .delta     (alpha_delta)
   );
 
-  // Alpha recursion
+  // Run the alpha recursion
   reg  [SISO_VEC_W-1:0] alpha_reg;
   wire [SISO_VEC_W-1:0] alpha_start;
   wire [SISO_VEC_W-1:0] alpha_in;
@@ -247,13 +247,13 @@ module lgz_siso_lane (
   always @(posedge clk) begin
     acq_end <= end_tail ? tail_vec[acq_ahead_code*SISO_VEC_W+:SISO_VEC_W] :
                acq_ahead_first ? VEC_EQUAL :
-               next_beta[{acq_ahead_code, ~acq_ahead_pp}*SISO_VEC_W+:SISO_VEC_W];
+               next_beta[{acq_ahead_code, ~acq_ahead_parity}*SISO_VEC_W+:SISO_VEC_W];
     beta_end <= end_tail ? tail_vec[beta_ahead_code*SISO_VEC_W+:SISO_VEC_W] :
                 beta_ahead_first ? VEC_EQUAL :
-                next_beta[{beta_ahead_code, ~beta_ahead_pp}*SISO_VEC_W+:SISO_VEC_W];
+                next_beta[{beta_ahead_code, ~beta_ahead_parity}*SISO_VEC_W+:SISO_VEC_W];
   end
 
-  // Acquisition recursion
+  // Run the acquisition recursion
   wire [SISO_VEC_W-1:0] acq_rdata;
   reg  [SISO_VEC_W-1:0] acq_reg;
   wire [SISO_VEC_W-1:0] acq_in;
@@ -290,7 +290,7 @@ module lgz_siso_lane (
       .wdata(beta_reg)
   );
 
-  // Beta branch metrics from the ring
+  // Form beta branch metrics from the ring
   wire [SISO_COMBOS*SISO_BRANCH_W-1:0] beta_branch;
   wire [SISO_STATES*SISO_COMPARES*SISO_DELTA_W-1:0] beta_delta;
   wire [4*SISO_GAMMA_W-1:0] beta_gamma_even;
@@ -317,7 +317,7 @@ module lgz_siso_lane (
     x_hold <= ring_rdata[0+:2*LLR_W];
   end
 
-  // Beta recursion
+  // Run the beta recursion
   wire [SISO_VEC_W-1:0] beta_in;
   wire [SISO_VEC_W-1:0] beta_next;
 
@@ -335,11 +335,11 @@ module lgz_siso_lane (
   always @(posedge clk) begin
     if (beta_valid) beta_reg <= beta_next;
     if (beta_valid && beta_store_border) begin
-      beta_border[{beta_code, beta_pp}*SISO_VEC_W+:SISO_VEC_W] <= beta_next;
+      beta_border[{beta_code, beta_parity}*SISO_VEC_W+:SISO_VEC_W] <= beta_next;
     end
   end
 
-  // LLR and extrinsic
+  // Form LLRs and extrinsics
   wire [EXT_W-1:0] ext_even;
   wire [EXT_W-1:0] ext_odd;
   wire [LLR_W-1:0] app_even;

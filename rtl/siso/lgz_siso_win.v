@@ -22,7 +22,7 @@ module lgz_siso_win (
     acq_valid,
     acq_mode,
     acq_ahead_code,
-    acq_ahead_pp,
+    acq_ahead_parity,
     acq_ahead_first,
     acq_first,
     acq_we,
@@ -34,9 +34,9 @@ module lgz_siso_win (
     beta_load_end,
     beta_store_border,
     beta_code,
-    beta_pp,
+    beta_parity,
     beta_ahead_code,
-    beta_ahead_pp,
+    beta_ahead_parity,
     beta_ahead_first,
     out_valid
 );
@@ -67,7 +67,7 @@ module lgz_siso_win (
   output reg acq_valid;
   output reg [1:0] acq_mode;
   output wire acq_ahead_code;
-  output wire acq_ahead_pp;
+  output wire acq_ahead_parity;
   output wire acq_ahead_first;
   output reg acq_first;
   output wire acq_we;
@@ -79,138 +79,138 @@ module lgz_siso_win (
   output wire beta_load_end;
   output wire beta_store_border;
   output wire beta_code;
-  output wire beta_pp;
+  output wire beta_parity;
   output wire beta_ahead_code;
-  output wire beta_ahead_pp;
+  output wire beta_ahead_parity;
   output wire beta_ahead_first;
   output wire out_valid;
 
-  // Window event: {base, half_len, w, acq_pairs, from_end, last, first, pp, code}
-  localparam EV_CODE = 0;
-  localparam EV_PP = 1;
-  localparam EV_FIRST = 2;
-  localparam EV_LAST = 3;
-  localparam EV_FROM_END = 4;
-  localparam EV_ACQ_LSB = 5;
-  localparam EV_WIN_LSB = EV_ACQ_LSB + ACQ_PAIR_W;
-  localparam EV_LEN_LSB = EV_WIN_LSB + WIN_IDX_W;
-  localparam EV_BASE_LSB = EV_LEN_LSB + HALF_WIN_W;
-  localparam EV_W = EV_BASE_LSB + SISO_RING_AW;
+  // Window event: {base, half_len, w, acq_pairs, from_end, last, first, parity, code}
+  localparam EVENT_CODE = 0;
+  localparam EVENT_PARITY = 1;
+  localparam EVENT_FIRST = 2;
+  localparam EVENT_LAST = 3;
+  localparam EVENT_FROM_END = 4;
+  localparam EVENT_ACQ_LSB = 5;
+  localparam EVENT_WIN_LSB = EVENT_ACQ_LSB + ACQ_PAIR_W;
+  localparam EVENT_LEN_LSB = EVENT_WIN_LSB + WIN_IDX_W;
+  localparam EVENT_BASE_LSB = EVENT_LEN_LSB + HALF_WIN_W;
+  localparam EVENT_W = EVENT_BASE_LSB + SISO_RING_AW;
 
-  // Beta control: {acq_waddr, store_acq, store_border, load_end, load, first, pp, code, valid}
-  localparam BC_VALID = 0;
-  localparam BC_CODE = 1;
-  localparam BC_PP = 2;
-  localparam BC_FIRST = 3;
-  localparam BC_LOAD = 4;
-  localparam BC_LOAD_END = 5;
-  localparam BC_BORDER = 6;
-  localparam BC_STORE_ACQ = 7;
-  localparam BC_WADDR_LSB = 8;
-  localparam BC_W = BC_WADDR_LSB + SISO_ACQ_AW;
+  // Beta control: {acq_waddr, store_acq, store_border, load_end, load, first, parity, code, valid}
+  localparam CTRL_VALID = 0;
+  localparam CTRL_CODE = 1;
+  localparam CTRL_PARITY = 2;
+  localparam CTRL_FIRST = 3;
+  localparam CTRL_LOAD = 4;
+  localparam CTRL_LOAD_END = 5;
+  localparam CTRL_BORDER = 6;
+  localparam CTRL_STORE_ACQ = 7;
+  localparam CTRL_WADDR_LSB = 8;
+  localparam CTRL_W = CTRL_WADDR_LSB + SISO_ACQ_AW;
 
   wire [HALF_SUB_W-1:0] half_sub = cfg_sub_len[SUB_W-1:1];
   wire [HALF_WIN_W-1:0] half_win = cfg_win[WIN_W-1:1];
 
-  // Arrival position
-  reg [WIN_IDX_W-1:0] arr_win;
-  reg [PAIR_IDX_W-1:0] arr_pair;
-  reg [HALF_SUB_W-1:0] arr_rem;
-  reg arr_code;
-  reg arr_first;
-  reg arr_pp;
-  reg [1:0] code_pp;
+  // Track the arriving pair's window
+  reg [WIN_IDX_W-1:0] arrival_win;
+  reg [PAIR_IDX_W-1:0] arrival_pair;
+  reg [HALF_SUB_W-1:0] arrival_remain;
+  reg arrival_code;
+  reg arrival_first;
+  reg arrival_parity;
+  reg [1:0] code_parity;
   reg [SISO_RING_AW-1:0] ring_ptr;
 
-  wire [WIN_IDX_W-1:0] pair_win = hi_start ? {WIN_IDX_W{1'b0}} : arr_win;
-  wire [PAIR_IDX_W-1:0] pair_idx = hi_start ? {PAIR_IDX_W{1'b0}} : arr_pair;
-  wire [HALF_SUB_W-1:0] pair_rem = hi_start ? half_sub : arr_rem;
-  wire pair_code = hi_start ? hi_code : arr_code;
-  wire pair_first = hi_start ? hi_first : arr_first;
-  wire pair_pp = hi_start ? (!hi_first && !code_pp[hi_code]) : arr_pp;
+  wire [WIN_IDX_W-1:0] pair_win = hi_start ? {WIN_IDX_W{1'b0}} : arrival_win;
+  wire [PAIR_IDX_W-1:0] pair_idx = hi_start ? {PAIR_IDX_W{1'b0}} : arrival_pair;
+  wire [HALF_SUB_W-1:0] pair_remain = hi_start ? half_sub : arrival_remain;
+  wire pair_code = hi_start ? hi_code : arrival_code;
+  wire pair_first = hi_start ? hi_first : arrival_first;
+  wire pair_parity = hi_start ? (!hi_first && !code_parity[hi_code]) : arrival_parity;
 
-  wire pair_win_last = (pair_rem <= {2'b00, half_win});
-  wire [HALF_WIN_W-1:0] pair_half_len = pair_win_last ? pair_rem[HALF_WIN_W-1:0] : half_win;
+  wire pair_win_last = (pair_remain <= {2'b00, half_win});
+  wire [HALF_WIN_W-1:0] pair_half_len = pair_win_last ? pair_remain[HALF_WIN_W-1:0] : half_win;
   wire pair_win_end = ({1'b0, pair_idx} == pair_half_len - 1'b1);
-  wire [HALF_SUB_W-1:0] rem_after = pair_rem - {2'b00, half_win};
-  wire pair_from_end = (rem_after <= ACQ_PAIRS);
-  wire [ACQ_PAIR_W-1:0] pair_acq = (rem_after > ACQ_PAIRS) ? ACQ_PAIRS[ACQ_PAIR_W-1:0] :
-      rem_after[ACQ_PAIR_W-1:0];
+  wire [HALF_SUB_W-1:0] remain_after = pair_remain - {2'b00, half_win};
+  wire pair_from_end = (remain_after <= ACQ_PAIRS);
+  wire [ACQ_PAIR_W-1:0] pair_acq = (remain_after > ACQ_PAIRS) ? ACQ_PAIRS[ACQ_PAIR_W-1:0] :
+      remain_after[ACQ_PAIR_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arr_win   <= {WIN_IDX_W{1'b0}};
-      arr_pair  <= {PAIR_IDX_W{1'b0}};
-      arr_rem   <= {HALF_SUB_W{1'b0}};
-      arr_code  <= 1'b0;
-      arr_first <= 1'b0;
-      arr_pp    <= 1'b0;
-      code_pp   <= 2'b00;
+      arrival_win   <= {WIN_IDX_W{1'b0}};
+      arrival_pair  <= {PAIR_IDX_W{1'b0}};
+      arrival_remain   <= {HALF_SUB_W{1'b0}};
+      arrival_code  <= 1'b0;
+      arrival_first <= 1'b0;
+      arrival_parity    <= 1'b0;
+      code_parity   <= 2'b00;
       ring_ptr  <= {SISO_RING_AW{1'b0}};
     end else begin
-      if (in_valid && hi_start) code_pp[hi_code] <= pair_pp;
+      if (in_valid && hi_start) code_parity[hi_code] <= pair_parity;
       if (in_valid) begin
-        arr_code  <= pair_code;
-        arr_first <= pair_first;
-        arr_pp    <= pair_pp;
+        arrival_code   <= pair_code;
+        arrival_first  <= pair_first;
+        arrival_parity <= pair_parity;
         if (pair_win_end) begin
-          arr_pair <= {PAIR_IDX_W{1'b0}};
-          arr_win  <= pair_win + 1'b1;
-          arr_rem  <= rem_after;
+          arrival_pair <= {PAIR_IDX_W{1'b0}};
+          arrival_win <= pair_win + 1'b1;
+          arrival_remain <= remain_after;
         end else begin
-          arr_pair <= pair_idx + 1'b1;
-          arr_win  <= pair_win;
-          arr_rem  <= pair_rem;
+          arrival_pair <= pair_idx + 1'b1;
+          arrival_win <= pair_win;
+          arrival_remain <= pair_remain;
         end
         ring_ptr <= ring_ptr + 1'b1;
       end
     end
   end
 
-  // Alpha control two cycles after arrival
-  reg arr_valid_d;
-  reg arr_load_d;
-  reg arr_last_d;
-  reg arr_code_d;
-  reg arr_first_d;
-  reg [SISO_RING_AW-1:0] arr_ptr_d;
+  // Delay alpha control by two cycles
+  reg arrival_valid_d;
+  reg arrival_load_d;
+  reg arrival_last_d;
+  reg arrival_code_d;
+  reg arrival_first_d;
+  reg [SISO_RING_AW-1:0] arrival_ptr_d;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arr_valid_d <= 1'b0;
-      arr_load_d  <= 1'b0;
-      arr_last_d  <= 1'b0;
-      arr_code_d  <= 1'b0;
-      arr_first_d <= 1'b0;
-      arr_ptr_d   <= {SISO_RING_AW{1'b0}};
+      arrival_valid_d <= 1'b0;
+      arrival_load_d <= 1'b0;
+      arrival_last_d <= 1'b0;
+      arrival_code_d <= 1'b0;
+      arrival_first_d <= 1'b0;
+      arrival_ptr_d <= {SISO_RING_AW{1'b0}};
       alpha_valid <= 1'b0;
-      alpha_load  <= 1'b0;
-      alpha_last  <= 1'b0;
-      alpha_code  <= 1'b0;
+      alpha_load <= 1'b0;
+      alpha_last <= 1'b0;
+      alpha_code <= 1'b0;
       alpha_first <= 1'b0;
-      ring_waddr  <= {SISO_RING_AW{1'b0}};
+      ring_waddr <= {SISO_RING_AW{1'b0}};
     end else begin
-      arr_valid_d <= in_valid;
-      arr_load_d  <= in_valid && hi_start;
-      arr_last_d  <= in_valid && pair_win_last && pair_win_end;
-      arr_code_d  <= pair_code;
-      arr_first_d <= pair_first;
-      arr_ptr_d   <= ring_ptr;
-      alpha_valid <= arr_valid_d;
-      alpha_load  <= arr_load_d;
-      alpha_last  <= arr_last_d;
-      alpha_code  <= arr_code_d;
-      alpha_first <= arr_first_d;
-      ring_waddr  <= arr_ptr_d;
+      arrival_valid_d <= in_valid;
+      arrival_load_d <= in_valid && hi_start;
+      arrival_last_d <= in_valid && pair_win_last && pair_win_end;
+      arrival_code_d <= pair_code;
+      arrival_first_d <= pair_first;
+      arrival_ptr_d <= ring_ptr;
+      alpha_valid <= arrival_valid_d;
+      alpha_load <= arrival_load_d;
+      alpha_last <= arrival_last_d;
+      alpha_code <= arrival_code_d;
+      alpha_first <= arrival_first_d;
+      ring_waddr <= arrival_ptr_d;
     end
   end
 
   assign ring_we = alpha_valid;
 
   // Delay window events to the acquisition start
-  reg [SISO_EVENT_DEPTH-1:0] ev_valid;
-  reg [EV_W-1:0] ev_data[0:SISO_EVENT_DEPTH-1];
-  wire [EV_W-1:0] ev_new = {
+  reg [SISO_EVENT_DEPTH-1:0] event_valid;
+  reg [EVENT_W-1:0] event_data[0:SISO_EVENT_DEPTH-1];
+  wire [EVENT_W-1:0] event_new = {
     ring_ptr,
     pair_half_len,
     pair_win,
@@ -218,48 +218,48 @@ module lgz_siso_win (
     pair_from_end,
     pair_win_last,
     pair_first,
-    pair_pp,
+    pair_parity,
     pair_code
   };
   wire [HALF_WIN_W-1:0] tap_index = half_win + 6'd3;
-  wire [SISO_EVENT_DEPTH-2:0] ev_keep;
+  wire [SISO_EVENT_DEPTH-2:0] event_keep;
   integer e;
   genvar k;
 
   // Drop an event at the tap, so that a later change of W cannot tap it again
   generate
     for (k = 0; k < SISO_EVENT_DEPTH - 1; k = k + 1) begin : g_keep
-      assign ev_keep[k] = ({26'd0, tap_index} > k);
+      assign event_keep[k] = ({26'd0, tap_index} > k);
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_valid <= {SISO_EVENT_DEPTH{1'b0}};
+      event_valid <= {SISO_EVENT_DEPTH{1'b0}};
     end else begin
-      ev_valid <= {ev_valid[SISO_EVENT_DEPTH-2:0] & ev_keep, in_valid && (pair_idx == 0)};
+      event_valid <= {event_valid[SISO_EVENT_DEPTH-2:0] & event_keep, in_valid && (pair_idx == 0)};
     end
   end
 
   always @(posedge clk) begin
-    ev_data[0] <= ev_new;
+    event_data[0] <= event_new;
     for (e = 1; e < SISO_EVENT_DEPTH; e = e + 1) begin
-      ev_data[e] <= ev_data[e-1];
+      event_data[e] <= event_data[e-1];
     end
   end
 
   // Select the tap W/2 + 3, which leaves no event for a window over 64 steps
   reg tap_valid;
-  reg [EV_W-1:0] tap_data;
+  reg [EVENT_W-1:0] tap_data;
   integer tap;
 
   always @(*) begin
     tap_valid = 1'b0;
-    tap_data  = ev_data[0];
+    tap_data  = event_data[0];
     for (tap = 0; tap < SISO_EVENT_DEPTH; tap = tap + 1) begin
       if ({26'd0, tap_index} == tap) begin
-        tap_valid = ev_valid[tap];
-        tap_data  = ev_data[tap];
+        tap_valid = event_valid[tap];
+        tap_data  = event_data[tap];
       end
     end
   end
@@ -267,31 +267,31 @@ module lgz_siso_win (
   // Acquisition sequence, one pair per cycle for ACQ_PAIRS cycles
   reg acq_busy;
   reg [1:0] acq_step;
-  reg [EV_W-1:0] acq_event;
+  reg [EVENT_W-1:0] acq_event;
 
-  wire acq_fire = tap_valid && !tap_data[EV_LAST];
+  wire acq_fire = tap_valid && !tap_data[EVENT_LAST];
   wire pre_valid = acq_fire || acq_busy;
   wire [1:0] pre_step = acq_fire ? 2'd0 : acq_step;
-  wire [EV_W-1:0] pre_event = acq_fire ? tap_data : acq_event;
-  wire [ACQ_PAIR_W-1:0] pre_pairs = pre_event[EV_ACQ_LSB+:ACQ_PAIR_W];
+  wire [EVENT_W-1:0] pre_event = acq_fire ? tap_data : acq_event;
+  wire [ACQ_PAIR_W-1:0] pre_pairs = pre_event[EVENT_ACQ_LSB+:ACQ_PAIR_W];
   wire [ACQ_PAIR_W-1:0] load_steps = ACQ_PAIRS[ACQ_PAIR_W-1:0] - pre_pairs;
   wire [1:0] pre_mode = ({1'b0, pre_step} < load_steps) ? ACQ_LOAD_END :
-      (pre_step != 2'd0) ? ACQ_RUN : pre_event[EV_FROM_END] ? ACQ_FROM_END : ACQ_FROM_STORE;
-  wire [WIN_IDX_W-1:0] tap_next_win = tap_data[EV_WIN_LSB+:WIN_IDX_W] + 1'b1;
+      (pre_step != 2'd0) ? ACQ_RUN : pre_event[EVENT_FROM_END] ? ACQ_FROM_END : ACQ_FROM_STORE;
+  wire [WIN_IDX_W-1:0] tap_next_win = tap_data[EVENT_WIN_LSB+:WIN_IDX_W] + 1'b1;
 
   assign acq_tap = pre_step;
-  assign acq_ahead_code = pre_event[EV_CODE];
-  assign acq_ahead_pp = pre_event[EV_PP];
-  assign acq_ahead_first = pre_event[EV_FIRST];
-  assign acq_re = acq_fire && !tap_data[EV_FROM_END];
-  assign acq_raddr = (tap_data[EV_CODE] ? SISO_ACQ_CODE_BASE[SISO_ACQ_AW-1:0] : {SISO_ACQ_AW{1'b0}})
+  assign acq_ahead_code = pre_event[EVENT_CODE];
+  assign acq_ahead_parity = pre_event[EVENT_PARITY];
+  assign acq_ahead_first = pre_event[EVENT_FIRST];
+  assign acq_re = acq_fire && !tap_data[EVENT_FROM_END];
+  assign acq_raddr = (tap_data[EVENT_CODE] ? SISO_ACQ_CODE_BASE[SISO_ACQ_AW-1:0] : {SISO_ACQ_AW{1'b0}})
       + {1'b0, tap_next_win};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acq_busy  <= 1'b0;
       acq_step  <= 2'd0;
-      acq_event <= {EV_W{1'b0}};
+      acq_event <= {EVENT_W{1'b0}};
       acq_valid <= 1'b0;
       acq_mode  <= ACQ_RUN;
       acq_first <= 1'b0;
@@ -306,13 +306,13 @@ module lgz_siso_win (
       end
       acq_valid <= pre_valid;
       acq_mode  <= pre_mode;
-      acq_first <= pre_event[EV_FIRST];
+      acq_first <= pre_event[EVENT_FIRST];
     end
   end
 
   // Hold the window event until two cycles before its first beta
   reg [SISO_BETA_LEAD-1:0] lead_valid;
-  reg [EV_W-1:0] lead_data[0:SISO_BETA_LEAD-1];
+  reg [EVENT_W-1:0] lead_data[0:SISO_BETA_LEAD-1];
   integer b;
 
   always @(posedge clk or negedge rst_n) begin
@@ -332,16 +332,16 @@ module lgz_siso_win (
 
   // Beta sequence, the window's pairs in reverse
   wire beta_fire = lead_valid[SISO_BETA_LEAD-1];
-  wire [EV_W-1:0] fire_event = lead_data[SISO_BETA_LEAD-1];
+  wire [EVENT_W-1:0] fire_event = lead_data[SISO_BETA_LEAD-1];
   reg beta_busy;
   reg [PAIR_IDX_W-1:0] beta_pair;
-  reg [EV_W-1:0] beta_event;
+  reg [EVENT_W-1:0] beta_event;
 
-  wire [EV_W-1:0] read_event = beta_fire ? fire_event : beta_event;
-  wire [HALF_WIN_W-1:0] read_half_len = read_event[EV_LEN_LSB+:HALF_WIN_W];
+  wire [EVENT_W-1:0] read_event = beta_fire ? fire_event : beta_event;
+  wire [HALF_WIN_W-1:0] read_half_len = read_event[EVENT_LEN_LSB+:HALF_WIN_W];
   wire [PAIR_IDX_W-1:0] read_pair = beta_fire ? read_half_len[PAIR_IDX_W-1:0] - 1'b1 : beta_pair;
-  wire [WIN_IDX_W-1:0] read_win = read_event[EV_WIN_LSB+:WIN_IDX_W];
-  wire [SISO_RING_AW-1:0] read_addr = read_event[EV_BASE_LSB+:SISO_RING_AW] + {2'b00, read_pair};
+  wire [WIN_IDX_W-1:0] read_win = read_event[EVENT_WIN_LSB+:WIN_IDX_W];
+  wire [SISO_RING_AW-1:0] read_addr = read_event[EVENT_BASE_LSB+:SISO_RING_AW] + {2'b00, read_pair};
   wire read_valid = beta_fire || beta_busy;
 
   assign ring_re = read_valid;
@@ -351,7 +351,7 @@ module lgz_siso_win (
     if (!rst_n) begin
       beta_busy  <= 1'b0;
       beta_pair  <= {PAIR_IDX_W{1'b0}};
-      beta_event <= {EV_W{1'b0}};
+      beta_event <= {EVENT_W{1'b0}};
     end else begin
       if (beta_fire) beta_event <= fire_event;
       if (read_valid) begin
@@ -364,26 +364,26 @@ module lgz_siso_win (
   // Carry beta control from the ring read to the beta cycle. Beta runs one
   // cycle after the specified first beta cycle, so that acquisition can finish,
   // and the LLR pipeline has one stage fewer to keep the output time.
-  wire [BC_W-1:0] read_ctrl;
-  reg [BC_W-1:0] beta_ctrl[0:2];
-  wire [SISO_ACQ_AW-1:0] read_waddr = (read_event[EV_CODE] ? SISO_ACQ_CODE_BASE[SISO_ACQ_AW-1:0] : {SISO_ACQ_AW{1'b0}})
+  wire [CTRL_W-1:0] read_ctrl;
+  reg [CTRL_W-1:0] beta_ctrl[0:2];
+  wire [SISO_ACQ_AW-1:0] read_waddr = (read_event[EVENT_CODE] ? SISO_ACQ_CODE_BASE[SISO_ACQ_AW-1:0] : {SISO_ACQ_AW{1'b0}})
       + {1'b0, read_win};
 
-  assign read_ctrl[BC_VALID] = read_valid;
-  assign read_ctrl[BC_CODE] = read_event[EV_CODE];
-  assign read_ctrl[BC_PP] = read_event[EV_PP];
-  assign read_ctrl[BC_FIRST] = read_event[EV_FIRST];
-  assign read_ctrl[BC_LOAD] = ({1'b0, read_pair} == read_half_len - 1'b1);
-  assign read_ctrl[BC_LOAD_END] = read_event[EV_LAST];
-  assign read_ctrl[BC_BORDER] = (read_win == 0) && (read_pair == 0);
-  assign read_ctrl[BC_STORE_ACQ] = read_valid && (read_win != 0) && (read_pair == ACQ_PAIRS);
-  assign read_ctrl[BC_WADDR_LSB+:SISO_ACQ_AW] = read_waddr;
+  assign read_ctrl[CTRL_VALID] = read_valid;
+  assign read_ctrl[CTRL_CODE] = read_event[EVENT_CODE];
+  assign read_ctrl[CTRL_PARITY] = read_event[EVENT_PARITY];
+  assign read_ctrl[CTRL_FIRST] = read_event[EVENT_FIRST];
+  assign read_ctrl[CTRL_LOAD] = ({1'b0, read_pair} == read_half_len - 1'b1);
+  assign read_ctrl[CTRL_LOAD_END] = read_event[EVENT_LAST];
+  assign read_ctrl[CTRL_BORDER] = (read_win == 0) && (read_pair == 0);
+  assign read_ctrl[CTRL_STORE_ACQ] = read_valid && (read_win != 0) && (read_pair == ACQ_PAIRS);
+  assign read_ctrl[CTRL_WADDR_LSB+:SISO_ACQ_AW] = read_waddr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beta_ctrl[0] <= {BC_W{1'b0}};
-      beta_ctrl[1] <= {BC_W{1'b0}};
-      beta_ctrl[2] <= {BC_W{1'b0}};
+      beta_ctrl[0] <= {CTRL_W{1'b0}};
+      beta_ctrl[1] <= {CTRL_W{1'b0}};
+      beta_ctrl[2] <= {CTRL_W{1'b0}};
     end else begin
       beta_ctrl[0] <= read_ctrl;
       beta_ctrl[1] <= beta_ctrl[0];
@@ -391,19 +391,19 @@ module lgz_siso_win (
     end
   end
 
-  assign beta_valid = beta_ctrl[1][BC_VALID];
-  assign beta_code = beta_ctrl[1][BC_CODE];
-  assign beta_pp = beta_ctrl[1][BC_PP];
-  assign beta_ahead_code = beta_ctrl[0][BC_CODE];
-  assign beta_ahead_pp = beta_ctrl[0][BC_PP];
-  assign beta_ahead_first = beta_ctrl[0][BC_FIRST];
-  assign beta_load = beta_ctrl[1][BC_LOAD];
-  assign beta_load_end = beta_ctrl[1][BC_LOAD_END];
-  assign beta_store_border = beta_ctrl[1][BC_BORDER];
-  assign acq_we = beta_ctrl[2][BC_STORE_ACQ];
-  assign acq_waddr = beta_ctrl[2][BC_WADDR_LSB+:SISO_ACQ_AW];
+  assign beta_valid = beta_ctrl[1][CTRL_VALID];
+  assign beta_code = beta_ctrl[1][CTRL_CODE];
+  assign beta_parity = beta_ctrl[1][CTRL_PARITY];
+  assign beta_ahead_code = beta_ctrl[0][CTRL_CODE];
+  assign beta_ahead_parity = beta_ctrl[0][CTRL_PARITY];
+  assign beta_ahead_first = beta_ctrl[0][CTRL_FIRST];
+  assign beta_load = beta_ctrl[1][CTRL_LOAD];
+  assign beta_load_end = beta_ctrl[1][CTRL_LOAD_END];
+  assign beta_store_border = beta_ctrl[1][CTRL_BORDER];
+  assign acq_we = beta_ctrl[2][CTRL_STORE_ACQ];
+  assign acq_waddr = beta_ctrl[2][CTRL_WADDR_LSB+:SISO_ACQ_AW];
 
-  // Output valid after the LLR pipeline
+  // Raise out_valid after the LLR pipeline
   reg [SISO_LLR_STAGES-1:0] out_line;
 
   always @(posedge clk or negedge rst_n) begin
