@@ -2,6 +2,8 @@
 
 include tools/tools.mk
 -include model/model.mk
+-include dv/formal/formal.mk
+-include dv/coverage/coverage.mk
 
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
