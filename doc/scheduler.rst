@@ -106,9 +106,9 @@ which holds it until the engine takes it.
    subtracted. Otherwise the deficit is saved and the turn ends. A bucket
    that empties loses its deficit.
 
-The cost is the decoder or encoder cycle function of the microarchitecture
-document (section Cost functions), by the work queue's engine at the time
-of the enqueue. For a turn to serve at least one job, set the quantum to at
+The cost is the decoder or encoder cycle function of the Legazpi-FEC
+microarchitecture (section Cost functions), chosen by the work queue's
+engine at the time of the enqueue. For a turn to serve at least one job, set the quantum to at
 least the largest cost that the queue sees (3,928 cycles for K = 6,144 with
 16 half-iterations and W = 64). A smaller quantum is correct but takes
 several visits per job. A quantum of 0 acts as 1.
@@ -118,9 +118,9 @@ Admission timing
 
 A portal write is decided two cycles after both its address and its last
 data beat are in, and one write can be decided per cycle. The rules of the
-interface specification for requests "in one cycle" refer to this decision
-cycle: a retirement (``ret_valid``) or a table request (``ptab_req``) in
-the decision cycle meets the write's decision. A table write changes the
+Legazpi-FEC interface specification (section Ordering) for requests in one
+cycle refer to this decision cycle. A retirement (``ret_valid``) or a table
+request (``ptab_req``) in the decision cycle meets the write's decision. A table write changes the
 row at the end of its request cycle and is answered in the next one.
 
 Verification

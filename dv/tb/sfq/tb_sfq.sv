@@ -532,6 +532,51 @@ module tb_sfq;
     end
   endtask
 
+  // Append behind a lone job at every offset from its dispatch
+  int cover_bypass = 0;
+  int cover_snoop = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.disp_grant && dut.next_we && dut.next_waddr == dut.fsm_slot) cover_bypass++;
+    if (rst_n && dut.disp_grant && dut.snoop_hit && !(dut.next_we && dut.next_waddr == dut.fsm_slot))
+      cover_snoop++;
+  end
+
+  task automatic test_sweep();
+    ready_percent = 100;
+    cfg_wq_quantum[2*24+:24] = 24'd60;
+    if (model_bucket('h6160, wq_salt[2]) == model_bucket('h7171, wq_salt[2])) begin
+      $error("sweep: the two filler flows share a bucket");
+      errors++;
+    end
+    $display("sweep: a second job of the flow at 0 to 15 cycles after the first, three rounds");
+    for (int round = 0; round < 3; round++) begin
+      for (int gap = 0; gap < 16; gap++) begin
+        // Release slots out of their link order, so a stale link rarely
+        // points at the right successor
+        repeat ($urandom_range(
+            1, 3
+        )) begin
+          enqueue(2, 30, 'h6160, 1'b0, random_desc(2));
+          enqueue(2, 31, 'h7171, 1'b0, random_desc(2));
+        end
+        drain(20000);
+        enqueue(1, 20 + round, 'h5150 + round, 1'b0, random_desc(2));
+        repeat (gap) @(negedge clk);
+        enqueue(1, 20 + round, 'h5150 + round, 1'b0, random_desc(2));
+        if (round > 0) enqueue(1, 20 + round, 'h5150 + round, 1'b0, random_desc(2));
+        drain(10000);
+      end
+    end
+    $display(
+        "sweep: %0d dispatches took a link written in their own cycle, %0d one written while waiting",
+        cover_bypass, cover_snoop);
+    if (cover_bypass == 0 || cover_snoop == 0) begin
+      $error("sweep: a link race was not reached");
+      errors++;
+    end
+  endtask
+
   // Backlogged flows with different costs get equal decoder time
   task automatic test_drr();
     int handles[4] = '{3, 9, 17, 40};
@@ -731,6 +776,7 @@ module tb_sfq;
       "full": test_full();
       "refill": test_refill();
       "churn": test_churn();
+      "sweep": test_sweep();
       "drr": test_drr();
       "wrr": test_wrr();
       "engines": test_engines();
