@@ -66,9 +66,12 @@ def run(row, build):
         shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("__pycache__"))
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
+    # Follow the line if edits above it moved it; it is gone only when its text is
     number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].split("//", 1)[0].strip() != row["old"]:
+    matches = [i for i, text in enumerate(lines) if text.split("//", 1)[0].strip() == row["old"]]
+    if not matches:
         return row, "gone", "the line is no longer in the file"
+    number = min(matches, key=lambda i: abs(i - number))
     original = lines[number]
     lines[number] = original.replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
