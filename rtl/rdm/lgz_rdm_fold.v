@@ -161,12 +161,23 @@ module lgz_rdm_fold (
   wire wo_last_pair;
   wire [1:0] wo_stream;
   wire [SUB_W-1:0] wo_offset;
-  reg [LANES*LLR_W-1:0] a_even;
-  reg [LANES*LLR_W-1:0] a_odd;
   reg [LANES*LLR_W-1:0] c_even;
   reg [LANES*LLR_W-1:0] c_odd;
-  reg [LLR_W-1:0] h_even;
-  reg [LLR_W-1:0] h_odd;
+  reg [LANES*LLR_W-1:0] h_even;
+  reg [LANES*LLR_W-1:0] h_odd;
+  reg [LANES-1:0] force_even;
+  reg [LANES-1:0] force_odd;
+
+  // Combine stage
+  reg x_valid;
+  reg [1:0] x_stream;
+  reg [ROW_W-1:0] x_row;
+  reg [LANES*LLR_W-1:0] x_a_even;
+  reg [LANES*LLR_W-1:0] x_a_odd;
+  reg [LANES*LLR_W-1:0] x_h_even;
+  reg [LANES*LLR_W-1:0] x_h_odd;
+  reg [LANES-1:0] x_force_even;
+  reg [LANES-1:0] x_force_odd;
   reg [RDM_CHUNK_BYTES*8-1:0] pair_chunk;
   reg [255:0] parity_row;
   reg [K_W:0] filler_pos;
@@ -260,7 +271,7 @@ module lgz_rdm_fold (
             end
           end
           if (!r_active && (ct_state[0] == CT_EMPTY) && (ct_state[1] == CT_EMPTY) &&
-              (ct_state[2] == CT_EMPTY) && !inw_valid) begin
+              (ct_state[2] == CT_EMPTY) && !x_valid && !inw_valid) begin
             state <= F_TAIL_READ;
             tail_count <= 2'd0;
           end
@@ -371,39 +382,61 @@ module lgz_rdm_fold (
   assign wo_step = wo_ready;
   assign wo_last_pair = ({2'd0, wo_q, 1'b0} + 7'd2 >= {1'b0, ct_len[wo_buf]});
 
+  // Latch the pair, its HARQ bytes and its filler flags
   always @* begin
     case (wo_buf)
       2'd0: ct_read = ct_data0;
       2'd1: ct_read = ct_data1;
       default: ct_read = ct_data2;
     endcase
-    a_even = ct_read[{wo_q, 1'b0}*CT_ROW_W+:CT_ROW_W];
-    a_odd = ct_read[{wo_q, 1'b1}*CT_ROW_W+:CT_ROW_W];
+    h_even = {LANES * LLR_W{1'b0}};
+    h_odd = {LANES * LLR_W{1'b0}};
+    force_even = {LANES{1'b0}};
+    force_odd = {LANES{1'b0}};
+    filler_pos = {(K_W + 1) {1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      h_even[i*LLR_W+:LLR_W] = hin_data[i*LLR_W+:LLR_W];
+      case (cfg_lanes_log2)
+        3'd4: h_odd[i*LLR_W+:LLR_W] = hin_data[(16+i)*LLR_W+:LLR_W];
+        3'd3: h_odd[i*LLR_W+:LLR_W] = hin_data[(8+i)*LLR_W+:LLR_W];
+        default: h_odd[i*LLR_W+:LLR_W] = hin_data[(4+i)*LLR_W+:LLR_W];
+      endcase
+      filler_pos = {1'b0, lane_base[i]} + {5'd0, wo_offset};
+      force_even[i] = (wo_stream != 2'd2) && (filler_pos < {8'd0, cfg_f});
+      force_odd[i] = (wo_stream != 2'd2) && (filler_pos + 1'b1 < {8'd0, cfg_f});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) x_valid <= 1'b0;
+    else x_valid <= wo_step && !clear;
+  end
+
+  always @(posedge clk) begin
+    if (wo_step) begin
+      x_stream <= wo_stream;
+      x_row <= {ct_w[wo_buf], wo_q};
+      x_a_even <= ct_read[{wo_q, 1'b0}*CT_ROW_W+:CT_ROW_W];
+      x_a_odd <= ct_read[{wo_q, 1'b1}*CT_ROW_W+:CT_ROW_W];
+      x_h_even <= cfg_harq_in ? h_even : {LANES * LLR_W{1'b0}};
+      x_h_odd <= cfg_harq_in ? h_odd : {LANES * LLR_W{1'b0}};
+      x_force_even <= force_even;
+      x_force_odd <= force_odd;
+    end
+  end
+
+  // Add the HARQ values and force the filler
+  always @* begin
     c_even = {LANES * LLR_W{1'b0}};
     c_odd = {LANES * LLR_W{1'b0}};
     pair_chunk = {RDM_CHUNK_BYTES * 8{1'b0}};
     parity_row = 256'd0;
-    filler_pos = {(K_W + 1) {1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
-      h_even = cfg_harq_in ? hin_data[i*LLR_W+:LLR_W] : {LLR_W{1'b0}};
-      case (cfg_lanes_log2)
-        3'd4: h_odd = hin_data[(16+i)*LLR_W+:LLR_W];
-        3'd3: h_odd = hin_data[(8+i)*LLR_W+:LLR_W];
-        default: h_odd = hin_data[(4+i)*LLR_W+:LLR_W];
-      endcase
-      if (!cfg_harq_in) h_odd = {LLR_W{1'b0}};
       if (i < lanes) begin
-        c_even[i*LLR_W+:LLR_W] = sat_add(a_even[i*LLR_W+:LLR_W], h_even);
-        c_odd[i*LLR_W+:LLR_W] = sat_add(a_odd[i*LLR_W+:LLR_W], h_odd);
-        filler_pos = {1'b0, lane_base[i]} + {5'd0, wo_offset};
-        if (filler_pos < {8'd0, cfg_f}) begin
-          if (wo_stream == 2'd0) c_even[i*LLR_W+:LLR_W] = SAT_POS;
-          if (wo_stream == 2'd1) c_even[i*LLR_W+:LLR_W] = {LLR_W{1'b0}};
-        end
-        if (filler_pos + 1'b1 < {8'd0, cfg_f}) begin
-          if (wo_stream == 2'd0) c_odd[i*LLR_W+:LLR_W] = SAT_POS;
-          if (wo_stream == 2'd1) c_odd[i*LLR_W+:LLR_W] = {LLR_W{1'b0}};
-        end
+        c_even[i*LLR_W+:LLR_W] = sat_add(x_a_even[i*LLR_W+:LLR_W], x_h_even[i*LLR_W+:LLR_W]);
+        c_odd[i*LLR_W+:LLR_W]  = sat_add(x_a_odd[i*LLR_W+:LLR_W], x_h_odd[i*LLR_W+:LLR_W]);
+        if (x_force_even[i]) c_even[i*LLR_W+:LLR_W] = (x_stream == 2'd0) ? SAT_POS : 8'd0;
+        if (x_force_odd[i]) c_odd[i*LLR_W+:LLR_W] = (x_stream == 2'd0) ? SAT_POS : 8'd0;
         pair_chunk[i*LLR_W+:LLR_W] = c_even[i*LLR_W+:LLR_W];
         case (cfg_lanes_log2)
           3'd4: pair_chunk[(16+i)*LLR_W+:LLR_W] = c_odd[i*LLR_W+:LLR_W];
@@ -411,8 +444,6 @@ module lgz_rdm_fold (
           default: pair_chunk[(4+i)*LLR_W+:LLR_W] = c_odd[i*LLR_W+:LLR_W];
         endcase
       end
-    end
-    for (i = 0; i < LANES; i = i + 1) begin
       parity_row[i*16+:LLR_W] = c_even[i*LLR_W+:LLR_W];
       parity_row[i*16+LLR_W+:LLR_W] = c_odd[i*LLR_W+:LLR_W];
     end
@@ -446,21 +477,21 @@ module lgz_rdm_fold (
       tail_valid <= 1'b0;
       hout_valid <= 1'b0;
     end else begin
-      inw_valid  <= wo_step && !clear;
+      inw_valid  <= x_valid && !clear;
       tail_valid <= tail_step && (state == F_TAIL_HIGH) && !clear;
-      hout_valid <= cfg_harq_out && !clear && (wo_step || tail_step);
+      hout_valid <= cfg_harq_out && !clear && (x_valid || tail_step);
     end
   end
 
   always @(posedge clk) begin
-    if (wo_step) begin
+    if (x_valid) begin
       inw_buf <= cfg_buf;
-      inw_row <= {ct_w[wo_buf], wo_q};
-      if (wo_stream == 2'd0) begin
+      inw_row <= x_row;
+      if (x_stream == 2'd0) begin
         inw_sel  <= 2'd0;
         inw_data <= {c_odd, c_even};
       end else begin
-        inw_sel  <= {1'b1, wo_stream == 2'd2};
+        inw_sel  <= {1'b1, x_stream == 2'd2};
         inw_data <= parity_row;
       end
       hout_size <= {1'b0, lanes, 1'b0};

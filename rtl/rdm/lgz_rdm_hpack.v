@@ -28,7 +28,7 @@ module lgz_rdm_hpack (
   input wire beat_ready;
   output wire [BEAT_W-1:0] beat_data;
 
-  localparam [RDM_HFIFO_AW:0] ROOM_LIMIT = RDM_HFIFO_DEPTH - 2;
+  localparam [RDM_HFIFO_AW:0] ROOM_LIMIT = RDM_HFIFO_DEPTH - 3;
 
   reg [BEAT_W-1:0] pack;
   reg [3:0] ptr;
@@ -36,7 +36,8 @@ module lgz_rdm_hpack (
   wire [4:0] ptr_sum;
   wire [BEAT_W-1:0] merged;
   wire push;
-  // The room check keeps a slot free for every push, so the ready is not needed.
+  // The room check keeps a slot free for every chunk in flight, so the ready is
+  // not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire fifo_ready;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -47,6 +47,7 @@ module lgz_rdm_walk (
   output wire finished;
 
   localparam [RDM_POS_W-1:0] SLOTS_POS = RDM_SLOTS;
+  localparam [RDM_OFF_W-1:0] SLOTS_OFF = RDM_SLOTS;
 
   // Walker position
   reg dividing;
@@ -79,7 +80,7 @@ module lgz_rdm_walk (
   reg [RDM_LEN_W-1:0] s2_pop;
 
   wire advance;
-  wire [RDM_POS_W-1:0] room;
+  wire [RDM_POS_W-1:0] ncb_after_col;
   wire [RDM_LEN_W-1:0] len;
   wire hit_ncb;
   wire hit_col;
@@ -108,10 +109,11 @@ module lgz_rdm_walk (
   assign finished = done_q && !grp_valid;
 
   // Size the next group
-  assign room = ({6'd0, room_col} < room_ncb) ? {6'd0, room_col} : room_ncb;
-  assign len = (room < SLOTS_POS) ? room[RDM_LEN_W-1:0] : RDM_SLOTS[RDM_LEN_W-1:0];
   assign hit_ncb = (room_ncb <= SLOTS_POS) && (room_ncb <= {6'd0, room_col});
   assign hit_col = ({6'd0, room_col} <= SLOTS_POS) && !hit_ncb;
+  assign len = hit_ncb ? room_ncb[RDM_LEN_W-1:0] :
+               hit_col ? room_col[RDM_LEN_W-1:0] : RDM_SLOTS[RDM_LEN_W-1:0];
+  assign ncb_after_col = room_ncb - {6'd0, room_col};
 
   // Drop the last d2 entry of column 31, which wraps to the dummy at position 0
   assign wrap_null = region && (col == 5'd31) && ({6'd0, room_col} <= room_ncb) &&
@@ -190,7 +192,7 @@ module lgz_rdm_walk (
       end else if (hit_col) begin
         off <= {RDM_OFF_W{1'b0}};
         col <= col + 1'b1;
-        room_ncb <= room_ncb - {{(RDM_POS_W - RDM_LEN_W) {1'b0}}, len};
+        room_ncb <= ncb_after_col;
         if (region || (col == 5'd31)) begin
           region   <= 1'b1;
           room_col <= {cfg_rows, 1'b0};
@@ -198,9 +200,10 @@ module lgz_rdm_walk (
           room_col <= {1'b0, cfg_rows};
         end
       end else begin
-        off <= off + {{(RDM_OFF_W - RDM_LEN_W) {1'b0}}, len};
-        room_col <= room_col - {{(RDM_OFF_W - RDM_LEN_W) {1'b0}}, len};
-        room_ncb <= room_ncb - {{(RDM_POS_W - RDM_LEN_W) {1'b0}}, len};
+        // Neither end is within reach, so the group is a full 32.
+        off <= off + SLOTS_OFF;
+        room_col <= room_col - SLOTS_OFF;
+        room_ncb <= room_ncb - SLOTS_POS;
       end
     end else if (advance) begin
       s1_valid <= 1'b0;

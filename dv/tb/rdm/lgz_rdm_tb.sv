@@ -37,8 +37,13 @@ module lgz_rdm_tb;
   localparam longint REC_BASE = 64'h0000_0004_0000_0000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = !clk;
+  logic rst_n = 1'b1;
+
+  // Drive the reset low before the first clock edge, so random start values clear at once
+  initial begin
+    #1 rst_n = 1'b0;
+    #1 forever #1 clk = !clk;
+  end
 
   // Job interface
   logic rdm_start_valid = 1'b0;
