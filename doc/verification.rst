@@ -68,8 +68,9 @@ output (with a 64-byte guard band filled with 0xA5) and the record, in
 pages of their own with an unmapped page after each buffer. The input and
 HARQ bytes are written to host memory and to the model's memory alike.
 
-A record is recognized by the B response of a write that covers its
-32-byte-aligned address. The checks are:
+A record lies inside one page, 32-byte aligned unless a test asks for any
+byte offset, and is recognized by the B response of a write that covers
+its last byte. The checks are:
 
 * Each accepted write gets exactly one record. A second record, a record
   for a dropped or never accepted write, or a job without a record at the
@@ -94,6 +95,8 @@ A record is recognized by the B response of a write that covers its
 * At the end, every WQ depth reads 0, and the statistics registers equal the
   scoreboard's counts (accepted, completed, refused, faulted, aborted,
   dropped, malformed, retried and half-iterations).
+* Every AR and AW to a job's pages carries the job's PASID and privileged
+  bit, and so does every translation request for them.
 * Ready and valid outputs are low in reset and in the two synchronizer
   cycles, and ``m_rready`` and ``m_bready`` are high outside reset.
 
@@ -111,6 +114,8 @@ module with the test's seed and plusargs. A test passes when the simulator
 exits with 0 and prints ``TEST PASSED``. ``+TEST=name`` selects the test,
 ``+MAX_CYCLES=n`` sets the watchdog (400,000 cycles unless given) and
 ``+JOBS=n`` sets the job count of the random and multi-PASID tests.
+``+TRACE`` logs every handshake on the memory, translation, interrupt and
+portal response ports, which is where a failing test is read first.
 
 Tests
 -----
@@ -188,7 +193,8 @@ the first has started reading its input.
      - Random sizes, filler, Ncb, E, k0, W, H, overlap, output format, HARQ
        flags, stop rule and interrupts over four PASIDs and four WQs, with
        random memory and translation latency and backpressure, 2 MB pages,
-       non-deferrable writes and invalidations of whole PASIDs.
+       privileged and non-deferrable writes, records at any byte offset and
+       invalidations of whole PASIDs.
    * - ``cycle_function``
      - The record's engine cycles for P = 4, 8 and 16 (K=40, 48, 6144), with
        overlap off and on, equal the microarchitecture's function
@@ -209,12 +215,18 @@ the first has started reading its input.
      - K=1056 and K=6144 with stop rule CB, overlap off and on. Noisy inputs
        are drawn until the model stops in an interleaved half-iteration
        before the maximum, and the job's record must show that count.
+   * - ``privileged``
+     - A row that requires privilege refuses an unprivileged write and runs
+       a privileged one; a privileged write on an ordinary row runs too. The
+       accesses and translation requests carry the privileged bit, and the
+       records sit at unaligned addresses.
    * - ``abort_drain``
      - Abort of a row with six K=6144 jobs: the two last, still queued, must
        end ABORTED and the others OK or ABORTED; a second command while one
        is busy gets PSLVERR; the row refuses writes until release. Then a
        drain of a WQ with jobs queued, which complete normally while new
-       writes to the WQ are refused.
+       writes to the WQ are refused. Then an abort of that WQ with six
+       jobs, the two last of which must end ABORTED.
    * - ``record_fault``
      - A job whose record page is denied: no record, one error-log entry
        with code 3 and the job's PASID, the error interrupt with the vector
@@ -227,36 +239,32 @@ models' random defaults.
 Results
 -------
 
-The figures below come from one run of the top-level tests through the
-runner of ``make test`` (``dv/tests/top.tests``), two tests at a time.
+The figures below come from one run of the top-level tests and the bus
+model self-test through the runner of ``make test`` (``dv/tests/top.tests``
+and ``dv/tests/bfm.tests``), two tests at a time.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
    * - figure
-     - target
+     - target or limit
      - measured
    * - throughput, overlap off (``throughput``)
      - at least 900 Mb/s
-     - 938.8 Mb/s (52,355 cycles)
+     - 938.8 Mb/s (52,358 cycles)
    * - throughput, overlap on (``throughput_overlap``)
      - reported
-     - 1,088.4 Mb/s (45,159 cycles)
+     - 1,087.8 Mb/s (45,183 cycles)
    * - tests passing
      - all
-     - 25 of 26 (``reset_mid_traffic`` fails, below)
+     - 27 of 27
    * - most reads and writes outstanding at the memory master
      - 64 and 32
-     - 18 and 32
+     - 21 and 32
 
-``reset_mid_traffic`` fails because the first APB access after reset
-needs one wait state: ``pready`` is low in the first cycle after the
-synchronizer. Every cover point of the table below was hit in that run.
-With two tests running at a time, seven tests (``invalidate``,
-``pasid_row_rewrite``, the three random tests and both throughput tests)
-took 66 to 106 seconds of wall time, above the 60-second aim. Run alone,
-``invalidate`` took 44 seconds and ``throughput`` 34.
+Every cover point of the table below was hit in that run. The longest
+test, ``throughput``, took 55.2 seconds of wall time.
 
 Cover points
 ------------
@@ -301,6 +309,8 @@ across the simulators that run it.
      - ``smoke``, ``portal_apb_irq``, ``multi_pasid``
    * - ``pages_2m``
      - ``random_*``
+   * - ``privileged``, ``record_unaligned``
+     - ``privileged``, ``random_*``
    * - ``portal_retry``, ``portal_drop``
      - ``multi_pasid``, ``desc_errors``, ``pasid_row_rewrite``
    * - ``reads_overlapped``
@@ -359,12 +369,14 @@ Not yet covered
 
 The following are not checked at the top level:
 
-* An abort that stops a job in flight at a chosen point (the test accepts
-  either outcome for jobs that may have started), and abort by WQ.
+* An abort that stops a job in flight at a chosen point. The test accepts
+  either outcome for jobs that may have started.
 * The encoder, which is not built.
 * Salt rotation and fairness, which the scheduler testbench measures.
 * The rate dematcher's cycle budget, which is not visible at the ports.
-* Record addresses that are not 32-byte aligned, and privileged PASIDs.
+* A record that crosses a 4 KB page.
+* A start from a random initial state, because a test line passes
+  plusargs only.
 * Register reset values other than ``ID``, ``CAPS`` and ``STATUS``.
-* 64 reads outstanding at the memory master (18 is the most seen).
+* 64 reads outstanding at the memory master (21 is the most seen).
 * The accuracy study against a floating-point decoder.

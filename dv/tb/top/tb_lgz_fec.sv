@@ -444,6 +444,15 @@ module tb_lgz_fec;
       .data ({s_bid, s_bresp, s_buser})
   );
   lgz_hs_chk #(
+      .WIDTH(8 + 512 + 2 + 1)
+  ) chk_s_r (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(s_rvalid),
+      .ready(s_rready),
+      .data ({s_rid, s_rdata, s_rresp, s_rlast})
+  );
+  lgz_hs_chk #(
       .WIDTH(4 + 64 + 8 + 21)
   ) chk_m_aw (
       .clk  (clk),

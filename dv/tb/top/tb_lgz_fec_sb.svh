@@ -115,6 +115,9 @@ int unsigned cover_hits[string];
 int unsigned next_job_id = 1;
 int unsigned rec_owner[longint unsigned];
 int unsigned input_owner[longint unsigned];
+int unsigned page_owner[longint unsigned];
+int unsigned vpage_owner[page_key_t];
+int unsigned record_unaligned_percent;
 int unsigned order_q[string][$];
 
 // Count events for the statistics
@@ -345,6 +348,15 @@ function automatic void fill_llr(int unsigned pasid, longint unsigned va, int un
   for (int unsigned i = 0; i < count; i++) host_write8(pasid, va + i, llr_value(mode));
 endfunction
 
+function automatic void own_pages(int unsigned id, int unsigned pasid, longint unsigned va,
+                                  longint unsigned length);
+  longint unsigned pa;
+  for (longint unsigned page = va >> 12; page <= (va + length - 1) >> 12; page++) begin
+    if (va_to_pa(pasid, page << 12, pa)) page_owner[pa>>12] = id;
+    vpage_owner[key(pasid, page)] = id;
+  end
+endfunction
+
 // Map buffers and post the job
 function automatic int unsigned submit(
     int unsigned pasid, int unsigned wq, code_t code, int llr_mode = LLR_CODEWORD,
@@ -401,11 +413,19 @@ function automatic int unsigned submit(
   job.out_va = alloc_buffer(pasid, job.out_alloc, big_pages);
   for (int unsigned i = 0; i < job.out_alloc; i++) host_write8(pasid, job.out_va + i, 8'hA5);
 
-  // Place the record in one beat
-  job.rec_va = alloc_buffer(pasid, 4096, 0, 1) + 32 * $urandom_range(127, 0);
+  // Place the record inside one page, 32-byte aligned unless asked otherwise
+  job.rec_va = alloc_buffer(pasid, 4096, 0, 1);
+  if ($urandom_range(99, 0) < record_unaligned_percent) job.rec_va += $urandom_range(4064, 0);
+  else job.rec_va += 32 * $urandom_range(127, 0);
   for (int unsigned i = 0; i < 32; i++) va_write8(pasid, job.rec_va + i, 8'h5A);
   void'(va_to_pa(pasid, job.rec_va, job.rec_pa));
-  rec_owner[job.rec_pa>>6] = id;
+  rec_owner[(job.rec_pa+31)>>6] = id;
+
+  // Note the owner of every page, for the PASID and privilege checks
+  own_pages(id, pasid, job.in_va, job.in_len);
+  own_pages(id, pasid, job.harq_va, job.harq_len);
+  own_pages(id, pasid, job.out_va, job.out_alloc);
+  own_pages(id, pasid, job.rec_va, 32);
   for (
       longint unsigned page = job.in_va >> 12; page <= (job.in_va + job.in_len - 1) >> 12; page++
   ) begin
@@ -512,6 +532,8 @@ function automatic void cover_record(job_t job, int status);
       if (job.code.tb && (!job.code.tb_first || !job.code.tb_last)) cover_hit("tb_multi_cb");
       if (job.code.irq) cover_hit("irq");
       if (job.big_pages) cover_hit("pages_2m");
+      if (job.priv) cover_hit("privileged");
+      if (job.rec_va % 32 != 0) cover_hit("record_unaligned");
     end
     ST_DESC_ERROR: cover_hit($sformatf("desc_error_%0d", job.record[0][15:8]));
     ST_FAULT: cover_hit($sformatf("fault_stream_%0d", job.record[0][15:8]));
@@ -683,7 +705,27 @@ always @(posedge clk) begin
     jobs[input_owner[m_araddr>>12]].input_reads++;
   end
 
-  // Find record writes
+  // Check PASID and privilege of each access against its job
+  if (rst_n && m_arvalid && m_arready && page_owner.exists(m_araddr >> 12)) begin
+    check_user("read", page_owner[m_araddr>>12], m_araddr, m_aruser);
+  end
+  if (rst_n && m_awvalid && m_awready && page_owner.exists(m_awaddr >> 12)) begin
+    check_user("write", page_owner[m_awaddr>>12], m_awaddr, m_awuser);
+  end
+  if (rst_n && xreq_valid && xreq_ready && vpage_owner.exists(key(xreq_pasid, xreq_vpn))) begin
+    id = vpage_owner[key(xreq_pasid, xreq_vpn)];
+    if (xreq_priv !== jobs[id].priv) begin
+      fail($sformatf(
+           "translation: request for vpn %h of job %0d has priv %b, the job %b",
+           xreq_vpn,
+           id,
+           xreq_priv,
+           jobs[id].priv
+           ));
+    end
+  end
+
+  // Find record writes by the line that holds their last byte
   while (write_events.size() != 0) begin
     event_info = write_events.pop_front();
     for (int beat = 0; beat < event_info.beats; beat++) begin
@@ -692,6 +734,23 @@ always @(posedge clk) begin
     end
   end
 end
+
+function automatic void check_user(string kind, int unsigned id, logic [63:0] addr,
+                                   logic [20:0] user);
+  if (jobs[id].state != JOB_ACCEPTED) return;
+  if (user[19:0] !== jobs[id].pasid[19:0] || user[20] !== jobs[id].priv) begin
+    fail($sformatf(
+         "memory: %s at %h carries pasid %h priv %b, its job %0d has pasid %h priv %b",
+         kind,
+         addr,
+         user[19:0],
+         user[20],
+         id,
+         jobs[id].pasid,
+         jobs[id].priv
+         ));
+  end
+endfunction
 
 // Count jobs without a record
 function automatic int unsigned pending_jobs();

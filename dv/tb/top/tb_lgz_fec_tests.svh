@@ -685,6 +685,10 @@ task automatic test_random();
   int unsigned wq;
   int k;
   logic [7:0] tag;
+  int llr_mode;
+  bit deferrable;
+  bit priv;
+  bit big_pages;
   bring_up();
   foreach (pasids[i]) add_pasid(pasids[i], 8'h0F, $urandom_range(6, 2));
   for (int q = 0; q < 4; q++) setup_wq(q, $urandom_range(4, 1), $urandom_range(12, 0), 4000);
@@ -695,6 +699,7 @@ task automatic test_random();
   xlate.latency_max = $urandom_range(80, 2);
   xlate.ready_percent = $urandom_range(100, 40);
   irq.ready_percent = $urandom_range(100, 20);
+  record_unaligned_percent = 50;
   count = 24;
   void'($value$plusargs("JOBS=%d", count));
   $display("[%0d] random: %0d jobs, memory latency up to %0d, ready %0d%%", cycle, count,
@@ -717,23 +722,11 @@ task automatic test_random();
     code.stop = $urandom_range(1, 0);
     code.irq = $urandom_range(1, 0);
     code.vector = $urandom_range(2047, 0);
-    void'(submit(
-        pasids[p],
-        wq,
-        code,
-        $urandom_range(
-            2, 0
-        ),
-        $urandom_range(
-            9, 0
-        ) != 0,
-        0,
-        0,
-        0,
-        code.harq_in,
-        $urandom_range(
-            5, 0) == 0
-    ));
+    llr_mode = $urandom_range(2, 0);
+    deferrable = $urandom_range(9, 0) != 0;
+    priv = $urandom_range(3, 0) == 0;
+    big_pages = $urandom_range(5, 0) == 0;
+    void'(submit(pasids[p], wq, code, llr_mode, deferrable, priv, 0, 0, code.harq_in, big_pages));
 
     // Pace the traffic and invalidate now and then
     repeat ($urandom_range(1500, 0)) @(posedge clk);
@@ -965,6 +958,29 @@ task automatic test_abort_drain();
   apb.write(REG_CMD, {16'd0, 8'd1, 5'd0, 1'b1, 2'd3});
   wait_command();
   void'(submit(PASID_A, 1, default_code(40), LLR_CODEWORD));
+  wait_all_done();
+
+  $display("[%0d] abort_drain: abort work queue 1 with jobs queued", cycle);
+  foreach (ids[i]) begin
+    code   = default_code(2048);
+    ids[i] = submit(PASID_B, 1, code, LLR_CODEWORD);
+  end
+  wait_job(ids[0]);
+  for (int i = 1; i < 6; i++) begin
+    jobs[ids[i]].allow_aborted = 1;
+    if (i >= 4) jobs[ids[i]].expect_status = ST_ABORTED;
+  end
+  apb.write(REG_CMD, {16'd0, 8'd1, 5'd0, 1'b1, 2'd1});
+  wait_command();
+  wait_all_done();
+  for (int i = 4; i < 6; i++) begin
+    if (jobs[ids[i]].status != ST_ABORTED)
+      fail($sformatf(
+           "abort_drain: queued job %0d ended with status %0d", ids[i], jobs[ids[i]].status));
+  end
+  apb.write(REG_CMD, {16'd0, 8'd1, 5'd0, 1'b1, 2'd3});
+  wait_command();
+  void'(submit(PASID_B, 1, default_code(40), LLR_CODEWORD));
   finish_test();
 endtask
 
@@ -1051,6 +1067,24 @@ task automatic test_crc_pass_interleaved();
   finish_test();
 endtask
 
+// Require privilege on one row
+task automatic test_privileged();
+  int unsigned id;
+  bring_up();
+  add_pasid(PASID_A, 8'h01);
+  add_pasid(PASID_C, 8'h01, 8, 0, 1);
+  record_unaligned_percent = 100;
+  $display("[%0d] privileged: unprivileged write to a privileged row is refused", cycle);
+  id = submit(PASID_C, 0, default_code(40), LLR_CODEWORD, 0, 0);
+  wait_job(id);
+  if (jobs[id].state != JOB_DROPPED) fail("privileged: unprivileged write accepted");
+  $display("[%0d] privileged: privileged writes on both rows, records unaligned", cycle);
+  void'(submit(PASID_C, 0, default_code(1056), LLR_CODEWORD, 1, 1));
+  void'(submit(PASID_A, 0, default_code(40), LLR_CODEWORD, 1, 1));
+  void'(submit(PASID_A, 0, default_code(48), LLR_CODEWORD, 1, 0));
+  finish_test();
+endtask
+
 // Select the test
 initial begin
   if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
@@ -1078,6 +1112,7 @@ initial begin
     "abort_drain": test_abort_drain();
     "record_fault": test_record_fault();
     "crc_pass_interleaved": test_crc_pass_interleaved();
+    "privileged": test_privileged();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
