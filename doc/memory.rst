@@ -54,8 +54,9 @@ client, and a B response never depends on one. Translation still runs ahead of
 the data: while one burst is translated, the client goes on filling the next
 ones.
 
-The lookup, AR and AW channels are each shared by round-robin arbitration
-(``lgz_rr_arb``). At most 64 reads and 32 writes are outstanding on the bus;
+Each stream has one burst in translation at a time. The lookup port takes one
+request per cycle and answers two cycles after the grant. The lookup, AR and AW
+channels are each shared by round-robin arbitration (``lgz_rr_arb``). At most 64 reads and 32 writes are outstanding on the bus;
 a write counts from its AW to its B. W beats follow the order of the AWs.
 
 Stream ends
@@ -100,11 +101,12 @@ hit again and answers.
 =========  ==============================================================
 answer     meaning
 =========  ==============================================================
-HIT        the physical page; the entry's in-use count goes up by one
+HIT        the physical page, and the entry's in-use count goes up by one
 FAULT      the entry lacks the permission that the burst needs
-WAIT       a miss; the burst waits on one of the 8 request slots, either
-           one already outstanding for the same page or a new one
-RETRY      no slot is free, or the stage-2 check failed; ask again
+WAIT       a miss, and the burst waits on one of the 8 request slots (one
+           already outstanding for the same page, or a new one)
+RETRY      no slot is free or the stage-2 check failed, and the burst asks
+           again
 =========  ==============================================================
 
 The count goes down when the burst retires: at its last R beat or at its B
@@ -115,8 +117,10 @@ burst that waits on the slot then asks again, so hits to other pages go on
 while a miss is outstanding.
 
 An install takes a free entry if there is one, and otherwise a visible entry
-whose in-use count is zero, chosen round-robin. While no such entry exists,
-completions stay parked and their bursts wait (DR-8).
+whose in-use count is zero. The victim is chosen round-robin in groups of eight
+entries from the previous cycle's candidates, and checked again against the
+current cycle when it is used. While no such entry exists, completions stay
+parked and their bursts wait (DR-8).
 
 Invalidation
 ------------
@@ -174,8 +178,8 @@ These points are not fixed by the specification and were decided here:
   256 beats per read client while 64 reads can still be outstanding.
 * Privilege is part of an entry's tag. An invalidation matches both privilege
   levels of its PASID.
-* A hit without the needed permission is a FAULT; the page is not requested
-  again.
+* A hit on an entry without the needed permission ends the stream with
+  FAULT, and the page is not requested again.
 * BUS_ERROR and CANCELLED report 0 bytes and address 0.
 * Invalidation completions follow request order because requests run one at a
   time.
@@ -186,9 +190,10 @@ Verification
 The testbench in ``dv/tb/mem`` drives all seven clients against the memory
 model and translation agent of ``dv/bfm``, with the checkers
 ``dv/sva/lgz_atc_chk.sv`` and ``dv/sva/lgz_dma_chk.sv`` bound in. Read data is
-compared byte by byte with the memory image, and after a write every byte of
-the stream and 64 bytes on either side are compared with what the client sent
-and what was there before. The tests are listed in ``dv/tests/mem.tests`` and
+compared byte by byte with the memory image. After a write, every byte of the
+stream is compared with what the client sent, and in the alignment, 2 MB,
+cancel and random tests the 64 bytes on either side are compared with what was
+there before. The tests are listed in ``dv/tests/mem.tests`` and
 run with ``make test``.
 
 =====================  =========================================================
@@ -228,3 +233,9 @@ completion therefore carries the current translation, and a cache that
 installed it would still move correct data. Only the checker's assertion that
 no stale slot is installed, and the count in ``mem_cx_stale``, show that the
 rule holds.
+
+No test reaches the case where every entry is in use and a completion has to
+wait for a victim. Each stream's outstanding bursts are contiguous, so with at
+most 96 bursts outstanding and one lookup held per stream, at most about 26
+entries can be in use at once. The wait is kept because the models show that
+the replacement rule depends on it at smaller sizes.

@@ -7,7 +7,7 @@ const
   THREADS: 2;
   INVS: 2;
 
-  -- Design choices; each one cleared gives a counterexample
+  -- Design choices, each of which gives a counterexample when cleared
   VICTIM_NEEDS_IDLE: true;
   STALE_ON_OVERLAP: true;
 
@@ -20,8 +20,8 @@ type
   count_t: 0..THREADS;
   killer_t: 0..INVS;
 
-  -- One copy of a translation; kill names the invalidation (seq + 1) that
-  -- made it pending, and dead is set once that invalidation has completed.
+  -- One copy of a translation. Field kill names the invalidation (seq + 1)
+  -- that covers it, and dead is set once that invalidation has completed.
   trans_t: record
     page: page_t;
     ok: boolean;
@@ -142,7 +142,7 @@ begin
   slots[s].state := SLOT_FREE;
 end;
 
--- Resolve a slot: waiting threads look up again, or fail with FAULT
+-- Free a slot and send its waiters back to look up, or fail them
 procedure slot_resolve(s: slot_t; fault: boolean);
 begin
   for t: thread_t do
@@ -443,8 +443,8 @@ begin
     end;
   end;
 
-  -- A parked completion has left the agent, so it is dropped here instead of
-  -- being marked stale; its waiters look up again.
+  -- Drop a parked completion here instead of marking it stale, because it
+  -- has already left the agent. Its waiters look up again.
   for s: slot_t do
     if slots[s].state = SLOT_SENT & inv_hits(inv_cur, slots[s].page) then
       slots[s].stale := STALE_ON_OVERLAP;

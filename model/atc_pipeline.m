@@ -6,7 +6,7 @@ const
   SLOTS: 1;
   CHUNKS: 2;
 
-  -- Design choices; each one cleared gives a counterexample
+  -- Design choices, each of which gives a counterexample when cleared
   REQUALIFY: true;
   KILL_ON_INSTALL: true;
   VICTIM_SKIPS_HIT: true;
@@ -24,8 +24,8 @@ type
   chunk_sel_t: 0..CHUNKS;
   inv_sel_t: 0..PAGES+1;
 
-  -- kill: the invalidation in progress has covered this copy;
-  -- dead: that invalidation has completed
+  -- Field kill is set when the invalidation in progress covers this copy,
+  -- and dead when that invalidation has completed
   trans_t: record
     page: page_t;
     ok: boolean;
@@ -73,7 +73,7 @@ var
   cpl_pending: array [slot_t] of boolean;
   cpl_tr: array [slot_t] of trans_t;
 
-  -- lookup stages
+  -- Lookup stages
   l1_valid: boolean;
   l1_chunk: chunk_t;
   l2_valid: boolean;
@@ -192,7 +192,7 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
       dec[e] := 0;
     end;
 
-    -- Retire notices registered last cycle
+    -- Apply last cycle's retire notices
     for c: chunk_t do
       if chunk[c].state = C_RETIRE then
         dec[chunk[c].entry] := dec[chunk[c].entry] + 1;
@@ -201,7 +201,7 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
       end;
     end;
 
-    -- Bus response and issue
+    -- Take a bus response and issue a burst
     if resp != CHUNKS then
       next_chunk[resp].state := C_RETIRE;
     end;
@@ -210,7 +210,7 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
       next_chunk[issue].state := C_OUT;
     end;
 
-    -- Lookup stage 2: qualify, count, answer
+    -- Check, count and answer in lookup stage 2
     if l2_valid then
       hit := l2_hit & !l2_killed;
       if REQUALIFY then
@@ -252,7 +252,7 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
       end;
     end;
 
-    -- Lookup stage 1: compare tags against this cycle's entries
+    -- Compare tags in lookup stage 1
     next_l2_killed := false;
     if l1_valid then
       hit := false;
@@ -265,7 +265,7 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
       end;
     end;
 
-    -- Translation completion
+    -- Take a translation completion
     if cpl != SLOTS then
       assert slots[cpl].state = SLOT_SENT "completion for a slot that is not waiting";
       cpl_pending[cpl] := false;
@@ -332,7 +332,7 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
       end;
     end;
 
-    -- Invalidation
+    -- Step the invalidation
     switch inv_state
     case INV_IDLE:
       if inv_fifo_valid then
@@ -367,7 +367,7 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
         inv_state := INV_CPL;
       end;
     case INV_CPL:
-      -- the agent takes the completion: covered copies are now dead
+      -- Let the agent take the completion and kill the covered copies
       for e: entry_t do
         if next_entries[e].valid then
           mark_dead(next_entries[e].tr);
@@ -391,7 +391,7 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
       inv_state := INV_IDLE;
     end;
 
-    -- Drained invisible entries that no invalidation waits for
+    -- Free drained invisible entries that no invalidation waits for
     for e: entry_t do
       if entries[e].valid & !entries[e].visible & !entries[e].matched
          & entries[e].inuse = 0 & next_entries[e].valid & !next_entries[e].visible then
@@ -400,7 +400,7 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
       end;
     end;
 
-    -- Counts
+    -- Update the counts
     for e: entry_t do
       if entries[e].valid then
         assert entries[e].inuse + inc[e] >= dec[e] "in-use count underflow";
@@ -416,7 +416,7 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
       end;
     end;
 
-    -- Agent answers new requests at once or later
+    -- Let the agent take new requests
     for s: slot_t do
       if next_slots[s].state = SLOT_SENT & slots[s].state = SLOT_FREE then
         cpl_pending[s] := true;
@@ -427,7 +427,7 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
       end;
     end;
 
-    -- Agent changes a page and sends an invalidation
+    -- Let the agent change a page and send an invalidation
     if inv != PAGES + 1 then
       new_inv.all := (inv = PAGES);
       new_inv.page := (inv = PAGES) ? 0 : inv;

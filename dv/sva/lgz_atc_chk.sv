@@ -37,7 +37,7 @@ module lgz_atc_chk (
   localparam logic [1:0] SLOT_SENT = 2'd2;
 
   logic [7:0] inv_order[$];
-  bit [7:0] tag_out;
+  bit   [7:0] tag_out;
 
   // Handshakes
   lgz_hs_chk #(
@@ -68,18 +68,15 @@ module lgz_atc_chk (
     else $error("entry %0d: retire notice with an in-use count of %0d", e, ent_inuse[e]);
 
     a_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !(use_vec[e] && ent_inuse[e] == 7'h7F))
+    assert property (@(posedge clk) disable iff (!rst_n) !(use_vec[e] && ent_inuse[e] == 7'h7F))
     else $error("entry %0d: in-use count overflows", e);
 
     a_free_unused :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !ent_valid[e] |-> ent_inuse[e] == 7'd0)
+    assert property (@(posedge clk) disable iff (!rst_n) !ent_valid[e] |-> ent_inuse[e] == 7'd0)
     else $error("entry %0d: free with an in-use count of %0d", e, ent_inuse[e]);
 
     a_matched_hidden :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ent_matched[e] |-> !ent_visible[e])
+    assert property (@(posedge clk) disable iff (!rst_n) ent_matched[e] |-> !ent_visible[e])
     else $error("entry %0d: matched by an invalidation but still visible", e);
   end
 
@@ -93,6 +90,16 @@ module lgz_atc_chk (
     install |-> !ent_valid[victim_entry] ||
                 (ent_visible[victim_entry] && ent_inuse[victim_entry] == 7'd0))
   else $error("entry %0d replaced while in use or reserved", victim_entry);
+
+  a_install_lands :
+  assert property (@(posedge clk) disable iff (!rst_n) install |=> ent_valid[$past(
+      victim_entry
+  )] && ent_visible[$past(
+      victim_entry
+  )] && !ent_matched[$past(
+      victim_entry
+  )])
+  else $error("installed entry %0d is not valid and visible", $past(victim_entry));
 
   a_no_stale_install :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -111,8 +118,13 @@ module lgz_atc_chk (
   else $error("translation completion for slot %0d, which is not waiting", xcpl_tag);
 
   a_inv_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $rose(inv_cpl_valid) |-> !(|($past(ent_valid) & $past(ent_matched))))
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      inv_cpl_valid
+  ) |-> !(|($past(
+      ent_valid
+  ) & $past(
+      ent_matched
+  ))))
   else $error("invalidation completed with matched entries left");
 
   // Invalidation completions in request order
@@ -121,7 +133,8 @@ module lgz_atc_chk (
       inv_order.delete();
     end else begin
       if (inv_cpl_valid && inv_cpl_ready) begin
-        if (inv_order.size() == 0) $error("invalidation completion %0d with none taken", inv_cpl_tag);
+        if (inv_order.size() == 0)
+          $error("invalidation completion %0d with none taken", inv_cpl_tag);
         else begin
           tag_out = inv_order.pop_front();
           if (tag_out != inv_cpl_tag)
@@ -135,36 +148,36 @@ module lgz_atc_chk (
 endmodule
 
 bind lgz_atc lgz_atc_chk u_atc_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .ent_valid    (ent_valid),
-    .ent_visible  (ent_visible),
-    .ent_matched  (ent_matched),
-    .ent_inuse    (ent_inuse),
-    .use_vec      (use_vec),
-    .ret_rd_vec   (ret_rd_vec),
-    .ret_wr_vec   (ret_wr_vec),
-    .install      (install),
-    .victim_entry (victim_entry),
-    .l2_use       (l2_use),
-    .l2_entry     (l2_entry),
-    .slot_state   (slot_state),
-    .slot_stale   (slot_stale),
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ent_valid     (ent_valid),
+    .ent_visible   (ent_visible),
+    .ent_matched   (ent_matched),
+    .ent_inuse     (ent_inuse),
+    .use_vec       (use_vec),
+    .ret_rd_vec    (ret_rd_vec),
+    .ret_wr_vec    (ret_wr_vec),
+    .install       (install),
+    .victim_entry  (victim_entry),
+    .l2_use        (l2_use),
+    .l2_entry      (l2_entry),
+    .slot_state    (slot_state),
+    .slot_stale    (slot_stale),
     .inv_slot_match(inv_slot_match),
-    .inst_slot    (inst_slot),
-    .inv_apply    (inv_state == 2'd1),
-    .xreq_valid   (xreq_valid),
-    .xreq_ready   (xreq_ready),
-    .xreq_tag     (xreq_tag),
-    .xreq_pasid   (xreq_pasid),
-    .xreq_vpn     (xreq_vpn),
-    .xcpl_valid   (xcpl_valid),
-    .xcpl_ready   (xcpl_ready),
-    .xcpl_tag     (xcpl_tag),
-    .inv_req_valid(inv_req_valid),
-    .inv_req_ready(inv_req_ready),
-    .inv_req_tag  (inv_req_tag),
-    .inv_cpl_valid(inv_cpl_valid),
-    .inv_cpl_ready(inv_cpl_ready),
-    .inv_cpl_tag  (inv_cpl_tag)
+    .inst_slot     (inst_slot),
+    .inv_apply     (inv_state == 2'd1),
+    .xreq_valid    (xreq_valid),
+    .xreq_ready    (xreq_ready),
+    .xreq_tag      (xreq_tag),
+    .xreq_pasid    (xreq_pasid),
+    .xreq_vpn      (xreq_vpn),
+    .xcpl_valid    (xcpl_valid),
+    .xcpl_ready    (xcpl_ready),
+    .xcpl_tag      (xcpl_tag),
+    .inv_req_valid (inv_req_valid),
+    .inv_req_ready (inv_req_ready),
+    .inv_req_tag   (inv_req_tag),
+    .inv_cpl_valid (inv_cpl_valid),
+    .inv_cpl_ready (inv_cpl_ready),
+    .inv_cpl_tag   (inv_cpl_tag)
 );

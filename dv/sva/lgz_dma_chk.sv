@@ -170,8 +170,8 @@ module lgz_dma_chk (
           if (!ent_visible[rd_entry[r]] && ent_inuse[rd_entry[r]] == 0)
             $error("read issued with entry %0d, which no count holds", rd_entry[r]);
           reads.push_back('{id: 4'(r == 2 ? 4 : r), pasid: rd_pasid[r], vpn: rd_vpn[r],
-                            entry: rd_entry[r], generation: generation[rd_entry[r]],
-                            issued: cycle});
+                          entry: rd_entry[r], generation: generation[rd_entry[r]], issued: cycle
+                          });
         end
       end
       for (int w = 0; w < 4; w++) begin
@@ -179,8 +179,8 @@ module lgz_dma_chk (
           if (!ent_visible[wr_entry[w]] && ent_inuse[wr_entry[w]] == 0)
             $error("write issued with entry %0d, which no count holds", wr_entry[w]);
           writes.push_back('{id: 4'(w < 2 ? w + 2 : w + 3), pasid: wr_pasid[w], vpn: wr_vpn[w],
-                             entry: wr_entry[w], generation: generation[wr_entry[w]],
-                             issued: cycle});
+                           entry: wr_entry[w], generation: generation[wr_entry[w]], issued: cycle
+                           });
         end
       end
       if (m_arvalid && m_arready) reads_out++;
@@ -206,7 +206,7 @@ module lgz_dma_chk (
       // and nothing that used a matched entry, is outstanding at its completion
       if (inv_req_valid && inv_req_ready) begin
         invs.push_back('{pasid: inv_req_pasid, all: inv_req_all, first: inv_req_vpn_first,
-                         last: inv_req_vpn_last});
+                       last: inv_req_vpn_last});
       end
       if (inv_cpl_valid && inv_cpl_ready && invs.size() != 0) begin
         inv_t inv;
@@ -217,8 +217,7 @@ module lgz_dma_chk (
         end
         foreach (writes[i]) begin
           if (old_use(writes[i], inv))
-            $error("invalidation completed while a write of page %h is outstanding",
-                   writes[i].vpn);
+            $error("invalidation completed while a write of page %h is outstanding", writes[i].vpn);
         end
       end
     end
@@ -227,59 +226,75 @@ module lgz_dma_chk (
 endmodule
 
 bind lgz_dma lgz_dma_chk u_dma_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .m_awvalid        (m_awvalid),
-    .m_awready        (m_awready),
-    .m_awid           (m_awid),
-    .m_awaddr         (m_awaddr),
-    .m_awlen          (m_awlen),
-    .m_awuser         (m_awuser),
-    .m_wvalid         (m_wvalid),
-    .m_wready         (m_wready),
-    .m_wdata          (m_wdata),
-    .m_wstrb          (m_wstrb),
-    .m_wlast          (m_wlast),
-    .m_bvalid         (m_bvalid),
-    .m_bready         (m_bready),
-    .m_bid            (m_bid),
-    .m_arvalid        (m_arvalid),
-    .m_arready        (m_arready),
-    .m_arid           (m_arid),
-    .m_araddr         (m_araddr),
-    .m_arlen          (m_arlen),
-    .m_aruser         (m_aruser),
-    .m_rvalid         (m_rvalid),
-    .m_rready         (m_rready),
-    .m_rid            (m_rid),
-    .m_rlast          (m_rlast),
-    .ar_grant         (ar_grant),
-    .aw_grant         (aw_grant),
-    .rd_entry         ('{u_rin.ch_entry, u_hrd.ch_entry, u_erd.ch_entry}),
-    .wr_entry         ('{u_hwr.ch_entry, u_owr.ch_entry, u_ewr.ch_entry, u_rec.ch_entry}),
-    .rd_vpn           ('{u_rin.lk_vpn, u_hrd.lk_vpn, u_erd.lk_vpn}),
-    .wr_vpn           ('{u_hwr.lk_vpn, u_owr.lk_vpn, u_ewr.lk_vpn, u_rec.lk_vpn}),
-    .rd_pasid         ('{ar_pasid[0], ar_pasid[1], ar_pasid[2]}),
-    .wr_pasid         ('{aw_pasid[0], aw_pasid[1], aw_pasid[2], aw_pasid[3]}),
-    .ent_inuse        (u_atc.ent_inuse),
-    .ent_visible      (u_atc.ent_visible),
-    .install          (u_atc.install),
-    .victim_entry     (u_atc.victim_entry),
-    .inv_apply        (u_atc.inv_state == 2'd1),
-    .inv_entry_match  (u_atc.inv_entry_match),
-    .inv_req_valid    (inv_req_valid),
-    .inv_req_ready    (inv_req_ready),
-    .inv_req_pasid    (inv_req_pasid),
-    .inv_req_all      (inv_req_all),
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_awvalid(m_awvalid),
+    .m_awready(m_awready),
+    .m_awid(m_awid),
+    .m_awaddr(m_awaddr),
+    .m_awlen(m_awlen),
+    .m_awuser(m_awuser),
+    .m_wvalid(m_wvalid),
+    .m_wready(m_wready),
+    .m_wdata(m_wdata),
+    .m_wstrb(m_wstrb),
+    .m_wlast(m_wlast),
+    .m_bvalid(m_bvalid),
+    .m_bready(m_bready),
+    .m_bid(m_bid),
+    .m_arvalid(m_arvalid),
+    .m_arready(m_arready),
+    .m_arid(m_arid),
+    .m_araddr(m_araddr),
+    .m_arlen(m_arlen),
+    .m_aruser(m_aruser),
+    .m_rvalid(m_rvalid),
+    .m_rready(m_rready),
+    .m_rid(m_rid),
+    .m_rlast(m_rlast),
+    .ar_grant(ar_grant),
+    .aw_grant(aw_grant),
+    .rd_entry('{u_rin.ch_entry, u_hrd.ch_entry, u_erd.ch_entry}),
+    .wr_entry('{u_hwr.ch_entry, u_owr.ch_entry, u_ewr.ch_entry, u_rec.ch_entry}),
+    .rd_vpn('{u_rin.lk_vpn, u_hrd.lk_vpn, u_erd.lk_vpn}),
+    .wr_vpn('{u_hwr.lk_vpn, u_owr.lk_vpn, u_ewr.lk_vpn, u_rec.lk_vpn}),
+    .rd_pasid('{ar_pasid[0], ar_pasid[1], ar_pasid[2]}),
+    .wr_pasid('{aw_pasid[0], aw_pasid[1], aw_pasid[2], aw_pasid[3]}),
+    .ent_inuse(u_atc.ent_inuse),
+    .ent_visible(u_atc.ent_visible),
+    .install(u_atc.install),
+    .victim_entry(u_atc.victim_entry),
+    .inv_apply(u_atc.inv_state == 2'd1),
+    .inv_entry_match(u_atc.inv_entry_match),
+    .inv_req_valid(inv_req_valid),
+    .inv_req_ready(inv_req_ready),
+    .inv_req_pasid(inv_req_pasid),
+    .inv_req_all(inv_req_all),
     .inv_req_vpn_first(inv_req_vpn_first),
-    .inv_req_vpn_last (inv_req_vpn_last),
-    .inv_cpl_valid    (inv_cpl_valid),
-    .inv_cpl_ready    (inv_cpl_ready),
-    .walk_state       ('{u_rin.u_walk.state, u_hrd.u_walk.state, u_hwr.u_walk.state,
-                         u_owr.u_walk.state, u_erd.u_walk.state, u_ewr.u_walk.state,
-                         u_rec.u_walk.state}),
-    .walk_slot        ('{u_rin.u_walk.sleep_slot, u_hrd.u_walk.sleep_slot, u_hwr.u_walk.sleep_slot,
-                         u_owr.u_walk.sleep_slot, u_erd.u_walk.sleep_slot, u_ewr.u_walk.sleep_slot,
-                         u_rec.u_walk.sleep_slot}),
-    .slot_state       (u_atc.slot_state)
+    .inv_req_vpn_last(inv_req_vpn_last),
+    .inv_cpl_valid(inv_cpl_valid),
+    .inv_cpl_ready(inv_cpl_ready),
+    .walk_state(
+    '{
+        u_rin.u_walk.state,
+        u_hrd.u_walk.state,
+        u_hwr.u_walk.state,
+        u_owr.u_walk.state,
+        u_erd.u_walk.state,
+        u_ewr.u_walk.state,
+        u_rec.u_walk.state
+    }
+    ),
+    .walk_slot(
+    '{
+        u_rin.u_walk.sleep_slot,
+        u_hrd.u_walk.sleep_slot,
+        u_hwr.u_walk.sleep_slot,
+        u_owr.u_walk.sleep_slot,
+        u_erd.u_walk.sleep_slot,
+        u_ewr.u_walk.sleep_slot,
+        u_rec.u_walk.sleep_slot
+    }
+    ),
+    .slot_state(u_atc.slot_state)
 );

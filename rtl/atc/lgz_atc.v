@@ -211,6 +211,8 @@ module lgz_atc (
   wire [ATC_ENTRIES-1:0] victim_req;
   reg [ATC_ENTRIES-1:0] victim_req_q;
   reg [ATC_ENTRIES-1:0] victim_pick;
+  wire [ATC_GROUPS-1:0] group_any;
+  wire [ATC_GROUPS-1:0] group_grant;
   wire victim_ok;
   wire [ATC_ENTRIES-1:0] victim_grant;
   wire [ATC_ENTRY_W-1:0] victim_entry;
@@ -245,6 +247,7 @@ module lgz_atc (
 
   genvar e;
   genvar s;
+  genvar g;
 
   // Decode the per-entry and per-slot events
   assign use_vec = l2_use ? {{(ATC_ENTRIES - 1) {1'b0}}, 1'b1} << l2_entry : {ATC_ENTRIES{1'b0}};
@@ -366,15 +369,36 @@ module lgz_atc (
     end
   end
 
+  // Arbitrate in groups of eight to keep the carry chains short
   lgz_rr_arb #(
-      .N(ATC_ENTRIES)
+      .N(ATC_GROUPS)
   ) u_victim_arb (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (victim_req_q),
-      .grant (victim_grant),
+      .req   (group_any),
+      .grant (group_grant),
       .accept(install)
   );
+
+  generate
+    for (g = 0; g < ATC_GROUPS; g = g + 1) begin : g_group
+      wire [ATC_GROUP_SIZE-1:0] member_grant;
+
+      assign group_any[g] = |victim_req_q[g*ATC_GROUP_SIZE+:ATC_GROUP_SIZE];
+      assign victim_grant[g*ATC_GROUP_SIZE+:ATC_GROUP_SIZE] =
+          member_grant & {ATC_GROUP_SIZE{group_grant[g]}};
+
+      lgz_rr_arb #(
+          .N(ATC_GROUP_SIZE)
+      ) u_member_arb (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .req   (victim_req_q[g*ATC_GROUP_SIZE+:ATC_GROUP_SIZE]),
+          .grant (member_grant),
+          .accept(install && group_grant[g])
+      );
+    end
+  endgenerate
 
   // Load stage 2
   always @(posedge clk or negedge rst_n) begin

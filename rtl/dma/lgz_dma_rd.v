@@ -98,13 +98,20 @@ module lgz_dma_rd (
   localparam [LAND_ADDR_W:0] LAND_FULL = LAND_DEPTH[LAND_ADDR_W:0];
 
   reg active;
-  reg sizing;
+  reg [2:0] sizing;
+  // Only the beat bits of the two rounded sums are needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [LEN_W/2:0] beat_low;
+  reg [LEN_W/2:0] memory_low;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [LEN_W/2:0] beat_high;
+  reg [LEN_W/2:0] memory_high;
   reg cancel_seen;
   reg bus_error;
   reg [BEAT_OFF_W-1:0] shift;
   reg [LEN_W-1:0] length;
-  reg [COUNT_W-1:0] out_total;
-  reg [COUNT_W-1:0] mem_total;
+  wire [COUNT_W-1:0] out_total;
+  wire [COUNT_W-1:0] mem_total;
   reg [COUNT_W-1:0] out_count;
   reg [COUNT_W-1:0] mem_count;
   reg have_prev;
@@ -112,10 +119,6 @@ module lgz_dma_rd (
   reg [LAND_ADDR_W:0] land_free;
 
   wire cmd_take;
-  // Only the beat index of the stream's last byte is needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [LEN_W:0] last_byte;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire walk_busy;
   wire walk_fault;
   wire [ADDR_W-1:0] walk_fault_addr;
@@ -158,7 +161,8 @@ module lgz_dma_rd (
   // Open a stream
   assign cmd_ready = live && !active && !cancel && !walk_busy;
   assign cmd_take = cmd_valid && cmd_ready;
-  assign last_byte = {1'b0, length} + {{(LEN_W - BEAT_OFF_W + 1) {1'b0}}, shift} - 1'b1;
+  assign out_total = {beat_high, beat_low[LEN_W/2-1:BEAT_OFF_W]};
+  assign mem_total = {memory_high, memory_low[LEN_W/2-1:BEAT_OFF_W]};
 
   assign stop = bus_error || cancel_seen || (active && cancel);
   assign discard = walk_fault || bus_error || cancel_seen;
@@ -287,7 +291,7 @@ module lgz_dma_rd (
   assign delivered = (out_count == out_total) && (out_count_fifo == 2'd0);
   assign quiet = !walk_busy && !track_valid && (land_count == {(LAND_ADDR_W + 2) {1'b0}}) &&
       (out_count_fifo == 2'd0);
-  assign finish = active && !sizing && quiet && (delivered || discard);
+  assign finish = active && (sizing == 3'b000) && quiet && (delivered || discard);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,13 +301,13 @@ module lgz_dma_rd (
       land_free <= LAND_FULL;
       done_valid <= 1'b0;
       done_status <= DMA_OK;
-      sizing <= 1'b0;
+      sizing <= 3'b000;
       out_count <= {COUNT_W{1'b0}};
       mem_count <= {COUNT_W{1'b0}};
       have_prev <= 1'b0;
     end else begin
       done_valid <= finish;
-      sizing <= cmd_take;
+      sizing <= {sizing[1:0], cmd_take};
       if (cmd_take) begin
         active <= 1'b1;
         cancel_seen <= 1'b0;
@@ -340,11 +344,15 @@ module lgz_dma_rd (
       length <= cmd_len;
     end
 
-    // Size the stream a cycle later, off the client's input path
-    if (sizing) begin
-      out_total <= {1'b0, length[LEN_W-1:BEAT_OFF_W]} +
-          {{(COUNT_W - 1) {1'b0}}, (length[BEAT_OFF_W-1:0] != {BEAT_OFF_W{1'b0}})};
-      mem_total <= last_byte[LEN_W:BEAT_OFF_W] + 1'b1;
+    // Size the stream over two cycles, off the client's input path
+    if (sizing[0]) begin
+      beat_low <= {1'b0, length[LEN_W/2-1:0]} + {{(LEN_W / 2 + 1 - BEAT_OFF_W) {1'b0}}, {BEAT_OFF_W{1'b1}}};
+      memory_low <= {1'b0, length[LEN_W/2-1:0]} + {{(LEN_W / 2 + 1 - BEAT_OFF_W) {1'b0}}, shift} +
+          {{(LEN_W / 2 + 1 - BEAT_OFF_W) {1'b0}}, {BEAT_OFF_W{1'b1}}};
+    end
+    if (sizing[1]) begin
+      beat_high   <= {1'b0, length[LEN_W-1:LEN_W/2]} + {{(LEN_W / 2) {1'b0}}, beat_low[LEN_W/2]};
+      memory_high <= {1'b0, length[LEN_W-1:LEN_W/2]} + {{(LEN_W / 2) {1'b0}}, memory_low[LEN_W/2]};
     end
     if (land_pop && !discard) prev_beat <= land_data;
     if (finish) begin

@@ -96,9 +96,19 @@ module lgz_dma_walk (
 
   reg [STATE_W-1:0] state;
   reg [ADDR_W-1:0] first_addr;
-  reg [ADDR_W-1:0] next_addr;
+  reg [VPN_W-1:0] next_page;
+  reg [VPN_W-1:0] page_after;
+  reg [VPN_W/2:0] low_after;
+  reg [VPN_W/2-1:0] high_after;
+  reg [PAGE_OFF_W-1:0] next_offset;
+  wire [ADDR_W-1:0] next_addr;
+  wire [PAGE_OFF_W:0] offset_sum;
   reg [LEN_W-1:0] remain;
   reg [LEN_W-1:0] offset;
+  reg [LEN_W-1:0] remain_after;
+  reg [LEN_W-1:0] offset_after;
+  reg [LEN_W-1:0] page_start_offset;
+  reg [PAGE_OFF_W:0] page_start_low;
   reg [BURST_OFF_W:0] chunk_bytes;
   reg chunk_last;
   reg [VPN_W-1:0] chunk_ppn;
@@ -116,6 +126,9 @@ module lgz_dma_walk (
   wire wake_retry;
   wire wake_fault;
   wire take_fault;
+
+  assign next_addr = {next_page, next_offset};
+  assign offset_sum = {1'b0, next_offset} + {{(PAGE_OFF_W - BURST_OFF_W) {1'b0}}, chunk_bytes};
 
   // Size the next burst within its 512-byte block
   assign room = BURST_ROOM - {1'b0, next_addr[BURST_OFF_W-1:0]};
@@ -200,18 +213,37 @@ module lgz_dma_walk (
       ch_pasid <= start_pasid;
       ch_priv <= start_priv;
       first_addr <= start_addr;
-      next_addr <= start_addr;
+      next_page <= start_addr[ADDR_W-1:PAGE_OFF_W];
+      next_offset <= start_addr[PAGE_OFF_W-1:0];
       remain <= start_len;
       offset <= {LEN_W{1'b0}};
     end else if ((state == W_OUT) && ch_ready) begin
-      next_addr <= next_addr + {{(ADDR_W - BURST_OFF_W - 1) {1'b0}}, chunk_bytes};
-      remain <= remain - {{(LEN_W - BURST_OFF_W - 1) {1'b0}}, chunk_bytes};
-      offset <= offset + {{(LEN_W - BURST_OFF_W - 1) {1'b0}}, chunk_bytes};
+      next_offset <= offset_sum[PAGE_OFF_W-1:0];
+      if (offset_sum[PAGE_OFF_W]) next_page <= page_after;
+      remain <= remain_after;
+      offset <= offset_after;
+    end
+    // Keep the next page number ready in two halves over two cycles, since a
+    // burst never follows its predecessor within four cycles
+    low_after <= {1'b0, next_page[VPN_W/2-1:0]} + 1'b1;
+    high_after <= next_page[VPN_W-1:VPN_W/2] + 1'b1;
+    page_after <= {
+      low_after[VPN_W/2] ? high_after : next_page[VPN_W-1:VPN_W/2], low_after[VPN_W/2-1:0]
+    };
+    // Prepare the next position while the burst is translated
+    if (state == W_RESV) begin
+      remain_after <= remain - {{(LEN_W - BURST_OFF_W - 1) {1'b0}}, chunk_bytes};
+      offset_after <= offset + {{(LEN_W - BURST_OFF_W - 1) {1'b0}}, chunk_bytes};
+      page_start_offset <= {
+        offset[LEN_W-1:PAGE_OFF_W] - {{(LEN_W - PAGE_OFF_W - 1) {1'b0}}, page_start_low[PAGE_OFF_W]},
+        page_start_low[PAGE_OFF_W-1:0]
+      };
     end
     if (state == W_CALC) begin
+      page_start_low <= {1'b0, offset[PAGE_OFF_W-1:0]} - {1'b0, next_offset};
       chunk_bytes <= calc_bytes;
-      chunk_last  <= fits;
-      next_beats  <= calc_beats;
+      chunk_last <= fits;
+      next_beats <= calc_beats;
     end
     if ((state == W_PEND) && res_valid) begin
       chunk_ppn  <= res_ppn;
@@ -219,9 +251,8 @@ module lgz_dma_walk (
       sleep_slot <= res_slot;
     end
     if (take_fault) begin
-      fault_addr <= same_page ? first_addr : {next_addr[ADDR_W-1:PAGE_OFF_W], {PAGE_OFF_W{1'b0}}};
-      fault_bytes <= same_page ? {LEN_W{1'b0}} :
-          offset - {{(LEN_W - PAGE_OFF_W) {1'b0}}, next_addr[PAGE_OFF_W-1:0]};
+      fault_addr  <= same_page ? first_addr : {next_addr[ADDR_W-1:PAGE_OFF_W], {PAGE_OFF_W{1'b0}}};
+      fault_bytes <= same_page ? {LEN_W{1'b0}} : page_start_offset;
     end
   end
 

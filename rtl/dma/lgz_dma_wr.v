@@ -100,14 +100,21 @@ module lgz_dma_wr (
   localparam HELD_W = WBUF_ADDR_W + 2;
 
   reg active;
-  reg sizing;
+  reg [2:0] sizing;
+  // Only the beat bits of the two rounded sums are needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [LEN_W/2:0] beat_low;
+  reg [LEN_W/2:0] memory_low;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [LEN_W/2:0] beat_high;
+  reg [LEN_W/2:0] memory_high;
   reg cancel_seen;
   reg bus_error;
   reg [BEAT_OFF_W-1:0] shift;
   reg [BEAT_OFF_W-1:0] end_offset;
   reg [LEN_W-1:0] length;
-  reg [COUNT_W-1:0] in_total;
-  reg [COUNT_W-1:0] mem_total;
+  wire [COUNT_W-1:0] in_total;
+  wire [COUNT_W-1:0] mem_total;
   reg [COUNT_W-1:0] in_count;
   reg [COUNT_W-1:0] mem_count;
   reg [BEAT_W-1:0] prev_beat;
@@ -115,10 +122,6 @@ module lgz_dma_wr (
   reg [HELD_W-1:0] unsent;
 
   wire cmd_take;
-  // Only the beat index of the stream's last byte is needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [LEN_W:0] last_byte;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire walk_busy;
   wire walk_fault;
   wire [ADDR_W-1:0] walk_fault_addr;
@@ -153,7 +156,8 @@ module lgz_dma_wr (
   // Open a stream
   assign cmd_ready = live && !active && !cancel && !walk_busy;
   assign cmd_take = cmd_valid && cmd_ready;
-  assign last_byte = {1'b0, length} + {{(LEN_W - BEAT_OFF_W + 1) {1'b0}}, shift} - 1'b1;
+  assign in_total = {beat_high, beat_low[LEN_W/2-1:BEAT_OFF_W]};
+  assign mem_total = {memory_high, memory_low[LEN_W/2-1:BEAT_OFF_W]};
 
   assign stop = bus_error || cancel_seen || (active && cancel);
   assign discard = walk_fault || bus_error || cancel_seen;
@@ -202,8 +206,8 @@ module lgz_dma_wr (
   );
 
   // Shift stream beats into memory beats
-  assign in_open = active && !sizing && (in_count != in_total);
-  assign flush = active && !sizing && !discard && !in_open && (mem_count != mem_total);
+  assign in_open = active && (sizing == 3'b000) && (in_count != in_total);
+  assign flush = active && (sizing == 3'b000) && !discard && !in_open && (mem_count != mem_total);
   assign wr_ready = in_open && (discard || (buf_in_ready && !flush));
   assign take = wr_valid && wr_ready;
   assign push = (take && !discard) || (flush && buf_in_ready);
@@ -260,7 +264,7 @@ module lgz_dma_wr (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // End the stream after its last response
-  assign finish = active && !sizing && !walk_busy && !track_valid && (unsent == {HELD_W{1'b0}}) &&
+  assign finish = active && (sizing == 3'b000) && !walk_busy && !track_valid && (unsent == {HELD_W{1'b0}}) &&
       (buf_count == {(WBUF_ADDR_W + 2) {1'b0}}) && !flush && (!in_open || cancel_seen);
 
   always @(posedge clk or negedge rst_n) begin
@@ -274,10 +278,10 @@ module lgz_dma_wr (
       unsent <= {HELD_W{1'b0}};
       done_valid <= 1'b0;
       done_status <= DMA_OK;
-      sizing <= 1'b0;
+      sizing <= 3'b000;
     end else begin
       done_valid <= finish;
-      sizing <= cmd_take;
+      sizing <= {sizing[1:0], cmd_take};
       if (cmd_take) begin
         active <= 1'b1;
         cancel_seen <= 1'b0;
@@ -317,12 +321,16 @@ module lgz_dma_wr (
       prev_beat <= wr_data;
     end
 
-    // Size the stream a cycle later, off the client's input path
-    if (sizing) begin
+    // Size the stream over two cycles, off the client's input path
+    if (sizing[0]) begin
       end_offset <= shift + length[BEAT_OFF_W-1:0];
-      in_total <= {1'b0, length[LEN_W-1:BEAT_OFF_W]} +
-          {{(COUNT_W - 1) {1'b0}}, (length[BEAT_OFF_W-1:0] != {BEAT_OFF_W{1'b0}})};
-      mem_total <= last_byte[LEN_W:BEAT_OFF_W] + 1'b1;
+      beat_low <= {1'b0, length[LEN_W/2-1:0]} + {{(LEN_W / 2 + 1 - BEAT_OFF_W) {1'b0}}, {BEAT_OFF_W{1'b1}}};
+      memory_low <= {1'b0, length[LEN_W/2-1:0]} + {{(LEN_W / 2 + 1 - BEAT_OFF_W) {1'b0}}, shift} +
+          {{(LEN_W / 2 + 1 - BEAT_OFF_W) {1'b0}}, {BEAT_OFF_W{1'b1}}};
+    end
+    if (sizing[1]) begin
+      beat_high   <= {1'b0, length[LEN_W-1:LEN_W/2]} + {{(LEN_W / 2) {1'b0}}, beat_low[LEN_W/2]};
+      memory_high <= {1'b0, length[LEN_W-1:LEN_W/2]} + {{(LEN_W / 2) {1'b0}}, memory_low[LEN_W/2]};
     end
     if (finish) begin
       done_bytes <= walk_fault ? walk_fault_bytes : (bus_error || cancel_seen) ? {LEN_W{1'b0}} : length;

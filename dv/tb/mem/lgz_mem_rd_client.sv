@@ -70,22 +70,34 @@ module lgz_mem_rd_client (
             if (rd_data[8*b+:8] != expected) begin
               mismatch($sformatf(
                        "stream va %h len %0d: beat %0d byte %0d expected %02h seen %02h",
-                       addr_now, len_now, beats_seen, b, expected, rd_data[8*b+:8]));
+                       addr_now,
+                       len_now,
+                       beats_seen,
+                       b,
+                       expected,
+                       rd_data[8*b+:8]
+                       ));
             end
           end
           if (rd_last != (beats_seen == beats_total - 1)) begin
-            mismatch($sformatf("stream va %h len %0d: beat %0d of %0d has rd_last %0d", addr_now,
-                               len_now, beats_seen, beats_total, rd_last));
+            mismatch($sformatf(
+                     "stream va %h len %0d: beat %0d of %0d has rd_last %0d",
+                     addr_now,
+                     len_now,
+                     beats_seen,
+                     beats_total,
+                     rd_last
+                     ));
           end
           beats_seen++;
         end
       end
       if (done_valid) begin
         if (!busy) mismatch("done with no stream open");
-        done_seen = 1;
+        done_seen   = 1;
         status_seen = done_status;
-        bytes_seen = done_bytes;
-        addr_seen = done_addr;
+        bytes_seen  = done_bytes;
+        addr_seen   = done_addr;
       end
     end
   end
@@ -130,22 +142,38 @@ module lgz_mem_rd_client (
 
   task automatic check_end(logic [1:0] status, longint unsigned fault_addr);
     if (status_seen != status) begin
-      mismatch($sformatf("stream va %h len %0d: status expected %0d seen %0d", addr_now, len_now,
-                         status, status_seen));
+      mismatch($sformatf(
+               "stream va %h len %0d: status expected %0d seen %0d",
+               addr_now,
+               len_now,
+               status,
+               status_seen
+               ));
     end else if (status == 2'd0) begin
       if (beats_seen != beats_total) begin
-        mismatch($sformatf("stream va %h len %0d: %0d beats, expected %0d", addr_now, len_now,
-                           beats_seen, beats_total));
+        mismatch($sformatf(
+                 "stream va %h len %0d: %0d beats, expected %0d",
+                 addr_now,
+                 len_now,
+                 beats_seen,
+                 beats_total
+                 ));
       end
       if (bytes_seen != len_now) begin
-        mismatch($sformatf("stream va %h: done_bytes %0d, expected %0d", addr_now, bytes_seen,
-                           len_now));
+        mismatch($sformatf(
+                 "stream va %h: done_bytes %0d, expected %0d", addr_now, bytes_seen, len_now));
       end
     end else if (status == 2'd1) begin
       if (addr_seen != fault_addr || bytes_seen != fault_addr - addr_now) begin
         mismatch($sformatf(
                  "stream va %h len %0d: fault at %h after %0d bytes, expected %h after %0d",
-                 addr_now, len_now, addr_seen, bytes_seen, fault_addr, fault_addr - addr_now));
+                 addr_now,
+                 len_now,
+                 addr_seen,
+                 bytes_seen,
+                 fault_addr,
+                 fault_addr - addr_now
+                 ));
       end
       if (beats_seen > beats_total) mismatch("too many beats before the fault");
     end

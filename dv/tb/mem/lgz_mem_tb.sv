@@ -41,8 +41,8 @@ module lgz_mem_tb;
   // Client streams
   logic rin_cmd_valid, rin_cmd_ready, rin_cmd_priv;
   logic [PASID_W-1:0] rin_cmd_pasid;
-  logic [ADDR_W-1:0] rin_cmd_addr;
-  logic [LEN_W-1:0] rin_cmd_len;
+  logic [ ADDR_W-1:0] rin_cmd_addr;
+  logic [  LEN_W-1:0] rin_cmd_len;
   logic rin_rd_valid, rin_rd_ready, rin_rd_last;
   logic [BEAT_W-1:0] rin_rd_data;
   logic rin_done_valid, rin_cancel;
@@ -52,8 +52,8 @@ module lgz_mem_tb;
 
   logic hrd_cmd_valid, hrd_cmd_ready, hrd_cmd_priv;
   logic [PASID_W-1:0] hrd_cmd_pasid;
-  logic [ADDR_W-1:0] hrd_cmd_addr;
-  logic [LEN_W-1:0] hrd_cmd_len;
+  logic [ ADDR_W-1:0] hrd_cmd_addr;
+  logic [  LEN_W-1:0] hrd_cmd_len;
   logic hrd_rd_valid, hrd_rd_ready, hrd_rd_last;
   logic [BEAT_W-1:0] hrd_rd_data;
   logic hrd_done_valid, hrd_cancel;
@@ -63,8 +63,8 @@ module lgz_mem_tb;
 
   logic erd_cmd_valid, erd_cmd_ready, erd_cmd_priv;
   logic [PASID_W-1:0] erd_cmd_pasid;
-  logic [ADDR_W-1:0] erd_cmd_addr;
-  logic [LEN_W-1:0] erd_cmd_len;
+  logic [ ADDR_W-1:0] erd_cmd_addr;
+  logic [  LEN_W-1:0] erd_cmd_len;
   logic erd_rd_valid, erd_rd_ready, erd_rd_last;
   logic [BEAT_W-1:0] erd_rd_data;
   logic erd_done_valid, erd_cancel;
@@ -74,8 +74,8 @@ module lgz_mem_tb;
 
   logic hwr_cmd_valid, hwr_cmd_ready, hwr_cmd_priv;
   logic [PASID_W-1:0] hwr_cmd_pasid;
-  logic [ADDR_W-1:0] hwr_cmd_addr;
-  logic [LEN_W-1:0] hwr_cmd_len;
+  logic [ ADDR_W-1:0] hwr_cmd_addr;
+  logic [  LEN_W-1:0] hwr_cmd_len;
   logic hwr_wr_valid, hwr_wr_ready;
   logic [BEAT_W-1:0] hwr_wr_data;
   logic hwr_done_valid, hwr_cancel;
@@ -85,8 +85,8 @@ module lgz_mem_tb;
 
   logic owr_cmd_valid, owr_cmd_ready, owr_cmd_priv;
   logic [PASID_W-1:0] owr_cmd_pasid;
-  logic [ADDR_W-1:0] owr_cmd_addr;
-  logic [LEN_W-1:0] owr_cmd_len;
+  logic [ ADDR_W-1:0] owr_cmd_addr;
+  logic [  LEN_W-1:0] owr_cmd_len;
   logic owr_wr_valid, owr_wr_ready;
   logic [BEAT_W-1:0] owr_wr_data;
   logic owr_done_valid, owr_cancel;
@@ -96,8 +96,8 @@ module lgz_mem_tb;
 
   logic ewr_cmd_valid, ewr_cmd_ready, ewr_cmd_priv;
   logic [PASID_W-1:0] ewr_cmd_pasid;
-  logic [ADDR_W-1:0] ewr_cmd_addr;
-  logic [LEN_W-1:0] ewr_cmd_len;
+  logic [ ADDR_W-1:0] ewr_cmd_addr;
+  logic [  LEN_W-1:0] ewr_cmd_len;
   logic ewr_wr_valid, ewr_wr_ready;
   logic [BEAT_W-1:0] ewr_wr_data;
   logic ewr_done_valid, ewr_cancel;
@@ -107,8 +107,8 @@ module lgz_mem_tb;
 
   logic rec_cmd_valid, rec_cmd_ready, rec_cmd_priv;
   logic [PASID_W-1:0] rec_cmd_pasid;
-  logic [ADDR_W-1:0] rec_cmd_addr;
-  logic [LEN_W-1:0] rec_cmd_len;
+  logic [ ADDR_W-1:0] rec_cmd_addr;
+  logic [  LEN_W-1:0] rec_cmd_len;
   logic rec_wr_valid, rec_wr_ready;
   logic [BEAT_W-1:0] rec_wr_data;
   logic rec_done_valid, rec_cancel;
@@ -494,8 +494,8 @@ module lgz_mem_tb;
     if (rst_n) begin
       if (u_dut.u_atc.l2_valid && u_dut.u_atc.l2_hit && !u_dut.u_atc.l2_visible) seen_requalify++;
       if (u_dut.u_atc.l2_valid && u_dut.u_atc.l2_killed) seen_kill++;
-      if (u_dut.u_atc.inst_any && !u_dut.u_atc.inst_stale &&
-          u_dut.u_atc.inv_state == 2'd1) seen_apply_block++;
+      if (u_dut.u_atc.inst_any && !u_dut.u_atc.inst_stale && u_dut.u_atc.inv_state == 2'd1)
+        seen_apply_block++;
       if (u_dut.u_atc.drop || (u_dut.u_atc.cpl_free && u_dut.u_atc.slot_stale[xcpl_tag]))
         seen_stale_drop++;
       if (u_dut.u_atc.l2_merge && u_dut.u_atc.slot_freed_now[u_dut.u_atc.l2_merge_slot])
@@ -566,7 +566,8 @@ module lgz_mem_tb;
 
   // Fill a buffer with noise through the page tables
   task automatic fill(int unsigned pasid, longint unsigned va, longint unsigned bytes);
-    for (longint unsigned i = 0; i < bytes; i++) va_write8(pasid, va + i, byte'($urandom_range(255, 0)));
+    for (longint unsigned i = 0; i < bytes; i++)
+      va_write8(pasid, va + i, byte'($urandom_range(255, 0)));
   endtask
 
   // Keep the bytes around a write stream and compare them afterwards
@@ -590,10 +591,10 @@ module lgz_mem_tb;
 
   function automatic void guard_check(guard_t guard, int unsigned len);
     for (int i = 0; i < 64; i++) begin
-      check(va_read8(guard.pasid, guard.va - 64 + i) == guard.head_bytes[i],
-            $sformatf("byte %0d before the stream at %h changed", 64 - i, guard.va));
-      check(va_read8(guard.pasid, guard.va + len + i) == guard.tail_bytes[i],
-            $sformatf("byte %0d after the stream at %h+%0d changed", i, guard.va, len));
+      check(va_read8(guard.pasid, guard.va - 64 + i) == guard.head_bytes[i], $sformatf(
+            "byte %0d before the stream at %h changed", 64 - i, guard.va));
+      check(va_read8(guard.pasid, guard.va + len + i) == guard.tail_bytes[i], $sformatf(
+            "byte %0d after the stream at %h+%0d changed", i, guard.va, len));
     end
   endfunction
 
@@ -602,7 +603,7 @@ module lgz_mem_tb;
     longint unsigned read_va;
     longint unsigned write_va;
     guard_t guard;
-    read_va = alloc_buffer(PASID_A, len + offset + 128, use_2m, 1) + offset;
+    read_va  = alloc_buffer(PASID_A, len + offset + 128, use_2m, 1) + offset;
     write_va = alloc_buffer(PASID_A, len + offset + 128, use_2m, 1) + offset + 64;
     fill(PASID_A, read_va, len);
     fill(PASID_A, write_va - 64, len + 128);
@@ -616,8 +617,25 @@ module lgz_mem_tb;
 
   // Every alignment and length class
   task automatic test_align();
-    int unsigned lengths[] = '{1, 2, 63, 64, 65, 100, 127, 128, 129, 511, 512, 513, 1000, 4095,
-                               4096, 4097, 9000};
+    int unsigned lengths[] = '{
+        1,
+        2,
+        63,
+        64,
+        65,
+        100,
+        127,
+        128,
+        129,
+        511,
+        512,
+        513,
+        1000,
+        4095,
+        4096,
+        4097,
+        9000
+    };
     int unsigned offsets[] = '{0, 1, 31, 63, 500, 4000, 4095};
     foreach (lengths[l]) begin
       $display("align: length %0d", lengths[l]);
@@ -633,7 +651,7 @@ module lgz_mem_tb;
       longint unsigned write_va;
       guard_t guard;
       $display("page2m: start %0d bytes before a 2 MB border", backs[b]);
-      read_va = alloc_buffer(PASID_B, 64'd4194304, 1, 1) + 64'd2097152 - backs[b];
+      read_va  = alloc_buffer(PASID_B, 64'd4194304, 1, 1) + 64'd2097152 - backs[b];
       write_va = alloc_buffer(PASID_B, 64'd4194304, 1, 1) + 64'd2097152 - backs[b];
       fill(PASID_B, read_va, 9000);
       fill(PASID_B, write_va - 64, 9000 + 128);
@@ -670,8 +688,8 @@ module lgz_mem_tb;
   // Reach the outstanding limits with slow memory
   task automatic test_outstanding();
     longint unsigned va[4];
-    u_mem.latency_min = 600;
-    u_mem.latency_max = 700;
+    u_mem.latency_min   = 600;
+    u_mem.latency_max   = 700;
     u_mem.ready_percent = 100;
     $display("outstanding: reads");
     for (int c = 0; c < 3; c++) begin
@@ -684,8 +702,8 @@ module lgz_mem_tb;
       u_erd.read_stream(PASID_A, va[2], 65536);
     join
     $display("outstanding: most reads seen %0d", u_mem.max_reads);
-    check(u_mem.max_reads == 64, $sformatf("%0d reads outstanding at most, expected 64",
-                                           u_mem.max_reads));
+    check(u_mem.max_reads == 64, $sformatf(
+          "%0d reads outstanding at most, expected 64", u_mem.max_reads));
     u_mem.latency_min = 4;
     u_mem.latency_max = 40;
     u_mem.write_latency_min = 600;
@@ -699,8 +717,8 @@ module lgz_mem_tb;
       u_rec.write_stream(PASID_B, va[3], 32768);
     join
     $display("outstanding: most writes seen %0d", u_mem.max_writes);
-    check(u_mem.max_writes == 32, $sformatf("%0d writes outstanding at most, expected 32",
-                                            u_mem.max_writes));
+    check(u_mem.max_writes == 32, $sformatf(
+          "%0d writes outstanding at most, expected 32", u_mem.max_writes));
   endtask
 
   // A denied page in mid-stream, a first page denied, and a missing write permission
@@ -709,7 +727,7 @@ module lgz_mem_tb;
     longint unsigned write_va;
     longint unsigned page;
     $display("fault: denial in mid-stream");
-    read_va = alloc_buffer(PASID_A, 5 * 4096, 0, 1) + 100;
+    read_va  = alloc_buffer(PASID_A, 5 * 4096, 0, 1) + 100;
     write_va = alloc_buffer(PASID_A, 5 * 4096, 0, 1) + 300;
     fill(PASID_A, read_va, 5 * 4096 - 200);
     deny_4k(PASID_A, (read_va >> 12) + 2);
@@ -810,9 +828,11 @@ module lgz_mem_tb;
         found = 1;
         check(write_events[i].time_done > inv_issue,
               "the invalidation was not issued while the write was outstanding");
-        check(write_events[i].time_done < inv_time,
-              $sformatf("B of the write at %0t came after the completion at %0t",
-                        write_events[i].time_done, inv_time));
+        check(write_events[i].time_done < inv_time, $sformatf(
+              "B of the write at %0t came after the completion at %0t",
+              write_events[i].time_done,
+              inv_time
+              ));
       end
     end
     check(found, "the slow write was not seen");
@@ -830,7 +850,9 @@ module lgz_mem_tb;
       repeat ($urandom_range(gap, 1)) @(posedge clk);
       c = $urandom_range(6, 0);
       page = (va[c] >> 12) + $urandom_range(bytes / 4096, 0);
-      case ($urandom_range(3, 0))
+      case ($urandom_range(
+          3, 0
+      ))
         0: tag = u_xlate.invalidate(PASID_A, 1, 0, 0);
         1: tag = u_xlate.invalidate(PASID_A, 0, page, page + $urandom_range(3, 0));
         default: tag = u_xlate.invalidate(PASID_A, 0, page, page);
@@ -891,10 +913,10 @@ module lgz_mem_tb;
     longint unsigned va;
     va = alloc_buffer(PASID_A, 16384, 0, 1);
     fill(PASID_A, va, 16384);
-    u_xlate.latency_min = 1;
-    u_xlate.latency_max = 3;
+    u_xlate.latency_min   = 1;
+    u_xlate.latency_max   = 3;
     u_xlate.ready_percent = 100;
-    for (int n = 0; n < 20; n++) begin
+    for (int n = 0; n < 100 && (seen_requalify == 0 || seen_apply_block == 0 || n < 20); n++) begin
       fork
         u_rin.read_stream(PASID_A, va, 16384);
         u_hrd.read_stream(PASID_A, va, 16384);
@@ -915,7 +937,7 @@ module lgz_mem_tb;
 
   // Two clients missing on the same pages, so merges race the installs
   task automatic test_cx_merge();
-    for (int n = 0; n < 100; n++) begin
+    for (int n = 0; n < 300 && (seen_lost_wake == 0 || n < 100); n++) begin
       longint unsigned va;
       va = alloc_buffer(PASID_B, 4 * 4096, 0, 1);
       fill(PASID_B, va, 4 * 4096);
@@ -976,7 +998,7 @@ module lgz_mem_tb;
       longint unsigned va;
       guard_t guard;
       len = $urandom_range(3, 0) == 0 ? $urandom_range(64, 1) : $urandom_range(12000, 1);
-      va = alloc_buffer(PASID_B, len + 256, $urandom_range(7, 0) == 0, 0) + 64;
+      va  = alloc_buffer(PASID_B, len + 256, $urandom_range(7, 0) == 0, 0) + 64;
       fill(PASID_B, va - 64, len + 128);
       guard = guard_take(PASID_B, va, len);
       case (client)
@@ -1080,7 +1102,7 @@ module lgz_mem_tb;
       @(negedge clk);
       rst_n = 1'b0;
       quiet_clients();
-      read_va = alloc_buffer(PASID_B, 5000, 0, 0);
+      read_va  = alloc_buffer(PASID_B, 5000, 0, 0);
       write_va = alloc_buffer(PASID_B, 5000, 0, 0);
       fill(PASID_B, read_va, 5000);
       repeat (3) begin
@@ -1113,7 +1135,7 @@ module lgz_mem_tb;
     u_mem.write_latency_max = 200;
     for (int n = 0; n < 4; n++) begin
       $display("cancel: round %0d", n);
-      read_va = alloc_buffer(PASID_A, 32768, 0, 0);
+      read_va  = alloc_buffer(PASID_A, 32768, 0, 0);
       write_va = alloc_buffer(PASID_A, 32768 + 128, 0, 0) + 64;
       fill(PASID_A, read_va, 32768);
       fill(PASID_A, write_va - 64, 32768 + 128);
@@ -1129,14 +1151,14 @@ module lgz_mem_tb;
         byte unsigned seen;
         seen = va_read8(PASID_A, write_va + i);
         if (seen != old[i] && seen != u_hwr.data_now[i]) begin
-          check(0, $sformatf("byte %0d of the cancelled write holds %02h, neither old nor new",
-                             i, seen));
+          check(0, $sformatf(
+                "byte %0d of the cancelled write holds %02h, neither old nor new", i, seen));
           break;
         end
       end
     end
     $display("cancel: streams after a cancel");
-    read_va = alloc_buffer(PASID_A, 3000, 0, 0);
+    read_va  = alloc_buffer(PASID_A, 3000, 0, 0);
     write_va = alloc_buffer(PASID_A, 3000, 0, 0);
     fill(PASID_A, read_va, 3000);
     fork
@@ -1150,7 +1172,7 @@ module lgz_mem_tb;
     longint unsigned read_va;
     longint unsigned write_va;
     longint unsigned pa;
-    read_va = alloc_buffer(PASID_A, 3 * 4096, 0, 1) + 7;
+    read_va  = alloc_buffer(PASID_A, 3 * 4096, 0, 1) + 7;
     write_va = alloc_buffer(PASID_A, 3 * 4096, 0, 1) + 9;
     fill(PASID_A, read_va, 3 * 4096 - 20);
     void'(va_to_pa(PASID_A, read_va + 4096, pa));
@@ -1163,7 +1185,7 @@ module lgz_mem_tb;
       u_rec.write_stream(PASID_A, write_va, 3 * 4096 - 20, 2'd2);
     join
     $display("bus_error: streams after the errors");
-    read_va = alloc_buffer(PASID_A, 3000, 0, 0);
+    read_va  = alloc_buffer(PASID_A, 3000, 0, 0);
     write_va = alloc_buffer(PASID_A, 3000, 0, 0);
     fill(PASID_A, read_va, 3000);
     fork
@@ -1205,10 +1227,11 @@ module lgz_mem_tb;
     check(u_xlate.idle(), "the translation agent still has work");
     errors = failures + check_errors + u_rin.mismatches + u_hrd.mismatches + u_erd.mismatches +
         u_hwr.mismatches + u_owr.mismatches + u_ewr.mismatches + u_rec.mismatches;
-    $display("test %s: %0d checks, %0d streams, %0d translation requests, %0d invalidations",
-             test_name, checks, u_rin.streams + u_hrd.streams + u_erd.streams + u_hwr.streams +
-             u_owr.streams + u_ewr.streams + u_rec.streams, u_xlate.requests_seen,
-             u_xlate.invalidations_done);
+    $display(
+        "test %s: %0d checks, %0d streams, %0d translation requests, %0d invalidations", test_name,
+        checks,
+        u_rin.streams + u_hrd.streams + u_erd.streams + u_hwr.streams + u_owr.streams + u_ewr.streams + u_rec.streams,
+        u_xlate.requests_seen, u_xlate.invalidations_done);
     $display("test %s: most reads %0d, most writes %0d, %0d errors", test_name, u_mem.max_reads,
              u_mem.max_writes, errors);
     if (errors == 0) $display("TEST PASSED");

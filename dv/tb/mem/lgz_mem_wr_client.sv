@@ -61,11 +61,11 @@ module lgz_mem_wr_client (
   always @(posedge clk) begin
     if (rst_n && done_valid) begin
       if (!busy) mismatch("done with no stream open");
-      done_seen = 1;
-      done_time = $time;
+      done_seen   = 1;
+      done_time   = $time;
       status_seen = done_status;
-      bytes_seen = done_bytes;
-      addr_seen = done_addr;
+      bytes_seen  = done_bytes;
+      addr_seen   = done_addr;
     end
   end
 
@@ -83,9 +83,9 @@ module lgz_mem_wr_client (
     foreach (data_now[i]) data_now[i] = byte'($urandom_range(255, 0));
     cmd_valid = 1;
     cmd_pasid = pasid[19:0];
-    cmd_priv = priv;
-    cmd_addr = addr;
-    cmd_len = len;
+    cmd_priv  = priv;
+    cmd_addr  = addr;
+    cmd_len   = len;
     do @(posedge clk); while (!cmd_ready);
     @(negedge clk);
     cmd_valid = 0;
@@ -124,8 +124,14 @@ module lgz_mem_wr_client (
       byte unsigned seen;
       seen = va_read8(pasid_now, addr_now + i);
       if (seen != data_now[i]) begin
-        mismatch($sformatf("stream va %h len %0d: byte %0d expected %02h in memory, seen %02h",
-                           addr_now, len_now, i, data_now[i], seen));
+        mismatch($sformatf(
+                 "stream va %h len %0d: byte %0d expected %02h in memory, seen %02h",
+                 addr_now,
+                 len_now,
+                 i,
+                 data_now[i],
+                 seen
+                 ));
         break;
       end
     end
@@ -141,19 +147,30 @@ module lgz_mem_wr_client (
 
   task automatic check_end(logic [1:0] status, longint unsigned fault_addr);
     if (status_seen != status) begin
-      mismatch($sformatf("stream va %h len %0d: status expected %0d seen %0d", addr_now, len_now,
-                         status, status_seen));
+      mismatch($sformatf(
+               "stream va %h len %0d: status expected %0d seen %0d",
+               addr_now,
+               len_now,
+               status,
+               status_seen
+               ));
     end else if (status == 2'd0) begin
       if (bytes_seen != len_now) begin
-        mismatch($sformatf("stream va %h: done_bytes %0d, expected %0d", addr_now, bytes_seen,
-                           len_now));
+        mismatch($sformatf(
+                 "stream va %h: done_bytes %0d, expected %0d", addr_now, bytes_seen, len_now));
       end
       check_landed(len_now);
     end else if (status == 2'd1) begin
       if (addr_seen != fault_addr || bytes_seen != fault_addr - addr_now) begin
         mismatch($sformatf(
                  "stream va %h len %0d: fault at %h after %0d bytes, expected %h after %0d",
-                 addr_now, len_now, addr_seen, bytes_seen, fault_addr, fault_addr - addr_now));
+                 addr_now,
+                 len_now,
+                 addr_seen,
+                 bytes_seen,
+                 fault_addr,
+                 fault_addr - addr_now
+                 ));
       end
       check_landed(bytes_seen);
     end
