@@ -69,7 +69,12 @@ module lgz_ram_sp_chk #(
   input logic ce,
   input logic [ADDR_W-1:0] addr
 );
-  a_range: assert property (@(posedge clk) ce |-> !$isunknown(addr) && addr < DEPTH)
+  // Skip the first edge, which the asynchronous reset may not have reached yet
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk) armed <= 1'b1;
+
+  a_range: assert property (@(posedge clk) armed && ce |-> !$isunknown(addr) && addr < DEPTH)
     else $error("single-port RAM address out of range");
 endmodule
 
@@ -83,9 +88,14 @@ module lgz_ram_1r1w_chk #(
   input logic we,
   input logic [ADDR_W-1:0] waddr
 );
-  a_rrange: assert property (@(posedge clk) re |-> !$isunknown(raddr) && raddr < DEPTH)
+  // Skip the first edge, which the asynchronous reset may not have reached yet
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk) armed <= 1'b1;
+
+  a_rrange: assert property (@(posedge clk) armed && re |-> !$isunknown(raddr) && raddr < DEPTH)
     else $error("RAM read address out of range");
-  a_wrange: assert property (@(posedge clk) we |-> !$isunknown(waddr) && waddr < DEPTH)
+  a_wrange: assert property (@(posedge clk) armed && we |-> !$isunknown(waddr) && waddr < DEPTH)
     else $error("RAM write address out of range");
 endmodule
 

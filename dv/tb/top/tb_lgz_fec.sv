@@ -510,6 +510,11 @@ module tb_lgz_fec;
   // Check outputs low in reset
   int unsigned cycles_out_of_reset;
 
+  // Check from the second edge on: when the block starts from random register
+  // values, its internal reset may only act at the first edge
+  logic seen_edge = 1'b0;
+  always @(posedge clk) seen_edge <= 1'b1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) cycles_out_of_reset <= 0;
     else if (cycles_out_of_reset < 1000) cycles_out_of_reset <= cycles_out_of_reset + 1;
@@ -537,7 +542,7 @@ module tb_lgz_fec;
       irq_valid,
       pready
     };
-    if ((!rst_n || cycles_out_of_reset < 2) && outputs !== '0) begin
+    if (seen_edge && (!rst_n || cycles_out_of_reset < 2) && outputs !== '0) begin
       fail($sformatf(
            "reset: ready/valid outputs %b not low %0d cycles after reset",
            outputs,
