@@ -16,6 +16,8 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv/scripts"))
+from run_tests import read_known  # noqa: E402
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 UNITS = ROOT / "dv/mutants/ci_units.txt"
 WAIVED = ROOT / "dv/mutants/waived.txt"
@@ -109,6 +111,7 @@ def main():
 
     units = read_list(UNITS)
     waived = read_list(WAIVED)
+    known = read_known(ROOT / "README.rst")
     rows = read_rows() if TABLE.exists() else []
     if not args.all_units:
         rows = [r for r in rows if r["unit"] in units]
@@ -116,7 +119,7 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     print(f"mutants: {len(rows)} rows of units {', '.join(sorted(units)) or 'none'}", flush=True)
 
-    passed = failed = 0
+    passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, why in pool.map(lambda r: run(r, build), rows):
             label = f"{row['id']} {row['file']}:{row['line']} ({row['test']})"
@@ -126,6 +129,9 @@ def main():
             elif verdict == "survived" and row["id"] in waived:
                 passed += 1
                 print(f"PASS  {label} survived, waived: {waived[row['id']]}", flush=True)
+            elif verdict == "survived" and row["id"] in known:
+                known_failed += 1
+                print(f"KNOWN {label} survived [{known[row['id']]}]", flush=True)
             else:
                 failed += 1
                 print(f"FAIL  {label} {verdict}: {why}", flush=True)
@@ -139,6 +145,7 @@ def main():
                             break
                     else:
                         print(f"      {row['id']} survives every test of its unit", flush=True)
+    print(f"mutants: {known_failed} survivors named in the known-issues list of README.rst")
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
