@@ -159,9 +159,12 @@ when the sum is 0.
 
 The offset terms of both generators are filled two offsets per cycle, for
 r = B-1 down to 0, by repeated multiplication by x, together with x^B. The
-lane constants then take P multiplications by x^B, and x^len takes 13
-square-and-multiply steps. Preparation takes B/2 + P + 15 cycles (223 for
-K=6144) and uses the table set that the decoding job does not use.
+lane constants then take one multiplication by x^B per lane, walking all
+16 lanes so that idle lanes get zero constants, and x^len takes 13
+square-and-multiply steps. Preparation takes about B/2 + 31 cycles (223
+for K=6144) and uses the table set that the decoding job does not use.
+Each multiplication modulo g forms the carry-less product and reduces it
+with constant masks, which keeps every bit a balanced XOR tree.
 
 =================  ==========================================================
 stop rule          the job ends after
@@ -238,6 +241,7 @@ core_bad_qpp                       f1 = 18, conflict flag, then a good job
 core_back_to_back                  four K=6144 jobs, 11 half-iterations, W=32
 core_mixed_sizes                   six jobs of mixed K, W, overlap and output
 core_cancel                        cancel in mid-decode, then a good job
+core_cancel_stream                 cancel while the output streams, then a good job
 core_stream_fault                  output stream fault, then a good job
 core_reset_mid_job                 reset in mid-decode, a job in the first cycle after
 core_tb_single_cb                  stop rule TB on a CB that is a whole TB

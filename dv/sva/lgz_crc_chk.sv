@@ -12,6 +12,9 @@ module lgz_crc_chk (
 );
   `include "lgz_params.vh"
 
+  // Failed checks, read by the testbench at the end
+  int failures = 0;
+
   input wire clk;
   input wire rst_n;
   input wire in_valid;
@@ -24,21 +27,33 @@ module lgz_crc_chk (
   verdict_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
     in_valid && in_last |-> ##CRC_LAT verdict_valid)
-  else $error("no verdict CRC_LAT cycles after the last hard bit");
+  else begin
+    failures++;
+    $error("no verdict CRC_LAT cycles after the last hard bit");
+  end
 
   verdict_only_after_last :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> $past(
       in_valid && in_last, CRC_LAT
   ))
-  else $error("verdict without a last hard bit CRC_LAT cycles before");
+  else begin
+    failures++;
+    $error("verdict without a last hard bit CRC_LAT cycles before");
+  end
 
   prep_not_restarted :
   assert property (@(posedge clk) disable iff (!rst_n) prep_start |-> !prep_busy)
-  else $error("table preparation started while busy");
+  else begin
+    failures++;
+    $error("table preparation started while busy");
+  end
 
   tables_ready_at_load :
   assert property (@(posedge clk) disable iff (!rst_n) job_load |-> !prep_busy)
-  else $error("job loaded while its tables are still being filled");
+  else begin
+    failures++;
+    $error("job loaded while its tables are still being filled");
+  end
 
 endmodule
 

@@ -17,6 +17,7 @@ module lgz_itc_chk (
     owr_wr_valid,
     owr_wr_ready,
     owr_wr_data,
+    owr_done_valid,
     dec_done_valid,
     dec_start_valid,
     dec_start_ready,
@@ -24,6 +25,9 @@ module lgz_itc_chk (
 );
   `include "lgz_params.vh"
   `include "lgz_core.vh"
+
+  // Failed checks, read by the testbench at the end
+  int failures = 0;
 
   input wire clk;
   input wire rst_n;
@@ -41,6 +45,7 @@ module lgz_itc_chk (
   input wire owr_wr_valid;
   input wire owr_wr_ready;
   input wire [BEAT_W-1:0] owr_wr_data;
+  input wire owr_done_valid;
   input wire dec_done_valid;
   input wire dec_start_valid;
   input wire dec_start_ready;
@@ -49,25 +54,40 @@ module lgz_itc_chk (
   // Schedule: no stall inside a half-iteration
   reads_unbroken :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_last_pair |=> rd_valid)
-  else $error("read stream broken inside a half-iteration");
+  else begin
+    failures++;
+    $error("read stream broken inside a half-iteration");
+  end
 
   writes_unbroken :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_last |=> wr_valid)
-  else $error("write stream broken inside a half-iteration");
+  else begin
+    failures++;
+    $error("write stream broken inside a half-iteration");
+  end
 
   lanes_match_tokens :
   assert property (@(posedge clk) disable iff (!rst_n) siso_out_valid == $past(
       wr_valid, WR_TOKEN_LEAD - WR_LAT
   ))
-  else $error("lane output and write token out of step");
+  else begin
+    failures++;
+    $error("lane output and write token out of step");
+  end
 
   reads_only_in_job :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> dec_active)
-  else $error("read outside a job");
+  else begin
+    failures++;
+    $error("read outside a job");
+  end
 
   load_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) job_load |-> !dec_active && !init_busy)
-  else $error("job loaded while another decodes or start values are pending");
+  else begin
+    failures++;
+    $error("job loaded while another decodes or start values are pending");
+  end
 
   // Stream handshakes hold until taken
   cmd_held :
@@ -77,18 +97,27 @@ module lgz_itc_chk (
   ) && $stable(
       owr_cmd_len
   ))
-  else $error("output command dropped or changed before it was taken");
+  else begin
+    failures++;
+    $error("output command dropped or changed before it was taken");
+  end
 
   beat_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    owr_wr_valid && !owr_wr_ready |=> owr_wr_valid && $stable(
+    owr_wr_valid && !owr_wr_ready && !owr_done_valid |=> owr_wr_valid && $stable(
       owr_wr_data
   ))
-  else $error("output beat dropped or changed before it was taken");
+  else begin
+    failures++;
+    $error("output beat dropped or changed before it was taken");
+  end
 
   done_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) dec_done_valid |=> !dec_done_valid)
-  else $error("done held for two cycles");
+  else begin
+    failures++;
+    $error("done held for two cycles");
+  end
 
   cover_back_to_back :
   cover property (@(posedge clk) dec_start_valid && dec_start_ready && dec_active);
@@ -112,6 +141,7 @@ bind lgz_dec lgz_itc_chk u_itc_chk (
     .owr_wr_valid   (owr_wr_valid),
     .owr_wr_ready   (owr_wr_ready),
     .owr_wr_data    (owr_wr_data),
+    .owr_done_valid (owr_done_valid),
     .dec_done_valid (dec_done_valid),
     .dec_start_valid(dec_start_valid),
     .dec_start_ready(dec_start_ready),

@@ -22,6 +22,9 @@ module lgz_qpp_chk (
 );
   `include "lgz_params.vh"
 
+  // Failed checks, read by the testbench at the end
+  int failures = 0;
+
   input wire clk;
   input wire rst_n;
   input wire rd_valid;
@@ -62,7 +65,10 @@ module lgz_qpp_chk (
   ) && banks_distinct(
       rd_keys_odd, cfg_lanes_log2
   ))
-  else $error("read banks collide in one cycle");
+  else begin
+    failures++;
+    $error("read banks collide in one cycle");
+  end
 
   write_banks_distinct :
   assert property (@(posedge clk) disable iff (!rst_n || allow_conflict)
@@ -71,17 +77,26 @@ module lgz_qpp_chk (
   ) && banks_distinct(
       wr_keys_odd, cfg_lanes_log2
   ))
-  else $error("write banks collide in one cycle");
+  else begin
+    failures++;
+    $error("write banks collide in one cycle");
+  end
 
   input_port_single :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(inw_valid && ram_read && inw_buf == cfg_in_buf))
-  else $error("input buffer written and read in one cycle");
+  else begin
+    failures++;
+    $error("input buffer written and read in one cycle");
+  end
 
   output_port_single :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(out_write && str_valid && out_buf == str_buf))
-  else $error("output buffer written and streamed in one cycle");
+  else begin
+    failures++;
+    $error("output buffer written and streamed in one cycle");
+  end
 
   cover_interleaved_read :
   cover property (@(posedge clk) rd_valid && rd_code);

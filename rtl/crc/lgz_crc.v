@@ -68,10 +68,13 @@ module lgz_crc (
   reg prep_set;
   reg [SUB_W-1:0] prep_offset;
   reg [LANE_W-1:0] prep_lane;
+  reg [LANE_W-1:0] prep_lane_down;
   reg [LANE_W-1:0] prep_last_lane;
   reg [SUB_W-1:0] prep_len;
   reg [3:0] prep_bit;
   reg [K_W-1:0] prep_payload;
+  wire payload_bit;
+  wire lane_idle;
   reg [CRC_W-1:0] prep_term_b;
   reg [CRC_W-1:0] prep_term_a;
   reg [CRC_W-1:0] prep_shift_b;
@@ -141,19 +144,43 @@ module lgz_crc (
   integer lane;
   integer stage;
 
-  // Multiply two residues modulo a generator
+  // Give, for one result bit, that bit of x^d mod g for every degree d of a product
+  function automatic [2*CRC_W-2:0] reduce_mask;
+    input [4:0] bit_index;
+    input [CRC_W-1:0] poly;
+    integer degree;
+    reg [CRC_W-1:0] power;
+    begin
+      power = ONE;
+      for (degree = 0; degree < 2 * CRC_W - 1; degree = degree + 1) begin
+        reduce_mask[degree] = power[bit_index];
+        power = {power[CRC_W-2:0], 1'b0} ^ (power[CRC_W-1] ? poly : {CRC_W{1'b0}});
+      end
+    end
+  endfunction
+
+  // Multiply two residues modulo a generator. Form the carry-less product
+  // first and reduce it with constant masks, so that every bit is a balanced
+  // XOR tree rather than a chain of 24 conditional shifts.
   function automatic [CRC_W-1:0] gf_mul;
     input [CRC_W-1:0] a;
     input [CRC_W-1:0] b;
     input [CRC_W-1:0] poly;
-    integer bit_index;
-    reg [CRC_W-1:0] shifted;
+    reg [2*CRC_W-2:0] product;
+    reg [2*CRC_W-2:0] shifted;
+    reg [CRC_W-1:0] terms;
+    integer degree;
+    integer index;
     begin
-      gf_mul  = {CRC_W{1'b0}};
-      shifted = a;
-      for (bit_index = 0; bit_index < CRC_W; bit_index = bit_index + 1) begin
-        if (b[bit_index]) gf_mul = gf_mul ^ shifted;
-        shifted = {shifted[CRC_W-2:0], 1'b0} ^ (shifted[CRC_W-1] ? poly : {CRC_W{1'b0}});
+      for (degree = 0; degree < 2 * CRC_W - 1; degree = degree + 1) begin
+        for (index = 0; index < CRC_W; index = index + 1) begin
+          shifted = {{(CRC_W - 1) {1'b0}}, a} << index;
+          terms[index] = shifted[degree] & b[index];
+        end
+        product[degree] = ^terms;
+      end
+      for (index = 0; index < CRC_W; index = index + 1) begin
+        gf_mul[index] = ^(product & reduce_mask(index[4:0], poly));
       end
     end
   endfunction
@@ -167,7 +194,11 @@ module lgz_crc (
     end
   endfunction
 
-  assign prep_busy = (prep_state != PREP_IDLE);
+  assign prep_busy   = (prep_state != PREP_IDLE);
+
+  // Walk all 16 lanes, top down for the constants, so that idle lanes get zeros
+  assign lane_idle   = (prep_lane_down > prep_last_lane);
+  assign payload_bit = |(prep_payload & ({{(K_W - 1) {1'b0}}, 1'b1} << prep_bit));
 
   // Walk the rows from B/2-1 down, then the lanes, then the payload length
   always @(posedge clk or negedge rst_n) begin
@@ -176,6 +207,7 @@ module lgz_crc (
       prep_set <= 1'b0;
       prep_offset <= {SUB_W{1'b0}};
       prep_lane <= {LANE_W{1'b0}};
+      prep_lane_down <= {LANE_W{1'b0}};
       prep_last_lane <= {LANE_W{1'b0}};
       prep_len <= {SUB_W{1'b0}};
       prep_bit <= 4'd0;
@@ -195,14 +227,16 @@ module lgz_crc (
         PREP_TABLE: begin
           if (prep_offset == {SUB_W{1'b0}}) begin
             prep_state <= PREP_LANES;
-            prep_lane  <= {LANE_W{1'b0}};
+            prep_lane <= {LANE_W{1'b0}};
+            prep_lane_down <= {LANE_W{1'b1}};
           end else begin
             prep_offset <= prep_offset - 1'b1;
           end
         end
         PREP_LANES: begin
           prep_lane <= prep_lane + 1'b1;
-          if (prep_lane == prep_last_lane) begin
+          prep_lane_down <= prep_lane_down - 1'b1;
+          if (prep_lane == {LANE_W{1'b1}}) begin
             prep_state <= PREP_LENGTH;
             prep_bit   <= K_W - 1;
           end
@@ -237,18 +271,14 @@ module lgz_crc (
         prep_term_a  <= times_x(times_x(prep_term_a, CRC24A_POLY), CRC24A_POLY);
         prep_shift_b <= times_x(times_x(prep_shift_b, CRC24B_POLY), CRC24B_POLY);
         prep_shift_a <= times_x(times_x(prep_shift_a, CRC24A_POLY), CRC24A_POLY);
-        for (lane = 0; lane < LANES; lane = lane + 1) begin
-          lane_const_b[prep_set][lane] <= {CRC_W{1'b0}};
-          lane_const_a[prep_set][lane] <= {CRC_W{1'b0}};
-          lane_low[prep_set][lane] <= {F_W{1'b0}};
-          lane_high[prep_set][lane] <= {SUB_W{1'b0}};
-        end
       end
       PREP_LANES: begin
-        lane_const_b[prep_set][prep_last_lane-prep_lane] <= prep_const_b;
-        lane_const_a[prep_set][prep_last_lane-prep_lane] <= prep_const_a;
-        prep_const_b <= gf_mul(prep_const_b, prep_shift_b, CRC24B_POLY);
-        prep_const_a <= gf_mul(prep_const_a, prep_shift_a, CRC24A_POLY);
+        lane_const_b[prep_set][prep_lane_down] <= lane_idle ? {CRC_W{1'b0}} : prep_const_b;
+        lane_const_a[prep_set][prep_lane_down] <= lane_idle ? {CRC_W{1'b0}} : prep_const_a;
+        if (!lane_idle) begin
+          prep_const_b <= gf_mul(prep_const_b, prep_shift_b, CRC24B_POLY);
+          prep_const_a <= gf_mul(prep_const_a, prep_shift_a, CRC24A_POLY);
+        end
         lane_low[prep_set][prep_lane] <= (prep_low_left > 0) ? prep_low_left[F_W-1:0] : {F_W{1'b0}};
         lane_high[prep_set][prep_lane] <= (prep_high_left <= 0) ? {SUB_W{1'b0}} :
             (prep_high_left >= $signed(
@@ -258,7 +288,7 @@ module lgz_crc (
         prep_high_left <= prep_high_left - $signed({{(K_W + 2 - SUB_W) {1'b0}}, prep_len});
       end
       PREP_LENGTH: begin
-        if (prep_payload[prep_bit])
+        if (payload_bit)
           prep_power <= times_x(gf_mul(prep_power, prep_power, CRC24A_POLY), CRC24A_POLY);
         else prep_power <= gf_mul(prep_power, prep_power, CRC24A_POLY);
         if (prep_bit == 4'd0) begin

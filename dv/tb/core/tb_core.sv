@@ -550,7 +550,13 @@ module tb_core;
         out_got_beats <= 0;
         out_cancelled <= 0;
         out_faulted <= 0;
-        if (owr_cmd_pasid != 20'h00100 + dec_start_job && 0) $error("unexpected PASID");
+        if (owr_cmd_pasid < 20'h00100 || owr_cmd_pasid >= 20'h00100 + SLOTS ||
+            !exp_valid[owr_cmd_pasid-20'h00100] ||
+            owr_cmd_addr != 64'h1000 * (owr_cmd_pasid - 20'h00100 + 1)) begin
+          $error("output stream opened with PASID %0h address %0h, no started job has them",
+                 owr_cmd_pasid, owr_cmd_addr);
+          errors++;
+        end
         for (int n = 0; n < OUT_MAX + 64; n++) out_mem[n] = 0;
       end
       if (out_open && owr_cancel && !out_cancelled) begin
@@ -810,7 +816,9 @@ module tb_core;
     buf_busy[0] = 0;
     buf_busy[1] = 0;
     next_buffer = 0;
-    rst_n = 1'b0;
+    // Drop the reset just after time 0 so that its edge clears random start values
+    rst_n = 1'b1;
+    #0.1 rst_n = 1'b0;
     dec_start_valid = 1'b0;
     dec_start_job = '0;
     dec_start_buf = 1'b0;
@@ -1058,6 +1066,27 @@ module tb_core;
           errors++;
         end
       end
+      "cancel_stream": begin
+        int f1;
+        int f2;
+        qpp_coeffs(6144, f1, f2);
+        make_block(6144, 0, f1, f2, 0, 30, 60, seed);
+        backpressure = 90;
+        queue_job(3, 6144, 0, f1, f2, 2, 16, 1, 0, 0, 1);
+        exp_status[3] = DMA_CANCELLED;
+        while (!(owr_wr_valid && owr_wr_ready)) @(posedge clk);
+        repeat (20) @(posedge clk);
+        $display("[%0d] cancel while the output streams", cycle);
+        dec_cancel <= 1'b1;
+        dec_cancel_job <= 3'd3;
+        wait_all(1);
+        dec_cancel <= 1'b0;
+        backpressure = 30;
+        qpp_coeffs(528, f1, f2);
+        make_block(528, 8, f1, f2, 0, 30, 60, seed + 1);
+        queue_job(4, 528, 8, f1, f2, 4, 32, 0, 0, 0, 1);
+        wait_all(2);
+      end
       "stream_fault": begin
         int f1;
         int f2;
@@ -1108,6 +1137,7 @@ module tb_core;
     endcase
 
     if (gap_max > 0) $display("largest job gap %0d cycles", gap_max);
+    errors += dut.u_qpp.u_chk.failures + dut.u_crc.u_chk.failures + dut.u_itc_chk.failures;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

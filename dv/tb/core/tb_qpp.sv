@@ -276,7 +276,9 @@ module tb_qpp;
     cycle  = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = seed;
-    rst_n = 1'b0;
+    // Drop the reset just after time 0 so that its edge clears random start values
+    rst_n = 1'b1;
+    #0.1 rst_n = 1'b0;
     init_start = 1'b0;
     job_load = 1'b0;
     restart = 1'b0;
