@@ -364,6 +364,25 @@ Design review cases
    * - R-5
      - ``tb_context``
 
+Random initial state
+--------------------
+
+The tests of ``dv/tests/init.tests`` start one unit, or the whole block
+(``init_top_smoke``), from random register and memory values, seeded by the
+test's seed, and then run a normal test through reset. They check that
+every piece of control state is cleared by the reset and that nothing
+depends on an initial value. A checker that samples before the first clock
+edge has passed stays quiet for that edge, because with a random start the
+asynchronous reset may only act at the first edge in simulation.
+
+Mutants
+-------
+
+``make mutants`` applies the 30 deliberate test bugs of
+``dv/mutants/mutants.tsv`` to copies of the RTL, one at a time, and runs
+each against its test. ``dv/mutants/README.rst`` describes the draw and the
+rules, and the README's known-issues list names the rows that survive.
+
 Not yet covered
 ---------------
 
@@ -375,8 +394,6 @@ The following are not checked at the top level:
 * Salt rotation and fairness, which the scheduler testbench measures.
 * The rate dematcher's cycle budget, which is not visible at the ports.
 * A record that crosses a 4 KB page.
-* A start from a random initial state, because a test line passes
-  plusargs only.
 * Register reset values other than ``ID``, ``CAPS`` and ``STATUS``.
 * 64 reads outstanding at the memory master (21 is the most seen).
 * The accuracy study against a floating-point decoder.
