@@ -24,10 +24,10 @@ MAX_GAP_DB = 0.3
 BATCH = 100
 
 CASES = {
-    "k6144_r1_3": {"k": 6144, "e": 3 * 6144 + 12, "grid": [round(0.1 + 0.1 * i, 2) for i in range(10)],
-                   "seed": 61440},
-    "k1024_r0_9": {"k": 1024, "e": 1138, "grid": [round(3.6 + 0.2 * i, 2) for i in range(10)],
-                   "seed": 10240},
+    "k6144_r1_3": {"k": 6144, "e": 3 * 6144 + 12, "seed": 61440,
+                   "grid": [round(0.1 + 0.1 * i, 2) for i in range(10)]},
+    "k1024_r0_9": {"k": 1024, "e": 1138, "seed": 10240,
+                   "grid": [round(3.6 + 0.2 * i, 2) for i in range(10)]},
 }
 
 LIBRARY = None
