@@ -126,9 +126,9 @@ endmodule
 bind lgz_sfq lgz_sfq_chk u_sfq_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .enq_valid      (enq_valid),
-    .enq_wq         (enq_wq),
-    .enq_handle     (enq_handle),
+    .enq_valid      (arrival_valid),
+    .enq_wq         (arrival_wq),
+    .enq_handle     (arrival_handle),
     .alloc_valid    (alloc_valid),
     .alloc_slot     (alloc_slot),
     .w_disp         (w_disp),

@@ -197,6 +197,16 @@ module lgz_csr (
   reg [POLL_W-1:0] poll_timer;
   reg [QUIET_W-1:0] quiet_count;
 
+  // Portal events, registered
+  reg portal_accept;
+  reg portal_retry;
+  reg portal_malformed;
+  reg portal_drop;
+  reg portal_log_valid;
+  reg [LOG_W-1:0] portal_log_entry;
+  reg job_log_valid;
+  reg [LOG_W-1:0] job_log_entry;
+
   // Statistics
   reg [31:0] stat[0:STAT_NUM-1];
   reg [31:0] stat_step[0:STAT_NUM-1];
@@ -510,13 +520,41 @@ module lgz_csr (
     end
   end
 
+  // Register the portal's events
+  // They come late from the portal's decision, so they are counted and
+  // logged one cycle after it. The job unit's log pushes take the same
+  // register stage, so that a portal entry still goes ahead of a job entry
+  // from the same cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      portal_accept <= 1'b0;
+      portal_retry <= 1'b0;
+      portal_malformed <= 1'b0;
+      portal_drop <= 1'b0;
+      portal_log_valid <= 1'b0;
+      job_log_valid <= 1'b0;
+    end else begin
+      portal_accept <= ev_accept;
+      portal_retry <= ev_retry;
+      portal_malformed <= ev_malformed;
+      portal_drop <= ev_drop;
+      portal_log_valid <= plog_valid;
+      job_log_valid <= jlog_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    portal_log_entry <= {plog_code, plog_reason, plog_wq, plog_pasid};
+    job_log_entry <= {jlog_code, jlog_reason, jlog_wq, jlog_pasid};
+  end
+
   // Count events
   always @(*) begin
     for (s = 0; s < STAT_NUM; s = s + 1) stat_step[s] = 32'd0;
-    stat_step[ST_ACCEPTED][0] = ev_accept;
-    stat_step[ST_RETRIED][0] = ev_retry;
-    stat_step[ST_MALFORMED][0] = ev_malformed;
-    stat_step[ST_DROPPED][0] = ev_drop;
+    stat_step[ST_ACCEPTED][0] = portal_accept;
+    stat_step[ST_RETRIED][0] = portal_retry;
+    stat_step[ST_MALFORMED][0] = portal_malformed;
+    stat_step[ST_DROPPED][0] = portal_drop;
     stat_step[ST_COMPLETED][0] = ev_record;
     stat_step[ST_DESC_ERRORS][0] = ev_record && (ev_status == ST_DESC_ERROR);
     stat_step[ST_FAULTS][0] = ev_record && ((ev_status == ST_FAULT) || (ev_status == ST_BUS_ERROR));
@@ -541,10 +579,10 @@ module lgz_csr (
   ) u_errlog (
       .clk         (clk),
       .rst_n       (rst_n),
-      .first_valid (plog_valid),
-      .first_entry ({plog_code, plog_reason, plog_wq, plog_pasid}),
-      .second_valid(jlog_valid),
-      .second_entry({jlog_code, jlog_reason, jlog_wq, jlog_pasid}),
+      .first_valid (portal_log_valid),
+      .first_entry (portal_log_entry),
+      .second_valid(job_log_valid),
+      .second_entry(job_log_entry),
       .pop         (write_go && !in_wq_space && !in_stat_space && (offset == REG_ERRLOG_POP)),
       .count       (log_count),
       .overflow    (log_overflow),

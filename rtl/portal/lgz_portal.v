@@ -208,6 +208,7 @@ module lgz_portal (
   wire issue;
   wire issue_malformed;
   wire [PASID_W-1:0] issue_pasid;
+  wire [SET_W-1:0] issue_set;
 
   // Decision stage
   reg p1_valid;
@@ -295,6 +296,7 @@ module lgz_portal (
   assign issue_malformed = (aw_len != 8'd0) || (aw_size != PORTAL_SIZE) || (aw_addr[5:0] != 6'd0) ||
                            aw_addr[PORTAL_ADDR_W-1] || !w_data[DESC_W];
   assign issue_pasid = aw_user[PASID_W-1:0];
+  assign issue_set = issue_pasid[5:0] ^ issue_pasid[11:6] ^ issue_pasid[17:12] ^ {4'b0000, issue_pasid[19:18]};
 
   // Count the beats of a burst
   always @(posedge clk or negedge rst_n) begin
@@ -316,7 +318,7 @@ module lgz_portal (
       p1_priv <= aw_user[AWUSER_PRIV];
       p1_defer <= aw_user[AWUSER_DEFER];
       p1_wq <= aw_addr[14:12];
-      p1_set <= issue_pasid[5:0] ^ issue_pasid[11:6] ^ issue_pasid[17:12] ^ {4'b0000, issue_pasid[19:18]};
+      p1_set <= issue_set;
       p1_desc <= w_data[DESC_W-1:0];
     end
   end
@@ -325,6 +327,8 @@ module lgz_portal (
   lgz_portal_table u_table (
       .clk         (clk),
       .rst_n       (rst_n),
+      .load        (issue),
+      .load_set    (issue_set),
       .look_set    (p1_set),
       .look_pasid  (p1_pasid),
       .look_hit    (look_hit),

@@ -3,6 +3,8 @@
 module lgz_portal_table (
     clk,
     rst_n,
+    load,
+    load_set,
     look_set,
     look_pasid,
     look_hit,
@@ -41,6 +43,8 @@ module lgz_portal_table (
   `include "lgz_portal.vh"
   input wire clk;
   input wire rst_n;
+  input wire load;
+  input wire [SET_W-1:0] load_set;
   input wire [SET_W-1:0] look_set;
   input wire [PASID_W-1:0] look_pasid;
   output wire look_hit;
@@ -85,6 +89,16 @@ module lgz_portal_table (
   reg [QUOTA_W-1:0] row_quota[0:ROW_NUM-1];
   reg [QUOTA_W-1:0] row_count[0:ROW_NUM-1];
 
+  // Ways of the set, taken when the write issues
+  reg [WAY_NUM-1:0] set_valid;
+  reg [PASID_W-1:0] set_pasid[0:WAY_NUM-1];
+  reg [WAY_NUM-1:0] set_enable;
+  reg [WAY_NUM-1:0] set_priv;
+  reg [OPC_MASK_W-1:0] set_opc[0:WAY_NUM-1];
+  reg [WQ_NUM-1:0] set_wqmask[0:WAY_NUM-1];
+  reg [QUOTA_W-1:0] set_quota[0:WAY_NUM-1];
+  wire [WAY_NUM-1:0] load_bypass;
+
   reg [WAY_NUM-1:0] way_hit;
   reg [WAY_W-1:0] hit_way;
   wire [SET_W-1:0] write_set;
@@ -97,22 +111,57 @@ module lgz_portal_table (
   integer way;
   integer row;
 
+  // Match the row write to each way
+  genvar bypass_way;
+  generate
+    for (bypass_way = 0; bypass_way < WAY_NUM; bypass_way = bypass_way + 1) begin : g_bypass
+      assign load_bypass[bypass_way] = table_write && (ptab_row == {load_set, bypass_way[WAY_W-1:0]});
+    end
+  endgenerate
+
+  // Read the four ways of the set a cycle ahead of the decision
+  // A row written in the same cycle is taken from the write, so the ways
+  // hold what the rows hold in the decision cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_valid  <= {WAY_NUM{1'b0}};
+      set_enable <= {WAY_NUM{1'b0}};
+      set_priv   <= {WAY_NUM{1'b0}};
+      for (way = 0; way < WAY_NUM; way = way + 1) begin
+        set_pasid[way]  <= {PASID_W{1'b0}};
+        set_opc[way]    <= {OPC_MASK_W{1'b0}};
+        set_wqmask[way] <= {WQ_NUM{1'b0}};
+        set_quota[way]  <= {QUOTA_W{1'b0}};
+      end
+    end else if (load) begin
+      for (way = 0; way < WAY_NUM; way = way + 1) begin
+        set_valid[way] <= load_bypass[way] ? ptab_wvalid : row_valid[{load_set, way[WAY_W-1:0]}];
+        set_pasid[way] <= load_bypass[way] ? ptab_wpasid : row_pasid[{load_set, way[WAY_W-1:0]}];
+        set_enable[way] <= load_bypass[way] ? ptab_wenable : row_enable[{load_set, way[WAY_W-1:0]}];
+        set_priv[way] <= load_bypass[way] ? ptab_wpriv : row_priv[{load_set, way[WAY_W-1:0]}];
+        set_opc[way] <= load_bypass[way] ? ptab_wopc : row_opc[{load_set, way[WAY_W-1:0]}];
+        set_wqmask[way] <= load_bypass[way] ? ptab_wwqmask : row_wqmask[{load_set, way[WAY_W-1:0]}];
+        set_quota[way] <= load_bypass[way] ? ptab_wquota : row_quota[{load_set, way[WAY_W-1:0]}];
+      end
+    end
+  end
+
   // Compare the four ways of the set
   always @(*) begin
     hit_way = {WAY_W{1'b0}};
     for (way = 0; way < WAY_NUM; way = way + 1) begin
-      way_hit[way] = row_valid[{look_set, way[WAY_W-1:0]}] && (row_pasid[{look_set, way[WAY_W-1:0]}] == look_pasid);
+      way_hit[way] = set_valid[way] && (set_pasid[way] == look_pasid);
       if (way_hit[way]) hit_way = way[WAY_W-1:0];
     end
   end
 
   assign look_hit = |way_hit;
   assign look_row = {look_set, hit_way};
-  assign look_enable = row_enable[look_row];
-  assign look_priv = row_priv[look_row];
-  assign look_opc = row_opc[look_row];
-  assign look_wqmask = row_wqmask[look_row];
-  assign look_quota = row_quota[look_row];
+  assign look_enable = set_enable[hit_way];
+  assign look_priv = set_priv[hit_way];
+  assign look_opc = set_opc[hit_way];
+  assign look_wqmask = set_wqmask[hit_way];
+  assign look_quota = set_quota[hit_way];
   assign look_count = row_count[look_row];
 
   // Check a row write against the refusal rules

@@ -115,13 +115,23 @@ module lgz_sfq (
   reg snoop_hit;
   reg [SLOT_W-1:0] snoop_slot;
 
+  // Arrival register
+  reg arrival_valid;
+  reg [WQ_W-1:0] arrival_wq;
+  reg [HANDLE_W-1:0] arrival_handle;
+  reg [PASID_W-1:0] arrival_pasid;
+  reg arrival_priv;
+  reg [DESC_W-1:0] arrival_desc;
+  reg [BUCKET_W-1:0] arrival_bucket;
+  reg [COST_W-1:0] arrival_cost;
+  wire [BUCKET_W-1:0] enq_bucket;
+  wire [COST_W-1:0] enq_cost;
+
   // Update pipeline, read stage
   wire disp_req;
   wire disp_grant;
   wire r_valid;
   wire [FLOW_W-1:0] r_flow;
-  wire [BUCKET_W-1:0] r_bucket;
-  wire [COST_W-1:0] r_cost;
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker only, because the portal counts the slots
   wire alloc_valid;
@@ -241,28 +251,48 @@ module lgz_sfq (
     end
   endfunction
 
-  // Give the read stage to an enqueue first
-  assign disp_req = (state == S_COMMIT);
-  assign disp_grant = disp_req && !enq_valid;
-  assign r_valid = enq_valid || disp_grant;
-  assign r_flow = enq_valid ? {enq_wq, enq_handle} : {fsm_wq, fsm_handle};
-
+  // Hash and cost the enqueue at the port
   lgz_sfq_hash u_hash (
       .pasid (enq_pasid),
       .salt  (salt[enq_wq]),
-      .bucket(r_bucket)
+      .bucket(enq_bucket)
   );
 
   lgz_sfq_cost u_cost (
       .desc  (enq_desc),
       .engine(cfg_wq_engine[enq_wq]),
-      .cost  (r_cost)
+      .cost  (enq_cost)
   );
+
+  // Register the enqueue before the store
+  // The valid and handle come late from the portal's decision, so the
+  // enqueue enters the read stage one cycle after the port. The data
+  // registers load every cycle to keep the valid off their enables.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) arrival_valid <= 1'b0;
+    else arrival_valid <= enq_valid;
+  end
+
+  always @(posedge clk) begin
+    arrival_wq <= enq_wq;
+    arrival_handle <= enq_handle;
+    arrival_pasid <= enq_pasid;
+    arrival_priv <= enq_priv;
+    arrival_desc <= enq_desc;
+    arrival_bucket <= enq_bucket;
+    arrival_cost <= enq_cost;
+  end
+
+  // Give the read stage to an enqueue first
+  assign disp_req = (state == S_COMMIT);
+  assign disp_grant = disp_req && !arrival_valid;
+  assign r_valid = arrival_valid || disp_grant;
+  assign r_flow = arrival_valid ? {arrival_wq, arrival_handle} : {fsm_wq, fsm_handle};
 
   lgz_sfq_free u_free (
       .clk          (clk),
       .rst_n        (rst_n),
-      .alloc        (enq_valid),
+      .alloc        (arrival_valid),
       .alloc_valid  (alloc_valid),
       .alloc_slot   (alloc_slot),
       .release_valid(w_disp),
@@ -276,9 +306,9 @@ module lgz_sfq (
   ) u_store (
       .clk  (clk),
       .ce   (r_valid),
-      .we   (enq_valid),
-      .addr (enq_valid ? alloc_slot : fsm_slot),
-      .wdata({enq_priv, enq_pasid, enq_desc}),
+      .we   (arrival_valid),
+      .addr (arrival_valid ? alloc_slot : fsm_slot),
+      .wdata({arrival_priv, arrival_pasid, arrival_desc}),
       .rdata(store_rdata)
   );
 
@@ -306,7 +336,7 @@ module lgz_sfq (
       w_enq  <= 1'b0;
       w_disp <= 1'b0;
     end else begin
-      w_enq  <= enq_valid;
+      w_enq  <= arrival_valid;
       w_disp <= disp_grant;
     end
   end
@@ -316,11 +346,11 @@ module lgz_sfq (
       w_flow <= r_flow;
       w_flow_valid <= flow_valid[r_flow];
     end
-    if (enq_valid) begin
-      w_wq <= enq_wq;
-      w_handle <= enq_handle;
-      w_bucket <= r_bucket;
-      w_cost <= r_cost;
+    if (arrival_valid) begin
+      w_wq <= arrival_wq;
+      w_handle <= arrival_handle;
+      w_bucket <= arrival_bucket;
+      w_cost <= arrival_cost;
       w_slot <= alloc_slot;
     end else if (disp_grant) begin
       w_wq <= fsm_wq;
