@@ -1,0 +1,222 @@
+Formal proofs and coverage
+==========================
+
+The formal proofs cover what simulation reaches least often: the order and
+counts of the flop FIFO, the waiting bound of the round-robin arbiter, the
+all-or-nothing commit of the portal, and the eviction and invalidation rules
+of the translation cache. Each proof reads the unchanged RTL into a harness in
+``dv/formal`` that drives every input freely, constrains the environment with
+a few stated assumptions and checks immediate assertions. SymbiYosys runs the
+harnesses with two engines: ``abc pdr`` for unbounded proofs and ``smtbmc``
+for k-induction, bounded checks and cover traces. ``smtbmc`` uses Yices,
+except for the induction of the whole portal, which uses Bitwuzla.
+
+Running the proofs
+------------------
+
+You run every proof and every planted fault with ``make formal``. The target
+prints one line per job as it finishes, then a count, and fails if any job
+fails. ``FORMAL_JOBS`` sets how many jobs run at once (4 by default). Work
+folders go to ``build/formal``. A job counts as passed only if the solver
+returns PASS. A counterexample, an undecided induction (UNKNOWN), an error or
+a time-out is a failure. The target is not part of CI.
+
+Each harness also carries cover statements, which ``make formal`` runs as
+their own jobs. They show that the assumptions leave the interesting cases
+reachable, for example a full FIFO whose head is the tracked word.
+
+Properties
+----------
+
+A harness that needs one row, entry or requester of many takes its index from
+an input in the first cycle and holds it. The solver can choose any index, so
+the property holds for all of them.
+
+====================  =================  =============================================
+unit                  property           statement
+====================  =================  =============================================
+``lgz_fifo``          a_no_overflow      ``in_ready`` is low at ``count`` = DEPTH, and
+                                         ``count`` never exceeds DEPTH
+``lgz_fifo``          a_no_underflow     ``out_valid`` is high exactly when ``count``
+                                         is not zero
+``lgz_fifo``          a_count            ``count`` equals accepted minus taken words
+``lgz_fifo``          a_order            a chosen accepted word reaches the head after
+                                         exactly the words ahead of it, unchanged
+``lgz_rr_arb``        a_onehot           at most one grant
+``lgz_rr_arb``        a_subset           no grant without its request
+``lgz_rr_arb``        a_live             some grant while any request is high
+``lgz_rr_arb``        a_fair             a request held high sees fewer than N taken
+                                         grants of others before its own is taken
+``lgz_portal``        a_retry_keeps      a write that is not accepted changes no row
+                                         count, no slot count and no queue depth
+``lgz_portal``        a_commit_all       an accepted write raises its row count, the
+                                         slot count and its queue depth by one each
+``lgz_portal``        a_row_count        a row count equals accepts minus retirements
+                                         of that row, so it never underflows
+``lgz_portal``        a_slot_count       the slot count equals accepts minus
+                                         dequeues and stays at or below 512
+``lgz_portal``        a_wq_count         each queue depth equals its accepts minus
+                                         its dequeues
+``lgz_portal``        a_slot_sum         the slot count equals the sum of the eight
+                                         queue depths
+``lgz_portal``        a_accept_only      ``enq_valid`` and ``ev_accept`` agree
+``lgz_portal_table``  a_row_count        as for the portal, with accept and
+                                         retirement driven freely
+``lgz_portal_table``  a_busy_kept        a table write never changes the valid bit
+                                         or PASID of a row with jobs outstanding
+``lgz_atc``           a_victim_idle      an install never replaces an entry that has
+                                         bursts in flight or is counted in stage 2
+``lgz_atc``           a_inv_drained      no invalidation completion is raised while a
+                                         burst that hit an entry matched by that
+                                         invalidation has not retired
+``lgz_atc``           a_inuse_count      an entry's in-use count equals its HIT
+                                         answers minus its retirements
+====================  =================  =============================================
+
+The bursts in flight of a cache entry are counted from the ports (a HIT answer
+adds one, ``ret_rd_valid`` and ``ret_wr_valid`` each take one away), not from
+the entry's own counter. The translation cache harness adds eight invariants
+that the induction needs (a_pending_step, a_pending_held, a_cpl_state,
+a_cpl_drained, a_matched_hidden, a_free_unused, a_visible_valid and
+a_stage2_entry). They are proved with the rest.
+
+The same properties run in simulation as concurrent assertions of the bound
+checkers where those exist: a_bound, a_full and a_empty of the FIFO checker,
+a_onehot, a_subset and a_live of the arbiter checker, a_row_count,
+a_slot_count and a_wq_count of the portal checker, and a_victim_idle,
+a_no_underflow and a_inv_drained of the translation cache checker. The FIFO
+order and count, the arbiter's waiting bound, the portal's slot sum, the
+table's busy-row rule and the cache's port-level drain rule have no concurrent
+form in the checkers yet.
+
+Assumptions
+-----------
+
+Every harness starts in reset and may assert reset again at any cycle. The
+other assumptions describe a well-behaved environment:
+
+* The scheduler dequeues only from a non-empty work queue, and the decoder and
+  encoder never dequeue from the same queue in one cycle.
+* A retirement names a portal row that has an accepted job outstanding.
+* In the permission table proof, an accept comes only with a lookup that hits
+  an enabled row below its quota, as the portal's checks ensure.
+* A translation completion names a request slot that has sent its request.
+* A burst retires only from an entry that it hit, and fewer than 12 bursts of
+  one entry are in flight.
+
+Sizes and depths
+----------------
+
+=====================  ==========================  ===============================
+job                    size                        result
+=====================  ==========================  ===============================
+``lgz_fifo``           DEPTH 2, 3 and 4, 4 bits    unbounded (pdr)
+``lgz_rr_arb``         N = 3, 4 and 8              unbounded (pdr)
+``lgz_portal``         full size                   k-induction, depth 2
+``lgz_portal_table``   full size, 256 rows         k-induction, depth 3
+``lgz_atc``            4 entries (2 groups of 2),  k-induction, depth 6
+                       8 slots, 4-bit counts
+=====================  ==========================  ===============================
+
+The whole portal is proved at full size with its 256-row table. With Yices
+the induction step returned no answer within 24 minutes (at depths 2 and 4),
+so that job uses Bitwuzla, which proves it. The permission table also has a
+proof of its own, which adds the busy-row rule.
+
+The translation cache runs at a reduced size that its job file sets in its own
+copy of the cache's include file. Its PASID, page and tag widths are the full
+ones.
+
+Planted faults
+--------------
+
+Every property that can fail was shown to fail. ``make formal`` applies each
+fault of ``dv/formal/faults.txt`` to a copy of the RTL file in
+``build/formal/faults``, keeps only the named assertion and runs a bounded
+check, which must return a counterexample for that assertion. The bounded
+checks of the fault runs go to depth 10 for the FIFO, 16 for the arbiter, 6 for
+the portal, 8 for the permission table and 20 for the translation cache, where
+an eviction needs five installs.
+
+=========================  =================  ==================================
+fault                      caught by          change
+=========================  =================  ==================================
+fifo_write_when_full       a_no_overflow      ``in_ready`` tied high
+fifo_read_when_empty       a_no_underflow     ``out_valid`` tied high
+fifo_count_on_both         a_count            count drops on push with pop
+fifo_write_at_head         a_order            write at the read pointer
+arb_every_masked           a_onehot           masked grant not reduced to one
+arb_unrequested            a_subset           unmasked grant without ``req``
+arb_no_wrap                a_live             no grant once the mask is empty
+arb_keep_winner            a_fair             mask keeps the last winner
+portal_queue_on_retry      a_retry_keeps      queue depth counts retried writes
+portal_partial_commit      a_commit_all       privileged accepts skip the slot
+                                              count
+portal_queue_partial       a_slot_sum         privileged accepts skip the queue
+                                              depth
+portal_slot_enc_deq        a_slot_count       encoder dequeue frees no slot
+portal_wq_enc_deq          a_wq_count         encoder dequeue hits the decoder's
+                                              queue
+portal_accept_event        a_accept_only      ``ev_accept`` on well-formed writes
+portal_retire_with_accept  a_row_count        retirement wins over an accept in
+                                              the same cycle
+table_retire_with_accept   a_row_count        the same fault on the table alone
+table_rename_busy_row      a_busy_kept        busy rows may be renamed
+atc_evict_in_use           a_victim_idle      victims ignore the in-use count
+atc_complete_early         a_inv_drained      completion ignores matched entries
+atc_drop_write_retire      a_inuse_count      write retirements not counted
+atc_apply_stays_visible    a_matched_hidden   apply leaves entries visible
+atc_no_completion          a_cpl_state        completion never raised
+atc_free_in_use            a_free_unused      matched entries freed while used
+atc_stage2_unmarked        a_stage2_entry     stage 2 marks no entry
+atc_install_invalid        a_visible_valid    install leaves the entry invalid
+atc_apply_to_idle          a_pending_step     apply returns to idle
+atc_apply_unmarked         a_pending_held     apply marks no entry
+atc_complete_matched       a_cpl_drained      completion ignores matched entries
+=========================  =================  ==================================
+
+What is left out
+----------------
+
+* The FIFO is proved at 4-bit width. Its data path is the same at every width.
+* The portal's decision checks (permission, opcode, limits, blocking) are not
+  compared with an independent model. The proofs only show that whatever the
+  decision is, the counts follow it.
+* The translation cache proof does not check translated addresses, the order
+  of invalidation completions or the stale-slot rules. The match of an entry
+  against an invalidation is computed in the harness from the entry's stored
+  tag and the invalidation's range.
+* The scheduler, job unit, DMA engine and decoder have no proofs.
+
+Coverage
+--------
+
+You measure line and branch coverage of the RTL with ``make coverage``. It
+builds each testbench of the registered tests with Verilator (line coverage,
+assertions and user cover points on), runs the tests with their fixed seeds,
+merges the results and prints a table per RTL unit folder. The C reference
+model is compiled with gcc into objects first. A test counts only if it exits
+0 and prints ``TEST PASSED``. Set ``COVERAGE_TESTS`` to a file of test names to
+run a subset. The folder report ``build/coverage/report.txt`` lists every
+missed line and branch.
+
+The target is 90% of lines and 90% of branches in every unit folder. A line
+is a line of procedural code inside a block that Verilator counts, so
+continuous assignments have no line of their own. A branch is each arm of an
+``if``, ``case`` or ``?:`` that Verilator counts. Lines and branches are merged
+over every instance and every passing test, and a failing test adds nothing.
+Code in ``rtl/include`` is counted as its own folder.
+
+An exclusion goes into ``dv/coverage/exclusions.txt`` as ``file | line range |
+reason``. The constant functions of ``lgz_siso_acs``, ``lgz_siso_bmu`` and
+``lgz_qpp.vh`` are excluded, because they only compute localparams and
+generate conditions and never run in simulation.
+
+The script compiles the generated C++ without optimization (``--cflags``,
+``-O0`` by default), because at the usual level the larger testbenches take
+tens of minutes and more memory than a 24 GB machine has. The tests then run
+slower.
+
+You can run subsets into separate folders with ``dv/coverage/run_coverage.py
+--tests FILE --build FOLDER`` and merge the folders with ``--report-only --add
+FOLDER``.

@@ -1,0 +1,316 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL."""
+
+import argparse
+import collections
+import concurrent.futures
+import fnmatch
+import os
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TARGET = 90.0
+
+
+def read_tests(names):
+    tests = []
+    for path in sorted((ROOT / "dv" / "tests").glob("*.tests")):
+        for line in path.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if len(words) < 4 or words[1] == "-" or not words[1].startswith("dv/tb/"):
+                continue
+            if names and words[0] not in names:
+                continue
+            tests.append({"name": words[0], "filelist": words[1], "top": words[2], "seed": words[3],
+                          "args": words[4:]})
+    return tests
+
+
+def read_names(path):
+    names = []
+    for line in path.read_text().splitlines():
+        word = line.split("#", 1)[0].strip()
+        if word:
+            names.append(word)
+    return names
+
+
+def flatten(filelist, seen=None):
+    """Expand a file list into include folders, sources and C files."""
+    seen = seen or set()
+    incdirs = []
+    sources = []
+    cfiles = []
+    if filelist in seen:
+        return incdirs, sources, cfiles
+    seen.add(filelist)
+    words = shlex.split((ROOT / filelist).read_text(), comments=True)
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word == "-f":
+            more = flatten(words[index + 1], seen)
+            incdirs += more[0]
+            sources += more[1]
+            cfiles += more[2]
+            index += 2
+            continue
+        if word.startswith("+incdir+"):
+            incdirs += [part for part in word[len("+incdir+"):].split("+") if part]
+        elif word.endswith((".c", ".cc", ".cpp")):
+            cfiles.append(word)
+        else:
+            sources.append(word)
+        index += 1
+    return incdirs, sources, cfiles
+
+
+def read_exclusions(path):
+    rules = []
+    if not path.exists():
+        return rules
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        fields = [field.strip() for field in line.split(" | ")]
+        if len(fields) != 3 or not fields[2]:
+            raise SystemExit(f"{path}:{number}: expected 'file | line range | reason'")
+        first, _, last = fields[1].partition("-")
+        rules.append((fields[0], int(first), int(last or first)))
+    return rules
+
+
+def build(filelist, top, folder, threads, cflags=""):
+    """Compile one testbench with coverage, C sources first with gcc."""
+    folder.mkdir(parents=True, exist_ok=True)
+    incdirs, sources, cfiles = flatten(filelist)
+    objects = []
+    for cfile in cfiles:
+        obj = folder / (pathlib.Path(cfile).stem + ".o")
+        command = ["gcc", "-O2", "-fPIC", "-c", str(ROOT / cfile), "-o", str(obj)]
+        command += [f"-I{ROOT / d}" for d in incdirs] + [f"-I{ROOT / pathlib.Path(cfile).parent}"]
+        result = subprocess.run(command, capture_output=True, text=True)
+        if result.returncode != 0:
+            return False, f"gcc failed on {cfile}: {result.stderr[-2000:]}"
+        objects.append(str(obj))
+    command = ["verilator", "--binary", "--coverage-line", "--coverage-user", "--assert", "--timing",
+               "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "-Wno-MULTIDRIVEN", "--output-split", "5000", "--output-split-cfuncs", "500", "-j", str(threads), "--top-module", top, "-Mdir", str(folder / "obj"),
+               "-o", "sim"]
+    if cflags:
+        for variable in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL"):
+            command += ["-MAKEFLAGS", f"{variable}={cflags}"]
+    command += [f"-I{d}" for d in incdirs] + sources + objects
+    start = time.time()
+    with open(folder / "build.log", "w") as log:
+        result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    if result.returncode != 0:
+        return False, f"verilator exited {result.returncode} after {time.time() - start:.0f} s, see {folder / 'build.log'}"
+    return True, f"built in {time.time() - start:.0f} s"
+
+
+def run(test, folder, timeout):
+    data = folder / f"{test['name']}.dat"
+    log = folder / f"{test['name']}.log"
+    args = []
+    random_init = False
+    for word in test["args"]:
+        if word.startswith("init=random:"):
+            random_init = True
+        else:
+            args.append(word)
+    command = [str(folder / "obj" / "sim"), f"+verilator+seed+{test['seed']}",
+               f"+verilator+rand+reset+{2 if random_init else 0}", f"+verilator+coverage+file+{data}"] + args
+    start = time.time()
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        code = None
+    text = log.read_text(errors="replace")
+    passed = code == 0 and re.search(r"^TEST PASSED\s*$", text, re.M) is not None
+    status = "PASS" if passed else ("TIMEOUT" if code is None else f"FAIL (exit {code})")
+
+    # Keep only passing runs in the merge
+    if not passed and data.exists():
+        data.rename(data.with_suffix(".failed"))
+    return passed, status, time.time() - start, data
+
+
+def parse_point(key):
+    fields = {}
+    for item in key.split("\x01"):
+        if "\x02" in item:
+            name, value = item.split("\x02", 1)
+            fields[name] = value
+    return fields
+
+
+def expand(ranges):
+    lines = []
+    for part in ranges.split(","):
+        first, _, last = part.partition("-")
+        if first.isdigit():
+            lines += range(int(first), int(last or first) + 1)
+    return lines
+
+
+def read_points(paths):
+    """Merge over runs and instances: a line or branch counts once it is hit anywhere."""
+    lines = {}
+    branches = {}
+    for path in paths:
+        for text in path.read_text(errors="replace").splitlines():
+            match = re.match(r"C '(.*)' (\d+)$", text)
+            if not match:
+                continue
+            fields = parse_point(match.group(1))
+            count = int(match.group(2))
+            name = fields.get("f", "")
+            if fields.get("t") == "line":
+                for number in expand(fields.get("S", fields.get("l", ""))):
+                    lines[(name, number)] = lines.get((name, number), 0) + count
+            elif fields.get("t") == "branch":
+                key = (name, int(fields.get("l", "0")), fields.get("n", ""), fields.get("o", ""))
+                branches[key] = branches.get(key, 0) + count
+    return lines, branches
+
+
+def unit_of(path):
+    parts = pathlib.PurePosixPath(path).parts
+    if len(parts) >= 3 and parts[0] == "rtl":
+        return parts[1]
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--threads", type=int, default=2, help="compile jobs per testbench")
+    parser.add_argument("--cflags", default="-O0", help="C++ optimization of the generated model")
+    parser.add_argument("--tests", default="", help="file of test names to run instead of every test")
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--add", action="append", default=[], help="merge the passing runs of another coverage folder")
+    parser.add_argument("--report-only", action="store_true", help="build and run nothing, only merge and report")
+    args = parser.parse_args()
+    folder = pathlib.Path(args.build).resolve()
+    folder.mkdir(parents=True, exist_ok=True)
+
+    names = read_names(pathlib.Path(args.tests)) if args.tests else []
+    tests = [] if args.report_only else read_tests(set(names))
+    missing = sorted(set(names) - {test["name"] for test in tests})
+    benches = sorted({(test["filelist"], test["top"]) for test in tests})
+    print(f"coverage: {len(tests)} tests on {len(benches)} testbenches, {args.jobs} jobs", flush=True)
+    failures = 0
+    for name in missing:
+        print(f"FAIL  {name}: not registered", flush=True)
+        failures += 1
+
+    # Build the testbenches
+    built = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {}
+        for filelist, top in benches:
+            bench = folder / (pathlib.Path(filelist).stem + "_" + top)
+            futures[pool.submit(build, filelist, top, bench, args.threads, args.cflags)] = (filelist, top, bench)
+        for future in concurrent.futures.as_completed(futures):
+            filelist, top, bench = futures[future]
+            ok, detail = future.result()
+            print(f"{'PASS' if ok else 'FAIL'}  build {filelist} {top}: {detail}", flush=True)
+            if ok:
+                built[(filelist, top)] = bench
+            else:
+                failures += 1
+
+    # Run the tests
+    data = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for test in tests:
+            bench = built.get((test["filelist"], test["top"]))
+            if bench is None:
+                print(f"FAIL  {test['name']}: testbench did not build", flush=True)
+                failures += 1
+                continue
+            futures[pool.submit(run, test, bench, args.timeout)] = test
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            passed, status, seconds, dat = future.result()
+            print(f"{'PASS' if passed else 'FAIL'}  {test['name']:<36} {status:<14} {seconds:7.1f} s", flush=True)
+            failures += not passed
+            if dat.exists():
+                data.append(dat)
+
+    # Merge the runs
+    for extra in args.add:
+        found = [dat for dat in sorted(pathlib.Path(extra).glob("*/*.dat"))
+                 if re.search(r"^TEST PASSED\s*$", dat.with_suffix(".log").read_text(errors="replace"), re.M)]
+        print(f"coverage: adding {len(found)} runs from {extra}", flush=True)
+        data += found
+    merged = folder / "merged.dat"
+    if merged.exists():
+        merged.unlink()
+    if data:
+        result = subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(d) for d in data],
+                                capture_output=True, text=True)
+        if result.returncode != 0:
+            print(f"FAIL  verilator_coverage merge: {result.stderr[-500:]}", flush=True)
+            failures += 1
+    if not merged.exists():
+        print("FAIL  no coverage data", flush=True)
+        print(f"coverage: {failures} failures")
+        return 1
+
+    # Count points per unit folder
+    exclusions = read_exclusions(ROOT / "dv" / "coverage" / "exclusions.txt")
+    totals = collections.defaultdict(lambda: [0, 0, 0, 0, 0])
+    misses = collections.defaultdict(list)
+    lines, branches = read_points([merged])
+    points = [(key[0], key[1], "line", count) for key, count in lines.items()]
+    points += [(key[0], key[1], "branch", count) for key, count in branches.items()]
+    for path, line, kind, count in points:
+        unit = unit_of(path)
+        if unit is None:
+            continue
+        if any(fnmatch.fnmatch(path, pattern) and first <= line <= last for pattern, first, last in exclusions):
+            totals[unit][4] += 1
+            continue
+        offset = 0 if kind == "line" else 2
+        totals[unit][offset + 1] += 1
+        if count > 0:
+            totals[unit][offset] += 1
+        else:
+            misses[unit].append((path, line, kind))
+
+    report = folder / "report.txt"
+    rows = ["unit       lines hit/total    %      branches hit/total    %    excluded  target"]
+    below = 0
+    for unit in sorted(totals):
+        line_hit, line_all, branch_hit, branch_all, excluded = totals[unit]
+        line_pct = 100.0 * line_hit / line_all if line_all else 100.0
+        branch_pct = 100.0 * branch_hit / branch_all if branch_all else 100.0
+        met = line_pct >= TARGET and branch_pct >= TARGET
+        below += not met
+        rows.append(f"{unit:<10} {line_hit:6d}/{line_all:<6d} {line_pct:6.1f}   {branch_hit:6d}/{branch_all:<6d}    "
+                    f"{branch_pct:6.1f}   {excluded:6d}    {'met' if met else 'below'}")
+    rows.append("")
+    for unit in sorted(misses):
+        rows.append(f"missed in {unit}:")
+        rows += [f"  {path}:{line} {kind}" for path, line, kind in sorted(misses[unit])]
+    report.write_text("\n".join(rows) + "\n")
+    print("\n".join(rows[:len(totals) + 1]), flush=True)
+    print(f"coverage: missed points listed in {report}", flush=True)
+    print(f"coverage: {failures} test or build failures, {below} units below {TARGET:.0f}%", flush=True)
+    return 0 if failures == 0 and below == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
