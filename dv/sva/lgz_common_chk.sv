@@ -43,6 +43,10 @@ module lgz_fifo_chk #(
   a_out_hold: assert property (@(posedge clk) disable iff (!rst_n)
     out_valid && !out_ready |=> out_valid && $stable(out_data))
     else $error("fifo head changed before it was taken");
+  a_count: assert property (@(posedge clk) disable iff (!rst_n)
+    1'b1 |=> count == $past(count) + ($past(in_valid && in_ready) ? 1 : 0)
+                                   - ($past(out_valid && out_ready) ? 1 : 0))
+    else $error("fifo count does not follow its handshakes");
 endmodule
 
 module lgz_rr_arb_chk #(
