@@ -51,5 +51,9 @@ ci:
 accuracy:
 	@$(MAKE) -C dv/accuracy run
 
+# Place and route has no configuration yet, so the target fails plainly
+pnr:
+	@echo "pnr: place and route is not set up yet"; exit 1
+
 clean:
 	rm -rf $(BUILD)
