@@ -17,7 +17,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv/scripts"))
-from run_tests import read_known  # noqa: E402
+from run_tests import read_known, read_tests, test_command  # noqa: E402
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 UNITS = ROOT / "dv/mutants/ci_units.txt"
 WAIVED = ROOT / "dv/mutants/waived.txt"
@@ -41,11 +41,9 @@ def read_list(path):
 
 
 def find_test(name):
-    for path in sorted((ROOT / "dv/tests").glob("*.tests")):
-        for line in path.read_text().splitlines():
-            words = line.split("#", 1)[0].split()
-            if words and words[0] == name:
-                return words
+    for test in read_tests(sorted((ROOT / "dv/tests").glob("*.tests"))):
+        if test["name"] == name:
+            return test
     return None
 
 
@@ -54,8 +52,7 @@ def group_tests(unit):
     for line in (ROOT / "dv/mutants/unit_tests.txt").read_text().splitlines():
         words = line.split("#", 1)[0].split()
         if len(words) == 3 and words[0] == unit:
-            path = ROOT / "dv/tests" / f"{words[1]}.tests"
-            return [l.split()[0] for l in path.read_text().splitlines() if l.split("#", 1)[0].split()]
+            return [t["name"] for t in read_tests([ROOT / "dv/tests" / f"{words[1]}.tests"])]
     return []
 
 
@@ -81,12 +78,14 @@ def run(row, build):
     test = find_test(row["test"])
     if not test:
         return row, "error", f"test {row['test']} is not registered"
-    elaborate = os.environ.get("ELAB_SIM_CMD", "").split() + ["-f", test[1], "--top", test[2]]
-    with open(copy / "build.log", "w") as handle:
-        if subprocess.run(elaborate, cwd=copy, stdout=handle, stderr=subprocess.STDOUT).returncode != 0:
-            return row, "build", f"the copy did not build (log {copy / 'build.log'})"
-    command = os.environ.get("SIM_CMD", "").split() + os.environ.get("SIM_ARGS", "").split()
-    command += ["-f", test[1], "--top", test[2], "--seed", test[3]] + test[4:]
+    if "command" not in test:
+        elaborate = os.environ.get("ELAB_SIM_CMD", "").split() + ["-f", test["filelist"], "--top", test["top"]]
+        with open(copy / "build.log", "w") as handle:
+            if subprocess.run(elaborate, cwd=copy, stdout=handle, stderr=subprocess.STDOUT).returncode != 0:
+                return row, "build", f"the copy did not build (log {copy / 'build.log'})"
+    command, why = test_command(test)
+    if command is None:
+        return row, "error", why
     log = copy / "sim.log"
     try:
         with open(log, "w") as handle:

@@ -58,25 +58,32 @@ def read_known(path):
     return known
 
 
+def test_command(test):
+    """The command line of a registered test, or (None, reason) when it cannot be built."""
+    if "command" in test:
+        return ["bash", "-c", test["command"]], ""
+    command = shlex.split(os.environ.get("SIM_CMD", "")) + shlex.split(os.environ.get("SIM_ARGS", ""))
+    if not command:
+        return None, "no simulator command (SIM_CMD)"
+    command += ["-f", test["filelist"], "--top", test["top"], "--seed", test["seed"]]
+    for word in test["plusargs"]:
+        # Start the named module from random register and memory values
+        if word.startswith("init=random:"):
+            template = os.environ.get("SIM_RANDOM_INIT", "")
+            if not template:
+                return None, "no random-initial-state command (SIM_RANDOM_INIT)"
+            command += shlex.split(template.format(seed=test["seed"], module=word.split(":", 1)[1]))
+        else:
+            command.append(word)
+    return command, ""
+
+
 def run_one(test, build, timeout):
     folder = build / test["group"] / test["name"]
     folder.mkdir(parents=True, exist_ok=True)
-    if "command" in test:
-        command = ["bash", "-c", test["command"]]
-    else:
-        command = shlex.split(os.environ.get("SIM_CMD", "")) + shlex.split(os.environ.get("SIM_ARGS", ""))
-        if not command:
-            return test, False, "no simulator command (SIM_CMD)", 0.0
-        command += ["-f", test["filelist"], "--top", test["top"], "--seed", test["seed"]]
-        for word in test["plusargs"]:
-            # Start the named module from random register and memory values
-            if word.startswith("init=random:"):
-                template = os.environ.get("SIM_RANDOM_INIT", "")
-                if not template:
-                    return test, False, "no random-initial-state command (SIM_RANDOM_INIT)", 0.0
-                command += shlex.split(template.format(seed=test["seed"], module=word.split(":", 1)[1]))
-            else:
-                command.append(word)
+    command, why = test_command(test)
+    if command is None:
+        return test, False, why, 0.0
     log = folder / "run.log"
     start = time.time()
     try:
