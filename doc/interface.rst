@@ -317,14 +317,16 @@ code    field              fails when
 1       opcode             not 0x01 or 0x02 (the portal already retries
                            such writes, so this guards other paths only)
 2       K                  not one of the 188 LTE sizes
-3       F                  F > 63 or F >= K
+3       F                  F > 63 or F >= K, or for an encode job with
+                           crc_attach, F + 24 >= K
 4       E                  E = 0 (E <= 2^17-1 by width)
 5       Ncb                Ncb = 0 or Ncb > 3 K_Pi, K_Pi = 32 ceil((K+4)/32)
 6       Ncb (empty)        every circular-buffer position below Ncb is NULL
 7       k0                 k0 >= Ncb
-8       half_iters         H < 2 or H > 16
-9       W                  W odd, W < 16 or W > 64
-10      reserved           a reserved bit is set
+8       half_iters         decode job: H < 2 or H > 16
+9       W                  decode job: W odd, W < 16 or W > 64
+10      reserved           a reserved bit is set, or a decode-only bit
+                           of an encode job
 11      stop               stop = 3, or stop = 2 on a CB without tb and
                            tb_last
 12      tb_ctx             TB context rules (below)
@@ -402,12 +404,39 @@ out_llr set, it holds K-F signed bytes, the 8-bit a-posteriori LLRs.
 Encoder jobs
 ------------
 
-An encode job (opcode 0x02) reads the payload at ``in_addr``: K-F bits, or
-K-F-24 with crc_attach, packed like the hard-bit output. It prepends F zero
-filler bits, attaches the CRC when asked, encodes, and writes the E
-rate-matched bits from k0 at ``out_addr``, bit j at bit j mod 8 of byte j/8.
-Encode jobs are not available yet: no work queue can be bound to the
-encoder.
+An encode job (opcode 0x02) turns a payload into E rate-matched bits. The
+encoder builds the code block c_0 to c_(K-1) of TS 36.212 section 5.1.2:
+
+* c_k = 0 for the F filler positions k < F.
+* c_(F+j) is payload bit j. The payload is L = K-F bits, or L = K-F-24
+  with crc_attach, read from ``in_addr`` as ceil(L/8) bytes, bit j at bit
+  j mod 8 of byte j/8. Bits of the last byte past L are ignored.
+* With crc_attach, c_(K-24) to c_(K-1) are the 24 parity bits of TS 36.212
+  section 5.1.1 over the payload bits, first parity bit at c_(K-24). The
+  polynomial is CRC24B when cb_crc24b is set and CRC24A otherwise.
+
+The block is encoded as in TS 36.212 section 5.1.3.2 with the descriptor's
+f1 and f2 as the QPP coefficients: d0 is the systematic stream, d1 the
+parity of the first constituent encoder and d2 that of the second, each of
+K+4 bits with the trellis termination of section 5.1.3.2.2 at positions K
+to K+3. Positions k < F of d0 and d1 are NULL, as in rate dematching.
+
+Rate matching uses the same circular buffer as rate dematching (section
+Rate dematching): sub-block interleaving of d0, d1 and d2, bit collection
+into w, and the output bits e_j = w_((k0 + i) mod Ncb) for i = 0, 1, 2, ...,
+skipping NULL positions, until E bits have been taken. E may be smaller
+than K, or larger than the number of non-NULL positions below Ncb, in
+which case bits repeat. The block writes ceil(E/8) bytes at ``out_addr``,
+bit e_j at bit j mod 8 of byte j/8. Unused bits of the last byte are 0.
+
+An encode job uses opcode, irq, cb_crc24b, crc_attach, K, F, f1, f2, E,
+k0, Ncb, vector, tag, in_addr, out_addr and rec_addr. H and W are not
+read. The decode-only bits (overlap, out_llr, harq_in, harq_out, stop,
+tb_first, tb_last, tb and tb_ctx) must be 0 and fail check 10 otherwise,
+so an encode job never touches a TB context. A decode job ignores
+crc_attach. The encoder's streams run in the order input, output. Back to
+back, K=6,144 rate 1/3 encode jobs (E = 18,444) take at most 900 cycles
+each.
 
 Completion record
 -----------------
@@ -444,12 +473,19 @@ word  bits     field         meaning
 A record carries tag, pasid, wq and done for every status. An OK record
 also carries flags, half_iters, bytes and cycles. A DESC_ERROR record
 carries field. A FAULT record carries field, bytes and fault_addr, and a
-BUS_ERROR record field. Every other field is 0. A FAULT or BUS_ERROR on one
+BUS_ERROR record field. Every other field is 0. An OK encode record
+carries bytes = ceil(E/8), cycles = ceil((K+4)/8) + ceil(E/64) and flags
+and half_iters of 0. A FAULT or BUS_ERROR on one
 stream ends the job, and no later stream of the job starts. When the HARQ
 read or write faults, the HARQ image is undefined. The streams of
 a decode job run in the order input, HARQ read and HARQ write (these two
 together), output. When a record's own write faults or gets an error
 response, the block logs it and sends the error interrupt.
+
+Records of one engine are written in dispatch order. A work queue is bound
+to one engine, so the records of one (PASID, WQ) pair follow the order of
+its accepted portal writes, while the order between the decoder's and the
+encoder's records is free.
 
 When irq is set, the interrupt message (vector, job PASID) follows the
 record's B response.
@@ -538,8 +574,7 @@ offset  name             type  fields
                                registers; write 2: read it into them;
                                [8] refused (RO, last write)
 0x100   WQ_CFG(q)        RW    at 0x100 + 16q: [0] enable, [1] engine
-                               (0 decoder, 1 encoder; RO 0 without an
-                               encoder), [15:8] WRR weight
+                               (0 decoder, 1 encoder), [15:8] WRR weight
 0x104   WQ_LIMIT(q)      RW    [9:0] descriptor limit, 0 means 512
 0x108   WQ_QUANTUM(q)    RW    [23:0] DRR quantum in engine cycles
 0x10C   WQ_DEPTH(q)      RO    [9:0] queued descriptors

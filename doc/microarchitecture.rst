@@ -294,8 +294,7 @@ Scheduler to job unit
 
 One port per engine, prefixed ``dec_disp_`` and ``enc_disp_``: ``valid``,
 ``ready``, ``desc`` (512), ``handle`` (8), ``pasid`` (20), ``priv`` (1),
-``wq`` (3). Until the encoder is built, ``enc_disp_ready`` is tied low and no
-work queue can be bound to the encoder.
+``wq`` (3).
 
 Job unit to portal and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -371,7 +370,7 @@ DMA client streams
 
 Each client has its own prefix: ``rin_`` (rate dematcher input, read),
 ``hrd_`` (HARQ read), ``hwr_`` (HARQ write), ``owr_`` (decoder output,
-write), ``erd_`` and ``ewr_`` (encoder, tied off until it is built) and
+write), ``erd_`` (encoder input, read), ``ewr_`` (encoder output, write) and
 ``rec_`` (completion records, write).
 
 ==================  =====  ==================================================
@@ -479,6 +478,80 @@ dec_done_addr       64
 dec_cancel          1      level, with ``dec_cancel_job``
 dec_cancel_job      3
 ==================  =====  ==================================================
+
+Job unit to encoder
+~~~~~~~~~~~~~~~~~~~
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+enc_start_valid     1      encode a job (ready returned)
+enc_start_ready     1
+enc_start_job       3
+enc_start_desc      512
+enc_start_pasid     20
+enc_start_priv      1
+enc_done_valid      1      output written with every B response, or the
+                           job ended early
+enc_done_job        3
+enc_done_status     2      DMA status of the first failing stream, or
+                           CANCELLED
+enc_done_stream     8      STREAM_* code of that stream (1 input, 4 output)
+enc_done_cycles     32     ceil((K+4)/8) + ceil(E/64)
+enc_done_bytes      32     OK: ceil(E/8); FAULT: bytes of the stream done
+enc_done_addr       64     FAULT: first address in the denied page
+enc_cancel          1      level, with ``enc_cancel_job``: stop the job
+enc_cancel_job      3
+==================  =====  ==================================================
+
+The encoder takes jobs in dispatch order and reports each exactly once, in
+the order it took them. Its stages (input, RSC pass, output) hold
+different jobs at once, and ``enc_start_ready`` is high while the input
+stage can take one. A cancelled job stops at its next DMA burst
+boundary and is reported with status CANCELLED, stream 0, bytes and
+address 0, after every open stream of the job has ended.
+
+Encoder internals
+~~~~~~~~~~~~~~~~~
+
+``lgz_enc`` holds the job control and the two DMA streams. Its input stage
+(``lgz_enc_in``) unpacks the payload, attaches the CRC and fills one of two
+bank stores, and the RSC pair (``lgz_enc_rsc``) reads that store eight
+positions per cycle in natural and QPP order. The rate matcher
+(``lgz_enc_rm``) owns the two sub-block interleaver stores and the bit
+selection. The RSC pair hands each job to the rate matcher on the ports
+below. A job claims a store with ``rm_job``, then its K/8 groups arrive in
+ascending order, one per cycle at most, and the tail follows.
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+rm_job_valid        1      the next job's parameters (ready returned while
+rm_job_ready        1      a store is free)
+rm_job_k            13
+rm_job_f            6
+rm_job_e            17
+rm_job_k0           15
+rm_job_ncb          15
+cw_valid            1      one group of the claimed job, no backpressure
+cw_index            10     group g, positions 8g to 8g+7
+cw_d0               8      d0 at position 8g+t in bit t
+cw_d1               8      d1 at position 8g+t in bit t
+cw_d2               8      d2 at position 8g+t in bit t
+cw_tail_valid       1      the tail, last transfer of the job
+cw_tail             12     stream s at position K+t in bit 4s+t
+rm_load_drop        1      pulse: abandon the job being loaded
+om_valid            1      64 output bits (rate matcher to ``lgz_enc``)
+om_ready            1
+om_data             64     e_(64n+i) in bit i; bits past E are 0
+om_last             1      the word that holds e_(E-1)
+rm_out_drop         1      pulse: abandon the job being output
+==================  =====  ==================================================
+
+The rate matcher outputs its jobs in the order they claimed stores, and a
+store is free again after the job's last word or a drop. The values of d0
+and d1 at filler positions are don't-care, because the rate matcher skips
+them as NULL.
 
 Decoder core internals
 ~~~~~~~~~~~~~~~~~~~~~~
