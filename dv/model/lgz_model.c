@@ -173,6 +173,10 @@ static const uint32_t reserved_mask[8] = {0xF080E000u, 0xE0C0E000u,
                                           0x80008000u, 0xFFFFF800u,
                                           0x00000000u, 0xFFFFFFFFu};
 
+/* Decode-only bits of word 0: overlap, out_llr, harq_in, harq_out, stop,
+   tb_first, tb_last, tb and tb_ctx */
+#define ENCODE_REFUSED_MASK 0x0F4F0F00u
+
 void lgz_model_set_desc_word(int index, int value) {
   if (index >= 0 && index < 16) desc[index] = (uint32_t)value;
 }
@@ -189,9 +193,12 @@ static int check_desc(int pasid) {
   int w = (int)D_W;
   int stop = (int)D_STOP;
 
+  int encode = opcode == 2;
+
   if (opcode != 1 && opcode != 2) return 1;
   if (lgz_k_index(k) < 0) return 2;
   if (f > 63 || f >= k) return 3;
+  if (encode && D_CRC_ATTACH && f + 24 >= k) return 3;
   if (D_E == 0) return 4;
   if (ncb == 0 || ncb > 3 * kpi_of(k)) return 5;
 
@@ -202,10 +209,11 @@ static int check_desc(int pasid) {
   if (!usable) return 6;
 
   if ((int)D_K0 >= ncb) return 7;
-  if (hi < 2 || hi > 16) return 8;
-  if ((w & 1) || w < 16 || w > 64) return 9;
+  if (!encode && (hi < 2 || hi > 16)) return 8;
+  if (!encode && ((w & 1) || w < 16 || w > 64)) return 9;
   for (int word = 0; word < 8; word++)
     if (desc[word] & reserved_mask[word]) return 10;
+  if (encode && (desc[0] & ENCODE_REFUSED_MASK)) return 10;
   if (stop == 3 || (stop == 2 && !(D_TB && D_TB_LAST))) return 11;
 
   /* Check the TB context rules */
@@ -410,8 +418,7 @@ static int run_encode(int pasid) {
   int e = (int)D_E;
   int ncb = (int)D_NCB;
   int payload = k - f - (D_CRC_ATTACH ? 24 : 0);
-  if (payload < 0) payload = 0;
-  int in_len = payload > 0 ? (payload + 7) / 8 : 0;
+  int in_len = (payload + 7) / 8;
   int out_len = (e + 7) / 8;
   uint64_t in_addr = desc_addr(8);
   uint64_t out_addr = desc_addr(12);
@@ -428,8 +435,7 @@ static int run_encode(int pasid) {
     bits[f + j] = (mem_read(pasid, in_addr + (uint64_t)(j / 8)) >> (j % 8)) & 1;
   if (D_CRC_ATTACH) {
     uint32_t crc = lgz_crc_bits(D_CB_CRC24B ? LGZ_CRC24B : LGZ_CRC24A, bits + f, payload);
-    for (int t = 0; t < 24 && f + payload + t < k; t++)
-      bits[f + payload + t] = (crc >> (23 - t)) & 1;
+    for (int t = 0; t < 24; t++) bits[k - 24 + t] = (crc >> (23 - t)) & 1;
   }
   lgz_enc_turbo(k, (int)D_F1, (int)D_F2, bits, streams[0], streams[1], streams[2]);
 
@@ -460,7 +466,7 @@ int lgz_model_run(int pasid, int wq) {
   last_pasid = pasid;
   record_clear(pasid, wq);
 
-  /* Validate and update the TB context */
+  /* Validate and update the TB context, which an encode job never uses */
   int code = check_desc(pasid);
   if (code) {
     record[0] |= ((uint32_t)code << 8) | STATUS_DESC_ERROR;

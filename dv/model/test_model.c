@@ -307,6 +307,8 @@ static void test_contexts(void) {
 static void encode_job(struct job j, const unsigned char *payload_bytes,
                        int payload_len, unsigned char *coded) {
   j.opcode = 2;
+  j.overlap = j.out_llr = j.harq_in = j.harq_out = j.stop = 0;
+  j.tb = j.tb_first = j.tb_last = j.tb_ctx = 0;
   j.out_addr = 0x500000;
   lgz_model_mem_write_block(3, j.in_addr, payload_bytes, payload_len);
   job_load(&j);
@@ -376,6 +378,306 @@ static void test_round_trip(void) {
         check_eq(what, 0, output[payload_bits / 8] >> (payload_bits % 8));
       }
     }
+  }
+}
+
+/* Encode-only and decode-only checks */
+static void test_encode_validation(void) {
+  static const char *names[] = {"overlap", "out_llr", "harq_in", "harq_out", "stop 1",
+                                "stop 2", "tb_first", "tb_last", "tb", "tb_ctx 1",
+                                "tb_ctx 8"};
+  static const uint32_t bits[] = {1u << 8, 1u << 9, 1u << 10, 1u << 11, 1u << 16,
+                                  2u << 16, 1u << 18, 1u << 19, 1u << 22, 1u << 24,
+                                  8u << 24};
+  struct job j;
+  char what[80];
+  printf("encode validation: CRC attach, H, W and decode-only bits\n");
+  lgz_model_reset();
+
+#define EXPECT_CODE(code, what)                                    \
+  do {                                                             \
+    job_load(&j);                                                  \
+    check_eq(what, (code) ? (1 << 8) | (code) : 0, lgz_model_validate_for(7)); \
+  } while (0)
+
+  /* CRC attach needs one payload bit */
+  j = job_default(40);
+  j.opcode = 2;
+  j.crc_attach = 1;
+  j.f = 15;
+  EXPECT_CODE(0, "encode K=40 F=15 with CRC attach");
+  j.f = 16;
+  EXPECT_CODE(3, "encode K=40 F=16 with CRC attach");
+  j.cb_crc24b = 1;
+  EXPECT_CODE(3, "encode K=40 F=16 with CRC24B attach");
+  j.crc_attach = 0;
+  EXPECT_CODE(0, "encode K=40 F=16 without CRC attach");
+  j.f = 39;
+  EXPECT_CODE(0, "encode K=40 F=39");
+  j.f = 40;
+  EXPECT_CODE(3, "encode F = K");
+  j = job_default(40);
+  j.crc_attach = 1;
+  j.f = 20;
+  EXPECT_CODE(0, "decode ignores crc_attach");
+  j = job_default(6144);
+  j.opcode = 2;
+  j.crc_attach = 1;
+  j.f = 63;
+  EXPECT_CODE(0, "encode K=6144 F=63 with CRC attach");
+
+  /* H and W are not read by an encode job */
+  j = job_default(40);
+  j.opcode = 2;
+  j.half_iters = 0;
+  j.window = 0;
+  EXPECT_CODE(0, "encode H 0 W 0");
+  j.half_iters = 31;
+  j.window = 127;
+  EXPECT_CODE(0, "encode H 31 W 127");
+  j.opcode = 1;
+  EXPECT_CODE(8, "decode H 31");
+  j.half_iters = 8;
+  EXPECT_CODE(9, "decode W 127");
+
+  /* Every decode-only bit of an encode job is check 10 */
+  for (unsigned n = 0; n < sizeof bits / sizeof bits[0]; n++) {
+    j = job_default(40);
+    j.opcode = 2;
+    job_load(&j);
+    lgz_model_set_desc_word(0, (int)(2u | bits[n]));
+    snprintf(what, sizeof what, "encode with %s", names[n]);
+    check_eq(what, (1 << 8) | 10, lgz_model_validate_for(7));
+  }
+
+  /* Check 10 comes after k0 and before stop and f1 */
+  j = job_default(40);
+  j.opcode = 2;
+  j.k0 = j.ncb;
+  j.stop = 3;
+  EXPECT_CODE(7, "encode k0 before decode-only bits");
+  j.k0 = 0;
+  j.f1 = 40;
+  EXPECT_CODE(10, "encode decode-only bits before f1");
+  j.stop = 0;
+  EXPECT_CODE(13, "encode f1 = K");
+
+  /* Reserved bits still fail, and irq, cb_crc24b, vector are allowed */
+  j = job_default(40);
+  j.opcode = 2;
+  j.cb_crc24b = 1;
+  job_load(&j);
+  lgz_model_set_desc_word(0, 2 | (1 << 12) | (1 << 20));
+  lgz_model_set_desc_word(5, 0x7FF);
+  check_eq("encode irq, cb_crc24b and vector", 0, lgz_model_validate_for(7));
+  lgz_model_set_desc_word(0, 2 | (1 << 23));
+  check_eq("encode reserved bit 23", (1 << 8) | 10, lgz_model_validate_for(7));
+  lgz_model_set_desc_word(0, 2);
+  lgz_model_set_desc_word(7, 4);
+  check_eq("encode reserved word 7", (1 << 8) | 10, lgz_model_validate_for(7));
+
+  /* An encode job with tb_first opens no context */
+  j = job_default(40);
+  j.opcode = 2;
+  j.tb = 1;
+  j.tb_first = 1;
+  j.tb_ctx = 4;
+  job_load(&j);
+  check_eq("encode first CB status", 1, lgz_model_run(7, 3));
+  check_eq("encode first CB word 0", (1u << 31) | (10u << 8) | 1u, (uint32_t)lgz_model_rec_word(0));
+  j = job_default(40);
+  j.tb = 1;
+  j.tb_ctx = 4;
+  EXPECT_CODE(12, "context still closed after the encode job");
+  j.tb_first = 1;
+  EXPECT_CODE(0, "context can be opened by a decode job");
+  lgz_model_run(7, 3);
+  j = job_default(40);
+  j.opcode = 2;
+  j.tb = 1;
+  j.tb_last = 1;
+  j.tb_ctx = 4;
+  job_load(&j);
+  check_eq("encode last CB status", 1, lgz_model_run(7, 3));
+  j = job_default(40);
+  j.tb = 1;
+  j.tb_ctx = 4;
+  EXPECT_CODE(0, "context still open after the encode job");
+#undef EXPECT_CODE
+}
+
+/* Encode job records, CRC attach, repeats and faults */
+static void test_encode_job(void) {
+  static unsigned char payload[800];
+  static unsigned char coded[20000];
+  static unsigned char bits[6144];
+  static unsigned char d0[6148], d1[6148], d2[6148];
+  char what[96];
+  printf("encode job: record, CRC attach, repeats and faults\n");
+  lgz_model_reset();
+
+  /* Record fields and output length for a few E */
+  static const int cases[][3] = {{40, 132, 0}, {40, 30, 0}, {40, 1, 5}, {40, 1000, 77},
+                                 {6144, 18444, 0}, {6144, 4000, 700}, {1056, 3180, 99},
+                                 {512, 65535, 3}, {512, 131071, 1}};
+  for (unsigned n = 0; n < sizeof cases / sizeof cases[0]; n++) {
+    struct job j = job_default(cases[n][0]);
+    int k = j.k;
+    j.opcode = 2;
+    j.e = cases[n][1];
+    j.k0 = cases[n][2];
+    j.out_addr = 0x600000;
+    for (int i = 0; i < (k + 7) / 8; i++) payload[i] = rng() & 0xFF;
+    lgz_model_mem_write_block(6, j.in_addr, payload, (k + 7) / 8);
+    memset(coded, 0xA5, (size_t)(j.e + 7) / 8 + 8);
+    lgz_model_mem_write_block(6, j.out_addr, coded, (j.e + 7) / 8 + 8);
+    job_load(&j);
+    snprintf(what, sizeof what, "K=%d E=%d cost", k, j.e);
+    check_eq(what, (k + 4 + 7) / 8 + (j.e + 63) / 64 + 24, lgz_model_cost());
+    snprintf(what, sizeof what, "K=%d E=%d status", k, j.e);
+    check_eq(what, 0, lgz_model_run(6, 2));
+    snprintf(what, sizeof what, "K=%d E=%d word 0", k, j.e);
+    check_eq(what, 1u << 31, (uint32_t)lgz_model_rec_word(0));
+    snprintf(what, sizeof what, "K=%d E=%d bytes", k, j.e);
+    check_eq(what, (j.e + 7) / 8, lgz_model_rec_word(1));
+    check_eq(what, (j.e + 7) / 8, lgz_model_out_bytes());
+    snprintf(what, sizeof what, "K=%d E=%d cycles", k, j.e);
+    check_eq(what, (k + 4 + 7) / 8 + (j.e + 63) / 64, lgz_model_rec_word(4));
+    snprintf(what, sizeof what, "K=%d E=%d words 2, 3 and 7", k, j.e);
+    check_eq(what, 0, lgz_model_rec_word(2) | lgz_model_rec_word(3) | lgz_model_rec_word(7));
+    snprintf(what, sizeof what, "K=%d E=%d pasid and wq", k, j.e);
+    check_eq(what, 6 | (2 << 24), lgz_model_rec_word(6));
+    lgz_model_mem_read_block(6, j.out_addr, coded, (j.e + 7) / 8 + 8);
+    snprintf(what, sizeof what, "K=%d E=%d unused bits", k, j.e);
+    check_eq(what, 0, j.e % 8 ? coded[j.e / 8] >> (j.e % 8) : 0);
+    snprintf(what, sizeof what, "K=%d E=%d byte past the output", k, j.e);
+    check_eq(what, 0xA5, coded[(j.e + 7) / 8]);
+  }
+
+  /* The systematic stream at k0 = 0, no filler: w starts with v0 */
+  {
+    struct job j = job_default(6144);
+    int rows = (6144 + 4 + 31) / 32;
+    j.opcode = 2;
+    j.e = 100;
+    j.out_addr = 0x600000;
+    for (int i = 0; i < 768; i++) payload[i] = rng() & 0xFF;
+    lgz_model_mem_write_block(6, j.in_addr, payload, 768);
+    job_load(&j);
+    check_eq("systematic run status", 0, lgz_model_run(6, 2));
+    lgz_model_mem_read_block(6, j.out_addr, coded, 13);
+    /* Column 0 of the matrix holds d0 at 32 r - ND, ND = 28 */
+    int wrong = 0;
+    for (int r = 1; r < 100 && r < rows; r++) {
+      int pos = 32 * r - 28;
+      int expected = (payload[pos / 8] >> (pos % 8)) & 1;
+      wrong += ((coded[(r - 1) / 8] >> ((r - 1) % 8)) & 1) != expected;
+    }
+    check_eq("first column is systematic", 0, wrong);
+  }
+
+  /* Repeats: with k0 = 0 the output is periodic in N' */
+  {
+    struct job j = job_default(40);
+    int period = 3 * 44 - 0;
+    j.opcode = 2;
+    j.e = 3 * period + 11;
+    j.out_addr = 0x600000;
+    lgz_model_mem_write_block(6, j.in_addr, payload, 5);
+    job_load(&j);
+    check_eq("repeat status", 0, lgz_model_run(6, 2));
+    lgz_model_mem_read_block(6, j.out_addr, coded, (j.e + 7) / 8);
+    int wrong = 0;
+    for (int i = period; i < j.e; i++)
+      wrong += ((coded[i / 8] >> (i % 8)) & 1) != ((coded[(i - period) / 8] >> ((i - period) % 8)) & 1);
+    check_eq("repeats follow the circular buffer", 0, wrong);
+  }
+
+  /* CRC attach: the code block ends with the CRC of the payload */
+  for (int which = 0; which < 2; which++) {
+    for (int trial = 0; trial < 3; trial++) {
+      int k = trial == 0 ? 40 : (trial == 1 ? 1056 : 6144);
+      int f = trial == 0 ? 15 : (trial == 1 ? 27 : 0);
+      int length = k - f - 24;
+      struct job j = job_default(k);
+      j.opcode = 2;
+      j.f = f;
+      j.crc_attach = 1;
+      j.cb_crc24b = which;
+      j.e = 3 * (k + 4);
+      j.out_addr = 0x600000;
+      for (int i = 0; i < (length + 7) / 8; i++) payload[i] = rng() & 0xFF;
+      lgz_model_mem_write_block(6, j.in_addr, payload, (length + 7) / 8);
+      job_load(&j);
+      snprintf(what, sizeof what, "CRC%s attach K=%d status", which ? "24B" : "24A", k);
+      check_eq(what, 0, lgz_model_run(6, 2));
+      lgz_model_mem_read_block(6, j.out_addr, coded, (j.e + 7) / 8);
+
+      /* Rebuild the code block and compare the systematic stream */
+      memset(bits, 0, sizeof bits);
+      for (int i = 0; i < length; i++) bits[f + i] = (payload[i / 8] >> (i % 8)) & 1;
+      int crc = lgz_model_crc24(which, bits + f, length);
+      for (int t = 0; t < 24; t++) bits[k - 24 + t] = (crc >> (23 - t)) & 1;
+      check_eq("whole block CRC is zero", 0, lgz_model_crc24(which, bits, k));
+      lgz_model_encode(k, bits, d0, d1, d2);
+
+      /* Decode the output with the CB CRC stop rule */
+      write_llrs(6, 0x700000, coded, j.e, 60, 0);
+      struct job d = job_default(k);
+      d.f = f;
+      d.e = j.e;
+      d.in_addr = 0x700000;
+      d.out_addr = 0x780000;
+      d.stop = which ? 1 : 0;
+      d.cb_crc24b = which;
+      d.half_iters = 4;
+      job_load(&d);
+      snprintf(what, sizeof what, "CRC%s attach K=%d decode status", which ? "24B" : "24A", k);
+      check_eq(what, 0, lgz_model_run(6, 3));
+      if (which) {
+        snprintf(what, sizeof what, "CRC24B attach K=%d passes at once", k);
+        check_eq(what, (1u << 31) | (1u << 24) | (1u << 16),
+                 (uint32_t)lgz_model_rec_word(0));
+      }
+      int wrong = 0;
+      for (int i = 0; i < k - f; i++) {
+        int seen = (lgz_model_mem_read8(6, d.out_addr + i / 8) >> (i % 8)) & 1;
+        wrong += seen != bits[f + i];
+      }
+      snprintf(what, sizeof what, "CRC%s attach K=%d decoded block", which ? "24B" : "24A", k);
+      check_eq(what, 0, wrong);
+    }
+  }
+
+  /* Faults: input stream 1, output stream 4, no output after an input fault */
+  {
+    struct job j = job_default(6144);
+    j.opcode = 2;
+    j.in_addr = 0x8FF000 + 4000;
+    j.out_addr = 0x920000;
+    j.e = 18444;
+    lgz_model_deny_page(6, 0x900);
+    memset(coded, 0x5A, 2400);
+    lgz_model_mem_write_block(6, j.out_addr, coded, 2400);
+    job_load(&j);
+    check_eq("encode input fault status", 2, lgz_model_run(6, 1));
+    check_eq("encode input fault word 0", (1u << 31) | (1u << 8) | 2u,
+             (uint32_t)lgz_model_rec_word(0));
+    check_eq("encode input fault bytes", 96, lgz_model_rec_word(1));
+    check_eq("encode input fault address", 0x900000, lgz_model_rec_word(2));
+    check_eq("encode input fault cycles", 0, lgz_model_rec_word(4));
+    check_eq("no output after an input fault", 0x5A, lgz_model_mem_read8(6, j.out_addr));
+
+    j.in_addr = 0x100000;
+    j.out_addr = 0x9FF000 + 3000;
+    lgz_model_deny_page(6, 0xA00);
+    job_load(&j);
+    check_eq("encode output fault status", 2, lgz_model_run(6, 1));
+    check_eq("encode output fault word 0", (1u << 31) | (4u << 8) | 2u,
+             (uint32_t)lgz_model_rec_word(0));
+    check_eq("encode output fault bytes", 4096 - 3000, lgz_model_rec_word(1));
+    check_eq("encode output fault address", 0xA00000, lgz_model_rec_word(2));
+    check_eq("encode output fault high address", 0, lgz_model_rec_word(3));
   }
 }
 
@@ -706,6 +1008,8 @@ int main(void) {
   test_qpp();
   test_validation();
   test_contexts();
+  test_encode_validation();
+  test_encode_job();
   test_rate_dematching();
   test_round_trip();
   test_schedule();
