@@ -64,6 +64,7 @@ typedef struct {
   int vector;
   int reserved_word;
   logic [31:0] reserved_bits;
+  bit crc_attach;
 } code_t;
 
 typedef enum int {
@@ -279,6 +280,7 @@ function automatic code_t default_code(int k, int f = 0);
   code.vector = 0;
   code.reserved_word = 0;
   code.reserved_bits = 0;
+  code.crc_attach = 0;
   return code;
 endfunction
 
@@ -300,7 +302,8 @@ function automatic void build_words(code_t code, logic [31:0] tag, longint unsig
   foreach (words[i]) words[i] = 0;
   words[0] = code.opcode[7:0] | code.overlap << 8 | code.out_llr << 9 | code.harq_in << 10 |
         code.harq_out << 11 | code.irq << 12 | code.stop[1:0] << 16 | code.tb_first << 18 |
-        code.tb_last << 19 | code.cb_crc24b << 20 | code.tb << 22 | code.tb_ctx[3:0] << 24;
+        code.tb_last << 19 | code.cb_crc24b << 20 | code.crc_attach << 21 | code.tb << 22 |
+        code.tb_ctx[3:0] << 24;
   words[1] = code.k[12:0] | code.f[5:0] << 16 | code.half_iters[4:0] << 24;
   words[2] = code.f1[12:0] | code.f2[12:0] << 16;
   words[3] = code.e[16:0] | code.window[6:0] << 24;
@@ -511,6 +514,10 @@ endfunction
 function automatic void cover_record(job_t job, int status);
   int done;
   done = job.record[0][28:24];
+  if (job.code.opcode == OP_ENCODE) begin
+    cover_encode(job, status);
+    return;
+  end
   case (status)
     ST_OK: begin
       cover_hit($sformatf("lanes_%0d", lanes_of(job.code.k)));

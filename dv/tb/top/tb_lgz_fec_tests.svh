@@ -1085,6 +1085,8 @@ task automatic test_privileged();
   finish_test();
 endtask
 
+`include "tb_lgz_fec_enc_tests.svh"
+
 // Select the test
 initial begin
   if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
@@ -1113,6 +1115,13 @@ initial begin
     "record_fault": test_record_fault();
     "crc_pass_interleaved": test_crc_pass_interleaved();
     "privileged": test_privileged();
+    "enc_basic": test_enc_basic();
+    "enc_desc_errors": test_enc_desc_errors();
+    "enc_mixed": test_enc_mixed();
+    "enc_loopback": test_enc_loopback();
+    "enc_fault": test_enc_fault();
+    "enc_abort": test_enc_abort();
+    "enc_throughput": test_enc_throughput();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
