@@ -251,6 +251,12 @@ the first has started reading its input.
      - Encode jobs with a denied input page (after 200 bytes and at the first
        byte), a denied output page after 1,000 bytes, DECERR on the input and
        SLVERR on the output, each followed by a good job of another PASID.
+   * - ``enc_bad_qpp``
+     - Encode jobs whose f1 and f2 are no permutation (f1 even, f2 odd, both
+       0) end with an OK record equal to the model's, write nothing past
+       ceil(E/8) bytes and leave the next job's output correct. Their own
+       output is not compared, because the specification leaves it
+       undefined.
    * - ``enc_abort``
      - Abort of a row while the second of eight K=6144 encode jobs reads its
        input, with slow memory; the two last jobs must end ABORTED, and a

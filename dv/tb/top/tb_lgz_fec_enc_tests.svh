@@ -628,6 +628,7 @@ endtask
 task automatic test_enc_fault();
   code_t code;
   int unsigned id;
+  int unsigned input_faults[$];
   longint unsigned pa;
   longint unsigned page;
   enc_bring_up();
@@ -641,6 +642,7 @@ task automatic test_enc_fault();
   deny_4k(PASID_A, page);
   lgz_model_deny_page(PASID_A, page);
   jobs[id].expect_status = ST_FAULT;
+  input_faults.push_back(id);
   $display("[%0d] enc_fault: K 6144 with input page %h denied after 200 bytes", cycle, page);
   void'(submit_encode(PASID_B, 2, enc_code(40, 7, 1, 1)));
 
@@ -651,8 +653,9 @@ task automatic test_enc_fault();
   deny_4k(PASID_A, page);
   lgz_model_deny_page(PASID_A, page);
   jobs[id].expect_status = ST_FAULT;
-  $display("[%0d] enc_fault: K 1056 with its only input page denied", cycle);
+  $display("[%0d] enc_fault: K 1056 with its first input page denied", cycle);
   void'(submit_encode(PASID_B, 3, enc_code(40)));
+  input_faults.push_back(id);
 
   // Output stream of 2306 bytes, second page denied
   code = enc_code(6144, 0, 1, 1);
@@ -673,6 +676,7 @@ task automatic test_enc_fault();
   inject_error(pa, 2'b11);
   jobs[id].bus_error_stream = STREAM_INPUT;
   jobs[id].expect_status = ST_BUS_ERROR;
+  input_faults.push_back(id);
   $display("[%0d] enc_fault: K 512 with DECERR on the input", cycle);
   void'(submit_encode(PASID_B, 2, enc_code(40)));
 
@@ -690,10 +694,49 @@ task automatic test_enc_fault();
   $display("[%0d] enc_fault: K 2048 with SLVERR on the output", cycle);
   void'(submit_encode(PASID_B, 3, enc_code(1056, 3)));
   wait_all_done();
+
+  // A job that failed on its input must not have started its output stream
+  foreach (input_faults[i]) begin
+    for (int unsigned b = 0; b < jobs[input_faults[i]].out_alloc; b++) begin
+      if (va_read8(PASID_A, jobs[input_faults[i]].out_va + b) != 8'hA5) begin
+        fail($sformatf("enc_fault: job %0d failed on its input but wrote output byte %0d",
+                       input_faults[i], b));
+        break;
+      end
+    end
+  end
   require_cover("enc_fault_stream_1");
   require_cover("enc_fault_stream_4");
   require_cover("enc_bus_error_stream_1");
   require_cover("enc_bus_error_stream_4");
+  finish_test();
+endtask
+
+// Encode with coefficients that are no permutation, which must not hang
+task automatic test_enc_bad_qpp();
+  code_t code;
+  int unsigned ids[$];
+  int sizes[4] = '{40, 6144, 1056, 2048};
+  int f1s[4] = '{2, 0, 3, 1};
+  int f2s[4] = '{4, 0, 1, 2047};
+  enc_bring_up();
+  add_pasid(PASID_A, 8'h0C, 64, 0, 0, 8'h04);
+  add_pasid(PASID_B, 8'h0C, 64, 1, 0, 8'h04);
+  foreach (sizes[n]) begin
+    code = enc_code(sizes[n], n, n % 2, 1);
+    code.f1 = f1s[n];
+    code.f2 = f2s[n];
+    $display("[%0d] enc_bad_qpp: K %0d f1 %0d f2 %0d, then a good job", cycle, code.k, code.f1,
+             code.f2);
+    ids.push_back(submit_encode(PASID_A, 2 + n % 2, code));
+
+    // The output is undefined, so the scoreboard compares only the guard band
+    jobs[ids[$]].out_va += (code.e + 7) / 8;
+    jobs[ids[$]].out_alloc = 64;
+    void'(submit_encode(PASID_B, 2 + n % 2, enc_code(sizes[n], 5, 1, n % 2)));
+  end
+  foreach (ids[i]) wait_job(ids[i]);
+  foreach (ids[i]) check_enc_record_rules(ids[i]);
   finish_test();
 endtask
 

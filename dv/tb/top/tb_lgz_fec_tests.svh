@@ -1120,6 +1120,7 @@ initial begin
     "enc_mixed": test_enc_mixed();
     "enc_loopback": test_enc_loopback();
     "enc_fault": test_enc_fault();
+    "enc_bad_qpp": test_enc_bad_qpp();
     "enc_abort": test_enc_abort();
     "enc_throughput": test_enc_throughput();
     default: $fatal(1, "unknown test %s", test_name);
