@@ -1,6 +1,5 @@
 // Encoder tests
 
-localparam int unsigned ENC_WQ_FIRST = 2;
 localparam int unsigned ENC_STEADY_LIMIT = 900;
 
 // Bind a work queue to the encoder
