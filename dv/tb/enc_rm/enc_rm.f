@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/enc/lgz_enc_rm_store.v
+rtl/enc/lgz_enc_rm_walk.v
+rtl/enc/lgz_enc_rm_sel.v
+rtl/enc/lgz_enc_rm_pack.v
+rtl/enc/lgz_enc_rm.v
+dv/tb/enc_rm/lgz_enc_rm_tb.sv
+-f dv/model/model.f
