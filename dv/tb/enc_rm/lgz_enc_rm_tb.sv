@@ -470,6 +470,7 @@ module lgz_enc_rm_tb;
     endcase
 
     repeat (10) @(negedge clk);
+    errors += u_dut.u_enc_rm_chk.failures + u_dut.u_pack.u_pack_chk.failures;
     $display("enc_rm: %0d jobs checked, %0d words, %0d dropped while loading, %0d while output",
              jobs_checked, words_checked, jobs_dropped_load, jobs_dropped_out);
     if (jobs_checked == 0) begin

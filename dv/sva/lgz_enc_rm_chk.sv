@@ -1,0 +1,221 @@
+// Encoder rate matcher checkers
+
+module lgz_enc_rm_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic rm_job_valid,
+    input logic rm_job_ready,
+    input logic [65:0] rm_job_bits,
+    input logic cw_valid,
+    input logic cw_tail_valid,
+    input logic rm_load_drop,
+    input logic om_valid,
+    input logic om_ready,
+    input logic [63:0] om_data,
+    input logic om_last,
+    input logic rm_out_drop,
+    input logic [1:0] state0,
+    input logic [1:0] state1,
+    input logic load_sel,
+    input logic out_sel,
+    input logic wr_en,
+    input logic grp_valid,
+    input logic [1:0] out_state,
+    input logic [11:0] cfg_words
+);
+  localparam logic [1:0] ST_LOAD = 2'd1;
+  localparam logic [1:0] ST_FULL = 2'd2;
+  localparam logic [1:0] ST_OUT = 2'd3;
+  localparam logic [1:0] OS_IDLE = 2'd0;
+  localparam logic [1:0] OS_START = 2'd1;
+  localparam int IDLE_LIMIT = 4096;
+
+  int failures = 0;
+  logic [1:0] load_state;
+  logic [1:0] out_store_state;
+  logic job_out;
+  int idle_cycles;
+  int words;
+
+  assign load_state = load_sel ? state1 : state0;
+  assign out_store_state = out_sel ? state1 : state0;
+  assign job_out = (out_store_state == ST_OUT) && (out_state != OS_IDLE) && (out_state != OS_START);
+
+  // Output words hold until taken, unless the job is dropped
+  a_om_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    om_valid && !om_ready && !rm_out_drop |=> om_valid && $stable(om_data) && $stable(om_last))
+  else begin
+    failures++;
+    $error("output word dropped or changed before it was taken");
+  end
+
+  a_om_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({om_valid, rm_job_ready}))
+  else begin
+    failures++;
+    $error("output valid or job ready is unknown");
+  end
+
+  // The environment holds a job claim until it is taken
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rm_job_valid && !rm_job_ready |=> rm_job_valid && $stable(rm_job_bits))
+  else begin
+    failures++;
+    $error("job claim dropped or changed before it was taken");
+  end
+
+  // Groups and tails come only for a job that holds a store
+  a_cw_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cw_valid || cw_tail_valid) && !rm_load_drop |-> load_state == ST_LOAD)
+  else begin
+    failures++;
+    $error("codeword group without a claimed store");
+  end
+
+  // Rows are written only into the loading store, never into one being output
+  a_write_loading :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> load_state == ST_LOAD)
+  else begin
+    failures++;
+    $error("interleaver row written into a store that is not loading");
+  end
+
+  a_write_not_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_en |-> !((load_sel == out_sel) && ((out_store_state == ST_OUT) || (out_store_state == ST_FULL))))
+  else begin
+    failures++;
+    $error("interleaver row written into the store being output");
+  end
+
+  // Groups are read only from the store being output
+  a_read_out :
+  assert property (@(posedge clk) disable iff (!rst_n) grp_valid |-> out_store_state == ST_OUT)
+  else begin
+    failures++;
+    $error("group read from a store that is not being output");
+  end
+
+  // A claim is offered only for a free store, and one job loads at a time
+  a_one_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !((state0 == ST_LOAD) && (state1 == ST_LOAD)))
+  else begin
+    failures++;
+    $error("both stores loading");
+  end
+
+  a_one_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !((state0 == ST_OUT) && (state1 == ST_OUT)))
+  else begin
+    failures++;
+    $error("both stores being output");
+  end
+
+  // Count the idle cycles and the words of the job being output
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_cycles <= 0;
+      words <= 0;
+    end else begin
+      idle_cycles <= (job_out && !om_valid) ? idle_cycles + 1 : 0;
+      if (rm_out_drop && ((out_store_state == ST_OUT) || (out_store_state == ST_FULL))) words <= 0;
+      else if (om_valid && om_ready) words <= om_last ? 0 : words + 1;
+    end
+  end
+
+  // A job being output delivers a word within a bounded time
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_cycles < IDLE_LIMIT)
+  else begin
+    failures++;
+    $error("no output word for %0d cycles while a job is being output", IDLE_LIMIT);
+  end
+
+  // The last word is word ceil(E/64) of its job
+  a_last_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    om_valid && om_ready && !rm_out_drop |-> om_last == (words + 1 == int'(cfg_words)))
+  else begin
+    failures++;
+    $error("last flag on word %0d of a job of %0d words", words + 1, cfg_words);
+  end
+
+  // Cover a load that overlaps an output
+  c_both_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (out_store_state == ST_OUT) && (load_state == ST_FULL));
+  c_load_while_out :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_en && job_out);
+endmodule
+
+module lgz_enc_rm_pack_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic push,
+    input logic pop,
+    input logic [4:0] fifo_count,
+    input logic compact_valid,
+    input logic [63:0] compact_mask,
+    input logic [6:0] compact_count
+);
+  localparam int DEPTH = 16;
+  int failures = 0;
+
+  // The issue limit keeps the output queue from overflowing
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push && !pop |-> fifo_count < 5'(DEPTH))
+  else begin
+    failures++;
+    $error("output queue overflow");
+  end
+
+  // Compaction keeps every position and packs them from bit 0
+  a_compact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    compact_valid |-> compact_mask == ((65'd1 << compact_count) - 65'd1))
+  else begin
+    failures++;
+    $error("compaction left mask %h for %0d positions", compact_mask, compact_count);
+  end
+endmodule
+
+bind lgz_enc_rm lgz_enc_rm_chk u_enc_rm_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rm_job_valid (rm_job_valid),
+    .rm_job_ready (rm_job_ready),
+    .rm_job_bits  ({rm_job_k, rm_job_f, rm_job_e, rm_job_k0, rm_job_ncb}),
+    .cw_valid     (cw_valid),
+    .cw_tail_valid(cw_tail_valid),
+    .rm_load_drop (rm_load_drop),
+    .om_valid     (om_valid),
+    .om_ready     (om_ready),
+    .om_data      (om_data),
+    .om_last      (om_last),
+    .rm_out_drop  (rm_out_drop),
+    .state0       (store_state[0]),
+    .state1       (store_state[1]),
+    .load_sel     (load_sel),
+    .out_sel      (out_sel),
+    .wr_en        (wr_en),
+    .grp_valid    (grp_valid),
+    .out_state    (out_state),
+    .cfg_words    (cfg_words)
+);
+
+bind lgz_enc_rm_pack lgz_enc_rm_pack_chk u_pack_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .push         (push),
+    .pop          (pop),
+    .fifo_count   (fifo_count),
+    .compact_valid(p2_valid),
+    .compact_mask (late_mask[6]),
+    .compact_count(p2_count)
+);
