@@ -94,6 +94,8 @@ module lgz_enc_rm_tb;
   int words_checked = 0;
   longint first_word_cycle[int];
   longint last_word_cycle[int];
+  longint tail_cycle[int];
+  job_t job_of[int];
 
   // Clock, cycle count and watchdog
   always #1 clk = ~clk;
@@ -207,7 +209,9 @@ module lgz_enc_rm_tb;
     cw_tail_valid = 1'b1;
     for (int s = 0; s < 3; s++) for (int t = 0; t < 4; t++) cw_tail[4*s+t] = codeword[s][j.k+t];
     expect_job(j);
+    job_of[j.id] = j;
     @(negedge clk);
+    tail_cycle[j.id] = cycle;
     cw_tail_valid = 1'b0;
     cw_tail = 12'($urandom);
   endtask
@@ -257,8 +261,13 @@ module lgz_enc_rm_tb;
         end
         words_checked++;
         if (exp_last[0]) begin
+          automatic job_t done_job = job_of[exp_job[0]];
           jobs_checked++;
           last_word_cycle[exp_job[0]] = cycle;
+          $display("job %0d K=%0d F=%0d E=%0d k0=%0d Ncb=%0d: first word %0d cycles after the tail, last word %0d cycles later",
+                   done_job.id, done_job.k, done_job.f, done_job.e, done_job.k0, done_job.ncb,
+                   first_word_cycle[exp_job[0]] - tail_cycle[exp_job[0]],
+                   cycle - first_word_cycle[exp_job[0]]);
         end else if (chance(out_drop_pct)) begin
           drop_next = 1'b1;
         end
@@ -313,7 +322,7 @@ module lgz_enc_rm_tb;
   initial begin
     job_t jobs[$];
     job_t j;
-    int id = 0;
+    automatic int id = 0;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "k40";
     if (!$value$plusargs("busy=%d", busy_pct)) busy_pct = 0;
@@ -325,7 +334,7 @@ module lgz_enc_rm_tb;
     case (test_name)
       "k40": begin
         for (int n = 0; n < 16; n++) begin
-          int f = $urandom_range(39);
+          automatic int f = $urandom_range(39);
           jobs.push_back(make_job(id++, 40, f, $urandom_range(600, 1), -1, -1));
         end
         jobs.push_back(make_job(id++, 40, 0, 132, 192, 0));
@@ -342,15 +351,15 @@ module lgz_enc_rm_tb;
       end
       "filler": begin
         for (int n = 0; n < 12; n++) begin
-          int k = random_k(187);
-          int f = (k > 63) ? 63 - $urandom_range(3) : k - 1;
+          automatic int k = random_k(187);
+          automatic int f = (k > 63) ? 63 - $urandom_range(3) : k - 1;
           jobs.push_back(make_job(id++, k, f, $urandom_range(4 * k, 1), -1, -1));
         end
         run_jobs(jobs);
       end
       "short_e": begin
         for (int n = 0; n < 12; n++) begin
-          int k = random_k(187);
+          automatic int k = random_k(187);
           jobs.push_back(make_job(id++, k, $urandom_range((k > 63) ? 63 : k - 1),
                                   $urandom_range(k - 1, 1), -1, -1));
         end
@@ -365,7 +374,7 @@ module lgz_enc_rm_tb;
         jobs.push_back(make_job(id++, 1024, 40, 100000, -1, -1));
         jobs.push_back(make_job(id++, 6144, 63, 131071, 18528, 18527));
         for (int n = 0; n < 6; n++) begin
-          int k = random_k(60);
+          automatic int k = random_k(60);
           jobs.push_back(make_job(id++, k, $urandom_range((k > 63) ? 63 : k - 1),
                                   $urandom_range(30000, 3000), -1, -1));
         end
@@ -373,10 +382,10 @@ module lgz_enc_rm_tb;
       end
       "ncb_prefix": begin
         for (int n = 0; n < 10; n++) begin
-          int k = (n < 3) ? 40 : (n < 6) ? 6144 : random_k(187);
-          int f = $urandom_range((k > 63) ? 63 : k - 1);
-          int low = first_real(k, f) + 1;
-          int ncb = low + $urandom_range(n % 3);
+          automatic int k = (n < 3) ? 40 : (n < 6) ? 6144 : random_k(187);
+          automatic int f = $urandom_range((k > 63) ? 63 : k - 1);
+          automatic int low = first_real(k, f) + 1;
+          automatic int ncb = low + $urandom_range(n % 3);
           jobs.push_back(make_job(id++, k, f, $urandom_range(3000, 1), ncb, -1));
         end
         jobs.push_back(make_job(id++, 40, 39, 2000, first_real(40, 39) + 1, 0));
@@ -384,7 +393,7 @@ module lgz_enc_rm_tb;
       end
       "kscan": begin
         for (int index = 0; index < 188; index++) begin
-          int k = lgz_model_k_size(index);
+          automatic int k = lgz_model_k_size(index);
           jobs.push_back(make_job(id++, k, index % 64 < k ? index % 64 : 0,
                                   $urandom_range(3 * k + 12, 1), -1, -1));
         end
@@ -392,8 +401,8 @@ module lgz_enc_rm_tb;
       end
       "random": begin
         for (int n = 0; n < 40; n++) begin
-          int k = random_k(187);
-          int f = $urandom_range((k > 63) ? 63 : k - 1);
+          automatic int k = random_k(187);
+          automatic int f = $urandom_range((k > 63) ? 63 : k - 1);
           jobs.push_back(make_job(id++, k, f, $urandom_range(3 * k + 100, 1), -1, -1));
         end
         run_jobs(jobs);
@@ -401,8 +410,8 @@ module lgz_enc_rm_tb;
       "drops": begin
         out_drop_pct = 3;
         for (int n = 0; n < 30; n++) begin
-          int k = random_k(187);
-          int f = $urandom_range((k > 63) ? 63 : k - 1);
+          automatic int k = random_k(187);
+          automatic int f = $urandom_range((k > 63) ? 63 : k - 1);
           j = make_job(id++, k, f, $urandom_range(3 * k + 100, 1), -1, -1);
           if (chance(25)) j.drop_at = $urandom_range(k / 8 - 1);
           jobs.push_back(j);
@@ -452,8 +461,8 @@ module lgz_enc_rm_tb;
         for (int n = 0; n < 6; n++) jobs.push_back(make_job(id++, 6144, 0, 18444, 18528, 0));
         run_jobs(jobs);
         for (int n = 1; n < 6; n++) begin
-          longint span = last_word_cycle[n] - first_word_cycle[n] + 1;
-          longint period = last_word_cycle[n] - last_word_cycle[n-1];
+          automatic longint span = last_word_cycle[n] - first_word_cycle[n] + 1;
+          automatic longint period = last_word_cycle[n] - last_word_cycle[n-1];
           $display("budget: job %0d output %0d cycles from first to last word, %0d cycles after the previous job",
                    n, span, period);
           if (span > 320) begin
