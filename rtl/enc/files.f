@@ -1,0 +1,1 @@
+rtl/enc/lgz_enc.v
