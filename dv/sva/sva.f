@@ -10,3 +10,4 @@ dv/sva/lgz_qpp_chk.sv
 dv/sva/lgz_siso_chk.sv
 dv/sva/lgz_crc_chk.sv
 dv/sva/lgz_itc_chk.sv
+dv/sva/lgz_enc_chk.sv

@@ -1,1 +1,3 @@
 rtl/enc/lgz_enc.v
+rtl/enc/lgz_enc_in.v
+rtl/enc/lgz_enc_rsc.v

@@ -1,0 +1,9 @@
++incdir+rtl/include
+-f rtl/common/files.f
+rtl/enc/lgz_enc_in.v
+rtl/enc/lgz_enc_rsc.v
+dv/sva/lgz_common_chk.sv
+dv/sva/lgz_enc_chk.sv
+dv/tb/enc/tb_enc_core.sv
+-f dv/model/model.f
+dv/tb/enc/tb_enc_dpi.c
