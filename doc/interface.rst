@@ -177,11 +177,17 @@ paddr         in   12     byte address, bits [1:0] ignored
 pwdata        in   32
 pstrb         in   4      a write with any strobe clear is refused
 pprot         in   3      ignored
-pready        out  1      outside reset the block answers in the access
-                          phase's first cycle
+pready        out  1      low in the first cycle of the access phase, high
+                          in the second
 prdata        out  32
 pslverr       out  1
 ============  ===  =====  ===================================================
+
+Outside reset, a read and a write each take exactly one wait state. The
+block registers the access in the first cycle of the access phase and
+answers with ``pready``, ``prdata`` and ``pslverr`` in the second. A read
+returns the register as it was in the first cycle of the access phase, and
+a write takes effect at the end of the cycle in which ``pready`` is high.
 
 Reset
 -----
@@ -597,7 +603,10 @@ Every RW register resets to 0, and ID and CAPS are constants. Statistics
 wrap at 2^32 and are cleared by a write of any value; an event in the cycle
 of that write counts from the new value. ``ERRLOG_COUNT.overflow`` is set
 when an entry is lost to a full log and cleared when a pop empties the log.
-A ``CMD`` write with operation 0 runs as a command that does nothing. When a
+A ``CMD`` write with operation 0 runs as a command that does nothing. A
+``PTAB_CMD`` write completes before the table has answered it, and its
+outcome (``PTAB_CMD.refused``, or the staging registers after a row read)
+is seen by every later access. When a
 record write fails, the job's own interrupt is still sent, followed by the
 error interrupt. Error log
 codes are 1 portal retry, 2 portal drop, 3 record fault and 4 record bus

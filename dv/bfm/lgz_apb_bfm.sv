@@ -19,11 +19,12 @@ module lgz_apb_bfm (
   // Usage
   //   write(addr, data, expect_error) and read(addr, data, expect_error) run
   //   one transfer each and flag a PSLVERR that differs from expect_error.
-  //   The block answers in the first cycle of the access phase, so a transfer
-  //   that needs wait states is flagged too. Calls are serialized.
+  //   The access phase lasts until pready, and a transfer still waiting after
+  //   wait_limit cycles is flagged. Calls are serialized.
   int unsigned errors;
   int unsigned transfers;
   int unsigned wait_limit = 16;
+  int unsigned wait_max;
   bit busy;
 
   initial begin
@@ -57,17 +58,20 @@ module lgz_apb_bfm (
     pprot <= 3'b000;
     @(posedge clk);
 
-    // Access phase
+    // Access phase, held until pready
     penable <= 1;
     waits = 0;
-    do begin
+    @(posedge clk);
+    while (!pready && waits < wait_limit) begin
+      waits++;
       @(posedge clk);
-      if (!pready) waits++;
-    end while (!pready && waits < wait_limit);
-    if (waits != 0) begin
-      errors++;
-      $error("apb: %s at %h took %0d wait states", is_write ? "write" : "read", addr, waits);
     end
+    if (!pready) begin
+      errors++;
+      $error("apb: %s at %h not answered after %0d wait states", is_write ? "write" : "read", addr,
+             waits);
+    end
+    if (waits > wait_max) wait_max = waits;
     rdata = prdata;
     error = pslverr;
     psel <= 0;

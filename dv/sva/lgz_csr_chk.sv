@@ -39,9 +39,13 @@ module lgz_csr_chk (
   ))
   else $error("APB address or data changed between setup and access");
 
-  a_ready_first_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready)
-  else $error("pready low in the access phase");
+  a_wait_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> !pready)
+  else $error("pready high in the first access cycle");
+
+  a_ready_second_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready)
+  else $error("pready low in the second access cycle");
 
   a_access_ends :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |=> !penable)

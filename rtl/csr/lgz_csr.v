@@ -94,7 +94,7 @@ module lgz_csr (
   input wire [2:0] pprot;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire pready;
-  output reg [31:0] prdata;
+  output wire [31:0] prdata;
   output wire pslverr;
   output wire [WQ_NUM-1:0] cfg_wq_enable;
   output wire [WQ_NUM-1:0] cfg_wq_engine;
@@ -215,7 +215,18 @@ module lgz_csr (
   wire log_overflow;
   wire [LOG_W-1:0] log_head;
 
-  wire access = psel && penable && pready;
+  // Access pipeline, taken in the first access cycle and answered in the next
+  reg csr_ready_s1;
+  reg csr_error_s1;
+  reg csr_write_s1;
+  reg csr_ptab_write_s1;
+  reg csr_ptab_read_s1;
+  reg [APB_ADDR_W-1:2] csr_addr_s1;
+  reg [31:0] csr_wdata_s1;
+  reg [31:0] csr_rdata_s1;
+
+  // Address of the access phase, for the read data and the checks
+  wire take = psel && penable && !csr_ready_s1;
   wire [11:0] offset = {paddr[11:2], 2'b00};
   wire [WQ_W-1:0] wq_sel = paddr[6:4];
   wire in_wq_space = (paddr[11:7] == 5'b00010);
@@ -223,11 +234,22 @@ module lgz_csr (
   wire in_stat_space = (paddr[11:8] == 4'h2) && (paddr[7:2] < STAT_NUM);
   wire [3:0] stat_sel = paddr[5:2];
 
+  // Address of the registered write
+  wire [11:0] write_offset = {csr_addr_s1[11:2], 2'b00};
+  wire [WQ_W-1:0] write_wq_sel = csr_addr_s1[6:4];
+  wire write_in_wq_space = (csr_addr_s1[11:7] == 5'b00010);
+  wire [11:0] write_wq_reg = {8'd0, csr_addr_s1[3:2], 2'b00};
+  wire write_in_stat_space = (csr_addr_s1[11:8] == 4'h2) && (csr_addr_s1[7:2] < STAT_NUM);
+  wire [3:0] write_stat_sel = csr_addr_s1[5:2];
+  wire write_in_main_space = !write_in_wq_space && !write_in_stat_space;
+
   reg mapped;
   reg read_only;
   reg write_ok;
+  reg [31:0] read_data;
   wire write_err;
   wire write_go;
+  wire ptab_cmd_go;
   wire apb_ptab_write;
   wire apb_ptab_read;
   wire poll_go;
@@ -239,8 +261,6 @@ module lgz_csr (
   integer r;
   integer s;
 
-  // Answer accesses from the first cycle after reset
-  assign pready = rst_n;
   assign depth_sel = wq_depth[wq_sel*WQ_DEPTH_W+:WQ_DEPTH_W];
 
   // Decode the address
@@ -269,74 +289,105 @@ module lgz_csr (
   end
 
   assign write_err = pwrite && !write_ok;
-  assign pslverr   = access && (pwrite ? write_err : !mapped);
-  assign write_go  = access && pwrite && write_ok;
+  assign ptab_cmd_go = take && pwrite && write_ok && !in_wq_space && !in_stat_space && (offset == REG_PTAB_CMD);
+
+  // Register the access
+  // The access takes one wait state, so that the table write and the read
+  // data start from registers rather than from paddr.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_ready_s1 <= 1'b0;
+      csr_error_s1 <= 1'b0;
+      csr_write_s1 <= 1'b0;
+      csr_ptab_write_s1 <= 1'b0;
+      csr_ptab_read_s1 <= 1'b0;
+      csr_addr_s1 <= {(APB_ADDR_W - 2) {1'b0}};
+      csr_wdata_s1 <= 32'd0;
+      csr_rdata_s1 <= 32'd0;
+    end else begin
+      csr_ready_s1 <= take;
+      csr_error_s1 <= take && (pwrite ? write_err : !mapped);
+      csr_write_s1 <= take && pwrite && write_ok;
+      csr_ptab_write_s1 <= ptab_cmd_go && (pwdata[1:0] == PTAB_CMD_WRITE);
+      csr_ptab_read_s1 <= ptab_cmd_go && (pwdata[1:0] == PTAB_CMD_READ);
+      if (take) begin
+        csr_addr_s1  <= paddr[APB_ADDR_W-1:2];
+        csr_wdata_s1 <= pwdata;
+        csr_rdata_s1 <= pwrite ? 32'd0 : read_data;
+      end
+    end
+  end
+
+  assign pready   = csr_ready_s1;
+  assign pslverr  = csr_error_s1;
+  assign prdata   = csr_rdata_s1;
+  assign write_go = csr_write_s1;
 
   // Read mux
   always @(*) begin
-    prdata = 32'd0;
+    read_data = 32'd0;
     if (in_wq_space) begin
       case (wq_reg)
         REG_WQ_CFG: begin
-          prdata[WQ_CFG_ENABLE] = wq_enable[wq_sel];
-          prdata[WQ_CFG_ENGINE] = wq_engine[wq_sel];
-          prdata[WQ_CFG_WEIGHT_LSB+:WQ_WEIGHT_W] = wq_weight[wq_sel];
+          read_data[WQ_CFG_ENABLE] = wq_enable[wq_sel];
+          read_data[WQ_CFG_ENGINE] = wq_engine[wq_sel];
+          read_data[WQ_CFG_WEIGHT_LSB+:WQ_WEIGHT_W] = wq_weight[wq_sel];
         end
-        REG_WQ_LIMIT: prdata[WQ_LIMIT_W-1:0] = wq_limit[wq_sel];
-        REG_WQ_QUANTUM: prdata[WQ_QUANTUM_W-1:0] = wq_quantum[wq_sel];
-        default: prdata[WQ_DEPTH_W-1:0] = depth_sel;
+        REG_WQ_LIMIT: read_data[WQ_LIMIT_W-1:0] = wq_limit[wq_sel];
+        REG_WQ_QUANTUM: read_data[WQ_QUANTUM_W-1:0] = wq_quantum[wq_sel];
+        default: read_data[WQ_DEPTH_W-1:0] = depth_sel;
       endcase
     end else if (in_stat_space) begin
       for (r = 0; r < STAT_NUM; r = r + 1) begin
-        if (stat_sel == r[3:0]) prdata = stat[r];
+        if (stat_sel == r[3:0]) read_data = stat[r];
       end
     end else begin
       case (offset)
-        REG_ID: prdata = ID_VALUE;
+        REG_ID: read_data = ID_VALUE;
         REG_CAPS: begin
-          prdata[CAPS_WQ_LSB+:4] = WQ_NUM[3:0];
-          prdata[CAPS_ENCODER]   = (ENCODER != 0);
+          read_data[CAPS_WQ_LSB+:4] = WQ_NUM[3:0];
+          read_data[CAPS_ENCODER]   = (ENCODER != 0);
         end
         REG_STATUS: begin
-          prdata[STATUS_INITIALIZED] = init_done;
-          prdata[STATUS_CMD_BUSY] = run_busy;
+          read_data[STATUS_INITIALIZED] = init_done;
+          read_data[STATUS_CMD_BUSY] = run_busy;
         end
         REG_CMD_STATUS: begin
-          prdata[CMD_STATUS_BUSY] = run_busy;
-          prdata[CMD_STATUS_DONE] = run_done;
+          read_data[CMD_STATUS_BUSY] = run_busy;
+          read_data[CMD_STATUS_DONE] = run_done;
         end
-        REG_SALT_PERIOD: prdata[SALT_PERIOD_W-1:0] = salt_period;
+        REG_SALT_PERIOD: read_data[SALT_PERIOD_W-1:0] = salt_period;
         REG_ERR_VECTOR: begin
-          prdata[ERR_VECTOR_LSB+:VECTOR_W] = err_vector;
-          prdata[ERR_VECTOR_ENABLE] = err_enable;
+          read_data[ERR_VECTOR_LSB+:VECTOR_W] = err_vector;
+          read_data[ERR_VECTOR_ENABLE] = err_enable;
         end
-        REG_PTAB_ROW: prdata[PTAB_ROW_W-1:0] = stage_row;
+        REG_PTAB_ROW: read_data[PTAB_ROW_W-1:0] = stage_row;
         REG_PTAB_PASID: begin
-          prdata[PASID_W-1:0] = stage_pasid;
-          prdata[PTAB_PASID_VALID] = stage_valid;
+          read_data[PASID_W-1:0] = stage_pasid;
+          read_data[PTAB_PASID_VALID] = stage_valid;
         end
         REG_PTAB_CTRL: begin
-          prdata[PTAB_CTRL_ENABLE] = stage_enable;
-          prdata[PTAB_CTRL_PRIV] = stage_priv;
-          prdata[PTAB_CTRL_OPC_LSB+:8] = stage_opc;
-          prdata[PTAB_CTRL_WQMASK_LSB+:WQ_NUM] = stage_wqmask;
+          read_data[PTAB_CTRL_ENABLE] = stage_enable;
+          read_data[PTAB_CTRL_PRIV] = stage_priv;
+          read_data[PTAB_CTRL_OPC_LSB+:8] = stage_opc;
+          read_data[PTAB_CTRL_WQMASK_LSB+:WQ_NUM] = stage_wqmask;
         end
         REG_PTAB_QUOTA: begin
-          prdata[PTAB_QUOTA_LSB+:PTAB_QUOTA_W] = stage_quota;
-          prdata[PTAB_COUNT_LSB+:PTAB_QUOTA_W] = stage_count;
+          read_data[PTAB_QUOTA_LSB+:PTAB_QUOTA_W] = stage_quota;
+          read_data[PTAB_COUNT_LSB+:PTAB_QUOTA_W] = stage_count;
         end
-        REG_PTAB_CMD: prdata[PTAB_CMD_REFUSED] = stage_refused;
+        REG_PTAB_CMD: read_data[PTAB_CMD_REFUSED] = stage_refused;
         REG_ERRLOG_COUNT: begin
-          prdata[ERRLOG_COUNT_W-1:0] = log_count;
-          prdata[ERRLOG_OVERFLOW] = log_overflow;
+          read_data[ERRLOG_COUNT_W-1:0] = log_count;
+          read_data[ERRLOG_OVERFLOW] = log_overflow;
         end
         REG_ERRLOG_HEAD: begin
-          prdata[ERRLOG_CODE_LSB+:LOG_CODE_W] = log_head[LOG_W-1-:LOG_CODE_W];
-          prdata[ERRLOG_REASON_LSB+:LOG_REASON_W] = log_head[PASID_W+WQ_W+:LOG_REASON_W];
-          prdata[ERRLOG_WQ_LSB+:WQ_W] = log_head[PASID_W+:WQ_W];
+          read_data[ERRLOG_CODE_LSB+:LOG_CODE_W] = log_head[LOG_W-1-:LOG_CODE_W];
+          read_data[ERRLOG_REASON_LSB+:LOG_REASON_W] = log_head[PASID_W+WQ_W+:LOG_REASON_W];
+          read_data[ERRLOG_WQ_LSB+:WQ_W] = log_head[PASID_W+:WQ_W];
         end
-        REG_ERRLOG_PASID: prdata[PASID_W-1:0] = log_head[PASID_W-1:0];
-        default: prdata = 32'd0;
+        REG_ERRLOG_PASID: read_data[PASID_W-1:0] = log_head[PASID_W-1:0];
+        default: read_data = 32'd0;
       endcase
     end
   end
@@ -355,23 +406,23 @@ module lgz_csr (
         wq_quantum[q] <= {WQ_QUANTUM_W{1'b0}};
       end
     end else if (write_go) begin
-      if (in_wq_space) begin
-        case (wq_reg)
+      if (write_in_wq_space) begin
+        case (write_wq_reg)
           REG_WQ_CFG: begin
-            wq_enable[wq_sel] <= pwdata[WQ_CFG_ENABLE];
-            wq_engine[wq_sel] <= (ENCODER != 0) && pwdata[WQ_CFG_ENGINE];
-            wq_weight[wq_sel] <= pwdata[WQ_CFG_WEIGHT_LSB+:WQ_WEIGHT_W];
+            wq_enable[write_wq_sel] <= csr_wdata_s1[WQ_CFG_ENABLE];
+            wq_engine[write_wq_sel] <= (ENCODER != 0) && csr_wdata_s1[WQ_CFG_ENGINE];
+            wq_weight[write_wq_sel] <= csr_wdata_s1[WQ_CFG_WEIGHT_LSB+:WQ_WEIGHT_W];
           end
-          REG_WQ_LIMIT: wq_limit[wq_sel] <= pwdata[WQ_LIMIT_W-1:0];
-          REG_WQ_QUANTUM: wq_quantum[wq_sel] <= pwdata[WQ_QUANTUM_W-1:0];
+          REG_WQ_LIMIT: wq_limit[write_wq_sel] <= csr_wdata_s1[WQ_LIMIT_W-1:0];
+          REG_WQ_QUANTUM: wq_quantum[write_wq_sel] <= csr_wdata_s1[WQ_QUANTUM_W-1:0];
           default: ;
         endcase
-      end else if (!in_stat_space) begin
-        case (offset)
-          REG_SALT_PERIOD: salt_period <= pwdata[SALT_PERIOD_W-1:0];
+      end else if (!write_in_stat_space) begin
+        case (write_offset)
+          REG_SALT_PERIOD: salt_period <= csr_wdata_s1[SALT_PERIOD_W-1:0];
           REG_ERR_VECTOR: begin
-            err_vector <= pwdata[ERR_VECTOR_LSB+:VECTOR_W];
-            err_enable <= pwdata[ERR_VECTOR_ENABLE];
+            err_vector <= csr_wdata_s1[ERR_VECTOR_LSB+:VECTOR_W];
+            err_enable <= csr_wdata_s1[ERR_VECTOR_ENABLE];
           end
           default: ;
         endcase
@@ -395,16 +446,14 @@ module lgz_csr (
   assign cfg_err_enable = err_enable;
 
   // Table requests, the register port ahead of the command poll
-  assign apb_ptab_write = write_go && !in_wq_space && !in_stat_space && (offset == REG_PTAB_CMD) &&
-                          (pwdata[1:0] == PTAB_CMD_WRITE);
-  assign apb_ptab_read = write_go && !in_wq_space && !in_stat_space && (offset == REG_PTAB_CMD) &&
-                         (pwdata[1:0] == PTAB_CMD_READ);
+  assign apb_ptab_write = csr_ptab_write_s1;
+  assign apb_ptab_read = csr_ptab_read_s1;
   assign poll_go = run_busy && !run_wait_job && !run_is_wq && (run_op != CMD_OP_RELEASE) &&
                    (poll_timer == {POLL_W{1'b0}}) && !pending_poll && !apb_ptab_write && !apb_ptab_read;
 
   assign ptab_req = apb_ptab_write || apb_ptab_read || poll_go;
   assign ptab_write = apb_ptab_write;
-  assign ptab_row = poll_go ? run_index : stage_row;
+  assign ptab_row = (apb_ptab_write || apb_ptab_read) ? stage_row : run_index;
   assign ptab_wvalid = stage_valid;
   assign ptab_wpasid = stage_pasid;
   assign ptab_wenable = stage_enable;
@@ -430,20 +479,20 @@ module lgz_csr (
       pending_read <= 1'b0;
       pending_poll <= 1'b0;
     end else begin
-      if (write_go && !in_wq_space && !in_stat_space) begin
-        case (offset)
-          REG_PTAB_ROW: stage_row <= pwdata[PTAB_ROW_W-1:0];
+      if (write_go && write_in_main_space) begin
+        case (write_offset)
+          REG_PTAB_ROW: stage_row <= csr_wdata_s1[PTAB_ROW_W-1:0];
           REG_PTAB_PASID: begin
-            stage_pasid <= pwdata[PASID_W-1:0];
-            stage_valid <= pwdata[PTAB_PASID_VALID];
+            stage_pasid <= csr_wdata_s1[PASID_W-1:0];
+            stage_valid <= csr_wdata_s1[PTAB_PASID_VALID];
           end
           REG_PTAB_CTRL: begin
-            stage_enable <= pwdata[PTAB_CTRL_ENABLE];
-            stage_priv <= pwdata[PTAB_CTRL_PRIV];
-            stage_opc <= pwdata[PTAB_CTRL_OPC_LSB+:8];
-            stage_wqmask <= pwdata[PTAB_CTRL_WQMASK_LSB+:WQ_NUM];
+            stage_enable <= csr_wdata_s1[PTAB_CTRL_ENABLE];
+            stage_priv <= csr_wdata_s1[PTAB_CTRL_PRIV];
+            stage_opc <= csr_wdata_s1[PTAB_CTRL_OPC_LSB+:8];
+            stage_wqmask <= csr_wdata_s1[PTAB_CTRL_WQMASK_LSB+:WQ_NUM];
           end
-          REG_PTAB_QUOTA: stage_quota <= pwdata[PTAB_QUOTA_LSB+:PTAB_QUOTA_W];
+          REG_PTAB_QUOTA: stage_quota <= csr_wdata_s1[PTAB_QUOTA_LSB+:PTAB_QUOTA_W];
           default: ;
         endcase
       end
@@ -488,17 +537,17 @@ module lgz_csr (
       quiet_count <= {QUIET_W{1'b0}};
     end else begin
       cmd_valid <= 1'b0;
-      if (write_go && !in_wq_space && !in_stat_space && (offset == REG_CMD)) begin
+      if (write_go && write_in_main_space && (write_offset == REG_CMD)) begin
         cmd_valid <= 1'b1;
-        cmd_op <= pwdata[CMD_OP_LSB+:CMD_OP_W];
-        cmd_is_wq <= pwdata[CMD_TARGET];
-        cmd_index <= pwdata[CMD_INDEX_LSB+:CMD_INDEX_W];
+        cmd_op <= csr_wdata_s1[CMD_OP_LSB+:CMD_OP_W];
+        cmd_is_wq <= csr_wdata_s1[CMD_TARGET];
+        cmd_index <= csr_wdata_s1[CMD_INDEX_LSB+:CMD_INDEX_W];
         run_busy <= 1'b1;
         run_done <= 1'b0;
         run_wait_job <= 1'b1;
-        run_is_wq <= pwdata[CMD_TARGET];
-        run_index <= pwdata[CMD_INDEX_LSB+:CMD_INDEX_W];
-        run_op <= pwdata[CMD_OP_LSB+:CMD_OP_W];
+        run_is_wq <= csr_wdata_s1[CMD_TARGET];
+        run_index <= csr_wdata_s1[CMD_INDEX_LSB+:CMD_INDEX_W];
+        run_op <= csr_wdata_s1[CMD_OP_LSB+:CMD_OP_W];
         row_idle <= 1'b0;
         poll_timer <= {POLL_W{1'b0}};
         quiet_count <= {QUIET_W{1'b0}};
@@ -568,7 +617,7 @@ module lgz_csr (
       for (s = 0; s < STAT_NUM; s = s + 1) stat[s] <= 32'd0;
     end else begin
       for (s = 0; s < STAT_NUM; s = s + 1) begin
-        if (write_go && in_stat_space && (stat_sel == s[3:0])) stat[s] <= stat_step[s];
+        if (write_go && write_in_stat_space && (write_stat_sel == s[3:0])) stat[s] <= stat_step[s];
         else stat[s] <= stat[s] + stat_step[s];
       end
     end
@@ -583,7 +632,7 @@ module lgz_csr (
       .first_entry (portal_log_entry),
       .second_valid(job_log_valid),
       .second_entry(job_log_entry),
-      .pop         (write_go && !in_wq_space && !in_stat_space && (offset == REG_ERRLOG_POP)),
+      .pop         (write_go && write_in_main_space && (write_offset == REG_ERRLOG_POP)),
       .count       (log_count),
       .overflow    (log_overflow),
       .head_entry  (log_head)
