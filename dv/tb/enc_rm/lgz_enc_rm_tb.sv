@@ -13,6 +13,7 @@ module lgz_enc_rm_tb;
   localparam int MAP_SIZE = 18528;
   localparam shortint unsigned NULL_ENTRY = 16'hFFFF;
   localparam longint WATCHDOG = 3000000;
+  localparam int RUN_LATENCY = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -95,6 +96,10 @@ module lgz_enc_rm_tb;
   longint first_word_cycle[int];
   longint last_word_cycle[int];
   longint tail_cycle[int];
+  int group_bound[$];
+  bit check_bound = 1'b0;
+  longint run_start_cycle;
+  int worst_slack = 1 << 30;
   job_t job_of[int];
 
   // Clock, cycle count and watchdog
@@ -147,9 +152,21 @@ module lgz_enc_rm_tb;
     for (int s = 0; s < 3; s++) for (int p = 0; p < j.k + 4; p++) codeword[s][p] = $urandom_range(1);
   endtask
 
+  // Groups that the walker may take for one stretch of one region
+  function automatic int stretch_groups(job_t j, int first, int last);
+    int kpi = 32 * rows_of(j.k);
+    int width = (first < kpi) ? 64 : 32;
+    int count = (first < kpi) ? last - first + 1 : (last - kpi) / 2 - (first - kpi) / 2 + 1;
+    bit wide = rows_of(j.k) >= width;
+    return wide ? (count + width - 1) / width : count / width + 17;
+  endfunction
+
   task automatic expect_job(job_t j);
     int pos = j.k0;
     int taken = 0;
+    int stretch = j.k0;
+    int groups = 0;
+    int kpi = 32 * rows_of(j.k);
     logic [63:0] word = '0;
     void'(lgz_cb_build(j.k, j.f, cb_map));
     while (taken < j.e) begin
@@ -164,8 +181,15 @@ module lgz_enc_rm_tb;
           word = '0;
         end
       end
+      if (taken == j.e) begin
+        groups += stretch_groups(j, stretch, pos);
+      end else if ((pos + 1 == j.ncb) || (pos + 1 == kpi)) begin
+        groups += stretch_groups(j, stretch, pos);
+        stretch = (pos + 1 == j.ncb) ? 0 : pos + 1;
+      end
       pos = (pos + 1 == j.ncb) ? 0 : pos + 1;
     end
+    group_bound.push_back(groups);
   endtask
 
   // Claim a store and send the groups and the tail
@@ -227,6 +251,20 @@ module lgz_enc_rm_tb;
       drop_next <= 1'b0;
     end else begin
       om_ready <= !chance(busy_pct);
+    end
+  end
+
+  // Check the run time of each job against its group bound, without backpressure
+  always @(posedge clk) begin
+    if (rst_n && u_dut.run_start) run_start_cycle <= cycle;
+    if (rst_n && u_dut.done && (group_bound.size() > 0)) begin
+      automatic int bound = group_bound.pop_front() + RUN_LATENCY;
+      automatic int seen = int'(cycle - run_start_cycle);
+      if (check_bound && (seen > bound)) begin
+        $error("job ran %0d cycles from start to its last word, bound %0d", seen, bound);
+        errors++;
+      end
+      if (check_bound && (bound - seen < worst_slack)) worst_slack = bound - seen;
     end
   end
 
@@ -315,6 +353,7 @@ module lgz_enc_rm_tb;
     exp_word.delete();
     exp_last.delete();
     exp_job.delete();
+    group_bound.delete();
     repeat (length) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -328,6 +367,7 @@ module lgz_enc_rm_tb;
     if (!$value$plusargs("busy=%d", busy_pct)) busy_pct = 0;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 0;
     $display("enc_rm: test %s, output busy %0d%%, input gaps %0d%%", test_name, busy_pct, gap_pct);
+    check_bound = (busy_pct == 0) && (test_name != "drops") && (test_name != "reset");
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -482,6 +522,7 @@ module lgz_enc_rm_tb;
     errors += u_dut.u_enc_rm_chk.failures + u_dut.u_pack.u_pack_chk.failures;
     $display("enc_rm: %0d jobs checked, %0d words, %0d dropped while loading, %0d while output",
              jobs_checked, words_checked, jobs_dropped_load, jobs_dropped_out);
+    if (check_bound) $display("enc_rm: run time bound held with at least %0d cycles to spare", worst_slack);
     if (jobs_checked == 0) begin
       $error("no job was checked");
       errors++;
