@@ -193,15 +193,20 @@ module lgz_enc_rm_tb;
   endtask
 
   // Claim a store and send the groups and the tail
-  task automatic load_job(job_t j);
-    @(negedge clk);
+  task automatic load_job(job_t j, bit at_once);
+    if (!at_once) @(negedge clk);
     rm_job_valid = 1'b1;
     rm_job_k = 13'(j.k);
     rm_job_f = 6'(j.f);
     rm_job_e = 17'(j.e);
     rm_job_k0 = 15'(j.k0);
     rm_job_ncb = 15'(j.ncb);
-    do @(posedge clk); while (!rm_job_ready);
+    @(posedge clk);
+    if (at_once && !rm_job_ready) begin
+      $error("job claim not taken in the first cycle after reset");
+      errors++;
+    end
+    while (!rm_job_ready) @(posedge clk);
     @(negedge clk);
     rm_job_valid = 1'b0;
     rm_job_k = 13'($urandom);
@@ -334,10 +339,11 @@ module lgz_enc_rm_tb;
     end
   endtask
 
-  task automatic run_jobs(job_t jobs[$]);
+  // Load the jobs one after another, the first one in the current cycle when asked
+  task automatic run_jobs(job_t jobs[$], bit at_once = 1'b0);
     foreach (jobs[n]) begin
       prepare(jobs[n]);
-      load_job(jobs[n]);
+      load_job(jobs[n], at_once && (n == 0));
     end
     drain(400000);
   endtask
@@ -482,7 +488,7 @@ module lgz_enc_rm_tb;
         jobs.delete();
         jobs.push_back(make_job(id++, 40, 3, 500, -1, -1));
         jobs.push_back(make_job(id++, 1024, 16, 3000, -1, -1));
-        run_jobs(jobs);
+        run_jobs(jobs, 1'b1);
         jobs.delete();
         jobs.push_back(make_job(id++, 2048, 0, 6000, -1, -1));
         fork
@@ -495,7 +501,7 @@ module lgz_enc_rm_tb;
         reset_pulse(1);
         jobs.delete();
         jobs.push_back(make_job(id++, 6144, 0, 18444, 18528, 0));
-        run_jobs(jobs);
+        run_jobs(jobs, 1'b1);
       end
       "budget": begin
         for (int n = 0; n < 6; n++) jobs.push_back(make_job(id++, 6144, 0, 18444, 18528, 0));
