@@ -415,6 +415,7 @@ module lgz_enc_rm_tb;
         run_jobs(jobs);
       end
       "wraps": begin
+        jobs.push_back(make_job(id++, 40, 0, 131071, 192, 0));
         jobs.push_back(make_job(id++, 40, 5, 131071, -1, -1));
         jobs.push_back(make_job(id++, 48, 0, 20000, 192, 100));
         jobs.push_back(make_job(id++, 1024, 40, 100000, -1, -1));
