@@ -69,6 +69,7 @@ module lgz_enc_rm_tb;
   int busy_pct = 0;
   int gap_pct = 0;
   int out_drop_pct = 0;
+  int out_drop_any_pct = 0;
   longint cycle = 0;
 
   // Job description and its codeword
@@ -235,6 +236,13 @@ module lgz_enc_rm_tb;
     cw_valid = 1'b0;
     cw_d0 = 8'($urandom);
     while (chance(gap_pct)) @(negedge clk);
+    if (j.drop_at == j.k / 8) begin
+      rm_load_drop = 1'b1;
+      @(negedge clk);
+      rm_load_drop = 1'b0;
+      jobs_dropped_load++;
+      return;
+    end
     cw_tail_valid = 1'b1;
     for (int s = 0; s < 3; s++) for (int t = 0; t < 4; t++) cw_tail[4*s+t] = codeword[s][j.k+t];
     expect_job(j);
@@ -248,9 +256,17 @@ module lgz_enc_rm_tb;
   // Drive the output handshake, with a drop now and then after a word
   bit drop_next = 1'b0;
 
+  // A job counts as loaded five cycles after its tail, which is later than
+  // the store needs, so an output drop then always finds it.
+  function automatic bit head_loaded();
+    if (exp_job.size() == 0) return 1'b0;
+    if (!tail_cycle.exists(exp_job[0])) return 1'b0;
+    return cycle >= tail_cycle[exp_job[0]] + 5;
+  endfunction
+
   always @(negedge clk) begin
     rm_out_drop <= 1'b0;
-    if (drop_next) begin
+    if (drop_next || (rst_n && head_loaded() && chance(out_drop_any_pct))) begin
       om_ready <= 1'b0;
       rm_out_drop <= 1'b1;
       drop_next <= 1'b0;
@@ -456,15 +472,17 @@ module lgz_enc_rm_tb;
       end
       "drops": begin
         out_drop_pct = 3;
+        out_drop_any_pct = 1;
         for (int n = 0; n < 30; n++) begin
           automatic int k = random_k(187);
           automatic int f = $urandom_range((k > 63) ? 63 : k - 1);
           j = make_job(id++, k, f, $urandom_range(3 * k + 100, 1), -1, -1);
-          if (chance(25)) j.drop_at = $urandom_range(k / 8 - 1);
+          if (chance(25)) j.drop_at = chance(20) ? k / 8 : $urandom_range(k / 8 - 1);
           jobs.push_back(j);
         end
         run_jobs(jobs);
         out_drop_pct = 0;
+        out_drop_any_pct = 0;
         if ((jobs_dropped_load == 0) || (jobs_dropped_out == 0)) begin
           $error("drops: %0d load drops and %0d output drops, expected both", jobs_dropped_load,
                  jobs_dropped_out);
