@@ -154,9 +154,19 @@ module lgz_enc_chk (
     input logic rmq_ready,
     input logic om_ready,
     input logic [2:0] out_state,
-    input logic [1:0] buf_busy
+    input logic [1:0] buf_busy,
+    input logic erd_rd_ready
 );
   int failures = 0;
+
+  // No port takes or offers a transfer while in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !enc_start_ready && !enc_done_valid && !erd_cmd_valid &&
+      !erd_rd_ready && !ewr_cmd_valid && !ewr_wr_valid)
+  else begin
+    failures++;
+    $error("a port is active during reset");
+  end
 
   // A job is taken only when its entry is free, and reported only once
   a_start_free :
@@ -167,10 +177,12 @@ module lgz_enc_chk (
     $error("job %0d started while the encoder still holds it", enc_start_job);
   end
 
+  logic [7:0] live_before;
+  always @(posedge clk) live_before <= live;
+
   a_done_live :
-  assert property (@(posedge clk) disable iff (!rst_n) enc_done_valid |-> !live[enc_done_job] && $past(
-      live[enc_done_job]
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enc_done_valid |-> !live[enc_done_job] && live_before[enc_done_job])
   else begin
     failures++;
     $error("job %0d reported while not held", enc_done_job);
@@ -301,5 +313,6 @@ bind lgz_enc lgz_enc_chk u_enc_chk (
     .rmq_ready      (rmq_count != 3'd4),
     .om_ready       (om_ready),
     .out_state      (out_state),
-    .buf_busy       (buf_busy)
+    .buf_busy       (buf_busy),
+    .erd_rd_ready   (erd_rd_ready)
 );

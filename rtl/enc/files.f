@@ -1,3 +1,8 @@
 rtl/enc/lgz_enc.v
 rtl/enc/lgz_enc_in.v
 rtl/enc/lgz_enc_rsc.v
+rtl/enc/lgz_enc_rm.v
+rtl/enc/lgz_enc_rm_walk.v
+rtl/enc/lgz_enc_rm_store.v
+rtl/enc/lgz_enc_rm_sel.v
+rtl/enc/lgz_enc_rm_pack.v

@@ -53,4 +53,5 @@ localparam ENC_OUT_CMD = 3'd1;
 localparam ENC_OUT_STREAM = 3'd2;
 localparam ENC_OUT_WAIT = 3'd3;
 localparam ENC_OUT_DROP = 3'd4;
+localparam ENC_OUT_SETTLE = 3'd5;
 /* verilator lint_on UNUSEDPARAM */
