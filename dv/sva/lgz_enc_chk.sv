@@ -252,11 +252,11 @@ module lgz_enc_chk (
 endmodule
 
 bind lgz_enc_rsc lgz_enc_rsc_chk u_enc_rsc_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .issue        (issue),
-    .qpp_mod8     (cur_f1[0] && !cur_f2[0]),
-    .lane_pos     ({
+    .clk(clk),
+    .rst_n(rst_n),
+    .issue(issue),
+    .qpp_mod8(cur_f1[0] && !cur_f2[0]),
+    .lane_pos({
       lane_pos[7],
       lane_pos[6],
       lane_pos[5],
@@ -266,7 +266,7 @@ bind lgz_enc_rsc lgz_enc_rsc_chk u_enc_rsc_chk (
       lane_pos[1],
       lane_pos[0]
     }),
-    .bank_lane    ({
+    .bank_lane({
       bank_lane[7],
       bank_lane[6],
       bank_lane[5],
@@ -276,15 +276,15 @@ bind lgz_enc_rsc lgz_enc_rsc_chk u_enc_rsc_chk (
       bank_lane[1],
       bank_lane[0]
     }),
-    .cur_k        (cur_k),
-    .rm_job_valid (rm_job_valid),
-    .rm_job_ready (rm_job_ready),
-    .rm_job_bits  ({rm_job_k, rm_job_f, rm_job_e, rm_job_k0, rm_job_ncb}),
-    .cw_valid     (cw_valid),
-    .cw_index     (cw_index),
+    .cur_k(cur_k),
+    .rm_job_valid(rm_job_valid),
+    .rm_job_ready(rm_job_ready),
+    .rm_job_bits({rm_job_k, rm_job_f, rm_job_e, rm_job_k0, rm_job_ncb}),
+    .cw_valid(cw_valid),
+    .cw_index(cw_index),
     .cw_tail_valid(cw_tail_valid),
-    .rm_load_drop (rm_load_drop),
-    .state        (state)
+    .rm_load_drop(rm_load_drop),
+    .state(state)
 );
 
 bind lgz_enc lgz_enc_chk u_enc_chk (

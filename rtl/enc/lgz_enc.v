@@ -310,7 +310,8 @@ module lgz_enc (
           ctx_cancel[job] <= enc_cancel && (enc_cancel_job == job[JOB_W-1:0]);
           ctx_ended[job]  <= 1'b0;
         end else begin
-          if (ctx_live[job] && enc_cancel && enc_cancel_job == job[JOB_W-1:0]) ctx_cancel[job] <= 1'b1;
+          if (ctx_live[job] && enc_cancel && enc_cancel_job == job[JOB_W-1:0])
+            ctx_cancel[job] <= 1'b1;
           if ((in_fail && in_job == job[JOB_W-1:0]) ||
               (full_skip && full_job == job[JOB_W-1:0]) ||
               (rsc_done && rsc_dropped && rsc_job == job[JOB_W-1:0]) ||
@@ -616,14 +617,14 @@ module lgz_enc (
       case (out_state)
         ENC_OUT_IDLE: begin
           if (rmq_valid) begin
-            out_job <= rmq_job;
+            out_job   <= rmq_job;
             out_state <= out_skip ? ENC_OUT_DROP : ENC_OUT_CMD;
           end
         end
         ENC_OUT_DROP: begin
           if (om_valid) begin
             rm_out_drop <= 1'b1;
-            out_state <= ENC_OUT_SETTLE;
+            out_state   <= ENC_OUT_SETTLE;
           end
         end
         ENC_OUT_SETTLE: begin
@@ -641,7 +642,7 @@ module lgz_enc (
       endcase
       if (out_end) begin
         beat_valid <= 1'b0;
-        out_state <= words_left ? ENC_OUT_DROP : ENC_OUT_IDLE;
+        out_state  <= words_left ? ENC_OUT_DROP : ENC_OUT_IDLE;
       end
     end
   end

@@ -171,7 +171,7 @@ module lgz_enc_in (
   end
 
   assign fill_word = shifted[2*ENC_WORD_W-1:ENC_WORD_W] & keep_mask;
-  assign in_ready = ((state == ST_SETUP) || (state == ST_FILL)) && (!beat_valid || pop);
+  assign in_ready  = ((state == ST_SETUP) || (state == ST_FILL)) && (!beat_valid || pop);
 
   // Insert the parity bits, first parity bit at position K-24
   assign crc_final = job_crc24b ? crc_b : crc_a;

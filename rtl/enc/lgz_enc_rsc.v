@@ -307,13 +307,13 @@ module lgz_enc_rsc (
       if (setup_step == 5'd6) f2_times128 <= mod_add(double_f2, double_f2, cur_k);
     end
     if (state == ENC_RSC_SETUP && setup_step == 5'd7) begin
-      sweep_pos <= {K_W{1'b0}};
-      sweep_step <= mod_add(cur_f1, cur_f2, cur_k);
+      sweep_pos   <= {K_W{1'b0}};
+      sweep_step  <= mod_add(cur_f1, cur_f2, cur_k);
       sweep_delta <= mod_add(f1_times8, f2_times64, cur_k);
     end
     if (state == ENC_RSC_SETUP && setup_step[ENC_SETUP_W-1:LANE_SEL_W] == 2'd1) begin
-      sweep_pos <= mod_add(sweep_pos, sweep_step, cur_k);
-      sweep_step <= mod_add(sweep_step, f2_times2, cur_k);
+      sweep_pos   <= mod_add(sweep_pos, sweep_step, cur_k);
+      sweep_step  <= mod_add(sweep_step, f2_times2, cur_k);
       sweep_delta <= mod_add(sweep_delta, f2_times16, cur_k);
     end
   end
@@ -322,10 +322,10 @@ module lgz_enc_rsc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (lane = 0; lane < ENC_STEPS; lane = lane + 1) begin
-        lane_pos[lane] <= {K_W{1'b0}};
+        lane_pos[lane]   <= {K_W{1'b0}};
         lane_delta[lane] <= {K_W{1'b0}};
-        lane_bank[lane] <= lane[LANE_SEL_W-1:0];
-        bank_lane[lane] <= lane[LANE_SEL_W-1:0];
+        lane_bank[lane]  <= lane[LANE_SEL_W-1:0];
+        bank_lane[lane]  <= lane[LANE_SEL_W-1:0];
       end
     end else begin
       if (state == ENC_RSC_SETUP && setup_step[ENC_SETUP_W-1:LANE_SEL_W] == 2'd1) begin
@@ -418,9 +418,18 @@ module lgz_enc_rsc (
   always @(posedge clk) begin
     if (state == ENC_RSC_TAIL) begin
       cw_tail <= {
-        tail_2[5], tail_2[2], tail_1[5], tail_1[2],
-        tail_2[4], tail_2[1], tail_1[4], tail_1[1],
-        tail_2[3], tail_2[0], tail_1[3], tail_1[0]
+        tail_2[5],
+        tail_2[2],
+        tail_1[5],
+        tail_1[2],
+        tail_2[4],
+        tail_2[1],
+        tail_1[4],
+        tail_1[1],
+        tail_2[3],
+        tail_2[0],
+        tail_1[3],
+        tail_1[0]
       };
     end
   end

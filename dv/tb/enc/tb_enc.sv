@@ -158,9 +158,10 @@ module tb_enc;
       cycle++;
       if (cycle > WATCHDOG_CYCLES) begin
         $display("watchdog: %0d jobs reported, %0d held", reported, held.size());
-        $display("watchdog: input %0d (fill %0d), RSC %0d, output %0d, buffers %b, live %b ended %b",
-                 dut.in_state, dut.u_in.state, dut.u_rsc.state, dut.out_state, dut.buf_busy,
-                 dut.ctx_live, dut.ctx_ended);
+        $display(
+            "watchdog: input %0d (fill %0d), RSC %0d, output %0d, buffers %b, live %b ended %b",
+            dut.in_state, dut.u_in.state, dut.u_rsc.state, dut.out_state, dut.buf_busy,
+            dut.ctx_live, dut.ctx_ended);
         $fatal(1, "watchdog: no result after %0d cycles", cycle);
       end
     end
@@ -250,7 +251,8 @@ module tb_enc;
     j.out_len = (e + 7) / 8;
     j.inject = inject;
     j.inject_beat = $urandom_range((j.in_len + 63) / 64 - 1);
-    for (int i = 0; i < j.in_len; i++) lgz_model_mem_write8(PASID, j.in_addr + i, $urandom_range(255));
+    for (int i = 0; i < j.in_len; i++)
+    lgz_model_mem_write8(PASID, j.in_addr + i, $urandom_range(255));
     words = '{default: 0};
     words[0] = 32'h02 | (int'(j.crc24b) << 20) | (int'(j.crc_attach) << 21);
     // H and W are not read by an encode job; valid values keep the model's checks quiet
@@ -270,8 +272,8 @@ module tb_enc;
     end
     status = lgz_model_run(PASID, 0);
     if (status != 0) begin
-      $error("job %0d: the model refused K=%0d F=%0d E=%0d k0=%0d Ncb=%0d (status %0d word0 %h)", n,
-             k, f, e, k0, ncb, status, lgz_model_rec_word(0));
+      $error("job %0d: the model refused K=%0d F=%0d E=%0d k0=%0d Ncb=%0d (status %0d word0 %h)",
+             n, k, f, e, k0, ncb, status, lgz_model_rec_word(0));
       errors++;
     end
     if (lgz_model_rec_word(1) != j.out_len) begin
@@ -292,7 +294,9 @@ module tb_enc;
     int ncb_min = kpi + 64;
     int ncb = $urandom_range(3 * kpi, ncb_min > 3 * kpi ? 3 * kpi : ncb_min);
     int e;
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: e = $urandom_range(k - 1 > 1 ? k - 1 : 1, 1);
       1: e = $urandom_range(3 * k, k);
       2: e = $urandom_range(4 * ncb, ncb + 1);
@@ -314,10 +318,10 @@ module tb_enc;
     job_of_id[id] = j.n;
     jobs[j.n] = j;
     enc_start_valid <= 1'b1;
-    enc_start_job <= id[JOB_W-1:0];
-    enc_start_desc <= j.desc;
+    enc_start_job   <= id[JOB_W-1:0];
+    enc_start_desc  <= j.desc;
     enc_start_pasid <= PASID;
-    enc_start_priv <= j.n[0];
+    enc_start_priv  <= j.n[0];
     start_n = j.n;
     do @(negedge clk); while (!start_taken);
     enc_start_valid <= 1'b0;
@@ -354,10 +358,10 @@ module tb_enc;
     erd_done_addr = '0;
     forever begin
       job_t j;
-      int beats;
-      int beat;
-      int status;
-      bit cut;
+      int   beats;
+      int   beat;
+      int   status;
+      bit   cut;
       @(negedge clk);
       erd_cmd_ready <= !coin();
       if (!erd_cmd_fire || !rst_n) continue;
@@ -375,14 +379,14 @@ module tb_enc;
                erd_cmd_len_q, j.in_addr, j.in_len);
         errors++;
       end
-      beats = (j.in_len + 63) / 64;
+      beats  = (j.in_len + 63) / 64;
       status = DMA_OK;
       repeat (latency()) begin
         @(negedge clk);
         if (erd_cancel || !rst_n) break;
       end
       beat = 0;
-      cut = 0;
+      cut  = 0;
       while (beat < beats) begin
         automatic logic [BEAT_W-1:0] data = '0;
         if (!rst_n) break;
@@ -400,7 +404,8 @@ module tb_enc;
           continue;
         end
         for (int i = 0; i < 64; i++) begin
-          if (beat * 64 + i < j.in_len) data[8*i+:8] = lgz_model_mem_read8(PASID, j.in_addr + beat * 64 + i);
+          if (beat * 64 + i < j.in_len)
+            data[8*i+:8] = lgz_model_mem_read8(PASID, j.in_addr + beat * 64 + i);
         end
         erd_rd_valid <= 1'b1;
         erd_rd_data  <= data;
@@ -424,7 +429,8 @@ module tb_enc;
       erd_done_status <= status[DMA_STATUS_W-1:0];
       erd_done_bytes  <= (status == DMA_OK) ? j.in_len : (status == DMA_FAULT) ? beat * 64 : 0;
       erd_done_addr   <= (status == DMA_FAULT) ? j.in_addr + beat * 64 + 7 : 0;
-      if (status != DMA_OK) $display("[%0d] job %0d input stream ends with status %0d", cycle, j.n, status);
+      if (status != DMA_OK)
+        $display("[%0d] job %0d input stream ends with status %0d", cycle, j.n, status);
       @(negedge clk);
       erd_done_valid <= 1'b0;
     end
@@ -464,10 +470,10 @@ module tb_enc;
         $error("job %0d: output command len %0d, expected %0d", j.n, ewr_cmd_len_q, j.out_len);
         errors++;
       end
-      beats = (j.out_len + 63) / 64;
-      seen = new[j.out_len];
+      beats  = (j.out_len + 63) / 64;
+      seen   = new[j.out_len];
       status = DMA_OK;
-      beat = 0;
+      beat   = 0;
       while (beat < beats && rst_n) begin
         if (ewr_cancel) begin
           status = DMA_CANCELLED;
@@ -476,7 +482,8 @@ module tb_enc;
         ewr_wr_ready <= !coin();
         @(negedge clk);
         if (wr_taken) begin
-          for (int i = 0; i < 64; i++) if (beat * 64 + i < j.out_len) seen[beat*64+i] = wr_beat[8*i+:8];
+          for (int i = 0; i < 64; i++)
+          if (beat * 64 + i < j.out_len) seen[beat*64+i] = wr_beat[8*i+:8];
           beat++;
         end
       end
@@ -490,7 +497,8 @@ module tb_enc;
         for (int i = 0; i < j.out_len; i++) begin
           automatic int expected = lgz_model_mem_read8(PASID, j.out_addr + i);
           if (seen[i] != expected[7:0]) begin
-            if (mismatches < 5) $error("job %0d: output byte %0d is %h, model %h", j.n, i, seen[i], expected[7:0]);
+            if (mismatches < 5)
+              $error("job %0d: output byte %0d is %h, model %h", j.n, i, seen[i], expected[7:0]);
             mismatches++;
           end
         end
@@ -501,8 +509,9 @@ module tb_enc;
       ewr_done_status <= status[DMA_STATUS_W-1:0];
       ewr_done_bytes  <= (status == DMA_OK) ? j.out_len : (status == DMA_FAULT) ? 128 : 0;
       ewr_done_addr   <= (status == DMA_FAULT) ? j.out_addr + 128 : 0;
-      $display("[%0d] job %0d output stream ends with status %0d, %0d bytes checked, %0d mismatches",
-               cycle, j.n, status, (status == DMA_OK) ? j.out_len : 0, mismatches);
+      $display(
+          "[%0d] job %0d output stream ends with status %0d, %0d bytes checked, %0d mismatches",
+          cycle, j.n, status, (status == DMA_OK) ? j.out_len : 0, mismatches);
       @(negedge clk);
       ewr_done_valid <= 1'b0;
     end
@@ -548,7 +557,7 @@ module tb_enc;
           INJECT_IN_BUS, INJECT_OUT_BUS: begin
             exp_status = DMA_BUS_ERROR;
             exp_stream = (j.inject == INJECT_IN_BUS) ? STREAM_INPUT : STREAM_OUTPUT;
-            exp_bytes = 0;
+            exp_bytes  = 0;
             exp_cycles = 0;
           end
           default: ;
@@ -559,18 +568,21 @@ module tb_enc;
           if (!either || enc_done_status == DMA_CANCELLED) begin
             exp_status = DMA_CANCELLED;
             exp_stream = 0;
-            exp_bytes = 0;
-            exp_addr = 0;
+            exp_bytes  = 0;
+            exp_addr   = 0;
             exp_cycles = 0;
           end
         end
-        if (enc_done_job !== job_of_id_q(n) || enc_done_status !== exp_status[1:0] ||
-            enc_done_stream !== exp_stream[7:0] || enc_done_bytes !== exp_bytes[31:0] ||
-            enc_done_addr !== exp_addr || enc_done_cycles !== exp_cycles) begin
-          $error("job %0d: report id %0d status %0d stream %0d bytes %0d addr %h cycles %0d, expected id %0d status %0d stream %0d bytes %0d addr %h cycles %0d",
-                 n, enc_done_job, enc_done_status, enc_done_stream, enc_done_bytes, enc_done_addr,
-                 enc_done_cycles, job_of_id_q(n), exp_status, exp_stream, exp_bytes, exp_addr,
-                 exp_cycles);
+        if (enc_done_job !== job_of_id_q(
+                n
+            ) || enc_done_status !== exp_status[1:0] || enc_done_stream !== exp_stream[7:0] ||
+                enc_done_bytes !== exp_bytes[31:0] || enc_done_addr !== exp_addr ||
+                enc_done_cycles !== exp_cycles) begin
+          $error(
+              "job %0d: report id %0d status %0d stream %0d bytes %0d addr %h cycles %0d, expected id %0d status %0d stream %0d bytes %0d addr %h cycles %0d",
+              n, enc_done_job, enc_done_status, enc_done_stream, enc_done_bytes, enc_done_addr,
+              enc_done_cycles, job_of_id_q(n), exp_status, exp_stream, exp_bytes, exp_addr,
+              exp_cycles);
           errors++;
         end
         done_at[n] = cycle;
@@ -589,7 +601,8 @@ module tb_enc;
   function automatic int stage_of(int id);
     if (dut.in_state != 0 && dut.in_job == id) return 0;
     if (dut.u_rsc.state != 0 && dut.rsc_job == id) return 2;
-    if ((dut.out_state == 1 || dut.out_state == 2 || dut.out_state == 3) && dut.out_job == id) return 3;
+    if ((dut.out_state == 1 || dut.out_state == 2 || dut.out_state == 3) && dut.out_job == id)
+      return 3;
     if (dut.ctx_ended[id]) return 4;
     return 1;
   endfunction
@@ -654,15 +667,18 @@ module tb_enc;
   endtask
 
   initial begin
-    job_t list[$];
-    int count;
-    int n;
+    job_t list  [$];
+    int   count;
+    int   n;
     lgz_model_reset();
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("busy=%d", busy_pct)) busy_pct = 0;
     if (!$value$plusargs("jobs=%d", count)) count = 24;
-    $display("test %s, busy %0d%%, stream latency %0d to %0d", test_name, busy_pct, lat_min, lat_max);
-    rst_n = 1'b0;
+    $display("test %s, busy %0d%%, stream latency %0d to %0d", test_name, busy_pct, lat_min,
+             lat_max);
+    // Give reset a falling edge, so a random start state is cleared at once
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     enc_start_valid = 1'b0;
     enc_start_job = '0;
     enc_start_desc = '0;
@@ -719,19 +735,22 @@ module tb_enc;
               waited = 0;
               if (aim < 4) begin
                 while (waited < 3000 && reported < base + list.size() &&
-                       !(held.size() > 0 && stage_busy(aim))) begin
+                       !(held.size() > 0 && stage_busy(
+                    aim
+                ))) begin
                   @(negedge clk);
                   waited++;
                 end
                 if (held.size() > 0 && stage_busy(aim)) cancel_job(job_of_id[stage_job(aim)], 0);
               end else if (held.size() > 0) begin
-                cancel_job(held[$urandom_range(held.size() - 1)], 0);
+                cancel_job(held[$urandom_range(held.size()-1)], 0);
               end
             end
           end
         join
-        $display("cancels: %0d in the input stage, %0d waiting for the RSC pair, %0d in the RSC pair, %0d in the output stage, %0d after their output",
-                 cancel_stage[0], cancel_stage[1], cancel_stage[2], cancel_stage[3], cancel_stage[4]);
+        $display(
+            "cancels: %0d in the input stage, %0d waiting for the RSC pair, %0d in the RSC pair, %0d in the output stage, %0d after their output",
+            cancel_stage[0], cancel_stage[1], cancel_stage[2], cancel_stage[3], cancel_stage[4]);
         for (int stage = 0; stage < 4; stage++) begin
           if (cancel_stage[stage] == 0) begin
             $error("no cancel reached stage %0d", stage);
@@ -762,13 +781,15 @@ module tb_enc;
         int first;
         int last;
         for (int i = 0; i < 20; i++) begin
-          list.push_back(make_job(n++, 6144, 0, 1, 18444, $urandom_range(18527), 18528, INJECT_NONE));
+          list.push_back(make_job(n++, 6144, 0, 1, 18444, $urandom_range(18527), 18528, INJECT_NONE
+                         ));
         end
         first = cycle;
         run_list(list);
         last = done_at[list[19].n];
-        $display("throughput: 20 jobs in %0d cycles, %0d cycles per job from the 5th to the 20th report (limit 900)",
-                 last - first, (last - done_at[list[4].n]) / 15);
+        $display(
+            "throughput: 20 jobs in %0d cycles, %0d cycles per job from the 5th to the 20th report (limit 900)",
+            last - first, (last - done_at[list[4].n]) / 15);
         if ((last - done_at[list[4].n]) > 15 * 900) begin
           $error("throughput: %0d cycles per job in the steady state, above 900",
                  (last - done_at[list[4].n]) / 15);

@@ -189,7 +189,7 @@ module tb_enc_core;
   // Build a job and its expected streams from the model
   function automatic job_t make_job(int n, int k, int f, bit crc_attach, bit crc24b);
     job_t j;
-    int crc;
+    int   crc;
     j.n = n;
     j.k = k;
     j.f = f;
@@ -248,7 +248,8 @@ module tb_enc_core;
         if (beat * 64 + i < j.bytes.size()) data[i*8+:8] = j.bytes[beat*64+i];
       end
       if (beat == beats - 1 && j.payload % 8 != 0) begin
-        for (int b = j.payload % 8; b < 8; b++) data[((j.bytes.size() - 1) % 64) * 8 + b] = $urandom_range(1);
+        for (int b = j.payload % 8; b < 8; b++)
+        data[((j.bytes.size()-1)%64)*8+b] = $urandom_range(1);
       end
       beat_data  <= data;
       beat_valid <= 1'b1;
@@ -294,8 +295,18 @@ module tb_enc_core;
             int p = 8 * group + t;
             if (cw_d0[t] !== j.d0[p] || cw_d1[t] !== j.d1[p] || cw_d2[t] !== j.d2[p]) begin
               if (mismatches < 5)
-                $error("job %0d K=%0d: position %0d d0/d1/d2 %b%b%b, model %b%b%b", j.n, j.k, p,
-                       cw_d0[t], cw_d1[t], cw_d2[t], j.d0[p], j.d1[p], j.d2[p]);
+                $error(
+                    "job %0d K=%0d: position %0d d0/d1/d2 %b%b%b, model %b%b%b",
+                    j.n,
+                    j.k,
+                    p,
+                    cw_d0[t],
+                    cw_d1[t],
+                    cw_d2[t],
+                    j.d0[p],
+                    j.d1[p],
+                    j.d2[p]
+                );
               mismatches++;
             end
           end
@@ -324,8 +335,8 @@ module tb_enc_core;
     end
     errors += mismatches;
     jobs_checked++;
-    $display("[%0d] job %0d K=%0d F=%0d crc %0d/%0d: %0d groups checked, %0d mismatches", cycle, j.n,
-             j.k, j.f, j.crc_attach, j.crc24b, group, mismatches);
+    $display("[%0d] job %0d K=%0d F=%0d crc %0d/%0d: %0d groups checked, %0d mismatches", cycle,
+             j.n, j.k, j.f, j.crc_attach, j.crc24b, group, mismatches);
     buffers.put(1);
   endtask
 
@@ -357,13 +368,15 @@ module tb_enc_core;
   endtask
 
   initial begin
-    job_t list[$];
-    int count;
+    job_t list  [$];
+    int   count;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("busy=%d", busy_pct)) busy_pct = 0;
     if (!$value$plusargs("jobs=%d", count)) count = 30;
     $display("test %s, busy %0d%%", test_name, busy_pct);
-    rst_n = 1'b0;
+    // Give reset a falling edge, so a random start state is cleared at once
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     in_start = 1'b0;
     beat_valid = 1'b0;
     beat_data = '0;
@@ -397,12 +410,13 @@ module tb_enc_core;
         list.push_back(make_job(3, 6144, 40, 0, 0));
       end
       "crc": begin
-        static int sizes[6] = '{40, 64, 104, 512, 1056, 6144};
+        // The parity starts at every multiple of 8 within a word
+        static int sizes [10] = '{88, 96, 104, 112, 120, 64, 72, 80, 528, 6144};
         static int n = 0;
         foreach (sizes[i]) begin
           for (int mode = 0; mode < 3; mode++) begin
             static int f;
-            f = (sizes[i] > 80) ? 1 + 8 * i : i;
+            f = (sizes[i] > 200) ? 1 + 5 * i : i;
             list.push_back(make_job(n, sizes[i], f, mode != 0, mode == 2));
             n++;
           end
