@@ -74,14 +74,21 @@ module lgz_sfq (
   localparam REC_PTAIL_LSB = REC_PHEAD_LSB + SLOT_W;
 
   // Dispatch states
-  localparam STATE_W = 3;
-  localparam [STATE_W-1:0] S_IDLE = 3'd0;
-  localparam [STATE_W-1:0] S_TURN = 3'd1;
-  localparam [STATE_W-1:0] S_DEFICIT = 3'd2;
-  localparam [STATE_W-1:0] S_HEAD = 3'd3;
-  localparam [STATE_W-1:0] S_EVAL = 3'd4;
-  localparam [STATE_W-1:0] S_COMMIT = 3'd5;
-  localparam [STATE_W-1:0] S_DONE = 3'd6;
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] S_IDLE = 4'd0;
+  localparam [STATE_W-1:0] S_TURN = 4'd1;
+  localparam [STATE_W-1:0] S_DEFICIT = 4'd2;
+  localparam [STATE_W-1:0] S_HEAD = 4'd3;
+  localparam [STATE_W-1:0] S_EVAL = 4'd4;
+  localparam [STATE_W-1:0] S_COMMIT = 4'd5;
+  localparam [STATE_W-1:0] S_DONE = 4'd6;
+  localparam [STATE_W-1:0] S_SCAN = 4'd7;
+  localparam [STATE_W-1:0] S_LOAD = 4'd8;
+
+  // Bucket search in groups
+  localparam GROUP_SIZE = 8;
+  localparam GROUP_W = 3;
+  localparam GROUP_NUM = BUCKET_NUM / GROUP_SIZE;
 
   localparam [FLOW_COUNT_W-1:0] COUNT_ONE = 1;
 
@@ -114,6 +121,14 @@ module lgz_sfq (
   reg [COST_W-1:0] fsm_cost;
   reg snoop_hit;
   reg [SLOT_W-1:0] snoop_slot;
+
+  // Bucket search, registered in S_SCAN and finished in S_TURN
+  reg [BUCKET_NUM-1:0] sfq_map_s1;
+  reg [BUCKET_NUM-1:0] sfq_after_s1;
+  reg [GROUP_NUM-1:0] sfq_map_groups_s1;
+  reg [GROUP_NUM-1:0] sfq_after_groups_s1;
+  reg [BUCKET_W-1:0] sfq_from_s1;
+  reg sfq_keep_s1;
 
   // Arrival register
   reg arrival_valid;
@@ -195,6 +210,8 @@ module lgz_sfq (
   wire [WEIGHT_W-1:0] pick_weight;
   wire [QBUCKET_W-1:0] fsm_qbucket;
   wire [BUCKET_NUM-1:0] fsm_map;
+  wire [BUCKET_W-1:0] fsm_from;
+  wire [BUCKET_NUM-1:0] fsm_after;
   wire [BUCKET_W-1:0] turn_next;
   wire [QUANTUM_W-1:0] fsm_quantum;
   wire [DEFICIT_W-1:0] fsm_deficit;
@@ -204,23 +221,37 @@ module lgz_sfq (
   wire meta_re;
   integer index;
 
-  // Find the next set bit after a position, wrapping round
-  function [BUCKET_W-1:0] next_bucket;
+  // Mark every group that has a set bit
+  function [GROUP_NUM-1:0] group_summary;
     input [BUCKET_NUM-1:0] map;
-    input [BUCKET_W-1:0] from;
-    reg found;
-    reg [BUCKET_W-1:0] probe;
-    integer step;
+    integer group;
     begin
-      found = 1'b0;
-      next_bucket = from;
-      for (step = 1; step <= BUCKET_NUM; step = step + 1) begin
-        probe = from + step[BUCKET_W-1:0];
-        if (!found && map[probe]) begin
-          found = 1'b1;
-          next_bucket = probe;
-        end
+      for (group = 0; group < GROUP_NUM; group = group + 1) begin
+        group_summary[group] = |map[group*GROUP_SIZE+:GROUP_SIZE];
       end
+    end
+  endfunction
+
+  // Find the lowest set bit, first among the groups and then in the group
+  function [BUCKET_W-1:0] first_bucket;
+    input [BUCKET_NUM-1:0] map;
+    input [GROUP_NUM-1:0] groups;
+    reg [GROUP_W-1:0] group;
+    reg [GROUP_SIZE-1:0] members;
+    reg [BUCKET_W-GROUP_W-1:0] member;
+    integer index_g;
+    integer index_m;
+    begin
+      group = {GROUP_W{1'b0}};
+      for (index_g = GROUP_NUM - 1; index_g >= 0; index_g = index_g - 1) begin
+        if (groups[index_g]) group = index_g[GROUP_W-1:0];
+      end
+      members = map[group*GROUP_SIZE+:GROUP_SIZE];
+      member  = {(BUCKET_W - GROUP_W) {1'b0}};
+      for (index_m = GROUP_SIZE - 1; index_m >= 0; index_m = index_m - 1) begin
+        if (members[index_m]) member = index_m[BUCKET_W-GROUP_W-1:0];
+      end
+      first_bucket = {group, member};
     end
   endfunction
 
@@ -530,14 +561,24 @@ module lgz_sfq (
   // Look at the current bucket of the chosen work queue
   assign fsm_qbucket = {fsm_wq, fsm_bucket};
   assign fsm_map = bucket_busy[fsm_wq*BUCKET_NUM+:BUCKET_NUM];
-  assign turn_next = next_bucket(fsm_map, drr_bucket[fsm_wq]);
+  assign fsm_from = drr_bucket[fsm_wq];
+
+  // Keep the busy buckets above the current one
+  assign fsm_after = fsm_map & (({BUCKET_NUM{1'b1}} << fsm_from) << 1);
+
+  // Take the next busy bucket in index order, wrapping round to the lowest
+  // The map was taken in S_SCAN. Buckets only empty when a job leaves, which
+  // is after S_TURN, so the map can only miss a bucket that an enqueue filled
+  // since, and that bucket is served when the round comes back to it.
+  assign turn_next = (|sfq_after_groups_s1) ? first_bucket(sfq_after_s1, sfq_after_groups_s1) :
+                     (|sfq_map_groups_s1) ? first_bucket(sfq_map_s1, sfq_map_groups_s1) : sfq_from_s1;
   assign fsm_quantum = cfg_wq_quantum[fsm_wq*QUANTUM_W+:QUANTUM_W];
   assign fsm_deficit = drr_deficit[fsm_wq];
 
   // Treat a zero quantum as one cycle, so a turn always makes progress
   assign quantum_eff = (fsm_quantum == {QUANTUM_W{1'b0}}) ? {{(QUANTUM_W - 1) {1'b0}}, 1'b1} : fsm_quantum;
 
-  assign deficit_re = (state == S_TURN);
+  assign deficit_re = (state == S_DEFICIT);
   assign deficit_we = (state == S_EVAL) && (fsm_deficit < {{(DEFICIT_W - COST_W) {1'b0}}, meta_rdata[COST_W-1:0]});
   assign meta_re = (state == S_HEAD);
 
@@ -548,7 +589,7 @@ module lgz_sfq (
   ) u_deficit (
       .clk  (clk),
       .re   (deficit_re),
-      .raddr({fsm_wq, turn_next}),
+      .raddr(fsm_qbucket),
       .rdata(deficit_rdata),
       .we   (deficit_we),
       .waddr(fsm_qbucket),
@@ -566,6 +607,12 @@ module lgz_sfq (
       fsm_cost <= {COST_W{1'b0}};
       snoop_hit <= 1'b0;
       snoop_slot <= {SLOT_W{1'b0}};
+      sfq_map_s1 <= {BUCKET_NUM{1'b0}};
+      sfq_after_s1 <= {BUCKET_NUM{1'b0}};
+      sfq_map_groups_s1 <= {GROUP_NUM{1'b0}};
+      sfq_after_groups_s1 <= {GROUP_NUM{1'b0}};
+      sfq_from_s1 <= {BUCKET_W{1'b0}};
+      sfq_keep_s1 <= 1'b0;
       last_engine <= 1'b0;
       drr_turn <= {WQ_NUM{1'b0}};
       deficit_valid <= {QBUCKET_NUM{1'b0}};
@@ -597,17 +644,28 @@ module lgz_sfq (
             wrr_wq[pick_engine] <= pick_wq;
             if (!pick_keep)
               wrr_credit[pick_engine] <= (pick_weight == {WEIGHT_W{1'b0}}) ? 1 : pick_weight;
-            state <= S_TURN;
+            state <= S_SCAN;
           end
+        end
+
+        // Take the work queue's busy buckets and their group summaries
+        S_SCAN: begin
+          sfq_map_s1 <= fsm_map;
+          sfq_after_s1 <= fsm_after;
+          sfq_map_groups_s1 <= group_summary(fsm_map);
+          sfq_after_groups_s1 <= group_summary(fsm_after);
+          sfq_from_s1 <= fsm_from;
+          sfq_keep_s1 <= drr_turn[fsm_wq] && fsm_map[fsm_from];
+          state <= S_TURN;
         end
 
         // Keep the bucket while its turn lasts, else move on
         S_TURN: begin
-          if (drr_turn[fsm_wq] && bucket_busy[{fsm_wq, drr_bucket[fsm_wq]}]) begin
-            fsm_bucket <= drr_bucket[fsm_wq];
+          if (sfq_keep_s1) begin
+            fsm_bucket <= sfq_from_s1;
             state <= S_HEAD;
           end else begin
-            if (drr_turn[fsm_wq]) deficit_valid[{fsm_wq, drr_bucket[fsm_wq]}] <= 1'b0;
+            if (drr_turn[fsm_wq]) deficit_valid[{fsm_wq, sfq_from_s1}] <= 1'b0;
             drr_turn[fsm_wq] <= 1'b0;
             drr_bucket[fsm_wq] <= turn_next;
             fsm_bucket <= turn_next;
@@ -615,8 +673,13 @@ module lgz_sfq (
           end
         end
 
-        // Start a turn with the carried deficit plus one quantum
+        // Read the deficit that the new bucket carried
         S_DEFICIT: begin
+          state <= S_LOAD;
+        end
+
+        // Start a turn with the carried deficit plus one quantum
+        S_LOAD: begin
           drr_deficit[fsm_wq] <= (deficit_valid[fsm_qbucket] ? deficit_rdata : {DEFICIT_W{1'b0}}) +
               {1'b0, quantum_eff};
           drr_turn[fsm_wq] <= 1'b1;
@@ -634,7 +697,7 @@ module lgz_sfq (
           if (deficit_we) begin
             deficit_valid[fsm_qbucket] <= 1'b1;
             drr_turn[fsm_wq] <= 1'b0;
-            state <= S_TURN;
+            state <= S_SCAN;
           end else begin
             fsm_handle <= meta_rdata[COST_W+:HANDLE_W];
             fsm_cost <= meta_rdata[COST_W-1:0];
