@@ -424,7 +424,20 @@ module lgz_dma (
   wire [1:0] wq_index;
   wire [BEATS_W-1:0] wq_last;
   wire w_take;
+  wire w_next_valid;
+  wire w_next_last;
   reg [BEATS_W-1:0] w_beat;
+
+  // Write data output register and its skid register
+  reg dma_wout_valid_s1;
+  reg [BEAT_W-1:0] dma_wout_data_s1;
+  reg [STRB_W-1:0] dma_wout_strb_s1;
+  reg dma_wout_last_s1;
+  reg dma_wskid_valid_s1;
+  reg [BEAT_W-1:0] dma_wskid_data_s1;
+  reg [STRB_W-1:0] dma_wskid_strb_s1;
+  reg dma_wskid_last_s1;
+  wire dma_wout_free;
   reg [1:0] aw_index;
   reg [BEATS_W-1:0] aw_last;
 
@@ -975,7 +988,7 @@ module lgz_dma (
       .in_ready (wq_in_ready),
       .in_data  ({aw_index, aw_last}),
       .out_valid(wq_valid),
-      .out_ready(w_take && m_wlast),
+      .out_ready(w_take && w_next_last),
       .out_data (wq_data),
       .count    ()
   );
@@ -983,11 +996,56 @@ module lgz_dma (
 
   assign wq_index = wq_data[WQ_ENTRY_W-1:BEATS_W];
   assign wq_last = wq_data[BEATS_W-1:0];
-  assign m_wvalid = wq_valid && w_valid[wq_index];
-  assign m_wdata = w_data[wq_index];
-  assign m_wstrb = w_strb[wq_index];
-  assign m_wlast = (w_beat == wq_last);
-  assign w_take = m_wvalid && m_wready;
+  assign w_next_valid = wq_valid && w_valid[wq_index];
+  assign w_next_last = (w_beat == wq_last);
+  assign w_take = w_next_valid && !dma_wskid_valid_s1;
+
+  // Drive W from registers
+  // The skid register takes the beat that arrives while the output waits,
+  // so the buffers see a registered ready and a burst still moves one beat
+  // per cycle.
+  assign dma_wout_free = !dma_wout_valid_s1 || m_wready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_wout_valid_s1  <= 1'b0;
+      dma_wskid_valid_s1 <= 1'b0;
+    end else if (dma_wout_free) begin
+      dma_wout_valid_s1  <= dma_wskid_valid_s1 || w_take;
+      dma_wskid_valid_s1 <= 1'b0;
+    end else if (w_take) begin
+      dma_wskid_valid_s1 <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_wout_data_s1 <= {BEAT_W{1'b0}};
+      dma_wout_strb_s1 <= {STRB_W{1'b0}};
+      dma_wout_last_s1 <= 1'b0;
+    end else if (dma_wout_free && dma_wskid_valid_s1) begin
+      dma_wout_data_s1 <= dma_wskid_data_s1;
+      dma_wout_strb_s1 <= dma_wskid_strb_s1;
+      dma_wout_last_s1 <= dma_wskid_last_s1;
+    end else if (dma_wout_free && w_take) begin
+      dma_wout_data_s1 <= w_data[wq_index];
+      dma_wout_strb_s1 <= w_strb[wq_index];
+      dma_wout_last_s1 <= w_next_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!dma_wout_free && w_take) begin
+      dma_wskid_data_s1 <= w_data[wq_index];
+      dma_wskid_strb_s1 <= w_strb[wq_index];
+      dma_wskid_last_s1 <= w_next_last;
+    end
+  end
+
+  assign m_wvalid = dma_wout_valid_s1;
+  assign m_wdata  = dma_wout_data_s1;
+  assign m_wstrb  = dma_wout_strb_s1;
+  assign m_wlast  = dma_wout_last_s1;
   assign w_pop = w_take ? {{(DMA_WRITE_CLIENTS - 1) {1'b0}}, 1'b1} << wq_index :
       {DMA_WRITE_CLIENTS{1'b0}};
 
@@ -1018,7 +1076,7 @@ module lgz_dma (
           {{(DMA_OUT_W - 1) {1'b0}}, ret_rd_valid};
       writes_out <= writes_out + {{(DMA_OUT_W - 1) {1'b0}}, (|aw_grant)} -
           {{(DMA_OUT_W - 1) {1'b0}}, ret_wr_valid};
-      if (w_take) w_beat <= m_wlast ? {BEATS_W{1'b0}} : w_beat + 1'b1;
+      if (w_take) w_beat <= w_next_last ? {BEATS_W{1'b0}} : w_beat + 1'b1;
     end
   end
 
