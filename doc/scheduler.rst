@@ -92,9 +92,11 @@ most one parked list.
 Dispatch
 --------
 
-A dispatch takes about six cycles. The scheduler keeps one descriptor
-ready in each engine's output register (``dec_disp_*``, ``enc_disp_*``),
-which holds it until the engine takes it.
+A dispatch takes seven cycles when the current bucket keeps its turn and
+nine when a new turn starts. A bucket whose deficit does not cover its head
+job adds a pass, and a dispatch waits for a cycle without an enqueue. The
+scheduler keeps one descriptor ready in each engine's output register
+(``dec_disp_*``, ``enc_disp_*``), which holds it until the engine takes it.
 
 1. An engine is chosen among those with an empty output register and a
    non-empty work queue bound to them, alternating when both qualify.
@@ -107,6 +109,15 @@ which holds it until the engine takes it.
    dispatched when its cost is at most the deficit, and the cost is
    subtracted. Otherwise the deficit is saved and the turn ends. A bucket
    that empties loses its deficit.
+
+The search for the next non-empty bucket takes two cycles. The first
+registers the work queue's 64 busy bits, the busy bits above the current
+bucket, and one summary bit for each group of eight buckets. The second
+picks the first busy group and then the first busy bucket in it, from the
+buckets above the current one if there are any, else from the lowest. A
+bucket empties only when its last job leaves, after the search, so the
+registered bits can only miss a bucket that an enqueue has just filled. The
+order is then the one that the enqueue would give a cycle later.
 
 The cost is the decoder or encoder cycle function of the Legazpi-FEC
 microarchitecture (section Cost functions), chosen by the work queue's
@@ -139,7 +150,7 @@ order, the portal's counts and the handshakes. All results below come from
 ========================  ===============================================
 test                      result
 ========================  ===============================================
-``sfq_fair``              Jain's index of decoder time 0.9980 over 4,000
+``sfq_fair``              Jain's index of decoder time 0.9991 over 4,000
                           jobs of 8 PASIDs on one work queue, one PASID
                           submitting ten times as often, salt period 64,
                           K drawn from the LTE sizes, 11 half-iterations
