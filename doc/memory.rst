@@ -59,6 +59,13 @@ request per cycle and answers two cycles after the grant. The lookup, AR and AW
 channels are each shared by round-robin arbitration (``lgz_rr_arb``). At most 64 reads and 32 writes are outstanding on the bus;
 a write counts from its AW to its B. W beats follow the order of the AWs.
 
+Every output of the memory master, apart from the constant size and burst
+fields, comes from a register. The W channel has an output register with a
+skid register behind it, so the write buffers see a ready that comes from a
+register and not from ``m_wready``. A beat leaves one cycle after its buffer
+offers it, and a burst still moves one beat per cycle while ``m_wready``
+stays high.
+
 Stream ends
 -----------
 
