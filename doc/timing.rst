@@ -14,29 +14,54 @@ relaxes the whole clock and builds every other path to that relaxed aim, so
 the whole-block figure names one path and hides the rest. Fix that path
 first, then synthesize again.
 
-Results
--------
+Units
+-----
 
 ===================================  =========  =========  ===========  ===============================================
 make target                          cells      registers  worst slack  worst path
 ===================================  =========  =========  ===========  ===============================================
 ``make synth SYNTH_TOP=lgz_portal``  73,133     17,212     +15 ps       ``ptab_row`` to ``u_table.set_wqmask``
-``make synth SYNTH_TOP=lgz_sfq``     67,682     14,751     +9 ps        ``u_flow`` read select to ``snoop_slot``
-``make synth SYNTH_TOP=lgz_csr``     5,221      1,403      +3 ps        ``paddr`` to ``prdata``
+``make synth SYNTH_TOP=lgz_sfq``     66,364     14,902     +2 ps        ``w_wq`` to ``bucket_head``
+``make synth SYNTH_TOP=lgz_csr``     5,379      1,475      +76 ps       ``paddr`` to ``csr_rdata_s1``
 ``make synth SYNTH_TOP=lgz_job``     26,756     9,172      +54 ps       ``head`` to ``u_rec.record``
-``make synth SYNTH_TOP=lgz_dma``     162,629    33,859     +7 ps        ``u_atc.inv_last`` to ``u_atc.slot_stale``
+``make synth SYNTH_TOP=lgz_dma``     165,858    35,015     +1 ps        ``u_atc.inv_first`` to ``u_atc.slot_stale``
 ``make synth SYNTH_TOP=lgz_rdm``     623,288    182,645    +52 ps       ``u_dibuf.p1_rot`` to ``u_dibuf.p2_addr``
 ``make synth SYNTH_TOP=lgz_siso``    252,476    47,953     +1 ps        ``u_win.alpha_load`` to ``u_lane.alpha_reg``
 ``make synth SYNTH_TOP=lgz_dec``     667,642    165,376    +131 ps      ``u_siso.u_win.acq_mode`` to ``u_lane.acq_reg``
-``make synth``                       1,570,475  414,213    -2,001 ps    ``u_sfq.fsm_wq`` to ``u_sfq.fsm_bucket``
 ===================================  =========  =========  ===========  ===============================================
 
-The whole block misses the clock although each unit in the table meets it
-alone. In the block the wire estimate grows with the area, and under the
-relaxed aim the long paths are left unrepaired, so the same logic comes out
-much slower. The estimate report of the same synthesis, which ``make
-synth`` does not print, gives the latest path of each kind (register to
-register, port to register, register to port, port to port).
+The rows of ``lgz_sfq``, ``lgz_csr`` and ``lgz_dma`` were measured after
+the changes below, the other rows before them, on RTL that these changes
+do not touch.
+
+Whole block
+-----------
+
+The whole block is synthesized without the encoder.
+
+==============  =========  =========  ===========  ======================================================
+make target     cells      registers  worst slack  worst path
+==============  =========  =========  ===========  ======================================================
+``make synth``  1,573,244  415,558    +39 ps       ``u_dec.u_siso.u_win.beta_ctrl`` to
+                                                   ``u_dec.u_siso.g_lane[0].u_lane.beta_reg``
+==============  =========  =========  ===========  ======================================================
+
+The estimate report of the same synthesis, which ``make synth`` does not
+print, gives the latest path of each kind. No path runs from an input port
+straight to an output port.
+
+==================  ===========================================================  ======
+kind                latest path                                                  slack
+==================  ===========================================================  ======
+register to         ``u_dec.u_siso.u_win.beta_ctrl`` to                          +39 ps
+register            ``u_dec.u_siso.g_lane[0].u_lane.beta_reg``
+port to register    ``paddr`` to ``u_csr.csr_rdata_s1``                          +281 ps
+register to port    ``u_job.u_rec.state`` to ``irq_pasid``                       +298 ps
+==================  ===========================================================  ======
+
+Before the changes below the block missed the clock by 2,001 ps, and the
+synthesis named the scheduler's bucket search (``u_sfq.fsm_wq`` to
+``u_sfq.fsm_bucket``). The estimate report showed four failing paths:
 
 ========================================================  ===========  ==============================================
 path                                                      slack        cause
@@ -48,11 +73,49 @@ path                                                      slack        cause
 ``paddr`` to ``prdata``                                   -322 ps      APB read data combinational from the address
 ========================================================  ===========  ==============================================
 
+The fixes took two rounds of whole-block synthesis, each measured with
+``make synth``:
+
+=====  ==============================================================  ===========
+round  change                                                          worst slack
+=====  ==============================================================  ===========
+1      APB access registered, one wait state                           +58 ps
+2      scheduler bucket search over two cycles, W channel registered   +39 ps
+=====  ==============================================================  ===========
+
+The APB path was the true miss. Once it met, the relaxed aim was lifted and
+the scheduler's search met the clock as well, so round 1 already closed
+timing. Round 2 still cuts the other three paths, which met only by a
+small margin in the units alone, and leaves more room for the encoder and
+for layout. The two whole-block figures differ by 19 ps, less than 1% of
+the period, while the latest path stays in the SISO.
+
 Changes for timing
 ------------------
 
-Two crossings between units and one lookup were cut with registers. None
-of them changes a port of ``lgz_portal``, ``lgz_sfq`` or ``lgz_csr``.
+The register block registers every APB access in the first cycle of its
+access phase and answers in the second, so ``pready``, ``prdata`` and
+``pslverr`` come from registers. The read data is chosen from ``paddr`` in
+the first cycle. Writes, table requests, commands and error log pops are
+decoded from the registered address and take effect at the end of the
+second cycle, so the table write in ``lgz_portal_table`` starts from
+registers and no longer from ``paddr``. The table and its refusal rules are
+unchanged.
+
+The scheduler splits its search for the next non-empty bucket over two
+states. ``S_SCAN`` registers the work queue's busy map, the busy buckets
+above the current one and one summary bit per group of eight.
+``S_TURN`` then finds the first busy group and the first busy bucket in it.
+The deficit carried by the new bucket is read in a state of its own
+(``S_DEFICIT``) from the registered bucket number, and the turn starts in
+``S_LOAD``. A dispatch takes one cycle more when a bucket keeps its turn and
+two more when a new turn starts. The order and the deficit accounting are
+those of the scheduler document.
+
+The memory master drives W from an output register with a skid register
+behind it. The write buffers and the write queue see a ready that is the
+skid register's empty flag, so ``m_wready`` no longer reaches the buffers,
+and a burst moves one beat per cycle while ``m_wready`` is high.
 
 The scheduler takes ``enq_*`` into an arrival register before its update
 pipeline. The portal still raises ``enq_valid`` in the cycle of its
