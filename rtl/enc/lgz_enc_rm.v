@@ -118,10 +118,11 @@ module lgz_enc_rm (
   wire issue_ok;
 
   wire grp_issue;
+  wire issue_region;
+  wire [RM_COL_W-1:0] issue_col_a;
+  wire [RM_COL_W-1:0] issue_col_b;
   wire grp_valid;
   wire grp_region;
-  wire [RM_COL_W-1:0] grp_col_a;
-  wire [RM_COL_W-1:0] grp_col_b;
   wire [RM_ROW_W-1:0] grp_row;
   wire [RM_LEN_W-1:0] grp_len_a;
   wire [RM_LEN_W-1:0] grp_len_b;
@@ -322,8 +323,9 @@ module lgz_enc_rm (
     end
   end
 
-  // Run the output job until its last word leaves
-  assign pipe_clear = out_drop || done || last_pop;
+  // Run the output job until its last word leaves. The pipeline is already
+  // clear when the last word leaves, because the packer's done clears it.
+  assign pipe_clear = out_drop || done;
   assign run_start = (out_state == RM_OS_START) && !out_drop;
 
   always @(posedge clk or negedge rst_n) begin
@@ -362,9 +364,10 @@ module lgz_enc_rm (
       .wr_d0    (wr_d0),
       .wr_d1    (wr_d1),
       .wr_d2    (wr_d2),
-      .rd_region(grp_region),
-      .rd_col_a (grp_col_a),
-      .rd_col_b (grp_col_b),
+      .rd_enable(!out_sel),
+      .rd_region(issue_region),
+      .rd_col_a (issue_col_a),
+      .rd_col_b (issue_col_b),
       .rd_xa    (st0_xa),
       .rd_ya    (st0_ya),
       .rd_xb    (st0_xb),
@@ -378,9 +381,10 @@ module lgz_enc_rm (
       .wr_d0    (wr_d0),
       .wr_d1    (wr_d1),
       .wr_d2    (wr_d2),
-      .rd_region(grp_region),
-      .rd_col_a (grp_col_a),
-      .rd_col_b (grp_col_b),
+      .rd_enable(out_sel),
+      .rd_region(issue_region),
+      .rd_col_a (issue_col_a),
+      .rd_col_b (issue_col_b),
       .rd_xa    (st1_xa),
       .rd_ya    (st1_ya),
       .rd_xb    (st1_xb),
@@ -400,10 +404,11 @@ module lgz_enc_rm (
       .cfg_ndf       (cfg_ndf),
       .issue_ok      (issue_ok),
       .grp_issue     (grp_issue),
+      .issue_region  (issue_region),
+      .issue_col_a   (issue_col_a),
+      .issue_col_b   (issue_col_b),
       .grp_valid     (grp_valid),
       .grp_region    (grp_region),
-      .grp_col_a     (grp_col_a),
-      .grp_col_b     (grp_col_b),
       .grp_row       (grp_row),
       .grp_len_a     (grp_len_a),
       .grp_len_b     (grp_len_b),
@@ -434,10 +439,10 @@ module lgz_enc_rm (
       .grp_ytail_idx (grp_ytail_idx),
       .grp_skip_first(grp_skip_first),
       .grp_skip_last (grp_skip_last),
-      .rd_xa         (out_sel ? st1_xa : st0_xa),
-      .rd_ya         (out_sel ? st1_ya : st0_ya),
-      .rd_xb         (out_sel ? st1_xb : st0_xb),
-      .rd_yb         (out_sel ? st1_yb : st0_yb),
+      .rd_xa         (st0_xa | st1_xa),
+      .rd_ya         (st0_ya | st1_ya),
+      .rd_xb         (st0_xb | st1_xb),
+      .rd_yb         (st0_yb | st1_yb),
       .win_valid     (win_valid),
       .win_data      (win_data),
       .win_mask      (win_mask)

@@ -7,6 +7,7 @@ module lgz_enc_rm_store (
     wr_d0,
     wr_d1,
     wr_d2,
+    rd_enable,
     rd_region,
     rd_col_a,
     rd_col_b,
@@ -23,6 +24,7 @@ module lgz_enc_rm_store (
   input wire [RM_COLS-1:0] wr_d0;
   input wire [RM_COLS-1:0] wr_d1;
   input wire [RM_COLS-1:0] wr_d2;
+  input wire rd_enable;
   input wire rd_region;
   input wire [RM_COL_W-1:0] rd_col_a;
   input wire [RM_COL_W-1:0] rd_col_b;
@@ -35,12 +37,22 @@ module lgz_enc_rm_store (
   reg [RM_ROWS-1:0] d0_col[0:RM_COLS-1];
   reg [RM_ROWS-1:0] d1_col[0:RM_COLS-1];
   reg [RM_ROWS-1:0] d2_col[0:RM_COLS-1];
+
+  // One-hot column selects, all zero while this store is not being read
+  reg [RM_COLS-1:0] sel_d0_a;
+  reg [RM_COLS-1:0] sel_d1_a;
+  reg [RM_COLS-1:0] sel_d2_a;
+  reg [RM_COLS-1:0] sel_d0_b;
+  reg [RM_COLS-1:0] sel_d1_b;
+  reg [RM_COLS-1:0] sel_d2_b;
+  reg [RM_ROWS-1:0] read_xa;
+  reg [RM_ROWS-1:0] read_ya;
   wire [RM_ROWS-1:0] row_hit;
   wire [RM_ROWS-1:0] wrap_hit;
   // Segment B starts at row 0 and holds at most 64 rows
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [RM_ROWS-1:0] col_b_x;
-  wire [RM_ROWS-1:0] col_b_y;
+  reg [RM_ROWS-1:0] col_b_x;
+  reg [RM_ROWS-1:0] col_b_y;
   /* verilator lint_on UNUSEDSIGNAL */
   genvar r;
   integer row;
@@ -73,11 +85,38 @@ module lgz_enc_rm_store (
     end
   end
 
+  // Follow the walker's columns every cycle, so the selects match the group
+  // that it issued in the cycle before. Each select drives its own copy,
+  // and the column read needs no wide decode after the register.
+  always @(posedge clk) begin
+    for (col = 0; col < RM_COLS; col = col + 1) begin
+      sel_d0_a[col] <= rd_enable && !rd_region && (rd_col_a == col[RM_COL_W-1:0]);
+      sel_d1_a[col] <= rd_enable && rd_region && (rd_col_a == col[RM_COL_W-1:0]);
+      sel_d2_a[col] <= rd_enable && (rd_col_a == col[RM_COL_W-1:0]);
+      sel_d0_b[col] <= rd_enable && !rd_region && (rd_col_b == col[RM_COL_W-1:0]);
+      sel_d1_b[col] <= rd_enable && rd_region && (rd_col_b == col[RM_COL_W-1:0]);
+      sel_d2_b[col] <= rd_enable && (rd_col_b == col[RM_COL_W-1:0]);
+    end
+  end
+
   // Read a whole column and the top of the next one
-  assign rd_xa = rd_region ? d1_col[rd_col_a] : d0_col[rd_col_a];
-  assign rd_ya = d2_col[rd_col_a];
-  assign col_b_x = rd_region ? d1_col[rd_col_b] : d0_col[rd_col_b];
-  assign col_b_y = d2_col[rd_col_b];
+  always @* begin
+    read_xa = {RM_ROWS{1'b0}};
+    read_ya = {RM_ROWS{1'b0}};
+    col_b_x = {RM_ROWS{1'b0}};
+    col_b_y = {RM_ROWS{1'b0}};
+    for (col = 0; col < RM_COLS; col = col + 1) begin
+      read_xa = read_xa | ({RM_ROWS{sel_d0_a[col]}} & d0_col[col]) |
+          ({RM_ROWS{sel_d1_a[col]}} & d1_col[col]);
+      read_ya = read_ya | ({RM_ROWS{sel_d2_a[col]}} & d2_col[col]);
+      col_b_x = col_b_x | ({RM_ROWS{sel_d0_b[col]}} & d0_col[col]) |
+          ({RM_ROWS{sel_d1_b[col]}} & d1_col[col]);
+      col_b_y = col_b_y | ({RM_ROWS{sel_d2_b[col]}} & d2_col[col]);
+    end
+  end
+
+  assign rd_xa = read_xa;
+  assign rd_ya = read_ya;
   assign rd_xb = col_b_x[RM_WORD-1:0];
   assign rd_yb = col_b_y[RM_PAIRS-1:0];
 

@@ -13,10 +13,11 @@ module lgz_enc_rm_walk (
     cfg_ndf,
     issue_ok,
     grp_issue,
+    issue_region,
+    issue_col_a,
+    issue_col_b,
     grp_valid,
     grp_region,
-    grp_col_a,
-    grp_col_b,
     grp_row,
     grp_len_a,
     grp_len_b,
@@ -43,10 +44,11 @@ module lgz_enc_rm_walk (
   input wire [RM_NDF_W-1:0] cfg_ndf;
   input wire issue_ok;
   output wire grp_issue;
+  output wire issue_region;
+  output wire [RM_COL_W-1:0] issue_col_a;
+  output wire [RM_COL_W-1:0] issue_col_b;
   output reg grp_valid;
   output reg grp_region;
-  output reg [RM_COL_W-1:0] grp_col_a;
-  output reg [RM_COL_W-1:0] grp_col_b;
   output reg [RM_ROW_W-1:0] grp_row;
   output reg [RM_LEN_W-1:0] grp_len_a;
   output reg [RM_LEN_W-1:0] grp_len_b;
@@ -81,6 +83,8 @@ module lgz_enc_rm_walk (
   reg [RM_COL_W-1:0] col;
   reg [RM_ROW_W-1:0] row;
   reg [RM_ROW_W-1:0] room_col;
+  reg [RM_ROW_W:0] two_col;
+  reg [RM_ROW_W:0] rows_twice;
   reg [RM_POS_W-1:0] room_lim;
   reg [RM_POS_W-1:0] rem;
 
@@ -91,8 +95,11 @@ module lgz_enc_rm_walk (
   wire div_fit;
   wire [RM_POS_W-1:0] rem_next;
   wire [RM_LEN_W-1:0] width;
-  wire [RM_ROW_W:0] two_col;
-  wire [RM_LEN_W-1:0] lim_cut;
+  wire [RM_POS_W-1:0] width_wide;
+  wire [RM_POS_W-1:0] two_col_wide;
+  wire [RM_POS_W-1:0] room_col_wide;
+  wire lim_fits;
+  wire two_fits;
   wire [RM_LEN_W-1:0] len;
   wire [RM_LEN_W-1:0] len_a;
   wire [RM_LEN_W-1:0] len_b;
@@ -138,20 +145,27 @@ module lgz_enc_rm_walk (
   assign div_fit = (rem >= div_sub);
   assign rem_next = div_fit ? rem - div_sub : rem;
 
-  // Size the next group
+  // Size the next group: the least of the width, the room to the region
+  // end and the room to the end of the next column. Every compare works on
+  // registers, so none waits for another.
   assign width = region ? WIDTH_R1 : WIDTH_R0;
-  assign two_col = {1'b0, room_col} + {1'b0, cfg_rows};
-  assign lim_cut = (room_lim < {{(RM_POS_W - RM_LEN_W) {1'b0}}, width}) ?
-      room_lim[RM_LEN_W-1:0] : width;
-  assign len = (two_col < {2'b00, lim_cut}) ? two_col[RM_LEN_W-1:0] : lim_cut;
-  assign in_col = ({1'b0, len} < room_col);
+  assign width_wide = {{(RM_POS_W - RM_LEN_W) {1'b0}}, width};
+  assign two_col_wide = {{(RM_POS_W - RM_ROW_W - 1) {1'b0}}, two_col};
+  assign room_col_wide = {{(RM_POS_W - RM_ROW_W) {1'b0}}, room_col};
+  assign lim_fits = (room_lim <= width_wide) && (room_lim <= two_col_wide);
+  assign two_fits = (two_col_wide <= width_wide) && (two_col_wide <= room_lim);
+  assign len = lim_fits ? room_lim[RM_LEN_W-1:0] : two_fits ? two_col[RM_LEN_W-1:0] : width;
+  assign region_end = lim_fits;
+  assign in_col = (width_wide < room_col_wide) || (room_lim < room_col_wide);
   assign len_a = in_col ? len : room_col[RM_LEN_W-1:0];
   assign len_b = len - len_a;
   assign len_b_row = {1'b0, len_b};
-  assign len_b_full = (len_b_row == cfg_rows);
-  assign region_end = (room_lim == {{(RM_POS_W - RM_LEN_W) {1'b0}}, len});
+  assign len_b_full = two_fits;
   assign issue = running && issue_ok;
   assign grp_issue = issue && !clear && !start;
+  assign issue_region = region;
+  assign issue_col_a = col;
+  assign issue_col_b = col_next;
   assign col_next = col + 1'b1;
 
   assign null01_a = null_rows01(col, cfg_ndf);
@@ -175,6 +189,8 @@ module lgz_enc_rm_walk (
       col <= {RM_COL_W{1'b0}};
       row <= {RM_ROW_W{1'b0}};
       room_col <= {RM_ROW_W{1'b0}};
+      two_col <= {(RM_ROW_W + 1) {1'b0}};
+      rows_twice <= {(RM_ROW_W + 1) {1'b0}};
       room_lim <= {RM_POS_W{1'b0}};
       rem <= {RM_POS_W{1'b0}};
     end else if (clear) begin
@@ -190,6 +206,7 @@ module lgz_enc_rm_walk (
       region <= in_r1;
       skip_first <= in_r1 && k0_r1[0];
       rem <= in_r1 ? (k0_r1 >> 1) : cfg_k0;
+      rows_twice <= {cfg_rows, 1'b0};
       col <= {RM_COL_W{1'b0}};
     end else if (setup) begin
       setup <= 1'b0;
@@ -204,6 +221,7 @@ module lgz_enc_rm_walk (
         running <= 1'b1;
         row <= rem_next[RM_ROW_W-1:0];
         room_col <= cfg_rows - rem_next[RM_ROW_W-1:0];
+        two_col <= rows_twice - {1'b0, rem_next[RM_ROW_W-1:0]};
       end else begin
         div_step <= div_step - 1'b1;
       end
@@ -215,19 +233,23 @@ module lgz_enc_rm_walk (
         col <= {RM_COL_W{1'b0}};
         row <= {RM_ROW_W{1'b0}};
         room_col <= cfg_rows;
+        two_col <= rows_twice;
       end else begin
         room_lim <= room_lim - {{(RM_POS_W - RM_LEN_W) {1'b0}}, len};
         if (in_col) begin
           row <= row + {1'b0, len};
           room_col <= room_col - {1'b0, len};
+          two_col <= two_col - {2'b00, len};
         end else if (!len_b_full) begin
           col <= col_next;
           row <= len_b_row;
           room_col <= cfg_rows - len_b_row;
+          two_col <= rows_twice - {1'b0, len_b_row};
         end else begin
           col <= col + 5'd2;
           row <= {RM_ROW_W{1'b0}};
           room_col <= cfg_rows;
+          two_col <= rows_twice;
         end
       end
     end
@@ -246,8 +268,6 @@ module lgz_enc_rm_walk (
   always @(posedge clk) begin
     if (issue) begin
       grp_region <= region;
-      grp_col_a <= col;
-      grp_col_b <= col_next;
       grp_row <= row;
       grp_len_a <= len_a;
       grp_len_b <= len_b;
