@@ -314,8 +314,11 @@ this order, and moves no data:
 ======  =================  ==================================================
 code    field              fails when
 ======  =================  ==================================================
-1       opcode             not 0x01 or 0x02 (the portal already retries
-                           such writes, so this guards other paths only)
+1       opcode             not 0x01 or 0x02, or not the opcode of the
+                           engine that dispatched the job (the portal
+                           already retries such writes, so this guards
+                           a work queue bound to the other engine while
+                           it still holds descriptors)
 2       K                  not one of the 188 LTE sizes
 3       F                  F > 63 or F >= K, or for an encode job with
                            crc_attach, F + 24 >= K

@@ -2,11 +2,13 @@ Job unit and registers
 ======================
 
 The job unit (``lgz_job``) takes each job that the scheduler dispatches to
-the decoder, validates its descriptor, keeps it in one of eight table
-entries, runs it through the rate dematcher and the decoder core, and
-writes its completion record under the job's own PASID. Records leave in
-dispatch order. The unit also sends the interrupt messages, runs the abort
-and drain commands and pushes record write failures into the error log.
+the decoder or the encoder, validates its descriptor, keeps it in one of
+eight table entries, runs it through the rate dematcher and the decoder
+core or through the encoder, and writes its completion record under the
+job's own PASID. The records of each engine leave in that engine's dispatch
+order, while a decode record and an encode record may pass each other. The
+unit also sends the interrupt messages, runs the abort and drain commands
+and pushes record write failures into the error log.
 The register file (``lgz_csr``) is the APB4 slave of the block. It holds
 the work-queue configuration, the permission-table staging registers, the
 statistics and the error log, and it starts the commands.
@@ -16,28 +18,47 @@ Job flow
 
 A dispatched job passes through these steps.
 
-1. **Validation.** The validator takes one descriptor at a time and checks
-   the fields in the order of the interface specification (section
-   Validation). A job that fails goes straight to the table with status
-   DESC_ERROR and the code of the first failing check.
-2. **Table.** The table is a ring of eight entries in dispatch order. The
-   descriptor is kept in a small RAM until its engine starts, and the
-   fields the record needs (PASID, privilege, row, work queue, tag, vector
-   and record address) are kept in the entry.
-3. **Rate dematcher.** Valid jobs are started on ``rdm_start_*`` in
+1. **Validation.** The validator takes one descriptor at a time from
+   either dispatch port and checks the fields in the order of the interface
+   specification (section Validation). When both ports hold a job that may
+   take an entry, the ports take turns. A job that fails goes straight to
+   the table with status DESC_ERROR and the code of the first failing
+   check.
+2. **Table.** The eight entries are shared by the two engines. A job takes
+   the lowest free entry when it is dispatched and frees it when its record
+   retires. The descriptor is kept in a small RAM until its engine starts,
+   and the fields the record needs (PASID, privilege, row, work queue, tag,
+   vector and record address) are kept in the entry. Each engine has an
+   order list (``lgz_job_order``) that holds its entries in dispatch order,
+   with walk pointers for the starts and a search for the oldest job to
+   cancel.
+3. **Rate dematcher.** Valid decode jobs are started on ``rdm_start_*`` in
    dispatch order. Each start lends one of the two input buffers, which
    stays busy until the core pulses ``dec_buf_free`` for it, or until the
    job ends without reaching the core. With two buffers the rate dematcher
    fills job n+1 while the core decodes job n.
 4. **Core.** A job whose input buffer is full is started on
    ``dec_start_*``, again in dispatch order.
-5. **Record.** When the oldest entry has all its data written
-   (``rdm_done`` with an error, or ``dec_done``), its 32-byte record is
-   written on the ``rec_`` stream, in bytes 0 to 31 of one beat. The
-   stream's done pulse is followed in the next cycle by ``ret_valid`` with
-   the job's row and by ``ev_record``. The job's interrupt message follows
-   when the descriptor asks for one, then the error interrupt when the
-   record write failed and ``ERR_VECTOR.enable`` is set.
+5. **Encoder.** Valid encode jobs are started on ``enc_start_*`` in
+   dispatch order, as soon as the encoder is ready. The encoder holds
+   several jobs in its stages and reports each one on ``enc_done_*`` in the
+   order it took them.
+6. **Record.** When the oldest entry of an engine has all its data written
+   (``rdm_done`` with an error, ``dec_done`` or ``enc_done``), its 32-byte
+   record is written on the ``rec_`` stream, in bytes 0 to 31 of one beat.
+   When both engines have such an entry, they take turns. The stream's done
+   pulse is followed in the next cycle by ``ret_valid`` with the job's row
+   and by ``ev_record``. The job's interrupt message follows when the
+   descriptor asks for one, then the error interrupt when the record write
+   failed and ``ERR_VECTOR.enable`` is set.
+
+An engine that holds fewer than two entries (``JOB_RESERVE``) keeps that
+many entries free for itself, so either engine can hold at most six.
+Without this rule a backlog of decode jobs waiting for the core could hold
+all eight entries while an encode job waits at the dispatch port, and the
+encoder would stand idle behind an unrelated engine. Each engine's jobs
+retire without waiting for the other engine, so the engines cannot hold up
+each other's records either.
 
 The check of code 6 walks the permuted columns of the sub-block
 interleaver, one per cycle, until it finds a non-NULL position. For every
@@ -49,10 +70,18 @@ column, which are at most three because at most 94 positions of d0 are
 dummies or filler. K is checked by range and by the step of its range. No
 table and no divide is used.
 
+An encode job skips checks 8 and 9, fails check 3 also when crc_attach is
+set and F + 24 >= K, and fails check 10 also when any decode-only bit of
+word 0 is set. A job whose opcode is not the opcode of the port it came
+from fails check 1. The scheduler can only do that when a work queue is
+bound to the other engine while it still holds descriptors.
+
 The record fields come from the validator (DESC_ERROR), from
-``rdm_done_*`` (FAULT or BUS_ERROR on the input or HARQ streams) or from
-``dec_done_*`` (OK, or FAULT or BUS_ERROR on the output stream). Fields that
-do not apply to the status are 0.
+``rdm_done_*`` (FAULT or BUS_ERROR on the input or HARQ streams), from
+``dec_done_*`` (OK, or FAULT or BUS_ERROR on the output stream) or from
+``enc_done_*`` (OK with bytes and cycles, or FAULT or BUS_ERROR with the
+stream code that the encoder gives). Fields that do not apply to the status
+are 0. An OK encode record has flags and half_iters of 0.
 
 Transport-block contexts
 ------------------------
@@ -78,9 +107,10 @@ command    effect
 abort      The target is blocked (``blk_valid``). Queued jobs of the target
            that are dispatched later get ABORTED records without engine
            time. Jobs waiting for an engine are retired as ABORTED at once.
-           Jobs on the rate dematcher or in the core are stopped with
-           ``rdm_cancel`` or ``dec_cancel`` and get ABORTED records. Jobs
-           whose data is already complete keep their own record.
+           Jobs on the rate dematcher, in the core or in the encoder are
+           stopped with ``rdm_cancel``, ``dec_cancel`` or ``enc_cancel``,
+           oldest first, and get ABORTED records. Jobs whose data is
+           already complete keep their own record.
 drain      The target is blocked. Its jobs run normally.
 release    The block is removed.
 =========  ===================================================================
@@ -128,12 +158,17 @@ Verification
 ------------
 
 The testbench in ``dv/tb/job`` runs both units together with stand-ins of
-its own for the scheduler, the rate dematcher, the core, the record stream,
-the interrupt port and the portal's table port. The stand-ins take
-programmed statuses, delays and faults per job. Records of descriptors that
-fail validation are compared word for word with the reference model, which
-also keeps the transport-block contexts. Records of valid jobs are compared
-with the values the stand-ins returned.
+its own for the scheduler's two ports, the rate dematcher, the core, the
+encoder, the record stream, the interrupt port and the portal's table port.
+The stand-ins take programmed statuses, delays and faults per job. The
+encoder stand-in holds up to three jobs and reports them in the order it
+took them. Records of decode descriptors that fail validation are compared
+word for word with the reference model, which also keeps the
+transport-block contexts. For an encode descriptor the model gives the
+codes that both opcodes share (2 to 7 and 13), and the testbench adds the
+encode rules of the interface specification. Records of valid jobs are
+compared with the values the stand-ins returned. The scoreboard keeps one
+dispatch-order queue per engine.
 
 =================  ===========================================================
 test               content
@@ -166,11 +201,29 @@ job_errlog         two pushes into an empty log, overflow with two pushes at
 job_reset          reset in the rate dematcher, in the core and during a
                    record write, outputs low in reset, an access in the
                    first cycle after it
+job_enc_validate   every check code on encode jobs, each decode-only
+                   field alone, the crc_attach room at K=40, opcodes on
+                   the other engine's port, 200 small circular buffers,
+                   500 random mutations on both ports
+job_enc_mixed      400 decode and encode jobs with random delays,
+                   backpressure, stream faults, interrupts and record
+                   errors; records must pass older jobs of the other
+                   engine
+job_enc_share      each engine stalled with a backlog while the other
+                   finishes its jobs, the stalled one holding six entries;
+                   both engines backlogged
+job_enc_abort_row, abort with several target jobs on the encoder, oldest
+job_enc_abort_wq   cancel first, then normal jobs
+job_enc_drain_wq   the same with drain
+job_enc_reset      reset with jobs on the encoder, during a record write and
+                   while a start waits
 =================  ===========================================================
 
 Bound assertions (``dv/sva/lgz_job_chk.sv`` and ``dv/sva/lgz_csr_chk.sv``)
 check that every start, record, interrupt and dispatch transfer holds until
-taken, that records and ``ret_valid`` follow dispatch order one per job,
-that no more than eight jobs are outstanding, that no engine takes a job
-twice, that the block target changes only by command, the APB protocol,
-and the error log's count.
+taken, that each record is the oldest job of its engine and ``ret_valid``
+follows it, one per job, that no more than eight jobs are outstanding and
+no engine holds more than six, that only one dispatch is taken per cycle,
+that no engine takes a job twice or ends or cancels one it does not hold,
+that the block target changes only by command, the APB protocol, and the
+error log's count.

@@ -8,7 +8,11 @@ module lgz_job_chk (
     input wire [511:0] dec_disp_desc,
     input wire [7:0] dec_disp_handle,
     input wire [19:0] dec_disp_pasid,
+    input wire enc_disp_valid,
     input wire enc_disp_ready,
+    input wire [511:0] enc_disp_desc,
+    input wire [7:0] enc_disp_handle,
+    input wire [19:0] enc_disp_pasid,
     input wire ret_valid,
     input wire [7:0] ret_handle,
     input wire blk_valid,
@@ -34,6 +38,16 @@ module lgz_job_chk (
     input wire dec_start_priv,
     input wire dec_done_valid,
     input wire [2:0] dec_done_job,
+    input wire enc_start_valid,
+    input wire enc_start_ready,
+    input wire [2:0] enc_start_job,
+    input wire [511:0] enc_start_desc,
+    input wire [19:0] enc_start_pasid,
+    input wire enc_start_priv,
+    input wire enc_done_valid,
+    input wire [2:0] enc_done_job,
+    input wire enc_cancel,
+    input wire [2:0] enc_cancel_job,
     input wire rec_cmd_valid,
     input wire rec_cmd_ready,
     input wire [19:0] rec_cmd_pasid,
@@ -50,32 +64,79 @@ module lgz_job_chk (
     input wire [19:0] irq_pasid
 );
 
-  // Shadow of dispatched jobs in dispatch order
-  bit [7:0] disp_handle_q[$];
-  bit [31:0] disp_tag_q[$];
-  bit [19:0] disp_pasid_q[$];
+  // Shadow of dispatched jobs, one queue per engine in dispatch order
+  bit [7:0] dec_handle_q[$];
+  bit [31:0] dec_tag_q[$];
+  bit [19:0] dec_pasid_q[$];
+  bit [7:0] enc_handle_q[$];
+  bit [31:0] enc_tag_q[$];
+  bit [19:0] enc_pasid_q[$];
+  bit [7:0] retire_handle_q[$];
+  bit retire_enc_q[$];
+  int dec_held;
+  int enc_held;
   int records_open;
   bit [7:0] in_rdm;
   bit [7:0] in_dec;
+  bit [7:0] in_enc;
+
+  // The record goes to the engine whose oldest job it names
+  function automatic bit record_dec();
+    return dec_tag_q.size() > 0 && rec_wr_data[191:160] == dec_tag_q[0] &&
+        rec_wr_data[211:192] == dec_pasid_q[0];
+  endfunction
+
+  function automatic bit record_enc();
+    return enc_tag_q.size() > 0 && rec_wr_data[191:160] == enc_tag_q[0] &&
+        rec_wr_data[211:192] == enc_pasid_q[0];
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      disp_handle_q.delete();
-      disp_tag_q.delete();
-      disp_pasid_q.delete();
+      dec_handle_q.delete();
+      dec_tag_q.delete();
+      dec_pasid_q.delete();
+      enc_handle_q.delete();
+      enc_tag_q.delete();
+      enc_pasid_q.delete();
+      retire_handle_q.delete();
+      retire_enc_q.delete();
+      dec_held = 0;
+      enc_held = 0;
       records_open <= 0;
       in_rdm <= '0;
       in_dec <= '0;
+      in_enc <= '0;
     end else begin
       if (dec_disp_valid && dec_disp_ready) begin
-        disp_handle_q.push_back(dec_disp_handle);
-        disp_tag_q.push_back(dec_disp_desc[223:192]);
-        disp_pasid_q.push_back(dec_disp_pasid);
+        dec_handle_q.push_back(dec_disp_handle);
+        dec_tag_q.push_back(dec_disp_desc[223:192]);
+        dec_pasid_q.push_back(dec_disp_pasid);
+        dec_held++;
       end
-      if (ret_valid && disp_handle_q.size() > 0) begin
-        void'(disp_handle_q.pop_front());
-        void'(disp_tag_q.pop_front());
-        void'(disp_pasid_q.pop_front());
+      if (enc_disp_valid && enc_disp_ready) begin
+        enc_handle_q.push_back(enc_disp_handle);
+        enc_tag_q.push_back(enc_disp_desc[223:192]);
+        enc_pasid_q.push_back(enc_disp_pasid);
+        enc_held++;
+      end
+      if (rec_wr_valid && rec_wr_ready) begin
+        if (record_dec()) begin
+          retire_handle_q.push_back(dec_handle_q.pop_front());
+          retire_enc_q.push_back(1'b0);
+          void'(dec_tag_q.pop_front());
+          void'(dec_pasid_q.pop_front());
+        end else if (record_enc()) begin
+          retire_handle_q.push_back(enc_handle_q.pop_front());
+          retire_enc_q.push_back(1'b1);
+          void'(enc_tag_q.pop_front());
+          void'(enc_pasid_q.pop_front());
+        end
+      end
+      if (ret_valid && retire_handle_q.size() > 0) begin
+        void'(retire_handle_q.pop_front());
+        if (retire_enc_q.pop_front()) enc_held--;
+        else dec_held--;
       end
       if (rec_wr_valid && rec_wr_ready && !ret_valid) records_open <= records_open + 1;
       else if (ret_valid && !(rec_wr_valid && rec_wr_ready)) records_open <= records_open - 1;
@@ -83,6 +144,8 @@ module lgz_job_chk (
       if (rdm_done_valid) in_rdm[rdm_done_job] <= 1'b0;
       if (dec_start_valid && dec_start_ready) in_dec[dec_start_job] <= 1'b1;
       if (dec_done_valid) in_dec[dec_done_job] <= 1'b0;
+      if (enc_start_valid && enc_start_ready) in_enc[enc_start_job] <= 1'b1;
+      if (enc_done_valid) in_enc[enc_done_job] <= 1'b0;
     end
   end
 
@@ -146,6 +209,28 @@ module lgz_job_chk (
   ))
   else $error("interrupt message dropped or changed before ready");
 
+  a_enc_start_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_start_valid && !enc_start_ready |=>
+                   enc_start_valid && $stable(
+      enc_start_job
+  ) && $stable(
+      enc_start_desc
+  ) && $stable(
+      enc_start_pasid
+  ) && $stable(
+      enc_start_priv
+  ))
+  else $error("enc_start dropped or changed before ready");
+
+  a_enc_disp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_disp_valid && !enc_disp_ready |=>
+                   enc_disp_valid && $stable(
+      enc_disp_desc
+  ) && $stable(
+      enc_disp_handle
+  ))
+  else $error("encoder dispatch dropped or changed before ready");
+
   a_disp_stable :
   assert property (@(posedge clk) disable iff (!rst_n) dec_disp_valid && !dec_disp_ready |=>
                    dec_disp_valid && $stable(
@@ -155,21 +240,26 @@ module lgz_job_chk (
   ))
   else $error("dispatch dropped or changed before ready");
 
-  // Records follow dispatch order, one each
+  // Records follow each engine's dispatch order, one each
   a_ret_has_job :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> disp_handle_q.size() > 0)
-  else $error("ret_valid for handle %0d with no dispatched job outstanding", ret_handle);
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> retire_handle_q.size() > 0)
+  else $error("ret_valid for handle %0d with no record written", ret_handle);
 
   a_ret_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ret_valid && disp_handle_q.size() > 0 |-> ret_handle == disp_handle_q[0])
-  else $error("ret_handle %0d out of dispatch order", ret_handle);
+                   ret_valid && retire_handle_q.size() > 0 |-> ret_handle == retire_handle_q[0])
+  else $error("ret_handle %0d is not the job of the last record", ret_handle);
 
   a_record_order :
   assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && rec_wr_ready |->
-                   disp_tag_q.size() > 0 && rec_wr_data[191:160] == disp_tag_q[0] &&
-                   rec_wr_data[211:192] == disp_pasid_q[0] && rec_wr_data[31])
-  else $error("record with tag %h is not the oldest dispatched job", rec_wr_data[191:160]);
+                   ((dec_tag_q.size() > 0 && rec_wr_data[191:160] == dec_tag_q[0] &&
+                     rec_wr_data[211:192] == dec_pasid_q[0]) ||
+                    (enc_tag_q.size() > 0 && rec_wr_data[191:160] == enc_tag_q[0] &&
+                     rec_wr_data[211:192] == enc_pasid_q[0])) && rec_wr_data[31])
+  else
+    $error(
+        "record with tag %h is not the oldest dispatched job of either engine", rec_wr_data[191:160]
+    );
 
   a_record_single :
   assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && rec_wr_ready |-> records_open == 0)
@@ -179,15 +269,35 @@ module lgz_job_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rec_cmd_valid |-> rec_cmd_len == 32)
   else $error("record stream of %0d bytes", rec_cmd_len);
 
+  // Entries are shared, and each engine leaves two to the other
   a_jobs_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) disp_handle_q.size() <= 8)
-  else $error("%0d jobs outstanding in an 8-entry table", disp_handle_q.size());
+  assert property (@(posedge clk) disable iff (!rst_n) dec_held + enc_held <= 8)
+  else $error("%0d jobs outstanding in an 8-entry table", dec_held + enc_held);
+
+  a_dec_share :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_held <= 6)
+  else $error("decoder holds %0d entries", dec_held);
+
+  a_enc_share :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_held <= 6)
+  else $error("encoder holds %0d entries", enc_held);
+
+  a_disp_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(dec_disp_valid && dec_disp_ready && enc_disp_valid && enc_disp_ready))
+  else $error("both dispatch ports taken in one cycle");
 
   // Engines take each job once
   a_rdm_once :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rdm_start_valid && rdm_start_ready |-> !in_rdm[rdm_start_job] && !in_dec[rdm_start_job])
   else $error("job %0d started on the rate dematcher twice", rdm_start_job);
+
+  a_enc_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   enc_start_valid && enc_start_ready |-> !in_enc[enc_start_job] &&
+                   !in_rdm[enc_start_job] && !in_dec[enc_start_job])
+  else $error("job %0d started on the encoder twice or on two engines", enc_start_job);
 
   a_dec_once :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -198,6 +308,14 @@ module lgz_job_chk (
   a_rdm_done_known :
   assert property (@(posedge clk) disable iff (!rst_n) rdm_done_valid |-> in_rdm[rdm_done_job])
   else $error("rdm_done for job %0d that the rate dematcher does not hold", rdm_done_job);
+
+  a_enc_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_done_valid |-> in_enc[enc_done_job])
+  else $error("enc_done for job %0d that the encoder does not hold", enc_done_job);
+
+  a_enc_cancel_known :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_cancel |-> in_enc[enc_cancel_job])
+  else $error("enc_cancel for job %0d that the encoder does not hold", enc_cancel_job);
 
   a_dec_done_known :
   assert property (@(posedge clk) disable iff (!rst_n) dec_done_valid |-> in_dec[dec_done_job])
@@ -216,10 +334,6 @@ module lgz_job_chk (
   ))
   else $error("block target changed without a command");
 
-  a_no_encoder :
-  assert property (@(posedge clk) disable iff (!rst_n) !enc_disp_ready)
-  else $error("encoder dispatch taken without an encoder");
-
 endmodule
 
 bind lgz_job lgz_job_chk u_lgz_job_chk (
@@ -230,7 +344,11 @@ bind lgz_job lgz_job_chk u_lgz_job_chk (
     .dec_disp_desc  (dec_disp_desc),
     .dec_disp_handle(dec_disp_handle),
     .dec_disp_pasid (dec_disp_pasid),
+    .enc_disp_valid (enc_disp_valid),
     .enc_disp_ready (enc_disp_ready),
+    .enc_disp_desc  (enc_disp_desc),
+    .enc_disp_handle(enc_disp_handle),
+    .enc_disp_pasid (enc_disp_pasid),
     .ret_valid      (ret_valid),
     .ret_handle     (ret_handle),
     .blk_valid      (blk_valid),
@@ -256,6 +374,16 @@ bind lgz_job lgz_job_chk u_lgz_job_chk (
     .dec_start_priv (dec_start_priv),
     .dec_done_valid (dec_done_valid),
     .dec_done_job   (dec_done_job),
+    .enc_start_valid(enc_start_valid),
+    .enc_start_ready(enc_start_ready),
+    .enc_start_job  (enc_start_job),
+    .enc_start_desc (enc_start_desc),
+    .enc_start_pasid(enc_start_pasid),
+    .enc_start_priv (enc_start_priv),
+    .enc_done_valid (enc_done_valid),
+    .enc_done_job   (enc_done_job),
+    .enc_cancel     (enc_cancel),
+    .enc_cancel_job (enc_cancel_job),
     .rec_cmd_valid  (rec_cmd_valid),
     .rec_cmd_ready  (rec_cmd_ready),
     .rec_cmd_pasid  (rec_cmd_pasid),

@@ -72,6 +72,21 @@ module lgz_job (
     dec_done_addr,
     dec_cancel,
     dec_cancel_job,
+    enc_start_valid,
+    enc_start_ready,
+    enc_start_job,
+    enc_start_desc,
+    enc_start_pasid,
+    enc_start_priv,
+    enc_done_valid,
+    enc_done_job,
+    enc_done_status,
+    enc_done_stream,
+    enc_done_cycles,
+    enc_done_bytes,
+    enc_done_addr,
+    enc_cancel,
+    enc_cancel_job,
     rec_cmd_valid,
     rec_cmd_ready,
     rec_cmd_pasid,
@@ -106,8 +121,6 @@ module lgz_job (
   input wire [PASID_W-1:0] dec_disp_pasid;
   input wire dec_disp_priv;
   input wire [WQ_W-1:0] dec_disp_wq;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The encoder port is kept for the encoder and takes nothing yet.
   input wire enc_disp_valid;
   output wire enc_disp_ready;
   input wire [DESC_W-1:0] enc_disp_desc;
@@ -115,7 +128,6 @@ module lgz_job (
   input wire [PASID_W-1:0] enc_disp_pasid;
   input wire enc_disp_priv;
   input wire [WQ_W-1:0] enc_disp_wq;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire ret_valid;
   output wire [HANDLE_W-1:0] ret_handle;
   output wire blk_valid;
@@ -171,6 +183,21 @@ module lgz_job (
   input wire [ADDR_W-1:0] dec_done_addr;
   output wire dec_cancel;
   output wire [JOB_W-1:0] dec_cancel_job;
+  output reg enc_start_valid;
+  input wire enc_start_ready;
+  output reg [JOB_W-1:0] enc_start_job;
+  output reg [DESC_W-1:0] enc_start_desc;
+  output reg [PASID_W-1:0] enc_start_pasid;
+  output reg enc_start_priv;
+  input wire enc_done_valid;
+  input wire [JOB_W-1:0] enc_done_job;
+  input wire [DMA_STATUS_W-1:0] enc_done_status;
+  input wire [7:0] enc_done_stream;
+  input wire [31:0] enc_done_cycles;
+  input wire [31:0] enc_done_bytes;
+  input wire [ADDR_W-1:0] enc_done_addr;
+  output wire enc_cancel;
+  output wire [JOB_W-1:0] enc_cancel_job;
   output wire rec_cmd_valid;
   input wire rec_cmd_ready;
   output wire [PASID_W-1:0] rec_cmd_pasid;
@@ -194,6 +221,9 @@ module lgz_job (
   output wire [PASID_W-1:0] irq_pasid;
 
   localparam [JOB_NUM-1:0] ONE_HOT = 1;
+  localparam POS_W = JOB_W + 1;
+  localparam [POS_W-1:0] ENTRIES = JOB_NUM;
+  localparam [POS_W-1:0] RESERVE = JOB_RESERVE;
 
   // Job table
   reg [ENT_STATE_W-1:0] entry_state[0:JOB_NUM-1];
@@ -215,12 +245,6 @@ module lgz_job (
   reg [31:0] entry_cycles[0:JOB_NUM-1];
   reg [JOB_NUM-1:0] entry_buf;
 
-  // Ring pointers in dispatch order
-  reg [JOB_W:0] head;
-  reg [JOB_W:0] tail;
-  reg [JOB_W:0] rdm_ptr;
-  reg [JOB_W:0] dec_ptr;
-
   // Input buffers
   reg [1:0] buf_busy;
   reg [JOB_W-1:0] buf_owner[0:1];
@@ -228,6 +252,15 @@ module lgz_job (
   // Descriptor loads
   reg rdm_loading;
   reg dec_loading;
+  reg enc_loading;
+
+  // Dispatch and record turns between the engines
+  reg disp_prefer_enc;
+  reg rec_prefer_enc;
+
+  // Record being written
+  reg rec_enc;
+  reg [JOB_W-1:0] rec_entry;
 
   // Command target
   reg blk_active;
@@ -238,18 +271,56 @@ module lgz_job (
 
   // Job in the checks
   reg [WQ_W-1:0] check_wq;
+  reg check_enc;
+  reg [JOB_W-1:0] check_entry;
 
   // Out of reset
   reg live;
 
-  wire [JOB_W-1:0] head_idx = head[JOB_W-1:0];
-  wire [JOB_W-1:0] tail_idx = tail[JOB_W-1:0];
-  wire [JOB_W-1:0] rdm_idx = rdm_ptr[JOB_W-1:0];
-  wire [JOB_W-1:0] dec_idx = dec_ptr[JOB_W-1:0];
-  wire table_full = (tail - head) == JOB_NUM[JOB_W:0];
-  wire rdm_has = (rdm_ptr != tail);
-  wire dec_has = (dec_ptr != tail);
-  wire head_has = (head != tail);
+  // Dispatch order per engine
+  wire [POS_W-1:0] dec_count;
+  wire [POS_W-1:0] enc_count;
+  wire dec_head_valid;
+  wire enc_head_valid;
+  wire [JOB_W-1:0] dec_head_entry;
+  wire [JOB_W-1:0] enc_head_entry;
+  wire [1:0] dec_walk_step;
+  wire [1:0] dec_walk_has;
+  wire [2*JOB_W-1:0] dec_walk_entry;
+  wire enc_walk_step;
+  wire enc_walk_has;
+  wire [JOB_W-1:0] enc_walk_entry;
+  wire [2*JOB_NUM-1:0] dec_pick_mask;
+  wire [1:0] dec_pick_valid;
+  wire [2*JOB_W-1:0] dec_pick_entry;
+  wire enc_pick_valid;
+  wire [JOB_W-1:0] enc_pick_entry;
+
+  wire rdm_has = dec_walk_has[0];
+  wire dec_has = dec_walk_has[1];
+  wire enc_has = enc_walk_has;
+  wire [JOB_W-1:0] rdm_idx = dec_walk_entry[0+:JOB_W];
+  wire [JOB_W-1:0] dec_idx = dec_walk_entry[JOB_W+:JOB_W];
+  wire [JOB_W-1:0] enc_idx = enc_walk_entry;
+
+  // Dispatch
+  wire [POS_W-1:0] free_count;
+  wire [POS_W-1:0] dec_keep;
+  wire [POS_W-1:0] enc_keep;
+  wire dec_room;
+  wire enc_room;
+  wire disp_open;
+  wire dec_want;
+  wire enc_want;
+  wire dec_disp_take;
+  wire enc_disp_take;
+  wire disp_take;
+  wire [DESC_W-1:0] disp_desc;
+  wire [HANDLE_W-1:0] disp_handle;
+  wire [PASID_W-1:0] disp_pasid;
+  wire disp_priv;
+  wire [WQ_W-1:0] disp_wq;
+  reg [JOB_W-1:0] alloc_entry;
 
   wire check_ready;
   wire check_busy;
@@ -257,60 +328,58 @@ module lgz_job (
   wire [7:0] check_status;
   wire [7:0] check_field;
   wire [HANDLE_W-1:0] check_handle;
-  wire disp_take;
   wire check_hit;
 
   wire [JOB_NUM-1:0] hit;
   wire [JOB_NUM-1:0] present;
+  wire [JOB_NUM-1:0] wait_abort;
   wire [JOB_NUM-1:0] rdm_presented;
   wire [JOB_NUM-1:0] dec_presented;
+  wire [JOB_NUM-1:0] enc_presented;
   wire [JOB_NUM-1:0] rdm_stop_mask;
   wire [JOB_NUM-1:0] dec_stop_mask;
+  wire [JOB_NUM-1:0] enc_stop_mask;
   wire target_present;
 
   wire rdm_entry_ready;
   wire dec_entry_ready;
+  wire enc_entry_ready;
   wire rdm_issue;
   wire dec_issue;
+  wire enc_issue;
   wire buf_choice;
   wire [DESC_W-1:0] desc_rdata;
   wire rdm_take;
   wire dec_take;
+  wire enc_take;
   wire rdm_done_aborted;
   wire dec_done_aborted;
+  wire enc_done_aborted;
 
+  wire dec_head_done;
+  wire enc_head_done;
+  wire rec_pick_enc;
+  wire [JOB_W-1:0] rec_pick;
   wire rec_start_ready;
   wire rec_start;
   wire rec_retire;
 
-  wire [JOB_NUM-1:0] tail_sel = ONE_HOT << tail_idx;
-  wire [JOB_NUM-1:0] head_sel = ONE_HOT << head_idx;
+  wire [JOB_NUM-1:0] alloc_sel = ONE_HOT << alloc_entry;
+  wire [JOB_NUM-1:0] check_sel = ONE_HOT << check_entry;
+  wire [JOB_NUM-1:0] rec_sel = ONE_HOT << rec_entry;
   wire [JOB_NUM-1:0] rdm_sel = ONE_HOT << rdm_idx;
   wire [JOB_NUM-1:0] rdm_start_sel = ONE_HOT << rdm_start_job;
   wire [JOB_NUM-1:0] dec_start_sel = ONE_HOT << dec_start_job;
+  wire [JOB_NUM-1:0] enc_start_sel = ONE_HOT << enc_start_job;
   wire [JOB_NUM-1:0] rdm_done_sel = ONE_HOT << rdm_done_job;
   wire [JOB_NUM-1:0] dec_done_sel = ONE_HOT << dec_done_job;
+  wire [JOB_NUM-1:0] enc_done_sel = ONE_HOT << enc_done_job;
   wire [JOB_NUM-1:0] owner_sel[0:1];
 
   reg [JOB_NUM-1:0] release_buf;
   reg [1:0] buf_clear;
   integer i;
   integer b;
-
-  // Oldest entry of a mask, counted from the head
-  function [JOB_W:0] oldest;
-    input [JOB_NUM-1:0] mask;
-    input [JOB_W-1:0] start;
-    integer k;
-    reg [JOB_W-1:0] idx;
-    begin
-      oldest = {(JOB_W + 1) {1'b0}};
-      for (k = JOB_NUM - 1; k >= 0; k = k - 1) begin
-        idx = start + k[JOB_W-1:0];
-        if (mask[idx]) oldest = {1'b1, idx};
-      end
-    end
-  endfunction
 
   // Target of the current command
   function target_match;
@@ -326,11 +395,56 @@ module lgz_job (
   assign blk_valid = blk_active;
   assign blk_is_wq = target_is_wq;
   assign blk_index = target_index;
-  assign enc_disp_ready = 1'b0;
+
+  // Share the entries. An engine holding fewer than RESERVE entries keeps
+  // that many free for itself, so a backlog on one engine never takes the
+  // last entries that the other engine needs to keep running.
+  assign free_count = ENTRIES - dec_count - enc_count;
+  assign dec_keep = (enc_count < RESERVE) ? (RESERVE - enc_count) : {POS_W{1'b0}};
+  assign enc_keep = (dec_count < RESERVE) ? (RESERVE - dec_count) : {POS_W{1'b0}};
+  assign dec_room = (free_count > dec_keep);
+  assign enc_room = (free_count > enc_keep);
+
+  // Take one dispatch at a time, alternating when both engines want one
+  assign disp_open = live && check_ready && !check_valid;
+  assign dec_want = dec_disp_valid && dec_room;
+  assign enc_want = enc_disp_valid && enc_room;
+  assign dec_disp_ready = disp_open && dec_room && !(enc_want && disp_prefer_enc);
+  assign enc_disp_ready = disp_open && enc_room && !(dec_want && !disp_prefer_enc);
+  assign dec_disp_take = dec_disp_valid && dec_disp_ready;
+  assign enc_disp_take = enc_disp_valid && enc_disp_ready;
+  assign disp_take = dec_disp_take || enc_disp_take;
+
+  assign disp_desc = enc_disp_take ? enc_disp_desc : dec_disp_desc;
+  assign disp_handle = enc_disp_take ? enc_disp_handle : dec_disp_handle;
+  assign disp_pasid = enc_disp_take ? enc_disp_pasid : dec_disp_pasid;
+  assign disp_priv = enc_disp_take ? enc_disp_priv : dec_disp_priv;
+  assign disp_wq = enc_disp_take ? enc_disp_wq : dec_disp_wq;
+
+  // Lowest free entry
+  always @(*) begin
+    alloc_entry = {JOB_W{1'b0}};
+    for (i = JOB_NUM - 1; i >= 0; i = i - 1) begin
+      if (entry_state[i] == E_FREE) alloc_entry = i[JOB_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_prefer_enc <= 1'b0;
+      check_enc <= 1'b0;
+      check_entry <= {JOB_W{1'b0}};
+    end else begin
+      if (dec_disp_take) disp_prefer_enc <= 1'b1;
+      if (enc_disp_take) disp_prefer_enc <= 1'b0;
+      if (disp_take) begin
+        check_enc   <= enc_disp_take;
+        check_entry <= alloc_entry;
+      end
+    end
+  end
 
   // Dispatch into the checks
-  assign dec_disp_ready = live && check_ready && !check_valid && !table_full;
-  assign disp_take = dec_disp_valid && dec_disp_ready;
   assign check_hit = abort_active && target_match(
       target_is_wq, target_index, check_handle, check_wq
   );
@@ -340,9 +454,10 @@ module lgz_job (
       .rst_n       (rst_n),
       .in_valid    (disp_take),
       .in_ready    (check_ready),
-      .in_words    (dec_disp_desc[255:0]),
-      .in_pasid    (dec_disp_pasid),
-      .in_handle   (dec_disp_handle),
+      .in_words    (disp_desc[255:0]),
+      .in_encode   (enc_disp_take),
+      .in_pasid    (disp_pasid),
+      .in_handle   (disp_handle),
       .abort_hit   (check_hit),
       .close_valid (cmd_valid && (cmd_op == CMD_OP_ABORT) && !cmd_is_wq),
       .close_handle(cmd_index),
@@ -360,12 +475,53 @@ module lgz_job (
       .ADDR_W(JOB_W)
   ) u_desc_ram (
       .clk  (clk),
-      .re   (rdm_issue || dec_issue),
-      .raddr(rdm_issue ? rdm_idx : dec_idx),
+      .re   (rdm_issue || dec_issue || enc_issue),
+      .raddr(rdm_issue ? rdm_idx : (dec_issue ? dec_idx : enc_idx)),
       .rdata(desc_rdata),
       .we   (disp_take),
-      .waddr(tail_idx),
-      .wdata(dec_disp_desc)
+      .waddr(alloc_entry),
+      .wdata(disp_desc)
+  );
+
+  // Keep each engine's jobs in dispatch order
+  lgz_job_order #(
+      .WALKS(2),
+      .PICKS(2)
+  ) u_dec_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(check_valid && !check_enc),
+      .push_entry(check_entry),
+      .pop_valid (rec_retire && !rec_enc),
+      .count     (dec_count),
+      .head_valid(dec_head_valid),
+      .head_entry(dec_head_entry),
+      .walk_step (dec_walk_step),
+      .walk_has  (dec_walk_has),
+      .walk_entry(dec_walk_entry),
+      .pick_mask (dec_pick_mask),
+      .pick_valid(dec_pick_valid),
+      .pick_entry(dec_pick_entry)
+  );
+
+  lgz_job_order #(
+      .WALKS(1),
+      .PICKS(1)
+  ) u_enc_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(check_valid && check_enc),
+      .push_entry(check_entry),
+      .pop_valid (rec_retire && rec_enc),
+      .count     (enc_count),
+      .head_valid(enc_head_valid),
+      .head_entry(enc_head_entry),
+      .walk_step (enc_walk_step),
+      .walk_has  (enc_walk_has),
+      .walk_entry(enc_walk_entry),
+      .pick_mask (enc_stop_mask),
+      .pick_valid(enc_pick_valid),
+      .pick_entry(enc_pick_entry)
   );
 
   // Abort hits and presence of the target
@@ -378,42 +534,57 @@ module lgz_job (
       assign hit[g] = abort_active && present[g];
       assign rdm_presented[g] = (rdm_start_valid || rdm_loading) && (rdm_start_job == g);
       assign dec_presented[g] = (dec_start_valid || dec_loading) && (dec_start_job == g);
+      assign enc_presented[g] = (enc_start_valid || enc_loading) && (enc_start_job == g);
+      assign wait_abort[g] = hit[g] && (((entry_state[g] == E_WAIT_RDM) && !rdm_presented[g]) ||
+                                        ((entry_state[g] == E_WAIT_DEC) && !dec_presented[g]) ||
+                                        ((entry_state[g] == E_WAIT_ENC) && !enc_presented[g]));
       assign rdm_stop_mask[g] = (entry_state[g] == E_RDM) && (entry_abort[g] || hit[g]);
       assign dec_stop_mask[g] = (entry_state[g] == E_DEC) && (entry_abort[g] || hit[g]);
+      assign enc_stop_mask[g] = (entry_state[g] == E_ENC) && (entry_abort[g] || hit[g]);
     end
   endgenerate
 
   assign owner_sel[0] = ONE_HOT << buf_owner[0];
   assign owner_sel[1] = ONE_HOT << buf_owner[1];
 
-  assign target_present = blk_active && ((|present) || (check_busy && target_match(
+  assign target_present = blk_active && ((|present) || ((check_busy || check_valid) && target_match(
       target_is_wq, target_index, check_handle, check_wq
   )) || (dec_disp_valid && target_match(
       target_is_wq, target_index, dec_disp_handle, dec_disp_wq
+  )) || (enc_disp_valid && target_match(
+      target_is_wq, target_index, enc_disp_handle, enc_disp_wq
   )));
 
   // Cancel the oldest stopped job of each engine
-  wire [JOB_W:0] rdm_stop_pick = oldest(rdm_stop_mask, head_idx);
-  wire [JOB_W:0] dec_stop_pick = oldest(dec_stop_mask, head_idx);
-  assign rdm_cancel = rdm_stop_pick[JOB_W];
-  assign rdm_cancel_job = rdm_stop_pick[JOB_W-1:0];
-  assign dec_cancel = dec_stop_pick[JOB_W];
-  assign dec_cancel_job = dec_stop_pick[JOB_W-1:0];
+  assign dec_pick_mask = {dec_stop_mask, rdm_stop_mask};
+  assign rdm_cancel = dec_pick_valid[0];
+  assign rdm_cancel_job = dec_pick_entry[0+:JOB_W];
+  assign dec_cancel = dec_pick_valid[1];
+  assign dec_cancel_job = dec_pick_entry[JOB_W+:JOB_W];
+  assign enc_cancel = enc_pick_valid;
+  assign enc_cancel_job = enc_pick_entry;
 
   // Choose the next engine starts
   assign rdm_entry_ready = rdm_has && (entry_state[rdm_idx] == E_WAIT_RDM) &&
                            !entry_abort[rdm_idx] && !hit[rdm_idx];
   assign dec_entry_ready = dec_has && (entry_state[dec_idx] == E_WAIT_DEC) &&
                            !entry_abort[dec_idx] && !hit[dec_idx];
+  assign enc_entry_ready = enc_has && (entry_state[enc_idx] == E_WAIT_ENC) &&
+                           !entry_abort[enc_idx] && !hit[enc_idx];
   assign buf_choice = buf_busy[0];
   assign rdm_issue = rdm_entry_ready && !(&buf_busy) && !rdm_start_valid && !rdm_loading;
   assign dec_issue = dec_entry_ready && !dec_start_valid && !dec_loading && !rdm_issue;
+  assign enc_issue = enc_entry_ready && !enc_start_valid && !enc_loading && !rdm_issue &&
+                     !dec_issue;
   assign rdm_take = rdm_start_valid && rdm_start_ready;
   assign dec_take = dec_start_valid && dec_start_ready;
+  assign enc_take = enc_start_valid && enc_start_ready;
   assign rdm_done_aborted = entry_abort[rdm_done_job] || hit[rdm_done_job] ||
                             (rdm_done_status == DMA_CANCELLED);
   assign dec_done_aborted = entry_abort[dec_done_job] || hit[dec_done_job] ||
                             (dec_done_status == DMA_CANCELLED);
+  assign enc_done_aborted = entry_abort[enc_done_job] || hit[enc_done_job] ||
+                            (enc_done_status == DMA_CANCELLED);
 
   // Load the start ports
   always @(posedge clk or negedge rst_n) begin
@@ -426,9 +597,13 @@ module lgz_job (
       dec_start_job <= {JOB_W{1'b0}};
       dec_start_buf <= 1'b0;
       dec_loading <= 1'b0;
+      enc_start_valid <= 1'b0;
+      enc_start_job <= {JOB_W{1'b0}};
+      enc_loading <= 1'b0;
     end else begin
       rdm_loading <= rdm_issue;
       dec_loading <= dec_issue;
+      enc_loading <= enc_issue;
       if (rdm_issue) begin
         rdm_start_job <= rdm_idx;
         rdm_start_buf <= buf_choice;
@@ -437,10 +612,13 @@ module lgz_job (
         dec_start_job <= dec_idx;
         dec_start_buf <= entry_buf[dec_idx];
       end
+      if (enc_issue) enc_start_job <= enc_idx;
       if (rdm_loading) rdm_start_valid <= 1'b1;
       else if (rdm_take) rdm_start_valid <= 1'b0;
       if (dec_loading) dec_start_valid <= 1'b1;
       else if (dec_take) dec_start_valid <= 1'b0;
+      if (enc_loading) enc_start_valid <= 1'b1;
+      else if (enc_take) enc_start_valid <= 1'b0;
     end
   end
 
@@ -455,22 +633,17 @@ module lgz_job (
       dec_start_pasid <= entry_pasid[dec_start_job];
       dec_start_priv  <= entry_priv[dec_start_job];
     end
-  end
-
-  // Advance the ring pointers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head <= {(JOB_W + 1) {1'b0}};
-      tail <= {(JOB_W + 1) {1'b0}};
-      rdm_ptr <= {(JOB_W + 1) {1'b0}};
-      dec_ptr <= {(JOB_W + 1) {1'b0}};
-    end else begin
-      if (check_valid) tail <= tail + 1'b1;
-      if (rec_retire) head <= head + 1'b1;
-      if (rdm_take || (rdm_has && (entry_state[rdm_idx] == E_DONE))) rdm_ptr <= rdm_ptr + 1'b1;
-      if (dec_take || (dec_has && (entry_state[dec_idx] == E_DONE))) dec_ptr <= dec_ptr + 1'b1;
+    if (enc_loading) begin
+      enc_start_desc  <= desc_rdata;
+      enc_start_pasid <= entry_pasid[enc_start_job];
+      enc_start_priv  <= entry_priv[enc_start_job];
     end
   end
+
+  // Step the start walks past taken and finished jobs
+  assign dec_walk_step[0] = rdm_take || (rdm_has && (entry_state[rdm_idx] == E_DONE));
+  assign dec_walk_step[1] = dec_take || (dec_has && (entry_state[dec_idx] == E_DONE));
+  assign enc_walk_step = enc_take || (enc_has && (entry_state[enc_idx] == E_DONE));
 
   // Release buffers of jobs the core will not read
   always @(*) begin
@@ -510,22 +683,11 @@ module lgz_job (
       entry_abort <= {JOB_NUM{1'b0}};
     end else begin
       for (i = 0; i < JOB_NUM; i = i + 1) begin
-        if (hit[i]) begin
-          case (entry_state[i])
-            E_WAIT_RDM: begin
-              if (rdm_presented[i]) entry_abort[i] <= 1'b1;
-              else entry_state[i] <= E_DONE;
-            end
-            E_WAIT_DEC: begin
-              if (dec_presented[i]) entry_abort[i] <= 1'b1;
-              else entry_state[i] <= E_DONE;
-            end
-            E_RDM, E_DEC: entry_abort[i] <= 1'b1;
-            default: ;
-          endcase
-        end
-        if (check_valid && tail_sel[i]) begin
-          entry_state[i] <= (check_status == ST_OK) ? E_WAIT_RDM : E_DONE;
+        if (wait_abort[i]) entry_state[i] <= E_DONE;
+        else if (hit[i] && (entry_state[i] != E_FREE) && (entry_state[i] != E_DONE))
+          entry_abort[i] <= 1'b1;
+        if (check_valid && check_sel[i]) begin
+          entry_state[i] <= (check_status != ST_OK) ? E_DONE : (check_enc ? E_WAIT_ENC : E_WAIT_RDM);
           entry_abort[i] <= 1'b0;
         end
         if (rdm_take && rdm_start_sel[i]) entry_state[i] <= E_RDM;
@@ -535,7 +697,10 @@ module lgz_job (
         if (dec_take && dec_start_sel[i]) entry_state[i] <= E_DEC;
         if (dec_done_valid && dec_done_sel[i] && (entry_state[i] == E_DEC))
           entry_state[i] <= E_DONE;
-        if (rec_retire && head_sel[i]) entry_state[i] <= E_FREE;
+        if (enc_take && enc_start_sel[i]) entry_state[i] <= E_ENC;
+        if (enc_done_valid && enc_done_sel[i] && (entry_state[i] == E_ENC))
+          entry_state[i] <= E_DONE;
+        if (rec_retire && rec_sel[i]) entry_state[i] <= E_FREE;
       end
     end
   end
@@ -543,21 +708,18 @@ module lgz_job (
   // Record each job's outcome
   always @(posedge clk) begin
     for (i = 0; i < JOB_NUM; i = i + 1) begin
-      if (disp_take && tail_sel[i]) begin
-        entry_handle[i] <= dec_disp_handle;
-        entry_pasid[i] <= dec_disp_pasid;
-        entry_priv[i] <= dec_disp_priv;
-        entry_wq[i] <= dec_disp_wq;
-        entry_irq[i] <= dec_disp_desc[DESC_IRQ];
-        entry_vector[i] <= dec_disp_desc[DESC_VECTOR_LSB+:VECTOR_W];
-        entry_tag[i] <= dec_disp_desc[DESC_TAG_LSB+:DESC_TAG_W];
-        entry_rec_addr[i] <= dec_disp_desc[DESC_REC_ADDR_LSB+:ADDR_W];
+      if (disp_take && alloc_sel[i]) begin
+        entry_handle[i] <= disp_handle;
+        entry_pasid[i] <= disp_pasid;
+        entry_priv[i] <= disp_priv;
+        entry_wq[i] <= disp_wq;
+        entry_irq[i] <= disp_desc[DESC_IRQ];
+        entry_vector[i] <= disp_desc[DESC_VECTOR_LSB+:VECTOR_W];
+        entry_tag[i] <= disp_desc[DESC_TAG_LSB+:DESC_TAG_W];
+        entry_rec_addr[i] <= disp_desc[DESC_REC_ADDR_LSB+:ADDR_W];
       end
-      if (hit[i] && !rdm_presented[i] && !dec_presented[i] &&
-          ((entry_state[i] == E_WAIT_RDM) || (entry_state[i] == E_WAIT_DEC))) begin
-        entry_status[i] <= ST_ABORTED;
-      end
-      if (check_valid && tail_sel[i]) begin
+      if (wait_abort[i]) entry_status[i] <= ST_ABORTED;
+      if (check_valid && check_sel[i]) begin
         entry_status[i] <= check_status;
         entry_field[i] <= check_field;
         entry_flags[i] <= 4'd0;
@@ -599,12 +761,29 @@ module lgz_job (
           entry_bytes[i] <= dec_done_bytes;
         end
       end
+      if (enc_done_valid && enc_done_sel[i] && (entry_state[i] == E_ENC)) begin
+        if (enc_done_aborted) begin
+          entry_status[i] <= ST_ABORTED;
+        end else if (enc_done_status == DMA_FAULT) begin
+          entry_status[i] <= ST_FAULT;
+          entry_field[i]  <= enc_done_stream;
+          entry_bytes[i]  <= enc_done_bytes;
+          entry_addr[i]   <= enc_done_addr;
+        end else if (enc_done_status == DMA_BUS_ERROR) begin
+          entry_status[i] <= ST_BUS_ERROR;
+          entry_field[i]  <= enc_done_stream;
+        end else begin
+          entry_status[i] <= ST_OK;
+          entry_cycles[i] <= enc_done_cycles;
+          entry_bytes[i]  <= enc_done_bytes;
+        end
+      end
     end
   end
 
   // Track the work queue of the checked job
   always @(posedge clk) begin
-    if (disp_take) check_wq <= dec_disp_wq;
+    if (disp_take) check_wq <= disp_wq;
   end
 
   // Take no dispatch while in reset
@@ -646,29 +825,45 @@ module lgz_job (
     end
   end
 
-  // Retire the head entry
-  assign rec_start = head_has && (entry_state[head_idx] == E_DONE) && rec_start_ready;
+  // Retire the oldest finished job of either engine, alternating on a tie
+  assign dec_head_done = dec_head_valid && (entry_state[dec_head_entry] == E_DONE);
+  assign enc_head_done = enc_head_valid && (entry_state[enc_head_entry] == E_DONE);
+  assign rec_pick_enc = enc_head_done && (!dec_head_done || rec_prefer_enc);
+  assign rec_pick = rec_pick_enc ? enc_head_entry : dec_head_entry;
+  assign rec_start = (dec_head_done || enc_head_done) && rec_start_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_enc <= 1'b0;
+      rec_entry <= {JOB_W{1'b0}};
+      rec_prefer_enc <= 1'b0;
+    end else if (rec_start) begin
+      rec_enc <= rec_pick_enc;
+      rec_entry <= rec_pick;
+      rec_prefer_enc <= !rec_pick_enc;
+    end
+  end
 
   lgz_job_rec u_rec (
       .clk            (clk),
       .rst_n          (rst_n),
       .start_valid    (rec_start),
       .start_ready    (rec_start_ready),
-      .job_handle     (entry_handle[head_idx]),
-      .job_pasid      (entry_pasid[head_idx]),
-      .job_priv       (entry_priv[head_idx]),
-      .job_wq         (entry_wq[head_idx]),
-      .job_rec_addr   (entry_rec_addr[head_idx]),
-      .job_irq        (entry_irq[head_idx]),
-      .job_vector     (entry_vector[head_idx]),
-      .job_tag        (entry_tag[head_idx]),
-      .job_status     (entry_status[head_idx]),
-      .job_field      (entry_field[head_idx]),
-      .job_flags      (entry_flags[head_idx]),
-      .job_half_iters (entry_half_iters[head_idx]),
-      .job_bytes      (entry_bytes[head_idx]),
-      .job_addr       (entry_addr[head_idx]),
-      .job_cycles     (entry_cycles[head_idx]),
+      .job_handle     (entry_handle[rec_pick]),
+      .job_pasid      (entry_pasid[rec_pick]),
+      .job_priv       (entry_priv[rec_pick]),
+      .job_wq         (entry_wq[rec_pick]),
+      .job_rec_addr   (entry_rec_addr[rec_pick]),
+      .job_irq        (entry_irq[rec_pick]),
+      .job_vector     (entry_vector[rec_pick]),
+      .job_tag        (entry_tag[rec_pick]),
+      .job_status     (entry_status[rec_pick]),
+      .job_field      (entry_field[rec_pick]),
+      .job_flags      (entry_flags[rec_pick]),
+      .job_half_iters (entry_half_iters[rec_pick]),
+      .job_bytes      (entry_bytes[rec_pick]),
+      .job_addr       (entry_addr[rec_pick]),
+      .job_cycles     (entry_cycles[rec_pick]),
       .retire         (rec_retire),
       .rec_cmd_valid  (rec_cmd_valid),
       .rec_cmd_ready  (rec_cmd_ready),

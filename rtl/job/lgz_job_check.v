@@ -6,6 +6,7 @@ module lgz_job_check (
     in_valid,
     in_ready,
     in_words,
+    in_encode,
     in_pasid,
     in_handle,
     abort_hit,
@@ -20,6 +21,7 @@ module lgz_job_check (
   `include "lgz_params.vh"
   `include "lgz_desc.vh"
   `include "lgz_rec.vh"
+  `include "lgz_job.vh"
 
   localparam WORDS_W = 256;
   localparam CTX_NUM = 16;
@@ -39,6 +41,7 @@ module lgz_job_check (
   input wire in_valid;
   output wire in_ready;
   input wire [WORDS_W-1:0] in_words;
+  input wire in_encode;
   input wire [PASID_W-1:0] in_pasid;
   input wire [HANDLE_W-1:0] in_handle;
   input wire abort_hit;
@@ -54,6 +57,7 @@ module lgz_job_check (
   reg [WORDS_W-1:0] words;
   reg [PASID_W-1:0] pasid;
   reg [HANDLE_W-1:0] handle;
+  reg encode;
   reg aborted;
 
   // Descriptor fields
@@ -72,6 +76,7 @@ module lgz_job_check (
   wire [WIN_W-1:0] window = words[DESC_WIN_LSB+:WIN_W];
   wire [NCB_W-1:0] k0 = words[DESC_K0_LSB+:NCB_W];
   wire [NCB_W-1:0] ncb = words[DESC_NCB_LSB+:NCB_W];
+  wire crc_attach = words[DESC_CRC_ATTACH];
 
   // Field checks that need no arithmetic
   reg bad_opcode;
@@ -209,6 +214,7 @@ module lgz_job_check (
       words  <= in_words;
       pasid  <= in_pasid;
       handle <= in_handle;
+      encode <= in_encode;
     end
   end
 
@@ -216,13 +222,15 @@ module lgz_job_check (
   always @(posedge clk) begin
     case (state)
       V_SHAPE: begin
-        bad_opcode <= (opcode != OP_DECODE) && (opcode != OP_ENCODE);
+        bad_opcode <= (opcode != (encode ? OP_ENCODE : OP_DECODE));
         bad_k <= !(k_in_range && k_on_step);
-        bad_f <= ({7'd0, filler} >= k_size);
+        bad_f <= ({7'd0, filler} >= k_size) ||
+                 (encode && crc_attach && (({7'd0, filler} + 13'd24) >= k_size));
         bad_e <= (e_len == {E_W{1'b0}});
-        bad_half_iters <= (half_iters < 5'd2) || (half_iters > 5'd16);
-        bad_window <= window[0] || (window < 7'd16) || (window > 7'd64);
-        bad_reserved <= |(words & DESC_RSVD_MASK);
+        bad_half_iters <= !encode && ((half_iters < 5'd2) || (half_iters > 5'd16));
+        bad_window <= !encode && (window[0] || (window < 7'd16) || (window > 7'd64));
+        bad_reserved <= (|(words & DESC_RSVD_MASK)) ||
+                        (encode && (|(words[31:0] & DESC_DEC_ONLY_MASK)));
         bad_stop <= (stop == 2'd3) || ((stop == STOP_TB) && !(tb_member && tb_last));
         bad_qpp <= (f1 >= k_size) || (f2 >= k_size);
         bad_empty <= 1'b0;

@@ -468,6 +468,13 @@ module lgz_fec (
   wire [DMA_STATUS_W-1:0] ewr_done_status;
   wire [LEN_W-1:0] ewr_done_bytes;
   wire [ADDR_W-1:0] ewr_done_addr;
+  wire enc_start_valid;
+  wire [JOB_W-1:0] enc_start_job;
+  wire [DESC_W-1:0] enc_start_desc;
+  wire [PASID_W-1:0] enc_start_pasid;
+  wire enc_start_priv;
+  wire enc_cancel;
+  wire [JOB_W-1:0] enc_cancel_job;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Synchronize the reset release
@@ -669,6 +676,21 @@ module lgz_fec (
     .dec_done_addr      (dec_done_addr),
     .dec_cancel         (dec_cancel),
     .dec_cancel_job     (dec_cancel_job),
+    .enc_start_valid    (enc_start_valid),
+    .enc_start_ready    (1'b0),
+    .enc_start_job      (enc_start_job),
+    .enc_start_desc     (enc_start_desc),
+    .enc_start_pasid    (enc_start_pasid),
+    .enc_start_priv     (enc_start_priv),
+    .enc_done_valid     (1'b0),
+    .enc_done_job       ({JOB_W{1'b0}}),
+    .enc_done_status    (DMA_OK),
+    .enc_done_stream    (8'd0),
+    .enc_done_cycles    (32'd0),
+    .enc_done_bytes     (32'd0),
+    .enc_done_addr      ({ADDR_W{1'b0}}),
+    .enc_cancel         (enc_cancel),
+    .enc_cancel_job     (enc_cancel_job),
     .rec_cmd_valid      (rec_cmd_valid),
     .rec_cmd_ready      (rec_cmd_ready),
     .rec_cmd_pasid      (rec_cmd_pasid),

@@ -16,6 +16,7 @@ module tb_job;
     input int wq
   );
   import "DPI-C" function int lgz_model_rec_word(input int index);
+  import "DPI-C" function int lgz_model_validate_for(input int pasid);
 
   localparam int WATCHDOG_CYCLES = 2000000;
 
@@ -32,7 +33,13 @@ module tb_job;
   logic [PASID_W-1:0] dec_disp_pasid;
   logic dec_disp_priv;
   logic [WQ_W-1:0] dec_disp_wq;
+  logic enc_disp_valid;
   logic enc_disp_ready;
+  logic [DESC_W-1:0] enc_disp_desc;
+  logic [HANDLE_W-1:0] enc_disp_handle;
+  logic [PASID_W-1:0] enc_disp_pasid;
+  logic enc_disp_priv;
+  logic [WQ_W-1:0] enc_disp_wq;
 
   // Job unit to portal and registers
   logic ret_valid;
@@ -94,6 +101,23 @@ module tb_job;
   logic [ADDR_W-1:0] dec_done_addr;
   logic dec_cancel;
   logic [JOB_W-1:0] dec_cancel_job;
+
+  // Encoder port
+  logic enc_start_valid;
+  logic enc_start_ready;
+  logic [JOB_W-1:0] enc_start_job;
+  logic [DESC_W-1:0] enc_start_desc;
+  logic [PASID_W-1:0] enc_start_pasid;
+  logic enc_start_priv;
+  logic enc_done_valid;
+  logic [JOB_W-1:0] enc_done_job;
+  logic [DMA_STATUS_W-1:0] enc_done_status;
+  logic [7:0] enc_done_stream;
+  logic [31:0] enc_done_cycles;
+  logic [31:0] enc_done_bytes;
+  logic [ADDR_W-1:0] enc_done_addr;
+  logic enc_cancel;
+  logic [JOB_W-1:0] enc_cancel_job;
 
   // Record stream
   logic rec_cmd_valid;
@@ -175,13 +199,13 @@ module tb_job;
       .dec_disp_pasid     (dec_disp_pasid),
       .dec_disp_priv      (dec_disp_priv),
       .dec_disp_wq        (dec_disp_wq),
-      .enc_disp_valid     (1'b0),
+      .enc_disp_valid     (enc_disp_valid),
       .enc_disp_ready     (enc_disp_ready),
-      .enc_disp_desc      ({DESC_W{1'b0}}),
-      .enc_disp_handle    ({HANDLE_W{1'b0}}),
-      .enc_disp_pasid     ({PASID_W{1'b0}}),
-      .enc_disp_priv      (1'b0),
-      .enc_disp_wq        ({WQ_W{1'b0}}),
+      .enc_disp_desc      (enc_disp_desc),
+      .enc_disp_handle    (enc_disp_handle),
+      .enc_disp_pasid     (enc_disp_pasid),
+      .enc_disp_priv      (enc_disp_priv),
+      .enc_disp_wq        (enc_disp_wq),
       .ret_valid          (ret_valid),
       .ret_handle         (ret_handle),
       .blk_valid          (blk_valid),
@@ -237,6 +261,21 @@ module tb_job;
       .dec_done_addr      (dec_done_addr),
       .dec_cancel         (dec_cancel),
       .dec_cancel_job     (dec_cancel_job),
+      .enc_start_valid    (enc_start_valid),
+      .enc_start_ready    (enc_start_ready),
+      .enc_start_job      (enc_start_job),
+      .enc_start_desc     (enc_start_desc),
+      .enc_start_pasid    (enc_start_pasid),
+      .enc_start_priv     (enc_start_priv),
+      .enc_done_valid     (enc_done_valid),
+      .enc_done_job       (enc_done_job),
+      .enc_done_status    (enc_done_status),
+      .enc_done_stream    (enc_done_stream),
+      .enc_done_cycles    (enc_done_cycles),
+      .enc_done_bytes     (enc_done_bytes),
+      .enc_done_addr      (enc_done_addr),
+      .enc_cancel         (enc_cancel),
+      .enc_cancel_job     (enc_cancel_job),
       .rec_cmd_valid      (rec_cmd_valid),
       .rec_cmd_ready      (rec_cmd_ready),
       .rec_cmd_pasid      (rec_cmd_pasid),
@@ -257,7 +296,9 @@ module tb_job;
       .irq_pasid          (irq_pasid)
   );
 
-  lgz_csr u_csr (
+  lgz_csr #(
+      .ENCODER(1)
+  ) u_csr (
       .clk            (clk),
       .rst_n          (rst_n),
       .psel           (psel),

@@ -45,6 +45,7 @@ bit job_must_abort[int unsigned];
 bit job_cancelled[int unsigned];
 bit job_retired[int unsigned];
 bit job_in_core[int unsigned];
+bit job_enc[int unsigned];
 bit buf_used[2];
 int job_buf[int unsigned];
 
@@ -63,10 +64,18 @@ longint prog_dec_addr[int unsigned];
 int prog_dec_delay[int unsigned];
 int prog_out_delay[int unsigned];
 int prog_rec_status[int unsigned];
+int prog_enc_status[int unsigned];
+int prog_enc_stream[int unsigned];
+int prog_enc_cycles[int unsigned];
+int prog_enc_bytes[int unsigned];
+longint prog_enc_addr[int unsigned];
+int prog_enc_delay[int unsigned];
 
 // Queues in submission and dispatch order
 int unsigned sub_q[$];
+int unsigned sub_enc_q[$];
 int unsigned disp_q[$];
+int unsigned disp_enc_q[$];
 int unsigned retire_q[$];
 int tb_wq_queued[WQ_NUM];
 int row_count[256];
@@ -79,6 +88,9 @@ bit log_model_overflow;
 // Knobs
 int rdm_ready_pct = 100;
 int dec_ready_pct = 100;
+int enc_ready_pct = 100;
+int enc_stages = 3;
+int port_force = -1;
 int rec_ready_pct = 100;
 int irq_ready_pct = 100;
 int disp_gap_max = 0;
@@ -86,6 +98,7 @@ bit dispatch_hold = 0;
 bit tb_abort_cmd = 0;
 bit rec_busy = 0;
 bit disp_busy = 0;
+bit disp_enc_busy = 0;
 int epoch = 0;
 longint last_disp_cycle = 0;
 longint disp_spacing_min = 1000000;
@@ -102,6 +115,10 @@ int outcome_seen[string];
 int tally_desc_error = 0;
 int tally_fault = 0;
 int tally_aborted = 0;
+int records_enc = 0;
+int records_crossed = 0;
+int enc_held_max = 0;
+int dec_held_max = 0;
 longint tally_half_iters = 0;
 int tb_buf_busy[2];
 int unsigned tb_buf_owner[2];
@@ -237,6 +254,24 @@ function automatic desc_t base_desc(int k);
   return d;
 endfunction
 
+// Build a valid encode descriptor; H and W hold values a decode job would fail
+function automatic desc_t base_enc_desc(int k);
+  desc_t d = base_desc(k);
+  d.opcode = OP_ENCODE;
+  d.overlap = 0;
+  d.out_llr = 0;
+  d.stop = 0;
+  d.tb_ctx = 0;
+  d.cb_crc24b = $urandom_range(0, 1);
+  d.crc_attach = $urandom_range(0, 1);
+  d.f = $urandom_range(0, (k - 25 > 63) ? 63 : k - 25);
+  d.hi = $urandom_range(0, 31);
+  d.w = $urandom_range(0, 127);
+  d.e = $urandom_range(1, 4 * k);
+  d.k0 = $urandom_range(0, d.ncb - 1);
+  return d;
+endfunction
+
 function automatic logic [DESC_W-1:0] pack_desc(desc_t d);
   logic [DESC_W-1:0] v;
   v = '0;
@@ -320,6 +355,26 @@ function automatic logic [REC_W-1:0] rec_expected_run(int unsigned tag);
   return r;
 endfunction
 
+function automatic logic [REC_W-1:0] rec_expected_enc(int unsigned tag);
+  logic [REC_W-1:0] r;
+  int pasid = job_pasid[tag];
+  int wq = job_wq[tag];
+  if (prog_enc_status[tag] == DMA_FAULT) begin
+    r = rec_base(tag, pasid, wq, ST_FAULT);
+    r[15:8] = prog_enc_stream[tag][7:0];
+    r[63:32] = prog_enc_bytes[tag];
+    r[127:64] = prog_enc_addr[tag];
+  end else if (prog_enc_status[tag] == DMA_BUS_ERROR) begin
+    r = rec_base(tag, pasid, wq, ST_BUS_ERROR);
+    r[15:8] = prog_enc_stream[tag][7:0];
+  end else begin
+    r = rec_base(tag, pasid, wq, ST_OK);
+    r[63:32] = prog_enc_bytes[tag];
+    r[159:128] = prog_enc_cycles[tag];
+  end
+  return r;
+endfunction
+
 // Give a job a normal random program
 task automatic program_job(int unsigned tag, int fault_pct);
   int pick = $urandom_range(0, 99);
@@ -337,6 +392,14 @@ task automatic program_job(int unsigned tag, int fault_pct);
   prog_dec_delay[tag] = $urandom_range(0, 60);
   prog_out_delay[tag] = $urandom_range(0, 30);
   prog_rec_status[tag] = DMA_OK;
+  prog_enc_status[tag] = DMA_OK;
+  prog_enc_stream[tag] = $urandom_range(0, 1) ? STREAM_INPUT : STREAM_OUTPUT;
+  prog_enc_cycles[tag] = $urandom_range(6, 1200);
+  prog_enc_bytes[tag] = $urandom_range(1, 16384);
+  prog_enc_addr[tag] = {$urandom(), $urandom()};
+  prog_enc_delay[tag] = $urandom_range(0, 60);
+  if (pick < fault_pct) prog_enc_status[tag] = DMA_FAULT;
+  else if (pick < fault_pct + fault_pct / 2) prog_enc_status[tag] = DMA_BUS_ERROR;
   if (pick < fault_pct) prog_rdm_status[tag] = DMA_FAULT;
   else if (pick < fault_pct + fault_pct / 2) prog_rdm_status[tag] = DMA_BUS_ERROR;
   else if (pick < 2 * fault_pct) prog_dec_status[tag] = DMA_FAULT;
@@ -366,15 +429,44 @@ task automatic submit(desc_t d, int handle, int pasid, int priv, int wq, output 
   job_must_abort[tag] = 0;
   job_cancelled[tag] = 0;
   job_retired[tag] = 0;
+  job_enc[tag] = (port_force >= 0) ? port_force[0] : (d.opcode == OP_ENCODE);
   if (!prog_rdm_status.exists(tag)) program_job(tag, 0);
-  sub_q.push_back(tag);
+  if (job_enc[tag]) sub_enc_q.push_back(tag);
+  else sub_q.push_back(tag);
   tb_wq_queued[wq]++;
   row_count[handle]++;
 endtask
 
+// Word 0 bits that the interface specification names decode-only: overlap,
+// out_llr, harq_in, harq_out, stop, tb_first, tb_last, tb and tb_ctx
+localparam logic [31:0] SPEC_DEC_ONLY = (32'h1 << 8) | (32'h1 << 9) | (32'h1 << 10) |
+    (32'h1 << 11) | (32'h3 << 16) | (32'h1 << 18) | (32'h1 << 19) | (32'h1 << 22) | (32'hF << 24);
+
+// Check code of an encode job. The model checks codes 2 to 7 and 13 on the
+// same fields set up as a decode job; the encode rules of the specification
+// (crc_attach room, decode-only bits, no H or W check) are added here.
+function automatic int enc_check_code(logic [DESC_W-1:0] v, int pasid);
+  logic [DESC_W-1:0] m = v;
+  int code;
+  int k = v[44:32];
+  int f = v[53:48];
+  m[7:0] = OP_DECODE;
+  m[31:0] = m[31:0] & ~SPEC_DEC_ONLY;
+  m[60:56] = 5'd2;
+  m[126:120] = 7'd32;
+  for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, m[32*i+:32]);
+  code = lgz_model_validate_for(pasid) & 'hFF;
+  if (code == 1 || code == 2) return code;
+  if (code == 3 || (v[DESC_CRC_ATTACH] && f + 24 >= k)) return 3;
+  if (code >= 4 && code <= 7) return code;
+  if (code == 10 || (v[31:0] & SPEC_DEC_ONLY) != 0) return 10;
+  return code;
+endfunction
+
 // Work out the record a dispatched job must get
 task automatic expect_at_dispatch(int unsigned tag);
   int status;
+  int code;
   logic [DESC_W-1:0] v = job_desc[tag];
   if (blk_valid && tb_abort_cmd && target_hit(
           job_handle[tag], job_wq[tag], blk_is_wq, blk_index
@@ -382,6 +474,20 @@ task automatic expect_at_dispatch(int unsigned tag);
     job_must_abort[tag] = 1;
     job_valid[tag] = 0;
     job_expect[tag] = rec_base(tag, job_pasid[tag], job_wq[tag], ST_ABORTED);
+    return;
+  end
+
+  // A job whose opcode is not its engine's fails check 1 and touches no context
+  if (v[7:0] != (job_enc[tag] ? OP_ENCODE : OP_DECODE)) code = 1;
+  else if (job_enc[tag]) code = enc_check_code(v, job_pasid[tag]);
+  else code = -1;
+  if (code >= 0) begin
+    job_valid[tag]  = (code == 0);
+    job_expect[tag] = rec_expected_enc(tag);
+    if (code != 0) begin
+      job_expect[tag] = rec_base(tag, job_pasid[tag], job_wq[tag], ST_DESC_ERROR);
+      job_expect[tag][15:8] = code[7:0];
+    end
     return;
   end
   for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, v[32*i+:32]);
@@ -433,6 +539,49 @@ initial begin
   end
 end
 
+// Scheduler stand-in, encoder port
+initial begin
+  enc_disp_valid = 1'b0;
+  enc_disp_desc = '0;
+  enc_disp_handle = '0;
+  enc_disp_pasid = '0;
+  enc_disp_priv = 1'b0;
+  enc_disp_wq = '0;
+  forever begin
+    @(posedge clk);
+    if (rst_n && !dispatch_hold && sub_enc_q.size() > 0) begin
+      automatic int unsigned tag = sub_enc_q.pop_front();
+      automatic int my_epoch = epoch;
+      disp_enc_busy = 1;
+      repeat ($urandom_range(0, disp_gap_max)) @(posedge clk);
+      enc_disp_valid <= 1'b1;
+      enc_disp_desc <= job_desc[tag];
+      enc_disp_handle <= job_handle[tag][HANDLE_W-1:0];
+      enc_disp_pasid <= job_pasid[tag][PASID_W-1:0];
+      enc_disp_priv <= job_priv[tag][0];
+      enc_disp_wq <= job_wq[tag][WQ_W-1:0];
+      do @(posedge clk); while (!enc_disp_ready && epoch == my_epoch);
+      enc_disp_valid <= 1'b0;
+      if (epoch != my_epoch) begin
+        disp_enc_busy = 0;
+        continue;
+      end
+      tb_wq_queued[job_wq[tag]]--;
+      expect_at_dispatch(tag);
+      disp_enc_q.push_back(tag);
+      disp_enc_busy = 0;
+    end
+  end
+end
+
+// Entries held by each engine, from the dispatch and record transfers
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (disp_q.size() > dec_held_max) dec_held_max = disp_q.size();
+    if (disp_enc_q.size() > enc_held_max) enc_held_max = disp_enc_q.size();
+  end
+end
+
 // An engine job of an abort target must see its cancel within a few cycles
 int rdm_cancels = 0;
 int unsigned rdm_cur_tag = 0;
@@ -481,6 +630,7 @@ initial begin
                     !job_must_abort[tag]);
         expect_true($sformatf("tag %0d failed validation but reached the rate dematcher", tag),
                     job_valid[tag]);
+        expect_true($sformatf("encode tag %0d reached the rate dematcher", tag), !job_enc[tag]);
       end
       // A filled buffer whose job was aborted before the core took it is free again
       if (tb_buf_busy[buffer] && !job_in_core[tb_buf_owner[buffer]] && (job_retired[tb_buf_owner[buffer]] ||
@@ -614,6 +764,102 @@ initial begin
   end
 end
 
+// Encoder stand-in: up to enc_stages jobs, reported in the order taken
+typedef struct {
+  int unsigned tag;
+  int job;
+  longint due;
+  bit cancelled;
+  int waited;
+} enc_job_t;
+enc_job_t enc_q[$];
+int enc_cancels = 0;
+
+always @(posedge clk) begin
+  enc_done_valid <= 1'b0;
+  enc_start_ready <= rst_n && ($urandom_range(
+      0, 99
+  ) < enc_ready_pct) && (enc_q.size() + (enc_start_valid && enc_start_ready) < enc_stages);
+  if (!rst_n) begin
+    enc_q.delete();
+  end else begin
+    if (enc_start_valid && enc_start_ready) begin
+      automatic int unsigned tag = enc_start_desc[223:192];
+      automatic enc_job_t j;
+      expect_true($sformatf("encoder start of unknown tag %0d", tag), job_desc.exists(tag));
+      if (job_desc.exists(tag)) begin
+        expect_eq($sformatf("enc_start_desc of tag %0d", tag), job_desc[tag] != enc_start_desc, 0);
+        expect_eq($sformatf("enc_start_pasid of tag %0d", tag), job_pasid[tag], enc_start_pasid);
+        expect_eq($sformatf("enc_start_priv of tag %0d", tag), job_priv[tag], enc_start_priv);
+        expect_true($sformatf("tag %0d reached the encoder from the decoder port", tag),
+                    job_enc[tag]);
+        expect_true($sformatf("tag %0d aborted at dispatch reached the encoder", tag),
+                    !job_must_abort[tag]);
+        expect_true($sformatf("tag %0d failed validation but reached the encoder", tag),
+                    job_valid[tag]);
+      end
+      foreach (enc_q[n]) begin
+        expect_true($sformatf("encoder job %0d started twice", enc_start_job),
+                    enc_q[n].job != enc_start_job);
+      end
+      j.tag = tag;
+      j.job = enc_start_job;
+      j.due = cycle + (prog_enc_delay.exists(tag) ? prog_enc_delay[tag] : 0);
+      j.cancelled = 0;
+      j.waited = 0;
+      enc_q.push_back(j);
+    end
+
+    // Stop a cancelled job at its next burst boundary
+    foreach (enc_q[n]) begin
+      if (enc_cancel && enc_cancel_job == enc_q[n].job && !enc_q[n].cancelled) begin
+        for (int m = 0; m < n; m++) begin
+          expect_true($sformatf(
+                      "encoder cancel of tag %0d before the older target tag %0d",
+                      enc_q[n].tag,
+                      enc_q[m].tag
+                      ), enc_q[m].cancelled || !target_hit(
+                      job_handle[enc_q[m].tag], job_wq[enc_q[m].tag], blk_is_wq, blk_index));
+        end
+        enc_q[n].cancelled = 1;
+        enc_cancels++;
+        if (enc_q[n].due > cycle + 3) enc_q[n].due = cycle + $urandom_range(0, 3);
+      end
+      if (tb_abort_cmd && blk_valid && !enc_q[n].cancelled && target_hit(
+              job_handle[enc_q[n].tag], job_wq[enc_q[n].tag], blk_is_wq, blk_index
+          )) begin
+        enc_q[n].waited++;
+        if (enc_q[n].waited == 16) begin
+          errors++;
+          $error("tag %0d still running on the encoder 16 cycles into an abort of its target",
+                 enc_q[n].tag);
+        end
+      end
+    end
+
+    // Report the oldest job once it is due
+    if (enc_q.size() > 0 && cycle >= enc_q[0].due) begin
+      automatic enc_job_t j = enc_q.pop_front();
+      enc_done_valid <= 1'b1;
+      enc_done_job   <= j.job[JOB_W-1:0];
+      if (j.cancelled) begin
+        job_cancelled[j.tag] = 1;
+        enc_done_status <= DMA_CANCELLED;
+        enc_done_stream <= 8'd0;
+        enc_done_cycles <= 32'd0;
+        enc_done_bytes  <= 32'd0;
+        enc_done_addr   <= '0;
+      end else begin
+        enc_done_status <= prog_enc_status[j.tag][1:0];
+        enc_done_stream <= prog_enc_stream[j.tag][7:0];
+        enc_done_cycles <= prog_enc_cycles[j.tag];
+        enc_done_bytes  <= prog_enc_bytes[j.tag];
+        enc_done_addr   <= prog_enc_addr[j.tag];
+      end
+    end
+  end
+end
+
 // Record stream stand-in and scoreboard
 initial begin
   rec_cmd_ready = 1'b0;
@@ -648,13 +894,27 @@ initial begin
       beat = rec_wr_data;
       rec_wr_ready <= 1'b0;
       records_seen++;
-      if (disp_q.size() == 0) begin
-        errors++;
-        $error("record written with no dispatched job outstanding: %h", beat[255:0]);
-        rec_busy = 0;
-        continue;
+      tag = beat[191:160];
+      if (job_enc.exists(tag) && job_enc[tag]) begin
+        if (disp_enc_q.size() == 0) begin
+          errors++;
+          $error("encode record with no encode job outstanding: %h", beat[255:0]);
+          rec_busy = 0;
+          continue;
+        end
+        records_enc++;
+        if (disp_q.size() > 0 && disp_q[0] < disp_enc_q[0]) records_crossed++;
+        tag = disp_enc_q.pop_front();
+      end else begin
+        if (disp_q.size() == 0) begin
+          errors++;
+          $error("decode record with no decode job outstanding: %h", beat[255:0]);
+          rec_busy = 0;
+          continue;
+        end
+        if (disp_enc_q.size() > 0 && disp_enc_q[0] < disp_q[0]) records_crossed++;
+        tag = disp_q.pop_front();
       end
-      tag = disp_q.pop_front();
       check_record(tag, pasid, priv, addr, len, beat);
       status = prog_rec_status[tag];
       repeat ($urandom_range(0, 12)) @(posedge clk);
@@ -828,6 +1088,8 @@ task automatic check_reset_outputs();
             rdm_cancel,
             dec_start_valid,
             dec_cancel,
+            enc_start_valid,
+            enc_cancel,
             rec_cmd_valid,
             rec_wr_valid,
             irq_valid,
@@ -842,7 +1104,10 @@ task automatic reset_all(bit read_on_release = 0);
   rst_n = 1'b0;
   epoch++;
   sub_q.delete();
+  sub_enc_q.delete();
   disp_q.delete();
+  disp_enc_q.delete();
+  enc_q.delete();
   retire_q.delete();
   irq_expect_q.delete();
   out_q.delete();
@@ -917,16 +1182,17 @@ endtask
 // Wait until every submitted job has its record and retirement
 task automatic wait_quiet(int limit = 200000);
   int waited = 0;
-  while ((sub_q.size() > 0 || disp_q.size() > 0 || retire_q.size() > 0 || irq_expect_q.size() > 0 ||
-            disp_busy || rec_busy) && waited < limit) begin
+  while ((sub_q.size() > 0 || disp_q.size() > 0 || sub_enc_q.size() > 0 || disp_enc_q.size() > 0 ||
+            retire_q.size() > 0 || irq_expect_q.size() > 0 || disp_busy || disp_enc_busy || rec_busy) &&
+           waited < limit) begin
     @(posedge clk);
     waited++;
   end
   expect_true($sformatf(
               "traffic drained within %0d cycles (submitted %0d dispatched-open %0d)",
               limit,
-              sub_q.size(),
-              disp_q.size()
+              sub_q.size() + sub_enc_q.size(),
+              disp_q.size() + disp_enc_q.size()
               ), waited < limit);
   repeat (4) @(posedge clk);
 endtask
@@ -937,6 +1203,10 @@ task automatic finish_test();
   foreach (outcome_seen[key]) summary = {summary, $sformatf(" %s:%0d", key, outcome_seen[key])};
   $display("[%0d] %s: record outcomes%s", cycle, test_name, summary);
   $display("[%0d] %s: closest dispatches %0d cycles apart", cycle, test_name, disp_spacing_min);
+  $display("[%0d] %s: %0d encode records, %0d records passed an older job of the other engine",
+           cycle, test_name, records_enc, records_crossed);
+  $display("[%0d] %s: at most %0d decode and %0d encode jobs outstanding", cycle, test_name,
+           dec_held_max, enc_held_max);
   $display("[%0d] %s: %0d records, %0d checks, %0d errors", cycle, test_name, records_seen, checks,
            errors);
   if (errors == 0 && checks > 0) $display("TEST PASSED");

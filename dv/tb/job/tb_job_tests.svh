@@ -40,7 +40,7 @@ task automatic test_regs();
 
   // List every register
   regs.push_back('{REG_ID, ID_VALUE, 0, 1});
-  regs.push_back('{REG_CAPS, 32'h0000_0008, 0, 1});
+  regs.push_back('{REG_CAPS, 32'h0001_0008, 0, 1});
   regs.push_back('{REG_STATUS, 32'h0, 0, 1});
   regs.push_back('{REG_CMD_STATUS, 32'h0, 0, 1});
   regs.push_back('{REG_SALT_PERIOD, 32'h0, 32'h0000_FFFF, 0});
@@ -50,7 +50,7 @@ task automatic test_regs();
   regs.push_back('{REG_PTAB_CTRL, 32'h0, 32'h00FF_FF03, 0});
   regs.push_back('{REG_PTAB_QUOTA, 32'h0, 32'h0000_03FF, 0});
   for (int q = 0; q < WQ_NUM; q++) begin
-    regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_CFG, 32'h0, 32'h0000_FF01, 0});
+    regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_CFG, 32'h0, 32'h0000_FF03, 0});
     regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_LIMIT, 32'h0, 32'h0000_03FF, 0});
     regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_QUANTUM, 32'h0, 32'h00FF_FFFF, 0});
     regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_DEPTH, 32'h0, 0, 1});
@@ -83,7 +83,7 @@ task automatic test_regs();
 
   // Check the configuration outputs
   for (int q = 0; q < WQ_NUM; q++) begin
-    apb_write(REG_WQ_BASE + 16 * q + REG_WQ_CFG, 32'h0000_0003 | (q << 8));
+    apb_write(REG_WQ_BASE + 16 * q + REG_WQ_CFG, 32'h0000_0001 | ((q & 1) << 1) | (q << 8));
     apb_write(REG_WQ_BASE + 16 * q + REG_WQ_LIMIT, 100 + q);
     apb_write(REG_WQ_BASE + 16 * q + REG_WQ_QUANTUM, 32'h12_3400 + q);
   end
@@ -92,7 +92,7 @@ task automatic test_regs();
   repeat (2) @(posedge clk);
   for (int q = 0; q < WQ_NUM; q++) begin
     expect_eq($sformatf("cfg_wq_enable[%0d]", q), 1, cfg_wq_enable[q]);
-    expect_eq($sformatf("cfg_wq_engine[%0d] without an encoder", q), 0, cfg_wq_engine[q]);
+    expect_eq($sformatf("cfg_wq_engine[%0d]", q), q & 1, cfg_wq_engine[q]);
     expect_eq($sformatf("cfg_wq_weight[%0d]", q), q, cfg_wq_weight[q*8+:8]);
     expect_eq($sformatf("cfg_wq_limit[%0d]", q), 100 + q, cfg_wq_limit[q*10+:10]);
     expect_eq($sformatf("cfg_wq_quantum[%0d]", q), 32'h12_3400 + q, cfg_wq_quantum[q*24+:24]);
@@ -816,6 +816,397 @@ task automatic test_reset();
   end
 endtask
 
+// Encoder path
+function automatic desc_t small_enc_desc();
+  return base_enc_desc(lte_k($urandom_range(0, 40)));
+endfunction
+
+// Set one decode-only field of a descriptor
+function automatic desc_t set_dec_only(desc_t d, int which);
+  case (which)
+    0: d.overlap = 1;
+    1: d.out_llr = 1;
+    2: d.harq_in = 1;
+    3: d.harq_out = 1;
+    4: d.stop = $urandom_range(1, 3);
+    5: d.tb_first = 1;
+    6: d.tb_last = 1;
+    7: d.tb = 1;
+    default: d.tb_ctx = $urandom_range(1, 15);
+  endcase
+  return d;
+endfunction
+
+task automatic send_job(desc_t d, int fault_pct);
+  int unsigned tag;
+  d.tag = next_tag++;
+  program_job(d.tag, fault_pct);
+  send(d, 1 + $urandom_range(0, ROWS_USED - 1), $urandom_range(0, 7), tag);
+endtask
+
+// Encode descriptors against the model and the encode rules
+task automatic test_enc_validate();
+  int unsigned tag;
+  desc_t d;
+  int row;
+
+  $display("[%0d] enc_validate: one descriptor per check", cycle);
+  for (int code = 1; code <= 13; code++) begin
+    for (int variant = 0; variant < 4; variant++) begin
+      d = small_enc_desc();
+      port_force = -1;
+      case (code)
+        1: begin
+          if (variant == 1) d = small_desc();
+          d.opcode = (variant == 0) ? OP_DECODE : (variant == 1) ? OP_ENCODE :
+                     (variant == 2) ? 0 : $urandom_range(3, 255);
+          port_force = (variant != 1);
+        end
+        2:  d.k = (variant == 0) ? 41 : (variant == 1) ? 6208 : (variant == 2) ? 32 : 520;
+        3: begin
+          d.k = (variant == 3) ? 80 : 40;
+          d.ncb = 3 * k_pi(d.k);
+          d.k0 = 0;
+          d.crc_attach = (variant != 2);
+          d.f = (variant == 0) ? 16 : (variant == 1) ? 20 : (variant == 2) ? 40 : 56;
+        end
+        4:  d.e = 0;
+        5:  d.ncb = (variant < 2) ? 0 : 3 * k_pi(d.k) + variant - 1;
+        6: begin
+          d.k = 40;
+          d.crc_attach = 0;
+          d.f = 30 + variant;
+          d.ncb = 1 + variant;
+          d.k0 = 0;
+        end
+        7:  d.k0 = d.ncb + variant;
+        8:  d.hi = (variant == 0) ? 0 : (variant == 1) ? 1 : (variant == 2) ? 17 : 31;
+        9:  d.w = (variant == 0) ? 15 : (variant == 1) ? 0 : (variant == 2) ? 66 : 127;
+        10: begin
+          if (variant == 0) d.rsvd[32*$urandom_range(0, 7)+:32] = $urandom() | 32'h8000_0000;
+          else d = set_dec_only(d, $urandom_range(0, 8));
+        end
+        11: d.stop = (variant < 2) ? 3 : 2;
+        12: begin
+          d.tb = (variant < 2);
+          d.tb_first = (variant != 1);
+          d.tb_last = (variant != 0);
+        end
+        default: begin
+          d.f1 = (variant & 1) ? d.k : 3;
+          d.f2 = (variant & 1) ? 10 : d.k + variant;
+        end
+      endcase
+      d.tag = next_tag++;
+      program_job(d.tag, 0);
+      send(d, 1 + variant, variant, tag);
+    end
+  end
+  port_force = -1;
+  wait_quiet();
+
+  // Every decode-only field alone, and the crc_attach boundary
+  $display("[%0d] enc_validate: decode-only fields and the CRC room", cycle);
+  for (int which = 0; which < 9; which++) begin
+    d = set_dec_only(small_enc_desc(), which);
+    send_job(d, 0);
+  end
+  for (int f = 10; f < 20; f++) begin
+    d = base_enc_desc(40);
+    d.k0 = 0;
+    d.crc_attach = 1;
+    d.f = f;
+    send_job(d, 0);
+  end
+  wait_quiet();
+
+  $display("[%0d] enc_validate: empty circular buffers", cycle);
+  for (int n = 0; n < 200; n++) begin
+    d = base_enc_desc(lte_k($urandom_range(0, 12)));
+    d.crc_attach = $urandom_range(0, 3) == 0;
+    d.f = $urandom_range(0, (d.k - 1 > 63) ? 63 : d.k - 1);
+    d.ncb = $urandom_range(1, 130);
+    d.k0 = $urandom_range(0, d.ncb - 1);
+    send_job(d, 0);
+  end
+  wait_quiet();
+
+  $display("[%0d] enc_validate: random field mutations on both engines", cycle);
+  for (int n = 0; n < 500; n++) begin
+    bit encode = $urandom_range(0, 1);
+    d = encode ? small_enc_desc() : small_desc();
+    repeat ($urandom_range(
+        1, 3
+    )) begin
+      case ($urandom_range(
+          0, 13
+      ))
+        0: d.opcode = $urandom_range(0, 3);
+        1: d.k = $urandom_range(0, 8191);
+        2: d.f = $urandom_range(0, 63);
+        3: d.e = $urandom_range(0, 2);
+        4: d.ncb = $urandom_range(0, 32767);
+        5: d.k0 = $urandom_range(0, 32767);
+        6: d.hi = $urandom_range(0, 31);
+        7: d.w = $urandom_range(0, 127);
+        8: d.rsvd[$urandom_range(0, 255)] = 1'b1;
+        9: d = set_dec_only(d, $urandom_range(0, 8));
+        10: {d.crc_attach, d.cb_crc24b} = 2'($urandom_range(0, 3));
+        11: d.f1 = $urandom_range(0, 8191);
+        12: d.f2 = $urandom_range(0, 8191);
+        default: port_force = $urandom_range(0, 1);
+      endcase
+    end
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    row = 1 + $urandom_range(0, ROWS_USED - 1);
+    send(d, row, $urandom_range(0, 7), tag);
+    port_force = -1;
+  end
+endtask
+
+// Decode and encode jobs mixed, with random delays, faults and interrupts
+task automatic test_enc_mixed();
+  int unsigned tag;
+  desc_t d;
+  rdm_ready_pct = 60;
+  dec_ready_pct = 50;
+  enc_ready_pct = 50;
+  rec_ready_pct = 60;
+  irq_ready_pct = 40;
+  disp_gap_max  = 6;
+  apb_write(REG_ERR_VECTOR, 32'h8000_0042);
+  for (int n = 0; n < 400; n++) begin
+    bit encode = $urandom_range(0, 1);
+    d = encode ? small_enc_desc() : small_desc();
+    d.irq = ($urandom_range(0, 2) == 0);
+    if ($urandom_range(0, 6) == 0) d.e = 0;
+    d.tag = next_tag++;
+    program_job(d.tag, 12);
+    prog_rdm_delay[d.tag] = $urandom_range(0, 80);
+    prog_dec_delay[d.tag] = $urandom_range(0, 120);
+    prog_out_delay[d.tag] = $urandom_range(0, 60);
+    prog_enc_delay[d.tag] = $urandom_range(0, 150);
+    if (n % 50 == 0) prog_rec_status[d.tag] = DMA_BUS_ERROR;
+    send(d, 1 + $urandom_range(0, ROWS_USED - 1), $urandom_range(0, 7), tag);
+    if ($urandom_range(0, 9) == 0) repeat ($urandom_range(1, 300)) @(posedge clk);
+  end
+  wait_quiet();
+  pop_log_and_check();
+  expect_true("encode records in the mix", records_enc > 100);
+  expect_true("records passed older jobs of the other engine", records_crossed > 10);
+  apb_expect(REG_STAT_COMPLETED, tally_completed);
+  apb_expect(REG_STAT_DESC_ERROR, tally_desc_error);
+  apb_expect(REG_STAT_FAULT, tally_fault);
+  apb_expect(REG_STAT_HALF_ITERS, tally_half_iters);
+endtask
+
+// Tags of one engine that have no record yet
+function automatic int open_jobs(bit encode);
+  int count = 0;
+  foreach (job_desc[tag]) begin
+    if (job_enc[tag] == encode && !job_retired[tag]) count++;
+  end
+  return count;
+endfunction
+
+// One engine stalled must not stop the other
+task automatic share_phase(bit stalled_enc);
+  int waited = 0;
+  string stalled = stalled_enc ? "encoder" : "decoder";
+  string other = stalled_enc ? "decoder" : "encoder";
+  $display("[%0d] enc_share: %s stalled with a backlog", cycle, stalled);
+  dec_held_max = 0;
+  enc_held_max = 0;
+  if (stalled_enc) enc_ready_pct = 0;
+  else dec_ready_pct = 0;
+  for (int n = 0; n < 12; n++) send_job(stalled_enc ? small_enc_desc() : small_desc(), 0);
+  repeat (400) @(posedge clk);
+  expect_true($sformatf("%s backlog still queued", stalled),
+              (stalled_enc ? sub_enc_q.size() : sub_q.size()) > 0);
+  for (int n = 0; n < 10; n++) send_job(stalled_enc ? small_desc() : small_enc_desc(), 0);
+  while (open_jobs(
+      !stalled_enc
+  ) > 0 && waited < 40000) begin
+    @(posedge clk);
+    waited++;
+  end
+  $display("[%0d] enc_share: %s finished its jobs in %0d cycles, %s holds %0d", cycle, other,
+           waited, stalled, stalled_enc ? enc_held_max : dec_held_max);
+  expect_eq($sformatf("%s jobs left while the %s stalls", other, stalled), 0, open_jobs(!stalled_enc
+            ));
+  expect_eq($sformatf("%s jobs done while it stalls", stalled), 12, open_jobs(stalled_enc));
+  expect_eq($sformatf("entries held by the stalled %s", stalled), JOB_NUM - 2,
+            stalled_enc ? enc_held_max : dec_held_max);
+  enc_ready_pct = 100;
+  dec_ready_pct = 100;
+  wait_quiet();
+endtask
+
+task automatic test_enc_share();
+  int unsigned tag;
+  desc_t d;
+  share_phase(0);
+  share_phase(1);
+
+  // Both engines backlogged and slow
+  $display("[%0d] enc_share: both engines backlogged", cycle);
+  rdm_ready_pct = 50;
+  dec_ready_pct = 30;
+  enc_ready_pct = 30;
+  for (int n = 0; n < 60; n++) begin
+    d = (n % 2) ? small_enc_desc() : small_desc();
+    d.tag = next_tag++;
+    program_job(d.tag, 5);
+    prog_enc_delay[d.tag] = $urandom_range(20, 200);
+    prog_dec_delay[d.tag] = $urandom_range(20, 200);
+    send(d, 1 + $urandom_range(0, ROWS_USED - 1), $urandom_range(0, 7), tag);
+  end
+endtask
+
+// Abort or drain with encode jobs queued, waiting and on the encoder
+task automatic test_enc_block(int op, bit is_wq);
+  int unsigned tag;
+  int index = is_wq ? 5 : 3;
+  int refused = 0;
+  bit accepted;
+  bit caught = 0;
+  logic [31:0] data;
+  desc_t d;
+  enc_stages = 3;
+  rdm_ready_pct = 70;
+  dec_ready_pct = 60;
+  enc_ready_pct = 70;
+  rec_ready_pct = 70;
+
+  $display("[%0d] %s: traffic before the command", cycle, test_name);
+  for (int n = 0; n < 44; n++) begin
+    bit target = (n >= 12 && n < 26);
+    d = (n % 3 == 0) ? small_desc() : small_enc_desc();
+    d.tag = next_tag++;
+    program_job(d.tag, 5);
+    prog_enc_delay[d.tag] = $urandom_range(10, 120);
+    prog_rdm_delay[d.tag] = $urandom_range(10, 120);
+    prog_dec_delay[d.tag] = $urandom_range(10, 160);
+    if (target) begin
+      prog_enc_delay[d.tag] = $urandom_range(200, 500);
+      prog_dec_delay[d.tag] = $urandom_range(200, 400);
+      send(d, is_wq ? 1 + n % ROWS_USED : index, is_wq ? index : n % 4, tag);
+    end else begin
+      send(d, 1 + n % ROWS_USED, n % 4, tag);
+    end
+    if (n == 25) begin
+      for (int c = 0; c < 8000 && !caught; c++) begin
+        @(posedge clk);
+        int on_encoder = 0;
+        foreach (enc_q[k]) begin
+          if (target_hit(job_handle[enc_q[k].tag], job_wq[enc_q[k].tag], is_wq, index))
+            on_encoder++;
+        end
+        if (on_encoder >= 2) caught = 1;
+        if (op != CMD_OP_ABORT && c == 300) break;
+      end
+      dispatch_hold = 1;
+    end
+  end
+
+  $display("[%0d] %s: command with %0d target jobs outstanding, %0d on the encoder", cycle,
+           test_name, outstanding(is_wq, index), enc_q.size());
+  if (op == CMD_OP_ABORT) begin
+    expect_true("two target jobs on the encoder at the command", caught);
+    foreach (job_desc[t]) begin
+      if (target_hit(job_handle[t], job_wq[t], is_wq, index) && !job_retired[t])
+        job_may_abort[t] = 1;
+    end
+  end
+  expect_true("target has queued jobs at the command", outstanding(is_wq, index) > 2);
+  tb_abort_cmd = (op == CMD_OP_ABORT);
+  apb_write(REG_CMD, op | (is_wq << 2) | (index << 8));
+  repeat (3) @(posedge clk);
+  expect_eq("blk_valid after the command", 1, blk_valid);
+
+  // Keep submitting, the target's writes are refused
+  for (int n = 0; n < 16; n++) begin
+    d = (n % 2) ? small_enc_desc() : small_desc();
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    submit(d, 1 + n % ROWS_USED, pasid_of_row[1+n%ROWS_USED], 0, n % 4 + (n & 4), tag, accepted);
+    if (!accepted) refused++;
+  end
+  expect_true("the blocked target refused submissions", refused > 0);
+
+  repeat (400) @(posedge clk);
+  apb_read(REG_CMD_STATUS, data);
+  if (outstanding(is_wq, index) > 0)
+    expect_eq("CMD_STATUS while target jobs are outstanding", 2'b01, data[1:0]);
+  dispatch_hold = 0;
+  for (int polls = 0; polls < 20000; polls++) begin
+    apb_read(REG_CMD_STATUS, data);
+    if (data[1]) break;
+  end
+  $display("[%0d] %s: done with %0d target jobs outstanding", cycle, test_name, outstanding(
+           is_wq, index));
+  expect_eq("target jobs outstanding at done", 0, outstanding(is_wq, index));
+  expect_eq("CMD_STATUS at done", 2'b10, data[1:0]);
+
+  // Release and run the target again
+  run_command(CMD_OP_RELEASE, 0, 0);
+  for (int n = 0; n < 10; n++) begin
+    d = (n % 2) ? small_enc_desc() : small_desc();
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    send(d, is_wq ? 1 + n % ROWS_USED : index, is_wq ? index : n % 4, tag);
+  end
+  wait_quiet();
+  apb_expect(REG_STAT_ABORTED, tally_aborted);
+  $display("[%0d] %s: %0d encoder cancels, %0d aborted records", cycle, test_name, enc_cancels,
+           tally_aborted);
+  if (op == CMD_OP_ABORT) begin
+    expect_true("the abort cancelled several encoder jobs", enc_cancels > 1);
+    expect_true("the abort produced ABORTED records", tally_aborted > 0);
+  end else begin
+    expect_eq("ABORTED records after a drain", 0, tally_aborted);
+  end
+endtask
+
+// Reset with encode jobs on the encoder
+task automatic mixed_traffic(int jobs);
+  int unsigned tag;
+  desc_t d;
+  for (int n = 0; n < jobs; n++) begin
+    d = $urandom_range(0, 1) ? small_enc_desc() : small_desc();
+    d.irq = $urandom_range(0, 1);
+    d.tag = next_tag++;
+    program_job(d.tag, 10);
+    prog_enc_delay[d.tag] = $urandom_range(20, 150);
+    prog_rdm_delay[d.tag] = $urandom_range(20, 100);
+    prog_dec_delay[d.tag] = $urandom_range(20, 100);
+    send(d, 1 + $urandom_range(0, ROWS_USED - 1), $urandom_range(0, 7), tag);
+  end
+endtask
+
+task automatic test_enc_reset();
+  for (int round = 0; round < 3; round++) begin
+    $display("[%0d] enc_reset: traffic, round %0d", cycle, round);
+    apb_write(REG_ERR_VECTOR, 32'h8000_0077);
+    mixed_traffic(30);
+    case (round)
+      0: wait (enc_q.size() > 0);
+      1: wait (enc_q.size() > 1 && rec_busy);
+      default: wait (enc_start_valid);
+    endcase
+    repeat ($urandom_range(0, 3)) @(posedge clk);
+    $display("[%0d] enc_reset: asserted with %0d jobs on the encoder", cycle, enc_q.size());
+    reset_all(1);
+    expect_eq("encoder start after reset", 0, enc_start_valid);
+    apb_expect(REG_STAT_COMPLETED, 0);
+    init_done = 1'b1;
+    mixed_traffic(20);
+    wait_quiet();
+    apb_expect(REG_STAT_COMPLETED, tally_completed);
+  end
+endtask
+
 // Pick the test
 initial begin
   if (!$value$plusargs("test=%s", test_name)) test_name = "order";
@@ -839,6 +1230,13 @@ initial begin
     "recfault": test_recfault();
     "errlog": test_errlog();
     "reset": test_reset();
+    "enc_validate": test_enc_validate();
+    "enc_mixed": test_enc_mixed();
+    "enc_share": test_enc_share();
+    "enc_abort_row": test_enc_block(CMD_OP_ABORT, 0);
+    "enc_abort_wq": test_enc_block(CMD_OP_ABORT, 1);
+    "enc_drain_wq": test_enc_block(CMD_OP_DRAIN, 1);
+    "enc_reset": test_enc_reset();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
