@@ -52,9 +52,10 @@ A dispatched job passes through these steps.
    descriptor asks for one, then the error interrupt when the record write
    failed and ``ERR_VECTOR.enable`` is set.
 
-An engine that holds fewer than two entries (``JOB_RESERVE``) keeps that
-many entries free for itself, so either engine can hold at most six.
-Without this rule a backlog of decode jobs waiting for the core could hold
+Each engine is sure of two entries (``JOB_RESERVE``). While the other
+engine holds fewer than two, a dispatch is taken only if the entries left
+free afterwards make up the difference, so either engine can hold at most
+six. Without this rule a backlog of decode jobs waiting for the core could hold
 all eight entries while an encode job waits at the dispatch port, and the
 encoder would stand idle behind an unrelated engine. Each engine's jobs
 retire without waiting for the other engine, so the engines cannot hold up
@@ -72,7 +73,8 @@ table and no divide is used.
 
 An encode job skips checks 8 and 9, fails check 3 also when crc_attach is
 set and F + 24 >= K, and fails check 10 also when any decode-only bit of
-word 0 is set. A job whose opcode is not the opcode of the port it came
+word 0 is set, so an encode job never touches a transport-block context.
+A job whose opcode is not the opcode of the port it came
 from fails check 1. The scheduler can only do that when a work queue is
 bound to the other engine while it still holds descriptors.
 

@@ -11,4 +11,5 @@
 -f rtl/siso/files.f
 -f rtl/crc/files.f
 -f rtl/itc/files.f
+-f rtl/enc/files.f
 rtl/top/lgz_fec.v

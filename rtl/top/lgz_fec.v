@@ -243,8 +243,6 @@ module lgz_fec (
   wire [PASID_W-1:0] dec_disp_pasid;
   wire dec_disp_priv;
   wire [WQ_W-1:0] dec_disp_wq;
-  // Encoder dispatch, refused until the encoder is built
-  /* verilator lint_off UNUSEDSIGNAL */
   wire enc_disp_valid;
   wire enc_disp_ready;
   wire [DESC_W-1:0] enc_disp_desc;
@@ -252,7 +250,6 @@ module lgz_fec (
   wire [PASID_W-1:0] enc_disp_pasid;
   wire enc_disp_priv;
   wire [WQ_W-1:0] enc_disp_wq;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Job unit to portal
   wire ret_valid;
@@ -452,30 +449,55 @@ module lgz_fec (
   wire [ADDR_W-1:0] rec_done_addr;
   wire rec_cancel;
 
-  // DMA clients of the encoder, idle until it is built
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Job unit to encoder
+  wire enc_start_valid;
+  wire enc_start_ready;
+  wire [JOB_W-1:0] enc_start_job;
+  wire [DESC_W-1:0] enc_start_desc;
+  wire [PASID_W-1:0] enc_start_pasid;
+  wire enc_start_priv;
+  wire enc_done_valid;
+  wire [JOB_W-1:0] enc_done_job;
+  wire [DMA_STATUS_W-1:0] enc_done_status;
+  wire [7:0] enc_done_stream;
+  wire [31:0] enc_done_cycles;
+  wire [LEN_W-1:0] enc_done_bytes;
+  wire [ADDR_W-1:0] enc_done_addr;
+  wire enc_cancel;
+  wire [JOB_W-1:0] enc_cancel_job;
+
+  // DMA client: encoder input
+  wire erd_cmd_valid;
   wire erd_cmd_ready;
+  wire [PASID_W-1:0] erd_cmd_pasid;
+  wire erd_cmd_priv;
+  wire [ADDR_W-1:0] erd_cmd_addr;
+  wire [LEN_W-1:0] erd_cmd_len;
   wire erd_rd_valid;
+  wire erd_rd_ready;
   wire [BEAT_W-1:0] erd_rd_data;
   wire erd_rd_last;
   wire erd_done_valid;
   wire [DMA_STATUS_W-1:0] erd_done_status;
   wire [LEN_W-1:0] erd_done_bytes;
   wire [ADDR_W-1:0] erd_done_addr;
+  wire erd_cancel;
+
+  // DMA client: encoder output
+  wire ewr_cmd_valid;
   wire ewr_cmd_ready;
+  wire [PASID_W-1:0] ewr_cmd_pasid;
+  wire ewr_cmd_priv;
+  wire [ADDR_W-1:0] ewr_cmd_addr;
+  wire [LEN_W-1:0] ewr_cmd_len;
+  wire ewr_wr_valid;
   wire ewr_wr_ready;
+  wire [BEAT_W-1:0] ewr_wr_data;
   wire ewr_done_valid;
   wire [DMA_STATUS_W-1:0] ewr_done_status;
   wire [LEN_W-1:0] ewr_done_bytes;
   wire [ADDR_W-1:0] ewr_done_addr;
-  wire enc_start_valid;
-  wire [JOB_W-1:0] enc_start_job;
-  wire [DESC_W-1:0] enc_start_desc;
-  wire [PASID_W-1:0] enc_start_pasid;
-  wire enc_start_priv;
-  wire enc_cancel;
-  wire [JOB_W-1:0] enc_cancel_job;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire ewr_cancel;
 
   // Synchronize the reset release
   lgz_rst_sync u_rst_sync (
@@ -591,7 +613,7 @@ module lgz_fec (
     .dec_disp_priv  (dec_disp_priv),
     .dec_disp_wq    (dec_disp_wq),
     .enc_disp_valid (enc_disp_valid),
-    .enc_disp_ready (1'b0),
+    .enc_disp_ready (enc_disp_ready),
     .enc_disp_desc  (enc_disp_desc),
     .enc_disp_handle(enc_disp_handle),
     .enc_disp_pasid (enc_disp_pasid),
@@ -614,7 +636,7 @@ module lgz_fec (
     .dec_disp_pasid     (dec_disp_pasid),
     .dec_disp_priv      (dec_disp_priv),
     .dec_disp_wq        (dec_disp_wq),
-    .enc_disp_valid     (1'b0),
+    .enc_disp_valid     (enc_disp_valid),
     .enc_disp_ready     (enc_disp_ready),
     .enc_disp_desc      (enc_disp_desc),
     .enc_disp_handle    (enc_disp_handle),
@@ -677,18 +699,18 @@ module lgz_fec (
     .dec_cancel         (dec_cancel),
     .dec_cancel_job     (dec_cancel_job),
     .enc_start_valid    (enc_start_valid),
-    .enc_start_ready    (1'b0),
+    .enc_start_ready    (enc_start_ready),
     .enc_start_job      (enc_start_job),
     .enc_start_desc     (enc_start_desc),
     .enc_start_pasid    (enc_start_pasid),
     .enc_start_priv     (enc_start_priv),
-    .enc_done_valid     (1'b0),
-    .enc_done_job       ({JOB_W{1'b0}}),
-    .enc_done_status    (DMA_OK),
-    .enc_done_stream    (8'd0),
-    .enc_done_cycles    (32'd0),
-    .enc_done_bytes     (32'd0),
-    .enc_done_addr      ({ADDR_W{1'b0}}),
+    .enc_done_valid     (enc_done_valid),
+    .enc_done_job       (enc_done_job),
+    .enc_done_status    (enc_done_status),
+    .enc_done_stream    (enc_done_stream),
+    .enc_done_cycles    (enc_done_cycles),
+    .enc_done_bytes     (enc_done_bytes),
+    .enc_done_addr      (enc_done_addr),
     .enc_cancel         (enc_cancel),
     .enc_cancel_job     (enc_cancel_job),
     .rec_cmd_valid      (rec_cmd_valid),
@@ -712,7 +734,9 @@ module lgz_fec (
   );
 
   // Registers
-  lgz_csr u_csr (
+  lgz_csr #(
+    .ENCODER(1)
+  ) u_csr (
     .clk            (clk),
     .rst_n          (rst_sync_n),
     .psel           (psel),
@@ -901,6 +925,56 @@ module lgz_fec (
     .owr_cancel         (owr_cancel)
   );
 
+  // Encoder
+  lgz_enc u_enc (
+    .clk            (clk),
+    .rst_n          (rst_sync_n),
+    .enc_start_valid(enc_start_valid),
+    .enc_start_ready(enc_start_ready),
+    .enc_start_job  (enc_start_job),
+    .enc_start_desc (enc_start_desc),
+    .enc_start_pasid(enc_start_pasid),
+    .enc_start_priv (enc_start_priv),
+    .enc_done_valid (enc_done_valid),
+    .enc_done_job   (enc_done_job),
+    .enc_done_status(enc_done_status),
+    .enc_done_stream(enc_done_stream),
+    .enc_done_cycles(enc_done_cycles),
+    .enc_done_bytes (enc_done_bytes),
+    .enc_done_addr  (enc_done_addr),
+    .enc_cancel     (enc_cancel),
+    .enc_cancel_job (enc_cancel_job),
+    .erd_cmd_valid  (erd_cmd_valid),
+    .erd_cmd_ready  (erd_cmd_ready),
+    .erd_cmd_pasid  (erd_cmd_pasid),
+    .erd_cmd_priv   (erd_cmd_priv),
+    .erd_cmd_addr   (erd_cmd_addr),
+    .erd_cmd_len    (erd_cmd_len),
+    .erd_rd_valid   (erd_rd_valid),
+    .erd_rd_ready   (erd_rd_ready),
+    .erd_rd_data    (erd_rd_data),
+    .erd_rd_last    (erd_rd_last),
+    .erd_done_valid (erd_done_valid),
+    .erd_done_status(erd_done_status),
+    .erd_done_bytes (erd_done_bytes),
+    .erd_done_addr  (erd_done_addr),
+    .erd_cancel     (erd_cancel),
+    .ewr_cmd_valid  (ewr_cmd_valid),
+    .ewr_cmd_ready  (ewr_cmd_ready),
+    .ewr_cmd_pasid  (ewr_cmd_pasid),
+    .ewr_cmd_priv   (ewr_cmd_priv),
+    .ewr_cmd_addr   (ewr_cmd_addr),
+    .ewr_cmd_len    (ewr_cmd_len),
+    .ewr_wr_valid   (ewr_wr_valid),
+    .ewr_wr_ready   (ewr_wr_ready),
+    .ewr_wr_data    (ewr_wr_data),
+    .ewr_done_valid (ewr_done_valid),
+    .ewr_done_status(ewr_done_status),
+    .ewr_done_bytes (ewr_done_bytes),
+    .ewr_done_addr  (ewr_done_addr),
+    .ewr_cancel     (ewr_cancel)
+  );
+
   // Memory path
   lgz_dma u_dma (
     .clk              (clk),
@@ -1018,35 +1092,35 @@ module lgz_fec (
     .owr_done_bytes   (owr_done_bytes),
     .owr_done_addr    (owr_done_addr),
     .owr_cancel       (owr_cancel),
-    .erd_cmd_valid    (1'b0),
+    .erd_cmd_valid    (erd_cmd_valid),
     .erd_cmd_ready    (erd_cmd_ready),
-    .erd_cmd_pasid    ({PASID_W{1'b0}}),
-    .erd_cmd_priv     (1'b0),
-    .erd_cmd_addr     ({ADDR_W{1'b0}}),
-    .erd_cmd_len      ({LEN_W{1'b0}}),
+    .erd_cmd_pasid    (erd_cmd_pasid),
+    .erd_cmd_priv     (erd_cmd_priv),
+    .erd_cmd_addr     (erd_cmd_addr),
+    .erd_cmd_len      (erd_cmd_len),
     .erd_rd_valid     (erd_rd_valid),
-    .erd_rd_ready     (1'b1),
+    .erd_rd_ready     (erd_rd_ready),
     .erd_rd_data      (erd_rd_data),
     .erd_rd_last      (erd_rd_last),
     .erd_done_valid   (erd_done_valid),
     .erd_done_status  (erd_done_status),
     .erd_done_bytes   (erd_done_bytes),
     .erd_done_addr    (erd_done_addr),
-    .erd_cancel       (1'b0),
-    .ewr_cmd_valid    (1'b0),
+    .erd_cancel       (erd_cancel),
+    .ewr_cmd_valid    (ewr_cmd_valid),
     .ewr_cmd_ready    (ewr_cmd_ready),
-    .ewr_cmd_pasid    ({PASID_W{1'b0}}),
-    .ewr_cmd_priv     (1'b0),
-    .ewr_cmd_addr     ({ADDR_W{1'b0}}),
-    .ewr_cmd_len      ({LEN_W{1'b0}}),
-    .ewr_wr_valid     (1'b0),
+    .ewr_cmd_pasid    (ewr_cmd_pasid),
+    .ewr_cmd_priv     (ewr_cmd_priv),
+    .ewr_cmd_addr     (ewr_cmd_addr),
+    .ewr_cmd_len      (ewr_cmd_len),
+    .ewr_wr_valid     (ewr_wr_valid),
     .ewr_wr_ready     (ewr_wr_ready),
-    .ewr_wr_data      ({BEAT_W{1'b0}}),
+    .ewr_wr_data      (ewr_wr_data),
     .ewr_done_valid   (ewr_done_valid),
     .ewr_done_status  (ewr_done_status),
     .ewr_done_bytes   (ewr_done_bytes),
     .ewr_done_addr    (ewr_done_addr),
-    .ewr_cancel       (1'b0),
+    .ewr_cancel       (ewr_cancel),
     .rec_cmd_valid    (rec_cmd_valid),
     .rec_cmd_ready    (rec_cmd_ready),
     .rec_cmd_pasid    (rec_cmd_pasid),
