@@ -13,6 +13,7 @@ module lgz_enc_rm_tb;
   localparam int MAP_SIZE = 18528;
   localparam shortint unsigned NULL_ENTRY = 16'hFFFF;
   localparam longint WATCHDOG = 3000000;
+  localparam int RUN_LATENCY = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -68,6 +69,7 @@ module lgz_enc_rm_tb;
   int busy_pct = 0;
   int gap_pct = 0;
   int out_drop_pct = 0;
+  int out_drop_any_pct = 0;
   longint cycle = 0;
 
   // Job description and its codeword
@@ -95,6 +97,10 @@ module lgz_enc_rm_tb;
   longint first_word_cycle[int];
   longint last_word_cycle[int];
   longint tail_cycle[int];
+  int group_bound[$];
+  bit check_bound = 1'b0;
+  longint run_start_cycle;
+  int worst_slack = 1 << 30;
   job_t job_of[int];
 
   // Clock, cycle count and watchdog
@@ -147,9 +153,21 @@ module lgz_enc_rm_tb;
     for (int s = 0; s < 3; s++) for (int p = 0; p < j.k + 4; p++) codeword[s][p] = $urandom_range(1);
   endtask
 
+  // Groups that the walker may take for one stretch of one region
+  function automatic int stretch_groups(job_t j, int first, int last);
+    int kpi = 32 * rows_of(j.k);
+    int width = (first < kpi) ? 64 : 32;
+    int count = (first < kpi) ? last - first + 1 : (last - kpi) / 2 - (first - kpi) / 2 + 1;
+    bit wide = rows_of(j.k) >= width;
+    return wide ? (count + width - 1) / width : count / width + 17;
+  endfunction
+
   task automatic expect_job(job_t j);
     int pos = j.k0;
     int taken = 0;
+    int stretch = j.k0;
+    int groups = 0;
+    int kpi = 32 * rows_of(j.k);
     logic [63:0] word = '0;
     void'(lgz_cb_build(j.k, j.f, cb_map));
     while (taken < j.e) begin
@@ -164,20 +182,32 @@ module lgz_enc_rm_tb;
           word = '0;
         end
       end
+      if (taken == j.e) begin
+        groups += stretch_groups(j, stretch, pos);
+      end else if ((pos + 1 == j.ncb) || (pos + 1 == kpi)) begin
+        groups += stretch_groups(j, stretch, pos);
+        stretch = (pos + 1 == j.ncb) ? 0 : pos + 1;
+      end
       pos = (pos + 1 == j.ncb) ? 0 : pos + 1;
     end
+    group_bound.push_back(groups);
   endtask
 
   // Claim a store and send the groups and the tail
-  task automatic load_job(job_t j);
-    @(negedge clk);
+  task automatic load_job(job_t j, bit at_once);
+    if (!at_once) @(negedge clk);
     rm_job_valid = 1'b1;
     rm_job_k = 13'(j.k);
     rm_job_f = 6'(j.f);
     rm_job_e = 17'(j.e);
     rm_job_k0 = 15'(j.k0);
     rm_job_ncb = 15'(j.ncb);
-    do @(posedge clk); while (!rm_job_ready);
+    @(posedge clk);
+    if (at_once && !rm_job_ready) begin
+      $error("job claim not taken in the first cycle after reset");
+      errors++;
+    end
+    while (!rm_job_ready) @(posedge clk);
     @(negedge clk);
     rm_job_valid = 1'b0;
     rm_job_k = 13'($urandom);
@@ -206,6 +236,13 @@ module lgz_enc_rm_tb;
     cw_valid = 1'b0;
     cw_d0 = 8'($urandom);
     while (chance(gap_pct)) @(negedge clk);
+    if (j.drop_at == j.k / 8) begin
+      rm_load_drop = 1'b1;
+      @(negedge clk);
+      rm_load_drop = 1'b0;
+      jobs_dropped_load++;
+      return;
+    end
     cw_tail_valid = 1'b1;
     for (int s = 0; s < 3; s++) for (int t = 0; t < 4; t++) cw_tail[4*s+t] = codeword[s][j.k+t];
     expect_job(j);
@@ -219,14 +256,36 @@ module lgz_enc_rm_tb;
   // Drive the output handshake, with a drop now and then after a word
   bit drop_next = 1'b0;
 
+  // A job counts as loaded five cycles after its tail, which is later than
+  // the store needs, so an output drop then always finds it.
+  function automatic bit head_loaded();
+    if (exp_job.size() == 0) return 1'b0;
+    if (!tail_cycle.exists(exp_job[0])) return 1'b0;
+    return cycle >= tail_cycle[exp_job[0]] + 5;
+  endfunction
+
   always @(negedge clk) begin
     rm_out_drop <= 1'b0;
-    if (drop_next) begin
+    if (drop_next || (rst_n && head_loaded() && chance(out_drop_any_pct))) begin
       om_ready <= 1'b0;
       rm_out_drop <= 1'b1;
       drop_next <= 1'b0;
     end else begin
       om_ready <= !chance(busy_pct);
+    end
+  end
+
+  // Check the run time of each job against its group bound, without backpressure
+  always @(posedge clk) begin
+    if (rst_n && u_dut.run_start) run_start_cycle <= cycle;
+    if (rst_n && u_dut.done && (group_bound.size() > 0)) begin
+      automatic int bound = group_bound.pop_front() + RUN_LATENCY;
+      automatic int seen = int'(cycle - run_start_cycle);
+      if (check_bound && (seen > bound)) begin
+        $error("job ran %0d cycles from start to its last word, bound %0d", seen, bound);
+        errors++;
+      end
+      if (check_bound && (bound - seen < worst_slack)) worst_slack = bound - seen;
     end
   end
 
@@ -296,10 +355,11 @@ module lgz_enc_rm_tb;
     end
   endtask
 
-  task automatic run_jobs(job_t jobs[$]);
+  // Load the jobs one after another, the first one in the current cycle when asked
+  task automatic run_jobs(job_t jobs[$], bit at_once = 1'b0);
     foreach (jobs[n]) begin
       prepare(jobs[n]);
-      load_job(jobs[n]);
+      load_job(jobs[n], at_once && (n == 0));
     end
     drain(400000);
   endtask
@@ -315,6 +375,7 @@ module lgz_enc_rm_tb;
     exp_word.delete();
     exp_last.delete();
     exp_job.delete();
+    group_bound.delete();
     repeat (length) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -328,6 +389,7 @@ module lgz_enc_rm_tb;
     if (!$value$plusargs("busy=%d", busy_pct)) busy_pct = 0;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 0;
     $display("enc_rm: test %s, output busy %0d%%, input gaps %0d%%", test_name, busy_pct, gap_pct);
+    check_bound = (busy_pct == 0) && (test_name != "drops") && (test_name != "reset");
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -369,6 +431,7 @@ module lgz_enc_rm_tb;
         run_jobs(jobs);
       end
       "wraps": begin
+        jobs.push_back(make_job(id++, 40, 0, 131071, 192, 0));
         jobs.push_back(make_job(id++, 40, 5, 131071, -1, -1));
         jobs.push_back(make_job(id++, 48, 0, 20000, 192, 100));
         jobs.push_back(make_job(id++, 1024, 40, 100000, -1, -1));
@@ -409,15 +472,17 @@ module lgz_enc_rm_tb;
       end
       "drops": begin
         out_drop_pct = 3;
+        out_drop_any_pct = 1;
         for (int n = 0; n < 30; n++) begin
           automatic int k = random_k(187);
           automatic int f = $urandom_range((k > 63) ? 63 : k - 1);
           j = make_job(id++, k, f, $urandom_range(3 * k + 100, 1), -1, -1);
-          if (chance(25)) j.drop_at = $urandom_range(k / 8 - 1);
+          if (chance(25)) j.drop_at = chance(20) ? k / 8 : $urandom_range(k / 8 - 1);
           jobs.push_back(j);
         end
         run_jobs(jobs);
         out_drop_pct = 0;
+        out_drop_any_pct = 0;
         if ((jobs_dropped_load == 0) || (jobs_dropped_out == 0)) begin
           $error("drops: %0d load drops and %0d output drops, expected both", jobs_dropped_load,
                  jobs_dropped_out);
@@ -442,7 +507,7 @@ module lgz_enc_rm_tb;
         jobs.delete();
         jobs.push_back(make_job(id++, 40, 3, 500, -1, -1));
         jobs.push_back(make_job(id++, 1024, 16, 3000, -1, -1));
-        run_jobs(jobs);
+        run_jobs(jobs, 1'b1);
         jobs.delete();
         jobs.push_back(make_job(id++, 2048, 0, 6000, -1, -1));
         fork
@@ -455,7 +520,7 @@ module lgz_enc_rm_tb;
         reset_pulse(1);
         jobs.delete();
         jobs.push_back(make_job(id++, 6144, 0, 18444, 18528, 0));
-        run_jobs(jobs);
+        run_jobs(jobs, 1'b1);
       end
       "budget": begin
         for (int n = 0; n < 6; n++) jobs.push_back(make_job(id++, 6144, 0, 18444, 18528, 0));
@@ -482,6 +547,7 @@ module lgz_enc_rm_tb;
     errors += u_dut.u_enc_rm_chk.failures + u_dut.u_pack.u_pack_chk.failures;
     $display("enc_rm: %0d jobs checked, %0d words, %0d dropped while loading, %0d while output",
              jobs_checked, words_checked, jobs_dropped_load, jobs_dropped_out);
+    if (check_bound) $display("enc_rm: run time bound held with at least %0d cycles to spare", worst_slack);
     if (jobs_checked == 0) begin
       $error("no job was checked");
       errors++;
