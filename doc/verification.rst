@@ -220,7 +220,7 @@ the first has started reading its input.
        a privileged one; a privileged write on an ordinary row runs too. The
        accesses and translation requests carry the privileged bit, and the
        records sit at unaligned addresses.
-   * - ``enc_basic``
+   * - ``encode_basic``
      - Sixteen encode jobs on two work queues bound to the encoder: K=40 and
        K=6144 with filler, no CRC, CRC24A and CRC24B attached (down to one
        payload bit), E below K, E beyond Ncb (E up to 131,071, and Ncb = 2
@@ -229,40 +229,40 @@ the first has started reading its input.
        interrupt. Output bytes with their guard band and every record word
        equal the model's, and the record's bytes and cycles equal
        ceil(E/8) and ceil((K+4)/8) + ceil(E/64).
-   * - ``enc_desc_errors``
+   * - ``encode_desc_errors``
      - Encode descriptors failing codes 2 to 7, 10 (every decode-only bit and
        two reserved bits) and 13, each followed by a good encode job, with F +
        24 >= K under CRC attach as code 3 and bad H and W accepted. An encode
        job with TB bits opens and closes no TB context, which decode jobs on
        context 5 then show. A decode opcode on an encoder queue and an encode
        opcode on a decoder queue are dropped when not deferrable.
-   * - ``enc_mixed_1`` to ``enc_mixed_3``
+   * - ``encode_mixed_1`` to ``encode_mixed_3``
      - Random encode and decode jobs of four PASIDs on two decoder and two
        encoder queues, with memory backpressure (ready 30% to 70%), random
        latency, privileged writes, 2 MB pages and interrupts. Records of each
        (PASID, WQ) come in submission order.
-   * - ``enc_loopback``
+   * - ``encode_loopback``
      - The output of an encode job (K=40, 6144, 1056 and 512, with and
        without filler, CRC attach, Ncb and k0) is turned into LLRs of ±100,
        negative for a 1, and decoded with the same K, F, E, k0, Ncb, f1 and
        f2. The hard bits must equal the payload, and a CRC24B attached by the
        encoder must pass.
-   * - ``enc_fault``
+   * - ``encode_fault``
      - Encode jobs with a denied input page (after 200 bytes and at the first
        byte), a denied output page after 1,000 bytes, DECERR on the input and
        SLVERR on the output, each followed by a good job of another PASID.
-   * - ``enc_bad_qpp``
+   * - ``encode_bad_qpp``
      - Encode jobs whose f1 and f2 are no permutation (f1 even, f2 odd, both
        0) end with an OK record equal to the model's, write nothing past
        ceil(E/8) bytes and leave the next job's output correct. Their own
        output is not compared, because the specification leaves it
        undefined.
-   * - ``enc_abort``
+   * - ``encode_abort``
      - Abort of a row while the second of eight K=6144 encode jobs reads its
        input, with slow memory; the two last jobs must end ABORTED, and a
        decode job of another PASID runs on. After release the row encodes
        again. Then the same with an abort of the encoder queue.
-   * - ``enc_throughput``
+   * - ``encode_throughput``
      - 20 back-to-back K=6144 rate-1/3 encode jobs (E=18,444, Ncb=18,528) on
        an idle host. The steady-state figure is the time from the first to
        the last of the 20 record B responses divided by 19, and the test
@@ -373,15 +373,15 @@ across the simulators that run it.
        ``enc_k6144``, ``enc_filler``, ``enc_e_below_k``, ``enc_e_repeats``,
        ``enc_ncb_limited``, ``enc_qpp_not_table``,
        ``enc_output_partial_byte``, ``enc_payload_partial_byte``
-     - ``enc_basic``, ``enc_mixed_*``
+     - ``encode_basic``, ``encode_mixed_*``
    * - ``enc_desc_error_2`` to ``enc_desc_error_7``, ``enc_desc_error_10``,
        ``enc_desc_error_13``
-     - ``enc_desc_errors``
+     - ``encode_desc_errors``
    * - ``enc_fault_stream_1``, ``enc_fault_stream_4``,
        ``enc_bus_error_stream_1``, ``enc_bus_error_stream_4``
-     - ``enc_fault``
+     - ``encode_fault``
    * - ``enc_aborted_after_start``
-     - ``enc_abort``
+     - ``encode_abort``
 
 Design review cases
 -------------------

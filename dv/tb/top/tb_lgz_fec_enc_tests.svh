@@ -233,7 +233,7 @@ task automatic test_enc_basic();
   add_pasid(PASID_A, 8'h0C, 64, 0, 0, 8'h04);
   add_pasid(PASID_B, 8'h0C, 64, 1, 0, 8'h04);
 
-  $display("[%0d] enc_basic: K 40 and K 6144 with filler, every CRC attach mode", cycle);
+  $display("[%0d] encode_basic: K 40 and K 6144 with filler, every CRC attach mode", cycle);
   code = enc_code(40);
   ids.push_back(submit_encode(PASID_A, 2, code));
   code = enc_code(40, 13, 1, 0);
@@ -252,7 +252,7 @@ task automatic test_enc_basic();
   code = enc_code(6144, 0, 1, 0);
   ids.push_back(submit_encode(PASID_A, 3, code));
 
-  $display("[%0d] enc_basic: E below K, systematic bits punctured", cycle);
+  $display("[%0d] encode_basic: E below K, systematic bits punctured", cycle);
   code = enc_code(40, 0, 1, 1);
   code.e = 30;
   code.k0 = 2 * rows_of(40);
@@ -266,7 +266,7 @@ task automatic test_enc_basic();
   code.k0 = 500;
   ids.push_back(submit_encode(PASID_B, 3, code));
 
-  $display("[%0d] enc_basic: E beyond Ncb, bits repeat", cycle);
+  $display("[%0d] encode_basic: E beyond Ncb, bits repeat", cycle);
   code = enc_code(40, 5);
   code.e = 3 * non_null_below(40, 5, code.ncb) + 17;
   code.k0 = 191;
@@ -291,7 +291,7 @@ task automatic test_enc_basic();
   code.k0 = 17;
   ids.push_back(submit_encode(PASID_A, 2, code));
 
-  $display("[%0d] enc_basic: coefficients outside the table and an interrupt", cycle);
+  $display("[%0d] encode_basic: coefficients outside the table and an interrupt", cycle);
   code = enc_code(1024, 0, 1, 1);
   other_qpp(1024, code.f1, code.f2);
   code.irq = 1;
@@ -329,9 +329,9 @@ task automatic enc_refuse(int unsigned pasid, int unsigned wq, code_t code, int 
   for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, words[i]);
   result = lgz_model_validate();
   if (result != (field ? (ST_DESC_ERROR << 8 | field) : 0))
-    fail($sformatf("enc_desc_errors: model validates %s as %h, the test intends field %0d", what,
+    fail($sformatf("encode_desc_errors: model validates %s as %h, the test intends field %0d", what,
                    result, field));
-  $display("[%0d] enc_desc_errors: %s, field %0d", cycle, what, field);
+  $display("[%0d] encode_desc_errors: %s, field %0d", cycle, what, field);
   id = submit_encode(pasid, wq, code);
   jobs[id].expect_status = field ? ST_DESC_ERROR : ST_OK;
   void'(submit_encode(pasid, wq, enc_code(40, 3, 1, 1)));
@@ -428,7 +428,7 @@ task automatic test_enc_desc_errors();
   wait_all_done();
 
   // An encode job never opens or closes a TB context
-  $display("[%0d] enc_desc_errors: encode jobs with TB bits leave context 5 alone", cycle);
+  $display("[%0d] encode_desc_errors: encode jobs with TB bits leave context 5 alone", cycle);
   code = enc_code(40);
   code.tb = 1;
   code.tb_first = 1;
@@ -444,7 +444,7 @@ task automatic test_enc_desc_errors();
   jobs[id].expect_status = ST_DESC_ERROR;
   wait_job(id);
   if (jobs[id].record[0][15:8] != 12)
-    fail($sformatf("enc_desc_errors: last CB on context 5 gave field %0d, expected 12",
+    fail($sformatf("encode_desc_errors: last CB on context 5 gave field %0d, expected 12",
                    jobs[id].record[0][15:8]));
   decode.tb_last = 0;
   decode.tb_first = 1;
@@ -461,17 +461,17 @@ task automatic test_enc_desc_errors();
   wait_job(id);
 
   // Opcodes of the other engine are retried at the portal, and dropped when not deferrable
-  $display("[%0d] enc_desc_errors: decode opcode on an encoder queue, encode on a decoder queue",
+  $display("[%0d] encode_desc_errors: decode opcode on an encoder queue, encode on a decoder queue",
            cycle);
   id = submit(PASID_B, 2, default_code(40), LLR_CODEWORD, 0);
   wait_job(id);
   if (jobs[id].state != JOB_DROPPED)
-    fail($sformatf("enc_desc_errors: decode write to encoder queue 2 was %s, expected dropped",
+    fail($sformatf("encode_desc_errors: decode write to encoder queue 2 was %s, expected dropped",
                    jobs[id].state.name()));
   id = submit_encode(PASID_B, 0, enc_code(40), 0);
   wait_job(id);
   if (jobs[id].state != JOB_DROPPED)
-    fail($sformatf("enc_desc_errors: encode write to decoder queue 0 was %s, expected dropped",
+    fail($sformatf("encode_desc_errors: encode write to decoder queue 0 was %s, expected dropped",
                    jobs[id].state.name()));
   for (int field = 2; field <= 13; field++) begin
     if (field == 8 || field == 9 || field == 11 || field == 12) continue;
@@ -522,7 +522,7 @@ task automatic test_enc_mixed();
   record_unaligned_percent = 30;
   count = 40;
   void'($value$plusargs("JOBS=%d", count));
-  $display("[%0d] enc_mixed: %0d jobs, memory latency up to %0d, ready %0d%%, data %0d%%", cycle,
+  $display("[%0d] encode_mixed: %0d jobs, memory latency up to %0d, ready %0d%%, data %0d%%", cycle,
            count, memory.latency_max, memory.ready_percent, memory.data_percent);
   for (int n = 0; n < count; n++) begin
     p = $urandom_range(3, 0);
@@ -543,7 +543,7 @@ task automatic test_enc_mixed();
     end
     repeat ($urandom_range(400, 0)) @(posedge clk);
   end
-  $display("[%0d] enc_mixed: %0d encode and %0d decode jobs posted", cycle, encodes,
+  $display("[%0d] encode_mixed: %0d encode and %0d decode jobs posted", cycle, encodes,
            count - encodes);
   wait_all_done();
   require_cover("enc_ok");
@@ -581,7 +581,7 @@ task automatic test_enc_loopback();
       end
       default: ;
     endcase
-    $display("[%0d] enc_loopback: K %0d F %0d E %0d k0 %0d Ncb %0d, CRC attach %0d CRC24B %0d",
+    $display("[%0d] encode_loopback: K %0d F %0d E %0d k0 %0d Ncb %0d, CRC attach %0d CRC24B %0d",
              cycle, code.k, code.f, code.e, code.k0, code.ncb, code.crc_attach, code.cb_crc24b);
     encode_id = submit_encode(PASID_A, 2, code);
     wait_job(encode_id);
@@ -612,13 +612,13 @@ task automatic test_enc_loopback();
       seen = (va_read8(PASID_A, jobs[decode_id].out_va + i / 8) >> (i % 8)) & 1;
       if (seen != bit_value) wrong++;
     end
-    $display("[%0d] enc_loopback: K %0d decoded in %0d half-iterations, %0d of %0d payload bits wrong",
+    $display("[%0d] encode_loopback: K %0d decoded in %0d half-iterations, %0d of %0d payload bits wrong",
              cycle, code.k, jobs[decode_id].record[0][28:24], wrong, payload);
     if (wrong != 0)
-      fail($sformatf("enc_loopback: K %0d decode of the encoder's output has %0d payload bit errors",
+      fail($sformatf("encode_loopback: K %0d decode of the encoder's output has %0d payload bit errors",
                      code.k, wrong));
     if (decode.cb_crc24b && !jobs[decode_id].record[0][16+FLAG_CB_CRC_PASS])
-      fail($sformatf("enc_loopback: K %0d CRC24B of the attached CRC did not pass", code.k));
+      fail($sformatf("encode_loopback: K %0d CRC24B of the attached CRC did not pass", code.k));
   end
   finish_test();
 endtask
@@ -642,7 +642,7 @@ task automatic test_enc_fault();
   lgz_model_deny_page(PASID_A, page);
   jobs[id].expect_status = ST_FAULT;
   input_faults.push_back(id);
-  $display("[%0d] enc_fault: K 6144 with input page %h denied after 200 bytes", cycle, page);
+  $display("[%0d] encode_fault: K 6144 with input page %h denied after 200 bytes", cycle, page);
   void'(submit_encode(PASID_B, 2, enc_code(40, 7, 1, 1)));
 
   // Input stream denied from its first byte
@@ -652,7 +652,7 @@ task automatic test_enc_fault();
   deny_4k(PASID_A, page);
   lgz_model_deny_page(PASID_A, page);
   jobs[id].expect_status = ST_FAULT;
-  $display("[%0d] enc_fault: K 1056 with its first input page denied", cycle);
+  $display("[%0d] encode_fault: K 1056 with its first input page denied", cycle);
   void'(submit_encode(PASID_B, 3, enc_code(40)));
   input_faults.push_back(id);
 
@@ -664,7 +664,7 @@ task automatic test_enc_fault();
   deny_4k(PASID_A, page);
   lgz_model_deny_page(PASID_A, page);
   jobs[id].expect_status = ST_FAULT;
-  $display("[%0d] enc_fault: K 6144 E 18444 with output page %h denied after 1000 bytes", cycle,
+  $display("[%0d] encode_fault: K 6144 E 18444 with output page %h denied after 1000 bytes", cycle,
            page);
   void'(submit_encode(PASID_B, 2, enc_code(6144, 30)));
 
@@ -676,7 +676,7 @@ task automatic test_enc_fault();
   jobs[id].bus_error_stream = STREAM_INPUT;
   jobs[id].expect_status = ST_BUS_ERROR;
   input_faults.push_back(id);
-  $display("[%0d] enc_fault: K 512 with DECERR on the input", cycle);
+  $display("[%0d] encode_fault: K 512 with DECERR on the input", cycle);
   void'(submit_encode(PASID_B, 2, enc_code(40)));
 
   code = enc_code(2048, 20);
@@ -690,7 +690,7 @@ task automatic test_enc_fault();
   end
   jobs[id].bus_error_stream = STREAM_OUTPUT;
   jobs[id].expect_status = ST_BUS_ERROR;
-  $display("[%0d] enc_fault: K 2048 with SLVERR on the output", cycle);
+  $display("[%0d] encode_fault: K 2048 with SLVERR on the output", cycle);
   void'(submit_encode(PASID_B, 3, enc_code(1056, 3)));
   wait_all_done();
 
@@ -698,7 +698,7 @@ task automatic test_enc_fault();
   foreach (input_faults[i]) begin
     for (int unsigned b = 0; b < jobs[input_faults[i]].out_alloc; b++) begin
       if (va_read8(PASID_A, jobs[input_faults[i]].out_va + b) != 8'hA5) begin
-        fail($sformatf("enc_fault: job %0d failed on its input but wrote output byte %0d",
+        fail($sformatf("encode_fault: job %0d failed on its input but wrote output byte %0d",
                        input_faults[i], b));
         break;
       end
@@ -725,7 +725,7 @@ task automatic test_enc_bad_qpp();
     code = enc_code(sizes[n], n, n % 2, 1);
     code.f1 = f1s[n];
     code.f2 = f2s[n];
-    $display("[%0d] enc_bad_qpp: K %0d f1 %0d f2 %0d, then a good job", cycle, code.k, code.f1,
+    $display("[%0d] encode_bad_qpp: K %0d f1 %0d f2 %0d, then a good job", cycle, code.k, code.f1,
              code.f2);
     ids.push_back(submit_encode(PASID_A, 2 + n % 2, code));
 
@@ -767,7 +767,7 @@ task automatic test_enc_abort();
   wait_started(ids[1]);
 
   // Jobs that may have started end OK or ABORTED; the two last are still queued
-  $display("[%0d] enc_abort: abort row %0d of pasid %h while job %0d reads its input", cycle, row,
+  $display("[%0d] encode_abort: abort row %0d of pasid %h while job %0d reads its input", cycle, row,
            PASID_A, ids[1]);
   foreach (ids[i]) begin
     jobs[ids[i]].allow_aborted = 1;
@@ -777,25 +777,25 @@ task automatic test_enc_abort();
   wait_command();
   wait_all_done();
   foreach (ids[i]) begin
-    $display("[%0d] enc_abort: job %0d read its input %0d times and ended with status %0d", cycle,
+    $display("[%0d] encode_abort: job %0d read its input %0d times and ended with status %0d", cycle,
              ids[i], jobs[ids[i]].input_reads, jobs[ids[i]].status);
     if (jobs[ids[i]].status == ST_ABORTED) aborted++;
     if (jobs[ids[i]].status == ST_ABORTED && jobs[ids[i]].input_reads != 0)
       cover_hit("enc_aborted_after_start");
     if (i >= 6 && jobs[ids[i]].status != ST_ABORTED)
-      fail($sformatf("enc_abort: queued job %0d ended with status %0d", ids[i],
+      fail($sformatf("encode_abort: queued job %0d ended with status %0d", ids[i],
                      jobs[ids[i]].status));
   end
   if (jobs[decode_id].status != ST_OK)
-    fail($sformatf("enc_abort: decode job %0d of the other pasid ended with status %0d",
+    fail($sformatf("encode_abort: decode job %0d of the other pasid ended with status %0d",
                    decode_id, jobs[decode_id].status));
 
   // The row refuses writes until release, then runs again
-  $display("[%0d] enc_abort: %0d of 8 aborted; release the row and encode again", cycle,
+  $display("[%0d] encode_abort: %0d of 8 aborted; release the row and encode again", cycle,
            aborted);
   id = submit_encode(PASID_A, 2, enc_code(40), 0);
   wait_job(id);
-  if (jobs[id].state != JOB_DROPPED) fail("enc_abort: write accepted for an aborted row");
+  if (jobs[id].state != JOB_DROPPED) fail("encode_abort: write accepted for an aborted row");
   apb.write(REG_CMD, {16'd0, row[7:0], 5'd0, 1'b0, 2'd3});
   wait_command();
   id = submit_encode(PASID_A, 2, enc_code(6144, 9, 1, 1));
@@ -804,7 +804,7 @@ task automatic test_enc_abort();
   wait_all_done();
 
   // Abort the encoder queue itself
-  $display("[%0d] enc_abort: abort work queue 2 with encode jobs in flight", cycle);
+  $display("[%0d] encode_abort: abort work queue 2 with encode jobs in flight", cycle);
   foreach (ids[i]) begin
     code = enc_code(6144, 0, 1, 0);
     code.e = 18444;
@@ -820,7 +820,7 @@ task automatic test_enc_abort();
   wait_all_done();
   for (int i = 6; i < 8; i++) begin
     if (jobs[ids[i]].status != ST_ABORTED)
-      fail($sformatf("enc_abort: queued job %0d of queue 2 ended with status %0d", ids[i],
+      fail($sformatf("encode_abort: queued job %0d of queue 2 ended with status %0d", ids[i],
                      jobs[ids[i]].status));
   end
   apb.write(REG_CMD, {16'd0, 8'd2, 5'd0, 1'b1, 2'd3});
@@ -867,13 +867,13 @@ task automatic test_enc_throughput();
   end
   steady = real'(last_record - first_record) / 19.0;
   end_to_end = real'(last_record - first_accept);
-  $display("enc_throughput: steady state %0.1f cycles per job (records 1 to 20: %0d cycles / 19)",
+  $display("encode_throughput: steady state %0.1f cycles per job (records 1 to 20: %0d cycles / 19)",
            steady, last_record - first_record);
-  $display("enc_throughput: end to end %0d cycles for 20 jobs, %0.1f per job, %0.1f Mb/s at %0d MHz",
+  $display("encode_throughput: end to end %0d cycles for 20 jobs, %0.1f per job, %0.1f Mb/s at %0d MHz",
            last_record - first_accept, end_to_end / 20.0, 20.0 * 6144.0 * CLOCK_MHZ / end_to_end,
            CLOCK_MHZ);
   if (steady > real'(ENC_STEADY_LIMIT))
-    fail($sformatf("enc_throughput: %0.1f cycles per job is above the %0d allowed", steady,
+    fail($sformatf("encode_throughput: %0.1f cycles per job is above the %0d allowed", steady,
                    ENC_STEADY_LIMIT));
   finish_test();
 endtask

@@ -1115,14 +1115,14 @@ initial begin
     "record_fault": test_record_fault();
     "crc_pass_interleaved": test_crc_pass_interleaved();
     "privileged": test_privileged();
-    "enc_basic": test_enc_basic();
-    "enc_desc_errors": test_enc_desc_errors();
-    "enc_mixed": test_enc_mixed();
-    "enc_loopback": test_enc_loopback();
-    "enc_fault": test_enc_fault();
-    "enc_bad_qpp": test_enc_bad_qpp();
-    "enc_abort": test_enc_abort();
-    "enc_throughput": test_enc_throughput();
+    "encode_basic": test_enc_basic();
+    "encode_desc_errors": test_enc_desc_errors();
+    "encode_mixed": test_enc_mixed();
+    "encode_loopback": test_enc_loopback();
+    "encode_fault": test_enc_fault();
+    "encode_bad_qpp": test_enc_bad_qpp();
+    "encode_abort": test_enc_abort();
+    "encode_throughput": test_enc_throughput();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
