@@ -460,6 +460,13 @@ task automatic test_enc_desc_errors();
   id = submit(PASID_A, 0, decode, LLR_CODEWORD);
   wait_job(id);
 
+  // A decode job ignores crc_attach, even where an encode job would fail check 3
+  $display("[%0d] encode_desc_errors: decode job with crc_attach and F = 20 at K 40", cycle);
+  decode = default_code(40, 20);
+  decode.crc_attach = 1;
+  id = submit(PASID_A, 0, decode, LLR_CODEWORD);
+  wait_job(id);
+
   // Opcodes of the other engine are retried at the portal, and dropped when not deferrable
   $display("[%0d] encode_desc_errors: decode opcode on an encoder queue, encode on a decoder queue",
            cycle);
@@ -541,7 +548,11 @@ task automatic test_enc_mixed();
       wq = $urandom_range(1, 0);
       void'(submit(pasids[p], wq, code, $urandom_range(2, 0), 1, priv));
     end
+
+    // Pace the traffic and invalidate a whole PASID now and then
     repeat ($urandom_range(400, 0)) @(posedge clk);
+    if ($urandom_range(4, 0) == 0)
+      void'(xlate.invalidate(pasids[$urandom_range(3, 0)], 1, 0, 64'hF_FFFF_FFFF_FFFF));
   end
   $display("[%0d] encode_mixed: %0d encode and %0d decode jobs posted", cycle, encodes,
            count - encodes);
@@ -827,6 +838,50 @@ task automatic test_enc_abort();
   wait_command();
   void'(submit_encode(PASID_B, 2, enc_code(40, 1)));
   finish_test();
+endtask
+
+// Reset with encode jobs in flight, then encode again
+task automatic test_enc_reset();
+  code_t code;
+  enc_bring_up();
+  add_pasid(PASID_A, 8'h0D, 64, 0, 0, 8'h06);
+  add_pasid(PASID_B, 8'h0D, 64, 1, 0, 8'h06);
+  for (int i = 0; i < 10; i++) begin
+    code = random_enc_code(20000);
+    void'(submit_encode(i % 2 ? PASID_A : PASID_B, 2 + i % 2, code));
+  end
+  void'(submit(PASID_A, 0, default_code(2048), LLR_CODEWORD));
+  while (count_records < 3) @(posedge clk);
+  repeat ($urandom_range(300, 20)) @(posedge clk);
+
+  $display("[%0d] encode_reset: reset with %0d jobs pending", cycle, pending_jobs());
+  @(negedge clk);
+  rst_n = 0;
+  portal.flush();
+  foreach (jobs[id])
+    if (jobs[id].state == JOB_POSTED || jobs[id].state == JOB_ACCEPTED) jobs[id].state = JOB_LOST;
+  foreach (order_q[name]) order_q[name].delete();
+  irq.drop_expected();
+  lgz_model_reset();
+  repeat (6) @(posedge clk);
+  @(negedge clk);
+  rst_n = 1;
+  clear_counts();
+  repeat (3) @(posedge clk);
+
+  // Configure again and run encode and decode jobs
+  for (int wq = 0; wq < 8; wq++) setup_wq(wq);
+  setup_enc_wq(2);
+  setup_enc_wq(3);
+  add_pasid(PASID_A, 8'h0D, 64, 0, 0, 8'h06);
+  add_pasid(PASID_B, 8'h0D, 64, 1, 0, 8'h06);
+  $display("[%0d] encode_reset: encode again after reset", cycle);
+  for (int i = 0; i < 6; i++) begin
+    code = random_enc_code(20000);
+    void'(submit_encode(i % 2 ? PASID_A : PASID_B, 2 + i % 2, code));
+  end
+  void'(submit(PASID_B, 0, default_code(1056), LLR_CODEWORD));
+  finish_test(2000, 0);
 endtask
 
 // Measure back-to-back encode jobs
