@@ -235,12 +235,13 @@ the first has started reading its input.
        24 >= K under CRC attach as code 3 and bad H and W accepted. An encode
        job with TB bits opens and closes no TB context, which decode jobs on
        context 5 then show. A decode opcode on an encoder queue and an encode
-       opcode on a decoder queue are dropped when not deferrable.
+       opcode on a decoder queue are dropped when not deferrable, and a
+       decode job with crc_attach and F + 24 >= K runs normally.
    * - ``encode_mixed_1`` to ``encode_mixed_3``
      - Random encode and decode jobs of four PASIDs on two decoder and two
        encoder queues, with memory backpressure (ready 30% to 70%), random
-       latency, privileged writes, 2 MB pages and interrupts. Records of each
-       (PASID, WQ) come in submission order.
+       latency, privileged writes, 2 MB pages, interrupts and invalidations
+       of whole PASIDs. Records of each (PASID, WQ) come in submission order.
    * - ``encode_loopback``
      - The output of an encode job (K=40, 6144, 1056 and 512, with and
        without filler, CRC attach, Ncb and k0) is turned into LLRs of ±100,
@@ -262,6 +263,9 @@ the first has started reading its input.
        input, with slow memory; the two last jobs must end ABORTED, and a
        decode job of another PASID runs on. After release the row encodes
        again. Then the same with an abort of the encoder queue.
+   * - ``encode_reset``
+     - Reset with eight random encode jobs and a decode job pending, then
+       encode and decode jobs run after the block is configured again.
    * - ``encode_throughput``
      - 20 back-to-back K=6144 rate-1/3 encode jobs (E=18,444, Ncb=18,528) on
        an idle host. The steady-state figure is the time from the first to
