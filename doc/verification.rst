@@ -263,6 +263,10 @@ the first has started reading its input.
        input, with slow memory; the two last jobs must end ABORTED, and a
        decode job of another PASID runs on. After release the row encodes
        again. Then the same with an abort of the encoder queue.
+   * - ``encode_back_to_back``, ``encode_back_to_back_busy``
+     - 48 encode jobs of K=40 to 6144 on one queue with E from 1 to 131,071
+       and random k0, so that short jobs follow long ones in the encoder's
+       stages, on an idle host and with memory backpressure.
    * - ``encode_reset``
      - Reset with eight random encode jobs and a decode job pending, then
        encode and decode jobs run after the block is configured again.

@@ -840,6 +840,48 @@ task automatic test_enc_abort();
   finish_test();
 endtask
 
+// Run short and long encode jobs back to back on one queue
+task automatic test_enc_back_to_back();
+  code_t code;
+  int unsigned count;
+  int sizes[5] = '{40, 48, 104, 1056, 6144};
+  int backpressure;
+  enc_bring_up(8'h04);
+  add_pasid(PASID_A, 8'h04, 64, 0, 0, 8'h04);
+  backpressure = 0;
+  void'($value$plusargs("BACKPRESSURE=%d", backpressure));
+  if (backpressure) begin
+    memory.ready_percent = 40;
+    memory.data_percent = 50;
+    memory.write_latency_max = 150;
+  end else begin
+    memory.ready_percent = 100;
+    memory.data_percent = 100;
+    memory.latency_max = 30;
+    memory.write_latency_max = 30;
+    xlate.ready_percent = 100;
+    portal.issue_percent = 100;
+  end
+  count = 48;
+  void'($value$plusargs("JOBS=%d", count));
+  $display("[%0d] encode_back_to_back: %0d jobs on one queue, backpressure %0d", cycle, count,
+           backpressure);
+  for (int n = 0; n < count; n++) begin
+    code = enc_code(sizes[$urandom_range(4, 0)], $urandom_range(3, 0) == 0 ? 7 : 0,
+                    $urandom_range(1, 0), $urandom_range(1, 0));
+    case ($urandom_range(5, 0))
+      0: code.e = 1;
+      1: code.e = $urandom_range(64, 2);
+      2: code.e = 64 * $urandom_range(40, 1);
+      3: code.e = $urandom_range(131071, 60000);
+      default: code.e = $urandom_range(3 * code.k + 12, code.k / 2);
+    endcase
+    code.k0 = $urandom_range(code.ncb - 1, 0);
+    void'(submit_encode(PASID_A, 2, code));
+  end
+  finish_test();
+endtask
+
 // Reset with encode jobs in flight, then encode again
 task automatic test_enc_reset();
   code_t code;

@@ -1123,6 +1123,7 @@ initial begin
     "encode_bad_qpp": test_enc_bad_qpp();
     "encode_abort": test_enc_abort();
     "encode_reset": test_enc_reset();
+    "encode_back_to_back": test_enc_back_to_back();
     "encode_throughput": test_enc_throughput();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
