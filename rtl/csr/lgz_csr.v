@@ -197,15 +197,15 @@ module lgz_csr (
   reg [POLL_W-1:0] poll_timer;
   reg [QUIET_W-1:0] quiet_count;
 
-  // Portal events, registered
-  reg portal_accept;
-  reg portal_retry;
-  reg portal_malformed;
-  reg portal_drop;
-  reg portal_log_valid;
-  reg [LOG_W-1:0] portal_log_entry;
-  reg job_log_valid;
-  reg [LOG_W-1:0] job_log_entry;
+  // Portal and job events, registered
+  reg csr_accept_s1;
+  reg csr_retry_s1;
+  reg csr_malformed_s1;
+  reg csr_drop_s1;
+  reg csr_plog_valid_s1;
+  reg [LOG_W-1:0] csr_plog_entry_s1;
+  reg csr_jlog_valid_s1;
+  reg [LOG_W-1:0] csr_jlog_entry_s1;
 
   // Statistics
   reg [31:0] stat[0:STAT_NUM-1];
@@ -576,34 +576,34 @@ module lgz_csr (
   // from the same cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      portal_accept <= 1'b0;
-      portal_retry <= 1'b0;
-      portal_malformed <= 1'b0;
-      portal_drop <= 1'b0;
-      portal_log_valid <= 1'b0;
-      job_log_valid <= 1'b0;
+      csr_accept_s1 <= 1'b0;
+      csr_retry_s1 <= 1'b0;
+      csr_malformed_s1 <= 1'b0;
+      csr_drop_s1 <= 1'b0;
+      csr_plog_valid_s1 <= 1'b0;
+      csr_jlog_valid_s1 <= 1'b0;
     end else begin
-      portal_accept <= ev_accept;
-      portal_retry <= ev_retry;
-      portal_malformed <= ev_malformed;
-      portal_drop <= ev_drop;
-      portal_log_valid <= plog_valid;
-      job_log_valid <= jlog_valid;
+      csr_accept_s1 <= ev_accept;
+      csr_retry_s1 <= ev_retry;
+      csr_malformed_s1 <= ev_malformed;
+      csr_drop_s1 <= ev_drop;
+      csr_plog_valid_s1 <= plog_valid;
+      csr_jlog_valid_s1 <= jlog_valid;
     end
   end
 
   always @(posedge clk) begin
-    portal_log_entry <= {plog_code, plog_reason, plog_wq, plog_pasid};
-    job_log_entry <= {jlog_code, jlog_reason, jlog_wq, jlog_pasid};
+    csr_plog_entry_s1 <= {plog_code, plog_reason, plog_wq, plog_pasid};
+    csr_jlog_entry_s1 <= {jlog_code, jlog_reason, jlog_wq, jlog_pasid};
   end
 
   // Count events
   always @(*) begin
     for (s = 0; s < STAT_NUM; s = s + 1) stat_step[s] = 32'd0;
-    stat_step[ST_ACCEPTED][0] = portal_accept;
-    stat_step[ST_RETRIED][0] = portal_retry;
-    stat_step[ST_MALFORMED][0] = portal_malformed;
-    stat_step[ST_DROPPED][0] = portal_drop;
+    stat_step[ST_ACCEPTED][0] = csr_accept_s1;
+    stat_step[ST_RETRIED][0] = csr_retry_s1;
+    stat_step[ST_MALFORMED][0] = csr_malformed_s1;
+    stat_step[ST_DROPPED][0] = csr_drop_s1;
     stat_step[ST_COMPLETED][0] = ev_record;
     stat_step[ST_DESC_ERRORS][0] = ev_record && (ev_status == ST_DESC_ERROR);
     stat_step[ST_FAULTS][0] = ev_record && ((ev_status == ST_FAULT) || (ev_status == ST_BUS_ERROR));
@@ -628,10 +628,10 @@ module lgz_csr (
   ) u_errlog (
       .clk         (clk),
       .rst_n       (rst_n),
-      .first_valid (portal_log_valid),
-      .first_entry (portal_log_entry),
-      .second_valid(job_log_valid),
-      .second_entry(job_log_entry),
+      .first_valid (csr_plog_valid_s1),
+      .first_entry (csr_plog_entry_s1),
+      .second_valid(csr_jlog_valid_s1),
+      .second_entry(csr_jlog_entry_s1),
       .pop         (write_go && write_in_main_space && (write_offset == REG_ERRLOG_POP)),
       .count       (log_count),
       .overflow    (log_overflow),
