@@ -134,7 +134,10 @@ the final verdict is known, output writes are blocked, and the job ends
 when every started half-iteration has written its last extrinsic value and
 received its verdict. The input buffer is then released with
 ``dec_buf_free``. Without an early stop, the next job's first read comes
-12 cycles after the last write (test core_back_to_back).
+12 cycles after the last write (test core_back_to_back). A half-iteration
+start that has passed its kick tap no longer holds the drain, and the
+job load clears the tap line, so a short job does not wait for the whole
+64-stage line to empty.
 
 The record's engine cycles are counted from time 0 to the last extrinsic
 write of the last half-iteration done.

@@ -264,6 +264,7 @@ module lgz_itc (
   // Write sequencer
   reg [WR_DELAY_MAX-1:0] start_pipe;
   wire wr_kick;
+  wire [WR_DELAY_MAX-1:0] kick_mask;
   reg wr_run;
   reg wr_h;
   reg wr_next_h;
@@ -486,12 +487,17 @@ module lgz_itc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_pipe <= {WR_DELAY_MAX{1'b0}};
+    end else if (job_load) begin
+      start_pipe <= {WR_DELAY_MAX{1'b0}};
     end else begin
       start_pipe <= {start_pipe[WR_DELAY_MAX-2:0], rd_run && rd_first_pair};
     end
   end
 
   assign wr_kick = start_pipe[d_kick_tap];
+
+  // Only starts short of the kick tap hold the drain, and a job load clears the rest
+  assign kick_mask = ~({WR_DELAY_MAX{1'b1}} << d_kick_tap << 1);
 
   // Walk each window backwards on the write side
   assign wr_next_base = wr_win_base + {2'b00, d_win_half};
@@ -603,7 +609,7 @@ module lgz_itc (
   // cannot be stopped, so a half-iteration past the final verdict still runs
   // to its end with its output writes blocked.
   assign drained = dec_active && final_done && !job_load && !rd_run && !rd_wait_run && !wr_run &&
-      (start_pipe == {WR_DELAY_MAX{1'b0}}) && (vd_h == rd_started) && !verdict_valid;
+      ((start_pipe & kick_mask) == {WR_DELAY_MAX{1'b0}}) && (vd_h == rd_started) && !verdict_valid;
 
   assign flags[FLAG_CB_CRC_PASS] = cb_pass;
   assign flags[FLAG_TB_CRC_PASS] = d_tb_last_cb && tb_pass;
