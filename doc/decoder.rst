@@ -11,11 +11,52 @@ through its own DMA output stream. It holds four units side by side:
 arithmetic, the schedule and the port lists are those of the Legazpi-FEC
 microarchitecture specification.
 
-Jobs pass through three stages. While job n decodes, the start values and
-CRC tables of job n+1 are prepared, and the output of job n-1 is streamed
-from the other output buffer. A job is loaded only when no other job
-decodes and no decoded job waits for the streamer, so at most two output
+Jobs pass through three stages. While job n decodes, job n+1 waits with
+its start values and CRC tables ready, and the output of job n-1 is
+streamed from the other output buffer. A job is loaded only when no other
+job decodes and no decoded job waits for the streamer, so at most two output
 buffers are ever in use.
+
+Job start
+---------
+
+A job's QPP start values (about 76 cycles) and CRC tables (about B/2 + 31
+cycles) are prepared as soon as the job unit lends its input buffer to the
+rate dematcher, which the core sees on ``prep_valid`` and ``prep_ready``
+with ``prep_buf`` and ``prep_desc``. The preparation unit
+(``lgz_dec_prep``) keeps the code fields (K, F, f1, f2 and cb_crc24b) of
+each input buffer and runs both programs together, one buffer at a time,
+into the table set of that buffer. ``lgz_qpp_init`` and ``lgz_crc`` each
+hold two sets, one per input buffer, so the tables of the decoding job are
+never touched, and at most one job per buffer is prepared but not yet
+started.
+
+A new announcement on a buffer replaces whatever that buffer held, so the
+tables of a job that ends in the rate dematcher with a fault or a cancel
+are simply overwritten by the next job on its buffer. A run that is still
+going for the replaced job finishes first (up to 223 cycles) and is then
+repeated. When ``dec_start`` arrives, the unit compares the job's code
+fields with those kept for its buffer. If they differ, or nothing was
+announced, it prepares the tables then, and the job waits for them. The
+job is loaded only when the tables of its own buffer are complete, and
+``job_load`` selects that set in both units.
+
+The job gap is counted from the last extrinsic write of the previous job,
+or from the cycle in which ``dec_start_valid`` rises when that is later,
+to the first read of the job. The bound of the specification (24 cycles)
+holds after a long job, after an idle period and after a short job, as long
+as the rate dematcher takes longer than the preparation to fill the buffer
+(a K=40 fill takes about 126 cycles, its preparation about 55).
+
+=================================  =========  ===============================
+case (test core_job_gap)           job gap    budget
+=================================  =========  ===============================
+K=40 after K=6144                  12 cycles  24
+K=40 after an idle period          6 cycles   24
+K=6144 after an idle period        6 cycles   24
+run of K=40 jobs                   6 to 12    24
+K=6144 after a run of K=40         6 cycles   24
+=================================  =========  ===============================
 
 Address generation
 ------------------
@@ -28,7 +69,7 @@ is addition modulo K without a divider.
 
 The start values of lane i are pi(iB), pi(iB+1) and the two deltas. A small
 sequential program (``lgz_qpp_init``) computes them in the same mixed
-radix while the previous job decodes:
+radix while the job's input buffer fills (see Job start):
 
 #. f1 and f2 are split into bank and offset by four compare-and-subtract
    steps.
@@ -36,10 +77,11 @@ radix while the previous job decodes:
 #. The lane loop walks pi(iB) by first differences (f1 B + f2 B^2 plus
    2 f2 B^2 per lane) and forms pi(iB+1) and both deltas from 2 f2 iB.
 
-The program takes about 4 + 2 x 9 + 2 x 9 + 4 + 2P cycles (76 for P = 16).
-The generators load these values when the job starts and reload them after
-the last pair of every interleaved half-iteration. Natural half-iterations
-do not use the generators.
+The program takes about 4 + 2 x 9 + 2 x 9 + 4 + 2P cycles (76 for P = 16)
+and writes the set of the job's input buffer. The generators load the set
+of the loading job when the job starts and reload it after the last pair of
+every interleaved half-iteration. Natural half-iterations do not use the
+generators.
 
 Networks
 --------
@@ -165,7 +207,8 @@ r = B-1 down to 0, by repeated multiplication by x, together with x^B. The
 lane constants then take one multiplication by x^B per lane, walking all
 16 lanes so that idle lanes get zero constants, and x^len takes 13
 square-and-multiply steps. Preparation takes about B/2 + 31 cycles (223
-for K=6144) and uses the table set that the decoding job does not use.
+for K=6144) and fills the table set of the job's input buffer, which the
+decoding job does not use.
 Each multiplication modulo g forms the carry-less product and reduces it
 with constant masks, which keeps every bit a balanced XOR tree.
 
@@ -249,7 +292,15 @@ core_stream_fault                  output stream fault, then a good job
 core_reset_mid_job                 reset in mid-decode, a job in the first cycle after
 core_tb_single_cb                  stop rule TB on a CB that is a whole TB
 core_tb_three_cbs                  three CBs of one TB, the last with stop rule TB
-core_qpp_addresses                 generators and networks alone
+core_job_gap                       job gaps after a long job, after idle periods
+                                   and in a run of K=40 jobs
+core_prep_discard                  announced jobs that never start, a start whose
+                                   fields differ from its announcement, and both
+                                   buffers prepared before either job starts
+core_unannounced                   core_mixed_sizes without announcements, so
+                                   every job is prepared at its start
+core_qpp_addresses                 generators and networks alone, with both
+                                   start-value sets
 =================================  ==================================================
 
 The test core_back_to_back, run by ``make test``, measures 2,519 cycles

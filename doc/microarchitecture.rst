@@ -477,6 +477,12 @@ dec_done_bytes      32
 dec_done_addr       64
 dec_cancel          1      level, with ``dec_cancel_job``
 dec_cancel_job      3
+prep_valid          1      ``rdm_start_valid``: the job unit lends an input
+prep_ready          1      buffer to the rate dematcher (``rdm_start_ready``),
+                           and the core prepares that job's start values
+                           and CRC tables while the buffer fills
+prep_buf            1      ``rdm_start_buf``
+prep_desc           512    ``rdm_start_desc``
 ==================  =====  ==================================================
 
 Job unit to encoder

@@ -4,6 +4,7 @@ module lgz_crc (
     clk,
     rst_n,
     prep_start,
+    prep_table_set,
     prep_k,
     prep_sub_len,
     prep_lanes_log2,
@@ -11,6 +12,7 @@ module lgz_crc (
     prep_cb_crc24b,
     prep_busy,
     job_load,
+    job_table_set,
     job_tb,
     job_tb_first,
     job_tb_ctx,
@@ -33,6 +35,7 @@ module lgz_crc (
   input wire clk;
   input wire rst_n;
   input wire prep_start;
+  input wire prep_table_set;
   input wire [K_W-1:0] prep_k;
   input wire [SUB_W-1:0] prep_sub_len;
   input wire [2:0] prep_lanes_log2;
@@ -40,6 +43,7 @@ module lgz_crc (
   input wire prep_cb_crc24b;
   output wire prep_busy;
   input wire job_load;
+  input wire job_table_set;
   input wire job_tb;
   input wire job_tb_first;
   input wire [3:0] job_tb_ctx;
@@ -213,12 +217,12 @@ module lgz_crc (
       prep_bit <= 4'd0;
       active_set <= 1'b0;
     end else begin
-      if (job_load) active_set <= prep_set;
+      if (job_load) active_set <= job_table_set;
       case (prep_state)
         PREP_IDLE: begin
           if (prep_start) begin
             prep_state <= PREP_TABLE;
-            prep_set <= job_load ? !prep_set : !active_set;
+            prep_set <= prep_table_set;
             prep_offset <= {1'b0, prep_sub_len[SUB_W-1:1]} - 1'b1;
             prep_len <= prep_sub_len;
             prep_last_lane <= (4'd1 << prep_lanes_log2) - 4'd1;

@@ -22,6 +22,10 @@ module lgz_dec (
     dec_done_addr,
     dec_cancel,
     dec_cancel_job,
+    prep_valid,
+    prep_ready,
+    prep_buf,
+    prep_desc,
     inw_valid,
     inw_buf,
     inw_sel,
@@ -74,6 +78,11 @@ module lgz_dec (
   input wire dec_cancel;
   input wire [JOB_W-1:0] dec_cancel_job;
 
+  input wire prep_valid;
+  input wire prep_ready;
+  input wire prep_buf;
+  input wire [DESC_W-1:0] prep_desc;
+
   input wire inw_valid;
   input wire inw_buf;
   input wire [1:0] inw_sel;
@@ -98,18 +107,35 @@ module lgz_dec (
   input wire [ADDR_W-1:0] owr_done_addr;
   output wire owr_cancel;
 
-  // Preparation
-  wire init_start;
-  wire [SUB_W-1:0] init_sub_len;
-  wire [2:0] init_lanes_log2;
-  wire [K_W-1:0] init_f1;
-  wire [K_W-1:0] init_f2;
+  // Fields of the job that the sequencer loads next
+  wire check;
+  wire [K_W-1:0] check_f1;
+  wire [K_W-1:0] check_f2;
+  wire [K_W-1:0] check_k;
+  wire [F_W-1:0] check_filler;
+  wire check_cb_crc24b;
   wire init_busy;
-  wire prep_start;
-  wire [K_W-1:0] prep_k;
-  wire [F_W-1:0] prep_filler;
-  wire prep_cb_crc24b;
-  wire prep_busy;
+  wire load_set;
+  // The sequencer repeats its start pulse and the job's P and B, which the
+  // preparation unit forms from K itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire check_again;
+  wire [SUB_W-1:0] check_sub_len;
+  wire [2:0] check_lanes_log2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Preparation runs
+  wire run_start;
+  wire run_set;
+  wire [K_W-1:0] run_k;
+  wire [SUB_W-1:0] run_sub_len;
+  wire [2:0] run_lanes_log2;
+  wire [F_W-1:0] run_filler;
+  wire [K_W-1:0] run_f1;
+  wire [K_W-1:0] run_f2;
+  wire run_cb_crc24b;
+  wire qpp_init_busy;
+  wire crc_prep_busy;
   wire job_tb;
   wire job_tb_first;
   wire [3:0] job_tb_ctx;
@@ -220,17 +246,17 @@ module lgz_dec (
       .owr_done_bytes     (owr_done_bytes),
       .owr_done_addr      (owr_done_addr),
       .owr_cancel         (owr_cancel),
-      .init_start         (init_start),
-      .init_sub_len       (init_sub_len),
-      .init_lanes_log2    (init_lanes_log2),
-      .init_f1            (init_f1),
-      .init_f2            (init_f2),
+      .init_start         (check),
+      .init_sub_len       (check_sub_len),
+      .init_lanes_log2    (check_lanes_log2),
+      .init_f1            (check_f1),
+      .init_f2            (check_f2),
       .init_busy          (init_busy),
-      .prep_start         (prep_start),
-      .prep_k             (prep_k),
-      .prep_filler        (prep_filler),
-      .prep_cb_crc24b     (prep_cb_crc24b),
-      .prep_busy          (prep_busy),
+      .prep_start         (check_again),
+      .prep_k             (check_k),
+      .prep_filler        (check_filler),
+      .prep_cb_crc24b     (check_cb_crc24b),
+      .prep_busy          (1'b0),
       .job_tb             (job_tb),
       .job_tb_first       (job_tb_first),
       .job_tb_ctx         (job_tb_ctx),
@@ -270,6 +296,38 @@ module lgz_dec (
       .str_data_odd       (str_data_odd)
   );
 
+  lgz_dec_prep u_prep (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .prep_valid     (prep_valid),
+      .prep_ready     (prep_ready),
+      .prep_buf       (prep_buf),
+      .prep_desc      (prep_desc),
+      .dec_start_valid(dec_start_valid),
+      .dec_start_ready(dec_start_ready),
+      .dec_start_buf  (dec_start_buf),
+      .check          (check),
+      .check_k        (check_k),
+      .check_filler   (check_filler),
+      .check_f1       (check_f1),
+      .check_f2       (check_f2),
+      .check_cb_crc24b(check_cb_crc24b),
+      .job_load       (job_load),
+      .load_wait      (init_busy),
+      .load_set       (load_set),
+      .run_start      (run_start),
+      .run_set        (run_set),
+      .run_k          (run_k),
+      .run_sub_len    (run_sub_len),
+      .run_lanes_log2 (run_lanes_log2),
+      .run_filler     (run_filler),
+      .run_f1         (run_f1),
+      .run_f2         (run_f2),
+      .run_cb_crc24b  (run_cb_crc24b),
+      .qpp_busy       (qpp_init_busy),
+      .crc_busy       (crc_prep_busy)
+  );
+
   lgz_qpp u_qpp (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -281,12 +339,14 @@ module lgz_dec (
       .tail_valid        (tail_valid),
       .tail_buf          (tail_buf),
       .tail_data         (tail_data),
-      .init_start        (init_start),
-      .init_sub_len      (init_sub_len),
-      .init_lanes_log2   (init_lanes_log2),
-      .init_f1           (init_f1),
-      .init_f2           (init_f2),
-      .init_busy         (init_busy),
+      .init_start        (run_start),
+      .init_set          (run_set),
+      .init_out_set      (load_set),
+      .init_sub_len      (run_sub_len),
+      .init_lanes_log2   (run_lanes_log2),
+      .init_f1           (run_f1),
+      .init_f2           (run_f2),
+      .init_busy         (qpp_init_busy),
       .job_load          (job_load),
       .cfg_sub_len       (cfg_sub_len),
       .cfg_lanes_log2    (cfg_lanes_log2),
@@ -370,14 +430,16 @@ module lgz_dec (
   lgz_crc u_crc (
       .clk            (clk),
       .rst_n          (rst_n),
-      .prep_start     (prep_start),
-      .prep_k         (prep_k),
-      .prep_sub_len   (init_sub_len),
-      .prep_lanes_log2(init_lanes_log2),
-      .prep_filler    (prep_filler),
-      .prep_cb_crc24b (prep_cb_crc24b),
-      .prep_busy      (prep_busy),
+      .prep_start     (run_start),
+      .prep_table_set (run_set),
+      .prep_k         (run_k),
+      .prep_sub_len   (run_sub_len),
+      .prep_lanes_log2(run_lanes_log2),
+      .prep_filler    (run_filler),
+      .prep_cb_crc24b (run_cb_crc24b),
+      .prep_busy      (crc_prep_busy),
       .job_load       (job_load),
+      .job_table_set  (load_set),
       .job_tb         (job_tb),
       .job_tb_first   (job_tb_first),
       .job_tb_ctx     (job_tb_ctx),

@@ -12,6 +12,8 @@ module lgz_qpp (
     tail_buf,
     tail_data,
     init_start,
+    init_set,
+    init_out_set,
     init_sub_len,
     init_lanes_log2,
     init_f1,
@@ -92,6 +94,8 @@ module lgz_qpp (
   input wire [12*LLR_W-1:0] tail_data;
 
   input wire init_start;
+  input wire init_set;
+  input wire init_out_set;
   input wire [SUB_W-1:0] init_sub_len;
   input wire [2:0] init_lanes_log2;
   input wire [K_W-1:0] init_f1;
@@ -267,6 +271,8 @@ module lgz_qpp (
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (init_start),
+      .start_set      (init_set),
+      .out_set        (init_out_set),
       .cfg_sub_len    (init_sub_len),
       .cfg_lanes_log2 (init_lanes_log2),
       .cfg_f1         (init_f1),

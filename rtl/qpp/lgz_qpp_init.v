@@ -4,6 +4,8 @@ module lgz_qpp_init (
     clk,
     rst_n,
     start,
+    start_set,
+    out_set,
     cfg_sub_len,
     cfg_lanes_log2,
     cfg_f1,
@@ -22,16 +24,18 @@ module lgz_qpp_init (
   input wire clk;
   input wire rst_n;
   input wire start;
+  input wire start_set;
+  input wire out_set;
   input wire [SUB_W-1:0] cfg_sub_len;
   input wire [2:0] cfg_lanes_log2;
   input wire [K_W-1:0] cfg_f1;
   input wire [K_W-1:0] cfg_f2;
   output wire busy;
-  output reg [LANES*MR_W-1:0] lane_pi_even;
-  output reg [LANES*MR_W-1:0] lane_delta_even;
-  output reg [LANES*MR_W-1:0] lane_pi_odd;
-  output reg [LANES*MR_W-1:0] lane_delta_odd;
-  output reg [MR_W-1:0] delta_inc;
+  output wire [LANES*MR_W-1:0] lane_pi_even;
+  output wire [LANES*MR_W-1:0] lane_delta_even;
+  output wire [LANES*MR_W-1:0] lane_pi_odd;
+  output wire [LANES*MR_W-1:0] lane_delta_odd;
+  output wire [MR_W-1:0] delta_inc;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_CONV = 3'd1;
@@ -48,6 +52,14 @@ module lgz_qpp_init (
   reg [LANE_W-1:0] bank_mask;
   reg [SUB_W-1:0] sub_len;
   reg [LANE_W-1:0] last_lane;
+  reg fill_set;
+
+  // Start values, one set per input buffer
+  reg [LANES*MR_W-1:0] set_pi_even[0:1];
+  reg [LANES*MR_W-1:0] set_delta_even[0:1];
+  reg [LANES*MR_W-1:0] set_pi_odd[0:1];
+  reg [LANES*MR_W-1:0] set_delta_odd[0:1];
+  reg [MR_W-1:0] set_delta_inc[0:1];
 
   // Conversion registers
   reg [K_W:0] rem_f1;
@@ -85,6 +97,13 @@ module lgz_qpp_init (
 
   assign busy = (state != ST_IDLE);
 
+  // Show the set of the job that loads next
+  assign lane_pi_even = set_pi_even[out_set];
+  assign lane_delta_even = set_delta_even[out_set];
+  assign lane_pi_odd = set_pi_odd[out_set];
+  assign lane_delta_odd = set_delta_odd[out_set];
+  assign delta_inc = set_delta_inc[out_set];
+
   // Compare against B shifted to the bank bit under test
   assign scaled_sub_f1 = {{(K_W + 1 - SUB_W) {1'b0}}, sub_len} << step[1:0];
   assign scaled_sub_f2 = scaled_sub_f1;
@@ -103,6 +122,7 @@ module lgz_qpp_init (
       bank_mask <= {LANE_W{1'b0}};
       sub_len <= {SUB_W{1'b0}};
       last_lane <= {LANE_W{1'b0}};
+      fill_set <= 1'b0;
     end else begin
       case (state)
         ST_IDLE: begin
@@ -110,6 +130,7 @@ module lgz_qpp_init (
             state <= ST_CONV;
             step <= 4'd3;
             sub_len <= cfg_sub_len;
+            fill_set <= start_set;
             bank_mask <= (4'd1 << cfg_lanes_log2) - 4'd1;
             last_lane <= (4'd1 << cfg_lanes_log2) - 4'd1;
           end
@@ -214,10 +235,10 @@ module lgz_qpp_init (
         end else if (step == 4'd1) begin
           f2_x4 <= mr_add(f2_x2, f2_x2, sub_len, bank_mask);
         end else if (step == 4'd2) begin
-          delta_inc <= mr_add(f2_x4, f2_x4, sub_len, bank_mask);
+          set_delta_inc[fill_set] <= mr_add(f2_x4, f2_x4, sub_len, bank_mask);
           base_even <= mr_add(f1_x2, f2_x4, sub_len, bank_mask);
         end else begin
-          base_odd <= mr_add(f1_x2, delta_inc, sub_len, bank_mask);
+          base_odd <= mr_add(f1_x2, set_delta_inc[fill_set], sub_len, bank_mask);
         end
         lane_pos   <= {MR_W{1'b0}};
         lane_cross <= {MR_W{1'b0}};
@@ -230,10 +251,16 @@ module lgz_qpp_init (
           lane_cross_x2 <= mr_add(lane_cross, lane_cross, sub_len, bank_mask);
           if (lane == {LANE_W{1'b0}}) lane_diff <= lane_step;
         end else begin
-          lane_pi_even[lane*MR_W+:MR_W] <= lane_pos;
-          lane_pi_odd[lane*MR_W+:MR_W] <= mr_add(pos_odd_part, lane_cross, sub_len, bank_mask);
-          lane_delta_even[lane*MR_W+:MR_W] <= mr_add(base_even, lane_cross_x2, sub_len, bank_mask);
-          lane_delta_odd[lane*MR_W+:MR_W] <= mr_add(base_odd, lane_cross_x2, sub_len, bank_mask);
+          set_pi_even[fill_set][lane*MR_W+:MR_W] <= lane_pos;
+          set_pi_odd[fill_set][lane*MR_W+:MR_W] <= mr_add(
+              pos_odd_part, lane_cross, sub_len, bank_mask
+          );
+          set_delta_even[fill_set][lane*MR_W+:MR_W] <= mr_add(
+              base_even, lane_cross_x2, sub_len, bank_mask
+          );
+          set_delta_odd[fill_set][lane*MR_W+:MR_W] <= mr_add(
+              base_odd, lane_cross_x2, sub_len, bank_mask
+          );
           lane_pos <= mr_add(lane_pos, lane_diff, sub_len, bank_mask);
           lane_diff <= mr_add(lane_diff, lane_step_inc, sub_len, bank_mask);
           lane_cross <= mr_add(lane_cross, lane_cross_inc, sub_len, bank_mask);

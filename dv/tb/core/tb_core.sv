@@ -75,6 +75,12 @@ module tb_core;
   reg dec_cancel;
   reg [JOB_W-1:0] dec_cancel_job;
 
+  // Rate dematcher start, as the core observes it
+  reg prep_valid;
+  reg prep_ready;
+  reg prep_buf;
+  reg [DESC_W-1:0] prep_desc;
+
   // Input buffer port
   reg inw_valid;
   reg inw_buf;
@@ -123,6 +129,10 @@ module tb_core;
       .dec_done_addr      (dec_done_addr),
       .dec_cancel         (dec_cancel),
       .dec_cancel_job     (dec_cancel_job),
+      .prep_valid         (prep_valid),
+      .prep_ready         (prep_ready),
+      .prep_buf           (prep_buf),
+      .prep_desc          (prep_desc),
       .inw_valid          (inw_valid),
       .inw_buf            (inw_buf),
       .inw_sel            (inw_sel),
@@ -497,10 +507,11 @@ module tb_core;
     tail_valid <= 1'b0;
   endtask
 
-  // Hand a job to the core
-  task automatic start_job(input int slot, input int buffer, input int k, input int f, input int f1,
-                           input int f2, input int hi, input int win, input int overlap,
-                           input int stop, input int cb_crc, input int llr_out);
+  // Build the descriptor of a job
+  function automatic reg [DESC_W-1:0] job_desc(input int slot, input int k, input int f,
+                                               input int f1, input int f2, input int hi,
+                                               input int win, input int overlap, input int stop,
+                                               input int cb_crc, input int llr_out);
     reg [DESC_W-1:0] desc;
     desc = '0;
     desc[DESC_OPCODE_LSB+:8] = OP_DECODE;
@@ -519,6 +530,32 @@ module tb_core;
     desc[DESC_F2_LSB+:13] = f2[12:0];
     desc[DESC_WIN_LSB+:7] = win[6:0];
     desc[DESC_OUT_ADDR_LSB+:64] = 64'h1000 * (slot + 1);
+    return desc;
+  endfunction
+
+  // Show the start of a rate-dematcher job on one buffer, as the job unit gives it
+  task automatic announce_fill(input reg [DESC_W-1:0] desc, input int buffer);
+    int held;
+    prep_valid <= 1'b1;
+    prep_buf   <= buffer[0];
+    prep_desc  <= desc;
+    held = rnd() % 3;
+    for (int n = 0; n < held; n++) begin
+      prep_ready <= 1'b0;
+      @(posedge clk);
+    end
+    prep_ready <= 1'b1;
+    @(posedge clk);
+    prep_valid <= 1'b0;
+    prep_desc  <= ~desc;
+  endtask
+
+  // Hand a job to the core
+  task automatic start_job(input int slot, input int buffer, input int k, input int f, input int f1,
+                           input int f2, input int hi, input int win, input int overlap,
+                           input int stop, input int cb_crc, input int llr_out);
+    reg [DESC_W-1:0] desc;
+    desc = job_desc(slot, k, f, f1, f2, hi, win, overlap, stop, cb_crc, llr_out);
     dec_start_valid <= 1'b1;
     dec_start_job   <= slot[JOB_W-1:0];
     dec_start_buf   <= buffer[0];
@@ -734,20 +771,59 @@ module tb_core;
     end
   end
 
+  // Measure each job's gap from the later of the previous job's last write
+  // and its own start request, so that a wait for input is not counted
+  longint start_request[SLOTS];
+  longint load_last_write;
+  longint job_gap[SLOTS];
+  reg start_valid_q;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_valid_q <= 1'b0;
+    end else begin
+      start_valid_q <= dec_start_valid;
+      if (dec_start_valid && !start_valid_q) start_request[dec_start_job] <= cycle;
+      if (dut.u_itc.job_load) load_last_write <= dut.u_qpp.u_ext.wr_valid ? cycle : last_write_cycle;
+      if (gap_pending && dut.u_qpp.rdx_valid) begin
+        job_gap[dut.u_itc.d_job] <= cycle - ((load_last_write > start_request[dut.u_itc.d_job]) ?
+            load_last_write : start_request[dut.u_itc.d_job]);
+      end
+    end
+  end
+
+  // Check one job's gap against the budget
+  task automatic check_gap(input int slot, input string what);
+    $display("job gap: %s, %0d cycles (budget %0d)", what, job_gap[slot], JOB_GAP);
+    if (job_gap[slot] > JOB_GAP || job_gap[slot] <= 0) begin
+      $error("job gap of job %0d (%s) is %0d cycles, budget %0d", slot, what, job_gap[slot],
+             JOB_GAP);
+      errors++;
+    end
+  endtask
+
   // Track the input buffers that a started job still reads
   int buf_busy[2];
   always @(posedge clk) begin
     if (rst_n && dec_buf_free) buf_busy[dec_buf_free_idx] = 0;
   end
 
-  // Queue one job on the next free input buffer
+  // Queue one job on the next free input buffer. The fill starts with the
+  // announcement that the job unit gives, and takes at least fill_cycles.
   int next_buffer;
+  int fill_cycles;
+  int announce;
   task automatic queue_job(input int slot, input int k, input int f, input int f1, input int f2,
                            input int hi, input int win, input int overlap, input int stop,
                            input int cb_crc, input int llr_out);
+    longint fill_start;
     while (buf_busy[next_buffer]) @(posedge clk);
+    fill_start = cycle;
+    if (announce)
+      announce_fill(job_desc(slot, k, f, f1, f2, hi, win, overlap, stop, cb_crc, llr_out),
+                    next_buffer);
     model_job(slot, k, f, f1, f2, hi, win, overlap, stop, cb_crc, llr_out);
     load_buffer(next_buffer, k);
+    while (cycle < fill_start + fill_cycles) @(posedge clk);
     buf_busy[next_buffer] = 1;
     start_job(slot, next_buffer, k, f, f1, f2, hi, win, overlap, stop, cb_crc, llr_out);
     next_buffer = 1 - next_buffer;
@@ -812,6 +888,13 @@ module tb_core;
     mon_enable = 1;
     gap_max = 0;
     last_write_cycle = 0;
+    load_last_write = 0;
+    fill_cycles = 0;
+    announce = 1;
+    for (int s = 0; s < SLOTS; s++) begin
+      start_request[s] = 0;
+      job_gap[s] = -1;
+    end
     for (int s = 0; s < SLOTS; s++) exp_valid[s] = 0;
     buf_busy[0] = 0;
     buf_busy[1] = 0;
@@ -827,6 +910,10 @@ module tb_core;
     dec_start_priv = 1'b0;
     dec_cancel = 1'b0;
     dec_cancel_job = '0;
+    prep_valid = 1'b0;
+    prep_ready = 1'b1;
+    prep_buf = 1'b0;
+    prep_desc = '0;
     inw_valid = 1'b0;
     inw_buf = 1'b0;
     inw_sel = 2'd0;
@@ -837,6 +924,7 @@ module tb_core;
     tail_data = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "k40_hard";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("announce=%d", announce));
     $display("test %s", test_name);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -981,6 +1069,97 @@ module tb_core;
           $error("job gap %0d cycles exceeds %0d", gap_max, JOB_GAP);
           errors++;
         end
+      end
+      "job_gap": begin
+        int f1;
+        int f2;
+        int sizes[6];
+        // Let every fill take no longer than the rate dematcher's own K=40
+        // job (about 126 cycles in its unit test without backpressure)
+        fill_cycles = 100;
+        backpressure = 10;
+        qpp_coeffs(6144, f1, f2);
+        make_block(6144, 0, f1, f2, 0, 30, 70, seed);
+        queue_job(0, 6144, 0, f1, f2, 4, 32, 0, 0, 0, 0);
+        qpp_coeffs(40, f1, f2);
+        make_block(40, 5, f1, f2, 0, 30, 60, seed + 1);
+        queue_job(1, 40, 5, f1, f2, 6, 16, 0, 0, 0, 0);
+        wait_all(2);
+        check_gap(1, "K=40 after K=6144");
+        repeat (400) @(posedge clk);
+        make_block(40, 0, f1, f2, 0, 30, 60, seed + 2);
+        queue_job(2, 40, 0, f1, f2, 6, 16, 1, 0, 0, 1);
+        wait_all(3);
+        check_gap(2, "K=40 after an idle period");
+        repeat (400) @(posedge clk);
+        qpp_coeffs(6144, f1, f2);
+        make_block(6144, 21, f1, f2, 0, 30, 70, seed + 3);
+        queue_job(3, 6144, 21, f1, f2, 2, 64, 1, 0, 0, 0);
+        wait_all(4);
+        check_gap(3, "K=6144 after an idle period");
+        sizes = '{40, 40, 40, 40, 40, 6144};
+        for (int job = 0; job < 6; job++) begin
+          qpp_coeffs(sizes[job], f1, f2);
+          make_block(sizes[job], job, f1, f2, 0, 30, 60, seed + 10 + job);
+          queue_job((4 + job) % SLOTS, sizes[job], job, f1, f2, 4, 16 + 16 * (job % 2), job % 2, 0,
+                    0, job % 3 == 0);
+        end
+        wait_all(10);
+        for (int job = 1; job < 6; job++)
+        check_gap((4 + job) % SLOTS, (job == 5) ? "K=6144 after a run of K=40" : "run of K=40");
+      end
+      "prep_discard": begin
+        int f1;
+        int f2;
+        int buffer;
+        int f1_long;
+        int f2_long;
+        // Drop a fill on buffer 0 in mid-preparation, as after an input fault
+        qpp_coeffs(6144, f1, f2);
+        announce_fill(job_desc(0, 6144, 0, f1, f2, 4, 32, 0, 0, 0, 0), 0);
+        repeat (40) @(posedge clk);
+        qpp_coeffs(40, f1, f2);
+        make_block(40, 5, f1, f2, 0, 30, 60, seed);
+        queue_job(1, 40, 5, f1, f2, 4, 16, 0, 0, 0, 1);
+        wait_all(1);
+
+        // Drop a fill on buffer 1 after its preparation has finished
+        qpp_coeffs(1056, f1, f2);
+        announce_fill(job_desc(2, 1056, 9, f1, f2, 4, 32, 0, 0, 1, 0), 1);
+        repeat (300) @(posedge clk);
+        qpp_coeffs(48, f1, f2);
+        make_block(48, 3, f1, f2, 0, 30, 60, seed + 1);
+        queue_job(3, 48, 3, f1, f2, 5, 20, 1, 0, 0, 1);
+        wait_all(2);
+
+        // Start a job whose fields differ from the announced ones
+        qpp_coeffs(528, f1, f2);
+        announce_fill(job_desc(4, 528, 0, f1, f2, 4, 32, 0, 0, 0, 0), next_buffer);
+        announce = 0;
+        qpp_coeffs(1056, f1, f2);
+        make_block(1056, 21, f1, f2, 0, 30, 70, seed + 2);
+        queue_job(4, 1056, 21, f1, f2, 4, 32, 0, 0, 0, 0);
+        announce = 1;
+        wait_all(3);
+
+        // Prepare both buffers before either job starts
+        buffer = next_buffer;
+        qpp_coeffs(6144, f1_long, f2_long);
+        announce_fill(job_desc(5, 6144, 17, f1_long, f2_long, 3, 32, 0, 0, 0, 0), buffer);
+        make_block(6144, 17, f1_long, f2_long, 0, 30, 70, seed + 3);
+        model_job(5, 6144, 17, f1_long, f2_long, 3, 32, 0, 0, 0, 0);
+        load_buffer(buffer, 6144);
+        qpp_coeffs(40, f1, f2);
+        announce_fill(job_desc(6, 40, 0, f1, f2, 6, 16, 1, 0, 0, 1), 1 - buffer);
+        make_block(40, 0, f1, f2, 0, 30, 60, seed + 4);
+        model_job(6, 40, 0, f1, f2, 6, 16, 1, 0, 0, 1);
+        load_buffer(1 - buffer, 40);
+        buf_busy[0] = 1;
+        buf_busy[1] = 1;
+        repeat (300) @(posedge clk);
+        start_job(5, buffer, 6144, 17, f1_long, f2_long, 3, 32, 0, 0, 0, 0);
+        start_job(6, 1 - buffer, 40, 0, f1, f2, 6, 16, 1, 0, 0, 1);
+        wait_all(5);
       end
       "mixed_sizes": begin
         int f1;

@@ -11,6 +11,7 @@ module tb_qpp;
   reg clk;
   reg rst_n;
   reg init_start;
+  reg init_set;
   reg [SUB_W-1:0] init_sub_len;
   reg [2:0] init_lanes_log2;
   reg [K_W-1:0] init_f1;
@@ -44,6 +45,8 @@ module tb_qpp;
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (init_start),
+      .start_set      (init_set),
+      .out_set        (init_set),
       .cfg_sub_len    (init_sub_len),
       .cfg_lanes_log2 (init_lanes_log2),
       .cfg_f1         (init_f1),
@@ -195,6 +198,7 @@ module tb_qpp;
     init_lanes_log2 <= lanes_log2[2:0];
     init_f1 <= f1[K_W-1:0];
     init_f2 <= f2[K_W-1:0];
+    init_set <= !init_set;
     init_start <= 1'b1;
     @(posedge clk);
     init_start <= 1'b0;
@@ -280,6 +284,7 @@ module tb_qpp;
     rst_n = 1'b1;
     #0.1 rst_n = 1'b0;
     init_start = 1'b0;
+    init_set = 1'b0;
     job_load = 1'b0;
     restart = 1'b0;
     advance = 1'b0;
