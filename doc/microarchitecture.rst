@@ -414,7 +414,8 @@ rdm_start_desc      512
 rdm_start_pasid     20
 rdm_start_priv      1
 rdm_done_valid      1      the buffer is full and every HARQ write has its
-                           B response, or the job ended early
+                           B response, or the job ended early; jobs are
+                           reported in the order they started
 rdm_done_job        3
 rdm_done_status     2      DMA status of the first failing stream
 rdm_done_stream     8      STREAM_* code of that stream
@@ -424,12 +425,18 @@ rdm_cancel          1      level, with ``rdm_cancel_job``: stop the job
 rdm_cancel_job      3
 ==================  =====  ==================================================
 
-The rate dematcher takes jobs one at a time, so a job's HARQ read always
-follows the earlier job's HARQ write responses. A cancelled job is reported
-with status CANCELLED, stream 0, bytes and address 0, after every open
-stream of the job has ended. After any job that ends
-before its folding completes, it clears the deinterleave buffer before the
-next job.
+The rate dematcher raises ``rdm_start_ready`` for the next job as soon as
+the previous job has folded and handed every HARQ write beat to the DMA,
+so at most two jobs are between start and done, the second one reading its
+input while the first one waits for its HARQ write responses. A job's HARQ
+read starts with its input stream, but only after the HARQ write stream of
+the job before it has ended, so a retransmission always combines with its
+predecessor's image. A failure of the HARQ read is reported only when the
+input stream has ended well, so an input failure is the one reported when
+both fail. A cancelled job is reported with status CANCELLED, stream 0,
+bytes and address 0, after every open stream of the job has ended. After
+any job that ends before its folding completes, it clears the deinterleave
+buffer before the next job.
 
 Rate dematcher to input buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -6,8 +6,9 @@ the decoder's input buffer. It places every LLR on its circular-buffer
 position, adds the repeats, combines each position with the stored HARQ
 image and writes whole folded rows into the input buffer that the job unit
 lends it. With harq_out set it writes the combined values back to the HARQ
-image. It runs one job at a time, so a job's HARQ read always follows the
-HARQ write responses of the job before it.
+image. It takes the next job as soon as the previous one has folded and
+handed its last HARQ write beat to the DMA, so the next job's input is read
+while the HARQ write responses of the previous job are still due.
 
 Job sequence
 ------------
@@ -18,17 +19,27 @@ When you start a job on ``rdm_start_*``, the unit goes through four steps.
    R = (K+35)/32 by a shift, K_Pi = 32 R, ND = K_Pi - K - 4, P and B = K/P.
    The column and row of k0 are found by a five-step shift-and-subtract
    division by R (or 2R when k0 lies in the interlaced part). The input
-   stream (``rin_``) is opened for E bytes at in_addr.
+   stream (``rin_``) is opened for E bytes at in_addr and, with harq_in,
+   the HARQ read stream (``hrd_``) for the image, so that the image is
+   already in the DMA's landing buffer when folding starts.
 2. **Front end.** The circular buffer is walked from k0, one group of up to
    32 positions per cycle, and the input LLRs are written into the
    deinterleave buffer.
 3. **Folding.** The deinterleave buffer is read in folded order, combined
-   with the HARQ image and written to the input buffer. The HARQ streams
-   (``hrd_`` and ``hwr_``) are opened when the input stream has ended with
-   status OK.
+   with the HARQ image and written to the input buffer. The HARQ write
+   stream (``hwr_``) is opened when the input stream has ended with status
+   OK.
 4. **Completion.** ``rdm_done_valid`` is pulsed when the last row and the
    tail values are written and every open stream has ended, which for
    ``hwr_`` means that every B response has arrived.
+
+With harq_out, the job moves to the write tail after folding, once the HARQ
+read has ended and the HARQ write FIFO is empty. Only the B responses of
+its write stream are then due, ``rdm_start_ready`` rises, and the next job
+starts its set-up and input stream. The tail reports the job when the
+write stream ends. The next job's HARQ streams open only after that, and
+its own done waits for the tail, so jobs are reported in start order and a
+HARQ read never overtakes the HARQ write responses of the job before it.
 
 Front end
 ---------
@@ -98,7 +109,12 @@ Errors, cancel and the sweep
 ----------------------------
 
 A stream that ends with a status other than OK, or ``rdm_cancel`` naming
-the running job, ends the job. The unit stops its front end and folding,
+the running job, ends the job. A HARQ read that fails while the input
+stream is still open is held, and ends the job only when the input stream
+has ended with OK, so the input's failure is reported when both fail, as
+in the stream order of the interface specification. A cancel of the job in
+the write tail raises ``hwr_cancel`` and reports that job as CANCELLED when
+its write stream ends, without stopping the job behind it. The unit stops its front end and folding,
 raises ``*_cancel`` on every stream still open, accepts and drops the read
 beats still arriving, and waits until every open stream has sent its done.
 It then pulses ``rdm_done_valid`` with the status, stream code, bytes and
@@ -123,7 +139,8 @@ clk                    in   1
 rst_n                  in   1      asynchronous, active low
 rdm_start_*            in          job start, as in the microarchitecture
                                    document, "Job unit to rate dematcher"
-rdm_start_ready        out  1      high only while idle
+rdm_start_ready        out  1      high while idle, also while the
+                                   previous job waits in the write tail
 rdm_done_*             out         end of the job, a one-cycle pulse
 rdm_cancel, _job       in   1, 3   level, stops the named job
 init_done              out  1      the sweep after reset has finished
@@ -144,7 +161,10 @@ The unit testbench (``dv/tb/rdm``) writes random LLRs and a random HARQ
 image into the reference model's memory, runs the model on the same
 descriptor and serves the three streams with its own responders. These
 add random backpressure and latency on every handshake (30 % by default,
-set by ``+busy``). Every input-buffer value, the twelve tails and, with
+set by ``+busy``). The HARQ write responder makes the written bytes visible
+to the HARQ read responder only when it sends the stream's done, so a read
+that overtook the write responses would combine with the old image. Every
+input-buffer value, the twelve tails and, with
 harq_out, every byte of the written image are compared with the model.
 You run the tests with ``make test``. They are listed in
 ``dv/tests/rdm.tests``.
@@ -175,11 +195,18 @@ rdm_random          ten jobs with random K, F, E, k0, Ncb and HARQ flags
 rdm_random_busy     as rdm_random with another seed and 60 % backpressure
 rdm_reset           reset in the front end and in folding, each followed by
                     a start in the first cycle after reset
+rdm_write_tail      a retransmission started while the first job's HARQ
+                    write responses are held back for 400 cycles, then a
+                    cancel of a job in the write tail with a job behind it
+rdm_write_tail_busy as rdm_write_tail with 60 % backpressure
 ==================  ==========================================================
 
 Bound assertions (``dv/sva/lgz_rdm_chk.sv``) check that stream commands
-and HARQ write beats hold until taken, that the HARQ streams open only
-after the input stream ended, that the input buffer and tails are written
+and HARQ write beats hold until taken, that the HARQ write stream opens only
+after the input stream ended, that a HARQ read opens only when no earlier
+job's HARQ write stream is open, that jobs are reported in start order with
+at most two between start and done, that a job in the write tail has its
+write stream open, that the input buffer and tails are written
 only to the buffer of the running job and only between its start and its
 done, that every placed LLR and every folded position hits a bank of its
 own, and that no front-end write falls into the sweep or the folding.

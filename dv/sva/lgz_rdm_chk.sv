@@ -7,7 +7,10 @@ module lgz_rdm_chk (
     input logic job_buf,
     input logic rdm_start_valid,
     input logic rdm_start_ready,
+    input logic [2:0] rdm_start_job,
     input logic rdm_done_valid,
+    input logic [2:0] rdm_done_job,
+    input logic [2:0] job_id,
     input logic inw_valid,
     input logic inw_buf,
     input logic tail_valid,
@@ -25,6 +28,9 @@ module lgz_rdm_chk (
     input logic hwr_cmd_ready,
     input logic [118:0] hwr_cmd_bits,
     input logic hwr_cancel,
+    input logic hwr_done_valid,
+    input logic hwr_open,
+    input logic write_tail,
     input logic hwr_wr_valid,
     input logic hwr_wr_ready,
     input logic [511:0] hwr_wr_data
@@ -73,21 +79,89 @@ module lgz_rdm_chk (
     $error("HARQ write beat dropped or changed before it was taken");
   end
 
-  // Open the HARQ streams only after the input stream ended well
+  // Open the HARQ write stream only after the input stream ended well
   a_harq_after_input :
-  assert property (@(posedge clk) disable iff (!rst_n) (hrd_cmd_valid || hwr_cmd_valid) |-> rin_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) hwr_cmd_valid |-> rin_ok)
   else begin
     failures++;
-    $error("HARQ stream opened before the input stream ended");
+    $error("HARQ write stream opened before the input stream ended");
   end
 
-  // Track the buffer lent by the job unit
+  // Track the buffer lent by the job unit, which the done of an earlier job
+  // does not return
   logic owned;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) owned <= 1'b0;
     else if (rdm_start_valid && rdm_start_ready) owned <= 1'b1;
-    else if (rdm_done_valid) owned <= 1'b0;
+    else if (rdm_done_valid && rdm_done_job == job_id) owned <= 1'b0;
   end
+
+  // Track the job whose HARQ write stream is open
+  logic write_open;
+  logic [2:0] write_job;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_open <= 1'b0;
+      write_job  <= 3'd0;
+    end else if (hwr_cmd_valid && hwr_cmd_ready) begin
+      write_open <= 1'b1;
+      write_job  <= job_id;
+    end else if (hwr_done_valid) begin
+      write_open <= 1'b0;
+    end
+  end
+
+  // Read a HARQ image only after the earlier job's writes have their responses
+  a_harq_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hrd_cmd_valid && hrd_cmd_ready |-> !(write_open && write_job != job_id))
+  else begin
+    failures++;
+    $error("HARQ read opened while job %0d still waits for HARQ write responses", write_job);
+  end
+
+  // Report the jobs in the order they started
+  logic [2:0] order[4];
+  logic [2:0] order_head;
+  logic [2:0] order_tail;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_head <= 3'd0;
+      order_tail <= 3'd0;
+    end else begin
+      if (rdm_start_valid && rdm_start_ready) begin
+        order[order_tail[1:0]] <= rdm_start_job;
+        order_tail <= order_tail + 3'd1;
+      end
+      if (rdm_done_valid) order_head <= order_head + 3'd1;
+    end
+  end
+
+  a_done_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdm_done_valid |-> (order_head != order_tail) && (order[order_head[1:0]] == rdm_done_job))
+  else begin
+    failures++;
+    $error("done for job %0d out of start order", rdm_done_job);
+  end
+
+  a_two_jobs_at_most :
+  assert property (@(posedge clk) disable iff (!rst_n) (order_tail - order_head) <= 3'd2)
+  else begin
+    failures++;
+    $error("more than two jobs between start and done");
+  end
+
+  // A job left to the write tail still has its HARQ write stream open
+  a_tail_stream_open :
+  assert property (@(posedge clk) disable iff (!rst_n) write_tail |-> hwr_open)
+  else begin
+    failures++;
+    $error("write tail without an open HARQ write stream");
+  end
+
+  cover_start_before_done :
+  cover property (@(posedge clk) rdm_start_valid && rdm_start_ready && owned);
 
   // Write only the buffer of the running job
   a_inw_owner :
@@ -172,7 +246,10 @@ bind lgz_rdm lgz_rdm_chk u_rdm_chk (
     .job_buf        (job_buf),
     .rdm_start_valid(rdm_start_valid),
     .rdm_start_ready(rdm_start_ready),
+    .rdm_start_job  (rdm_start_job),
     .rdm_done_valid (rdm_done_valid),
+    .rdm_done_job   (rdm_done_job),
+    .job_id         (job_id),
     .inw_valid      (inw_valid),
     .inw_buf        (inw_buf),
     .tail_valid     (tail_valid),
@@ -190,6 +267,9 @@ bind lgz_rdm lgz_rdm_chk u_rdm_chk (
     .hwr_cmd_ready  (hwr_cmd_ready),
     .hwr_cmd_bits   ({hwr_cmd_pasid, hwr_cmd_priv, hwr_cmd_addr, hwr_cmd_len, 2'b00}),
     .hwr_cancel     (hwr_cancel),
+    .hwr_done_valid (hwr_done_valid),
+    .hwr_open       (hwr_open),
+    .write_tail     (write_tail),
     .hwr_wr_valid   (hwr_wr_valid),
     .hwr_wr_ready   (hwr_wr_ready),
     .hwr_wr_data    (hwr_wr_data)

@@ -196,6 +196,13 @@ module lgz_rdm (
   reg hwr_open;
   reg hwr_ok;
   reg fail_seen;
+  reg hrd_held;
+  reg [DMA_STATUS_W-1:0] held_status;
+  reg [LEN_W-1:0] held_bytes;
+  reg [ADDR_W-1:0] held_addr;
+  reg write_tail;
+  reg [JOB_W-1:0] tail_job;
+  reg tail_cancelled;
   reg [DMA_STATUS_W-1:0] fail_status;
   reg [7:0] fail_stream;
   reg [LEN_W-1:0] fail_bytes;
@@ -203,6 +210,11 @@ module lgz_rdm (
   wire rin_fail;
   wire hrd_fail;
   wire hwr_fail;
+  wire hrd_early_fail;
+  wire held_fire;
+  wire hwr_tail_fail;
+  wire tail_cancel_hit;
+  wire handover;
   wire cancel_hit;
   wire job_active;
   wire fail_now;
@@ -264,9 +276,16 @@ module lgz_rdm (
   // Watch for a failed stream or a cancel
   assign rin_fail = rin_done_valid && (rin_done_status != DMA_OK);
   assign hrd_fail = hrd_done_valid && (hrd_done_status != DMA_OK);
-  assign hwr_fail = hwr_done_valid && (hwr_done_status != DMA_OK);
+  assign hwr_fail = hwr_done_valid && (hwr_done_status != DMA_OK) && !write_tail;
+  assign hwr_tail_fail = hwr_done_valid && (hwr_done_status != DMA_OK) && write_tail;
   assign cancel_hit = rdm_cancel && (rdm_cancel_job == job_id);
-  assign fail_now = job_active && (rin_fail || hrd_fail || hwr_fail || cancel_hit);
+  assign tail_cancel_hit = write_tail && rdm_cancel && (rdm_cancel_job == tail_job);
+  // The HARQ read runs beside the input stream, but a failure of it counts only once the input
+  // has ended well, so that an input failure is still the one reported
+  assign hrd_early_fail = hrd_fail && !rin_ok;
+  assign held_fire = (hrd_held || hrd_early_fail) && rin_done_valid && (rin_done_status == DMA_OK);
+  assign fail_now = job_active && (rin_fail || (hrd_fail && rin_ok) || held_fire || hwr_fail ||
+                                   cancel_hit);
   assign streams_idle = !rin_req && !rin_open && !hrd_req && !hrd_open && !hwr_req && !hwr_open;
 
   // Size the circular buffer
@@ -277,6 +296,12 @@ module lgz_rdm (
   assign front_done = walk_finished && !put_valid && !front_busy && rin_ok && !rin_open;
   assign fold_start = (state == RDM_ST_FRONT) && front_done;
   assign harq_drain = (state == RDM_ST_ABORT) || (state == RDM_ST_SWEEP) || (state == RDM_ST_IDLE);
+
+  // Leave the HARQ write responses to the write tail once every beat is handed over, so that
+  // the next job can read its input meanwhile
+  assign handover = (state == RDM_ST_WAIT) && job_harq_out && !write_tail && hwr_open &&
+                    !hwr_done_valid && !hwr_req && !hwr_beat_valid && (!job_harq_in || hrd_ok) && !hrd_req &&
+                    !hrd_open && !rin_req && !rin_open && !fail_now;
 
   // Sequence the job
   always @(posedge clk or negedge rst_n) begin
@@ -349,7 +374,10 @@ module lgz_rdm (
           if (fold_finished) state <= RDM_ST_WAIT;
         end
         RDM_ST_WAIT: begin
-          if ((!job_harq_in || hrd_ok) && (!job_harq_out || hwr_ok) && streams_idle) begin
+          if (handover) begin
+            state <= RDM_ST_IDLE;
+          end else if ((!job_harq_in || hrd_ok) && (!job_harq_out || hwr_ok) && streams_idle &&
+                       !write_tail) begin
             state <= RDM_ST_DONE;
           end
         end
@@ -363,7 +391,7 @@ module lgz_rdm (
           state <= RDM_ST_IDLE;
         end
         default: begin
-          if (streams_idle && !put_valid && !front_busy) begin
+          if (streams_idle && !put_valid && !front_busy && !write_tail) begin
             rdm_done_valid <= 1'b1;
             rdm_done_job <= job_id;
             rdm_done_status <= fail_status;
@@ -397,6 +425,39 @@ module lgz_rdm (
       end
 
       if (fail_now) state <= RDM_ST_ABORT;
+
+      // Report the job in the write tail when its last B response is in
+      if (write_tail && hwr_done_valid) begin
+        rdm_done_valid <= 1'b1;
+        rdm_done_job   <= tail_job;
+        if (tail_cancelled || tail_cancel_hit) begin
+          rdm_done_status <= DMA_CANCELLED;
+          rdm_done_stream <= 8'd0;
+          rdm_done_bytes  <= {LEN_W{1'b0}};
+          rdm_done_addr   <= {ADDR_W{1'b0}};
+        end else begin
+          rdm_done_status <= hwr_done_status;
+          rdm_done_stream <= hwr_tail_fail ? STREAM_HARQ_WR : 8'd0;
+          rdm_done_bytes  <= hwr_tail_fail ? hwr_done_bytes : {LEN_W{1'b0}};
+          rdm_done_addr   <= hwr_tail_fail ? hwr_done_addr : {ADDR_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // Track the job whose HARQ write responses are still due
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_tail <= 1'b0;
+      tail_job <= {JOB_W{1'b0}};
+      tail_cancelled <= 1'b0;
+    end else if (handover) begin
+      write_tail <= 1'b1;
+      tail_job <= job_id;
+      tail_cancelled <= 1'b0;
+    end else if (write_tail) begin
+      if (hwr_done_valid) write_tail <= 1'b0;
+      if (tail_cancel_hit) tail_cancelled <= 1'b1;
     end
   end
 
@@ -413,6 +474,10 @@ module lgz_rdm (
       hwr_open <= 1'b0;
       hwr_ok <= 1'b0;
       fail_seen <= 1'b0;
+      hrd_held <= 1'b0;
+      held_status <= DMA_OK;
+      held_bytes <= {LEN_W{1'b0}};
+      held_addr <= {ADDR_W{1'b0}};
       fail_status <= DMA_OK;
       fail_stream <= 8'd0;
       fail_bytes <= {LEN_W{1'b0}};
@@ -420,10 +485,12 @@ module lgz_rdm (
     end else begin
       if (state == RDM_ST_SETUP) begin
         rin_req <= !fail_now;
+        hrd_req <= job_harq_in && !fail_now;
         rin_ok <= 1'b0;
         hrd_ok <= 1'b0;
         hwr_ok <= 1'b0;
         fail_seen <= 1'b0;
+        hrd_held <= 1'b0;
       end
       if (rin_cmd_valid && rin_cmd_ready) begin
         rin_req  <= 1'b0;
@@ -433,7 +500,6 @@ module lgz_rdm (
         rin_open <= 1'b0;
         if (!fail_now && (state != RDM_ST_ABORT)) begin
           rin_ok  <= 1'b1;
-          hrd_req <= job_harq_in;
           hwr_req <= job_harq_out;
         end
       end
@@ -445,13 +511,19 @@ module lgz_rdm (
         hrd_open <= 1'b0;
         hrd_ok   <= !hrd_fail;
       end
+      if (hrd_early_fail && job_active && !hrd_held) begin
+        hrd_held    <= 1'b1;
+        held_status <= hrd_done_status;
+        held_bytes  <= hrd_done_bytes;
+        held_addr   <= hrd_done_addr;
+      end
       if (hwr_cmd_valid && hwr_cmd_ready) begin
         hwr_req  <= 1'b0;
         hwr_open <= 1'b1;
       end
       if (hwr_done_valid) begin
         hwr_open <= 1'b0;
-        hwr_ok   <= !hwr_fail;
+        if (!write_tail) hwr_ok <= !hwr_fail;
       end
 
       // Keep the first failure for the report
@@ -462,6 +534,11 @@ module lgz_rdm (
           fail_stream <= STREAM_INPUT;
           fail_bytes  <= rin_done_bytes;
           fail_addr   <= rin_done_addr;
+        end else if (held_fire) begin
+          fail_status <= hrd_held ? held_status : hrd_done_status;
+          fail_stream <= STREAM_HARQ_RD;
+          fail_bytes  <= hrd_held ? held_bytes : hrd_done_bytes;
+          fail_addr   <= hrd_held ? held_addr : hrd_done_addr;
         end else if (hrd_fail) begin
           fail_status <= hrd_done_status;
           fail_stream <= STREAM_HARQ_RD;
@@ -489,18 +566,19 @@ module lgz_rdm (
   assign rin_cmd_addr = job_in_addr;
   assign rin_cmd_len = {15'd0, job_e};
   assign rin_cancel = (state == RDM_ST_ABORT) && rin_open;
-  assign hrd_cmd_valid = hrd_req;
+  assign hrd_cmd_valid = hrd_req && !write_tail;
   assign hrd_cmd_pasid = job_pasid;
   assign hrd_cmd_priv = job_priv;
   assign hrd_cmd_addr = job_harq_addr;
   assign hrd_cmd_len = harq_len;
   assign hrd_cancel = (state == RDM_ST_ABORT) && hrd_open;
-  assign hwr_cmd_valid = hwr_req;
+  assign hwr_cmd_valid = hwr_req && !write_tail;
   assign hwr_cmd_pasid = job_pasid;
   assign hwr_cmd_priv = job_priv;
   assign hwr_cmd_addr = job_harq_addr;
   assign hwr_cmd_len = harq_len;
-  assign hwr_cancel = (state == RDM_ST_ABORT) && hwr_open;
+  assign hwr_cancel = write_tail ? (tail_cancelled || tail_cancel_hit) :
+                      ((state == RDM_ST_ABORT) && hwr_open);
   assign hwr_wr_valid = hwr_beat_valid && !harq_drain;
 
   // Take no read beat while in reset or sweeping

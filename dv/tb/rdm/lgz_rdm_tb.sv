@@ -116,6 +116,7 @@ module lgz_rdm_tb;
   int rin_fault_beat;
   int hrd_fault_beat;
   int hwr_fault_beat;
+  int hwr_done_wait;
   int errors;
   longint cycle;
   string test_name;
@@ -390,7 +391,13 @@ module lgz_rdm_tb;
       hwr_wr_ready <= 1'b0;
       if (!rst_n) continue;
       hwr_bytes_seen = cut ? beat * 64 : len;
-      repeat ($urandom_range(20)) @(negedge clk);
+      repeat ((hwr_done_wait > 0) ? hwr_done_wait : $urandom_range(20)) @(negedge clk);
+      // Make the written image visible to later reads once its responses are in
+      if (!cut && (hwr_fault_beat < 0)) begin
+        for (int i = 0; i < len; i++) begin
+          if (hwr_image.exists(addr + i)) harq_image[addr+i] = hwr_image[addr+i];
+        end
+      end
       hwr_done_valid <= 1'b1;
       if (!cut && (hwr_fault_beat >= 0)) begin
         hwr_done_status <= DMA_FAULT;
@@ -673,6 +680,7 @@ module lgz_rdm_tb;
     rin_fault_beat = -1;
     hrd_fault_beat = -1;
     hwr_fault_beat = -1;
+    hwr_done_wait = 0;
     errors = 0;
     lgz_model_reset();
     $display("test %s, busy %0d%%", test_name, busy_pct);
@@ -848,6 +856,92 @@ module lgz_rdm_tb;
         reset_pulse(5);
         j = new_job(40, 8, 300, 3, 0, 1, 1, 4);
         full_job(j, cycles);
+      end
+      "write_tail": begin
+        job_t first;
+        longint handed;
+        // Hold the first job's HARQ write responses, and retransmit on its image meanwhile
+        hwr_done_wait = 400;
+        first = new_job(1024, 16, 2000, 0, 0, 0, 1, 1);
+        load_job(first);
+        model_job(first);
+        start_job(first);
+        handed = -1;
+        while (!rdm_done_valid) begin
+          if (rdm_start_ready && handed < 0) handed = cycle;
+          @(negedge clk);
+          if (handed >= 0) break;
+        end
+        if (handed < 0) begin
+          $error("the unit took no new job before the first job's HARQ write responses");
+          errors++;
+        end else begin
+          $display("[%0d] ready for the next job while the HARQ write responses are due", cycle);
+        end
+        check_job(first);
+        j = new_job(1024, 16, 2600, 2, 0, 1, 1, 2);
+        j.pasid = first.pasid;
+        j.harq_addr = first.harq_addr;
+        for (int i = 0; i < j.e; i++) begin
+          lgz_model_mem_write8(j.pasid, j.in_addr + i, $urandom_range(255));
+        end
+        model_job(j);
+        for (int s = 0; s < 4; s++) begin
+          for (int r = 0; r < ROWS; r++) row_written[j.buffer][s][r] = 1'b0;
+        end
+        tail_written[j.buffer] = 1'b0;
+        hwr_done_wait = 0;
+        start_job(j);
+        while (!rdm_done_valid) @(negedge clk);
+        if (rdm_done_job != JOB_W'(first.job) || rdm_done_status != DMA_OK) begin
+          $error("first done names job %0d status %0d, expected job %0d OK", rdm_done_job,
+                 rdm_done_status, first.job);
+          errors++;
+        end
+        $display("[%0d] job %0d done after the next job started", cycle, rdm_done_job);
+        @(negedge clk);
+        while (!rdm_done_valid) @(negedge clk);
+        if (rdm_done_job != JOB_W'(j.job) || rdm_done_status != DMA_OK) begin
+          $error("second done names job %0d status %0d, expected job %0d OK", rdm_done_job,
+                 rdm_done_status, j.job);
+          errors++;
+        end
+        $display("[%0d] job %0d done", cycle, rdm_done_job);
+        check_job(j);
+
+        // Cancel a job while its HARQ write responses are due, with the next job running
+        hwr_done_wait = 300;
+        first = new_job(528, 0, 1700, 0, 0, 0, 1, 3);
+        load_job(first);
+        model_job(first);
+        start_job(first);
+        while (!rdm_start_ready) @(negedge clk);
+        j = new_job(104, 8, 400, 1, 0, 0, 0, 4);
+        load_job(j);
+        model_job(j);
+        hwr_done_wait = 0;
+        for (int s = 0; s < 4; s++) begin
+          for (int r = 0; r < ROWS; r++) row_written[j.buffer][s][r] = 1'b0;
+        end
+        tail_written[j.buffer] = 1'b0;
+        start_job(j);
+        rdm_cancel <= 1'b1;
+        rdm_cancel_job <= JOB_W'(first.job);
+        while (!rdm_done_valid) @(negedge clk);
+        rdm_cancel <= 1'b0;
+        if (rdm_done_job != JOB_W'(first.job) || rdm_done_status != DMA_CANCELLED) begin
+          $error("cancelled job: done names job %0d status %0d, expected job %0d CANCELLED",
+                 rdm_done_job, rdm_done_status, first.job);
+          errors++;
+        end
+        @(negedge clk);
+        while (!rdm_done_valid) @(negedge clk);
+        if (rdm_done_job != JOB_W'(j.job) || rdm_done_status != DMA_OK) begin
+          $error("job after the cancel: done names job %0d status %0d, expected job %0d OK",
+                 rdm_done_job, rdm_done_status, j.job);
+          errors++;
+        end
+        check_job(j);
       end
       "budget": begin
         j = new_job(6144, 0, 18444, 0, 0, 1, 1, 1);
