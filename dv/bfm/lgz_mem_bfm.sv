@@ -101,11 +101,27 @@ module lgz_mem_bfm #(
     return $urandom_range(99, 0) < percent;
   endfunction
 
+  // Take latencies from the command line over the knobs, for runs that model a distant host
+  int unsigned plus_read_min;
+  int unsigned plus_read_max;
+  int unsigned plus_write_min;
+  int unsigned plus_write_max;
+  bit plus_read;
+  bit plus_write;
+  initial begin
+    plus_read = $value$plusargs("MEM_READ_LATENCY_MIN=%d", plus_read_min) &&
+        $value$plusargs("MEM_READ_LATENCY_MAX=%d", plus_read_max);
+    plus_write = $value$plusargs("MEM_WRITE_LATENCY_MIN=%d", plus_write_min) &&
+        $value$plusargs("MEM_WRITE_LATENCY_MAX=%d", plus_write_max);
+  end
+
   function automatic longint delay();
+    if (plus_read) return longint'($urandom_range(plus_read_max, plus_read_min));
     return longint'($urandom_range(latency_max, latency_min));
   endfunction
 
   function automatic longint write_delay();
+    if (plus_write) return longint'($urandom_range(plus_write_max, plus_write_min));
     return longint'($urandom_range(write_latency_max, write_latency_min));
   endfunction
 
