@@ -34,7 +34,7 @@ module lgz_dec_prep (
   `include "lgz_params.vh"
   `include "lgz_desc.vh"
 
-  localparam PARAM_W = 2 * K_W + K_W + F_W + 1;
+  localparam PARAM_W = 3 * K_W + F_W + 1;
 
   input wire clk;
   input wire rst_n;

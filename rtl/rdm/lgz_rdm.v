@@ -300,8 +300,9 @@ module lgz_rdm (
   // Leave the HARQ write responses to the write tail once every beat is handed over, so that
   // the next job can read its input meanwhile
   assign handover = (state == RDM_ST_WAIT) && job_harq_out && !write_tail && hwr_open &&
-                    !hwr_done_valid && !hwr_req && !hwr_beat_valid && (!job_harq_in || hrd_ok) && !hrd_req &&
-                    !hrd_open && !rin_req && !rin_open && !fail_now;
+                    !hwr_done_valid && !hwr_req && !hwr_beat_valid &&
+                    (!job_harq_in || hrd_ok) && !hrd_req && !hrd_open && !rin_req && !rin_open &&
+                    !fail_now;
 
   // Sequence the job
   always @(posedge clk or negedge rst_n) begin
