@@ -22,8 +22,9 @@ Job start
 
 A job's QPP start values (about 76 cycles) and CRC tables (about B/2 + 31
 cycles) are prepared as soon as the job unit lends its input buffer to the
-rate dematcher, which the core sees on ``prep_valid`` and ``prep_ready``
-with ``prep_buf`` and ``prep_desc``. The preparation unit
+rate dematcher. The core sees this announcement as a handshake of
+``prep_valid`` and ``prep_ready``, with ``prep_buf`` and ``prep_desc``. The
+preparation unit
 (``lgz_dec_prep``) keeps the code fields (K, F, f1, f2 and cb_crc24b) of
 each input buffer and runs both programs together, one buffer at a time,
 into the table set of that buffer. ``lgz_qpp_init`` and ``lgz_crc`` each
@@ -45,11 +46,14 @@ The job gap is counted from the last extrinsic write of the previous job,
 or from the cycle in which ``dec_start_valid`` rises when that is later,
 to the first read of the job. The bound of the specification (24 cycles)
 holds after a long job, after an idle period and after a short job, as long
-as the rate dematcher takes longer than the preparation to fill the buffer
-(a K=40 fill takes about 126 cycles, its preparation about 55).
+as the rate dematcher takes longer than the preparation to fill the buffer.
+A K=40 fill takes about 126 cycles (test rdm_k40 without backpressure) and
+its preparation about 55. The figures below were measured by ``make test``
+(test core_job_gap), whose testbench lets every fill take at least 100
+cycles.
 
 =================================  =========  ===============================
-case (test core_job_gap)           job gap    budget
+case                               job gap    budget
 =================================  =========  ===============================
 K=40 after K=6144                  12 cycles  24
 K=40 after an idle period          6 cycles   24

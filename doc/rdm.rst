@@ -221,7 +221,7 @@ responder adds up to 20 cycles before its done.
 ===========================================  ==========  ============  =======
 figure                                       target      measured      met
 ===========================================  ==========  ============  =======
-K=6144, E=18444, RV0, HARQ in and out        1,300       1,281 cycles  yes
+K=6144, E=18444, RV0, HARQ in and out        1,300       1,280 cycles  yes
 front end of that job                                    653 cycles
-folding, tails and stream ends of that job               628 cycles
+folding, tails and stream ends of that job               627 cycles
 ===========================================  ==========  ============  =======
