@@ -35,8 +35,8 @@ started.
 A new announcement on a buffer replaces whatever that buffer held, so the
 tables of a job that ends in the rate dematcher with a fault or a cancel
 are simply overwritten by the next job on its buffer. A run that is still
-going for the replaced job finishes first (up to 223 cycles) and is then
-repeated. When ``dec_start`` arrives, the unit compares the job's code
+going for the replaced job is abandoned, and both programs start again
+(a start while busy restarts them). When ``dec_start`` arrives, the unit compares the job's code
 fields with those kept for its buffer. If they differ, or nothing was
 announced, it prepares the tables then, and the job waits for them. The
 job is loaded only when the tables of its own buffer are complete, and
@@ -268,7 +268,10 @@ flags and the engine cycles. A second testbench checks the generators for
 all 188 block sizes and the networks on random permutations. The bound
 checkers assert distinct banks for every read and write cycle, one access
 per RAM port, unbroken read and write streams, lane outputs in step with
-the write tokens, and the verdict latency.
+the write tokens, and the verdict latency. For the job start they assert
+that a loaded job's tables are complete and were made from its own code
+fields, that no buffer held by a started job is announced again, and that
+a CRC table fill never writes the set that the decoding job reads.
 
 =================================  ==================================================
 test                               case
@@ -298,9 +301,10 @@ core_tb_single_cb                  stop rule TB on a CB that is a whole TB
 core_tb_three_cbs                  three CBs of one TB, the last with stop rule TB
 core_job_gap                       job gaps after a long job, after idle periods
                                    and in a run of K=40 jobs
-core_prep_discard                  announced jobs that never start, a start whose
-                                   fields differ from its announcement, and both
-                                   buffers prepared before either job starts
+core_prep_discard                  announced jobs that never start (the job gap of
+                                   the next job on that buffer is checked), a start
+                                   whose fields differ from its announcement, and
+                                   both buffers prepared before either job starts
 core_unannounced                   core_mixed_sizes without announcements, so
                                    every job is prepared at its start
 core_qpp_addresses                 generators and networks alone, with both

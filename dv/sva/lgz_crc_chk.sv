@@ -49,11 +49,13 @@ module lgz_crc_chk (
     $error("verdict without a last hard bit CRC_LAT cycles before");
   end
 
-  prep_not_restarted :
-  assert property (@(posedge clk) disable iff (!rst_n) prep_start |-> !prep_busy)
+  // A restart while busy abandons a set that no job is about to load
+  prep_restart_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prep_start && prep_busy |-> !(job_load && job_table_set == prep_set))
   else begin
     failures++;
-    $error("table preparation started while busy");
+    $error("table preparation restarted over the set of the loading job");
   end
 
   tables_ready_at_load :

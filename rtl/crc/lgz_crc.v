@@ -204,7 +204,8 @@ module lgz_crc (
   assign lane_idle   = (prep_lane_down > prep_last_lane);
   assign payload_bit = |(prep_payload & ({{(K_W - 1) {1'b0}}, 1'b1} << prep_bit));
 
-  // Walk the rows from B/2-1 down, then the lanes, then the payload length
+  // Walk the rows from B/2-1 down, then the lanes, then the payload length. A
+  // start while busy begins again for the job that replaced the running one.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prep_state <= PREP_IDLE;
@@ -218,7 +219,7 @@ module lgz_crc (
       active_set <= 1'b0;
     end else begin
       if (job_load) active_set <= job_table_set;
-      case (prep_state)
+      case (prep_start ? PREP_IDLE : prep_state)
         PREP_IDLE: begin
           if (prep_start) begin
             prep_state <= PREP_TABLE;
@@ -256,7 +257,7 @@ module lgz_crc (
 
   // Form the offset terms, x^B, the lane constants, the limits and x^len
   always @(posedge clk) begin
-    case (prep_state)
+    case (prep_start ? PREP_IDLE : prep_state)
       PREP_IDLE: begin
         prep_term_b <= CRC24B_POLY;
         prep_term_a <= prep_cb_crc24b ? ONE : CRC24A_POLY;

@@ -83,6 +83,7 @@ module lgz_dec_prep (
   wire check_known;
   wire check_request;
   wire pick;
+  wire stale;
   wire [PARAM_W-1:0] run_param;
 
   assign request = prep_valid && prep_ready;
@@ -101,6 +102,9 @@ module lgz_dec_prep (
 
   // Serve the loading job's buffer first, then the older request
   assign pick = (pending && need[load_set]) ? load_set : (need[first] ? first : !first);
+
+  // Drop a run whose buffer has been announced again
+  assign stale = running && !run_start && need[run_set];
 
   // Hold the loading job until its own tables are complete
   assign load_wait = pending && !ready[load_set];
@@ -129,7 +133,7 @@ module lgz_dec_prep (
       end
 
       // Start one run of both engines
-      if (!running && (need != 2'b00)) begin
+      if ((!running || stale) && (need != 2'b00)) begin
         running <= 1'b1;
         run_start <= 1'b1;
         run_set <= pick;

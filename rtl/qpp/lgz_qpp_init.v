@@ -112,7 +112,8 @@ module lgz_qpp_init (
   assign bit_select = {{(SUB_W - 1) {1'b0}}, 1'b1} << step;
   assign mul_bit = |(sub_len & bit_select);
 
-  // Run the start-value program
+  // Run the start-value program. A start while busy begins again, because the
+  // job it was running for has been replaced.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
@@ -124,7 +125,7 @@ module lgz_qpp_init (
       last_lane <= {LANE_W{1'b0}};
       fill_set <= 1'b0;
     end else begin
-      case (state)
+      case (start ? ST_IDLE : state)
         ST_IDLE: begin
           if (start) begin
             state <= ST_CONV;
@@ -178,7 +179,7 @@ module lgz_qpp_init (
 
   // Compute the values of each step
   always @(posedge clk) begin
-    case (state)
+    case (start ? ST_IDLE : state)
       ST_IDLE: begin
         rem_f1  <= {1'b0, cfg_f1};
         rem_f2  <= {1'b0, cfg_f2};

@@ -1120,8 +1120,11 @@ module tb_core;
         repeat (40) @(posedge clk);
         qpp_coeffs(40, f1, f2);
         make_block(40, 5, f1, f2, 0, 30, 60, seed);
+        fill_cycles = 100;
         queue_job(1, 40, 5, f1, f2, 4, 16, 0, 0, 0, 1);
+        fill_cycles = 0;
         wait_all(1);
+        check_gap(1, "K=40 after a dropped K=6144 fill on its buffer");
 
         // Drop a fill on buffer 1 after its preparation has finished
         qpp_coeffs(1056, f1, f2);
