@@ -304,7 +304,8 @@ core_job_gap                       job gaps after a long job, after idle periods
 core_prep_discard                  announced jobs that never start (the job gap of
                                    the next job on that buffer is checked), a start
                                    whose fields differ from its announcement, and
-                                   both buffers prepared before either job starts
+                                   both buffers announced together and prepared
+                                   before either job starts
 core_unannounced                   core_mixed_sizes without announcements, so
                                    every job is prepared at its start
 core_qpp_addresses                 generators and networks alone, with both

@@ -1145,15 +1145,15 @@ module tb_core;
         announce = 1;
         wait_all(3);
 
-        // Prepare both buffers before either job starts
+        // Announce both buffers together and prepare both before either job starts
         buffer = next_buffer;
         qpp_coeffs(6144, f1_long, f2_long);
+        qpp_coeffs(40, f1, f2);
         announce_fill(job_desc(5, 6144, 17, f1_long, f2_long, 3, 32, 0, 0, 0, 0), buffer);
+        announce_fill(job_desc(6, 40, 0, f1, f2, 6, 16, 1, 0, 0, 1), 1 - buffer);
         make_block(6144, 17, f1_long, f2_long, 0, 30, 70, seed + 3);
         model_job(5, 6144, 17, f1_long, f2_long, 3, 32, 0, 0, 0, 0);
         load_buffer(buffer, 6144);
-        qpp_coeffs(40, f1, f2);
-        announce_fill(job_desc(6, 40, 0, f1, f2, 6, 16, 1, 0, 0, 1), 1 - buffer);
         make_block(40, 0, f1, f2, 0, 30, 60, seed + 4);
         model_job(6, 40, 0, f1, f2, 6, 16, 1, 0, 0, 1);
         load_buffer(1 - buffer, 40);
