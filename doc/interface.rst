@@ -486,10 +486,13 @@ BUS_ERROR record field. Every other field is 0. An OK encode record
 carries bytes = ceil(E/8), cycles = ceil((K+4)/8) + ceil(E/64) and flags
 and half_iters of 0. A FAULT or BUS_ERROR on one
 stream ends the job, and no later stream of the job starts. When the HARQ
-read or write faults, the HARQ image is undefined. The streams of
-a decode job run in the order input, HARQ read and HARQ write (these two
-together), output. When a record's own write faults or gets an error
-response, the block logs it and sends the error interrupt.
+read or write faults, the HARQ image is undefined. A decode job reads its
+input and its HARQ image together, then writes the HARQ image and then the
+output. When both reads fail, the record reports the input stream, and a
+HARQ read can have been issued for a job whose input faults. No HARQ write
+is issued before both reads have ended well. When a record's own write
+faults or gets an error response, the block logs it and sends the error
+interrupt.
 
 Records of one engine are written in dispatch order. A work queue is bound
 to one engine, so the records of one (PASID, WQ) pair follow the order of
