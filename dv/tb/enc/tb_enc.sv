@@ -414,7 +414,6 @@ module tb_enc;
           @(negedge clk);
           if (erd_cancel || !rst_n) cut = 1;
         end while (!rd_taken && !cut);
-        erd_rd_valid <= 1'b0;
         if (cut) begin
           status = DMA_CANCELLED;
           break;

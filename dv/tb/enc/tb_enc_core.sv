@@ -241,21 +241,26 @@ module tb_enc_core;
     in_start_crc24b <= j.crc24b;
     @(negedge clk);
     in_start <= 1'b0;
+    // Keep valid high from beat to beat, so it is never cleared and set in one step
     for (int beat = 0; beat < beats; beat++) begin
       logic [BEAT_W-1:0] data = '0;
-      while (coin()) @(negedge clk);
+      while (coin()) begin
+        beat_valid <= 1'b0;
+        @(negedge clk);
+      end
       for (int i = 0; i < 64; i++) begin
         if (beat * 64 + i < j.bytes.size()) data[i*8+:8] = j.bytes[beat*64+i];
       end
       if (beat == beats - 1 && j.payload % 8 != 0) begin
-        for (int b = j.payload % 8; b < 8; b++)
-        data[((j.bytes.size()-1)%64)*8+b] = $urandom_range(1);
+        for (int b = j.payload % 8; b < 8; b++) begin
+          data[((j.bytes.size()-1)%64)*8+b] = $urandom_range(1);
+        end
       end
       beat_data  <= data;
       beat_valid <= 1'b1;
-      do @(negedge clk); while (!(beat_valid && beat_ready_q));
-      beat_valid <= 1'b0;
+      do @(negedge clk); while (!beat_ready_q);
     end
+    beat_valid <= 1'b0;
     while (!in_done_seen) @(negedge clk);
     in_done_seen = 1'b0;
     filled.put(j);

@@ -5,6 +5,10 @@
 
 #define TB_ENC_K_MAX 6144
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 static unsigned char block[TB_ENC_K_MAX + 4];
 static unsigned char streams[3][TB_ENC_K_MAX + 4];
 
@@ -31,3 +35,7 @@ int tb_enc_stream(int stream, int pos) {
   if (stream < 0 || stream > 2 || pos < 0 || pos >= TB_ENC_K_MAX + 4) return 0;
   return streams[stream][pos];
 }
+
+#ifdef __cplusplus
+}
+#endif
