@@ -57,6 +57,7 @@ module tb_enc;
     int inject;
     int inject_beat;
     int cycles;
+    bit check_data;
     logic [DESC_W-1:0] desc;
   } job_t;
 
@@ -231,7 +232,7 @@ module tb_enc;
 
   // Build a job, fill its payload and run it through the model
   function automatic job_t make_job(int n, int k, int f, int crc_mode, int e, int k0, int ncb,
-                                    int inject);
+                                    int inject, int f1 = -1, int f2 = -1);
     job_t j;
     int payload;
     int status;
@@ -257,12 +258,16 @@ module tb_enc;
     words[0] = 32'h02 | (int'(j.crc24b) << 20) | (int'(j.crc_attach) << 21);
     // H and W are not read by an encode job; valid values keep the model's checks quiet
     words[1] = k | (f << 16) | (8 << 24);
-    words[2] = lgz_model_qpp_f1(k) | (lgz_model_qpp_f2(k) << 16);
-    words[3] = e | (32 << 24);
-    words[4] = k0 | (ncb << 16);
-    words[6] = n;
-    words[8] = j.in_addr[31:0];
-    words[9] = j.in_addr[63:32];
+    // Coefficients that are not a QPP leave the output undefined
+    j.check_data = (f1 < 0);
+    if (f1 < 0) f1 = lgz_model_qpp_f1(k);
+    if (f2 < 0) f2 = lgz_model_qpp_f2(k);
+    words[2]  = f1 | (f2 << 16);
+    words[3]  = e | (32 << 24);
+    words[4]  = k0 | (ncb << 16);
+    words[6]  = n;
+    words[8]  = j.in_addr[31:0];
+    words[9]  = j.in_addr[63:32];
     words[12] = j.out_addr[31:0];
     words[13] = j.out_addr[63:32];
     words[14] = 32'h3000_0000 + n * 64;
@@ -492,7 +497,7 @@ module tb_enc;
       if (j.inject == INJECT_OUT_BUS) status = DMA_BUS_ERROR;
       repeat (latency()) @(negedge clk);
       mismatches = 0;
-      if (status == DMA_OK) begin
+      if (status == DMA_OK && j.check_data) begin
         for (int i = 0; i < j.out_len; i++) begin
           automatic int expected = lgz_model_mem_read8(PASID, j.out_addr + i);
           if (seen[i] != expected[7:0]) begin
@@ -756,6 +761,16 @@ module tb_enc;
             errors++;
           end
         end
+      end
+      // Coefficients that map two lanes to one bank, between good jobs
+      "badqpp": begin
+        list.push_back(make_job(n++, 6144, 0, 1, 18444, 0, 18528, INJECT_NONE, 2, 3));
+        list.push_back(make_job(n++, 40, 0, 0, 132, 0, 132, INJECT_NONE));
+        list.push_back(make_job(n++, 1024, 5, 2, 3000, 77, 3168, INJECT_NONE, 31, 65));
+        list.push_back(make_job(n++, 1024, 5, 2, 3000, 77, 3168, INJECT_NONE));
+        list.push_back(make_job(n++, 6144, 63, 0, 5000, 100, 18528, INJECT_NONE, 6143, 6143));
+        list.push_back(make_job(n++, 6144, 63, 0, 5000, 100, 18528, INJECT_NONE));
+        run_list(list);
       end
       // Reset in mid-traffic, then a clean run
       "reset": begin
