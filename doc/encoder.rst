@@ -219,6 +219,9 @@ enc_fault          random jobs, every third with FAULT or BUS_ERROR on the
 enc_cancel         cancels aimed at each stage, each held until its report
 enc_random         40 random jobs, back to back
 enc_reset          reset in mid-traffic, then six jobs
+enc_badqpp         f1 and f2 that are no QPP, between good jobs: each job
+                   must end OK with the right report, and the good jobs'
+                   output must be right
 enc_throughput     20 jobs of K=6144, E=18444, Ncb=18528, random k0
 enc_init_random    12 random jobs after a start from random register and
                    memory values

@@ -515,7 +515,7 @@ module tb_enc;
       ewr_done_addr   <= (status == DMA_FAULT) ? j.out_addr + 128 : 0;
       $display(
           "[%0d] job %0d output stream ends with status %0d, %0d bytes checked, %0d mismatches",
-          cycle, j.n, status, (status == DMA_OK) ? j.out_len : 0, mismatches);
+          cycle, j.n, status, (status == DMA_OK && j.check_data) ? j.out_len : 0, mismatches);
       @(negedge clk);
       ewr_done_valid <= 1'b0;
     end
