@@ -218,7 +218,8 @@ enc_fault          random jobs, every third with FAULT or BUS_ERROR on the
                    read or the write stream
 enc_cancel         cancels aimed at each stage, each held until its report
 enc_random         40 random jobs, back to back
-enc_reset          reset in mid-traffic, then six jobs
+enc_reset          reset in mid-traffic, then six jobs, the first offered in
+                   the first cycle after reset
 enc_badqpp         f1 and f2 that are no QPP, between good jobs: each job
                    must end OK with the right report, and the good jobs'
                    output must be right

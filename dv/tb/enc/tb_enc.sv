@@ -311,14 +311,18 @@ module tb_enc;
   endfunction
 
   // Start a job under a free job number, as the job unit would
-  task automatic start(job_t j);
-    int id;
-    do begin
-      @(negedge clk);
-      id = -1;
+  task automatic start(job_t j, bit at_once = 0);
+    int id = -1;
+    if (at_once) begin
       for (int i = 0; i < 8; i++) if (!id_busy[i] && id < 0) id = i;
-    end while (id < 0 || !rst_n);
-    while (coin()) @(negedge clk);
+    end else begin
+      do begin
+        @(negedge clk);
+        id = -1;
+        for (int i = 0; i < 8; i++) if (!id_busy[i] && id < 0) id = i;
+      end while (id < 0 || !rst_n);
+      while (coin()) @(negedge clk);
+    end
     id_busy[id] = 1;
     job_of_id[id] = j.n;
     jobs[j.n] = j;
@@ -774,6 +778,7 @@ module tb_enc;
       end
       // Reset in mid-traffic, then a clean run
       "reset": begin
+        int base;
         for (int i = 0; i < 6; i++) list.push_back(random_job(n++, INJECT_NONE));
         fork
           begin
@@ -788,7 +793,11 @@ module tb_enc;
         $display("[%0d] reset in mid-traffic", cycle);
         list.delete();
         for (int i = 0; i < 6; i++) list.push_back(random_job(n++, INJECT_NONE));
-        run_list(list);
+        base = reported;
+        // Offer the first job in the first cycle after reset
+        start(list[0], 1);
+        for (int i = 1; i < 6; i++) start(list[i]);
+        wait_all(base + 6);
       end
       // Back-to-back K=6144 rate 1/3 jobs, measured in the steady state
       "throughput": begin
