@@ -587,7 +587,10 @@ module lgz_enc (
   assign out_open = (out_state == ENC_OUT_STREAM) || (out_state == ENC_OUT_WAIT);
   assign out_end = out_open && ewr_done_valid;
   assign words_left = !last_taken && !(om_take && om_last);
-  assign om_ready = (out_state == ENC_OUT_STREAM) && !last_taken && (!beat_valid || ewr_wr_ready);
+  // Take a word that completes a beat only while the beat register is empty,
+  // so the write stream's ready does not reach the rate matcher
+  assign om_ready = (out_state == ENC_OUT_STREAM) && !last_taken &&
+      (!beat_valid || (pack_count != 3'd7 && !om_last));
   assign om_take = om_valid && om_ready;
   assign pack_next = pack_data | ({{(BEAT_W - ENC_WORD_W) {1'b0}}, om_data} << {pack_count, 6'd0});
   assign out_e_bytes = {1'b0, ctx_e[out_job]} + 18'd7;
