@@ -73,8 +73,9 @@ buffer b at addresses 96b to 96b+95:
 store              size       layout
 =================  =========  =================================================
 natural            192 x 64   word a at address a
-banks 0 to 7       192 x 8    bank j holds positions p = j mod 8; position p
-                              is bit (p / 8) mod 8 of address p / 64
+banks 0 to 7       192 x 8    bank j holds the positions p with p mod 8 = j,
+                              position p in bit (p / 8) mod 8 of address
+                              p / 64
 =================  =========  =================================================
 
 A K=6144 job takes 96 words, plus up to nine cycles for the parity.
@@ -121,6 +122,17 @@ last group.
 A job holds the RSC pair for 17 set-up cycles, K/8 group cycles and about
 six cycles of pipeline, claim and tail.
 
+Output stage
+------------
+
+The output stage packs word n of a job into bits 64 (n mod 8) and up of
+beat n/8. A beat is sent when its eighth word or the job's last word has
+arrived, so the last beat is zero above the job's last word. A word that
+completes a beat is taken only while the beat register is empty, so the
+write stream's ready does not reach the rate matcher's ready. The write
+stream is opened while the rate matcher is still loading the job, and the
+job ends with the stream's done.
+
 Faults, cancels and reports
 ---------------------------
 
@@ -145,9 +157,9 @@ output                 ``ewr_cancel`` is raised until the stream ends, then
                        ``rm_out_drop`` if words are left
 =====================  ======================================================
 
-``rm_out_drop`` is raised only while ``om_valid`` is high, so it always
-names a job that the rate matcher is outputting, however long its load
-takes.
+``rm_out_drop`` is raised only once the job's next word waits on
+``om_valid``, so it always names a job that the rate matcher is
+outputting, however long its load takes.
 
 The report fields follow the job's first failure:
 
