@@ -130,8 +130,8 @@ beat n/8. A beat is sent when its eighth word or the job's last word has
 arrived, so the last beat is zero above the job's last word. A word that
 completes a beat is taken only while the beat register is empty, so the
 write stream's ready does not reach the rate matcher's ready. The write
-stream is opened while the rate matcher is still loading the job, and the
-job ends with the stream's done.
+stream is opened as soon as the job's tail has been sent, before its first
+word is ready, and the job ends with the stream's done.
 
 Faults, cancels and reports
 ---------------------------
