@@ -160,6 +160,8 @@ module lgz_enc (
   reg [1:0] in_state;
   reg [JOB_W-1:0] in_job;
   reg in_buf;
+  reg [PASID_W-1:0] in_pasid;
+  reg in_priv;
   reg [ADDR_W-1:0] in_addr;
   reg [LEN_W-1:0] in_len;
   reg in_finished;
@@ -231,6 +233,10 @@ module lgz_enc (
   // Output stage
   reg [2:0] out_state;
   reg [JOB_W-1:0] out_job;
+  reg [PASID_W-1:0] out_pasid;
+  reg out_priv;
+  reg [ADDR_W-1:0] out_addr;
+  reg [LEN_W-1:0] out_len;
   reg [2:0] pack_count;
   reg [BEAT_W-1:0] pack_data;
   reg [BEAT_W-1:0] beat_data;
@@ -394,6 +400,8 @@ module lgz_enc (
       in_state <= ENC_IN_IDLE;
       in_job <= {JOB_W{1'b0}};
       in_buf <= 1'b0;
+      in_pasid <= {PASID_W{1'b0}};
+      in_priv <= 1'b0;
       in_addr <= {ADDR_W{1'b0}};
       in_len <= {LEN_W{1'b0}};
       in_finished <= 1'b0;
@@ -414,6 +422,8 @@ module lgz_enc (
           if (take) begin
             in_job <= enc_start_job;
             in_buf <= start_buf;
+            in_pasid <= enc_start_pasid;
+            in_priv <= enc_start_priv;
             in_addr <= enc_start_desc[DESC_IN_ADDR_LSB+:ADDR_W];
             in_len <= {{(LEN_W - K_W + 2) {1'b0}}, start_payload_sum[K_W:3]};
             in_finished <= 1'b0;
@@ -433,8 +443,8 @@ module lgz_enc (
   end
 
   assign erd_cmd_valid = (in_state == ENC_IN_CMD);
-  assign erd_cmd_pasid = ctx_pasid[in_job];
-  assign erd_cmd_priv = ctx_priv[in_job];
+  assign erd_cmd_pasid = in_pasid;
+  assign erd_cmd_priv = in_priv;
   assign erd_cmd_addr = in_addr;
   assign erd_cmd_len = in_len;
   assign erd_cancel = (in_state == ENC_IN_RUN) && !erd_seen && ctx_cancel[in_job];
@@ -593,7 +603,7 @@ module lgz_enc (
       (!beat_valid || (pack_count != 3'd7 && !om_last));
   assign om_take = om_valid && om_ready;
   assign pack_next = pack_data | ({{(BEAT_W - ENC_WORD_W) {1'b0}}, om_data} << {pack_count, 6'd0});
-  assign out_e_bytes = {1'b0, ctx_e[out_job]} + 18'd7;
+  assign out_e_bytes = {1'b0, ctx_e[rmq_job]} + 18'd7;
 
   // A job that leaves words in the rate matcher is dropped once its first word
   // is up, so the drop never depends on how long the rate matcher takes to load
@@ -601,6 +611,10 @@ module lgz_enc (
     if (!rst_n) begin
       out_state <= ENC_OUT_IDLE;
       out_job <= {JOB_W{1'b0}};
+      out_pasid <= {PASID_W{1'b0}};
+      out_priv <= 1'b0;
+      out_addr <= {ADDR_W{1'b0}};
+      out_len <= {LEN_W{1'b0}};
       pack_count <= 3'd0;
       beat_valid <= 1'b0;
       last_taken <= 1'b0;
@@ -621,6 +635,10 @@ module lgz_enc (
         ENC_OUT_IDLE: begin
           if (rmq_valid) begin
             out_job   <= rmq_job;
+            out_pasid <= ctx_pasid[rmq_job];
+            out_priv  <= ctx_priv[rmq_job];
+            out_addr  <= ctx_out_addr[rmq_job];
+            out_len   <= {{(LEN_W - E_W + 2) {1'b0}}, out_e_bytes[E_W:3]};
             out_state <= out_skip ? ENC_OUT_DROP : ENC_OUT_CMD;
           end
         end
@@ -664,10 +682,10 @@ module lgz_enc (
   end
 
   assign ewr_cmd_valid = (out_state == ENC_OUT_CMD);
-  assign ewr_cmd_pasid = ctx_pasid[out_job];
-  assign ewr_cmd_priv = ctx_priv[out_job];
-  assign ewr_cmd_addr = ctx_out_addr[out_job];
-  assign ewr_cmd_len = {{(LEN_W - E_W + 2) {1'b0}}, out_e_bytes[E_W:3]};
+  assign ewr_cmd_pasid = out_pasid;
+  assign ewr_cmd_priv = out_priv;
+  assign ewr_cmd_addr = out_addr;
+  assign ewr_cmd_len = out_len;
   assign ewr_wr_valid = beat_valid && out_open;
   assign ewr_wr_data = beat_data;
   assign ewr_cancel = out_open && ctx_cancel[out_job];
