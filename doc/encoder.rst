@@ -269,15 +269,16 @@ figure                                        target      measured      met
 ============================================  ==========  ============  =====
 back-to-back K=6144 jobs, E=18444, steady     900         789 cycles    yes
 state (``make test``, enc_throughput)         cycles
-``lgz_enc`` with the rate matcher, slow       slack >= 0  +10 ps        yes
-corner, 400 MHz (213,775 cells)
+``lgz_enc`` with the rate matcher, slow       slack >= 0  +3 ps         yes
+corner, 400 MHz (181,968 cells)
 ``lgz_enc_rsc`` alone                         slack >= 0  +162 ps       yes
 ``lgz_enc_in`` alone                          slack >= 0  +13 ps        yes
 ============================================  ==========  ============  =====
 
-The worst path of ``lgz_enc`` lies in the rate matcher, from its walker's
-column register to its selector. The worst path of ``lgz_enc_in`` runs from
-the word register through the 64-bit CRC24A update into the CRC register.
+The worst path of ``lgz_enc`` and of ``lgz_enc_in`` runs from the input
+stage's word register through the 64-bit CRC24A update into the CRC
+register. Synthesis trades spare time for area, so these slacks are small
+by design. Its estimate for a build for speed leaves about 1.9 ns spare.
 
 Rate matcher
 ------------
