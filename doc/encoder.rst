@@ -278,7 +278,8 @@ corner, 400 MHz (181,968 cells)
 The worst path of ``lgz_enc`` and of ``lgz_enc_in`` runs from the input
 stage's word register through the 64-bit CRC24A update into the CRC
 register. Synthesis trades spare time for area, so these slacks are small
-by design. Its estimate for a build for speed leaves about 1.9 ns spare.
+by design. Its own rough guess, without loads, is that a build for speed
+would leave about 1.9 ns to spare.
 
 Rate matcher
 ------------
