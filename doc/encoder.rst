@@ -73,8 +73,9 @@ buffer b at addresses 96b to 96b+95:
 store              size       layout
 =================  =========  =================================================
 natural            192 x 64   word a at address a
-banks 0 to 7       192 x 8    bank j holds positions p = j mod 8; position p
-                              is bit (p / 8) mod 8 of address p / 64
+banks 0 to 7       192 x 8    bank j holds the positions p with p mod 8 = j,
+                              position p in bit (p / 8) mod 8 of address
+                              p / 64
 =================  =========  =================================================
 
 A K=6144 job takes 96 words, plus up to nine cycles for the parity.
@@ -121,6 +122,17 @@ last group.
 A job holds the RSC pair for 17 set-up cycles, K/8 group cycles and about
 six cycles of pipeline, claim and tail.
 
+Output stage
+------------
+
+The output stage packs word n of a job into bits 64 (n mod 8) and up of
+beat n/8. A beat is sent when its eighth word or the job's last word has
+arrived, so the last beat is zero above the job's last word. A word that
+completes a beat is taken only while the beat register is empty, so the
+write stream's ready does not reach the rate matcher's ready. The write
+stream is opened as soon as the job's tail has been sent, before its first
+word is ready, and the job ends with the stream's done.
+
 Faults, cancels and reports
 ---------------------------
 
@@ -145,9 +157,9 @@ output                 ``ewr_cancel`` is raised until the stream ends, then
                        ``rm_out_drop`` if words are left
 =====================  ======================================================
 
-``rm_out_drop`` is raised only while ``om_valid`` is high, so it always
-names a job that the rate matcher is outputting, however long its load
-takes.
+``rm_out_drop`` is raised only once the job's next word waits on
+``om_valid``, so it always names a job that the rate matcher is
+outputting, however long its load takes.
 
 The report fields follow the job's first failure:
 
@@ -218,7 +230,11 @@ enc_fault          random jobs, every third with FAULT or BUS_ERROR on the
                    read or the write stream
 enc_cancel         cancels aimed at each stage, each held until its report
 enc_random         40 random jobs, back to back
-enc_reset          reset in mid-traffic, then six jobs
+enc_reset          reset in mid-traffic, then six jobs, the first offered in
+                   the first cycle after reset
+enc_badqpp         f1 and f2 that are no QPP, between good jobs: each job
+                   must end OK with the right report, and the good jobs'
+                   output must be right
 enc_throughput     20 jobs of K=6144, E=18444, Ncb=18528, random k0
 enc_init_random    12 random jobs after a start from random register and
                    memory values
@@ -253,14 +269,17 @@ figure                                        target      measured      met
 ============================================  ==========  ============  =====
 back-to-back K=6144 jobs, E=18444, steady     900         789 cycles    yes
 state (``make test``, enc_throughput)         cycles
-``lgz_enc`` with the rate matcher, slow       slack >= 0  +10 ps        yes
-corner, 400 MHz (214,102 cells)
+``lgz_enc`` with the rate matcher, slow       slack >= 0  +3 ps         yes
+corner, 400 MHz (181,968 cells)
 ``lgz_enc_rsc`` alone                         slack >= 0  +162 ps       yes
 ``lgz_enc_in`` alone                          slack >= 0  +13 ps        yes
 ============================================  ==========  ============  =====
 
-The worst path of ``lgz_enc`` runs from the input stage's word register
-through the 64-bit CRC24A update into the CRC register.
+The worst path of ``lgz_enc`` and of ``lgz_enc_in`` runs from the input
+stage's word register through the 64-bit CRC24A update into the CRC
+register. Synthesis trades spare time for area, so these slacks are small
+by design. Its own rough guess, without loads, is that a build for speed
+would leave about 1.9 ns to spare.
 
 Rate matcher
 ------------

@@ -57,6 +57,7 @@ module tb_enc;
     int inject;
     int inject_beat;
     int cycles;
+    bit check_data;
     logic [DESC_W-1:0] desc;
   } job_t;
 
@@ -231,7 +232,7 @@ module tb_enc;
 
   // Build a job, fill its payload and run it through the model
   function automatic job_t make_job(int n, int k, int f, int crc_mode, int e, int k0, int ncb,
-                                    int inject);
+                                    int inject, int f1 = -1, int f2 = -1);
     job_t j;
     int payload;
     int status;
@@ -257,12 +258,16 @@ module tb_enc;
     words[0] = 32'h02 | (int'(j.crc24b) << 20) | (int'(j.crc_attach) << 21);
     // H and W are not read by an encode job; valid values keep the model's checks quiet
     words[1] = k | (f << 16) | (8 << 24);
-    words[2] = lgz_model_qpp_f1(k) | (lgz_model_qpp_f2(k) << 16);
-    words[3] = e | (32 << 24);
-    words[4] = k0 | (ncb << 16);
-    words[6] = n;
-    words[8] = j.in_addr[31:0];
-    words[9] = j.in_addr[63:32];
+    // Coefficients that are not a QPP leave the output undefined
+    j.check_data = (f1 < 0);
+    if (f1 < 0) f1 = lgz_model_qpp_f1(k);
+    if (f2 < 0) f2 = lgz_model_qpp_f2(k);
+    words[2]  = f1 | (f2 << 16);
+    words[3]  = e | (32 << 24);
+    words[4]  = k0 | (ncb << 16);
+    words[6]  = n;
+    words[8]  = j.in_addr[31:0];
+    words[9]  = j.in_addr[63:32];
     words[12] = j.out_addr[31:0];
     words[13] = j.out_addr[63:32];
     words[14] = 32'h3000_0000 + n * 64;
@@ -306,14 +311,18 @@ module tb_enc;
   endfunction
 
   // Start a job under a free job number, as the job unit would
-  task automatic start(job_t j);
-    int id;
-    do begin
-      @(negedge clk);
-      id = -1;
+  task automatic start(job_t j, bit at_once = 0);
+    int id = -1;
+    if (at_once) begin
       for (int i = 0; i < 8; i++) if (!id_busy[i] && id < 0) id = i;
-    end while (id < 0 || !rst_n);
-    while (coin()) @(negedge clk);
+    end else begin
+      do begin
+        @(negedge clk);
+        id = -1;
+        for (int i = 0; i < 8; i++) if (!id_busy[i] && id < 0) id = i;
+      end while (id < 0 || !rst_n);
+      while (coin()) @(negedge clk);
+    end
     id_busy[id] = 1;
     job_of_id[id] = j.n;
     jobs[j.n] = j;
@@ -414,7 +423,6 @@ module tb_enc;
           @(negedge clk);
           if (erd_cancel || !rst_n) cut = 1;
         end while (!rd_taken && !cut);
-        erd_rd_valid <= 1'b0;
         if (cut) begin
           status = DMA_CANCELLED;
           break;
@@ -493,7 +501,7 @@ module tb_enc;
       if (j.inject == INJECT_OUT_BUS) status = DMA_BUS_ERROR;
       repeat (latency()) @(negedge clk);
       mismatches = 0;
-      if (status == DMA_OK) begin
+      if (status == DMA_OK && j.check_data) begin
         for (int i = 0; i < j.out_len; i++) begin
           automatic int expected = lgz_model_mem_read8(PASID, j.out_addr + i);
           if (seen[i] != expected[7:0]) begin
@@ -511,7 +519,7 @@ module tb_enc;
       ewr_done_addr   <= (status == DMA_FAULT) ? j.out_addr + 128 : 0;
       $display(
           "[%0d] job %0d output stream ends with status %0d, %0d bytes checked, %0d mismatches",
-          cycle, j.n, status, (status == DMA_OK) ? j.out_len : 0, mismatches);
+          cycle, j.n, status, (status == DMA_OK && j.check_data) ? j.out_len : 0, mismatches);
       @(negedge clk);
       ewr_done_valid <= 1'b0;
     end
@@ -758,8 +766,19 @@ module tb_enc;
           end
         end
       end
+      // Coefficients that map two lanes to one bank, between good jobs
+      "badqpp": begin
+        list.push_back(make_job(n++, 6144, 0, 1, 18444, 0, 18528, INJECT_NONE, 2, 3));
+        list.push_back(make_job(n++, 40, 0, 0, 132, 0, 132, INJECT_NONE));
+        list.push_back(make_job(n++, 1024, 5, 2, 3000, 77, 3168, INJECT_NONE, 31, 65));
+        list.push_back(make_job(n++, 1024, 5, 2, 3000, 77, 3168, INJECT_NONE));
+        list.push_back(make_job(n++, 6144, 63, 0, 5000, 100, 18528, INJECT_NONE, 6143, 6143));
+        list.push_back(make_job(n++, 6144, 63, 0, 5000, 100, 18528, INJECT_NONE));
+        run_list(list);
+      end
       // Reset in mid-traffic, then a clean run
       "reset": begin
+        int base;
         for (int i = 0; i < 6; i++) list.push_back(random_job(n++, INJECT_NONE));
         fork
           begin
@@ -774,7 +793,11 @@ module tb_enc;
         $display("[%0d] reset in mid-traffic", cycle);
         list.delete();
         for (int i = 0; i < 6; i++) list.push_back(random_job(n++, INJECT_NONE));
-        run_list(list);
+        base = reported;
+        // Offer the first job in the first cycle after reset
+        start(list[0], 1);
+        for (int i = 1; i < 6; i++) start(list[i]);
+        wait_all(base + 6);
       end
       // Back-to-back K=6144 rate 1/3 jobs, measured in the steady state
       "throughput": begin
