@@ -44,7 +44,11 @@ module lgz_enc_rm_chk (
   // Output words hold until taken, unless the job is dropped
   a_om_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    om_valid && !om_ready && !rm_out_drop |=> om_valid && $stable(om_data) && $stable(om_last))
+    om_valid && !om_ready && !rm_out_drop |=> om_valid && $stable(
+      om_data
+  ) && $stable(
+      om_last
+  ))
   else begin
     failures++;
     $error("output word dropped or changed before it was taken");
@@ -60,7 +64,9 @@ module lgz_enc_rm_chk (
   // The environment holds a job claim until it is taken
   a_job_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rm_job_valid && !rm_job_ready |=> rm_job_valid && $stable(rm_job_bits))
+    rm_job_valid && !rm_job_ready |=> rm_job_valid && $stable(
+      rm_job_bits
+  ))
   else begin
     failures++;
     $error("job claim dropped or changed before it was taken");
@@ -109,8 +115,7 @@ module lgz_enc_rm_chk (
   end
 
   a_one_out :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !((state0 == ST_OUT) && (state1 == ST_OUT)))
+  assert property (@(posedge clk) disable iff (!rst_n) !((state0 == ST_OUT) && (state1 == ST_OUT)))
   else begin
     failures++;
     $error("both stores being output");
@@ -168,8 +173,7 @@ module lgz_enc_rm_pack_chk (
 
   // The issue limit keeps the output queue from overflowing
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    push && !pop |-> fifo_count < 5'(DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) push && !pop |-> fifo_count < 5'(DEPTH))
   else begin
     failures++;
     $error("output queue overflow");

@@ -77,9 +77,9 @@ module lgz_enc_rm (
   reg [RM_COLS-1:0] row_d0;
   reg [RM_COLS-1:0] row_d1;
   reg [RM_COLS-1:0] row_d2;
+  wire wr_req;
   reg wr_en;
   reg wr_last;
-  reg [RM_ROW_W-1:0] wr_row;
   reg [RM_COLS-1:0] wr_d0;
   reg [RM_COLS-1:0] wr_d1;
   reg [RM_COLS-1:0] wr_d2;
@@ -203,10 +203,10 @@ module lgz_enc_rm (
   assign group_quarter = group_oct[1:0];
 
   always @* begin
-    full_d0 = row_d0;
-    full_d1 = row_d1;
-    full_d2 = row_d2;
-    row_done = 1'b0;
+    full_d0   = row_d0;
+    full_d1   = row_d1;
+    full_d2   = row_d2;
+    row_done  = 1'b0;
     row_index = group_row;
     if (l1_tail) begin
       full_d0[31:28] = l1_tail_bits[3:0];
@@ -255,6 +255,8 @@ module lgz_enc_rm (
   end
 
   // Write finished rows with the columns in permuted order
+  assign wr_req = (l1_group || l1_tail) && row_done && !load_drop;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_en   <= 1'b0;
@@ -263,14 +265,13 @@ module lgz_enc_rm (
       wr_en   <= 1'b0;
       wr_last <= 1'b0;
     end else begin
-      wr_en   <= (l1_group || l1_tail) && row_done;
+      wr_en   <= wr_req;
       wr_last <= l1_tail;
     end
   end
 
   always @(posedge clk) begin
     if ((l1_group || l1_tail) && row_done) begin
-      wr_row <= row_index;
       for (j = 0; j < RM_COLS; j = j + 1) begin
         wr_d0[j] <= full_d0[{j[0], j[1], j[2], j[3], j[4]}];
         wr_d1[j] <= full_d1[{j[0], j[1], j[2], j[3], j[4]}];
@@ -326,7 +327,7 @@ module lgz_enc_rm (
   // Run the output job until its last word leaves. The pipeline is already
   // clear when the last word leaves, because the packer's done clears it.
   assign pipe_clear = out_drop || done;
-  assign run_start = (out_state == RM_OS_START) && !out_drop;
+  assign run_start  = (out_state == RM_OS_START) && !out_drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -358,37 +359,39 @@ module lgz_enc_rm (
   end
 
   lgz_enc_rm_store u_store0 (
-      .clk      (clk),
-      .wr_en    (wr_en && !load_sel),
-      .wr_row   (wr_row),
-      .wr_d0    (wr_d0),
-      .wr_d1    (wr_d1),
-      .wr_d2    (wr_d2),
-      .rd_enable(!out_sel),
-      .rd_region(issue_region),
-      .rd_col_a (issue_col_a),
-      .rd_col_b (issue_col_b),
-      .rd_xa    (st0_xa),
-      .rd_ya    (st0_ya),
-      .rd_xb    (st0_xb),
-      .rd_yb    (st0_yb)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_req    (wr_req && !load_sel),
+      .wr_req_row(row_index),
+      .wr_d0     (wr_d0),
+      .wr_d1     (wr_d1),
+      .wr_d2     (wr_d2),
+      .rd_enable (!out_sel),
+      .rd_region (issue_region),
+      .rd_col_a  (issue_col_a),
+      .rd_col_b  (issue_col_b),
+      .rd_xa     (st0_xa),
+      .rd_ya     (st0_ya),
+      .rd_xb     (st0_xb),
+      .rd_yb     (st0_yb)
   );
 
   lgz_enc_rm_store u_store1 (
-      .clk      (clk),
-      .wr_en    (wr_en && load_sel),
-      .wr_row   (wr_row),
-      .wr_d0    (wr_d0),
-      .wr_d1    (wr_d1),
-      .wr_d2    (wr_d2),
-      .rd_enable(out_sel),
-      .rd_region(issue_region),
-      .rd_col_a (issue_col_a),
-      .rd_col_b (issue_col_b),
-      .rd_xa    (st1_xa),
-      .rd_ya    (st1_ya),
-      .rd_xb    (st1_xb),
-      .rd_yb    (st1_yb)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_req    (wr_req && load_sel),
+      .wr_req_row(row_index),
+      .wr_d0     (wr_d0),
+      .wr_d1     (wr_d1),
+      .wr_d2     (wr_d2),
+      .rd_enable (out_sel),
+      .rd_region (issue_region),
+      .rd_col_a  (issue_col_a),
+      .rd_col_b  (issue_col_b),
+      .rd_xa     (st1_xa),
+      .rd_ya     (st1_ya),
+      .rd_xb     (st1_xb),
+      .rd_yb     (st1_yb)
   );
 
   lgz_enc_rm_walk u_walk (

@@ -50,7 +50,7 @@ module lgz_enc_rm_pack (
   reg [RM_WORD-1:0] p1_data;
   reg [RM_WORD-1:0] p1_mask;
   reg [RM_WORD*SHIFT_W-1:0] p1_shift;
-  reg [RM_LEN_W-1:0] p1_count;
+  reg [RM_LEN_W-1:0] p1_nulls;
 
   // Stage 2: first three compaction steps
   reg p2_valid;
@@ -80,7 +80,7 @@ module lgz_enc_rm_pack (
 
   reg [RM_LEN_W-1:0] scan[0:RM_WORD-1];
   reg [RM_WORD*SHIFT_W-1:0] prefix_shift;
-  reg [RM_LEN_W-1:0] prefix_count;
+  reg [RM_LEN_W-1:0] prefix_nulls;
   reg [RM_WORD-1:0] step_data[0:3];
   reg [RM_WORD-1:0] step_mask[0:3];
   reg [RM_WORD*SHIFT_W-1:0] step_shift[0:3];
@@ -121,15 +121,15 @@ module lgz_enc_rm_pack (
     end
     prefix_shift[SHIFT_W-1:0] = {SHIFT_W{1'b0}};
     for (i = 1; i < RM_WORD; i = i + 1) prefix_shift[i*SHIFT_W+:SHIFT_W] = scan[i-1][SHIFT_W-1:0];
-    prefix_count = FULL_WORD - scan[RM_WORD-1];
+    prefix_nulls = scan[RM_WORD-1];
   end
 
   // Move every kept position down by its shift, one power of two a step.
   // Kept positions never meet, because their shifts grow by at most the
   // gap between them.
   always @* begin
-    step_data[0] = p1_data;
-    step_mask[0] = p1_mask;
+    step_data[0]  = p1_data;
+    step_mask[0]  = p1_mask;
     step_shift[0] = p1_shift;
     for (step = 0; step < 3; step = step + 1) begin
       stride = 1 << step;
@@ -147,8 +147,8 @@ module lgz_enc_rm_pack (
         end
       end
     end
-    late_data[3] = p2_data;
-    late_mask[3] = p2_mask;
+    late_data[3]  = p2_data;
+    late_mask[3]  = p2_mask;
     late_shift[3] = p2_shift;
     for (step = 3; step < RM_WORD_LOG; step = step + 1) begin
       stride = 1 << step;
@@ -187,19 +187,19 @@ module lgz_enc_rm_pack (
 
   always @(posedge clk) begin
     if (win_valid) begin
-      p1_data <= win_data;
-      p1_mask <= win_mask;
+      p1_data  <= win_data;
+      p1_mask  <= win_mask;
       p1_shift <= prefix_shift;
-      p1_count <= prefix_count;
+      p1_nulls <= prefix_nulls;
     end
     if (p1_valid) begin
-      p2_data <= step_data[3];
-      p2_mask <= step_mask[3];
+      p2_data  <= step_data[3];
+      p2_mask  <= step_mask[3];
       p2_shift <= step_shift[3];
-      p2_count <= p1_count;
+      p2_count <= FULL_WORD - p1_nulls;
     end
     if (p2_valid) begin
-      p3_bits <= late_data[RM_WORD_LOG] & late_mask[RM_WORD_LOG];
+      p3_bits  <= late_data[RM_WORD_LOG] & late_mask[RM_WORD_LOG];
       p3_count <= p2_count;
     end
   end
@@ -229,8 +229,8 @@ module lgz_enc_rm_pack (
       last_mask <= {RM_WORD{1'b0}};
     end else if (clear) begin
       active <= 1'b0;
-      drain <= 1'b0;
-      done <= 1'b0;
+      drain  <= 1'b0;
+      done   <= 1'b0;
     end else if (start) begin
       active <= 1'b1;
       drain <= 1'b0;
@@ -241,9 +241,9 @@ module lgz_enc_rm_pack (
       last_count <= cfg_last_count;
       last_mask <= below(cfg_last_count);
     end else if (drain) begin
-      drain <= 1'b0;
+      drain  <= 1'b0;
       active <= 1'b0;
-      done <= 1'b1;
+      done   <= 1'b1;
     end else if (active && p3_valid) begin
       if (push_word) begin
         words_left <= words_left - 1'b1;
@@ -251,11 +251,11 @@ module lgz_enc_rm_pack (
         fill <= total[SHIFT_W-1:0];
         if (one_left) begin
           active <= 1'b0;
-          done <= 1'b1;
+          done   <= 1'b1;
         end
         if (push_two) drain <= 1'b1;
       end else begin
-        acc <= combined[RM_WORD-1:0];
+        acc  <= combined[RM_WORD-1:0];
         fill <= total[SHIFT_W-1:0];
       end
     end else begin

@@ -126,16 +126,16 @@ module lgz_enc_rm_sel (
   // Latch the columns and the segment masks
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s2_valid <= 1'b0;
+      s1_valid  <= 1'b0;
+      s2_valid  <= 1'b0;
       win_valid <= 1'b0;
     end else if (clear) begin
-      s1_valid <= 1'b0;
-      s2_valid <= 1'b0;
+      s1_valid  <= 1'b0;
+      s2_valid  <= 1'b0;
       win_valid <= 1'b0;
     end else begin
-      s1_valid <= grp_valid;
-      s2_valid <= s1_valid;
+      s1_valid  <= grp_valid;
+      s2_valid  <= s1_valid;
       win_valid <= s2_valid;
     end
   end
@@ -149,13 +149,17 @@ module lgz_enc_rm_sel (
       s1_ya <= rd_ya;
       s1_xb <= rd_xb;
       s1_yb <= rd_yb;
-      s1_mask_xa <= below(grp_len_a) & ~below({5'd0, grp_null_xa}) &
-          ~{{(RM_WORD - 1) {1'b0}}, grp_skip_first};
+      s1_mask_xa <= below(
+          grp_len_a
+      ) & ~below(
+          {5'd0, grp_null_xa}
+      ) & ~{{(RM_WORD - 1) {1'b0}}, grp_skip_first};
       s1_mask_xb <= below(grp_len_b) & ~below({5'd0, grp_null_xb});
       s1_mask_ya <= keep_ya[RM_PAIRS-1:0];
       s1_mask_yb <= keep_yb[RM_PAIRS-1:0];
-      s1_mask_pair <= pair_keep(grp_skip_last, grp_len_a + grp_len_b) &
-          ~({{(RM_PAIRS - 1) {1'b0}}, grp_ytail} << grp_ytail_idx);
+      s1_mask_pair <= pair_keep(
+          grp_skip_last, grp_len_a + grp_len_b
+      ) & ~({{(RM_PAIRS - 1) {1'b0}}, grp_ytail} << grp_ytail_idx);
     end
   end
 
@@ -193,9 +197,9 @@ module lgz_enc_rm_sel (
   // Interlace v1 and v2 in region 1
   always @* begin
     for (i = 0; i < RM_PAIRS; i = i + 1) begin
-      merged_data[2*i] = s2_region ? x_data[i] : x_data[2*i];
+      merged_data[2*i]   = s2_region ? x_data[i] : x_data[2*i];
       merged_data[2*i+1] = s2_region ? y_data[i] : x_data[2*i+1];
-      merged_mask[2*i] = s2_region ? x_mask[i] : x_mask[2*i];
+      merged_mask[2*i]   = s2_region ? x_mask[i] : x_mask[2*i];
       merged_mask[2*i+1] = s2_region ? y_mask[i] : x_mask[2*i+1];
     end
   end

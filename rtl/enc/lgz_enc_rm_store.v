@@ -2,8 +2,9 @@
 
 module lgz_enc_rm_store (
     clk,
-    wr_en,
-    wr_row,
+    rst_n,
+    wr_req,
+    wr_req_row,
     wr_d0,
     wr_d1,
     wr_d2,
@@ -19,8 +20,9 @@ module lgz_enc_rm_store (
   `include "lgz_enc_rm.vh"
 
   input wire clk;
-  input wire wr_en;
-  input wire [RM_ROW_W-1:0] wr_row;
+  input wire rst_n;
+  input wire wr_req;
+  input wire [RM_ROW_W-1:0] wr_req_row;
   input wire [RM_COLS-1:0] wr_d0;
   input wire [RM_COLS-1:0] wr_d1;
   input wire [RM_COLS-1:0] wr_d2;
@@ -47,8 +49,8 @@ module lgz_enc_rm_store (
   reg [RM_COLS-1:0] sel_d2_b;
   reg [RM_ROWS-1:0] read_xa;
   reg [RM_ROWS-1:0] read_ya;
-  wire [RM_ROWS-1:0] row_hit;
-  wire [RM_ROWS-1:0] wrap_hit;
+  reg [RM_ROWS-1:0] row_hit;
+  reg [RM_ROWS-1:0] wrap_hit;
   // Segment B starts at row 0 and holds at most 64 rows
   /* verilator lint_off UNUSEDSIGNAL */
   reg [RM_ROWS-1:0] col_b_x;
@@ -58,13 +60,21 @@ module lgz_enc_rm_store (
   integer row;
   integer col;
 
-  // Decode the row, and the row above it for the last d2 column
+  // Decode the row a cycle ahead of its data, and the row above it for the
+  // last d2 column, so each row's enable comes straight from a register
   generate
     for (r = 0; r < RM_ROWS; r = r + 1) begin : g_row
       localparam [RM_ROW_W-1:0] ROW = r;
       localparam [RM_ROW_W-1:0] ROW_NEXT = r + 1;
-      assign row_hit[r]  = wr_en && (wr_row == ROW);
-      assign wrap_hit[r] = wr_en && (wr_row == ROW_NEXT);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          row_hit[r]  <= 1'b0;
+          wrap_hit[r] <= 1'b0;
+        end else begin
+          row_hit[r]  <= wr_req && (wr_req_row == ROW);
+          wrap_hit[r] <= wr_req && (wr_req_row == ROW_NEXT);
+        end
+      end
     end
   endgenerate
 

@@ -100,6 +100,8 @@ module lgz_enc_rm_walk (
   wire [RM_POS_W-1:0] room_col_wide;
   wire lim_fits;
   wire two_fits;
+  wire [RM_POS_W-1:0] lim_after_two;
+  wire [RM_POS_W-1:0] lim_after_width;
   wire [RM_LEN_W-1:0] len;
   wire [RM_LEN_W-1:0] len_a;
   wire [RM_LEN_W-1:0] len_b;
@@ -131,7 +133,7 @@ module lgz_enc_rm_walk (
     input [RM_ND_W-1:0] nd;
     reg [RM_ND_W:0] next_col;
     begin
-      next_col = {1'b0, slot[0], slot[1], slot[2], slot[3], slot[4]} + 6'd1;
+      next_col  = {1'b0, slot[0], slot[1], slot[2], slot[3], slot[4]} + 6'd1;
       null_row2 = (slot != LAST_COL) && (next_col < {1'b0, nd});
     end
   endfunction
@@ -161,6 +163,12 @@ module lgz_enc_rm_walk (
   assign len_b = len - len_a;
   assign len_b_row = {1'b0, len_b};
   assign len_b_full = two_fits;
+
+  // Take the group off the room to the region end, with both subtractions
+  // running beside the compares
+  assign lim_after_two = room_lim - two_col_wide;
+  assign lim_after_width = region ? room_lim - {{(RM_POS_W - RM_LEN_W) {1'b0}}, WIDTH_R1} :
+      room_lim - {{(RM_POS_W - RM_LEN_W) {1'b0}}, WIDTH_R0};
   assign issue = running && issue_ok;
   assign grp_issue = issue && !clear && !start;
   assign issue_region = region;
@@ -235,7 +243,7 @@ module lgz_enc_rm_walk (
         room_col <= cfg_rows;
         two_col <= rows_twice;
       end else begin
-        room_lim <= room_lim - {{(RM_POS_W - RM_LEN_W) {1'b0}}, len};
+        room_lim <= two_fits ? lim_after_two : lim_after_width;
         if (in_col) begin
           row <= row + {1'b0, len};
           room_col <= room_col - {1'b0, len};

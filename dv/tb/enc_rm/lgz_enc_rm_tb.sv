@@ -109,7 +109,8 @@ module lgz_enc_rm_tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
-    if (cycle > WATCHDOG) $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, cycle);
+    if (cycle > WATCHDOG)
+      $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, cycle);
   end
 
   function automatic bit chance(int percent);
@@ -135,12 +136,12 @@ module lgz_enc_rm_tb;
   // Build a job with a valid Ncb and k0
   function automatic job_t make_job(int id, int k, int f, int e, int ncb, int k0);
     job_t j;
-    int kpi = 32 * rows_of(k);
-    int low = first_real(k, f) + 1;
-    j.id = id;
-    j.k = k;
-    j.f = f;
-    j.e = e;
+    int   kpi = 32 * rows_of(k);
+    int   low = first_real(k, f) + 1;
+    j.id  = id;
+    j.k   = k;
+    j.f   = f;
+    j.e   = e;
     j.ncb = (ncb >= 0) ? ncb : chance(50) ? 3 * kpi : $urandom_range(3 * kpi, low);
     if (j.ncb < low) j.ncb = low;
     j.k0 = (k0 < 0) ? $urandom_range(j.ncb - 1) : k0;
@@ -150,7 +151,8 @@ module lgz_enc_rm_tb;
 
   // Fill the codeword with random bits and queue the expected words
   task automatic prepare(job_t j);
-    for (int s = 0; s < 3; s++) for (int p = 0; p < j.k + 4; p++) codeword[s][p] = $urandom_range(1);
+    for (int s = 0; s < 3; s++)
+      for (int p = 0; p < j.k + 4; p++) codeword[s][p] = $urandom_range(1);
   endtask
 
   // Groups that the walker may take for one stretch of one region
@@ -212,7 +214,9 @@ module lgz_enc_rm_tb;
     rm_job_valid = 1'b0;
     rm_job_k = 13'($urandom);
     for (int g = 0; g < j.k / 8; g++) begin
-      while (chance(gap_pct)) begin
+      while (chance(
+          gap_pct
+      )) begin
         cw_valid = 1'b0;
         @(negedge clk);
       end
@@ -315,18 +319,26 @@ module lgz_enc_rm_tb;
         if ((om_data !== exp_word[0]) || (om_last !== exp_last[0])) begin
           errors++;
           if (errors < 20)
-            $error("job %0d word %0d: seen %h last %0b, expected %h last %0b", exp_job[0],
-                   words_checked, om_data, om_last, exp_word[0], exp_last[0]);
+            $error(
+                "job %0d word %0d: seen %h last %0b, expected %h last %0b",
+                exp_job[0],
+                words_checked,
+                om_data,
+                om_last,
+                exp_word[0],
+                exp_last[0]
+            );
         end
         words_checked++;
         if (exp_last[0]) begin
           automatic job_t done_job = job_of[exp_job[0]];
           jobs_checked++;
           last_word_cycle[exp_job[0]] = cycle;
-          $display("job %0d K=%0d F=%0d E=%0d k0=%0d Ncb=%0d: first word %0d cycles after the tail, last word %0d cycles later",
-                   done_job.id, done_job.k, done_job.f, done_job.e, done_job.k0, done_job.ncb,
-                   first_word_cycle[exp_job[0]] - tail_cycle[exp_job[0]],
-                   cycle - first_word_cycle[exp_job[0]]);
+          $display(
+              "job %0d K=%0d F=%0d E=%0d k0=%0d Ncb=%0d: first word %0d cycles after the tail, last word %0d cycles later",
+              done_job.id, done_job.k, done_job.f, done_job.e, done_job.k0, done_job.ncb,
+              first_word_cycle[exp_job[0]] - tail_cycle[exp_job[0]],
+              cycle - first_word_cycle[exp_job[0]]);
         end else if (chance(out_drop_pct)) begin
           drop_next = 1'b1;
         end
@@ -422,8 +434,9 @@ module lgz_enc_rm_tb;
       "short_e": begin
         for (int n = 0; n < 12; n++) begin
           automatic int k = random_k(187);
-          jobs.push_back(make_job(id++, k, $urandom_range((k > 63) ? 63 : k - 1),
-                                  $urandom_range(k - 1, 1), -1, -1));
+          jobs.push_back(
+              make_job(
+              id++, k, $urandom_range((k > 63) ? 63 : k - 1), $urandom_range(k - 1, 1), -1, -1));
         end
         jobs.push_back(make_job(id++, 6144, 0, 1, -1, -1));
         jobs.push_back(make_job(id++, 6144, 0, 64, 18528, 0));
@@ -438,8 +451,9 @@ module lgz_enc_rm_tb;
         jobs.push_back(make_job(id++, 6144, 63, 131071, 18528, 18527));
         for (int n = 0; n < 6; n++) begin
           automatic int k = random_k(60);
-          jobs.push_back(make_job(id++, k, $urandom_range((k > 63) ? 63 : k - 1),
-                                  $urandom_range(30000, 3000), -1, -1));
+          jobs.push_back(
+              make_job(
+              id++, k, $urandom_range((k > 63) ? 63 : k - 1), $urandom_range(30000, 3000), -1, -1));
         end
         run_jobs(jobs);
       end
@@ -457,8 +471,9 @@ module lgz_enc_rm_tb;
       "kscan": begin
         for (int index = 0; index < 188; index++) begin
           automatic int k = lgz_model_k_size(index);
-          jobs.push_back(make_job(id++, k, index % 64 < k ? index % 64 : 0,
-                                  $urandom_range(3 * k + 12, 1), -1, -1));
+          jobs.push_back(
+              make_job(
+              id++, k, index % 64 < k ? index % 64 : 0, $urandom_range(3 * k + 12, 1), -1, -1));
         end
         run_jobs(jobs);
       end
@@ -528,8 +543,9 @@ module lgz_enc_rm_tb;
         for (int n = 1; n < 6; n++) begin
           automatic longint span = last_word_cycle[n] - first_word_cycle[n] + 1;
           automatic longint period = last_word_cycle[n] - last_word_cycle[n-1];
-          $display("budget: job %0d output %0d cycles from first to last word, %0d cycles after the previous job",
-                   n, span, period);
+          $display(
+              "budget: job %0d output %0d cycles from first to last word, %0d cycles after the previous job",
+              n, span, period);
           if (span > 320) begin
             $error("budget: output of 289 words took %0d cycles, limit 320", span);
             errors++;
@@ -547,7 +563,8 @@ module lgz_enc_rm_tb;
     errors += u_dut.u_enc_rm_chk.failures + u_dut.u_pack.u_pack_chk.failures;
     $display("enc_rm: %0d jobs checked, %0d words, %0d dropped while loading, %0d while output",
              jobs_checked, words_checked, jobs_dropped_load, jobs_dropped_out);
-    if (check_bound) $display("enc_rm: run time bound held with at least %0d cycles to spare", worst_slack);
+    if (check_bound)
+      $display("enc_rm: run time bound held with at least %0d cycles to spare", worst_slack);
     if (jobs_checked == 0) begin
       $error("no job was checked");
       errors++;
