@@ -33,6 +33,10 @@ one row up, because v2 reads that column from row 1 on. Its last row would
 hold y_0, which is always a dummy (ND is 4 mod 8 for every LTE size), so it
 is never written.
 
+Each store keeps registered one-hot copies of the walker's columns, which
+are all zero in the store that is not being read, so the two stores' reads
+are ORed and no wide column decode follows a register.
+
 The stores are flops and not RAM macros because the codeword arrives one
 matrix row at a time while the output reads down the columns. The RAM
 wrappers write whole words and read one word per cycle, so a RAM store
@@ -50,7 +54,8 @@ Every LTE size is a multiple of 8, so ND is 4, 12, 20 or 28 and group g
 (positions 8g to 8g+7) fills columns 4 to 11, 12 to 19, 20 to 27, or 28 to
 31 and 0 to 3 of the next row. A 32-bit row buffer per stream collects the
 row. The group that reaches column 31 completes the row, and the row is
-written into all 32 slots of the three streams in the next cycle. The tail
+written into all 32 slots of the three streams in the next cycle, with its
+row enables decoded in the store a cycle ahead. The tail
 fills columns 28 to 31 of row R-1 and completes the last row. Dummy and
 filler positions keep whatever the row buffer held, because they are never
 read as data.
@@ -132,10 +137,11 @@ word, 289 words
 first word after the tail                                  19 cycles
 back-to-back K=6144 jobs, last word to last     <= 900     772 cycles
 word (loading is the limit: 768 groups)
-synthesis alone at the slow corner, 400 MHz     >= 0       +24 ps
+synthesis alone at the slow corner, 400 MHz     >= 0       +125 ps
 (estimate, no layout)
-cells (registers)                                          156,809
-                                                           (40,894)
+cells (registers)                                          127,322
+                                                           (41,665)
+area                                                       19,760 um2
 ==============================================  =========  =============
 
 The cycle figures come from ``make test`` (test ``enc_rm_budget``), and the
