@@ -174,7 +174,9 @@ enc_rm_ncb_prefix   Ncb just above the NULL prefix, one to three non-NULL
                     positions below it
 enc_rm_kscan        every LTE size once
 enc_rm_random       random K, F, E, k0 and Ncb
-enc_rm_drops        load and output drops in mid-job, then a clean job
+enc_rm_drops        load drops in mid-job and instead of the tail, output
+                    drops after a word and at any time once a job is
+                    loaded, then a clean job
 enc_rm_reset        reset in mid-output and in mid-load, then a claim in the
                     first cycle after reset
 enc_rm_budget       six back-to-back K=6144 rate-1/3 jobs against the
