@@ -185,7 +185,8 @@ enc_rm_init_random  random jobs from random register values
 ==================  ==========================================================
 
 The bound checker (``dv/sva/lgz_enc_rm_chk.sv``) checks that output words
-and job claims hold until taken, that groups come only for a claimed store,
+and job claims hold until taken, that groups come only for a claimed store
+and never in the tail's cycle,
 that rows are written only into the loading store and never into the store
 being output, that groups are read only from the store being output, that a
 word leaves within 4,096 cycles while a job is being output and the queue

@@ -81,6 +81,14 @@ module lgz_enc_rm_chk (
     $error("codeword group without a claimed store");
   end
 
+  // The tail is a transfer of its own
+  a_tail_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cw_valid && cw_tail_valid))
+  else begin
+    failures++;
+    $error("codeword group and tail in one cycle");
+  end
+
   // Rows are written only into the loading store, never into one being output
   a_write_loading :
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> load_state == ST_LOAD)
