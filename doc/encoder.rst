@@ -55,10 +55,9 @@ Every LTE size is a multiple of 8, so ND is 4, 12, 20 or 28 and group g
 31 and 0 to 3 of the next row. A 32-bit row buffer per stream collects the
 row. The group that reaches column 31 completes the row, and the row is
 written into all 32 slots of the three streams in the next cycle, with its
-row enables decoded in the store a cycle ahead. The tail
-fills columns 28 to 31 of row R-1 and completes the last row. Dummy and
-filler positions keep whatever the row buffer held, because they are never
-read as data.
+row enables decoded in the store a cycle ahead. The tail fills columns 28
+to 31 of row R-1 and completes the last row. Dummy and filler positions
+keep whatever the row buffer held, because they are never read as data.
 
 Output
 ~~~~~~
@@ -135,8 +134,9 @@ figure                                          target     measured
 K=6144, E=18,444, Ncb=18,528: first to last     < 400      290 cycles
 word, 289 words
 first word after the tail                                  19 cycles
-back-to-back K=6144 jobs, last word to last     <= 900     772 cycles
-word (loading is the limit: 768 groups)
+back-to-back K=6144 jobs with a group every      <= 900     772 cycles
+cycle, last word to last word (loading is the
+limit: 768 groups)
 synthesis alone at the slow corner, 400 MHz     >= 0       +125 ps
 (estimate, no layout)
 cells (registers)                                          127,322
@@ -160,6 +160,8 @@ testbench walks the map from k0, skips NULL entries, wraps at Ncb and packs
 E bits. Every word and its ``om_last`` are compared. Runs without
 backpressure also check each job's run time against the bound above. The
 tests are listed in ``dv/tests/enc_rm.tests`` and run by ``make test``.
+Some cases run twice, with and without backpressure (the ``_busy`` and
+``_bound`` runs).
 
 ==================  ==========================================================
 test                case
@@ -186,9 +188,9 @@ enc_rm_init_random  random jobs from random register values
 
 The bound checker (``dv/sva/lgz_enc_rm_chk.sv``) checks that output words
 and job claims hold until taken, that groups come only for a claimed store
-and never in the tail's cycle,
-that rows are written only into the loading store and never into the store
-being output, that groups are read only from the store being output, that a
-word leaves within 4,096 cycles while a job is being output and the queue
-is empty, that ``om_last`` marks word ceil(E/64) of its job, that the queue
-never overflows, and that the compaction packs every kept bit from bit 0.
+and never in the tail's cycle, that rows are written only into the loading
+store and never into the store being output, that groups are read only
+from the store being output, that a word leaves within 4,096 cycles while a
+job is being output and the queue is empty, that ``om_last`` marks word
+ceil(E/64) of its job, that the queue never overflows, and that the
+compaction packs every kept bit from bit 0.
