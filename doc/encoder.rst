@@ -186,6 +186,12 @@ enc_rm_budget       six back-to-back K=6144 rate-1/3 jobs against the
 enc_rm_init_random  random jobs from random register values
 ==================  ==========================================================
 
+The testbench also runs on the synthesized netlist with the PDK's cell
+models when ``LGZ_NETLIST`` is defined, which leaves out the checkers and
+the run-time bound. The netlist of the synthesis above passed the k40,
+random, drops, reset and budget cases this way, with the same figures.
+This run is not part of ``make test``.
+
 The bound checker (``dv/sva/lgz_enc_rm_chk.sv``) checks that output words
 and job claims hold until taken, that groups come only for a claimed store
 and never in the tail's cycle, that rows are written only into the loading

@@ -279,6 +279,7 @@ module lgz_enc_rm_tb;
     end
   end
 
+`ifndef LGZ_NETLIST
   // Check the run time of each job against its group bound, without backpressure
   always @(posedge clk) begin
     if (rst_n && u_dut.run_start) run_start_cycle <= cycle;
@@ -292,6 +293,7 @@ module lgz_enc_rm_tb;
       if (check_bound && (bound - seen < worst_slack)) worst_slack = bound - seen;
     end
   end
+`endif
 
   // Check every output word against the expected stream
   always @(posedge clk) begin
@@ -401,7 +403,9 @@ module lgz_enc_rm_tb;
     if (!$value$plusargs("busy=%d", busy_pct)) busy_pct = 0;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 0;
     $display("enc_rm: test %s, output busy %0d%%, input gaps %0d%%", test_name, busy_pct, gap_pct);
+`ifndef LGZ_NETLIST
     check_bound = (busy_pct == 0) && (test_name != "drops") && (test_name != "reset");
+`endif
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -560,7 +564,9 @@ module lgz_enc_rm_tb;
     endcase
 
     repeat (10) @(negedge clk);
+`ifndef LGZ_NETLIST
     errors += u_dut.u_enc_rm_chk.failures + u_dut.u_pack.u_pack_chk.failures;
+`endif
     $display("enc_rm: %0d jobs checked, %0d words, %0d dropped while loading, %0d while output",
              jobs_checked, words_checked, jobs_dropped_load, jobs_dropped_out);
     if (check_bound)
