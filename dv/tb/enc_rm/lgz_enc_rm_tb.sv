@@ -149,7 +149,7 @@ module lgz_enc_rm_tb;
     return j;
   endfunction
 
-  // Fill the codeword with random bits and queue the expected words
+  // Fill the codeword with random bits
   task automatic prepare(job_t j);
     for (int s = 0; s < 3; s++)
       for (int p = 0; p < j.k + 4; p++) codeword[s][p] = $urandom_range(1);
@@ -164,6 +164,8 @@ module lgz_enc_rm_tb;
     return wide ? (count + width - 1) / width : count / width + 17;
   endfunction
 
+  // Queue the expected words: walk the map from k0, skip NULL, wrap at Ncb,
+  // and add up the group bound of the walk
   task automatic expect_job(job_t j);
     int pos = j.k0;
     int taken = 0;
