@@ -445,7 +445,10 @@ tb_first, tb_last, tb and tb_ctx) must be 0 and fail check 10 otherwise,
 so an encode job never touches a TB context. A decode job ignores
 crc_attach. The encoder's streams run in the order input, output. Back to
 back, K=6,144 rate 1/3 encode jobs (E = 18,444) take at most 900 cycles
-each.
+each. As for decode jobs, the QPP property of f1 and f2 is not checked.
+With coefficients that are not a permutation, the output is undefined, the
+record is an OK record without a flag, and the block goes on with the next
+job.
 
 Completion record
 -----------------
@@ -484,7 +487,8 @@ also carries flags, half_iters, bytes and cycles. A DESC_ERROR record
 carries field. A FAULT record carries field, bytes and fault_addr, and a
 BUS_ERROR record field. Every other field is 0. An OK encode record
 carries bytes = ceil(E/8), cycles = ceil((K+4)/8) + ceil(E/64) and flags
-and half_iters of 0. A FAULT or BUS_ERROR on one
+and half_iters of 0. This cycles figure is the encoder's cost estimate, not
+a measured time. A FAULT or BUS_ERROR on one
 stream ends the job, and no later stream of the job starts. When the HARQ
 read or write faults, the HARQ image is undefined. A decode job reads its
 input and its HARQ image together, then writes the HARQ image and then the
