@@ -1097,8 +1097,8 @@ task automatic test_enc_block(int op, bit is_wq);
     end
     if (n == 25) begin
       for (int c = 0; c < 8000 && !caught; c++) begin
-        @(posedge clk);
         int on_encoder = 0;
+        @(posedge clk);
         foreach (enc_q[k]) begin
           if (target_hit(job_handle[enc_q[k].tag], job_wq[enc_q[k].tag], is_wq, index))
             on_encoder++;
