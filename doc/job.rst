@@ -222,10 +222,17 @@ job_enc_reset      reset with jobs on the encoder, during a record write and
 =================  ===========================================================
 
 Bound assertions (``dv/sva/lgz_job_chk.sv`` and ``dv/sva/lgz_csr_chk.sv``)
-check that every start, record, interrupt and dispatch transfer holds until
-taken, that each record is the oldest job of its engine and ``ret_valid``
-follows it, one per job, that no more than eight jobs are outstanding and
-no engine holds more than six, that only one dispatch is taken per cycle,
-that no engine takes a job twice or ends or cancels one it does not hold,
-that the block target changes only by command, the APB protocol, and the
-error log's count.
+check the following:
+
+* Every start, record, interrupt and dispatch transfer holds until taken,
+  and only one dispatch is taken per cycle.
+* Each record is the oldest job of its engine, ``ret_valid`` follows it,
+  and there is one record per job.
+* No more than eight jobs are outstanding, and no engine holds more than
+  six.
+* A dispatch takes a free entry, the order lists hold exactly the entries
+  in use, and every start walk stays between the head and the tail of its
+  list.
+* No engine takes a job twice, or ends or cancels a job it does not hold.
+* The block target changes only by command.
+* The APB protocol holds, and the error log's count matches its pushes and pops.

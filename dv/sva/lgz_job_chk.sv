@@ -61,7 +61,12 @@ module lgz_job_chk (
     input wire irq_valid,
     input wire irq_ready,
     input wire [10:0] irq_vector,
-    input wire [19:0] irq_pasid
+    input wire [19:0] irq_pasid,
+    input wire disp_take,
+    input wire [2:0] alloc_entry,
+    input wire [7:0] entry_free,
+    input wire [3:0] dec_count,
+    input wire [3:0] enc_count
 );
 
   // Shadow of dispatched jobs, one queue per engine in dispatch order
@@ -321,6 +326,24 @@ module lgz_job_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dec_done_valid |-> in_dec[dec_done_job])
   else $error("dec_done for job %0d that the core does not hold", dec_done_job);
 
+  // A dispatch takes a free entry, and the order lists name every used entry
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_take |-> entry_free[alloc_entry])
+  else $error("dispatch taken into entry %0d, which is in use", alloc_entry);
+
+  a_lists_match_table :
+  assert property (@(posedge clk) disable iff (!rst_n) 8 - $countones(
+      entry_free
+  ) == dec_count + enc_count)
+  else
+    $error(
+        "%0d entries in use, %0d in the order lists",
+        8 - $countones(
+            entry_free
+        ),
+        dec_count + enc_count
+    );
+
   // Commands
   a_cmd_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_done |=> !cmd_done)
@@ -397,5 +420,67 @@ bind lgz_job lgz_job_chk u_lgz_job_chk (
     .irq_valid      (irq_valid),
     .irq_ready      (irq_ready),
     .irq_vector     (irq_vector),
-    .irq_pasid      (irq_pasid)
+    .irq_pasid      (irq_pasid),
+    .disp_take      (disp_take),
+    .alloc_entry    (alloc_entry),
+    .entry_free     (entry_free),
+    .dec_count      (dec_count),
+    .enc_count      (enc_count)
+);
+
+// Dispatch order list of one engine
+module lgz_job_order_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire push_valid,
+    input wire pop_valid,
+    input wire head_valid,
+    input wire [3:0] head,
+    input wire [3:0] tail,
+    input wire [3:0] walk_first,
+    input wire [3:0] walk_last,
+    input wire walk_step_first,
+    input wire walk_step_last,
+    input wire walk_has_first,
+    input wire walk_has_last
+);
+
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> 4'(tail - head) != 4'd8)
+  else $error("push into a full order list");
+
+  a_pop_has :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> head_valid)
+  else $error("pop from an empty order list");
+
+  // A walk stays between the head and the tail, so no retired entry is walked
+  a_walk_first_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) 4'(walk_first - head) <= 4'(tail - head))
+  else $error("walk at %0d outside head %0d and tail %0d", walk_first, head, tail);
+
+  a_walk_last_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) 4'(walk_last - head) <= 4'(tail - head))
+  else $error("walk at %0d outside head %0d and tail %0d", walk_last, head, tail);
+
+  a_walk_step_has :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (walk_step_first |-> walk_has_first) and (walk_step_last |-> walk_has_last))
+  else $error("walk stepped past the tail");
+
+endmodule
+
+bind lgz_job_order lgz_job_order_chk u_lgz_job_order_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .push_valid     (push_valid),
+    .pop_valid      (pop_valid),
+    .head_valid     (head_valid),
+    .head           (head),
+    .tail           (tail),
+    .walk_first     (walk_pos[0]),
+    .walk_last      (walk_pos[WALKS-1]),
+    .walk_step_first(walk_step[0]),
+    .walk_step_last (walk_step[WALKS-1]),
+    .walk_has_first (walk_has[0]),
+    .walk_has_last  (walk_has[WALKS-1])
 );

@@ -330,6 +330,7 @@ module lgz_job (
   wire [HANDLE_W-1:0] check_handle;
   wire check_hit;
 
+  wire [JOB_NUM-1:0] entry_free;
   wire [JOB_NUM-1:0] hit;
   wire [JOB_NUM-1:0] present;
   wire [JOB_NUM-1:0] wait_abort;
@@ -425,7 +426,7 @@ module lgz_job (
   always @(*) begin
     alloc_entry = {JOB_W{1'b0}};
     for (i = JOB_NUM - 1; i >= 0; i = i - 1) begin
-      if (entry_state[i] == E_FREE) alloc_entry = i[JOB_W-1:0];
+      if (entry_free[i]) alloc_entry = i[JOB_W-1:0];
     end
   end
 
@@ -528,7 +529,8 @@ module lgz_job (
   genvar g;
   generate
     for (g = 0; g < JOB_NUM; g = g + 1) begin : g_entry
-      assign present[g] = (entry_state[g] != E_FREE) && target_match(
+      assign entry_free[g] = (entry_state[g] == E_FREE);
+      assign present[g] = !entry_free[g] && target_match(
           target_is_wq, target_index, entry_handle[g], entry_wq[g]
       );
       assign hit[g] = abort_active && present[g];
