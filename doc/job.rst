@@ -166,9 +166,10 @@ The stand-ins take programmed statuses, delays and faults per job. The
 encoder stand-in holds up to three jobs and reports them in the order it
 took them. Records of decode descriptors that fail validation are compared
 word for word with the reference model, which also keeps the
-transport-block contexts. For an encode descriptor the model gives the
-codes that both opcodes share (2 to 7 and 13), and the testbench adds the
-encode rules of the interface specification. Records of valid jobs are
+transport-block contexts. For an encode descriptor the testbench also
+builds the code from the model's checks shared by both opcodes (2 to 7 and
+13) and the encode rules of the interface specification, and requires the
+model's own encode validation to agree. Records of valid jobs are
 compared with the values the stand-ins returned. The scoreboard keeps one
 dispatch-order queue per engine.
 

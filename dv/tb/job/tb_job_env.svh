@@ -479,8 +479,13 @@ task automatic expect_at_dispatch(int unsigned tag);
 
   // A job whose opcode is not its engine's fails check 1 and touches no context
   if (v[7:0] != (job_enc[tag] ? OP_ENCODE : OP_DECODE)) code = 1;
-  else if (job_enc[tag]) code = enc_check_code(v, job_pasid[tag]);
-  else code = -1;
+  else if (job_enc[tag]) begin
+    int model_code;
+    code = enc_check_code(v, job_pasid[tag]);
+    for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, v[32*i+:32]);
+    model_code = lgz_model_validate_for(job_pasid[tag]) & 'hFF;
+    expect_eq($sformatf("model check code of encode tag %0d", tag), code, model_code);
+  end else code = -1;
   if (code >= 0) begin
     job_valid[tag]  = (code == 0);
     job_expect[tag] = rec_expected_enc(tag);
