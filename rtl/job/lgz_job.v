@@ -397,9 +397,9 @@ module lgz_job (
   assign blk_is_wq = target_is_wq;
   assign blk_index = target_index;
 
-  // Share the entries. An engine holding fewer than RESERVE entries keeps
-  // that many free for itself, so a backlog on one engine never takes the
-  // last entries that the other engine needs to keep running.
+  // Share the entries. Leave enough free that an engine holding fewer than
+  // RESERVE can still reach RESERVE, so a backlog on one engine never takes
+  // the last entries that the other engine needs to keep running.
   assign free_count = ENTRIES - dec_count - enc_count;
   assign dec_keep = (enc_count < RESERVE) ? (RESERVE - enc_count) : {POS_W{1'b0}};
   assign enc_keep = (dec_count < RESERVE) ? (RESERVE - dec_count) : {POS_W{1'b0}};
@@ -422,7 +422,7 @@ module lgz_job (
   assign disp_priv = enc_disp_take ? enc_disp_priv : dec_disp_priv;
   assign disp_wq = enc_disp_take ? enc_disp_wq : dec_disp_wq;
 
-  // Lowest free entry
+  // Pick the lowest free entry
   always @(*) begin
     alloc_entry = {JOB_W{1'b0}};
     for (i = JOB_NUM - 1; i >= 0; i = i - 1) begin
