@@ -46,14 +46,16 @@ module lgz_portal_bfm (
   //   appended to `accepted_ids` in acceptance order. write_raw() and
   //   read_raw() send one arbitrary transfer and wait for its response.
   //   A reset abandons every write on the bus; their ids go to `lost_ids`, and
-  //   flush() does the same for writes still queued. While `paused` is set the
-  //   model leaves its outputs alone, so that a test can drive them directly
-  //   by hierarchical assignment.
+  //   flush() does the same for writes still queued.
+  //   arm_release_write() and arm_release_read() hold one write and one read
+  //   that go out in the cycle reset rises, which needs rst_n to rise between
+  //   clock edges. wait_result() and wait_read() return their answers.
+  //   Only the process at the end drives the outputs; tasks and functions
+  //   leave requests for it.
   int unsigned retry_delay_min = 1;
   int unsigned retry_delay_max = 60;
   int unsigned issue_percent = 70;
   int unsigned bready_percent = 80;
-  bit paused;
 
   localparam int RESULT_PENDING = 0;
   localparam int RESULT_ACCEPTED = 1;
@@ -79,9 +81,18 @@ module lgz_portal_bfm (
     int status;
     logic [1:0] bresp;
     logic buser;
+    logic [7:0] bid;
     int unsigned tries;
     longint time_done;
   } result_t;
+
+  typedef struct {
+    int unsigned serial;
+    logic [15:0] addr;
+    logic [7:0] len;
+    logic [7:0] id;
+    longint time_posted;
+  } read_t;
 
   write_t threads[string][$];
   bit thread_busy[string];
@@ -100,15 +111,41 @@ module lgz_portal_bfm (
   string current_thread;
   bit sending;
   logic [7:0] next_awid = 0;
-  bit read_busy;
   longint cycle;
+  longint last_edge = -1;
+
+  // Reads: one request at a time, beats collected for the caller
+  read_t read_q[$];
+  bit read_busy;
+  bit read_active;
+  bit read_ar_done;
+  read_t read_current;
+  int unsigned read_serial;
+  int unsigned read_finished;
+  logic [1:0] read_resp[$];
+  logic [511:0] read_data[$];
+  logic read_last[$];
+  logic [7:0] read_rid[$];
+
+  // Accesses held for the cycle reset rises
+  bit release_write_armed;
+  string release_write_thread;
+  bit release_read_armed;
+  read_t release_read;
 
   function automatic void queue_write(string thread, write_t write);
     write.not_before = 0;
     write.tries = 0;
     threads[thread].push_back(write);
     if (!thread_busy.exists(thread)) thread_busy[thread] = 0;
-    results[write.id] = '{status: RESULT_PENDING, bresp: 0, buser: 0, tries: 0, time_done: 0};
+    results[write.id] = '{
+        status: RESULT_PENDING,
+        bresp: 0,
+        buser: 0,
+        bid: 0,
+        tries: 0,
+        time_done: 0
+    };
   endfunction
 
   // Queue a well-formed descriptor write
@@ -126,14 +163,10 @@ module lgz_portal_bfm (
     queue_write($sformatf("%05h/%0d", pasid, wq), write);
   endfunction
 
-  // Send one arbitrary write and wait for its response
-  task automatic write_raw(logic [15:0] addr, logic [7:0] len, logic [2:0] size, logic [63:0] strb,
-                           logic [21:0] user, logic [511:0] data, output logic [1:0] bresp,
-                           output logic buser);
+  function automatic write_t raw_write(logic [15:0] addr, logic [7:0] len, logic [2:0] size,
+                                       logic [63:0] strb, logic [21:0] user, logic [511:0] data);
     write_t write;
-    int unsigned id;
-    id = raw_serial++;
-    write.id = id;
+    write.id = raw_serial++;
     write.addr = addr;
     write.len = len;
     write.size = size;
@@ -141,10 +174,19 @@ module lgz_portal_bfm (
     write.strb = strb;
     write.data = data;
     write.raw = 1;
-    queue_write($sformatf("raw%0d", id), write);
-    while (results[id].status == RESULT_PENDING) @(posedge clk);
-    bresp = results[id].bresp;
-    buser = results[id].buser;
+    return write;
+  endfunction
+
+  // Send one arbitrary write and wait for its response
+  task automatic write_raw(logic [15:0] addr, logic [7:0] len, logic [2:0] size, logic [63:0] strb,
+                           logic [21:0] user, logic [511:0] data, output logic [1:0] bresp,
+                           output logic buser);
+    write_t write;
+    write = raw_write(addr, len, size, strb, user, data);
+    queue_write($sformatf("raw%0d", write.id), write);
+    while (results[write.id].status == RESULT_PENDING) @(posedge clk);
+    bresp = results[write.id].bresp;
+    buser = results[write.id].buser;
   endtask
 
   // Wait until a posted write has its final answer
@@ -159,38 +201,72 @@ module lgz_portal_bfm (
     return count;
   endfunction
 
+  // Copy out the beats of the read that just finished
+  task automatic take_read(int unsigned serial, output logic [1:0] resp[$],
+                           output logic [511:0] data[$], output logic last[$],
+                           output logic [7:0] rid[$]);
+    wait (read_finished == serial);
+    resp = read_resp;
+    data = read_data;
+    last = read_last;
+    rid  = read_rid;
+  endtask
+
   // Send one read burst and collect its beats
   task automatic read_raw(logic [15:0] addr, logic [7:0] len, logic [7:0] id,
                           output logic [1:0] resp[$], output logic [511:0] data[$],
                           output logic last[$], output logic [7:0] rid[$]);
-    resp.delete();
-    data.delete();
-    last.delete();
-    rid.delete();
+    read_t request;
     while (read_busy) @(posedge clk);
     read_busy = 1;
-    s_arvalid <= 1;
-    s_arid <= id;
-    s_araddr <= addr;
-    s_arlen <= len;
-    s_arsize <= 3'd6;
-    s_arburst <= 2'b01;
-    do @(posedge clk); while (!s_arready);
-    s_arvalid <= 0;
-    s_rready  <= 1;
-    forever begin
-      @(posedge clk);
-      if (s_rvalid) begin
-        resp.push_back(s_rresp);
-        data.push_back(s_rdata);
-        last.push_back(s_rlast);
-        rid.push_back(s_rid);
-        if (s_rlast || resp.size() > 256) break;
-      end
-    end
-    s_rready <= 0;
+    request.serial = ++read_serial;
+    request.addr = addr;
+    request.len = len;
+    request.id = id;
+    request.time_posted = $time;
+    read_q.push_back(request);
+    take_read(request.serial, resp, data, last, rid);
     read_busy = 0;
   endtask
+
+  // Hold a raw write for the cycle reset rises and return its id
+  function automatic int unsigned arm_release_write(logic [7:0] awid, logic [15:0] addr,
+                                                    logic [7:0] len, logic [2:0] size,
+                                                    logic [63:0] strb, logic [21:0] user,
+                                                    logic [511:0] data);
+    write_t write;
+    write = raw_write(addr, len, size, strb, user, data);
+    write.awid = awid;
+    release_write_thread = $sformatf("raw%0d", write.id);
+    queue_write(release_write_thread, write);
+    release_write_armed = 1;
+    return write.id;
+  endfunction
+
+  // Hold a read for the cycle reset rises and return its serial
+  function automatic int unsigned arm_release_read(logic [15:0] addr, logic [7:0] len,
+                                                   logic [7:0] id);
+    read_busy = 1;
+    release_read.serial = ++read_serial;
+    release_read.addr = addr;
+    release_read.len = len;
+    release_read.id = id;
+    release_read.time_posted = $time;
+    release_read_armed = 1;
+    return release_read.serial;
+  endfunction
+
+  // Wait for a held read and return its beats
+  task automatic wait_read(int unsigned serial, output logic [1:0] resp[$],
+                           output logic [511:0] data[$], output logic last[$],
+                           output logic [7:0] rid[$]);
+    take_read(serial, resp, data, last, rid);
+    read_busy = 0;
+  endtask
+
+  function automatic bit read_done(int unsigned serial);
+    return read_finished == serial;
+  endfunction
 
   // Abandon every queued write
   function automatic void flush();
@@ -217,17 +293,49 @@ module lgz_portal_bfm (
     return ready[$urandom_range(ready.size()-1, 0)];
   endfunction
 
-  initial begin
-    s_arvalid = 0;
-    s_rready = 0;
-    s_arid = 0;
-    s_araddr = 0;
-    s_arlen = 0;
-    s_arsize = 0;
-    s_arburst = 0;
-  end
+  // Put a write on the bus
+  function automatic void start_write(string name, bit fixed_id);
+    current = threads[name][0];
+    if (!fixed_id) current.awid = next_awid++;
+    current_thread = name;
+    thread_busy[name] = 1;
+    sending = 1;
+    aw_done = 0;
+    w_done = 0;
+    w_beat = 0;
+    s_awvalid <= 1;
+    s_awid <= current.awid;
+    s_awaddr <= current.addr;
+    s_awlen <= current.len;
+    s_awsize <= current.size;
+    s_awburst <= 2'b01;
+    s_awuser <= current.user;
+    s_wvalid <= 1;
+    s_wdata <= current.data;
+    s_wstrb <= current.strb;
+    s_wlast <= current.len == 0;
+  endfunction
 
-  always @(posedge clk or negedge rst_n) begin
+  // Put a read on the bus
+  function automatic void start_read(read_t request);
+    read_current = request;
+    read_active = 1;
+    read_ar_done = 0;
+    read_resp.delete();
+    read_data.delete();
+    read_last.delete();
+    read_rid.delete();
+    s_arvalid <= 1;
+    s_arid <= request.id;
+    s_araddr <= request.addr;
+    s_arlen <= request.len;
+    s_arsize <= 3'd6;
+    s_arburst <= 2'b01;
+  endfunction
+
+  // Drive every output. Reset is sampled at both of its edges, so that held
+  // accesses go out in the same step as the release.
+  always @(posedge clk or negedge rst_n or posedge rst_n) begin
     if (!rst_n) begin
       foreach (inflight[i]) begin
         results[inflight[i].id].status = RESULT_LOST;
@@ -245,15 +353,48 @@ module lgz_portal_bfm (
       inflight_thread.delete();
       sending = 0;
       aw_done = 0;
-      w_done  = 0;
+      w_done = 0;
+      if (read_active) begin
+        read_active = 0;
+        read_finished = read_current.serial;
+      end
       s_awvalid <= 0;
-      s_wvalid  <= 0;
-      s_bready  <= 0;
-    end else if (!paused) begin
+      s_wvalid <= 0;
+      s_bready <= 0;
+      s_arvalid <= 0;
+      s_rready <= 0;
+      s_awid <= '0;
+      s_awaddr <= '0;
+      s_awlen <= '0;
+      s_awsize <= '0;
+      s_awburst <= '0;
+      s_awuser <= '0;
+      s_wdata <= '0;
+      s_wstrb <= '0;
+      s_wlast <= 0;
+      s_arid <= '0;
+      s_araddr <= '0;
+      s_arlen <= '0;
+      s_arsize <= '0;
+      s_arburst <= '0;
+    end else if (!clk) begin
+
+      // Present the held accesses as reset rises
+      if (release_write_armed) begin
+        release_write_armed = 0;
+        start_write(release_write_thread, 1);
+      end
+      if (release_read_armed) begin
+        release_read_armed = 0;
+        start_read(release_read);
+      end
+      if (bready_percent >= 100) s_bready <= 1;
+    end else if ($time != last_edge) begin
       write_t done;
       string  name;
       string  thread;
 
+      last_edge = $time;
       cycle++;
 
       // Finish the address and data of the current write
@@ -283,6 +424,7 @@ module lgz_portal_bfm (
           end
           results[done.id].bresp = s_bresp;
           results[done.id].buser = s_buser;
+          results[done.id].bid = s_bid;
           results[done.id].tries = done.tries;
           results[done.id].time_done = $time;
           if (done.raw || s_buser) begin
@@ -310,26 +452,7 @@ module lgz_portal_bfm (
       if (!sending && $urandom_range(99, 0) < issue_percent) begin
         name = pick_thread();
         if (name != "") begin
-          current = threads[name][0];
-          current.awid = next_awid;
-          current_thread = name;
-          thread_busy[name] = 1;
-          sending = 1;
-          aw_done = 0;
-          w_done = 0;
-          w_beat = 0;
-          s_awvalid <= 1;
-          s_awid <= next_awid;
-          next_awid++;
-          s_awaddr  <= current.addr;
-          s_awlen   <= current.len;
-          s_awsize  <= current.size;
-          s_awburst <= 2'b01;
-          s_awuser  <= current.user;
-          s_wvalid  <= 1;
-          s_wdata   <= current.data;
-          s_wstrb   <= current.strb;
-          s_wlast   <= current.len == 0;
+          start_write(name, 0);
         end else begin
           s_awvalid <= 0;
           s_wvalid  <= 0;
@@ -347,6 +470,31 @@ module lgz_portal_bfm (
       end
 
       s_bready <= $urandom_range(99, 0) < bready_percent;
+
+      // Run the read address and collect its beats
+      if (read_active) begin
+        if (s_arvalid && s_arready) begin
+          read_ar_done = 1;
+          s_arvalid <= 0;
+          s_rready <= 1;
+        end
+        if (s_rvalid && s_rready) begin
+          read_resp.push_back(s_rresp);
+          read_data.push_back(s_rdata);
+          read_last.push_back(s_rlast);
+          read_rid.push_back(s_rid);
+          if (s_rlast || read_resp.size() > 256) begin
+            read_active = 0;
+            read_finished = read_current.serial;
+            s_rready <= 0;
+          end
+        end
+      end
+
+      // Start a read posted before this edge
+      if (!read_active && read_q.size() != 0 && read_q[0].time_posted < $time) begin
+        start_read(read_q.pop_front());
+      end
     end
   end
 

@@ -82,11 +82,22 @@ module tb_lgz_fec;
   always @(posedge clk) cycle++;
 
   // Start in reset with a falling edge after every process has started, so that
-  // the asynchronous resets see it.
+  // the asynchronous resets see it. Tests change reset through set_reset(), so
+  // that this process alone drives it.
+  logic reset_level = 1'b0;
+
   initial begin
     rst_n = 1;
     #0 rst_n = 0;
+    forever begin
+      @(reset_level);
+      rst_n = reset_level;
+    end
   end
+
+  function automatic void set_reset(logic level);
+    reset_level = level;
+  endfunction
 
   initial begin
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));

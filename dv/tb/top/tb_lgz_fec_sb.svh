@@ -866,10 +866,10 @@ task automatic bring_up(bit first = 1);
     reset_all();
     lgz_model_reset();
   end
-  rst_n = 0;
+  set_reset(0);
   repeat (8) @(posedge clk);
   @(negedge clk);
-  rst_n = 1;
+  set_reset(1);
   clear_counts();
   repeat (3) @(posedge clk);
   apb.expect_read(REG_ID, 32'h4C47_5A01);

@@ -555,11 +555,16 @@ task automatic test_reset_mid_traffic();
   code_t code;
   logic [31:0] data;
   logic [7:0] tag;
-  bit aw_done;
-  bit w_done;
   bit b_done;
   bit r_done;
   int unsigned waited;
+  int unsigned write_id;
+  int unsigned read_serial;
+  int unsigned bready_percent;
+  logic [1:0] rresp[$];
+  logic [511:0] rdata[$];
+  logic rlast[$];
+  logic [7:0] rid[$];
   bring_up();
   add_pasid(PASID_A, 8'h03);
   add_pasid(PASID_B, 8'h03);
@@ -573,7 +578,7 @@ task automatic test_reset_mid_traffic();
 
   $display("[%0d] reset_mid_traffic: reset with %0d jobs pending", cycle, pending_jobs());
   @(negedge clk);
-  rst_n = 0;
+  set_reset(0);
   portal.flush();
   foreach (jobs[id])
     if (jobs[id].state == JOB_POSTED || jobs[id].state == JOB_ACCEPTED) jobs[id].state = JOB_LOST;
@@ -583,30 +588,22 @@ task automatic test_reset_mid_traffic();
   repeat (6) @(posedge clk);
 
   // Present every access from the cycle reset rises
-  portal.paused = 1;
+  bready_percent = portal.bready_percent;
+  portal.bready_percent = 100;
+  write_id = portal.arm_release_write(8'h77, 16'h0000, 8'd0, 3'd6, '1, {2'b10, PASID_A[19:0]}, '0);
+  read_serial = portal.arm_release_read(16'h0040, 8'd0, 8'h12);
   @(negedge clk);
-  rst_n = 1;
+  set_reset(1);
   clear_counts();
   tag = xlate.invalidate(PASID_A, 1, 0, 0);
-  portal.s_awvalid <= 1;
-  portal.s_awaddr <= 16'h0000;
-  portal.s_awlen <= 0;
-  portal.s_awsize <= 3'd6;
-  portal.s_awid <= 8'h77;
-  portal.s_awuser <= {2'b10, PASID_A[19:0]};
-  portal.s_wvalid <= 1;
-  portal.s_wstrb <= '1;
-  portal.s_wlast <= 1;
-  portal.s_wdata <= '0;
-  portal.s_bready <= 1;
-  portal.s_arvalid <= 1;
-  portal.s_araddr <= 16'h0040;
-  portal.s_arlen <= 0;
-  portal.s_arid <= 8'h12;
-  portal.s_arsize <= 3'd6;
-  portal.s_arburst <= 2'b01;
-  portal.s_rready <= 1;
   @(posedge clk);
+  if (!(s_awvalid && s_wvalid && s_arvalid))
+    fail($sformatf(
+         "reset_mid_traffic: first cycle after reset saw awvalid %0d wvalid %0d arvalid %0d",
+         s_awvalid,
+         s_wvalid,
+         s_arvalid
+         ));
   fork
     begin
       apb.read(REG_ID, data);
@@ -614,53 +611,39 @@ task automatic test_reset_mid_traffic();
     end
     begin
       waited = 0;
-      while (!(aw_done && w_done && b_done && r_done) && waited < 200) begin
+      while (!(portal.results[write_id].status != portal.RESULT_PENDING
+               && portal.read_done(read_serial)) && waited < 200) begin
         @(posedge clk);
         waited++;
-        if (s_awvalid && s_awready) begin
-          aw_done = 1;
-          portal.s_awvalid <= 0;
-        end
-        if (s_wvalid && s_wready) begin
-          w_done = 1;
-          portal.s_wvalid <= 0;
-        end
-        if (s_bvalid && s_bready) begin
-          b_done = 1;
-          if (s_bresp != 2'b00 || s_buser != 1'b0 || s_bid != 8'h77)
-            fail($sformatf(
-                 "reset_mid_traffic: first portal write got resp %0d user %0d id %h",
-                 s_bresp,
-                 s_buser,
-                 s_bid
-                 ));
-        end
-        if (s_arvalid && s_arready) portal.s_arvalid <= 0;
-        if (s_rvalid && s_rready) begin
-          r_done = 1;
-          if (s_rresp != 2'b10 || !s_rlast || s_rid != 8'h12)
-            fail($sformatf(
-                 "reset_mid_traffic: first portal read got resp %0d last %0d id %h",
-                 s_rresp,
-                 s_rlast,
-                 s_rid
-                 ));
-        end
       end
-      if (!(aw_done && w_done && b_done && r_done))
+      b_done = portal.results[write_id].status != portal.RESULT_PENDING;
+      r_done = portal.read_done(read_serial);
+      if (b_done && (portal.results[write_id].bresp != 2'b00 || portal.results[write_id].buser != 1'b0
+                     || portal.results[write_id].bid != 8'h77))
         fail($sformatf(
-             "reset_mid_traffic: portal access after reset incomplete: aw %0d w %0d b %0d r %0d",
-             aw_done,
-             w_done,
-             b_done,
-             r_done
+             "reset_mid_traffic: first portal write got resp %0d user %0d id %h",
+             portal.results[write_id].bresp,
+             portal.results[write_id].buser,
+             portal.results[write_id].bid
              ));
+      if (r_done) begin
+        portal.wait_read(read_serial, rresp, rdata, rlast, rid);
+        if (rresp.size() != 1 || rresp[0] != 2'b10 || !rlast[0] || rid[0] != 8'h12)
+          fail($sformatf(
+               "reset_mid_traffic: first portal read got %0d beats, resp %0d last %0d id %h",
+               rresp.size(),
+               rresp[0],
+               rlast[0],
+               rid[0]
+               ));
+      end
+      if (!(b_done && r_done))
+        fail($sformatf(
+             "reset_mid_traffic: portal access after reset incomplete: b %0d r %0d", b_done, r_done));
     end
     xlate.wait_invalidation(tag);
   join
-  portal.s_rready  <= 0;
-  portal.s_awburst <= 2'b01;
-  portal.paused = 0;
+  portal.bready_percent = bready_percent;
   $display("[%0d] reset_mid_traffic: first-cycle accesses answered", cycle);
 
   // Run jobs after reconfiguring
