@@ -130,8 +130,9 @@ module tb_lgz_bfm;
     end
   end
 
-  // Memory master: translate, then read or write
-  initial begin
+  // Memory master: translate, then read or write. The test process alone drives
+  // these signals, through the tasks below.
+  task automatic quiet_master();
     m_awvalid = 0;
     m_wvalid = 0;
     m_arvalid = 0;
@@ -139,9 +140,7 @@ module tb_lgz_bfm;
     m_rready = 0;
     xreq_valid = 0;
     xcpl_ready = 0;
-    inv_req_ready = 0;
-    inv_cpl_valid = 0;
-  end
+  endtask
 
   typedef struct {
     bit ok;
@@ -392,8 +391,8 @@ module tb_lgz_bfm;
 
     $display("memory: invalidation completing under an outstanding write is flagged");
     translate(7, va_big, 5, answer);
-    memory.latency_min = 200;
-    memory.latency_max = 200;
+    memory.write_latency_min = 200;
+    memory.write_latency_max = 200;
     errors_before = violations_seen;
     expect_violations = 1;
     fork
@@ -407,31 +406,38 @@ module tb_lgz_bfm;
     expect_violations = 0;
     check(violations_seen == errors_before + 1, $sformatf(
           "memory: %0d violations flagged, expected 1", violations_seen - errors_before));
-    memory.latency_min = 4;
-    memory.latency_max = 40;
+    memory.write_latency_min = 4;
+    memory.write_latency_max = 40;
   endtask
 
   // Complete each invalidation a few cycles after its request, ignoring accesses
   logic [7:0] inv_tags[$];
   int unsigned inv_wait;
 
-  always @(posedge clk) begin
-    inv_req_ready <= 1;
-    if (inv_req_valid && inv_req_ready) inv_tags.push_back(inv_req_tag);
-    if (inv_cpl_valid && inv_cpl_ready) begin
-      void'(inv_tags.pop_front());
-      inv_wait = 0;
-    end
-    if (inv_tags.size() != 0 && inv_wait >= 5) begin
-      inv_cpl_valid <= 1;
-      inv_cpl_tag   <= inv_tags[0];
-    end else begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_req_ready <= 0;
       inv_cpl_valid <= 0;
-      if (inv_tags.size() != 0) inv_wait++;
+      inv_cpl_tag <= '0;
+    end else begin
+      inv_req_ready <= 1;
+      if (inv_req_valid && inv_req_ready) inv_tags.push_back(inv_req_tag);
+      if (inv_cpl_valid && inv_cpl_ready) begin
+        void'(inv_tags.pop_front());
+        inv_wait = 0;
+      end
+      if (inv_tags.size() != 0 && inv_wait >= 5) begin
+        inv_cpl_valid <= 1;
+        inv_cpl_tag   <= inv_tags[0];
+      end else begin
+        inv_cpl_valid <= 0;
+        if (inv_tags.size() != 0) inv_wait++;
+      end
     end
   end
 
   initial begin
+    quiet_master();
     reset_all();
     repeat (5) @(posedge clk);
     rst_n = 1;
