@@ -971,20 +971,25 @@ module lgz_mem_tb;
     u_mem.write_latency_max = 4;
     hot_va = alloc_buffer(PASID_A, 8192, 0, 1);
     fill(PASID_A, hot_va, 8192);
-    for (int c = 0; c < 3; c++) va[c] = alloc_buffer(PASID_B, bytes, 0, 1);
-    fill(PASID_B, va[0], bytes);
-    $display("cx_kill: hits on two pages while three streams replace entries");
-    fork
-      u_hrd.read_stream(PASID_B, va[0], bytes);
-      u_hwr.write_stream(PASID_B, va[1], bytes);
-      u_owr.write_stream(PASID_B, va[2], bytes);
-      while (u_owr.busy || u_hwr.busy || u_hrd.busy || seen_replace == 0) begin
-        u_rin.read_stream(PASID_A, hot_va + 64 * $urandom_range(127, 0), 64);
-      end
-      while (u_owr.busy || u_hwr.busy || u_hrd.busy || seen_replace == 0) begin
-        u_erd.read_stream(PASID_A, hot_va + 64 * $urandom_range(127, 0), 64);
-      end
-    join
+
+    // Repeat the round until both rare cases were seen, because whether one
+    // round meets them depends on the random sequence of the simulator
+    for (int round = 0; round < 6 && (round == 0 || seen_kill == 0 || seen_hit_skip == 0); round++) begin
+      for (int c = 0; c < 3; c++) va[c] = alloc_buffer(PASID_B, bytes, 0, 1);
+      fill(PASID_B, va[0], bytes);
+      $display("cx_kill: round %0d, hits on two pages while three streams replace entries", round);
+      fork
+        u_hrd.read_stream(PASID_B, va[0], bytes);
+        u_hwr.write_stream(PASID_B, va[1], bytes);
+        u_owr.write_stream(PASID_B, va[2], bytes);
+        while (u_owr.busy || u_hwr.busy || u_hrd.busy || seen_replace == 0) begin
+          u_rin.read_stream(PASID_A, hot_va + 64 * $urandom_range(127, 0), 64);
+        end
+        while (u_owr.busy || u_hwr.busy || u_hrd.busy || seen_replace == 0) begin
+          u_erd.read_stream(PASID_A, hot_va + 64 * $urandom_range(127, 0), 64);
+        end
+      join
+    end
     $display("cx_kill: %0d hits killed by a replacement, %0d counted hits kept from replacement",
              seen_kill, seen_hit_skip);
     check(seen_kill != 0, "no hit met the replacement of its entry");
