@@ -20,13 +20,84 @@ module lgz_apb_bfm (
   //   write(addr, data, expect_error) and read(addr, data, expect_error) run
   //   one transfer each and flag a PSLVERR that differs from expect_error.
   //   The access phase lasts until pready, and a transfer still waiting after
-  //   wait_limit cycles is flagged. Calls are serialized.
+  //   wait_limit cycles is flagged. Calls are serialized and handed to the
+  //   process at the end, which alone drives the bus.
   int unsigned errors;
   int unsigned transfers;
   int unsigned wait_limit = 16;
   int unsigned wait_max;
+  int unsigned last_waits;
   bit busy;
 
+  typedef struct {
+    bit is_write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    logic [3:0] strobe;
+  } request_t;
+
+  request_t requests[$];
+  int unsigned posted;
+  int unsigned finished;
+  logic [31:0] answer_data;
+  logic answer_error;
+
+  // Leave a transfer for the bus process and wait for its answer
+  task automatic transfer(bit is_write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strobe,
+                          output logic [31:0] rdata, output logic error);
+    int unsigned ticket;
+    while (busy) @(posedge clk);
+    busy = 1;
+    requests.push_back('{is_write: is_write, addr: addr, wdata: wdata, strobe: strobe});
+    ticket = ++posted;
+    wait (finished == ticket);
+    rdata = answer_data;
+    error = answer_error;
+    busy  = 0;
+  endtask
+
+  // Run one transfer on the bus. A reset drops it and answers with an error.
+  task automatic run(request_t request);
+    int unsigned waits;
+
+    // Set up phase
+    psel <= 1;
+    penable <= 0;
+    pwrite <= request.is_write;
+    paddr <= request.addr;
+    pwdata <= request.is_write ? request.wdata : 32'h0;
+    pstrb <= request.is_write ? request.strobe : 4'h0;
+    pprot <= 3'b000;
+    @(posedge clk);
+
+    // Access phase, held until pready
+    penable <= 1;
+    waits = 0;
+    @(posedge clk);
+    while (rst_n && !pready && waits < wait_limit) begin
+      waits++;
+      @(posedge clk);
+    end
+    if (!rst_n) begin
+      answer_data  = '0;
+      answer_error = 1;
+    end else begin
+      if (!pready) begin
+        errors++;
+        $error("apb: %s at %h not answered after %0d wait states",
+               request.is_write ? "write" : "read", request.addr, waits);
+      end
+      if (waits > wait_max) wait_max = waits;
+      last_waits = waits;
+      answer_data  = prdata;
+      answer_error = pslverr;
+    end
+    psel <= 0;
+    penable <= 0;
+    transfers++;
+  endtask
+
+  // Drive the bus: the only process that writes its outputs
   initial begin
     psel = 0;
     penable = 0;
@@ -35,50 +106,12 @@ module lgz_apb_bfm (
     pwdata = 0;
     pstrb = 0;
     pprot = 0;
-  end
-
-  always @(negedge rst_n) begin
-    psel <= 0;
-    penable <= 0;
-  end
-
-  task automatic transfer(bit is_write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strobe,
-                          output logic [31:0] rdata, output logic error);
-    int unsigned waits;
-    while (busy) @(posedge clk);
-    busy = 1;
-
-    // Set up phase
-    psel <= 1;
-    penable <= 0;
-    pwrite <= is_write;
-    paddr <= addr;
-    pwdata <= is_write ? wdata : 32'h0;
-    pstrb <= is_write ? strobe : 4'h0;
-    pprot <= 3'b000;
-    @(posedge clk);
-
-    // Access phase, held until pready
-    penable <= 1;
-    waits = 0;
-    @(posedge clk);
-    while (!pready && waits < wait_limit) begin
-      waits++;
-      @(posedge clk);
+    forever begin
+      wait (posted != finished);
+      run(requests.pop_front());
+      finished++;
     end
-    if (!pready) begin
-      errors++;
-      $error("apb: %s at %h not answered after %0d wait states", is_write ? "write" : "read", addr,
-             waits);
-    end
-    if (waits > wait_max) wait_max = waits;
-    rdata = prdata;
-    error = pslverr;
-    psel <= 0;
-    penable <= 0;
-    transfers++;
-    busy = 0;
-  endtask
+  end
 
   task automatic write(logic [11:0] addr, logic [31:0] data, bit expect_error = 0,
                        logic [3:0] strobe = 4'hF);

@@ -608,6 +608,8 @@ task automatic test_reset_mid_traffic();
     begin
       apb.read(REG_ID, data);
       if (data != 32'h4C47_5A01) fail($sformatf("reset_mid_traffic: first APB read gave %h", data));
+      if (apb.last_waits != 1)
+        fail($sformatf("reset_mid_traffic: first APB read took %0d wait states", apb.last_waits));
     end
     begin
       waited = 0;
