@@ -181,3 +181,95 @@ bind lgz_atc lgz_atc_chk u_atc_chk (
     .inv_cpl_ready (inv_cpl_ready),
     .inv_cpl_tag   (inv_cpl_tag)
 );
+
+// No invalidation completes while a burst that hit a matched entry is
+// outstanding, with bursts counted at the ports
+module lgz_atc_drain_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic res_hit,
+    input logic [5:0] res_entry,
+    input logic ret_rd_valid,
+    input logic [5:0] ret_rd_entry,
+    input logic ret_wr_valid,
+    input logic [5:0] ret_wr_entry,
+    input logic inv_apply,
+    input logic [19:0] inv_pasid,
+    input logic inv_all,
+    input logic [51:0] inv_first,
+    input logic [51:0] inv_last,
+    input logic [63:0] ent_valid,
+    input logic [63:0] ent_visible,
+    input logic [63:0] ent_size2m,
+    input logic [19:0] ent_pasid[0:63],
+    input logic [51:0] ent_vpn[0:63],
+    input logic inv_cpl_valid,
+    input logic inv_cpl_ready
+);
+  int bursts[64];
+  logic [63:0] pending;
+  logic [63:0] matched;
+  logic [63:0] busy;
+
+  // Match each entry against the invalidation being applied
+  always_comb begin
+    for (int e = 0; e < 64; e++) begin
+      logic [51:0] low_page;
+      logic [51:0] high_page;
+      low_page = ent_size2m[e] ? {ent_vpn[e][51:9], 9'h000} : ent_vpn[e];
+      high_page = ent_size2m[e] ? {ent_vpn[e][51:9], 9'h1ff} : ent_vpn[e];
+      matched[e] = ent_valid[e] && ent_visible[e] && (ent_pasid[e] == inv_pasid) &&
+          (inv_all || ((low_page <= inv_last) && (high_page >= inv_first)));
+      busy[e] = pending[e] && (bursts[e] != 0);
+    end
+  end
+
+  // Count bursts per entry from HIT answers and retirements
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < 64; e++) bursts[e] <= 0;
+      pending <= '0;
+    end else begin
+      for (int e = 0; e < 64; e++) begin
+        bursts[e] <= bursts[e] + ((res_hit && res_entry == e) ? 1 : 0)
+            - ((ret_rd_valid && ret_rd_entry == e) ? 1 : 0)
+            - ((ret_wr_valid && ret_wr_entry == e) ? 1 : 0);
+        if (inv_apply && matched[e]) pending[e] <= 1'b1;
+        else if ((bursts[e] == 0) || (inv_cpl_valid && inv_cpl_ready)) pending[e] <= 1'b0;
+      end
+    end
+  end
+
+  a_port_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_cpl_valid |-> busy == '0)
+  else $error("invalidation completed with bursts outstanding on matched entries %h", $sampled(busy));
+
+  for (genvar e = 0; e < 64; e++) begin : g_entry
+    a_retire_used :
+    assert property (@(posedge clk) disable iff (!rst_n) bursts[e] >= 0)
+    else $error("entry %0d retired more bursts than it answered", e);
+  end
+endmodule
+
+bind lgz_atc lgz_atc_drain_chk u_atc_drain_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .res_hit      (res_valid && (res_kind == XL_HIT)),
+    .res_entry    (res_entry),
+    .ret_rd_valid (ret_rd_valid),
+    .ret_rd_entry (ret_rd_entry),
+    .ret_wr_valid (ret_wr_valid),
+    .ret_wr_entry (ret_wr_entry),
+    .inv_apply    (inv_state == INV_APPLY),
+    .inv_pasid    (inv_pasid),
+    .inv_all      (inv_all),
+    .inv_first    (inv_first),
+    .inv_last     (inv_last),
+    .ent_valid    (ent_valid),
+    .ent_visible  (ent_visible),
+    .ent_size2m   (ent_size2m),
+    .ent_pasid    (ent_pasid),
+    .ent_vpn      (ent_vpn),
+    .inv_cpl_valid(inv_cpl_valid),
+    .inv_cpl_ready(inv_cpl_ready)
+);

@@ -156,3 +156,98 @@ bind lgz_ram_1r1w lgz_ram_1r1w_chk #(
   .we   (we),
   .waddr(waddr)
 );
+
+// FIFO word order against a model of the queue
+module lgz_fifo_order_chk #(
+  parameter int WIDTH = 8,
+  parameter int DEPTH = 4,
+  parameter int ADDR_W = 2
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic in_valid,
+  input logic in_ready,
+  input logic [WIDTH-1:0] in_data,
+  input logic out_valid,
+  input logic out_ready,
+  input logic [WIDTH-1:0] out_data,
+  input logic [ADDR_W:0] count
+);
+  logic [WIDTH-1:0] words[DEPTH];
+  int head;
+  int level;
+  logic [WIDTH-1:0] expected;
+
+  // Follow every accepted word
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head  <= 0;
+      level <= 0;
+    end else begin
+      if (in_valid && in_ready) words[(head + level) % DEPTH] <= in_data;
+      if (out_valid && out_ready && level != 0) head <= (head + 1) % DEPTH;
+      level <= level + ((in_valid && in_ready) ? 1 : 0) - ((out_valid && out_ready && level != 0) ? 1 : 0);
+    end
+  end
+
+  always_comb expected = words[head];
+
+  a_order: assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(count) == level) && (!out_valid || (out_data == expected)))
+    else $error("fifo head %h, expected %h with %0d words queued", out_data, expected, level);
+endmodule
+
+bind lgz_fifo lgz_fifo_order_chk #(
+  .WIDTH (WIDTH),
+  .DEPTH (DEPTH),
+  .ADDR_W(ADDR_W)
+) u_fifo_order_chk (
+  .clk      (clk),
+  .rst_n    (rst_n),
+  .in_valid (in_valid),
+  .in_ready (in_ready),
+  .in_data  (in_data),
+  .out_valid(out_valid),
+  .out_ready(out_ready),
+  .out_data (out_data),
+  .count    (count)
+);
+
+// Round-robin waiting bound: a held request sees fewer than N grants of others
+module lgz_rr_arb_fair_chk #(
+  parameter int N = 4
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic [N-1:0] req,
+  input logic [N-1:0] grant,
+  input logic accept
+);
+  int passed_over[N];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < N; i++) passed_over[i] <= 0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        if (!req[i] || (accept && grant[i])) passed_over[i] <= 0;
+        else if (accept && (|grant)) passed_over[i] <= passed_over[i] + 1;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < N; i++) begin : g_req
+    a_fair: assert property (@(posedge clk) disable iff (!rst_n) passed_over[i] < N)
+      else $error("request %0d passed over %0d times", i, passed_over[i]);
+  end
+endmodule
+
+bind lgz_rr_arb lgz_rr_arb_fair_chk #(
+  .N(N)
+) u_arb_fair_chk (
+  .clk   (clk),
+  .rst_n (rst_n),
+  .req   (req),
+  .grant (grant),
+  .accept(accept)
+);

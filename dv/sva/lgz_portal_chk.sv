@@ -156,3 +156,60 @@ bind lgz_portal lgz_portal_chk u_portal_chk (
     .s_rid        (s_rid),
     .s_rlast      (s_rlast)
 );
+
+// Slot count equal to the sum of the queue depths
+module lgz_portal_sum_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire [9:0] used_slots,
+    input wire [79:0] wq_depth
+);
+  int depth_sum;
+
+  always_comb begin
+    depth_sum = 0;
+    for (int q = 0; q < 8; q++) depth_sum += int'(wq_depth[q*10+:10]);
+  end
+
+  a_slot_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(used_slots) == depth_sum)
+  else $error("used slots %0d, queue depths add up to %0d", $sampled(used_slots), $sampled(depth_sum));
+endmodule
+
+bind lgz_portal lgz_portal_sum_chk u_portal_sum_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .used_slots(used_slots),
+    .wq_depth  (wq_depth)
+);
+
+// A row with jobs outstanding keeps its valid bit and PASID
+module lgz_portal_table_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire table_write,
+    input wire [7:0] ptab_row,
+    input wire ptab_wvalid,
+    input wire [19:0] ptab_wpasid,
+    input wire [255:0] row_valid,
+    input wire [19:0] row_pasid[0:255],
+    input wire [9:0] row_count[0:255]
+);
+  a_busy_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_write && (row_count[ptab_row] != 10'd0) |->
+      (row_valid[ptab_row] == ptab_wvalid) && (row_pasid[ptab_row] == ptab_wpasid))
+  else $error("row %0d renamed with %0d jobs outstanding", $sampled(ptab_row), $sampled(row_count[ptab_row]));
+endmodule
+
+bind lgz_portal_table lgz_portal_table_chk u_portal_table_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .table_write(table_write),
+    .ptab_row   (ptab_row),
+    .ptab_wvalid(ptab_wvalid),
+    .ptab_wpasid(ptab_wpasid),
+    .row_valid  (row_valid),
+    .row_pasid  (row_pasid),
+    .row_count  (row_count)
+);
