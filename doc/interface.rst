@@ -522,6 +522,13 @@ submission order. Jobs of different work queues, or different PASIDs, may
 complete in any order. Interrupt messages follow their records' B
 responses in the same order.
 
+Within a work queue the scheduler serves its buckets by deficit round robin
+in increasing bucket order. After a reset the round of every work queue
+stands at bucket 0 as if that bucket's turn had just ended. Jobs that wait
+in several buckets before the first dispatch therefore leave in increasing
+bucket order from bucket 1, and a job in bucket 0 leaves last, provided the
+quantum covers each job's cost.
+
 Where two requests meet on one resource, the outcome is:
 
 ======================================  =====================================

@@ -107,6 +107,9 @@ which holds it until the engine takes it.
    dispatched when its cost is at most the deficit, and the cost is
    subtracted. Otherwise the deficit is saved and the turn ends. A bucket
    that empties loses its deficit.
+   After reset the round stands at bucket 0 as if its turn had just ended,
+   so the first turn goes to the first non-empty bucket above 0, and bucket
+   0 comes last in that round.
 
 The cost is the decoder or encoder cycle function of the Legazpi-FEC
 microarchitecture (section Cost functions), chosen by the work queue's

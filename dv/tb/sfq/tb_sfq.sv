@@ -114,6 +114,14 @@ module tb_sfq;
     return product >> 14;
   endfunction
 
+  // Order of the first round after reset for one job in each of the given
+  // buckets: the round stands at bucket 0 as if its turn had just ended, so it
+  // serves the buckets after it in index order and bucket 0 last
+  function automatic void model_first_round(input int buckets[$], output int order[$]);
+    order = buckets;
+    order.sort() with ((item + 63) % 64);
+  endfunction
+
   function automatic int model_salt_step(int salt);
     bit [15:0] value;
     value = salt[15:0];
@@ -154,6 +162,7 @@ module tb_sfq;
   int moved_paused = 0;
   int cost_expected[$];
   bit [DESC_W-1:0] cost_desc[$];
+  int dispatch_log[$];
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -316,6 +325,7 @@ module tb_sfq;
           tag, jobs[tag].pasid, jobs[tag].priv, pasid, priv, jobs[tag].desc === desc);
       errors++;
     end
+    dispatch_log.push_back(flow);
     flow_time[flow] += jobs[tag].cost;
     flow_jobs[flow]++;
     flow_queued[flow]--;
@@ -693,6 +703,57 @@ module tb_sfq;
     end
   endtask
 
+  // Start of the deficit round after reset
+  task automatic test_round_start();
+    int pasid_of[int];
+    int buckets[$];
+    int expected[$];
+    int row_of[int];
+    int seen;
+    cfg_wq_quantum[0+:24] = 24'd100000;
+    ready_percent = 0;
+
+    // Pick PASIDs that hash to bucket 0 and to three other buckets
+    for (int pasid = 'h5000; pasid < 'h6000 && pasid_of.size() < 4; pasid++) begin
+      int b;
+      b = model_bucket(pasid, wq_salt[0]);
+      if (!pasid_of.exists(b) && (b == 0 || pasid_of.size() < 3 || pasid_of.exists(0)))
+        pasid_of[b] = pasid;
+    end
+    if (!pasid_of.exists(0) || pasid_of.size() != 4) begin
+      $error("round_start: no PASID set with bucket 0 and three others");
+      errors++;
+      return;
+    end
+    foreach (pasid_of[b]) buckets.push_back(b);
+    model_first_round(buckets, expected);
+    $display("round_start: one job in buckets %p, expected order %p", buckets, expected);
+
+    // Enqueue bucket 0 first and the first expected bucket next, back to back
+    row_of[0] = 10;
+    enqueue(0, row_of[0], pasid_of[0], 1'b0, random_desc(2));
+    for (int i = 0; i < expected.size(); i++) begin
+      if (expected[i] == 0) continue;
+      row_of[expected[i]] = 11 + i;
+      enqueue(0, row_of[expected[i]], pasid_of[expected[i]], 1'b0, random_desc(2));
+    end
+    repeat (20) @(negedge clk);
+    dispatch_log.delete();
+    ready_percent = 100;
+    drain(20000);
+
+    // Compare the dispatch order with the model
+    seen = 0;
+    foreach (expected[i]) begin
+      if (i >= dispatch_log.size() || dispatch_log[i] != flow_of(0, row_of[expected[i]])) begin
+        $error("round_start: dispatch %0d should come from bucket %0d (row %0d), seen flow %0d", i,
+               expected[i], row_of[expected[i]], i < dispatch_log.size() ? dispatch_log[i] : -1);
+        errors++;
+      end else seen++;
+    end
+    $display("round_start: %0d of %0d dispatches in the expected order", seen, expected.size());
+  endtask
+
   // Measure fairness of 8 PASIDs on one WQ, one submitting ten times as often
   task automatic test_fair();
     int pasids[8];
@@ -786,6 +847,7 @@ module tb_sfq;
         test_fair();
       end
       "reset": test_reset();
+      "round_start": test_round_start();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     final_checks();
