@@ -184,3 +184,22 @@ bind lgz_siso_lane lgz_siso_lane_chk u_siso_lane_chk (
     .beta_in    (beta_in),
     .beta_delta (beta_delta)
 );
+
+// An alpha load comes only with its pair
+module lgz_siso_win_load_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic alpha_valid,
+    input logic alpha_load
+);
+  a_load_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) alpha_load |-> alpha_valid)
+  else $error("alpha load without a valid pair");
+endmodule
+
+bind lgz_siso_win lgz_siso_win_load_chk u_siso_win_load_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .alpha_valid(alpha_valid),
+    .alpha_load (alpha_load)
+);
