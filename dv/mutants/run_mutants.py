@@ -21,6 +21,7 @@ from run_tests import read_known, read_tests, test_command  # noqa: E402
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 UNITS = ROOT / "dv/mutants/ci_units.txt"
 WAIVED = ROOT / "dv/mutants/waived.txt"
+EQUIVALENT = ROOT / "dv/mutants/equivalent.txt"
 
 
 def read_rows():
@@ -56,6 +57,58 @@ def group_tests(unit):
     return []
 
 
+def mutated_text(row, path):
+    """The file's text with the row's fault on its line, or None when the line is gone."""
+    lines = path.read_text().splitlines(keepends=True)
+    # Follow the line if edits above it moved it; it is gone only when its text is
+    number = int(row["line"]) - 1
+    matches = [i for i, text in enumerate(lines) if text.split("//", 1)[0].strip() == row["old"]]
+    if not matches:
+        return None
+    number = min(matches, key=lambda i: abs(i - number))
+    lines[number] = lines[number].replace(row["old"], row["new"], 1)
+    return "".join(lines)
+
+
+def prove_equivalent(row, build):
+    """Prove a survivor equivalent with its miter job in dv/mutants/equiv; True only on PASS."""
+    job = ROOT / "dv/mutants/equiv" / f"{row['id']}.sby"
+    folder = build / f"{row['id']}_equiv"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    source = ROOT / row["file"]
+    text = mutated_text(row, source)
+    if text is None or not job.exists():
+        return False, "no equivalence job" if text is not None else "the line is no longer in the file"
+    module = source.stem
+    if text.count(f"module {module} (") != 1:
+        return False, f"module {module} not found once in {row['file']}"
+    mutant = folder / f"{module}_mutant.v"
+    mutant.write_text(text.replace(f"module {module} (", f"module {module}_mutant (", 1))
+
+    # Point the job's file list at the sources and the renamed mutant
+    lines = []
+    section = ""
+    for line in job.read_text().splitlines():
+        if line.strip().startswith("["):
+            section = line.strip()
+        elif section == "[files]" and line.strip():
+            line = str(mutant) if line.strip() == mutant.name else str((job.parent / line.strip()).resolve())
+        lines.append(line)
+    copied = folder / job.name
+    copied.write_text("\n".join(lines) + "\n")
+    log = folder / "sby.log"
+    try:
+        with open(log, "w") as handle:
+            subprocess.run(["sby", "-f", "-d", str(folder / "run"), str(copied)], cwd=folder, stdout=handle,
+                           stderr=subprocess.STDOUT, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return False, f"equivalence proof timed out (log {log})"
+    proved = "DONE (PASS, rc=0)" in log.read_text(errors="replace")
+    return proved, f"{'proved' if proved else 'not proved'} equivalent by {job.name} (log {log})"
+
+
 def run(row, build):
     copy = build / row["id"]
     if copy.exists():
@@ -64,16 +117,10 @@ def run(row, build):
     for folder in ("rtl", "dv"):
         shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("__pycache__"))
     target = copy / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    # Follow the line if edits above it moved it; it is gone only when its text is
-    number = int(row["line"]) - 1
-    matches = [i for i, text in enumerate(lines) if text.split("//", 1)[0].strip() == row["old"]]
-    if not matches:
+    text = mutated_text(row, target)
+    if text is None:
         return row, "gone", "the line is no longer in the file"
-    number = min(matches, key=lambda i: abs(i - number))
-    original = lines[number]
-    lines[number] = original.replace(row["old"], row["new"], 1)
-    target.write_text("".join(lines))
+    target.write_text(text)
 
     test = find_test(row["test"])
     if not test:
@@ -110,6 +157,7 @@ def main():
 
     units = read_list(UNITS)
     waived = read_list(WAIVED)
+    equivalent = read_list(EQUIVALENT)
     known = read_known(ROOT / "README.rst")
     rows = read_rows() if TABLE.exists() else []
     if not args.all_units:
@@ -125,6 +173,12 @@ def main():
             if verdict == "killed":
                 passed += 1
                 print(f"PASS  {label} killed", flush=True)
+            elif verdict == "survived" and row["id"] in equivalent:
+                proved, detail = prove_equivalent(row, build)
+                passed += proved
+                failed += not proved
+                print(f"{'PASS' if proved else 'FAIL'}  {label} survived, {detail}: {equivalent[row['id']]}",
+                      flush=True)
             elif verdict == "survived" and row["id"] in waived:
                 passed += 1
                 print(f"PASS  {label} survived, waived: {waived[row['id']]}", flush=True)
