@@ -1,6 +1,6 @@
 # Formal proofs
 
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= 3
 
 .PHONY: formal
 
