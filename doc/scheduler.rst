@@ -155,6 +155,10 @@ test                      result
                           hashed away from their flow's queued jobs and
                           2,008 after two or more rotations, all in flow
                           order
+``sfq_round_start``       four jobs in buckets 0, 8, 38 and 57 queued
+                          right after reset leave in the order 8, 38, 57,
+                          0, as the testbench's model of the round start
+                          predicts
 ``portal_back_to_back``   64 writes answered in 64 consecutive cycles
 ========================  ===============================================
 

@@ -151,6 +151,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--all-units", action="store_true", help="ignore ci_units.txt")
+    parser.add_argument("--only", action="append", default=[], help="run only this row")
     parser.add_argument("--search", action="store_true",
                         help="for a survivor, try the other tests of its unit and print the first that kills")
     args = parser.parse_args()
@@ -162,6 +163,8 @@ def main():
     rows = read_rows() if TABLE.exists() else []
     if not args.all_units:
         rows = [r for r in rows if r["unit"] in units]
+    if args.only:
+        rows = [r for r in rows if r["id"] in args.only]
     build = ROOT / args.build
     build.mkdir(parents=True, exist_ok=True)
     print(f"mutants: {len(rows)} rows of units {', '.join(sorted(units)) or 'none'}", flush=True)
