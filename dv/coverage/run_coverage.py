@@ -15,6 +15,8 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TARGET = 90.0
+PLAN = ROOT / "doc" / "verification.rst"
+RTL_LIST = ROOT / "rtl" / "lgz_fec.f"
 
 
 def read_tests(names):
@@ -166,10 +168,13 @@ def read_points(paths):
     """Merge over runs and instances: a line or branch counts once it is hit anywhere."""
     lines = {}
     branches = {}
+    unparsed = []
     for path in paths:
         for text in path.read_text(errors="replace").splitlines():
             match = re.match(r"C '(.*)' (\d+)$", text)
             if not match:
+                if text.strip() and not text.startswith("# SystemC::Coverage"):
+                    unparsed.append(f"{path.name}: {text[:120]}")
                 continue
             fields = parse_point(match.group(1))
             count = int(match.group(2))
@@ -180,7 +185,51 @@ def read_points(paths):
             elif fields.get("t") == "branch":
                 key = (name, int(fields.get("l", "0")), fields.get("n", ""), fields.get("o", ""))
                 branches[key] = branches.get(key, 0) + count
-    return lines, branches
+            elif fields.get("t") != "user":
+                unparsed.append(f"{path.name}: point of type {fields.get('t')!r}")
+    return lines, branches, unparsed
+
+
+def plan_points():
+    """Cover point names of the test plan's table, with ranges written as 'a_2 to a_13' expanded."""
+    names = []
+    inside = False
+    for line in PLAN.read_text().splitlines():
+        if line.strip() == "Cover points":
+            inside = True
+            continue
+        if inside and re.match(r"^[A-Z][a-z ]+$", line.strip()) and not line.startswith(" "):
+            break
+        match = re.match(r"^\s+\* - (``.*)$", line) if inside else None
+        if not match:
+            continue
+        text = match.group(1)
+        for stem, low, high in re.findall(r"``(\w+?)_(\d+)`` to ``\w+?_(\d+)``", text):
+            names += [f"{stem}_{n}" for n in range(int(low), int(high) + 1)]
+        text = re.sub(r"``\w+?_\d+`` to ``\w+?_\d+``", "", text)
+        names += re.findall(r"``(\w+)``", text)
+    return names
+
+
+def read_covers(logs):
+    """Sum the 'cover: name count' lines of passing runs; return counts and unparsed lines."""
+    counts = collections.Counter()
+    unparsed = []
+    for log in logs:
+        for text in log.read_text(errors="replace").splitlines():
+            if not text.startswith("cover:"):
+                continue
+            match = re.match(r"^cover: (\w+) (\d+)$", text)
+            if match:
+                counts[match.group(1)] += int(match.group(2))
+            else:
+                unparsed.append(f"{log.name}: {text[:120]}")
+    return counts, unparsed
+
+
+def rtl_files():
+    """Verilog files of the shipped build."""
+    return [source for source in flatten(str(RTL_LIST.relative_to(ROOT)))[1] if source.endswith((".v", ".sv"))]
 
 
 def unit_of(path):
@@ -269,47 +318,81 @@ def main():
         print(f"coverage: {failures} failures")
         return 1
 
-    # Count points per unit folder
+    # Count points per RTL file
     exclusions = read_exclusions(ROOT / "dv" / "coverage" / "exclusions.txt")
     totals = collections.defaultdict(lambda: [0, 0, 0, 0, 0])
     misses = collections.defaultdict(list)
-    lines, branches = read_points([merged])
+    lines, branches, unparsed = read_points([merged])
     points = [(key[0], key[1], "line", count) for key, count in lines.items()]
     points += [(key[0], key[1], "branch", count) for key, count in branches.items()]
     for path, line, kind, count in points:
-        unit = unit_of(path)
-        if unit is None:
+        if unit_of(path) is None:
             continue
         if any(fnmatch.fnmatch(path, pattern) and first <= line <= last for pattern, first, last in exclusions):
-            totals[unit][4] += 1
+            totals[path][4] += 1
             continue
         offset = 0 if kind == "line" else 2
-        totals[unit][offset + 1] += 1
+        totals[path][offset + 1] += 1
         if count > 0:
-            totals[unit][offset] += 1
+            totals[path][offset] += 1
         else:
-            misses[unit].append((path, line, kind))
+            misses[path].append((line, kind))
 
     report = folder / "report.txt"
-    rows = ["unit       lines hit/total    %      branches hit/total    %    excluded  target"]
+    rows = ["file                                  lines hit/total     %    branches hit/total     %   excluded  target"]
     below = 0
-    for unit in sorted(totals):
-        line_hit, line_all, branch_hit, branch_all, excluded = totals[unit]
+    for path in sorted(set(totals) | set(rtl_files())):
+        line_hit, line_all, branch_hit, branch_all, excluded = totals[path]
+        if line_all + branch_all + excluded == 0:
+            rows.append(f"{path:<37} {'no lines or branches':>43}")
+            continue
         line_pct = 100.0 * line_hit / line_all if line_all else 100.0
         branch_pct = 100.0 * branch_hit / branch_all if branch_all else 100.0
         met = line_pct >= TARGET and branch_pct >= TARGET
         below += not met
-        rows.append(f"{unit:<10} {line_hit:6d}/{line_all:<6d} {line_pct:6.1f}   {branch_hit:6d}/{branch_all:<6d}    "
+        rows.append(f"{path:<37} {line_hit:6d}/{line_all:<6d} {line_pct:6.1f}   {branch_hit:6d}/{branch_all:<6d} "
                     f"{branch_pct:6.1f}   {excluded:6d}    {'met' if met else 'below'}")
+    line_hit = sum(t[0] for t in totals.values())
+    line_all = sum(t[1] for t in totals.values())
+    branch_hit = sum(t[2] for t in totals.values())
+    branch_all = sum(t[3] for t in totals.values())
+    rows.append(f"{'all RTL':<37} {line_hit:6d}/{line_all:<6d} {100.0 * line_hit / max(line_all, 1):6.1f}   "
+                f"{branch_hit:6d}/{branch_all:<6d} {100.0 * branch_hit / max(branch_all, 1):6.1f}")
+    table = len(rows)
+
+    # Collect the test plan's cover points from the passing runs
+    logs = [dat.with_suffix(".log") for dat in data]
+    counts, cover_unparsed = read_covers(logs)
+    unparsed += cover_unparsed
+    missed_covers = 0
+    if any(log.parent.name.endswith("tb_lgz_fec") for log in logs):
+        rows.append("")
+        rows.append("cover point                          hits")
+        for name in plan_points():
+            rows.append(f"{name:<36} {counts[name]:6d}{'' if counts[name] else '   not hit'}")
+            missed_covers += counts[name] == 0
+    else:
+        print("coverage: no top-level run, so the test plan's cover points are not counted", flush=True)
+
     rows.append("")
-    for unit in sorted(misses):
-        rows.append(f"missed in {unit}:")
-        rows += [f"  {path}:{line} {kind}" for path, line, kind in sorted(misses[unit])]
+    for path in sorted(misses):
+        rows.append(f"missed in {path}:")
+        rows += [f"  {path}:{line} {kind}" for line, kind in sorted(misses[path])]
+    for text in unparsed:
+        rows.append(f"unparsed: {text}")
     report.write_text("\n".join(rows) + "\n")
-    print("\n".join(rows[:len(totals) + 1]), flush=True)
+    print("\n".join(rows[:table]), flush=True)
+    if missed_covers:
+        print("coverage: cover points not hit: " + ", ".join(n for n in plan_points() if counts[n] == 0), flush=True)
+    for text in unparsed[:20]:
+        print(f"FAIL  unparsed line {text}", flush=True)
     print(f"coverage: missed points listed in {report}", flush=True)
-    print(f"coverage: {failures} test or build failures, {below} units below {TARGET:.0f}%", flush=True)
-    return 0 if failures == 0 and below == 0 else 1
+    print(f"coverage: {failures} test or build failures, {below} files below {TARGET:.0f}%, "
+          f"{missed_covers} cover points not hit, {len(unparsed)} unparsed lines", flush=True)
+    passed = sum(1 for dat in data if dat.suffix == ".dat")
+    failed = failures + below + missed_covers + len(unparsed)
+    print(f"coverage: {passed} passed, {failed} failed", flush=True)
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
