@@ -3,23 +3,26 @@ Formal proofs and coverage
 
 The formal proofs cover what simulation reaches least often: the order and
 counts of the flop FIFO, the waiting bound of the round-robin arbiter, the
-all-or-nothing commit of the portal, and the eviction and invalidation rules
-of the translation cache. Each proof reads the unchanged RTL into a harness in
-``dv/formal`` that drives every input freely, constrains the environment with
-a few stated assumptions and checks immediate assertions. SymbiYosys runs the
-harnesses with two engines: ``abc pdr`` for unbounded proofs and ``smtbmc``
-for k-induction, bounded checks and cover traces. ``smtbmc`` uses Yices,
-except for the induction of the whole portal, which uses Bitwuzla.
+all-or-nothing commit of the portal, the eviction and invalidation rules of
+the translation cache, the per-flow order of the scheduler across salt
+rotations, the in-order retirement of the job table with one record per job,
+and the progress bound of the DMA burst walker. Each proof reads the
+unchanged RTL into a harness in ``dv/formal`` that drives every input freely,
+constrains the environment with a few stated assumptions and checks
+immediate assertions. SymbiYosys runs the harnesses with two engines: ``abc
+pdr`` for unbounded proofs and ``smtbmc`` for k-induction, bounded checks and
+cover traces. ``smtbmc`` uses Yices, except for the induction of the whole
+portal, which uses Bitwuzla.
 
 Running the proofs
 ------------------
 
 You run every proof and every planted fault with ``make formal``. The target
 prints one line per job as it finishes, then a count, and fails if any job
-fails. ``FORMAL_JOBS`` sets how many jobs run at once (4 by default). Work
+fails. ``FORMAL_JOBS`` sets how many jobs run at once (3 by default). Work
 folders go to ``build/formal``. A job counts as passed only if the solver
 returns PASS. A counterexample, an undecided induction (UNKNOWN), an error or
-a time-out is a failure. The target is not part of CI.
+a time-out is a failure. ``make ci`` runs the target.
 
 Each harness also carries cover statements, which ``make formal`` runs as
 their own jobs. They show that the assumptions leave the interesting cases
@@ -71,6 +74,28 @@ unit                  property           statement
                                          invalidation has not retired
 ``lgz_atc``           a_inuse_count      an entry's in-use count equals its HIT
                                          answers minus its retirements
+``lgz_dma_walk``      a_burst_bound      a busy walk issues a burst at least every
+                                         five cycles
+``lgz_dma_walk``      a_burst_size       no burst carries zero bytes
+``lgz_dma_walk``      a_block_fill       every burst but the last ends at a 512-byte
+                                         boundary
+``lgz_dma_walk``      a_last_rest        the last burst carries exactly the bytes
+                                         left
+``lgz_job``           a_record_per_job   record commands never outnumber accepted
+                                         jobs
+``lgz_job``           a_retire_after_    retirements never outnumber record
+                      record             commands
+``lgz_job``           a_record_order     the n-th record command carries the
+                                         address and PASID of the n-th accepted job
+``lgz_job``           a_retire_order     the n-th retirement names the row of the
+                                         n-th accepted job
+``lgz_job``           a_record_first     a job's record command comes before its
+                                         retirement
+``lgz_sfq``           a_flow_dec,        a chosen flow's jobs leave on either
+                      a_flow_enc         engine in arrival order, each once, and
+                                         only after they arrived
+``lgz_sfq``           a_one_engine       a job of the flow never leaves on both
+                                         engines in one cycle
 ====================  =================  =============================================
 
 The bursts in flight of a cache entry are counted from the ports (a HIT answer
@@ -81,13 +106,24 @@ a_cpl_drained, a_matched_hidden, a_free_unused, a_visible_valid and
 a_stage2_entry). They are proved with the rest.
 
 The same properties run in simulation as concurrent assertions of the bound
-checkers where those exist: a_bound, a_full and a_empty of the FIFO checker,
-a_onehot, a_subset and a_live of the arbiter checker, a_row_count,
-a_slot_count and a_wq_count of the portal checker, and a_victim_idle,
-a_no_underflow and a_inv_drained of the translation cache checker. The FIFO
-order and count, the arbiter's waiting bound, the portal's slot sum, the
-table's busy-row rule and the cache's port-level drain rule have no concurrent
-form in the checkers yet.
+checkers where those exist: a_bound, a_full, a_empty, a_count and a_order of
+the FIFO checkers, a_onehot, a_subset, a_live and a_fair of the arbiter
+checkers, a_row_count, a_slot_count, a_wq_count and a_slot_sum of the portal
+checkers, a_busy_kept of the permission table checker, and a_victim_idle,
+a_no_underflow, a_inv_drained and a_port_drained of the translation cache
+checkers. The simulation forms follow every word, requester, row or entry
+at once instead of a chosen one. a_port_drained counts the bursts of each
+entry from the ports, as the proof does. Each of the five forms added last
+(a_order, a_fair, a_slot_sum, a_busy_kept and a_port_drained) was seen to
+fail in a unit test on a copy of the RTL carrying the planted fault of its
+proof (``fifo_write_at_head`` in ``mem_align``, ``arb_keep_winner`` in
+``mem_backpressure``, ``portal_queue_partial`` in ``portal_random``,
+``table_rename_busy_row`` in ``portal_table`` and ``atc_complete_early`` in
+``mem_inval_slow_write``).
+
+The walker, job table and scheduler properties have no concurrent form in
+the bound checkers. The scheduler and job testbenches check the same orders
+in simulation with their scoreboards.
 
 Assumptions
 -----------
@@ -103,6 +139,16 @@ other assumptions describe a well-behaved environment:
 * A translation completion names a request slot that has sent its request.
 * A burst retires only from an entry that it hit, and fewer than 12 bursts of
   one entry are in flight.
+* The burst walker starts only walks of at least one byte, and its
+  environment answers at once: every reservation is granted, every lookup is
+  granted and answered in the next cycle with a hit or a fault, and every
+  burst is taken.
+* The job table's engines finish their started jobs in start order, at most
+  two at a time each, and the memory path answers a record command only after
+  its data beat. Abort and drain commands, engine status and buffer releases
+  are free.
+* The scheduler sees a fixed configuration and a fixed PASID per row, and
+  the portal never enqueues into a full store.
 
 Sizes and depths
 ----------------
@@ -186,7 +232,16 @@ What is left out
   of invalidation completions or the stale-slot rules. The match of an entry
   against an invalidation is computed in the harness from the entry's stored
   tag and the invalidation's range.
-* The scheduler, job unit, DMA engine and decoder have no proofs.
+* The burst walker's proof assumes an environment that answers at once, so
+  it bounds the walker's own delay and not the waits for translations,
+  reservations or a busy bus. The rest of the DMA engine has no proof.
+* The job table proof is bounded at 14 cycles, long enough for two jobs to
+  pass through validation and for the first to be recorded and retired while
+  the second waits. The encoder's path into the job table is tied off.
+* The scheduler proof runs at 2 work queues, 2 rows, 8 slots and 4 buckets
+  per work queue, and its descriptors vary only in the tag, the
+  half-iteration count and the overlap bit.
+* The decoder has no proofs.
 
 Coverage
 --------
@@ -194,18 +249,27 @@ Coverage
 You measure line and branch coverage of the RTL with ``make coverage``. It
 builds each testbench of the registered tests with Verilator (line coverage,
 assertions and user cover points on), runs the tests with their fixed seeds,
-merges the results and prints a table per RTL unit folder. The C reference
-model is compiled with gcc into objects first. A test counts only if it exits
-0 and prints ``TEST PASSED``. Set ``COVERAGE_TESTS`` to a file of test names to
-run a subset. The folder report ``build/coverage/report.txt`` lists every
-missed line and branch.
+merges the results and prints a table with one row per RTL file of the
+shipped build. The C reference model is compiled with gcc into objects first.
+A test counts only if it exits 0 and prints ``TEST PASSED``. Set
+``COVERAGE_TESTS`` to a file of test names to run a subset. The report
+``build/coverage/report.txt`` lists every missed line and branch, and the
+test plan's cover points with their counts.
 
-The target is 90% of lines and 90% of branches in every unit folder. A line
-is a line of procedural code inside a block that Verilator counts, so
+The target is 90% of lines and 90% of branches in every RTL file. A line is
+a line of procedural code inside a block that Verilator counts, so
 continuous assignments have no line of their own. A branch is each arm of an
 ``if``, ``case`` or ``?:`` that Verilator counts. Lines and branches are merged
 over every instance and every passing test, and a failing test adds nothing.
-Code in ``rtl/include`` is counted as its own folder.
+A file with no line and no branch (only instances and continuous
+assignments) is listed as such.
+
+The target fails when a test or a build fails, a file misses 90% of its lines
+or branches, a cover point of the test plan is not hit in the passing
+top-level runs, or a line of the coverage data or a cover line of a log does
+not parse. It prints ``coverage: N passed, N failed``, where the passed count
+is the number of passing runs and the failed count adds up every failure
+above.
 
 An exclusion goes into ``dv/coverage/exclusions.txt`` as ``file | line range |
 reason``. The constant functions of ``lgz_siso_acs``, ``lgz_siso_bmu`` and

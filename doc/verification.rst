@@ -43,12 +43,20 @@ all figures are in cycles.
        page number. Sends invalidations on request and checks their tags
        and order.
    * - ``lgz_apb_bfm``
-     - APB4 reads and writes with a PSLVERR check, and a check that the block
-       answers in the first cycle of the access phase.
+     - APB4 reads and writes with a PSLVERR check. The access phase lasts
+       until ``pready``, and an access still waiting after 16 cycles is
+       flagged.
    * - ``lgz_irq_mon``
      - Collects interrupt messages with random ready and matches each, in
        order, against a record that asked for one and had its B response in
        an earlier cycle.
+
+Each model drives its own signals from one process, and the tests reach
+the ports only through its tasks and functions. The portal model presents
+held accesses in the step in which reset rises, for the first-cycle checks,
+and the testbench drives reset from one process through ``set_reset()``.
+Verilator, which measures coverage, accepts no signal with drivers in several
+processes.
 
 Memory, page tables and the live-translation bookkeeping sit in
 ``lgz_bfm_pkg``, which the memory model and the translation agent share. A
@@ -187,7 +195,7 @@ the first has started reading its input.
      - Reset with jobs in flight, then a portal write, a portal read, an APB
        read and an invalidation presented from the cycle reset rises. The
        write must be retried, the read answered with SLVERR, the APB read
-       answered in its first access cycle and the invalidation completed.
+       answered after exactly one wait state and the invalidation completed.
        New jobs then run.
    * - ``random_1`` to ``random_3``
      - Random sizes, filler, Ncb, E, k0, W, H, overlap, output format, HARQ
@@ -271,7 +279,10 @@ Cover points
 
 Each test prints the cover points it hit (``cover: name count``). The
 testbench counts them itself, because covergroup results are not portable
-across the simulators that run it.
+across the simulators that run it. ``make coverage`` adds up these lines
+over the passing top-level runs, lists every point of the table below with
+its count, and fails when one of them is not hit or a cover line does not
+parse.
 
 .. list-table::
    :header-rows: 1
