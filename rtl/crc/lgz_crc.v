@@ -4,6 +4,7 @@ module lgz_crc (
     clk,
     rst_n,
     prep_start,
+    prep_table_set,
     prep_k,
     prep_sub_len,
     prep_lanes_log2,
@@ -11,6 +12,7 @@ module lgz_crc (
     prep_cb_crc24b,
     prep_busy,
     job_load,
+    job_table_set,
     job_tb,
     job_tb_first,
     job_tb_ctx,
@@ -33,6 +35,7 @@ module lgz_crc (
   input wire clk;
   input wire rst_n;
   input wire prep_start;
+  input wire prep_table_set;
   input wire [K_W-1:0] prep_k;
   input wire [SUB_W-1:0] prep_sub_len;
   input wire [2:0] prep_lanes_log2;
@@ -40,6 +43,7 @@ module lgz_crc (
   input wire prep_cb_crc24b;
   output wire prep_busy;
   input wire job_load;
+  input wire job_table_set;
   input wire job_tb;
   input wire job_tb_first;
   input wire [3:0] job_tb_ctx;
@@ -200,7 +204,8 @@ module lgz_crc (
   assign lane_idle   = (prep_lane_down > prep_last_lane);
   assign payload_bit = |(prep_payload & ({{(K_W - 1) {1'b0}}, 1'b1} << prep_bit));
 
-  // Walk the rows from B/2-1 down, then the lanes, then the payload length
+  // Walk the rows from B/2-1 down, then the lanes, then the payload length. A
+  // start while busy begins again for the job that replaced the running one.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prep_state <= PREP_IDLE;
@@ -213,12 +218,12 @@ module lgz_crc (
       prep_bit <= 4'd0;
       active_set <= 1'b0;
     end else begin
-      if (job_load) active_set <= prep_set;
-      case (prep_state)
+      if (job_load) active_set <= job_table_set;
+      case (prep_start ? PREP_IDLE : prep_state)
         PREP_IDLE: begin
           if (prep_start) begin
             prep_state <= PREP_TABLE;
-            prep_set <= job_load ? !prep_set : !active_set;
+            prep_set <= prep_table_set;
             prep_offset <= {1'b0, prep_sub_len[SUB_W-1:1]} - 1'b1;
             prep_len <= prep_sub_len;
             prep_last_lane <= (4'd1 << prep_lanes_log2) - 4'd1;
@@ -252,7 +257,7 @@ module lgz_crc (
 
   // Form the offset terms, x^B, the lane constants, the limits and x^len
   always @(posedge clk) begin
-    case (prep_state)
+    case (prep_start ? PREP_IDLE : prep_state)
       PREP_IDLE: begin
         prep_term_b <= CRC24B_POLY;
         prep_term_a <= prep_cb_crc24b ? ONE : CRC24A_POLY;
