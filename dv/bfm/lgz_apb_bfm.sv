@@ -22,12 +22,12 @@ module lgz_apb_bfm (
   //   The access phase lasts until pready, and a transfer still waiting after
   //   wait_limit cycles is flagged. Calls are serialized and handed to the
   //   process at the end, which alone drives the bus.
-  int unsigned errors;
-  int unsigned transfers;
+  int unsigned errors = 0;
+  int unsigned transfers = 0;
   int unsigned wait_limit = 16;
-  int unsigned wait_max;
-  int unsigned last_waits;
-  bit busy;
+  int unsigned wait_max = 0;
+  int unsigned last_waits = 0;
+  bit busy = 0;
 
   typedef struct {
     bit is_write;
@@ -37,8 +37,8 @@ module lgz_apb_bfm (
   } request_t;
 
   request_t requests[$];
-  int unsigned posted;
-  int unsigned finished;
+  int unsigned posted = 0;
+  int unsigned finished = 0;
   logic [31:0] answer_data;
   logic answer_error;
 

@@ -102,35 +102,35 @@ module lgz_portal_bfm (
   int unsigned accepted_ids[$];
   int unsigned dropped_ids[$];
   int unsigned lost_ids[$];
-  int unsigned retries;
+  int unsigned retries = 0;
   int unsigned raw_serial = 32'h8000_0000;
-  bit aw_done;
-  bit w_done;
-  int unsigned w_beat;
+  bit aw_done = 0;
+  bit w_done = 0;
+  int unsigned w_beat = 0;
   write_t current;
   string current_thread;
-  bit sending;
+  bit sending = 0;
   logic [7:0] next_awid = 0;
-  longint cycle;
+  longint cycle = 0;
   longint last_edge = -1;
 
   // Reads: one request at a time, beats collected for the caller
   read_t read_q[$];
-  bit read_busy;
-  bit read_active;
-  bit read_ar_done;
+  bit read_busy = 0;
+  bit read_active = 0;
+  bit read_ar_done = 0;
   read_t read_current;
-  int unsigned read_serial;
-  int unsigned read_finished;
+  int unsigned read_serial = 0;
+  int unsigned read_finished = 0;
   logic [1:0] read_resp[$];
   logic [511:0] read_data[$];
   logic read_last[$];
   logic [7:0] read_rid[$];
 
   // Accesses held for the cycle reset rises
-  bit release_write_armed;
+  bit release_write_armed = 0;
   string release_write_thread;
-  bit release_read_armed;
+  bit release_read_armed = 0;
   read_t release_read;
 
   function automatic void queue_write(string thread, write_t write);

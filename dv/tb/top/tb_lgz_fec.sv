@@ -73,9 +73,9 @@ module tb_lgz_fec;
   // Clock, reset and watchdog
   logic clk = 0;
   logic rst_n;
-  longint cycle;
+  longint cycle = 0;
   longint max_cycles = 400000;
-  int unsigned tb_errors;
+  int unsigned tb_errors = 0;
   string test_name;
 
   always #1 clk = ~clk;
@@ -531,7 +531,7 @@ module tb_lgz_fec;
     else if (cycles_out_of_reset < 1000) cycles_out_of_reset <= cycles_out_of_reset + 1;
   end
 
-  int unsigned ready_low_count;
+  int unsigned ready_low_count = 0;
 
   always @(posedge clk) begin
     logic [15:0] outputs;
