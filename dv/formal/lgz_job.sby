@@ -17,13 +17,14 @@ cover: smtbmc yices
 faults: smtbmc yices
 
 [script]
-read_slang --top lgz_job_prop lgz_ram_1r1w.v lgz_job_check.v lgz_job_rec.v lgz_job.v lgz_job_prop.sv
+read_slang --top lgz_job_prop lgz_ram_1r1w.v lgz_job_order.v lgz_job_check.v lgz_job_rec.v lgz_job.v lgz_job_prop.sv
 prep -top lgz_job_prop
 flatten
 opt_clean
 
 [files]
 ../../rtl/common/lgz_ram_1r1w.v
+../../rtl/job/lgz_job_order.v
 ../../rtl/job/lgz_job_check.v
 ../../rtl/job/lgz_job_rec.v
 ../../rtl/job/lgz_job.v
