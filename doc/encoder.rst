@@ -73,8 +73,9 @@ buffer b at addresses 96b to 96b+95:
 store              size       layout
 =================  =========  =================================================
 natural            192 x 64   word a at address a
-banks 0 to 7       192 x 8    bank j holds positions p = j mod 8; position p
-                              is bit (p / 8) mod 8 of address p / 64
+banks 0 to 7       192 x 8    bank j holds the positions p with p mod 8 = j,
+                              position p in bit (p / 8) mod 8 of address
+                              p / 64
 =================  =========  =================================================
 
 A K=6144 job takes 96 words, plus up to nine cycles for the parity.
@@ -121,6 +122,17 @@ last group.
 A job holds the RSC pair for 17 set-up cycles, K/8 group cycles and about
 six cycles of pipeline, claim and tail.
 
+Output stage
+------------
+
+The output stage packs word n of a job into bits 64 (n mod 8) and up of
+beat n/8. A beat is sent when its eighth word or the job's last word has
+arrived, so the last beat is zero above the job's last word. A word that
+completes a beat is taken only while the beat register is empty, so the
+write stream's ready does not reach the rate matcher's ready. The write
+stream is opened as soon as the job's tail has been sent, before its first
+word is ready, and the job ends with the stream's done.
+
 Faults, cancels and reports
 ---------------------------
 
@@ -145,9 +157,9 @@ output                 ``ewr_cancel`` is raised until the stream ends, then
                        ``rm_out_drop`` if words are left
 =====================  ======================================================
 
-``rm_out_drop`` is raised only while ``om_valid`` is high, so it always
-names a job that the rate matcher is outputting, however long its load
-takes.
+``rm_out_drop`` is raised only once the job's next word waits on
+``om_valid``, so it always names a job that the rate matcher is
+outputting, however long its load takes.
 
 The report fields follow the job's first failure:
 
@@ -218,7 +230,11 @@ enc_fault          random jobs, every third with FAULT or BUS_ERROR on the
                    read or the write stream
 enc_cancel         cancels aimed at each stage, each held until its report
 enc_random         40 random jobs, back to back
-enc_reset          reset in mid-traffic, then six jobs
+enc_reset          reset in mid-traffic, then six jobs, the first offered in
+                   the first cycle after reset
+enc_badqpp         f1 and f2 that are no QPP, between good jobs: each job
+                   must end OK with the right report, and the good jobs'
+                   output must be right
 enc_throughput     20 jobs of K=6144, E=18444, Ncb=18528, random k0
 enc_init_random    12 random jobs after a start from random register and
                    memory values
@@ -253,14 +269,17 @@ figure                                        target      measured      met
 ============================================  ==========  ============  =====
 back-to-back K=6144 jobs, E=18444, steady     900         789 cycles    yes
 state (``make test``, enc_throughput)         cycles
-``lgz_enc`` with the rate matcher, slow       slack >= 0  +10 ps        yes
-corner, 400 MHz (214,102 cells)
+``lgz_enc`` with the rate matcher, slow       slack >= 0  +3 ps         yes
+corner, 400 MHz (181,968 cells)
 ``lgz_enc_rsc`` alone                         slack >= 0  +162 ps       yes
 ``lgz_enc_in`` alone                          slack >= 0  +13 ps        yes
 ============================================  ==========  ============  =====
 
-The worst path of ``lgz_enc`` runs from the input stage's word register
-through the 64-bit CRC24A update into the CRC register.
+The worst path of ``lgz_enc`` and of ``lgz_enc_in`` runs from the input
+stage's word register through the 64-bit CRC24A update into the CRC
+register. Synthesis trades spare time for area, so these slacks are small
+by design. Its own rough guess, without loads, is that a build for speed
+would leave about 1.9 ns to spare.
 
 Rate matcher
 ------------
@@ -294,6 +313,10 @@ one row up, because v2 reads that column from row 1 on. Its last row would
 hold y_0, which is always a dummy (ND is 4 mod 8 for every LTE size), so it
 is never written.
 
+Each store keeps registered one-hot copies of the walker's columns, which
+are all zero in the store that is not being read, so the two stores' reads
+are ORed and no wide column decode follows a register.
+
 The stores are flops and not RAM macros because the codeword arrives one
 matrix row at a time while the output reads down the columns. The RAM
 wrappers write whole words and read one word per cycle, so a RAM store
@@ -311,10 +334,10 @@ Every LTE size is a multiple of 8, so ND is 4, 12, 20 or 28 and group g
 (positions 8g to 8g+7) fills columns 4 to 11, 12 to 19, 20 to 27, or 28 to
 31 and 0 to 3 of the next row. A 32-bit row buffer per stream collects the
 row. The group that reaches column 31 completes the row, and the row is
-written into all 32 slots of the three streams in the next cycle. The tail
-fills columns 28 to 31 of row R-1 and completes the last row. Dummy and
-filler positions keep whatever the row buffer held, because they are never
-read as data.
+written into all 32 slots of the three streams in the next cycle, with its
+row enables decoded in the store a cycle ahead. The tail fills columns 28
+to 31 of row R-1 and completes the last row. Dummy and filler positions
+keep whatever the row buffer held, because they are never read as data.
 
 Output
 ~~~~~~
@@ -391,12 +414,14 @@ figure                                          target     measured
 K=6144, E=18,444, Ncb=18,528: first to last     < 400      290 cycles
 word, 289 words
 first word after the tail                                  19 cycles
-back-to-back K=6144 jobs, last word to last     <= 900     772 cycles
-word (loading is the limit: 768 groups)
-synthesis alone at the slow corner, 400 MHz     >= 0       +24 ps
+back-to-back K=6144 jobs with a group every      <= 900     772 cycles
+cycle, last word to last word (loading is the
+limit: 768 groups)
+synthesis alone at the slow corner, 400 MHz     >= 0       +125 ps
 (estimate, no layout)
-cells (registers)                                          156,809
-                                                           (40,894)
+cells (registers)                                          127,322
+                                                           (41,665)
+area                                                       19,760 um2
 ==============================================  =========  =============
 
 The cycle figures come from ``make test`` (test ``enc_rm_budget``), and the
@@ -415,6 +440,8 @@ testbench walks the map from k0, skips NULL entries, wraps at Ncb and packs
 E bits. Every word and its ``om_last`` are compared. Runs without
 backpressure also check each job's run time against the bound above. The
 tests are listed in ``dv/tests/enc_rm.tests`` and run by ``make test``.
+Some cases run twice, with and without backpressure (the ``_busy`` and
+``_bound`` runs).
 
 ==================  ==========================================================
 test                case
@@ -429,7 +456,9 @@ enc_rm_ncb_prefix   Ncb just above the NULL prefix, one to three non-NULL
                     positions below it
 enc_rm_kscan        every LTE size once
 enc_rm_random       random K, F, E, k0 and Ncb
-enc_rm_drops        load and output drops in mid-job, then a clean job
+enc_rm_drops        load drops in mid-job and instead of the tail, output
+                    drops after a word and at any time once a job is
+                    loaded, then a clean job
 enc_rm_reset        reset in mid-output and in mid-load, then a claim in the
                     first cycle after reset
 enc_rm_budget       six back-to-back K=6144 rate-1/3 jobs against the
@@ -437,10 +466,17 @@ enc_rm_budget       six back-to-back K=6144 rate-1/3 jobs against the
 enc_rm_init_random  random jobs from random register values
 ==================  ==========================================================
 
+The testbench also runs on the synthesized netlist with the PDK's cell
+models when ``LGZ_NETLIST`` is defined, which leaves out the checkers and
+the run-time bound. The netlist of the synthesis above passed the k40,
+random, drops, reset and budget cases this way, with the same figures.
+This run is not part of ``make test``.
+
 The bound checker (``dv/sva/lgz_enc_rm_chk.sv``) checks that output words
-and job claims hold until taken, that groups come only for a claimed store,
-that rows are written only into the loading store and never into the store
-being output, that groups are read only from the store being output, that a
-word leaves within 4,096 cycles while a job is being output and the queue
-is empty, that ``om_last`` marks word ceil(E/64) of its job, that the queue
-never overflows, and that the compaction packs every kept bit from bit 0.
+and job claims hold until taken, that groups come only for a claimed store
+and never in the tail's cycle, that rows are written only into the loading
+store and never into the store being output, that groups are read only
+from the store being output, that a word leaves within 4,096 cycles while a
+job is being output and the queue is empty, that ``om_last`` marks word
+ceil(E/64) of its job, that the queue never overflows, and that the
+compaction packs every kept bit from bit 0.
