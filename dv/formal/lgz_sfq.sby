@@ -1,0 +1,156 @@
+[tasks]
+bmc aig
+faults aig
+
+[options]
+bmc: mode bmc
+bmc: depth 16
+faults: mode bmc
+faults: depth 16
+
+[engines]
+bmc: abc bmc3
+faults: abc bmc3
+
+[script]
+read_slang --top lgz_sfq_prop lgz_fifo.v lgz_ram_sp.v lgz_ram_1r1w.v lgz_sfq_hash.v lgz_sfq_cost.v lgz_sfq_free.v lgz_sfq.v lgz_sfq_prop.sv
+prep -top lgz_sfq_prop
+flatten
+opt_clean
+aig: memory_map
+aig: async2sync
+aig: techmap
+aig: opt_clean
+aig: setundef -anyseq
+
+[files]
+../../rtl/common/lgz_fifo.v
+../../rtl/common/lgz_ram_sp.v
+../../rtl/common/lgz_ram_1r1w.v
+../../rtl/sfq/lgz_sfq_hash.v
+../../rtl/sfq/lgz_sfq_cost.v
+../../rtl/sfq/lgz_sfq_free.v
+../../rtl/sfq/lgz_sfq.v
+../../rtl/include/lgz_desc.vh
+lgz_sfq_prop.sv
+
+[file lgz_params.vh]
+// Block parameters at proof size: 2 work queues, 2 rows, 8 slots, the full 64
+// buckets, which the two-cycle bucket search needs,
+// and descriptors cut after the last field that the scheduler reads
+
+// Shared constants: a module uses only some of them
+/* verilator lint_off UNUSEDPARAM */
+// Identifiers
+localparam PASID_W = 20;
+localparam HANDLE_W = 1;
+localparam WQ_NUM = 2;
+localparam WQ_W = 1;
+localparam JOB_NUM = 8;
+localparam JOB_W = 3;
+localparam SLOT_NUM = 8;
+localparam SLOT_W = 3;
+localparam BUCKET_NUM = 64;
+localparam BUCKET_W = 6;
+localparam VECTOR_W = 11;
+
+// Host buses
+localparam DESC_W = 128;
+localparam REC_W = 256;
+localparam BEAT_W = 512;
+localparam STRB_W = 64;
+localparam ADDR_W = 64;
+localparam PORTAL_ADDR_W = 16;
+localparam PORTAL_ID_W = 8;
+localparam PORTAL_AWUSER_W = 22;
+localparam MEM_ID_W = 4;
+localparam MEM_USER_W = 21;
+localparam APB_ADDR_W = 12;
+localparam VPN_W = 52;
+localparam XTAG_W = 3;
+localparam ITAG_W = 8;
+localparam LEN_W = 32;
+
+// Portal user bits
+localparam AWUSER_PRIV = 20;
+localparam AWUSER_DEFER = 21;
+
+// Code parameters
+localparam K_W = 13;
+localparam K_MAX = 6144;
+localparam F_W = 6;
+localparam E_W = 17;
+localparam NCB_W = 15;
+localparam HI_W = 5;
+localparam WIN_W = 7;
+localparam LANES = 16;
+localparam LANE_W = 4;
+localparam SUB_MAX = 384;
+localparam SUB_W = 9;
+localparam ROWS = 192;
+localparam ROW_W = 8;
+
+// Soft values
+localparam LLR_W = 8;
+localparam EXT_W = 9;
+localparam SM_W = 11;
+localparam LLR_MAX = 127;
+localparam EXT_MAX = 255;
+
+// Decoder schedule
+localparam ACQ_LEN = 8;
+localparam RD_LAT = 3;
+localparam SISO_OUT_DELAY = 6;
+localparam WR_LAT = 3;
+localparam PIPE = RD_LAT + SISO_OUT_DELAY + WR_LAT;
+localparam INIT_PENALTY = 256;
+localparam CRC_LAT = 8;
+localparam JOB_GAP = 24;
+
+// DMA streams
+localparam DMA_STATUS_W = 2;
+localparam DMA_OK = 2'd0;
+localparam DMA_FAULT = 2'd1;
+localparam DMA_BUS_ERROR = 2'd2;
+localparam DMA_CANCELLED = 2'd3;
+localparam DMA_CLIENTS = 7;
+localparam CLIENT_RDM_IN = 0;
+localparam CLIENT_HARQ_RD = 1;
+localparam CLIENT_HARQ_WR = 2;
+localparam CLIENT_OUT_WR = 3;
+localparam CLIENT_ENC_RD = 4;
+localparam CLIENT_ENC_WR = 5;
+localparam CLIENT_REC_WR = 6;
+/* verilator lint_on UNUSEDPARAM */
+
+[file lgz_sfq.vh]
+// Scheduler widths at proof size
+
+// Shared by the unit's modules: each uses only some of them
+/* verilator lint_off UNUSEDPARAM */
+
+// Flow records, one per (row, work queue)
+localparam FLOW_NUM = 4;
+localparam FLOW_W = 2;
+localparam FLOW_COUNT_W = 4;
+localparam FLOW_REC_W = 26;
+
+// Buckets of all work queues
+localparam QBUCKET_NUM = 128;
+localparam QBUCKET_W = 7;
+
+// Cost and deficit
+localparam COST_W = 16;
+localparam QUANTUM_W = 24;
+localparam DEFICIT_W = 25;
+localparam WEIGHT_W = 8;
+
+// Salt LFSR, x^16 + x^14 + x^13 + x^11 + 1
+localparam SALT_W = 16;
+localparam [SALT_W-1:0] SALT_SEED = 16'hACE1;
+localparam PERIOD_W = 16;
+
+// Descriptor store entry
+localparam STORE_W = DESC_W + PASID_W + 1;
+localparam META_W = HANDLE_W + COST_W;
+/* verilator lint_on UNUSEDPARAM */

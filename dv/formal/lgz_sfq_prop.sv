@@ -1,0 +1,168 @@
+// Scheduler flow order harness
+
+module lgz_sfq_prop #(
+    parameter int WQ_NUM = 2,
+    parameter int WQ_W = 1,
+    parameter int HANDLE_W = 1,
+    parameter int SLOT_NUM = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enq_valid,
+    input logic [WQ_W-1:0] enq_wq,
+    input logic [HANDLE_W-1:0] enq_handle,
+    input logic enq_priv,
+    input logic [7:0] tag_in,
+    input logic [4:0] half_iters_in,
+    input logic overlap_in,
+    input logic dec_disp_ready,
+    input logic enc_disp_ready,
+    input logic [WQ_NUM-1:0] engine_in,
+    input logic [WQ_NUM*8-1:0] weight_in,
+    input logic [WQ_NUM*24-1:0] quantum_in,
+    input logic [15:0] period_in,
+    input logic [19:0] pasid_in_0,
+    input logic [19:0] pasid_in_1,
+    input logic [WQ_W-1:0] watch_wq_in,
+    input logic [HANDLE_W-1:0] watch_handle_in
+);
+  localparam int TAG_LSB = 16;
+
+  logic [19:0] enq_pasid;
+  logic [127:0] enq_desc;
+  logic deq_dec_valid;
+  logic [WQ_W-1:0] deq_dec_wq;
+  logic deq_enc_valid;
+  logic [WQ_W-1:0] deq_enc_wq;
+  logic dec_disp_valid;
+  logic [127:0] dec_disp_desc;
+  logic [HANDLE_W-1:0] dec_disp_handle;
+  logic [19:0] dec_disp_pasid;
+  logic dec_disp_priv;
+  logic [WQ_W-1:0] dec_disp_wq;
+  logic enc_disp_valid;
+  logic [127:0] enc_disp_desc;
+  logic [HANDLE_W-1:0] enc_disp_handle;
+  logic [19:0] enc_disp_pasid;
+  logic enc_disp_priv;
+  logic [WQ_W-1:0] enc_disp_wq;
+  logic [WQ_NUM-1:0] cfg_wq_engine;
+  logic [WQ_NUM*8-1:0] cfg_wq_weight;
+  logic [WQ_NUM*24-1:0] cfg_wq_quantum;
+  logic [15:0] cfg_salt_period;
+  logic [19:0] row_pasid[2];
+
+  lgz_sfq u_sfq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enq_valid      (enq_valid),
+      .enq_wq         (enq_wq),
+      .enq_handle     (enq_handle),
+      .enq_pasid      (enq_pasid),
+      .enq_priv       (enq_priv),
+      .enq_desc       (enq_desc),
+      .deq_dec_valid  (deq_dec_valid),
+      .deq_dec_wq     (deq_dec_wq),
+      .deq_enc_valid  (deq_enc_valid),
+      .deq_enc_wq     (deq_enc_wq),
+      .dec_disp_valid (dec_disp_valid),
+      .dec_disp_ready (dec_disp_ready),
+      .dec_disp_desc  (dec_disp_desc),
+      .dec_disp_handle(dec_disp_handle),
+      .dec_disp_pasid (dec_disp_pasid),
+      .dec_disp_priv  (dec_disp_priv),
+      .dec_disp_wq    (dec_disp_wq),
+      .enc_disp_valid (enc_disp_valid),
+      .enc_disp_ready (enc_disp_ready),
+      .enc_disp_desc  (enc_disp_desc),
+      .enc_disp_handle(enc_disp_handle),
+      .enc_disp_pasid (enc_disp_pasid),
+      .enc_disp_priv  (enc_disp_priv),
+      .enc_disp_wq    (enc_disp_wq),
+      .cfg_wq_engine  (cfg_wq_engine),
+      .cfg_wq_weight  (cfg_wq_weight),
+      .cfg_wq_quantum (cfg_wq_quantum),
+      .cfg_salt_period(cfg_salt_period)
+  );
+
+  logic started;
+  logic [WQ_W-1:0] watch_wq;
+  logic [HANDLE_W-1:0] watch_handle;
+
+  // Start in reset
+  initial started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) if (!started) assume (!rst_n);
+
+  // Take the configuration, the rows' PASIDs and the watched flow in the first
+  // cycle and hold them, because the SystemVerilog reader ignores anyconst
+  always @(posedge clk) begin
+    if (!started) begin
+      cfg_wq_engine <= engine_in;
+      cfg_wq_weight <= weight_in;
+      cfg_wq_quantum <= quantum_in;
+      cfg_salt_period <= period_in;
+      row_pasid[0] <= pasid_in_0;
+      row_pasid[1] <= pasid_in_1;
+      watch_wq <= watch_wq_in;
+      watch_handle <= watch_handle_in;
+    end
+  end
+
+  // Build descriptors that vary in the tag, half-iterations and overlap.
+  // The tag sits in bits that the scheduler never reads.
+  always @(*) begin
+    enq_desc = '0;
+    enq_desc[TAG_LSB+:8] = tag_in;
+    enq_desc[56+:5] = half_iters_in;
+    enq_desc[8] = overlap_in;
+  end
+
+  // A row keeps its PASID, and the portal never overfills the store
+  assign enq_pasid = row_pasid[enq_handle];
+
+  logic [4:0] stored;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stored <= '0;
+    else stored <= stored + 5'(enq_valid) - 5'(deq_dec_valid) - 5'(deq_enc_valid);
+  end
+
+  always @(*) if (started && rst_n) assume (!enq_valid || (stored < 5'(SLOT_NUM)));
+
+  // Number the watched flow's jobs in the tag field as they arrive
+  logic watch_enq;
+  logic watch_dec;
+  logic watch_enc;
+  logic [7:0] enq_seq;
+  logic [7:0] disp_seq;
+
+  assign watch_enq = enq_valid && (enq_wq == watch_wq) && (enq_handle == watch_handle);
+  assign watch_dec = dec_disp_valid && dec_disp_ready && (dec_disp_wq == watch_wq) &&
+      (dec_disp_handle == watch_handle);
+  assign watch_enc = enc_disp_valid && enc_disp_ready && (enc_disp_wq == watch_wq) &&
+      (enc_disp_handle == watch_handle);
+
+  always @(*) if (started && rst_n) assume (!watch_enq || (enq_desc[TAG_LSB+:8] == enq_seq));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_seq  <= '0;
+      disp_seq <= '0;
+    end else begin
+      enq_seq  <= enq_seq + 8'(watch_enq);
+      disp_seq <= disp_seq + 8'(watch_dec) + 8'(watch_enc);
+    end
+  end
+
+  // Check that the flow leaves in arrival order, each job once
+  always @(*) begin
+    if (started && rst_n) begin
+      a_flow_dec : assert (!watch_dec || ((disp_seq < enq_seq) && (dec_disp_desc[TAG_LSB+:8] == disp_seq)));
+      a_flow_enc : assert (!watch_enc || ((disp_seq < enq_seq) && (enc_disp_desc[TAG_LSB+:8] == disp_seq)));
+      a_one_engine : assert (!(watch_dec && watch_enc));
+      a_stored : assert (stored <= 5'(SLOT_NUM));
+    end
+  end
+
+endmodule
