@@ -162,6 +162,10 @@ job                    size                        result
 ``lgz_portal_table``   full size, 256 rows         k-induction, depth 3
 ``lgz_atc``            4 entries (2 groups of 2),  k-induction, depth 6
                        8 slots, 4-bit counts
+``lgz_dma_walk``       full size                   unbounded (pdr)
+``lgz_job``            full size, 8 entries        bounded, depth 14 (abc bmc3)
+``lgz_sfq``            2 work queues, 2 rows,      bounded, depth 16 (abc bmc3)
+                       8 slots, 64 buckets
 =====================  ==========================  ===============================
 
 The whole portal is proved at full size with its 256-row table. With Yices
@@ -173,6 +177,20 @@ The translation cache runs at a reduced size that its job file sets in its own
 copy of the cache's include file. Its PASID, page and tag widths are the full
 ones.
 
+The scheduler runs at a reduced size that its job file sets in its own copies
+of the block's and the scheduler's include files. It keeps the full 64
+buckets per work queue, because the two-cycle bucket search takes the width
+of a bucket's group number as the width of its place in the group, and the
+two are equal only at 64 buckets. At 16 buckets the search picks empty
+buckets, which the proof found at once. Descriptors are cut to 128 bits,
+which holds every field that the scheduler reads, and the job's number for
+the proof sits in bits that it never reads. The job file maps the memories
+to flops and replaces undefined values with free ones before the ``abc``
+engines run, because they take no undefined value.
+
+The job table proof uses ``abc bmc3`` because Yices needed over four minutes
+for each step past the twelfth. Its planted faults run with ``smtbmc``.
+
 Planted faults
 --------------
 
@@ -181,8 +199,9 @@ fault of ``dv/formal/faults.txt`` to a copy of the RTL file in
 ``build/formal/faults``, keeps only the named assertion and runs a bounded
 check, which must return a counterexample for that assertion. The bounded
 checks of the fault runs go to depth 10 for the FIFO, 16 for the arbiter, 6 for
-the portal, 8 for the permission table and 20 for the translation cache, where
-an eviction needs five installs.
+the portal, 8 for the permission table, 20 for the translation cache, where
+an eviction needs five installs, 16 for the burst walker and the job table,
+and 12 for the scheduler.
 
 =========================  =================  ==================================
 fault                      caught by          change
@@ -219,6 +238,17 @@ atc_install_invalid        a_visible_valid    install leaves the entry invalid
 atc_apply_to_idle          a_pending_step     apply returns to idle
 atc_apply_unmarked         a_pending_held     apply marks no entry
 atc_complete_matched       a_cpl_drained      completion ignores matched entries
+walk_stuck_calc            a_burst_bound      the walker stays in its sizing state
+walk_empty_burst           a_burst_size       the walk starts with nothing left
+walk_short_burst           a_block_fill       a burst stops one byte short of its
+                                              block
+walk_early_last            a_last_rest        every burst is marked last
+job_retire_tail            a_retire_order     the record names the newest entry's
+                                              row
+job_record_tail            a_record_order     the record goes to the newest
+                                              entry's address
+sfq_store_flipped          a_flow_dec         the store writes the descriptor
+                                              inverted
 =========================  =================  ==================================
 
 What is left out
@@ -238,9 +268,15 @@ What is left out
 * The job table proof is bounded at 14 cycles, long enough for two jobs to
   pass through validation and for the first to be recorded and retired while
   the second waits. The encoder's path into the job table is tied off.
-* The scheduler proof runs at 2 work queues, 2 rows, 8 slots and 4 buckets
+* The scheduler proof runs at 2 work queues, 2 rows, 8 slots and 64 buckets
   per work queue, and its descriptors vary only in the tag, the
-  half-iteration count and the overlap bit.
+  half-iteration count and the overlap bit. It is bounded at 16 cycles,
+  which reaches the first dispatches of a flow (its planted fault is caught
+  there) but not a salt rotation followed by a parked job's dispatch, which
+  takes about 25 cycles. Order under rotation and parking is therefore
+  checked only in simulation (``sfq_rotate``, ``sfq_rotate_seed2``). Deeper
+  runs took over four minutes for each step past the thirteenth, and an
+  unbounded ``abc pdr`` run did not finish in 15 minutes.
 * The decoder has no proofs.
 
 Coverage
