@@ -274,9 +274,10 @@ What is left out
   which reaches the first dispatches of a flow (its planted fault is caught
   there) but not a salt rotation followed by a parked job's dispatch, which
   takes about 25 cycles. Order under rotation and parking is therefore
-  checked only in simulation (``sfq_rotate``, ``sfq_rotate_seed2``). Deeper
-  runs took over four minutes for each step past the thirteenth, and an
-  unbounded ``abc pdr`` run did not finish in 15 minutes.
+  checked only in simulation (``sfq_rotate``, ``sfq_rotate_seed2``). Depth 16
+  takes about eight minutes, over half of it to build the bit-level model,
+  and an unbounded ``abc pdr`` run at 4 buckets, before the two-cycle
+  search, gave no answer in 25 minutes.
 * The decoder has no proofs.
 
 Coverage
