@@ -56,7 +56,8 @@ module lgz_apb_bfm (
     busy  = 0;
   endtask
 
-  // Run one transfer on the bus. A reset drops it and answers with an error.
+  // Run one transfer on the bus, leaving the select up. A reset drops the
+  // transfer and answers with an error.
   task automatic run(request_t request);
     int unsigned waits;
 
@@ -92,8 +93,6 @@ module lgz_apb_bfm (
       answer_data  = prdata;
       answer_error = pslverr;
     end
-    psel <= 0;
-    penable <= 0;
     transfers++;
   endtask
 
@@ -110,6 +109,15 @@ module lgz_apb_bfm (
       wait (posted != finished);
       run(requests.pop_front());
       finished++;
+
+      // Give the caller this step to post its next transfer, and end the
+      // select only when it did not. Ending it first and selecting again in
+      // the same step lost the new select in the coverage build.
+      #0;
+      if (posted == finished) begin
+        psel <= 0;
+        penable <= 0;
+      end
     end
   end
 
