@@ -344,7 +344,7 @@ def main():
     for path in sorted(set(totals) | set(rtl_files())):
         line_hit, line_all, branch_hit, branch_all, excluded = totals[path]
         if line_all + branch_all + excluded == 0:
-            rows.append(f"{path:<37} {'no lines or branches':>43}")
+            rows.append(f"{path:<37} {'no points measured':>43}")
             continue
         line_pct = 100.0 * line_hit / line_all if line_all else 100.0
         branch_pct = 100.0 * branch_hit / branch_all if branch_all else 100.0
