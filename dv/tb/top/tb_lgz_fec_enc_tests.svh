@@ -898,7 +898,7 @@ task automatic test_enc_reset();
 
   $display("[%0d] encode_reset: reset with %0d jobs pending", cycle, pending_jobs());
   @(negedge clk);
-  rst_n = 0;
+  set_reset(0);
   portal.flush();
   foreach (jobs[id])
     if (jobs[id].state == JOB_POSTED || jobs[id].state == JOB_ACCEPTED) jobs[id].state = JOB_LOST;
@@ -907,7 +907,7 @@ task automatic test_enc_reset();
   lgz_model_reset();
   repeat (6) @(posedge clk);
   @(negedge clk);
-  rst_n = 1;
+  set_reset(1);
   clear_counts();
   repeat (3) @(posedge clk);
 
