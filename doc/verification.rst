@@ -330,6 +330,23 @@ and ``dv/tests/bfm.tests``), two tests at a time.
 Every cover point of the table below was hit in that run. The longest
 test, ``throughput``, took 55.2 seconds of wall time.
 
+Line and branch coverage
+------------------------
+
+``make coverage`` measures every registered testbench test with Verilator
+and checks each RTL file against 90% of its lines and branches. The last
+complete measurement ran before the encoder joined the block and counts the
+135 passing unit, bus-model and memory-path runs: 1,548 of 1,557 lines
+(99.4%) and 1,257 of 1,270 branches (99.0%), with each of the 46 measured
+files at 90% or more. The top-level tests failed in that build, because the
+APB model of the time dropped and raised the select in one step between
+back-to-back transfers, which Verilator resolved in the wrong order. The
+model now keeps the select up, which a small testbench shows in both
+simulators, but the top-level share and the cover points below have not
+been measured in the coverage build since. The encoder's files, the job
+unit's order lists and the decoder's top files came with the later merges
+and have no measured points yet.
+
 Cover points
 ------------
 
