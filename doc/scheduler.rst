@@ -109,6 +109,9 @@ scheduler keeps one descriptor ready in each engine's output register
    dispatched when its cost is at most the deficit, and the cost is
    subtracted. Otherwise the deficit is saved and the turn ends. A bucket
    that empties loses its deficit.
+   After reset the round stands at bucket 0 as if its turn had just ended,
+   so the first turn goes to the first non-empty bucket above 0, and bucket
+   0 comes last in that round.
 
 The search for the next non-empty bucket takes two cycles. The first
 registers the work queue's 64 busy bits, the busy bits above the current
@@ -163,6 +166,10 @@ test                      result
                           hashed away from their flow's queued jobs and
                           2,008 after two or more rotations, all in flow
                           order
+``sfq_round_start``       four jobs in buckets 0, 8, 38 and 57 queued
+                          right after reset leave in the order 8, 38, 57,
+                          0, as the testbench's model of the round start
+                          predicts
 ``portal_back_to_back``   64 writes answered in 64 consecutive cycles
 ========================  ===============================================
 

@@ -73,20 +73,31 @@ module tb_lgz_fec;
   // Clock, reset and watchdog
   logic clk = 0;
   logic rst_n;
-  longint cycle;
+  longint cycle = 0;
   longint max_cycles = 400000;
-  int unsigned tb_errors;
+  int unsigned tb_errors = 0;
   string test_name;
 
   always #1 clk = ~clk;
   always @(posedge clk) cycle++;
 
   // Start in reset with a falling edge after every process has started, so that
-  // the asynchronous resets see it.
+  // the asynchronous resets see it. Tests change reset through set_reset(), so
+  // that this process alone drives it.
+  logic reset_level = 1'b0;
+
   initial begin
     rst_n = 1;
     #0 rst_n = 0;
+    forever begin
+      @(reset_level);
+      rst_n = reset_level;
+    end
   end
+
+  function automatic void set_reset(logic level);
+    reset_level = level;
+  endfunction
 
   initial begin
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
@@ -520,7 +531,7 @@ module tb_lgz_fec;
     else if (cycles_out_of_reset < 1000) cycles_out_of_reset <= cycles_out_of_reset + 1;
   end
 
-  int unsigned ready_low_count;
+  int unsigned ready_low_count = 0;
 
   always @(posedge clk) begin
     logic [15:0] outputs;
