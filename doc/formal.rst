@@ -243,10 +243,10 @@ walk_empty_burst           a_burst_size       the walk starts with nothing left
 walk_short_burst           a_block_fill       a burst stops one byte short of its
                                               block
 walk_early_last            a_last_rest        every burst is marked last
-job_retire_tail            a_retire_order     the record names the newest entry's
+job_retire_tail            a_retire_order     the record names the next entry's
                                               row
-job_record_tail            a_record_order     the record goes to the newest
-                                              entry's address
+job_record_tail            a_record_order     the record goes to the next entry's
+                                              address
 sfq_store_flipped          a_flow_dec         the store writes the descriptor
                                               inverted
 =========================  =================  ==================================
