@@ -159,9 +159,14 @@ module lgz_enc_chk (
 );
   int failures = 0;
 
+  // Skip the first edge, which the asynchronous reset may not have reached yet
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk) armed <= 1'b1;
+
   // No port takes or offers a transfer while in reset
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !enc_start_ready && !enc_done_valid && !erd_cmd_valid &&
+  assert property (@(posedge clk) armed && !rst_n |-> !enc_start_ready && !enc_done_valid && !erd_cmd_valid &&
       !erd_rd_ready && !ewr_cmd_valid && !ewr_wr_valid)
   else begin
     failures++;
