@@ -138,7 +138,7 @@ module lgz_dec_prep_chk (
   end
 
   cover_prepared_before_start :
-  cover property (@(posedge clk) job_load && $past(ready[load_set], 4));
+  cover property (@(posedge clk) job_load && (load_set ? $past(ready[1], 4) : $past(ready[0], 4)));
 
 endmodule
 
