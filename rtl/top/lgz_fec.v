@@ -243,13 +243,13 @@ module lgz_fec (
   wire [PASID_W-1:0] dec_disp_pasid;
   wire dec_disp_priv;
   wire [WQ_W-1:0] dec_disp_wq;
-  wire enc_disp_valid;
-  wire enc_disp_ready;
-  wire [DESC_W-1:0] enc_disp_desc;
-  wire [HANDLE_W-1:0] enc_disp_handle;
-  wire [PASID_W-1:0] enc_disp_pasid;
-  wire enc_disp_priv;
-  wire [WQ_W-1:0] enc_disp_wq;
+  wire sfq_enc_disp_valid;
+  wire job_enc_disp_ready;
+  wire [DESC_W-1:0] sfq_enc_disp_desc;
+  wire [HANDLE_W-1:0] sfq_enc_disp_handle;
+  wire [PASID_W-1:0] sfq_enc_disp_pasid;
+  wire sfq_enc_disp_priv;
+  wire [WQ_W-1:0] sfq_enc_disp_wq;
 
   // Job unit to portal
   wire ret_valid;
@@ -450,12 +450,12 @@ module lgz_fec (
   wire rec_cancel;
 
   // Job unit to encoder
-  wire enc_start_valid;
+  wire job_enc_start_valid;
   wire enc_start_ready;
-  wire [JOB_W-1:0] enc_start_job;
-  wire [DESC_W-1:0] enc_start_desc;
-  wire [PASID_W-1:0] enc_start_pasid;
-  wire enc_start_priv;
+  wire [JOB_W-1:0] job_enc_start_job;
+  wire [DESC_W-1:0] job_enc_start_desc;
+  wire [PASID_W-1:0] job_enc_start_pasid;
+  wire job_enc_start_priv;
   wire enc_done_valid;
   wire [JOB_W-1:0] enc_done_job;
   wire [DMA_STATUS_W-1:0] enc_done_status;
@@ -463,41 +463,41 @@ module lgz_fec (
   wire [31:0] enc_done_cycles;
   wire [LEN_W-1:0] enc_done_bytes;
   wire [ADDR_W-1:0] enc_done_addr;
-  wire enc_cancel;
-  wire [JOB_W-1:0] enc_cancel_job;
+  wire job_enc_cancel;
+  wire [JOB_W-1:0] job_enc_cancel_job;
 
   // DMA client: encoder input
-  wire erd_cmd_valid;
-  wire erd_cmd_ready;
-  wire [PASID_W-1:0] erd_cmd_pasid;
-  wire erd_cmd_priv;
-  wire [ADDR_W-1:0] erd_cmd_addr;
-  wire [LEN_W-1:0] erd_cmd_len;
-  wire erd_rd_valid;
-  wire erd_rd_ready;
-  wire [BEAT_W-1:0] erd_rd_data;
-  wire erd_rd_last;
-  wire erd_done_valid;
-  wire [DMA_STATUS_W-1:0] erd_done_status;
-  wire [LEN_W-1:0] erd_done_bytes;
-  wire [ADDR_W-1:0] erd_done_addr;
-  wire erd_cancel;
+  wire enc_erd_cmd_valid;
+  wire dma_erd_cmd_ready;
+  wire [PASID_W-1:0] enc_erd_cmd_pasid;
+  wire enc_erd_cmd_priv;
+  wire [ADDR_W-1:0] enc_erd_cmd_addr;
+  wire [LEN_W-1:0] enc_erd_cmd_len;
+  wire dma_erd_rd_valid;
+  wire enc_erd_rd_ready;
+  wire [BEAT_W-1:0] dma_erd_rd_data;
+  wire dma_erd_rd_last;
+  wire dma_erd_done_valid;
+  wire [DMA_STATUS_W-1:0] dma_erd_done_status;
+  wire [LEN_W-1:0] dma_erd_done_bytes;
+  wire [ADDR_W-1:0] dma_erd_done_addr;
+  wire enc_erd_cancel;
 
   // DMA client: encoder output
-  wire ewr_cmd_valid;
-  wire ewr_cmd_ready;
-  wire [PASID_W-1:0] ewr_cmd_pasid;
-  wire ewr_cmd_priv;
-  wire [ADDR_W-1:0] ewr_cmd_addr;
-  wire [LEN_W-1:0] ewr_cmd_len;
-  wire ewr_wr_valid;
-  wire ewr_wr_ready;
-  wire [BEAT_W-1:0] ewr_wr_data;
-  wire ewr_done_valid;
-  wire [DMA_STATUS_W-1:0] ewr_done_status;
-  wire [LEN_W-1:0] ewr_done_bytes;
-  wire [ADDR_W-1:0] ewr_done_addr;
-  wire ewr_cancel;
+  wire enc_ewr_cmd_valid;
+  wire dma_ewr_cmd_ready;
+  wire [PASID_W-1:0] enc_ewr_cmd_pasid;
+  wire enc_ewr_cmd_priv;
+  wire [ADDR_W-1:0] enc_ewr_cmd_addr;
+  wire [LEN_W-1:0] enc_ewr_cmd_len;
+  wire enc_ewr_wr_valid;
+  wire dma_ewr_wr_ready;
+  wire [BEAT_W-1:0] enc_ewr_wr_data;
+  wire dma_ewr_done_valid;
+  wire [DMA_STATUS_W-1:0] dma_ewr_done_status;
+  wire [LEN_W-1:0] dma_ewr_done_bytes;
+  wire [ADDR_W-1:0] dma_ewr_done_addr;
+  wire enc_ewr_cancel;
 
   // Synchronize the reset release
   lgz_rst_sync u_rst_sync (
@@ -612,13 +612,13 @@ module lgz_fec (
     .dec_disp_pasid (dec_disp_pasid),
     .dec_disp_priv  (dec_disp_priv),
     .dec_disp_wq    (dec_disp_wq),
-    .enc_disp_valid (enc_disp_valid),
-    .enc_disp_ready (enc_disp_ready),
-    .enc_disp_desc  (enc_disp_desc),
-    .enc_disp_handle(enc_disp_handle),
-    .enc_disp_pasid (enc_disp_pasid),
-    .enc_disp_priv  (enc_disp_priv),
-    .enc_disp_wq    (enc_disp_wq),
+    .enc_disp_valid (sfq_enc_disp_valid),
+    .enc_disp_ready (job_enc_disp_ready),
+    .enc_disp_desc  (sfq_enc_disp_desc),
+    .enc_disp_handle(sfq_enc_disp_handle),
+    .enc_disp_pasid (sfq_enc_disp_pasid),
+    .enc_disp_priv  (sfq_enc_disp_priv),
+    .enc_disp_wq    (sfq_enc_disp_wq),
     .cfg_wq_engine  (cfg_wq_engine),
     .cfg_wq_weight  (cfg_wq_weight),
     .cfg_wq_quantum (cfg_wq_quantum),
@@ -636,13 +636,13 @@ module lgz_fec (
     .dec_disp_pasid     (dec_disp_pasid),
     .dec_disp_priv      (dec_disp_priv),
     .dec_disp_wq        (dec_disp_wq),
-    .enc_disp_valid     (enc_disp_valid),
-    .enc_disp_ready     (enc_disp_ready),
-    .enc_disp_desc      (enc_disp_desc),
-    .enc_disp_handle    (enc_disp_handle),
-    .enc_disp_pasid     (enc_disp_pasid),
-    .enc_disp_priv      (enc_disp_priv),
-    .enc_disp_wq        (enc_disp_wq),
+    .enc_disp_valid     (sfq_enc_disp_valid),
+    .enc_disp_ready     (job_enc_disp_ready),
+    .enc_disp_desc      (sfq_enc_disp_desc),
+    .enc_disp_handle    (sfq_enc_disp_handle),
+    .enc_disp_pasid     (sfq_enc_disp_pasid),
+    .enc_disp_priv      (sfq_enc_disp_priv),
+    .enc_disp_wq        (sfq_enc_disp_wq),
     .ret_valid          (ret_valid),
     .ret_handle         (ret_handle),
     .blk_valid          (blk_valid),
@@ -698,12 +698,12 @@ module lgz_fec (
     .dec_done_addr      (dec_done_addr),
     .dec_cancel         (dec_cancel),
     .dec_cancel_job     (dec_cancel_job),
-    .enc_start_valid    (enc_start_valid),
+    .enc_start_valid    (job_enc_start_valid),
     .enc_start_ready    (enc_start_ready),
-    .enc_start_job      (enc_start_job),
-    .enc_start_desc     (enc_start_desc),
-    .enc_start_pasid    (enc_start_pasid),
-    .enc_start_priv     (enc_start_priv),
+    .enc_start_job      (job_enc_start_job),
+    .enc_start_desc     (job_enc_start_desc),
+    .enc_start_pasid    (job_enc_start_pasid),
+    .enc_start_priv     (job_enc_start_priv),
     .enc_done_valid     (enc_done_valid),
     .enc_done_job       (enc_done_job),
     .enc_done_status    (enc_done_status),
@@ -711,8 +711,8 @@ module lgz_fec (
     .enc_done_cycles    (enc_done_cycles),
     .enc_done_bytes     (enc_done_bytes),
     .enc_done_addr      (enc_done_addr),
-    .enc_cancel         (enc_cancel),
-    .enc_cancel_job     (enc_cancel_job),
+    .enc_cancel         (job_enc_cancel),
+    .enc_cancel_job     (job_enc_cancel_job),
     .rec_cmd_valid      (rec_cmd_valid),
     .rec_cmd_ready      (rec_cmd_ready),
     .rec_cmd_pasid      (rec_cmd_pasid),
@@ -933,12 +933,12 @@ module lgz_fec (
   lgz_enc u_enc (
     .clk            (clk),
     .rst_n          (rst_sync_n),
-    .enc_start_valid(enc_start_valid),
+    .enc_start_valid(job_enc_start_valid),
     .enc_start_ready(enc_start_ready),
-    .enc_start_job  (enc_start_job),
-    .enc_start_desc (enc_start_desc),
-    .enc_start_pasid(enc_start_pasid),
-    .enc_start_priv (enc_start_priv),
+    .enc_start_job  (job_enc_start_job),
+    .enc_start_desc (job_enc_start_desc),
+    .enc_start_pasid(job_enc_start_pasid),
+    .enc_start_priv (job_enc_start_priv),
     .enc_done_valid (enc_done_valid),
     .enc_done_job   (enc_done_job),
     .enc_done_status(enc_done_status),
@@ -946,37 +946,37 @@ module lgz_fec (
     .enc_done_cycles(enc_done_cycles),
     .enc_done_bytes (enc_done_bytes),
     .enc_done_addr  (enc_done_addr),
-    .enc_cancel     (enc_cancel),
-    .enc_cancel_job (enc_cancel_job),
-    .erd_cmd_valid  (erd_cmd_valid),
-    .erd_cmd_ready  (erd_cmd_ready),
-    .erd_cmd_pasid  (erd_cmd_pasid),
-    .erd_cmd_priv   (erd_cmd_priv),
-    .erd_cmd_addr   (erd_cmd_addr),
-    .erd_cmd_len    (erd_cmd_len),
-    .erd_rd_valid   (erd_rd_valid),
-    .erd_rd_ready   (erd_rd_ready),
-    .erd_rd_data    (erd_rd_data),
-    .erd_rd_last    (erd_rd_last),
-    .erd_done_valid (erd_done_valid),
-    .erd_done_status(erd_done_status),
-    .erd_done_bytes (erd_done_bytes),
-    .erd_done_addr  (erd_done_addr),
-    .erd_cancel     (erd_cancel),
-    .ewr_cmd_valid  (ewr_cmd_valid),
-    .ewr_cmd_ready  (ewr_cmd_ready),
-    .ewr_cmd_pasid  (ewr_cmd_pasid),
-    .ewr_cmd_priv   (ewr_cmd_priv),
-    .ewr_cmd_addr   (ewr_cmd_addr),
-    .ewr_cmd_len    (ewr_cmd_len),
-    .ewr_wr_valid   (ewr_wr_valid),
-    .ewr_wr_ready   (ewr_wr_ready),
-    .ewr_wr_data    (ewr_wr_data),
-    .ewr_done_valid (ewr_done_valid),
-    .ewr_done_status(ewr_done_status),
-    .ewr_done_bytes (ewr_done_bytes),
-    .ewr_done_addr  (ewr_done_addr),
-    .ewr_cancel     (ewr_cancel)
+    .enc_cancel     (job_enc_cancel),
+    .enc_cancel_job (job_enc_cancel_job),
+    .erd_cmd_valid  (enc_erd_cmd_valid),
+    .erd_cmd_ready  (dma_erd_cmd_ready),
+    .erd_cmd_pasid  (enc_erd_cmd_pasid),
+    .erd_cmd_priv   (enc_erd_cmd_priv),
+    .erd_cmd_addr   (enc_erd_cmd_addr),
+    .erd_cmd_len    (enc_erd_cmd_len),
+    .erd_rd_valid   (dma_erd_rd_valid),
+    .erd_rd_ready   (enc_erd_rd_ready),
+    .erd_rd_data    (dma_erd_rd_data),
+    .erd_rd_last    (dma_erd_rd_last),
+    .erd_done_valid (dma_erd_done_valid),
+    .erd_done_status(dma_erd_done_status),
+    .erd_done_bytes (dma_erd_done_bytes),
+    .erd_done_addr  (dma_erd_done_addr),
+    .erd_cancel     (enc_erd_cancel),
+    .ewr_cmd_valid  (enc_ewr_cmd_valid),
+    .ewr_cmd_ready  (dma_ewr_cmd_ready),
+    .ewr_cmd_pasid  (enc_ewr_cmd_pasid),
+    .ewr_cmd_priv   (enc_ewr_cmd_priv),
+    .ewr_cmd_addr   (enc_ewr_cmd_addr),
+    .ewr_cmd_len    (enc_ewr_cmd_len),
+    .ewr_wr_valid   (enc_ewr_wr_valid),
+    .ewr_wr_ready   (dma_ewr_wr_ready),
+    .ewr_wr_data    (enc_ewr_wr_data),
+    .ewr_done_valid (dma_ewr_done_valid),
+    .ewr_done_status(dma_ewr_done_status),
+    .ewr_done_bytes (dma_ewr_done_bytes),
+    .ewr_done_addr  (dma_ewr_done_addr),
+    .ewr_cancel     (enc_ewr_cancel)
   );
 
   // Memory path
@@ -1096,35 +1096,35 @@ module lgz_fec (
     .owr_done_bytes   (owr_done_bytes),
     .owr_done_addr    (owr_done_addr),
     .owr_cancel       (owr_cancel),
-    .erd_cmd_valid    (erd_cmd_valid),
-    .erd_cmd_ready    (erd_cmd_ready),
-    .erd_cmd_pasid    (erd_cmd_pasid),
-    .erd_cmd_priv     (erd_cmd_priv),
-    .erd_cmd_addr     (erd_cmd_addr),
-    .erd_cmd_len      (erd_cmd_len),
-    .erd_rd_valid     (erd_rd_valid),
-    .erd_rd_ready     (erd_rd_ready),
-    .erd_rd_data      (erd_rd_data),
-    .erd_rd_last      (erd_rd_last),
-    .erd_done_valid   (erd_done_valid),
-    .erd_done_status  (erd_done_status),
-    .erd_done_bytes   (erd_done_bytes),
-    .erd_done_addr    (erd_done_addr),
-    .erd_cancel       (erd_cancel),
-    .ewr_cmd_valid    (ewr_cmd_valid),
-    .ewr_cmd_ready    (ewr_cmd_ready),
-    .ewr_cmd_pasid    (ewr_cmd_pasid),
-    .ewr_cmd_priv     (ewr_cmd_priv),
-    .ewr_cmd_addr     (ewr_cmd_addr),
-    .ewr_cmd_len      (ewr_cmd_len),
-    .ewr_wr_valid     (ewr_wr_valid),
-    .ewr_wr_ready     (ewr_wr_ready),
-    .ewr_wr_data      (ewr_wr_data),
-    .ewr_done_valid   (ewr_done_valid),
-    .ewr_done_status  (ewr_done_status),
-    .ewr_done_bytes   (ewr_done_bytes),
-    .ewr_done_addr    (ewr_done_addr),
-    .ewr_cancel       (ewr_cancel),
+    .erd_cmd_valid    (enc_erd_cmd_valid),
+    .erd_cmd_ready    (dma_erd_cmd_ready),
+    .erd_cmd_pasid    (enc_erd_cmd_pasid),
+    .erd_cmd_priv     (enc_erd_cmd_priv),
+    .erd_cmd_addr     (enc_erd_cmd_addr),
+    .erd_cmd_len      (enc_erd_cmd_len),
+    .erd_rd_valid     (dma_erd_rd_valid),
+    .erd_rd_ready     (enc_erd_rd_ready),
+    .erd_rd_data      (dma_erd_rd_data),
+    .erd_rd_last      (dma_erd_rd_last),
+    .erd_done_valid   (dma_erd_done_valid),
+    .erd_done_status  (dma_erd_done_status),
+    .erd_done_bytes   (dma_erd_done_bytes),
+    .erd_done_addr    (dma_erd_done_addr),
+    .erd_cancel       (enc_erd_cancel),
+    .ewr_cmd_valid    (enc_ewr_cmd_valid),
+    .ewr_cmd_ready    (dma_ewr_cmd_ready),
+    .ewr_cmd_pasid    (enc_ewr_cmd_pasid),
+    .ewr_cmd_priv     (enc_ewr_cmd_priv),
+    .ewr_cmd_addr     (enc_ewr_cmd_addr),
+    .ewr_cmd_len      (enc_ewr_cmd_len),
+    .ewr_wr_valid     (enc_ewr_wr_valid),
+    .ewr_wr_ready     (dma_ewr_wr_ready),
+    .ewr_wr_data      (enc_ewr_wr_data),
+    .ewr_done_valid   (dma_ewr_done_valid),
+    .ewr_done_status  (dma_ewr_done_status),
+    .ewr_done_bytes   (dma_ewr_done_bytes),
+    .ewr_done_addr    (dma_ewr_done_addr),
+    .ewr_cancel       (enc_ewr_cancel),
     .rec_cmd_valid    (rec_cmd_valid),
     .rec_cmd_ready    (rec_cmd_ready),
     .rec_cmd_pasid    (rec_cmd_pasid),
