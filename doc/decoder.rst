@@ -26,20 +26,26 @@ mod K to delta. Each addition adds the offsets, subtracts B when the sum
 reaches B, and adds the carry into the bank modulo P. Because P B = K, this
 is addition modulo K without a divider.
 
-The start values of lane i are pi(iB), pi(iB+1) and the two deltas. A small
+An interleaved half-iteration begins with the acquisition reads of the
+previous lane's last Ab steps, so the start values of lane i are
+pi(x0), pi(x0+1) and the two deltas at x0 = iB - Ab (mod K). A small
 sequential program (``lgz_qpp_init``) computes them in the same mixed
 radix while the previous job decodes:
 
 #. f1 and f2 are split into bank and offset by four compare-and-subtract
    steps.
-#. f1 B, f2 B and f2 B^2 are formed by shift-and-add over the bits of B.
-#. The lane loop walks pi(iB) by first differences (f1 B + f2 B^2 plus
-   2 f2 B^2 per lane) and forms pi(iB+1) and both deltas from 2 f2 iB.
+#. f1 B, f2 B and f2 B^2 are formed by shift-and-add over the bits of B,
+   and f1 Ab, f2 Ab^2 and f2 Ab B over the bits of Ab.
+#. The lane loop walks pi(iB - Ab) by first differences from
+   pi(-Ab) = f2 Ab^2 - f1 Ab (f1 B + f2 B^2 - 2 f2 Ab B for the first lane,
+   plus 2 f2 B^2 per lane) and forms pi(iB - Ab + 1) and both deltas from
+   2 f2 (iB - Ab).
 
-The program takes about 4 + 2 x 9 + 2 x 9 + 4 + 2P cycles (76 for P = 16).
-The generators load these values when the job starts and reload them after
-the last pair of every interleaved half-iteration. Natural half-iterations
-do not use the generators.
+Without the Ab terms the program took about 4 + 2 x 9 + 2 x 9 + 4 + 2P
+cycles (76 for P = 16). The generators load these values when the job
+starts and reload them after the last pair of every interleaved
+half-iteration. They step without a break from the acquisition reads into
+the lane's own pairs. Natural half-iterations do not use the generators.
 
 Networks
 --------
@@ -55,12 +61,13 @@ There are four master sorts, one per side and parity. Each is split into
 two register stages of five layers, because a 16-input sort of 4-bit keys
 does not fit one 2.5 ns cycle. The read masters sort the generator outputs
 one cycle before the RAM read, so their settings are ready when the read
-data leaves the RAMs. The read side also stores each cycle's bank indices
-and rows in a 128-entry replay RAM addressed by a running read count. The
-write side reads the entry of the pair it writes, in reversed window
-order, and sorts it again in its own two masters. The read and
-the write of one pair are at most W/2 + W/2 - 1 + A + p = 83 cycles apart
-(W = 64), so an entry is never overwritten before it is replayed.
+data leaves the RAMs. The read side also stores each pair read's bank
+indices and rows in a 128-entry replay RAM addressed by a running count of
+pair reads. Acquisition reads are not stored and do not advance the count.
+The write side reads the entry of the pair it writes, in reversed window
+order, and sorts it again in its own two masters. The read and the write of
+one pair are at most W/2 + W/2 - 1 + A + p = 83 cycles apart (W = 64), so
+an entry is never overwritten before it is replayed.
 
 A duplicate index after any sort sets the job's QPP conflict flag. Nothing
 waits on it, so a job with bad f1 and f2 ends at its normal time.
@@ -112,6 +119,7 @@ Schedule) and never stalls inside a job.
 event                  cycle
 =====================  ====================================================
 read token             read - 1 (generator step, first sort stage)
+acquisition read k     start(h) - Ab/2 + k
 read of pair m         start(h) + m
 lane input             read + ``RD_LAT``
 write token            write - 6 (replay read, replay register, two sort
@@ -121,11 +129,12 @@ CRC verdict            last extrinsic write of h + ``CRC_LAT``
 output buffer write    extrinsic write + ``CRC_LAT``
 =====================  ====================================================
 
-With overlap off, the next half-iteration starts L cycles after the last
-read. With overlap on, it starts in the next cycle. The first read token of
-each half-iteration is delayed by W/2 + 14 cycles in a shift register to
-start its write tokens, because with overlap and a small B several
-half-iterations are in flight at once.
+A half-iteration starts with its first acquisition read. With overlap off,
+the next half-iteration starts L - Ab/2 cycles after the last pair read, so
+that its pair 0 is read L cycles after it. With overlap on, it starts in
+the next cycle. The first pair read token of each half-iteration is delayed
+by W/2 + 14 cycles in a shift register to start its write tokens, because
+with overlap and a small B several half-iterations are in flight at once.
 
 A half-iteration starts only when fewer than H have started, no stop
 verdict has passed and no cancel is pending. A half-iteration that has
@@ -249,6 +258,7 @@ core_tb_three_cbs                  three CBs of one TB, the last with stop rule 
 core_qpp_addresses                 generators and networks alone
 =================================  ==================================================
 
-The test core_back_to_back, run by ``make test``, measures 2,519 cycles
-from one K=6144 job's first read to the next (the cost function gives
-2,532) and a job gap of 12 cycles.
+The test core_back_to_back, run by ``make test``, measured 2,519 cycles
+from one K=6144 job's first read to the next and a job gap of 12 cycles
+before the acquisition at lane borders was specified, when the cost
+function gave 2,532. The cost function now gives 2,540.

@@ -44,6 +44,22 @@ in every cycle.
 The parity-2 stream is indexed by the interleaved time, so both parity
 RAMs are read with the lane's own offset and need no permutation.
 
+Every half-iteration also reads the last Ab steps of each sub-block a
+second time, before its own first pair, for the alpha acquisition at the
+lane borders (section Windows, acquisition and borders). These acquisition
+reads address the rows of steps B-Ab to B-1 in the half-iteration's own
+order, so they are collision free in both orders, like the pair reads of
+the same steps. Their data go to the lane above: lane i receives the values
+of step B-Ab+r of lane i-1, and lane 0 those of lane P-1.
+
+* In a natural half-iteration, lane i takes column (i-1) mod P of the
+  systematic, parity and extrinsic rows.
+* In an interleaved half-iteration, the address generator of lane i starts
+  at x = iB - Ab (mod K) instead of iB and runs on into the lane's own
+  steps without a break, so the networks bring the systematic and
+  extrinsic values of pi(iB - Ab + r) to lane i. The parity RAMs are read
+  at the row of step B-Ab+r, and lane i takes column (i-1) mod P.
+
 Trellis
 -------
 
@@ -121,33 +137,64 @@ Alpha runs forward over the whole sub-block from the start vector at node
 from:
 
 * the end vector of the sub-block when w = NW-1;
-* otherwise the acquisition result at node (w+1)W. Acquisition runs the
-  beta recursion backward from node n_a = min((w+1)W + A, B) over the steps
-  n_a - 1 down to (w+1)W. Its start vector at n_a is the end vector of the
-  sub-block when n_a = B, and otherwise the stored acquisition vector at
-  node n_a.
+* otherwise the window acquisition result at node (w+1)W. The window
+  acquisition runs the beta recursion backward from node
+  n_a = min((w+1)W + A, B) over the steps n_a - 1 down to (w+1)W.
 
-Start and end vectors of lane i in half-iteration h of code c (c = 1 for
-the natural, 2 for the interleaved half-iterations):
+The lane borders are crossed by acquisitions of Ab steps, with::
 
-=================  ==========================================================
-vector             value
-=================  ==========================================================
-start, lane 0      known
-start, lane i > 0  equal when h is the first half-iteration of code c in the
-                   job, else alpha at node B of lane i-1 from half-iteration
-                   h-2
-end, lane P-1      the tail vector of code c
-end, lane i < P-1  equal when h is the first of code c, else beta at node 0 of
-                   lane i+1 from half-iteration h-2
-acquisition at n   equal when h is the first of code c, else beta at node n of
-                   the same lane from half-iteration h-2
-=================  ==========================================================
+    Ab = min(2 floor(W/4), B)
 
-Only the main beta recursion stores vectors (at node 0 and at every node
-vW + A < B with v >= 1); the acquisition recursion stores nothing.
-Half-iterations 0 and 1 are the first of codes 1 and 2, so a job never sees
-a metric of an earlier job.
+Ab is 32 for W = 64, 16 for W = 32 and 8 for W = 16, and Ab/2 is the
+number of acquisition reads. Lane i > 0 gets its start vector from an
+alpha acquisition, which runs the alpha recursion forward over the last Ab
+steps of lane i-1 (steps B-Ab to B-1) with the values of the acquisition
+reads. Lane i < P-1 gets its end vector from a border acquisition, which
+runs the beta recursion backward over the first Ab steps of lane i+1
+(steps Ab-1 down to 0) with the values that lane i+1 reads in its own
+pairs 0 to Ab/2-1. The two acquisitions start from metrics that the
+neighbour stored in the previous half-iteration of the same code, so the
+propagated metrics and the acquisition are combined.
+
+Vectors of lane i in half-iteration h of code c (c = 1 for the natural, 2
+for the interleaved half-iterations), where "first" means that h is the
+first half-iteration of code c in the job:
+
+===========================  ==============================================
+vector                       value
+===========================  ==============================================
+start, lane 0                known
+start, lane i > 0            alpha acquisition result at node B of lane
+                             i-1; the acquisition starts from equal when
+                             first, else from alpha at node B-Ab of lane
+                             i-1 from half-iteration h-2
+end, lane P-1                the tail vector of code c
+end, lane i < P-1            border acquisition result at node 0 of lane
+                             i+1; the acquisition starts from equal when
+                             first, else from beta at node Ab of lane i+1
+                             from half-iteration h-2
+window acquisition start,    equal when first, else beta at node n_a of
+n_a < B                      the same lane from half-iteration h-2
+window acquisition start,    the tail vector in lane P-1; in the other
+n_a = B                      lanes equal when first, else beta at node B of
+                             the same lane from half-iteration h-2
+===========================  ==============================================
+
+The stored vectors are taken as follows:
+
+* alpha at node B-Ab, from the alpha recursion (node 0 is the start
+  vector when Ab = B);
+* beta at node Ab and at node min(vW + A, B) for v = 1 to NW-1, from the
+  main beta recursion. Beta at node B is the end vector that the last
+  window started from.
+
+The acquisition recursions store nothing. Half-iterations 0 and 1 are the
+first of codes 1 and 2, so a job never sees a metric of an earlier job.
+
+Note that a window acquisition that reaches node B does not start from the
+end vector of the same half-iteration, because the border acquisition runs
+later in the lane (it takes the slot of the last window's acquisition).
+This happens only when the last window has A steps or fewer.
 
 The tail vector of code c is beta at node K of a three-step trellis that
 starts from the known vector at node K+3 and runs backward through the
@@ -181,7 +228,10 @@ output   extrinsic, app and hard bit of       the same, of natural position
          natural position k                   pi(k)
 =======  ===================================  ===============================
 
-Half-iteration 0 uses La = 0 everywhere and reads no extrinsic RAM.
+The acquisition read k of h gives lane i the inputs of lane (i-1) mod P
+at steps B-Ab+2k and B-Ab+2k+1, formed by the same rules in the cycle of
+that read. Half-iteration 0 uses La = 0 everywhere, also in its
+acquisition reads, and reads no extrinsic RAM.
 
 Extrinsic storage
 -----------------
@@ -196,22 +246,31 @@ the same cycle is not seen.
 Schedule
 --------
 
-Times are cycles relative to the first read of half-iteration 0. With
-L = W/2 + A + p::
+Times are cycles relative to the first read of half-iteration 0, which is
+its first acquisition read. With L = W/2 + A + p::
 
-    start(h)      = h (B/2 + L)        overlap off
-    start(h)      = h B/2              overlap on
-    read(h, m)    = start(h) + m                       for pair m = 0 .. B/2-1
+    start(h)       = Ab/2 + h (B/2 + L)          overlap off
+    start(h)       = Ab/2 + h (B/2 + Ab/2)       overlap on
+    acq(h, k)      = start(h) - Ab/2 + k                  for k = 0 .. Ab/2-1
+    read(h, m)     = start(h) + m                         for pair m = 0 .. B/2-1
     write(h, w, j) = start(h) + (w+1) W/2 + A + (len_w/2 - 1 - j) + p
 
-Pair m covers steps 2m (even RAM) and 2m+1 (odd RAM) of every lane. Pair
-(w, j) is pair m = wW/2 + j, so each window is written in reverse. The last
-write of h is at start(h) + B/2 - 1 + L. With overlap off, h+1 starts
-reading the cycle after h's last write. With overlap on, it starts the
-cycle after h's last read, so the reads of h+1 that come before the
-matching writes of h return the copy's older value. That value was written
-by h-2, of the same code as h, or is 0 when h-2 wrote no such row in this
-job.
+Acquisition read k covers steps B-Ab+2k (even RAM) and B-Ab+2k+1 (odd
+RAM) of every lane, that is even and odd row (B-Ab)/2 + k in the
+half-iteration's own order. Pair m covers steps 2m and 2m+1 of every lane.
+Pair (w, j) is pair m = wW/2 + j, so each window is written in reverse.
+The acquisition reads write nothing. The last write of h is at
+start(h) + B/2 - 1 + L.
+
+With overlap off, pair 0 of h+1 is read in the cycle after the last write
+of h, and the Ab/2 acquisition reads of h+1 take the last Ab/2 cycles of h,
+in which h reads nothing (Ab/2 < L for every W). They read the extrinsic
+copy that h is still writing, so a row that h writes in the same cycle or
+later returns the value of h-2, or 0. With overlap on, the acquisition
+reads of h+1 start in the cycle after the last pair read of h, and the
+reads of h+1 that come before the matching writes of h return the copy's
+older value. That value was written by h-2, of the same code as h, or is
+0 when h-2 wrote no such row in this job.
 
 The core never stalls inside a job, so these times are exact.
 
@@ -234,8 +293,9 @@ and the output RAM writes are delayed by the same amount, so the writes of
 an overlapped half-iteration that started before a passing verdict never
 reach the output.
 
-The record's engine cycles are Hd (B/2 + L) with overlap off and
-Hd B/2 + L with overlap on.
+The record's engine cycles are counted from time 0 to the last extrinsic
+write of half-iteration Hd-1, both included: Ab/2 + Hd (B/2 + L) with
+overlap off and Hd (B/2 + Ab/2) + L with overlap on.
 
 Bank conflicts
 --------------
@@ -251,14 +311,26 @@ Cost functions
 
 The decoder cycle function of a job with H maximum half-iterations is::
 
-    cycles = H (B/2 + L) + JOB_GAP        overlap off
-    cycles = H B/2 + L + JOB_GAP          overlap on
+    cycles = Ab/2 + H (B/2 + L) + JOB_GAP      overlap off
+    cycles = H (B/2 + Ab/2) + L + JOB_GAP      overlap on
 
-The scheduler charges this cost, computed at enqueue from the raw fields
-before any validation, to the flow's deficit counter. For a descriptor that
-later fails validation, P is 16 when K is a multiple of 32, 8 when it is a
-multiple of 16 and 4 otherwise, and B and W/2 are rounded down. An encoder job is charged ceil((K+4)/8) + ceil(E/64) +
-JOB_GAP.
+``JOB_GAP`` is counted from the last extrinsic write of a job to the first
+read (an acquisition read) of the next. The scheduler charges this cost,
+computed at enqueue from the raw fields before any validation, to the
+flow's deficit counter. For a descriptor that later fails validation, P is
+16 when K is a multiple of 32, 8 when it is a multiple of 16 and 4
+otherwise, and B, W/2 and Ab/2 = min(floor(W/4), floor(B/2)) are rounded
+down. An encoder job is charged ceil((K+4)/8) + ceil(E/64) + JOB_GAP.
+
+In the throughput case (K = 6144, H = 11, W = 32, overlap off, so B = 384,
+Ab = 16 and L = 36) a job costs 8 + 11 x (192 + 36) + 24 = 2,540 cycles,
+8 more than without the border acquisition, because only the acquisition
+reads of half-iteration 0 are not hidden. Over the 20 jobs of the
+throughput test that adds 160 cycles. The test measured 52,355 cycles
+before the change (``make test``, ``throughput``), so about 52,515 cycles
+(936 Mb/s) are expected, against at most 54,613 for 900 Mb/s. With overlap
+on a job costs 11 x (192 + 8) + 36 + 24 = 2,260 cycles, 88 more than
+before.
 
 Unit interfaces
 ---------------
@@ -557,17 +629,26 @@ Decoder core internals
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``lgz_siso`` holds the 16 lanes and their border exchange. Its data ports
-carry all lanes flat, lane i in slice i. The first pair of a half-iteration
-arrives with ``hi_start``, one pair per cycle, and the output of pair (w, j)
-leaves ``SISO_OUT_DELAY`` cycles after the first beta cycle of that pair, at
-lane time (w+1) W/2 + A + (len_w/2 - 1 - j) + ``SISO_OUT_DELAY``.
+carry all lanes flat, lane i in slice i. The Ab/2 acquisition reads of a
+half-iteration arrive with ``in_acq`` in the Ab/2 cycles just before
+``hi_start``, already rotated by ``lgz_qpp`` so that slice i holds the
+values of lane i-1. The first pair arrives with ``hi_start``, one pair per
+cycle, and the output of pair (w, j) leaves ``SISO_OUT_DELAY`` cycles after
+the first beta cycle of that pair, at lane time
+(w+1) W/2 + A + (len_w/2 - 1 - j) + ``SISO_OUT_DELAY``. The lanes compute
+Ab from ``cfg_win`` and ``cfg_sub_len``. Lane i copies the x and y values
+of lane i+1's pairs 0 to Ab/2-1 for its border acquisition.
 
 ==================  =====  ==================================================
 signal              width  meaning
 ==================  =====  ==================================================
+in_acq              1      acquisition input pair (lane i carries the
+                           values of lane i-1)
 hi_start            1      first input pair of a half-iteration
-hi_code             1      0 natural, 1 interleaved
-hi_first            1      first half-iteration of this code in the job
+hi_code             1      0 natural, 1 interleaved, valid with ``in_acq``
+                           and ``hi_start``
+hi_first            1      first half-iteration of this code in the job,
+                           valid like ``hi_code``
 cfg_sub_len         9      B
 cfg_win             7      W
 cfg_lanes_log2      3      2, 3 or 4

@@ -16,10 +16,13 @@ Lane structure
 Each lane (``lgz_siso_lane``) contains four recursion units and two
 memories:
 
-* the alpha unit, which runs forward over the sub-block as pairs arrive and
-  writes alpha at every even node into the ring;
+* the alpha unit, which runs forward over the previous lane's last Ab
+  steps as the acquisition pairs arrive and then over the sub-block as
+  pairs arrive, and writes alpha at every even node of the sub-block into
+  the ring;
 * the acquisition unit, which runs the beta recursion backward over the
-  first ``ACQ_LEN`` steps of the next window;
+  first ``ACQ_LEN`` steps of the next window, and for the last window over
+  the first Ab steps of the next lane;
 * the beta unit, which runs backward over a window from the acquisition
   result or the end vector;
 * the LLR unit (``lgz_siso_llr``), which forms the two LLRs of a pair from
@@ -48,6 +51,9 @@ follows.
 ==================  ==========================================================
 signal              use
 ==================  ==========================================================
+in_acq              high for exactly Ab/2 consecutive cycles, the last one
+                    just before ``hi_start``, with ``in_valid`` low, and
+                    with ``hi_code`` and ``hi_first`` of the half-iteration
 hi_start            high with ``in_valid`` in the cycle of pair 0 of a
                     half-iteration, together with ``hi_code`` and ``hi_first``
 in_valid            high for exactly B/2 consecutive cycles from ``hi_start``
@@ -61,10 +67,13 @@ out_valid           high for B/2 consecutive cycles per half-iteration, from
                     lane time W/2 + ``ACQ_LEN`` + ``SISO_OUT_DELAY``
 ==================  ==========================================================
 
-The next ``hi_start`` may come at any time from B/2 cycles after the
-previous one. With overlap on it comes exactly B/2 cycles later, and with
-overlap off B/2 + L cycles later. Lanes at or above P take no part in the
-border exchange and drive zeros on their outputs.
+Ab = min(2 floor(W/4), B) is formed from ``cfg_win`` and ``cfg_sub_len``.
+The next ``hi_start`` may come at any time from B/2 + Ab/2 cycles after the
+previous one. With overlap on it comes exactly B/2 + Ab/2 cycles later, and
+with overlap off B/2 + L cycles later, so the acquisition pairs then arrive
+while the previous half-iteration is still producing output. Lanes at or
+above P take no part in the border exchange and drive zeros on their
+outputs.
 
 Pipeline
 --------
@@ -76,10 +85,18 @@ first beta cycle that the specification names.
 =====================================================  ======================
 step                                                   lane time
 =====================================================  ======================
+acquisition pair k (k = 0 .. Ab/2-1) arrives           k - Ab/2
+alpha ACS of acquisition pair k, from the alpha        k - Ab/2 + 2
+border of lane i-1 (or equal) at k = 0
 x = sat127(Ls + La) and y registered                   m + 1
+x and y of lane i+1's pair m < Ab/2 into the capture   m + 1
+store
 alpha branch metrics and differences registered        m + 2
 alpha ACS of pair m, ring write of alpha at node 2m    m + 2
+(lane 0 starts pair 0 from the known vector)
 acquisition for window w, pair (w+1) W/2 + 3 - c       (w+1) W/2 + 5 + c
+border acquisition, captured pair Ab/2 - 1 - c, from   NW W/2 + 9 - Ab/2 + c
+the beta border of lane i+1 (or equal) at c = 0
 ring read of pair (w, j)                               T - 1
 beta branch metrics registered                         T
 beta ACS of pair (w, j)                                T + 1
@@ -95,8 +112,13 @@ delay line behind the input register instead of from the ring, because the
 newest pair it needs arrived only two cycles earlier.
 
 A window's beta always starts in the cycle after the previous window's beta
-ends, also across half-iterations with overlap, so one beta unit and one
-acquisition unit serve every half-iteration in flight.
+ends. Across half-iterations with overlap, Ab/2 idle cycles lie between
+them. One beta unit and one acquisition unit serve every half-iteration in
+flight. The border acquisition takes the slot that a window acquisition
+for the last window would take, and ends in the same cycle (lane time
+NW W/2 + 8), so the last window's beta is not delayed. It starts after
+the acquisition of window NW-2 has ended because Ab <= W, and after its
+last captured pair has arrived because Ab <= W/2 + 8.
 
 Storage
 -------
@@ -106,19 +128,26 @@ store                      size per lane                contents
 =========================  ===========================  ======================
 ring                       128 x 120 bits               alpha at node 2m and
                                                         x, y of both steps
-acquisition store          64 x 88 bits                 beta at node vW + A
-                                                        per code
-alpha border               2 x 88 bits                  alpha at node B per
+acquisition store          64 x 88 bits                 beta at node
+                                                        min(vW + A, B) per
                                                         code
-beta border                4 x 88 bits                  beta at node 0 per
+alpha border               2 x 88 bits                  alpha at node B - Ab
+                                                        per code
+beta border                4 x 88 bits                  beta at node Ab per
                                                         code and iteration
+                                                        parity
+capture store              2 x 16 x 32 bits             x and y of lane
+                                                        i+1's pairs 0 to
+                                                        Ab/2 - 1, per
+                                                        half-iteration
                                                         parity
 end vectors                2 x 88 bits                  acquisition and beta
                                                         end vector, selected
                                                         a cycle ahead
 =========================  ===========================  ======================
 
-A pair stays in the ring from its alpha cycle to its ring read, at most
+Acquisition pairs are not written into the ring. A pair stays in the ring
+from its alpha cycle to its ring read, at most
 W + ``ACQ_LEN`` - 4 cycles (68 for W = 64). The write address advances once
 per input pair and wraps at 128, so no pair is overwritten while it is
 still needed, also when the next half-iteration writes behind it with
@@ -126,13 +155,15 @@ overlap on. The acquisition store keeps the vector of window v of code c
 at address 32 c + v.
 
 The beta border needs two entries per code. Lane i reads lane i+1's beta at
-node 0 from half-iteration h-2 when its last window starts, and with two or
-more windows lane i+1 has already written the value of h by then. The
-half-iteration's iteration parity selects the entry, so h writes one entry
-and reads the other. The alpha border and the acquisition store are read
-before the same half-iteration writes them, so one entry per code is
-enough. All stores are read as equal vectors while ``hi_first`` is set, and
-nothing of an earlier job reaches a later one.
+node Ab from half-iteration h-2 when its border acquisition starts, and
+with two or more windows lane i+1 has already written the value of h by
+then. The half-iteration's iteration parity selects the entry, so h writes
+one entry and reads the other. The alpha border and the acquisition store
+are read before the same half-iteration writes them, so one entry per code
+is enough. The capture store needs two entries because with overlap the
+next half-iteration captures its pairs before the border acquisition of the
+current one has run. All stores are read as equal vectors while
+``hi_first`` is set, and nothing of an earlier job reaches a later one.
 
 The tail vectors of both codes are computed from ``tail_llr`` two cycles
 after it changes and are shared by whichever lane is last.
