@@ -58,6 +58,7 @@ class Decoder:
         self.lanes = 16 if k % 32 == 0 else (8 if k % 16 == 0 else 4)
         self.sub = k // self.lanes
         self.length = window // 2 + ACQ_LEN + PIPE
+        self.border = min(2 * (window // 4), self.sub)
         self.pi = [(f1 * x + f2 * x * x) % k for x in range(k)]
         self.llr = llr
         self.stores = {}
@@ -65,7 +66,24 @@ class Decoder:
         self.ram = {}
 
     def start(self, h):
-        return h * (self.sub // 2) if self.overlap else h * (self.sub // 2 + self.length)
+        """Read cycle of pair 0, after the border // 2 acquisition reads."""
+        half = self.border // 2
+        if self.overlap:
+            return half + h * (self.sub // 2 + half)
+        return half + h * (self.sub // 2 + self.length)
+
+    def inputs(self, h, lane, steps, first_cycle):
+        """Positions, x and y of some steps of a lane, read from first_cycle on."""
+        code = 1 + h % 2
+        positions, xs, ys = [], [], []
+        for n, r in enumerate(steps):
+            t = lane * self.sub + r
+            pos = t if code == 1 else self.pi[t]
+            apr = 0 if h == 0 else self.ram_read((h + 1) % 2, pos, first_cycle + n // 2)
+            positions.append(pos)
+            xs.append(sat(self.llr[0][pos] + apr, 127))
+            ys.append(self.llr[1][t] if code == 1 else self.llr[2][t])
+        return positions, xs, ys
 
     def ram_read(self, copy, pos, cycle):
         column, offset = divmod(pos, self.sub)
@@ -112,62 +130,68 @@ class Decoder:
             start = self.start(h)
             out = {"apr": [0] * k, "ext": [0] * k, "app": [0] * k, "hard": [0] * k}
             writes = []
+            border = self.border
+            windows = -(-sub // window)
+            kept = {border} | {min(v * window + ACQ_LEN, sub) for v in range(1, windows)}
             for lane in range(self.lanes):
-                positions, xs, ys = [], [], []
-                for r in range(sub):
-                    t = lane * sub + r
-                    pos = t if code == 1 else self.pi[t]
-                    apr = 0 if h == 0 else self.ram_read((h + 1) % 2, pos, start + r // 2)
-                    out["apr"][pos] = apr
-                    positions.append(pos)
-                    xs.append(sat(self.llr[0][pos] + apr, 127))
-                    ys.append(self.llr[1][t] if code == 1 else self.llr[2][t])
+                positions, xs, ys = self.inputs(h, lane, range(sub), start)
+                for r, pos in enumerate(positions):
+                    out["apr"][pos] = self.ram_read((h + 1) % 2, pos, start + r // 2) if h else 0
 
-                def step_beta(beta_next, r):
-                    return [max(gamma(xs[r], ys[r], u, branch(s, u)[0]) + beta_next[branch(s, u)[1]]
-                                for u in (0, 1)) for s in range(8)]
-
-                # Start and end vectors
-                if lane == 0:
-                    alpha0 = [0] + [-INIT_PENALTY] * 7
-                elif first:
-                    alpha0 = [0] * 8
-                else:
-                    alpha0 = self.stored(h - 2, lane - 1, "alpha_end")
-                if lane == self.lanes - 1:
-                    end = self.tail_vector(code)
-                elif first:
-                    end = [0] * 8
-                else:
-                    end = self.stored(h - 2, lane + 1, 0)
-
-                alphas = [alpha0]
-                for r in range(sub):
+                def alpha_step(alpha, x, y):
                     nxt = [None] * 8
                     for s in range(8):
                         for u in (0, 1):
                             p, target = branch(s, u)
-                            value = alphas[r][s] + gamma(xs[r], ys[r], u, p)
+                            value = alpha[s] + gamma(x, y, u, p)
                             if nxt[target] is None or value > nxt[target]:
                                 nxt[target] = value
-                    alphas.append(nxt)
-                self.stores[(h, lane, "alpha_end")] = alphas[sub]
+                    return nxt
 
-                windows = -(-sub // window)
+                def beta_step(beta_next, x, y):
+                    return [max(gamma(x, y, u, branch(s, u)[0]) + beta_next[branch(s, u)[1]]
+                                for u in (0, 1)) for s in range(8)]
+
+                # Start vector, with alpha acquired over the previous lane's end
+                if lane == 0:
+                    alpha0 = [0] + [-INIT_PENALTY] * 7
+                else:
+                    _, axs, ays = self.inputs(h, lane - 1, range(sub - border, sub),
+                                              start - border // 2)
+                    alpha0 = [0] * 8 if first else self.stored(h - 2, lane - 1, "alpha")
+                    for x, y in zip(axs, ays):
+                        alpha0 = alpha_step(alpha0, x, y)
+
+                # End vector, with beta acquired over the next lane's start
+                if lane == self.lanes - 1:
+                    end = self.tail_vector(code)
+                else:
+                    _, bxs, bys = self.inputs(h, lane + 1, range(border), start)
+                    end = [0] * 8 if first else self.stored(h - 2, lane + 1, border)
+                    for x, y in reversed(list(zip(bxs, bys))):
+                        end = beta_step(end, x, y)
+
+                alphas = [alpha0]
+                for r in range(sub):
+                    alphas.append(alpha_step(alphas[r], xs[r], ys[r]))
+                self.stores[(h, lane, "alpha")] = alphas[sub - border]
+                if sub in kept:
+                    self.stores[(h, lane, sub)] = end
+
                 for w in range(windows):
                     begin, stop_node = w * window, min((w + 1) * window, sub)
                     if w == windows - 1:
                         beta = end
                     else:
                         acq = min((w + 1) * window + ACQ_LEN, sub)
-                        if acq == sub:
+                        if acq == sub and lane == self.lanes - 1:
                             beta = end
                         elif first:
                             beta = [0] * 8
                         else:
                             beta = self.stored(h - 2, lane, acq)
                         for r in range(acq - 1, stop_node - 1, -1):
-                            beta = step_beta(beta, r)
+                            beta = beta_step(beta, xs[r], ys[r])
                     length = stop_node - begin
                     for r in range(stop_node - 1, begin - 1, -1):
                         best = [None, None]
@@ -187,8 +211,8 @@ class Decoder:
                         j = r // 2 - begin // 2
                         cycle = start + (w + 1) * window // 2 + ACQ_LEN + (length // 2 - 1 - j) + PIPE
                         writes.append((h % 2, pos, cycle, ext))
-                        beta = step_beta(beta, r)
-                        if r == 0 or (w >= 1 and r == w * window + ACQ_LEN):
+                        beta = beta_step(beta, xs[r], ys[r])
+                        if r in kept:
                             self.stores[(h, lane, r)] = beta
             for write in writes:
                 self.ram_write(*write)
@@ -200,10 +224,11 @@ class Decoder:
             if self.stop == 1 and out["cb_pass"]:
                 done = h + 1
                 break
+        half = self.border // 2
         if self.overlap:
-            cycles = done * (sub // 2) + self.length
+            cycles = done * (sub // 2 + half) + self.length
         else:
-            cycles = done * (sub // 2 + self.length)
+            cycles = half + done * (sub // 2 + self.length)
         return done, cycles, results
 
 

@@ -11,14 +11,15 @@
 int8_t lgz_dec_llr[3][LGZ_POS_MAX];
 
 struct metric_store {
-  int alpha_end[LGZ_LANES_MAX][LGZ_STATES];
-  int beta_start[LGZ_LANES_MAX][LGZ_STATES];
+  int alpha_border[LGZ_LANES_MAX][LGZ_STATES];
+  int beta_border[LGZ_LANES_MAX][LGZ_STATES];
   int acquisition[LGZ_LANES_MAX][WINDOWS_MAX][LGZ_STATES];
 };
 
 static struct lgz_dec_cfg cfg;
 static int lanes;
 static int sub_len;
+static int border_len;
 static int half_iters_done;
 static int conflict;
 static int cycles;
@@ -204,17 +205,43 @@ static void write_extrinsic(int copy, int pos, int time, int value) {
   history_count[copy][pos] = (uint8_t)(count + 1);
 }
 
+/* Steps of the acquisition across a lane border */
+int lgz_dec_border_len(int sub_len, int window) {
+  int length = window / 4 * 2;
+  return length < sub_len ? length : sub_len;
+}
+
 static int half_iter_length(void) {
   return cfg.window / 2 + LGZ_ACQ_LEN + LGZ_PIPE;
 }
 
+/* Read cycle of pair 0; the border reads take the border_len / 2 cycles
+   before it */
 static int half_iter_start(int h) {
-  if (cfg.overlap) return h * (sub_len / 2);
-  return h * (sub_len / 2 + half_iter_length());
+  if (cfg.overlap) return border_len / 2 + h * (sub_len / 2 + border_len / 2);
+  return border_len / 2 + h * (sub_len / 2 + half_iter_length());
+}
+
+/* Step inputs of one lane at the given read cycle of pair 0 */
+static void gather(int h, int lane, int first_step, int count, int time,
+                   int *positions, int *xs, int gammas[][2][2], int record) {
+  int code = h & 1;
+  int read_copy = (h + 1) & 1;
+  for (int n = 0; n < count; n++) {
+    int k = lane * sub_len + first_step + n;
+    int pos = code ? perm[k] : k;
+    int sys = lgz_dec_llr[0][pos];
+    int par = code ? lgz_dec_llr[2][k] : lgz_dec_llr[1][k];
+    int apr = h == 0 ? 0 : read_extrinsic(read_copy, pos, time + n / 2);
+    if (positions) positions[n] = pos;
+    xs[n] = lgz_sat(sys + apr, 127);
+    if (record) result_apr[h][pos] = (int16_t)apr;
+    branch(xs[n], par, gammas[n]);
+  }
 }
 
 /* One lane of one half-iteration */
-static void run_lane(int h, int lane, const int *end_vector) {
+static void run_lane(int h, int lane, const int *tail) {
   static int alpha[LGZ_SUB_MAX + 1][LGZ_STATES];
   static int gammas[LGZ_SUB_MAX][2][2];
   static int xs[LGZ_SUB_MAX];
@@ -224,35 +251,62 @@ static void run_lane(int h, int lane, const int *end_vector) {
   int window = cfg.window;
   int windows = (sub_len + window - 1) / window;
   int start = half_iter_start(h);
-  int read_copy = (h + 1) & 1;
   int write_copy = h & 1;
 
   /* Gather the step inputs */
-  for (int r = 0; r < sub_len; r++) {
-    int k = lane * sub_len + r;
-    int pos = code ? perm[k] : k;
-    int sys = lgz_dec_llr[0][pos];
-    int par = code ? lgz_dec_llr[2][k] : lgz_dec_llr[1][k];
-    int apr = h == 0 ? 0 : read_extrinsic(read_copy, pos, start + r / 2);
-    natural[r] = pos;
-    xs[r] = lgz_sat(sys + apr, 127);
-    result_apr[h][pos] = (int16_t)apr;
-    branch(xs[r], par, gammas[r]);
-  }
+  gather(h, lane, 0, sub_len, start, natural, xs, gammas, 1);
 
-  /* Run alpha forward over the sub-block */
-  if (lane == 0)
+  /* Acquire alpha over the previous lane's last steps */
+  if (lane == 0) {
     vector_known(alpha[0]);
-  else if (first)
-    vector_equal(alpha[0]);
-  else
-    memcpy(alpha[0], stored[code].alpha_end[lane - 1], sizeof alpha[0]);
+  } else {
+    int acq[LGZ_STATES];
+    int next[LGZ_STATES];
+    int acq_xs[LGZ_SUB_MAX];
+    int acq_gammas[LGZ_SUB_MAX][2][2];
+    gather(h, lane - 1, sub_len - border_len, border_len, start - border_len / 2, 0,
+           acq_xs, acq_gammas, 0);
+    if (first)
+      vector_equal(acq);
+    else
+      memcpy(acq, stored[code].alpha_border[lane - 1], sizeof acq);
+    for (int n = 0; n < border_len; n++) {
+      if ((n & 1) == 0)
+        check_alpha_pair(acq, acq_gammas[n], acq_gammas[n + 1], lane, n - border_len);
+      alpha_step(acq, acq_gammas[n], next);
+      memcpy(acq, next, sizeof acq);
+    }
+    memcpy(alpha[0], acq, sizeof acq);
+  }
   for (int r = 0; r < sub_len; r++) {
     if ((r & 1) == 0)
       check_alpha_pair(alpha[r], gammas[r], gammas[r + 1], lane, r);
     alpha_step(alpha[r], gammas[r], alpha[r + 1]);
   }
-  memcpy(fresh.alpha_end[lane], alpha[sub_len], sizeof alpha[0]);
+  memcpy(fresh.alpha_border[lane], alpha[sub_len - border_len], sizeof alpha[0]);
+
+  /* Acquire beta over the next lane's first steps */
+  int end_vector[LGZ_STATES];
+  if (lane == lanes - 1) {
+    memcpy(end_vector, tail, sizeof end_vector);
+  } else {
+    int next[LGZ_STATES];
+    int acq_xs[LGZ_SUB_MAX];
+    int acq_gammas[LGZ_SUB_MAX][2][2];
+    gather(h, lane + 1, 0, border_len, start, 0, acq_xs, acq_gammas, 0);
+    if (first)
+      vector_equal(end_vector);
+    else
+      memcpy(end_vector, stored[code].beta_border[lane + 1], sizeof end_vector);
+    for (int n = border_len; n > 0; n--) {
+      if ((n & 1) == 0)
+        check_beta_pair(end_vector, acq_gammas[n - 2], acq_gammas[n - 1], lane,
+                        sub_len + n - 2, "border acquisition");
+      beta_step(end_vector, acq_gammas[n - 1], next);
+      memcpy(end_vector, next, sizeof end_vector);
+    }
+  }
+  if (border_len == sub_len) memcpy(fresh.beta_border[lane], end_vector, sizeof end_vector);
 
   /* Run beta backward window by window */
   for (int w = 0; w < windows; w++) {
@@ -263,10 +317,15 @@ static void run_lane(int h, int lane, const int *end_vector) {
 
     if (w == windows - 1) {
       memcpy(beta, end_vector, sizeof beta);
+      if (w >= 1 && end - begin <= LGZ_ACQ_LEN)
+        memcpy(fresh.acquisition[lane][w], end_vector, sizeof beta);
     } else {
       int acq_node = end + LGZ_ACQ_LEN < sub_len ? end + LGZ_ACQ_LEN : sub_len;
-      if (acq_node == sub_len)
-        memcpy(beta, end_vector, sizeof beta);
+
+      /* The border acquisition runs later, so node B takes the stored end
+         vector of the previous half-iteration of the code */
+      if (acq_node == sub_len && lane == lanes - 1)
+        memcpy(beta, tail, sizeof beta);
       else if (first)
         vector_equal(beta);
       else
@@ -313,7 +372,7 @@ static void run_lane(int h, int lane, const int *end_vector) {
       memcpy(beta, next, sizeof beta);
 
       /* Keep vectors for the next half-iteration of this code */
-      if (r == 0) memcpy(fresh.beta_start[lane], beta, sizeof beta);
+      if (r == border_len) memcpy(fresh.beta_border[lane], beta, sizeof beta);
       if (w >= 1 && r == begin + LGZ_ACQ_LEN && r < sub_len)
         memcpy(fresh.acquisition[lane][w], beta, sizeof beta);
     }
@@ -349,12 +408,12 @@ static void check_crc(int h) {
 
 int lgz_dec_run(const struct lgz_dec_cfg *setup) {
   int tails[2][LGZ_STATES];
-  int end_vector[LGZ_STATES];
 
   if (!trellis_ready) trellis_init();
   cfg = *setup;
   lanes = lgz_lanes_for(cfg.k);
   sub_len = cfg.k / lanes;
+  border_len = lgz_dec_border_len(sub_len, cfg.window);
 
   /* Interleave and check banks */
   for (int x = 0; x < cfg.k; x++) {
@@ -382,14 +441,7 @@ int lgz_dec_run(const struct lgz_dec_cfg *setup) {
     int code = h & 1;
     memset(&fresh, 0, sizeof fresh);
     for (int lane = 0; lane < lanes; lane++) {
-      if (lane == lanes - 1)
-        memcpy(end_vector, tails[code], sizeof end_vector);
-      else if (h < 2)
-        vector_equal(end_vector);
-      else
-        memcpy(end_vector, stored[code].beta_start[lane + 1],
-               sizeof end_vector);
-      run_lane(h, lane, end_vector);
+      run_lane(h, lane, tails[code]);
     }
     stored[code] = fresh;
     check_crc(h);
@@ -401,9 +453,9 @@ int lgz_dec_run(const struct lgz_dec_cfg *setup) {
   }
 
   if (cfg.overlap)
-    cycles = half_iters_done * (sub_len / 2) + half_iter_length();
+    cycles = half_iters_done * (sub_len / 2 + border_len / 2) + half_iter_length();
   else
-    cycles = half_iters_done * (sub_len / 2 + half_iter_length());
+    cycles = border_len / 2 + half_iters_done * (sub_len / 2 + half_iter_length());
   return half_iters_done;
 }
 

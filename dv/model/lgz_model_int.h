@@ -55,6 +55,7 @@ struct lgz_dec_cfg {
 
 extern int8_t lgz_dec_llr[3][LGZ_POS_MAX];
 int lgz_dec_run(const struct lgz_dec_cfg *cfg);
+int lgz_dec_border_len(int sub_len, int window);
 int lgz_dec_lanes(void);
 int lgz_dec_sub_len(void);
 int lgz_dec_done(void);

@@ -473,11 +473,11 @@ static void test_schedule(void) {
     check_eq("half-iteration 0 reads nothing", k, zero_h0);
     if (!overlap) {
       check_eq("overlap off reads h-1", 5 * k, fresh);
-      check_eq("overlap off cycles", 6 * (96 * 2 + 36), lgz_model_cycles());
+      check_eq("overlap off cycles", 8 + 6 * (96 * 2 + 36), lgz_model_cycles());
     } else {
       check(fresh > 0 && older > 0, "overlap reads some older values", 1, older);
       check_eq("overlap reads h-1 or older", 5 * k, fresh + older);
-      check_eq("overlap on cycles", 6 * 192 + 36, lgz_model_cycles());
+      check_eq("overlap on cycles", 6 * (192 + 8) + 36, lgz_model_cycles());
     }
   }
 
@@ -498,6 +498,7 @@ static void test_stamps(void) {
     int lanes = k % 32 == 0 ? 16 : (k % 16 == 0 ? 8 : 4);
     int sub = k / lanes;
     int length = window / 2 + 8 + 12;
+    int half = window / 4 < sub / 2 ? window / 4 : sub / 2;
     int hi = 9;
     long long f1 = lgz_model_qpp_f1(k);
     long long f2 = lgz_model_qpp_f2(k);
@@ -511,7 +512,7 @@ static void test_stamps(void) {
     /* Write stamps of every half-iteration at each natural position */
     for (long long x = 0; x < k; x++) inverse[(f1 * x + f2 * x % k * x) % k] = (int)x;
     for (int h = 0; h < hi; h++) {
-      int start = overlap ? h * (sub / 2) : h * (sub / 2 + length);
+      int start = half + h * (overlap ? sub / 2 + half : sub / 2 + length);
       for (int pos = 0; pos < k; pos++) {
         int step = (h & 1) ? inverse[pos] % sub : pos % sub;
         int w = step / window;
@@ -526,7 +527,7 @@ static void test_stamps(void) {
     int wrong = 0;
     int older = 0;
     for (int h = 1; h < hi; h++) {
-      int start = overlap ? h * (sub / 2) : h * (sub / 2 + length);
+      int start = half + h * (overlap ? sub / 2 + half : sub / 2 + length);
       for (int pos = 0; pos < k; pos++) {
         int step = (h & 1) ? inverse[pos] % sub : pos % sub;
         int read = start + step / 2;
@@ -620,7 +621,7 @@ static void test_record(void) {
   check_eq("zero block status", 0, lgz_model_run(9, 5));
   check_eq("word 0", (1u << 31) | (1u << 24) | (1u << 16) | (1u << 17), (uint32_t)lgz_model_rec_word(0));
   check_eq("bytes", 768, lgz_model_rec_word(1));
-  check_eq("cycles", 192 + 36, lgz_model_rec_word(4));
+  check_eq("cycles", 8 + 192 + 36, lgz_model_rec_word(4));
   check_eq("tag", (int)j.tag, lgz_model_rec_word(5));
   check_eq("pasid and wq", 9 | (5 << 24), lgz_model_rec_word(6));
   check_eq("record byte 3", 0x81, lgz_model_mem_read8(9, j.rec_addr + 3));
