@@ -236,12 +236,13 @@ int lgz_model_cost(void) {
   int lanes = lgz_lanes_for(k);
   int sub_len = k / lanes;
   int length = (int)D_W / 2 + LGZ_ACQ_LEN + LGZ_PIPE;
+  int border = (int)D_W / 4 < sub_len / 2 ? (int)D_W / 4 : sub_len / 2;
   int hi = (int)D_HI;
 
   if (D_OPCODE == 2)
     return (k + 4 + 7) / 8 + ((int)D_E + 63) / 64 + LGZ_JOB_GAP;
-  if (D_OVERLAP) return hi * (sub_len / 2) + length + LGZ_JOB_GAP;
-  return hi * (sub_len / 2 + length) + LGZ_JOB_GAP;
+  if (D_OVERLAP) return hi * (sub_len / 2 + border) + length + LGZ_JOB_GAP;
+  return border + hi * (sub_len / 2 + length) + LGZ_JOB_GAP;
 }
 
 /* Record assembly */

@@ -617,7 +617,7 @@ static void test_record(void) {
   memset(zeros, 100, sizeof zeros);
   lgz_model_mem_write_block(9, j.in_addr, zeros, j.e);
   job_load(&j);
-  check_eq("cost overlap off", 11 * (192 + 36) + 24, lgz_model_cost());
+  check_eq("cost overlap off", 8 + 11 * (192 + 36) + 24, lgz_model_cost());
   check_eq("zero block status", 0, lgz_model_run(9, 5));
   check_eq("word 0", (1u << 31) | (1u << 24) | (1u << 16) | (1u << 17), (uint32_t)lgz_model_rec_word(0));
   check_eq("bytes", 768, lgz_model_rec_word(1));
@@ -632,7 +632,7 @@ static void test_record(void) {
   /* Cost with overlap and for the encoder */
   j.overlap = 1;
   job_load(&j);
-  check_eq("cost overlap on", 11 * 192 + 36 + 24, lgz_model_cost());
+  check_eq("cost overlap on", 11 * (192 + 8) + 36 + 24, lgz_model_cost());
   j.opcode = 2;
   j.e = 100;
   job_load(&j);
