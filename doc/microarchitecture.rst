@@ -255,9 +255,9 @@ its first acquisition read. With L = W/2 + A + p::
     read(h, m)     = start(h) + m                         for pair m = 0 .. B/2-1
     write(h, w, j) = start(h) + (w+1) W/2 + A + (len_w/2 - 1 - j) + p
 
-Acquisition read k covers steps B-Ab+2k (even RAM) and B-Ab+2k+1 (odd
-RAM) of every lane, that is even and odd row (B-Ab)/2 + k in the
-half-iteration's own order. Pair m covers steps 2m and 2m+1 of every lane.
+Acquisition read k reads the same rows as pair (B-Ab)/2 + k, the steps
+B-Ab+2k (even RAM) and B-Ab+2k+1 (odd RAM) of every lane, and delivers
+them to the lane above. Pair m covers steps 2m and 2m+1 of every lane.
 Pair (w, j) is pair m = wW/2 + j, so each window is written in reverse.
 The acquisition reads write nothing. The last write of h is at
 start(h) + B/2 - 1 + L.
