@@ -117,8 +117,10 @@ them. One beta unit and one acquisition unit serve every half-iteration in
 flight. The border acquisition takes the slot that a window acquisition
 for the last window would take, and ends in the same cycle (lane time
 NW W/2 + 8), so the last window's beta is not delayed. It starts after
-the acquisition of window NW-2 has ended because Ab <= W, and after its
-last captured pair has arrived because Ab <= W/2 + 8.
+the acquisition of window NW-2 has ended because Ab <= W. Because
+Ab <= W/2, its first ACS comes at least nine cycles after the capture of
+the pair it uses, which leaves room for the capture store read and the
+branch-metric register.
 
 Storage
 -------
