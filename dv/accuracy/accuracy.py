@@ -118,6 +118,7 @@ def main():
     print(f"  fixed point: window {windows[0]} checked, {others} for information, "
           f"overlap {'on' if OVERLAP else 'off'}, "
           f"LLR x {QUANT_SCALE} rounded and clamped to +-{LLR_LIMIT}")
+    print("  acquisition: 8 steps at window borders, min(2 floor(W/4), B) steps at lane borders")
     print("  floating point: exact log-MAP (log-sum-exp), whole block, no extrinsic scaling")
     print(f"  blocks per point {args.blocks}, target FER {TARGET_FER}, "
           f"largest gap {MAX_GAP_DB} dB")
