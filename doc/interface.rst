@@ -177,11 +177,17 @@ paddr         in   12     byte address, bits [1:0] ignored
 pwdata        in   32
 pstrb         in   4      a write with any strobe clear is refused
 pprot         in   3      ignored
-pready        out  1      outside reset the block answers in the access
-                          phase's first cycle
+pready        out  1      low in the first cycle of the access phase, high
+                          in the second
 prdata        out  32
 pslverr       out  1
 ============  ===  =====  ===================================================
+
+Outside reset, a read and a write each take exactly one wait state. The
+block registers the access in the first cycle of the access phase and
+answers with ``pready``, ``prdata`` and ``pslverr`` in the second. A read
+returns the register as it was in the first cycle of the access phase, and
+a write takes effect at the end of the cycle in which ``pready`` is high.
 
 Reset
 -----
@@ -314,8 +320,11 @@ this order, and moves no data:
 ======  =================  ==================================================
 code    field              fails when
 ======  =================  ==================================================
-1       opcode             not 0x01 or 0x02 (the portal already retries
-                           such writes, so this guards other paths only)
+1       opcode             not 0x01 or 0x02, or not the opcode of the
+                           engine that dispatched the job (the portal
+                           already retries such writes, so this guards
+                           a work queue bound to the other engine while
+                           it still holds descriptors)
 2       K                  not one of the 188 LTE sizes
 3       F                  F > 63 or F >= K, or for an encode job with
                            crc_attach, F + 24 >= K
@@ -436,7 +445,10 @@ tb_first, tb_last, tb and tb_ctx) must be 0 and fail check 10 otherwise,
 so an encode job never touches a TB context. A decode job ignores
 crc_attach. The encoder's streams run in the order input, output. Back to
 back, K=6,144 rate 1/3 encode jobs (E = 18,444) take at most 900 cycles
-each.
+each. As for decode jobs, the QPP property of f1 and f2 is not checked.
+With coefficients that are not a permutation, the output is undefined, the
+record is an OK record without a flag, and the block goes on with the next
+job.
 
 Completion record
 -----------------
@@ -475,12 +487,16 @@ also carries flags, half_iters, bytes and cycles. A DESC_ERROR record
 carries field. A FAULT record carries field, bytes and fault_addr, and a
 BUS_ERROR record field. Every other field is 0. An OK encode record
 carries bytes = ceil(E/8), cycles = ceil((K+4)/8) + ceil(E/64) and flags
-and half_iters of 0. A FAULT or BUS_ERROR on one
+and half_iters of 0. This cycles figure is the encoder's cost estimate, not
+a measured time. A FAULT or BUS_ERROR on one
 stream ends the job, and no later stream of the job starts. When the HARQ
-read or write faults, the HARQ image is undefined. The streams of
-a decode job run in the order input, HARQ read and HARQ write (these two
-together), output. When a record's own write faults or gets an error
-response, the block logs it and sends the error interrupt.
+read or write faults, the HARQ image is undefined. A decode job reads its
+input and its HARQ image together, then writes the HARQ image and then the
+output. When both reads fail, the record reports the input stream, and a
+HARQ read can have been issued for a job whose input faults. No HARQ write
+is issued before both reads have ended well. When a record's own write
+faults or gets an error response, the block logs it and sends the error
+interrupt.
 
 Records of one engine are written in dispatch order. A work queue is bound
 to one engine, so the records of one (PASID, WQ) pair follow the order of
@@ -597,7 +613,10 @@ Every RW register resets to 0, and ID and CAPS are constants. Statistics
 wrap at 2^32 and are cleared by a write of any value; an event in the cycle
 of that write counts from the new value. ``ERRLOG_COUNT.overflow`` is set
 when an entry is lost to a full log and cleared when a pop empties the log.
-A ``CMD`` write with operation 0 runs as a command that does nothing. When a
+A ``CMD`` write with operation 0 runs as a command that does nothing. A
+``PTAB_CMD`` write completes before the table has answered it, and its
+outcome (``PTAB_CMD.refused``, or the staging registers after a row read)
+is seen by every later access. When a
 record write fails, the job's own interrupt is still sent, followed by the
 error interrupt. Error log
 codes are 1 portal retry, 2 portal drop, 3 record fault and 4 record bus
