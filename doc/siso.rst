@@ -138,11 +138,9 @@ alpha border               2 x 88 bits                  alpha at node B - Ab
 beta border                4 x 88 bits                  beta at node Ab per
                                                         code and iteration
                                                         parity
-capture store              2 x 16 x 32 bits             x and y of lane
-                                                        i+1's pairs 0 to
-                                                        Ab/2 - 1, per
-                                                        half-iteration
-                                                        parity
+capture store              32 x 32 bits                 x and y of lane
+                                                        i+1's last 32
+                                                        captured pairs
 end vectors                2 x 88 bits                  acquisition and beta
                                                         end vector, selected
                                                         a cycle ahead
@@ -162,10 +160,22 @@ with two or more windows lane i+1 has already written the value of h by
 then. The half-iteration's iteration parity selects the entry, so h writes
 one entry and reads the other. The alpha border and the acquisition store
 are read before the same half-iteration writes them, so one entry per code
-is enough. The capture store needs two entries because with overlap the
-next half-iteration captures its pairs before the border acquisition of the
-current one has run. All stores are read as equal vectors while
-``hi_first`` is set, and nothing of an earlier job reaches a later one.
+is enough. The vector stores are read as equal vectors while ``hi_first``
+is set, and nothing of an earlier job reaches a later one.
+
+The border acquisition of h must use the x and y values that lane i+1
+reads in its own pairs of h. With overlap, later half-iterations capture
+their pairs before it has run (for K=40 and W=64, h+2 captures at lane
+times 21 to 25 and the border acquisition of h runs at 36 to 40), so
+entries per half-iteration parity are not enough. The capture store is
+therefore a ring of 32 pair slots. Its write address is a running count
+that advances once per captured pair and wraps at 32, and the schedule
+unit keeps the count at which h began to capture next to the other
+controls of h. The border acquisition of h reads captured pair m at that
+count plus m, modulo 32. For every LTE K and every even W from 16 to 64,
+at most 31 pairs are captured after a pair and up to the ACS that uses
+it (K=264, W=64, overlap on), so no slot is overwritten while it is
+still needed. Gaps between half-iterations only lower this count.
 
 The tail vectors of both codes are computed from ``tail_llr`` two cycles
 after it changes and are shared by whichever lane is last.
