@@ -145,16 +145,16 @@ The lane borders are crossed by acquisitions of Ab steps, with::
 
     Ab = min(2 floor(W/4), B)
 
-Ab is 32 for W = 64, 16 for W = 32 and 8 for W = 16, and Ab/2 is the
-number of acquisition reads. Lane i > 0 gets its start vector from an
-alpha acquisition, which runs the alpha recursion forward over the last Ab
-steps of lane i-1 (steps B-Ab to B-1) with the values of the acquisition
-reads. Lane i < P-1 gets its end vector from a border acquisition, which
-runs the beta recursion backward over the first Ab steps of lane i+1
-(steps Ab-1 down to 0) with the values that lane i+1 reads in its own
-pairs 0 to Ab/2-1. The two acquisitions start from metrics that the
-neighbour stored in the previous half-iteration of the same code, so the
-propagated metrics and the acquisition are combined.
+Ab is 32 for W = 64, 16 for W = 32 and 8 for W = 16, and Ab/2 is the number
+of acquisition reads. Lane i > 0 gets its start vector from an alpha
+acquisition, which runs the alpha recursion forward over the last Ab steps
+of lane i-1 (steps B-Ab to B-1) with the values of the acquisition reads.
+Lane i < P-1 gets its end vector from a border acquisition, which runs the
+beta recursion backward over the first Ab steps of lane i+1 (steps Ab-1
+down to 0) with the values that lane i+1 reads in its own pairs 0 to Ab/2-1
+of the same half-iteration. The two acquisitions start from metrics that
+the neighbour stored in the previous half-iteration of the same code, so
+the propagated metrics and the acquisition are combined.
 
 Vectors of lane i in half-iteration h of code c (c = 1 for the natural, 2
 for the interleaved half-iterations), where "first" means that h is the
@@ -263,14 +263,30 @@ The acquisition reads write nothing. The last write of h is at
 start(h) + B/2 - 1 + L.
 
 With overlap off, pair 0 of h+1 is read in the cycle after the last write
-of h, and the Ab/2 acquisition reads of h+1 take the last Ab/2 cycles of h,
-in which h reads nothing (Ab/2 < L for every W). They read the extrinsic
-copy that h is still writing, so a row that h writes in the same cycle or
-later returns the value of h-2, or 0. With overlap on, the acquisition
-reads of h+1 start in the cycle after the last pair read of h, and the
-reads of h+1 that come before the matching writes of h return the copy's
-older value. That value was written by h-2, of the same code as h, or is
-0 when h-2 wrote no such row in this job.
+of h, so the pair reads of h+1 see every value that h wrote. The Ab/2
+acquisition reads of h+1 come earlier, in the last Ab/2 cycles of h, in
+which h reads nothing (Ab/2 < L for every W). Note that they are the one
+exception to the rule that with overlap off a half-iteration reads nothing
+before the previous one has written its last extrinsic value. They read the
+extrinsic copy that h is still writing, so a row that h writes in the same
+cycle or later returns the value of h-2, or 0 when h < 2. For some of its
+Ab steps, the alpha acquisition of h+1 can therefore see the a-priori value
+of one iteration earlier, or 0. The pair reads and the border acquisition
+are not affected.
+
+The acquisition reads are placed there so that they cost cycles only in
+half-iteration 0. Reading them after the last write of h would add Ab/2
+cycles to every later half-iteration. In the throughput case that is 80
+cycles per job, which by the estimate of section Cost functions would leave
+about 908 Mb/s against the 900 Mb/s target. The decoder accuracy study runs
+the model with the schedule given here and overlap off, and it meets the
+0.3 dB limit in both checked cases (Decoder accuracy study, section
+Results).
+
+With overlap on, the acquisition reads of h+1 start in the cycle after the
+last pair read of h. Reads of h+1 that come before the matching writes of
+h return what the copy held before, by the rule of section Extrinsic
+storage.
 
 The core never stalls inside a job, so these times are exact.
 
