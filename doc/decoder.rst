@@ -20,7 +20,7 @@ buffers are ever in use.
 Job start
 ---------
 
-A job's QPP start values (about 76 cycles) and CRC tables (about B/2 + 31
+A job's QPP start values (section Address generation) and CRC tables (about B/2 + 31
 cycles) are prepared as soon as the job unit lends its input buffer to the
 rate dematcher. The core sees this announcement as a handshake of
 ``prep_valid`` and ``prep_ready``, with ``prep_buf`` and ``prep_desc``. The
@@ -47,10 +47,11 @@ or from the cycle in which ``dec_start_valid`` rises when that is later,
 to the first read of the job. The bound of the specification (24 cycles)
 holds after a long job, after an idle period and after a short job, as long
 as the rate dematcher takes longer than the preparation to fill the buffer.
-A K=40 fill takes about 126 cycles (test rdm_k40 without backpressure) and
-its preparation about 55. The figures below were measured by ``make test``
-(test core_job_gap), whose testbench lets every fill take at least 100
-cycles.
+A K=40 fill takes about 126 cycles (test rdm_k40 without backpressure).
+Its preparation took about 55 before the start values got their Ab terms.
+The figures below were measured by ``make test`` (test core_job_gap),
+whose testbench lets every fill take at least 100 cycles, before the
+acquisition at lane borders was specified.
 
 =================================  =========  ===============================
 case                               job gap    budget
@@ -176,23 +177,25 @@ output buffer write    extrinsic write + ``CRC_LAT``
 =====================  ====================================================
 
 A half-iteration starts with its first acquisition read. With overlap off,
-the next half-iteration starts L - Ab/2 cycles after the last pair read, so
-that its pair 0 is read L cycles after it. With overlap on, it starts in
-the next cycle. The first pair read token of each half-iteration is delayed
+the next half-iteration starts L - Ab/2 + 1 cycles after the last pair
+read, and its pair 0 is read L + 1 cycles after it, in the cycle after the
+last extrinsic write. With overlap on, it starts in the cycle after the
+last pair read. The first pair read token of each half-iteration is delayed
 by W/2 + 14 cycles in a shift register to start its write tokens, because
 with overlap and a small B several half-iterations are in flight at once.
 
 A half-iteration starts only when fewer than H have started, no stop
 verdict has passed and no cancel is pending. A half-iteration that has
 started always runs to its end, because the lanes cannot be stopped. Once
-the final verdict is known, output writes are blocked, and the job ends
-when every started half-iteration has written its last extrinsic value and
-received its verdict. The input buffer is then released with
-``dec_buf_free``. Without an early stop, the next job's first read comes
-12 cycles after the last write (test core_back_to_back). A half-iteration
-start that has passed its kick tap no longer holds the drain, and the
-job load clears the tap line, so a short job does not wait for the whole
-64-stage line to empty.
+the final verdict is known, the output writes of the half-iterations after
+the last one done are blocked. The last output write of the last
+half-iteration done falls in the cycle of its own verdict and is kept,
+because the output holds all of its values. The job ends when every started
+half-iteration has written its last extrinsic value and received its
+verdict. The input buffer is then released with ``dec_buf_free``. A
+half-iteration start that has passed its kick tap no longer holds the
+drain, and the job load clears the tap line, so a short job does not wait
+for the whole 64-stage line to empty.
 
 The record's engine cycles are counted from time 0 to the last extrinsic
 write of the last half-iteration done.
@@ -205,8 +208,10 @@ network, in bank order, with the even and odd offsets of the cycle. For a
 parity with offset r, it XORs the lane constants x^((P-1-j)B) mod g of the
 banks whose bit is 1 and whose position jB + r is not filler, multiplies
 the sum by the offset term x^(B-1-r+24) mod g, and adds the products of
-both parities into the remainder. The first cycle of a half-iteration
-restarts the remainder. The CB check passes when the CRC24B remainder is 0.
+both parities into the remainder. The hard bits of the first write cycle of
+a half-iteration start a new remainder, so each verdict covers exactly the
+K positions of one half-iteration. The CB check passes when the CRC24B
+remainder is 0.
 
 The same pipeline runs a CRC24A over the payload positions F to K-1 (F to
 K-25 when the CB carries a CRC24B). Its lane masks also drop the positions
