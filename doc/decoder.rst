@@ -20,7 +20,7 @@ buffers are ever in use.
 Job start
 ---------
 
-A job's QPP start values (about 76 cycles) and CRC tables (about B/2 + 31
+A job's QPP start values (section Address generation) and CRC tables (about B/2 + 31
 cycles) are prepared as soon as the job unit lends its input buffer to the
 rate dematcher. The core sees this announcement as a handshake of
 ``prep_valid`` and ``prep_ready``, with ``prep_buf`` and ``prep_desc``. The
@@ -47,10 +47,11 @@ or from the cycle in which ``dec_start_valid`` rises when that is later,
 to the first read of the job. The bound of the specification (24 cycles)
 holds after a long job, after an idle period and after a short job, as long
 as the rate dematcher takes longer than the preparation to fill the buffer.
-A K=40 fill takes about 126 cycles (test rdm_k40 without backpressure) and
-its preparation about 55. The figures below were measured by ``make test``
-(test core_job_gap), whose testbench lets every fill take at least 100
-cycles.
+A K=40 fill takes about 126 cycles (test rdm_k40 without backpressure).
+Its preparation took about 55 before the start values got their Ab terms.
+The figures below were measured by ``make test`` (test core_job_gap),
+whose testbench lets every fill take at least 100 cycles, before the
+acquisition at lane borders was specified.
 
 =================================  =========  ===============================
 case                               job gap    budget
@@ -71,21 +72,27 @@ mod K to delta. Each addition adds the offsets, subtracts B when the sum
 reaches B, and adds the carry into the bank modulo P. Because P B = K, this
 is addition modulo K without a divider.
 
-The start values of lane i are pi(iB), pi(iB+1) and the two deltas. A small
+An interleaved half-iteration begins with the acquisition reads of the
+previous lane's last Ab steps, so the start values of lane i are
+pi(x0), pi(x0+1) and the two deltas at x0 = iB - Ab (mod K). A small
 sequential program (``lgz_qpp_init``) computes them in the same mixed
 radix while the job's input buffer fills (see Job start):
 
 #. f1 and f2 are split into bank and offset by four compare-and-subtract
    steps.
-#. f1 B, f2 B and f2 B^2 are formed by shift-and-add over the bits of B.
-#. The lane loop walks pi(iB) by first differences (f1 B + f2 B^2 plus
-   2 f2 B^2 per lane) and forms pi(iB+1) and both deltas from 2 f2 iB.
+#. f1 B, f2 B and f2 B^2 are formed by shift-and-add over the bits of B,
+   and f1 Ab, f2 Ab^2 and f2 Ab B over the bits of Ab.
+#. The lane loop walks pi(iB - Ab) by first differences from
+   pi(-Ab) = f2 Ab^2 - f1 Ab (f1 B + f2 B^2 - 2 f2 Ab B for the first lane,
+   plus 2 f2 B^2 per lane) and forms pi(iB - Ab + 1) and both deltas from
+   2 f2 (iB - Ab).
 
-The program takes about 4 + 2 x 9 + 2 x 9 + 4 + 2P cycles (76 for P = 16)
-and writes the set of the job's input buffer. The generators load the set
-of the loading job when the job starts and reload it after the last pair of
-every interleaved half-iteration. Natural half-iterations do not use the
-generators.
+The program takes about 4 + 2 x 9 + 2 x 9 + 4 + 2P cycles without the Ab
+terms (76 for P = 16) and writes the set of the job's input buffer. The
+generators load the set of the loading job when the job starts and reload
+it after the last pair of every interleaved half-iteration. They step
+without a break from the acquisition reads into the lane's own pairs.
+Natural half-iterations do not use the generators.
 
 Networks
 --------
@@ -101,12 +108,13 @@ There are four master sorts, one per side and parity. Each is split into
 two register stages of five layers, because a 16-input sort of 4-bit keys
 does not fit one 2.5 ns cycle. The read masters sort the generator outputs
 one cycle before the RAM read, so their settings are ready when the read
-data leaves the RAMs. The read side also stores each cycle's bank indices
-and rows in a 128-entry replay RAM addressed by a running read count. The
-write side reads the entry of the pair it writes, in reversed window
-order, and sorts it again in its own two masters. The read and
-the write of one pair are at most W/2 + W/2 - 1 + A + p = 83 cycles apart
-(W = 64), so an entry is never overwritten before it is replayed.
+data leaves the RAMs. The read side also stores each pair read's bank
+indices and rows in a 128-entry replay RAM addressed by a running count of
+pair reads. Acquisition reads are not stored and do not advance the count.
+The write side reads the entry of the pair it writes, in reversed window
+order, and sorts it again in its own two masters. The read and the write of
+one pair are at most W/2 + W/2 - 1 + A + p = 83 cycles apart (W = 64), so
+an entry is never overwritten before it is replayed.
 
 A duplicate index after any sort sets the job's QPP conflict flag. Nothing
 waits on it, so a job with bad f1 and f2 ends at its normal time.
@@ -158,6 +166,7 @@ Schedule) and never stalls inside a job.
 event                  cycle
 =====================  ====================================================
 read token             read - 1 (generator step, first sort stage)
+acquisition read k     start(h) - Ab/2 + k
 read of pair m         start(h) + m
 lane input             read + ``RD_LAT``
 write token            write - 6 (replay read, replay register, two sort
@@ -167,23 +176,26 @@ CRC verdict            last extrinsic write of h + ``CRC_LAT``
 output buffer write    extrinsic write + ``CRC_LAT``
 =====================  ====================================================
 
-With overlap off, the next half-iteration starts L cycles after the last
-read. With overlap on, it starts in the next cycle. The first read token of
-each half-iteration is delayed by W/2 + 14 cycles in a shift register to
-start its write tokens, because with overlap and a small B several
-half-iterations are in flight at once.
+A half-iteration starts with its first acquisition read. With overlap off,
+the next half-iteration starts L - Ab/2 + 1 cycles after the last pair
+read, and its pair 0 is read L + 1 cycles after it, in the cycle after the
+last extrinsic write. With overlap on, it starts in the cycle after the
+last pair read. The first pair read token of each half-iteration is delayed
+by W/2 + 14 cycles in a shift register to start its write tokens, because
+with overlap and a small B several half-iterations are in flight at once.
 
 A half-iteration starts only when fewer than H have started, no stop
 verdict has passed and no cancel is pending. A half-iteration that has
 started always runs to its end, because the lanes cannot be stopped. Once
-the final verdict is known, output writes are blocked, and the job ends
-when every started half-iteration has written its last extrinsic value and
-received its verdict. The input buffer is then released with
-``dec_buf_free``. Without an early stop, the next job's first read comes
-12 cycles after the last write (test core_back_to_back). A half-iteration
-start that has passed its kick tap no longer holds the drain, and the
-job load clears the tap line, so a short job does not wait for the whole
-64-stage line to empty.
+the final verdict is known, the output writes of the half-iterations after
+the last one done are blocked. The last output write of the last
+half-iteration done falls in the cycle of its own verdict and is kept,
+because the output holds all of its values. The job ends when every started
+half-iteration has written its last extrinsic value and received its
+verdict. The input buffer is then released with ``dec_buf_free``. A
+half-iteration start that has passed its kick tap no longer holds the
+drain, and the job load clears the tap line, so a short job does not wait
+for the whole 64-stage line to empty.
 
 The record's engine cycles are counted from time 0 to the last extrinsic
 write of the last half-iteration done.
@@ -196,8 +208,10 @@ network, in bank order, with the even and odd offsets of the cycle. For a
 parity with offset r, it XORs the lane constants x^((P-1-j)B) mod g of the
 banks whose bit is 1 and whose position jB + r is not filler, multiplies
 the sum by the offset term x^(B-1-r+24) mod g, and adds the products of
-both parities into the remainder. The first cycle of a half-iteration
-restarts the remainder. The CB check passes when the CRC24B remainder is 0.
+both parities into the remainder. The hard bits of the first write cycle of
+a half-iteration start a new remainder, so each verdict covers exactly the
+K positions of one half-iteration. The CB check passes when the CRC24B
+remainder is 0.
 
 The same pipeline runs a CRC24A over the payload positions F to K-1 (F to
 K-25 when the CB carries a CRC24B). Its lane masks also drop the positions
@@ -312,6 +326,7 @@ core_qpp_addresses                 generators and networks alone, with both
                                    start-value sets
 =================================  ==================================================
 
-The test core_back_to_back, run by ``make test``, measures 2,519 cycles
-from one K=6144 job's first read to the next (the cost function gives
-2,532) and a job gap of 12 cycles.
+The test core_back_to_back, run by ``make test``, measured 2,519 cycles
+from one K=6144 job's first read to the next and a job gap of 12 cycles
+before the acquisition at lane borders was specified, when the cost
+function gave 2,532. The cost function now gives 2,540.

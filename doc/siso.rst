@@ -16,10 +16,13 @@ Lane structure
 Each lane (``lgz_siso_lane``) contains four recursion units and two
 memories:
 
-* the alpha unit, which runs forward over the sub-block as pairs arrive and
-  writes alpha at every even node into the ring;
+* the alpha unit, which runs forward over the previous lane's last Ab
+  steps as the acquisition pairs arrive and then over the sub-block as
+  pairs arrive, and writes alpha at every even node of the sub-block into
+  the ring;
 * the acquisition unit, which runs the beta recursion backward over the
-  first ``ACQ_LEN`` steps of the next window;
+  first ``ACQ_LEN`` steps of the next window, and for the last window over
+  the first Ab steps of the next lane;
 * the beta unit, which runs backward over a window from the acquisition
   result or the end vector;
 * the LLR unit (``lgz_siso_llr``), which forms the two LLRs of a pair from
@@ -48,6 +51,9 @@ follows.
 ==================  ==========================================================
 signal              use
 ==================  ==========================================================
+in_acq              high for exactly Ab/2 consecutive cycles, the last one
+                    just before ``hi_start``, with ``in_valid`` low, and
+                    with ``hi_code`` and ``hi_first`` of the half-iteration
 hi_start            high with ``in_valid`` in the cycle of pair 0 of a
                     half-iteration, together with ``hi_code`` and ``hi_first``
 in_valid            high for exactly B/2 consecutive cycles from ``hi_start``
@@ -61,10 +67,13 @@ out_valid           high for B/2 consecutive cycles per half-iteration, from
                     lane time W/2 + ``ACQ_LEN`` + ``SISO_OUT_DELAY``
 ==================  ==========================================================
 
-The next ``hi_start`` may come at any time from B/2 cycles after the
-previous one. With overlap on it comes exactly B/2 cycles later, and with
-overlap off B/2 + L cycles later. Lanes at or above P take no part in the
-border exchange and drive zeros on their outputs.
+Ab = min(2 floor(W/4), B) is formed from ``cfg_win`` and ``cfg_sub_len``.
+The next ``hi_start`` may come at any time from B/2 + Ab/2 cycles after the
+previous one. With overlap on it comes exactly B/2 + Ab/2 cycles later, and
+with overlap off B/2 + L cycles later, so the acquisition pairs then arrive
+while the previous half-iteration is still producing output. Lanes at or
+above P take no part in the border exchange and drive zeros on their
+outputs.
 
 Pipeline
 --------
@@ -76,10 +85,18 @@ first beta cycle that the specification names.
 =====================================================  ======================
 step                                                   lane time
 =====================================================  ======================
+acquisition pair k (k = 0 .. Ab/2-1) arrives           k - Ab/2
+alpha ACS of acquisition pair k, from the alpha        k - Ab/2 + 2
+border of lane i-1 (or equal) at k = 0
 x = sat127(Ls + La) and y registered                   m + 1
+x and y of lane i+1's pair m < Ab/2 into the capture   m + 1
+store
 alpha branch metrics and differences registered        m + 2
 alpha ACS of pair m, ring write of alpha at node 2m    m + 2
+(lane 0 starts pair 0 from the known vector)
 acquisition for window w, pair (w+1) W/2 + 3 - c       (w+1) W/2 + 5 + c
+border acquisition, captured pair Ab/2 - 1 - c, from   NW W/2 + 9 - Ab/2 + c
+the beta border of lane i+1 (or equal) at c = 0
 ring read of pair (w, j)                               T - 1
 beta branch metrics registered                         T
 beta ACS of pair (w, j)                                T + 1
@@ -95,8 +112,15 @@ delay line behind the input register instead of from the ring, because the
 newest pair it needs arrived only two cycles earlier.
 
 A window's beta always starts in the cycle after the previous window's beta
-ends, also across half-iterations with overlap, so one beta unit and one
-acquisition unit serve every half-iteration in flight.
+ends. Across half-iterations with overlap, Ab/2 idle cycles lie between
+them. One beta unit and one acquisition unit serve every half-iteration in
+flight. The border acquisition takes the slot that a window acquisition
+for the last window would take, and ends in the same cycle (lane time
+NW W/2 + 8), so the last window's beta is not delayed. It starts after
+the acquisition of window NW-2 has ended because Ab <= W. Because
+Ab <= W/2, its first ACS comes at least nine cycles after the capture of
+the pair it uses, which leaves room for the capture store read and the
+branch-metric register.
 
 Storage
 -------
@@ -106,19 +130,24 @@ store                      size per lane                contents
 =========================  ===========================  ======================
 ring                       128 x 120 bits               alpha at node 2m and
                                                         x, y of both steps
-acquisition store          64 x 88 bits                 beta at node vW + A
-                                                        per code
-alpha border               2 x 88 bits                  alpha at node B per
+acquisition store          64 x 88 bits                 beta at node
+                                                        min(vW + A, B) per
                                                         code
-beta border                4 x 88 bits                  beta at node 0 per
+alpha border               2 x 88 bits                  alpha at node B - Ab
+                                                        per code
+beta border                4 x 88 bits                  beta at node Ab per
                                                         code and iteration
                                                         parity
+capture store              32 x 32 bits                 x and y of lane
+                                                        i+1's last 32
+                                                        captured pairs
 end vectors                2 x 88 bits                  acquisition and beta
                                                         end vector, selected
                                                         a cycle ahead
 =========================  ===========================  ======================
 
-A pair stays in the ring from its alpha cycle to its ring read, at most
+Acquisition pairs are not written into the ring. A pair stays in the ring
+from its alpha cycle to its ring read, at most
 W + ``ACQ_LEN`` - 4 cycles (68 for W = 64). The write address advances once
 per input pair and wraps at 128, so no pair is overwritten while it is
 still needed, also when the next half-iteration writes behind it with
@@ -126,13 +155,27 @@ overlap on. The acquisition store keeps the vector of window v of code c
 at address 32 c + v.
 
 The beta border needs two entries per code. Lane i reads lane i+1's beta at
-node 0 from half-iteration h-2 when its last window starts, and with two or
-more windows lane i+1 has already written the value of h by then. The
-half-iteration's iteration parity selects the entry, so h writes one entry
-and reads the other. The alpha border and the acquisition store are read
-before the same half-iteration writes them, so one entry per code is
-enough. All stores are read as equal vectors while ``hi_first`` is set, and
-nothing of an earlier job reaches a later one.
+node Ab from half-iteration h-2 when its border acquisition starts, and
+with two or more windows lane i+1 has already written the value of h by
+then. The half-iteration's iteration parity selects the entry, so h writes
+one entry and reads the other. The alpha border and the acquisition store
+are read before the same half-iteration writes them, so one entry per code
+is enough. The vector stores are read as equal vectors while ``hi_first``
+is set, and nothing of an earlier job reaches a later one.
+
+The border acquisition of h must use the x and y values that lane i+1
+reads in its own pairs of h. With overlap, later half-iterations capture
+their pairs before it has run (for K=40 and W=64, h+2 captures at lane
+times 21 to 25 and the border acquisition of h runs at 36 to 40), so
+entries per half-iteration parity are not enough. The capture store is
+therefore a ring of 32 pair slots. Its write address is a running count
+that advances once per captured pair and wraps at 32, and the schedule
+unit keeps the count at which h began to capture next to the other
+controls of h. The border acquisition of h reads captured pair m at that
+count plus m, modulo 32. For every LTE K and every even W from 16 to 64,
+at most 31 pairs are captured after a pair and up to the ACS that uses
+it (K=264, W=64, overlap on), so no slot is overwritten while it is
+still needed. Gaps between half-iterations only lower this count.
 
 The tail vectors of both codes are computed from ``tail_llr`` two cycles
 after it changes and are shared by whichever lane is last.
