@@ -122,7 +122,7 @@ order is then the one that the enqueue would give a cycle later.
 The cost is the decoder or encoder cycle function of the Legazpi-FEC
 microarchitecture (section Cost functions), chosen by the work queue's
 engine at the time of the enqueue. For a turn to serve at least one job, set the quantum to at
-least the largest cost that the queue sees (3,928 cycles for K = 6,144 with
+least the largest cost that the queue sees (3,944 cycles for K = 6,144 with
 16 half-iterations and W = 64). A smaller quantum is correct but takes
 several visits per job. A quantum of 0 acts as 1.
 
@@ -142,6 +142,9 @@ Verification
 The scheduler's testbench checks every dispatch against the flow's
 submission order and the descriptor's contents, every cost and bucket
 against its own implementation of the formulas above, and every salt step.
+Because the cost is taken from the raw fields, a quarter of the jobs in the
+``basic``, ``engines`` and ``reset`` tests carry a K, window or
+half-iteration count that validation would refuse.
 The portal's testbench predicts each response, enqueue and log entry from
 its own model of the checks. Bound assertions check slot ownership, flow
 order, the portal's counts and the handshakes. All results below come from
@@ -150,7 +153,7 @@ order, the portal's counts and the handshakes. All results below come from
 ========================  ===============================================
 test                      result
 ========================  ===============================================
-``sfq_fair``              Jain's index of decoder time 0.9991 over 4,000
+``sfq_fair``              Jain's index of decoder time 0.9966 over 4,000
                           jobs of 8 PASIDs on one work queue, one PASID
                           submitting ten times as often, salt period 64,
                           K drawn from the LTE sizes, 11 half-iterations
@@ -159,9 +162,9 @@ test                      result
                           half-iterations within 3 % of their mean
 ``sfq_wrr``               100 and 300 dispatches from two work queues
                           with weights 1 and 3
-``sfq_rotate``            3,000 jobs with salt period 2, of which 2,550
+``sfq_rotate``            3,000 jobs with salt period 2, of which 2,580
                           hashed away from their flow's queued jobs and
-                          2,008 after two or more rotations, all in flow
+                          1,996 after two or more rotations, all in flow
                           order
 ``portal_back_to_back``   64 writes answered in 64 consecutive cycles
 ========================  ===============================================

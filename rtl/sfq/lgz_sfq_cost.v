@@ -18,9 +18,12 @@ module lgz_sfq_cost (
   wire [K_W-1:0] k;
   wire [HI_W-1:0] half_iters;
   wire [WIN_W-2:0] window_half;
+  wire [WIN_W-3:0] window_quarter;
   wire [E_W-1:0] e;
   wire overlap;
   wire [LAT_W-1:0] half_sub;
+  wire [WIN_W-3:0] border_half;
+  wire [LAT_W-1:0] border_wide;
   wire [LAT_W-1:0] latency;
   wire [LAT_W-1:0] per_half;
   reg [COST_W-1:0] product;
@@ -36,6 +39,7 @@ module lgz_sfq_cost (
   assign k = desc[DESC_K_LSB+:K_W];
   assign half_iters = desc[DESC_HI_LSB+:HI_W];
   assign window_half = desc[DESC_WIN_LSB+1+:WIN_W-1];
+  assign window_quarter = desc[DESC_WIN_LSB+2+:WIN_W-2];
   assign e = desc[DESC_E_LSB+:E_W];
   assign overlap = desc[DESC_OVERLAP];
 
@@ -43,9 +47,14 @@ module lgz_sfq_cost (
   assign half_sub = (k[4:0] == 5'd0) ? {3'b000, k[K_W-1:5]} :
                     (k[3:0] == 4'd0) ? {2'b00, k[K_W-1:4]} : {1'b0, k[K_W-1:3]};
 
+  // Take Ab/2 as min(W/4, B/2)
+  assign border_half = (half_sub < {{(LAT_W - WIN_W + 2) {1'b0}}, window_quarter}) ?
+                       half_sub[WIN_W-3:0] : window_quarter;
+  assign border_wide = {{(LAT_W - WIN_W + 2) {1'b0}}, border_half};
+
   // Add the window drain, acquisition and pipeline
   assign latency = {{(LAT_W - WIN_W + 1) {1'b0}}, window_half} + HALF_ITER_TAIL;
-  assign per_half = overlap ? half_sub : half_sub + latency;
+  assign per_half = half_sub + (overlap ? border_wide : latency);
 
   // Multiply by the half-iteration count
   always @(*) begin
@@ -56,7 +65,8 @@ module lgz_sfq_cost (
     end
   end
 
-  assign dec_cost = product + (overlap ? {{(COST_W - LAT_W) {1'b0}}, latency} : {COST_W{1'b0}}) + JOB_GAP;
+  // Add the one latency, or the first acquisition reads without overlap
+  assign dec_cost = product + {{(COST_W - LAT_W) {1'b0}}, (overlap ? latency : border_wide)} + JOB_GAP;
 
   // Charge an encoder job ceil((K+4)/8) + ceil(E/64) + gap
   assign k_round = {1'b0, k} + 14'd11;

@@ -86,21 +86,23 @@ module tb_sfq;
     return 2048 + 64 * (n - 123);
   endfunction
 
-  // Decoder and encoder cost as written in the cost functions
+  // Decoder and encoder cost as written in the cost functions, from the
+  // raw fields: P by K's divisibility, B, W/2 and Ab/2 rounded down
   function automatic int model_cost(bit [DESC_W-1:0] desc, bit encoder);
-    int k, h, w, e, lanes, sub, lat;
+    int k, h, w, e, lanes, sub, lat, acq;
     k = desc[DESC_K_LSB+:13];
     h = desc[DESC_HI_LSB+:5];
     w = desc[DESC_WIN_LSB+:7];
     e = desc[DESC_E_LSB+:17];
     if (encoder) return (k + 4 + 7) / 8 + (e + 63) / 64 + JOB_GAP;
     lanes = 4;
-    if ((k % 16) == 0 && ((k / 16) % 2) == 0) lanes = 16;
-    else if ((k % 8) == 0 && ((k / 8) % 2) == 0) lanes = 8;
+    if ((k % 32) == 0) lanes = 16;
+    else if ((k % 16) == 0) lanes = 8;
     sub = k / lanes;
     lat = w / 2 + ACQ_LEN + PIPE;
-    if (desc[DESC_OVERLAP]) return h * (sub / 2) + lat + JOB_GAP;
-    return h * (sub / 2 + lat) + JOB_GAP;
+    acq = (w / 4 < sub / 2) ? w / 4 : sub / 2;
+    if (desc[DESC_OVERLAP]) return h * (sub / 2 + acq) + lat + JOB_GAP;
+    return acq + h * (sub / 2 + lat) + JOB_GAP;
   endfunction
 
   // Bucket hash and salt LFSR as defined for the scheduler
@@ -281,6 +283,14 @@ module tb_sfq;
     desc = random_desc($urandom_range(2, 16));
     desc[DESC_WIN_LSB+:7] = 2 * $urandom_range(8, 32);
     desc[DESC_OVERLAP] = $urandom_range(0, 1);
+    // The cost is taken from the raw fields, so some jobs carry fields
+    // that validation would refuse later
+    if ($urandom_range(0, 3) == 0) begin
+      desc[DESC_K_LSB+:13] = $urandom_range(0, 1) ? $urandom_range(0, 511) :
+          $urandom_range(0, 8191);
+      desc[DESC_HI_LSB+:5] = $urandom_range(0, 31);
+      desc[DESC_WIN_LSB+:7] = $urandom_range(0, 127);
+    end
     return desc;
   endfunction
 
