@@ -3,6 +3,7 @@
 module lgz_siso_chk (
     input wire clk,
     input wire rst_n,
+    input wire in_acq,
     input wire hi_start,
     input wire in_valid,
     input wire [8:0] cfg_sub_len,
@@ -25,28 +26,35 @@ module lgz_siso_chk (
       remaining <= 0;
       out_due   <= '0;
     end else begin
-      if (hi_start) remaining <= cfg_sub_len / 2 - 1;
+      if (hi_start && in_valid) remaining <= cfg_sub_len / 2 - 1;
       else if (remaining > 0) remaining <= remaining - 1;
       out_due <= (out_due >> 1) | (in_valid ? (OUT_LAG_MAX'(1) << (out_lag - 1)) : '0);
     end
   end
 
-  // Inputs only in the B/2 cycles from hi_start, without a gap
-  a_start_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) hi_start |-> in_valid)
-  else $error("hi_start without in_valid");
+  // Inputs only in the B/2 cycles from pair 0, without a gap
+  wire pair_start = hi_start && in_valid;
 
   a_start_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) hi_start |-> remaining == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) pair_start |-> remaining == 0)
   else $error("hi_start while %0d pairs of the previous half-iteration are due", remaining);
 
   a_valid_window :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> hi_start || remaining > 0)
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> pair_start || remaining > 0)
   else $error("in_valid outside the B/2 cycles after hi_start");
 
   a_no_gap :
   assert property (@(posedge clk) disable iff (!rst_n) remaining > 0 |-> in_valid)
   else $error("in_valid dropped inside a half-iteration");
+
+  // Acquisition pairs in a run that ends just before pair 0
+  a_acq_run_end :
+  assert property (@(posedge clk) disable iff (!rst_n) in_acq ##1 !in_acq |-> pair_start)
+  else $error("acquisition pairs not followed by pair 0");
+
+  a_acq_before_start :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_start |-> $past(in_acq))
+  else $error("pair 0 without acquisition pairs just before it");
 
   // One output per input pair, W/2 + A + SISO_OUT_DELAY cycles later, with
   // the lag of the window length in force when the pair arrived
@@ -61,6 +69,7 @@ module lgz_siso_win_chk (
     input wire rst_n,
     input wire acq_fire,
     input wire acq_busy,
+    input wire border_pre,
     input wire beta_fire,
     input wire beta_busy
 );
@@ -69,6 +78,10 @@ module lgz_siso_win_chk (
   a_acq_single :
   assert property (@(posedge clk) disable iff (!rst_n) acq_fire |-> !acq_busy)
   else $error("acquisition started while another runs");
+
+  a_border_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) border_pre |-> !acq_fire && !acq_busy)
+  else $error("border acquisition overlaps a window acquisition");
 
   a_beta_single :
   assert property (@(posedge clk) disable iff (!rst_n) beta_fire |-> !beta_busy)
@@ -83,7 +96,7 @@ module lgz_siso_lane_chk (
     input wire [87:0] alpha_in,
     input wire [479:0] alpha_delta,
     input wire acq_valid,
-    input wire [1:0] acq_mode,
+    input wire acq_load,
     input wire [87:0] acq_in,
     input wire [479:0] acq_delta,
     input wire beta_valid,
@@ -94,7 +107,6 @@ module lgz_siso_lane_chk (
   localparam int SM = 11;
   localparam int DW = 10;
   localparam int LIMIT = 1024;
-  localparam logic [1:0] MODE_LOAD_END = 2'd2;
 
   // Metric index of candidate c of state s
   function automatic int source(bit forward, int s, int c);
@@ -138,7 +150,7 @@ module lgz_siso_lane_chk (
   else $error("alpha compare reaches %0d", widest(1'b1, alpha_in, alpha_delta));
 
   a_acq_bound :
-  assert property (@(posedge clk) lane_active && acq_valid && acq_mode != MODE_LOAD_END |-> widest(
+  assert property (@(posedge clk) lane_active && acq_valid && !acq_load |-> widest(
       1'b0, acq_in, acq_delta
   ) < LIMIT)
   else $error("acquisition compare reaches %0d", widest(1'b0, acq_in, acq_delta));
@@ -154,6 +166,7 @@ endmodule
 bind lgz_siso lgz_siso_chk u_siso_chk (
     .clk        (clk),
     .rst_n      (rst_n),
+    .in_acq     (in_acq),
     .hi_start   (hi_start),
     .in_valid   (in_valid),
     .cfg_sub_len(cfg_sub_len),
@@ -166,6 +179,7 @@ bind lgz_siso_win lgz_siso_win_chk u_siso_win_chk (
     .rst_n    (rst_n),
     .acq_fire (acq_fire),
     .acq_busy (acq_busy),
+    .border_pre(border_pre),
     .beta_fire(beta_fire),
     .beta_busy(beta_busy)
 );
@@ -177,7 +191,7 @@ bind lgz_siso_lane lgz_siso_lane_chk u_siso_lane_chk (
     .alpha_in   (alpha_in),
     .alpha_delta(alpha_delta),
     .acq_valid  (acq_valid),
-    .acq_mode   (acq_mode),
+    .acq_load   (acq_load),
     .acq_in     (acq_in),
     .acq_delta  (acq_delta),
     .beta_valid (beta_valid),

@@ -12,39 +12,47 @@ module lgz_siso_lane (
     in_par_even,
     in_par_odd,
     alpha_valid,
-    alpha_load,
-    alpha_last,
+    alpha_load_acq,
+    alpha_load_pair,
+    alpha_store,
     alpha_code,
     alpha_first,
     ring_we,
     ring_waddr,
+    cap_we,
+    cap_waddr,
+    cap_re,
+    cap_raddr,
     acq_tap,
+    acq_border,
     acq_re,
     acq_raddr,
     acq_valid,
-    acq_mode,
+    acq_ahead_mode,
+    acq_ahead_border,
     acq_ahead_code,
     acq_ahead_parity,
     acq_ahead_first,
     acq_first,
     acq_we,
+    acq_store_end,
     acq_waddr,
     ring_re,
     ring_raddr,
     beta_valid,
     beta_load,
-    beta_load_end,
     beta_store_border,
     beta_code,
     beta_parity,
+    beta_ahead_load_end,
     beta_ahead_code,
-    beta_ahead_parity,
-    beta_ahead_first,
     prev_alpha,
     next_beta,
+    next_xy,
     tail_vec,
     alpha_border,
     beta_border,
+    lane_xy,
     out_ext_even,
     out_ext_odd,
     out_app_even,
@@ -66,39 +74,47 @@ module lgz_siso_lane (
   input wire [LLR_W-1:0] in_par_even;
   input wire [LLR_W-1:0] in_par_odd;
   input wire alpha_valid;
-  input wire alpha_load;
-  input wire alpha_last;
+  input wire alpha_load_acq;
+  input wire alpha_load_pair;
+  input wire alpha_store;
   input wire alpha_code;
   input wire alpha_first;
   input wire ring_we;
   input wire [SISO_RING_AW-1:0] ring_waddr;
+  input wire cap_we;
+  input wire [SISO_CAP_AW-1:0] cap_waddr;
+  input wire cap_re;
+  input wire [SISO_CAP_AW-1:0] cap_raddr;
   input wire [1:0] acq_tap;
+  input wire acq_border;
   input wire acq_re;
   input wire [SISO_ACQ_AW-1:0] acq_raddr;
   input wire acq_valid;
-  input wire [1:0] acq_mode;
+  input wire [1:0] acq_ahead_mode;
+  input wire acq_ahead_border;
   input wire acq_ahead_code;
   input wire acq_ahead_parity;
   input wire acq_ahead_first;
   input wire acq_first;
   input wire acq_we;
+  input wire acq_store_end;
   input wire [SISO_ACQ_AW-1:0] acq_waddr;
   input wire ring_re;
   input wire [SISO_RING_AW-1:0] ring_raddr;
   input wire beta_valid;
   input wire beta_load;
-  input wire beta_load_end;
   input wire beta_store_border;
   input wire beta_code;
   input wire beta_parity;
+  input wire beta_ahead_load_end;
   input wire beta_ahead_code;
-  input wire beta_ahead_parity;
-  input wire beta_ahead_first;
   input wire [2*SISO_VEC_W-1:0] prev_alpha;
   input wire [4*SISO_VEC_W-1:0] next_beta;
+  input wire [SISO_XY_W-1:0] next_xy;
   input wire [2*SISO_VEC_W-1:0] tail_vec;
   output reg [2*SISO_VEC_W-1:0] alpha_border;
   output reg [4*SISO_VEC_W-1:0] beta_border;
+  output wire [SISO_XY_W-1:0] lane_xy;
   output wire [EXT_W-1:0] out_ext_even;
   output wire [EXT_W-1:0] out_ext_odd;
   output wire [LLR_W-1:0] out_app_even;
@@ -139,6 +155,8 @@ module lgz_siso_lane (
     end
   end
 
+  assign lane_xy = xy_s1;
+
   // Form alpha branch metrics
   wire [SISO_COMBOS*SISO_BRANCH_W-1:0] alpha_branch;
   wire [SISO_STATES*SISO_COMPARES*SISO_DELTA_W-1:0] alpha_delta;
@@ -162,15 +180,18 @@ module lgz_siso_lane (
       .delta     (alpha_delta)
   );
 
-  // Run the alpha recursion
+  // Run the alpha recursion, first over the previous lane's last Ab steps.
+  // Lane 0 runs them too, but starts its own pair 0 from the known vector.
   reg  [SISO_VEC_W-1:0] alpha_reg;
   wire [SISO_VEC_W-1:0] alpha_start;
+  wire alpha_load;
   wire [SISO_VEC_W-1:0] alpha_in;
   wire [SISO_VEC_W-1:0] alpha_next;
 
   assign alpha_start = start_known ? VEC_KNOWN :
                        alpha_first ? VEC_EQUAL :
                        prev_alpha[alpha_code*SISO_VEC_W+:SISO_VEC_W];
+  assign alpha_load = start_known ? alpha_load_pair : alpha_load_acq;
   assign alpha_in = alpha_load ? alpha_start : alpha_reg;
 
   lgz_siso_acs #(
@@ -184,7 +205,7 @@ module lgz_siso_lane (
 
   always @(posedge clk) begin
     if (alpha_valid) alpha_reg <= alpha_next;
-    if (alpha_valid && alpha_last) alpha_border[alpha_code*SISO_VEC_W+:SISO_VEC_W] <= alpha_next;
+    if (alpha_valid && alpha_store) alpha_border[alpha_code*SISO_VEC_W+:SISO_VEC_W] <= alpha_in;
   end
 
   // Store alpha and the channel values of the pair
@@ -204,17 +225,38 @@ module lgz_siso_lane (
       .wdata({alpha_in, xy_line[1]})
   );
 
+  // Capture the next lane's first Ab/2 pairs for the border acquisition
+  wire [SISO_XY_W-1:0] cap_rdata;
+
+  lgz_ram_1r1w #(
+      .DEPTH (SISO_CAP_DEPTH),
+      .WIDTH (SISO_XY_W),
+      .ADDR_W(SISO_CAP_AW)
+  ) u_capture (
+      .clk  (clk),
+      .re   (cap_re),
+      .raddr(cap_raddr),
+      .rdata(cap_rdata),
+      .we   (cap_we),
+      .waddr(cap_waddr),
+      .wdata(next_xy)
+  );
+
   // Pick the acquisition pair from the delay line. The ring cannot serve it,
   // since the newest acquisition pair arrived only two cycles earlier.
   reg [SISO_XY_W-1:0] acq_xy;
 
   always @(*) begin
-    case (acq_tap)
-      2'd1: acq_xy = xy_line[2];
-      2'd2: acq_xy = xy_line[4];
-      2'd3: acq_xy = xy_line[6];
-      default: acq_xy = xy_s1;
-    endcase
+    if (acq_border) begin
+      acq_xy = cap_rdata;
+    end else begin
+      case (acq_tap)
+        2'd1: acq_xy = xy_line[2];
+        2'd2: acq_xy = xy_line[4];
+        2'd3: acq_xy = xy_line[6];
+        default: acq_xy = xy_s1;
+      endcase
+    end
   end
 
   wire [SISO_COMBOS*SISO_BRANCH_W-1:0] acq_branch;
@@ -238,19 +280,29 @@ module lgz_siso_lane (
       .delta     (acq_delta)
   );
 
-  // Select the end vector a cycle ahead of its use. Take the neighbour's beta
-  // border of the other iteration parity, because with two or more windows the
-  // neighbour has already overwritten its own entry in this half-iteration.
+  // Select the start vectors a cycle ahead of their use. The border
+  // acquisition takes the neighbour's beta at node Ab of the other iteration
+  // parity, because with two or more windows the neighbour has already
+  // overwritten its own entry in this half-iteration. A window acquisition
+  // from node B takes the tail in the last lane and the store elsewhere.
   reg [SISO_VEC_W-1:0] acq_end;
   reg [SISO_VEC_W-1:0] beta_end;
+  reg acq_use_store;
+  reg acq_use_end;
+  reg acq_load;
+  reg beta_use_end;
+  wire ahead_from_end = (acq_ahead_mode == ACQ_FROM_END);
 
   always @(posedge clk) begin
     acq_end <= end_tail ? tail_vec[acq_ahead_code*SISO_VEC_W+:SISO_VEC_W] :
                acq_ahead_first ? VEC_EQUAL :
                next_beta[{acq_ahead_code, ~acq_ahead_parity}*SISO_VEC_W+:SISO_VEC_W];
-    beta_end <= end_tail ? tail_vec[beta_ahead_code*SISO_VEC_W+:SISO_VEC_W] :
-                beta_ahead_first ? VEC_EQUAL :
-                next_beta[{beta_ahead_code, ~beta_ahead_parity}*SISO_VEC_W+:SISO_VEC_W];
+    beta_end <= tail_vec[beta_ahead_code*SISO_VEC_W+:SISO_VEC_W];
+    acq_use_store <= (acq_ahead_mode == ACQ_FROM_STORE) ||
+                     (ahead_from_end && !acq_ahead_border && !end_tail);
+    acq_use_end <= ahead_from_end && (acq_ahead_border || end_tail);
+    acq_load <= (acq_ahead_mode == ACQ_LOAD_END);
+    beta_use_end <= beta_ahead_load_end && end_tail;
   end
 
   // Run the acquisition recursion
@@ -258,10 +310,13 @@ module lgz_siso_lane (
   reg  [SISO_VEC_W-1:0] acq_reg;
   wire [SISO_VEC_W-1:0] acq_in;
   wire [SISO_VEC_W-1:0] acq_next;
+  wire [SISO_VEC_W-1:0] acq_stored;
+  wire [SISO_VEC_W-1:0] acq_load_vec;
   reg  [SISO_VEC_W-1:0] beta_reg;
 
-  assign acq_in = (acq_mode == ACQ_FROM_STORE) ? (acq_first ? VEC_EQUAL : acq_rdata) :
-                  (acq_mode == ACQ_FROM_END) ? acq_end : acq_reg;
+  assign acq_stored = acq_first ? VEC_EQUAL : acq_rdata;
+  assign acq_load_vec = end_tail ? acq_end : acq_stored;
+  assign acq_in = acq_use_store ? acq_stored : acq_use_end ? acq_end : acq_reg;
 
   lgz_siso_acs #(
       .FORWARD(0)
@@ -273,7 +328,7 @@ module lgz_siso_lane (
   );
 
   always @(posedge clk) begin
-    if (acq_valid) acq_reg <= (acq_mode == ACQ_LOAD_END) ? acq_end : acq_next;
+    if (acq_valid) acq_reg <= acq_load ? acq_load_vec : acq_next;
   end
 
   lgz_ram_1r1w #(
@@ -287,7 +342,7 @@ module lgz_siso_lane (
       .rdata(acq_rdata),
       .we   (acq_we),
       .waddr(acq_waddr),
-      .wdata(beta_reg)
+      .wdata(acq_store_end ? acq_reg : beta_reg)
   );
 
   // Form beta branch metrics from the ring
@@ -321,7 +376,7 @@ module lgz_siso_lane (
   wire [SISO_VEC_W-1:0] beta_in;
   wire [SISO_VEC_W-1:0] beta_next;
 
-  assign beta_in = !beta_load ? beta_reg : beta_load_end ? beta_end : acq_reg;
+  assign beta_in = !beta_load ? beta_reg : beta_use_end ? beta_end : acq_reg;
 
   lgz_siso_acs #(
       .FORWARD(0)
@@ -335,7 +390,7 @@ module lgz_siso_lane (
   always @(posedge clk) begin
     if (beta_valid) beta_reg <= beta_next;
     if (beta_valid && beta_store_border) begin
-      beta_border[{beta_code, beta_parity}*SISO_VEC_W+:SISO_VEC_W] <= beta_next;
+      beta_border[{beta_code, beta_parity}*SISO_VEC_W+:SISO_VEC_W] <= beta_in;
     end
   end
 

@@ -250,12 +250,33 @@ module tb_siso;
     endcase
   endfunction
 
+  // Value of extrinsic copy (h+1) mod 2 at a position, read by an acquisition
+  // pair at a model time: the last earlier write of h-1, h-3 and so on
+  function automatic int acq_apr(int h, int pos, int read_time, ref int inverse[],
+                                 ref int model_start[], input int sub, input int win,
+                                 input int nwin);
+    int older, step, w, len, j, stamp;
+    if (h == 0) return 0;
+    for (older = h - 1; older >= 0; older -= 2) begin
+      step = (older % 2 == 1) ? inverse[pos] % sub : pos % sub;
+      w = step / win;
+      len = (w == nwin - 1) ? sub - w * win : win;
+      j = step / 2 - w * (win / 2);
+      stamp = model_start[older] + (w + 1) * (win / 2) + ACQ_LEN + (len / 2 - 1 - j) + PIPE;
+      if (stamp < read_time) return lgz_model_ext(older, pos);
+    end
+    return 0;
+  endfunction
+
   // Run one job on the model and the lanes
   task automatic run_job(int index);
     int k, win, overlap, half, mode;
     int f1, f2, lanes, sub, half_sub, half_win, latency, done;
     int perm[];
+    int inverse[];
     int seen[];
+    int model_start[];
+    int half_border, source, slot;
     int start_time[];
     int exp_half[];
     int exp_pair[];
@@ -278,17 +299,20 @@ module tb_siso;
     half_win = win / 2;
     latency = half_win + ACQ_LEN + PIPE;
     nwin = (sub + win - 1) / win;
+    half_border = (win / 4 < half_sub) ? win / 4 : half_sub;
     $display(
         "job %0d: K=%0d P=%0d B=%0d W=%0d windows=%0d overlap=%0d half-iterations=%0d mode=%0d",
         index, k, lanes, sub, win, nwin, overlap, half, mode);
 
     // Check the permutation is a bijection
     perm = new[k];
+    inverse = new[k];
     seen = new[k];
     foreach (seen[i]) seen[i] = 0;
     for (int x = 0; x < k; x++) begin
       perm[x] = int'((longint'(f1) * x + longint'(f2) * x * x) % k);
       seen[perm[x]]++;
+      inverse[perm[x]] = x;
     end
     foreach (seen[i]) begin
       if (seen[i] != 1) $fatal(1, "QPP K=%0d f1=%0d f2=%0d is not a permutation", k, f1, f2);
@@ -310,12 +334,15 @@ module tb_siso;
       errors++;
     end
 
-    // Schedule the half-iterations and their outputs
+    // Schedule the half-iterations and their outputs. Pair 0 follows the
+    // Ab/2 acquisition pairs; the model keeps its own times without jitter.
     start_time = new[half];
-    base = after_reset ? 0 : JOB_GAP;
+    model_start = new[half];
+    base = (after_reset ? 0 : JOB_GAP) + half_border;
     for (h = 0; h < half; h++) begin
+      model_start[h] = half_border + h * (overlap ? half_sub + half_border : half_sub + latency);
       if (h == 0) start_time[h] = base;
-      else start_time[h] = start_time[h-1] + (overlap ? half_sub : half_sub + latency);
+      else start_time[h] = start_time[h-1] + (overlap ? half_sub + half_border : half_sub + latency);
       if (h > 0 && jitter != 0) start_time[h] += random_range(0, latency);
     end
     last_out = start_time[half-1] + half_sub + half_win + ACQ_LEN + SISO_OUT_DELAY + 1;
@@ -358,6 +385,45 @@ module tb_siso;
       in_valid = 1'b0;
       hi_start = 1'b0;
       for (h = 0; h < half; h++) begin
+        if (t >= start_time[h] - half_border && t < start_time[h]) begin
+          m = t - start_time[h] + half_border;
+          hi_start = 1'b1;
+          hi_code = h[0];
+          hi_first = (h < 2);
+          for (lane = 0; lane < LANES; lane++) begin
+            int sys_value[2];
+            int par_value[2];
+            int apr_value[2];
+            for (step = 0; step < 2; step++) begin
+              if (lane < lanes) begin
+                source = (lane + lanes - 1) % lanes;
+                slot = 2 * m + step;
+                pos = source * sub + sub - 2 * half_border + slot;
+                if (h[0]) begin
+                  sys_value[step] = lgz_model_llr(0, perm[pos]);
+                  par_value[step] = lgz_model_llr(2, pos);
+                  apr_value[step] = acq_apr(h, perm[pos], model_start[h] - half_border + slot / 2,
+                                            inverse, model_start, sub, win, nwin);
+                end else begin
+                  sys_value[step] = lgz_model_llr(0, pos);
+                  par_value[step] = lgz_model_llr(1, pos);
+                  apr_value[step] = acq_apr(h, pos, model_start[h] - half_border + slot / 2,
+                                            inverse, model_start, sub, win, nwin);
+                end
+              end else begin
+                sys_value[step] = 0;
+                par_value[step] = 0;
+                apr_value[step] = 0;
+              end
+            end
+            in_sys_even[lane*LLR_W+:LLR_W] = sys_value[0];
+            in_sys_odd[lane*LLR_W+:LLR_W]  = sys_value[1];
+            in_par_even[lane*LLR_W+:LLR_W] = par_value[0];
+            in_par_odd[lane*LLR_W+:LLR_W]  = par_value[1];
+            in_apr_even[lane*EXT_W+:EXT_W] = apr_value[0];
+            in_apr_odd[lane*EXT_W+:EXT_W]  = apr_value[1];
+          end
+        end
         if (t >= start_time[h] && t < start_time[h] + half_sub) begin
           m = t - start_time[h];
           in_valid = 1'b1;
