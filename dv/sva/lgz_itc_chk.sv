@@ -4,6 +4,7 @@ module lgz_itc_chk (
     clk,
     rst_n,
     rd_valid,
+    rd_first_pair,
     rd_last_pair,
     wr_valid,
     wr_last,
@@ -32,6 +33,7 @@ module lgz_itc_chk (
   input wire clk;
   input wire rst_n;
   input wire rd_valid;
+  input wire rd_first_pair;
   input wire rd_last_pair;
   input wire wr_valid;
   input wire wr_last;
@@ -50,6 +52,23 @@ module lgz_itc_chk (
   input wire dec_start_valid;
   input wire dec_start_ready;
   input wire init_busy;
+
+  // Schedule: acquisition reads lead straight into pair 0
+  wire rd_acq = rd_first_pair && !rd_valid;
+
+  acquisition_then_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_acq |=> rd_acq || rd_valid && rd_first_pair)
+  else begin
+    failures++;
+    $error("acquisition reads not followed by pair 0");
+  end
+
+  pairs_after_acquisition :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_first_pair |-> $past(rd_acq))
+  else begin
+    failures++;
+    $error("pair 0 read without acquisition reads before it");
+  end
 
   // Schedule: no stall inside a half-iteration
   reads_unbroken :
@@ -128,6 +147,7 @@ bind lgz_dec lgz_itc_chk u_itc_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .rd_valid       (rd_valid),
+    .rd_first_pair  (rd_first_pair),
     .rd_last_pair   (rd_last_pair),
     .wr_valid       (wr_valid),
     .wr_last        (wr_last),

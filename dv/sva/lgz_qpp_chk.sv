@@ -4,7 +4,9 @@ module lgz_qpp_chk (
     clk,
     rst_n,
     rd_valid,
+    rd_acq,
     rd_code,
+    gen_skip,
     ram_read,
     rd_keys_even,
     rd_keys_odd,
@@ -28,7 +30,9 @@ module lgz_qpp_chk (
   input wire clk;
   input wire rst_n;
   input wire rd_valid;
+  input wire rd_acq;
   input wire rd_code;
+  input wire gen_skip;
   input wire ram_read;
   input wire [LANES*LANE_W-1:0] rd_keys_even;
   input wire [LANES*LANE_W-1:0] rd_keys_odd;
@@ -60,14 +64,15 @@ module lgz_qpp_chk (
 
   read_banks_distinct :
   assert property (@(posedge clk) disable iff (!rst_n || allow_conflict)
-    rd_valid && rd_code |-> banks_distinct(
+    rd_valid || rd_acq |-> banks_distinct(
       rd_keys_even, cfg_lanes_log2
   ) && banks_distinct(
       rd_keys_odd, cfg_lanes_log2
   ))
   else begin
     failures++;
-    $error("read banks collide in one cycle");
+    $error("read banks collide in one cycle (code %0d, acquisition %0d, keys %h %h)", rd_code, rd_acq,
+           rd_keys_even, rd_keys_odd);
   end
 
   write_banks_distinct :
@@ -98,8 +103,26 @@ module lgz_qpp_chk (
     $error("output buffer written and streamed in one cycle");
   end
 
+  generator_skip_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gen_skip |-> !(rd_code && (rd_valid || rd_acq)))
+  else begin
+    failures++;
+    $error("generators still skip to iB - Ab at an interleaved read");
+  end
+
+  acquisition_not_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_acq |-> !rd_valid)
+  else begin
+    failures++;
+    $error("acquisition read flagged together with a pair read");
+  end
+
   cover_interleaved_read :
   cover property (@(posedge clk) rd_valid && rd_code);
+
+  cover_interleaved_acquisition :
+  cover property (@(posedge clk) rd_acq && rd_code);
 
 endmodule
 
@@ -107,8 +130,10 @@ bind lgz_qpp lgz_qpp_chk u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .rd_valid      (rd_valid),
+    .rd_acq        (rd_acq),
     .rd_code       (rd_code),
-    .ram_read      (rdx_valid),
+    .gen_skip      (skip_left != 0),
+    .ram_read      (rdx_valid || rdx_acq),
     .rd_keys_even  (rd_keys_even),
     .rd_keys_odd   (rd_keys_odd),
     .wr_check      (wr_valid_u && wr_code_u),

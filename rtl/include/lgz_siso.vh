@@ -37,10 +37,11 @@ localparam SISO_ACQ_CODE_BASE = 32;
 localparam SISO_EVENT_DEPTH = 36;
 localparam SISO_BETA_LEAD = 3;
 
-// Capture ring of the next lane's first Ab/2 pairs. At most NW W/2 + 6
-// pairs are captured between a capture and its border acquisition read.
-localparam SISO_CAP_DEPTH = 64;
-localparam SISO_CAP_AW = 6;
+// Capture ring of the next lane's first Ab/2 pairs. With overlap, several
+// half-iterations capture before the first one's border acquisition reads,
+// and at most 32 pairs are then live (K = 264, W = 64 is the worst case).
+localparam SISO_CAP_DEPTH = 32;
+localparam SISO_CAP_AW = 5;
 
 // Acquisition modes
 localparam ACQ_RUN = 2'd0;

@@ -232,6 +232,7 @@ module lgz_itc (
   reg [DESC_TB_CTX_W-1:0] pend_tb_ctx;
   wire [K_W-1:0] start_k;
   wire [2:0] start_lanes_log2;
+  wire [4:0] pend_half_border;
 
   // Decoding job
   reg dec_active;
@@ -250,10 +251,14 @@ module lgz_itc (
   reg [5:0] d_win_half;
   reg [6:0] d_latency;
   reg [5:0] d_kick_tap;
+  reg [4:0] d_half_border;
+  reg [ROW_W-1:0] d_acq_row;
   reg out_buf_next;
 
   // Read sequencer
   reg rd_run;
+  reg rd_acq;
+  reg [4:0] rd_k;
   reg rd_wait_run;
   reg [6:0] rd_wait;
   reg [HI_W-1:0] rd_h;
@@ -324,6 +329,10 @@ module lgz_itc (
   assign job_tb_ctx = pend_tb_ctx;
 
   assign job_load = (pend_state == PEND_READY) && !dec_active && !dd_valid;
+
+  // Count Ab/2 = min(floor(W/4), B/2) acquisition reads per half-iteration
+  assign pend_half_border = ({3'd0, pend_win[WIN_W-1:2]} < init_sub_len[SUB_W-1:1]) ?
+      pend_win[WIN_W-1:2] : init_sub_len[5:1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -422,17 +431,22 @@ module lgz_itc (
       d_pairs <= init_sub_len[SUB_W-1:1];
       d_last_pair <= init_sub_len[SUB_W-1:1] - 1'b1;
       d_win_half <= pend_win[WIN_W-1:1];
-      d_latency <= {1'b0, pend_win[WIN_W-1:1]} + ACQ_LEN + PIPE;
+      d_latency <= {1'b0, pend_win[WIN_W-1:1]} + ACQ_LEN + PIPE - {2'b00, pend_half_border};
+      d_half_border <= pend_half_border;
+      d_acq_row <= init_sub_len[SUB_W-1:1] - {3'b000, pend_half_border};
       d_kick_tap <= pend_win[WIN_W-1:1] + WR_START_DELAY - 2;
     end
   end
 
-  // Start a half-iteration unless the job has stopped or is cancelled
+  // Start a half-iteration unless the job has stopped or is cancelled. It
+  // starts with Ab/2 acquisition reads of the rows of pairs (B-Ab)/2 and on.
   assign start_allowed = !stopped && !cancel_req && (rd_started < {1'b0, d_hi});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_run <= 1'b0;
+      rd_acq <= 1'b0;
+      rd_k <= 5'd0;
       rd_wait_run <= 1'b0;
       rd_wait <= 7'd0;
       rd_h <= {HI_W{1'b0}};
@@ -440,13 +454,20 @@ module lgz_itc (
       rd_started <= {(HI_W + 1) {1'b0}};
     end else if (job_load) begin
       rd_run <= !(dec_cancel && dec_cancel_job == pend_job);
+      rd_acq <= 1'b1;
+      rd_k <= 5'd0;
       rd_wait_run <= 1'b0;
       rd_h <= {HI_W{1'b0}};
       rd_m <= {ROW_W{1'b0}};
       rd_started <= {{HI_W{1'b0}}, !(dec_cancel && dec_cancel_job == pend_job)};
+    end else if (rd_run && rd_acq) begin
+      rd_k <= rd_k + 1'b1;
+      if (rd_k == d_half_border - 1'b1) rd_acq <= 1'b0;
     end else if (rd_run) begin
       if (rd_m == d_last_pair) begin
         rd_m <= {ROW_W{1'b0}};
+        rd_acq <= 1'b1;
+        rd_k <= 5'd0;
         if (!d_overlap) begin
           rd_run <= 1'b0;
           rd_wait_run <= 1'b1;
@@ -474,11 +495,12 @@ module lgz_itc (
     end
   end
 
-  assign rd_valid = rd_run;
+  // Mark an acquisition read by rd_first_pair without rd_valid
+  assign rd_valid = rd_run && !rd_acq;
   assign rd_code = rd_h[0];
-  assign rd_pair = rd_m;
-  assign rd_first_pair = (rd_m == {ROW_W{1'b0}});
-  assign rd_last_pair = (rd_m == d_last_pair);
+  assign rd_pair = rd_acq ? d_acq_row + {3'b000, rd_k} : rd_m;
+  assign rd_first_pair = rd_run && (rd_acq || (rd_m == {ROW_W{1'b0}}));
+  assign rd_last_pair = !rd_acq && (rd_m == d_last_pair);
   assign rd_hi_first = (rd_h < 5'd2);
   assign rd_apr_zero = (rd_h == {HI_W{1'b0}});
   assign rd_copy = !rd_h[0];
@@ -490,7 +512,7 @@ module lgz_itc (
     end else if (job_load) begin
       start_pipe <= {WR_DELAY_MAX{1'b0}};
     end else begin
-      start_pipe <= {start_pipe[WR_DELAY_MAX-2:0], rd_run && rd_first_pair};
+      start_pipe <= {start_pipe[WR_DELAY_MAX-2:0], rd_valid && rd_first_pair};
     end
   end
 

@@ -182,7 +182,13 @@ module lgz_qpp (
   wire [SORT_SET_W-1:0] rd_set_odd_q;
   reg [1:0] rd_check_q;
   wire rd_duplicate;
+  wire rd_acq;
+  wire [LANES*LANE_W-1:0] rotated_keys;
+  reg skip_wait;
+  reg [ROW_W-1:0] skip_pairs;
+  reg [ROW_W-1:0] skip_left;
   reg rdx_valid;
+  reg rdx_acq;
   reg rdx_code;
   reg rdx_first_pair;
   reg rdx_hi_first;
@@ -200,6 +206,7 @@ module lgz_qpp (
   wire [SYS_W+APR_W-1:0] lane_read_even;
   wire [SYS_W+APR_W-1:0] lane_read_odd;
   reg [1:0] rd_valid_q;
+  reg [1:0] rd_acq_q;
   reg [1:0] rd_start_q;
   reg [1:0] rd_code_q;
   reg [1:0] rd_hi_first_q;
@@ -285,11 +292,37 @@ module lgz_qpp (
       .delta_inc      (init_delta_inc)
   );
 
+  // Take rd_first_pair without rd_valid as an acquisition read
+  assign rd_acq = rd_first_pair && !rd_valid;
+
+  // Skip the generators from lane i-1's start at (i-1) B to iB - Ab after a
+  // load or restart. The first acquisition read of the job gives (B-Ab)/2.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_wait  <= 1'b0;
+      skip_pairs <= {ROW_W{1'b0}};
+      skip_left  <= {ROW_W{1'b0}};
+    end else if (job_load) begin
+      skip_wait <= 1'b1;
+      skip_left <= {ROW_W{1'b0}};
+    end else if (rd_acq && skip_wait) begin
+      skip_wait  <= 1'b0;
+      skip_pairs <= rd_pair;
+      skip_left  <= rd_pair;
+    end else if (rd_valid && rd_code && rd_last_pair) begin
+      skip_left <= skip_pairs;
+    end else if (skip_left != {ROW_W{1'b0}}) begin
+      skip_left <= skip_left - 1'b1;
+    end
+  end
+
   lgz_qpp_gen u_gen (
       .clk            (clk),
+      .rst_n          (rst_n),
       .job_load       (job_load),
       .restart        (rd_valid && rd_code && rd_last_pair),
-      .advance        (rd_valid && rd_code && !rd_last_pair),
+      .advance        ((rd_code && ((rd_valid && !rd_last_pair) || rd_acq)) ||
+                       (skip_left != {ROW_W{1'b0}})),
       .cfg_sub_len    (cfg_sub_len),
       .cfg_lanes_log2 (cfg_lanes_log2),
       .init_pi_even   (init_pi_even),
@@ -312,9 +345,22 @@ module lgz_qpp (
     end
   endgenerate
 
+  // Rotate the natural keys by one lane for the acquisition reads
+  generate
+    for (key = 0; key < LANES; key = key + 1) begin : g_rotated
+      localparam [LANE_W-1:0] KEY_ID = key;
+      localparam [LANE_W-1:0] KEY_PREV = key - 1;
+      if (key == 0) begin : g_head
+        assign rotated_keys[key*LANE_W+:LANE_W] = (4'd1 << cfg_lanes_log2) - 4'd1;
+      end else begin : g_body
+        assign rotated_keys[key*LANE_W+:LANE_W] = (key < (1 << cfg_lanes_log2)) ? KEY_PREV : KEY_ID;
+      end
+    end
+  endgenerate
+
   // Choose natural or interleaved addresses
-  assign rd_keys_even = rd_code ? gen_keys_even : identity_keys;
-  assign rd_keys_odd  = rd_code ? gen_keys_odd : identity_keys;
+  assign rd_keys_even = rd_code ? gen_keys_even : rd_acq ? rotated_keys : identity_keys;
+  assign rd_keys_odd  = rd_code ? gen_keys_odd : rd_acq ? rotated_keys : identity_keys;
   assign rd_row_even  = rd_code ? gen_row_even : rd_pair;
   assign rd_row_odd   = rd_code ? gen_row_odd : rd_pair;
 
@@ -331,8 +377,10 @@ module lgz_qpp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rdx_valid <= 1'b0;
+      rdx_acq   <= 1'b0;
     end else begin
       rdx_valid <= rd_valid;
+      rdx_acq   <= rd_acq;
     end
   end
 
@@ -389,7 +437,7 @@ module lgz_qpp (
       .tail_valid (tail_valid),
       .tail_buf   (tail_buf),
       .tail_data  (tail_data),
-      .rd_valid   (rdx_valid),
+      .rd_valid   (rdx_valid || rdx_acq),
       .rd_buf     (cfg_in_buf),
       .rd_parity2 (rdx_code),
       .rd_row_even(rdx_row_even),
@@ -405,7 +453,7 @@ module lgz_qpp (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (job_load),
-      .rd_valid    (rdx_valid && !rdx_apr_zero),
+      .rd_valid    ((rdx_valid || rdx_acq) && !rdx_apr_zero),
       .rd_copy     (rdx_copy),
       .rd_row_even (rdx_row_even),
       .rd_row_odd  (rdx_row_odd),
@@ -457,6 +505,7 @@ module lgz_qpp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid_q <= 2'd0;
+      rd_acq_q <= 2'd0;
       rd_start_q <= 2'd0;
       rd_code_q <= 2'd0;
       rd_hi_first_q <= 2'd0;
@@ -467,18 +516,26 @@ module lgz_qpp (
       siso_hi_first <= 1'b0;
     end else begin
       rd_valid_q <= {rd_valid_q[0], rdx_valid};
+      rd_acq_q <= {rd_acq_q[0], rdx_acq};
       rd_start_q <= {rd_start_q[0], rdx_valid && rdx_first_pair};
       rd_code_q <= {rd_code_q[0], rdx_code};
       rd_hi_first_q <= {rd_hi_first_q[0], rdx_hi_first};
-      if (rdx_valid) rd_apr_zero_q <= rdx_apr_zero;
+      if (rdx_valid || rdx_acq) rd_apr_zero_q <= rdx_apr_zero;
       siso_in_valid <= rd_valid_q[1];
-      siso_hi_start <= rd_start_q[1];
-      if (rd_start_q[1]) begin
+      siso_hi_start <= rd_start_q[1] || rd_acq_q[1];
+      if (rd_start_q[1] || rd_acq_q[1]) begin
         siso_hi_code  <= rd_code_q[1];
         siso_hi_first <= rd_hi_first_q[1];
       end
     end
   end
+
+  // Give an acquisition read's lane the parity of the lane below it
+  wire [PAR_W-1:0] lane_par_rotated;
+
+  assign lane_par_rotated[2*LLR_W+:PAR_W-2*LLR_W] = lane_par_q[0+:PAR_W-2*LLR_W];
+  assign lane_par_rotated[0+:2*LLR_W] = (cfg_lanes_log2 == 3'd2) ? lane_par_q[6*LLR_W+:2*LLR_W] :
+      (cfg_lanes_log2 == 3'd3) ? lane_par_q[14*LLR_W+:2*LLR_W] : lane_par_q[30*LLR_W+:2*LLR_W];
 
   // Split the lane data into the input fields
   always @(posedge clk) begin
@@ -494,8 +551,10 @@ module lgz_qpp (
     siso_in_apr_even <= lane_apr_even_q;
     siso_in_apr_odd <= lane_apr_odd_q;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      siso_in_par_even[lane*LLR_W+:LLR_W] <= lane_par_q[2*lane*LLR_W+:LLR_W];
-      siso_in_par_odd[lane*LLR_W+:LLR_W]  <= lane_par_q[(2*lane+1)*LLR_W+:LLR_W];
+      siso_in_par_even[lane*LLR_W+:LLR_W] <= rd_acq_q[1] ? lane_par_rotated[2*lane*LLR_W+:LLR_W] :
+          lane_par_q[2*lane*LLR_W+:LLR_W];
+      siso_in_par_odd[lane*LLR_W+:LLR_W] <= rd_acq_q[1] ? lane_par_rotated[(2*lane+1)*LLR_W+:LLR_W] :
+          lane_par_q[(2*lane+1)*LLR_W+:LLR_W];
     end
   end
 

@@ -2,6 +2,7 @@
 
 module lgz_qpp_gen (
     clk,
+    rst_n,
     job_load,
     restart,
     advance,
@@ -22,6 +23,7 @@ module lgz_qpp_gen (
   `include "lgz_qpp.vh"
 
   input wire clk;
+  input wire rst_n;
   input wire job_load;
   input wire restart;
   input wire advance;
@@ -47,8 +49,40 @@ module lgz_qpp_gen (
   reg [LANES*MR_W-1:0] pi_odd;
   reg [LANES*MR_W-1:0] delta_odd;
   wire [LANE_W-1:0] bank_mask;
+  wire [LANES*MR_W-1:0] load_pi_even;
+  wire [LANES*MR_W-1:0] load_delta_even;
+  wire [LANES*MR_W-1:0] load_pi_odd;
+  wire [LANES*MR_W-1:0] load_delta_odd;
 
   assign bank_mask = (4'd1 << cfg_lanes_log2) - 4'd1;
+
+  // Start lane i from the values of lane i-1, lane 0 from those of lane P-1,
+  // so that the acquisition reads of lane i-1's last steps come first. P of
+  // the job is known from the cycle after the load, so that cycle reloads.
+  reg reload;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reload <= 1'b0;
+    else reload <= job_load;
+  end
+
+  assign load_pi_even = rotate(job_pi_even, cfg_lanes_log2);
+  assign load_delta_even = rotate(job_delta_even, cfg_lanes_log2);
+  assign load_pi_odd = rotate(job_pi_odd, cfg_lanes_log2);
+  assign load_delta_odd = rotate(job_delta_odd, cfg_lanes_log2);
+
+  function automatic [LANES*MR_W-1:0] rotate;
+    input [LANES*MR_W-1:0] values;
+    input [2:0] lanes_log2;
+    begin
+      rotate = {values[(LANES-1)*MR_W-1:0], values[(LANES-1)*MR_W+:MR_W]};
+      case (lanes_log2)
+        3'd2: rotate[0+:MR_W] = values[3*MR_W+:MR_W];
+        3'd3: rotate[0+:MR_W] = values[7*MR_W+:MR_W];
+        default: rotate[0+:MR_W] = values[15*MR_W+:MR_W];
+      endcase
+    end
+  endfunction
 
   // Keep the job's start values for every interleaved half-iteration
   always @(posedge clk) begin
@@ -68,16 +102,11 @@ module lgz_qpp_gen (
 
       // Step pi by delta and delta by 8 f2
       always @(posedge clk) begin
-        if (job_load) begin
-          pi_even[lane*MR_W+:MR_W] <= init_pi_even[lane*MR_W+:MR_W];
-          delta_even[lane*MR_W+:MR_W] <= init_delta_even[lane*MR_W+:MR_W];
-          pi_odd[lane*MR_W+:MR_W] <= init_pi_odd[lane*MR_W+:MR_W];
-          delta_odd[lane*MR_W+:MR_W] <= init_delta_odd[lane*MR_W+:MR_W];
-        end else if (restart) begin
-          pi_even[lane*MR_W+:MR_W] <= job_pi_even[lane*MR_W+:MR_W];
-          delta_even[lane*MR_W+:MR_W] <= job_delta_even[lane*MR_W+:MR_W];
-          pi_odd[lane*MR_W+:MR_W] <= job_pi_odd[lane*MR_W+:MR_W];
-          delta_odd[lane*MR_W+:MR_W] <= job_delta_odd[lane*MR_W+:MR_W];
+        if (reload || restart) begin
+          pi_even[lane*MR_W+:MR_W] <= load_pi_even[lane*MR_W+:MR_W];
+          delta_even[lane*MR_W+:MR_W] <= load_delta_even[lane*MR_W+:MR_W];
+          pi_odd[lane*MR_W+:MR_W] <= load_pi_odd[lane*MR_W+:MR_W];
+          delta_odd[lane*MR_W+:MR_W] <= load_delta_odd[lane*MR_W+:MR_W];
         end else if (advance) begin
           pi_even[lane*MR_W+:MR_W] <= mr_add(
               pi_even[lane*MR_W+:MR_W], delta_even[lane*MR_W+:MR_W], cfg_sub_len, bank_mask

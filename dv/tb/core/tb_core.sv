@@ -417,6 +417,7 @@ module tb_core;
     if (stop == STOP_TB) begin
       int lanes_now;
       int half;
+      int half_border;
       done = hi;
       for (int h = 0; h < hi; h++) begin
         if (tb_check(h, k, f, cb_crc)) begin
@@ -426,8 +427,9 @@ module tb_core;
       end
       lanes_now = lgz_model_lanes();
       half = k / lanes_now / 2;
-      tb_expected_cycles = overlap ? done * half + win / 2 + ACQ_LEN + PIPE :
-          done * (half + win / 2 + ACQ_LEN + PIPE);
+      half_border = (win / 4 < half) ? win / 4 : half;
+      tb_expected_cycles = overlap ? done * (half + half_border) + win / 2 + ACQ_LEN + PIPE :
+          half_border + done * (half + win / 2 + ACQ_LEN + PIPE);
     end
     last = done - 1;
     pass = lgz_model_crc_pass(last);
@@ -762,7 +764,7 @@ module tb_core;
     end else begin
       if (dut.u_qpp.u_ext.wr_valid) last_write_cycle <= cycle;
       if (dut.u_itc.job_load) gap_pending <= 1;
-      if (gap_pending && dut.u_qpp.rdx_valid) begin
+      if (gap_pending && (dut.u_qpp.rdx_valid || dut.u_qpp.rdx_acq)) begin
         gap_pending <= 0;
         first_read_cycle[dut.u_itc.d_job] <= cycle;
         if (last_write_cycle > 0 && cycle - last_write_cycle > gap_max)
@@ -784,7 +786,7 @@ module tb_core;
       start_valid_q <= dec_start_valid;
       if (dec_start_valid && !start_valid_q) start_request[dec_start_job] <= cycle;
       if (dut.u_itc.job_load) load_last_write <= dut.u_qpp.u_ext.wr_valid ? cycle : last_write_cycle;
-      if (gap_pending && dut.u_qpp.rdx_valid) begin
+      if (gap_pending && (dut.u_qpp.rdx_valid || dut.u_qpp.rdx_acq)) begin
         job_gap[dut.u_itc.d_job] <= cycle - ((load_last_write > start_request[dut.u_itc.d_job]) ?
             load_last_write : start_request[dut.u_itc.d_job]);
       end
@@ -1055,7 +1057,7 @@ module tb_core;
           queue_job(job, 6144, 0, f1, f2, 11, 32, 0, 0, 0, 0);
         end
         wait_all(4);
-        budget = 11 * (192 + 16 + ACQ_LEN + PIPE) + JOB_GAP;
+        budget = 32 / 4 + 11 * (192 + 32 / 2 + ACQ_LEN + PIPE) + JOB_GAP;
         for (int job = 1; job < 4; job++) begin
           $display("job %0d started reading %0d cycles after job %0d, budget %0d", job,
                    first_read_cycle[job] - first_read_cycle[job-1], job - 1, budget);

@@ -61,6 +61,7 @@ module tb_qpp;
 
   lgz_qpp_gen u_gen (
       .clk            (clk),
+      .rst_n          (rst_n),
       .job_load       (job_load),
       .restart        (restart),
       .advance        (advance),
@@ -137,7 +138,7 @@ module tb_qpp;
         int pos;
         int bank_seen;
         int offset_seen;
-        x   = lane * sub + 2 * m + parity;
+        x   = (lane * sub + 2 * m + parity + k) % k;
         pos = int'((longint'(f1) * x + (longint'(f2) * x % k) * x) % k);
         if (lane < lanes) begin
           bank_seen = parity ? u_gen.pi_odd[lane*MR_W+SUB_W+:LANE_W] :
@@ -186,14 +187,19 @@ module tb_qpp;
     end
   endtask
 
-  // Run the start-value program and walk one half-iteration twice
+  // Run the start-value program and walk one half-iteration twice, each
+  // time from iB - Ab after (B-Ab)/2 skipped steps, with a random W
   task automatic run_size(input int k, input int f1, input int f2);
     int lanes;
     int lanes_log2;
     int sub;
+    int win;
+    int half_border;
     lanes = (k % 32 == 0) ? 16 : (k % 16 == 0) ? 8 : 4;
     lanes_log2 = (lanes == 16) ? 4 : (lanes == 8) ? 3 : 2;
     sub = k / lanes;
+    win = 16 + 2 * (rnd() % 25);
+    half_border = (win / 4 < sub / 2) ? win / 4 : sub / 2;
     init_sub_len <= sub[SUB_W-1:0];
     init_lanes_log2 <= lanes_log2[2:0];
     init_f1 <= f1[K_W-1:0];
@@ -209,8 +215,12 @@ module tb_qpp;
     job_load <= 1'b1;
     @(posedge clk);
     job_load <= 1'b0;
+    @(posedge clk);
     for (int pass = 0; pass < 2; pass++) begin
-      for (int m = 0; m < sub / 2; m++) begin
+      advance <= 1'b1;
+      repeat (sub / 2 - half_border) @(posedge clk);
+      advance <= 1'b0;
+      for (int m = -half_border; m < sub / 2; m++) begin
         #0.1;
         check_step(k, f1, f2, lanes, m);
         advance <= (m != sub / 2 - 1);

@@ -204,6 +204,10 @@ module tb_siso;
         f1 = 15;
         f2 = 32;
       end
+      264: begin
+        f1 = 17;
+        f2 = 198;
+      end
       512: begin
         f1 = 31;
         f2 = 64;
