@@ -71,8 +71,8 @@ module lgz_qpp_chk (
   ))
   else begin
     failures++;
-    $error("read banks collide in one cycle (code %0d, acquisition %0d, keys %h %h)", rd_code, rd_acq,
-           rd_keys_even, rd_keys_odd);
+    $error("read banks collide in one cycle (code %0d, acquisition %0d, keys %h %h)", rd_code,
+           rd_acq, rd_keys_even, rd_keys_odd);
   end
 
   write_banks_distinct :

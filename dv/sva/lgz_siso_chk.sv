@@ -175,13 +175,13 @@ bind lgz_siso lgz_siso_chk u_siso_chk (
 );
 
 bind lgz_siso_win lgz_siso_win_chk u_siso_win_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .acq_fire (acq_fire),
-    .acq_busy (acq_busy),
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .acq_fire  (acq_fire),
+    .acq_busy  (acq_busy),
     .border_pre(border_pre),
-    .beta_fire(beta_fire),
-    .beta_busy(beta_busy)
+    .beta_fire (beta_fire),
+    .beta_busy (beta_busy)
 );
 
 bind lgz_siso_lane lgz_siso_lane_chk u_siso_lane_chk (

@@ -465,9 +465,9 @@ module lgz_itc (
       if (rd_k == d_half_border - 1'b1) rd_acq <= 1'b0;
     end else if (rd_run) begin
       if (rd_m == d_last_pair) begin
-        rd_m <= {ROW_W{1'b0}};
+        rd_m   <= {ROW_W{1'b0}};
         rd_acq <= 1'b1;
-        rd_k <= 5'd0;
+        rd_k   <= 5'd0;
         if (!d_overlap) begin
           rd_run <= 1'b0;
           rd_wait_run <= 1'b1;

@@ -182,7 +182,7 @@ module lgz_siso_lane (
 
   // Run the alpha recursion, first over the previous lane's last Ab steps.
   // Lane 0 runs them too, but starts its own pair 0 from the known vector.
-  reg  [SISO_VEC_W-1:0] alpha_reg;
+  reg [SISO_VEC_W-1:0] alpha_reg;
   wire [SISO_VEC_W-1:0] alpha_start;
   wire alpha_load;
   wire [SISO_VEC_W-1:0] alpha_in;

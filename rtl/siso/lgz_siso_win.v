@@ -320,7 +320,7 @@ module lgz_siso_win (
 
   always @(*) begin
     tap_valid = 1'b0;
-    tap_data  = event_data[0];
+    tap_data = event_data[0];
     border_tap_valid = 1'b0;
     border_tap_data = event_data[0];
     for (tap = 0; tap < SISO_EVENT_DEPTH; tap = tap + 1) begin

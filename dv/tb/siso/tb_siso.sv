@@ -282,9 +282,9 @@ module tb_siso;
     int model_start[];
     int half_border, source, slot;
     int start_time[];
-    int exp_half[];
-    int exp_pair[];
-    int half_last[];
+    int exp_half  [];
+    int exp_pair  [];
+    int half_last [];
     int last_out, span, base, t, h, m, lane, w, j, len, nwin, step, pos, value;
     int exp_ext, exp_app, exp_hard, got_ext, got_app, got_hard;
     int mismatches, sum;
@@ -346,7 +346,8 @@ module tb_siso;
     for (h = 0; h < half; h++) begin
       model_start[h] = half_border + h * (overlap ? half_sub + half_border : half_sub + latency);
       if (h == 0) start_time[h] = base;
-      else start_time[h] = start_time[h-1] + (overlap ? half_sub + half_border : half_sub + latency);
+      else
+        start_time[h] = start_time[h-1] + (overlap ? half_sub + half_border : half_sub + latency);
       if (h > 0 && jitter != 0) start_time[h] += random_range(0, latency);
     end
     last_out = start_time[half-1] + half_sub + half_win + ACQ_LEN + SISO_OUT_DELAY + 1;
@@ -406,13 +407,29 @@ module tb_siso;
                 if (h[0]) begin
                   sys_value[step] = lgz_model_llr(0, perm[pos]);
                   par_value[step] = lgz_model_llr(2, pos);
-                  apr_value[step] = acq_apr(h, perm[pos], model_start[h] - half_border + slot / 2,
-                                            inverse, model_start, sub, win, nwin);
+                  apr_value[step] = acq_apr(
+                      h,
+                      perm[pos],
+                      model_start[h] - half_border + slot / 2,
+                      inverse,
+                      model_start,
+                      sub,
+                      win,
+                      nwin
+                  );
                 end else begin
                   sys_value[step] = lgz_model_llr(0, pos);
                   par_value[step] = lgz_model_llr(1, pos);
-                  apr_value[step] = acq_apr(h, pos, model_start[h] - half_border + slot / 2,
-                                            inverse, model_start, sub, win, nwin);
+                  apr_value[step] = acq_apr(
+                      h,
+                      pos,
+                      model_start[h] - half_border + slot / 2,
+                      inverse,
+                      model_start,
+                      sub,
+                      win,
+                      nwin
+                  );
                 end
               end else begin
                 sys_value[step] = 0;
