@@ -187,6 +187,7 @@ module lgz_qpp (
   reg skip_wait;
   reg [ROW_W-1:0] skip_pairs;
   reg [ROW_W-1:0] skip_left;
+  wire gen_advance;
   reg rdx_valid;
   reg rdx_acq;
   reg rdx_code;
@@ -316,24 +317,26 @@ module lgz_qpp (
     end
   end
 
+  assign gen_advance = (rd_code && ((rd_valid && !rd_last_pair) || rd_acq)) ||
+      (skip_left != {ROW_W{1'b0}});
+
   lgz_qpp_gen u_gen (
-      .clk(clk),
-      .rst_n(rst_n),
-      .job_load(job_load),
-      .restart(rd_valid && rd_code && rd_last_pair),
-      .advance        ((rd_code && ((rd_valid && !rd_last_pair) || rd_acq)) ||
-                       (skip_left != {ROW_W{1'b0}})),
-      .cfg_sub_len(cfg_sub_len),
-      .cfg_lanes_log2(cfg_lanes_log2),
-      .init_pi_even(init_pi_even),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_load       (job_load),
+      .restart        (rd_valid && rd_code && rd_last_pair),
+      .advance        (gen_advance),
+      .cfg_sub_len    (cfg_sub_len),
+      .cfg_lanes_log2 (cfg_lanes_log2),
+      .init_pi_even   (init_pi_even),
       .init_delta_even(init_delta_even),
-      .init_pi_odd(init_pi_odd),
-      .init_delta_odd(init_delta_odd),
-      .init_delta_inc(init_delta_inc),
-      .keys_even(gen_keys_even),
-      .keys_odd(gen_keys_odd),
-      .row_even(gen_row_even),
-      .row_odd(gen_row_odd)
+      .init_pi_odd    (init_pi_odd),
+      .init_delta_odd (init_delta_odd),
+      .init_delta_inc (init_delta_inc),
+      .keys_even      (gen_keys_even),
+      .keys_odd       (gen_keys_odd),
+      .row_even       (gen_row_even),
+      .row_odd        (gen_row_odd)
   );
 
   // Build the natural-order keys
