@@ -183,7 +183,6 @@ module lgz_qpp (
   reg [1:0] rd_check_q;
   wire rd_duplicate;
   wire rd_acq;
-  wire [LANES*LANE_W-1:0] rotated_keys;
   reg skip_wait;
   reg [ROW_W-1:0] skip_pairs;
   reg [ROW_W-1:0] skip_left;
@@ -348,22 +347,9 @@ module lgz_qpp (
     end
   endgenerate
 
-  // Rotate the natural keys by one lane for the acquisition reads
-  generate
-    for (key = 0; key < LANES; key = key + 1) begin : g_rotated
-      localparam [LANE_W-1:0] KEY_ID = key;
-      localparam [LANE_W-1:0] KEY_PREV = key - 1;
-      if (key == 0) begin : g_head
-        assign rotated_keys[key*LANE_W+:LANE_W] = (4'd1 << cfg_lanes_log2) - 4'd1;
-      end else begin : g_body
-        assign rotated_keys[key*LANE_W+:LANE_W] = (key < (1 << cfg_lanes_log2)) ? KEY_PREV : KEY_ID;
-      end
-    end
-  endgenerate
-
   // Choose natural or interleaved addresses
-  assign rd_keys_even = rd_code ? gen_keys_even : rd_acq ? rotated_keys : identity_keys;
-  assign rd_keys_odd  = rd_code ? gen_keys_odd : rd_acq ? rotated_keys : identity_keys;
+  assign rd_keys_even = rd_code ? gen_keys_even : identity_keys;
+  assign rd_keys_odd  = rd_code ? gen_keys_odd : identity_keys;
   assign rd_row_even  = rd_code ? gen_row_even : rd_pair;
   assign rd_row_odd   = rd_code ? gen_row_odd : rd_pair;
 
@@ -533,12 +519,41 @@ module lgz_qpp (
     end
   end
 
-  // Give an acquisition read's lane the parity of the lane below it
+  // Give an acquisition read's lane the values of the lane below it. The
+  // generators already did so for the interleaved systematic and a-priori
+  // values. Rotate here rather than through the read sort, whose first stage
+  // has no time to spare.
+  wire rotate_all = rd_acq_q[1] && !rd_code_q[1];
   wire [PAR_W-1:0] lane_par_rotated;
+  wire [SYS_W-1:0] lane_sys_even_rotated;
+  wire [SYS_W-1:0] lane_sys_odd_rotated;
+  wire [APR_W-1:0] lane_apr_even_rotated;
+  wire [APR_W-1:0] lane_apr_odd_rotated;
 
-  assign lane_par_rotated[2*LLR_W+:PAR_W-2*LLR_W] = lane_par_q[0+:PAR_W-2*LLR_W];
-  assign lane_par_rotated[0+:2*LLR_W] = (cfg_lanes_log2 == 3'd2) ? lane_par_q[6*LLR_W+:2*LLR_W] :
-      (cfg_lanes_log2 == 3'd3) ? lane_par_q[14*LLR_W+:2*LLR_W] : lane_par_q[30*LLR_W+:2*LLR_W];
+  genvar from_lane;
+  generate
+    for (from_lane = 1; from_lane < LANES; from_lane = from_lane + 1) begin : g_rotate
+      assign lane_par_rotated[from_lane*2*LLR_W+:2*LLR_W]  = lane_par_q[(from_lane-1)*2*LLR_W+:2*LLR_W];
+      assign lane_sys_even_rotated[from_lane*LLR_W+:LLR_W] = lane_sys_even_q[(from_lane-1)*LLR_W+:LLR_W];
+      assign lane_sys_odd_rotated[from_lane*LLR_W+:LLR_W]  = lane_sys_odd_q[(from_lane-1)*LLR_W+:LLR_W];
+      assign lane_apr_even_rotated[from_lane*EXT_W+:EXT_W] = lane_apr_even_q[(from_lane-1)*EXT_W+:EXT_W];
+      assign lane_apr_odd_rotated[from_lane*EXT_W+:EXT_W]  = lane_apr_odd_q[(from_lane-1)*EXT_W+:EXT_W];
+    end
+  endgenerate
+
+  // Take lane 0's values from lane P-1
+  wire [1:0] last_lane_sel = (cfg_lanes_log2 == 3'd2) ? 2'd0 : (cfg_lanes_log2 == 3'd3) ? 2'd1 : 2'd2;
+
+  assign lane_par_rotated[0+:2*LLR_W] = (last_lane_sel == 2'd0) ? lane_par_q[3*2*LLR_W+:2*LLR_W] :
+      (last_lane_sel == 2'd1) ? lane_par_q[7*2*LLR_W+:2*LLR_W] : lane_par_q[15*2*LLR_W+:2*LLR_W];
+  assign lane_sys_even_rotated[0+:LLR_W] = (last_lane_sel == 2'd0) ? lane_sys_even_q[3*LLR_W+:LLR_W] :
+      (last_lane_sel == 2'd1) ? lane_sys_even_q[7*LLR_W+:LLR_W] : lane_sys_even_q[15*LLR_W+:LLR_W];
+  assign lane_sys_odd_rotated[0+:LLR_W] = (last_lane_sel == 2'd0) ? lane_sys_odd_q[3*LLR_W+:LLR_W] :
+      (last_lane_sel == 2'd1) ? lane_sys_odd_q[7*LLR_W+:LLR_W] : lane_sys_odd_q[15*LLR_W+:LLR_W];
+  assign lane_apr_even_rotated[0+:EXT_W] = (last_lane_sel == 2'd0) ? lane_apr_even_q[3*EXT_W+:EXT_W] :
+      (last_lane_sel == 2'd1) ? lane_apr_even_q[7*EXT_W+:EXT_W] : lane_apr_even_q[15*EXT_W+:EXT_W];
+  assign lane_apr_odd_rotated[0+:EXT_W] = (last_lane_sel == 2'd0) ? lane_apr_odd_q[3*EXT_W+:EXT_W] :
+      (last_lane_sel == 2'd1) ? lane_apr_odd_q[7*EXT_W+:EXT_W] : lane_apr_odd_q[15*EXT_W+:EXT_W];
 
   // Split the lane data into the input fields
   always @(posedge clk) begin
@@ -549,10 +564,10 @@ module lgz_qpp (
       lane_apr_odd_q[lane*EXT_W+:EXT_W]  <= lane_read_odd[lane*(LLR_W+EXT_W)+LLR_W+:EXT_W];
     end
     lane_par_q <= buf_par;
-    siso_in_sys_even <= lane_sys_even_q;
-    siso_in_sys_odd <= lane_sys_odd_q;
-    siso_in_apr_even <= lane_apr_even_q;
-    siso_in_apr_odd <= lane_apr_odd_q;
+    siso_in_sys_even <= rotate_all ? lane_sys_even_rotated : lane_sys_even_q;
+    siso_in_sys_odd <= rotate_all ? lane_sys_odd_rotated : lane_sys_odd_q;
+    siso_in_apr_even <= rotate_all ? lane_apr_even_rotated : lane_apr_even_q;
+    siso_in_apr_odd <= rotate_all ? lane_apr_odd_rotated : lane_apr_odd_q;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       siso_in_par_even[lane*LLR_W+:LLR_W] <= rd_acq_q[1] ? lane_par_rotated[2*lane*LLR_W+:LLR_W] :
           lane_par_q[2*lane*LLR_W+:LLR_W];
