@@ -49,6 +49,7 @@ module lgz_qpp_gen (
   reg [LANES*MR_W-1:0] pi_odd;
   reg [LANES*MR_W-1:0] delta_odd;
   wire [LANE_W-1:0] bank_mask;
+  reg [LANES-1:0] idle;
   wire [LANES*MR_W-1:0] load_pi_even;
   wire [LANES*MR_W-1:0] load_delta_even;
   wire [LANES*MR_W-1:0] load_pi_odd;
@@ -123,11 +124,15 @@ module lgz_qpp_gen (
         end
       end
 
-      // Give idle lanes their own index so that they never collide
-      assign keys_even[lane*LANE_W+:LANE_W] = ((LANE_ID & ~bank_mask) != {LANE_W{1'b0}}) ? LANE_ID :
-          pi_even[lane*MR_W+SUB_W+:LANE_W];
-      assign keys_odd[lane*LANE_W+:LANE_W] = ((LANE_ID & ~bank_mask) != {LANE_W{1'b0}}) ? LANE_ID :
-          pi_odd[lane*MR_W+SUB_W+:LANE_W];
+      // Give idle lanes their own index so that they never collide. Register
+      // the choice, because the read sort behind the keys has no time for P.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) idle[lane] <= 1'b0;
+        else idle[lane] <= ((LANE_ID & ~bank_mask) != {LANE_W{1'b0}});
+      end
+
+      assign keys_even[lane*LANE_W+:LANE_W] = idle[lane] ? LANE_ID : pi_even[lane*MR_W+SUB_W+:LANE_W];
+      assign keys_odd[lane*LANE_W+:LANE_W] = idle[lane] ? LANE_ID : pi_odd[lane*MR_W+SUB_W+:LANE_W];
     end
   endgenerate
 
