@@ -47,7 +47,23 @@ module lgz_siso_chk (
   assert property (@(posedge clk) disable iff (!rst_n) remaining > 0 |-> in_valid)
   else $error("in_valid dropped inside a half-iteration");
 
-  // Acquisition pairs in a run that ends just before pair 0
+  // Acquisition pairs in a run of Ab/2 = min(floor(W/4), B/2) that ends
+  // just before pair 0
+  int acq_count;
+  int half_border;
+
+  assign half_border = (cfg_win / 4 < cfg_sub_len / 2) ? cfg_win / 4 : cfg_sub_len / 2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) acq_count <= 0;
+    else if (pair_start) acq_count <= 0;
+    else if (in_acq) acq_count <= acq_count + 1;
+  end
+
+  a_acq_count :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_start |-> acq_count == half_border)
+  else $error("%0d acquisition pairs before pair 0, expected %0d", acq_count, half_border);
+
   a_acq_run_end :
   assert property (@(posedge clk) disable iff (!rst_n) in_acq ##1 !in_acq |-> pair_start)
   else $error("acquisition pairs not followed by pair 0");
