@@ -182,7 +182,13 @@ module lgz_qpp (
   wire [SORT_SET_W-1:0] rd_set_odd_q;
   reg [1:0] rd_check_q;
   wire rd_duplicate;
+  wire rd_acq;
+  reg skip_wait;
+  reg [ROW_W-1:0] skip_pairs;
+  reg [ROW_W-1:0] skip_left;
+  wire gen_advance;
   reg rdx_valid;
+  reg rdx_acq;
   reg rdx_code;
   reg rdx_first_pair;
   reg rdx_hi_first;
@@ -200,6 +206,7 @@ module lgz_qpp (
   wire [SYS_W+APR_W-1:0] lane_read_even;
   wire [SYS_W+APR_W-1:0] lane_read_odd;
   reg [1:0] rd_valid_q;
+  reg [1:0] rd_acq_q;
   reg [1:0] rd_start_q;
   reg [1:0] rd_code_q;
   reg [1:0] rd_hi_first_q;
@@ -285,11 +292,39 @@ module lgz_qpp (
       .delta_inc      (init_delta_inc)
   );
 
+  // Take rd_first_pair without rd_valid as an acquisition read
+  assign rd_acq = rd_first_pair && !rd_valid;
+
+  // Skip the generators from lane i-1's start at (i-1) B to iB - Ab after a
+  // load or restart. The first acquisition read of the job gives (B-Ab)/2.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_wait  <= 1'b0;
+      skip_pairs <= {ROW_W{1'b0}};
+      skip_left  <= {ROW_W{1'b0}};
+    end else if (job_load) begin
+      skip_wait <= 1'b1;
+      skip_left <= {ROW_W{1'b0}};
+    end else if (rd_acq && skip_wait) begin
+      skip_wait  <= 1'b0;
+      skip_pairs <= rd_pair;
+      skip_left  <= rd_pair;
+    end else if (rd_valid && rd_code && rd_last_pair) begin
+      skip_left <= skip_pairs;
+    end else if (skip_left != {ROW_W{1'b0}}) begin
+      skip_left <= skip_left - 1'b1;
+    end
+  end
+
+  assign gen_advance = (rd_code && ((rd_valid && !rd_last_pair) || rd_acq)) ||
+      (skip_left != {ROW_W{1'b0}});
+
   lgz_qpp_gen u_gen (
       .clk            (clk),
+      .rst_n          (rst_n),
       .job_load       (job_load),
       .restart        (rd_valid && rd_code && rd_last_pair),
-      .advance        (rd_valid && rd_code && !rd_last_pair),
+      .advance        (gen_advance),
       .cfg_sub_len    (cfg_sub_len),
       .cfg_lanes_log2 (cfg_lanes_log2),
       .init_pi_even   (init_pi_even),
@@ -331,8 +366,10 @@ module lgz_qpp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rdx_valid <= 1'b0;
+      rdx_acq   <= 1'b0;
     end else begin
       rdx_valid <= rd_valid;
+      rdx_acq   <= rd_acq;
     end
   end
 
@@ -389,7 +426,7 @@ module lgz_qpp (
       .tail_valid (tail_valid),
       .tail_buf   (tail_buf),
       .tail_data  (tail_data),
-      .rd_valid   (rdx_valid),
+      .rd_valid   (rdx_valid || rdx_acq),
       .rd_buf     (cfg_in_buf),
       .rd_parity2 (rdx_code),
       .rd_row_even(rdx_row_even),
@@ -405,7 +442,7 @@ module lgz_qpp (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (job_load),
-      .rd_valid    (rdx_valid && !rdx_apr_zero),
+      .rd_valid    ((rdx_valid || rdx_acq) && !rdx_apr_zero),
       .rd_copy     (rdx_copy),
       .rd_row_even (rdx_row_even),
       .rd_row_odd  (rdx_row_odd),
@@ -457,6 +494,7 @@ module lgz_qpp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid_q <= 2'd0;
+      rd_acq_q <= 2'd0;
       rd_start_q <= 2'd0;
       rd_code_q <= 2'd0;
       rd_hi_first_q <= 2'd0;
@@ -467,18 +505,55 @@ module lgz_qpp (
       siso_hi_first <= 1'b0;
     end else begin
       rd_valid_q <= {rd_valid_q[0], rdx_valid};
+      rd_acq_q <= {rd_acq_q[0], rdx_acq};
       rd_start_q <= {rd_start_q[0], rdx_valid && rdx_first_pair};
       rd_code_q <= {rd_code_q[0], rdx_code};
       rd_hi_first_q <= {rd_hi_first_q[0], rdx_hi_first};
-      if (rdx_valid) rd_apr_zero_q <= rdx_apr_zero;
+      if (rdx_valid || rdx_acq) rd_apr_zero_q <= rdx_apr_zero;
       siso_in_valid <= rd_valid_q[1];
-      siso_hi_start <= rd_start_q[1];
-      if (rd_start_q[1]) begin
+      siso_hi_start <= rd_start_q[1] || rd_acq_q[1];
+      if (rd_start_q[1] || rd_acq_q[1]) begin
         siso_hi_code  <= rd_code_q[1];
         siso_hi_first <= rd_hi_first_q[1];
       end
     end
   end
+
+  // Give an acquisition read's lane the values of the lane below it. The
+  // generators already did so for the interleaved systematic and a-priori
+  // values. Rotate here rather than through the read sort, whose first stage
+  // has no time to spare.
+  wire rotate_all = rd_acq_q[1] && !rd_code_q[1];
+  wire [PAR_W-1:0] lane_par_rotated;
+  wire [SYS_W-1:0] lane_sys_even_rotated;
+  wire [SYS_W-1:0] lane_sys_odd_rotated;
+  wire [APR_W-1:0] lane_apr_even_rotated;
+  wire [APR_W-1:0] lane_apr_odd_rotated;
+
+  genvar from_lane;
+  generate
+    for (from_lane = 1; from_lane < LANES; from_lane = from_lane + 1) begin : g_rotate
+      assign lane_par_rotated[from_lane*2*LLR_W+:2*LLR_W]  = lane_par_q[(from_lane-1)*2*LLR_W+:2*LLR_W];
+      assign lane_sys_even_rotated[from_lane*LLR_W+:LLR_W] = lane_sys_even_q[(from_lane-1)*LLR_W+:LLR_W];
+      assign lane_sys_odd_rotated[from_lane*LLR_W+:LLR_W]  = lane_sys_odd_q[(from_lane-1)*LLR_W+:LLR_W];
+      assign lane_apr_even_rotated[from_lane*EXT_W+:EXT_W] = lane_apr_even_q[(from_lane-1)*EXT_W+:EXT_W];
+      assign lane_apr_odd_rotated[from_lane*EXT_W+:EXT_W]  = lane_apr_odd_q[(from_lane-1)*EXT_W+:EXT_W];
+    end
+  endgenerate
+
+  // Take lane 0's values from lane P-1
+  wire [1:0] last_lane_sel = (cfg_lanes_log2 == 3'd2) ? 2'd0 : (cfg_lanes_log2 == 3'd3) ? 2'd1 : 2'd2;
+
+  assign lane_par_rotated[0+:2*LLR_W] = (last_lane_sel == 2'd0) ? lane_par_q[3*2*LLR_W+:2*LLR_W] :
+      (last_lane_sel == 2'd1) ? lane_par_q[7*2*LLR_W+:2*LLR_W] : lane_par_q[15*2*LLR_W+:2*LLR_W];
+  assign lane_sys_even_rotated[0+:LLR_W] = (last_lane_sel == 2'd0) ? lane_sys_even_q[3*LLR_W+:LLR_W] :
+      (last_lane_sel == 2'd1) ? lane_sys_even_q[7*LLR_W+:LLR_W] : lane_sys_even_q[15*LLR_W+:LLR_W];
+  assign lane_sys_odd_rotated[0+:LLR_W] = (last_lane_sel == 2'd0) ? lane_sys_odd_q[3*LLR_W+:LLR_W] :
+      (last_lane_sel == 2'd1) ? lane_sys_odd_q[7*LLR_W+:LLR_W] : lane_sys_odd_q[15*LLR_W+:LLR_W];
+  assign lane_apr_even_rotated[0+:EXT_W] = (last_lane_sel == 2'd0) ? lane_apr_even_q[3*EXT_W+:EXT_W] :
+      (last_lane_sel == 2'd1) ? lane_apr_even_q[7*EXT_W+:EXT_W] : lane_apr_even_q[15*EXT_W+:EXT_W];
+  assign lane_apr_odd_rotated[0+:EXT_W] = (last_lane_sel == 2'd0) ? lane_apr_odd_q[3*EXT_W+:EXT_W] :
+      (last_lane_sel == 2'd1) ? lane_apr_odd_q[7*EXT_W+:EXT_W] : lane_apr_odd_q[15*EXT_W+:EXT_W];
 
   // Split the lane data into the input fields
   always @(posedge clk) begin
@@ -489,13 +564,15 @@ module lgz_qpp (
       lane_apr_odd_q[lane*EXT_W+:EXT_W]  <= lane_read_odd[lane*(LLR_W+EXT_W)+LLR_W+:EXT_W];
     end
     lane_par_q <= buf_par;
-    siso_in_sys_even <= lane_sys_even_q;
-    siso_in_sys_odd <= lane_sys_odd_q;
-    siso_in_apr_even <= lane_apr_even_q;
-    siso_in_apr_odd <= lane_apr_odd_q;
+    siso_in_sys_even <= rotate_all ? lane_sys_even_rotated : lane_sys_even_q;
+    siso_in_sys_odd <= rotate_all ? lane_sys_odd_rotated : lane_sys_odd_q;
+    siso_in_apr_even <= rotate_all ? lane_apr_even_rotated : lane_apr_even_q;
+    siso_in_apr_odd <= rotate_all ? lane_apr_odd_rotated : lane_apr_odd_q;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      siso_in_par_even[lane*LLR_W+:LLR_W] <= lane_par_q[2*lane*LLR_W+:LLR_W];
-      siso_in_par_odd[lane*LLR_W+:LLR_W]  <= lane_par_q[(2*lane+1)*LLR_W+:LLR_W];
+      siso_in_par_even[lane*LLR_W+:LLR_W] <= rd_acq_q[1] ? lane_par_rotated[2*lane*LLR_W+:LLR_W] :
+          lane_par_q[2*lane*LLR_W+:LLR_W];
+      siso_in_par_odd[lane*LLR_W+:LLR_W] <= rd_acq_q[1] ? lane_par_rotated[(2*lane+1)*LLR_W+:LLR_W] :
+          lane_par_q[(2*lane+1)*LLR_W+:LLR_W];
     end
   end
 
