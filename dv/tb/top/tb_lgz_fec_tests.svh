@@ -730,6 +730,7 @@ task automatic test_cycle_function();
   int sizes[3] = '{40, 48, 6144};
   int sub;
   int latency;
+  int border;
   int expected;
   bring_up();
   add_pasid(PASID_A, 8'h01);
@@ -743,8 +744,9 @@ task automatic test_cycle_function();
       wait_job(id);
       sub = sizes[i] / lanes_of(sizes[i]);
       latency = code.window / 2 + 8 + 12;
-      expected = overlap ? code.half_iters * sub / 2 + latency :
-            code.half_iters * (sub / 2 + latency);
+      border = (2 * (code.window / 4) < sub) ? 2 * (code.window / 4) : sub;
+      expected = overlap ? code.half_iters * (sub / 2 + border / 2) + latency :
+            border / 2 + code.half_iters * (sub / 2 + latency);
       $display("[%0d] cycle_function: K %0d P %0d W %0d overlap %0d: %0d cycles, formula %0d",
                cycle, sizes[i], lanes_of(sizes[i]), code.window, overlap, jobs[id].record[4],
                expected);
