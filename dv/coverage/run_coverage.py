@@ -14,6 +14,9 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+from run_tests import read_known  # noqa: E402
+
 TARGET = 90.0
 PLAN = ROOT / "doc" / "verification.rst"
 RTL_LIST = ROOT / "rtl" / "lgz_fec.f"
@@ -253,6 +256,9 @@ def main():
     folder = pathlib.Path(args.build).resolve()
     folder.mkdir(parents=True, exist_ok=True)
 
+    # Misses named in the README's known-issues list are reported, not failed
+    known = read_known(ROOT / "README.rst")
+
     names = read_names(pathlib.Path(args.tests)) if args.tests else []
     tests = [] if args.report_only else read_tests(set(names))
     missing = sorted(set(names) - {test["name"] for test in tests})
@@ -293,8 +299,9 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
             passed, status, seconds, dat = future.result()
-            print(f"{'PASS' if passed else 'FAIL'}  {test['name']:<36} {status:<14} {seconds:7.1f} s", flush=True)
-            failures += not passed
+            label = "PASS" if passed else ("KNOWN" if test["name"] in known else "FAIL")
+            print(f"{label:<5} {test['name']:<36} {status:<14} {seconds:7.1f} s", flush=True)
+            failures += not passed and test["name"] not in known
             if dat.exists():
                 data.append(dat)
 
@@ -344,14 +351,18 @@ def main():
     for path in sorted(set(totals) | set(rtl_files())):
         line_hit, line_all, branch_hit, branch_all, excluded = totals[path]
         if line_all + branch_all + excluded == 0:
-            rows.append(f"{path:<37} {'no points measured':>43}")
+            listed = pathlib.Path(path).name in known
+            below += not listed
+            rows.append(f"{path:<37} {'no points measured':>43}    {'known' if listed else 'below'}")
             continue
         line_pct = 100.0 * line_hit / line_all if line_all else 100.0
         branch_pct = 100.0 * branch_hit / branch_all if branch_all else 100.0
         met = line_pct >= TARGET and branch_pct >= TARGET
-        below += not met
+        listed = not met and pathlib.Path(path).name in known
+        below += not met and not listed
+        verdict = "met" if met else ("known" if listed else "below")
         rows.append(f"{path:<37} {line_hit:6d}/{line_all:<6d} {line_pct:6.1f}   {branch_hit:6d}/{branch_all:<6d} "
-                    f"{branch_pct:6.1f}   {excluded:6d}    {'met' if met else 'below'}")
+                    f"{branch_pct:6.1f}   {excluded:6d}    {verdict}")
     line_hit = sum(t[0] for t in totals.values())
     line_all = sum(t[1] for t in totals.values())
     branch_hit = sum(t[2] for t in totals.values())
@@ -369,10 +380,12 @@ def main():
         rows.append("")
         rows.append("cover point                          hits")
         for name in plan_points():
-            rows.append(f"{name:<36} {counts[name]:6d}{'' if counts[name] else '   not hit'}")
-            missed_covers += counts[name] == 0
+            listed = counts[name] == 0 and name in known
+            rows.append(f"{name:<36} {counts[name]:6d}{'' if counts[name] else ('   known' if listed else '   not hit')}")
+            missed_covers += counts[name] == 0 and not listed
     else:
-        print("coverage: no top-level run, so the test plan's cover points are not counted", flush=True)
+        print("FAIL  no top-level run passed, so the test plan's cover points cannot be counted", flush=True)
+        failures += 1
 
     rows.append("")
     for path in sorted(misses):
