@@ -98,11 +98,12 @@ module lgz_model_tb;
     words[1] = 6144 | (11 << 24);
     desc_load();
     for (int i = 0; i < 3 * 6144 + 12; i++) lgz_model_mem_write8(3, IN_ADDR + longint'(i), 100);
-    expect_eq("cost", 11 * (192 + 36) + 24, lgz_model_cost());
+    // Charge the Ab/2 = 8 acquisition reads at lane borders for W=32
+    expect_eq("cost", 8 + 11 * (192 + 36) + 24, lgz_model_cost());
     expect_eq("status", 0, lgz_model_run(3, 5));
     expect_eq("record word 0", 32'h8103_0000, lgz_model_rec_word(0));
     expect_eq("record bytes", 768, lgz_model_rec_word(1));
-    expect_eq("record cycles", 192 + 36, lgz_model_rec_word(4));
+    expect_eq("record cycles", 8 + 192 + 36, lgz_model_rec_word(4));
     expect_eq("record tag", 32'hA5A5_1800, lgz_model_rec_word(5));
     expect_eq("record pasid and wq", 3 | (5 << 24), lgz_model_rec_word(6));
     expect_eq("record byte 3 in memory", 32'h81, lgz_model_mem_read8(3, REC_ADDR + 3));
