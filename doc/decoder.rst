@@ -72,27 +72,30 @@ mod K to delta. Each addition adds the offsets, subtracts B when the sum
 reaches B, and adds the carry into the bank modulo P. Because P B = K, this
 is addition modulo K without a divider.
 
-An interleaved half-iteration begins with the acquisition reads of the
-previous lane's last Ab steps, so the start values of lane i are
-pi(x0), pi(x0+1) and the two deltas at x0 = iB - Ab (mod K). A small
-sequential program (``lgz_qpp_init``) computes them in the same mixed
-radix while the job's input buffer fills (see Job start):
+A small sequential program (``lgz_qpp_init``) computes the start values
+pi(iB), pi(iB+1) and the two deltas of every lane in the same mixed radix
+while the job's input buffer fills (see Job start):
 
 #. f1 and f2 are split into bank and offset by four compare-and-subtract
    steps.
-#. f1 B, f2 B and f2 B^2 are formed by shift-and-add over the bits of B,
-   and f1 Ab, f2 Ab^2 and f2 Ab B over the bits of Ab.
-#. The lane loop walks pi(iB - Ab) by first differences from
-   pi(-Ab) = f2 Ab^2 - f1 Ab (f1 B + f2 B^2 - 2 f2 Ab B for the first lane,
-   plus 2 f2 B^2 per lane) and forms pi(iB - Ab + 1) and both deltas from
-   2 f2 (iB - Ab).
+#. f1 B, f2 B and f2 B^2 are formed by shift-and-add over the bits of B.
+#. The lane loop walks pi(iB) by first differences (f1 B + f2 B^2 plus
+   2 f2 B^2 per lane) and forms pi(iB+1) and both deltas from 2 f2 iB.
 
-The program takes about 4 + 2 x 9 + 2 x 9 + 4 + 2P cycles without the Ab
-terms (76 for P = 16) and writes the set of the job's input buffer. The
-generators load the set of the loading job when the job starts and reload
-it after the last pair of every interleaved half-iteration. They step
-without a break from the acquisition reads into the lane's own pairs.
-Natural half-iterations do not use the generators.
+The program takes about 4 + 2 x 9 + 2 x 9 + 4 + 2P cycles (76 for P = 16)
+and writes the set of the job's input buffer. An interleaved half-iteration
+begins with the acquisition reads of the previous lane's last Ab steps, so
+lane i's generator must stand at x0 = iB - Ab (mod K) when they begin. The
+generators therefore load the values of lane i-1 (lane 0 those of lane
+P-1), which stand at (i-1)B, and then step (B-Ab)/2 pairs without reading,
+once after the job's load and again after the last pair of every
+interleaved half-iteration. The natural half-iteration in between leaves
+more than enough cycles for these steps. The sequencer marks an acquisition
+read by ``rd_first_pair`` with ``rd_valid`` low, and the QPP unit takes the
+count (B-Ab)/2 from the row of the job's first acquisition read, because
+it does not receive W. The generators step without a break from the
+acquisition reads into the lane's own pairs. Natural half-iterations do not
+use the generators.
 
 Networks
 --------

@@ -659,10 +659,11 @@ Decoder core internals
 
 ``lgz_siso`` holds the 16 lanes and their border exchange. Its data ports
 carry all lanes flat, lane i in slice i. The Ab/2 acquisition reads of a
-half-iteration arrive with ``in_acq`` in the Ab/2 cycles just before
-``hi_start``, already rotated by ``lgz_qpp`` so that slice i holds the
-values of lane i-1. The first pair arrives with ``hi_start``, one pair per
-cycle, and the output of pair (w, j) leaves ``SISO_OUT_DELAY`` cycles after
+half-iteration arrive in the Ab/2 cycles just before the first pair, each
+marked by ``hi_start`` with ``in_valid`` low, already rotated by
+``lgz_qpp`` so that slice i holds the values of lane i-1. The first pair
+arrives with ``hi_start`` and ``in_valid``, one pair per cycle, and the
+output of pair (w, j) leaves ``SISO_OUT_DELAY`` cycles after
 the first beta cycle of that pair, at lane time
 (w+1) W/2 + A + (len_w/2 - 1 - j) + ``SISO_OUT_DELAY``. The lanes compute
 Ab from ``cfg_win`` and ``cfg_sub_len``. Lane i copies the x and y values
@@ -671,11 +672,11 @@ of lane i+1's pairs 0 to Ab/2-1 for its border acquisition.
 ==================  =====  ==================================================
 signal              width  meaning
 ==================  =====  ==================================================
-in_acq              1      acquisition input pair (lane i carries the
-                           values of lane i-1)
-hi_start            1      first input pair of a half-iteration
-hi_code             1      0 natural, 1 interleaved, valid with ``in_acq``
-                           and ``hi_start``
+hi_start            1      with ``in_valid``: first input pair of a
+                           half-iteration; without: an acquisition pair
+                           (lane i carries the values of lane i-1)
+hi_code             1      0 natural, 1 interleaved, valid with
+                           ``hi_start``
 hi_first            1      first half-iteration of this code in the job,
                            valid like ``hi_code``
 cfg_sub_len         9      B

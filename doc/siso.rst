@@ -51,11 +51,11 @@ follows.
 ==================  ==========================================================
 signal              use
 ==================  ==========================================================
-in_acq              high for exactly Ab/2 consecutive cycles, the last one
-                    just before ``hi_start``, with ``in_valid`` low, and
-                    with ``hi_code`` and ``hi_first`` of the half-iteration
-hi_start            high with ``in_valid`` in the cycle of pair 0 of a
-                    half-iteration, together with ``hi_code`` and ``hi_first``
+hi_start            high with ``in_valid`` low for exactly Ab/2 consecutive
+                    cycles, the acquisition pairs, the last one just before
+                    pair 0; then high with ``in_valid`` in the cycle of pair
+                    0; always together with ``hi_code`` and ``hi_first`` of
+                    the half-iteration
 in_valid            high for exactly B/2 consecutive cycles from ``hi_start``
 cfg_sub_len         B, even, held from the first ``hi_start`` of a job until
                     its last output
