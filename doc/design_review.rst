@@ -5,7 +5,10 @@ The plan was reviewed before design work by reviewers who had no part in
 it and worked from the requirements and the plan alone. Each finding below
 is a case that failed on the plan, with its severity, the fix that the
 architecture now carries, and the test or run that covers it. A second
-reading of the plan added R-1 to R-5. The tests named here are registered in
+reading of the plan added R-1 to R-5. The change to acquisition at lane
+borders was reviewed the same way, by a reviewer who had no part in it and
+worked from the requirements and the documents, and added R-6 to R-9. The
+tests named here are registered in
 ``dv/tests`` and run by ``make test``; ``make model`` and ``make synth`` run
 outside CI.
 
@@ -115,9 +118,9 @@ outside CI.
      - A retransmission's HARQ read can overtake the previous job's HARQ
        write, which AXI does not order.
      - high
-     - The rate dematcher takes jobs one at a time and finishes a job only
-       after its HARQ writes have their B responses.
-     - ``harq_retx``
+     - A job's HARQ read waits for the B responses of the previous job's
+       HARQ writes. The next job's input read may start before them.
+     - ``harq_retx``, ``harq_retx_host_latency``, ``rdm_write_tail``
    * - R-4
      - LLRs of a job that faults before folding remain in the deinterleave
        buffer and enter the next job of another PASID.
@@ -132,3 +135,38 @@ outside CI.
      - Open flag and owner updated in dispatch order at validation; the
        running CRC cleared when a first CB's decode starts.
      - ``job_ctx``, ``core_tb_single_cb``, ``tb_context``
+   * - R-6
+     - K=40, W=64 with overlap: a border capture store chosen by the parity
+       of the half-iteration is overwritten by half-iteration h+2 before
+       the border acquisition of h reads it, so h's end vector comes from
+       later data.
+     - high
+     - The capture store is a ring of 32 pair slots written at a running
+       count; at most 31 pairs are captured between a capture and its use
+       for every K and W.
+     - ``siso_k64_w64_overlap``, ``siso_k264_w64_overlap_capture``,
+       ``core_k40_w64_overlap_long``
+   * - R-7
+     - K=40, W=16 with overlap off: the acquisition reads of h+1 fall in the
+       last cycles of h and return some a-priori values of one iteration
+       earlier, against the rule that overlap off reads only after the
+       last write.
+     - medium
+     - Kept and stated as the one exception to that rule, because the
+       reads then cost cycles only in half-iteration 0; the accuracy study
+       runs the same schedule.
+     - ``model_decoder_check``, ``same_job_predecessors``, ``make accuracy``
+   * - R-8
+     - K=40, W=64 with overlap on: reads of h+1 return values of h-6, not
+       of h-2 as the schedule's explanation said.
+     - low
+     - The explanation was removed and only the rule that a read returns
+       the last value written before it stands.
+     - ``core_k40_w64_overlap_long``, ``crc_pass_interleaved``
+   * - R-9
+     - K=40, W=16: the sequencing text started the next half-iteration one
+       cycle early, so pair 0 would be read in the last write cycle of h.
+     - low
+     - The text now gives L - Ab/2 + 1 and L + 1 cycles, as the schedule's
+       formulas do.
+     - ``core_k40_hard``, ``cycle_function``
