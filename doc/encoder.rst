@@ -182,19 +182,19 @@ had finished. The cycles of an OK report are ceil((K+4)/8) + ceil(E/64).
 Ports
 -----
 
-=====================  ===  =====  ==========================================
-port                   dir  width  description
-=====================  ===  =====  ==========================================
-clk                    in   1
-rst_n                  in   1      asynchronous, active low
-enc_start_*            in          job start, as in the microarchitecture
-                                   document, "Job unit to encoder"
-enc_start_ready        out  1      the input stage and a buffer are free
-enc_done_*             out         one-cycle report, in start order
-enc_cancel, _job       in   1, 3   level, stops the named job
-erd_*                  both        payload read stream
-ewr_*                  both        output write stream
-=====================  ===  =====  ==========================================
+=====================  =====  ============  ==========================================
+port                   dir    width         description
+=====================  =====  ============  ==========================================
+clk                    in     1
+rst_n                  in     1             asynchronous, active low
+enc_start_*            in                   job start, as in the microarchitecture
+                                            document, "Job unit to encoder"
+enc_start_ready        out    1             the input stage and a buffer are free
+enc_done_*             out                  one-cycle report, in start order
+enc_cancel, _job       in     1, 3          level, stops the named job
+erd_*                  both   payload       read stream
+ewr_*                  bot h  output write  stream
+=====================  =====  ============  ==========================================
 
 The streams follow "DMA client streams". The read stream ignores
 ``rd_last``, because its length is known.

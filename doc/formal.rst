@@ -35,68 +35,68 @@ A harness that needs one row, entry or requester of many takes its index from
 an input in the first cycle and holds it. The solver can choose any index, so
 the property holds for all of them.
 
-====================  =================  =============================================
-unit                  property           statement
-====================  =================  =============================================
-``lgz_fifo``          a_no_overflow      ``in_ready`` is low at ``count`` = DEPTH, and
-                                         ``count`` never exceeds DEPTH
-``lgz_fifo``          a_no_underflow     ``out_valid`` is high exactly when ``count``
-                                         is not zero
-``lgz_fifo``          a_count            ``count`` equals accepted minus taken words
-``lgz_fifo``          a_order            a chosen accepted word reaches the head after
-                                         exactly the words ahead of it, unchanged
-``lgz_rr_arb``        a_onehot           at most one grant
-``lgz_rr_arb``        a_subset           no grant without its request
-``lgz_rr_arb``        a_live             some grant while any request is high
-``lgz_rr_arb``        a_fair             a request held high sees fewer than N taken
-                                         grants of others before its own is taken
-``lgz_portal``        a_retry_keeps      a write that is not accepted changes no row
-                                         count, no slot count and no queue depth
-``lgz_portal``        a_commit_all       an accepted write raises its row count, the
-                                         slot count and its queue depth by one each
-``lgz_portal``        a_row_count        a row count equals accepts minus retirements
-                                         of that row, so it never underflows
-``lgz_portal``        a_slot_count       the slot count equals accepts minus
-                                         dequeues and stays at or below 512
-``lgz_portal``        a_wq_count         each queue depth equals its accepts minus
-                                         its dequeues
-``lgz_portal``        a_slot_sum         the slot count equals the sum of the eight
-                                         queue depths
-``lgz_portal``        a_accept_only      ``enq_valid`` and ``ev_accept`` agree
-``lgz_portal_table``  a_row_count        as for the portal, with accept and
-                                         retirement driven freely
-``lgz_portal_table``  a_busy_kept        a table write never changes the valid bit
-                                         or PASID of a row with jobs outstanding
-``lgz_atc``           a_victim_idle      an install never replaces an entry that has
-                                         bursts in flight or is counted in stage 2
-``lgz_atc``           a_inv_drained      no invalidation completion is raised while a
-                                         burst that hit an entry matched by that
-                                         invalidation has not retired
-``lgz_atc``           a_inuse_count      an entry's in-use count equals its HIT
-                                         answers minus its retirements
-``lgz_dma_walk``      a_burst_bound      a busy walk issues a burst at least every
-                                         five cycles
-``lgz_dma_walk``      a_burst_size       no burst carries zero bytes
-``lgz_dma_walk``      a_block_fill       every burst but the last ends at a 512-byte
-                                         boundary
-``lgz_dma_walk``      a_last_rest        the last burst carries exactly the bytes
-                                         left
-``lgz_job``           a_record_per_job   record commands never outnumber accepted
-                                         jobs
-``lgz_job``           a_retire_after_    retirements never outnumber record
-                      record             commands
-``lgz_job``           a_record_order     the n-th record command carries the
-                                         address and PASID of the n-th accepted job
-``lgz_job``           a_retire_order     the n-th retirement names the row of the
-                                         n-th accepted job
-``lgz_job``           a_record_first     a job's record command comes before its
-                                         retirement
-``lgz_sfq``           a_flow_dec,        a chosen flow's jobs leave on either
-                      a_flow_enc         engine in arrival order, each once, and
-                                         only after they arrived
-``lgz_sfq``           a_one_engine       a job of the flow never leaves on both
-                                         engines in one cycle
-====================  =================  =============================================
+====================  =====================  =============================================
+unit                  property               statement
+====================  =====================  =============================================
+``lgz_fifo``          a_no_overflow          ``in_ready`` is low at ``count`` = DEPTH, and
+                                             ``count`` never exceeds DEPTH
+``lgz_fifo``          a_no_underflow         ``out_valid`` is high exactly when ``count``
+                                             is not zero
+``lgz_fifo``          a_count                ``count`` equals accepted minus taken words
+``lgz_fifo``          a_order                a chosen accepted word reaches the head after
+                                             exactly the words ahead of it, unchanged
+``lgz_rr_arb``        a_onehot               at most one grant
+``lgz_rr_arb``        a_subset               no grant without its request
+``lgz_rr_arb``        a_live                 some grant while any request is high
+``lgz_rr_arb``        a_fair                 a request held high sees fewer than N taken
+                                             grants of others before its own is taken
+``lgz_portal``        a_retry_keeps          a write that is not accepted changes no row
+                                             count, no slot count and no queue depth
+``lgz_portal``        a_commit_all           an accepted write raises its row count, the
+                                             slot count and its queue depth by one each
+``lgz_portal``        a_row_count            a row count equals accepts minus retirements
+                                             of that row, so it never underflows
+``lgz_portal``        a_slot_count           the slot count equals accepts minus
+                                             dequeues and stays at or below 512
+``lgz_portal``        a_wq_count             each queue depth equals its accepts minus
+                                             its dequeues
+``lgz_portal``        a_slot_sum             the slot count equals the sum of the eight
+                                             queue depths
+``lgz_portal``        a_accept_only          ``enq_valid`` and ``ev_accept`` agree
+``lgz_portal_table``  a_row_count            as for the portal, with accept and
+                                             retirement driven freely
+``lgz_portal_table``  a_busy_kept            a table write never changes the valid bit
+                                             or PASID of a row with jobs outstanding
+``lgz_atc``           a_victim_idle          an install never replaces an entry that has
+                                             bursts in flight or is counted in stage 2
+``lgz_atc``           a_inv_drained          no invalidation completion is raised while a
+                                             burst that hit an entry matched by that
+                                             invalidation has not retired
+``lgz_atc``           a_inuse_count          an entry's in-use count equals its HIT
+                                             answers minus its retirements
+``lgz_dma_walk``      a_burst_bound          a busy walk issues a burst at least every
+                                             five cycles
+``lgz_dma_walk``      a_burst_size           no burst carries zero bytes
+``lgz_dma_walk``      a_block_fill           every burst but the last ends at a 512-byte
+                                             boundary
+``lgz_dma_walk``      a_last_rest            the last burst carries exactly the bytes
+                                             left
+``lgz_job``           a_record_per_job       record commands never outnumber accepted
+                                             jobs
+``lgz_job``           a_retire_after_record  retirements never outnumber record
+                                             commands
+``lgz_job``           a_record_order         the n-th record command carries the
+                                             address and PASID of the n-th accepted job
+``lgz_job``           a_retire_order         the n-th retirement names the row of the
+                                             n-th accepted job
+``lgz_job``           a_record_first         a job's record command comes before its
+                                             retirement
+``lgz_sfq``           a_flow_dec,            a chosen flow's jobs leave on either
+                      a_flow_enc             engine in arrival order, each once, and
+                                             only after they arrived
+``lgz_sfq``           a_one_engine           a job of the flow never leaves on both
+                                             engines in one cycle
+====================  =====================  =============================================
 
 The bursts in flight of a cache entry are counted from the ports (a HIT answer
 adds one, ``ret_rd_valid`` and ``ret_wr_valid`` each take one away), not from

@@ -118,35 +118,35 @@ Translation streams
 
 All four streams use valid/ready handshakes.
 
-================  ===  =====  ===============================================
-port              dir  width  description
-================  ===  =====  ===============================================
-xreq_valid        out  1      translation request
-xreq_ready        in   1
-xreq_tag          out  3      request slot, echoed by the completion
-xreq_pasid        out  20
-xreq_priv         out  1
-xreq_vpn          out  52     virtual 4 KB page number
-xcpl_valid        in   1      translation completion
-xcpl_ready        out  1
-xcpl_tag          in   3
-xcpl_ok           in   1      0: denied
-xcpl_ppn          in   52     physical 4 KB page number of the page base
-xcpl_size2m       in   1      1: a 2 MB page (ppn[8:0] and vpn[8:0] are
-                              ignored)
-xcpl_read         in   1      read permission
-xcpl_write        in   1      write permission
-inv_req_valid     in   1      invalidation request
-inv_req_ready     out  1
-inv_req_tag       in   8
-inv_req_pasid     in   20
-inv_req_all       in   1      1: every page of the PASID
-inv_req_vpn_first in   52     first page of the range, inclusive
-inv_req_vpn_last  in   52     last page of the range, inclusive
-inv_cpl_valid     out  1      invalidation completion
-inv_cpl_ready     in   1
-inv_cpl_tag       out  8
-================  ===  =====  ===============================================
+=================  ===  =====  ===============================================
+port               dir  width  description
+=================  ===  =====  ===============================================
+xreq_valid         out  1      translation request
+xreq_ready         in   1
+xreq_tag           out  3      request slot, echoed by the completion
+xreq_pasid         out  20
+xreq_priv          out  1
+xreq_vpn           out  52     virtual 4 KB page number
+xcpl_valid         in   1      translation completion
+xcpl_ready         out  1
+xcpl_tag           in   3
+xcpl_ok            in   1      0: denied
+xcpl_ppn           in   52     physical 4 KB page number of the page base
+xcpl_size2m        in   1      1: a 2 MB page (ppn[8:0] and vpn[8:0] are
+                               ignored)
+xcpl_read          in   1      read permission
+xcpl_write         in   1      write permission
+inv_req_valid      in   1      invalidation request
+inv_req_ready      out  1
+inv_req_tag        in   8
+inv_req_pasid      in   20
+inv_req_all        in   1      1: every page of the PASID
+inv_req_vpn_first  in   52     first page of the range, inclusive
+inv_req_vpn_last   in   52     last page of the range, inclusive
+inv_cpl_valid      out  1      invalidation completion
+inv_cpl_ready      in   1
+inv_cpl_tag        out  8
+=================  ===  =====  ===============================================
 
 At most eight translation requests are outstanding, one per tag. A
 completion may come in any order. A denied completion, or one without the
@@ -276,39 +276,39 @@ Descriptor
 A descriptor is 64 bytes, read as sixteen little-endian 32-bit words.
 Reserved bits must be 0.
 
-====  =======  =============  ================================================
-word  bits     field          meaning
-====  =======  =============  ================================================
-0     7:0      opcode         0x01 decode, 0x02 encode
-0     8        overlap        overlapped half-iterations
-0     9        out_llr        output 8-bit LLRs instead of hard bits
-0     10       harq_in        combine with the stored HARQ image
-0     11       harq_out       write the combined HARQ image back
-0     12       irq            send an interrupt message after the record
-0     17:16    stop           0 none, 1 CB CRC24B, 2 TB CRC24A on the last CB
-0     18       tb_first       first CB of a transport block
-0     19       tb_last        last CB of a transport block
-0     20       cb_crc24b      the CB carries a CRC24B
-0     21       crc_attach     encoder: attach a CRC (CRC24B when cb_crc24b,
-                              else CRC24A)
-0     22       tb             the CB belongs to a transport block on tb_ctx
-0     27:24    tb_ctx         TB CRC context, 0 to 15
-1     12:0     K              code block size
-1     21:16    F              filler bits
-1     28:24    half_iters     maximum half-iterations H
-2     12:0     f1             QPP coefficient
-2     28:16    f2             QPP coefficient
-3     16:0     E              rate-matched length
-3     30:24    W              window length in steps
-4     14:0     k0             circular-buffer start position
-4     30:16    Ncb            circular-buffer size
-5     10:0     vector         interrupt vector
-6     31:0     tag            returned in the record
-8-9            in_addr        virtual address of the E input LLRs
-10-11          harq_addr      virtual address of the HARQ image
-12-13          out_addr       virtual address of the output
-14-15          rec_addr       virtual address of the completion record
-====  =======  =============  ================================================
+=======  =========  ===========================  ================================================
+word     bits       field                        meaning
+=======  =========  ===========================  ================================================
+0        7:0        opcode                       0x01 decode, 0x02 encode
+0        8          overlap                      overlapped half-iterations
+0        9          out_llr                      output 8-bit LLRs instead of hard bits
+0        10         harq_in                      combine with the stored HARQ image
+0        11         harq_out                     write the combined HARQ image back
+0        12         irq                          send an interrupt message after the record
+0        17:16      stop                         0 none, 1 CB CRC24B, 2 TB CRC24A on the last CB
+0        18         tb_first                     first CB of a transport block
+0        19         tb_last                      last CB of a transport block
+0        20         cb_crc24b                    the CB carries a CRC24B
+0        21         crc_attach                   encoder: attach a CRC (CRC24B when cb_crc24b,
+                                                 else CRC24A)
+0        22         tb                           the CB belongs to a transport block on tb_ctx
+0        27:24      tb_ctx                       TB CRC context, 0 to 15
+1        12:0       K                            code block size
+1        21:16      F                            filler bits
+1        28:24      half_iters                   maximum half-iterations H
+2        12:0       f1                           QPP coefficient
+2        28:16      f2                           QPP coefficient
+3        16:0       E                            rate-matched length
+3        30:24      W                            window length in steps
+4        14:0       k0                           circular-buffer start position
+4        30:16      Ncb                          circular-buffer size
+5        10:0       vector                       interrupt vector
+6        31:0       tag                          returned in the record
+8-9                 in_addr                      virtual address of the E input LLRs
+10-11    harq_addr  virtual address              of the HARQ image
+12-1 3   out_addr         virtual address        of the output
+14-1  5  rec_addr               virtual address  of the completion record
+=======  =========  ===========================  ================================================
 
 Validation
 ~~~~~~~~~~

@@ -173,54 +173,54 @@ model's own encode validation to agree. Records of valid jobs are
 compared with the values the stand-ins returned. The scoreboard keeps one
 dispatch-order queue per engine.
 
-=================  ===========================================================
-test               content
-=================  ===========================================================
-job_regs           reset value and access type of every register, PSLVERR
-                   cases, partial strobes, configuration outputs, table row
-                   write, refusal and read, a command with operation 0
-job_stats          counters against random portal events and mixed records,
-                   then clearing
-job_validate       every check code with several variants, 300 small
-                   circular buffers for code 6, 400 random field mutations
-job_kscan          every K from 0 to 6,300 in steps of 4, and 6,143, 6,145
-                   and 8,191
-job_order          300 jobs with random delays, backpressure, stream faults
-                   and interrupts
-job_ctx            the context rules in a directed sequence, back-to-back
-                   single-CB blocks on one context, code blocks outside a
-                   block, a row abort that closes contexts, 250 random jobs
-job_abort_row,     abort with jobs queued, waiting and on both engines;
-job_abort_wq       refused submissions, done only when nothing is
-                   outstanding, release, then normal jobs; a second abort
-                   while both input buffers wait for a stalled core, after
-                   which both buffers must be used again
-job_drain_row,     the same with drain, no job aborted
+==================  ===========================================================
+test                content
+==================  ===========================================================
+job_regs            reset value and access type of every register, PSLVERR
+                    cases, partial strobes, configuration outputs, table row
+                    write, refusal and read, a command with operation 0
+job_stats           counters against random portal events and mixed records,
+                    then clearing
+job_validate        every check code with several variants, 300 small
+                    circular buffers for code 6, 400 random field mutations
+job_kscan           every K from 0 to 6,300 in steps of 4, and 6,143, 6,145
+                    and 8,191
+job_order           300 jobs with random delays, backpressure, stream faults
+                    and interrupts
+job_ctx             the context rules in a directed sequence, back-to-back
+                    single-CB blocks on one context, code blocks outside a
+                    block, a row abort that closes contexts, 250 random jobs
+job_abort_row,      abort with jobs queued, waiting and on both engines;
+job_abort_wq        refused submissions, done only when nothing is
+                    outstanding, release, then normal jobs; a second abort
+                    while both input buffers wait for a stalled core, after
+                    which both buffers must be used again
+job_drain_row,      the same with drain, no job aborted
 job_drain_wq
-job_recfault       record write faults and bus errors, error interrupt off
-                   and on, error log contents
-job_errlog         two pushes into an empty log, overflow with two pushes at
-                   the last slot, pop order, pop and push at the full mark
-job_reset          reset in the rate dematcher, in the core and during a
-                   record write, outputs low in reset, an access in the
-                   first cycle after it
-job_enc_validate   every check code on encode jobs, each decode-only
-                   field alone, the crc_attach room at K=40, opcodes on
-                   the other engine's port, 200 small circular buffers,
-                   500 random mutations on both ports
-job_enc_mixed      400 decode and encode jobs with random delays,
-                   backpressure, stream faults, interrupts and record
-                   errors; records must pass older jobs of the other
-                   engine
-job_enc_share      each engine stalled with a backlog while the other
-                   finishes its jobs, the stalled one holding six entries;
-                   both engines backlogged
-job_enc_abort_row, abort with several target jobs on the encoder, oldest
-job_enc_abort_wq   cancel first, then normal jobs
-job_enc_drain_wq   the same with drain
-job_enc_reset      reset with jobs on the encoder, during a record write and
-                   while a start waits
-=================  ===========================================================
+job_recfault        record write faults and bus errors, error interrupt off
+                    and on, error log contents
+job_errlog          two pushes into an empty log, overflow with two pushes at
+                    the last slot, pop order, pop and push at the full mark
+job_reset           reset in the rate dematcher, in the core and during a
+                    record write, outputs low in reset, an access in the
+                    first cycle after it
+job_enc_validate    every check code on encode jobs, each decode-only
+                    field alone, the crc_attach room at K=40, opcodes on
+                    the other engine's port, 200 small circular buffers,
+                    500 random mutations on both ports
+job_enc_mixed       400 decode and encode jobs with random delays,
+                    backpressure, stream faults, interrupts and record
+                    errors; records must pass older jobs of the other
+                    engine
+job_enc_share       each engine stalled with a backlog while the other
+                    finishes its jobs, the stalled one holding six entries;
+                    both engines backlogged
+job_enc_abort_row,  abort with several target jobs on the encoder, oldest
+job_enc_abort_wq    cancel first, then normal jobs
+job_enc_drain_wq    the same with drain
+job_enc_reset       reset with jobs on the encoder, during a record write and
+                    while a start waits
+==================  ===========================================================
 
 Bound assertions (``dv/sva/lgz_job_chk.sv`` and ``dv/sva/lgz_csr_chk.sv``)
 check the following:

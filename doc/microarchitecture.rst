@@ -120,8 +120,8 @@ For step k, with Lh_k the max-log LLR over the halved branch metrics::
     hard_k = 1 when Lh_k < 0, else 0
 
 Le_k is the 9-bit extrinsic value (the scaling by 0.6875 is 11/16, done by
-shift and add). app_k is the 8-bit a-posteriori output. |Lh_k| stays below
-1024.
+shift and add). app_k is the 8-bit a-posteriori output. The magnitude of
+Lh_k stays below 1024.
 
 Windows, acquisition and borders
 --------------------------------
@@ -550,35 +550,35 @@ tail_data           96     stream s position K+t in bits [8(4s+t) +: 8]
 Job unit to decoder core
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-==================  =====  ==================================================
-signal              width  meaning
-==================  =====  ==================================================
-dec_start_valid     1      decode a full input buffer (ready returned)
-dec_start_ready     1
-dec_start_job       3
-dec_start_buf       1
-dec_start_desc      512
-dec_start_pasid     20
-dec_start_priv      1
-dec_buf_free        1      pulse with ``dec_buf_free_idx``: the core has read
-dec_buf_free_idx    1      the buffer for the last time
-dec_done_valid      1      output written with every B response
-dec_done_job        3
-dec_done_status     2      DMA status of the output stream, or CANCELLED
-dec_done_flags      4      record flags [19:16]
-dec_done_half_iters 5
-dec_done_cycles     32
-dec_done_bytes      32
-dec_done_addr       64
-dec_cancel          1      level, with ``dec_cancel_job``
-dec_cancel_job      3
-prep_valid          1      ``rdm_start_valid``: the job unit lends an input
-prep_ready          1      buffer to the rate dematcher (``rdm_start_ready``),
-                           and the core prepares that job's start values
-                           and CRC tables while the buffer fills
-prep_buf            1      ``rdm_start_buf``
-prep_desc           512    ``rdm_start_desc``
-==================  =====  ==================================================
+===================  =====  ==================================================
+signal               width  meaning
+===================  =====  ==================================================
+dec_start_valid      1      decode a full input buffer (ready returned)
+dec_start_ready      1
+dec_start_job        3
+dec_start_buf        1
+dec_start_desc       512
+dec_start_pasid      20
+dec_start_priv       1
+dec_buf_free         1      pulse with ``dec_buf_free_idx``: the core has read
+dec_buf_free_idx     1      the buffer for the last time
+dec_done_valid       1      output written with every B response
+dec_done_job         3
+dec_done_status      2      DMA status of the output stream, or CANCELLED
+dec_done_flags       4      record flags [19:16]
+dec_done_half_iters  5
+dec_done_cycles      32
+dec_done_bytes       32
+dec_done_addr        64
+dec_cancel           1      level, with ``dec_cancel_job``
+dec_cancel_job       3
+prep_valid           1      ``rdm_start_valid``: the job unit lends an input
+prep_ready           1      buffer to the rate dematcher (``rdm_start_ready``),
+                            and the core prepares that job's start values
+                            and CRC tables while the buffer fills
+prep_buf             1      ``rdm_start_buf``
+prep_desc            512    ``rdm_start_desc``
+===================  =====  ==================================================
 
 Job unit to encoder
 ~~~~~~~~~~~~~~~~~~~

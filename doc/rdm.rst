@@ -132,24 +132,24 @@ and stays high.
 Ports
 -----
 
-=====================  ===  =====  ==========================================
-port                   dir  width  description
-=====================  ===  =====  ==========================================
-clk                    in   1
-rst_n                  in   1      asynchronous, active low
-rdm_start_*            in          job start, as in the microarchitecture
-                                   document, "Job unit to rate dematcher"
-rdm_start_ready        out  1      high while idle, also while the
-                                   previous job waits in the write tail
-rdm_done_*             out         end of the job, a one-cycle pulse
-rdm_cancel, _job       in   1, 3   level, stops the named job
-init_done              out  1      the sweep after reset has finished
-inw_*, tail_*          out         input-buffer writes, as in "Rate
-                                   dematcher to input buffers"
-rin_*                  both        input LLR read stream
-hrd_*                  both        HARQ image read stream
-hwr_*                  both        HARQ image write stream
-=====================  ===  =====  ==========================================
+=====================  ======  ==========  ==========================================
+port                   dir     width       description
+=====================  ======  ==========  ==========================================
+clk                    in      1
+rst_n                  in      1           asynchronous, active low
+rdm_start_*            in                  job start, as in the microarchitecture
+                                           document, "Job unit to rate dematcher"
+rdm_start_ready        out     1           high while idle, also while the
+                                           previous job waits in the write tail
+rdm_done_*             out                 end of the job, a one-cycle pulse
+rdm_cancel, _job       in      1, 3        level, stops the named job
+init_done              out     1           the sweep after reset has finished
+inw_*, tail_*          out                 input-buffer writes, as in "Rate
+                                           dematcher to input buffers"
+rin_*                  both    input       LLR read stream
+hrd_*                  bot h   HARQ image  read stream
+hwr_*                  bot  h  HARQ image  write stream
+=====================  ======  ==========  ==========================================
 
 The three streams follow "DMA client streams". The read streams ignore
 ``rd_last``, because their length is known.
@@ -169,37 +169,37 @@ harq_out, every byte of the written image are compared with the model.
 You run the tests with ``make test``. They are listed in
 ``dv/tests/rdm.tests``.
 
-==================  ==========================================================
-test                case
-==================  ==========================================================
-rdm_k40             K=40 with and without filler, RV0 and RV2
-rdm_k6144           K=6144, F=32, E=18444, RV0
-rdm_k1024_rv        K=1024 with filler, each of the four redundancy versions
-rdm_lanes           K=104 (P=4) and K=528 (P=8), HARQ in and out
-rdm_harq            HARQ in only, out only, and both at K=6144
-rdm_short_e         E below K, so that systematic positions are punctured
-rdm_short_circle    K=40 with Ncb=2 (one non-NULL position) and Ncb=40,
-                    E=2000
-rdm_ncb             Ncb below 3 K_Pi with repeats
-rdm_rate_change     a rate-0.9 K=1024 job after a rate-1/3 K=6144 job
-rdm_cancel          cancels in the front end and in folding, each followed by
-                    a job whose unreceived positions must read 0
-rdm_fault           input stream FAULT mid-way, then a short job
-rdm_harq_fault      HARQ read FAULT and HARQ write FAULT mid-way, each followed
-                    by a job
-rdm_budget          K=6144, E=18444, RV0, HARQ in and out, no backpressure
-rdm_harq_busy       as rdm_harq with 70 % backpressure
-rdm_k40_busy        as rdm_k40 with 85 % backpressure
-rdm_odd_start       k0 on a d2 entry of the interlaced part, Ncb odd
-rdm_random          ten jobs with random K, F, E, k0, Ncb and HARQ flags
-rdm_random_busy     as rdm_random with another seed and 60 % backpressure
-rdm_reset           reset in the front end and in folding, each followed by
-                    a start in the first cycle after reset
-rdm_write_tail      a retransmission started while the first job's HARQ
-                    write responses are held back for 400 cycles, then a
-                    cancel of a job in the write tail with a job behind it
-rdm_write_tail_busy as rdm_write_tail with 60 % backpressure
-==================  ==========================================================
+===================  ==========================================================
+test                 case
+===================  ==========================================================
+rdm_k40              K=40 with and without filler, RV0 and RV2
+rdm_k6144            K=6144, F=32, E=18444, RV0
+rdm_k1024_rv         K=1024 with filler, each of the four redundancy versions
+rdm_lanes            K=104 (P=4) and K=528 (P=8), HARQ in and out
+rdm_harq             HARQ in only, out only, and both at K=6144
+rdm_short_e          E below K, so that systematic positions are punctured
+rdm_short_circle     K=40 with Ncb=2 (one non-NULL position) and Ncb=40,
+                     E=2000
+rdm_ncb              Ncb below 3 K_Pi with repeats
+rdm_rate_change      a rate-0.9 K=1024 job after a rate-1/3 K=6144 job
+rdm_cancel           cancels in the front end and in folding, each followed by
+                     a job whose unreceived positions must read 0
+rdm_fault            input stream FAULT mid-way, then a short job
+rdm_harq_fault       HARQ read FAULT and HARQ write FAULT mid-way, each followed
+                     by a job
+rdm_budget           K=6144, E=18444, RV0, HARQ in and out, no backpressure
+rdm_harq_busy        as rdm_harq with 70 % backpressure
+rdm_k40_busy         as rdm_k40 with 85 % backpressure
+rdm_odd_start        k0 on a d2 entry of the interlaced part, Ncb odd
+rdm_random           ten jobs with random K, F, E, k0, Ncb and HARQ flags
+rdm_random_busy      as rdm_random with another seed and 60 % backpressure
+rdm_reset            reset in the front end and in folding, each followed by
+                     a start in the first cycle after reset
+rdm_write_tail       a retransmission started while the first job's HARQ
+                     write responses are held back for 400 cycles, then a
+                     cancel of a job in the write tail with a job behind it
+rdm_write_tail_busy  as rdm_write_tail with 60 % backpressure
+===================  ==========================================================
 
 Bound assertions (``dv/sva/lgz_rdm_chk.sv``) check that stream commands
 and HARQ write beats hold until taken, that the HARQ write stream opens only
