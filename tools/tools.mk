@@ -42,3 +42,5 @@ synth: synth-libs
 	  -o $(SYNTH_BUILD)/$(SYNTH_TOP).v > $(SYNTH_BUILD)/$(SYNTH_TOP).log 2>&1 \
 	  || { tail -30 $(SYNTH_BUILD)/$(SYNTH_TOP).log; exit 1; }
 	@grep -iE "slack|WNS|area|cells" $(SYNTH_BUILD)/$(SYNTH_TOP).log | tail -20
+
+include tools/pnr.mk
