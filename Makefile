@@ -51,9 +51,11 @@ ci:
 accuracy:
 	@$(MAKE) -C dv/accuracy run
 
-# Place and route has no configuration yet, so the target fails plainly
+# Layout of one unit (PNR_UNIT), its report and its equivalence check
 pnr:
-	@echo "pnr: place and route is not set up yet"; exit 1
+	@$(MAKE) --no-print-directory pnr-synth pnr-layout PNR_UNIT=$(PNR_UNIT)
+	@$(PYTHON) syn/pnr_report.py --work build/pnr $(PNR_UNIT)
+	@$(MAKE) --no-print-directory pnr-equiv PNR_UNIT=$(PNR_UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,28 @@
+# Layout of one unit under the ASAP7 flow
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= lgz_csr
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+export SDC_FILE := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))lgz_fec.sdc
+
+# Slow and fast corners, each with the RAM macros
+export CORNER = WC
+export CORNERS = WC BC
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and macro spacing
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY_LB_ADDON ?= 0.20
+export MACRO_PLACE_HALO = 2 2
+export TNS_END_PERCENT = 100
+
+# Repair hold with room to spare, because detailed routing moves the fast
+# corner's hold slack by a few picoseconds after the last repair
+export HOLD_SLACK_MARGIN = 20
