@@ -44,3 +44,4 @@ synth: synth-libs
 	@grep -iE "slack|WNS|area|cells" $(SYNTH_BUILD)/$(SYNTH_TOP).log | tail -20
 
 include tools/pnr.mk
+include tools/gate.mk
