@@ -1,0 +1,267 @@
+// Control outputs after reset from unknown state
+
+module tb_lgz_fec_reset;
+  `include "lgz_params.vh"
+
+  localparam RESET_CYCLES = 8;
+  localparam SETTLE_CYCLES = 16;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+
+  // Idle inputs
+  reg s_awvalid = 1'b0;
+  reg [PORTAL_ID_W-1:0] s_awid = '0;
+  reg [PORTAL_ADDR_W-1:0] s_awaddr = '0;
+  reg [7:0] s_awlen = '0;
+  reg [2:0] s_awsize = '0;
+  reg [1:0] s_awburst = '0;
+  reg [PORTAL_AWUSER_W-1:0] s_awuser = '0;
+  reg s_wvalid = 1'b0;
+  reg [BEAT_W-1:0] s_wdata = '0;
+  reg [STRB_W-1:0] s_wstrb = '0;
+  reg s_wlast = 1'b0;
+  reg s_bready = 1'b1;
+  reg s_arvalid = 1'b0;
+  reg [PORTAL_ID_W-1:0] s_arid = '0;
+  reg [PORTAL_ADDR_W-1:0] s_araddr = '0;
+  reg [7:0] s_arlen = '0;
+  reg [2:0] s_arsize = '0;
+  reg [1:0] s_arburst = '0;
+  reg s_rready = 1'b1;
+  reg m_awready = 1'b1;
+  reg m_wready = 1'b1;
+  reg m_bvalid = 1'b0;
+  reg [MEM_ID_W-1:0] m_bid = '0;
+  reg [1:0] m_bresp = '0;
+  reg m_arready = 1'b1;
+  reg m_rvalid = 1'b0;
+  reg [MEM_ID_W-1:0] m_rid = '0;
+  reg [BEAT_W-1:0] m_rdata = '0;
+  reg [1:0] m_rresp = '0;
+  reg m_rlast = 1'b0;
+  reg xreq_ready = 1'b1;
+  reg xcpl_valid = 1'b0;
+  reg [XTAG_W-1:0] xcpl_tag = '0;
+  reg xcpl_ok = 1'b0;
+  reg [VPN_W-1:0] xcpl_ppn = '0;
+  reg xcpl_size2m = 1'b0;
+  reg xcpl_read = 1'b0;
+  reg xcpl_write = 1'b0;
+  reg inv_req_valid = 1'b0;
+  reg [ITAG_W-1:0] inv_req_tag = '0;
+  reg [PASID_W-1:0] inv_req_pasid = '0;
+  reg inv_req_all = 1'b0;
+  reg [VPN_W-1:0] inv_req_vpn_first = '0;
+  reg [VPN_W-1:0] inv_req_vpn_last = '0;
+  reg inv_cpl_ready = 1'b1;
+  reg irq_ready = 1'b1;
+  reg psel = 1'b0;
+  reg penable = 1'b0;
+  reg pwrite = 1'b0;
+  reg [APB_ADDR_W-1:0] paddr = '0;
+  reg [31:0] pwdata = '0;
+  reg [3:0] pstrb = '0;
+  reg [2:0] pprot = '0;
+
+  // Outputs
+  wire s_awready;
+  wire s_wready;
+  wire s_bvalid;
+  wire [PORTAL_ID_W-1:0] s_bid;
+  wire [1:0] s_bresp;
+  wire s_buser;
+  wire s_arready;
+  wire s_rvalid;
+  wire [PORTAL_ID_W-1:0] s_rid;
+  wire [BEAT_W-1:0] s_rdata;
+  wire [1:0] s_rresp;
+  wire s_rlast;
+  wire m_awvalid;
+  wire [MEM_ID_W-1:0] m_awid;
+  wire [ADDR_W-1:0] m_awaddr;
+  wire [7:0] m_awlen;
+  wire [2:0] m_awsize;
+  wire [1:0] m_awburst;
+  wire [MEM_USER_W-1:0] m_awuser;
+  wire m_wvalid;
+  wire [BEAT_W-1:0] m_wdata;
+  wire [STRB_W-1:0] m_wstrb;
+  wire m_wlast;
+  wire m_bready;
+  wire m_arvalid;
+  wire [MEM_ID_W-1:0] m_arid;
+  wire [ADDR_W-1:0] m_araddr;
+  wire [7:0] m_arlen;
+  wire [2:0] m_arsize;
+  wire [1:0] m_arburst;
+  wire [MEM_USER_W-1:0] m_aruser;
+  wire m_rready;
+  wire xreq_valid;
+  wire [XTAG_W-1:0] xreq_tag;
+  wire [PASID_W-1:0] xreq_pasid;
+  wire xreq_priv;
+  wire [VPN_W-1:0] xreq_vpn;
+  wire xcpl_ready;
+  wire inv_req_ready;
+  wire inv_cpl_valid;
+  wire [ITAG_W-1:0] inv_cpl_tag;
+  wire irq_valid;
+  wire [VECTOR_W-1:0] irq_vector;
+  wire [PASID_W-1:0] irq_pasid;
+  wire pready;
+  wire [31:0] prdata;
+  wire pslverr;
+
+  lgz_fec dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_awvalid(s_awvalid),
+    .s_awready(s_awready),
+    .s_awid(s_awid),
+    .s_awaddr(s_awaddr),
+    .s_awlen(s_awlen),
+    .s_awsize(s_awsize),
+    .s_awburst(s_awburst),
+    .s_awuser(s_awuser),
+    .s_wvalid(s_wvalid),
+    .s_wready(s_wready),
+    .s_wdata(s_wdata),
+    .s_wstrb(s_wstrb),
+    .s_wlast(s_wlast),
+    .s_bvalid(s_bvalid),
+    .s_bready(s_bready),
+    .s_bid(s_bid),
+    .s_bresp(s_bresp),
+    .s_buser(s_buser),
+    .s_arvalid(s_arvalid),
+    .s_arready(s_arready),
+    .s_arid(s_arid),
+    .s_araddr(s_araddr),
+    .s_arlen(s_arlen),
+    .s_arsize(s_arsize),
+    .s_arburst(s_arburst),
+    .s_rvalid(s_rvalid),
+    .s_rready(s_rready),
+    .s_rid(s_rid),
+    .s_rdata(s_rdata),
+    .s_rresp(s_rresp),
+    .s_rlast(s_rlast),
+    .m_awvalid(m_awvalid),
+    .m_awready(m_awready),
+    .m_awid(m_awid),
+    .m_awaddr(m_awaddr),
+    .m_awlen(m_awlen),
+    .m_awsize(m_awsize),
+    .m_awburst(m_awburst),
+    .m_awuser(m_awuser),
+    .m_wvalid(m_wvalid),
+    .m_wready(m_wready),
+    .m_wdata(m_wdata),
+    .m_wstrb(m_wstrb),
+    .m_wlast(m_wlast),
+    .m_bvalid(m_bvalid),
+    .m_bready(m_bready),
+    .m_bid(m_bid),
+    .m_bresp(m_bresp),
+    .m_arvalid(m_arvalid),
+    .m_arready(m_arready),
+    .m_arid(m_arid),
+    .m_araddr(m_araddr),
+    .m_arlen(m_arlen),
+    .m_arsize(m_arsize),
+    .m_arburst(m_arburst),
+    .m_aruser(m_aruser),
+    .m_rvalid(m_rvalid),
+    .m_rready(m_rready),
+    .m_rid(m_rid),
+    .m_rdata(m_rdata),
+    .m_rresp(m_rresp),
+    .m_rlast(m_rlast),
+    .xreq_valid(xreq_valid),
+    .xreq_ready(xreq_ready),
+    .xreq_tag(xreq_tag),
+    .xreq_pasid(xreq_pasid),
+    .xreq_priv(xreq_priv),
+    .xreq_vpn(xreq_vpn),
+    .xcpl_valid(xcpl_valid),
+    .xcpl_ready(xcpl_ready),
+    .xcpl_tag(xcpl_tag),
+    .xcpl_ok(xcpl_ok),
+    .xcpl_ppn(xcpl_ppn),
+    .xcpl_size2m(xcpl_size2m),
+    .xcpl_read(xcpl_read),
+    .xcpl_write(xcpl_write),
+    .inv_req_valid(inv_req_valid),
+    .inv_req_ready(inv_req_ready),
+    .inv_req_tag(inv_req_tag),
+    .inv_req_pasid(inv_req_pasid),
+    .inv_req_all(inv_req_all),
+    .inv_req_vpn_first(inv_req_vpn_first),
+    .inv_req_vpn_last(inv_req_vpn_last),
+    .inv_cpl_valid(inv_cpl_valid),
+    .inv_cpl_ready(inv_cpl_ready),
+    .inv_cpl_tag(inv_cpl_tag),
+    .irq_valid(irq_valid),
+    .irq_ready(irq_ready),
+    .irq_vector(irq_vector),
+    .irq_pasid(irq_pasid),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pprot(pprot),
+    .pready(pready),
+    .prdata(prdata),
+    .pslverr(pslverr)
+  );
+
+  always #1250 clk = ~clk;
+
+  // Check one control output
+  integer failures = 0;
+  task automatic check_known(input string name, input logic value);
+    if (value !== 1'b0 && value !== 1'b1) begin
+      $display("FAIL  %s is %b after reset", name, value);
+      failures = failures + 1;
+    end else begin
+      $display("ok    %s = %b", name, value);
+    end
+  endtask
+
+  task automatic check_all;
+    check_known("s_awready", s_awready);
+    check_known("s_wready", s_wready);
+    check_known("s_bvalid", s_bvalid);
+    check_known("s_arready", s_arready);
+    check_known("s_rvalid", s_rvalid);
+    check_known("m_awvalid", m_awvalid);
+    check_known("m_wvalid", m_wvalid);
+    check_known("m_bready", m_bready);
+    check_known("m_arvalid", m_arvalid);
+    check_known("m_rready", m_rready);
+    check_known("xreq_valid", xreq_valid);
+    check_known("xcpl_ready", xcpl_ready);
+    check_known("inv_req_ready", inv_req_ready);
+    check_known("inv_cpl_valid", inv_cpl_valid);
+    check_known("irq_valid", irq_valid);
+    check_known("pready", pready);
+    check_known("pslverr", pslverr);
+  endtask
+
+  // Hold reset, release it and check after the synchronizer
+  initial begin
+    $display("reset: holding reset for %0d cycles", RESET_CYCLES);
+    repeat (RESET_CYCLES) @(posedge clk);
+    #100 rst_n = 1'b1;
+    $display("reset: released, waiting %0d cycles", SETTLE_CYCLES);
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    check_all();
+    if (failures == 0) $display("TEST PASSED");
+    else $error("%0d control outputs unknown after reset", failures);
+    $finish;
+  end
+
+endmodule
