@@ -26,3 +26,4 @@ export TNS_END_PERCENT = 100
 # Repair hold with room to spare, because detailed routing moves the fast
 # corner's hold slack by a few picoseconds after the last repair
 export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(dir $(SDC_FILE))pnr_hold.tcl
