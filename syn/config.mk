@@ -20,7 +20,9 @@ export GDS_ALLOW_EMPTY = fake.*
 # Floorplan and macro spacing
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY_LB_ADDON ?= 0.20
-export MACRO_PLACE_HALO = 2 2
+# Keep 10 um around each RAM macro, because its pins crowd one edge on M4
+# and a 2 um halo left the router hundreds of spacing faults at that edge
+export MACRO_PLACE_HALO = 10 10
 export TNS_END_PERCENT = 100
 
 # Repair hold with room to spare, because detailed routing moves the fast
