@@ -138,3 +138,127 @@ issues and keeps them for the decision in the next cycle. A table write in
 the issue cycle to one of those rows is taken from the write data, so the
 decision sees the same rows as before. The outstanding-job count is still
 read in the decision cycle.
+
+Layout
+------
+
+The block has about 1.8 million cells after synthesis, far more than one
+layout run can take, so every unit is laid out alone. Each run uses the same
+configuration (``syn/config.mk``) and the same constraints
+(``syn/lgz_fec.sdc``), and the make variable ``PNR_UNIT`` chooses the unit::
+
+    make pnr PNR_UNIT=lgz_csr
+
+The target synthesizes the unit with the RAM macros in place
+(``LGZ_MACROS``), runs the stock OpenROAD-flow-scripts flow for ASAP7 from
+that netlist to the finished layout, prints the results below and proves the
+routed netlist equal to the RTL. The runs lie in ``build/pnr/<unit>``. The
+flow times the slow (``WC``) and fast (``BC``) corners, with the RAM
+macros' libraries added to both. The macros are placed by the flow's macro
+placer with a halo of 2 um.
+
+Two settings of the configuration go beyond the flow's defaults:
+
+* Hold is repaired with 20 ps in hand (``HOLD_SLACK_MARGIN``), because
+  without it ``lgz_csr`` ended at -1 ps of hold slack at the fast corner
+  after detailed routing.
+* A second hold repair runs after the clock tree (``syn/pnr_hold.tcl``) and
+  may add buffers up to 60% of the design's cells. The minimum port delays
+  count from the ideal clock edge while the tree puts 150 to 200 ps of
+  latency at the registers, and the 50 ps uncertainty holds for hold too,
+  so nearly every input path and many short register paths need padding.
+  The flow's own repair stops at 20% and left ``lgz_job`` at -169 ps.
+
+``syn/pnr_report.py`` reads the flow's reports of each unit (the finish
+metrics, the router's DRC report and the per-corner slack that
+``syn/pnr_corners.tcl`` writes) and fails when one is missing or a line does
+not parse. A unit passes when every net is routed, the router leaves no DRC
+violation and no setup or hold slack is negative at either corner. You can
+print the table for several units at once::
+
+    python3 syn/pnr_report.py lgz_csr lgz_job
+
+Cells count every instance but fill and tap cells, and the area is that of
+the standard cells and macros.
+
+Unit results
+~~~~~~~~~~~~
+
+================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======
+make target                       cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold
+================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======
+``make pnr PNR_UNIT=lgz_csr``     10,801   0       1,341       0          0    +298 ps   +88 ps   +1178 ps  +18 ps
+``make pnr PNR_UNIT=lgz_job``     74,688   0       8,749       0          0    +717 ps   +92 ps   +1295 ps  +18 ps
+``make pnr PNR_UNIT=lgz_portal``  141,145  0       18,015      0          0    +310 ps   +91 ps   +1075 ps  +19 ps
+================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======
+
+The ``lgz_job`` row was measured before the macro halo was widened, which
+does not change a unit without macros.
+
+Hold padding makes up much of each layout: 36,312 buffers (36% of the
+cell area) in ``lgz_job`` and 55,915 (27%) in ``lgz_portal``, for the
+reasons given above.
+
+The scheduler (``lgz_sfq``) does not route cleanly. Its 6 single-port and 32
+register-file macros have every pin on one edge at the M4 pitch, and the
+router leaves spacing faults and shorts on M4 along those edges. The
+extraction then finds shorts and keeps no parasitics, so the sign-off
+timing of the finished layout is not reported. Two runs were made:
+
+=======================  ==========  =============  ============================
+macro halo               DRC left    shorts found   slack after global routing
+                                     by extraction  (setup, hold)
+=======================  ==========  =============  ============================
+2 um                     4,175       336            +138 ps, +20 ps
+10 um                    2,630       441            +6 ps, +20 ps
+=======================  ==========  =============  ============================
+
+The units ``lgz_dma``, ``lgz_enc`` and the decoder's units
+(``lgz_rdm``, ``lgz_qpp``, ``lgz_siso``, ``lgz_itc``, ``lgz_crc``) and
+``lgz_atc`` have not been laid out.
+
+Equivalence
+~~~~~~~~~~~
+
+``make pnr`` ends with a proof that the routed netlist of the unit
+(``6_final.v``) equals its RTL, with the RAM macros compared at their pins.
+The proof takes the inner stages that the unit's synthesis kept as hints and
+lists ``clk`` as the only clock. Only a proof that ends in equivalence
+passes.
+
+=================================  ==============================
+make target                        result
+=================================  ==============================
+``make pnr PNR_UNIT=lgz_csr``      equivalent
+``make pnr PNR_UNIT=lgz_job``      equivalent
+``make pnr PNR_UNIT=lgz_portal``   not finished
+``make pnr PNR_UNIT=lgz_sfq``      not finished
+=================================  ==============================
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+The whole-block netlist of ``make synth`` (1,805,350 cells, 482,597
+registers, +82 ps estimated at the slow corner, encoder included) runs in
+the simulator with the platform's cell models, without timing, and with the
+RAM macro models in ``dv/gate``. The macro models read on a read strobe,
+hold their read data otherwise and return the old word on a same-address
+write, as the flop build of the RAM wrappers does.
+
+=====================================  ========================================  ======
+make target                            check                                     result
+=====================================  ========================================  ======
+``make gate-reset``                    every valid, ready, ``pready`` and        pass
+                                       ``pslverr`` output of ``lgz_fec`` is 0
+                                       or 1 sixteen cycles after reset is
+                                       released, with all registers started
+                                       at X
+``make gate-test GATE_TEST=smoke``     the top-level ``smoke`` test: one         pass
+                                       K=6144 rate-1/3 decode with HARQ in
+                                       and out, checked against the reference
+                                       model
+=====================================  ========================================  ======
+
+A copy of the reset check with ``rst_n`` held high from the start was run
+once to show that the check can fail: 12 of the 17 outputs stayed at X. No other top-level test
+has been run on the netlist, and no routed netlist has been simulated.
