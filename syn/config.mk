@@ -20,12 +20,14 @@ export GDS_ALLOW_EMPTY = fake.*
 # Floorplan and macro spacing
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY_LB_ADDON ?= 0.20
-# Keep 10 um around each RAM macro, because its pins crowd one edge on M4
-# and a 2 um halo left the router hundreds of spacing faults at that edge
+# Keep 10 um around each RAM macro to give the router room at the edge
+# where the macro's M4 pins crowd
 export MACRO_PLACE_HALO = 10 10
 export TNS_END_PERCENT = 100
 
 # Repair hold with room to spare, because detailed routing moves the fast
 # corner's hold slack by a few picoseconds after the last repair
 export HOLD_SLACK_MARGIN = 20
+
+# Repair hold again after the clock tree
 export POST_CTS_TCL = $(dir $(SDC_FILE))pnr_hold.tcl

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Layout results of one or more units, as rows of an reStructuredText table."""
+"""Layout results of one or more units, as rows of a reStructuredText table."""
 
 import argparse
 import json
