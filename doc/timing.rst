@@ -190,6 +190,7 @@ make target                       cells    macros  area (um2)  open nets  DRC  W
 ``make pnr PNR_UNIT=lgz_csr``     10,801   0       1,341       0          0    +298 ps   +88 ps   +1178 ps  +18 ps
 ``make pnr PNR_UNIT=lgz_job``     74,688   0       8,749       0          0    +717 ps   +92 ps   +1295 ps  +18 ps
 ``make pnr PNR_UNIT=lgz_portal``  141,145  0       18,015      0          0    +310 ps   +91 ps   +1075 ps  +19 ps
+``make pnr PNR_UNIT=lgz_itc``     34,227   0       4,111       0          0    +900 ps   +91 ps   +1194 ps  +17 ps
 ================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======
 
 The ``lgz_job`` row was measured before the macro halo was widened, which
@@ -213,9 +214,9 @@ macro halo               DRC left    shorts found   slack after global routing
 10 um                    2,630       441            +6 ps, +20 ps
 =======================  ==========  =============  ============================
 
-The units ``lgz_dma``, ``lgz_enc`` and the decoder's units
-(``lgz_rdm``, ``lgz_qpp``, ``lgz_siso``, ``lgz_itc``, ``lgz_crc``) and
-``lgz_atc`` have not been laid out.
+The units ``lgz_dma`` (with ``lgz_atc``), ``lgz_enc``, ``lgz_rdm``,
+``lgz_qpp``, ``lgz_siso`` and ``lgz_crc`` have not been laid out, so the
+block as a whole is not signed off.
 
 Equivalence
 ~~~~~~~~~~~
@@ -226,14 +227,15 @@ The proof takes the inner stages that the unit's synthesis kept as hints and
 lists ``clk`` as the only clock. Only a proof that ends in equivalence
 passes.
 
-=================================  ==============================
-make target                        result
-=================================  ==============================
-``make pnr PNR_UNIT=lgz_csr``      equivalent
-``make pnr PNR_UNIT=lgz_job``      equivalent
-``make pnr PNR_UNIT=lgz_portal``   not finished
-``make pnr PNR_UNIT=lgz_sfq``      not finished
-=================================  ==============================
+===================================  ==============================
+make target                          result
+===================================  ==============================
+``make pnr PNR_UNIT=lgz_csr``        equivalent
+``make pnr PNR_UNIT=lgz_job``        equivalent
+``make pnr PNR_UNIT=lgz_portal``     equivalent
+``make pnr PNR_UNIT=lgz_itc``        equivalent
+``make pnr-equiv PNR_UNIT=lgz_sfq``  equivalent (layout not clean)
+===================================  ==============================
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
