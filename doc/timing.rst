@@ -200,22 +200,25 @@ Hold padding makes up much of each layout: 36,312 buffers (36% of the
 cell area) in ``lgz_job`` and 55,915 (27%) in ``lgz_portal``, for the
 reasons given above.
 
-The scheduler (``lgz_sfq``) does not route cleanly. Its 6 single-port and 32
-register-file macros have every pin on one edge at the M4 pitch, and the
-router leaves spacing faults and shorts on M4 along those edges. The
-extraction then finds shorts and keeps no parasitics, so the sign-off
-timing of the finished layout is not reported. Two runs were made:
+No unit with RAM macros routes cleanly yet. The register-file macros have
+every pin on one edge at the M4 pitch, and the router leaves spacing faults
+and shorts on M4 along those edges. The extraction then finds shorts and
+keeps no parasitics, so the sign-off timing of these layouts is not
+reported. The scheduler (``lgz_sfq``, 6 single-port and 32 register-file
+macros) was run twice and the CRC unit (``lgz_crc``, 8 register-file
+macros) once:
 
-=======================  ==========  =============  ============================
-macro halo               DRC left    shorts found   slack after global routing
-                                     by extraction  (setup, hold)
-=======================  ==========  =============  ============================
-2 um                     4,175       336            +138 ps, +20 ps
-10 um                    2,630       441            +6 ps, +20 ps
-=======================  ==========  =============  ============================
+=============================  ==========  ========  =============  ==========================
+make target                    macro halo  DRC left  shorts found   slack after global routing
+                                                     by extraction  (setup, hold)
+=============================  ==========  ========  =============  ==========================
+``make pnr PNR_UNIT=lgz_sfq``  2 um        4,175     336            +138 ps, +20 ps
+``make pnr PNR_UNIT=lgz_sfq``  10 um       2,630     441            +6 ps, +20 ps
+``make pnr PNR_UNIT=lgz_crc``  10 um       346       78             +607 ps, +20 ps
+=============================  ==========  ========  =============  ==========================
 
 The units ``lgz_dma`` (with ``lgz_atc``), ``lgz_enc``, ``lgz_rdm``,
-``lgz_qpp``, ``lgz_siso`` and ``lgz_crc`` have not been laid out, so the
+``lgz_qpp`` and ``lgz_siso`` have not been laid out, so the
 block as a whole is not signed off.
 
 Equivalence
@@ -235,6 +238,7 @@ make target                          result
 ``make pnr PNR_UNIT=lgz_portal``     equivalent
 ``make pnr PNR_UNIT=lgz_itc``        equivalent
 ``make pnr-equiv PNR_UNIT=lgz_sfq``  equivalent (layout not clean)
+``make pnr-equiv PNR_UNIT=lgz_crc``  equivalent (layout not clean)
 ===================================  ==============================
 
 Gate-level simulation
