@@ -155,7 +155,7 @@ that netlist to the finished layout, prints the results below and proves the
 routed netlist equal to the RTL. The runs lie in ``build/pnr/<unit>``. The
 flow times the slow (``WC``) and fast (``BC``) corners, with the RAM
 macros' libraries added to both. The macros are placed by the flow's macro
-placer with a halo of 2 um.
+placer with a halo of 10 um.
 
 Two settings of the configuration go beyond the flow's defaults:
 
