@@ -130,16 +130,17 @@ Registers
 ---------
 
 The register map, the reset values and the access rules are given in the
-interface specification (section Registers). An access is answered in the
-first cycle of its access phase, and ``pready`` is low only while the unit
-is in reset, so an access whose setup phase falls in the last reset cycle
-is answered too. A refused write changes nothing, and reads of the
-write-only registers return 0.
+interface specification (section Registers). The register file captures
+an access in the first cycle of its access phase and answers it with
+``pready`` in the second, one wait state for every read and write. Writes,
+table requests and commands take effect at the end of that second cycle. A
+refused write changes nothing, and reads of the write-only registers
+return 0.
 
-A write of 1 or 2 to ``PTAB_CMD`` sends a table request in the cycle of
-the access, and the reply updates ``PTAB_CMD.refused`` (write) or the
-staging registers (read) in the next cycle, before the next access can
-read them. Other values do nothing.
+A write of 1 or 2 to ``PTAB_CMD`` sends a table request from the captured
+access, and the reply updates ``PTAB_CMD.refused`` (write) or the staging
+registers (read) before the next access can read them. Other values do
+nothing.
 
 The half-iteration counter adds the record's half_iters for every record.
 

@@ -487,7 +487,6 @@ The following are not checked at the top level:
 
 * An abort that stops a job in flight at a chosen point. The test accepts
   either outcome for jobs that may have started.
-* The encoder, which is not built.
 * Salt rotation and fairness, which the scheduler testbench measures.
 * The rate dematcher's cycle budget, which is not visible at the ports.
 * A record that crosses a 4 KB page.
