@@ -246,7 +246,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--threads", type=int, default=2, help="compile jobs per testbench")
+    parser.add_argument("--threads", type=int, default=4, help="compile jobs per testbench")
     parser.add_argument("--cflags", default="-O0", help="C++ optimization of the generated model")
     parser.add_argument("--tests", default="", help="file of test names to run instead of every test")
     parser.add_argument("--timeout", type=int, default=600)
