@@ -124,6 +124,11 @@ module lgz_siso_lane_chk (
   localparam int DW = 10;
   localparam int LIMIT = 1024;
 
+  // Skip the first edge, which the asynchronous reset may not have reached yet
+  logic armed;
+  initial armed = 1'b0;
+  always @(posedge clk) armed <= 1'b1;
+
   // Metric index of candidate c of state s
   function automatic int source(bit forward, int s, int c);
     int r0, r1, r2, a1, a2;
@@ -160,19 +165,19 @@ module lgz_siso_lane_chk (
 
   // Every compared difference stays below the modulo range
   a_alpha_bound :
-  assert property (@(posedge clk) lane_active && alpha_valid |-> widest(
+  assert property (@(posedge clk) armed && lane_active && alpha_valid |-> widest(
       1'b1, alpha_in, alpha_delta
   ) < LIMIT)
   else $error("alpha compare reaches %0d", widest(1'b1, alpha_in, alpha_delta));
 
   a_acq_bound :
-  assert property (@(posedge clk) lane_active && acq_valid && !acq_load |-> widest(
+  assert property (@(posedge clk) armed && lane_active && acq_valid && !acq_load |-> widest(
       1'b0, acq_in, acq_delta
   ) < LIMIT)
   else $error("acquisition compare reaches %0d", widest(1'b0, acq_in, acq_delta));
 
   a_beta_bound :
-  assert property (@(posedge clk) lane_active && beta_valid |-> widest(
+  assert property (@(posedge clk) armed && lane_active && beta_valid |-> widest(
       1'b0, beta_in, beta_delta
   ) < LIMIT)
   else $error("beta compare reaches %0d", widest(1'b0, beta_in, beta_delta));
@@ -231,5 +236,5 @@ bind lgz_siso_win lgz_siso_win_load_chk u_siso_win_load_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .alpha_valid(alpha_valid),
-    .alpha_load (alpha_load)
+    .alpha_load (alpha_load_pair || alpha_load_acq)
 );
