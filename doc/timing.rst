@@ -17,34 +17,43 @@ first, then synthesize again.
 Units
 -----
 
-===================================  =========  =========  ===========  ===============================================
-make target                          cells      registers  worst slack  worst path
-===================================  =========  =========  ===========  ===============================================
-``make synth SYNTH_TOP=lgz_portal``  73,133     17,212     +15 ps       ``ptab_row`` to ``u_table.set_wqmask``
-``make synth SYNTH_TOP=lgz_sfq``     66,364     14,902     +2 ps        ``w_wq`` to ``bucket_head``
-``make synth SYNTH_TOP=lgz_csr``     5,379      1,475      +76 ps       ``paddr`` to ``csr_rdata_s1``
-``make synth SYNTH_TOP=lgz_job``     26,756     9,172      +54 ps       ``head`` to ``u_rec.record``
-``make synth SYNTH_TOP=lgz_dma``     165,858    35,015     +1 ps        ``u_atc.inv_first`` to ``u_atc.slot_stale``
-``make synth SYNTH_TOP=lgz_rdm``     623,288    182,645    +52 ps       ``u_dibuf.p1_rot`` to ``u_dibuf.p2_addr``
-``make synth SYNTH_TOP=lgz_siso``    252,476    47,953     +1 ps        ``u_win.alpha_load`` to ``u_lane.alpha_reg``
-``make synth SYNTH_TOP=lgz_dec``     667,642    165,376    +131 ps      ``u_siso.u_win.acq_mode`` to ``u_lane.acq_reg``
-===================================  =========  =========  ===========  ===============================================
+====================================  =========  =========  ===========  ===============================================
+make target                           cells      registers  worst slack  worst path
+====================================  =========  =========  ===========  ===============================================
+``make synth SYNTH_TOP=lgz_portal``   73,133     17,212     +15 ps       ``ptab_row`` to ``u_table.set_wqmask``
+``make synth SYNTH_TOP=lgz_sfq``      66,204                +6 ps        ``w_disp`` to ``deq_enc_valid``
+``make synth SYNTH_TOP=lgz_csr``      5,379      1,475      +76 ps       ``paddr`` to ``csr_rdata_s1``
+``make synth SYNTH_TOP=lgz_job``                            +32 ps       ``u_dec_order.head`` to ``entry_vector``
+``make synth SYNTH_TOP=lgz_dma``      165,858    35,015     +1 ps        ``u_atc.inv_first`` to ``u_atc.slot_stale``
+``make synth SYNTH_TOP=lgz_rdm``                            +9 ps        in ``u_llr``
+``make synth SYNTH_TOP=lgz_siso``                           +4 ps        in the acquisition unit
+``make synth SYNTH_TOP=lgz_qpp``                            -244 ps      ``rd_code`` to the read sort's first stage
+``make synth SYNTH_TOP=lgz_enc``      181,968               +3 ps        the 64-bit CRC update
+``make synth SYNTH_TOP=lgz_enc_rm``   127,322    41,665     +125 ps
+====================================  =========  =========  ===========  ===============================================
 
-The rows of ``lgz_sfq``, ``lgz_csr`` and ``lgz_dma`` were measured after
-the changes below, the other rows before them, on RTL that these changes
-do not touch.
+Each row was measured after the last change of its unit. Where a cell or
+register count is missing, only the slack and the path were recorded.
+``lgz_qpp`` alone misses the clock on a path from its input ``rd_code``,
+which the constraints time from an input port with 500 ps of delay. In the
+block that input comes from a register of ``lgz_itc``, and the whole block
+meets the clock (below). The ``lgz_enc_rm`` row was synthesized from a file
+list of the rate matcher's own files.
 
 Whole block
 -----------
 
-The whole block is synthesized without the encoder.
-
 ==============  =========  =========  ===========  ======================================================
 make target     cells      registers  worst slack  worst path
 ==============  =========  =========  ===========  ======================================================
-``make synth``  1,573,244  415,558    +39 ps       ``u_dec.u_siso.u_win.beta_ctrl`` to
-                                                   ``u_dec.u_siso.g_lane[0].u_lane.beta_reg``
+``make synth``  1,847,606  500,151    +45 ps       ``u_dec.u_siso.u_win.beta_ctrl`` to
+                                                   ``u_dec.u_siso.g_lane[7].u_lane.beta_reg``
 ==============  =========  =========  ===========  ======================================================
+
+The block is synthesized with the encoder and with acquisition at lane
+borders. Before the encoder joined, the same target gave +39 ps with
+1,573,244 cells; the table of the latest path of each kind below is from
+that run.
 
 The estimate report of the same synthesis, which ``make synth`` does not
 print, gives the latest path of each kind. No path runs from an input port
