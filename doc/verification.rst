@@ -334,7 +334,9 @@ Line and branch coverage
 ------------------------
 
 ``make coverage`` measures every registered testbench test with Verilator
-and checks each RTL file against 90% of its lines and branches. The last
+and checks each RTL file against 90% of its lines and branches. It runs
+outside CI, because the coverage build of the top-level testbench alone
+takes longer than the CI budget. The last
 complete measurement ran before the encoder joined the block and counts the
 135 passing unit, bus-model and memory-path runs: 1,548 of 1,557 lines
 (99.4%) and 1,257 of 1,270 branches (99.0%), with each of the 46 measured
