@@ -103,6 +103,12 @@ module lgz_portal_bfm (
   int unsigned dropped_ids[$];
   int unsigned lost_ids[$];
   int unsigned retries = 0;
+
+  // B responses counted by the interface rules, raw writes included
+  int unsigned answered_malformed = 0;
+  int unsigned answered_refused = 0;
+  int unsigned answered_dropped = 0;
+  int unsigned answered_accepted = 0;
   int unsigned raw_serial = 32'h8000_0000;
   bit aw_done = 0;
   bit w_done = 0;
@@ -282,6 +288,28 @@ module lgz_portal_bfm (
     end
   endfunction
 
+  // Tell whether a write is malformed by the portal rules
+  function automatic bit is_malformed(write_t write);
+    return write.len != 0 || write.size != 3'd6 || write.addr[5:0] != 0 || write.addr[15] ||
+        write.strb != '1;
+  endfunction
+
+  // Count a response and check its BRESP and BUSER against the write's form
+  function automatic void note_response(write_t write, logic [1:0] bresp, logic buser);
+    if (is_malformed(write)) begin
+      answered_malformed++;
+      if (bresp != 2'b10 || buser != 1'b0)
+        $error("portal: malformed write id %0d got BRESP %0d BUSER %0d, expected SLVERR and 0",
+               write.id, bresp, buser);
+    end else begin
+      if (write.raw && bresp != 2'b00)
+        $error("portal: well-formed raw write id %0d got BRESP %0d", write.id, bresp);
+      if (buser) answered_accepted++;
+      else answered_refused++;
+    end
+    if (!write.user[21] && !buser) answered_dropped++;
+  endfunction
+
   // Pick a thread whose head may go now
   function automatic string pick_thread();
     string ready[$];
@@ -422,6 +450,7 @@ module lgz_portal_bfm (
             $error("portal: B response id %h, expected %h for write id %0d", s_bid, done.awid,
                    done.id);
           end
+          note_response(done, s_bresp, s_buser);
           results[done.id].bresp = s_bresp;
           results[done.id].buser = s_buser;
           results[done.id].bid = s_bid;

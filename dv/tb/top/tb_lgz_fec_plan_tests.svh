@@ -359,9 +359,7 @@ task automatic test_salt_hash_order();
   finish_test();
 endtask
 
-// Send one deferrable write that must be retried and check that it leaves no state
-int unsigned raw_retries;
-
+// Read the outstanding count of a table row
 task automatic read_outstanding(int unsigned row, output int unsigned count);
   logic [31:0] data;
   apb.write(REG_PTAB_ROW, row);
@@ -370,6 +368,7 @@ task automatic read_outstanding(int unsigned row, output int unsigned count);
   count = data[25:16];
 endtask
 
+// Send one deferrable write that must be retried and check that it leaves no state
 task automatic expect_retry(int unsigned pasid, int unsigned wq, code_t code, int reason,
                             int unsigned row, bit priv = 0);
   int unsigned id;
@@ -395,7 +394,6 @@ task automatic expect_retry(int unsigned pasid, int unsigned wq, code_t code, in
   $display("[%0d] retry: pasid %h wq %0d, reason %0d", cycle, pasid, wq, reason);
   portal.write_raw({1'b0, wq[2:0], 6'($urandom_range(63, 0)), 6'd0}, 8'd0, 3'd6, '1,
                    {1'b1, priv, pasid[19:0]}, pack_words(jobs[id].words), bresp, buser);
-  raw_retries++;
   cover_hit($sformatf("retry_reason_%0d", reason));
   if (bresp != 2'b00 || buser != 1'b0)
     fail($sformatf("retry: reason %0d write got resp %0d user %0d, expected retry", reason,
@@ -507,9 +505,6 @@ task automatic test_retry_no_state();
   void'(submit(PASID_B, 0, default_code(40), LLR_CODEWORD, 1, 1));
   void'(submit(PASID_C, 0, default_code(40), LLR_CODEWORD));
   wait_all_done();
-
-  // The scoreboard's retry count covers the model's writes only, so add the raw ones
-  retries_base -= raw_retries;
   finish_test();
 endtask
 
@@ -560,7 +555,6 @@ task automatic test_retry_store_full();
   wait_command();
   void'(submit(PASID_A, 0, default_code(1056), LLR_CODEWORD));
   wait_all_done();
-  retries_base -= raw_retries;
   finish_test();
 endtask
 

@@ -131,10 +131,14 @@ int unsigned count_records;
 int unsigned count_desc_error;
 int unsigned count_fault;
 int unsigned count_half_iters;
-int unsigned count_malformed;
 int unsigned count_ok;
 int unsigned count_aborted;
 int unsigned retries_base;
+
+// Portal responses before the last reset, by the interface rules
+int unsigned refused_base;
+int unsigned malformed_base;
+int unsigned dropped_base;
 
 function automatic string thread_name(int unsigned pasid, int unsigned wq);
   return $sformatf("%05h/%0d", pasid, wq);
@@ -864,10 +868,12 @@ function automatic void clear_counts();
   count_desc_error = 0;
   count_fault = 0;
   count_half_iters = 0;
-  count_malformed = 0;
   count_ok = 0;
   count_aborted = 0;
   retries_base = portal.retries;
+  refused_base = portal.answered_refused;
+  malformed_base = portal.answered_malformed;
+  dropped_base = portal.answered_dropped;
 endfunction
 
 // Reset the block and its environment, then enable every work queue
@@ -909,8 +915,13 @@ task automatic finish_test(int unsigned quiet_cycles = 2000, bit check_stats = 1
     apb.expect_read(REG_STAT_FAULT, count_fault);
     apb.expect_read(REG_STAT_DROPPED, count_dropped);
     apb.expect_read(REG_STAT_ABORTED, count_aborted);
-    apb.expect_read(REG_STAT_RETRIED, portal.retries - retries_base + count_dropped);
-    apb.expect_read(REG_STAT_MALFORMED, count_malformed);
+
+    // Count every well-formed write refused, and every malformed one, raw writes included
+    if (portal.answered_dropped - dropped_base != count_dropped)
+      fail($sformatf("portal: %0d writes dropped at the port, %0d by the scoreboard",
+                     portal.answered_dropped - dropped_base, count_dropped));
+    apb.expect_read(REG_STAT_RETRIED, portal.answered_refused - refused_base);
+    apb.expect_read(REG_STAT_MALFORMED, portal.answered_malformed - malformed_base);
     apb.expect_read(REG_STAT_HALF_ITERS, count_half_iters);
   end
   $display(

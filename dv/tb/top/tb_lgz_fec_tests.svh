@@ -850,7 +850,9 @@ task automatic test_portal_apb_irq();
   portal.write_raw(16'h0000, 8'd0, 3'd6, {1'b0, {63{1'b1}}}, {2'b10, PASID_A[19:0]}, '0, bresp,
                    buser);
   if (bresp != 2'b10 || buser) fail("portal_apb_irq: partial-strobe write not refused");
-  count_malformed = 5;
+  if (portal.answered_malformed - malformed_base != 5)
+    fail($sformatf("portal_apb_irq: %0d writes malformed by the portal rules, expected 5",
+                   portal.answered_malformed - malformed_base));
   apb.expect_read(REG_ERRLOG_COUNT, 5, 32'h8000_001F);
   apb.expect_read(REG_ERRLOG_HEAD, {17'd0, 3'd0, 4'd1, 8'd1}, 32'h7FFF);
   apb.expect_read(REG_ERRLOG_PASID, PASID_A, 32'h000F_FFFF);
