@@ -41,6 +41,7 @@ module lgz_xlate_agent (
   //   wait_invalidation() to wait for its completion. At each completion the
   //   agent retires the translations that the invalidation matched and checks
   //   that no access on those pages is still outstanding at the memory model.
+  //   hold_page() keeps requests for one page unanswered until release_pages().
   int unsigned latency_min = 2;
   int unsigned latency_max = 30;
   int unsigned ready_percent = 80;
@@ -74,6 +75,7 @@ module lgz_xlate_agent (
   int unsigned denials_sent;
   int unsigned invalidations_done;
   int unsigned max_pending;
+  bit held_page[page_key_t];
   longint cycle;
 
   // Queue an invalidation and return its tag
@@ -95,6 +97,15 @@ module lgz_xlate_agent (
   task automatic wait_invalidation(logic [7:0] tag);
     while (!(inv_done.exists(tag) && inv_done[tag])) @(posedge clk);
   endtask
+
+  // Hold back the answers for one page
+  function automatic void hold_page(int unsigned pasid, longint unsigned vpn);
+    held_page[key(pasid, vpn)] = 1;
+  endfunction
+
+  function automatic void release_pages();
+    held_page.delete();
+  endfunction
 
   function automatic bit idle();
     return pending.size() == 0 && !cpl_hold && inv_send_q.size() == 0 && inv_wait_q.size() == 0;
@@ -199,7 +210,10 @@ module lgz_xlate_agent (
       if (!cpl_hold) begin
         int due[$];
         due.delete();
-        foreach (pending[i]) if (pending[i].ready_time <= cycle) due.push_back(i);
+        foreach (pending[i]) begin
+          if (pending[i].ready_time <= cycle && !held_page.exists(key(pending[i].pasid, pending[i].vpn)))
+            due.push_back(i);
+        end
         if (due.size() != 0 && $urandom_range(99, 0) < answer_percent) begin
           index = due[$urandom_range(due.size()-1, 0)];
           cpl_current = pending[index];

@@ -801,8 +801,6 @@ task automatic test_dec_bad_qpp();
       fail($sformatf("dec_bad_qpp: f1 %0d f2 %0d puts no two lanes in one bank for K %0d", code.f1,
                      code.f2, code.k));
 
-    // The bank checkers would flag the conflict, which the specification allows here
-    $assertoff(0, dut);
     $display("[%0d] dec_bad_qpp: K %0d f1 %0d f2 %0d, then a good job of another pasid", cycle,
              code.k, code.f1, code.f2);
     id = submit(PASID_A, 0, code, LLR_CODEWORD);
@@ -812,14 +810,30 @@ task automatic test_dec_bad_qpp();
     jobs[id].out_va += out_bytes_of(code);
     jobs[id].out_alloc = 64;
     record_word0_free[id] = 32'h0003_0000;
+
+    // The bank checkers would flag the conflict, which the specification allows here. The
+    // decode cannot start before the job reads its input, and it has ended at its record.
+    wait_started(id);
+    $assertoff(0, dut);
+
+    // Hold the translations of the good job's input, so that it is dispatched right behind
+    // the bad job but moves no data before the bad job's record
     if (n == 3) begin
       good = submit(PASID_B, 0, default_code(sizes[n]), LLR_CODEWORD);
-      wait_job(id);
-      wait_job(good);
-    end else begin
-      wait_job(id);
+      for (longint unsigned page = jobs[good].in_va >> 12;
+           page <= (jobs[good].in_va + jobs[good].in_len - 1) >> 12; page++)
+        xlate.hold_page(PASID_B, page);
     end
+    wait_job(id);
     $asserton(0, dut);
+    $display("[%0d] dec_bad_qpp: job %0d recorded, assertions on again", cycle, id);
+    if (n == 3) begin
+      if (jobs[good].input_reads != 0 || jobs[good].state == JOB_DONE)
+        fail($sformatf("dec_bad_qpp: good job %0d read its input before the bad job's record",
+                       good));
+      xlate.release_pages();
+      wait_job(good);
+    end
     if (!jobs[id].record[0][16+FLAG_QPP_CONFLICT])
       fail($sformatf("dec_bad_qpp: job %0d record has no QPP conflict flag", id));
     else cover_hit("qpp_conflict");
