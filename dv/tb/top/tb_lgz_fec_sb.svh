@@ -115,6 +115,7 @@ job_t jobs[int unsigned];
 int unsigned cover_hits[string];
 int unsigned next_job_id = 1;
 int unsigned rec_owner[longint unsigned];
+int unsigned rec_parts_left[int unsigned];
 int unsigned input_owner[longint unsigned];
 int unsigned page_owner[longint unsigned];
 int unsigned vpage_owner[page_key_t];
@@ -746,7 +747,12 @@ always @(posedge clk) begin
     event_info = write_events.pop_front();
     for (int beat = 0; beat < event_info.beats; beat++) begin
       line = (event_info.addr >> 6) + beat;
-      if (rec_owner.exists(line)) record_landed(rec_owner[line], event_info);
+      if (!rec_owner.exists(line)) continue;
+
+      // A record split over two pages lands with the B response of its second part
+      id = rec_owner[line];
+      if (rec_parts_left.exists(id) && rec_parts_left[id] > 1) rec_parts_left[id]--;
+      else record_landed(id, event_info);
     end
   end
 end

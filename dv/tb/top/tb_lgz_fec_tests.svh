@@ -194,6 +194,7 @@ task automatic test_multi_pasid();
   foreach (pasids[i]) add_pasid(pasids[i], masks[i], 3, ways[i]);
   for (int q = 0; q < 4; q++) setup_wq(q, q + 1, 6, 3000);
   portal.retry_delay_max = 200;
+  if ($test$plusargs("FILL")) fill_quotas(pasids, masks);
   count = 30;
   void'($value$plusargs("JOBS=%d", count));
   $display("[%0d] multi_pasid: %0d jobs, quota 3, work-queue limit 6", cycle, count);
@@ -1077,6 +1078,7 @@ endtask
 `include "tb_lgz_fec_enc_tests.svh"
 `include "tb_lgz_fec_plan_tests.svh"
 `include "tb_lgz_fec_rdm_tests.svh"
+`include "tb_lgz_fec_regs_tests.svh"
 
 // Select the test
 initial begin
@@ -1127,6 +1129,8 @@ initial begin
     "enc_k40_k6144_filler": test_enc_k40_k6144_filler();
     "dec_bad_qpp": test_dec_bad_qpp();
     "rdm_harq_read_fault": test_rdm_harq_read_fault();
+    "reg_reset_values": test_reg_reset_values();
+    "record_page_cross": test_record_page_cross();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end

@@ -1,0 +1,421 @@
+// Register, record placement and retry tests
+
+// Register map of the interface specification with its reset values
+localparam int REG_RO = 0;
+localparam int REG_RW = 1;
+localparam int REG_WO = 2;
+localparam int REG_STAT = 3;
+
+typedef struct {
+  logic [11:0] addr;
+  string name;
+  int kind;
+  logic [31:0] reset;
+  logic [31:0] known;
+  logic [31:0] writable;
+} reg_spec_t;
+
+reg_spec_t reg_map[$];
+
+function automatic void add_reg_spec(logic [11:0] addr, string name, int kind,
+                                     logic [31:0] reset = 0, logic [31:0] known = '1,
+                                     logic [31:0] writable = 0);
+  reg_spec_t spec;
+  spec.addr = addr;
+  spec.name = name;
+  spec.kind = kind;
+  spec.reset = reset;
+  spec.known = known;
+  spec.writable = writable;
+  reg_map.push_back(spec);
+endfunction
+
+// Fill the table. STATUS is given as it reads once the sweep is done. A write-only register
+// has no specified read value, and neither has the head of an empty error log, whose unused
+// bits must still read 0.
+function automatic void build_reg_map();
+  string stats[9] = '{
+      "STAT_ACCEPTED",
+      "STAT_RETRIED",
+      "STAT_MALFORMED",
+      "STAT_DROPPED",
+      "STAT_COMPLETED",
+      "STAT_DESC_ERROR",
+      "STAT_FAULT",
+      "STAT_ABORTED",
+      "STAT_HALF_ITERS"
+  };
+  reg_map.delete();
+  add_reg_spec(12'h000, "ID", REG_RO, 32'h4C47_5A01);
+  add_reg_spec(12'h004, "CAPS", REG_RO, 32'h0001_0008);
+  add_reg_spec(12'h008, "STATUS", REG_RO, 32'h0000_0001);
+  add_reg_spec(12'h010, "CMD", REG_WO, 0, 0);
+  add_reg_spec(12'h014, "CMD_STATUS", REG_RO);
+  add_reg_spec(12'h018, "SALT_PERIOD", REG_RW, 0, '1, 32'h0000_FFFF);
+  add_reg_spec(12'h01C, "ERR_VECTOR", REG_RW, 0, '1, 32'h8000_07FF);
+  add_reg_spec(12'h020, "PTAB_ROW", REG_RW, 0, '1, 32'h0000_00FF);
+  add_reg_spec(12'h024, "PTAB_PASID", REG_RW, 0, '1, 32'h800F_FFFF);
+  add_reg_spec(12'h028, "PTAB_CTRL", REG_RW, 0, '1, 32'h00FF_FF03);
+  add_reg_spec(12'h02C, "PTAB_QUOTA", REG_RW, 0, '1, 32'h0000_03FF);
+  add_reg_spec(12'h030, "PTAB_CMD", REG_RW);
+  for (int q = 0; q < 8; q++) begin
+    add_reg_spec(12'h100 + 16 * q, $sformatf("WQ_CFG(%0d)", q), REG_RW, 0, '1, 32'h0000_FF03);
+    add_reg_spec(12'h104 + 16 * q, $sformatf("WQ_LIMIT(%0d)", q), REG_RW, 0, '1, 32'h0000_03FF);
+    add_reg_spec(12'h108 + 16 * q, $sformatf("WQ_QUANTUM(%0d)", q), REG_RW, 0, '1, 32'h00FF_FFFF);
+    add_reg_spec(12'h10C + 16 * q, $sformatf("WQ_DEPTH(%0d)", q), REG_RO);
+  end
+  foreach (stats[i]) add_reg_spec(12'h200 + 4 * i, stats[i], REG_STAT);
+  add_reg_spec(12'h300, "ERRLOG_COUNT", REG_RO);
+  add_reg_spec(12'h304, "ERRLOG_HEAD", REG_RO, 0, 32'hFFFF_8000);
+  add_reg_spec(12'h308, "ERRLOG_PASID", REG_RO, 0, 32'hFFF0_0000);
+  add_reg_spec(12'h30C, "ERRLOG_POP", REG_WO, 0, 0);
+endfunction
+
+// Addresses outside the map, some of them aliases of mapped registers in dropped address bits
+localparam logic [11:0] UNMAPPED[10] = '{
+    12'h00C,
+    12'h034,
+    12'h0FC,
+    12'h180,
+    12'h1F0,
+    12'h224,
+    12'h310,
+    12'h418,
+    12'h81C,
+    12'hFFC
+};
+
+// Read every register and compare it with its reset value
+task automatic check_reset_values(string when);
+  logic [31:0] data;
+  int unsigned polls;
+  int unsigned mismatches;
+
+  // Wait for the sweep, with every read showing no command busy and no unused bit set
+  polls = 0;
+  do begin
+    apb.read(REG_STATUS, data);
+    if (data[31:1] != 0) begin
+      fail($sformatf("reg_reset_values: %s, STATUS reads %h during the sweep", when, data));
+      break;
+    end
+    polls++;
+  end while (!data[0] && polls < 2000);
+
+  foreach (reg_map[i]) begin
+    apb.read(reg_map[i].addr, data);
+    if ((data & reg_map[i].known) !== (reg_map[i].reset & reg_map[i].known)) begin
+      mismatches++;
+      fail($sformatf("reg_reset_values: %s, %s (%h) reads %h, the specification gives %h under %h",
+                     when, reg_map[i].name, reg_map[i].addr, data, reg_map[i].reset,
+                     reg_map[i].known));
+    end
+  end
+  $display("[%0d] reg_reset_values: %s, %0d registers read, %0d differ from their reset values",
+           cycle, when, reg_map.size(), mismatches);
+endtask
+
+// Read every row of the permission table through the staging registers
+task automatic check_table_cleared(string when);
+  logic [31:0] pasid;
+  logic [31:0] control;
+  logic [31:0] quota;
+  int unsigned dirty;
+  for (int row = 0; row < 256; row++) begin
+    apb.write(REG_PTAB_ROW, row);
+    apb.write(REG_PTAB_CMD, 32'd2);
+    apb.read(REG_PTAB_PASID, pasid);
+    apb.read(REG_PTAB_CTRL, control);
+    apb.read(REG_PTAB_QUOTA, quota);
+    if (pasid !== 0 || control !== 0 || quota !== 0) begin
+      dirty++;
+      if (dirty <= 4)
+        fail($sformatf("reg_reset_values: %s, table row %0d reads pasid %h control %h quota %h",
+                       when, row, pasid, control, quota));
+    end
+  end
+  if (dirty > 4) fail($sformatf("reg_reset_values: %s, %0d table rows not cleared", when, dirty));
+  $display("[%0d] reg_reset_values: %s, 256 table rows read, %0d not cleared", cycle, when, dirty);
+  apb.write(REG_PTAB_ROW, 0);
+endtask
+
+// Check read-only registers and fields, reserved bits, strobes and address decoding
+task automatic check_register_fields();
+  logic [31:0] previous;
+  logic [31:0] data;
+
+  // Refuse writes to read-only registers and keep their values
+  foreach (reg_map[i]) begin
+    if (reg_map[i].kind != REG_RO) continue;
+    apb.read(reg_map[i].addr, previous);
+    apb.write(reg_map[i].addr, 32'hFFFF_FFFF, 1);
+    apb.write(reg_map[i].addr, 32'h0000_0000, 1);
+    apb.read(reg_map[i].addr, data);
+    if (data !== previous)
+      fail($sformatf("reg_reset_values: write to read-only %s changed it from %h to %h",
+                     reg_map[i].name, previous, data));
+  end
+
+  // Keep only the specified fields of read-write registers, and clear statistics on any write
+  foreach (reg_map[i]) begin
+    if (reg_map[i].kind == REG_RW && reg_map[i].name != "PTAB_CMD") begin
+      apb.write(reg_map[i].addr, 32'hFFFF_FFFF);
+      apb.expect_read(reg_map[i].addr, reg_map[i].writable);
+      apb.write(reg_map[i].addr, 32'h0000_0000);
+      apb.expect_read(reg_map[i].addr, 32'h0000_0000);
+    end else if (reg_map[i].kind == REG_STAT) begin
+      apb.write(reg_map[i].addr, 32'hFFFF_FFFF);
+      apb.expect_read(reg_map[i].addr, 32'h0000_0000);
+    end else if (reg_map[i].kind == REG_WO) begin
+      apb.read(reg_map[i].addr, data);
+    end
+  end
+
+  // Keep the refused flag of PTAB_CMD read-only, with a write that starts no command
+  apb.write(REG_PTAB_CMD, 32'h0000_0100);
+  apb.expect_read(REG_PTAB_CMD, 32'h0000_0000);
+
+  // Refuse partial strobes
+  for (int strobe = 0; strobe < 15; strobe++) begin
+    apb.write(REG_SALT_PERIOD, 32'h0000_1234, 1, 4'(strobe));
+    apb.write(REG_PTAB_QUOTA, 32'h0000_0155, 1, 4'(strobe));
+  end
+  apb.expect_read(REG_SALT_PERIOD, 32'h0000_0000);
+  apb.expect_read(REG_PTAB_QUOTA, 32'h0000_0000);
+
+  // Ignore address bits 1 and 0
+  apb.expect_read(REG_ID | 12'h003, 32'h4C47_5A01);
+  apb.write(REG_SALT_PERIOD | 12'h002, 32'h0000_0055);
+  apb.expect_read(REG_SALT_PERIOD, 32'h0000_0055);
+  apb.write(REG_SALT_PERIOD | 12'h001, 32'h0000_0000);
+
+  // Refuse unmapped addresses, which must change no register
+  foreach (UNMAPPED[i]) begin
+    apb.read(UNMAPPED[i], data, 1);
+    apb.write(UNMAPPED[i], 32'hFFFF_FFFF, 1);
+  end
+  $display("[%0d] reg_reset_values: read-only, reserved, strobe and address checks done", cycle);
+endtask
+
+// Reset the block with the reference model and the environment, dropping jobs in flight
+task automatic reset_block(bit first);
+  @(negedge clk);
+  if (first) begin
+    reset_all();
+  end
+  set_reset(0);
+  portal.flush();
+  foreach (jobs[id])
+    if (jobs[id].state == JOB_POSTED || jobs[id].state == JOB_ACCEPTED) jobs[id].state = JOB_LOST;
+  foreach (order_q[name]) order_q[name].delete();
+  irq.drop_expected();
+  lgz_model_reset();
+  repeat (8) @(posedge clk);
+  @(negedge clk);
+  set_reset(1);
+  clear_counts();
+  repeat (3) @(posedge clk);
+endtask
+
+// Check every register after reset, then again after traffic has changed them
+task automatic test_reg_reset_values();
+  logic [31:0] data;
+  logic [1:0] bresp;
+  logic buser;
+  code_t code;
+  int unsigned id;
+  int unsigned row;
+  int unsigned polls;
+  bit refused;
+  build_reg_map();
+
+  $display("[%0d] reg_reset_values: power-up reset", cycle);
+  reset_block(1);
+  check_reset_values("after power-up");
+  check_table_cleared("after power-up");
+  check_register_fields();
+  check_reset_values("after the field checks");
+
+  // Give every register a value, with jobs queued and entries in the error log
+  $display("[%0d] reg_reset_values: traffic before the second reset", cycle);
+  for (int wq = 0; wq < 8; wq++) setup_wq(wq, wq + 1, 0, 200000 + wq);
+  apb.write(REG_SALT_PERIOD, 32'd5);
+  apb.write(REG_ERR_VECTOR, 32'h8000_01F4);
+  add_pasid(PASID_A, 8'h01, 64);
+  row = pasid_set(PASID_A) * 4;
+  table_write(pasid_set(PASID_B) * 4 + 2, PASID_B, 1, 1, 1, 8'h02, 8'h81, 17, refused);
+  if (refused) fail("reg_reset_values: table row for pasid B refused");
+  id = submit(PASID_A, 0, default_code(40), LLR_CODEWORD);
+  wait_job(id);
+  portal.write_raw(16'h0020, 8'd0, 3'd6, '1, {2'b10, PASID_A[19:0]}, '0, bresp, buser);
+  portal.write_raw(16'h0000, 8'd0, 3'd6, '1, {2'b10, PASID_E[19:0]}, '0, bresp, buser);
+  apb.write(REG_CMD, 32'h0000_0000);
+  polls = 0;
+  do begin
+    apb.read(REG_CMD_STATUS, data);
+    polls++;
+  end while (!data[1] && polls < 200);
+  code = default_code(6144);
+  code.half_iters = 16;
+  code.window = 64;
+  for (int i = 0; i < 10; i++) void'(submit(PASID_A, 0, code, LLR_CODEWORD));
+  polls = 0;
+  do begin
+    repeat (20) @(posedge clk);
+    apb.read(REG_WQ_DEPTH, data);
+    polls++;
+  end while (data[9:0] == 0 && polls < 200);
+
+  // Make sure the reset has something to clear
+  if (data[9:0] == 0) fail("reg_reset_values: no job waits in queue 0 before the reset");
+  apb.read(REG_CMD_STATUS, data);
+  if (!data[1]) fail("reg_reset_values: CMD_STATUS shows no command done before the reset");
+  apb.read(REG_ERRLOG_COUNT, data);
+  if (data[4:0] == 0) fail("reg_reset_values: error log empty before the reset");
+  apb.read(REG_STAT_ACCEPTED, data);
+  if (data == 0) fail("reg_reset_values: no accepted write counted before the reset");
+  apb.write(REG_PTAB_ROW, row);
+  apb.write(REG_PTAB_CMD, 32'd2);
+  apb.read(REG_PTAB_QUOTA, data);
+  if (data[25:16] == 0) fail("reg_reset_values: pasid A shows no job outstanding before the reset");
+  apb.write(REG_PTAB_ROW, pasid_set(PASID_B) * 4 + 2);
+  apb.write(REG_PTAB_CMD, 32'd2);
+
+  $display("[%0d] reg_reset_values: reset with %0d jobs pending", cycle, pending_jobs());
+  reset_block(0);
+  check_reset_values("after a reset under traffic");
+  check_table_cleared("after a reset under traffic");
+
+  // The block runs again once configured
+  for (int wq = 0; wq < 8; wq++) setup_wq(wq);
+  add_pasid(PASID_A, 8'h01, 64);
+  void'(submit(PASID_A, 0, default_code(1056, 11), LLR_CODEWORD));
+  finish_test();
+endtask
+
+// Place a job's record so that its first bytes end one page and the rest start the next
+task automatic place_record_across(int unsigned id, int unsigned head_bytes);
+  longint unsigned base;
+  longint unsigned first_pa;
+  longint unsigned last_pa;
+  int unsigned pasid;
+  pasid = jobs[id].pasid;
+  rec_owner.delete((jobs[id].rec_pa + 31) >> 6);
+
+  // Map two virtual pages, which the allocator puts on physical pages that are not adjacent
+  base = alloc_buffer(pasid, 8192, 0, 1);
+  jobs[id].rec_va = base + 4096 - head_bytes;
+  for (int i = -64; i < 96; i++) va_write8(pasid, jobs[id].rec_va + longint'(i), 8'h5A);
+  void'(va_to_pa(pasid, jobs[id].rec_va, first_pa));
+  void'(va_to_pa(pasid, jobs[id].rec_va + 31, last_pa));
+  if ((first_pa >> 12) + 1 == last_pa >> 12)
+    fail($sformatf("record_page_cross: job %0d record pages %h and %h are adjacent", id,
+                   first_pa >> 12, last_pa >> 12));
+  jobs[id].rec_pa = first_pa;
+  rec_owner[first_pa>>6] = id;
+  rec_owner[last_pa>>6] = id;
+  rec_parts_left[id] = 2;
+  own_pages(id, pasid, jobs[id].rec_va, 32);
+  jobs[id].words[14] = jobs[id].rec_va[31:0];
+  jobs[id].words[15] = jobs[id].rec_va[63:32];
+endtask
+
+// Check where the record's bytes landed and that the bytes around it are untouched
+task automatic check_record_across(int unsigned id, int unsigned head_bytes);
+  longint unsigned first_pa;
+  longint unsigned second_pa;
+  int unsigned pasid;
+  byte unsigned value;
+  pasid = jobs[id].pasid;
+  void'(va_to_pa(pasid, jobs[id].rec_va, first_pa));
+  void'(va_to_pa(pasid, jobs[id].rec_va + head_bytes, second_pa));
+  for (int i = 0; i < 32; i++) begin
+    value = i < head_bytes ? phys_read8(first_pa + i) : phys_read8(second_pa + i - head_bytes);
+    if (value !== jobs[id].record[i/4][8*(i%4)+:8]) begin
+      fail($sformatf("record_page_cross: job %0d record byte %0d at physical %h is %h, expected %h",
+                     id, i, i < head_bytes ? first_pa + i : second_pa + i - head_bytes, value,
+                     jobs[id].record[i/4][8*(i%4)+:8]));
+      break;
+    end
+  end
+  for (int i = -64; i < 96; i++) begin
+    if (i >= 0 && i < 32) continue;
+    value = va_read8(pasid, jobs[id].rec_va + longint'(i));
+    if (value !== 8'h5A) begin
+      fail($sformatf("record_page_cross: job %0d byte %0d around its record is %h", id, i, value));
+      break;
+    end
+  end
+  if (jobs[id].state == JOB_DONE && jobs[id].record[0][31] !== 1'b1)
+    fail($sformatf("record_page_cross: job %0d record has no done bit", id));
+endtask
+
+// Write records that cross a 4 KB page onto two physical pages that are not adjacent
+task automatic test_record_page_cross();
+  int unsigned head_bytes[10] = '{1, 4, 8, 16, 24, 31, 2, 13, 27, 30};
+  int unsigned ids[10];
+  int unsigned pasid;
+  code_t code;
+  bring_up();
+  add_pasid(PASID_A, 8'h03);
+  add_pasid(PASID_B, 8'h03);
+  foreach (head_bytes[i]) begin
+    pasid = i % 2 ? PASID_B : PASID_A;
+    code = default_code(i % 3 == 0 ? 1056 : 40);
+    code.irq = i % 4 == 1;
+    code.vector = 200 + i;
+    code.out_llr = i % 2;
+
+    // Refuse one job in validation, so that a DESC_ERROR record crosses too
+    if (i == 5) code.k = 41;
+    ids[i] = submit(pasid, i % 2, code, LLR_CODEWORD, 1, i == 3, 0, 0, 0, 0, 0);
+    if (i == 5) jobs[ids[i]].expect_status = ST_DESC_ERROR;
+    place_record_across(ids[i], head_bytes[i]);
+    $display("[%0d] record_page_cross: job %0d of pasid %h, record at %h with %0d bytes in the first page",
+             cycle, ids[i], pasid, jobs[ids[i]].rec_va, head_bytes[i]);
+    portal.post(ids[i], pasid, i == 3, 1, i % 2, pack_words(jobs[ids[i]].words),
+                64 * $urandom_range(63, 0));
+  end
+  foreach (ids[i]) wait_job(ids[i]);
+  foreach (ids[i]) check_record_across(ids[i], head_bytes[i]);
+  finish_test();
+endtask
+
+// Post four jobs of each PASID back to back, so that the fourth meets a quota of three
+task automatic fill_quotas(int unsigned pasids[5], logic [7:0] masks[5]);
+  int unsigned ids[5][4];
+  int unsigned wq;
+  int unsigned issue_percent;
+  longint first_record;
+  code_t code;
+  issue_percent = portal.issue_percent;
+  portal.issue_percent = 100;
+  $display("[%0d] multi_pasid: four jobs of each pasid back to back, quota 3", cycle);
+  foreach (pasids[p]) begin
+    wq = 0;
+    while (!masks[p][wq]) wq++;
+    for (int n = 0; n < 4; n++) begin
+      code = default_code(n < 3 ? 1024 : 40);
+      code.half_iters = 4;
+      ids[p][n] = submit(pasids[p], wq, code, LLR_CODEWORD);
+    end
+  end
+  wait_all_done();
+  portal.issue_percent = issue_percent;
+
+  // The fourth write must wait for a record of its own PASID, and so must have been retried
+  foreach (pasids[p]) begin
+    first_record = jobs[ids[p][0]].record_cycle;
+    for (int n = 1; n < 3; n++)
+      if (jobs[ids[p][n]].record_cycle < first_record) first_record = jobs[ids[p][n]].record_cycle;
+    if (jobs[ids[p][3]].state == JOB_DONE && jobs[ids[p][3]].accept_cycle < first_record)
+      fail($sformatf(
+           "multi_pasid: fourth job %0d of pasid %h accepted at %0d, before the first record at %0d",
+           ids[p][3], pasids[p], jobs[ids[p][3]].accept_cycle, first_record));
+    if (portal.results[ids[p][3]].tries < 2)
+      fail($sformatf("multi_pasid: fourth write of pasid %h was never retried", pasids[p]));
+    $display("[%0d] multi_pasid: fourth write of pasid %h sent %0d times, accepted at %0d, first record at %0d",
+             cycle, pasids[p], portal.results[ids[p][3]].tries, jobs[ids[p][3]].accept_cycle,
+             first_record);
+  end
+endtask
