@@ -29,7 +29,10 @@ all figures are in cycles.
        deferrable write is sent again after a random delay of 1 to 60
        cycles, and a refused non-deferrable write is dropped. Random offset
        within the portal page and random B backpressure. Raw writes and reads
-       for malformed cases.
+       for malformed cases. Every B response, raw writes included, is counted
+       as accepted, refused, malformed or dropped by the portal rules of the
+       interface specification, and a malformed write must get SLVERR with
+       BUSER 0.
    * - ``lgz_mem_bfm``
      - AXI4 slave with physical memory in 64-byte lines. Random read and
        write latency, random AR, AW and W ready, R beats of different IDs
@@ -45,7 +48,7 @@ all figures are in cycles.
        2 MB pages) in random order after a random latency, with denials for
        denied or unmapped pages and noise in the ignored low bits of a 2 MB
        page number. Sends invalidations on request and checks their tags
-       and order.
+       and order. A test can hold back the answers for chosen pages.
    * - ``lgz_apb_bfm``
      - APB4 reads and writes with a PSLVERR check. The access phase lasts
        until ``pready``, and an access still waiting after 16 cycles is
@@ -82,7 +85,9 @@ HARQ bytes are written to host memory and to the model's memory alike.
 
 A record lies inside one page, 32-byte aligned unless a test asks for any
 byte offset, and is recognized by the B response of a write that covers
-its last byte. The checks are:
+its last byte. A record that a test places across two pages is recognized
+once writes covering its first and its last byte have both had their B
+responses. The checks are:
 
 * Each accepted write gets exactly one record. A second record, a record
   for a dropped or never accepted write, or a job without a record at the
@@ -106,7 +111,10 @@ its last byte. The checks are:
   0) and the job does not run in the model.
 * At the end, every WQ depth reads 0, and the statistics registers equal the
   scoreboard's counts (accepted, completed, refused, faulted, aborted,
-  dropped, malformed, retried and half-iterations).
+  dropped and half-iterations). ``STAT_RETRIED`` must equal the number of
+  well-formed writes answered with BUSER 0 and ``STAT_MALFORMED`` the number
+  of malformed writes, both counted at the portal by the interface rules,
+  so raw writes need no correction by hand.
 * Every AR and AW to a job's pages carries the job's PASID and privileged
   bit, and so does every translation request for them.
 * Ready and valid outputs are low in reset and in the two synchronizer
@@ -167,6 +175,11 @@ the first has started reading its input.
      - Five PASIDs (two in one set) on four WQs with quota 3 and WQ limit
        6, so that writes are retried; random sizes, filler and output
        format, per-(PASID, WQ) order.
+   * - ``multi_pasid_retry``
+     - ``multi_pasid`` with 8 random jobs, after each PASID has posted four
+       jobs back to back on one queue (three K=1024 and one K=40). The fourth
+       write meets the quota of 3 and must be retried, and it must not be
+       accepted before the first record of its PASID has landed.
    * - ``desc_errors``
      - Validation codes 2 to 13, two variants each where the field allows,
        including N' = 0 (K=40, Ncb=1, DR-7), each followed by a good job.
@@ -375,14 +388,38 @@ the first has started reading its input.
        must equal the model's with the QPP conflict flag, leaving only the
        CRC flags free, the HARQ image must equal the model's, nothing may be
        written past the output, and the next job of another PASID must be
-       correct. The bound checkers are switched off while such a job runs,
-       because their bank assertions would fire.
+       correct. The assertions under the block are switched off from the bad
+       job's first input read to its record, because the bank assertions
+       would fire. In the K=512 case the good job is posted once the bad job
+       reads its input, and the translations of its input pages are held
+       until the bad job's record, so that it moves no data with the
+       assertions off. It must not have read its input by then.
    * - ``rdm_harq_read_fault``
      - K=6144 jobs with HARQ in and out whose HARQ read is denied on its
        first page while the input arrives, the same with an input page
        denied as well (the input must be reported), and a HARQ read denied
        on its last page, which it reaches only while folding. Each record
        must equal the model's, and good jobs of another PASID follow.
+   * - ``reg_reset_values``
+     - Every register of the register map read after the power-up reset and
+       after a reset with jobs queued, entries in the error log, a command
+       done and every read-write register set, against a table of the
+       specification's values (read-write registers and statistics 0, ``ID``
+       and ``CAPS`` constants, ``STATUS`` 1 after the sweep, ``CMD_STATUS``,
+       ``WQ_DEPTH`` and ``ERRLOG_COUNT`` 0). All 256 table rows must read 0
+       through the staging registers. Writes to read-only registers get
+       PSLVERR and change nothing, all-ones writes read back only the
+       specified fields, the outstanding count and the refused flag cannot
+       be written, every partial strobe is refused, address bits 1 and 0 are
+       ignored, and unmapped addresses (some of them aliases of mapped
+       registers in higher address bits) get PSLVERR and change nothing.
+   * - ``record_page_cross``
+     - Ten jobs of two PASIDs whose records start 1 to 31 bytes before the
+       end of a 4 KB page, the two pages mapped to physical pages that are
+       not adjacent, with OK and DESC_ERROR records, a privileged write and
+       interrupts. Each record byte must be at its physical address in the
+       right page, the 64 bytes before and after the record untouched, and
+       the record equal to the model's.
 
 For the throughput tests the memory answers in 20 to 40 cycles without
 backpressure, which stands for an idle host. The other tests use the
@@ -693,8 +730,9 @@ The following are not checked at the top level:
   either outcome for jobs that may have started.
 * Fairness, which the scheduler testbench measures.
 * The rate dematcher's cycle budget, which is not visible at the ports.
-* A record that crosses a 4 KB page.
-* Register reset values other than ``ID``, ``CAPS`` and ``STATUS``.
+* The value of ``ERRLOG_HEAD`` and ``ERRLOG_PASID`` while the error log is
+  empty, which the specification does not give, and the read value of the
+  write-only registers. Only their unused bits are checked.
 * The accuracy study against a floating-point decoder.
 
 These weaknesses of the top-level tests are known:
@@ -702,10 +740,10 @@ These weaknesses of the top-level tests are known:
 * ``invalidate`` counts ``invalidation_under_harq_write`` before it checks
   that the HARQ write is still open. ``invalidate_held_write`` checks the
   open writes.
-* ``multi_pasid`` does not require that a retry happened.
-* ``dec_bad_qpp`` turns off the bound assertions under the block while a
-  bad job runs, and in its K=512 case that also covers the good job right
-  behind it.
+* ``dec_bad_qpp`` turns off every assertion under the block while a bad
+  job decodes, not only the bank assertions.
+* ``multi_pasid_retry`` forces retries for the quota only. A full work
+  queue is retried only in the directed ``retry_no_state``.
 * No test started a decode while the previous job's HARQ writes still
   waited for their B responses, so the hold of the HARQ read is seen only
   as reads that come right after a B response.
@@ -713,5 +751,3 @@ These weaknesses of the top-level tests are known:
   testbench's copy of the hash is confirmed at salt steps 0 and 9 only
   (``salt_hash_order``).
 * The throughput tests do not use the memory model's write-at-B mode.
-* The retry tests correct their expected retry count by hand for their raw
-  portal writes.
