@@ -731,8 +731,10 @@ The following are not checked at the top level:
 * Fairness, which the scheduler testbench measures.
 * The rate dematcher's cycle budget, which is not visible at the ports.
 * The value of ``ERRLOG_HEAD`` and ``ERRLOG_PASID`` while the error log is
-  empty, which the specification does not give, and the read value of the
-  write-only registers. Only their unused bits are checked.
+  empty, and the value that a read of ``CMD`` or ``ERRLOG_POP`` returns,
+  which the specification does not give. Only the unused bits of the two
+  log registers are checked, and the reads of the write-only registers only
+  for the absence of PSLVERR.
 * The accuracy study against a floating-point decoder.
 
 These weaknesses of the top-level tests are known:
