@@ -236,9 +236,9 @@ task automatic test_reg_reset_values();
   check_register_fields();
   check_reset_values("after the field checks");
 
-  // Give every register a value, with jobs queued and entries in the error log
+  // Set the registers, queue jobs and fill the error log
   $display("[%0d] reg_reset_values: traffic before the second reset", cycle);
-  for (int wq = 0; wq < 8; wq++) setup_wq(wq, wq + 1, 0, 200000 + wq);
+  for (int wq = 0; wq < 8; wq++) setup_wq(wq, wq + 1, 500 + wq, 200000 + wq);
   apb.write(REG_SALT_PERIOD, 32'd5);
   apb.write(REG_ERR_VECTOR, 32'h8000_01F4);
   add_pasid(PASID_A, 8'h01, 64);
@@ -286,7 +286,7 @@ task automatic test_reg_reset_values();
   check_reset_values("after a reset under traffic");
   check_table_cleared("after a reset under traffic");
 
-  // The block runs again once configured
+  // Run a job after configuring the block again
   for (int wq = 0; wq < 8; wq++) setup_wq(wq);
   add_pasid(PASID_A, 8'h01, 64);
   void'(submit(PASID_A, 0, default_code(1056, 11), LLR_CODEWORD));
@@ -403,7 +403,7 @@ task automatic fill_quotas(int unsigned pasids[5], logic [7:0] masks[5]);
   wait_all_done();
   portal.issue_percent = issue_percent;
 
-  // The fourth write must wait for a record of its own PASID, and so must have been retried
+  // Require that each fourth write waited for a record of its own PASID and was retried
   foreach (pasids[p]) begin
     first_record = jobs[ids[p][0]].record_cycle;
     for (int n = 1; n < 3; n++)
