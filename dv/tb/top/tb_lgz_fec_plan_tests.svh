@@ -359,9 +359,7 @@ task automatic test_salt_hash_order();
   finish_test();
 endtask
 
-// Send one deferrable write that must be retried and check that it leaves no state
-int unsigned raw_retries;
-
+// Read the outstanding count of a table row
 task automatic read_outstanding(int unsigned row, output int unsigned count);
   logic [31:0] data;
   apb.write(REG_PTAB_ROW, row);
@@ -370,6 +368,7 @@ task automatic read_outstanding(int unsigned row, output int unsigned count);
   count = data[25:16];
 endtask
 
+// Send one deferrable write that must be retried and check that it leaves no state
 task automatic expect_retry(int unsigned pasid, int unsigned wq, code_t code, int reason,
                             int unsigned row, bit priv = 0);
   int unsigned id;
@@ -395,7 +394,6 @@ task automatic expect_retry(int unsigned pasid, int unsigned wq, code_t code, in
   $display("[%0d] retry: pasid %h wq %0d, reason %0d", cycle, pasid, wq, reason);
   portal.write_raw({1'b0, wq[2:0], 6'($urandom_range(63, 0)), 6'd0}, 8'd0, 3'd6, '1,
                    {1'b1, priv, pasid[19:0]}, pack_words(jobs[id].words), bresp, buser);
-  raw_retries++;
   cover_hit($sformatf("retry_reason_%0d", reason));
   if (bresp != 2'b00 || buser != 1'b0)
     fail($sformatf("retry: reason %0d write got resp %0d user %0d, expected retry", reason,
@@ -507,9 +505,6 @@ task automatic test_retry_no_state();
   void'(submit(PASID_B, 0, default_code(40), LLR_CODEWORD, 1, 1));
   void'(submit(PASID_C, 0, default_code(40), LLR_CODEWORD));
   wait_all_done();
-
-  // The scoreboard's retry count covers the model's writes only, so add the raw ones
-  retries_base -= raw_retries;
   finish_test();
 endtask
 
@@ -560,7 +555,6 @@ task automatic test_retry_store_full();
   wait_command();
   void'(submit(PASID_A, 0, default_code(1056), LLR_CODEWORD));
   wait_all_done();
-  retries_base -= raw_retries;
   finish_test();
 endtask
 
@@ -807,8 +801,6 @@ task automatic test_dec_bad_qpp();
       fail($sformatf("dec_bad_qpp: f1 %0d f2 %0d puts no two lanes in one bank for K %0d", code.f1,
                      code.f2, code.k));
 
-    // The bank checkers would flag the conflict, which the specification allows here
-    $assertoff(0, dut);
     $display("[%0d] dec_bad_qpp: K %0d f1 %0d f2 %0d, then a good job of another pasid", cycle,
              code.k, code.f1, code.f2);
     id = submit(PASID_A, 0, code, LLR_CODEWORD);
@@ -818,14 +810,30 @@ task automatic test_dec_bad_qpp();
     jobs[id].out_va += out_bytes_of(code);
     jobs[id].out_alloc = 64;
     record_word0_free[id] = 32'h0003_0000;
+
+    // The bank checkers would flag the conflict, which the specification allows here. The
+    // decode cannot start before the job reads its input, and it has ended at its record.
+    wait_started(id);
+    $assertoff(0, dut);
+
+    // Hold the translations of the good job's input, so that it is dispatched right behind
+    // the bad job but moves no data before the bad job's record
     if (n == 3) begin
       good = submit(PASID_B, 0, default_code(sizes[n]), LLR_CODEWORD);
-      wait_job(id);
-      wait_job(good);
-    end else begin
-      wait_job(id);
+      for (longint unsigned page = jobs[good].in_va >> 12;
+           page <= (jobs[good].in_va + jobs[good].in_len - 1) >> 12; page++)
+        xlate.hold_page(PASID_B, page);
     end
+    wait_job(id);
     $asserton(0, dut);
+    $display("[%0d] dec_bad_qpp: job %0d recorded, assertions on again", cycle, id);
+    if (n == 3) begin
+      if (jobs[good].input_reads != 0 || jobs[good].state == JOB_DONE)
+        fail($sformatf("dec_bad_qpp: good job %0d read its input before the bad job's record",
+                       good));
+      xlate.release_pages();
+      wait_job(good);
+    end
     if (!jobs[id].record[0][16+FLAG_QPP_CONFLICT])
       fail($sformatf("dec_bad_qpp: job %0d record has no QPP conflict flag", id));
     else cover_hit("qpp_conflict");
