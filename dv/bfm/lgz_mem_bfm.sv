@@ -54,6 +54,9 @@ module lgz_mem_bfm #(
   //   when its AR was accepted. With order_check set (also by +MEM_WRITE_AT_B),
   //   a read that overlaps a write still waiting for its B response is an
   //   error.
+  //   hold_b() gives writes that start in a physical range a B latency of
+  //   their own. With log_lines set, the cycle of every read request and of
+  //   every B response is kept per 64-byte line.
   int unsigned latency_min = 4;
   int unsigned latency_max = 40;
   int unsigned write_latency_min = 4;
@@ -64,6 +67,7 @@ module lgz_mem_bfm #(
   bit write_at_b = 0;
   bit order_check = 0;
   int unsigned behind_window = 256;
+  bit log_lines = 0;
 
   localparam int ID_NUM = 1 << ID_W;
 
@@ -90,6 +94,20 @@ module lgz_mem_bfm #(
     logic [63:0] strb;
     logic last;
   } w_t;
+
+  typedef struct {
+    longint unsigned first;
+    longint unsigned last;
+    int unsigned latency_min;
+    int unsigned latency_max;
+  } b_range_t;
+
+  // Physical ranges with their own B latency
+  b_range_t b_ranges[$];
+
+  // Cycles of read requests and B responses by line
+  longint line_read_times[longint unsigned][$];
+  longint line_b_times[longint unsigned][$];
 
   // Beats held until their B response, and read data taken at AR, by serial
   w_t held_w[int unsigned][$];
@@ -142,7 +160,17 @@ module lgz_mem_bfm #(
     return longint'($urandom_range(latency_max, latency_min));
   endfunction
 
-  function automatic longint write_delay();
+  function automatic void hold_b(longint unsigned first, longint unsigned last,
+                                 int unsigned latency_min, int unsigned latency_max);
+    b_ranges.push_back('{first: first, last: last, latency_min: latency_min,
+                         latency_max: latency_max});
+  endfunction
+
+  function automatic longint write_delay(longint unsigned addr);
+    foreach (b_ranges[i]) begin
+      if (addr >= b_ranges[i].first && addr <= b_ranges[i].last)
+        return longint'($urandom_range(b_ranges[i].latency_max, b_ranges[i].latency_min));
+    end
     if (plus_write) return longint'($urandom_range(plus_write_max, plus_write_min));
     return longint'($urandom_range(write_latency_max, write_latency_min));
   endfunction
@@ -257,6 +285,10 @@ module lgz_mem_bfm #(
         burst.ready_time = cycle + delay();
         burst.serial = access_issue(burst.pasid, burst.addr, burst.beats, 0, $time);
         if (order_check) check_read_order(burst.addr, burst.beats);
+        if (log_lines) begin
+          for (int unsigned beat = 0; beat < burst.beats; beat++)
+            line_read_times[(burst.addr>>6)+beat].push_back(cycle);
+        end
         if (write_at_b) begin
           for (int beat = 0; beat < burst.beats; beat++)
             read_image[burst.serial].push_back(phys_read_line(burst.addr + 64 * beat));
@@ -305,6 +337,10 @@ module lgz_mem_bfm #(
           for (int unsigned beat = 0; beat < burst.beats; beat++)
             line_b_cycle[(burst.addr>>6)+beat] = cycle;
         end
+        if (log_lines) begin
+          for (int unsigned beat = 0; beat < burst.beats; beat++)
+            line_b_times[(burst.addr>>6)+beat].push_back(cycle);
+        end
         access_retire(burst.serial);
         write_events.push_back('{pasid: burst.pasid, addr: burst.addr, beats: burst.beats,
                                resp: burst.resp, time_done: $time});
@@ -320,7 +356,7 @@ module lgz_mem_bfm #(
         burst.beats = aw.beats;
         burst.sent = 0;
         burst.resp = response_for(aw.addr);
-        burst.ready_time = cycle + write_delay();
+        burst.ready_time = cycle + write_delay(aw.addr);
         for (int beat = 0; beat < aw.beats; beat++) begin
           w_t w;
           w = w_q.pop_front();

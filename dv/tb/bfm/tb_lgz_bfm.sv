@@ -366,6 +366,37 @@ module tb_lgz_bfm;
     check(write_events.size() == 1 && write_events[0].beats == 2, "memory: write event");
     write_events.delete();
 
+    $display("memory: a held range answers late, and its lines are logged");
+    begin
+      longint start;
+      longint unsigned held_pa;
+      held_pa = physical(answer, va_small + 4096);
+      memory.hold_b(held_pa & ~64'hFFF, held_pa | 64'hFFF, 300, 300);
+      memory.log_lines = 1;
+      start = cycle;
+      write_burst(9, 7, held_pa, beats, resp);
+      @(posedge clk);
+      check(cycle - start >= 300, $sformatf("memory: held write answered after %0d cycles",
+                                            cycle - start));
+      check(memory.line_b_times.exists((held_pa >> 6) + 1) &&
+                memory.line_b_times[(held_pa>>6)+1].size() == 1,
+            "memory: B response of a held line not logged");
+      translate(7, va_small, 6, answer);
+      start = cycle;
+      write_burst(10, 7, physical(answer, va_small), beats, resp);
+      check(cycle - start < 200, $sformatf("memory: write outside the held range took %0d cycles",
+                                           cycle - start));
+      issue_read(11, 7, held_pa, 2);
+      repeat (60) @(posedge clk);
+      check(memory.line_read_times.exists(held_pa >> 6) &&
+                memory.line_read_times[held_pa>>6].size() == 1,
+            "memory: read of a held line not logged");
+      memory.b_ranges.delete();
+      memory.log_lines = 0;
+      write_events.delete();
+      translate(7, va_small + 4096, 3, answer);
+    end
+
     $display("memory: error injection");
     inject_error(physical(answer, va_small + 4096), 2'b11);
     write_burst(6, 7, physical(answer, va_small + 4096), beats, resp);
