@@ -1075,6 +1075,7 @@ endtask
 `include "tb_lgz_fec_enc_tests.svh"
 `include "tb_lgz_fec_plan_tests.svh"
 `include "tb_lgz_fec_rdm_tests.svh"
+`include "tb_lgz_fec_order_tests.svh"
 
 // Select the test
 initial begin
@@ -1125,6 +1126,8 @@ initial begin
     "enc_k40_k6144_filler": test_enc_k40_k6144_filler();
     "dec_bad_qpp": test_dec_bad_qpp();
     "rdm_harq_read_fault": test_rdm_harq_read_fault();
+    "harq_read_after_b": test_harq_read_after_b();
+    "abort_points": test_abort_points();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end

@@ -1,0 +1,517 @@
+// HARQ order and abort tests
+
+// Buffers of a job
+localparam int AREA_INPUT = 0;
+localparam int AREA_HARQ = 1;
+localparam int AREA_OUTPUT = 2;
+localparam int AREA_RECORD = 3;
+localparam int AREA_NUM = 4;
+
+// Port activity on the pages of tracked jobs, by job and buffer
+int unsigned track_page_job[longint unsigned];
+int unsigned track_page_area[longint unsigned];
+int unsigned track_read_beats[int unsigned];
+int unsigned track_write_beats[int unsigned];
+longint track_first_write[int unsigned];
+longint track_last_access[int unsigned];
+int unsigned track_record_aw[$];
+
+function automatic int unsigned track_slot(int unsigned id, int area);
+  return AREA_NUM * id + area;
+endfunction
+
+function automatic string area_name(int area);
+  case (area)
+    AREA_INPUT: return "input";
+    AREA_HARQ: return "HARQ";
+    AREA_OUTPUT: return "output";
+    default: return "record";
+  endcase
+endfunction
+
+function automatic void track_area(int unsigned id, int area, longint unsigned va,
+                                   longint unsigned length);
+  longint unsigned pa;
+  for (longint unsigned page = va >> 12; page <= (va + length - 1) >> 12; page++) begin
+    if (va_to_pa(jobs[id].pasid, page << 12, pa)) begin
+      track_page_job[pa>>12]  = id;
+      track_page_area[pa>>12] = area;
+    end
+  end
+endfunction
+
+function automatic void track_job(int unsigned id);
+  track_area(id, AREA_INPUT, jobs[id].in_va, jobs[id].in_len);
+  track_area(id, AREA_HARQ, jobs[id].harq_va, jobs[id].harq_len);
+  track_area(id, AREA_OUTPUT, jobs[id].out_va, jobs[id].out_alloc);
+  track_area(id, AREA_RECORD, jobs[id].rec_va, 32);
+  for (int area = 0; area < AREA_NUM; area++) begin
+    track_read_beats[track_slot(id, area)]  = 0;
+    track_write_beats[track_slot(id, area)] = 0;
+  end
+  track_last_access[id] = 0;
+endfunction
+
+// Count requests to tracked pages
+always @(posedge clk) begin
+  longint unsigned page;
+  int unsigned id;
+  int unsigned slot;
+
+  // Check the record writes of the last edge, now that its B responses are taken
+  while (track_record_aw.size() != 0) begin
+    id = track_record_aw.pop_front();
+    foreach (outstanding[serial]) begin
+      page = outstanding[serial].addr >> 12;
+      if (outstanding[serial].is_write && track_page_job.exists(page) &&
+          track_page_job[page] == id && track_page_area[page] != AREA_RECORD) begin
+        fail($sformatf("order: record of job %0d issued while its %s write at %h waits for B", id,
+                       area_name(track_page_area[page]), outstanding[serial].addr));
+      end
+    end
+  end
+
+  if (rst_n && m_arvalid && m_arready && track_page_job.exists(m_araddr >> 12)) begin
+    page = m_araddr >> 12;
+    id   = track_page_job[page];
+    slot = track_slot(id, track_page_area[page]);
+    track_read_beats[slot] += m_arlen + 1;
+    track_last_access[id] = cycle;
+  end
+  if (rst_n && m_awvalid && m_awready && track_page_job.exists(m_awaddr >> 12)) begin
+    page = m_awaddr >> 12;
+    id   = track_page_job[page];
+    slot = track_slot(id, track_page_area[page]);
+    if (track_write_beats[slot] == 0) track_first_write[slot] = cycle;
+    track_write_beats[slot] += m_awlen + 1;
+    track_last_access[id] = cycle;
+    if (track_page_area[page] == AREA_RECORD) track_record_aw.push_back(id);
+  end
+end
+
+// Physical lines of a buffer
+function automatic void buffer_lines(int unsigned pasid, longint unsigned va,
+                                     longint unsigned length, ref longint unsigned lines[$]);
+  longint unsigned pa;
+  lines.delete();
+  for (longint unsigned line = va >> 6; line <= (va + length - 1) >> 6; line++) begin
+    if (va_to_pa(pasid, line << 6, pa)) lines.push_back(pa >> 6);
+  end
+endfunction
+
+// Cycle of the n-th read request or B response of a line, or -1
+function automatic longint read_time(longint unsigned line, int unsigned n);
+  if (!memory.line_read_times.exists(line) || memory.line_read_times[line].size() <= n) return -1;
+  return memory.line_read_times[line][n];
+endfunction
+
+function automatic longint b_time(longint unsigned line, int unsigned n);
+  if (!memory.line_b_times.exists(line) || memory.line_b_times[line].size() <= n) return -1;
+  return memory.line_b_times[line][n];
+endfunction
+
+function automatic int unsigned read_total(longint unsigned line);
+  return memory.line_read_times.exists(line) ? memory.line_read_times[line].size() : 0;
+endfunction
+
+function automatic int unsigned b_total(longint unsigned line);
+  return memory.line_b_times.exists(line) ? memory.line_b_times[line].size() : 0;
+endfunction
+
+// Give the B responses of every page of a HARQ image their own latency
+function automatic void hold_image_b(int unsigned id, int unsigned latency_min,
+                                     int unsigned latency_max);
+  longint unsigned pa;
+  longint unsigned va;
+  va = jobs[id].harq_va;
+  for (longint unsigned page = va >> 12; page <= (va + jobs[id].harq_len - 1) >> 12; page++) begin
+    if (va_to_pa(jobs[id].pasid, page << 12, pa))
+      memory.hold_b(pa & ~64'hFFF, pa | 64'hFFF, latency_min, latency_max);
+  end
+endfunction
+
+// Post retransmissions behind HARQ writes whose B responses are held back
+task automatic test_harq_read_after_b();
+  code_t code;
+  int unsigned id;
+  int unsigned ids[$];
+  int unsigned order[$];
+  longint unsigned lines[$];
+  longint unsigned input_lines[$];
+  longint unsigned images[$];
+  int unsigned reads_done[longint unsigned];
+  int unsigned writes_done[longint unsigned];
+  longint last_b;
+  longint last_b_job;
+  longint first_read;
+  longint first_input;
+  int unsigned index;
+  int unsigned held;
+  int unsigned held_same;
+  int unsigned readers;
+  longint unsigned previous_image;
+
+  // Retransmissions on one image back to back, then a second image of the flow and one of
+  // another PASID
+  int sizes[7] = '{6144, 6144, 6144, 1056, 40, 1056, 40};
+  int rvs[7] = '{0, 2, 3, 0, 0, 2, 2};
+  int images_of[7] = '{0, 0, 0, 1, 2, 1, 2};
+  bit harq_in[7] = '{0, 1, 1, 1, 1, 1, 1};
+  longint unsigned image_va[3];
+
+  bring_up();
+  add_pasid(PASID_A, 8'h01);
+  add_pasid(PASID_B, 8'h02);
+  memory.write_at_b = 1;
+  memory.order_check = 1;
+  memory.log_lines = 1;
+  memory.latency_min = 4;
+  memory.latency_max = 30;
+  foreach (sizes[i]) begin
+
+    // Keep the other PASID out of the first chain, whose jobs must meet back to back
+    if (i == 3) begin
+      wait_started(ids[2]);
+      $display("[%0d] harq_read_after_b: second image and another PASID", cycle);
+    end
+    if (i == 0)
+      $display("[%0d] harq_read_after_b: K 6144 rv 0, 2, 3 on one image, HARQ B after 500 to 1000 cycles",
+               cycle);
+    code = default_code(sizes[i], sizes[i] == 1056 ? 11 : 0);
+    code.e = sizes[i] == 40 ? 70 : 2 * sizes[i] + 100;
+    code.k0 = k0_of(sizes[i], code.ncb, rvs[i]);
+    code.harq_in = harq_in[i];
+    code.harq_out = 1;
+    code.out_llr = i % 2;
+    code.half_iters = 4;
+    id = submit(images_of[i] == 2 ? PASID_B : PASID_A, images_of[i] == 2 ? 1 : 0, code,
+                LLR_CODEWORD, 1, 0, image_va[images_of[i]], 0, harq_in[i]);
+    if (image_va[images_of[i]] == 0) begin
+      image_va[images_of[i]] = jobs[id].harq_va;
+      hold_image_b(id, 500, 1000);
+    end
+    ids.push_back(id);
+  end
+  wait_all_done();
+
+  // Put the jobs in dispatch order, which is the order of the decoder's records
+  foreach (ids[i]) begin
+    index = 0;
+    while (index < order.size() && jobs[order[index]].record_cycle <= jobs[ids[i]].record_cycle)
+      index++;
+    order.insert(index, ids[i]);
+  end
+
+  // Each job writes every line of its image once and reads it once with HARQ in, so the n-th
+  // read of a line belongs to the n-th reader of the image, and likewise for B responses
+  last_b = 0;
+  last_b_job = 0;
+  foreach (order[n]) begin
+    id = order[n];
+    buffer_lines(jobs[id].pasid, jobs[id].harq_va, jobs[id].harq_len, lines);
+    buffer_lines(jobs[id].pasid, jobs[id].in_va, jobs[id].in_len, input_lines);
+    if (!reads_done.exists(jobs[id].harq_va)) begin
+      reads_done[jobs[id].harq_va]  = 0;
+      writes_done[jobs[id].harq_va] = 0;
+      images.push_back(jobs[id].harq_va);
+    end
+
+    if (jobs[id].code.harq_in) begin
+      index = reads_done[jobs[id].harq_va];
+      first_read = -1;
+      foreach (lines[l]) begin
+        if (read_time(lines[l], index) < 0) begin
+          fail($sformatf("harq_read_after_b: job %0d never read line %h of its HARQ image", id,
+                         lines[l] << 6));
+        end else if (first_read < 0 || read_time(lines[l], index) < first_read) begin
+          first_read = read_time(lines[l], index);
+        end
+      end
+      first_input = -1;
+      foreach (input_lines[l]) begin
+        if (read_time(input_lines[l], 0) >= 0 &&
+            (first_input < 0 || read_time(input_lines[l], 0) < first_input))
+          first_input = read_time(input_lines[l], 0);
+      end
+      $display("harq_read_after_b: job %0d (K %0d) input from %0d, HARQ read from %0d, last B of earlier HARQ writes %0d (job %0d)",
+               id, jobs[id].code.k, first_input, first_read, last_b, last_b_job);
+      if (first_read >= 0 && first_read <= last_b) begin
+        fail($sformatf(
+             "harq_read_after_b: job %0d read its HARQ image at %0d, before the B response at %0d of job %0d",
+             id,
+             first_read,
+             last_b,
+             last_b_job
+             ));
+      end
+      if (first_input >= 0 && first_input < last_b) begin
+        held++;
+        if (n > 0 && previous_image == jobs[id].harq_va) held_same++;
+      end
+      readers++;
+      reads_done[jobs[id].harq_va]++;
+    end
+
+    if (jobs[id].code.harq_out) begin
+      index = writes_done[jobs[id].harq_va];
+      foreach (lines[l]) begin
+        if (b_time(lines[l], index) < 0) begin
+          fail($sformatf("harq_read_after_b: job %0d never wrote line %h of its HARQ image", id,
+                         lines[l] << 6));
+        end else if (b_time(lines[l], index) > last_b) begin
+          last_b = b_time(lines[l], index);
+          last_b_job = id;
+        end
+      end
+      writes_done[jobs[id].harq_va]++;
+    end
+    previous_image = jobs[id].harq_va;
+  end
+
+  // No line may be read or written more often than the jobs account for
+  foreach (images[i]) begin
+    foreach (order[n]) begin
+      if (jobs[order[n]].harq_va == images[i]) begin
+        buffer_lines(jobs[order[n]].pasid, images[i], jobs[order[n]].harq_len, lines);
+        break;
+      end
+    end
+    foreach (lines[l]) begin
+      if (read_total(lines[l]) != reads_done[images[i]] ||
+          b_total(lines[l]) != writes_done[images[i]]) begin
+        fail($sformatf(
+             "harq_read_after_b: HARQ line %h was read %0d and written %0d times, expected %0d and %0d",
+             lines[l] << 6,
+             read_total(lines[l]),
+             b_total(lines[l]),
+             reads_done[images[i]],
+             writes_done[images[i]]
+             ));
+      end
+    end
+  end
+
+  // The block must have taken a retransmission while its predecessor's writes waited
+  $display("[%0d] harq_read_after_b: %0d of %0d HARQ readers started their input before the last earlier B, %0d right behind a job on the same image",
+           cycle, held, readers, held_same);
+  if (held_same == 0)
+    fail("harq_read_after_b: no retransmission started while its predecessor's HARQ writes waited for B");
+  else cover_hit("harq_read_held");
+  finish_test();
+endtask
+
+// Abort a row or a work queue and note when the command was taken and when it was done
+task automatic run_abort(bit is_wq, int unsigned index, output longint taken,
+                         output longint done);
+  apb.write(REG_CMD, {16'd0, index[7:0], 5'd0, is_wq, 2'd1});
+  taken = cycle;
+  wait_command();
+  done = cycle;
+endtask
+
+task automatic release_target(bit is_wq, int unsigned index);
+  apb.write(REG_CMD, {16'd0, index[7:0], 5'd0, is_wq, 2'd3});
+  wait_command();
+endtask
+
+// Check what must hold for a job stopped by an abort
+task automatic check_aborted(string point, int unsigned id, longint taken, longint done,
+                             int unsigned bound, logic [AREA_NUM-1:0] unwritten);
+  longint unsigned page;
+  repeat (2) @(posedge clk);
+  if (jobs[id].state != JOB_DONE) begin
+    fail($sformatf("abort_points: %s: the abort was done before the record of job %0d", point,
+                   id));
+    wait_job(id);
+  end
+  $display("[%0d] abort_points: %s: job %0d ended with status %0d, record %0d cycles after the command",
+           cycle, point, id, jobs[id].status, jobs[id].record_cycle - taken);
+  if (jobs[id].status != ST_ABORTED)
+    fail($sformatf("abort_points: %s: job %0d ended with status %0d, expected ABORTED", point, id,
+                   jobs[id].status));
+  if (bound != 0 && jobs[id].record_cycle - taken > bound) begin
+    fail($sformatf(
+         "abort_points: %s: the record of job %0d came %0d cycles after the abort, limit %0d",
+         point,
+         id,
+         jobs[id].record_cycle - taken,
+         bound
+         ));
+  end
+
+  // Stopped streams write nothing that comes after them in the job
+  for (int area = 0; area < AREA_NUM; area++) begin
+    if (unwritten[area] && track_write_beats[track_slot(id, area)] != 0) begin
+      fail($sformatf("abort_points: %s: job %0d wrote %0d beats of its %s after the abort", point,
+                     id, track_write_beats[track_slot(id, area)], area_name(area)));
+    end
+  end
+
+  // Nothing of the job is outstanding once the command is done
+  foreach (outstanding[serial]) begin
+    page = outstanding[serial].addr >> 12;
+    if (track_page_job.exists(page) && track_page_job[page] == id) begin
+      fail($sformatf("abort_points: %s: %s at %h of job %0d still outstanding after the abort",
+                     point, outstanding[serial].is_write ? "write" : "read",
+                     outstanding[serial].addr, id));
+    end
+  end
+
+  // The guard band behind the output stays untouched
+  for (int unsigned i = out_bytes_of(jobs[id].code); i < jobs[id].out_alloc; i++) begin
+    if (va_read8(jobs[id].pasid, jobs[id].out_va + i) != 8'hA5) begin
+      fail($sformatf("abort_points: %s: job %0d wrote byte %0d past its output", point, id, i));
+      break;
+    end
+  end
+  cover_hit($sformatf("aborted_at_%s", point));
+endtask
+
+// Check that an aborted job saw no traffic after its abort was done
+function automatic void check_quiet(string point, int unsigned id, longint done);
+  if (track_last_access[id] > done)
+    fail($sformatf("abort_points: %s: job %0d had a request at %0d, after the abort was done at %0d",
+                   point, id, track_last_access[id], done));
+endfunction
+
+function automatic int unsigned submit_target(code_t code, int unsigned wq, bit harq_random);
+  int unsigned id;
+  id = submit(PASID_A, wq, code, LLR_CODEWORD, 1, 0, 0, 0, harq_random);
+  track_job(id);
+  jobs[id].allow_aborted = 1;
+  jobs[id].expect_status = ST_ABORTED;
+  return id;
+endfunction
+
+function automatic int unsigned line_count(longint unsigned va, longint unsigned length);
+  return int'(((va + length - 1) >> 6) - (va >> 6) + 1);
+endfunction
+
+// Abort jobs at chosen points of their run
+task automatic test_abort_points();
+  code_t code;
+  int unsigned target;
+  int unsigned other;
+  int unsigned row;
+  longint taken;
+  longint done;
+  int unsigned lines;
+  int unsigned quiet_ids[$];
+  longint quiet_done[$];
+  string quiet_point[$];
+  bring_up();
+  add_pasid(PASID_A, 8'h01, 16);
+  add_pasid(PASID_B, 8'h02, 16);
+  row = pasid_set(PASID_A) * 4;
+
+  // Abort while the input and the HARQ image are read
+  code = default_code(6144);
+  code.half_iters = 16;
+  code.harq_in = 1;
+  code.harq_out = 1;
+  code.irq = 1;
+  code.vector = 11'd77;
+  target = submit_target(code, 0, 1);
+  wait_started(target);
+  other = submit(PASID_B, 1, default_code(1056, 11), LLR_CODEWORD);
+  lines = line_count(jobs[target].in_va, jobs[target].in_len);
+  while (track_read_beats[track_slot(target, AREA_INPUT)] < lines * 6 / 10 &&
+         jobs[target].state != JOB_DONE)
+    @(posedge clk);
+  $display("[%0d] abort_points: input: abort row %0d after %0d of %0d input lines were requested",
+           cycle, row, track_read_beats[track_slot(target, AREA_INPUT)], lines);
+  run_abort(0, row, taken, done);
+  check_aborted("input", target, taken, done, 2000, 4'b0110);
+  quiet_ids.push_back(target);
+  quiet_done.push_back(done);
+  quiet_point.push_back("input");
+  release_target(0, row);
+
+  // A punctured job shows any LLR of the stopped job left in the deinterleave buffer
+  code = default_code(6144);
+  code.e = 4000;
+  code.harq_out = 1;
+  code.half_iters = 4;
+  void'(submit(PASID_A, 0, code, LLR_CODEWORD));
+  wait_all_done();
+
+  // Abort in the middle of the decode, long after the input has arrived
+  code = default_code(6144);
+  code.half_iters = 16;
+  target = submit_target(code, 0, 0);
+  lines = line_count(jobs[target].in_va, jobs[target].in_len);
+  wait_started(target);
+  other = submit(PASID_B, 1, default_code(1056, 11), LLR_CODEWORD);
+  while (track_read_beats[track_slot(target, AREA_INPUT)] < lines && jobs[target].state != JOB_DONE)
+    @(posedge clk);
+  repeat (1500) @(posedge clk);
+  $display("[%0d] abort_points: decode: abort row %0d 1500 cycles after the last input request",
+           cycle, row);
+  run_abort(0, row, taken, done);
+  check_aborted("decode", target, taken, done, 1200, 4'b0110);
+  quiet_ids.push_back(target);
+  quiet_done.push_back(done);
+  quiet_point.push_back("decode");
+  release_target(0, row);
+  code = default_code(2048);
+  code.overlap = 1;
+  code.half_iters = 6;
+  code.out_llr = 1;
+  void'(submit(PASID_A, 0, code, LLR_CODEWORD));
+  wait_all_done();
+
+  // Abort the work queue at the first HARQ write burst
+  code = default_code(6144);
+  code.half_iters = 16;
+  code.harq_out = 1;
+  target = submit_target(code, 0, 0);
+  wait_started(target);
+  other = submit(PASID_B, 1, default_code(1056, 11), LLR_CODEWORD);
+  while (track_write_beats[track_slot(target, AREA_HARQ)] == 0 && jobs[target].state != JOB_DONE)
+    @(posedge clk);
+  $display("[%0d] abort_points: HARQ write: abort work queue 0 at the first HARQ write burst",
+           cycle);
+  run_abort(1, 0, taken, done);
+  check_aborted("harq_write", target, taken, done, 2000, 4'b0100);
+  quiet_ids.push_back(target);
+  quiet_done.push_back(done);
+  quiet_point.push_back("harq_write");
+  release_target(1, 0);
+  code = default_code(6144);
+  code.harq_in = 1;
+  code.harq_out = 1;
+  code.half_iters = 4;
+  void'(submit(PASID_A, 0, code, LLR_CODEWORD, 1, 0, 0, 0, 1));
+  wait_all_done();
+
+  // Abort at the first output burst, with slow memory handshakes holding the stream open
+  code = default_code(6144);
+  code.half_iters = 4;
+  code.out_llr = 1;
+  target = submit_target(code, 0, 0);
+  lines = line_count(jobs[target].in_va, jobs[target].in_len);
+  wait_started(target);
+  other = submit(PASID_B, 1, default_code(1056, 11), LLR_CODEWORD);
+  while (track_read_beats[track_slot(target, AREA_INPUT)] < lines && jobs[target].state != JOB_DONE)
+    @(posedge clk);
+  memory.ready_percent = 10;
+  while (track_write_beats[track_slot(target, AREA_OUTPUT)] == 0 &&
+         jobs[target].state != JOB_DONE)
+    @(posedge clk);
+  $display("[%0d] abort_points: output: abort row %0d at the first output burst", cycle, row);
+  run_abort(0, row, taken, done);
+  check_aborted("output", target, taken, done, 0, 4'b0000);
+  memory.ready_percent = 80;
+  quiet_ids.push_back(target);
+  quiet_done.push_back(done);
+  quiet_point.push_back("output");
+  release_target(0, row);
+  code = default_code(1056, 11);
+  code.out_llr = 1;
+  code.harq_out = 1;
+  void'(submit(PASID_A, 0, code, LLR_CODEWORD));
+  wait_all_done();
+
+  foreach (quiet_ids[i]) check_quiet(quiet_point[i], quiet_ids[i], quiet_done[i]);
+  finish_test();
+endtask
