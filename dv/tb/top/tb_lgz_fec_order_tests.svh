@@ -12,7 +12,6 @@ int unsigned track_page_job[longint unsigned];
 int unsigned track_page_area[longint unsigned];
 int unsigned track_read_beats[int unsigned];
 int unsigned track_write_beats[int unsigned];
-longint track_first_write[int unsigned];
 longint track_last_access[int unsigned];
 int unsigned track_record_aw[$];
 
@@ -82,7 +81,6 @@ always @(posedge clk) begin
     page = m_awaddr >> 12;
     id   = track_page_job[page];
     slot = track_slot(id, track_page_area[page]);
-    if (track_write_beats[slot] == 0) track_first_write[slot] = cycle;
     track_write_beats[slot] += m_awlen + 1;
     track_last_access[id] = cycle;
     if (track_page_area[page] == AREA_RECORD) track_record_aw.push_back(id);
@@ -339,15 +337,15 @@ task automatic check_aborted(string point, int unsigned id, longint taken, longi
          ));
   end
 
-  // Stopped streams write nothing that comes after them in the job
+  // Check that the steps after the stopped one wrote nothing
   for (int area = 0; area < AREA_NUM; area++) begin
     if (unwritten[area] && track_write_beats[track_slot(id, area)] != 0) begin
-      fail($sformatf("abort_points: %s: job %0d wrote %0d beats of its %s after the abort", point,
-                     id, track_write_beats[track_slot(id, area)], area_name(area)));
+      fail($sformatf("abort_points: %s: job %0d wrote %0d beats of its %s, a step it must not reach",
+                     point, id, track_write_beats[track_slot(id, area)], area_name(area)));
     end
   end
 
-  // Nothing of the job is outstanding once the command is done
+  // Check that nothing of the job is outstanding once the command is done
   foreach (outstanding[serial]) begin
     page = outstanding[serial].addr >> 12;
     if (track_page_job.exists(page) && track_page_job[page] == id) begin
@@ -357,7 +355,7 @@ task automatic check_aborted(string point, int unsigned id, longint taken, longi
     end
   end
 
-  // The guard band behind the output stays untouched
+  // Check the guard band behind the output
   for (int unsigned i = out_bytes_of(jobs[id].code); i < jobs[id].out_alloc; i++) begin
     if (va_read8(jobs[id].pasid, jobs[id].out_va + i) != 8'hA5) begin
       fail($sformatf("abort_points: %s: job %0d wrote byte %0d past its output", point, id, i));
@@ -391,7 +389,6 @@ endfunction
 task automatic test_abort_points();
   code_t code;
   int unsigned target;
-  int unsigned other;
   int unsigned row;
   longint taken;
   longint done;
@@ -413,7 +410,7 @@ task automatic test_abort_points();
   code.vector = 11'd77;
   target = submit_target(code, 0, 1);
   wait_started(target);
-  other = submit(PASID_B, 1, default_code(1056, 11), LLR_CODEWORD);
+  void'(submit(PASID_B, 1, default_code(1056, 11), LLR_CODEWORD));
   lines = line_count(jobs[target].in_va, jobs[target].in_len);
   while (track_read_beats[track_slot(target, AREA_INPUT)] < lines * 6 / 10 &&
          jobs[target].state != JOB_DONE)
@@ -441,7 +438,7 @@ task automatic test_abort_points();
   target = submit_target(code, 0, 0);
   lines = line_count(jobs[target].in_va, jobs[target].in_len);
   wait_started(target);
-  other = submit(PASID_B, 1, default_code(1056, 11), LLR_CODEWORD);
+  void'(submit(PASID_B, 1, default_code(1056, 11), LLR_CODEWORD));
   while (track_read_beats[track_slot(target, AREA_INPUT)] < lines && jobs[target].state != JOB_DONE)
     @(posedge clk);
   repeat (1500) @(posedge clk);
@@ -466,7 +463,7 @@ task automatic test_abort_points();
   code.harq_out = 1;
   target = submit_target(code, 0, 0);
   wait_started(target);
-  other = submit(PASID_B, 1, default_code(1056, 11), LLR_CODEWORD);
+  void'(submit(PASID_B, 1, default_code(1056, 11), LLR_CODEWORD));
   while (track_write_beats[track_slot(target, AREA_HARQ)] == 0 && jobs[target].state != JOB_DONE)
     @(posedge clk);
   $display("[%0d] abort_points: HARQ write: abort work queue 0 at the first HARQ write burst",
@@ -491,7 +488,7 @@ task automatic test_abort_points();
   target = submit_target(code, 0, 0);
   lines = line_count(jobs[target].in_va, jobs[target].in_len);
   wait_started(target);
-  other = submit(PASID_B, 1, default_code(1056, 11), LLR_CODEWORD);
+  void'(submit(PASID_B, 1, default_code(1056, 11), LLR_CODEWORD));
   while (track_read_beats[track_slot(target, AREA_INPUT)] < lines && jobs[target].state != JOB_DONE)
     @(posedge clk);
   memory.ready_percent = 10;
