@@ -39,7 +39,9 @@ all figures are in cycles.
        In its write-at-B mode (``+MEM_WRITE_AT_B``) written data reaches
        memory only with its B response, a read returns memory as it was at
        its AR, and a read that overlaps a write still waiting for its B
-       response is an error.
+       response is an error. Writes to chosen physical ranges can get a B
+       latency of their own, and the cycles of every read request and B
+       response can be logged per 64-byte line.
    * - ``lgz_xlate_agent``
      - Answers translation requests from the per-PASID page tables (4 KB and
        2 MB pages) in random order after a random latency, with denials for
@@ -383,6 +385,36 @@ the first has started reading its input.
        denied as well (the input must be reported), and a HARQ read denied
        on its last page, which it reaches only while folding. Each record
        must equal the model's, and good jobs of another PASID follow.
+   * - ``harq_read_after_b``
+     - Three K=6144 transmissions (rv 0, 2, 3) on one HARQ image posted at
+       once, then, once the third has started, two of a K=1056 image in the
+       same flow and two K=40 jobs of another PASID, all with HARQ in and
+       out. The memory model holds the B responses of every HARQ image page
+       for 500 to 1,000 cycles and answers the rest at once, in its
+       write-at-B mode. From the logged read and B cycles of each line, and
+       the dispatch order read from the records, the first HARQ read of each
+       job must come after the last B response of every earlier job's HARQ
+       writes, and every line of an image must be read and written once per
+       job. At least one retransmission must have started its input while
+       its predecessor's writes to the same image still waited for B.
+       Outputs and images equal the model's (R-3).
+   * - ``abort_points``
+     - A K=6144 job with 16 half-iterations is aborted at four points:
+       when 60% of its input has been requested with its HARQ read open,
+       1,500 cycles after its last input request (in the decode), at its
+       first HARQ write burst (a work-queue abort) and at its first output
+       burst with slow memory handshakes. Each must end ABORTED, within
+       2,000 cycles of the command (1,200 in the decode), with no write to
+       the buffers that follow the stopped step, no write past its output,
+       nothing outstanding when the command is done and no request later,
+       and no record issued while one of its data writes waits for B. A job
+       of another PASID taken during each abort and a job of the aborted
+       row after release equal the model's, among them a punctured job
+       whose HARQ image shows any LLR left in the deinterleave buffer.
+   * - ``throughput_write_at_b``
+     - ``throughput`` with the memory model in its write-at-B mode, so that
+       the output and HARQ data reach memory only with their B responses.
+       Fails below 900 Mb/s.
 
 For the throughput tests the memory answers in 20 to 40 cycles without
 backpressure, which stands for an idle host. The other tests use the
@@ -621,6 +653,11 @@ parse.
      - ``dec_bad_qpp``
    * - ``invalidation_waits_for_write``
      - ``invalidate_held_write``
+   * - ``harq_read_held``
+     - ``harq_read_after_b``
+   * - ``aborted_at_input``, ``aborted_at_decode``,
+       ``aborted_at_harq_write``, ``aborted_at_output``
+     - ``abort_points``
 
 Design review cases
 -------------------
@@ -659,7 +696,8 @@ Design review cases
    * - R-2
      - none at the top level (scheduler unit test)
    * - R-3
-     - ``harq_retx``, ``harq_write_at_b``, ``harq_retx_write_at_b``
+     - ``harq_retx``, ``harq_write_at_b``, ``harq_retx_write_at_b``,
+       ``harq_read_after_b``
    * - R-4
      - ``fault_then_short``
    * - R-5
@@ -689,8 +727,6 @@ Not yet covered
 
 The following are not checked at the top level:
 
-* An abort that stops a job in flight at a chosen point. The test accepts
-  either outcome for jobs that may have started.
 * Fairness, which the scheduler testbench measures.
 * The rate dematcher's cycle budget, which is not visible at the ports.
 * A record that crosses a 4 KB page.
@@ -706,12 +742,18 @@ These weaknesses of the top-level tests are known:
 * ``dec_bad_qpp`` turns off the bound assertions under the block while a
   bad job runs, and in its K=512 case that also covers the good job right
   behind it.
-* No test started a decode while the previous job's HARQ writes still
-  waited for their B responses, so the hold of the HARQ read is seen only
-  as reads that come right after a B response.
 * ``salt_rotation`` infers dispatches from ``WQ_DEPTH`` reads, and the
   testbench's copy of the hash is confirmed at salt steps 0 and 9 only
   (``salt_hash_order``).
-* The throughput tests do not use the memory model's write-at-B mode.
 * The retry tests correct their expected retry count by hand for their raw
   portal writes.
+* ``abort_points`` places its decode abort by time, 1,500 cycles after the
+  last input request, because no port shows the decode. Its limits on the
+  record's delay (2,000 and 1,200 cycles) are the testbench's own, since
+  the specification gives no figure.
+* ``abort_points`` does not check how many bursts a stopped HARQ or output
+  write stream still issues after the command, only that the record
+  follows their B responses, and it does not check the HARQ image of an
+  aborted job, which the specification leaves open.
+* No test aborts a job whose data writes have all had their B responses
+  but whose record is not yet written.
