@@ -314,8 +314,12 @@ endtask
 
 // Check what must hold for a job stopped by an abort
 task automatic check_aborted(string point, int unsigned id, longint taken, longint done,
-                             int unsigned bound, logic [AREA_NUM-1:0] unwritten);
+                             int unsigned bound, logic [AREA_NUM-1:0] unwritten,
+                             int cut_area = -1);
   longint unsigned page;
+  longint unsigned va;
+  longint unsigned length;
+  int unsigned lines;
   repeat (2) @(posedge clk);
   if (jobs[id].state != JOB_DONE) begin
     fail($sformatf("abort_points: %s: the abort was done before the record of job %0d", point,
@@ -343,6 +347,19 @@ task automatic check_aborted(string point, int unsigned id, longint taken, longi
       fail($sformatf("abort_points: %s: job %0d wrote %0d beats of its %s, a step it must not reach",
                      point, id, track_write_beats[track_slot(id, area)], area_name(area)));
     end
+  end
+
+  // Check that the stream in flight stopped short of its end. It produces a beat in two cycles
+  // at the most, so most of its beats do not exist yet when the abort arrives.
+  if (cut_area >= 0) begin
+    va = cut_area == AREA_HARQ ? jobs[id].harq_va : jobs[id].out_va;
+    length = cut_area == AREA_HARQ ? jobs[id].harq_len : out_bytes_of(jobs[id].code);
+    lines = int'(((va + length - 1) >> 6) - (va >> 6) + 1);
+    $display("[%0d] abort_points: %s: job %0d wrote %0d of %0d %s lines", cycle, point, id,
+             track_write_beats[track_slot(id, cut_area)], lines, area_name(cut_area));
+    if (track_write_beats[track_slot(id, cut_area)] >= lines)
+      fail($sformatf("abort_points: %s: job %0d wrote all %0d lines of its %s after the abort",
+                     point, id, lines, area_name(cut_area)));
   end
 
   // Check that nothing of the job is outstanding once the command is done
@@ -469,7 +486,7 @@ task automatic test_abort_points();
   $display("[%0d] abort_points: HARQ write: abort work queue 0 at the first HARQ write burst",
            cycle);
   run_abort(1, 0, taken, done);
-  check_aborted("harq_write", target, taken, done, 2000, 4'b0100);
+  check_aborted("harq_write", target, taken, done, 2000, 4'b0100, AREA_HARQ);
   quiet_ids.push_back(target);
   quiet_done.push_back(done);
   quiet_point.push_back("harq_write");
@@ -497,7 +514,7 @@ task automatic test_abort_points();
     @(posedge clk);
   $display("[%0d] abort_points: output: abort row %0d at the first output burst", cycle, row);
   run_abort(0, row, taken, done);
-  check_aborted("output", target, taken, done, 0, 4'b0000);
+  check_aborted("output", target, taken, done, 0, 4'b0000, AREA_OUTPUT);
   memory.ready_percent = 80;
   quiet_ids.push_back(target);
   quiet_done.push_back(done);
