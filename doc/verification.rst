@@ -405,8 +405,8 @@ the first has started reading its input.
        first HARQ write burst (a work-queue abort) and at its first output
        burst with slow memory handshakes. Each must end ABORTED, within
        2,000 cycles of the command (1,200 in the decode), with no write to
-       the buffers that follow the stopped step, a HARQ or output stream in
-       flight cut short of its last line, no write past its output,
+       the buffers that follow the stopped step, the input, HARQ or output
+       stream in flight cut short of its last line, no write past its output,
        nothing outstanding when the command is done and no request later,
        and no record issued while one of its data writes waits for B. A job
        of another PASID taken during each abort and a job of the aborted
@@ -752,10 +752,9 @@ These weaknesses of the top-level tests are known:
   last input request, because no port shows the decode. Its limits on the
   record's delay (2,000 and 1,200 cycles) are the testbench's own, since
   the specification gives no figure.
-* ``abort_points`` checks that a stopped HARQ or output write stream ends
-  short of its last line, not how many bursts it still issues after the
-  command, and it does not check the HARQ image of an aborted job, which
-  the specification leaves open. It does not check that an aborted input
-  read stops early.
+* ``abort_points`` checks that a stopped stream ends short of its last
+  line, not how many bursts it still issues after the command, and it does
+  not check the HARQ image of an aborted job, which the specification
+  leaves open.
 * No test aborts a job whose data writes have all had their B responses
   but whose record is not yet written.

@@ -349,9 +349,9 @@ task automatic check_aborted(string point, int unsigned id, longint taken, longi
     end
   end
 
-  // Check that the stream in flight stopped short of its end. It produces a beat in two cycles
-  // at the most, so most of its beats do not exist yet when the abort arrives.
-  if (cut_area >= 0) begin
+  // Check that the stream in flight stopped short of its end. A write stream produces a beat in
+  // two cycles at the most, so most of its beats do not exist yet when the abort arrives.
+  if (cut_area == AREA_HARQ || cut_area == AREA_OUTPUT) begin
     va = cut_area == AREA_HARQ ? jobs[id].harq_va : jobs[id].out_va;
     length = cut_area == AREA_HARQ ? jobs[id].harq_len : out_bytes_of(jobs[id].code);
     lines = int'(((va + length - 1) >> 6) - (va >> 6) + 1);
@@ -360,6 +360,14 @@ task automatic check_aborted(string point, int unsigned id, longint taken, longi
     if (track_write_beats[track_slot(id, cut_area)] >= lines)
       fail($sformatf("abort_points: %s: job %0d wrote all %0d lines of its %s after the abort",
                      point, id, lines, area_name(cut_area)));
+  end
+  if (cut_area == AREA_INPUT) begin
+    lines = int'(((jobs[id].in_va + jobs[id].in_len - 1) >> 6) - (jobs[id].in_va >> 6) + 1);
+    $display("[%0d] abort_points: %s: job %0d requested %0d of %0d input lines", cycle, point, id,
+             track_read_beats[track_slot(id, AREA_INPUT)], lines);
+    if (track_read_beats[track_slot(id, AREA_INPUT)] >= lines)
+      fail($sformatf("abort_points: %s: job %0d requested all %0d lines of its input", point, id,
+                     lines));
   end
 
   // Check that nothing of the job is outstanding once the command is done
@@ -435,7 +443,7 @@ task automatic test_abort_points();
   $display("[%0d] abort_points: input: abort row %0d after %0d of %0d input lines were requested",
            cycle, row, track_read_beats[track_slot(target, AREA_INPUT)], lines);
   run_abort(0, row, taken, done);
-  check_aborted("input", target, taken, done, 2000, 4'b0110);
+  check_aborted("input", target, taken, done, 2000, 4'b0110, AREA_INPUT);
   quiet_ids.push_back(target);
   quiet_done.push_back(done);
   quiet_point.push_back("input");
