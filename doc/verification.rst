@@ -412,6 +412,9 @@ the first has started reading its input.
        of another PASID taken during each abort and a job of the aborted
        row after release equal the model's, among them a punctured job
        whose HARQ image shows any LLR left in the deinterleave buffer.
+       Last, a K=1056 job is aborted after its last output B response while
+       its record waits for a 600-cycle translation. It may end OK or
+       ABORTED, but with exactly one record, equal to the model's when OK.
    * - ``throughput_write_at_b``
      - ``throughput`` with the memory model in its write-at-B mode, so that
        the output and HARQ data reach memory only with their B responses.
@@ -657,7 +660,8 @@ parse.
    * - ``harq_read_held``
      - ``harq_read_after_b``
    * - ``aborted_at_input``, ``aborted_at_decode``,
-       ``aborted_at_harq_write``, ``aborted_at_output``
+       ``aborted_at_harq_write``, ``aborted_at_output``,
+       ``aborted_with_record_pending``
      - ``abort_points``
 
 Design review cases
@@ -756,5 +760,6 @@ These weaknesses of the top-level tests are known:
   line, not how many bursts it still issues after the command, and it does
   not check the HARQ image of an aborted job, which the specification
   leaves open.
-* No test aborts a job whose data writes have all had their B responses
-  but whose record is not yet written.
+* The interface specification does not say whether a job whose data
+  writes have all had their B responses, but whose record is not yet
+  written, ends ABORTED under an abort, so ``abort_points`` accepts both.

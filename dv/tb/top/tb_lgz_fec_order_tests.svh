@@ -390,6 +390,19 @@ task automatic check_aborted(string point, int unsigned id, longint taken, longi
   cover_hit($sformatf("aborted_at_%s", point));
 endtask
 
+// Count the writes of a job's buffer that wait for their B responses
+function automatic int unsigned writes_open(int unsigned id, int area);
+  int unsigned count;
+  longint unsigned page;
+  foreach (outstanding[serial]) begin
+    page = outstanding[serial].addr >> 12;
+    if (outstanding[serial].is_write && track_page_job.exists(page) &&
+        track_page_job[page] == id && track_page_area[page] == area)
+      count++;
+  end
+  return count;
+endfunction
+
 // Check that an aborted job saw no traffic after its abort was done
 function automatic void check_quiet(string point, int unsigned id, longint done);
   if (track_last_access[id] > done)
@@ -532,6 +545,47 @@ task automatic test_abort_points();
   code.out_llr = 1;
   code.harq_out = 1;
   void'(submit(PASID_A, 0, code, LLR_CODEWORD));
+  wait_all_done();
+
+  // Abort after the last output B response, while the record waits for a slow translation
+  code = default_code(1056, 11);
+  code.half_iters = 4;
+  code.out_llr = 1;
+  target = submit_target(code, 0, 0);
+  jobs[target].expect_status = -1;
+  lines = line_count(jobs[target].out_va, out_bytes_of(code));
+  while (track_write_beats[track_slot(target, AREA_OUTPUT)] == 0 &&
+         jobs[target].state != JOB_DONE)
+    @(posedge clk);
+  xlate.latency_min = 600;
+  xlate.latency_max = 600;
+  while ((track_write_beats[track_slot(target, AREA_OUTPUT)] < lines ||
+          writes_open(target, AREA_OUTPUT) != 0) && jobs[target].state != JOB_DONE)
+    @(posedge clk);
+  if (track_write_beats[track_slot(target, AREA_RECORD)] == 0) begin
+    $display("[%0d] abort_points: record: abort row %0d with the output complete and the record not yet issued",
+             cycle, row);
+    cover_hit("aborted_with_record_pending");
+  end else begin
+    $display("[%0d] abort_points: record: the record was issued with the output, abort row %0d",
+             cycle, row);
+  end
+  run_abort(0, row, taken, done);
+  repeat (2) @(posedge clk);
+  if (jobs[target].state != JOB_DONE)
+    fail($sformatf("abort_points: record: the abort was done before the record of job %0d", target));
+  if (jobs[target].status != ST_OK && jobs[target].status != ST_ABORTED)
+    fail($sformatf("abort_points: record: job %0d ended with status %0d", target,
+                   jobs[target].status));
+  $display("[%0d] abort_points: record: job %0d with its data complete ended with status %0d",
+           cycle, target, jobs[target].status);
+  xlate.latency_min = 2;
+  xlate.latency_max = 30;
+  quiet_ids.push_back(target);
+  quiet_done.push_back(done);
+  quiet_point.push_back("record");
+  release_target(0, row);
+  void'(submit(PASID_A, 0, default_code(40), LLR_CODEWORD));
   wait_all_done();
 
   foreach (quiet_ids[i]) check_quiet(quiet_point[i], quiet_ids[i], quiet_done[i]);
