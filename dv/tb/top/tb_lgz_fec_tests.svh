@@ -1079,6 +1079,7 @@ endtask
 `include "tb_lgz_fec_plan_tests.svh"
 `include "tb_lgz_fec_rdm_tests.svh"
 `include "tb_lgz_fec_regs_tests.svh"
+`include "tb_lgz_fec_order_tests.svh"
 
 // Select the test
 initial begin
@@ -1131,6 +1132,8 @@ initial begin
     "rdm_harq_read_fault": test_rdm_harq_read_fault();
     "reg_reset_values": test_reg_reset_values();
     "record_page_cross": test_record_page_cross();
+    "harq_read_after_b": test_harq_read_after_b();
+    "abort_points": test_abort_points();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
