@@ -72,7 +72,7 @@ pnr-equiv:
 	   echo "verilog_design2_top: '$(PNR_UNIT)'"; \
 	   echo "liberty_files: [$$(cd $(EQUIV_WORK) && ls in/lib/*.lib | sed "s/.*/'&'/" | paste -sd, -)]"; \
 	   echo "mode: replace"; \
-	   echo "golden_x: free"; \
+	   echo "golden_x: $(EQUIV_GOLDEN_X)"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['clk']"; \
 	   echo "hints: ['in/stages']"; \
@@ -80,3 +80,11 @@ pnr-equiv:
 	@echo "pnr: equivalence of the routed $(PNR_UNIT)"
 	@cd $(EQUIV_WORK) && $(EQUIV_CMD) --config job.yaml > equiv.log 2>&1; \
 	  status=$$?; tail -5 equiv.log; echo "pnr: equivalence exit $$status"; test $$status -eq 0
+
+# What an x of the reference may stand for in the proof: free, where the
+# netlist has to agree with every value of it, or dont_care, where any value
+# passes. Read the findings of the reference (equiv/in/ref.found) before
+# giving dont_care: a read past the end of a flop RAM whose depth is not a
+# power of two is an x there, and leaves the proof under free without an
+# answer.
+EQUIV_GOLDEN_X ?= free
