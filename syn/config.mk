@@ -38,3 +38,6 @@ export POST_MACRO_PLACE_TCL = $(dir $(SDC_FILE))pnr_macro_tracks.tcl
 # Keep the horizontal straps off the macros
 export PRE_PDN_TCL = $(dir $(SDC_FILE))pnr_strap_block.tcl
 export POST_PDN_TCL = $(dir $(SDC_FILE))pnr_strap_release.tcl
+
+# Keep vias off the gap between each macro's pin edge and its obstruction
+export PRE_GLOBAL_ROUTE_TCL = $(dir $(SDC_FILE))pnr_pin_edge.tcl

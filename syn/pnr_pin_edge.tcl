@@ -1,0 +1,140 @@
+# Via keep-out inside the macro pin edges
+
+# The register-file macros leave a gap of 0.1 um between their pin edge and
+# their M4 obstruction, and their M4 supply straps run through that gap up to
+# 48 nm from the edge, level with some of the pins. The layer above the pins
+# is open over the macro, so where the tracks just outside the edge were
+# taken, the router dropped vias onto the pins from the first M5 tracks
+# inside the edge, and the M4 metal of each such via touched a supply strap.
+# Block the layer above the pins over that gap, ending one spacing short of
+# the edge so that the track just outside the edge stays free. The flow's
+# final report removes every routing obstruction after the route.
+
+set block [ord::get_db_block]
+
+# Return the next routing layer above a layer
+proc routing_layer_above {layer} {
+  set above [$layer getUpperLayer]
+  while {$above ne "NULL" && $above ne "" && [$above getType] ne "ROUTING"} {
+    set above [$above getUpperLayer]
+  }
+  if {$above eq "NULL" || $above eq ""} {
+    error "no routing layer above [$layer getName]"
+  }
+  return $above
+}
+
+# Return the distance from a master's pin edge to its nearest obstruction
+# on the pin layer, in the master's own coordinates
+proc obstruction_depth {master edge pin_layer} {
+  set width [$master getWidth]
+  set height [$master getHeight]
+  set depth ""
+  foreach obs [$master getObstructions] {
+    if {[[$obs getTechLayer] getName] ne [$pin_layer getName]} {
+      continue
+    }
+    switch $edge {
+      left {set distance [$obs xMin]}
+      right {set distance [expr {$width - [$obs xMax]}]}
+      bottom {set distance [$obs yMin]}
+      top {set distance [expr {$height - [$obs yMax]}]}
+    }
+    if {$depth eq "" || $distance < $depth} {
+      set depth $distance
+    }
+  }
+  if {$depth eq ""} {
+    error "[$master getName] has no obstruction on [$pin_layer getName]"
+  }
+  return $depth
+}
+
+set blocked 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {![$master isBlock]} {
+    continue
+  }
+  set name [$inst getName]
+  set box [$inst getBBox]
+
+  # Find the pin layer and the pin edge, in the layout and in the master
+  set pin_layer ""
+  set edges {}
+  set master_edges {}
+  foreach iterm [$inst getITerms] {
+    set mterm [$iterm getMTerm]
+    if {[$mterm getSigType] ne "SIGNAL"} {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach shape [$mpin getGeometry] {
+        set pin_layer [$shape getTechLayer]
+        if {[$shape xMin] == 0} {
+          dict set master_edges left 1
+        } elseif {[$shape xMax] == [$master getWidth]} {
+          dict set master_edges right 1
+        } elseif {[$shape yMin] == 0} {
+          dict set master_edges bottom 1
+        } elseif {[$shape yMax] == [$master getHeight]} {
+          dict set master_edges top 1
+        } else {
+          dict set master_edges inside 1
+        }
+      }
+    }
+    set pin [$iterm getBBox]
+    if {[$pin xMin] == [$box xMin]} {
+      dict set edges left 1
+    } elseif {[$pin xMax] == [$box xMax]} {
+      dict set edges right 1
+    } elseif {[$pin yMin] == [$box yMin]} {
+      dict set edges bottom 1
+    } elseif {[$pin yMax] == [$box yMax]} {
+      dict set edges top 1
+    } else {
+      dict set edges inside 1
+    }
+  }
+  if {$pin_layer eq ""} {
+    continue
+  }
+  if {[dict size $edges] != 1 || [dict exists $edges inside]
+      || [dict size $master_edges] != 1 || [dict exists $master_edges inside]} {
+    error "$name has its signal pins on [dict keys $edges], expected one edge"
+  }
+  set edge [dict keys $edges]
+
+  # Size the keep-out from the master's gap and the upper layer's spacing
+  set via_layer [routing_layer_above $pin_layer]
+  set depth [obstruction_depth $master [dict keys $master_edges] $pin_layer]
+  set spacing [$via_layer getSpacing]
+  if {$depth <= $spacing} {
+    puts "pin edge: $name has no gap inside its pin edge"
+    continue
+  }
+
+  # Block the upper layer over the gap, along the whole edge
+  switch $edge {
+    left {
+      set rect [list [expr {[$box xMin] + $spacing}] [$box yMin] \
+        [expr {[$box xMin] + $depth}] [$box yMax]]
+    }
+    right {
+      set rect [list [expr {[$box xMax] - $depth}] [$box yMin] \
+        [expr {[$box xMax] - $spacing}] [$box yMax]]
+    }
+    bottom {
+      set rect [list [$box xMin] [expr {[$box yMin] + $spacing}] \
+        [$box xMax] [expr {[$box yMin] + $depth}]]
+    }
+    top {
+      set rect [list [$box xMin] [expr {[$box yMax] - $depth}] \
+        [$box xMax] [expr {[$box yMax] - $spacing}]]
+    }
+  }
+  odb::dbObstruction_create $block $via_layer {*}$rect
+  incr blocked
+}
+puts "pin edge: $blocked macro pin edges blocked"
