@@ -7,8 +7,9 @@
 # taken, the router dropped vias onto the pins from the first M5 tracks
 # inside the edge, and the M4 metal of each such via touched a supply strap.
 # Block the layer above the pins over that gap, ending one spacing short of
-# the edge so that the track just outside the edge stays free. The flow's
-# final report removes every routing obstruction after the route.
+# the edge so that the track just outside the edge stays free, and one
+# spacing clear of the supply straps, which would otherwise overlap it. The
+# flow's final report removes every routing obstruction after the route.
 
 set block [ord::get_db_block]
 
@@ -50,7 +51,50 @@ proc obstruction_depth {master edge pin_layer} {
   return $depth
 }
 
+# Return the parts of a rectangle that lie outside another one
+proc subtract_rect {rect cut} {
+  lassign $rect x1 y1 x2 y2
+  lassign $cut cx1 cy1 cx2 cy2
+  if {$cx1 >= $x2 || $cx2 <= $x1 || $cy1 >= $y2 || $cy2 <= $y1} {
+    return [list $rect]
+  }
+  set parts {}
+  if {$cx1 > $x1} {
+    lappend parts [list $x1 $y1 $cx1 $y2]
+  }
+  if {$cx2 < $x2} {
+    lappend parts [list $cx2 $y1 $x2 $y2]
+  }
+  set mid_x1 [expr {max($x1, $cx1)}]
+  set mid_x2 [expr {min($x2, $cx2)}]
+  if {$cy1 > $y1} {
+    lappend parts [list $mid_x1 $y1 $mid_x2 $cy1]
+  }
+  if {$cy2 < $y2} {
+    lappend parts [list $mid_x1 $cy2 $mid_x2 $y2]
+  }
+  return $parts
+}
+
+# Collect the supply wires of every layer
+set supply_boxes {}
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "POWER" && [$net getSigType] ne "GROUND"} {
+    continue
+  }
+  foreach swire [$net getSWires] {
+    foreach sbox [$swire getWires] {
+      if {[$sbox isVia]} {
+        continue
+      }
+      lappend supply_boxes [list [[$sbox getTechLayer] getName] \
+        [$sbox xMin] [$sbox yMin] [$sbox xMax] [$sbox yMax]]
+    }
+  }
+}
+
 set blocked 0
+set pieces 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {![$master isBlock]} {
@@ -134,7 +178,26 @@ foreach inst [$block getInsts] {
         [$box xMax] [expr {[$box yMax] - $spacing}]]
     }
   }
-  odb::dbObstruction_create $block $via_layer {*}$rect
+
+  # Keep the blockage one spacing clear of the supply straps on that layer
+  set parts [list $rect]
+  foreach supply $supply_boxes {
+    lassign $supply layer_name sx1 sy1 sx2 sy2
+    if {$layer_name ne [$via_layer getName]} {
+      continue
+    }
+    set cut [list [expr {$sx1 - $spacing}] [expr {$sy1 - $spacing}] \
+      [expr {$sx2 + $spacing}] [expr {$sy2 + $spacing}]]
+    set remaining {}
+    foreach part $parts {
+      lappend remaining {*}[subtract_rect $part $cut]
+    }
+    set parts $remaining
+  }
+  foreach part $parts {
+    odb::dbObstruction_create $block $via_layer {*}$part
+    incr pieces
+  }
   incr blocked
 }
-puts "pin edge: $blocked macro pin edges blocked"
+puts "pin edge: $blocked macro pin edges blocked in $pieces pieces"
