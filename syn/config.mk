@@ -35,6 +35,11 @@ export POST_CTS_TCL = $(dir $(SDC_FILE))pnr_hold.tcl
 # Put the macros' edge pins onto the routing tracks
 export POST_MACRO_PLACE_TCL = $(dir $(SDC_FILE))pnr_macro_tracks.tcl
 
+# Build the power grid with a ring around the core, outside the core, so
+# that the die keeps 3 um beside the core for it
+export PDN_TCL = $(dir $(SDC_FILE))pnr_pdn.tcl
+export CORE_MARGIN = 3
+
 # Keep the horizontal straps off the macros
 export PRE_PDN_TCL = $(dir $(SDC_FILE))pnr_strap_block.tcl
 export POST_PDN_TCL = $(dir $(SDC_FILE))pnr_strap_release.tcl
