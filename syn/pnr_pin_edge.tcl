@@ -7,8 +7,8 @@
 # taken, the router dropped vias onto the pins from the first M5 tracks
 # inside the edge, and the M4 metal of each such via touched a supply strap.
 # Block the layer above the pins over that gap, ending one spacing short of
-# the edge so that the track just outside the edge stays free, and one
-# spacing clear of the supply straps, which would otherwise overlap it. The
+# the edge so that the track just outside the edge stays free, and clear of
+# the supply straps, which would otherwise overlap it. The
 # flow's final report removes every routing obstruction after the route.
 
 set block [ord::get_db_block]
@@ -179,15 +179,20 @@ foreach inst [$block getInsts] {
     }
   }
 
-  # Keep the blockage one spacing clear of the supply straps on that layer
+  # Keep the blockage clear of the supply straps on that layer, by the
+  # spacing that the wider of the two shapes needs
+  lassign $rect rx1 ry1 rx2 ry2
+  set strip_width [expr {min($rx2 - $rx1, $ry2 - $ry1)}]
   set parts [list $rect]
   foreach supply $supply_boxes {
     lassign $supply layer_name sx1 sy1 sx2 sy2
     if {$layer_name ne [$via_layer getName]} {
       continue
     }
-    set cut [list [expr {$sx1 - $spacing}] [expr {$sy1 - $spacing}] \
-      [expr {$sx2 + $spacing}] [expr {$sy2 + $spacing}]]
+    set strap_width [expr {min($sx2 - $sx1, $sy2 - $sy1)}]
+    set clearance [$via_layer getSpacing [expr {max($strip_width, $strap_width)}]]
+    set cut [list [expr {$sx1 - $clearance}] [expr {$sy1 - $clearance}] \
+      [expr {$sx2 + $clearance}] [expr {$sy2 + $clearance}]]
     set remaining {}
     foreach part $parts {
       lappend remaining {*}[subtract_rect $part $cut]
