@@ -8,8 +8,8 @@
 # inside the edge, and the M4 metal of each such via touched a supply strap.
 # Block the layer above the pins over that gap, ending one spacing short of
 # the edge so that the track just outside the edge stays free, and clear of
-# the supply straps, which would otherwise overlap it. The
-# flow's final report removes every routing obstruction after the route.
+# the supply straps, which would otherwise overlap it. The flow's final
+# report removes every routing obstruction after the route.
 
 set block [ord::get_db_block]
 
