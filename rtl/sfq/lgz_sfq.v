@@ -138,9 +138,9 @@ module lgz_sfq (
   reg arrival_priv;
   reg [DESC_W-1:0] arrival_desc;
   reg [BUCKET_W-1:0] arrival_bucket;
-  reg [COST_W-1:0] arrival_cost;
+  reg arrival_engine;
+  wire [COST_W-1:0] arrival_cost;
   wire [BUCKET_W-1:0] enq_bucket;
-  wire [COST_W-1:0] enq_cost;
 
   // Update pipeline, read stage
   wire disp_req;
@@ -282,17 +282,11 @@ module lgz_sfq (
     end
   endfunction
 
-  // Hash and cost the enqueue at the port
+  // Hash the enqueue at the port
   lgz_sfq_hash u_hash (
       .pasid (enq_pasid),
       .salt  (salt[enq_wq]),
       .bucket(enq_bucket)
-  );
-
-  lgz_sfq_cost u_cost (
-      .desc  (enq_desc),
-      .engine(cfg_wq_engine[enq_wq]),
-      .cost  (enq_cost)
   );
 
   // Register the enqueue before the store
@@ -311,8 +305,17 @@ module lgz_sfq (
     arrival_priv <= enq_priv;
     arrival_desc <= enq_desc;
     arrival_bucket <= enq_bucket;
-    arrival_cost <= enq_cost;
+    arrival_engine <= cfg_wq_engine[enq_wq];
   end
+
+  // Cost the job from the arrival register
+  // The cost logic takes most of a cycle, so it starts from a register
+  // rather than behind the port's input delay.
+  lgz_sfq_cost u_cost (
+      .desc  (arrival_desc),
+      .engine(arrival_engine),
+      .cost  (arrival_cost)
+  );
 
   // Give the read stage to an enqueue first
   assign disp_req = (state == S_COMMIT);
