@@ -41,8 +41,10 @@ computed and the descriptor is written to its slot. In the second stage the
 record is updated and the slot is linked. A record written in the cycle of
 a read is forwarded. An enqueue is registered at the scheduler's port and
 enters the pipeline in the cycle after the portal's decision, every cycle if
-need be. The bucket hash and the job cost are computed at the port, with the
-salt of that cycle. A dispatch takes the first cycle
+need be. The bucket hash is computed at the port, with the salt of that
+cycle. The job cost is computed from the registered descriptor in the
+first stage, with the engine of its work queue taken at the port. A
+dispatch takes the first cycle
 without an enqueue, so a long burst of enqueues delays dispatch by at most
 the 512 cycles that fill the store.
 

@@ -136,8 +136,11 @@ The scheduler takes ``enq_*`` into an arrival register before its update
 pipeline. The portal still raises ``enq_valid`` in the cycle of its
 decision, and its counts of queued descriptors and used slots still change
 in that cycle. The descriptor reaches the store one cycle later. The bucket
-hash and the job cost are computed at the port with the salt of that cycle,
-so a salt step in between does not move the job. A slot counted by the
+hash is computed at the port with the salt of that cycle, so a salt step in
+between does not move the job. The job cost is computed from the arrival
+register, because the cost logic takes most of a cycle and missed the clock
+by 51 ps in a layout of ``lgz_sfq`` when it sat behind the port's 500 ps
+input delay. A slot counted by the
 portal is always free when the enqueue lands, because the portal counts it
 first and a slot is freed only after its job left the store.
 
