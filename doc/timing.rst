@@ -21,7 +21,7 @@ Units
 make target                           cells      registers  worst slack  worst path
 ====================================  =========  =========  ===========  ===============================================
 ``make synth SYNTH_TOP=lgz_portal``   73,133     17,212     +15 ps       ``ptab_row`` to ``u_table.set_wqmask``
-``make synth SYNTH_TOP=lgz_sfq``      66,204                +6 ps        ``w_disp`` to ``deq_enc_valid``
+``make synth SYNTH_TOP=lgz_sfq``      65,978     14,887     +2 ps        ``w_bucket`` to ``bucket_head``
 ``make synth SYNTH_TOP=lgz_csr``      5,379      1,475      +76 ps       ``paddr`` to ``csr_rdata_s1``
 ``make synth SYNTH_TOP=lgz_job``                            +32 ps       ``u_dec_order.head`` to ``entry_vector``
 ``make synth SYNTH_TOP=lgz_dma``      165,858    35,015     +1 ps        ``u_atc.inv_first`` to ``u_atc.slot_stale``
