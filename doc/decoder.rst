@@ -184,7 +184,8 @@ write token            write - 6 (replay read, replay register, two sort
                        stages, capture, network)
 extrinsic write        start(h) + (w+1) W/2 + A + (len_w/2 - 1 - j) + p
 CRC verdict            last extrinsic write of h + ``CRC_LAT``
-output buffer write    extrinsic write + ``CRC_LAT``
+output buffer gate     extrinsic write + ``CRC_LAT``
+output buffer write    gate + 1 (write port register)
 =====================  ====================================================
 
 A half-iteration starts with its first acquisition read. With overlap off,
@@ -201,7 +202,9 @@ started always runs to its end, because the lanes cannot be stopped. Once
 the final verdict is known, the output writes of the half-iterations after
 the last one done are blocked. The last output write of the last
 half-iteration done falls in the cycle of its own verdict and is kept,
-because the output holds all of its values. The job ends when every started
+because the output holds all of its values. The output buffers register
+their write port, so that write reaches the banks one cycle later, at least
+two cycles before the streamer's first read of that buffer. The job ends when every started
 half-iteration has written its last extrinsic value and received its
 verdict. The input buffer is then released with ``dec_buf_free``. A
 half-iteration start that has passed its kick tap no longer holds the

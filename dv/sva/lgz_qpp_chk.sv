@@ -48,6 +48,19 @@ module lgz_qpp_chk (
   input wire str_valid;
   input wire str_buf;
 
+  logic out_write_q;
+  logic out_buf_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_write_q <= 1'b0;
+      out_buf_q   <= 1'b0;
+    end else begin
+      out_write_q <= out_write;
+      out_buf_q   <= out_buf;
+    end
+  end
+
   // Set by a test that runs coefficients that are not a QPP
   bit allow_conflict = 1'b0;
 
@@ -95,9 +108,10 @@ module lgz_qpp_chk (
     $error("input buffer written and read in one cycle");
   end
 
+  // Check the gate cycle and the cycle the write port register lands in
   output_port_single :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(out_write && str_valid && out_buf == str_buf))
+    !(str_valid && ((out_write && out_buf == str_buf) || (out_write_q && out_buf_q == str_buf))))
   else begin
     failures++;
     $error("output buffer written and streamed in one cycle");

@@ -787,6 +787,7 @@ module lgz_qpp (
 
   lgz_qpp_outbuf u_outbuf (
       .clk         (clk),
+      .rst_n       (rst_n),
       .wr_valid    (out_valid),
       .wr_buf      (cfg_out_buf),
       .wr_row_even (out_delay_row_even[CRC_LAT-1]),
