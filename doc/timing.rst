@@ -45,13 +45,18 @@ Whole block
 ==============  =========  =========  ===========  ======================================================
 make target     cells      registers  worst slack  worst path
 ==============  =========  =========  ===========  ======================================================
-``make synth``  1,863,322  506,905    +29 ps       ``u_dec.u_siso.u_win.acq_first`` to
-                                                   ``u_dec.u_siso.g_lane[4].u_lane.acq_reg``
+``make synth``  1,809,315  505,624    +1 ps        ``u_dec.u_siso.g_lane[14].u_lane.acq_use_store`` to
+                                                   ``u_dec.u_siso.g_lane[0].u_lane.acq_reg``
 ==============  =========  =========  ===========  ======================================================
 
 The block is synthesized with the encoder, its rate matcher's linear copy,
-the QPP unit's read path change, the lane 0 start fix and acquisition at
-lane borders. Before the linear copy and the QPP change the same target
+the QPP unit's read path change and registered output buffer write port,
+the scheduler's cost stage, the lane 0 start fix and acquisition at lane
+borders. Before the last two changes the same target gave +29 ps with
+1,863,322 cells. With them the count fell by 54,007 cells (the output
+buffer alone by about 20,600) and the slack by 28 ps. The synthesis spends
+spare time on area, so its slack moves by tens of picoseconds between
+runs. Before the linear copy and the QPP change the same target
 gave +45 ps with 1,847,606 cells, and with them +13 ps. After the lane 0
 start fix one run missed by 77 ps on the encoder's CRC24A loop
 (``u_enc.u_in.crc_a`` to itself), where the 64-bit update was built small
@@ -162,7 +167,7 @@ Layout
 
 The block has about 1.8 million cells after synthesis, far more than one
 layout run can take, so every unit is laid out alone, and the five largest
-units sub-unit by sub-unit (Unit results). Each run uses the same
+units also sub-unit by sub-unit (Unit results). Each run uses the same
 configuration (``syn/config.mk``) and the same constraints
 (``syn/lgz_fec.sdc``), and the make variable ``PNR_UNIT`` chooses the unit
 or sub-unit::
@@ -190,12 +195,24 @@ The configuration goes beyond the flow's defaults in these settings:
   grid is built, and ``POST_PDN_TCL`` (``syn/pnr_strap_release.tcl``)
   removes the blockages, so signal wires still use M6 over the macros. The
   macros take their supply from the M5 straps, which still run over them.
+* The power grid (``syn/pnr_pdn.tcl``, ``PDN_TCL``) is the platform's grid
+  with a ring on M5 and M6 around the core, and every strap runs on to the
+  ring. Because the M6 straps stop short of the macros, a column of macros
+  across the whole core would otherwise cut the grid in parts. The ring
+  lies outside the core, so the die keeps 3 um around it
+  (``CORE_MARGIN``) instead of the flow's 1 um.
+* Before global routing, ``syn/pnr_pin_edge.tcl`` (``PRE_GLOBAL_ROUTE_TCL``)
+  blocks M5 over a strip along the pin edge of every macro (RAM macros
+  below). The strip covers the gap between the pin edge and the macro's M4
+  obstruction, ends 24 nm short of the edge, so the M5 track just outside
+  the edge stays free, and keeps clear of the M5 supply straps. The script
+  stops the run if a macro has signal pins on more than one edge.
 * Hold is repaired with 20 ps in hand (``HOLD_SLACK_MARGIN``), because
   without it ``lgz_csr`` ended at -1 ps of hold slack at the fast corner
   after detailed routing.
 * A second hold repair runs after the clock tree (``syn/pnr_hold.tcl``) and
   may add buffers up to 60% of the design's cells. The minimum port delays
-  count from the ideal clock edge while the tree puts 150 to 200 ps of
+  count from the ideal clock edge while the tree puts 150 to 750 ps of
   latency at the registers, and the 50 ps uncertainty holds for hold too,
   so nearly every input path and many short register paths need padding.
   The flow's own repair stops at 20% and left ``lgz_job`` at -169 ps.
@@ -204,13 +221,14 @@ The configuration goes beyond the flow's defaults in these settings:
 metrics, the router's DRC report and the per-corner slack that
 ``syn/pnr_corners.tcl`` writes) and fails when one is missing or a line does
 not parse. A unit passes when every net is routed, the router leaves no DRC
-violation and no setup or hold slack is negative at either corner. You can
-print the table for several units at once::
+violation, no setup or hold slack is negative at either corner, and the
+proof ends in equivalence. You can print the table for several units at
+once::
 
     python3 syn/pnr_report.py lgz_csr lgz_job
 
 Cells count every instance but fill and tap cells, and the area is that of
-the standard cells and macros.
+the standard cells and macros, without the die's margin.
 
 While you change the configuration, ``PNR_TARGET`` stops the flow at an
 earlier step, and the corners are then not timed::
@@ -223,202 +241,225 @@ The router's violations are then in
 Unit results
 ~~~~~~~~~~~~
 
+Every row below was measured with the configuration as it stands and the
+RTL as it stands, each by one ``make pnr`` run to the end, proof included.
+
 =====================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======
 make target                            cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold
 =====================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======
-``make pnr PNR_UNIT=lgz_csr``          10,801   0       1,341       0          0    +298 ps   +88 ps   +1178 ps  +18 ps
-``make pnr PNR_UNIT=lgz_job``          74,688   0       8,749       0          0    +717 ps   +92 ps   +1295 ps  +18 ps
-``make pnr PNR_UNIT=lgz_portal``       141,145  0       18,015      0          0    +310 ps   +91 ps   +1075 ps  +19 ps
-``make pnr PNR_UNIT=lgz_itc``          34,227   0       4,111       0          0    +900 ps   +91 ps   +1194 ps  +17 ps
-``make pnr PNR_UNIT=lgz_crc``          33,603   8       6,372       0          0    +519 ps   +53 ps   +1283 ps  +18 ps
-``make pnr PNR_UNIT=lgz_sfq``          123,120  38      41,065      0          0    +22 ps    +78 ps   +1071 ps  +9 ps
-``make pnr PNR_UNIT=lgz_qpp_gen``      18,145   0       2,014       0          0    +719 ps   +97 ps   +1361 ps  +18 ps
-``make pnr PNR_UNIT=lgz_qpp_init``     13,219   0       1,643       0          0    +1043 ps  +94 ps   +1316 ps  +19 ps
-``make pnr PNR_UNIT=lgz_qpp_master``   7,948    0       877         0          0    +582 ps   +70 ps   +1290 ps  +20 ps
-``make pnr PNR_UNIT=lgz_qpp_inbuf``    10,964   8       23,560      0          0    +1005 ps  +76 ps   +1277 ps  +19 ps
-``make pnr PNR_UNIT=lgz_rdm_walk``     3,429    0       434         0          0    +381 ps   +68 ps   +1199 ps  +19 ps
-``make pnr PNR_UNIT=lgz_rdm_llr``      30,812   0       3,511       0          0    +684 ps   +80 ps   +1130 ps  +19 ps
-``make pnr PNR_UNIT=lgz_rdm_fold``     94,663   0       11,544      0          0    +801 ps   +93 ps   +1152 ps  +16 ps
-``make pnr PNR_UNIT=lgz_rdm_hpack``    17,516   0       2,136       0          0    +1072 ps  +78 ps   +1504 ps  +19 ps
-``make pnr PNR_UNIT=lgz_rdm_hunpack``  17,775   0       2,053       0          0    +1153 ps  +97 ps   +1412 ps  +20 ps
-``make pnr PNR_UNIT=lgz_atc``          79,404   0       9,885       0          0    +284 ps   +92 ps   +996 ps   +17 ps
-``make pnr PNR_UNIT=lgz_dma_rd``       43,199   16      9,380       0          0    +367 ps   +38 ps   +1140 ps  +14 ps
-``make pnr PNR_UNIT=lgz_dma_wr``       31,313   9       6,112       0          0    +869 ps   +74 ps   +1242 ps  +19 ps
-``make pnr PNR_UNIT=lgz_dma_walk``     4,508    0       527         0          0    +1060 ps  +55 ps   +1324 ps  +19 ps
-``make pnr PNR_UNIT=lgz_enc_rsc``      6,029    0       790         0          0    +1078 ps  +94 ps   +1550 ps  +18 ps
-``make pnr PNR_UNIT=lgz_siso_lane``    37,491   4       5,652       0          0    +265 ps   +29 ps   +1148 ps  +11 ps
+``make pnr PNR_UNIT=lgz_csr``          10,733   0       1,336       0          0    +216 ps   +93 ps   +1134 ps  +19 ps
+``make pnr PNR_UNIT=lgz_job``          75,428   0       8,889       0          0    +672 ps   +89 ps   +1318 ps  +18 ps
+``make pnr PNR_UNIT=lgz_portal``       138,994  0       17,907      0          0    +295 ps   +90 ps   +1072 ps  +16 ps
+``make pnr PNR_UNIT=lgz_itc``          33,358   0       4,115       0          0    +820 ps   +93 ps   +1145 ps  +18 ps
+``make pnr PNR_UNIT=lgz_crc``          32,835   8       6,316       0          0    +485 ps   +33 ps   +1280 ps  +18 ps
+``make pnr PNR_UNIT=lgz_sfq``          117,360  38      40,638      0          0    +154 ps   +80 ps   +1142 ps  -1 ps
+``make pnr PNR_UNIT=lgz_qpp_gen``      17,652   0       1,971       0          0    +804 ps   +73 ps   +1406 ps  +19 ps
+``make pnr PNR_UNIT=lgz_qpp_init``     13,230   0       1,643       0          0    +1070 ps  +96 ps   +1295 ps  +17 ps
+``make pnr PNR_UNIT=lgz_qpp_master``   7,725    0       869         0          0    +588 ps   +69 ps   +1294 ps  +17 ps
+``make pnr PNR_UNIT=lgz_qpp_inbuf``    13,250   8       23,777      0          0    +390 ps   +94 ps   +1192 ps  +20 ps
+``make pnr PNR_UNIT=lgz_qpp_ext``      14,241   24      8,362       0          0    +921 ps   +100 ps  +1485 ps  +18 ps
+``make pnr PNR_UNIT=lgz_rdm_walk``     3,433    0       434         0          0    +395 ps   +76 ps   +1204 ps  +19 ps
+``make pnr PNR_UNIT=lgz_rdm_llr``      31,532   0       3,569       0          0    +647 ps   +97 ps   +1215 ps  +20 ps
+``make pnr PNR_UNIT=lgz_rdm_fold``     96,347   0       11,713      0          0    +581 ps   +91 ps   +1100 ps  +16 ps
+``make pnr PNR_UNIT=lgz_rdm_hpack``    17,469   0       2,132       0          0    +1131 ps  +79 ps   +1544 ps  +18 ps
+``make pnr PNR_UNIT=lgz_rdm_hunpack``  18,164   0       2,070       0          0    +1142 ps  +96 ps   +1414 ps  +20 ps
+``make pnr PNR_UNIT=lgz_atc``          79,177   0       9,836       0          0    +290 ps   +92 ps   +1055 ps  +14 ps
+``make pnr PNR_UNIT=lgz_dma_rd``       41,489   16      9,209       0          0    +530 ps   +44 ps   +1157 ps  +13 ps
+``make pnr PNR_UNIT=lgz_dma_wr``       31,323   9       6,106       0          0    +645 ps   +47 ps   +1196 ps  +12 ps
+``make pnr PNR_UNIT=lgz_dma_walk``     4,509    0       529         0          0    +1056 ps  +76 ps   +1327 ps  +20 ps
+``make pnr PNR_UNIT=lgz_dma_buf``      12,428   8       3,642       0          0    +1211 ps  +78 ps   +1608 ps  +18 ps
+``make pnr PNR_UNIT=lgz_enc_rsc``      5,962    0       787         0          0    +1074 ps  +84 ps   +1588 ps  +19 ps
+``make pnr PNR_UNIT=lgz_siso_lane``    36,303   4       5,544       0          0    +176 ps   +35 ps   +1108 ps  +14 ps
 =====================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======
 
-The rows of ``lgz_csr``, ``lgz_job``, ``lgz_portal`` and ``lgz_itc`` were
-measured before the macro track and strap settings were added, and the
-``lgz_job`` row before the macro halo was widened. These settings act on
-macros only, and these units have none.
+Every unit of this table but ``lgz_sfq`` is signed off. ``lgz_sfq`` misses
+hold at the fast corner by 1 ps, from the arrival register
+(``arrival_desc``) to the write data of a descriptor store macro, whose
+library asks for 50 ps of hold. The repair left 20 ps in hand, and
+detailed routing took 21 ps of it. A diagnosis run with a hold margin of 40
+ps given in a configuration file outside the repository passed every check
+(137,514 cells, WC +160 ps and +101 ps, BC +1138 ps and +20 ps,
+equivalent); the committed margin stays at 20 ps. The run before the
+scheduler's cost stage change missed WC setup by 51 ps, from the input
+``enq_desc`` through the job cost logic to ``arrival_cost``, which is why
+the cost is now computed from the arrival register (Changes for timing).
 
-The five largest units are 170,000 to 735,000 cells after synthesis with
-the macros (``lgz_qpp`` 437,245, ``lgz_rdm`` 735,229, ``lgz_dma`` 170,640,
-``lgz_enc`` 221,615, ``lgz_siso`` 313,512), more than one run can take in
-reasonable time here, so they are laid out sub-unit by sub-unit, and
-``lgz_siso``, which is the window control and 16 identical lanes, by one
-lane (``lgz_siso_lane``). Paths between sub-units are timed only in the
-synthesis of the whole unit. The ``lgz_siso_lane`` row was measured after
-the lane 0 start fix, the others of this group each after the last change
-of its sub-unit.
+Large units
+~~~~~~~~~~~
 
-Routed without DRC violations and with positive slack at both corners, but
-not signed off:
+``lgz_siso`` is the window control and 16 identical lanes, so its lane is
+also laid out alone (above). The whole units and the two flop buffers were
+each laid out once, in runs of 17 to 63 minutes of flow on 2 cores, and at
+earlier steps of the configuration: ``lgz_dma`` and ``lgz_siso`` had the
+pin-edge blockage but not the ring, the others had neither. Paths between
+sub-units are timed after routing in these rows. ``lgz_rdm`` was not laid
+out whole: its one run (735,229 cells after synthesis) was ended by the
+machine running out of memory in global placement.
 
-* ``lgz_enc_in`` (86,918 cells, 2 macros, WC +148 ps and +94 ps, BC +1347
-  ps and +18 ps): its equivalence proof ended without an answer twice
-  (exit 2, no relation between the registers found in 1,800 s and, with
-  the reset named, in 1,500 s). This layout is of the input stage before
-  the CRC fold.
-* ``lgz_enc_rm`` with the linear copy (289,589 cells, +842 ps WC setup):
-  its proof was stopped at 1,380 s to end the session on time. The rate
-  matcher before the linear copy (251,198 cells) was routed and proved
-  equivalent.
-* The whole ``lgz_siso`` reached global routing (+161 ps setup, +20 ps
-  hold) and was stopped in detailed routing.
+========================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ==================
+make target                               cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  proof
+========================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ==================
+``make pnr PNR_UNIT=lgz_qpp``             749,806  35      120,662     0          0    +195 ps   +33 ps   +962 ps   +4 ps    see below
+``make pnr PNR_UNIT=lgz_qpp_outbuf``      618,419  0       75,378      0          0    +617 ps   +94 ps   +1331 ps  +18 ps   no answer
+``make pnr PNR_UNIT=lgz_rdm_dibuf``       997,475  0       122,493     0          0    +457 ps   +61 ps   +1297 ps  +4 ps    no answer
+``make pnr PNR_UNIT=lgz_dma``             393,763  84      67,667      0          0    +137 ps   +22 ps   +1129 ps  +17 ps   equivalent
+``make pnr PNR_UNIT=lgz_siso``            457,654  64      76,612      0          0    +65 ps    +35 ps   +889 ps   +6 ps    equivalent
+``make pnr PNR_UNIT=lgz_enc_in``          86,194   2       11,196      0          0    +78 ps    +92 ps   +1309 ps  +19 ps   x as don't care
+``make pnr PNR_UNIT=lgz_enc_rm``          289,589  0       36,217      0          0    +842 ps   +71 ps   +1434 ps  +16 ps   x as don't care
+``make pnr PNR_UNIT=lgz_enc``             415,502  2       52,034      0          0    +160 ps   +73 ps   +1150 ps  +12 ps   x as don't care
+========================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ==================
 
-Not laid out: ``lgz_qpp_outbuf`` (387,517 cells) and ``lgz_rdm_dibuf``
-(633,489 cells), which build their buffers from flops, the logic that the
-top files of ``lgz_qpp``, ``lgz_rdm``, ``lgz_dma`` and ``lgz_enc`` hold
-themselves, and the whole ``lgz_enc`` (stopped during placement).
+Every one of these routes without a violation and meets both corners.
+``lgz_dma`` and ``lgz_siso`` are signed off. The proofs of the others are
+described under Equivalence. The ``lgz_enc`` run filled the disk in its
+final GDS merge, and its merge and corner timing were run again by hand on
+the routed result with the flow's own targets. The runs of ``lgz_siso``,
+``lgz_rdm_dibuf`` and ``lgz_qpp`` were stopped for memory and continued
+from their last finished step in the same way.
 
-Hold padding makes up much of each layout: 36,312 buffers (36% of the
-cell area) in ``lgz_job`` and 55,915 (27%) in ``lgz_portal``, for the
-reasons given above. In the units with macros it takes 10,303 buffers (22%
-of the standard-cell area) in ``lgz_crc`` and 42,329 (24%) in ``lgz_sfq``.
-The clock tree of a larger unit has more latency: the tree step reports
-140 to 322 ps at the registers of ``lgz_crc`` and 406 to 516 ps at those
-of ``lgz_sfq``.
+The output buffer of ``lgz_qpp`` now registers its write port, and its
+banks have a write address of their own (the one-read one-write wrapper,
+still flops below 4,096 bits). In its first layout the write rows shared
+an address multiplexer with the read rows, which made every one of the
+98,304 bank flops' enables reachable from the input ports, and the hold
+repair could not pad them all (-408 ps left at the clock tree, 94,671
+endpoints). The whole ``lgz_qpp`` had the same fault before the change.
+
+Hold padding makes up much of each layout. Each bit of a flop-built RAM
+feeds itself back through its enable multiplexer, a loop faster than the
+50 ps uncertainty and the 20 ps margin, so the repair buffers it: about
+210,000 of the 618,419 cells of ``lgz_qpp_outbuf`` and 311,298 of the
+997,475 cells of ``lgz_rdm_dibuf`` are such buffers. A flop with a gated
+clock would need none, but the configuration keeps clock-gate cells out
+(``ICG*`` in ``PNR_DONT_USE``), and the RTL has no clock-gate wrapper.
+The clock tree puts 140 to 322 ps of latency at the registers of
+``lgz_crc`` and 340 to 744 ps at those of ``lgz_siso`` and ``lgz_qpp``,
+so every input port of a large unit needs 15 to 18 hold buffers against
+its 50 ps minimum delay.
 
 RAM macros
 ~~~~~~~~~~
 
 The platform's register-file (``fakeregfile_128x64``) and single-port RAM
 (``fakeram7_256x256``) macros have every signal pin on one vertical edge,
-on M4, one pin every 0.144 um (every third M4 track). Their M4 supply
-straps begin 48 nm inside that edge, and M1 to M4 are blocked over the rest
-of the macro. Two things made the router leave spacing faults and shorts
-along these edges:
+on M4, one pin every 0.144 um (every third M4 track). The register file's
+M4 supply straps begin 48 nm inside that edge, level with some of the
+pins, and its M4 obstruction begins 0.1 um inside. Three things made the
+router leave spacing faults and shorts along these edges:
 
 * Macros off the M5 track grid. Where an M5 track crossed the pins, the
   router put the M4 to M5 vias inside the pins, and the M4 metal that each
   such via adds for minimum area reached into the macro, up to its supply
-  straps and its obstruction. In the earlier configuration 344 of the 346
+  straps and its obstruction. In an earlier configuration 344 of the 346
   violations of ``lgz_crc`` lay along one macro whose pins an M5 track
-  crossed 11 nm inside the edge, 275 of them on M4. The other macros had a
-  track just outside the edge, and the router kept its vias there.
+  crossed 11 nm inside the edge.
 * M6 straps over the pin edges. Macros that the placer puts side by side at
-  one height have their shared pins (the write data, for example) at the
-  same heights, and the router joins them with straight M6 wires, because
-  M6 is the only horizontal routing layer open over a macro. Where a pair
-  of M6 straps ran over a pin edge, every pin below it had to jog on the
-  single M5 track beside the edge.
+  one height have their shared pins at the same heights, and the router
+  joins them with straight M6 wires, because M6 is the only horizontal
+  routing layer open over a macro. Where a pair of M6 straps ran over a
+  pin edge, every pin below it had to jog on the single M5 track beside the
+  edge.
+* The M5 track 36 nm inside the edge. With the macros on the tracks, most
+  vias sit on the M5 track 12 nm outside the edge, but where that track was
+  taken by a neighbouring pin's wire, the router dropped vias from the
+  track inside the edge, and their M4 metal touched the macro's supply
+  strap. All 104 violations of the first ``lgz_dma_buf`` run came from 29
+  such vias on two of its eight register files. The tie cells of the
+  write masks (64 per register file, 2 um outside the edge) were ruled
+  out: no violating net was a tie net.
 
-The cause was found on ``lgz_crc`` with runs stopped after detailed
-routing: the earlier configuration left 346 violations again, the move onto
-the tracks alone left 3 (all at one M6 strap pair, after 13 rounds), and
-both settings together left none.
+The track move and the M6 strap blockage cleared the first two
+(``lgz_crc``: 346 violations, then 3, then none), the M5 strip of
+``syn/pnr_pin_edge.tcl`` the third (``lgz_dma_buf``: 104, then none). With
+the strip, the third ``lgz_qpp_ext`` run routed without a violation but
+stopped at the final report's power grid check: its macro placer had
+stacked the 24 register files into three columns across the whole core,
+and with the M6 straps stopping short of the macros the supply fell into
+six parts. The ring of ``syn/pnr_pdn.tcl`` joins them. The router also
+counts, apart from its violations, shorts between an M5 supply strap and
+the strip, which is no metal; the strip now keeps the spacing of the wider
+shape from every strap, and a check of the finished layouts found none.
 
-Every layout of a unit with macros is listed below. The runs before the
-fix kept no parasitics, because the extraction found shorts, so the table
-gives the slack after global routing for every run. The sign-off slack of
-the last two runs is in the unit results above. The third run of
-``lgz_sfq`` took 19 minutes and the second run of ``lgz_crc`` 6 minutes,
-each with synthesis and the equivalence proof, on 3 cores of a shared
-machine.
+Every layout of a unit with macros that left violations is listed below,
+with the slack after global routing.
 
-=============================  =======  ======================  ========  =============  ==========================
-make target                    attempt  configuration           DRC left  shorts found   slack after global routing
-                                                                          by extraction  (setup, hold)
-=============================  =======  ======================  ========  =============  ==========================
-``make pnr PNR_UNIT=lgz_sfq``  1        halo 2 um               4,175     336            +138 ps, +20 ps
-``make pnr PNR_UNIT=lgz_sfq``  2        halo 10 um              2,630     441            +6 ps, +20 ps
-``make pnr PNR_UNIT=lgz_crc``  1        halo 10 um              346       78             +607 ps, +20 ps
-``make pnr PNR_UNIT=lgz_crc``  2        halo 10 um, macros on   0         0              +560 ps, +20 ps
-                                        tracks, no M6 straps
-                                        over macros
-``make pnr PNR_UNIT=lgz_sfq``  3        as ``lgz_crc`` 2        0         0              +110 ps, +20 ps
-=============================  =======  ======================  ========  =============  ==========================
+==================================  =======  ======  ===============================  ========  =============  ==========================
+make target                         attempt  macros  configuration                    DRC left  shorts found   slack after global routing
+                                                                                                by extraction  (setup, hold)
+==================================  =======  ======  ===============================  ========  =============  ==========================
+``make pnr PNR_UNIT=lgz_sfq``       1        38      halo 2 um                        4,175     336            +138 ps, +20 ps
+``make pnr PNR_UNIT=lgz_sfq``       2        38      halo 10 um                       2,630     441            +6 ps, +20 ps
+``make pnr PNR_UNIT=lgz_crc``       1        8       halo 10 um                       346       78             +607 ps, +20 ps
+``make pnr PNR_UNIT=lgz_qpp_ext``   1        24      macros on tracks, no M6 straps   164       39             not kept
+``make pnr PNR_UNIT=lgz_qpp_ext``   2        24      the same, ``CORE_UTILIZATION``   420       102            +955 ps, +20 ps
+                                                     25
+``make pnr PNR_UNIT=lgz_dma_buf``   1        8       macros on tracks, no M6 straps   104       29             +975 ps, +20 ps
+``make pnr PNR_UNIT=lgz_dma_buf``   2        8       the same, ``CORE_UTILIZATION``   98        25             +1071 ps, +20 ps
+                                                     30
+``make pnr PNR_UNIT=lgz_dma``       1        84      macros on tracks, no M6 straps   78        19             +183 ps, +20 ps
+``make pnr PNR_UNIT=lgz_qpp_ext``   3        24      with the M5 strip, no ring       0         0              +1054 ps, +20 ps
+                                                                                                               (power grid cut)
+==================================  =======  ======  ===============================  ========  =============  ==========================
 
-With that configuration the register files of ``lgz_dma_rd`` (16),
-``lgz_dma_wr`` (9), ``lgz_siso_lane`` (4) and the RAMs of ``lgz_qpp_inbuf``
-(8) route cleanly (unit results above). Three layouts still leave
-violations, most of them on M4:
-
-==================================  =======  ======  ========================  ========  =============  ==========================
-make target                         attempt  macros  configuration             DRC left  shorts found   slack after global routing
-                                                                                         by extraction  (setup, hold)
-==================================  =======  ======  ========================  ========  =============  ==========================
-``make pnr PNR_UNIT=lgz_qpp_ext``   1        24      as ``lgz_crc`` 2          164       39             not kept
-``make pnr PNR_UNIT=lgz_qpp_ext``   2        24      ``CORE_UTILIZATION=25``   420       102            +955 ps, +20 ps
-``make pnr PNR_UNIT=lgz_dma_buf``   1        8       as ``lgz_crc`` 2          104       29             +975 ps, +20 ps
-``make pnr PNR_UNIT=lgz_dma_buf``   2        8       ``CORE_UTILIZATION=30``   98        25             +1071 ps, +20 ps
-``make pnr PNR_UNIT=lgz_dma``       1        84      as ``lgz_crc`` 2          78        19             +183 ps, +20 ps
-==================================  =======  ======  ========================  ========  =============  ==========================
-
-The utilization of the second runs was given in the environment, because
-``syn/config.mk`` sets it with ``?=``. The second ``lgz_qpp_ext`` run
-replaced the first one's reports, so only the first one's counts were kept.
-The violations of the first ``lgz_dma_buf`` run lie along the pin edges of
-two of its five flipped macros, where the flow puts one tie cell per write
-mask pin (64 per macro, the RAM wrapper ties the mask high) just outside
-the edge. Sharing one tie cell per macro was not tried. In the whole
-``lgz_dma`` the clock tree puts 550 to 600 ps of latency at the registers,
-and the hold repair after it padded long register paths (-566 ps setup
-after the clock tree, from ``u_atc.victim_pick`` to ``u_ewr.uncommitted``
-with 13 hold buffers), which the repair during global routing brought back
-to +183 ps. That run took 57 minutes.
-
-The block as a whole is not signed off, because of the layouts above
-that leave violations and the parts not laid out.
+``lgz_qpp_ext`` and ``lgz_dma_buf`` are signed off in the unit results
+above by later runs with the configuration as it stands. The third run of
+``lgz_dma_buf`` and the second of ``lgz_dma``, both with the strip, were
+the first of their units without a violation.
 
 Equivalence
 ~~~~~~~~~~~
 
-``make pnr``                              ends with a proof that the routed netlist of the unit
+``make pnr`` ends with a proof that the routed netlist of the unit
 (``6_final.v``) equals its RTL, with the RAM macros compared at their pins.
-The proof takes the inner stages that the unit's synthesis kept as hints and
-lists ``clk`` as the only clock. Only a proof that ends in equivalence
-passes.
+The proof takes the inner stages that the unit's synthesis kept as hints,
+lists ``clk`` as the only clock, and leaves the registers without reset free
+at power-up. Only a proof that ends in equivalence passes. Every unit of
+the unit results table passed it, and so did ``lgz_dma`` and
+``lgz_siso``, but for ``lgz_sfq``, whose run stopped at the report on its
+hold slack.
 
-========================================  ======================================
-make target                               result
-========================================  ======================================
-``make pnr PNR_UNIT=lgz_csr``             equivalent
-``make pnr PNR_UNIT=lgz_job``             equivalent
-``make pnr PNR_UNIT=lgz_portal``          equivalent
-``make pnr PNR_UNIT=lgz_itc``             equivalent
-``make pnr PNR_UNIT=lgz_crc``             equivalent
-``make pnr PNR_UNIT=lgz_sfq``             equivalent
-``make pnr PNR_UNIT=lgz_qpp_gen``         equivalent
-``make pnr PNR_UNIT=lgz_qpp_init``        equivalent
-``make pnr PNR_UNIT=lgz_qpp_master``      equivalent
-``make pnr PNR_UNIT=lgz_qpp_inbuf``       equivalent
-``make pnr PNR_UNIT=lgz_rdm_walk``        equivalent
-``make pnr PNR_UNIT=lgz_rdm_llr``         equivalent
-``make pnr PNR_UNIT=lgz_rdm_fold``        equivalent
-``make pnr PNR_UNIT=lgz_rdm_hpack``       equivalent
-``make pnr PNR_UNIT=lgz_rdm_hunpack``     equivalent
-``make pnr PNR_UNIT=lgz_atc``             equivalent
-``make pnr PNR_UNIT=lgz_dma_rd``          equivalent
-``make pnr PNR_UNIT=lgz_dma_wr``          equivalent
-``make pnr PNR_UNIT=lgz_dma_walk``        equivalent
-``make pnr PNR_UNIT=lgz_enc_rsc``         equivalent
-``make pnr PNR_UNIT=lgz_siso_lane``       equivalent
-``make pnr PNR_UNIT=lgz_enc_in``          no answer (exit 2), twice
-``make pnr PNR_UNIT=lgz_enc_rm``          stopped at 1,380 s (linear copy)
-``make pnr-equiv PNR_UNIT=lgz_qpp_ext``   equivalent (layout not clean)
-``make pnr-equiv PNR_UNIT=lgz_dma_buf``   equivalent (layout not clean)
-``make pnr-equiv PNR_UNIT=lgz_dma``       equivalent (layout not clean)
-========================================  ======================================
+A read past the end of a flop-built RAM whose depth is not a power of two
+(the 192 words of the encoder's input banks and of the QPP output banks,
+the 48 of the rate matcher's line banks, the 193 of the deinterleave
+buffer's banks) is unknown in the RTL, and the netlist returns some value of
+its own there. The proof by default asks the netlist to agree with every
+value of such an unknown, which no netlist can, so it ends without an
+answer (exit 2) for these units. ``EQUIV_GOLDEN_X=dont_care`` lets the
+unknown stand for any value::
+
+    make pnr-equiv PNR_UNIT=lgz_enc_in EQUIV_GOLDEN_X=dont_care
+
+========================================================================  ==============================  =========
+make target                                                               result                          wall time
+========================================================================  ==============================  =========
+``make pnr PNR_UNIT=lgz_enc_in``                                          no answer (exit 2)              2,206 s
+``make pnr-equiv PNR_UNIT=lgz_enc_in EQUIV_GOLDEN_X=dont_care``           equivalent                      110 s
+``make pnr-equiv PNR_UNIT=lgz_enc_rm EQUIV_GOLDEN_X=dont_care``           equivalent                      204 s
+``make pnr-equiv PNR_UNIT=lgz_enc EQUIV_GOLDEN_X=dont_care``              equivalent                      182 s
+``make pnr PNR_UNIT=lgz_qpp_outbuf``                                      no answer (exit 2)              1,800 s
+``make pnr PNR_UNIT=lgz_rdm_dibuf``                                       no answer (exit 2), twice       1,787 s
+========================================================================  ==============================  =========
+
+The proofs under ``dont_care`` say nothing about what the netlist returns
+for a read past the end, and they do not show that the design never makes
+one. A copy of the routed ``lgz_enc_in`` netlist with one XOR cell changed
+to XNOR (a deliberate test fault) was found not equivalent under
+``dont_care`` in 325 s. The proofs of ``lgz_qpp_outbuf`` and
+``lgz_rdm_dibuf`` were not run under ``dont_care``: the buffer's proof
+needs about 11.5 GB, half of this machine. The open-tool stand-in that the
+tool notes describe (sequential equivalence on AIG files) was tried on
+``lgz_enc_in`` and gave no answer in 2,400 s, so no result rests on it.
+
+The block as a whole is therefore not signed off: ``lgz_sfq`` misses fast
+corner hold by 1 ps, the proofs of the flop buffers gave no answer and
+those of the encoder pass only with unknowns as don't care, and
+``lgz_rdm`` was laid out only in parts.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-The whole-block netlist of ``make synth`` (1,863,322 cells, 506,905
-registers, +29 ps estimated at the slow corner, with every RTL change of
+The whole-block netlist of ``make synth`` (1,809,315 cells, 505,624
+registers, +1 ps estimated at the slow corner, with every RTL change of
 the whole-block row above) runs in
 the simulator with the platform's cell models, without timing, and with the
 RAM macro models in ``dv/gate``. The macro models read on a read strobe,
