@@ -7,6 +7,8 @@
 # a track of that layer lies over the pins, the router puts vias inside the
 # pins and their metal reaches the macro's supply straps and obstruction.
 
+source [file join [file dirname [info script]] pnr_macro_edges.tcl]
+
 set block [ord::get_db_block]
 
 # Return the shift that brings value onto origin plus a multiple of step
@@ -33,18 +35,6 @@ proc track_pattern {block layer axis} {
     error "fewer than two $axis tracks on [$layer getName]"
   }
   return [list [lindex $lines 0] [expr {[lindex $lines 1] - [lindex $lines 0]}]]
-}
-
-# Return the next routing layer above a layer
-proc routing_layer_above {layer} {
-  set above [$layer getUpperLayer]
-  while {$above ne "NULL" && $above ne "" && [$above getType] ne "ROUTING"} {
-    set above [$above getUpperLayer]
-  }
-  if {$above eq "NULL" || $above eq ""} {
-    error "no routing layer above [$layer getName]"
-  }
-  return $above
 }
 
 set moved 0
@@ -82,17 +72,7 @@ foreach inst [$block getInsts] {
   # Find the edge that holds every pin
   set edges {}
   foreach pin $pins {
-    if {[$pin xMin] == [$box xMin]} {
-      dict set edges left 1
-    } elseif {[$pin xMax] == [$box xMax]} {
-      dict set edges right 1
-    } elseif {[$pin yMin] == [$box yMin]} {
-      dict set edges bottom 1
-    } elseif {[$pin yMax] == [$box yMax]} {
-      dict set edges top 1
-    } else {
-      dict set edges inside 1
-    }
+    dict set edges [rect_edge [box_rect $pin] [box_rect $box]] 1
   }
   if {[dict size $edges] != 1 || [dict exists $edges inside]} {
     puts "macro tracks: $name keeps its place, its pins lie on [dict keys $edges]"

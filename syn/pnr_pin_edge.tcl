@@ -11,19 +11,9 @@
 # the supply straps, which would otherwise overlap it. The flow's final
 # report removes every routing obstruction after the route.
 
-set block [ord::get_db_block]
+source [file join [file dirname [info script]] pnr_macro_edges.tcl]
 
-# Return the next routing layer above a layer
-proc routing_layer_above {layer} {
-  set above [$layer getUpperLayer]
-  while {$above ne "NULL" && $above ne "" && [$above getType] ne "ROUTING"} {
-    set above [$above getUpperLayer]
-  }
-  if {$above eq "NULL" || $above eq ""} {
-    error "no routing layer above [$layer getName]"
-  }
-  return $above
-}
+set block [ord::get_db_block]
 
 # Return the distance from a master's pin edge to its nearest obstruction
 # on the pin layer, in the master's own coordinates
@@ -115,31 +105,11 @@ foreach inst [$block getInsts] {
     foreach mpin [$mterm getMPins] {
       foreach shape [$mpin getGeometry] {
         set pin_layer [$shape getTechLayer]
-        if {[$shape xMin] == 0} {
-          dict set master_edges left 1
-        } elseif {[$shape xMax] == [$master getWidth]} {
-          dict set master_edges right 1
-        } elseif {[$shape yMin] == 0} {
-          dict set master_edges bottom 1
-        } elseif {[$shape yMax] == [$master getHeight]} {
-          dict set master_edges top 1
-        } else {
-          dict set master_edges inside 1
-        }
+        set outline [list 0 0 [$master getWidth] [$master getHeight]]
+        dict set master_edges [rect_edge [box_rect $shape] $outline] 1
       }
     }
-    set pin [$iterm getBBox]
-    if {[$pin xMin] == [$box xMin]} {
-      dict set edges left 1
-    } elseif {[$pin xMax] == [$box xMax]} {
-      dict set edges right 1
-    } elseif {[$pin yMin] == [$box yMin]} {
-      dict set edges bottom 1
-    } elseif {[$pin yMax] == [$box yMax]} {
-      dict set edges top 1
-    } else {
-      dict set edges inside 1
-    }
+    dict set edges [rect_edge [box_rect [$iterm getBBox]] [box_rect $box]] 1
   }
   if {$pin_layer eq ""} {
     continue
