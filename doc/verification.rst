@@ -465,8 +465,8 @@ Results
 -------
 
 The figures below come from the run of ``make test`` inside ``make ci`` in
-a fresh clone (8 tests at a time), in which all 254 registered tests
-passed, 54 of them top-level tests and one the bus model self-test.
+a fresh clone (8 tests at a time), in which all 260 registered tests
+passed, 60 of them top-level tests and one the bus model self-test.
 
 .. list-table::
    :header-rows: 1
@@ -477,19 +477,19 @@ passed, 54 of them top-level tests and one the bus model self-test.
      - measured
    * - throughput, overlap off (``throughput``)
      - at least 900 Mb/s
-     - 940.0 Mb/s (52,288 cycles)
+     - 939.8 Mb/s (52,298 cycles)
    * - throughput, overlap on (``throughput_overlap``)
      - reported
-     - 1,053.7 Mb/s (46,646 cycles)
+     - 1,053.2 Mb/s (46,667 cycles)
    * - tests passing
      - all
-     - 254 of 254
+     - 260 of 260
    * - most reads and writes outstanding at the memory master
      - 64 and 32
      - 64 and 32
 
 Every cover point of the table below was hit in the coverage run of the
-same CI run. The longest test, ``throughput``, took 112.1 seconds of wall
+same CI run. The longest test, ``throughput``, took 147.1 seconds of wall
 time.
 
 Line and branch coverage
@@ -590,11 +590,11 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 One run of ``make coverage`` inside ``make ci`` (8 jobs, a fresh clone, the
-machine also running one synthesis) took 419 s for the builds and runs. The
-top-level testbench took 334 s to build (419 s of CPU time). The 249
-passing runs cover 2,229 of 2,240 lines (99.5%) and 1,803 of 1,814
+machine also running layouts and proofs) took 382 s for the builds and
+runs. The top-level testbench took 269 s to build (337 s of CPU time). The
+255 passing runs cover 2,236 of 2,247 lines (99.5%) and 1,805 of 1,816
 branches (99.4%) of the 62 RTL files, every file reaches 90% of its lines
-and branches, and all 91 cover points of the table below were hit. The
+and branches, and all 97 cover points of the table below were hit. The
 lowest files are ``lgz_dec_prep.v`` (92.3% of branches), ``lgz_sfq_free.v``
 (92.9% of branches), ``lgz_itc_stream.v`` (94.7% of lines) and
 ``lgz_dma_walk.v`` (95.0% of branches). The report lists every missed line
