@@ -97,6 +97,7 @@ foreach inst [$block getInsts] {
   set pin_layer ""
   set edges {}
   set master_edges {}
+  set outline [list 0 0 [$master getWidth] [$master getHeight]]
   foreach iterm [$inst getITerms] {
     set mterm [$iterm getMTerm]
     if {[$mterm getSigType] ne "SIGNAL"} {
@@ -105,7 +106,6 @@ foreach inst [$block getInsts] {
     foreach mpin [$mterm getMPins] {
       foreach shape [$mpin getGeometry] {
         set pin_layer [$shape getTechLayer]
-        set outline [list 0 0 [$master getWidth] [$master getHeight]]
         dict set master_edges [rect_edge [box_rect $shape] $outline] 1
       }
     }
