@@ -299,9 +299,9 @@ machine running out of memory in global placement.
 ========================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ==================
 make target                               cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  proof
 ========================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ==================
-``make pnr PNR_UNIT=lgz_qpp``             749,806  35      120,662     0          0    +195 ps   +33 ps   +962 ps   +4 ps    no answer
+``make pnr PNR_UNIT=lgz_qpp``             749,806  35      120,662     0          0    +195 ps   +33 ps   +962 ps   +4 ps    x as don't care
 ``make pnr PNR_UNIT=lgz_qpp_outbuf``      618,419  0       75,378      0          0    +617 ps   +94 ps   +1331 ps  +18 ps   x as don't care
-``make pnr PNR_UNIT=lgz_rdm_dibuf``       997,475  0       122,493     0          0    +457 ps   +61 ps   +1297 ps  +4 ps    no answer
+``make pnr PNR_UNIT=lgz_rdm_dibuf``       997,475  0       122,493     0          0    +457 ps   +61 ps   +1297 ps  +4 ps    x as don't care
 ``make pnr PNR_UNIT=lgz_dma``             393,763  84      67,667      0          0    +137 ps   +22 ps   +1129 ps  +17 ps   equivalent
 ``make pnr PNR_UNIT=lgz_siso``            457,654  64      76,612      0          0    +65 ps    +35 ps   +889 ps   +6 ps    equivalent
 ``make pnr PNR_UNIT=lgz_enc_in``          86,194   2       11,196      0          0    +78 ps    +92 ps   +1309 ps  +19 ps   x as don't care
@@ -439,7 +439,9 @@ make target                                                               result
 ``make pnr PNR_UNIT=lgz_qpp_outbuf``                                      no answer (exit 2)              1,800 s
 ``make pnr-equiv PNR_UNIT=lgz_qpp_outbuf EQUIV_GOLDEN_X=dont_care``       equivalent                      220 s
 ``make pnr PNR_UNIT=lgz_rdm_dibuf``                                       no answer (exit 2), twice       1,787 s
+``make pnr-equiv PNR_UNIT=lgz_rdm_dibuf EQUIV_GOLDEN_X=dont_care``        equivalent                      250 s
 ``make pnr PNR_UNIT=lgz_qpp``                                             no answer (exit 2)              1,800 s
+``make pnr-equiv PNR_UNIT=lgz_qpp EQUIV_GOLDEN_X=dont_care``               equivalent                      160 s
 ========================================================================  ==============================  =========
 
 The proofs under ``dont_care`` say nothing about what the netlist returns
@@ -447,15 +449,13 @@ for a read past the end, and they do not show that the design never makes
 one. The whole ``lgz_qpp`` holds the output buffer, and its proof left
 1,231 registers without a partner. A copy of the routed ``lgz_enc_in`` netlist with one XOR cell changed
 to XNOR (a deliberate test fault) was found not equivalent under
-``dont_care`` in 325 s. The proof of ``lgz_rdm_dibuf`` was not run under
-``dont_care``, because it needs about 11.5 GB, half of this machine. The open-tool stand-in that the
+``dont_care`` in 325 s. The open-tool stand-in that the
 tool notes describe (sequential equivalence on AIG files) was tried on
 ``lgz_enc_in`` and gave no answer in 2,400 s, so no result rests on it.
 
 The block as a whole is therefore not signed off: ``lgz_sfq`` misses fast
-corner hold by 1 ps, the proof of the deinterleave buffer gave no answer,
-those of the encoder and the QPP output buffer pass only with unknowns as
-don't care, and
+corner hold by 1 ps, the proofs of the encoder, the QPP unit and the two
+flop buffers pass only with unknowns as don't care, and
 ``lgz_rdm`` was laid out only in parts.
 
 Gate-level simulation
