@@ -32,3 +32,30 @@ proc rect_edge {inner outer} {
   }
   return inside
 }
+
+# Return a macro's signal pin layer, its pins in the layout and their shapes
+# in the master, as a dict of layer, pins and shapes
+proc macro_signal_pins {inst} {
+  set layer ""
+  set pins {}
+  set shapes {}
+  foreach iterm [$inst getITerms] {
+    set mterm [$iterm getMTerm]
+    if {[$mterm getSigType] ne "SIGNAL"} {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach shape [$mpin getGeometry] {
+        set shape_layer [$shape getTechLayer]
+        if {$layer eq ""} {
+          set layer $shape_layer
+        } elseif {[$shape_layer getName] ne [$layer getName]} {
+          error "[$inst getName] has signal pins on [$layer getName] and [$shape_layer getName]"
+        }
+        lappend shapes [box_rect $shape]
+      }
+    }
+    lappend pins [box_rect [$iterm getBBox]]
+  }
+  return [dict create layer $layer pins $pins shapes $shapes]
+}

@@ -46,25 +46,9 @@ foreach inst [$block getInsts] {
   set box [$inst getBBox]
 
   # Collect the signal pins and their layer
-  set pins {}
-  set pin_layer ""
-  foreach iterm [$inst getITerms] {
-    set mterm [$iterm getMTerm]
-    if {[$mterm getSigType] ne "SIGNAL"} {
-      continue
-    }
-    foreach mpin [$mterm getMPins] {
-      foreach shape [$mpin getGeometry] {
-        set layer [$shape getTechLayer]
-        if {$pin_layer eq ""} {
-          set pin_layer $layer
-        } elseif {[$layer getName] ne [$pin_layer getName]} {
-          error "$name has signal pins on [$pin_layer getName] and [$layer getName]"
-        }
-      }
-    }
-    lappend pins [$iterm getBBox]
-  }
+  set signal_pins [macro_signal_pins $inst]
+  set pin_layer [dict get $signal_pins layer]
+  set pins [dict get $signal_pins pins]
   if {[llength $pins] == 0} {
     continue
   }
@@ -72,7 +56,7 @@ foreach inst [$block getInsts] {
   # Find the edge that holds every pin
   set edges {}
   foreach pin $pins {
-    dict set edges [rect_edge [box_rect $pin] [box_rect $box]] 1
+    dict set edges [rect_edge $pin [box_rect $box]] 1
   }
   if {[dict size $edges] != 1 || [dict exists $edges inside]} {
     puts "macro tracks: $name keeps its place, its pins lie on [dict keys $edges]"
@@ -83,10 +67,10 @@ foreach inst [$block getInsts] {
   # Pins along a side edge lie on horizontal tracks and meet vertical ones
   set cross_layer [routing_layer_above $pin_layer]
   set half_width [expr {[$cross_layer getWidth] / 2}]
-  set pin [lindex $pins 0]
+  lassign [lindex $pins 0] pin_x1 pin_y1 pin_x2 pin_y2
   if {$edge eq "left" || $edge eq "right"} {
     lassign [track_pattern $block $pin_layer y] origin step
-    set dy [shift_to_grid [expr {([$pin yMin] + [$pin yMax]) / 2}] $origin $step]
+    set dy [shift_to_grid [expr {($pin_y1 + $pin_y2) / 2}] $origin $step]
     lassign [track_pattern $block $cross_layer x] origin step
     if {$edge eq "left"} {
       set dx [shift_to_grid [expr {[$box xMin] - $half_width}] $origin $step]
@@ -95,7 +79,7 @@ foreach inst [$block getInsts] {
     }
   } else {
     lassign [track_pattern $block $pin_layer x] origin step
-    set dx [shift_to_grid [expr {([$pin xMin] + [$pin xMax]) / 2}] $origin $step]
+    set dx [shift_to_grid [expr {($pin_x1 + $pin_x2) / 2}] $origin $step]
     lassign [track_pattern $block $cross_layer y] origin step
     if {$edge eq "bottom"} {
       set dy [shift_to_grid [expr {[$box yMin] - $half_width}] $origin $step]

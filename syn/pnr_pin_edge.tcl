@@ -94,22 +94,16 @@ foreach inst [$block getInsts] {
   set box [$inst getBBox]
 
   # Find the pin layer and the pin edge, in the layout and in the master
-  set pin_layer ""
+  set signal_pins [macro_signal_pins $inst]
+  set pin_layer [dict get $signal_pins layer]
   set edges {}
   set master_edges {}
   set outline [list 0 0 [$master getWidth] [$master getHeight]]
-  foreach iterm [$inst getITerms] {
-    set mterm [$iterm getMTerm]
-    if {[$mterm getSigType] ne "SIGNAL"} {
-      continue
-    }
-    foreach mpin [$mterm getMPins] {
-      foreach shape [$mpin getGeometry] {
-        set pin_layer [$shape getTechLayer]
-        dict set master_edges [rect_edge [box_rect $shape] $outline] 1
-      }
-    }
-    dict set edges [rect_edge [box_rect [$iterm getBBox]] [box_rect $box]] 1
+  foreach pin [dict get $signal_pins pins] {
+    dict set edges [rect_edge $pin [box_rect $box]] 1
+  }
+  foreach shape [dict get $signal_pins shapes] {
+    dict set master_edges [rect_edge $shape $outline] 1
   }
   if {$pin_layer eq ""} {
     continue
