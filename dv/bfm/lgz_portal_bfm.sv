@@ -108,7 +108,6 @@ module lgz_portal_bfm (
   int unsigned answered_malformed = 0;
   int unsigned answered_refused = 0;
   int unsigned answered_dropped = 0;
-  int unsigned answered_accepted = 0;
   int unsigned raw_serial = 32'h8000_0000;
   bit aw_done = 0;
   bit w_done = 0;
@@ -304,8 +303,7 @@ module lgz_portal_bfm (
     end else begin
       if (write.raw && bresp != 2'b00)
         $error("portal: well-formed raw write id %0d got BRESP %0d", write.id, bresp);
-      if (buser) answered_accepted++;
-      else answered_refused++;
+      if (!buser) answered_refused++;
     end
     if (!write.user[21] && !buser) answered_dropped++;
   endfunction

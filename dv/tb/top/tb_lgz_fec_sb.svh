@@ -134,7 +134,6 @@ int unsigned count_fault;
 int unsigned count_half_iters;
 int unsigned count_ok;
 int unsigned count_aborted;
-int unsigned retries_base;
 
 // Portal responses before the last reset, by the interface rules
 int unsigned refused_base;
@@ -876,7 +875,6 @@ function automatic void clear_counts();
   count_half_iters = 0;
   count_ok = 0;
   count_aborted = 0;
-  retries_base = portal.retries;
   refused_base = portal.answered_refused;
   malformed_base = portal.answered_malformed;
   dropped_base = portal.answered_dropped;
