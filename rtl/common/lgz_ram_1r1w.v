@@ -90,9 +90,23 @@ module lgz_ram_1r1w (
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
 
+      wire [WIDTH-1:0] row_rdata;
+
+      // Read zero past the last row
+      // The bound checker keeps every read below DEPTH. The zero only gives
+      // such a read a defined value, so that the netlist can be proved equal.
+      if (DEPTH < (1 << ADDR_W)) begin : g_part
+        wire [31:0] row_index;
+
+        assign row_index = {{(32 - ADDR_W) {1'b0}}, raddr};
+        assign row_rdata = (row_index < DEPTH) ? mem[raddr] : {WIDTH{1'b0}};
+      end else begin : g_full
+        assign row_rdata = mem[raddr];
+      end
+
       // Read the old value on a same-address write
       always @(posedge clk) begin
-        if (re) rdata_q <= mem[raddr];
+        if (re) rdata_q <= row_rdata;
         if (we) mem[waddr] <= wdata;
       end
 

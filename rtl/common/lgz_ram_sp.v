@@ -79,11 +79,26 @@ module lgz_ram_sp (
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
 
+      wire [WIDTH-1:0] row_rdata;
+
+      // Read zero past the last row
+      // The bound checker keeps every access below DEPTH. The zero only
+      // gives such a read a defined value, so that the netlist can be
+      // proved equal.
+      if (DEPTH < (1 << ADDR_W)) begin : g_part
+        wire [31:0] row_index;
+
+        assign row_index = {{(32 - ADDR_W) {1'b0}}, addr};
+        assign row_rdata = (row_index < DEPTH) ? mem[addr] : {WIDTH{1'b0}};
+      end else begin : g_full
+        assign row_rdata = mem[addr];
+      end
+
       // Write or read one row
       always @(posedge clk) begin
         if (ce) begin
           if (we) mem[addr] <= wdata;
-          else rdata_q <= mem[addr];
+          else rdata_q <= row_rdata;
         end
       end
 
