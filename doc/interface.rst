@@ -616,7 +616,9 @@ offset  name             type  fields
 0x30C   ERRLOG_POP       WO    any write removes the head entry
 ======  ===============  ====  ==============================================
 
-Every RW register resets to 0, and ID and CAPS are constants. Statistics
+Every RW register resets to 0, and ID and CAPS are constants. A read of a
+write-only register (``CMD``, ``ERRLOG_POP``) returns 0, and so do
+``ERRLOG_HEAD`` and ``ERRLOG_PASID`` while the error log is empty. Statistics
 wrap at 2^32 and are cleared by a write of any value; an event in the cycle
 of that write counts from the new value. ``ERRLOG_COUNT.overflow`` is set
 when an entry is lost to a full log and cleared when a pop empties the log.
