@@ -572,6 +572,7 @@ starts each testbench's runs as soon as that testbench is built, longest
 first by the times of the previous run (``build/coverage/durations.txt``).
 Without that file, as in a fresh clone, the runs start in the order of the
 test lists.
+Each testbench keeps only its binary after the build, to save disk.
 Set ``COVERAGE_TESTS`` to a file of test names to run a subset. You can run
 subsets into separate folders with ``--tests FILE --build FOLDER`` and merge
 the folders with ``--report-only --add FOLDER``.
@@ -583,8 +584,11 @@ An exclusion goes into ``dv/coverage/exclusions.txt`` as ``file | line range
 | reason``, and only code that cannot run in the shipped build is excluded.
 The list holds the constant functions of ``lgz_siso_acs``, ``lgz_siso_bmu``
 and ``lgz_qpp.vh``, which only compute localparams and generate conditions,
-and the upper clamp of the tail systematic LLR in ``lgz_siso_tail``, which a
-sign-extended 8-bit value cannot reach.
+the upper clamp of the tail systematic LLR in ``lgz_siso_tail``, which a
+sign-extended 8-bit value cannot reach, and the zero that the flop builds of
+the RAM wrappers return for a read past the last row. That read is asserted
+never to happen (``lgz_ram_1r1w_chk``, ``lgz_ram_sp_chk``), and the zero only
+gives the netlist a defined value for the equivalence proof.
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~

@@ -130,6 +130,10 @@ def build(filelist, top, folder, threads, opt_fast, opt_slow):
     if process.returncode != 0:
         return False, (f"verilator exited {process.returncode} after {time.time() - start:.0f} s, "
                        f"see {folder / 'build.log'}")
+    # Drop the generated C++ and objects, which take gigabytes, and keep the binary
+    for item in (folder / "obj").iterdir():
+        if item.name != "sim" and item.is_file():
+            item.unlink()
     return True, f"built in {time.time() - start:.0f} s ({cpu:.0f} s of CPU)"
 
 
