@@ -143,6 +143,10 @@ def run(row, build):
     text = log.read_text(errors="replace")
     if code == 0 and "TEST PASSED" in text:
         return row, "survived", f"log {log}"
+    # Keep only the log of a killed mutant, because each copy takes the space of a whole build
+    for item in copy.iterdir():
+        if item != log:
+            shutil.rmtree(item) if item.is_dir() else item.unlink()
     return row, "killed", ""
 
 
