@@ -564,6 +564,8 @@ refuses new portal writes for the target (reason 10), completes its
 queued jobs with ABORTED records through the normal dispatch path, stops
 its jobs in flight at the next half-iteration or DMA burst boundary with
 ABORTED records, and reports done when the target has no outstanding job.
+A job whose engine has already ended, with every data write answered, is
+not stopped and retires with its own status.
 Drain refuses new writes for the target and reports done when its
 outstanding count reaches zero. The target stays blocked until the next
 command. One command runs at a time; a write of ``CMD`` while one is busy is
