@@ -135,11 +135,11 @@ RAM map
 
 All RAMs are built from the ``lgz_ram_sp`` and ``lgz_ram_1r1w`` wrappers.
 A wrapper is built from flops in simulation, and in synthesis when it holds
-at most 4,096 bits (otherwise from register-file or RAM macros). A flop build
-whose
-depth is not a power of two reads zero past its last row. The design never
-makes such a read (the wrappers' bound checkers assert it), but the zero
-keeps the RTL free of unknowns, so that a netlist can be proved equal to it.
+at most 4,096 bits (otherwise from register-file or RAM macros). A flop
+build whose depth is not a power of two reads zero past its last row. The
+design never makes such a read (the wrappers' bound checkers assert it), but
+the zero keeps the RTL free of unknowns, so that a netlist can be proved
+equal to it.
 
 =================  =====  ==========  ======  =========================================
 RAM                count  rows x bit  type    contents
