@@ -1080,6 +1080,7 @@ endtask
 `include "tb_lgz_fec_rdm_tests.svh"
 `include "tb_lgz_fec_regs_tests.svh"
 `include "tb_lgz_fec_order_tests.svh"
+`include "tb_lgz_fec_cover_tests.svh"
 
 // Select the test
 initial begin
@@ -1134,6 +1135,7 @@ initial begin
     "record_page_cross": test_record_page_cross();
     "harq_read_after_b": test_harq_read_after_b();
     "abort_points": test_abort_points();
+    "fair_share": test_fair_share();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
