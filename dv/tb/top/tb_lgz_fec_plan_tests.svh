@@ -783,6 +783,9 @@ task automatic test_dec_bad_qpp();
   code_t code;
   int unsigned id;
   int unsigned good;
+  int unsigned overlapped;
+  longint input_end;
+  longint output_start;
   int sizes[4] = '{40, 1056, 6144, 512};
   int f1s[4] = '{2, 0, 0, 2};
   int f2s[4] = '{4, 33, 0, 0};
@@ -794,7 +797,7 @@ task automatic test_dec_bad_qpp();
     code.f1 = f1s[n];
     code.f2 = f2s[n];
     code.harq_out = 1;
-    code.half_iters = 4;
+    code.half_iters = n == 2 ? 4 : 12;
     code.out_llr = n % 2;
     code.overlap = n == 2;
     if (!bank_conflict(code.k, code.f1, code.f2))
@@ -804,6 +807,7 @@ task automatic test_dec_bad_qpp();
     $display("[%0d] dec_bad_qpp: K %0d f1 %0d f2 %0d, then a good job of another pasid", cycle,
              code.k, code.f1, code.f2);
     id = submit(PASID_A, 0, code, LLR_CODEWORD);
+    follow_job(id);
 
     // The output is undefined, so only the guard band is compared, and the CRC flags that
     // follow from the output are left free
@@ -811,33 +815,35 @@ task automatic test_dec_bad_qpp();
     jobs[id].out_alloc = 64;
     record_word0_free[id] = 32'h0003_0000;
 
-    // The bank checkers would flag the conflict, which the specification allows here. The
-    // decode cannot start before the job reads its input, and it has ended at its record.
+    // Let the two bank checkers pass the conflict, which the specification allows here, from
+    // the job's first input read until its output, which follows its last half-iteration.
+    // Post the good job then, so that it is dispatched right behind and its input arrives
+    // while the bad job decodes.
     wait_started(id);
-    $assertoff(0, dut);
-
-    // Hold the translations of the good job's input, so that it is dispatched right behind
-    // the bad job but moves no data before the bad job's record
-    if (n == 3) begin
-      good = submit(PASID_B, 0, default_code(sizes[n]), LLR_CODEWORD);
-      for (longint unsigned page = jobs[good].in_va >> 12;
-           page <= (jobs[good].in_va + jobs[good].in_len - 1) >> 12; page++)
-        xlate.hold_page(PASID_B, page);
-    end
+    dut.u_dec.u_qpp.u_chk.allow_conflict = 1'b1;
+    good = submit(PASID_B, 0, default_code(sizes[n]), LLR_CODEWORD);
+    follow_job(good);
+    while (!output_aw_first.exists(id) && jobs[id].state != JOB_DONE) @(posedge clk);
+    dut.u_dec.u_qpp.u_chk.allow_conflict = 1'b0;
+    $display("[%0d] dec_bad_qpp: job %0d writes its output, bank checks on again", cycle, id);
     wait_job(id);
-    $asserton(0, dut);
-    $display("[%0d] dec_bad_qpp: job %0d recorded, assertions on again", cycle, id);
-    if (n == 3) begin
-      if (jobs[good].input_reads != 0 || jobs[good].state == JOB_DONE)
-        fail($sformatf("dec_bad_qpp: good job %0d read its input before the bad job's record",
-                       good));
-      xlate.release_pages();
-      wait_job(good);
-    end
+    wait_job(good);
+
+    // Require good input beats between the bad job's last input beat and its first output write
+    input_end = input_beats[id].size() ? input_beats[id][$] : 0;
+    output_start = output_aw_first.exists(id) ? output_aw_first[id] : 0;
+    overlapped = 0;
+    foreach (input_beats[good][i])
+      if (input_beats[good][i] > input_end && input_beats[good][i] < output_start) overlapped++;
+    $display("[%0d] dec_bad_qpp: bad job input ends at %0d, output starts at %0d, %0d of %0d good input beats in between",
+             cycle, input_end, output_start, overlapped, input_beats[good].size());
+    if (!output_aw_first.exists(id)) fail($sformatf("dec_bad_qpp: job %0d wrote no output", id));
+    if (overlapped == 0)
+      fail($sformatf("dec_bad_qpp: no input of good job %0d arrived while job %0d decoded", good,
+                     id));
     if (!jobs[id].record[0][16+FLAG_QPP_CONFLICT])
       fail($sformatf("dec_bad_qpp: job %0d record has no QPP conflict flag", id));
     else cover_hit("qpp_conflict");
-    if (n != 3) void'(submit(PASID_B, 0, default_code(sizes[n]), LLR_CODEWORD));
     wait_all_done();
   end
   finish_test();
