@@ -31,8 +31,7 @@ function automatic void add_reg_spec(logic [11:0] addr, string name, int kind,
 endfunction
 
 // Fill the table. STATUS is given as it reads once the sweep is done. A write-only register
-// has no specified read value, and neither has the head of an empty error log, whose unused
-// bits must still read 0.
+// reads 0, and so does the head of an empty error log.
 function automatic void build_reg_map();
   string stats[9] = '{
       "STAT_ACCEPTED",
@@ -49,7 +48,7 @@ function automatic void build_reg_map();
   add_reg_spec(12'h000, "ID", REG_RO, 32'h4C47_5A01);
   add_reg_spec(12'h004, "CAPS", REG_RO, 32'h0001_0008);
   add_reg_spec(12'h008, "STATUS", REG_RO, 32'h0000_0001);
-  add_reg_spec(12'h010, "CMD", REG_WO, 0, 0);
+  add_reg_spec(12'h010, "CMD", REG_WO);
   add_reg_spec(12'h014, "CMD_STATUS", REG_RO);
   add_reg_spec(12'h018, "SALT_PERIOD", REG_RW, 0, '1, 32'h0000_FFFF);
   add_reg_spec(12'h01C, "ERR_VECTOR", REG_RW, 0, '1, 32'h8000_07FF);
@@ -66,9 +65,9 @@ function automatic void build_reg_map();
   end
   foreach (stats[i]) add_reg_spec(12'h200 + 4 * i, stats[i], REG_STAT);
   add_reg_spec(12'h300, "ERRLOG_COUNT", REG_RO);
-  add_reg_spec(12'h304, "ERRLOG_HEAD", REG_RO, 0, 32'hFFFF_8000);
-  add_reg_spec(12'h308, "ERRLOG_PASID", REG_RO, 0, 32'hFFF0_0000);
-  add_reg_spec(12'h30C, "ERRLOG_POP", REG_WO, 0, 0);
+  add_reg_spec(12'h304, "ERRLOG_HEAD", REG_RO);
+  add_reg_spec(12'h308, "ERRLOG_PASID", REG_RO);
+  add_reg_spec(12'h30C, "ERRLOG_POP", REG_WO);
 endfunction
 
 // Addresses outside the map, some of them aliases of mapped registers in dropped address bits
@@ -167,7 +166,7 @@ task automatic check_register_fields();
       apb.write(reg_map[i].addr, 32'hFFFF_FFFF);
       apb.expect_read(reg_map[i].addr, 32'h0000_0000);
     end else if (reg_map[i].kind == REG_WO) begin
-      apb.read(reg_map[i].addr, data);
+      apb.expect_read(reg_map[i].addr, 32'h0000_0000);
     end
   end
 
@@ -290,6 +289,8 @@ task automatic test_reg_reset_values();
   for (int wq = 0; wq < 8; wq++) setup_wq(wq);
   add_pasid(PASID_A, 8'h01, 64);
   void'(submit(PASID_A, 0, default_code(1056, 11), LLR_CODEWORD));
+  wait_all_done();
+  check_errlog_pop_to_empty();
   finish_test();
 endtask
 
