@@ -818,10 +818,13 @@ task automatic test_dec_bad_qpp();
     // Let the two bank checkers pass the conflict, which the specification allows here, from
     // the job's first input read until its output, which follows its last half-iteration.
     // Post the good job then, so that it is dispatched right behind and its input arrives
-    // while the bad job decodes.
+    // while the bad job decodes. Its HARQ image and LLR output show any input value lost.
     wait_started(id);
     dut.u_dec.u_qpp.u_chk.allow_conflict = 1'b1;
-    good = submit(PASID_B, 0, default_code(sizes[n]), LLR_CODEWORD);
+    code = default_code(sizes[n]);
+    code.harq_out = 1;
+    code.out_llr = 1;
+    good = submit(PASID_B, 0, code, LLR_CODEWORD);
     follow_job(good);
     while (!output_aw_first.exists(id) && jobs[id].state != JOB_DONE) @(posedge clk);
     dut.u_dec.u_qpp.u_chk.allow_conflict = 1'b0;
