@@ -137,8 +137,9 @@ task automatic test_fair_share();
   $display("[%0d] fair_share: decoder held by %0d jobs, %0d still queued", cycle, blockers.size(),
            depth[9:0]);
 
-  // Queue Y's jobs, then X's
+  // Queue Y's jobs, then X's once Y's are in
   for (int n = 0; n < Y_JOBS + X_JOBS; n++) begin
+    if (n == Y_JOBS) foreach (ids[i]) wait_accepted(ids[i]);
     code = default_code(40);
     code.window = 16;
     code.half_iters = n < Y_JOBS ? 6 : 2;
