@@ -386,16 +386,16 @@ the first has started reading its input.
        E below K, with E beyond Ncb and with random E and k0.
    * - ``dec_bad_qpp``
      - Decode jobs whose f1 and f2 put two lanes in one bank (K=40, 1056,
-       6144 with overlap, and 512 with a good job right behind). The record
-       must equal the model's with the QPP conflict flag, leaving only the
-       CRC flags free, the HARQ image must equal the model's, nothing may be
-       written past the output, and the next job of another PASID must be
-       correct. The assertions under the block are switched off from the bad
-       job's first input read to its record, because the bank assertions
-       would fire. In the K=512 case the good job is posted once the bad job
-       reads its input, and the translations of its input pages are held
-       until the bad job's record, so that it moves no data with the
-       assertions off. It must not have read its input by then.
+       6144 with overlap, and 512), each with a good job of another PASID
+       posted once the bad job reads its input. The record must equal the
+       model's with the QPP conflict flag, leaving only the CRC flags free,
+       the HARQ image must equal the model's, nothing may be written past
+       the output, and the good job's LLR output and HARQ image must equal
+       the model's. Some of the good job's input beats must arrive between
+       the bad job's last input beat and its first output write, that is
+       while it decodes. Only the two bank checkers of the QPP unit pass
+       conflicts, from the bad job's first input read to its first output
+       write; every other assertion stays on.
    * - ``rdm_harq_read_fault``
      - K=6144 jobs with HARQ in and out whose HARQ read is denied on its
        first page while the input arrives, the same with an input page
@@ -408,13 +408,17 @@ the first has started reading its input.
        done and every read-write register set, against a table of the
        specification's values (read-write registers and statistics 0, ``ID``
        and ``CAPS`` constants, ``STATUS`` 1 after the sweep, ``CMD_STATUS``,
-       ``WQ_DEPTH`` and ``ERRLOG_COUNT`` 0). All 256 table rows must read 0
+       ``WQ_DEPTH``, ``ERRLOG_COUNT``, ``ERRLOG_HEAD`` and ``ERRLOG_PASID``
+       0, and ``CMD`` and ``ERRLOG_POP`` 0 when read). All 256 table rows must read 0
        through the staging registers. Writes to read-only registers get
        PSLVERR and change nothing, all-ones writes read back only the
        specified fields, the outstanding count and the refused flag cannot
        be written, every partial strobe is refused, address bits 1 and 0 are
        ignored, and unmapped addresses (some of them aliases of mapped
        registers in higher address bits) get PSLVERR and change nothing.
+       Last, two logged portal writes of non-zero PASIDs are read and popped
+       from the error log, after which ``ERRLOG_HEAD``, ``ERRLOG_PASID``,
+       ``ERRLOG_POP`` and, after a release command, ``CMD`` must read 0.
    * - ``record_page_cross``
      - Ten jobs of two PASIDs whose records start 1 to 31 bytes before the
        end of a 4 KB page, the two pages mapped to physical pages that are
@@ -456,6 +460,16 @@ the first has started reading its input.
      - ``throughput`` with the memory model in its write-at-B mode, so that
        the output and HARQ data reach memory only with their B responses.
        Fails below 900 Mb/s.
+   * - ``fair_share``
+     - Two PASIDs in different buckets of one work queue with a quantum of
+       300 cycles: 12 jobs of one (K=40, W=16, H=6, cost 226) queued before
+       18 of the other (H=2, cost 94), while the decoder is held by jobs of
+       another queue whose input translations are withheld. Costs come
+       from the reference model's cost function, and the dispatch order from
+       the order of the record writes. Up to the dispatch that empties a
+       flow, the two flows' decoder cycles must stay less than the quantum
+       plus the larger cost apart, which deficit round robin guarantees and
+       first-come service breaks after three jobs.
 
 For the throughput tests the memory answers in 20 to 40 cycles without
 backpressure, which stands for an idle host. The other tests use the
@@ -769,13 +783,10 @@ Not yet covered
 
 The following are not checked at the top level:
 
-* Fairness, which the scheduler testbench measures.
+* Fairness over the requirements' case (eight PASIDs, 4,000 jobs, salt
+  rotation), which the scheduler testbench measures. ``fair_share`` checks
+  two flows of one work queue without salt rotation.
 * The rate dematcher's cycle budget, which is not visible at the ports.
-* The value of ``ERRLOG_HEAD`` and ``ERRLOG_PASID`` while the error log is
-  empty, and the value that a read of ``CMD`` or ``ERRLOG_POP`` returns,
-  which the specification does not give. Only the unused bits of the two
-  log registers are checked, and the reads of the write-only registers only
-  for the absence of PSLVERR.
 * The accuracy study against a floating-point decoder.
 
 These weaknesses of the top-level tests are known:
@@ -783,11 +794,13 @@ These weaknesses of the top-level tests are known:
 * ``invalidate`` counts ``invalidation_under_harq_write`` before it checks
   that the HARQ write is still open. ``invalidate_held_write`` checks the
   open writes.
-* ``dec_bad_qpp`` turns off every assertion under the block while a bad
-  job decodes, not only the bank assertions.
-* ``dec_bad_qpp`` holds the good job's input translations until the bad
-  job's record, so the good job's input no longer arrives while the bad
-  job decodes.
+* ``dec_bad_qpp`` takes the bad job's decode to lie between its last input
+  beat and its first output write, because no port shows it. The bank
+  checkers stay relaxed until that write, so they do not check the first
+  cycles of the good job's decode if it starts earlier.
+* ``fair_share`` checks a bound, not the exact dispatch order, and only
+  deficit round robin inside one work queue. Weighted round robin between
+  work queues is checked by the scheduler testbench alone.
 * ``multi_pasid_retry`` forces retries for the quota only. A full work
   queue is retried only in the directed ``retry_no_state``.
 * ``salt_rotation`` infers dispatches from ``WQ_DEPTH`` reads, and the
