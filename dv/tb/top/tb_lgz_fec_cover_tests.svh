@@ -60,10 +60,9 @@ endfunction
 
 // Share of decoder time between two flows of one work queue.
 //
-// Flow X submits cheap jobs (K=40, W=16, H=2) and flow Y dearer ones (K=40, W=16, H=6), and Y
-// offers 1.5 times the jobs and about 3.6 times the decoder time. Both wait on work queue 0 with
-// quantum Q before the first dispatch, Y's jobs enqueued first, in two buckets of the salted
-// hash. Work queue 0 then has exactly those two busy buckets, so deficit round robin gives them
+// Flow X submits 18 cheap jobs (K=40, W=16, H=2) and flow Y 12 dearer ones (K=40, W=16, H=6),
+// 1.6 times X's decoder time. Both wait on work queue 0 with quantum Q before the first
+// dispatch, Y's jobs enqueued first, in two buckets of the salted hash. Work queue 0 then has exactly those two busy buckets, so deficit round robin gives them
 // turns in strict alternation. Each turn adds Q to the bucket's deficit and serves jobs while
 // the head job's cost fits, so after t turns a backlogged flow has received
 // S(t) = tQ - D(t) with 0 <= D(t) < c, c its job cost. At any dispatch one flow is in its turn
