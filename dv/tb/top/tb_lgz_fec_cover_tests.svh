@@ -14,8 +14,9 @@ function automatic void follow_job(int unsigned id);
   longint unsigned pa;
   followed_job[id] = 1;
   out_va = {jobs[id].words[13], jobs[id].words[12]};
-  for (longint unsigned page = out_va >> 12; page <= (out_va + jobs[id].out_alloc - 1) >> 12;
-       page++) begin
+  for (
+      longint unsigned page = out_va >> 12; page <= (out_va + jobs[id].out_alloc - 1) >> 12; page++
+  ) begin
     if (va_to_pa(jobs[id].pasid, page << 12, pa)) out_page_owner[pa>>12] = id;
   end
 endfunction
@@ -60,18 +61,18 @@ endfunction
 
 // Share of decoder time between two flows of one work queue.
 //
-// Flow X submits 18 cheap jobs (K=40, W=16, H=2) and flow Y 12 dearer ones (K=40, W=16, H=6),
-// 1.6 times X's decoder time. Both wait on work queue 0 with quantum Q before the first
-// dispatch, Y's jobs enqueued first, in two buckets of the salted hash. Work queue 0 then has exactly those two busy buckets, so deficit round robin gives them
-// turns in strict alternation. Each turn adds Q to the bucket's deficit and serves jobs while
-// the head job's cost fits, so after t turns a backlogged flow has received
-// S(t) = tQ - D(t) with 0 <= D(t) < c, c its job cost. At any dispatch one flow is in its turn
-// t and the other has finished t or t - 1 turns, so while both are backlogged
-// |S_X - S_Y| < Q + max(c_X, c_Y). The test checks this after every dispatch of the work queue
-// up to the one that empties a flow, in dispatch order, which is the order of the records'
-// writes. Serving in arrival order gives Y three jobs (3 c_Y > Q + c_Y) before X's first, a
-// turn that ignores the quantum empties a whole bucket, and a round robin that charges a job
-// instead of its cost gives Y c_Y - c_X more per round, so each breaks the bound.
+// Flow X submits 18 cheap jobs (K=40, W=16, H=2) and flow Y 12 dearer ones (K=40, W=16, H=6), 1.6
+// times X's decoder time. Both wait on work queue 0 with quantum Q before the first dispatch, Y's
+// jobs enqueued first, in two buckets of the salted hash. Work queue 0 then has exactly those two
+// busy buckets, so deficit round robin gives them turns in strict alternation. Each turn adds Q to
+// the bucket's deficit and serves jobs while the head job's cost fits, so after t turns a
+// backlogged flow has received S(t) = tQ - D(t) with 0 <= D(t) < c, c its job cost. At any dispatch
+// one flow is in its turn t and the other has finished t or t - 1 turns, so while both are
+// backlogged |S_X - S_Y| < Q + max(c_X, c_Y). The test checks this after every dispatch of the work
+// queue up to the one that empties a flow, in dispatch order, which is the order of the records'
+// writes. Serving in arrival order gives Y three jobs (3 c_Y > Q + c_Y) before X's first, a turn
+// that ignores the quantum empties a whole bucket, and a round robin that charges a job instead of
+// its cost gives Y c_Y - c_X more per round, so each breaks the bound.
 task automatic test_fair_share();
   localparam int QUANTUM = 300;
   localparam int X_JOBS = 18;
@@ -103,12 +104,12 @@ task automatic test_fair_share();
   bring_up();
 
   // Pick two PASIDs in different buckets of work queue 0, salt period 0
-  flow_x = PASID_A;
-  flow_y = PASID_B;
+  flow_x   = PASID_A;
+  flow_y   = PASID_B;
   bucket_x = bucket_of(flow_x, salt_after(0, 0));
   bucket_y = bucket_of(flow_y, salt_after(0, 0));
   if (bucket_x == bucket_y) begin
-    flow_y = PASID_D;
+    flow_y   = PASID_D;
     bucket_y = bucket_of(flow_y, salt_after(0, 0));
   end
   if (bucket_x == bucket_y) fail("fair_share: flows X and Y share a bucket");
@@ -124,9 +125,12 @@ task automatic test_fair_share();
   // until one of them stays queued
   do begin
     id = submit(PASID_C, 1, default_code(40), LLR_CODEWORD);
-    for (longint unsigned page = jobs[id].in_va >> 12;
-         page <= (jobs[id].in_va + jobs[id].in_len - 1) >> 12; page++)
-      xlate.hold_page(PASID_C, page);
+    for (
+        longint unsigned page = jobs[id].in_va >> 12;
+        page <= (jobs[id].in_va + jobs[id].in_len - 1) >> 12;
+        page++
+    )
+    xlate.hold_page(PASID_C, page);
     blockers.push_back(id);
     wait_accepted(id);
     repeat (150) @(posedge clk);
@@ -147,8 +151,11 @@ task automatic test_fair_share();
   foreach (ids[i]) wait_accepted(ids[i]);
   apb.read(REG_WQ_DEPTH, depth);
   if (depth[9:0] != Y_JOBS + X_JOBS)
-    fail($sformatf("fair_share: %0d jobs queued on work queue 0 before the release, expected %0d",
-                   depth[9:0], Y_JOBS + X_JOBS));
+    fail($sformatf(
+         "fair_share: %0d jobs queued on work queue 0 before the release, expected %0d",
+         depth[9:0],
+         Y_JOBS + X_JOBS
+         ));
   $display("[%0d] fair_share: %0d jobs of Y and %0d of X queued, releasing the decoder", cycle,
            Y_JOBS, X_JOBS);
   xlate.release_pages();
@@ -163,8 +170,7 @@ task automatic test_fair_share();
       continue;
     end
     position = order.size();
-    while (position > 0 && record_aw_cycle[order[position-1]] > record_aw_cycle[ids[i]])
-      position--;
+    while (position > 0 && record_aw_cycle[order[position-1]] > record_aw_cycle[ids[i]]) position--;
     order.insert(position, ids[i]);
   end
 
@@ -181,7 +187,7 @@ task automatic test_fair_share();
   worst = 0;
   foreach (order[i]) begin
     if (left_x == 0 || left_y == 0) break;
-    id = order[i];
+    id   = order[i];
     cost = job_cost(id);
     if (jobs[id].pasid == flow_x) begin
       served_x += cost;
@@ -197,13 +203,21 @@ task automatic test_fair_share();
     if (served_x - served_y >= bound || served_y - served_x >= bound)
       fail($sformatf(
            "fair_share: after dispatch %0d (job %0d) X has %0d and Y %0d decoder cycles, apart by %0d or more",
-           i, id, served_x, served_y, bound));
+           i,
+           id,
+           served_x,
+           served_y,
+           bound
+           ));
   end
   share = real'(served_x) / real'(served_x + served_y);
   jain = real'((served_x + served_y) * (served_x + served_y)) /
       (2.0 * (real'(served_x) * real'(served_x) + real'(served_y) * real'(served_y)));
-  $display("fair_share: job cost X %0d Y %0d, bound %0d; while both were backlogged X had %0d jobs (%0d cycles), Y %0d jobs (%0d cycles), share of X %0.3f, Jain's index %0.4f, largest gap %0d",
-           cost_x, cost_y, bound, jobs_x, served_x, jobs_y, served_y, share, jain, worst);
+  $display("fair_share: job cost X %0d Y %0d, bound %0d, largest gap %0d", cost_x, cost_y, bound,
+           worst);
+  $display("fair_share: while both were backlogged X had %0d jobs (%0d cycles), Y %0d jobs (%0d cycles)",
+           jobs_x, served_x, jobs_y, served_y);
+  $display("fair_share: share of X %0.3f, Jain's index %0.4f", share, jain);
   if (jobs_x + jobs_y < 12) fail("fair_share: fewer than 12 dispatches with both flows backlogged");
   finish_test();
 endtask
@@ -232,11 +246,19 @@ task automatic check_errlog_pop_to_empty();
     apb.expect_read(REG_ERRLOG_COUNT, 1 - i);
   end
   if ((head[0] & 32'hFFFF_8FFF) !== 32'h0000_0101 || pasid[0] !== PASID_A)
-    fail($sformatf("reg_reset_values: first log entry reads head %h pasid %h, expected code 1 reason 1 pasid %h",
-                   head[0], pasid[0], PASID_A));
+    fail($sformatf(
+         "reg_reset_values: first log entry reads head %h pasid %h, expected code 1 reason 1 pasid %h",
+         head[0],
+         pasid[0],
+         PASID_A
+         ));
   if (head[1] !== 32'h0000_5201 || pasid[1] !== PASID_E)
-    fail($sformatf("reg_reset_values: second log entry reads head %h pasid %h, expected 5201 pasid %h",
-                   head[1], pasid[1], PASID_E));
+    fail($sformatf(
+         "reg_reset_values: second log entry reads head %h pasid %h, expected 5201 pasid %h",
+         head[1],
+         pasid[1],
+         PASID_E
+         ));
 
   // Read the empty log and the write-only registers after writes to them
   apb.expect_read(REG_ERRLOG_HEAD, 0);
