@@ -1081,6 +1081,7 @@ endtask
 `include "tb_lgz_fec_regs_tests.svh"
 `include "tb_lgz_fec_order_tests.svh"
 `include "tb_lgz_fec_cover_tests.svh"
+`include "tb_lgz_fec_share_tests.svh"
 
 // Select the test
 initial begin
@@ -1136,6 +1137,8 @@ initial begin
     "harq_read_after_b": test_harq_read_after_b();
     "abort_points": test_abort_points();
     "fair_share": test_fair_share();
+    "wrr_share": test_wrr_share();
+    "deficit_carry": test_deficit_carry();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
