@@ -33,11 +33,11 @@ task automatic hold_decoder(string test, int unsigned pasid, int unsigned wq,
 endtask
 
 // Sort jobs by the first AW of their record write, which is dispatch order for one engine
-function automatic void rank_by_record(string test, int unsigned ids[$],
-                                       ref int unsigned order[$]);
+function automatic void rank_by_record(string test, int unsigned ids[$], ref int unsigned order[$]);
   order.delete();
   foreach (ids[i]) begin
-    if (!record_aw_cycle.exists(ids[i])) fail($sformatf("%s: no record write seen for job %0d", test, ids[i]));
+    if (!record_aw_cycle.exists(ids[i]))
+      fail($sformatf("%s: no record write seen for job %0d", test, ids[i]));
     else order.push_back(ids[i]);
   end
   order.sort() with (record_aw_cycle[item]);
@@ -59,18 +59,19 @@ endtask
 
 // Share of the decoder between work queues of different weights.
 //
-// Queues 2, 3 and 4 are bound to the decoder with WRR weights 3, 1 and 0, and a weight of 0 acts
-// as 1. They queue 12, 5 and 5 jobs of two PASIDs each, with salt period 1, so that the buckets of
-// every queue rotate at each of its dispatches while the queues compete. The jobs cost 94, 226 and
-// 160 cycles, because turns are counted in dispatches and not in cycles. Everything waits while
-// the decoder is held by jobs of queue 1, the last queue served, so after the release queue 2 is
-// the next non-empty queue. A queue keeps its turn for its weight in dispatches while it has jobs,
-// and the next non-empty queue in index order then takes over. The testbench predicts from these
-// rules the sequence of queues 2 to 4 (queue 1's queued jobs left out) and compares it with the
-// order of the record writes. It also checks the share that follows from the rules: while all
-// three are backlogged the turns run 3, 1, 1 in full, so after n dispatches each queue q has served
-// n_q with |n_q - n w_q / W| <= w_q, W = 5. Weights ignored (1, 1, 1) break the sequence at the
-// second dispatch and the share at the eighth, when queue 3 has 3 instead of at most 2.6.
+// Queues 2, 3 and 4 are bound to the decoder with WRR weights 3, 1 and 0, and a weight of 0
+// acts as 1. They queue 12, 5 and 5 jobs of two PASIDs each, with salt period 1, so that the
+// buckets of every queue rotate at each of its dispatches while the queues compete. The jobs cost
+// 94, 226 and 160 cycles, so that turns counted in cycles instead of dispatches would break the
+// sequence. Everything waits while the decoder is held by jobs of queue 1, the last queue served,
+// so after the release queue 2 is the next non-empty queue. A queue keeps its turn for its weight
+// in dispatches while it has jobs, and the next non-empty queue in index order then takes over.
+// The testbench predicts from these rules the sequence of queues 2 to 4 (queue 1's queued jobs
+// left out) and compares it with the order of the record writes. It also checks the share that
+// follows from the rules: while all three are backlogged the turns run 3, 1, 1 in full, so after
+// n dispatches each queue q has served n_q with |n_q - n w_q / W| <= w_q, W = 5. With the weights
+// ignored the sequence breaks at the second dispatch and the share at the eighth, when queue 3
+// has 3 instead of at most 2.6.
 task automatic test_wrr_share();
   localparam int FIRST_WQ = 2;
   localparam int QUEUES = 3;
@@ -95,6 +96,7 @@ task automatic test_wrr_share();
   code_t code;
   bit backlogged;
   bit matched;
+  bit share_failed;
 
   bring_up();
   add_pasid(PASID_A, 8'h1C, 64);
@@ -178,11 +180,12 @@ task automatic test_wrr_share();
   dispatches = 0;
   worst = 0;
   backlogged = 1;
+  share_failed = 0;
   foreach (order[i]) begin
     int q;
     if (!backlogged) break;
     id = order[i];
-    q = jobs[id].wq - FIRST_WQ;
+    q  = jobs[id].wq - FIRST_WQ;
     served[q]++;
     cycles[q] += job_cost(id);
     left[jobs[id].wq]--;
@@ -192,7 +195,8 @@ task automatic test_wrr_share();
       gap = served[r] * total_weight - dispatches * effective[FIRST_WQ+r];
       if (gap < 0) gap = -gap;
       if (gap > worst) worst = gap;
-      if (gap > effective[FIRST_WQ+r] * total_weight)
+      if (gap > effective[FIRST_WQ+r] * total_weight && !share_failed) begin
+        share_failed = 1;
         fail($sformatf(
              "wrr_share: after %0d dispatches queue %0d has %0d, outside %0d * %0d / %0d +- %0d",
              dispatches,
@@ -203,14 +207,20 @@ task automatic test_wrr_share();
              total_weight,
              effective[FIRST_WQ+r]
              ));
+      end
       if (left[FIRST_WQ+r] == 0) backlogged = 0;
     end
   end
   $display("wrr_share: %0d dispatches with every queue backlogged, largest gap %0.2f dispatches",
            dispatches, real'(worst) / real'(total_weight));
   for (int q = 0; q < QUEUES; q++)
-    $display("wrr_share: queue %0d weight %0d had %0d dispatches, %0d decoder cycles", FIRST_WQ + q,
-             weights[q], served[q], cycles[q]);
+    $display(
+        "wrr_share: queue %0d weight %0d had %0d dispatches, %0d cycles",
+        FIRST_WQ + q,
+        weights[q],
+        served[q],
+        cycles[q]
+    );
   if (dispatches < 15) fail("wrr_share: fewer than 15 dispatches with every queue backlogged");
   if (matched) cover_hit("wrr_weighted_turns");
   finish_test();
@@ -229,7 +239,9 @@ function automatic void predict_drr(int unsigned ids[$], int unsigned pasids[2],
   int cost;
   foreach (deficit[b]) deficit[b] = 0;
   foreach (ids[i]) begin
-    for (int f = 0; f < 2; f++) if (jobs[ids[i]].pasid == pasids[f]) waiting[buckets[f]].push_back(ids[i]);
+    for (int f = 0; f < 2; f++) begin
+      if (jobs[ids[i]].pasid == pasids[f]) waiting[buckets[f]].push_back(ids[i]);
+    end
   end
   pending = ids.size();
   predicted.delete();
@@ -277,12 +289,17 @@ task automatic run_deficit_case(int unsigned wq, int quantum, int x_jobs, int x_
   string expected_text;
   code_t code;
   int mismatch;
+  int cost_x;
+  int cost_y;
 
   foreach (pasids[f]) buckets[f] = bucket_of(pasids[f], salt_after(wq, 0));
-  if (buckets[0] == buckets[1]) fail($sformatf("deficit_carry: flows share bucket %0d", buckets[0]));
+  if (buckets[0] == buckets[1])
+    fail($sformatf("deficit_carry: flows share bucket %0d", buckets[0]));
   setup_wq(wq, 1, 0, quantum);
-  $display("[%0d] deficit_carry: queue %0d quantum %0d, X pasid %h bucket %0d (%0d jobs, H %0d), Y pasid %h bucket %0d (%0d jobs, H %0d)",
-           cycle, wq, quantum, pasids[0], buckets[0], x_jobs, x_half_iters, pasids[1], buckets[1],
+  $display("[%0d] deficit_carry: queue %0d, quantum %0d", cycle, wq, quantum);
+  $display("deficit_carry: X pasid %h bucket %0d, %0d jobs of H %0d", pasids[0], buckets[0],
+           x_jobs, x_half_iters);
+  $display("deficit_carry: Y pasid %h bucket %0d, %0d jobs of H %0d", pasids[1], buckets[1],
            y_jobs, y_half_iters);
 
   // Queue both flows behind a held decoder
@@ -295,8 +312,10 @@ task automatic run_deficit_case(int unsigned wq, int quantum, int x_jobs, int x_
   end
   foreach (ids[i]) wait_accepted(ids[i]);
   expect_depth("deficit_carry", wq, x_jobs + y_jobs);
-  $display("[%0d] deficit_carry: job cost X %0d Y %0d, releasing the decoder", cycle,
-           job_cost(ids[0]), job_cost(ids[x_jobs]));
+  cost_x = job_cost(ids[0]);
+  cost_y = job_cost(ids[x_jobs]);
+  $display("[%0d] deficit_carry: job cost X %0d Y %0d, releasing the decoder", cycle, cost_x,
+           cost_y);
   xlate.release_pages();
   foreach (ids[i]) wait_job(ids[i]);
   foreach (blockers[i]) wait_job(blockers[i]);
