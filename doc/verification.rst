@@ -470,6 +470,24 @@ the first has started reading its input.
        flow, the two flows' decoder cycles must stay less than the quantum
        plus the larger cost apart, which deficit round robin guarantees and
        first-come service breaks after three jobs.
+   * - ``wrr_share``
+     - Three work queues of the decoder with weights 3, 1 and 0 (which acts
+       as 1) queue 12, 5 and 5 jobs of two PASIDs each, costing 94, 226 and
+       160 cycles, behind a decoder held by jobs of a fourth queue, with salt
+       period 1. The queue of every dispatch, read from the record order,
+       must follow the weighted round robin rules (each queue keeps its
+       turn for its weight in dispatches while it has jobs, then the next
+       non-empty queue in index order takes over), and while all three are
+       backlogged each queue's count after n dispatches must stay within
+       its weight of n times its weight over the sum of the weights.
+   * - ``deficit_carry``
+     - Two flows in different buckets of one work queue, queued behind a held
+       decoder. With a quantum of 300, 5 jobs of cost 160 and 9 of cost 94
+       must leave in the order that the carried deficit gives (two of the
+       dearer jobs in each later turn), and with a quantum of 100, 3 jobs of
+       cost 226 must each wait three turns while 6 jobs of cost 94 leave one
+       a turn. The whole order of each queue is predicted by the deficit
+       round robin rules with costs from the reference model.
 
 For the throughput tests the memory answers in 20 to 40 cycles without
 backpressure, which stands for an idle host. The other tests use the
@@ -718,6 +736,10 @@ parse.
        ``aborted_at_harq_write``, ``aborted_at_output``,
        ``aborted_with_record_pending``
      - ``abort_points``
+   * - ``wrr_weighted_turns``
+     - ``wrr_share``
+   * - ``deficit_carry_quantum_300``, ``deficit_carry_quantum_100``
+     - ``deficit_carry``
 
 Design review cases
 -------------------
@@ -790,6 +812,9 @@ The following are not checked at the top level:
 * Fairness over the requirements' case (eight PASIDs, 4,000 jobs, salt
   rotation), which the scheduler testbench measures. ``fair_share`` checks
   two flows of one work queue without salt rotation.
+* Salt rotation while work queues compete is run by ``wrr_share``, which
+  checks the work queues' share and the scoreboard's per-flow order, but not
+  the order of the flows inside each queue.
 * The rate dematcher's cycle budget, which is not visible at the ports.
 * The accuracy study against a floating-point decoder.
 
@@ -805,6 +830,14 @@ These weaknesses of the top-level tests are known:
 * ``fair_share`` checks a bound, not the exact dispatch order, and only
   deficit round robin inside one work queue. Weighted round robin between
   work queues is checked by the scheduler testbench alone.
+* ``wrr_share`` checks weighted round robin only between queues whose
+  jobs all wait before the first dispatch, and only on the decoder. Its
+  prediction takes the first turn to go to the queue after the one served
+  last, which the scheduler specification implies but does not state for
+  the queues of a held engine.
+* ``deficit_carry`` checks two flows of one work queue without salt
+  rotation, and a scheduler that drops the carried deficit fails its second
+  case only through the cycle watchdog, because the dearer flow never runs.
 * ``multi_pasid_retry`` forces retries for the quota only. A full work
   queue is retried only in the directed ``retry_no_state``.
 * ``salt_rotation`` infers dispatches from ``WQ_DEPTH`` reads, and the
