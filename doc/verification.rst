@@ -812,9 +812,9 @@ The following are not checked at the top level:
 * Fairness over the requirements' case (eight PASIDs, 4,000 jobs, salt
   rotation), which the scheduler testbench measures. ``fair_share`` checks
   two flows of one work queue without salt rotation.
-* Salt rotation while work queues compete is run by ``wrr_share``, which
-  checks the work queues' share and the scoreboard's per-flow order, but not
-  the order of the flows inside each queue.
+* The order between the flows of a work queue while its salt rotates and
+  other queues compete. ``wrr_share`` runs that case, but checks only the
+  queues' share and the per-flow order.
 * The rate dematcher's cycle budget, which is not visible at the ports.
 * The accuracy study against a floating-point decoder.
 
