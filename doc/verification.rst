@@ -828,8 +828,8 @@ These weaknesses of the top-level tests are known:
   checkers stay relaxed until that write, so they do not check the first
   cycles of the good job's decode if it starts earlier.
 * ``fair_share`` checks a bound, not the exact dispatch order, and only
-  deficit round robin inside one work queue. Weighted round robin between
-  work queues is checked by the scheduler testbench alone.
+  deficit round robin inside one work queue (``wrr_share`` checks weighted
+  round robin between work queues).
 * ``wrr_share`` checks weighted round robin only between queues whose
   jobs all wait before the first dispatch, and only on the decoder. Its
   prediction takes the first turn to go to the queue after the one served
