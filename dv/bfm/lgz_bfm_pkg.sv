@@ -43,6 +43,16 @@ package lgz_bfm_pkg;
     longint time_done;
   } write_event_t;
 
+  // Portal write answer, in the order of the B responses
+  typedef struct {
+    int unsigned id;
+    logic [15:0] addr;
+    logic [21:0] user;
+    logic [1:0] bresp;
+    logic buser;
+    longint cycle;
+  } portal_answer_t;
+
   localparam longint unsigned PAGE_4K = 64'd4096;
   localparam longint unsigned PAGE_2M = 64'd2097152;
 

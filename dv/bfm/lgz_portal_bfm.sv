@@ -50,6 +50,8 @@ module lgz_portal_bfm (
   //   arm_release_write() and arm_release_read() hold one write and one read
   //   that go out in the cycle reset rises, which needs rst_n to rise between
   //   clock edges. wait_result() and wait_read() return their answers.
+  //   With log_answers set, every B response is also appended to `answers`
+  //   in the order of the responses, retries included.
   //   Only the process at the end drives the outputs; tasks and functions
   //   leave requests for it.
   int unsigned retry_delay_min = 1;
@@ -103,6 +105,8 @@ module lgz_portal_bfm (
   int unsigned dropped_ids[$];
   int unsigned lost_ids[$];
   int unsigned retries = 0;
+  bit log_answers = 0;
+  lgz_bfm_pkg::portal_answer_t answers[$];
 
   // B responses counted by the interface rules, raw writes included
   int unsigned answered_malformed = 0;
@@ -449,6 +453,15 @@ module lgz_portal_bfm (
                    done.id);
           end
           note_response(done, s_bresp, s_buser);
+          if (log_answers)
+            answers.push_back('{
+                id: done.id,
+                addr: done.addr,
+                user: done.user,
+                bresp: s_bresp,
+                buser: s_buser,
+                cycle: cycle
+            });
           results[done.id].bresp = s_bresp;
           results[done.id].buser = s_buser;
           results[done.id].bid = s_bid;

@@ -362,7 +362,6 @@ task automatic test_invalidate();
   code_t code;
   int unsigned id;
   int unsigned pasids[4] = '{PASID_A, PASID_B, PASID_C, PASID_D};
-  logic [7:0] tag;
   int unsigned rounds;
   longint unsigned pa;
   bring_up();
@@ -396,17 +395,12 @@ task automatic test_invalidate();
       fail($sformatf("invalidate: job %0d finished without a HARQ write", id));
       continue;
     end
-    $display("[%0d] invalidate: round %0d, HARQ write of job %0d outstanding, %0d accesses open",
-             cycle, round, id, outstanding.size());
-    cover_hit("invalidation_under_harq_write");
-    tag = xlate.invalidate(PASID_A, 0, jobs[id].harq_va >> 12,
-                           (jobs[id].harq_va + jobs[id].harq_len - 1) >> 12);
-    xlate.wait_invalidation(tag);
-    $display("[%0d] invalidate: completion %0d received", cycle, tag);
+    $display("[%0d] invalidate: round %0d, HARQ write of job %0d issued", cycle, round, id);
+    invalidate_open_image("invalidate", round, id, rounds);
     watch_job = 0;
-    rounds++;
     wait_all_done();
   end
+  if (rounds == 0) fail("invalidate: no invalidation met an open HARQ write");
   finish_test();
 endtask
 
@@ -1080,6 +1074,7 @@ endtask
 `include "tb_lgz_fec_rdm_tests.svh"
 `include "tb_lgz_fec_regs_tests.svh"
 `include "tb_lgz_fec_order_tests.svh"
+`include "tb_lgz_fec_weak_tests.svh"
 
 // Select the test
 initial begin
@@ -1134,6 +1129,8 @@ initial begin
     "record_page_cross": test_record_page_cross();
     "harq_read_after_b": test_harq_read_after_b();
     "abort_points": test_abort_points();
+    "multi_pasid_full": test_multi_pasid_full();
+    "salt_hash_steps": test_salt_hash_steps();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
