@@ -434,6 +434,7 @@ task automatic test_abort_points();
   int unsigned quiet_ids[$];
   longint quiet_done[$];
   string quiet_point[$];
+  bit reached;
   bring_up();
   add_pasid(PASID_A, 8'h01, 16);
   add_pasid(PASID_B, 8'h02, 16);
@@ -470,20 +471,18 @@ task automatic test_abort_points();
   void'(submit(PASID_A, 0, code, LLR_CODEWORD));
   wait_all_done();
 
-  // Abort in the middle of the decode, long after the input has arrived
+  // Abort in the middle of the decode, which starts after the last HARQ write response
   code = default_code(6144);
   code.half_iters = 16;
+  code.harq_out = 1;
   target = submit_target(code, 0, 0);
-  lines = line_count(jobs[target].in_va, jobs[target].in_len);
   wait_started(target);
   void'(submit(PASID_B, 1, default_code(1056, 11), LLR_CODEWORD));
-  while (track_read_beats[track_slot(target, AREA_INPUT)] < lines && jobs[target].state != JOB_DONE)
-    @(posedge clk);
-  repeat (1500) @(posedge clk);
-  $display("[%0d] abort_points: decode: abort row %0d 1500 cycles after the last input request",
-           cycle, row);
+  wait_decode_middle(target, reached);
+  if (!reached) fail("abort_points: decode: the job wrote output before the middle of its decode");
+  $display("[%0d] abort_points: decode: abort row %0d in the middle of the decode", cycle, row);
   run_abort(0, row, taken, done);
-  check_aborted("decode", target, taken, done, 1200, 4'b0110);
+  check_aborted("decode", target, taken, done, 1200, 4'b0100);
   quiet_ids.push_back(target);
   quiet_done.push_back(done);
   quiet_point.push_back("decode");
