@@ -195,7 +195,9 @@ the first has started reading its input.
    * - ``invalidate``
      - Three rounds of an invalidation of a HARQ image while its first write
        burst waits 300 to 600 cycles for B, with three other PASIDs' jobs
-       filling the translation cache (DR-8).
+       filling the translation cache (DR-8). A round counts only when a
+       write to the image was still open one cycle after the block took the
+       request, and at least one round must count.
    * - ``tb_context``
      - A 2-CB TB of one PASID on context 5, then a 3-CB TB of another PASID
        on the same context back to back (DR-4), then two single-CB TBs on
@@ -438,8 +440,8 @@ the first has started reading its input.
    * - ``abort_points``
      - A K=6144 job with 16 half-iterations is aborted at four points:
        when 60% of its input has been requested with its HARQ read open,
-       1,500 cycles after its last input request (in the decode), at its
-       first HARQ write burst (a work-queue abort) and at its first output
+       in the middle of its decode (half of its engine cycles after its last
+       HARQ write response, with HARQ out), at its first HARQ write burst (a work-queue abort) and at its first output
        burst with slow memory handshakes. Each must end ABORTED, within
        2,000 cycles of the command (1,200 in the decode), with no write to
        the buffers that follow the stopped step, the input, HARQ or output
@@ -456,6 +458,30 @@ the first has started reading its input.
      - ``throughput`` with the memory model in its write-at-B mode, so that
        the output and HARQ data reach memory only with their B responses.
        Fails below 900 Mb/s.
+   * - ``multi_pasid_full``
+     - Five PASIDs on four decoder queues, three of them with a limit of 1
+       to 3 descriptors, and a quota of 1 to 3 per row. In each of three
+       phases the decoder is held by jobs of another queue whose first
+       input translation is held back, and 12 random writes, one in eight
+       not deferrable, are posted. While the decoder is held no descriptor
+       leaves the store, so the testbench decides every answer, retries
+       included, from the portal rules (queue limit, then quota) and counts
+       the queue depths and outstanding counts itself. Once every thread
+       has had an answer, ``STAT_ACCEPTED``, every ``WQ_DEPTH`` and every
+       row's outstanding count must equal those counts. The translation is
+       then released and every accepted job must have one record equal to
+       the model's. At least one write must be retried for a full queue and
+       one for its quota.
+   * - ``salt_hash_steps``
+     - Salt period 7 and 48 rounds, so that round r enqueues at salt step r
+       of work queue 0. Steps 0 to 47 cover every step that
+       ``salt_rotation`` (46 dispatches on queue 0 in all) and
+       ``salt_hash_order`` can reach. In each round the
+       engine is held as in ``multi_pasid_full``, seven PASIDs queue one job
+       each on queue 0, and the order of their records must be the
+       increasing bucket order after the bucket served last, with each
+       bucket computed from the scheduler's hash and salt. Every fourth
+       round runs on the decoder, the others on the encoder.
 
 For the throughput tests the memory answers in 20 to 40 cycles without
 backpressure, which stands for an idle host. The other tests use the
@@ -690,6 +716,10 @@ parse.
      - ``salt_hash_order``
    * - ``retry_reason_2`` to ``retry_reason_10``
      - ``retry_no_state``, ``retry_store_full``
+   * - ``retry_queue_full_random``
+     - ``multi_pasid_full``
+   * - ``salt_hash_steps``
+     - ``salt_hash_steps``
    * - ``qpp_conflict``
      - ``dec_bad_qpp``
    * - ``invalidation_waits_for_write``
@@ -780,23 +810,25 @@ The following are not checked at the top level:
 
 These weaknesses of the top-level tests are known:
 
-* ``invalidate`` counts ``invalidation_under_harq_write`` before it checks
-  that the HARQ write is still open. ``invalidate_held_write`` checks the
-  open writes.
 * ``dec_bad_qpp`` turns off every assertion under the block while a bad
   job decodes, not only the bank assertions.
 * ``dec_bad_qpp`` holds the good job's input translations until the bad
   job's record, so the good job's input no longer arrives while the bad
   job decodes.
-* ``multi_pasid_retry`` forces retries for the quota only. A full work
-  queue is retried only in the directed ``retry_no_state``.
-* ``salt_rotation`` infers dispatches from ``WQ_DEPTH`` reads, and the
-  testbench's copy of the hash is confirmed at salt steps 0 and 9 only
-  (``salt_hash_order``).
-* ``abort_points`` places its decode abort by time, 1,500 cycles after the
-  last input request, because no port shows the decode. Its limits on the
-  record's delay (2,000 and 1,200 cycles) are the testbench's own, since
-  the specification gives no figure.
+* ``multi_pasid_full`` predicts each portal answer only while the engine is
+  held. Between the phases the block decides alone, and only the final
+  counts, the records and the per-(PASID, WQ) order are checked.
+* ``salt_rotation`` infers dispatches from ``WQ_DEPTH`` reads. The hash and
+  salt that it uses are confirmed at steps 0 to 47 of work queue 0 by
+  ``salt_hash_steps``, but only through queues that are empty between
+  rounds, so no job is parked there.
+* ``abort_points`` times its decode abort from the last HARQ write response
+  of the job, after which the microarchitecture specification starts the
+  decode, plus half of the job's engine cycles by the cost function. The
+  start delay is not visible at the ports, and the test checks only that no
+  output was written by then, so the abort may still fall a few hundred
+  cycles off the middle. Its limits on the record's delay (2,000 and 1,200
+  cycles) are the testbench's own, since the specification gives no figure.
 * ``abort_points`` checks that a stopped stream ends short of its last
   line, not how many bursts it still issues after the command, and it does
   not check the HARQ image of an aborted job, which the specification
