@@ -480,7 +480,7 @@ the first has started reading its input.
        engine is held as in ``multi_pasid_full``, seven PASIDs queue one job
        each on queue 0, and the order of their records must be the
        increasing bucket order after the bucket served last, with each
-       bucket computed from the scheduler's hash and salt. Every fourth
+       bucket computed from the scheduler's hash and salt. Every eighth
        round runs on the decoder, the others on the encoder.
 
 For the throughput tests the memory answers in 20 to 40 cycles without

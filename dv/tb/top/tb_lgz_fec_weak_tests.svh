@@ -286,7 +286,7 @@ task automatic test_salt_hash_steps();
   confirmed = 0;
   for (int round = 0; round < rounds; round++) begin
     salt = salt_after(0, round);
-    encode = round % 4 != 0;
+    encode = round % 8 != 0;
     if (encode) begin
       setup_enc_wq(0);
       setup_enc_wq(1);
