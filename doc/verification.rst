@@ -816,12 +816,18 @@ These weaknesses of the top-level tests are known:
   job's record, so the good job's input no longer arrives while the bad
   job decodes.
 * ``multi_pasid_full`` predicts each portal answer only while the engine is
-  held. Between the phases the block decides alone, and only the final
-  counts, the records and the per-(PASID, WQ) order are checked.
+  held, so a full-queue check never meets a dispatch of the same queue.
+  Between the phases the block decides alone, and only the final counts,
+  the records and the per-(PASID, WQ) order are checked.
 * ``salt_rotation`` infers dispatches from ``WQ_DEPTH`` reads. The hash and
   salt that it uses are confirmed at steps 0 to 47 of work queue 0 by
   ``salt_hash_steps``, but only through queues that are empty between
-  rounds, so no job is parked there.
+  rounds, so no job is parked there. That test leaves out flows that hash
+  to the bucket served last, because the specification does not say
+  whether a bucket that empties and fills again keeps its turn.
+* ``invalidate`` and ``invalidate_held_write`` need a write that is still
+  open when the block takes the invalidation request, so a block that
+  holds ``inv_req_ready`` low until its writes drain would fail them.
 * ``abort_points`` times its decode abort from the last HARQ write response
   of the job, after which the microarchitecture specification starts the
   decode, plus half of the job's engine cycles by the cost function. The
