@@ -240,6 +240,9 @@ task automatic test_salt_rotation();
     for (int n = 0; n < flow_jobs[f].size(); n++) begin
       id = flow_jobs[f][n];
       if (!salt_steps.exists(id)) continue;
+      if (salt_steps[id] >= salt_steps_confirmed())
+        fail($sformatf("salt_rotation: job %0d enqueued at salt step %0d, beyond the steps that salt_hash_steps confirms",
+                       id, salt_steps[id]));
       for (int m = 0; m < n; m++) begin
         int unsigned older;
         older = flow_jobs[f][m];

@@ -226,6 +226,11 @@ endtask
 
 // Confirm the bucket hash at consecutive salt steps
 
+// Salt steps of work queue 0 that salt_hash_steps confirms, from step 0
+function automatic int unsigned salt_steps_confirmed();
+  return 48;
+endfunction
+
 task automatic test_salt_hash_steps();
   int unsigned pool[$];
   bit set_used[64];
@@ -278,7 +283,7 @@ task automatic test_salt_hash_steps();
   portal.bready_percent = 100;
 
   // With the salt period equal to the jobs of a round, round r enqueues at salt step r
-  rounds = 48;
+  rounds = salt_steps_confirmed();
   per_round = 7;
   void'($value$plusargs("ROUNDS=%d", rounds));
   apb.write(REG_SALT_PERIOD, per_round);
