@@ -345,7 +345,8 @@ the first has started reading its input.
        before its enqueue, ranks the dispatches by record order and computes
        each bucket from the scheduler's hash and salt. At least three
        enqueues must hash away from a job of their flow that is still
-       queued, and records keep per-flow order.
+       queued, records keep per-flow order, and every enqueue must fall in
+       the salt steps that ``salt_hash_steps`` confirms.
    * - ``salt_hash_order``
      - Nine PASIDs each queue one job on a work queue while the decoder is
        held by jobs of another queue, once after reset and once after nine
@@ -459,8 +460,8 @@ the first has started reading its input.
        the output and HARQ data reach memory only with their B responses.
        Fails below 900 Mb/s.
    * - ``multi_pasid_full``
-     - Five PASIDs on four decoder queues, three of them with a limit of 1
-       to 3 descriptors, and a quota of 1 to 3 per row. In each of three
+     - Five PASIDs on four decoder queues, three of them with limits of 1,
+       2 and 3 descriptors, and a quota of 1 to 3 per row. In each of three
        phases the decoder is held by jobs of another queue whose first
        input translation is held back, and 12 random writes, one in eight
        not deferrable, are posted. While the decoder is held no descriptor

@@ -122,7 +122,7 @@ task automatic test_multi_pasid_full();
   int unsigned row;
   bring_up();
 
-  // Give three queues small limits and every row a small quota
+  // Give three queues limits of 1, 2 and 3 and every row a small quota
   foreach (pasids[i]) begin
     row = pasid_set(pasids[i]) * 4 + ways[i];
     full_row[pasids[i]] = row;
@@ -131,7 +131,7 @@ task automatic test_multi_pasid_full();
   end
   add_pasid(PASID_HOLD, 8'h80, 64, 0);
   for (int q = 0; q < 4; q++) begin
-    full_limit[q] = q == 3 ? 0 : $urandom_range(3, 1);
+    full_limit[q] = q == 3 ? 0 : q + 1;
     setup_wq(q, q + 1, full_limit[q], 4000);
   end
   portal.retry_delay_max = 40;
