@@ -13,7 +13,7 @@ task automatic hold_engine(string name, int unsigned pasid, int unsigned wq, bit
   code_t code;
   for (int i = 0; i < 9; i++) begin
     if (encode) begin
-      code = enc_code(40);
+      code   = enc_code(40);
       code.e = 64;
       ids.push_back(submit_encode(pasid, wq, code));
     end else begin
@@ -27,8 +27,9 @@ task automatic hold_engine(string name, int unsigned pasid, int unsigned wq, bit
   repeat (settle) @(posedge clk);
   apb.read(REG_WQ_DEPTH + 16 * wq, depth);
   if (depth[9:0] == 0)
-    fail($sformatf("%s: the %s took every holding job of queue %0d", name,
-                   encode ? "encoder" : "decoder", wq));
+    fail($sformatf(
+         "%s: the %s took every holding job of queue %0d", name, encode ? "encoder" : "decoder", wq
+         ));
 endtask
 
 // Check random multi-PASID traffic against the portal rules while the engine is held
@@ -72,8 +73,17 @@ always @(posedge clk) begin
       if (portal.answers[0].bresp != 2'b00 || portal.answers[0].buser != expect_accept) begin
         fail($sformatf(
              "multi_pasid_full: write of job %0d (pasid %h wq %0d) got BRESP %0d BUSER %0d, expected %s with depth %0d of %0d and %0d of %0d outstanding",
-             id, jobs[id].pasid, wq, portal.answers[0].bresp, portal.answers[0].buser, why,
-             full_depth[wq], limit, full_outstanding[row], full_quota[row]));
+             id,
+             jobs[id].pasid,
+             wq,
+             portal.answers[0].bresp,
+             portal.answers[0].buser,
+             why,
+             full_depth[wq],
+             limit,
+             full_outstanding[row],
+             full_quota[row]
+             ));
       end
       full_answered[id] = 1;
       if (expect_accept) begin
@@ -139,11 +149,12 @@ task automatic test_multi_pasid_full();
   count = 12;
   void'($value$plusargs("PHASES=%d", phases));
   void'($value$plusargs("JOBS=%d", count));
-  $display("[%0d] multi_pasid_full: %0d phases of %0d writes, limits %0d %0d %0d %0d, quotas %0d %0d %0d %0d %0d",
-           cycle, phases, count, full_limit[0], full_limit[1], full_limit[2], full_limit[3],
-           full_quota[full_row[pasids[0]]], full_quota[full_row[pasids[1]]],
-           full_quota[full_row[pasids[2]]], full_quota[full_row[pasids[3]]],
-           full_quota[full_row[pasids[4]]]);
+  $display(
+      "[%0d] multi_pasid_full: %0d phases of %0d writes, limits %0d %0d %0d %0d, quotas %0d %0d %0d %0d %0d",
+      cycle, phases, count, full_limit[0], full_limit[1], full_limit[2], full_limit[3],
+      full_quota[full_row[pasids[0]]], full_quota[full_row[pasids[1]]],
+      full_quota[full_row[pasids[2]]], full_quota[full_row[pasids[3]]],
+      full_quota[full_row[pasids[4]]]);
 
   for (int phase = 0; phase < phases; phase++) begin
 
@@ -159,8 +170,11 @@ task automatic test_multi_pasid_full();
       full_outstanding[row] = 0;
       read_outstanding(row, outstanding_count);
       if (outstanding_count != 0)
-        fail($sformatf("multi_pasid_full: row %0d reports %0d outstanding with no job left", row,
-                       outstanding_count));
+        fail($sformatf(
+             "multi_pasid_full: row %0d reports %0d outstanding with no job left",
+             row,
+             outstanding_count
+             ));
     end
     accepted_base = count_accepted;
     apb.expect_read(REG_STAT_ACCEPTED, accepted_base);
@@ -191,7 +205,9 @@ task automatic test_multi_pasid_full();
     // Wait until every thread's current write has had an answer, so that no write can be
     // accepted any more while the decoder is held
     waited = 0;
-    while (!full_phase_settled(threads) && waited < 20000) begin
+    while (!full_phase_settled(
+        threads
+    ) && waited < 20000) begin
       @(posedge clk);
       waited++;
     end
@@ -206,11 +222,16 @@ task automatic test_multi_pasid_full();
       row = full_row[pasids[i]];
       read_outstanding(row, outstanding_count);
       if (outstanding_count != full_outstanding[row])
-        fail($sformatf("multi_pasid_full: row %0d reports %0d outstanding, the portal rules give %0d",
-                       row, outstanding_count, full_outstanding[row]));
+        fail($sformatf(
+             "multi_pasid_full: row %0d reports %0d outstanding, the portal rules give %0d",
+             row,
+             outstanding_count,
+             full_outstanding[row]
+             ));
     end
-    $display("[%0d] multi_pasid_full: phase %0d, %0d accepted, %0d retries for a full queue, %0d for the quota, %0d dropped",
-             cycle, phase, full_accepts, full_retry_queue, full_retry_quota, full_drops);
+    $display(
+        "[%0d] multi_pasid_full: phase %0d, %0d accepted, %0d retries for a full queue, %0d for the quota, %0d dropped",
+        cycle, phase, full_accepts, full_retry_queue, full_retry_quota, full_drops);
 
     // Release the decoder and let every write finish
     full_check_on = 0;
@@ -288,9 +309,9 @@ task automatic test_salt_hash_steps();
   void'($value$plusargs("ROUNDS=%d", rounds));
   apb.write(REG_SALT_PERIOD, per_round);
   last_bucket = 0;
-  confirmed = 0;
+  confirmed   = 0;
   for (int round = 0; round < rounds; round++) begin
-    salt = salt_after(0, round);
+    salt   = salt_after(0, round);
     encode = round % 8 != 0;
     if (encode) begin
       setup_enc_wq(0);
@@ -331,7 +352,7 @@ task automatic test_salt_hash_steps();
     ids.delete();
     foreach (flows[f]) begin
       if (encode) begin
-        code = enc_code(40);
+        code   = enc_code(40);
         code.e = 64;
         ids.push_back(submit_encode(flows[f], 0, code));
       end else begin
@@ -344,8 +365,12 @@ task automatic test_salt_hash_steps();
     repeat (20) @(posedge clk);
     apb.read(REG_WQ_DEPTH, depth);
     if (depth[9:0] != per_round)
-      fail($sformatf("salt_hash_steps: step %0d, queue 0 holds %0d jobs before release, expected %0d",
-                     round, depth[9:0], per_round));
+      fail($sformatf(
+           "salt_hash_steps: step %0d, queue 0 holds %0d jobs before release, expected %0d",
+           round,
+           depth[9:0],
+           per_round
+           ));
     xlate.release_pages();
     wait_all_done();
 
@@ -372,7 +397,13 @@ task automatic test_salt_hash_steps();
         matched = 0;
         fail($sformatf(
              "salt_hash_steps: step %0d dispatch %0d was job %0d of pasid %h, the hash gives job %0d of pasid %h",
-             round, i, seen[i], jobs[seen[i]].pasid, expected[i], jobs[expected[i]].pasid));
+             round,
+             i,
+             seen[i],
+             jobs[seen[i]].pasid,
+             expected[i],
+             jobs[expected[i]].pasid
+             ));
       end
     end
     if (matched) confirmed++;
@@ -400,7 +431,8 @@ always @(posedge clk) begin
   // request edge never counts
   if (open_inv_confirm) begin
     kept.delete();
-    foreach (open_serials[i]) if (outstanding.exists(open_serials[i])) kept.push_back(open_serials[i]);
+    foreach (open_serials[i])
+    if (outstanding.exists(open_serials[i])) kept.push_back(open_serials[i]);
     open_serials = kept;
     open_inv_confirm = 0;
   end
@@ -423,8 +455,11 @@ task automatic invalidate_open_image(string name, int round, int unsigned id,
   longint unsigned pa;
   logic [7:0] tag;
   open_image_page.delete();
-  for (longint unsigned va = jobs[id].harq_va & ~64'hFFF; va < jobs[id].harq_va + jobs[id].harq_len;
-       va += 4096) begin
+  for (
+      longint unsigned va = jobs[id].harq_va & ~64'hFFF;
+      va < jobs[id].harq_va + jobs[id].harq_len;
+      va += 4096
+  ) begin
     if (va_to_pa(jobs[id].pasid, va, pa)) open_image_page[pa>>12] = 1;
   end
   tag = xlate.invalidate(jobs[id].pasid, 0, jobs[id].harq_va >> 12,
@@ -433,8 +468,9 @@ task automatic invalidate_open_image(string name, int round, int unsigned id,
   open_inv_armed = 1;
   xlate.wait_invalidation(tag);
   while (open_inv_confirm) @(posedge clk);
-  $display("[%0d] %s: round %0d, completion %0d received, %0d HARQ writes of job %0d open at the request",
-           cycle, name, round, tag, open_serials.size(), id);
+  $display(
+      "[%0d] %s: round %0d, completion %0d received, %0d HARQ writes of job %0d open at the request",
+      cycle, name, round, tag, open_serials.size(), id);
   if (open_serials.size() != 0) begin
     open_rounds++;
     cover_hit("invalidation_under_harq_write");
@@ -461,12 +497,16 @@ task automatic wait_decode_middle(int unsigned id, output bit reached);
   int unsigned lines;
   longint anchor;
   lines = line_count(jobs[id].harq_va, jobs[id].harq_len);
-  while ((track_write_beats[track_slot(id, AREA_HARQ)] < lines || writes_open(id, AREA_HARQ) != 0)
-         && jobs[id].state != JOB_DONE)
+  while ((track_write_beats[track_slot(
+      id, AREA_HARQ
+  )] < lines || writes_open(
+      id, AREA_HARQ
+  ) != 0) && jobs[id].state != JOB_DONE)
     @(posedge clk);
   anchor = cycle;
   repeat (decode_cycles(jobs[id].code) / 2) @(posedge clk);
   reached = jobs[id].state != JOB_DONE && track_write_beats[track_slot(id, AREA_OUTPUT)] == 0;
-  $display("[%0d] abort_points: decode: last HARQ write response of job %0d at %0d, %0d engine cycles",
-           cycle, id, anchor, decode_cycles(jobs[id].code));
+  $display(
+      "[%0d] abort_points: decode: last HARQ write response of job %0d at %0d, %0d engine cycles",
+      cycle, id, anchor, decode_cycles(jobs[id].code));
 endtask
