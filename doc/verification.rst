@@ -195,7 +195,9 @@ the first has started reading its input.
    * - ``invalidate``
      - Three rounds of an invalidation of a HARQ image while its first write
        burst waits 300 to 600 cycles for B, with three other PASIDs' jobs
-       filling the translation cache (DR-8).
+       filling the translation cache (DR-8). A round counts only when a
+       write to the image was still open one cycle after the block took the
+       request, and at least one round must count.
    * - ``tb_context``
      - A 2-CB TB of one PASID on context 5, then a 3-CB TB of another PASID
        on the same context back to back (DR-4), then two single-CB TBs on
@@ -343,7 +345,8 @@ the first has started reading its input.
        before its enqueue, ranks the dispatches by record order and computes
        each bucket from the scheduler's hash and salt. At least three
        enqueues must hash away from a job of their flow that is still
-       queued, and records keep per-flow order.
+       queued, records keep per-flow order, and every enqueue must fall in
+       the salt steps that ``salt_hash_steps`` confirms.
    * - ``salt_hash_order``
      - Nine PASIDs each queue one job on a work queue while the decoder is
        held by jobs of another queue, once after reset and once after nine
@@ -442,8 +445,8 @@ the first has started reading its input.
    * - ``abort_points``
      - A K=6144 job with 16 half-iterations is aborted at four points:
        when 60% of its input has been requested with its HARQ read open,
-       1,500 cycles after its last input request (in the decode), at its
-       first HARQ write burst (a work-queue abort) and at its first output
+       in the middle of its decode (half of its engine cycles after its last
+       HARQ write response, with HARQ out), at its first HARQ write burst (a work-queue abort) and at its first output
        burst with slow memory handshakes. Each must end ABORTED, within
        2,000 cycles of the command (1,200 in the decode), with no write to
        the buffers that follow the stopped step, the input, HARQ or output
@@ -488,6 +491,30 @@ the first has started reading its input.
        cost 226 must each wait three turns while 6 jobs of cost 94 leave one
        a turn. The whole order of each queue is predicted by the deficit
        round robin rules with costs from the reference model.
+   * - ``multi_pasid_full``
+     - Five PASIDs on four decoder queues, three of them with limits of 1,
+       2 and 3 descriptors, and a quota of 1 to 3 per row. In each of three
+       phases the decoder is held by jobs of another queue whose first
+       input translation is held back, and 12 random writes, one in eight
+       not deferrable, are posted. While the decoder is held no descriptor
+       leaves the store, so the testbench decides every answer, retries
+       included, from the portal rules (queue limit, then quota) and counts
+       the queue depths and outstanding counts itself. Once every thread
+       has had an answer, ``STAT_ACCEPTED``, every ``WQ_DEPTH`` and every
+       row's outstanding count must equal those counts. The translation is
+       then released and every accepted job must have one record equal to
+       the model's. At least one write must be retried for a full queue and
+       one for its quota.
+   * - ``salt_hash_steps``
+     - Salt period 7 and 48 rounds, so that round r enqueues at salt step r
+       of work queue 0. Steps 0 to 47 cover every step that
+       ``salt_rotation`` (46 dispatches on queue 0 in all) and
+       ``salt_hash_order`` can reach. In each round the
+       engine is held as in ``multi_pasid_full``, seven PASIDs queue one job
+       each on queue 0, and the order of their records must be the
+       increasing bucket order after the bucket served last, with each
+       bucket computed from the scheduler's hash and salt. Every eighth
+       round runs on the decoder, the others on the encoder.
 
 For the throughput tests the memory answers in 20 to 40 cycles without
 backpressure, which stands for an idle host. The other tests use the
@@ -726,6 +753,10 @@ parse.
      - ``salt_hash_order``
    * - ``retry_reason_2`` to ``retry_reason_10``
      - ``retry_no_state``, ``retry_store_full``
+   * - ``retry_queue_full_random``
+     - ``multi_pasid_full``
+   * - ``salt_hash_steps``
+     - ``salt_hash_steps``
    * - ``qpp_conflict``
      - ``dec_bad_qpp``
    * - ``invalidation_waits_for_write``
@@ -820,9 +851,6 @@ The following are not checked at the top level:
 
 These weaknesses of the top-level tests are known:
 
-* ``invalidate`` counts ``invalidation_under_harq_write`` before it checks
-  that the HARQ write is still open. ``invalidate_held_write`` checks the
-  open writes.
 * ``dec_bad_qpp`` takes the bad job's decode to lie between its last input
   beat and its first output write, because no port shows it. The bank
   checkers stay relaxed until that write, so they do not check the first
@@ -838,19 +866,31 @@ These weaknesses of the top-level tests are known:
 * ``deficit_carry`` checks two flows of one work queue without salt
   rotation, and a scheduler that drops the carried deficit fails its second
   case only through the cycle watchdog, because the dearer flow never runs.
-* ``multi_pasid_retry`` forces retries for the quota only. A full work
-  queue is retried only in the directed ``retry_no_state``.
-* ``salt_rotation`` infers dispatches from ``WQ_DEPTH`` reads, and the
-  testbench's copy of the hash is confirmed at salt steps 0 and 9 only
-  (``salt_hash_order``).
-* ``abort_points`` places its decode abort by time, 1,500 cycles after the
-  last input request, because no port shows the decode. Its limits on the
-  record's delay (2,000 and 1,200 cycles) are the testbench's own, since
-  the specification gives no figure.
+* ``multi_pasid_full`` predicts each portal answer only while the engine is
+  held, so a full-queue check never meets a dispatch of the same queue.
+  Between the phases the block decides alone, and only the final counts,
+  the records and the per-(PASID, WQ) order are checked.
+* ``salt_rotation`` infers dispatches from ``WQ_DEPTH`` reads. The hash and
+  salt that it uses are confirmed at steps 0 to 47 of work queue 0 by
+  ``salt_hash_steps``, but only through queues that are empty between
+  rounds, so no job is parked there. That test leaves out flows that hash
+  to the bucket served last, because the specification does not say
+  whether a bucket that empties and fills again keeps its turn.
+* ``invalidate`` and ``invalidate_held_write`` need a write that is still
+  open when the block takes the invalidation request, so a block that
+  holds ``inv_req_ready`` low until its writes drain would fail them.
+* ``abort_points`` times its decode abort from the last HARQ write response
+  of the job, after which the microarchitecture specification starts the
+  decode, plus half of the job's engine cycles by the cost function. The
+  start delay is not visible at the ports, and the test checks only that no
+  output was written by then, so the abort may still fall a few hundred
+  cycles off the middle. Its limits on the record's delay (2,000 and 1,200
+  cycles) are the testbench's own, since the specification gives no figure.
 * ``abort_points`` checks that a stopped stream ends short of its last
   line, not how many bursts it still issues after the command, and it does
   not check the HARQ image of an aborted job, which the specification
   leaves open.
-* The interface specification does not say whether a job whose data
-  writes have all had their B responses, but whose record is not yet
-  written, ends ABORTED under an abort, so ``abort_points`` accepts both.
+* The interface specification now says that a job whose engine has ended,
+  with every data write answered, retires with its own status under an
+  abort, but ``abort_points`` still accepts both that status and ABORTED
+  for a job caught between its last B response and its record.
