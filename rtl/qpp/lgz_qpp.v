@@ -362,6 +362,7 @@ module lgz_qpp (
 
   lgz_qpp_master u_rd_master (
       .clk                (clk),
+      .rst_n              (rst_n),
       .interleaved        (rd_code),
       .keys_even          (gen_keys_even),
       .keys_odd           (gen_keys_odd),
@@ -428,6 +429,7 @@ module lgz_qpp (
 
   lgz_qpp_inbuf u_inbuf (
       .clk        (clk),
+      .rst_n      (rst_n),
       .inw_valid  (inw_valid),
       .inw_buf    (inw_buf),
       .inw_sel    (inw_sel),
@@ -607,10 +609,19 @@ module lgz_qpp (
       .sorted_keys(wr_early_keys_odd)
   );
 
+  // Register the early settings and keys
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_early_set_even_q <= {SORT_SET_W{1'b0}};
+      wr_early_set_odd_q  <= {SORT_SET_W{1'b0}};
+    end else begin
+      wr_early_set_even_q <= wr_early_set_even;
+      wr_early_set_odd_q  <= wr_early_set_odd;
+    end
+  end
+
   always @(posedge clk) begin
     replay_rows_q <= replay_rdata[0+:2*ROW_W];
-    wr_early_set_even_q <= wr_early_set_even;
-    wr_early_set_odd_q <= wr_early_set_odd;
     wr_early_keys_even_q <= wr_early_keys_even;
     wr_early_keys_odd_q <= wr_early_keys_odd;
   end
@@ -623,6 +634,7 @@ module lgz_qpp (
       .FIRST_LAYER(WR_EARLY_LAYERS)
   ) u_wr_master (
       .clk                (clk),
+      .rst_n              (rst_n),
       .interleaved        (wr_code_u),
       .keys_even          (wr_early_keys_even_q),
       .keys_odd           (wr_early_keys_odd_q),
@@ -640,21 +652,23 @@ module lgz_qpp (
       wr_valid_u <= 1'b0;
       wr_valid_q <= 1'b0;
       wr_stage_valid <= 3'd0;
+      wr_code_t <= 1'b0;
+      wr_code_u <= 1'b0;
     end else begin
       wr_valid_t <= wr_valid;
       wr_valid_u <= wr_valid_t;
       wr_valid_q <= wr_valid_u;
       wr_stage_valid <= {wr_stage_valid[1:0], wr_valid_q};
+      wr_code_t <= wr_code;
+      wr_code_u <= wr_code_t;
     end
   end
 
   always @(posedge clk) begin
-    wr_code_t <= wr_code;
     wr_copy_t <= wr_copy;
     wr_first_t <= wr_first;
     wr_last_t <= wr_last;
     wr_pair_t <= wr_pair;
-    wr_code_u <= wr_code_t;
     wr_copy_u <= wr_copy_t;
     wr_first_u <= wr_first_t;
     wr_last_u <= wr_last_t;

@@ -77,8 +77,12 @@ module lgz_qpp_ext (
   endfunction
 
   // Sample the flags with the read so that a same-cycle write stays unseen
-  always @(posedge clk) begin
-    if (rd_valid) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_copy_q   <= 1'b0;
+      keep_even_q <= 1'b0;
+      keep_odd_q  <= 1'b0;
+    end else if (rd_valid) begin
       rd_copy_q   <= rd_copy;
       keep_even_q <= row_flag(written_even[rd_copy], rd_row_even);
       keep_odd_q  <= row_flag(written_odd[rd_copy], rd_row_odd);

@@ -2,6 +2,7 @@
 
 module lgz_qpp_inbuf (
     clk,
+    rst_n,
     inw_valid,
     inw_buf,
     inw_sel,
@@ -27,6 +28,7 @@ module lgz_qpp_inbuf (
   localparam PAR_W = 2 * LANES * LLR_W;
 
   input wire clk;
+  input wire rst_n;
   input wire inw_valid;
   input wire inw_buf;
   input wire [1:0] inw_sel;
@@ -61,8 +63,15 @@ module lgz_qpp_inbuf (
   // Hold the tail values of each buffer
   always @(posedge clk) begin
     if (tail_valid) tail_reg[tail_buf] <= tail_data;
-    if (rd_valid) begin
-      rd_buf_q <= rd_buf;
+  end
+
+  // Keep the read selects for the data cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_buf_q     <= 1'b0;
+      rd_parity2_q <= 1'b0;
+    end else if (rd_valid) begin
+      rd_buf_q     <= rd_buf;
       rd_parity2_q <= rd_parity2;
     end
   end

@@ -2,6 +2,7 @@
 
 module lgz_qpp_master (
     clk,
+    rst_n,
     interleaved,
     keys_even,
     keys_odd,
@@ -21,6 +22,7 @@ module lgz_qpp_master (
   localparam SPLIT = SORT_LAYERS / 2;
 
   input wire clk;
+  input wire rst_n;
   input wire interleaved;
   input wire [LANES*LANE_W-1:0] keys_even;
   input wire [LANES*LANE_W-1:0] keys_odd;
@@ -78,11 +80,19 @@ module lgz_qpp_master (
   // Choose the natural order after the first half rather than before it,
   // because interleaved comes late in the cycle. Sorted keys in natural order
   // pass every comparator unswapped, so the result is the same.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_set_even_q <= {SORT_SET_W{1'b0}};
+      first_set_odd_q  <= {SORT_SET_W{1'b0}};
+    end else begin
+      first_set_even_q <= interleaved ? early_settings_even | first_set_even : {SORT_SET_W{1'b0}};
+      first_set_odd_q  <= interleaved ? early_settings_odd | first_set_odd : {SORT_SET_W{1'b0}};
+    end
+  end
+
   always @(posedge clk) begin
-    first_set_even_q <= interleaved ? early_settings_even | first_set_even : {SORT_SET_W{1'b0}};
-    first_set_odd_q <= interleaved ? early_settings_odd | first_set_odd : {SORT_SET_W{1'b0}};
     middle_even_q <= interleaved ? middle_even : identity_keys;
-    middle_odd_q <= interleaved ? middle_odd : identity_keys;
+    middle_odd_q  <= interleaved ? middle_odd : identity_keys;
   end
 
   // Sort the second half and merge the switch settings
@@ -104,9 +114,17 @@ module lgz_qpp_master (
       .sorted_keys(sorted_odd)
   );
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settings_even <= {SORT_SET_W{1'b0}};
+      settings_odd  <= {SORT_SET_W{1'b0}};
+    end else begin
+      settings_even <= first_set_even_q | second_set_even;
+      settings_odd  <= first_set_odd_q | second_set_odd;
+    end
+  end
+
   always @(posedge clk) begin
-    settings_even <= first_set_even_q | second_set_even;
-    settings_odd  <= first_set_odd_q | second_set_odd;
     sorted_even_q <= sorted_even;
     sorted_odd_q  <= sorted_odd;
   end
