@@ -1,10 +1,11 @@
-// Control outputs after reset from unknown state
+// Outputs after reset from unknown state
 
 module tb_lgz_fec_reset;
   `include "lgz_params.vh"
 
   localparam RESET_CYCLES = 8;
   localparam SETTLE_CYCLES = 16;
+  localparam SYNC_CYCLES = 2;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -220,14 +221,60 @@ module tb_lgz_fec_reset;
 
   always #1250 clk = ~clk;
 
-  // Check one control output
+  // AXI encodings of the constant outputs
+  localparam [2:0] AXI_SIZE_64 = 3'd6;
+  localparam [1:0] AXI_INCR = 2'b01;
+  localparam [1:0] AXI_SLVERR = 2'b10;
+
   integer failures = 0;
-  task automatic check_known(input string name, input logic value);
-    if (value !== 1'b0 && value !== 1'b1) begin
-      $display("FAIL  %s is %b after reset", name, value);
+
+  // Check that one output is known
+  task automatic check_known(input string name, input logic [BEAT_W-1:0] value);
+    if ($isunknown(value)) begin
+      $display("FAIL  %s has unknown bits after reset", name);
       failures = failures + 1;
     end else begin
-      $display("ok    %s = %b", name, value);
+      $display("ok    %s known", name);
+    end
+  endtask
+
+  // Check that one output has the value that the specification gives
+  task automatic check_value(input string name, input logic [BEAT_W-1:0] value,
+                             input logic [BEAT_W-1:0] expected);
+    if (value !== expected) begin
+      $display("FAIL  %s is %0h, expected %0h", name, value, expected);
+      failures = failures + 1;
+    end else begin
+      $display("ok    %s = %0h", name, value);
+    end
+  endtask
+
+  // Ready and valid outputs that must be low in reset and in the synchronizer
+  wire [15:0] handshake_out = {
+    s_awready,
+    s_wready,
+    s_bvalid,
+    s_arready,
+    s_rvalid,
+    m_awvalid,
+    m_wvalid,
+    m_bready,
+    m_arvalid,
+    m_rready,
+    xreq_valid,
+    xcpl_ready,
+    inv_req_ready,
+    inv_cpl_valid,
+    irq_valid,
+    pready
+  };
+
+  task automatic check_low(input string when);
+    if (handshake_out !== 16'd0) begin
+      $display("FAIL  ready and valid outputs are %b %s, expected all low", handshake_out, when);
+      failures = failures + 1;
+    end else begin
+      $display("ok    ready and valid outputs low %s", when);
     end
   endtask
 
@@ -239,9 +286,7 @@ module tb_lgz_fec_reset;
     check_known("s_rvalid", s_rvalid);
     check_known("m_awvalid", m_awvalid);
     check_known("m_wvalid", m_wvalid);
-    check_known("m_bready", m_bready);
     check_known("m_arvalid", m_arvalid);
-    check_known("m_rready", m_rready);
     check_known("xreq_valid", xreq_valid);
     check_known("xcpl_ready", xcpl_ready);
     check_known("inv_req_ready", inv_req_ready);
@@ -249,18 +294,67 @@ module tb_lgz_fec_reset;
     check_known("irq_valid", irq_valid);
     check_known("pready", pready);
     check_known("pslverr", pslverr);
+    check_value("m_rready", m_rready, 1'b1);
+    check_value("m_bready", m_bready, 1'b1);
+    check_value("s_rdata", s_rdata, {BEAT_W{1'b0}});
+    check_value("s_rresp", s_rresp, AXI_SLVERR);
+    check_value("m_awsize", m_awsize, AXI_SIZE_64);
+    check_value("m_awburst", m_awburst, AXI_INCR);
+    check_value("m_arsize", m_arsize, AXI_SIZE_64);
+    check_value("m_arburst", m_arburst, AXI_INCR);
   endtask
 
-  // Hold reset, release it and check after the synchronizer
+  // List the payload outputs whose value before their first transfer is free
+  task automatic note_payload(input string name, input logic [BEAT_W-1:0] value);
+    if ($isunknown(value)) $display("note  %s has unknown bits (not checked)", name);
+  endtask
+
+  task automatic note_all;
+    note_payload("s_bid", s_bid);
+    note_payload("s_bresp", s_bresp);
+    note_payload("s_buser", s_buser);
+    note_payload("s_rid", s_rid);
+    note_payload("s_rlast", s_rlast);
+    note_payload("m_awid", m_awid);
+    note_payload("m_awaddr", m_awaddr);
+    note_payload("m_awlen", m_awlen);
+    note_payload("m_awuser", m_awuser);
+    note_payload("m_wdata", m_wdata);
+    note_payload("m_wstrb", m_wstrb);
+    note_payload("m_wlast", m_wlast);
+    note_payload("m_arid", m_arid);
+    note_payload("m_araddr", m_araddr);
+    note_payload("m_arlen", m_arlen);
+    note_payload("m_aruser", m_aruser);
+    note_payload("xreq_tag", xreq_tag);
+    note_payload("xreq_pasid", xreq_pasid);
+    note_payload("xreq_priv", xreq_priv);
+    note_payload("xreq_vpn", xreq_vpn);
+    note_payload("inv_cpl_tag", inv_cpl_tag);
+    note_payload("irq_vector", irq_vector);
+    note_payload("irq_pasid", irq_pasid);
+    note_payload("prdata", prdata);
+  endtask
+
+  // Hold reset, release it and check through the synchronizer and after
   initial begin
     $display("reset: holding reset for %0d cycles", RESET_CYCLES);
-    repeat (RESET_CYCLES) @(posedge clk);
+    repeat (RESET_CYCLES - 1) @(posedge clk);
+    @(negedge clk);
+    check_low("in reset");
+    @(posedge clk);
     #100 rst_n = 1'b1;
-    $display("reset: released, waiting %0d cycles", SETTLE_CYCLES);
-    repeat (SETTLE_CYCLES) @(negedge clk);
+    $display("reset: released, checking the %0d synchronizer cycles", SYNC_CYCLES);
+    repeat (SYNC_CYCLES) begin
+      @(negedge clk);
+      check_low("in the synchronizer cycles");
+    end
+    $display("reset: waiting %0d more cycles", SETTLE_CYCLES - SYNC_CYCLES);
+    repeat (SETTLE_CYCLES - SYNC_CYCLES) @(negedge clk);
     check_all();
+    note_all();
     if (failures == 0) $display("TEST PASSED");
-    else $error("%0d control outputs unknown after reset", failures);
+    else $error("%0d checks failed after reset", failures);
     $finish;
   end
 
