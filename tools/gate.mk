@@ -10,12 +10,12 @@ GATE_SIM = $(SIM_CMD) $(foreach c,$(GATE_CELLS),-v $(c)) -nospecify --seed $(GAT
 
 .PHONY: gate-reset gate-test
 
-# Release reset from unknown state and check the control outputs
+# Release reset from unknown state and check the outputs
 gate-reset:
 	@mkdir -p $(GATE_BUILD)
 	@echo "gate: reset from unknown state on $(GATE_NETLIST)"
 	@$(GATE_SIM) -f dv/gate/reset.f $(GATE_NETLIST) --top tb_lgz_fec_reset > $(GATE_BUILD)/reset.log 2>&1; \
-	  status=$$?; grep -E "^(ok|FAIL)|TEST PASSED|rror" $(GATE_BUILD)/reset.log | head -40; \
+	  status=$$?; grep -E "^(ok|FAIL|note)|TEST PASSED|rror" $(GATE_BUILD)/reset.log | head -60; \
 	  test $$status -eq 0 && grep -q "TEST PASSED" $(GATE_BUILD)/reset.log
 
 # Run one top-level test on the netlist
