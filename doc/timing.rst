@@ -27,16 +27,18 @@ make target                           cells      registers  worst slack  worst p
 ``make synth SYNTH_TOP=lgz_dma``      165,858    35,015     +1 ps        ``u_atc.inv_first`` to ``u_atc.slot_stale``
 ``make synth SYNTH_TOP=lgz_rdm``                            +9 ps        in ``u_llr``
 ``make synth SYNTH_TOP=lgz_siso``     293,106    63,541     +4 ps        ``g_lane[2].u_lane.acq_use_store`` to ``g_lane[6].u_lane.acq_reg``
-``make synth SYNTH_TOP=lgz_qpp``      359,878    110,236    +47 ps       ``rd_code`` to ``u_gen.delta_odd``
+``make synth SYNTH_TOP=lgz_qpp``      325,106    110,510    +48 ps       ``u_rd_master.middle_even_q`` to ``u_rd_master.sorted_even_q``
 ``make synth SYNTH_TOP=lgz_enc``      203,528    66,037     +6 ps        ``u_in.job_filler`` to ``u_in.word_crc_a``
 ``make synth SYNTH_TOP=lgz_enc_rm``   146,537    48,251     +100 ps      ``u_line.r1_low_odd`` to ``u_line.lin_bits``
 ====================================  =========  =========  ===========  ===============================================
 
 Each row was measured after the last change of its unit. Where a cell or
 register count is missing, only the slack and the path were recorded.
-The latest path of ``lgz_qpp`` starts at its input ``rd_code``, which
-steps the address generators. In the block that input comes from a
-register of ``lgz_itc``. The ``lgz_enc_rm`` row was synthesized from a file
+The latest path of ``lgz_qpp`` runs through the second half of the read
+master sort. Before the sort settings and the read and write selects of
+the unit had a reset, the same target gave +50 ps with 325,782 cells, and
+the synthesis reported outputs that the netlist leaves unknown after
+reset. It no longer reports them. The ``lgz_enc_rm`` row was synthesized from a file
 list of the rate matcher's own files.
 
 Whole block
@@ -45,9 +47,16 @@ Whole block
 ==============  =========  =========  ===========  ======================================================
 make target     cells      registers  worst slack  worst path
 ==============  =========  =========  ===========  ======================================================
-``make synth``  1,809,315  505,624    +1 ps        ``u_dec.u_siso.g_lane[14].u_lane.acq_use_store`` to
-                                                   ``u_dec.u_siso.g_lane[0].u_lane.acq_reg``
+``make synth``  1,835,699  505,629    +63 ps       ``u_dec.u_siso.g_lane[14].u_lane.acq_use_store`` to
+                                                   ``u_dec.u_siso.g_lane[9].u_lane.acq_reg``
 ==============  =========  =========  ===========  ======================================================
+
+This row includes the reset of the QPP unit's sort settings and selects.
+The same target on the RTL just before that change, with the RAM
+wrappers' zero read past the last row, gave +11 ps with 1,844,223 cells,
+and its latest path also ran from ``g_lane[14].u_lane.acq_use_store`` of
+the SISO, to ``g_lane[13].u_lane.acq_reg``. The previous figure of this
+row was +1 ps with 1,809,315 cells.
 
 The block is synthesized with the encoder, its rate matcher's linear copy,
 the QPP unit's read path change and registered output buffer write port,
@@ -461,8 +470,8 @@ flop buffers pass only with unknowns as don't care, and
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-The whole-block netlist of ``make synth`` (1,809,315 cells, 505,624
-registers, +1 ps estimated at the slow corner, with every RTL change of
+The whole-block netlist of ``make synth`` (1,835,699 cells, 505,629
+registers, +63 ps estimated at the slow corner, with every RTL change of
 the whole-block row above) runs in
 the simulator with the platform's cell models, without timing, and with the
 RAM macro models in ``dv/gate``. The macro models read on a read strobe,
@@ -472,17 +481,32 @@ write, as the flop build of the RAM wrappers does.
 =====================================  ========================================  ======
 make target                            check                                     result
 =====================================  ========================================  ======
-``make gate-reset``                    every valid, ready, ``pready`` and        pass
-                                       ``pslverr`` output of ``lgz_fec`` is 0
-                                       or 1 sixteen cycles after reset is
-                                       released, with all registers started
-                                       at X
+``make gate-reset``                    with all registers started at X, every    pass
+                                       ready and valid output of ``lgz_fec`` is
+                                       0 in the last cycle of reset and in the
+                                       two synchronizer cycles. Sixteen cycles
+                                       after reset is released, every ready and
+                                       valid output and ``pslverr`` is 0 or 1,
+                                       ``m_rready`` and ``m_bready`` are 1, and
+                                       ``s_rdata``, ``s_rresp``, ``m_awsize``,
+                                       ``m_awburst``, ``m_arsize`` and
+                                       ``m_arburst`` have the values of the
+                                       interface specification
 ``make gate-test GATE_TEST=smoke``     the top-level ``smoke`` test: one         pass
                                        K=6144 rate-1/3 decode with HARQ in
                                        and out, checked against the reference
                                        model
 =====================================  ========================================  ======
 
+The reset check also lists the payload outputs that are still unknown,
+without failing on them. In this netlist they are ``s_bid``, ``s_bresp``,
+``s_buser``, ``xreq_pasid``, ``xreq_priv``, ``xreq_vpn``, ``irq_vector``
+and ``irq_pasid``. Their registers and FIFO entries load only with a
+transfer, and the interface specification gives them no value before the
+first one.
+
 A copy of the reset check with ``rst_n`` held high from the start was run
-once to show that the check can fail: 12 of the 17 outputs stayed at X. No other top-level test
+once on this netlist to show that the check can fail: 15 of its 26 checks
+failed, with the ready and valid outputs unknown in the reset and
+synchronizer cycles and 12 of them still unknown after. No other top-level test
 has been run on the netlist, and no routed netlist has been simulated.
