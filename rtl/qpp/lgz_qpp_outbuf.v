@@ -47,25 +47,20 @@ module lgz_qpp_outbuf (
   // flop, and the row decode of the 98,304 bank flops starts from registers
   // rather than from the read rows.
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_valid_q <= 1'b0;
-      wr_buf_q   <= 1'b0;
-    end else begin
-      wr_valid_q <= wr_valid;
-      wr_buf_q   <= wr_buf;
-    end
+    if (!rst_n) wr_valid_q <= 1'b0;
+    else wr_valid_q <= wr_valid;
   end
 
   always @(posedge clk) begin
+    wr_buf_q       <= wr_buf;
     wr_row_even_q  <= wr_row_even;
     wr_row_odd_q   <= wr_row_odd;
     wr_data_even_q <= wr_data_even;
     wr_data_odd_q  <= wr_data_odd;
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rd_buf_q <= 1'b0;
-    else if (rd_valid) rd_buf_q <= rd_buf;
+  always @(posedge clk) begin
+    if (rd_valid) rd_buf_q <= rd_buf;
   end
 
   genvar buffer;
