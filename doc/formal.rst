@@ -164,9 +164,12 @@ job                    size                        result
                        8 slots, 4-bit counts
 ``lgz_dma_walk``       full size                   unbounded (pdr)
 ``lgz_job``            full size, 8 entries        bounded, depth 14 (abc bmc3)
-``lgz_sfq``            2 work queues, 2 rows,      bounded, depth 16 (abc bmc3)
-                       8 slots, 64 buckets
-``lgz_sfq`` cover      the same, one scenario      cover, depth 34, reached at
+``lgz_sfq``            2 work queues, 2 rows,      bounded, depth 19 (abc bmc3)
+                       8 slots, 64 buckets, free
+                       bucket, cost and turn end
+``lgz_sfq`` cover      2 work queues, 2 rows,      cover, depth 34, reached at
+                       8 slots, 64 buckets, one
+                       scenario
                                                    step 32
 =====================  ==========================  ===============================
 
@@ -189,6 +192,21 @@ which holds every field that the scheduler reads, and the job's number for
 the proof sits in bits that it never reads. The job file maps the memories
 to flops and replaces undefined values with free ones before the ``abc``
 engines run, because they take no undefined value.
+
+The order proof frees three signals inside the scheduler with cut points:
+the bucket that the hash gives an arriving job, the job's cost and the test
+that ends a bucket's turn for lack of deficit. Each takes any value in every
+cycle, so the proof covers every bucket that any salt can give, whether or
+not a rotation came between two jobs of a flow, and every cost and turn
+length. The real hash, cost and deficit give a subset of these behaviours,
+so the order holds for them too. A job can then be parked from its flow's
+second enqueue on, and its list is spliced when the flow's first job leaves,
+both within the bound. With the real hash a job is parked only after the
+first rotation, 14 cycles after reset at the earliest. With the cut points,
+and with the model simplified at word level before it is split into bits,
+the job reaches depth 19 in about two minutes, 84 seconds of them in the
+solver, where the job without cut points took about eight minutes to depth
+16.
 
 The scheduler's cover ``c_parked_dispatch`` shows a parked job of the watched
 flow leaving after a salt rotation. Its job drives one scenario (``SFQ_COVER``
@@ -214,9 +232,12 @@ check, which must return a counterexample for that assertion. The bounded
 checks of the fault runs go to depth 10 for the FIFO, 16 for the arbiter, 6 for
 the portal, 8 for the permission table, 20 for the translation cache, where
 an eviction needs five installs, and 16 for the burst walker, the job table
-and the scheduler. The scheduler's fault run writes no trace, because
-replaying the counterexample to a waveform took longer than finding it. Its
-job keeps only the named assertion, so a counterexample without a trace
+and the scheduler. The scheduler's fault ``sfq_never_park`` runs on the model
+with the free bucket, cost and turn end, to depth 18, because with the real
+hash a job is parked only after the first rotation, too late for the fault
+to show within 16 cycles. The scheduler's fault runs write no trace,
+because replaying the counterexample to a waveform took longer than finding
+it. Each keeps only the named assertion, so a counterexample without a trace
 still counts as caught by that assertion.
 
 =========================  =================  ==================================
@@ -265,6 +286,8 @@ job_record_tail            a_record_order     the record goes to the next entry'
                                               address
 sfq_store_flipped          a_flow_dec         the store writes the descriptor
                                               inverted
+sfq_never_park             a_flow_dec         a job is never parked behind its
+                                              flow's old bucket
 =========================  =================  ==================================
 
 What is left out
@@ -286,27 +309,39 @@ What is left out
   the second waits. The encoder's path into the job table is tied off.
 * The scheduler proof runs at 2 work queues, 2 rows, 8 slots and 64 buckets
   per work queue, and its descriptors vary only in the tag, the half-iteration
-  count and the overlap bit. It is bounded at 16 cycles, which reaches the
-  first dispatches of a flow (its planted fault is caught there) but not a
-  salt rotation followed by a parked job's dispatch. The cover
-  ``c_parked_dispatch`` reaches such a dispatch 32 cycles after reset, twice
-  the bound, so order under rotation and parking is checked only in simulation
-  (``sfq_rotate``, ``sfq_rotate_seed2``). Depth 16 takes about eight minutes,
-  about two of them to build the bit-level model. Deeper bounds were tried and
-  none came near depth 32 within the time of ``make formal``. With
-  ``abc bmc3`` a run to depth 32 at the full size reached depth 18 after ten
-  minutes and gave no answer for depth 19 in fifteen more, and one at 2 slots
-  reached depth 16 in one minute and gave no answer for depth 17 in twelve.
-  The steps from the thirteenth on, the first at which a job can leave, stayed
-  as slow with 4 slots and 12-bit costs, with the PASIDs taken from four
-  constants, with a fixed configuration and one work queue, and with zeroed
-  memories, and ``smtbmc`` with Yices and ``btor btormc`` were slower per
-  step. These times were taken while the machine ran about three times as many
-  jobs as it has cores. An unbounded ``abc pdr`` run at 4 buckets, before the
-  two-cycle search, gave no answer in 25 minutes. At 4 slots with a fixed
-  configuration one gave no answer in 10 minutes, and one with a single flow
-  and zeroed memories proved ``a_one_engine`` but none of the order assertions
-  in 14 minutes.
+  count and the overlap bit. It is bounded at 19 cycles, within which only
+  the block's first dispatch leaves (in cycle 13 at the earliest, and the next
+  one at least seven cycles later). The proof therefore shows that the first
+  job to leave is the oldest of its flow, however the flow's jobs were hashed,
+  parked and spliced before, but not the order of later dispatches. A parked
+  job leaves only with its flow's second dispatch. With the real hash the
+  cover ``c_parked_dispatch`` reaches such a dispatch in cycle 32. Order after
+  a splice is therefore checked only in simulation (``sfq_rotate``,
+  ``sfq_rotate_seed2``).
+* Every deeper run of the scheduler stalled at frame 19 of ``abc bmc3``, the
+  twentieth cycle counting the first reset cycle as frame 0. With the free
+  bucket, cost and turn end, ``abc bmc3`` gave no answer for that frame in 4
+  minutes, nor in 7 minutes with a variant harness that marks two chosen jobs
+  of the flow instead of numbering every job (not kept), nor in 7 minutes with
+  ``dc2`` simplification before ``bmc3``. ``smtbmc`` with Yices gave no answer
+  for the cover ``c_parked_dispatch`` at that step in 5 minutes. An unbounded
+  ``abc pdr`` run of the two-job variant proved ``a_one_engine`` in 4 minutes
+  but none of the order assertions in 16. These times were taken while the
+  machine ran three to five times as many jobs as it has cores. Before the cut
+  points, ``abc bmc3`` at the full size reached frame 18 after ten minutes and
+  gave no answer for frame 19 in fifteen more, and one at 2 slots reached
+  frame 16 in one minute and gave no answer for frame 17 in twelve. The steps
+  from the thirteenth on stayed as slow with 4 slots and 12-bit costs, with
+  the PASIDs taken from four constants, with a fixed configuration and one
+  work queue, and with zeroed memories, and ``smtbmc`` with Yices and ``btor
+  btormc`` were slower per step. Unbounded ``abc pdr`` runs gave no answer in
+  25 minutes at 4 buckets, before the two-cycle search, and in 10 minutes at 4
+  slots with a fixed configuration, and one with a single flow and zeroed
+  memories proved ``a_one_engine`` but none of the order assertions in 14
+  minutes. An unbounded proof would need invariants of the lists, written as
+  assertions and proved with the rest: every queued slot on exactly one bucket
+  or parked list, every list ending at its tail, and every flow record's
+  counts matching its lists. None of them is written.
 * The decoder has no proofs.
 
 Coverage

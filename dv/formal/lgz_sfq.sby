@@ -1,20 +1,25 @@
 [tasks]
-bmc aig
+bmc aig cut
 cover
-faults aig
+faults aig whole
+faults_cut aig cut
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 19
 faults: mode bmc
 faults: depth 16
 faults: vcd off
+faults_cut: mode bmc
+faults_cut: vcd off
+faults_cut: depth 18
 cover: mode cover
 cover: depth 34
 cover: skip 31
 
 [engines]
-bmc: abc bmc3
+bmc: abc dc2; bmc3
+faults_cut: abc dc2; bmc3
 faults: abc bmc3
 cover: smtbmc yices
 
@@ -22,15 +27,32 @@ cover: smtbmc yices
 cover: read_slang -D SFQ_COVER --top lgz_sfq_prop lgz_fifo.v lgz_ram_sp.v lgz_ram_1r1w.v lgz_sfq_hash.v lgz_sfq_cost.v lgz_sfq_free.v lgz_sfq.v lgz_sfq_prop.sv
 aig: read_slang --top lgz_sfq_prop lgz_fifo.v lgz_ram_sp.v lgz_ram_1r1w.v lgz_sfq_hash.v lgz_sfq_cost.v lgz_sfq_free.v lgz_sfq.v lgz_sfq_prop.sv
 prep -top lgz_sfq_prop
+# Free the bucket hash, the job cost and the deficit test, so every bucket
+# sequence, cost and turn end is checked
+cut: cutpoint w:u_sfq.enq_bucket w:u_sfq.arrival_cost w:u_sfq.deficit_we
 flatten
 opt_clean
 cover: memory_map
 cover: setundef -zero -init
-aig: memory_map
-aig: async2sync
-aig: techmap
-aig: opt_clean
-aig: setundef -anyseq
+whole: memory_map
+whole: async2sync
+whole: techmap
+whole: opt_clean
+whole: setundef -anyseq
+# Make undefined values free before the optimizer may choose them, and again
+# for those that the gate mapping adds
+cut: setundef -anyseq
+cut: peepopt
+cut: opt -full -keepdc
+cut: wreduce -keepdc
+cut: memory_map
+cut: opt -full -keepdc
+cut: async2sync
+cut: techmap
+cut: opt -keepdc
+cut: setundef -anyseq
+cut: opt -fast -keepdc
+cut: opt_clean
 
 [files]
 ../../rtl/common/lgz_fifo.v
