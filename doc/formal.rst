@@ -193,20 +193,18 @@ the proof sits in bits that it never reads. The job file maps the memories
 to flops and replaces undefined values with free ones before the ``abc``
 engines run, because they take no undefined value.
 
-The order proof frees three signals inside the scheduler with cut points:
-the bucket that the hash gives an arriving job, the job's cost and the test
-that ends a bucket's turn for lack of deficit. Each takes any value in every
-cycle, so the proof covers every bucket that any salt can give, whether or
-not a rotation came between two jobs of a flow, and every cost and turn
-length. The real hash, cost and deficit give a subset of these behaviours,
-so the order holds for them too. A job can then be parked from its flow's
-second enqueue on, and its list is spliced when the flow's first job leaves,
-both within the bound. With the real hash a job is parked only after the
-first rotation, 14 cycles after reset at the earliest. With the cut points,
-and with the model simplified at word level before it is split into bits,
-the job reaches depth 19 in about two minutes, 84 seconds of them in the
-solver, where the job without cut points took about eight minutes to depth
-16.
+The order proof frees three signals inside the scheduler with cut points: the
+bucket that the hash gives an arriving job, the job's cost and the test that
+ends a bucket's turn for lack of deficit. Each takes any value in every cycle,
+so the proof covers every bucket that any salt can give, whether or not a
+rotation came between two jobs of a flow, and every cost and turn length. The
+real hash, cost and deficit give a subset of these behaviours, so the order
+holds for them too. A job can then be parked from its flow's second enqueue
+on, which with the real hash happens only after the first rotation, at the
+first dispatch. With the cut points, and with the model simplified at word
+level before it is split into bits, the job reaches depth 19 in about two
+minutes, 84 seconds of them in the solver, where the job without cut points
+took about eight minutes to depth 16.
 
 The scheduler's cover ``c_parked_dispatch`` shows a parked job of the watched
 flow leaving after a salt rotation. Its job drives one scenario (``SFQ_COVER``
@@ -309,14 +307,15 @@ What is left out
   the second waits. The encoder's path into the job table is tied off.
 * The scheduler proof runs at 2 work queues, 2 rows, 8 slots and 64 buckets
   per work queue, and its descriptors vary only in the tag, the half-iteration
-  count and the overlap bit. It is bounded at 19 cycles, within which only
-  the block's first dispatch leaves (in cycle 13 at the earliest, and the next
-  one at least seven cycles later). The proof therefore shows that the first
-  job to leave is the oldest of its flow, however the flow's jobs were hashed,
-  parked and spliced before, but not the order of later dispatches. A parked
-  job leaves only with its flow's second dispatch. With the real hash the
-  cover ``c_parked_dispatch`` reaches such a dispatch in cycle 32. Order after
-  a splice is therefore checked only in simulation (``sfq_rotate``,
+  count and the overlap bit. It is bounded at 19 cycles, within which only the
+  block's first dispatch leaves. A cover run on the model with the free values
+  (not kept) found the first dispatch at the output in cycle 13 at the
+  earliest and the second in cycle 21. The proof therefore shows that the
+  first job to leave is the oldest of its flow, however the flow's jobs were
+  hashed and parked, but not the order of later dispatches. A parked job
+  leaves only with its flow's second dispatch. With the real hash the cover
+  ``c_parked_dispatch`` reaches such a dispatch in cycle 32. Order after a
+  splice is therefore checked only in simulation (``sfq_rotate``,
   ``sfq_rotate_seed2``).
 * Every deeper run of the scheduler stalled at frame 19 of ``abc bmc3``, the
   twentieth cycle counting the first reset cycle as frame 0. With the free
