@@ -202,9 +202,9 @@ real hash, cost and deficit give a subset of these behaviours, so the order
 holds for them too. A job can then be parked from its flow's second enqueue
 on, which with the real hash happens only after the first rotation, at the
 first dispatch. With the cut points, and with the model simplified at word
-level before it is split into bits, the job reaches depth 19 in about two
-minutes, 84 seconds of them in the solver, where the job without cut points
-took about eight minutes to depth 16.
+level before it is split into bits, the job reaches depth 19 in 92 to 116
+seconds, where the job without cut points took about eight minutes to depth
+16.
 
 The scheduler's cover ``c_parked_dispatch`` shows a parked job of the watched
 flow leaving after a salt rotation. Its job drives one scenario (``SFQ_COVER``
@@ -322,8 +322,12 @@ What is left out
   bucket, cost and turn end, ``abc bmc3`` gave no answer for that frame in 4
   minutes, nor in 7 minutes with a variant harness that marks two chosen jobs
   of the flow instead of numbering every job (not kept), nor in 7 minutes with
-  ``dc2`` simplification before ``bmc3``. ``smtbmc`` with Yices gave no answer
-  for the cover ``c_parked_dispatch`` at that step in 5 minutes. An unbounded
+  ``dc2`` simplification before ``bmc3``, nor in 12 minutes with CaDiCaL as
+  the solver of ``bmc3``, nor in 9 minutes with the two-job variant taking
+  enqueues only on the watched work queue. At that frame ``a_one_engine`` and
+  ``a_stored`` were proved at once, and ``a_flow_dec`` and ``a_flow_enc`` each
+  gave no answer in two minutes. ``smtbmc`` with Yices gave no answer for the
+  cover ``c_parked_dispatch`` at that step in 5 minutes. An unbounded
   ``abc pdr`` run of the two-job variant proved ``a_one_engine`` in 4 minutes
   but none of the order assertions in 16. These times were taken while the
   machine ran three to five times as many jobs as it has cores. Before the cut
@@ -332,15 +336,15 @@ What is left out
   frame 16 in one minute and gave no answer for frame 17 in twelve. The steps
   from the thirteenth on stayed as slow with 4 slots and 12-bit costs, with
   the PASIDs taken from four constants, with a fixed configuration and one
-  work queue, and with zeroed memories, and ``smtbmc`` with Yices and ``btor
-  btormc`` were slower per step. Unbounded ``abc pdr`` runs gave no answer in
-  25 minutes at 4 buckets, before the two-cycle search, and in 10 minutes at 4
-  slots with a fixed configuration, and one with a single flow and zeroed
-  memories proved ``a_one_engine`` but none of the order assertions in 14
-  minutes. An unbounded proof would need invariants of the lists, written as
-  assertions and proved with the rest: every queued slot on exactly one bucket
-  or parked list, every list ending at its tail, and every flow record's
-  counts matching its lists. None of them is written.
+  work queue, and with zeroed memories, and ``smtbmc`` with Yices and
+  ``btor btormc`` were slower per step. Unbounded ``abc pdr`` runs gave no
+  answer in 25 minutes at 4 buckets, before the two-cycle search, and in 10
+  minutes at 4 slots with a fixed configuration, and one with a single flow
+  and zeroed memories proved ``a_one_engine`` but none of the order assertions
+  in 14 minutes. An unbounded proof would need invariants of the lists,
+  written as assertions and proved with the rest: every queued slot on exactly
+  one bucket or parked list, every list ending at its tail, and every flow
+  record's counts matching its lists. None of them is written.
 * The decoder has no proofs.
 
 Coverage
