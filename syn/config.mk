@@ -28,6 +28,11 @@ export TNS_END_PERCENT = 100
 # Repair hold with room to spare, because detailed routing moves the fast
 # corner's hold slack by a few picoseconds after the last repair
 export HOLD_SLACK_MARGIN = 20
+# Give lgz_sfq twice that, because routing to its descriptor store's write
+# pins took 21 ps of the 20
+ifeq ($(DESIGN_NAME),lgz_sfq)
+export HOLD_SLACK_MARGIN = 40
+endif
 
 # Repair hold again after the clock tree
 export POST_CTS_TCL = $(dir $(SDC_FILE))pnr_hold.tcl
