@@ -1,11 +1,14 @@
 #!/usr/bin/env python3
-"""Layout results of one or more units, as rows of a reStructuredText table."""
+"""Layout results of one or more units, as reStructuredText tables."""
 
 import argparse
 import json
 import pathlib
 import re
 import sys
+
+
+SUPPLY_NETS = ("VDD", "VSS")
 
 
 class ReportError(Exception):
@@ -25,6 +28,12 @@ def metric(metrics, key, path):
     if key not in metrics:
         raise ReportError(f"{path} has no {key}")
     return metrics[key]
+
+
+def count(value, key, path):
+    if isinstance(value, bool) or not isinstance(value, (int, float)) or value != int(value) or value < 0:
+        raise ReportError(f"{path}: {key} is not a count: {value!r}")
+    return int(value)
 
 
 def read_corners(path):
@@ -64,6 +73,22 @@ def read_drc(path):
     return len(re.findall(r"^\s*violation type", text, re.MULTILINE))
 
 
+def read_power_grid(path, nets):
+    """Whether the final report found every shape of each supply net connected."""
+    if not path.exists():
+        raise ReportError(f"missing {path}")
+    text = path.read_text(errors="replace")
+    connected = {}
+    for net in nets:
+        if re.search(rf"^\[INFO PSM-0040\] All shapes on net {net} are connected\.$", text, re.MULTILINE):
+            connected[net] = True
+        elif re.search(rf"^\[(ERROR|WARNING) PSM-\d+\].*\b{net}\b", text, re.MULTILINE):
+            connected[net] = False
+        else:
+            raise ReportError(f"{path} has no connection check of net {net}")
+    return connected
+
+
 def unit_row(work, unit):
     base = work / unit / "flow"
     logs = base / "logs" / "asap7" / unit / "base"
@@ -75,6 +100,10 @@ def unit_row(work, unit):
     corners, open_nets = read_corners(logs / "7_corners.log")
     drc = read_drc(reports / "5_route_drc.rpt")
     router_drc = metric(route, "detailedroute__route__drc_errors", route_path)
+    fixed = metric(route, "detailedroute__route__drc_errors_not_counted", route_path)
+    grid = read_power_grid(logs / "6_report.log", SUPPLY_NETS)
+    drop = {net: metric(finish, f"finish__design_powergrid__drop__worst__net:{net}__corner:WC", finish_path)
+            for net in SUPPLY_NETS}
     cells = metric(finish, "finish__design__instance__count", finish_path)
     fill = metric(finish, "finish__design__instance__count__class:fill_cell", finish_path)
     taps = metric(finish, "finish__design__instance__count__class:tap_cell", finish_path)
@@ -91,27 +120,62 @@ def unit_row(work, unit):
         "wc_hold": corners["WC"][1],
         "bc_setup": corners["BC"][0],
         "bc_hold": corners["BC"][1],
+        "fixed": count(fixed, "detailedroute__route__drc_errors_not_counted", route_path),
+        "grid": grid,
+        "drop": {net: float(value) for net, value in drop.items()},
     }
-    row["pass"] = (row["open"] == 0 and row["drc"] == 0
-                   and min(row["wc_setup"], row["wc_hold"], row["bc_setup"], row["bc_hold"]) >= 0)
+    misses = []
+    if row["open"]:
+        misses.append(f"{row['open']} open nets")
+    if row["drc"]:
+        misses.append(f"{row['drc']} violations")
+    if row["fixed"]:
+        misses.append(f"{row['fixed']} faults among fixed shapes")
+    misses += [f"{net} grid broken" for net, good in grid.items() if not good]
+    misses += [f"{name} {row[name]:+.0f} ps" for name in ("wc_setup", "wc_hold", "bc_setup", "bc_hold")
+               if row[name] < 0]
+    row["misses"] = misses
+    row["pass"] = not misses
     return row
 
 
-def table(rows):
-    header = ["make target", "cells", "macros", "area (um2)", "open nets", "DRC",
-              "WC setup", "WC hold", "BC setup", "BC hold"]
-    lines = []
-    for row in rows:
-        lines.append([f"``make pnr PNR_UNIT={row['unit']}``", f"{row['cells']:,}", str(row["macros"]),
-                      f"{row['area']:,.0f}", str(row["open"]), str(row["drc"]),
-                      f"{row['wc_setup']:+.0f} ps", f"{row['wc_hold']:+.0f} ps",
-                      f"{row['bc_setup']:+.0f} ps", f"{row['bc_hold']:+.0f} ps"])
+def target(row):
+    return f"``make pnr PNR_UNIT={row['unit']}``"
+
+
+def table(header, lines):
     widths = [max(len(header[i]), *(len(line[i]) for line in lines)) for i in range(len(header))]
     rule = "  ".join("=" * width for width in widths)
     out = [rule, "  ".join(h.ljust(w) for h, w in zip(header, widths)).rstrip(), rule]
     out += ["  ".join(c.ljust(w) for c, w in zip(line, widths)).rstrip() for line in lines]
     out.append(rule)
     return "\n".join(out)
+
+
+def result_table(rows):
+    header = ["make target", "cells", "macros", "area (um2)", "open nets", "DRC",
+              "WC setup", "WC hold", "BC setup", "BC hold"]
+    lines = []
+    for row in rows:
+        lines.append([target(row), f"{row['cells']:,}", str(row["macros"]),
+                      f"{row['area']:,.0f}", str(row["open"]), str(row["drc"]),
+                      f"{row['wc_setup']:+.0f} ps", f"{row['wc_hold']:+.0f} ps",
+                      f"{row['bc_setup']:+.0f} ps", f"{row['bc_hold']:+.0f} ps"])
+    return table(header, lines)
+
+
+def supply_table(rows):
+    """Faults among fixed shapes, grid connection and worst static drop at WC."""
+    header = ["make target", "fixed-shape faults"]
+    for net in SUPPLY_NETS:
+        header += [f"{net} grid", f"{net} worst drop"]
+    lines = []
+    for row in rows:
+        line = [target(row), str(row["fixed"])]
+        for net in SUPPLY_NETS:
+            line += ["connected" if row["grid"][net] else "broken", f"{row['drop'][net] * 1000:.0f} mV"]
+        lines.append(line)
+    return table(header, lines)
 
 
 def main():
@@ -132,10 +196,12 @@ def main():
             continue
         rows.append(row)
         if not row["pass"]:
-            print(f"pnr_report: {unit} misses sign-off", file=sys.stderr)
+            print(f"pnr_report: {unit} misses sign-off: {', '.join(row['misses'])}", file=sys.stderr)
             failed = True
     if rows:
-        print(table(rows))
+        print(result_table(rows))
+        print()
+        print(supply_table(rows))
     return 1 if failed else 0
 
 
