@@ -11,6 +11,9 @@ PNR_LOGS = $(PNR_WORK)/flow/logs/asap7/$(PNR_UNIT)/base
 PNR_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # Flow target to stop at while iterating, such as floorplan, grt or route
 PNR_TARGET ?= finish
+# Continue a stopped layout from its last finished step (1), instead of
+# taking the netlist in again, which redoes every step
+PNR_RESUME ?= 0
 
 PNR_SYNTH_LIBS = $(filter-out $(addprefix $(SYNTH_BUILD)/lib/,$(addsuffix .lib,$(SYNTH_MACROS))),$(wildcard $(SYNTH_BUILD)/lib/*.lib)) \
                  $(addprefix $(SYNTH_BUILD)/lib/,$(addsuffix .lib,$(SYNTH_MACROS)))
@@ -42,7 +45,12 @@ pnr-synth: synth-libs
 pnr-layout:
 	@mkdir -p $(PNR_WORK)/flow
 	@echo "pnr: layout of $(PNR_UNIT) on $(NUM_CORES) cores"
-	@$(PNR_FLOW) synth > $(PNR_WORK)/flow.log 2>&1 || { tail -30 $(PNR_WORK)/flow.log; exit 1; }
+	@if [ "$(PNR_RESUME)" = 1 ] && [ -e $(PNR_RESULTS)/1_synth.odb ]; then \
+	  echo "pnr: layout of $(PNR_UNIT) resumed from its last finished step"; \
+	  echo "pnr: resumed" >> $(PNR_WORK)/flow.log; \
+	else \
+	  $(PNR_FLOW) synth > $(PNR_WORK)/flow.log 2>&1 || { tail -30 $(PNR_WORK)/flow.log; exit 1; }; \
+	fi
 	@$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc $(PNR_TARGET) \
 	  >> $(PNR_WORK)/flow.log 2>&1 || { tail -30 $(PNR_WORK)/flow.log; exit 1; }
 	@if [ "$(PNR_TARGET)" = finish ]; then \
