@@ -282,10 +282,12 @@ module lgz_rdm_dibuf (
   end
 
   // Rotate the banks back into segment order
+  // A cell past the last bank (stream 3 at the port, or a power-up bank
+  // above 32) reads zero rather than an unknown value.
   always @* begin
     seg_next = {RDM_SLOTS * LLR_W{1'b0}};
     for (b = 0; b < RDM_SLOTS; b = b + 1) begin
-      seg_next[b*LLR_W+:LLR_W] = rdata[f3_cell[b]];
+      if (f3_cell[b] < CELLS[CELL_W-1:0]) seg_next[b*LLR_W+:LLR_W] = rdata[f3_cell[b]];
     end
   end
 
