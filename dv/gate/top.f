@@ -1,3 +1,4 @@
++define+LGZ_GATE
 +incdir+rtl/include
 +incdir+dv/tb/top
 -f dv/model/model.f

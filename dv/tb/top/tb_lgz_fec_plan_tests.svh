@@ -823,14 +823,18 @@ task automatic test_dec_bad_qpp();
     // Post the good job then, so that it is dispatched right behind and its input arrives
     // while the bad job decodes. Its HARQ image and LLR output show any input value lost.
     wait_started(id);
+`ifndef LGZ_GATE
     dut.u_dec.u_qpp.u_chk.allow_conflict = 1'b1;
+`endif
     code = default_code(sizes[n]);
     code.harq_out = 1;
     code.out_llr = 1;
     good = submit(PASID_B, 0, code, LLR_CODEWORD);
     follow_job(good);
     while (!output_aw_first.exists(id) && jobs[id].state != JOB_DONE) @(posedge clk);
+`ifndef LGZ_GATE
     dut.u_dec.u_qpp.u_chk.allow_conflict = 1'b0;
+`endif
     $display("[%0d] dec_bad_qpp: job %0d writes its output, bank checks on again", cycle, id);
     wait_job(id);
     wait_job(good);
