@@ -38,7 +38,9 @@ The latest path of ``lgz_qpp`` runs through the second half of the read
 master sort. Before the sort settings and the read and write selects of
 the unit had a reset, the same target gave +50 ps with 325,782 cells, and
 the synthesis reported outputs that the netlist leaves unknown after
-reset. It no longer reports them. The ``lgz_enc_rm`` row was synthesized from a file
+reset. It no longer reports them. The row was measured with a reset of the
+output buffer's selects as well, which the RTL no longer has, because
+synthesis reports no unknown output without it. The ``lgz_enc_rm`` row was synthesized from a file
 list of the rate matcher's own files.
 
 Whole block
@@ -47,16 +49,17 @@ Whole block
 ==============  =========  =========  ===========  ======================================================
 make target     cells      registers  worst slack  worst path
 ==============  =========  =========  ===========  ======================================================
-``make synth``  1,835,699  505,629    +63 ps       ``u_dec.u_siso.g_lane[14].u_lane.acq_use_store`` to
-                                                   ``u_dec.u_siso.g_lane[9].u_lane.acq_reg``
+``make synth``  1,838,058  505,629    +20 ps       ``u_enc.u_in.word_index`` to ``u_enc.u_in.word_crc_a``
 ==============  =========  =========  ===========  ======================================================
 
-This row includes the reset of the QPP unit's sort settings and selects.
-The same target on the RTL just before that change, with the RAM
-wrappers' zero read past the last row, gave +11 ps with 1,844,223 cells,
-and its latest path also ran from ``g_lane[14].u_lane.acq_use_store`` of
-the SISO, to ``g_lane[13].u_lane.acq_reg``. The previous figure of this
-row was +1 ps with 1,809,315 cells.
+This row is the RTL as it stands, with the RAM wrappers' zero read past
+the last row and the reset of the QPP unit's sort settings and read
+selects. Two runs on the way gave +11 ps (1,844,223 cells, the zero read
+alone) and +63 ps (1,835,699 cells, with a reset of the QPP output
+buffer's selects as well, which the RTL no longer has), both with their
+latest path from ``g_lane[14].u_lane.acq_use_store`` of the SISO to the
+``acq_reg`` of another lane. The previous figure of this row was +1 ps with
+1,809,315 cells.
 
 The block is synthesized with the encoder, its rate matcher's linear copy,
 the QPP unit's read path change and registered output buffer write port,
@@ -470,8 +473,8 @@ flop buffers pass only with unknowns as don't care, and
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-The whole-block netlist of ``make synth`` (1,835,699 cells, 505,629
-registers, +63 ps estimated at the slow corner, with every RTL change of
+The whole-block netlist of ``make synth`` (1,838,058 cells, 505,629
+registers, +20 ps estimated at the slow corner, with every RTL change of
 the whole-block row above) runs in
 the simulator with the platform's cell models, without timing, and with the
 RAM macro models in ``dv/gate``. The macro models read on a read strobe,
@@ -506,7 +509,8 @@ transfer, and the interface specification gives them no value before the
 first one.
 
 A copy of the reset check with ``rst_n`` held high from the start was run
-once on this netlist to show that the check can fail: 15 of its 26 checks
-failed, with the ready and valid outputs unknown in the reset and
-synchronizer cycles and 12 of them still unknown after. No other top-level test
-has been run on the netlist, and no routed netlist has been simulated.
+once, on the netlist of the +63 ps run above, to show that the check can
+fail: 15 of its 26 checks failed, with the ready and valid outputs unknown
+in the reset and synchronizer cycles and 12 of them still unknown after. No
+other top-level test has been run on the netlist, and no routed netlist has
+been simulated.
