@@ -609,7 +609,7 @@ module lgz_qpp (
       .sorted_keys(wr_early_keys_odd)
   );
 
-  // Register the early settings and keys
+  // Register the early settings
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_early_set_even_q <= {SORT_SET_W{1'b0}};
