@@ -25,23 +25,26 @@ make target                           cells      registers  worst slack  worst p
 ``make synth SYNTH_TOP=lgz_csr``      5,379      1,475      +76 ps       ``paddr`` to ``csr_rdata_s1``
 ``make synth SYNTH_TOP=lgz_job``                            +32 ps       ``u_dec_order.head`` to ``entry_vector``
 ``make synth SYNTH_TOP=lgz_dma``      165,858    35,015     +1 ps        ``u_atc.inv_first`` to ``u_atc.slot_stale``
-``make synth SYNTH_TOP=lgz_rdm``                            +9 ps        in ``u_llr``
+``make synth SYNTH_TOP=lgz_rdm``      629,244    182,749    +30 ps       ``u_llr.ptr`` to ``u_walk.s2_index``
 ``make synth SYNTH_TOP=lgz_siso``     293,106    63,541     +4 ps        ``g_lane[2].u_lane.acq_use_store`` to ``g_lane[6].u_lane.acq_reg``
-``make synth SYNTH_TOP=lgz_qpp``      325,106    110,510    +48 ps       ``u_rd_master.middle_even_q`` to ``u_rd_master.sorted_even_q``
-``make synth SYNTH_TOP=lgz_enc``      203,528    66,037     +6 ps        ``u_in.job_filler`` to ``u_in.word_crc_a``
-``make synth SYNTH_TOP=lgz_enc_rm``   146,537    48,251     +100 ps      ``u_line.r1_low_odd`` to ``u_line.lin_bits``
+``make synth SYNTH_TOP=lgz_qpp``      325,000    110,510    +24 ps       ``u_wr_master.middle_even_q`` to ``u_wr_master.sorted_even_q``
+``make synth SYNTH_TOP=lgz_enc``      203,092    66,037     +0 ps        ``u_in.word_index`` to ``u_in.word_crc_a``
+``make synth SYNTH_TOP=lgz_enc_rm``   146,665    48,251     +38 ps       ``u_sel.s1_row`` to ``u_sel.s2_ya``
 ====================================  =========  =========  ===========  ===============================================
 
 Each row was measured after the last change of its unit. Where a cell or
 register count is missing, only the slack and the path were recorded.
-The latest path of ``lgz_qpp`` runs through the second half of the read
-master sort. Before the sort settings and the read and write selects of
-the unit had a reset, the same target gave +50 ps with 325,782 cells, and
-the synthesis reported outputs that the netlist leaves unknown after
-reset. It no longer reports them. The row was measured with a reset of the
-output buffer's selects as well, which the RTL no longer has, because
-synthesis reports no unknown output without it. The ``lgz_enc_rm`` row was synthesized from a file
-list of the rate matcher's own files.
+The latest path of ``lgz_qpp`` runs through the second half of the write
+master sort. Before the sort settings and read selects of the unit had a
+reset, the same target gave +50 ps with 325,782 cells, and the synthesis
+reported outputs that the netlist leaves unknown after reset. It no longer
+reports them. A run that also reset the output buffer's selects, which the
+RTL does not, gave +48 ps with 325,106 cells. ``lgz_enc`` meets with no
+picosecond to spare because synthesis spends spare time on area, and the
+same run estimates about 616 ps to spare in a build for speed. The
+``lgz_enc_rm`` row was once +100 ps, synthesized from a file list of the
+rate matcher's own files, and is now measured with the block's file list
+like the others.
 
 Whole block
 -----------
@@ -49,17 +52,18 @@ Whole block
 ==============  =========  =========  ===========  ======================================================
 make target     cells      registers  worst slack  worst path
 ==============  =========  =========  ===========  ======================================================
-``make synth``  1,838,058  505,629    +20 ps       ``u_enc.u_in.word_index`` to ``u_enc.u_in.word_crc_a``
+``make synth``  1,834,646  505,629    +6 ps        ``u_dec.u_siso.u_win.acq_first`` to
+                                                   ``u_dec.u_siso.g_lane[6].u_lane.acq_reg``
 ==============  =========  =========  ===========  ======================================================
 
-This row is the RTL as it stands, with the RAM wrappers' zero read past
-the last row and the reset of the QPP unit's sort settings and read
-selects. Two runs on the way gave +11 ps (1,844,223 cells, the zero read
-alone) and +63 ps (1,835,699 cells, with a reset of the QPP output
-buffer's selects as well, which the RTL no longer has), both with their
-latest path from ``g_lane[14].u_lane.acq_use_store`` of the SISO to the
-``acq_reg`` of another lane. The previous figure of this row was +1 ps with
-1,809,315 cells.
+This row is the RTL as it stands, with the zero read past the last row of
+the RAM wrappers and of the deinterleave buffer's segment read, and the
+reset of the QPP unit's sort settings and read selects. Runs on the way
+gave +11 ps (1,844,223 cells, the RAM wrappers' zero read alone), +63 ps
+(1,835,699 cells, with a reset of the QPP output buffer's selects as well,
+which the RTL no longer has) and +20 ps (1,838,058 cells, all but the
+deinterleave buffer's change, latest path in the encoder's CRC word share).
+The previous figure of this row was +1 ps with 1,809,315 cells.
 
 The block is synthesized with the encoder, its rate matcher's linear copy,
 the QPP unit's read path change and registered output buffer write port,
@@ -221,7 +225,9 @@ The configuration goes beyond the flow's defaults in these settings:
   stops the run if a macro has signal pins on more than one edge.
 * Hold is repaired with 20 ps in hand (``HOLD_SLACK_MARGIN``), because
   without it ``lgz_csr`` ended at -1 ps of hold slack at the fast corner
-  after detailed routing.
+  after detailed routing. ``lgz_sfq`` is repaired with 40 ps, because
+  detailed routing took 20 to 21 ps of hold slack at the write data of its
+  descriptor store macros.
 * A second hold repair runs after the clock tree (``syn/pnr_hold.tcl``) and
   may add buffers up to 60% of the design's cells. The minimum port delays
   count from the ideal clock edge while the tree puts 150 to 750 ps of
@@ -230,12 +236,16 @@ The configuration goes beyond the flow's defaults in these settings:
   The flow's own repair stops at 20% and left ``lgz_job`` at -169 ps.
 
 ``syn/pnr_report.py`` reads the flow's reports of each unit (the finish
-metrics, the router's DRC report and the per-corner slack that
-``syn/pnr_corners.tcl`` writes) and fails when one is missing or a line does
-not parse. A unit passes when every net is routed, the router leaves no DRC
-violation, no setup or hold slack is negative at either corner, and the
-proof ends in equivalence. You can print the table for several units at
-once::
+metrics, the router's DRC report and metrics, the final report's log and
+the per-corner slack that ``syn/pnr_corners.tcl`` writes) and fails when
+one is missing or a line does not parse. A unit passes when every net is
+routed, the router leaves no violation and no fault among fixed shapes
+(which it counts apart from its violations), both supply nets are
+connected, no setup or hold slack is negative at either corner, and the
+proof ends in equivalence. A second table gives the faults among fixed
+shapes, the grid checks and the worst static IR drop at WC, which is
+printed but not checked, because the requirements give no limit. You can
+print the tables for several units at once::
 
     python3 syn/pnr_report.py lgz_csr lgz_job
 
@@ -264,12 +274,12 @@ make target                            cells    macros  area (um2)  open nets  D
 ``make pnr PNR_UNIT=lgz_portal``       138,994  0       17,907      0          0    +295 ps   +90 ps   +1072 ps  +16 ps
 ``make pnr PNR_UNIT=lgz_itc``          33,358   0       4,115       0          0    +820 ps   +93 ps   +1145 ps  +18 ps
 ``make pnr PNR_UNIT=lgz_crc``          32,835   8       6,316       0          0    +485 ps   +33 ps   +1280 ps  +18 ps
-``make pnr PNR_UNIT=lgz_sfq``          117,360  38      40,638      0          0    +154 ps   +80 ps   +1142 ps  -1 ps
+``make pnr PNR_UNIT=lgz_sfq``          137,514  38      42,386      0          0    +160 ps   +101 ps  +1138 ps  +20 ps
 ``make pnr PNR_UNIT=lgz_qpp_gen``      17,652   0       1,971       0          0    +804 ps   +73 ps   +1406 ps  +19 ps
 ``make pnr PNR_UNIT=lgz_qpp_init``     13,230   0       1,643       0          0    +1070 ps  +96 ps   +1295 ps  +17 ps
-``make pnr PNR_UNIT=lgz_qpp_master``   7,725    0       869         0          0    +588 ps   +69 ps   +1294 ps  +17 ps
-``make pnr PNR_UNIT=lgz_qpp_inbuf``    13,250   8       23,777      0          0    +390 ps   +94 ps   +1192 ps  +20 ps
-``make pnr PNR_UNIT=lgz_qpp_ext``      14,241   24      8,362       0          0    +921 ps   +100 ps  +1485 ps  +18 ps
+``make pnr PNR_UNIT=lgz_qpp_master``   8,320    0       943         0          0    +599 ps   +60 ps   +1303 ps  +18 ps
+``make pnr PNR_UNIT=lgz_qpp_inbuf``    12,808   8       23,743      0          0    +849 ps   +95 ps   +1238 ps  +20 ps
+``make pnr PNR_UNIT=lgz_qpp_ext``      12,884   24      8,232       0          0    +933 ps   +101 ps  +1493 ps  +19 ps
 ``make pnr PNR_UNIT=lgz_rdm_walk``     3,433    0       434         0          0    +395 ps   +76 ps   +1204 ps  +19 ps
 ``make pnr PNR_UNIT=lgz_rdm_llr``      31,532   0       3,569       0          0    +647 ps   +97 ps   +1215 ps  +20 ps
 ``make pnr PNR_UNIT=lgz_rdm_fold``     96,347   0       11,713      0          0    +581 ps   +91 ps   +1100 ps  +16 ps
@@ -284,55 +294,66 @@ make target                            cells    macros  area (um2)  open nets  D
 ``make pnr PNR_UNIT=lgz_siso_lane``    36,303   4       5,544       0          0    +176 ps   +35 ps   +1108 ps  +14 ps
 =====================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======
 
-Every unit of this table but ``lgz_sfq`` is signed off. ``lgz_sfq`` misses
-hold at the fast corner by 1 ps, from the arrival register
+Every unit of this table is signed off. None reports a fault among fixed
+shapes, and both supply nets of each are connected. The rows of the QPP
+unit's master network, input buffer and ``lgz_qpp_ext`` were measured after
+the reset of the unit's sort settings and read selects. ``lgz_sfq`` is
+repaired with a hold margin of 40 ps: with the 20 ps of the other units its
+fast-corner hold ended at -1 ps, from the arrival register
 (``arrival_desc``) to the write data of a descriptor store macro, whose
-library asks for 50 ps of hold. The repair left 20 ps in hand, and
-detailed routing took 21 ps of it. A diagnosis run with a hold margin of 40
-ps given in a configuration file outside the repository passed every check
-(137,514 cells, WC +160 ps and +101 ps, BC +1138 ps and +20 ps,
-equivalent); the committed margin stays at 20 ps. The run before the
-scheduler's cost stage change missed WC setup by 51 ps, from the input
-``enq_desc`` through the job cost logic to ``arrival_cost``, which is why
-the cost is now computed from the arrival register (Changes for timing).
+library asks for 50 ps of hold, because detailed routing took 21 ps of the
+margin. With 40 ps it took 20.4 ps. The run before the scheduler's cost
+stage change missed WC setup by 51 ps, from the input ``enq_desc`` through
+the job cost logic to ``arrival_cost``, which is why the cost is now
+computed from the arrival register (Changes for timing).
 
 Large units
 ~~~~~~~~~~~
 
 ``lgz_siso`` is the window control and 16 identical lanes, so its lane is
-also laid out alone (above). The whole units and the two flop buffers were
-each laid out once, in runs of 17 to 63 minutes of flow on 2 cores, and at
-earlier steps of the configuration: ``lgz_dma`` and ``lgz_siso`` had the
-pin-edge blockage but not the ring, the others had neither. Paths between
-sub-units are timed after routing in these rows. ``lgz_rdm`` was not laid
-out whole: its one run (735,229 cells after synthesis) was ended by the
-machine running out of memory in global placement.
+also laid out alone (above). The whole units and the two flop buffers are
+laid out in runs of 7 to 65 minutes of flow on 2 cores (``lgz_rdm_dibuf``
+36 minutes, and its proof 228 s at up to 10.4 GB). Paths between
+sub-units are timed after routing in these rows. Every row but that of
+``lgz_qpp`` was measured with the configuration and the RTL as they stand.
 
-========================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ==================
-make target                               cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  proof
-========================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ==================
-``make pnr PNR_UNIT=lgz_qpp``             749,806  35      120,662     0          0    +195 ps   +33 ps   +962 ps   +4 ps    x as don't care
-``make pnr PNR_UNIT=lgz_qpp_outbuf``      618,419  0       75,378      0          0    +617 ps   +94 ps   +1331 ps  +18 ps   x as don't care
-``make pnr PNR_UNIT=lgz_rdm_dibuf``       997,475  0       122,493     0          0    +457 ps   +61 ps   +1297 ps  +4 ps    x as don't care
-``make pnr PNR_UNIT=lgz_dma``             393,763  84      67,667      0          0    +137 ps   +22 ps   +1129 ps  +17 ps   equivalent
-``make pnr PNR_UNIT=lgz_siso``            457,654  64      76,612      0          0    +65 ps    +35 ps   +889 ps   +6 ps    equivalent
-``make pnr PNR_UNIT=lgz_enc_in``          86,194   2       11,196      0          0    +78 ps    +92 ps   +1309 ps  +19 ps   x as don't care
-``make pnr PNR_UNIT=lgz_enc_rm``          289,589  0       36,217      0          0    +842 ps   +71 ps   +1434 ps  +16 ps   x as don't care
-``make pnr PNR_UNIT=lgz_enc``             415,502  2       52,034      0          0    +160 ps   +73 ps   +1150 ps  +12 ps   x as don't care
-========================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ==================
+=======================================  =========  ======  ==========  =========  ===  ========  =======  ========  =======  ===============
+make target                              cells      macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  proof
+=======================================  =========  ======  ==========  =========  ===  ========  =======  ========  =======  ===============
+``make pnr PNR_UNIT=lgz_qpp_outbuf``     615,256    0       75,815      0          0    +782 ps   +94 ps   +1408 ps  +16 ps   equivalent
+``make pnr PNR_UNIT=lgz_rdm_dibuf``      1,088,863  0       130,841     0          0    +259 ps   +72 ps   +1215 ps  +3 ps    equivalent
+``make pnr PNR_UNIT=lgz_dma``            397,799    84      68,124      0          0    +20 ps    +23 ps   +1100 ps  +16 ps   equivalent
+``make pnr PNR_UNIT=lgz_siso``           458,118    64      76,518      0          0    +21 ps    +29 ps   +850 ps   +8 ps    equivalent
+``make pnr PNR_UNIT=lgz_enc_in``         86,832     2       11,302      0          0    +151 ps   +95 ps   +1276 ps  +18 ps   equivalent
+``make pnr PNR_UNIT=lgz_enc_rm``         290,909    0       36,285      0          0    +794 ps   +89 ps   +1400 ps  +14 ps   equivalent
+``make pnr PNR_UNIT=lgz_enc``            410,075    2       51,732      0          0    +194 ps   +83 ps   +1273 ps  +8 ps    equivalent
+``make pnr PNR_UNIT=lgz_qpp`` (earlier)  749,806    35      120,662     0          0    +195 ps   +33 ps   +962 ps   +4 ps    x as don't care
+=======================================  =========  ======  ==========  =========  ===  ========  =======  ========  =======  ===============
 
-Every one of these routes without a violation and meets both corners.
-``lgz_dma`` and ``lgz_siso`` are signed off. The proofs of the others are
-described under Equivalence. The ``lgz_enc`` run filled the disk in its
-final GDS merge, and its merge and corner timing were run again by hand on
-the routed result with the flow's own targets. The runs of ``lgz_siso``,
-``lgz_rdm_dibuf`` and ``lgz_qpp`` were stopped for memory and continued
-from their last finished step in the same way.
+Every one of these routes without a violation or a fault among fixed
+shapes, has both supply nets connected and meets both corners. All but
+``lgz_qpp`` are signed off, so the encoder is signed off whole, and the
+QPP unit and the rate dematcher are signed off by their parts. The
+``lgz_qpp`` row was measured once, before the core ring, the pin-edge strip,
+the zero read past the last row and the reset of the unit's sort settings,
+and its proof passed only with unknowns as don't care (Equivalence). The
+whole ``lgz_rdm`` was not laid out: its one run (735,229 cells after
+synthesis) was ended by the machine running out of memory in global
+placement, so the logic of its top file and the paths between its parts
+are timed in synthesis only.
 
-The output buffer of ``lgz_qpp`` now registers its write port, and its
-banks have a write address of their own (the one-read one-write wrapper,
-still flops below 4,096 bits). In its first layout the write rows shared
-an address multiplexer with the read rows, which made every one of the
+Against the earlier runs without the core ring, WC setup fell from
++137 ps to +20 ps in ``lgz_dma`` and from +65 ps to +21 ps in
+``lgz_siso``. Both worst paths start at input ports (``m_awready`` to
+``u_rec.unsent`` and ``hi_start`` to ``u_win.arrival_remain``), behind the
+port's 500 ps input delay. Whether the ring or the spread between runs
+moved them was not tested. Fast-corner hold ends at +3 ps in ``lgz_rdm_dibuf`` and +8 ps in
+``lgz_siso`` and ``lgz_enc``, below the 20 ps that the repair aims for.
+
+The output buffer of ``lgz_qpp`` registers its write port, and its banks
+have a write address of their own (the one-read one-write wrapper, still
+flops below 4,096 bits). In its first layout the write rows shared an
+address multiplexer with the read rows, which made every one of the
 98,304 bank flops' enables reachable from the input ports, and the hold
 repair could not pad them all (-408 ps left at the clock tree, 94,671
 endpoints). The whole ``lgz_qpp`` had the same fault before the change.
@@ -340,14 +361,23 @@ endpoints). The whole ``lgz_qpp`` had the same fault before the change.
 Hold padding makes up much of each layout. Each bit of a flop-built RAM
 feeds itself back through its enable multiplexer, a loop faster than the
 50 ps uncertainty and the 20 ps margin, so the repair buffers it: about
-210,000 of the 618,419 cells of ``lgz_qpp_outbuf`` and 311,298 of the
-997,475 cells of ``lgz_rdm_dibuf`` are such buffers. A flop with a gated
-clock would need none, but the configuration keeps clock-gate cells out
-(``ICG*`` in ``PNR_DONT_USE``), and the RTL has no clock-gate wrapper.
-The clock tree puts 140 to 322 ps of latency at the registers of
-``lgz_crc`` and 340 to 744 ps at those of ``lgz_siso`` and ``lgz_qpp``,
-so every input port of a large unit needs 15 to 18 hold buffers against
-its 50 ps minimum delay.
+203,000 of the 615,256 cells of ``lgz_qpp_outbuf`` come from the two hold repairs after the clock tree. A flop
+with a gated clock would need none, but the configuration keeps clock-gate
+cells out (``ICG*`` in ``PNR_DONT_USE``), and the RTL has no clock-gate
+wrapper. The clock tree puts 140 to 322 ps of latency at the registers of
+``lgz_crc`` and 340 to 744 ps at those of ``lgz_siso`` and ``lgz_qpp``, so
+every input port of a large unit needs 15 to 18 hold buffers against its
+50 ps minimum delay.
+
+The worst static IR drop at WC is about 1 mV in every unit without macros
+and 48 to 601 mV of the 630 mV supply in the units with them. In
+``lgz_sfq`` every pin below 0.55 V is a macro supply terminal, while the
+worst standard cell sees a drop of 34 mV. A likely cause, not checked, is
+that the macros' M4 straps join only the one or two narrow M5 straps over
+each macro, and that over a column of macros these are fed only from their
+ends, because the M6 straps stop short of the macros. The requirements give
+no limit, and the macros are the platform's stand-in RAMs, but the figure
+says the macros' supply is weak in this configuration.
 
 RAM macros
 ~~~~~~~~~~
@@ -425,56 +455,56 @@ Equivalence
 (``6_final.v``) equals its RTL, with the RAM macros compared at their pins.
 The proof takes the inner stages that the unit's synthesis kept as hints,
 lists ``clk`` as the only clock, and leaves the registers without reset free
-at power-up. Only a proof that ends in equivalence passes. Every unit of
-the unit results table passed it, and so did ``lgz_dma`` and
-``lgz_siso``, but for ``lgz_sfq``, whose run stopped at the report on its
-hold slack.
+at power-up. Only a proof that ends in equivalence passes, and every row of
+the two tables above but the earlier ``lgz_qpp`` passed it with this
+default job.
 
-A read past the end of a flop-built RAM whose depth is not a power of two
-(the 192 words of the encoder's input banks and of the QPP output banks,
-the 48 of the rate matcher's line banks, the 193 of the deinterleave
-buffer's banks) is unknown in the RTL, and the netlist returns some value of
-its own there. The proof by default asks the netlist to agree with every
-value of such an unknown, which no netlist can, so it ends without an
-answer (exit 2) for these units. ``EQUIV_GOLDEN_X=dont_care`` lets the
-unknown stand for any value::
+An unknown value in the RTL that the inputs can reach keeps the proof from
+an answer, because the proof asks the netlist to agree with every value of
+it. Such unknowns came from reads past the end of a flop-built RAM whose
+depth is not a power of two (the 192 words of the encoder's input banks and
+of the QPP output banks, the 48 of the rate matcher's line banks, the 193
+of the deinterleave buffer's banks), and from the deinterleave buffer's
+segment read of a cell past its last bank. The RAM wrappers and the buffer
+now read zero there, and the proofs of these units end in equivalence.
+Before that, each ended without an answer (exit 2) after 1,800 s or more,
+and ``EQUIV_GOLDEN_X=dont_care``, which lets the unknown stand for any
+value, was used to compare them::
 
     make pnr-equiv PNR_UNIT=lgz_enc_in EQUIV_GOLDEN_X=dont_care
 
-========================================================================  ==============================  =========
-make target                                                               result                          wall time
-========================================================================  ==============================  =========
-``make pnr PNR_UNIT=lgz_enc_in``                                          no answer (exit 2)              2,206 s
-``make pnr-equiv PNR_UNIT=lgz_enc_in EQUIV_GOLDEN_X=dont_care``           equivalent                      110 s
-``make pnr-equiv PNR_UNIT=lgz_enc_rm EQUIV_GOLDEN_X=dont_care``           equivalent                      204 s
-``make pnr-equiv PNR_UNIT=lgz_enc EQUIV_GOLDEN_X=dont_care``              equivalent                      182 s
-``make pnr PNR_UNIT=lgz_qpp_outbuf``                                      no answer (exit 2)              1,800 s
-``make pnr-equiv PNR_UNIT=lgz_qpp_outbuf EQUIV_GOLDEN_X=dont_care``       equivalent                      220 s
-``make pnr PNR_UNIT=lgz_rdm_dibuf``                                       no answer (exit 2), twice       1,787 s
-``make pnr-equiv PNR_UNIT=lgz_rdm_dibuf EQUIV_GOLDEN_X=dont_care``        equivalent                      250 s
-``make pnr PNR_UNIT=lgz_qpp``                                             no answer (exit 2)              1,800 s
-``make pnr-equiv PNR_UNIT=lgz_qpp EQUIV_GOLDEN_X=dont_care``               equivalent                      160 s
-========================================================================  ==============================  =========
+=============================================  =====================================  =========
+make target                                    result                                 wall time
+=============================================  =====================================  =========
+``make pnr PNR_UNIT=lgz_enc_in``               equivalent                             41 s
+``make pnr PNR_UNIT=lgz_enc_rm``               equivalent                             328 s
+``make pnr PNR_UNIT=lgz_enc``                  equivalent                             145 s
+``make pnr-equiv PNR_UNIT=lgz_qpp_outbuf``     equivalent                             329 s
+``make pnr PNR_UNIT=lgz_rdm_dibuf``            equivalent                             228 s
+the earlier ``lgz_qpp``, ``make pnr``          no answer (exit 2)                     1,800 s
+the same, ``EQUIV_GOLDEN_X=dont_care``         equivalent                             160 s
+=============================================  =====================================  =========
 
-The proofs under ``dont_care`` say nothing about what the netlist returns
-for a read past the end, and they do not show that the design never makes
-one. The whole ``lgz_qpp`` holds the output buffer, and its proof left
-1,231 registers without a partner. A copy of the routed ``lgz_enc_in`` netlist with one XOR cell changed
-to XNOR (a deliberate test fault) was found not equivalent under
-``dont_care`` in 325 s. The open-tool stand-in that the
-tool notes describe (sequential equivalence on AIG files) was tried on
-``lgz_enc_in`` and gave no answer in 2,400 s, so no result rests on it.
+The proof of ``lgz_qpp_outbuf`` inside its ``make pnr`` run was stopped
+when the machine ran short of memory, and ``make pnr-equiv`` then proved the
+same routed netlist. Copies of the routed ``lgz_enc_in`` and ``lgz_enc_rm``
+netlists with one XOR cell changed to XNOR (deliberate test faults) were
+found not equivalent in 329 s and 448 s. The zero read gives such a read a
+defined value, but the proofs do not show that the design never makes one,
+which the RAM wrappers' bound checkers assert in simulation only. The
+open-tool stand-in that the tool notes describe (sequential equivalence on
+AIG files) was tried on ``lgz_enc_in`` in an earlier round and gave no
+answer in 2,400 s, so no result rests on it.
 
-The block as a whole is therefore not signed off: ``lgz_sfq`` misses fast
-corner hold by 1 ps, the proofs of the encoder, the QPP unit and the two
-flop buffers pass only with unknowns as don't care, and
-``lgz_rdm`` was laid out only in parts.
+The block as a whole is signed off unit by unit, with the QPP unit and the
+rate dematcher by their parts, except that the whole ``lgz_rdm`` and the
+whole ``lgz_qpp`` with the RTL as it stands were not laid out.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-The whole-block netlist of ``make synth`` (1,838,058 cells, 505,629
-registers, +20 ps estimated at the slow corner, with every RTL change of
+The whole-block netlist of ``make synth`` (1,834,646 cells, 505,629
+registers, +6 ps estimated at the slow corner, with every RTL change of
 the whole-block row above) runs in
 the simulator with the platform's cell models, without timing, and with the
 RAM macro models in ``dv/gate``. The macro models read on a read strobe,

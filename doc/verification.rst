@@ -653,11 +653,11 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 One run of ``make coverage`` inside ``make ci`` (8 jobs, a fresh clone, the
-machine also running layouts and proofs) took 382 s for the builds and
-runs. The top-level testbench took 269 s to build (337 s of CPU time). The
-255 passing runs cover 2,236 of 2,247 lines (99.5%) and 1,805 of 1,816
+machine also running layouts and a synthesis) took 469 s for the builds and
+runs. The top-level testbench took 356 s to build (347 s of CPU time). The
+260 passing runs cover 2,238 of 2,249 lines (99.5%) and 1,813 of 1,824
 branches (99.4%) of the 62 RTL files, every file reaches 90% of its lines
-and branches, and all 97 cover points of the table below were hit. The
+and branches, and all 102 cover points of the table below were hit. The
 lowest files are ``lgz_dec_prep.v`` (92.3% of branches), ``lgz_sfq_free.v``
 (92.9% of branches), ``lgz_itc_stream.v`` (94.7% of lines) and
 ``lgz_dma_walk.v`` (95.0% of branches). The report lists every missed line
