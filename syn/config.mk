@@ -28,9 +28,10 @@ export TNS_END_PERCENT = 100
 # Repair hold with room to spare, because detailed routing moves the fast
 # corner's hold slack by a few picoseconds after the last repair
 export HOLD_SLACK_MARGIN = 20
-# Give lgz_sfq twice that, because routing to its descriptor store's write
-# pins took 21 ps of the 20
-ifeq ($(DESIGN_NAME),lgz_sfq)
+# Give lgz_sfq and the whole lgz_qpp twice that, because detailed routing
+# took more than 20 ps of hold slack in their layouts (lgz_sfq at its
+# descriptor store's write pins)
+ifneq ($(filter $(DESIGN_NAME),lgz_sfq lgz_qpp),)
 export HOLD_SLACK_MARGIN = 40
 endif
 
