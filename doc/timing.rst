@@ -225,9 +225,10 @@ The configuration goes beyond the flow's defaults in these settings:
   stops the run if a macro has signal pins on more than one edge.
 * Hold is repaired with 20 ps in hand (``HOLD_SLACK_MARGIN``), because
   without it ``lgz_csr`` ended at -1 ps of hold slack at the fast corner
-  after detailed routing. ``lgz_sfq`` is repaired with 40 ps, because
-  detailed routing took 20 to 21 ps of hold slack at the write data of its
-  descriptor store macros.
+  after detailed routing. ``lgz_sfq`` and the whole ``lgz_qpp`` are
+  repaired with 40 ps, because detailed routing took more than 20 ps of
+  hold slack in their layouts (in ``lgz_sfq`` at the write data of its
+  descriptor store macros).
 * A second hold repair runs after the clock tree (``syn/pnr_hold.tcl``) and
   may add buffers up to 60% of the design's cells. The minimum port delays
   count from the ideal clock edge while the tree puts 150 to 750 ps of
@@ -313,9 +314,10 @@ Large units
 ``lgz_siso`` is the window control and 16 identical lanes, so its lane is
 also laid out alone (above). The whole units and the two flop buffers are
 laid out in runs of 7 to 65 minutes of flow on 2 cores (``lgz_rdm_dibuf``
-36 minutes, and its proof 228 s at up to 10.4 GB). Paths between
-sub-units are timed after routing in these rows. Every row but that of
-``lgz_qpp`` was measured with the configuration and the RTL as they stand.
+36 minutes, and its proof 228 s at up to 10.4 GB), and ``lgz_qpp`` in about
+20 minutes on 4 cores. Paths between sub-units are timed after routing in
+these rows. Every row was measured with the configuration and the RTL as
+they stand.
 
 =======================================  =========  ======  ==========  =========  ===  ========  =======  ========  =======  ===============
 make target                              cells      macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  proof
@@ -327,20 +329,20 @@ make target                              cells      macros  area (um2)  open net
 ``make pnr PNR_UNIT=lgz_enc_in``         86,832     2       11,302      0          0    +151 ps   +95 ps   +1276 ps  +18 ps   equivalent
 ``make pnr PNR_UNIT=lgz_enc_rm``         290,909    0       36,285      0          0    +794 ps   +89 ps   +1400 ps  +14 ps   equivalent
 ``make pnr PNR_UNIT=lgz_enc``            410,075    2       51,732      0          0    +194 ps   +83 ps   +1273 ps  +8 ps    equivalent
-``make pnr PNR_UNIT=lgz_qpp`` (earlier)  749,806    35      120,662     0          0    +195 ps   +33 ps   +962 ps   +4 ps    x as don't care
+``make pnr PNR_UNIT=lgz_qpp``            891,118    35      131,316     0          0    +204 ps   +45 ps   +1113 ps  +14 ps   equivalent
 =======================================  =========  ======  ==========  =========  ===  ========  =======  ========  =======  ===============
 
 Every one of these routes without a violation or a fault among fixed
-shapes, has both supply nets connected and meets both corners. All but
-``lgz_qpp`` are signed off, so the encoder is signed off whole, and the
-QPP unit and the rate dematcher are signed off by their parts. The
-``lgz_qpp`` row was measured once, before the core ring, the pin-edge strip,
-the zero read past the last row and the reset of the unit's sort settings,
-and its proof passed only with unknowns as don't care (Equivalence). The
-whole ``lgz_rdm`` was not laid out: its one run (735,229 cells after
-synthesis) was ended by the machine running out of memory in global
-placement, so the logic of its top file and the paths between its parts
-are timed in synthesis only.
+shapes, has both supply nets connected, meets both corners and is signed
+off, so the encoder and the QPP unit are signed off whole, and the rate
+dematcher by its parts. ``lgz_qpp`` is repaired with a hold margin of
+40 ps, as ``lgz_sfq`` is: its first run with 20 ps (734,627 cells, WC
++80 ps and +23 ps, BC +1118 ps and -5 ps, proved equivalent in 100 s) missed
+fast-corner hold by 5 ps, and its worst path was not examined. The proof of
+the second run took 124 s. The whole ``lgz_rdm`` was not laid out: its one
+run, in an earlier round (735,229 cells after synthesis), was ended by the
+machine running out of memory in global placement, so the logic of its top
+file and the paths between its parts are timed in synthesis only.
 
 Against the earlier runs without the core ring, WC setup fell from
 +137 ps to +20 ps in ``lgz_dma`` and from +65 ps to +21 ps in
@@ -349,6 +351,8 @@ Against the earlier runs without the core ring, WC setup fell from
 port's 500 ps input delay. Whether the ring or the spread between runs
 moved them was not tested. Fast-corner hold ends at +3 ps in ``lgz_rdm_dibuf`` and +8 ps in
 ``lgz_siso`` and ``lgz_enc``, below the 20 ps that the repair aims for.
+The worst static IR drop of ``lgz_qpp`` is printed as 796 mV, more than the
+630 mV supply, so that analysis is not trusted for the macros' terminals.
 
 The output buffer of ``lgz_qpp`` registers its write port, and its banks
 have a write address of their own (the one-read one-write wrapper, still
@@ -456,8 +460,7 @@ Equivalence
 The proof takes the inner stages that the unit's synthesis kept as hints,
 lists ``clk`` as the only clock, and leaves the registers without reset free
 at power-up. Only a proof that ends in equivalence passes, and every row of
-the two tables above but the earlier ``lgz_qpp`` passed it with this
-default job.
+the two tables above passed it with this default job.
 
 An unknown value in the RTL that the inputs can reach keeps the proof from
 an answer, because the proof asks the netlist to agree with every value of
@@ -481,7 +484,8 @@ make target                                    result                           
 ``make pnr PNR_UNIT=lgz_enc``                  equivalent                             145 s
 ``make pnr-equiv PNR_UNIT=lgz_qpp_outbuf``     equivalent                             329 s
 ``make pnr PNR_UNIT=lgz_rdm_dibuf``            equivalent                             228 s
-the earlier ``lgz_qpp``, ``make pnr``          no answer (exit 2)                     1,800 s
+``make pnr PNR_UNIT=lgz_qpp``                   equivalent                             124 s
+an earlier ``lgz_qpp``, ``make pnr``           no answer (exit 2)                     1,800 s
 the same, ``EQUIV_GOLDEN_X=dont_care``         equivalent                             160 s
 =============================================  =====================================  =========
 
@@ -496,9 +500,8 @@ open-tool stand-in that the tool notes describe (sequential equivalence on
 AIG files) was tried on ``lgz_enc_in`` in an earlier round and gave no
 answer in 2,400 s, so no result rests on it.
 
-The block as a whole is signed off unit by unit, with the QPP unit and the
-rate dematcher by their parts, except that the whole ``lgz_rdm`` and the
-whole ``lgz_qpp`` with the RTL as it stands were not laid out.
+The block as a whole is signed off unit by unit, with the rate dematcher
+by its parts, because the whole ``lgz_rdm`` was not laid out.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
