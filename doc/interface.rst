@@ -413,16 +413,31 @@ the open flag and the owner in dispatch order:
   the context as it was. An abort of a PASID row closes the contexts that
   its PASID owns.
 
-The running CRC is cleared when a first CB's decode starts. When a CB's
-decode ends, the CRC24A of its payload positions F to K-1 (F to K-25 when
-cb_crc24b is set) is folded in as ctx x^len + crc mod g24A, in dispatch
-order. The TB check of a last CB passes when that combined remainder,
-with the CB's own payload CRC of the half-iteration, is zero. With stop rule
-2, decoding stops after the first half-iteration whose TB check passes. The
+Each CB with tb set that passes validation has events on its context, and
+the block handles the events of one context strictly in dispatch order,
+each one waiting until the events of every earlier CB of that context have
+been handled:
+
+* A CB that ends its decode (status OK, whatever its flags) folds in the
+  CRC24A of its payload positions F to K-1 (F to K-25 when cb_crc24b is
+  set): the context becomes ctx x^len + crc mod g24A, where len is the
+  number of those positions, and ctx is taken as 0 for a first CB.
+* A CB that ends any other way (FAULT or BUS_ERROR on any stream, or
+  ABORTED) is settled without a fold, and leaves the running CRC as it was.
+* A last CB (tb_last set, tb_first clear) reads the running CRC when its
+  decode starts, so its decode starts only after every earlier CB of its
+  context has been folded or settled. Its input is read and dematched while
+  it waits.
+
+The TB check of a last CB passes when the value it read, times x^len, plus
+its own payload CRC of the half-iteration, is zero. With stop rule 2,
+decoding stops after the first half-iteration whose TB check passes. The
 record's tb_crc_pass flag reports the check after the last half-iteration
-done for every OK last CB, whatever the stop rule. A job that faults on its
-input or HARQ read neither clears nor folds the running CRC, although its
-validation has opened or closed the context.
+done for every OK last CB, whatever the stop rule. A first CB of the next
+TB on the same context folds only after the previous TB's last CB has
+ended, so it never changes the value that the last CB reads. An abort of
+the PASID row or the work queue of a waiting last CB, or a cancel of it,
+ends it with ABORTED. A CB that fails validation has no event.
 
 Output
 ------
@@ -565,17 +580,29 @@ record (rec_addr)      write
 Before the host unmaps or reuses a page that a job may still use, it sends
 an invalidation of the page and waits for its completion.
 
-A job's HARQ read starts only after the HARQ writes of every earlier job
-have their B responses, so a retransmission always combines with its
-predecessor's image.
+A job with harq_in or harq_out touches its HARQ image (the 3K + 12 bytes
+from ``harq_addr``) only after every earlier job of the same PASID whose
+image overlaps its own has finished with the image: the earlier job's HARQ
+writes have their B responses, its HARQ read has ended when it has no
+HARQ write, or it has ended without touching the image. The job's HARQ
+read waits, and a job with harq_out alone waits before its first HARQ
+write. A retransmission therefore always combines with the image that its
+predecessor wrote, and jobs that share an image see it as if they had run
+one after the other in dispatch order, whichever decoder pipeline runs
+each of them. Jobs of other PASIDs, jobs with disjoint images and jobs
+with neither flag never wait for each other.
 
 Ordering
 --------
 
 Completion records of one PASID on one work queue are written in
 submission order. Jobs of different work queues, or different PASIDs, may
-complete in any order. Interrupt messages follow their records' B
-responses in the same order.
+complete in any order, and a long job of one PASID does not hold back the
+records of other PASIDs or work queues. Interrupt messages follow their
+records' B responses in the same order. The block holds up to 16 jobs
+between dispatch and record. A build with two decoder pipelines
+(``CAPS``) runs two decode jobs at once, and the record does not say which
+pipeline ran a job.
 
 Within a work queue the scheduler serves its buckets by deficit round robin
 in increasing bucket order. After a reset the round of every work queue
@@ -626,9 +653,10 @@ address, or a write to a read-only register, gets PSLVERR.
 offset  name             type  fields
 ======  ===============  ====  ==============================================
 0x000   ID               RO    0x4C475A01
-0x004   CAPS             RO    [3:0] work queues (8), [16] encoder present
+0x004   CAPS             RO    [3:0] work queues (8), [11:8] decoder
+                               pipelines (1 or 2), [16] encoder present
 0x008   STATUS           RO    [0] initialized, [1] command busy
-0x00C   VERSION          RO    [31:16] major (1), [15:0] minor (0)
+0x00C   VERSION          RO    [31:16] major (1), [15:0] minor (1)
 0x010   CMD              WO    [1:0] 1 abort, 2 drain, 3 release (unblock);
                                [2] target
                                0 row, 1 WQ; [15:8] row or WQ
@@ -658,6 +686,11 @@ offset  name             type  fields
 0x218   STAT_FAULT       RW    FAULT and BUS_ERROR records
 0x21C   STAT_ABORTED     RW    ABORTED records
 0x220   STAT_HALF_ITERS  RW    half-iterations done
+0x240   STAT_DEC_JOBS(p) RW    at 0x240 + 8p: decodes started on decoder
+                               pipeline p
+0x244   STAT_DEC_BUSY(p) RW    at 0x244 + 8p: cycles in which pipeline p's
+                               core holds a job, from its decode start to
+                               the end of its output
 0x300   ERRLOG_COUNT     RO    [4:0] entries (up to 16), [31] overflow
 0x304   ERRLOG_HEAD      RO    [7:0] code, [11:8] reason, [14:12] WQ
 0x308   ERRLOG_PASID     RO    [19:0] PASID of the head entry
@@ -665,8 +698,9 @@ offset  name             type  fields
 ======  ===============  ====  ==============================================
 
 Every RW register resets to 0, and ID, CAPS and VERSION are constants.
-ID reads 0x4C475A01 and VERSION reads 0x00010000 (release 1.0) from the
-first access after reset on. A read of a
+ID reads 0x4C475A01 and VERSION reads 0x00010001 (release 1.1) from the
+first access after reset on. The statistics of a decoder pipeline that the
+build does not have (p = 1 when ``CAPS`` gives one pipeline) are unmapped. A read of a
 write-only register (``CMD``, ``ERRLOG_POP``) returns 0, and so do
 ``ERRLOG_HEAD`` and ``ERRLOG_PASID`` while the error log is empty. Statistics
 wrap at 2^32 and are cleared by a write of any value; an event in the cycle
@@ -717,7 +751,7 @@ salt period and the error interrupt, then read ``STATUS`` until bit 0
 (initialized) is 1::
 
     read   0x000  ID             0x4C475A01
-    read   0x00C  VERSION        0x00010000
+    read   0x00C  VERSION        0x00010001
     write  0x020  PTAB_ROW       0x0000009C   row 156: set 39, way 0
     write  0x024  PTAB_PASID     0x80000123   valid, PASID 0x00123
     write  0x028  PTAB_CTRL      0x00030601   enable, opcodes 1 and 2,

@@ -363,6 +363,32 @@ prefix keeps its name (``rdm_done_valid``). Every wire of a DMA client
 stream, in both directions, takes the client's prefix and the stream name
 instead (``rdm_in_cmd_ready`` for the rate dematcher's input stream).
 
+Decoder pipelines
+~~~~~~~~~~~~~~~~~
+
+``lgz_fec`` has a parameter ``DEC_NUM``, 1 or 2 (default 2), checked at
+elaboration. Pipeline p is the generate block ``g_pipe[p]``, which holds one
+``lgz_rdm`` and one ``lgz_dec``. Every port of ``lgz_job``, ``lgz_dma`` and
+``lgz_csr`` that serves a pipeline is ``DEC_NUM`` copies of the signal that
+the tables below give, with pipeline p in bits [p*w +: w], so a one-bit
+signal becomes a ``DEC_NUM``-bit vector. Each of these units has its own
+``DEC_NUM`` parameter. In ``lgz_fec`` the wires between a pipeline and the
+shared units are vectors named as below, and the wires that stay inside a
+pipeline (rate dematcher to input buffers) are declared in the generate
+block. The job index is 4 bits (16 entries).
+
+The job unit assigns each valid decode job, in dispatch order, to a
+pipeline whose rate dematcher is ready and whose core has a free input
+buffer, the lower index when both are. It takes at most one rate
+dematcher start per cycle, and never takes a job's start before the start
+of an earlier decode job. Each pipeline starts its decodes in the order of
+its fills. Cancels name the job index, and each pipeline acts only on a
+job that it holds.
+
+The job unit gives the register unit two signals per pipeline:
+``stat_dec_start``, a pulse for each decode start taken, and
+``stat_dec_busy``, high from a decode start to that job's ``dec_done``.
+
 Portal to scheduler
 ~~~~~~~~~~~~~~~~~~~
 
@@ -479,6 +505,12 @@ encoder output           write      ``ewr_``     ``enc_ewr_``
 completion records       write      ``rec_``     ``job_rec_``
 =======================  =========  ===========  ============
 
+The first four are per pipeline, so the DMA unit has 4 ``DEC_NUM`` + 3
+clients, 11 with two pipelines, served round robin. Each read stream has
+its own AXI ID, and each write stream its own AW ID: 0 to 3 for pipeline
+0's streams in the order of the table, 4 for the encoder input, 5 for the
+encoder output, 6 for records and 8 to 11 for pipeline 1's streams.
+
 ==================  =====  ==================================================
 signal              width  meaning
 ==================  =====  ==================================================
@@ -514,7 +546,7 @@ signal              width  meaning
 ==================  =====  ==================================================
 rdm_start_valid     1      start filling an input buffer (ready returned)
 rdm_start_ready     1
-rdm_start_job       3
+rdm_start_job       4
 rdm_start_buf       1      input buffer to fill
 rdm_start_desc      512
 rdm_start_pasid     20
@@ -522,27 +554,48 @@ rdm_start_priv      1
 rdm_done_valid      1      the buffer is full and every HARQ write has its
                            B response, or the job ended early; jobs are
                            reported in the order they started
-rdm_done_job        3
+rdm_done_job        4
 rdm_done_status     2      DMA status of the first failing stream
 rdm_done_stream     8      STREAM_* code of that stream
 rdm_done_bytes      32
 rdm_done_addr       64
 rdm_cancel          1      level, with ``rdm_cancel_job``: stop the job
-rdm_cancel_job      3
+rdm_cancel_job      4
+hx_valid            2      HARQ write slots of this rate dematcher (below)
+hx_job              2x4
+hx_pasid            2x20
+hx_first            2x64   first byte of the slot's HARQ image
+hx_last             2x64   last byte, ``harq_addr`` + 3K + 11
+peer_valid          2      the other pipeline's ``hx_*`` (0 with one
+peer_job            2x4    pipeline)
+peer_pasid          2x20
+peer_first          2x64
+peer_last           2x64
 ==================  =====  ==================================================
 
 The rate dematcher raises ``rdm_start_ready`` for the next job as soon as
 the previous job has folded and handed every HARQ write beat to the DMA,
 so at most two jobs are between start and done, the second one reading its
 input while the first one waits for its HARQ write responses. A job's HARQ
-read starts with its input stream, but only after the HARQ write stream of
-the job before it has ended, so a retransmission always combines with its
-predecessor's image. A failure of the HARQ read is reported only when the
-input stream has ended well, so an input failure is the one reported when
-both fail. A cancelled job is reported with status CANCELLED, stream 0,
-bytes and address 0, after every open stream of the job has ended. After
-any job that ends before its folding completes, it clears the deinterleave
-buffer before the next job.
+read starts with its input stream, subject to the slot rule below. A
+failure of the HARQ read is reported only when the input stream has ended
+well, so an input failure is the one reported when both fail. A cancelled
+job is reported with status CANCELLED, stream 0, bytes and address 0,
+after every open stream of the job has ended. After any job that ends
+before its folding completes, it clears the deinterleave buffer before the
+next job.
+
+A slot of ``hx_*`` holds a job of this rate dematcher that has harq_in or
+harq_out set, from the cycle after its start handshake until its last HARQ
+stream has ended (the write stream with harq_out, else the read stream) or
+the job has ended without opening it. At its start handshake a job with
+harq_in or harq_out records every valid slot, its own dematcher's and the
+peer's, that has the job's PASID and whose range overlaps the job's own
+image. Its HARQ read, or its folding when it has harq_out alone, begins
+only when every recorded slot is invalid or holds another job. Job indices
+of live entries are unique and starts are taken in dispatch order, so
+every recorded slot belongs to an earlier job. This replaces release 1.0's
+wait for the previous job's HARQ write stream.
 
 Rate dematcher to input buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -573,7 +626,7 @@ signal               width  meaning
 ===================  =====  ==================================================
 dec_start_valid      1      decode a full input buffer (ready returned)
 dec_start_ready      1
-dec_start_job        3
+dec_start_job        4
 dec_start_buf        1
 dec_start_desc       512
 dec_start_pasid      20
@@ -581,7 +634,7 @@ dec_start_priv       1
 dec_buf_free         1      pulse with ``dec_buf_free_idx``: the core has read
 dec_buf_free_idx     1      the buffer for the last time
 dec_done_valid       1      output written with every B response
-dec_done_job         3
+dec_done_job         4
 dec_done_status      2      DMA status of the output stream, or CANCELLED
 dec_done_flags       4      record flags [19:16]
 dec_done_half_iters  5
@@ -589,7 +642,13 @@ dec_done_cycles      32
 dec_done_bytes       32
 dec_done_addr        64
 dec_cancel           1      level, with ``dec_cancel_job``
-dec_cancel_job       3
+dec_cancel_job       4
+dec_start_ctx        24     running CRC of the context for a last CB
+                            (tb, tb_last, not tb_first), else 0
+dec_done_crc         24     CRC24A of the payload positions of the last
+                            half-iteration done, without the context
+dec_done_shift       24     x^len mod g24A, len the number of payload
+                            positions; both valid with an OK done
 prep_valid           1      ``job_rdm_start_valid``: the job unit lends an
 prep_ready           1      input buffer to the rate dematcher
                             (``rdm_start_ready``), and the core prepares that
@@ -607,13 +666,13 @@ signal              width  meaning
 ==================  =====  ==================================================
 enc_start_valid     1      encode a job (ready returned)
 enc_start_ready     1
-enc_start_job       3
+enc_start_job       4
 enc_start_desc      512
 enc_start_pasid     20
 enc_start_priv      1
 enc_done_valid      1      output written with every B response, or the
                            job ended early
-enc_done_job        3
+enc_done_job        4
 enc_done_status     2      DMA status of the first failing stream, or
                            CANCELLED
 enc_done_stream     8      STREAM_* code of that stream (1 input, 4 output)
@@ -621,7 +680,7 @@ enc_done_cycles     32     ceil((K+4)/8) + ceil(E/64)
 enc_done_bytes      32     OK: ceil(E/8); FAULT: bytes of the stream done
 enc_done_addr       64     FAULT: first address in the denied page
 enc_cancel          1      level, with ``enc_cancel_job``: stop the job
-enc_cancel_job      3
+enc_cancel_job      4
 ==================  =====  ==================================================
 
 The encoder takes jobs in dispatch order and reports each exactly once, in

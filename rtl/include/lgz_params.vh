@@ -7,8 +7,9 @@ localparam PASID_W = 20;
 localparam HANDLE_W = 8;
 localparam WQ_NUM = 8;
 localparam WQ_W = 3;
-localparam JOB_NUM = 8;
-localparam JOB_W = 3;
+localparam JOB_NUM = 16;
+localparam JOB_W = 4;
+localparam DEC_NUM_MAX = 2;
 localparam SLOT_NUM = 512;
 localparam SLOT_W = 9;
 localparam VECTOR_W = 11;
@@ -80,4 +81,5 @@ localparam CLIENT_OUT_WR = 3;
 localparam CLIENT_ENC_RD = 4;
 localparam CLIENT_ENC_WR = 5;
 localparam CLIENT_REC_WR = 6;
+localparam CLIENT_PIPE1 = 8;
 /* verilator lint_on UNUSEDPARAM */

@@ -29,6 +29,9 @@ localparam [11:0] REG_STAT_DESC_ERROR = 12'h214;
 localparam [11:0] REG_STAT_FAULT = 12'h218;
 localparam [11:0] REG_STAT_ABORTED = 12'h21C;
 localparam [11:0] REG_STAT_HALF_ITERS = 12'h220;
+localparam [11:0] REG_STAT_DEC_JOBS = 12'h240;
+localparam [11:0] REG_STAT_DEC_BUSY = 12'h244;
+localparam [11:0] REG_STAT_DEC_STRIDE = 12'h008;
 localparam [11:0] REG_ERRLOG_COUNT = 12'h300;
 localparam [11:0] REG_ERRLOG_HEAD = 12'h304;
 localparam [11:0] REG_ERRLOG_PASID = 12'h308;
@@ -37,8 +40,10 @@ localparam [11:0] REG_ERRLOG_POP = 12'h30C;
 // Constant values
 localparam [31:0] ID_VALUE = 32'h4C47_5A01;
 localparam [15:0] VERSION_MAJOR = 16'd1;
-localparam [15:0] VERSION_MINOR = 16'd0;
+localparam [15:0] VERSION_MINOR = 16'd1;
 localparam CAPS_WQ_LSB = 0;
+localparam CAPS_DEC_LSB = 8;
+localparam CAPS_DEC_W = 4;
 localparam CAPS_ENCODER = 16;
 
 // STATUS
