@@ -6,6 +6,9 @@ module lgz_crc_chk (
     in_valid,
     in_last,
     verdict_valid,
+    verdict_crc,
+    verdict_shift,
+    base_pending,
     prep_start,
     prep_busy,
     prep_table_set,
@@ -15,6 +18,7 @@ module lgz_crc_chk (
     job_table_set
 );
   `include "lgz_params.vh"
+  `include "lgz_core.vh"
 
   // Failed checks, read by the testbench at the end
   int failures = 0;
@@ -24,6 +28,9 @@ module lgz_crc_chk (
   input wire in_valid;
   input wire in_last;
   input wire verdict_valid;
+  input wire [CRC_W-1:0] verdict_crc;
+  input wire [CRC_W-1:0] verdict_shift;
+  input wire base_pending;
   input wire prep_start;
   input wire prep_busy;
   input wire prep_table_set;
@@ -47,6 +54,24 @@ module lgz_crc_chk (
   else begin
     failures++;
     $error("verdict without a last hard bit CRC_LAT cycles before");
+  end
+
+  // The payload CRC and x^len go out with every verdict, and x^len of a
+  // generator with a constant term is never zero
+  verdict_values_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    verdict_valid |-> !$isunknown(verdict_crc) && !$isunknown(verdict_shift) && verdict_shift != 0)
+  else begin
+    failures++;
+    $error("verdict with an unknown payload CRC or a zero or unknown shift");
+  end
+
+  // The given context is shifted by x^len before the job's first hard bits
+  context_before_bits :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !job_load && !base_pending)
+  else begin
+    failures++;
+    $error("hard bits arrived before the start context was shifted");
   end
 
   // A restart while busy abandons a set that no job is about to load
@@ -86,6 +111,9 @@ bind lgz_crc lgz_crc_chk u_chk (
     .in_valid      (in_valid),
     .in_last       (in_last),
     .verdict_valid (verdict_valid),
+    .verdict_crc   (verdict_crc),
+    .verdict_shift (verdict_shift),
+    .base_pending  (base_pending),
     .prep_start    (prep_start),
     .prep_busy     (prep_busy),
     .prep_table_set(prep_table_set),

@@ -20,8 +20,14 @@ module lgz_itc_chk (
     owr_wr_data,
     owr_done_valid,
     dec_done_valid,
+    dec_done_job,
+    dec_done_status,
+    dec_done_crc,
+    dec_done_shift,
     dec_start_valid,
     dec_start_ready,
+    dec_start_job,
+    dec_buf_free,
     init_busy
 );
   `include "lgz_params.vh"
@@ -49,9 +55,29 @@ module lgz_itc_chk (
   input wire [BEAT_W-1:0] owr_wr_data;
   input wire owr_done_valid;
   input wire dec_done_valid;
+  input wire [JOB_W-1:0] dec_done_job;
+  input wire [DMA_STATUS_W-1:0] dec_done_status;
+  input wire [CRC_W-1:0] dec_done_crc;
+  input wire [CRC_W-1:0] dec_done_shift;
   input wire dec_start_valid;
   input wire dec_start_ready;
+  input wire [JOB_W-1:0] dec_start_job;
+  input wire dec_buf_free;
   input wire init_busy;
+
+  // Jobs taken by the core and not yet reported, one bit per job index
+  reg [JOB_NUM-1:0] held;
+  wire start_taken = dec_start_valid && dec_start_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= {JOB_NUM{1'b0}};
+    end else begin
+      held <= (held & ~(dec_done_valid ? ({{(JOB_NUM - 1) {1'b0}}, 1'b1} << dec_done_job) :
+          {JOB_NUM{1'b0}})) | (start_taken ? ({{(JOB_NUM - 1) {1'b0}}, 1'b1} << dec_start_job) :
+          {JOB_NUM{1'b0}});
+    end
+  end
 
   // Schedule: acquisition reads lead straight into pair 0
   wire rd_acq = rd_first_pair && !rd_valid;
@@ -131,6 +157,47 @@ module lgz_itc_chk (
     $error("output beat dropped or changed before it was taken");
   end
 
+  // Job handshakes: each taken job is reported once, under its own index
+  start_index_known :
+  assert property (@(posedge clk) disable iff (!rst_n) start_taken |-> !$isunknown(dec_start_job))
+  else begin
+    failures++;
+    $error("start taken with an unknown job index");
+  end
+
+  start_index_free :
+  assert property (@(posedge clk) disable iff (!rst_n) start_taken |-> !held[dec_start_job])
+  else begin
+    failures++;
+    $error("job %0d started again while the core still holds it", dec_start_job);
+  end
+
+  done_for_held_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_done_valid |-> !$isunknown(dec_done_job) && held[dec_done_job])
+  else begin
+    failures++;
+    $error("done for job %0d, which the core does not hold", dec_done_job);
+  end
+
+  ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !dec_start_ready && !dec_done_valid && !dec_buf_free)
+  else begin
+    failures++;
+    $error("start ready, done or buffer free high in reset");
+  end
+
+  // The fold values are known with every OK done
+  done_fold_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_done_valid && dec_done_status == DMA_OK |-> !$isunknown(dec_done_crc) && !$isunknown(
+      dec_done_shift
+  ) && dec_done_shift != 0)
+  else begin
+    failures++;
+    $error("OK done for job %0d with an unknown payload CRC or shift", dec_done_job);
+  end
+
   done_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) dec_done_valid |=> !dec_done_valid)
   else begin
@@ -163,7 +230,13 @@ bind lgz_dec lgz_itc_chk u_itc_chk (
     .owr_wr_data    (owr_wr_data),
     .owr_done_valid (owr_done_valid),
     .dec_done_valid (dec_done_valid),
+    .dec_done_job   (dec_done_job),
+    .dec_done_status(dec_done_status),
+    .dec_done_crc   (dec_done_crc),
+    .dec_done_shift (dec_done_shift),
     .dec_start_valid(dec_start_valid),
     .dec_start_ready(dec_start_ready),
+    .dec_start_job  (dec_start_job),
+    .dec_buf_free   (dec_buf_free),
     .init_busy      (init_busy)
 );

@@ -13,9 +13,7 @@ module lgz_crc (
     prep_busy,
     job_load,
     job_table_set,
-    job_tb,
-    job_tb_first,
-    job_tb_ctx,
+    job_ctx,
     in_valid,
     in_first,
     in_last,
@@ -26,8 +24,8 @@ module lgz_crc (
     verdict_valid,
     verdict_pass,
     verdict_tb_pass,
-    fold_capture,
-    fold
+    verdict_crc,
+    verdict_shift
 );
   `include "lgz_params.vh"
   `include "lgz_core.vh"
@@ -44,9 +42,7 @@ module lgz_crc (
   output wire prep_busy;
   input wire job_load;
   input wire job_table_set;
-  input wire job_tb;
-  input wire job_tb_first;
-  input wire [3:0] job_tb_ctx;
+  input wire [CRC_W-1:0] job_ctx;
   input wire in_valid;
   input wire in_first;
   input wire in_last;
@@ -57,8 +53,8 @@ module lgz_crc (
   output wire verdict_valid;
   output wire verdict_pass;
   output wire verdict_tb_pass;
-  input wire fold_capture;
-  input wire fold;
+  output wire [CRC_W-1:0] verdict_crc;
+  output wire [CRC_W-1:0] verdict_shift;
 
   localparam [1:0] PREP_IDLE = 2'd0;
   localparam [1:0] PREP_TABLE = 2'd1;
@@ -97,15 +93,11 @@ module lgz_crc (
   reg [CRC_W-1:0] length_shift[0:1];
   reg active_set;
 
-  // Transport-block contexts
-  reg [CRC_W-1:0] tb_context[0:TB_CTX_NUM-1];
-  reg job_tb_q;
-  reg [3:0] job_ctx_q;
+  // Start context of the decoding job
   reg [CRC_W-1:0] base_value;
   reg [CRC_W-1:0] base_shifted;
+  reg [CRC_W-1:0] job_shift;
   reg base_pending;
-  reg [CRC_W-1:0] fold_value;
-  reg fold_ready;
 
   // Accumulation pipeline
   reg [2:0] stage_valid;
@@ -130,7 +122,7 @@ module lgz_crc (
   reg [VERDICT_DELAY:0] verdict_valid_q;
   reg [VERDICT_DELAY:0] verdict_pass_q;
   reg [VERDICT_DELAY:0] verdict_tb_pass_q;
-  reg [CRC_W-1:0] verdict_total_q[0:VERDICT_DELAY];
+  reg [CRC_W-1:0] verdict_crc_q[0:VERDICT_DELAY];
   wire [CRC_W-1:0] table_b_even[0:1];
   wire [CRC_W-1:0] table_b_odd[0:1];
   wire [CRC_W-1:0] table_a_even[0:1];
@@ -344,34 +336,21 @@ module lgz_crc (
     end
   endgenerate
 
-  // Start the job from a cleared or a running context
+  // Shift the given context by x^len in the cycle after the load
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (lane = 0; lane < TB_CTX_NUM; lane = lane + 1) tb_context[lane] <= {CRC_W{1'b0}};
-      job_tb_q <= 1'b0;
-      job_ctx_q <= 4'd0;
       base_pending <= 1'b0;
-      fold_ready <= 1'b0;
     end else begin
       base_pending <= job_load;
-      if (job_load) begin
-        job_tb_q   <= job_tb;
-        job_ctx_q  <= job_tb_ctx;
-        fold_ready <= 1'b0;
-        if (job_tb && job_tb_first) tb_context[job_tb_ctx] <= {CRC_W{1'b0}};
-      end else if (fold_capture) begin
-        fold_ready <= 1'b1;
-      end else if (fold && fold_ready && job_tb_q) begin
-        tb_context[job_ctx_q] <= fold_value;
-        fold_ready <= 1'b0;
-      end
     end
   end
 
   always @(posedge clk) begin
-    if (job_load) base_value <= (job_tb && !job_tb_first) ? tb_context[job_tb_ctx] : {CRC_W{1'b0}};
-    if (base_pending) base_shifted <= gf_mul(base_value, length_shift[active_set], CRC24A_POLY);
-    if (fold_capture) fold_value <= verdict_total_q[VERDICT_DELAY];
+    if (job_load) base_value <= job_ctx;
+    if (base_pending) begin
+      base_shifted <= gf_mul(base_value, length_shift[active_set], CRC24A_POLY);
+      job_shift <= length_shift[active_set];
+    end
   end
 
   // Register the bits while the tables read
@@ -429,7 +408,7 @@ module lgz_crc (
     end
   end
 
-  // Fold the running context in front of this block's payload
+  // Put the context in front of this block's payload
   assign total_a = base_shifted ^ remainder_a;
 
   // Hand the verdicts out CRC_LAT cycles after the last bit
@@ -451,14 +430,17 @@ module lgz_crc (
     end
   end
 
+  // Carry the payload CRC24A alongside, without the context
   always @(posedge clk) begin
-    verdict_total_q[0] <= total_a;
+    verdict_crc_q[0] <= remainder_a;
     for (stage = 1; stage <= VERDICT_DELAY; stage = stage + 1)
-    verdict_total_q[stage] <= verdict_total_q[stage-1];
+    verdict_crc_q[stage] <= verdict_crc_q[stage-1];
   end
 
   assign verdict_valid = verdict_valid_q[VERDICT_DELAY];
   assign verdict_pass = verdict_pass_q[VERDICT_DELAY];
   assign verdict_tb_pass = verdict_tb_pass_q[VERDICT_DELAY];
+  assign verdict_crc = verdict_crc_q[VERDICT_DELAY];
+  assign verdict_shift = job_shift;
 
 endmodule

@@ -22,6 +22,9 @@ module lgz_dec (
     dec_done_addr,
     dec_cancel,
     dec_cancel_job,
+    dec_start_ctx,
+    dec_done_crc,
+    dec_done_shift,
     prep_valid,
     prep_ready,
     prep_buf,
@@ -77,6 +80,9 @@ module lgz_dec (
   output wire [ADDR_W-1:0] dec_done_addr;
   input wire dec_cancel;
   input wire [JOB_W-1:0] dec_cancel_job;
+  input wire [CRC_W-1:0] dec_start_ctx;
+  output wire [CRC_W-1:0] dec_done_crc;
+  output wire [CRC_W-1:0] dec_done_shift;
 
   input wire prep_valid;
   input wire prep_ready;
@@ -136,9 +142,7 @@ module lgz_dec (
   wire run_cb_crc24b;
   wire qpp_init_busy;
   wire crc_prep_busy;
-  wire job_tb;
-  wire job_tb_first;
-  wire [3:0] job_tb_ctx;
+  wire [CRC_W-1:0] job_ctx;
 
   // Job configuration
   wire job_load;
@@ -201,8 +205,8 @@ module lgz_dec (
   wire verdict_valid;
   wire verdict_pass;
   wire verdict_tb_pass;
-  wire fold_capture;
-  wire fold;
+  wire [CRC_W-1:0] verdict_crc;
+  wire [CRC_W-1:0] verdict_shift;
   wire out_block;
   wire str_valid;
   wire str_buf;
@@ -232,6 +236,9 @@ module lgz_dec (
       .dec_done_addr      (dec_done_addr),
       .dec_cancel         (dec_cancel),
       .dec_cancel_job     (dec_cancel_job),
+      .dec_start_ctx      (dec_start_ctx),
+      .dec_done_crc       (dec_done_crc),
+      .dec_done_shift     (dec_done_shift),
       .owr_cmd_valid      (owr_cmd_valid),
       .owr_cmd_ready      (owr_cmd_ready),
       .owr_cmd_pasid      (owr_cmd_pasid),
@@ -257,9 +264,7 @@ module lgz_dec (
       .prep_filler        (check_filler),
       .prep_cb_crc24b     (check_cb_crc24b),
       .prep_busy          (1'b0),
-      .job_tb             (job_tb),
-      .job_tb_first       (job_tb_first),
-      .job_tb_ctx         (job_tb_ctx),
+      .job_ctx            (job_ctx),
       .job_load           (job_load),
       .cfg_sub_len        (cfg_sub_len),
       .cfg_win            (cfg_win),
@@ -286,8 +291,8 @@ module lgz_dec (
       .verdict_valid      (verdict_valid),
       .verdict_pass       (verdict_pass),
       .verdict_tb_pass    (verdict_tb_pass),
-      .fold_capture       (fold_capture),
-      .fold               (fold),
+      .verdict_crc        (verdict_crc),
+      .verdict_shift      (verdict_shift),
       .out_block          (out_block),
       .str_valid          (str_valid),
       .str_buf            (str_buf),
@@ -440,9 +445,7 @@ module lgz_dec (
       .prep_busy      (crc_prep_busy),
       .job_load       (job_load),
       .job_table_set  (load_set),
-      .job_tb         (job_tb),
-      .job_tb_first   (job_tb_first),
-      .job_tb_ctx     (job_tb_ctx),
+      .job_ctx        (job_ctx),
       .in_valid       (crc_valid),
       .in_first       (crc_first),
       .in_last        (crc_last),
@@ -453,8 +456,8 @@ module lgz_dec (
       .verdict_valid  (verdict_valid),
       .verdict_pass   (verdict_pass),
       .verdict_tb_pass(verdict_tb_pass),
-      .fold_capture   (fold_capture),
-      .fold           (fold)
+      .verdict_crc    (verdict_crc),
+      .verdict_shift  (verdict_shift)
   );
 
 endmodule

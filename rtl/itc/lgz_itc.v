@@ -22,6 +22,9 @@ module lgz_itc (
     dec_done_addr,
     dec_cancel,
     dec_cancel_job,
+    dec_start_ctx,
+    dec_done_crc,
+    dec_done_shift,
     owr_cmd_valid,
     owr_cmd_ready,
     owr_cmd_pasid,
@@ -47,9 +50,7 @@ module lgz_itc (
     prep_filler,
     prep_cb_crc24b,
     prep_busy,
-    job_tb,
-    job_tb_first,
-    job_tb_ctx,
+    job_ctx,
     job_load,
     cfg_sub_len,
     cfg_win,
@@ -76,8 +77,8 @@ module lgz_itc (
     verdict_valid,
     verdict_pass,
     verdict_tb_pass,
-    fold_capture,
-    fold,
+    verdict_crc,
+    verdict_shift,
     out_block,
     str_valid,
     str_buf,
@@ -114,6 +115,9 @@ module lgz_itc (
   output reg [ADDR_W-1:0] dec_done_addr;
   input wire dec_cancel;
   input wire [JOB_W-1:0] dec_cancel_job;
+  input wire [CRC_W-1:0] dec_start_ctx;
+  output reg [CRC_W-1:0] dec_done_crc;
+  output reg [CRC_W-1:0] dec_done_shift;
 
   output wire owr_cmd_valid;
   input wire owr_cmd_ready;
@@ -141,9 +145,7 @@ module lgz_itc (
   output wire [F_W-1:0] prep_filler;
   output wire prep_cb_crc24b;
   input wire prep_busy;
-  output wire job_tb;
-  output wire job_tb_first;
-  output wire [DESC_TB_CTX_W-1:0] job_tb_ctx;
+  output wire [CRC_W-1:0] job_ctx;
 
   output wire job_load;
   output reg [SUB_W-1:0] cfg_sub_len;
@@ -174,8 +176,8 @@ module lgz_itc (
   input wire verdict_valid;
   input wire verdict_pass;
   input wire verdict_tb_pass;
-  output wire fold_capture;
-  output wire fold;
+  input wire [CRC_W-1:0] verdict_crc;
+  input wire [CRC_W-1:0] verdict_shift;
   output wire out_block;
 
   output wire str_valid;
@@ -199,7 +201,9 @@ module lgz_itc (
   localparam R_PRIV = R_ADDR + ADDR_W;
   localparam R_PASID = R_PRIV + 1;
   localparam R_JOB = R_PASID + PASID_W;
-  localparam RES_W = R_JOB + JOB_W;
+  localparam R_CRC = R_JOB + JOB_W;
+  localparam R_SHIFT = R_CRC + CRC_W;
+  localparam RES_W = R_SHIFT + CRC_W;
 
   localparam [1:0] PEND_EMPTY = 2'd0;
   localparam [1:0] PEND_KICK = 2'd1;
@@ -227,12 +231,12 @@ module lgz_itc (
   reg [2:0] pend_lanes_log2;
   reg pend_cb_crc24b;
   reg pend_tb;
-  reg pend_tb_first;
   reg pend_tb_last;
-  reg [DESC_TB_CTX_W-1:0] pend_tb_ctx;
+  reg [CRC_W-1:0] pend_ctx;
   wire [K_W-1:0] start_k;
   wire [2:0] start_lanes_log2;
   wire [4:0] pend_half_border;
+  wire start_last_cb;
 
   // Decoding job
   reg dec_active;
@@ -246,6 +250,8 @@ module lgz_itc (
   reg [DESC_STOP_W-1:0] d_stop;
   reg [ADDR_W-1:0] d_addr;
   reg d_tb_last_cb;
+  reg [CRC_W-1:0] d_crc;
+  reg [CRC_W-1:0] d_shift;
   reg [ROW_W-1:0] d_last_pair;
   reg [ROW_W-1:0] d_pairs;
   reg [5:0] d_win_half;
@@ -324,9 +330,11 @@ module lgz_itc (
   assign prep_k = pend_k;
   assign prep_filler = pend_f;
   assign prep_cb_crc24b = pend_cb_crc24b;
-  assign job_tb = pend_tb;
-  assign job_tb_first = pend_tb_first;
-  assign job_tb_ctx = pend_tb_ctx;
+  assign job_ctx = pend_ctx;
+
+  // Take the context for a last CB only, whatever the port carries otherwise
+  assign start_last_cb = dec_start_desc[DESC_TB] && dec_start_desc[DESC_TB_LAST] &&
+      !dec_start_desc[DESC_TB_FIRST];
 
   assign job_load = (pend_state == PEND_READY) && !dec_active && !dd_valid;
 
@@ -385,9 +393,8 @@ module lgz_itc (
       pend_lanes_log2 <= start_lanes_log2;
       pend_cb_crc24b <= dec_start_desc[DESC_CB_CRC24B];
       pend_tb <= dec_start_desc[DESC_TB];
-      pend_tb_first <= dec_start_desc[DESC_TB_FIRST];
       pend_tb_last <= dec_start_desc[DESC_TB_LAST];
-      pend_tb_ctx <= dec_start_desc[DESC_TB_CTX_LSB+:DESC_TB_CTX_W];
+      pend_ctx <= start_last_cb ? dec_start_ctx : {CRC_W{1'b0}};
     end
   end
 
@@ -622,8 +629,14 @@ module lgz_itc (
       ((d_stop == STOP_CB && verdict_pass) || (d_stop == STOP_TB && verdict_tb_pass) ||
        vd_h == {1'b0, d_hi} - 1'b1 ||
        (cancel_req && vd_h + 1'b1 == rd_started && !rd_run && !rd_wait_run));
-  assign fold_capture = final_verdict;
-  assign fold = drained && !cancel_req;
+
+  // Keep the payload CRC and x^len of the last half-iteration done
+  always @(posedge clk) begin
+    if (final_verdict) begin
+      d_crc   <= verdict_crc;
+      d_shift <= verdict_shift;
+    end
+  end
 
   assign out_block = stopped;
 
@@ -639,6 +652,8 @@ module lgz_itc (
   assign flags[FLAG_QPP_CONFLICT] = conflict;
 
   assign d_res = {
+    d_shift,
+    d_crc,
     d_job,
     d_pasid,
     d_priv,
@@ -742,6 +757,8 @@ module lgz_itc (
       dec_done_cycles <= 32'd0;
       dec_done_bytes <= {LEN_W{1'b0}};
       dec_done_addr <= {ADDR_W{1'b0}};
+      dec_done_crc <= {CRC_W{1'b0}};
+      dec_done_shift <= {CRC_W{1'b0}};
     end else begin
       dec_done_valid <= s_valid && (stream_done || (!s_started && s_res[R_CANCEL]));
       if (s_valid && (stream_done || (!s_started && s_res[R_CANCEL]))) begin
@@ -752,6 +769,8 @@ module lgz_itc (
         dec_done_cycles <= s_res[R_CYCLES+:32];
         dec_done_bytes <= stream_done ? stream_bytes : {LEN_W{1'b0}};
         dec_done_addr <= stream_done ? stream_addr : {ADDR_W{1'b0}};
+        dec_done_crc <= s_res[R_CRC+:CRC_W];
+        dec_done_shift <= s_res[R_SHIFT+:CRC_W];
       end
     end
   end

@@ -6,6 +6,7 @@ module tb_core;
   `include "lgz_params.vh"
   `include "lgz_desc.vh"
   `include "lgz_rec.vh"
+  `include "lgz_core.vh"
 
   import "DPI-C" function void lgz_model_reset();
   import "DPI-C" function void lgz_model_decode_setup(
@@ -74,6 +75,9 @@ module tb_core;
   wire [ADDR_W-1:0] dec_done_addr;
   reg dec_cancel;
   reg [JOB_W-1:0] dec_cancel_job;
+  reg [CRC_W-1:0] dec_start_ctx;
+  wire [CRC_W-1:0] dec_done_crc;
+  wire [CRC_W-1:0] dec_done_shift;
 
   // Rate dematcher start, as the core observes it
   reg prep_valid;
@@ -129,6 +133,9 @@ module tb_core;
       .dec_done_addr      (dec_done_addr),
       .dec_cancel         (dec_cancel),
       .dec_cancel_job     (dec_cancel_job),
+      .dec_start_ctx      (dec_start_ctx),
+      .dec_done_crc       (dec_done_crc),
+      .dec_done_shift     (dec_done_shift),
       .prep_valid         (prep_valid),
       .prep_ready         (prep_ready),
       .prep_buf           (prep_buf),
@@ -187,6 +194,10 @@ module tb_core;
   int exp_len[SLOTS];
   int exp_conflict[SLOTS];
   int exp_status[SLOTS];
+  int unsigned exp_crc[SLOTS];
+  int unsigned exp_shift[SLOTS];
+  int unsigned start_ctx[SLOTS];
+  int tb_role[SLOTS];
   byte exp_out[SLOTS][OUT_MAX];
   int done_count;
   int done_hi[SLOTS];
@@ -213,13 +224,29 @@ module tb_core;
   int mon_lanes;
   int mon_hi_model;
 
-  // Transport block state: earlier CBs' payload bits and the current CB's flags
-  bit tb_prefix[$];
+  // Transport block state. The testbench holds the context as the job unit
+  // would: tb_running is the CRC24A of the earlier CBs' decoded payloads,
+  // computed bit by bit from the model's hard bits, and insert_ctx is the
+  // value that a built last CB's TB CRC is made to cancel.
+  localparam [31:0] G24A = 32'h864CFB;
+  localparam ROLE_NONE = 0;
+  localparam ROLE_FIRST = 1;
+  localparam ROLE_MIDDLE = 2;
+  localparam ROLE_LAST = 3;
+  localparam ROLE_WHOLE = 4;
+  int unsigned tb_running;
+  int unsigned insert_ctx;
+  int junk_ctx;
   int tb_insert;
   int cur_tb;
   int cur_tb_first;
   int cur_tb_last;
   int cur_tb_ctx;
+
+  // Context folded from the core's own returns, as the job unit folds it
+  int unsigned fold_ctx;
+  int fold_valid;
+  int crc_checks;
 
   // Code block under construction
   bit cb_bits[K_MAX];
@@ -292,23 +319,52 @@ module tb_core;
     return crc;
   endfunction
 
-  // Compute CRC24A over the TB prefix followed by cb_bits [first, last)
-  function automatic int unsigned tb_crc24a(input int first, input int last);
+  // Continue a CRC24A from a running value over cb_bits [first, last)
+  function automatic int unsigned tb_crc24a(input int unsigned init, input int first,
+                                            input int last);
     int unsigned crc;
-    crc = 0;
-    foreach (tb_prefix[n]) crc = crc_step(crc, tb_prefix[n], 32'h864CFB);
-    for (int n = first; n < last; n++) crc = crc_step(crc, cb_bits[n], 32'h864CFB);
+    crc = init;
+    for (int n = first; n < last; n++) crc = crc_step(crc, cb_bits[n], G24A);
     return crc;
   endfunction
 
-  // Check the TB CRC of half-iteration h of the model's last run
-  function automatic bit tb_check(input int h, input int k, input int f, input int cb_crc);
+  // Continue a CRC24A over the model's hard bits [first, last) of half-iteration h
+  function automatic int unsigned hard_crc24a(input int unsigned init, input int h,
+                                              input int first, input int last);
     int unsigned crc;
-    crc = 0;
-    foreach (tb_prefix[n]) crc = crc_step(crc, tb_prefix[n], 32'h864CFB);
-    for (int n = f; n < (cb_crc ? k - 24 : k); n++)
-    crc = crc_step(crc, lgz_model_hard(h, n) != 0, 32'h864CFB);
-    return crc == 0;
+    crc = init;
+    for (int n = first; n < last; n++) crc = crc_step(crc, lgz_model_hard(h, n) != 0, G24A);
+    return crc;
+  endfunction
+
+  // Give x^len mod g24A by len multiplications by x
+  function automatic int unsigned x_power(input int len);
+    int unsigned power;
+    power = 1;
+    for (int n = 0; n < len; n++) power = crc_step(power, 1'b0, G24A);
+    return power;
+  endfunction
+
+  // Multiply two residues mod g24A by shift and add
+  function automatic int unsigned gf_mul24(input int unsigned a, input int unsigned b);
+    int unsigned product;
+    product = 0;
+    for (int n = 23; n >= 0; n--) begin
+      product = crc_step(product, 1'b0, G24A);
+      if (b[n]) product = product ^ a;
+    end
+    return product;
+  endfunction
+
+  // Give the end of the payload positions
+  function automatic int payload_end(input int k, input int cb_crc);
+    return cb_crc ? k - 24 : k;
+  endfunction
+
+  // Check the TB CRC of half-iteration h of the model's last run from a context
+  function automatic bit tb_check(input int h, input int k, input int f, input int cb_crc,
+                                  input int unsigned ctx);
+    return hard_crc24a(ctx, h, f, payload_end(k, cb_crc)) == 0;
   endfunction
 
   // Encode one constituent code into parity bits and tail
@@ -356,7 +412,7 @@ module tb_core;
       int stop_at;
       int unsigned tb_crc;
       stop_at = with_crc ? k - 24 : k;
-      tb_crc  = tb_crc24a(f, stop_at - 24);
+      tb_crc  = tb_crc24a(insert_ctx, f, stop_at - 24);
       for (int n = 0; n < 24; n++) cb_bits[stop_at-24+n] = tb_crc[23-n];
     end
     if (with_crc) begin
@@ -404,6 +460,11 @@ module tb_core;
     int pass;
     int tb_pass;
     int tb_expected_cycles;
+    int unsigned ctx;
+    int role;
+    role = !cur_tb ? ROLE_NONE : (cur_tb_first && cur_tb_last) ? ROLE_WHOLE :
+        cur_tb_first ? ROLE_FIRST : cur_tb_last ? ROLE_LAST : ROLE_MIDDLE;
+    ctx = (role == ROLE_LAST) ? tb_running : 0;
     lgz_model_reset();
     lgz_model_decode_setup(k, f, f1, f2, hi, win, overlap, stop, cb_crc);
     for (int s = 0; s < 3; s++)
@@ -420,7 +481,7 @@ module tb_core;
       int half_border;
       done = hi;
       for (int h = 0; h < hi; h++) begin
-        if (tb_check(h, k, f, cb_crc)) begin
+        if (tb_check(h, k, f, cb_crc, ctx)) begin
           done = h + 1;
           break;
         end
@@ -433,7 +494,7 @@ module tb_core;
     end
     last = done - 1;
     pass = lgz_model_crc_pass(last);
-    tb_pass = cur_tb && tb_check(last, k, f, cb_crc);
+    tb_pass = cur_tb && tb_check(last, k, f, cb_crc, ctx);
     exp_valid[slot] = 1;
     exp_k[slot] = k;
     exp_f[slot] = f;
@@ -445,16 +506,22 @@ module tb_core;
         (exp_conflict[slot] ? 8 : 0);
     exp_cycles[slot] = (stop == STOP_TB) ? tb_expected_cycles : lgz_model_cycles();
     exp_status[slot] = DMA_OK;
+    exp_crc[slot] = (payload_end(k, cb_crc) > f) ? hard_crc24a(0, last, f, payload_end(k, cb_crc)) : 0;
+    exp_shift[slot] = x_power((payload_end(k, cb_crc) > f) ? payload_end(k, cb_crc) - f : 0);
+    tb_role[slot] = role;
+    // Give the context to a last CB only, and a junk value to every other CB
+    if (role == ROLE_LAST) start_ctx[slot] = ctx;
+    else if (junk_ctx >= 0) start_ctx[slot] = junk_ctx;
+    else start_ctx[slot] = (slot * 32'h9E3779B1 + k * 32'h85EBCA77) & 32'hFFFFFF;
     exp_len[slot] = llr_out ? k - f : (k - f + 7) / 8;
     for (int n = 0; n < exp_len[slot]; n++) exp_out[slot][n] = 0;
     for (int n = f; n < k; n++) begin
       if (llr_out) exp_out[slot][n-f] = byte'(lgz_model_app(last, n));
       else if (lgz_model_hard(last, n) != 0) exp_out[slot][(n-f)/8] |= byte'(1 << ((n - f) % 8));
     end
-    if (cur_tb && !cur_tb_last) begin
-      if (cur_tb_first) tb_prefix.delete();
-      for (int n = f; n < (cb_crc ? k - 24 : k); n++)
-      tb_prefix.push_back(lgz_model_hard(last, n) != 0);
+    if (role == ROLE_FIRST || role == ROLE_MIDDLE) begin
+      if (role == ROLE_FIRST) tb_running = 0;
+      tb_running = hard_crc24a(tb_running, last, f, payload_end(k, cb_crc));
     end
     mon_job = slot;
     mon_k = k;
@@ -462,9 +529,9 @@ module tb_core;
     mon_sub = k / mon_lanes;
     mon_hi_model = done;
     $display(
-        "[%0d] model: job %0d K=%0d F=%0d H=%0d W=%0d overlap=%0d stop=%0d llr=%0d -> %0d half-iterations, cycles %0d, conflict %0d",
+        "[%0d] model: job %0d K=%0d F=%0d H=%0d W=%0d overlap=%0d stop=%0d llr=%0d -> %0d half-iterations, cycles %0d, conflict %0d, context %06x, crc %06x, shift %06x",
         cycle, slot, k, f, hi, win, overlap, stop, llr_out, done, exp_cycles[slot],
-        exp_conflict[slot]);
+        exp_conflict[slot], start_ctx[slot], exp_crc[slot], exp_shift[slot]);
   endtask
 
   // Write the model's decoder input into one input buffer
@@ -564,6 +631,7 @@ module tb_core;
     dec_start_desc  <= desc;
     dec_start_pasid <= 20'h00100 + slot;
     dec_start_priv  <= 1'b0;
+    dec_start_ctx   <= start_ctx[slot][CRC_W-1:0];
     @(posedge clk);
     while (!dec_start_ready) @(posedge clk);
     dec_start_valid <= 1'b0;
@@ -668,6 +736,42 @@ module tb_core;
         $error("job %0d: status expected %0d, seen %0d", slot, exp_status[slot], dec_done_status);
         errors++;
       end else if (exp_status[slot] == DMA_OK) begin
+        // Check the payload CRC and x^len, which are undefined data under a QPP conflict
+        crc_checks++;
+        if (dec_done_shift != exp_shift[slot][CRC_W-1:0]) begin
+          $error("job %0d: shift expected %06x, seen %06x", slot, exp_shift[slot], dec_done_shift);
+          errors++;
+        end
+        if (!exp_conflict[slot] && dec_done_crc != exp_crc[slot][CRC_W-1:0]) begin
+          $error("job %0d: payload CRC24A expected %06x, seen %06x", slot, exp_crc[slot],
+                 dec_done_crc);
+          errors++;
+        end
+
+        // Fold the returns as the job unit does and compare the last CB's context
+        case (tb_role[slot])
+          ROLE_FIRST: begin
+            fold_ctx   = dec_done_crc;
+            fold_valid = 1;
+          end
+          ROLE_MIDDLE: begin
+            if (fold_valid) fold_ctx = gf_mul24(fold_ctx, dec_done_shift) ^ dec_done_crc;
+          end
+          ROLE_LAST: begin
+            if (fold_valid && fold_ctx != start_ctx[slot]) begin
+              $error("job %0d: context folded from the core's returns %06x, the testbench's %06x",
+                     slot, fold_ctx, start_ctx[slot]);
+              errors++;
+            end else if (fold_valid) begin
+              $display("[%0d] job %0d: context %06x folded from the core's returns matches", cycle,
+                       slot, fold_ctx);
+            end
+            fold_valid = 0;
+          end
+          default: begin
+          end
+        endcase
+
         if (exp_conflict[slot]) begin
           if (!dec_done_flags[FLAG_QPP_CONFLICT]) begin
             $error("job %0d: conflict flag expected", slot);
@@ -883,6 +987,12 @@ module tb_core;
     backpressure = 30;
     fault_beat = -1;
     tb_insert = 0;
+    tb_running = 0;
+    insert_ctx = 0;
+    junk_ctx = -1;
+    fold_ctx = 0;
+    fold_valid = 0;
+    crc_checks = 0;
     cur_tb = 0;
     cur_tb_first = 0;
     cur_tb_last = 0;
@@ -912,6 +1022,7 @@ module tb_core;
     dec_start_priv = 1'b0;
     dec_cancel = 1'b0;
     dec_cancel_job = '0;
+    dec_start_ctx = '0;
     prep_valid = 1'b0;
     prep_ready = 1'b1;
     prep_buf = 1'b0;
@@ -1212,8 +1323,9 @@ module tb_core;
         cur_tb_ctx = 5;
         tb_insert = 1;
         found = 0;
+        tb_running = 0;
+        insert_ctx = 0;
         for (int attempt = 0; attempt < 100 && !found; attempt++) begin
-          tb_prefix.delete();
           make_block(1056, 14, f1, f2, 0, 28 + attempt % 24, 70, seed * 100 + attempt);
           model_job(0, 1056, 14, f1, f2, 12, 32, 1, STOP_TB, 0, 0);
           if (exp_hi[0] < 12 && exp_hi[0] >= 2 && exp_flags[0][1]) found = 1;
@@ -1234,12 +1346,13 @@ module tb_core;
         sizes = '{1056, 6144, 1024};
         cur_tb = 1;
         cur_tb_ctx = 9;
-        tb_prefix.delete();
+        tb_running = 0;
         for (int cb = 0; cb < 3; cb++) begin
           qpp_coeffs(sizes[cb], f1, f2);
           cur_tb_first = (cb == 0);
           cur_tb_last = (cb == 2);
           tb_insert = (cb == 2);
+          insert_ctx = tb_running;
           make_block(sizes[cb], cb == 0 ? 20 : 0, f1, f2, 1, 45, 60, seed + cb);
           queue_job(cb, sizes[cb], cb == 0 ? 20 : 0, f1, f2, 10, 32, cb % 2,
                     cb == 2 ? STOP_TB : STOP_CB, 1, 1);
@@ -1247,6 +1360,112 @@ module tb_core;
         wait_all(3);
         if (!(done_flags_seen[2] & 2)) begin
           $error("the last CB of the TB did not pass its TB CRC");
+          errors++;
+        end
+      end
+      "tb_context_value": begin
+        int f1;
+        int f2;
+        int found;
+        int found_seed;
+        int found_amplitude;
+        int unsigned right;
+        int unsigned wrong;
+        qpp_coeffs(1056, f1, f2);
+        right = (32'h5A17C3 ^ (seed * 32'h01000193)) & 32'hFFFFFF;
+        wrong = right ^ 32'h000400;
+        cur_tb = 1;
+        cur_tb_first = 0;
+        cur_tb_last = 1;
+        cur_tb_ctx = 3;
+        tb_insert = 1;
+        insert_ctx = right;
+        found = 0;
+        found_seed = 0;
+        found_amplitude = 0;
+        for (int attempt = 0; attempt < 100 && !found; attempt++) begin
+          tb_running = right;
+          make_block(1056, 14, f1, f2, 0, 28 + attempt % 24, 70, seed * 100 + attempt);
+          model_job(0, 1056, 14, f1, f2, 12, 32, 0, STOP_TB, 0, 0);
+          if (exp_hi[0] < 12 && exp_hi[0] >= 2 && exp_flags[0][1]) begin
+            found = 1;
+            found_seed = seed * 100 + attempt;
+            found_amplitude = 28 + attempt % 24;
+          end
+        end
+        exp_valid[0] = 0;
+        if (!found) begin
+          $error("no last CB found whose TB check passes early with context %06x", right);
+          errors++;
+        end else begin
+          // Give the context that the CB's TB CRC was built for
+          $display("[%0d] last CB with the right context %06x", cycle, right);
+          tb_running = right;
+          make_block(1056, 14, f1, f2, 0, found_amplitude, 70, found_seed);
+          queue_job(0, 1056, 14, f1, f2, 12, 32, 0, STOP_TB, 0, 0);
+          wait_all(1);
+          if (done_hi[0] >= 12 || !(done_flags_seen[0] & 2)) begin
+            $error("the last CB did not stop on its TB check with the right context");
+            errors++;
+          end
+
+          // Give a context one bit off
+          $display("[%0d] the same last CB with the wrong context %06x", cycle, wrong);
+          tb_running = wrong;
+          make_block(1056, 14, f1, f2, 0, found_amplitude, 70, found_seed);
+          queue_job(1, 1056, 14, f1, f2, 12, 32, 0, STOP_TB, 0, 0);
+          if (exp_hi[1] != 12 || exp_flags[1][1] || !exp_flags[1][2]) begin
+            $error("the wrong context passes the TB check in the testbench's own computation");
+            errors++;
+          end
+          wait_all(2);
+          if (done_hi[1] != 12 || (done_flags_seen[1] & 2) || !(done_flags_seen[1] & 4)) begin
+            $error("the last CB passed its TB check with a wrong context");
+            errors++;
+          end
+
+          // Carry the right value on the port of a CB that is a whole TB,
+          // which must be checked from a zero context
+          $display("[%0d] the same CB as a whole TB, with %06x on the context port", cycle, right);
+          cur_tb_first = 1;
+          junk_ctx = int'(right);
+          make_block(1056, 14, f1, f2, 0, found_amplitude, 70, found_seed);
+          queue_job(2, 1056, 14, f1, f2, 12, 32, 0, STOP_TB, 0, 0);
+          junk_ctx = -1;
+          if (exp_hi[2] != 12 || exp_flags[2][1]) begin
+            $error("a zero context passes the TB check in the testbench's own computation");
+            errors++;
+          end
+          wait_all(3);
+          if (done_hi[2] != 12 || (done_flags_seen[2] & 2)) begin
+            $error("a CB that is a whole TB used the value on the context port");
+            errors++;
+          end
+        end
+      end
+      "crc_shift_sizes": begin
+        int f1;
+        int f2;
+        int sizes[5];
+        int fillers[5];
+        int crcs[5];
+        sizes = '{40, 1056, 6144, 40, 6144};
+        fillers = '{0, 21, 63, 9, 0};
+        crcs = '{0, 1, 0, 1, 1};
+        // Mark every job a middle CB, so that each one's port carries a value to ignore
+        cur_tb = 1;
+        cur_tb_first = 0;
+        cur_tb_last = 0;
+        cur_tb_ctx = 12;
+        for (int job = 0; job < 5; job++) begin
+          qpp_coeffs(sizes[job], f1, f2);
+          make_block(sizes[job], fillers[job], f1, f2, crcs[job], 30, 60, seed + job);
+          queue_job(job, sizes[job], fillers[job], f1, f2, 3 + job % 2, 16 + 16 * (job % 3),
+                    job % 2, crcs[job] ? STOP_CB : STOP_NONE, crcs[job], job % 2);
+        end
+        wait_all(5);
+        if (crc_checks != 5) begin
+          $error("payload CRC and shift checked on %0d of 5 jobs", crc_checks);
           errors++;
         end
       end
@@ -1321,6 +1540,11 @@ module tb_core;
     endcase
 
     if (gap_max > 0) $display("largest job gap %0d cycles", gap_max);
+    $display("payload CRC and shift checked on %0d jobs", crc_checks);
+    if (crc_checks == 0) begin
+      $error("no job ended OK, so no payload CRC or shift was checked");
+      errors++;
+    end
     errors += dut.u_qpp.u_chk.failures + dut.u_crc.u_chk.failures + dut.u_itc_chk.failures;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
