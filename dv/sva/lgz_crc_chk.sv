@@ -59,8 +59,11 @@ module lgz_crc_chk (
   // The payload CRC and x^len go out with every verdict, and x^len of a
   // generator with a constant term is never zero
   verdict_values_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    verdict_valid |-> !$isunknown(verdict_crc) && !$isunknown(verdict_shift) && verdict_shift != 0)
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> !$isunknown(
+      verdict_crc
+  ) && !$isunknown(
+      verdict_shift
+  ) && verdict_shift != 0)
   else begin
     failures++;
     $error("verdict with an unknown payload CRC or a zero or unknown shift");

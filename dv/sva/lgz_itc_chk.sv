@@ -173,8 +173,9 @@ module lgz_itc_chk (
   end
 
   done_for_held_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dec_done_valid |-> !$isunknown(dec_done_job) && held[dec_done_job])
+  assert property (@(posedge clk) disable iff (!rst_n) dec_done_valid |-> !$isunknown(
+      dec_done_job
+  ) && held[dec_done_job])
   else begin
     failures++;
     $error("done for job %0d, which the core does not hold", dec_done_job);
@@ -190,7 +191,9 @@ module lgz_itc_chk (
   // The fold values are known with every OK done
   done_fold_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_done_valid && dec_done_status == DMA_OK |-> !$isunknown(dec_done_crc) && !$isunknown(
+    dec_done_valid && dec_done_status == DMA_OK |-> !$isunknown(
+      dec_done_crc
+  ) && !$isunknown(
       dec_done_shift
   ) && dec_done_shift != 0)
   else begin

@@ -329,8 +329,8 @@ module tb_core;
   endfunction
 
   // Continue a CRC24A over the model's hard bits [first, last) of half-iteration h
-  function automatic int unsigned hard_crc24a(input int unsigned init, input int h,
-                                              input int first, input int last);
+  function automatic int unsigned hard_crc24a(input int unsigned init, input int h, input int first,
+                                              input int last);
     int unsigned crc;
     crc = init;
     for (int n = first; n < last; n++) crc = crc_step(crc, lgz_model_hard(h, n) != 0, G24A);
@@ -506,7 +506,8 @@ module tb_core;
         (exp_conflict[slot] ? 8 : 0);
     exp_cycles[slot] = (stop == STOP_TB) ? tb_expected_cycles : lgz_model_cycles();
     exp_status[slot] = DMA_OK;
-    exp_crc[slot] = (payload_end(k, cb_crc) > f) ? hard_crc24a(0, last, f, payload_end(k, cb_crc)) : 0;
+    exp_crc[slot] = (payload_end(k, cb_crc) > f) ? hard_crc24a(0, last, f, payload_end(k, cb_crc)) :
+        0;
     exp_shift[slot] = x_power((payload_end(k, cb_crc) > f) ? payload_end(k, cb_crc) - f : 0);
     tb_role[slot] = role;
     // Give the context to a last CB only, and a junk value to every other CB
@@ -577,10 +578,9 @@ module tb_core;
   endtask
 
   // Build the descriptor of a job
-  function automatic reg [DESC_W-1:0] job_desc(input int slot, input int k, input int f,
-                                               input int f1, input int f2, input int hi,
-                                               input int win, input int overlap, input int stop,
-                                               input int cb_crc, input int llr_out);
+  function automatic reg [DESC_W-1:0] job_desc(
+      input int slot, input int k, input int f, input int f1, input int f2, input int hi,
+      input int win, input int overlap, input int stop, input int cb_crc, input int llr_out);
     reg [DESC_W-1:0] desc;
     desc = '0;
     desc[DESC_OPCODE_LSB+:8] = OP_DECODE;
@@ -738,11 +738,11 @@ module tb_core;
       end else if (exp_status[slot] == DMA_OK) begin
         // Check the payload CRC and x^len, which are undefined data under a QPP conflict
         crc_checks++;
-        if (dec_done_shift != exp_shift[slot][CRC_W-1:0]) begin
+        if (dec_done_shift !== exp_shift[slot][CRC_W-1:0]) begin
           $error("job %0d: shift expected %06x, seen %06x", slot, exp_shift[slot], dec_done_shift);
           errors++;
         end
-        if (!exp_conflict[slot] && dec_done_crc != exp_crc[slot][CRC_W-1:0]) begin
+        if (!exp_conflict[slot] && dec_done_crc !== exp_crc[slot][CRC_W-1:0]) begin
           $error("job %0d: payload CRC24A expected %06x, seen %06x", slot, exp_crc[slot],
                  dec_done_crc);
           errors++;
@@ -889,7 +889,8 @@ module tb_core;
     end else begin
       start_valid_q <= dec_start_valid;
       if (dec_start_valid && !start_valid_q) start_request[dec_start_job] <= cycle;
-      if (dut.u_itc.job_load) load_last_write <= dut.u_qpp.u_ext.wr_valid ? cycle : last_write_cycle;
+      if (dut.u_itc.job_load)
+        load_last_write <= dut.u_qpp.u_ext.wr_valid ? cycle : last_write_cycle;
       if (gap_pending && (dut.u_qpp.rdx_valid || dut.u_qpp.rdx_acq)) begin
         job_gap[dut.u_itc.d_job] <= cycle - ((load_last_write > start_request[dut.u_itc.d_job]) ?
             load_last_write : start_request[dut.u_itc.d_job]);
@@ -1189,7 +1190,7 @@ module tb_core;
         int sizes[6];
         // Let every fill take no longer than the rate dematcher's own K=40
         // job (about 126 cycles in its unit test without backpressure)
-        fill_cycles = 100;
+        fill_cycles  = 100;
         backpressure = 10;
         qpp_coeffs(6144, f1, f2);
         make_block(6144, 0, f1, f2, 0, 30, 70, seed);
