@@ -236,9 +236,10 @@ remainder is 0.
 The same pipeline runs a CRC24A over the payload positions F to K-1 (F to
 K-25 when the CB carries a CRC24B). Its lane masks also drop the positions
 past the payload, and its offset terms leave out the x^24 factor when the
-payload ends 24 positions before K. The TB check adds the running context
-multiplied by x^len mod g24A, where len is the payload length, and passes
-when the sum is 0.
+payload ends 24 positions before K. The TB check adds the job's start
+context multiplied by x^len mod g24A, where len is the payload length, and
+passes when the sum is 0. That product is formed in the cycle after the
+job's load, long before its first hard bits arrive.
 
 The offset terms of both generators are filled two offsets per cycle, for
 r = B-1 down to 0, by repeated multiplication by x, together with x^B. The
@@ -263,11 +264,41 @@ half-iteration done. tb_crc_pass reports the TB check of the last
 half-iteration done for a CB with tb and tb_last. stop_fail is set when a
 stop rule was given and its own check did not pass.
 
-The sixteen TB contexts hold the running CRC24A. When a CB with tb and
-tb_first is loaded, its context is cleared. When a CB with tb ends its
-decode, the TB total of its last half-iteration done is written back into
-its context. Cancelled CBs write nothing back. The open flag and the owner
-of a context are kept by the job unit.
+Transport-block contexts
+------------------------
+
+The sixteen running contexts of the TB CRC are kept in the job unit,
+because the CBs of one TB can decode on different pipelines. The core holds
+no context. It takes the one value that a job's TB check needs with the
+job's start, and returns with the job's done the two values that the job
+unit folds into the context.
+
+==================  =====  ====================================================
+signal              width  use in the core
+==================  =====  ====================================================
+dec_start_ctx       24     start context of the TB check, taken with
+                           ``dec_start`` for a last CB (tb and tb_last set,
+                           tb_first clear). For any other CB the core uses 0
+                           and ignores the port.
+dec_done_crc        24     CRC24A, from a zero start, of the payload positions
+                           of the last half-iteration done, without the start
+                           context
+dec_done_shift      24     x^len mod g24A, len the number of payload positions
+==================  =====  ====================================================
+
+Both returned values are valid with every done of status OK, and you
+must not use them with any other status. When you fold a CB in as
+ctx x^len + crc mod g24A (ctx taken as 0 for a first CB), the context
+after the CBs of a TB equals the CRC24A of their payloads one after the
+other, and the TB check of the last CB is the same sum with that context,
+which passes when it is 0.
+
+The core keeps x^len from the preparation of the job's CRC tables
+(``length_shift``) and the CRC24A of the final verdict, and carries both with
+the job's other record fields until its output has been written. A payload
+without positions (cb_crc24b set and K - 24 <= F) returns a CRC of 0 and a
+shift of 1. Under a QPP conflict the hard bits are undefined, and so is
+``dec_done_crc``, although ``dec_done_shift`` is still exact.
 
 Output streamer
 ---------------
@@ -298,11 +329,20 @@ Verification
 
 The core testbench runs ``lgz_dec`` against the reference model and checks
 every extrinsic write, the output bytes, the half-iterations done, the
-flags and the engine cycles. A second testbench checks the generators for
+flags and the engine cycles. It checks the payload CRC and the shift of
+every OK job against its own bit-serial CRC24A over the model's hard bits
+and its own powers of x. The testbench keeps the TB contexts as the job
+unit does, gives each last CB its context and puts an unrelated value on
+``dec_start_ctx`` for every other CB. It also folds the core's own returns
+and compares the result with the context that it gives the last CB of the
+TB. A second testbench checks the generators for
 all 188 block sizes and the networks on random permutations. The bound
 checkers assert distinct banks for every read and write cycle, one access
 per RAM port, unbroken read and write streams, lane outputs in step with
-the write tokens, and the verdict latency. For the job start they assert
+the write tokens, and the verdict latency. On the job interface they
+assert that a done names a job index that the core holds, that no held
+index is started again, and that the payload CRC and the shift are known
+and the shift is nonzero with every OK done. For the job start they assert
 that a loaded job's tables are complete and were made from its own code
 fields, that no buffer held by a started job is announced again, and that
 a CRC table fill never writes the set that the decoding job reads.
@@ -340,6 +380,14 @@ core_stream_fault                  output stream fault, then a good job
 core_reset_mid_job                 reset in mid-decode, a job in the first cycle after
 core_tb_single_cb                  stop rule TB on a CB that is a whole TB
 core_tb_three_cbs                  three CBs of one TB, the last with stop rule TB
+core_tb_context_value              a last CB whose TB check passes only with its
+                                   own context: the right one stops early, a
+                                   context one bit off and the same CB as a whole
+                                   TB (with the right value on the port) never pass
+core_crc_shift_sizes               payload CRC and shift for K=40 without and
+                                   with cb_crc24b, K=1056 with cb_crc24b,
+                                   K=6144 with F=63 and with cb_crc24b, and
+                                   K=40 with no payload position
 core_job_gap                       job gaps after a long job, after idle periods
                                    and in a run of K=40 jobs
 core_prep_discard                  announced jobs that never start (the job gap of

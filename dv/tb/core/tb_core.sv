@@ -1447,26 +1447,27 @@ module tb_core;
       "crc_shift_sizes": begin
         int f1;
         int f2;
-        int sizes[5];
-        int fillers[5];
-        int crcs[5];
-        sizes = '{40, 1056, 6144, 40, 6144};
-        fillers = '{0, 21, 63, 9, 0};
-        crcs = '{0, 1, 0, 1, 1};
+        int sizes[6];
+        int fillers[6];
+        int crcs[6];
+        // The last K=40 job has no payload position left before its CRC24B
+        sizes = '{40, 1056, 6144, 40, 6144, 40};
+        fillers = '{0, 21, 63, 9, 0, 20};
+        crcs = '{0, 1, 0, 1, 1, 1};
         // Mark every job a middle CB, so that each one's port carries a value to ignore
         cur_tb = 1;
         cur_tb_first = 0;
         cur_tb_last = 0;
         cur_tb_ctx = 12;
-        for (int job = 0; job < 5; job++) begin
+        for (int job = 0; job < 6; job++) begin
           qpp_coeffs(sizes[job], f1, f2);
           make_block(sizes[job], fillers[job], f1, f2, crcs[job], 30, 60, seed + job);
           queue_job(job, sizes[job], fillers[job], f1, f2, 3 + job % 2, 16 + 16 * (job % 3),
                     job % 2, crcs[job] ? STOP_CB : STOP_NONE, crcs[job], job % 2);
         end
-        wait_all(5);
-        if (crc_checks != 5) begin
-          $error("payload CRC and shift checked on %0d of 5 jobs", crc_checks);
+        wait_all(6);
+        if (crc_checks != 6) begin
+          $error("payload CRC and shift checked on %0d of 6 jobs", crc_checks);
           errors++;
         end
       end
