@@ -7,10 +7,15 @@ module lgz_rdm_chk (
     input logic job_buf,
     input logic rdm_start_valid,
     input logic rdm_start_ready,
-    input logic [2:0] rdm_start_job,
+    input logic [3:0] rdm_start_job,
+    input logic [19:0] rdm_start_pasid,
+    input logic start_harq_in,
+    input logic start_harq_out,
+    input logic [12:0] start_k,
+    input logic [63:0] start_harq_addr,
     input logic rdm_done_valid,
-    input logic [2:0] rdm_done_job,
-    input logic [2:0] job_id,
+    input logic [3:0] rdm_done_job,
+    input logic [3:0] job_id,
     input logic inw_valid,
     input logic inw_buf,
     input logic tail_valid,
@@ -31,10 +36,24 @@ module lgz_rdm_chk (
     input logic hwr_done_valid,
     input logic hwr_open,
     input logic write_tail,
+    input logic [3:0] tail_job,
     input logic hwr_wr_valid,
     input logic hwr_wr_ready,
-    input logic [511:0] hwr_wr_data
+    input logic [511:0] hwr_wr_data,
+    input logic fold_start,
+    input logic hx_hold,
+    input logic [1:0] hx_valid,
+    input logic [7:0] hx_job,
+    input logic [39:0] hx_pasid,
+    input logic [127:0] hx_first,
+    input logic [127:0] hx_last,
+    input logic [1:0] peer_valid,
+    input logic [7:0] peer_job,
+    input logic [39:0] peer_pasid,
+    input logic [127:0] peer_first,
+    input logic [127:0] peer_last
 );
+  localparam logic [2:0] ST_SWEEP = 3'd0;
   localparam logic [2:0] ST_IDLE = 3'd1;
   int failures = 0;
 
@@ -96,32 +115,58 @@ module lgz_rdm_chk (
     else if (rdm_done_valid && rdm_done_job == job_id) owned <= 1'b0;
   end
 
-  // Track the job whose HARQ write stream is open
+  // Overlap of two byte ranges
+  function automatic logic overlaps(logic [63:0] first_a, logic [63:0] last_a, logic [63:0] first_b,
+                                    logic [63:0] last_b);
+    return (first_a <= last_b) && (first_b <= last_a);
+  endfunction
+
+  // Track the HARQ write stream that is open, with its job and range
   logic write_open;
-  logic [2:0] write_job;
+  logic [3:0] write_job;
+  logic [19:0] write_pasid;
+  logic [63:0] write_first;
+  logic [63:0] write_last;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_open <= 1'b0;
-      write_job  <= 3'd0;
+      write_open  <= 1'b0;
+      write_job   <= 4'd0;
+      write_pasid <= 20'd0;
+      write_first <= 64'd0;
+      write_last  <= 64'd0;
     end else if (hwr_cmd_valid && hwr_cmd_ready) begin
-      write_open <= 1'b1;
-      write_job  <= job_id;
+      write_open  <= 1'b1;
+      write_job   <= job_id;
+      write_pasid <= hwr_cmd_bits[118:99];
+      write_first <= hwr_cmd_bits[97:34];
+      write_last  <= hwr_cmd_bits[97:34] + 64'(hwr_cmd_bits[33:2]) - 64'd1;
     end else if (hwr_done_valid) begin
       write_open <= 1'b0;
     end
   end
 
-  // Read a HARQ image only after the earlier job's writes have their responses
+  // Read a HARQ image only after an earlier job's overlapping writes of the same PASID have
+  // their responses
+  logic [63:0] read_last;
+  logic read_conflict;
+  assign read_last = hrd_cmd_bits[97:34] + 64'(hrd_cmd_bits[33:2]) - 64'd1;
+  assign read_conflict = write_open && (write_job != job_id) &&
+      (write_pasid == hrd_cmd_bits[118:99]) &&
+      overlaps(
+      write_first, write_last, hrd_cmd_bits[97:34], read_last
+  );
+
   a_harq_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hrd_cmd_valid && hrd_cmd_ready |-> !(write_open && write_job != job_id))
+    hrd_cmd_valid && hrd_cmd_ready |-> !read_conflict)
   else begin
     failures++;
-    $error("HARQ read opened while job %0d still waits for HARQ write responses", write_job);
+    $error("HARQ read opened while job %0d still waits for HARQ write responses on the image",
+           write_job);
   end
 
   // Report the jobs in the order they started
-  logic [2:0] order[4];
+  logic [3:0] order[4];
   logic [2:0] order_head;
   logic [2:0] order_tail;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,6 +236,193 @@ module lgz_rdm_chk (
     failures++;
     $error("start taken outside the idle state");
   end
+
+  // Slots of the starting job
+  logic start_fire;
+  logic start_harq;
+  logic [63:0] start_last;
+  assign start_fire = rdm_start_valid && rdm_start_ready;
+  assign start_harq = start_harq_in || start_harq_out;
+  assign start_last = start_harq_addr + 64'(start_k) * 64'd3 + 64'd11;
+
+  function automatic logic slot_holds(logic [1:0] valid, logic [7:0] jobs, logic [39:0] pasids,
+                                      logic [127:0] firsts, logic [127:0] lasts, logic [3:0] job,
+                                      logic [19:0] pasid, logic [63:0] first, logic [63:0] last);
+    logic hit = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      if (valid[i] && (jobs[i*4+:4] == job) && (pasids[i*20+:20] == pasid) &&
+          (firsts[i*64+:64] == first) && (lasts[i*64+:64] == last))
+        hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  // Keep the last start for the slot check
+  logic [3:0] started_job;
+  logic [19:0] started_pasid;
+  logic [63:0] started_first;
+  logic [63:0] started_last;
+  logic started_holds;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_job   <= 4'd0;
+      started_pasid <= 20'd0;
+      started_first <= 64'd0;
+      started_last  <= 64'd0;
+    end else if (start_fire) begin
+      started_job   <= rdm_start_job;
+      started_pasid <= rdm_start_pasid;
+      started_first <= start_harq_addr;
+      started_last  <= start_last;
+    end
+  end
+  assign started_holds = slot_holds(
+      hx_valid,
+      hx_job,
+      hx_pasid,
+      hx_first,
+      hx_last,
+      started_job,
+      started_pasid,
+      started_first,
+      started_last
+  );
+
+  a_slot_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) start_fire && start_harq |=> started_holds)
+  else begin
+    failures++;
+    $error("job %0d with a HARQ flag holds no slot after its start", started_job);
+  end
+
+  a_slot_none :
+  assert property (@(posedge clk) disable iff (!rst_n) start_fire && !start_harq |=> ($countones(
+      hx_valid
+  ) <= $past(
+      $countones(hx_valid)
+  )))
+  else begin
+    failures++;
+    $error("a job without HARQ flags took a slot");
+  end
+
+  a_slot_jobs_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (hx_valid == 2'b11) |-> (hx_job[3:0] != hx_job[7:4]))
+  else begin
+    failures++;
+    $error("both slots hold job %0d", hx_job[3:0]);
+  end
+
+  // A slot keeps its job and image while it stays valid
+  for (genvar i = 0; i < 2; i++) begin : g_slot
+    a_slot_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) hx_valid[i] && $past(
+        hx_valid[i]
+    ) |-> $stable(
+        {hx_job[i*4+:4], hx_pasid[i*20+:20], hx_first[i*64+:64], hx_last[i*64+:64]}
+    ))
+    else begin
+      failures++;
+      $error("slot %0d changed while valid", i);
+    end
+
+    // A valid slot belongs to a job between start and done
+    a_slot_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hx_valid[i] |-> (((order_tail - order_head) >= 3'd1) &&
+                       (order[order_head[1:0]] == hx_job[i*4+:4])) ||
+                      (((order_tail - order_head) == 3'd2) &&
+                       (order[order_head[1:0]+2'd1] == hx_job[i*4+:4])))
+    else begin
+      failures++;
+      $error("slot %0d holds job %0d, which is not between start and done", i, hx_job[i*4+:4]);
+    end
+  end
+
+  a_tail_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_tail |-> (hx_valid[0] && hx_job[3:0] == tail_job) ||
+                   (hx_valid[1] && hx_job[7:4] == tail_job))
+  else begin
+    failures++;
+    $error("job %0d in the write tail holds no slot", tail_job);
+  end
+
+  // Record, with a compare of its own, the slots that the starting job must wait for, and drop
+  // each one once it is invalid or holds another job
+  logic [ 3:0] all_valid;
+  logic [15:0] all_job;
+  logic [ 3:0] recorded;
+  logic [15:0] recorded_job;
+  logic [ 3:0] held;
+  logic [ 3:0] waiting;
+  logic [ 2:0] age;
+  assign all_valid = {peer_valid, hx_valid};
+  assign all_job   = {peer_job, hx_job};
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      held[i] = all_valid[i] && (all_job[i*4+:4] == recorded_job[i*4+:4]);
+    end
+  end
+  assign waiting = recorded & held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recorded <= 4'd0;
+      recorded_job <= 16'd0;
+      age <= 3'd0;
+    end else if (start_fire) begin
+      for (int i = 0; i < 4; i++) begin
+        logic [19:0] pasid;
+        logic [63:0] first;
+        logic [63:0] last;
+        pasid = (i < 2) ? hx_pasid[i*20+:20] : peer_pasid[(i-2)*20+:20];
+        first = (i < 2) ? hx_first[i*64+:64] : peer_first[(i-2)*64+:64];
+        last  = (i < 2) ? hx_last[i*64+:64] : peer_last[(i-2)*64+:64];
+        recorded[i] <= start_harq && all_valid[i] && (pasid == rdm_start_pasid) && overlaps(
+            first, last, start_harq_addr, start_last
+        );
+      end
+      recorded_job <= all_job;
+      age <= 3'd0;
+    end else begin
+      recorded <= waiting;
+      if (age != 3'd7) age <= age + 3'd1;
+    end
+  end
+
+  // Open the HARQ streams and fold only when no recorded slot is held
+  a_read_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) hrd_cmd_valid |-> (waiting == 4'd0))
+  else begin
+    failures++;
+    $error("HARQ read offered while recorded slots %b are held", waiting);
+  end
+  a_write_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hwr_cmd_valid && !write_tail |-> (waiting == 4'd0))
+  else begin
+    failures++;
+    $error("HARQ write offered while recorded slots %b are held", waiting);
+  end
+  a_fold_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) fold_start |-> (waiting == 4'd0))
+  else begin
+    failures++;
+    $error("folding began while recorded slots %b are held", waiting);
+  end
+
+  // Hold exactly while a recorded slot was held in the cycle before, once the compares are done
+  a_hold_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (age >= 3'd2) && (state != ST_IDLE) && (state != ST_SWEEP) |-> (hx_hold == $past(
+      waiting != 4'd0
+  )))
+  else begin
+    failures++;
+    $error("wait for slots is %0d, expected %0d", hx_hold, $past(waiting != 4'd0));
+  end
 endmodule
 
 module lgz_rdm_dibuf_chk (
@@ -247,6 +479,11 @@ bind lgz_rdm lgz_rdm_chk u_rdm_chk (
     .rdm_start_valid(rdm_start_valid),
     .rdm_start_ready(rdm_start_ready),
     .rdm_start_job  (rdm_start_job),
+    .rdm_start_pasid(rdm_start_pasid),
+    .start_harq_in  (rdm_start_desc[DESC_HARQ_IN]),
+    .start_harq_out (rdm_start_desc[DESC_HARQ_OUT]),
+    .start_k        (rdm_start_desc[DESC_K_LSB+:K_W]),
+    .start_harq_addr(rdm_start_desc[DESC_HARQ_ADDR_LSB+:ADDR_W]),
     .rdm_done_valid (rdm_done_valid),
     .rdm_done_job   (rdm_done_job),
     .job_id         (job_id),
@@ -270,9 +507,22 @@ bind lgz_rdm lgz_rdm_chk u_rdm_chk (
     .hwr_done_valid (hwr_done_valid),
     .hwr_open       (hwr_open),
     .write_tail     (write_tail),
+    .tail_job       (tail_job),
     .hwr_wr_valid   (hwr_wr_valid),
     .hwr_wr_ready   (hwr_wr_ready),
-    .hwr_wr_data    (hwr_wr_data)
+    .hwr_wr_data    (hwr_wr_data),
+    .fold_start     (fold_start),
+    .hx_hold        (hx_hold),
+    .hx_valid       (hx_valid),
+    .hx_job         (hx_job),
+    .hx_pasid       (hx_pasid),
+    .hx_first       (hx_first),
+    .hx_last        (hx_last),
+    .peer_valid     (peer_valid),
+    .peer_job       (peer_job),
+    .peer_pasid     (peer_pasid),
+    .peer_first     (peer_first),
+    .peer_last      (peer_last)
 );
 
 bind lgz_rdm_dibuf lgz_rdm_dibuf_chk u_dibuf_chk (

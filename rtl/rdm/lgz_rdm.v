@@ -18,6 +18,16 @@ module lgz_rdm (
     rdm_done_addr,
     rdm_cancel,
     rdm_cancel_job,
+    hx_valid,
+    hx_job,
+    hx_pasid,
+    hx_first,
+    hx_last,
+    peer_valid,
+    peer_job,
+    peer_pasid,
+    peer_first,
+    peer_last,
     init_done,
     inw_valid,
     inw_buf,
@@ -94,6 +104,16 @@ module lgz_rdm (
   output reg [ADDR_W-1:0] rdm_done_addr;
   input wire rdm_cancel;
   input wire [JOB_W-1:0] rdm_cancel_job;
+  output wire [RDM_HX_SLOTS-1:0] hx_valid;
+  output wire [RDM_HX_SLOTS*JOB_W-1:0] hx_job;
+  output wire [RDM_HX_SLOTS*PASID_W-1:0] hx_pasid;
+  output wire [RDM_HX_SLOTS*ADDR_W-1:0] hx_first;
+  output wire [RDM_HX_SLOTS*ADDR_W-1:0] hx_last;
+  input wire [RDM_HX_SLOTS-1:0] peer_valid;
+  input wire [RDM_HX_SLOTS*JOB_W-1:0] peer_job;
+  input wire [RDM_HX_SLOTS*PASID_W-1:0] peer_pasid;
+  input wire [RDM_HX_SLOTS*ADDR_W-1:0] peer_first;
+  input wire [RDM_HX_SLOTS*ADDR_W-1:0] peer_last;
   output reg init_done;
   output wire inw_valid;
   output wire inw_buf;
@@ -219,6 +239,49 @@ module lgz_rdm (
   wire job_active;
   wire fail_now;
   wire streams_idle;
+  wire start_fire;
+  wire job_live;
+  wire job_leaves;
+
+  // HARQ image slots of this unit
+  reg [RDM_HX_SLOTS-1:0] slot_valid;
+  reg [RDM_HX_SLOTS*JOB_W-1:0] slot_job;
+  reg [RDM_HX_SLOTS*PASID_W-1:0] slot_pasid;
+  reg [RDM_HX_SLOTS*ADDR_W-1:0] slot_first;
+  reg [RDM_HX_SLOTS*ADDR_W-1:0] slot_last;
+  reg job_slot;
+  reg tail_slot;
+  reg [ADDR_W-1:0] job_harq_last;
+  wire start_harq;
+  wire start_slot;
+  wire [RDM_SPAN_W-1:0] start_span;
+  wire [ADDR_W-1:0] start_first;
+  wire [ADDR_W-1:0] start_last;
+  wire job_slot_end;
+  wire tail_slot_end;
+
+  // Slots recorded at the start, own in bits 1:0 and the peer's in bits 3:2
+  reg [RDM_HX_ALL-1:0] wait_slot;
+  reg [RDM_HX_ALL*JOB_W-1:0] wait_job;
+  reg [1:0] wait_step;
+  reg hx_hold;
+  reg [RDM_HX_ALL-1:0] cmp_pasid;
+  reg [RDM_HX_ALL-1:0] cmp_lead_hi_less;
+  reg [RDM_HX_ALL-1:0] cmp_lead_hi_equal;
+  reg [RDM_HX_ALL-1:0] cmp_lead_lo_within;
+  reg [RDM_HX_ALL-1:0] cmp_trail_hi_less;
+  reg [RDM_HX_ALL-1:0] cmp_trail_hi_equal;
+  reg [RDM_HX_ALL-1:0] cmp_trail_lo_within;
+  wire [RDM_HX_ALL-1:0] all_valid;
+  wire [RDM_HX_ALL*JOB_W-1:0] all_job;
+  wire [RDM_HX_ALL*PASID_W-1:0] all_pasid;
+  wire [RDM_HX_ALL*ADDR_W-1:0] all_first;
+  wire [RDM_HX_ALL*ADDR_W-1:0] all_last;
+  reg [RDM_HX_ALL-1:0] still_held;
+  reg [RDM_HX_ALL-1:0] overlap;
+  wire [RDM_HX_ALL-1:0] wait_next;
+  integer cmp_slot;
+  integer held_slot;
 
   // Sub-module links
   wire walk_start;
@@ -270,6 +333,8 @@ module lgz_rdm (
   wire hrd_fifo_ready;
 
   assign rdm_start_ready = (state == RDM_ST_IDLE);
+  assign start_fire = rdm_start_valid && (state == RDM_ST_IDLE);
+  assign job_live = job_active || (state == RDM_ST_ABORT) || (state == RDM_ST_DONE);
   assign job_active = (state == RDM_ST_SETUP) || (state == RDM_ST_FRONT) ||
                       (state == RDM_ST_FOLD) || (state == RDM_ST_WAIT);
 
@@ -294,7 +359,7 @@ module lgz_rdm (
   assign walk_start = (state == RDM_ST_SETUP);
   assign walk_clear = (state == RDM_ST_ABORT) || (state == RDM_ST_SWEEP);
   assign front_done = walk_finished && !put_valid && !front_busy && rin_ok && !rin_open;
-  assign fold_start = (state == RDM_ST_FRONT) && front_done;
+  assign fold_start = (state == RDM_ST_FRONT) && front_done && !hx_hold;
   assign harq_drain = (state == RDM_ST_ABORT) || (state == RDM_ST_SWEEP) || (state == RDM_ST_IDLE);
 
   // Leave the HARQ write responses to the write tail once every beat is handed over, so that
@@ -522,6 +587,13 @@ module lgz_rdm (
         hwr_req  <= 1'b0;
         hwr_open <= 1'b1;
       end
+
+      // Drop the HARQ requests of a failed job that still waits for a slot. They were never
+      // offered, so no stream opens for a job that has already ended.
+      if ((state == RDM_ST_ABORT) && hx_hold) begin
+        hrd_req <= 1'b0;
+        hwr_req <= 1'b0;
+      end
       if (hwr_done_valid) begin
         hwr_open <= 1'b0;
         if (!write_tail) hwr_ok <= !hwr_fail;
@@ -560,6 +632,130 @@ module lgz_rdm (
     end
   end
 
+  // Size the HARQ image of a starting job
+  assign start_harq = rdm_start_desc[DESC_HARQ_IN] || rdm_start_desc[DESC_HARQ_OUT];
+  assign start_slot = write_tail ? !tail_slot : 1'b0;
+  assign start_span = {1'b0, rdm_start_desc[DESC_K_LSB+:K_W], 1'b0} +
+                      {2'b00, rdm_start_desc[DESC_K_LSB+:K_W]} + RDM_IMAGE_TAIL;
+  assign start_first = rdm_start_desc[DESC_HARQ_ADDR_LSB+:ADDR_W];
+  assign start_last = start_first + {{(ADDR_W - RDM_SPAN_W) {1'b0}}, start_span};
+
+  // End a slot with its last HARQ stream, or with its job when that stream never opened. The
+  // abort term repeats the exit condition of the abort state.
+  assign job_leaves = ((state == RDM_ST_DONE) ||
+                       ((state == RDM_ST_ABORT) && streams_idle && !put_valid && !front_busy &&
+                        !write_tail));
+  assign job_slot_end = job_live && (job_leaves ||
+                                     (job_harq_out ? (hwr_done_valid && !write_tail) :
+                                                     hrd_done_valid));
+  assign tail_slot_end = write_tail && hwr_done_valid;
+
+  // Hold the slots
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid <= {RDM_HX_SLOTS{1'b0}};
+      slot_job <= {(RDM_HX_SLOTS * JOB_W) {1'b0}};
+      slot_pasid <= {(RDM_HX_SLOTS * PASID_W) {1'b0}};
+      slot_first <= {(RDM_HX_SLOTS * ADDR_W) {1'b0}};
+      slot_last <= {(RDM_HX_SLOTS * ADDR_W) {1'b0}};
+      job_slot <= 1'b0;
+      tail_slot <= 1'b0;
+      job_harq_last <= {ADDR_W{1'b0}};
+    end else begin
+      if (job_slot_end) slot_valid[job_slot] <= 1'b0;
+      if (tail_slot_end) slot_valid[tail_slot] <= 1'b0;
+      if (handover) tail_slot <= job_slot;
+      if (start_fire) begin
+        job_slot <= start_slot;
+        job_harq_last <= start_last;
+        if (start_harq) begin
+          slot_valid[start_slot] <= 1'b1;
+          slot_job[start_slot*JOB_W+:JOB_W] <= rdm_start_job;
+          slot_pasid[start_slot*PASID_W+:PASID_W] <= rdm_start_pasid;
+          slot_first[start_slot*ADDR_W+:ADDR_W] <= start_first;
+          slot_last[start_slot*ADDR_W+:ADDR_W] <= start_last;
+        end
+      end
+    end
+  end
+
+  assign hx_valid = slot_valid;
+  assign hx_job = slot_job;
+  assign hx_pasid = slot_pasid;
+  assign hx_first = slot_first;
+  assign hx_last = slot_last;
+
+  // Gather the own and the peer slots
+  assign all_valid = {peer_valid, slot_valid};
+  assign all_job = {peer_job, slot_job};
+  assign all_pasid = {peer_pasid, slot_pasid};
+  assign all_first = {peer_first, slot_first};
+  assign all_last = {peer_last, slot_last};
+
+  // Compare every slot with the running job's image in two halves. The 64-bit compares
+  // take a register stage so that the peer's slots, which cross the block, meet 400 MHz.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_pasid <= {RDM_HX_ALL{1'b0}};
+      cmp_lead_hi_less <= {RDM_HX_ALL{1'b0}};
+      cmp_lead_hi_equal <= {RDM_HX_ALL{1'b0}};
+      cmp_lead_lo_within <= {RDM_HX_ALL{1'b0}};
+      cmp_trail_hi_less <= {RDM_HX_ALL{1'b0}};
+      cmp_trail_hi_equal <= {RDM_HX_ALL{1'b0}};
+      cmp_trail_lo_within <= {RDM_HX_ALL{1'b0}};
+    end else begin
+      for (cmp_slot = 0; cmp_slot < RDM_HX_ALL; cmp_slot = cmp_slot + 1) begin
+        cmp_pasid[cmp_slot] <= (all_pasid[cmp_slot*PASID_W+:PASID_W] == job_pasid);
+        cmp_lead_hi_less[cmp_slot] <= (all_first[cmp_slot*ADDR_W+32+:32] < job_harq_last[63:32]);
+        cmp_lead_hi_equal[cmp_slot] <= (all_first[cmp_slot*ADDR_W+32+:32] == job_harq_last[63:32]);
+        cmp_lead_lo_within[cmp_slot] <= (all_first[cmp_slot*ADDR_W+:32] <= job_harq_last[31:0]);
+        cmp_trail_hi_less[cmp_slot] <= (job_harq_addr[63:32] < all_last[cmp_slot*ADDR_W+32+:32]);
+        cmp_trail_hi_equal[cmp_slot] <= (job_harq_addr[63:32] == all_last[cmp_slot*ADDR_W+32+:32]);
+        cmp_trail_lo_within[cmp_slot] <= (job_harq_addr[31:0] <= all_last[cmp_slot*ADDR_W+:32]);
+      end
+    end
+  end
+
+  // Finish the compares and check which recorded slots still hold their job
+  always @(*) begin
+    for (held_slot = 0; held_slot < RDM_HX_ALL; held_slot = held_slot + 1) begin
+      overlap[held_slot] = cmp_pasid[held_slot] &&
+                      (cmp_lead_hi_less[held_slot] ||
+                       (cmp_lead_hi_equal[held_slot] && cmp_lead_lo_within[held_slot])) &&
+                      (cmp_trail_hi_less[held_slot] ||
+                       (cmp_trail_hi_equal[held_slot] && cmp_trail_lo_within[held_slot]));
+      still_held[held_slot] = all_valid[held_slot] &&
+                         (all_job[held_slot*JOB_W+:JOB_W] == wait_job[held_slot*JOB_W+:JOB_W]);
+    end
+  end
+
+  assign wait_next = wait_slot & still_held & (wait_step[1] ? overlap : {RDM_HX_ALL{1'b1}});
+
+  // Record the valid slots at the start handshake and release each one for good when it
+  // clears, changes job or turns out not to overlap. The release reaches the streams one
+  // cycle later through hx_hold.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_slot <= {RDM_HX_ALL{1'b0}};
+      wait_job  <= {(RDM_HX_ALL * JOB_W) {1'b0}};
+      wait_step <= 2'b00;
+      hx_hold   <= 1'b0;
+    end else if (start_fire) begin
+      wait_slot <= start_harq ? all_valid : {RDM_HX_ALL{1'b0}};
+      wait_job  <= all_job;
+      wait_step <= start_harq ? 2'b01 : 2'b00;
+      hx_hold   <= start_harq && (|all_valid);
+    end else if (!job_live) begin
+      wait_slot <= {RDM_HX_ALL{1'b0}};
+      wait_step <= 2'b00;
+      hx_hold   <= 1'b0;
+    end else begin
+      wait_slot <= wait_next;
+      wait_step <= {wait_step[0], 1'b0};
+      hx_hold   <= |wait_next;
+    end
+  end
+
   // Stream commands
   assign rin_cmd_valid = rin_req;
   assign rin_cmd_pasid = job_pasid;
@@ -567,13 +763,13 @@ module lgz_rdm (
   assign rin_cmd_addr = job_in_addr;
   assign rin_cmd_len = {15'd0, job_e};
   assign rin_cancel = (state == RDM_ST_ABORT) && rin_open;
-  assign hrd_cmd_valid = hrd_req && !write_tail;
+  assign hrd_cmd_valid = hrd_req && !hx_hold;
   assign hrd_cmd_pasid = job_pasid;
   assign hrd_cmd_priv = job_priv;
   assign hrd_cmd_addr = job_harq_addr;
   assign hrd_cmd_len = harq_len;
   assign hrd_cancel = (state == RDM_ST_ABORT) && hrd_open;
-  assign hwr_cmd_valid = hwr_req && !write_tail;
+  assign hwr_cmd_valid = hwr_req && !write_tail && !hx_hold;
   assign hwr_cmd_pasid = job_pasid;
   assign hwr_cmd_priv = job_priv;
   assign hwr_cmd_addr = job_harq_addr;

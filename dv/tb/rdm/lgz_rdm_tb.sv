@@ -62,6 +62,16 @@ module lgz_rdm_tb;
   logic rdm_cancel = 1'b0;
   logic [JOB_W-1:0] rdm_cancel_job = '0;
   logic init_done;
+  logic [1:0] hx_valid;
+  logic [2*JOB_W-1:0] hx_job;
+  logic [2*PASID_W-1:0] hx_pasid;
+  logic [2*ADDR_W-1:0] hx_first;
+  logic [2*ADDR_W-1:0] hx_last;
+  logic [1:0] peer_valid = '0;
+  logic [2*JOB_W-1:0] peer_job = '0;
+  logic [2*PASID_W-1:0] peer_pasid = '0;
+  logic [2*ADDR_W-1:0] peer_first = '0;
+  logic [2*ADDR_W-1:0] peer_last = '0;
   logic inw_valid;
   logic inw_buf;
   logic [1:0] inw_sel;
@@ -124,9 +134,13 @@ module lgz_rdm_tb;
   longint cycle;
   string test_name;
 
-  // Host copy of the HARQ image that the job reads
+  // Host copy of the HARQ images, keyed by PASID and address
   byte harq_image[longint];
   byte hwr_image[longint];
+
+  function automatic longint image_key(int pasid, longint addr);
+    return (longint'(pasid) << 40) + addr;
+  endfunction
   int hwr_bytes_seen;
   int hwr_streams;
 
@@ -210,6 +224,177 @@ module lgz_rdm_tb;
     hwr_beat_fire <= rst_n && hwr_wr_valid && hwr_wr_ready;
     hwr_beat_data <= hwr_wr_data;
   end
+
+  // Reference of the HARQ image slots. A job with harq_in or harq_out holds a slot from the cycle
+  // after its start handshake through the cycle in which its last HARQ stream ends (the write
+  // with harq_out, else the read), or through its done when that stream never opened.
+  typedef struct {
+    int job;
+    int pasid;
+    longint first;
+    longint last;
+    bit harq_in;
+    bit harq_out;
+    bit read_open;
+    bit read_ended;
+    bit write_open;
+    int slot;
+  } slot_ref_t;
+  slot_ref_t slot_refs[$];
+  int slot_errors = 0;
+  longint slot_checks = 0;
+  bit slots_two = 1'b0;
+  bit slots_both = 1'b0;
+  bit [1:0] slots_used = 2'b00;
+
+  task automatic slot_error(string text);
+    if (slot_errors < 10) $error("[%0d] slots: %s", cycle, text);
+    slot_errors++;
+  endtask
+
+  // Compare the slot outputs of the cycle that ends with the reference
+  task automatic check_slots();
+    int seen = 0;
+    for (int i = 0; i < 2; i++) if (hx_valid[i]) seen++;
+    if (seen != slot_refs.size()) begin
+      slot_error($sformatf("%0d slots valid, expected %0d", seen, slot_refs.size()));
+    end
+    foreach (slot_refs[r]) begin
+      int found = -1;
+      for (int i = 0; i < 2; i++) begin
+        if (hx_valid[i] && (hx_job[i*JOB_W+:JOB_W] == JOB_W'(slot_refs[r].job)) &&
+            (hx_pasid[i*PASID_W+:PASID_W] == PASID_W'(slot_refs[r].pasid)) &&
+            (hx_first[i*ADDR_W+:ADDR_W] == slot_refs[r].first) &&
+            (hx_last[i*ADDR_W+:ADDR_W] == slot_refs[r].last)) begin
+          found = i;
+        end
+      end
+      if (found < 0) begin
+        slot_error($sformatf("no slot holds job %0d PASID %0h image %0h..%0h", slot_refs[r].job,
+                             slot_refs[r].pasid, slot_refs[r].first, slot_refs[r].last));
+      end else if ((slot_refs[r].slot >= 0) && (slot_refs[r].slot != found)) begin
+        slot_error($sformatf("job %0d moved from slot %0d to slot %0d", slot_refs[r].job,
+                             slot_refs[r].slot, found));
+      end else begin
+        slot_refs[r].slot = found;
+      end
+    end
+    slot_checks++;
+    if (hx_valid == 2'b11) slots_two = 1'b1;
+    if (hx_valid[0]) slots_used[0] = 1'b1;
+    if (hx_valid[1]) slots_used[1] = 1'b1;
+    slots_both = (slots_used == 2'b11);
+  endtask
+
+  // Remove the slot of a job that ended without its last HARQ stream open, which its done
+  // releases at once
+  task automatic slots_job_done();
+    int r = -1;
+    foreach (slot_refs[n]) begin
+      if ((r < 0) && (slot_refs[n].job == int'(rdm_done_job)) && !slot_refs[n].write_open &&
+          !(slot_refs[n].read_open && !slot_refs[n].harq_out))
+        r = n;
+    end
+    if (r >= 0) slot_refs.delete(r);
+  endtask
+
+  // Apply the stream ends and starts of the cycle that ends
+  task automatic slots_follow();
+    int r;
+    if (hwr_done_valid) begin
+      r = -1;
+      foreach (slot_refs[n]) if ((r < 0) && slot_refs[n].write_open) r = n;
+      if (r >= 0) slot_refs.delete(r);
+    end
+    if (hrd_done_valid) begin
+      r = -1;
+      foreach (slot_refs[n]) if ((r < 0) && slot_refs[n].read_open) r = n;
+      if (r >= 0) begin
+        slot_refs[r].read_open  = 1'b0;
+        slot_refs[r].read_ended = 1'b1;
+        if (!slot_refs[r].harq_out) slot_refs.delete(r);
+      end
+    end
+    if (hwr_cmd_valid && hwr_cmd_ready) begin
+      r = -1;
+      foreach (slot_refs[n]) begin
+        if ((r < 0) && slot_refs[n].harq_out && !slot_refs[n].write_open) r = n;
+      end
+      if (r >= 0) slot_refs[r].write_open = 1'b1;
+      else slot_error("HARQ write opened for no job with harq_out");
+    end
+    if (hrd_cmd_valid && hrd_cmd_ready) begin
+      r = -1;
+      foreach (slot_refs[n]) begin
+        if ((r < 0) && slot_refs[n].harq_in && !slot_refs[n].read_open &&
+            !slot_refs[n].read_ended)
+          r = n;
+      end
+      if (r >= 0) slot_refs[r].read_open = 1'b1;
+      else slot_error("HARQ read opened for no job with harq_in");
+    end
+    if (rdm_start_valid && rdm_start_ready &&
+        (rdm_start_desc[DESC_HARQ_IN] || rdm_start_desc[DESC_HARQ_OUT])) begin
+      slot_ref_t entry;
+      entry.job = int'(rdm_start_job);
+      entry.pasid = int'(rdm_start_pasid);
+      entry.first = rdm_start_desc[DESC_HARQ_ADDR_LSB+:ADDR_W];
+      entry.last = entry.first + 3 * longint'(rdm_start_desc[DESC_K_LSB+:K_W]) + 11;
+      entry.harq_in = rdm_start_desc[DESC_HARQ_IN];
+      entry.harq_out = rdm_start_desc[DESC_HARQ_OUT];
+      entry.read_open = 1'b0;
+      entry.read_ended = 1'b0;
+      entry.write_open = 1'b0;
+      entry.slot = -1;
+      slot_refs.push_back(entry);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_refs.delete();
+    end else begin
+      if (rdm_done_valid) slots_job_done();
+      check_slots();
+      slots_follow();
+    end
+  end
+
+  // Note the first offer of each HARQ stream and the first input-buffer write after a start
+  longint hrd_offer_cycle = -1;
+  longint hwr_offer_cycle = -1;
+  longint inw_first_cycle = -1;
+  longint hwr_done_cycle = -1;
+  longint done_cycle = -1;
+  always @(posedge clk) begin
+    if (rdm_start_valid && rdm_start_ready) begin
+      hrd_offer_cycle <= -1;
+      hwr_offer_cycle <= -1;
+      inw_first_cycle <= -1;
+    end else begin
+      if (hrd_cmd_valid && hrd_offer_cycle < 0) hrd_offer_cycle <= cycle;
+      if (hwr_cmd_valid && hwr_offer_cycle < 0) hwr_offer_cycle <= cycle;
+      if (inw_valid && inw_first_cycle < 0) inw_first_cycle <= cycle;
+    end
+    if (hwr_done_valid) hwr_done_cycle <= cycle;
+    if (rdm_done_valid) done_cycle <= cycle;
+  end
+
+  // Drive one slot of the peer pipeline
+  task automatic peer_set(int index, int job, int pasid, longint first, longint last);
+    peer_valid[index] <= 1'b1;
+    peer_job[index*JOB_W+:JOB_W] <= JOB_W'(job);
+    peer_pasid[index*PASID_W+:PASID_W] <= PASID_W'(pasid);
+    peer_first[index*ADDR_W+:ADDR_W] <= first;
+    peer_last[index*ADDR_W+:ADDR_W] <= last;
+    $display("[%0d] peer slot %0d: job %0d PASID %0h image %0h..%0h", cycle, index, job, pasid,
+             first, last);
+  endtask
+
+  task automatic peer_clear(int index);
+    peer_valid[index] <= 1'b0;
+    $display("[%0d] peer slot %0d cleared", cycle, index);
+  endtask
 
   // Last stream ends and cancels
   longint rin_done_cycle = -1;
@@ -306,13 +491,15 @@ module lgz_rdm_tb;
       int beat;
       bit cut;
       bit last_held;
+      longint base;
       logic [BEAT_W-1:0] beat_data;
       @(negedge clk);
       hrd_cmd_ready <= !coin();
       if (!hrd_cmd_fire) continue;
       check_command("HARQ read", hrd_cmd_pasid, hrd_cmd_priv, hrd_cmd_addr, hrd_cmd_len,
                     current.harq_addr, 3 * current.k + 12);
-      addr = hrd_cmd_addr;
+      base = hrd_cmd_addr;
+      addr = image_key(hrd_cmd_pasid, hrd_cmd_addr);
       len  = hrd_cmd_len;
       hrd_cmd_ready <= 1'b0;
       beats = (len + 63) / 64;
@@ -366,7 +553,7 @@ module lgz_rdm_tb;
       hrd_done_valid <= 1'b1;
       if (cut && !hrd_cancel) begin
         hrd_done_status <= DMA_FAULT;
-        hrd_done_addr   <= addr + beat * 64;
+        hrd_done_addr   <= base + beat * 64;
         $display("[%0d] HARQ read stream ends with FAULT after %0d beats", cycle, beat);
       end else begin
         hrd_done_status <= cut ? DMA_CANCELLED : DMA_OK;
@@ -389,6 +576,7 @@ module lgz_rdm_tb;
     hwr_streams = 0;
     forever begin
       longint addr;
+      longint key;
       int len;
       int beats;
       int beat;
@@ -399,6 +587,7 @@ module lgz_rdm_tb;
       check_command("HARQ write", hwr_cmd_pasid, hwr_cmd_priv, hwr_cmd_addr, hwr_cmd_len,
                     current.harq_addr, 3 * current.k + 12);
       addr = hwr_cmd_addr;
+      key  = image_key(hwr_cmd_pasid, hwr_cmd_addr);
       len  = hwr_cmd_len;
       hwr_cmd_ready <= 1'b0;
       hwr_streams++;
@@ -415,7 +604,7 @@ module lgz_rdm_tb;
         if (hwr_beat_fire) begin
           if ((hwr_fault_beat < 0) || (beat < hwr_fault_beat)) begin
             for (int i = 0; i < 64; i++) begin
-              if (beat * 64 + i < len) hwr_image[addr+beat*64+i] = hwr_beat_data[i*8+:8];
+              if (beat * 64 + i < len) hwr_image[key+beat*64+i] = hwr_beat_data[i*8+:8];
             end
           end
           beat++;
@@ -428,7 +617,7 @@ module lgz_rdm_tb;
       // Make the written image visible to later reads once its responses are in
       if (!cut && (hwr_fault_beat < 0)) begin
         for (int i = 0; i < len; i++) begin
-          if (hwr_image.exists(addr + i)) harq_image[addr+i] = hwr_image[addr+i];
+          if (hwr_image.exists(key + i)) harq_image[key+i] = hwr_image[key+i];
         end
       end
       hwr_done_valid <= 1'b1;
@@ -503,7 +692,7 @@ module lgz_rdm_tb;
     j.pasid = 16'h100 + job;
     j.priv = $urandom_range(1);
     j.buffer = job % 2;
-    j.job = job % 8;
+    j.job = job % JOB_NUM;
     j.in_addr = IN_BASE + 64'(job) * 64'h20000 + 64'($urandom_range(63));
     j.harq_addr = HARQ_BASE + 64'(job) * 64'h8000 + 64'($urandom_range(63));
     return j;
@@ -539,9 +728,9 @@ module lgz_rdm_tb;
     end
     for (int i = 0; i < len; i++) begin
       byte value = byte'($urandom_range(255));
-      harq_image[j.harq_addr+i] = value;
+      harq_image[image_key(j.pasid, j.harq_addr+i)] = value;
       lgz_model_mem_write8(j.pasid, j.harq_addr + i, value);
-      hwr_image.delete(j.harq_addr + i);
+      hwr_image.delete(image_key(j.pasid, j.harq_addr + i));
     end
   endtask
 
@@ -711,10 +900,11 @@ module lgz_rdm_tb;
     if (j.harq_out) begin
       for (int i = 0; i < 3 * j.k + 12; i++) begin
         byte expected = byte'(lgz_model_mem_read8(j.pasid, j.harq_addr + i));
-        if (!hwr_image.exists(j.harq_addr + i) || hwr_image[j.harq_addr+i] !== expected) begin
+        longint key = image_key(j.pasid, j.harq_addr + i);
+        if (!hwr_image.exists(key) || hwr_image[key] !== expected) begin
           if (bad < 10) begin
             $error("K=%0d: HARQ byte %0d expected %0d seen %0d", j.k, i, expected,
-                   hwr_image.exists(j.harq_addr + i) ? hwr_image[j.harq_addr+i] : 0);
+                   hwr_image.exists(key) ? hwr_image[key] : 0);
           end
           bad++;
         end
@@ -723,6 +913,155 @@ module lgz_rdm_tb;
     $display("[%0d] checked K=%0d: %0d values, %0d HARQ bytes, %0d mismatches", cycle, j.k,
              3 * (j.k + 4), j.harq_out ? 3 * j.k + 12 : 0, bad);
     errors += bad;
+  endtask
+
+  // Run a job while a peer slot holds an image, then release the slot by clearing it or, with
+  // change_job, by giving it to another job. When the job must wait and has harq_in, the peer
+  // job rewrites the shared bytes just before the release, so a read that came early would
+  // combine with the old bytes and miss the model.
+  task automatic run_beside_peer(string name, job_t j, int index, int pasid, longint first,
+                                 longint last, int hold, bit expect_wait, int change_job = -1);
+    int status;
+    int cycles;
+    longint release_at;
+    byte fresh[longint];
+    bit overlap = (pasid == j.pasid) && (first <= j.harq_addr + 3 * j.k + 11) &&
+        (j.harq_addr <= last);
+    $display("[%0d] %s", cycle, name);
+    if (overlap != expect_wait) $fatal(1, "%s: the case itself is wrong", name);
+    load_job(j);
+    if (expect_wait && j.harq_in) begin
+      for (int i = 0; i < 3 * j.k + 12; i++) begin
+        longint a = j.harq_addr + i;
+        if ((a >= first) && (a <= last)) begin
+          byte value = byte'($urandom_range(255));
+          fresh[image_key(j.pasid, a)] = value;
+          lgz_model_mem_write8(j.pasid, a, value);
+        end
+      end
+    end
+    model_job(j);
+    @(negedge clk);
+    peer_set(index, 12, pasid, first, last);
+    release_at = -1;
+    fork
+      begin
+        do @(negedge clk); while (!start_fire);
+        repeat (hold) @(negedge clk);
+        foreach (fresh[key]) harq_image[key] = fresh[key];
+        if (change_job >= 0) peer_set(index, change_job, pasid, first, last);
+        else peer_clear(index);
+        release_at = cycle;
+      end
+      run_job(j, status, cycles);
+    join
+    @(negedge clk);
+    peer_clear(index);
+    if (status != DMA_OK) begin
+      $error("%s: status %0d, expected OK", name, status);
+      errors++;
+    end
+    check_job(j);
+    $display("[%0d] %s: start %0d, release_at %0d, HARQ read offered %0d, write offered %0d, first row %0d",
+             cycle, name, job_first, release_at, hrd_offer_cycle, hwr_offer_cycle, inw_first_cycle);
+
+    // A waiting job offers its HARQ streams in the cycle after the release
+    if (expect_wait) begin
+      if (j.harq_in && (hrd_offer_cycle != release_at + 1)) begin
+        $error("%s: HARQ read offered in cycle %0d, expected %0d", name, hrd_offer_cycle,
+               release_at + 1);
+        errors++;
+      end
+      if (j.harq_out && (hwr_offer_cycle != release_at + 1)) begin
+        $error("%s: HARQ write offered in cycle %0d, expected %0d", name, hwr_offer_cycle,
+               release_at + 1);
+        errors++;
+      end
+      if (inw_first_cycle <= release_at) begin
+        $error("%s: folding wrote the input buffer in cycle %0d, before the release at %0d", name,
+               inw_first_cycle, release_at);
+        errors++;
+      end
+    end else begin
+      // A recorded slot that does not match costs the two compare cycles alone
+      if (j.harq_in && (hrd_offer_cycle != job_first + 2)) begin
+        $error("%s: HARQ read offered in cycle %0d, expected %0d", name, hrd_offer_cycle,
+               job_first + 2);
+        errors++;
+      end
+      if ((inw_first_cycle < 0) || (inw_first_cycle >= release_at)) begin
+        $error("%s: folding began in cycle %0d, not before the release at %0d", name,
+               inw_first_cycle, release_at);
+        errors++;
+      end
+    end
+  endtask
+
+  // Start a job that leaves its HARQ write responses due for a while
+  task automatic start_tail_job(job_t j, int hold);
+    load_job(j);
+    model_job(j);
+    hwr_done_wait = hold;
+    start_job(j);
+    while (!rdm_start_ready) @(negedge clk);
+    check_job(j);
+    hwr_done_wait = 0;
+  endtask
+
+  // Run a job behind the write tail of the job before it and check when its read is offered.
+  // A job on the tail's image takes that image as the tail wrote it.
+  task automatic run_behind_tail(string name, job_t first, job_t j, bit expect_wait);
+    longint tail_end;
+    bit shared = (j.pasid == first.pasid) && (j.harq_addr == first.harq_addr);
+    $display("[%0d] %s", cycle, name);
+    start_tail_job(first, 400);
+    if (shared) begin
+      for (int i = 0; i < j.e; i++) lgz_model_mem_write8(j.pasid, j.in_addr + i, $urandom_range(255));
+    end else begin
+      load_job(j);
+    end
+    model_job(j);
+    for (int s = 0; s < 4; s++) begin
+      for (int r = 0; r < ROWS; r++) row_written[j.buffer][s][r] = 1'b0;
+    end
+    tail_written[j.buffer] = 1'b0;
+    start_job(j);
+    job_first = cycle;
+    while (!rdm_done_valid) @(negedge clk);
+    if (rdm_done_job != JOB_W'(first.job) || rdm_done_status != DMA_OK) begin
+      $error("%s: first done names job %0d status %0d, expected job %0d OK", name, rdm_done_job,
+             rdm_done_status, first.job);
+      errors++;
+    end
+    tail_end = hwr_done_cycle;
+    @(negedge clk);
+    while (!rdm_done_valid) @(negedge clk);
+    if (rdm_done_job != JOB_W'(j.job) || rdm_done_status != DMA_OK) begin
+      $error("%s: second done names job %0d status %0d, expected job %0d OK", name, rdm_done_job,
+             rdm_done_status, j.job);
+      errors++;
+    end
+    check_job(j);
+    $display("[%0d] %s: start %0d, tail write ended %0d, HARQ read offered %0d", cycle, name,
+             job_first, tail_end, hrd_offer_cycle);
+
+    // The own slot clears in the cycle after the write's done, and the read follows a cycle later
+    if (expect_wait && (hrd_offer_cycle != tail_end + 2)) begin
+      $error("%s: HARQ read offered in cycle %0d, expected %0d", name, hrd_offer_cycle,
+             tail_end + 2);
+      errors++;
+    end
+    if (!expect_wait && j.harq_in && (hrd_offer_cycle != job_first + 2)) begin
+      $error("%s: HARQ read offered in cycle %0d, expected %0d, before the tail ended at %0d",
+             name, hrd_offer_cycle, job_first + 2, tail_end);
+      errors++;
+    end
+    if (!expect_wait && !j.harq_in && ((inw_first_cycle < 0) || (inw_first_cycle >= tail_end)))
+        begin
+      $error("%s: folding began in cycle %0d, not before the tail ended at %0d", name,
+             inw_first_cycle, tail_end);
+      errors++;
+    end
   endtask
 
   // Run one job end to end against the model
@@ -1127,6 +1466,158 @@ module lgz_rdm_tb;
         full_job(j, cycles);
         hrd_last_wait = 0;
       end
+      "peer_wait": begin
+        longint last;
+        // Same PASID and a partial overlap, on each peer slot
+        j = new_job(1024, 16, 3000, 1, 0, 1, 1, 9);
+        run_beside_peer("peer slot 1 overlaps the image", j, 1, j.pasid, j.harq_addr + 1000,
+                        j.harq_addr + 6000, 600, 1'b1);
+        j = new_job(1024, 16, 2600, 2, 0, 1, 0, 10);
+        run_beside_peer("peer slot 0 overlaps the image", j, 0, j.pasid, j.harq_addr - 4000,
+                        j.harq_addr + 100, 500, 1'b1);
+
+        // One shared byte at either end
+        j = new_job(528, 8, 1700, 0, 0, 1, 1, 11);
+        last = j.harq_addr + 3 * j.k + 11;
+        run_beside_peer("peer image ends on the first byte", j, 1, j.pasid, j.harq_addr - 3000,
+                        j.harq_addr, 400, 1'b1);
+        j = new_job(528, 8, 1700, 1, 0, 1, 1, 12);
+        last = j.harq_addr + 3 * j.k + 11;
+        run_beside_peer("peer image starts on the last byte", j, 0, j.pasid, last, last + 3000,
+                        400, 1'b1);
+
+        // A peer image that starts in a lower 4 GB page and reaches into the image
+        j = new_job(104, 0, 400, 3, 0, 1, 1, 13);
+        run_beside_peer("peer image crosses from a lower 4 GB page", j, 1, j.pasid,
+                        j.harq_addr - 64'h1_0000_0000, j.harq_addr + 10, 300, 1'b1);
+
+        // A peer slot that moves on to a later job releases the wait
+        j = new_job(1024, 0, 3000, 0, 0, 1, 1, 14);
+        run_beside_peer("peer slot changes job", j, 1, j.pasid, j.harq_addr, j.harq_addr + 3083, 500,
+                        1'b1, 5);
+      end
+      "peer_free": begin
+        longint last;
+        j = new_job(1024, 16, 3000, 1, 0, 1, 1, 9);
+        run_beside_peer("peer slot of another PASID", j, 1, j.pasid + 1, j.harq_addr,
+                        j.harq_addr + 3083, 800, 1'b0);
+        j = new_job(1024, 16, 3000, 2, 0, 1, 0, 10);
+        run_beside_peer("peer image ends just before", j, 0, j.pasid, j.harq_addr - 3084,
+                        j.harq_addr - 1, 800, 1'b0);
+        j = new_job(528, 8, 1700, 0, 0, 1, 1, 11);
+        last = j.harq_addr + 3 * j.k + 11;
+        run_beside_peer("peer image starts just after", j, 1, j.pasid, last + 1, last + 5000, 800,
+                        1'b0);
+        j = new_job(528, 8, 1700, 3, 0, 1, 1, 12);
+        run_beside_peer("peer image 4 GB higher", j, 0, j.pasid, j.harq_addr + 64'h1_0000_0000,
+                        j.harq_addr + 64'h1_0000_0000 + 1595, 800, 1'b0);
+
+        // A slot that appears after the start is not recorded
+        j = new_job(1024, 16, 3000, 0, 0, 1, 1, 13);
+        load_job(j);
+        model_job(j);
+        fork
+          begin
+            do @(negedge clk); while (!start_fire);
+            peer_set(1, 4, j.pasid, j.harq_addr, j.harq_addr + 3083);
+          end
+          run_job(j, status, cycles);
+        join
+        peer_clear(1);
+        if (status != DMA_OK) begin
+          $error("job beside a later peer slot: status %0d", status);
+          errors++;
+        end
+        check_job(j);
+        if (hrd_offer_cycle != job_first + 1) begin
+          $error("a peer slot that appeared after the start delayed the HARQ read to %0d, expected %0d",
+                 hrd_offer_cycle, job_first + 1);
+          errors++;
+        end
+      end
+      "fold_wait": begin
+        j = new_job(1024, 16, 3000, 1, 0, 0, 1, 9);
+        run_beside_peer("harq_out alone waits before folding", j, 1, j.pasid, j.harq_addr + 64,
+                        j.harq_addr + 128, 900, 1'b1);
+        j = new_job(6144, 8, 9000, 2, 0, 0, 1, 10);
+        run_beside_peer("harq_out alone on both peer slots", j, 0, j.pasid, j.harq_addr,
+                        j.harq_addr + 18443, 1200, 1'b1);
+        j = new_job(1024, 16, 3000, 3, 0, 0, 1, 11);
+        run_beside_peer("harq_out alone beside another PASID", j, 1, j.pasid + 7, j.harq_addr,
+                        j.harq_addr + 3083, 1500, 1'b0);
+      end
+      "own_wait": begin
+        job_t first;
+        first = new_job(1024, 16, 2000, 0, 0, 0, 1, 9);
+        j = new_job(1024, 16, 2600, 2, 0, 1, 1, 10);
+        j.pasid = first.pasid;
+        j.harq_addr = first.harq_addr;
+        run_behind_tail("own write tail on the same image", first, j, 1'b1);
+        first = new_job(528, 8, 1700, 0, 0, 0, 1, 11);
+        j = new_job(528, 8, 1700, 1, 0, 1, 1, 12);
+        j.harq_addr = first.harq_addr;
+        run_behind_tail("own write tail of another PASID", first, j, 1'b0);
+        first = new_job(1024, 16, 2000, 0, 0, 1, 1, 13);
+        j = new_job(1024, 16, 2000, 2, 0, 1, 0, 14);
+        j.pasid = first.pasid;
+        j.harq_addr = first.harq_addr + 3084;
+        run_behind_tail("own write tail on the next image", first, j, 1'b0);
+      end
+      "wait_cancel": begin
+        // Cancel a job while it waits for its HARQ read, and one that waits to fold
+        for (int n = 0; n < 2; n++) begin
+          j = new_job(1024, 16, 3000, 1, 0, n == 0, 1, 9 + n);
+          load_job(j);
+          @(negedge clk);
+          peer_set(1, 3, j.pasid, j.harq_addr, j.harq_addr + 3083);
+          run_job(j, status, cycles, 300);
+          $display("[%0d] cancelled while waiting: status %0d, HARQ read offered %0d, write offered %0d",
+                   cycle, status, hrd_offer_cycle, hwr_offer_cycle);
+          if (status != DMA_CANCELLED || hrd_offer_cycle >= 0 || hwr_offer_cycle >= 0 ||
+              inw_first_cycle >= 0) begin
+            $error("job cancelled while waiting: status %0d, read offered %0d, write offered %0d, first row %0d; expected CANCELLED with no HARQ stream and no row",
+                   status, hrd_offer_cycle, hwr_offer_cycle, inw_first_cycle);
+            errors++;
+          end
+          peer_clear(1);
+          j = new_job(1024, 8, 1500, 2, 0, 1, 1, 11 + n);
+          full_job(j, cycles);
+        end
+      end
+      "slots": begin
+        job_t first;
+        // Each kind of job alone, then two slots at once through the write tail
+        j = new_job(1024, 16, 3000, 0, 0, 1, 0, 9);
+        full_job(j, cycles);
+        j = new_job(528, 8, 1700, 1, 0, 0, 1, 10);
+        full_job(j, cycles);
+        j = new_job(104, 8, 400, 2, 0, 1, 1, 11);
+        full_job(j, cycles);
+        j = new_job(1024, 0, 2000, 3, 0, 0, 0, 12);
+        full_job(j, cycles);
+        first = new_job(1024, 16, 2000, 0, 0, 1, 1, 13);
+        j = new_job(528, 8, 1700, 1, 0, 1, 1, 14);
+        run_behind_tail("two slots through the write tail", first, j, 1'b0);
+        first = new_job(528, 16, 2000, 0, 0, 0, 1, 15);
+        j = new_job(104, 8, 400, 1, 0, 0, 1, 0);
+        run_behind_tail("harq_out alone behind the write tail", first, j, 1'b0);
+
+        // A failed HARQ read ends a job that never opens its write
+        j = new_job(1024, 16, 3000, 0, 0, 1, 1, 1);
+        load_job(j);
+        hrd_fault_beat = 5;
+        run_job(j, status, cycles);
+        hrd_fault_beat = -1;
+        if (status != DMA_FAULT) begin
+          $error("HARQ read fault: status %0d, expected FAULT", status);
+          errors++;
+        end
+        if (!slots_both || !slots_two) begin
+          $error("the slot test used slot 0 and 1 %0d, two slots at once %0d", slots_both,
+                 slots_two);
+          errors++;
+        end
+      end
       "budget": begin
         j = new_job(6144, 0, 18444, 0, 0, 1, 1, 1);
         full_job(j, cycles);
@@ -1143,7 +1634,12 @@ module lgz_rdm_tb;
     endcase
 
     repeat (10) @(negedge clk);
-    errors += u_dut.u_rdm_chk.failures + u_dut.u_dibuf.u_dibuf_chk.failures;
+    errors += u_dut.u_rdm_chk.failures + u_dut.u_dibuf.u_dibuf_chk.failures + slot_errors;
+    $display("slots: %0d cycles compared, %0d mismatches", slot_checks, slot_errors);
+    if (slot_checks == 0) begin
+      $error("the slot outputs were never compared");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
