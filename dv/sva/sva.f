@@ -7,6 +7,7 @@ dv/sva/lgz_csr_chk.sv
 dv/sva/lgz_atc_chk.sv
 dv/sva/lgz_dma_chk.sv
 dv/sva/lgz_rdm_chk.sv
+dv/sva/lgz_harq_chk.sv
 dv/sva/lgz_qpp_chk.sv
 dv/sva/lgz_siso_chk.sv
 dv/sva/lgz_crc_chk.sv

@@ -962,7 +962,7 @@ module lgz_rdm_tb;
       errors++;
     end
     check_job(j);
-    $display("[%0d] %s: start %0d, release_at %0d, HARQ read offered %0d, write offered %0d, first row %0d",
+    $display("[%0d] %s: start %0d, release %0d, HARQ read offered %0d, write offered %0d, first row %0d",
              cycle, name, job_first, release_at, hrd_offer_cycle, hwr_offer_cycle, inw_first_cycle);
 
     // A waiting job offers its HARQ streams in the cycle after the release

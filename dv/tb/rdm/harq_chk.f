@@ -1,0 +1,2 @@
+dv/sva/lgz_harq_chk.sv
+dv/tb/rdm/lgz_harq_chk_tb.sv
