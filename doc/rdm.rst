@@ -8,7 +8,10 @@ image and writes whole folded rows into the input buffer that the job unit
 lends it. With harq_out set it writes the combined values back to the HARQ
 image. It takes the next job as soon as the previous one has folded and
 handed its last HARQ write beat to the DMA, so the next job's input is read
-while the HARQ write responses of the previous job are still due.
+while the HARQ write responses of the previous job are still due. A build
+with two decoder pipelines has one rate dematcher in each. The two exchange
+the HARQ images that they are using, so that jobs sharing an image touch it
+in dispatch order (see HARQ image slots).
 
 Job sequence
 ------------
@@ -21,14 +24,16 @@ When you start a job on ``rdm_start_*``, the unit goes through four steps.
    division by R (or 2R when k0 lies in the interlaced part). The input
    stream (``rin_``) is opened for E bytes at in_addr and, with harq_in,
    the HARQ read stream (``hrd_``) for the image, so that the image is
-   already in the DMA's landing buffer when folding starts.
+   already in the DMA's landing buffer when folding starts. The HARQ read
+   waits while an earlier job still uses an overlapping image.
 2. **Front end.** The circular buffer is walked from k0, one group of up to
    32 positions per cycle, and the input LLRs are written into the
    deinterleave buffer.
 3. **Folding.** The deinterleave buffer is read in folded order, combined
    with the HARQ image and written to the input buffer. The HARQ write
    stream (``hwr_``) is opened when the input stream has ended with status
-   OK.
+   OK. A job with harq_out alone waits here, before folding and before its
+   HARQ write, while an earlier job still uses an overlapping image.
 4. **Completion.** ``rdm_done_valid`` is pulsed when the last row and the
    tail values are written and every open stream has ended, which for
    ``hwr_`` means that every B response has arrived.
@@ -37,9 +42,66 @@ With harq_out, the job moves to the write tail after folding, once the HARQ
 read has ended and the HARQ write FIFO is empty. Only the B responses of
 its write stream are then due, ``rdm_start_ready`` rises, and the next job
 starts its set-up and input stream. The tail reports the job when the
-write stream ends. The next job's HARQ streams open only after that, and
-its own done waits for the tail, so jobs are reported in start order and a
-HARQ read never overtakes the HARQ write responses of the job before it.
+write stream ends. The next job's HARQ write opens only after that, because
+a client has one stream open at a time, and its own done waits for the
+tail, so jobs are reported in start order. Its HARQ read waits for the tail
+only when the two images overlap under the same PASID.
+
+HARQ image slots
+----------------
+
+A job with harq_in or harq_out holds one of the two slots ``hx_*`` from the
+cycle after its start handshake through the cycle in which the done of its
+last HARQ stream arrives. That stream is the HARQ write with harq_out and the
+HARQ read otherwise. A job that ends without opening that stream (a failure
+or a cancel) frees its slot in the cycle in which ``rdm_done_valid`` is
+high. The slot gives the job index, the PASID and the first and last byte
+of the image (``harq_addr`` and ``harq_addr`` + 3K + 11). A job keeps its
+slot until the slot is freed. The running job takes the slot that the write
+tail does not hold, so both slots are valid only while one job waits in the
+write tail. A job without either flag takes no slot.
+
+The other pipeline's slots arrive on ``peer_*``. In a build with one
+pipeline these inputs are tied to 0.
+
+At its start handshake a job with harq_in or harq_out records every valid
+slot, its own two and the peer's two, with the job index that the slot
+holds. In the next two cycles it compares its PASID and image with each
+recorded slot. The 64-bit range compares are split into 32-bit halves with
+a register stage between them, because the peer's slots cross the block. A
+recorded slot is released for good when its PASID differs, its image does
+not overlap, it becomes invalid or it holds another job. The job's HARQ
+read, or its folding and HARQ write when it has harq_out alone, waits
+until every recorded slot is released. Job indices of live jobs are unique
+and starts are taken in dispatch order, so a recorded slot always belongs
+to an earlier job, and the wait cannot form a cycle.
+
+The wait adds the following latency, counted in cycles after the start
+handshake (cycle 0) or after a release:
+
+=============================================  ==========================
+case                                           HARQ read offered
+=============================================  ==========================
+no valid slot at the start                     cycle 2 after the start
+valid slots recorded, none matching            cycle 3 after the start
+matching slots recorded                        the cycle after the last
+                                               one is invalid or holds
+                                               another job
+=============================================  ==========================
+
+A peer slot that is seen invalid in cycle n therefore lets the read go in
+cycle n+1. An own slot of the write tail becomes invalid in the cycle after
+the write's done, so a retransmission on the same pipeline offers its read
+two cycles after that done. The folding and HARQ write of a job with
+harq_out alone follow the same release. A job that fails or is cancelled
+while it waits drops its HARQ requests, which were never offered, and ends
+without opening either HARQ stream.
+
+Note that the rule orders a later reader behind an earlier writer, a later
+writer behind an earlier reader or writer, and never two jobs that only
+read. The interface specification asks a job with harq_out alone to wait
+before its first HARQ write. The unit holds its folding too, so that its
+HARQ write beats are never queued at the DMA ahead of the wait.
 
 Front end
 ---------
@@ -142,13 +204,19 @@ rdm_start_*            in                  job start, as in the microarchitectur
 rdm_start_ready        out     1           high while idle, also while the
                                            previous job waits in the write tail
 rdm_done_*             out                 end of the job, a one-cycle pulse
-rdm_cancel, _job       in      1, 3        level, stops the named job
+rdm_cancel, _job       in      1, 4        level, stops the named job
 init_done              out     1           the sweep after reset has finished
 inw_*, tail_*          out                 input-buffer writes, as in "Rate
                                            dematcher to input buffers"
-rin_*                  both    input       LLR read stream
-hrd_*                  bot h   HARQ image  read stream
-hwr_*                  bot  h  HARQ image  write stream
+hx_valid               out     2           slot valid, one bit per slot
+hx_job                 out     2x4         job index of each slot
+hx_pasid               out     2x20        PASID of each slot
+hx_first               out     2x64        first byte of each slot's image
+hx_last                out     2x64        last byte, ``harq_addr`` + 3K + 11
+peer_*                 in                  the other pipeline's ``hx_*``
+rin_*                  both                input LLR read stream
+hrd_*                  both                HARQ image read stream
+hwr_*                  both                HARQ image write stream
 =====================  ======  ==========  ==========================================
 
 The three streams follow "DMA client streams". The read streams ignore
@@ -168,6 +236,13 @@ to the HARQ read responder only when it sends the stream's done, so a read
 that overtook the write responses would combine with the old image. Every
 input-buffer value, the twelve tails and, with
 harq_out, every byte of the written image are compared with the model.
+
+The testbench drives ``peer_*`` as the other pipeline. A test that expects
+a wait lets the peer job rewrite the shared bytes of the image just before
+it releases its slot, so a read that went early would miss the model. The
+testbench also keeps its own list of the jobs that must hold a slot, from
+the start handshakes and stream ends, and compares ``hx_*`` with it in every
+cycle of every test.
 You run the tests with ``make test``. They are listed in
 ``dv/tests/rdm.tests``.
 
@@ -215,17 +290,53 @@ rdm_write_early      a HARQ write FAULT (K=1024 after 10 beats, K=40 at the
 rdm_tail_wait        the last HARQ read beat held back 150 cycles, which
                      holds the tails alone at K=1024 and K=6144 and the last
                      four tail bytes at K=40, checked against the model
+rdm_peer_wait        a peer slot of the same PASID that overlaps the image
+                     (partly, by its first or its last byte alone, from a
+                     lower 4 GB page) or that moves on to another job; the
+                     read must come in the cycle after the release
+rdm_peer_wait_busy   as rdm_peer_wait with 60 % backpressure
+rdm_peer_free        a peer slot of another PASID, images that end just
+                     before or start just after, an image 4 GB higher and a
+                     slot that appears after the start; the read must come
+                     in cycle 3 (cycle 2 for the late slot) after the start
+rdm_fold_wait        harq_out alone beside an overlapping peer slot (no row
+                     and no HARQ write before the release) and beside one
+                     of another PASID (folding before the release)
+rdm_own_wait         a job behind the own write tail on the same image, with
+                     another PASID, and on the next image
+rdm_own_wait_busy    as rdm_own_wait with 60 % backpressure
+rdm_wait_cancel      a cancel while the HARQ read waits and while a
+                     harq_out-only job waits to fold; no HARQ stream and no
+                     row may follow
+rdm_slots            every combination of HARQ flags, two slots through the
+                     write tail and a failed HARQ read, against the slot list
+rdm_slots_busy       as rdm_slots with 60 % backpressure
+rdm_harq_chk         the HARQ image order checker on its own, with three cases
+                     it must flag and five it must pass
 ===================  ==========================================================
 
 Bound assertions (``dv/sva/lgz_rdm_chk.sv``) check that stream commands
 and HARQ write beats hold until taken, that the HARQ write stream opens only
 after the input stream ended, that a HARQ read opens only when no earlier
-job's HARQ write stream is open, that jobs are reported in start order with
+job's HARQ write stream of the same PASID on an overlapping image is open,
+that a starting job with a HARQ flag holds a slot in the next cycle with its
+own fields, that a slot is stable while valid, belongs to a job between
+start and done and never shares its job with the other slot, that the write
+tail holds a slot, that no HARQ stream or folding begins while a slot
+recorded by the checker's own compare is held, that the unit waits exactly
+as long as such a slot is held, that jobs are reported in start order with
 at most two between start and done, that a job in the write tail has its
 write stream open, that the input buffer and tails are written
 only to the buffer of the running job and only between its start and its
 done, that every placed LLR and every folded position hits a bank of its
 own, and that no front-end write falls into the sweep or the folding.
+
+The HARQ image order checker (``dv/sva/lgz_harq_chk.sv``) is bound to
+``lgz_fec`` and watches the HARQ streams of every pipeline. It numbers the
+start handshakes of the rate dematchers, gives each HARQ command the number
+of its unit's most recent start, and fails when a HARQ read opens while an
+overlapping HARQ write of the same PASID with a lower number has not
+ended.
 
 Results
 -------
@@ -237,7 +348,7 @@ responder adds up to 20 cycles before its done.
 ===========================================  ==========  ============  =======
 figure                                       target      measured      met
 ===========================================  ==========  ============  =======
-K=6144, E=18444, RV0, HARQ in and out        1,300       1,280 cycles  yes
+K=6144, E=18444, RV0, HARQ in and out        1,300       1,281 cycles  yes
 front end of that job                                    653 cycles
-folding, tails and stream ends of that job               627 cycles
+folding, tails and stream ends of that job               628 cycles
 ===========================================  ==========  ============  =======
