@@ -366,6 +366,8 @@ module lgz_rdm_tb;
   longint inw_first_cycle = -1;
   longint hwr_done_cycle = -1;
   longint done_cycle = -1;
+  int done_count = 0;
+  int done_failed = 0;
   always @(posedge clk) begin
     if (rdm_start_valid && rdm_start_ready) begin
       hrd_offer_cycle <= -1;
@@ -377,7 +379,11 @@ module lgz_rdm_tb;
       if (inw_valid && inw_first_cycle < 0) inw_first_cycle <= cycle;
     end
     if (hwr_done_valid) hwr_done_cycle <= cycle;
-    if (rdm_done_valid) done_cycle <= cycle;
+    if (rdm_done_valid) begin
+      done_cycle <= cycle;
+      done_count <= done_count + 1;
+      if (rdm_done_status != DMA_OK) done_failed <= done_failed + 1;
+    end
   end
 
   // Drive one slot of the peer pipeline
@@ -1064,6 +1070,35 @@ module lgz_rdm_tb;
     end
   endtask
 
+  // Let the peer pipeline hold random slots on the shared images until told to stop
+  bit peer_stop = 1'b0;
+  int peer_slots_set = 0;
+
+  // Count the jobs that waited past their compares, to show that the case was reached
+  int waited_jobs = 0;
+  bit waited_now = 1'b0;
+  always @(posedge clk) begin
+    if (rdm_start_valid && rdm_start_ready) waited_now <= 1'b0;
+    else if (u_dut.hx_hold && (u_dut.wait_step == 2'b00) && !waited_now) begin
+      waited_now  <= 1'b1;
+      waited_jobs <= waited_jobs + 1;
+    end
+  end
+  task automatic peer_random(int pasid_a, int pasid_b, longint image_a, longint image_b);
+    while (!peer_stop) begin
+      int index = $urandom_range(1);
+      int pasid = $urandom_range(1) ? pasid_a : pasid_b;
+      longint base = $urandom_range(1) ? image_a : image_b;
+      longint first = base + $urandom_range(4000) - 2000;
+      repeat ($urandom_range(300)) @(negedge clk);
+      if (peer_stop) break;
+      peer_set(index, 12 + $urandom_range(3), pasid, first, first + $urandom_range(3083));
+      peer_slots_set++;
+      repeat (1 + $urandom_range(400)) @(negedge clk);
+      peer_clear(index);
+    end
+  endtask
+
   // Run one job end to end against the model
   task automatic full_job(job_t j, output int cycles);
     int status;
@@ -1615,6 +1650,57 @@ module lgz_rdm_tb;
         if (!slots_both || !slots_two) begin
           $error("the slot test used slot 0 and 1 %0d, two slots at once %0d", slots_both,
                  slots_two);
+          errors++;
+        end
+      end
+      "random_share": begin
+        // Jobs on two images of two PASIDs back to back, while the peer holds random slots
+        int pasids[2] = '{16'h140, 16'h141};
+        longint images[2] = '{HARQ_BASE + 64'h10_0000, HARQ_BASE + 64'h10_0c00};
+        int jobs_started = 0;
+        for (int p = 0; p < 2; p++) begin
+          for (int m = 0; m < 2; m++) begin
+            for (int i = 0; i < 3 * 6144 + 12; i++) begin
+              byte value = byte'($urandom_range(255));
+              harq_image[image_key(pasids[p], images[m]+i)] = value;
+              lgz_model_mem_write8(pasids[p], images[m] + i, value);
+            end
+          end
+        end
+        fork
+          peer_random(pasids[0], pasids[1], images[0], images[1]);
+        join_none
+        for (int n = 0; n < 16; n++) begin
+          int sizes[3] = '{40, 528, 1024};
+          int k = sizes[$urandom_range(2)];
+          int rv = $urandom_range(3);
+          j = new_job(k, (k > 40) ? 16 : 0, 3 * k + $urandom_range(600), rv, 0, $urandom_range(1),
+                      $urandom_range(1), n % 12);
+          j.pasid = pasids[$urandom_range(1)];
+          j.harq_addr = images[$urandom_range(1)] + 64'($urandom_range(2) * 1000);
+          for (int i = 0; i < j.e; i++) begin
+            lgz_model_mem_write8(j.pasid, j.in_addr + i, $urandom_range(255));
+          end
+          model_job(j);
+          for (int b = 0; b < 4; b++) begin
+            for (int r = 0; r < ROWS; r++) row_written[j.buffer][b][r] = 1'b0;
+          end
+          tail_written[j.buffer] = 1'b0;
+          hwr_done_wait = $urandom_range(1) ? 0 : $urandom_range(300);
+          start_job(j);
+          jobs_started++;
+          @(negedge clk);
+          while (!rdm_start_ready) @(negedge clk);
+          check_job(j);
+        end
+        while (done_count < jobs_started) @(negedge clk);
+        peer_stop = 1'b1;
+        hwr_done_wait = 0;
+        $display("[%0d] %0d jobs done, %0d failed, peer set %0d slots, %0d jobs waited", cycle,
+                 done_count, done_failed, peer_slots_set, waited_jobs);
+        if (done_failed != 0 || peer_slots_set < 5 || waited_jobs < 2) begin
+          $error("shared images: %0d jobs failed, %0d peer slots set, %0d jobs waited",
+                 done_failed, peer_slots_set, waited_jobs);
           errors++;
         end
       end
