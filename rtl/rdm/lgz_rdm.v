@@ -278,7 +278,7 @@ module lgz_rdm (
   wire [RDM_HX_ALL*ADDR_W-1:0] all_first;
   wire [RDM_HX_ALL*ADDR_W-1:0] all_last;
   reg [RDM_HX_ALL-1:0] still_held;
-  reg [RDM_HX_ALL-1:0] overlap;
+  reg [RDM_HX_ALL-1:0] slot_match;
   wire [RDM_HX_ALL-1:0] wait_next;
   integer cmp_slot;
   integer held_slot;
@@ -719,7 +719,7 @@ module lgz_rdm (
   // Finish the compares and check which recorded slots still hold their job
   always @(*) begin
     for (held_slot = 0; held_slot < RDM_HX_ALL; held_slot = held_slot + 1) begin
-      overlap[held_slot] = cmp_pasid[held_slot] &&
+      slot_match[held_slot] = cmp_pasid[held_slot] &&
                       (cmp_lead_hi_less[held_slot] ||
                        (cmp_lead_hi_equal[held_slot] && cmp_lead_lo_within[held_slot])) &&
                       (cmp_trail_hi_less[held_slot] ||
@@ -729,7 +729,7 @@ module lgz_rdm (
     end
   end
 
-  assign wait_next = wait_slot & still_held & (wait_step[1] ? overlap : {RDM_HX_ALL{1'b1}});
+  assign wait_next = wait_slot & still_held & (wait_step[1] ? slot_match : {RDM_HX_ALL{1'b1}});
 
   // Record the valid slots at the start handshake and release each one for good when it
   // clears, changes job or turns out not to overlap. The release reaches the streams one
