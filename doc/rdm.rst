@@ -357,3 +357,10 @@ K=6144, E=18444, RV0, HARQ in and out        1,300       1,281 cycles  yes
 front end of that job                                    653 cycles
 folding, tails and stream ends of that job               628 cycles
 ===========================================  ==========  ============  =======
+
+Synthesis of the unit alone at the slow corner (``make synth
+SYNTH_TOP=lgz_rdm``) meets the 2,500 ps clock with 34 ps to spare by the
+synthesis estimate. Its latest path runs from K in ``rdm_start_desc`` through
+3K + 11 and the 64-bit add to the last byte of a slot, which must be known in
+the cycle after the start handshake. This is the thinnest margin of the
+unit, and the path is the first to shorten if the layout misses.
