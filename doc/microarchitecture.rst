@@ -338,7 +338,7 @@ computed at enqueue from the raw fields before any validation, to the
 flow's deficit counter. For a descriptor that later fails validation, P is
 16 when K is a multiple of 32, 8 when it is a multiple of 16 and 4
 otherwise, and B, W/2 and Ab/2 = min(floor(W/4), floor(B/2)) are rounded
-down. An encoder job is charged ceil((K+4)/8) + ceil(E/64) + JOB_GAP.
+down.
 
 In the throughput case (K = 6144, H = 11, W = 32, overlap off, so B = 384,
 Ab = 16 and L = 36) a job costs 8 + 11 x (192 + 36) + 24 = 2,540 cycles,
@@ -349,6 +349,72 @@ before the change (``make test``, ``throughput``), so about 52,515 cycles
 (936 Mb/s) are expected, against at most 54,613 for 900 Mb/s. With overlap
 on a job costs 11 x (192 + 8) + 36 + 24 = 2,260 cycles, 88 more than
 before.
+
+Encoder cost
+~~~~~~~~~~~~
+
+The encoder cycle function charges the RSC pass, one cycle per 64-bit
+output word and, for a matrix of fewer than 64 rows, the slower walk of
+the rate matcher (section "Rate matcher" of the encoder document). It
+takes the raw descriptor fields K, F, E and Ncb, all as unsigned integers,
+and every division below is a shift or rounds as stated. The quantities
+are:
+
+=========  ===============================================================
+symbol     value
+=========  ===============================================================
+R          floor(K/32) + 1, the matrix rows
+ND         (28 - (K mod 32)) mod 32, the dummy count
+K_Pi       32 R
+T          ND + F, the NULL positions of the systematic part
+U          T when Ncb <= K_Pi, else 2 T + ND
+n          Ncb - U when Ncb > U, else 1
+small      R < 64, which is K < 2016
+copy       small and E > n
+s          0 when n >= 64, 1 when 16 <= n <= 63, 2 when 8 <= n <= 15,
+           3 when 4 <= n <= 7, 4 when n is 2 or 3, 5 when n = 1
+=========  ===============================================================
+
+For every LTE size R and ND are the usual matrix rows and dummy count.
+For a valid descriptor U bounds the NULL positions below Ncb, so n is
+never above N', the number of non-NULL positions below Ncb. The cycle function is then::
+
+    cycles = ceil((K+4)/8) + ceil(E/64)                          not small
+    cycles = ceil((K+4)/8) + ceil(E/64) + 64                     small, not copy
+    cycles = ceil((K+4)/8) + ceil(E/64) * 2^s + floor(Ncb/64) + 64   copy
+
+with ceil(x/8) = floor((x+7)/8) and ceil(x/64) = floor((x+63)/64). The
+multiplication by 2^s is a left shift by s. The completion record of an
+encode job that ends OK carries this cycles figure in full (it needs up
+to 17 bits). The scheduler charges min(cycles + JOB_GAP, 65,535), because
+its cost is 16 bits wide.
+
+The terms follow the rate matcher's timing. A small matrix gives fewer
+than 64 positions per group, and a walk straight from the store takes at
+most ceil(E/64) + 55 groups, because it crosses at most three
+stretches of at most 17 extra groups each and passes at most 210 NULL
+positions. A copy job first walks one circle. By the stretch rule of the
+encoder document, evaluated for every LTE size below 2,016 and every k0,
+with Ncb = 3 K_Pi, K_Pi - 1 to K_Pi + 2 and 30 random values per size, a
+circle takes at most floor(Ncb/64) + 52 groups. The copy
+is then read at 64 bits per group when N' >= 64, at 2 N' bits per group
+when N' <= 32 and at no fewer than 33 bits per group in between, so
+ceil(E/64) * 2^s groups are enough, and s can only grow as n falls below
+N'. The copy is used exactly when the cost says copy, including a job with
+E up to Ncb whose walk from the store would wrap, because each pass of
+such a walk costs up to three stretches of 17 groups. The fixed latencies
+of both stages (set-up, pipeline and write stream) are not charged, for
+any job.
+
+==========================================  ======  ======  ============
+job                                         n       s       cycles
+==========================================  ======  ======  ============
+K=6144, E=18,444, Ncb=18,528                                1,058
+K=40, F=0, E=100, Ncb=192                   132     0       72
+K=40, F=0, E=5,000, Ncb=17                  1       5       2,598
+K=40, F=0, E=5,000, Ncb=192                 132     0       152
+K=2008, F=0, E=131,071, Ncb=6,048           6,036   0       2,458
+==========================================  ======  ======  ============
 
 Unit interfaces
 ---------------
