@@ -128,15 +128,22 @@ module lgz_enc_rsc_chk (
   end
 endmodule
 
-module lgz_enc_chk (
+module lgz_enc_chk #(
+    parameter int JOBS = 16,
+    parameter int JOB_BITS = 4
+) (
     input logic clk,
     input logic rst_n,
     input logic enc_start_valid,
     input logic enc_start_ready,
-    input logic [2:0] enc_start_job,
+    input logic [JOB_BITS-1:0] enc_start_job,
     input logic enc_done_valid,
-    input logic [2:0] enc_done_job,
-    input logic [7:0] live,
+    input logic [JOB_BITS-1:0] enc_done_job,
+    input logic [JOBS-1:0] live,
+    input logic report,
+    input logic [JOB_BITS-1:0] head_job,
+    input logic cost_pending,
+    input logic [JOB_BITS-1:0] cost_job,
     input logic erd_cmd_valid,
     input logic erd_cmd_ready,
     input logic [116:0] erd_cmd_bits,
@@ -184,7 +191,7 @@ module lgz_enc_chk (
     $error("job %0d started while the encoder still holds it", enc_start_job);
   end
 
-  logic [7:0] live_before;
+  logic [JOBS-1:0] live_before;
   always @(posedge clk) live_before <= live;
 
   a_done_live :
@@ -193,6 +200,15 @@ module lgz_enc_chk (
   else begin
     failures++;
     $error("job %0d reported while not held", enc_done_job);
+  end
+
+  // A report never reads a cycle figure that is still being written
+  a_cost_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    report && cost_pending |-> head_job != cost_job)
+  else begin
+    failures++;
+    $error("job %0d reported before its cycle figure was written", head_job);
   end
 
   // Stream commands hold until taken
@@ -294,7 +310,10 @@ bind lgz_enc_rsc lgz_enc_rsc_chk u_enc_rsc_chk (
     .state(state)
 );
 
-bind lgz_enc lgz_enc_chk u_enc_chk (
+bind lgz_enc lgz_enc_chk #(
+    .JOBS    (JOB_NUM),
+    .JOB_BITS(JOB_W)
+) u_enc_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .enc_start_valid(enc_start_valid),
@@ -303,6 +322,10 @@ bind lgz_enc lgz_enc_chk u_enc_chk (
     .enc_done_valid (enc_done_valid),
     .enc_done_job   (enc_done_job),
     .live           (ctx_live),
+    .report         (report),
+    .head_job       (head_job),
+    .cost_pending   (cost_pending),
+    .cost_job       (cost_job),
     .erd_cmd_valid  (erd_cmd_valid),
     .erd_cmd_ready  (erd_cmd_ready),
     .erd_cmd_bits   ({erd_cmd_pasid, erd_cmd_priv, erd_cmd_addr, erd_cmd_len}),

@@ -52,6 +52,7 @@ module lgz_enc (
   `include "lgz_desc.vh"
   `include "lgz_rec.vh"
   `include "lgz_enc.vh"
+  `include "lgz_enc_cost.vh"
 
   localparam BANK_ADDR_ALL_W = ENC_BANKS * ENC_STORE_AW;
   localparam BANK_DATA_ALL_W = ENC_BANKS * ENC_BANK_W;
@@ -124,6 +125,15 @@ module lgz_enc (
   reg [7:0] ctx_stream[0:JOB_NUM-1];
   reg [LEN_W-1:0] ctx_bytes[0:JOB_NUM-1];
   reg [ADDR_W-1:0] ctx_addr[0:JOB_NUM-1];
+  reg [ENC_COST_W-1:0] ctx_cycles[0:JOB_NUM-1];
+
+  // Cycle function of the job just taken, one step after the take
+  reg cost_pending;
+  reg [JOB_W-1:0] cost_job;
+  reg [K_W-1:0] cost_k;
+  reg [E_W-1:0] cost_e;
+  reg [NCB_W-1:0] cost_ncb;
+  reg [NCB_W-1:0] cost_real;
 
   // Jobs in the order they were taken
   reg [JOB_W-1:0] order_job[0:ENC_ORDER_DEPTH-1];
@@ -143,9 +153,7 @@ module lgz_enc (
   wire [DMA_STATUS_W-1:0] head_status;
   wire head_ok;
   wire head_fault;
-  wire [K_W:0] head_k_sum;
   wire [E_W:0] head_e_bytes;
-  wire [E_W:0] head_e_words;
   wire [E_W:0] out_e_bytes;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -297,6 +305,24 @@ module lgz_enc (
       ctx_addr[out_job]   <= ewr_done_addr;
     end
     if (out_skip) ctx_status[rmq_job] <= DMA_CANCELLED;
+    if (cost_pending) ctx_cycles[cost_job] <= lgz_enc_cost_cycles(cost_k, cost_e, cost_ncb, cost_real);
+  end
+
+  // Register the cost inputs of a new job. Its report comes far later,
+  // after both of its streams.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cost_pending <= 1'b0;
+    else cost_pending <= take;
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      cost_job  <= enc_start_job;
+      cost_k    <= start_k;
+      cost_e    <= enc_start_desc[DESC_E_LSB+:E_W];
+      cost_ncb  <= enc_start_desc[DESC_NCB_LSB+:NCB_W];
+      cost_real <= lgz_enc_cost_real(start_k, start_filler, enc_start_desc[DESC_NCB_LSB+:NCB_W]);
+    end
   end
 
   // Track live, cancelled and ended jobs
@@ -337,9 +363,7 @@ module lgz_enc (
       ctx_status[head_job];
   assign head_ok = (head_status == DMA_OK);
   assign head_fault = (head_status == DMA_FAULT);
-  assign head_k_sum = {1'b0, ctx_k[head_job]} + 14'd11;
   assign head_e_bytes = {1'b0, ctx_e[head_job]} + 18'd7;
-  assign head_e_words = {1'b0, ctx_e[head_job]} + 18'd63;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,8 +387,7 @@ module lgz_enc (
         enc_done_job <= head_job;
         enc_done_status <= head_status;
         enc_done_stream <= (head_ok || head_status == DMA_CANCELLED) ? 8'd0 : ctx_stream[head_job];
-        enc_done_cycles <= head_ok ? {{(32 - K_W + 2) {1'b0}}, head_k_sum[K_W:3]} +
-            {{(32 - E_W + 5) {1'b0}}, head_e_words[E_W:6]} : 32'd0;
+        enc_done_cycles <= head_ok ? {{(32 - ENC_COST_W) {1'b0}}, ctx_cycles[head_job]} : 32'd0;
         enc_done_bytes <= head_ok ? {{(LEN_W - E_W + 2) {1'b0}}, head_e_bytes[E_W:3]} :
             head_fault ? ctx_bytes[head_job] : {LEN_W{1'b0}};
         enc_done_addr <= head_fault ? ctx_addr[head_job] : {ADDR_W{1'b0}};

@@ -26,6 +26,7 @@ module lgz_enc_rm (
 );
   `include "lgz_params.vh"
   `include "lgz_enc_rm.vh"
+  `include "lgz_enc_cost.vh"
 
   input wire clk;
   input wire rst_n;
@@ -63,6 +64,7 @@ module lgz_enc_rm (
   reg [NCB_W-1:0] job_ncb[0:1];
   reg [RM_ROW_W-1:0] job_rows[0:1];
   reg [RM_ND_W-1:0] job_nd[0:1];
+  reg [1:0] job_copy;
 
   // Load stage 1: one group or the tail
   reg l1_group;
@@ -102,6 +104,7 @@ module lgz_enc_rm (
   wire load_drop;
   wire [4:0] claim_nd;
   wire [RM_ROW_W-1:0] claim_rows;
+  wire [NCB_W-1:0] claim_real;
   wire [RM_GROUP_W-1:0] group_oct;
   wire [RM_ROW_W-1:0] group_row;
   wire [1:0] group_quarter;
@@ -157,7 +160,6 @@ module lgz_enc_rm (
   wire lin_valid;
   wire [RM_WORD-1:0] lin_bits;
   wire [RM_LEN_W-1:0] lin_count;
-  wire small_rows;
   wire take;
   wire done;
   wire [RM_FIFO_AW:0] fifo_count;
@@ -173,6 +175,15 @@ module lgz_enc_rm (
   // multiple of 8, so K + 4 never fills its last row.
   assign claim_nd = ND_BASE - rm_job_k[4:0];
   assign claim_rows = rm_job_k[K_W-1:5] + 1'b1;
+
+  // Use the copy exactly where the encoder cost charges it: a small matrix
+  // with E above the cost's bound on N', so no walk from the store wraps.
+  assign claim_real = lgz_enc_cost_real(rm_job_k, rm_job_f, rm_job_ncb);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job_copy <= 2'b00;
+    else if (job_take) job_copy[load_sel] <= lgz_enc_cost_copy(rm_job_k, rm_job_e, claim_real);
+  end
 
   always @(posedge clk) begin
     if (job_take) begin
@@ -321,10 +332,8 @@ module lgz_enc_rm (
     end
   end
 
-  // Set up the output job from its store. A matrix of fewer than 64 rows
-  // whose E runs past Ncb is copied first and streamed from the copy.
-  assign last_bit   = job_e[out_sel] - 1'b1;
-  assign small_rows = (job_rows[out_sel] < RM_SMALL_ROWS);
+  // Set up the output job from its store
+  assign last_bit = job_e[out_sel] - 1'b1;
 
   always @(posedge clk) begin
     if ((out_state == RM_OS_IDLE) && (store_state[out_sel] == RM_ST_FULL)) begin
@@ -343,7 +352,7 @@ module lgz_enc_rm (
     if (!rst_n) begin
       cfg_copy <= 1'b0;
     end else if ((out_state == RM_OS_IDLE) && (store_state[out_sel] == RM_ST_FULL)) begin
-      cfg_copy <= small_rows && (job_e[out_sel] > {2'b00, job_ncb[out_sel]});
+      cfg_copy <= job_copy[out_sel];
     end
   end
 

@@ -8,6 +8,7 @@ module lgz_sfq_cost (
   `include "lgz_params.vh"
   `include "lgz_desc.vh"
   `include "lgz_sfq.vh"
+  `include "lgz_enc_cost.vh"
   input wire [DESC_W-1:0] desc;
   input wire engine;
   output wire [COST_W-1:0] cost;
@@ -29,11 +30,11 @@ module lgz_sfq_cost (
   reg [COST_W-1:0] product;
   wire [COST_W-1:0] dec_cost;
   wire [COST_W-1:0] enc_cost;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The low bits of the rounded sums fall away in the shifts
-  wire [K_W:0] k_round;
-  wire [E_W:0] e_round;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [F_W-1:0] filler;
+  wire [NCB_W-1:0] ncb;
+  wire [NCB_W-1:0] enc_real;
+  wire [ENC_COST_W-1:0] enc_cycles;
+  wire [ENC_COST_W:0] enc_charge;
   integer bit_index;
 
   assign k = desc[DESC_K_LSB+:K_W];
@@ -42,6 +43,8 @@ module lgz_sfq_cost (
   assign window_quarter = desc[DESC_WIN_LSB+2+:WIN_W-2];
   assign e = desc[DESC_E_LSB+:E_W];
   assign overlap = desc[DESC_OVERLAP];
+  assign filler = desc[DESC_F_LSB+:F_W];
+  assign ncb = desc[DESC_NCB_LSB+:NCB_W];
 
   // Take B/2 as K >> (log2 P + 1)
   assign half_sub = (k[4:0] == 5'd0) ? {3'b000, k[K_W-1:5]} :
@@ -68,10 +71,11 @@ module lgz_sfq_cost (
   // Add the one latency, or the first acquisition reads without overlap
   assign dec_cost = product + {{(COST_W - LAT_W) {1'b0}}, (overlap ? latency : border_wide)} + JOB_GAP;
 
-  // Charge an encoder job ceil((K+4)/8) + ceil(E/64) + gap
-  assign k_round = {1'b0, k} + 14'd11;
-  assign e_round = {1'b0, e} + 18'd63;
-  assign enc_cost = {5'b00000, k_round[K_W:3]} + {4'b0000, e_round[E_W:6]} + JOB_GAP;
+  // Charge an encoder job its cycle function and the gap, saturated
+  assign enc_real = lgz_enc_cost_real(k, filler, ncb);
+  assign enc_cycles = lgz_enc_cost_cycles(k, e, ncb, enc_real);
+  assign enc_charge = {1'b0, enc_cycles} + JOB_GAP;
+  assign enc_cost = (enc_charge[ENC_COST_W:COST_W] != 2'd0) ? {COST_W{1'b1}} : enc_charge[COST_W-1:0];
 
   assign cost = engine ? enc_cost : dec_cost;
 

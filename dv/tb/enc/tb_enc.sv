@@ -120,8 +120,8 @@ module tb_enc;
   // Jobs by number, and the order the encoder holds them in
   job_t jobs[int];
   int held[$];
-  int job_of_id[8];
-  bit id_busy[8];
+  int job_of_id[JOB_NUM];
+  bit id_busy[JOB_NUM];
   int rd_order[$];
   int wr_order[$];
   int cancelled_at[int];
@@ -310,16 +310,23 @@ module tb_enc;
     return make_job(n, k, f, crc_mode, e, $urandom_range(ncb - 1), ncb, inject);
   endfunction
 
+  // Draw a free job number from the whole range
+  function automatic int free_id();
+    int free[$];
+    for (int i = 0; i < JOB_NUM; i++) if (!id_busy[i]) free.push_back(i);
+    if (free.size() == 0) return -1;
+    return free[$urandom_range(free.size() - 1)];
+  endfunction
+
   // Start a job under a free job number, as the job unit would
   task automatic start(job_t j, bit at_once = 0);
     int id = -1;
     if (at_once) begin
-      for (int i = 0; i < 8; i++) if (!id_busy[i] && id < 0) id = i;
+      id = free_id();
     end else begin
       do begin
         @(negedge clk);
-        id = -1;
-        for (int i = 0; i < 8; i++) if (!id_busy[i] && id < 0) id = i;
+        id = free_id();
       end while (id < 0 || !rst_n);
       while (coin()) @(negedge clk);
     end
@@ -601,7 +608,7 @@ module tb_enc;
   end
 
   function automatic int job_of_id_q(int n);
-    for (int i = 0; i < 8; i++) if (id_busy[i] && job_of_id[i] == n) return i;
+    for (int i = 0; i < JOB_NUM; i++) if (id_busy[i] && job_of_id[i] == n) return i;
     return -1;
   endfunction
 
@@ -653,6 +660,44 @@ module tb_enc;
     while (reported < count) @(negedge clk);
   endtask
 
+  // Time of a job alone, from the RSC pair's take to the last output word
+  int rsc_take_at = 0;
+  int last_word_at = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.rsc_take) rsc_take_at <= cycle;
+    if (rst_n && dut.om_take && dut.om_last) last_word_at <= cycle;
+  end
+
+  // Run each job alone and compare its reported cycles with its time. The
+  // set-up, pipeline and stream latencies of both stages and the rounding
+  // of each stretch of a walk from the store are not charged, so the report
+  // may fall short by COST_SLACK cycles and 1/32 of the time.
+  localparam int COST_SLACK = 64;
+  task automatic run_alone(job_t list[$]);
+    int worst = -(1 << 30);
+    foreach (list[i]) begin
+      int base = reported;
+      int measured;
+      int charged;
+      start(list[i]);
+      wait_all(base + 1);
+      measured = last_word_at - rsc_take_at + 1;
+      charged = enc_done_cycles;
+      $display("cost: job %0d K=%0d F=%0d E=%0d Ncb=%0d k0=%0d: %0d cycles measured, %0d reported",
+               list[i].n, list[i].k, list[i].f, list[i].e, list[i].ncb, list[i].k0, measured,
+               charged);
+      if (measured - charged - measured / 32 > worst) worst = measured - charged - measured / 32;
+      if (measured > charged + COST_SLACK + measured / 32) begin
+        $error("cost: job %0d took %0d cycles, %0d more than its reported %0d", list[i].n,
+               measured, measured - charged, charged);
+        errors++;
+      end
+    end
+    $display(
+        "cost: %0d jobs, the largest shortfall of a report beyond 1/32 of the time is %0d cycles (limit %0d)",
+        list.size(), worst, COST_SLACK);
+  endtask
+
   // Run a list of jobs back to back
   task automatic run_list(job_t list[$]);
     int base = reported;
@@ -668,7 +713,7 @@ module tb_enc;
     held.delete();
     rd_order.delete();
     wr_order.delete();
-    for (int i = 0; i < 8; i++) id_busy[i] = 0;
+    for (int i = 0; i < JOB_NUM; i++) id_busy[i] = 0;
     enc_start_valid <= 1'b0;
     enc_cancel <= 1'b0;
     rst_n = 1'b1;
@@ -798,6 +843,28 @@ module tb_enc;
         start(list[0], 1);
         for (int i = 1; i < 6; i++) start(list[i]);
         wait_all(base + 6);
+      end
+      // Reported cycles against the time of each job alone: small matrices
+      // with E beyond the non-NULL positions, then normal jobs
+      "cost": begin
+        list.push_back(make_job(n++, 40, 39, 0, 5000, 3, 17, INJECT_NONE));
+        list.push_back(make_job(n++, 40, 0, 0, 5000, 9, 17, INJECT_NONE));
+        list.push_back(make_job(n++, 40, 39, 0, 17, 16, 17, INJECT_NONE));
+        list.push_back(make_job(n++, 40, 30, 0, 2000, 0, 12, INJECT_NONE));
+        list.push_back(make_job(n++, 40, 0, 0, 131071, 0, 192, INJECT_NONE));
+        list.push_back(make_job(n++, 528, 20, 1, 60000, 1000, 1632, INJECT_NONE));
+        list.push_back(make_job(n++, 1008, 0, 2, 131071, 0, 3072, INJECT_NONE));
+        list.push_back(make_job(n++, 1008, 7, 0, 1495, 700, 1500, INJECT_NONE));
+        list.push_back(make_job(n++, 1984, 0, 1, 131071, 1, 6048, INJECT_NONE));
+        list.push_back(make_job(n++, 1984, 40, 0, 131071, 4031, 6048, INJECT_NONE));
+        list.push_back(make_job(n++, 40, 0, 0, 100, 0, 132, INJECT_NONE));
+        list.push_back(make_job(n++, 40, 8, 1, 132, 131, 132, INJECT_NONE));
+        list.push_back(make_job(n++, 1024, 5, 2, 3000, 77, 3168, INJECT_NONE));
+        list.push_back(make_job(n++, 2016, 0, 0, 131071, 0, 6144, INJECT_NONE));
+        list.push_back(make_job(n++, 6144, 0, 1, 18444, 386, 18528, INJECT_NONE));
+        list.push_back(make_job(n++, 6144, 63, 0, 131071, 18527, 18528, INJECT_NONE));
+        for (int i = 0; i < 8; i++) list.push_back(random_job(n++, INJECT_NONE));
+        run_alone(list);
       end
       // Back-to-back K=6144 rate 1/3 jobs, measured in the steady state
       "throughput": begin

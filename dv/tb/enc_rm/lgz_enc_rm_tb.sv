@@ -15,7 +15,6 @@ module lgz_enc_rm_tb;
   localparam longint WATCHDOG = 3000000;
   localparam int RUN_LATENCY = 16;
   localparam int COPY_LATENCY = 24;
-  localparam int SMALL_ROWS = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -158,6 +157,19 @@ module lgz_enc_rm_tb;
       for (int p = 0; p < j.k + 4; p++) codeword[s][p] = $urandom_range(1);
   endtask
 
+  // Lower bound of the non-NULL positions below Ncb, and the copy rule,
+  // as the encoder cost defines them
+  function automatic int cost_real(int k, int f, int ncb);
+    int kpi = 32 * (k / 32 + 1);
+    int nd = (28 - k % 32 + 32) % 32;
+    int nulls = (ncb <= kpi) ? nd + f : 2 * (nd + f) + nd;
+    return (ncb > nulls) ? ncb - nulls : 1;
+  endfunction
+
+  function automatic bit uses_copy(job_t j);
+    return (j.k < 2016) && (j.e > cost_real(j.k, j.f, j.ncb));
+  endfunction
+
   // Groups that the walker may take for one stretch of one region
   function automatic int stretch_groups(job_t j, int first, int last);
     int kpi = 32 * rows_of(j.k);
@@ -185,8 +197,8 @@ module lgz_enc_rm_tb;
   endfunction
 
   // Queue the expected words: walk the map from k0, skip NULL, wrap at Ncb,
-  // and add up the group bound of the walk. A matrix of fewer than 64 rows
-  // with E beyond Ncb is bounded by one circle and then E/64 groups.
+  // and add up the group bound of the walk. A job through the linear copy
+  // is bounded by one circle and then the reads of the copy.
   task automatic expect_job(job_t j);
     int pos = j.k0;
     int taken = 0;
@@ -215,7 +227,7 @@ module lgz_enc_rm_tb;
       end
       pos = (pos + 1 == j.ncb) ? 0 : pos + 1;
     end
-    if ((rows_of(j.k) < SMALL_ROWS) && (j.e > j.ncb)) begin
+    if (uses_copy(j)) begin
       int real_count = 0;
       for (int i = 0; i < j.ncb; i++) if (cb_map[i] != NULL_ENTRY) real_count++;
       groups = circle_groups(j) + COPY_LATENCY +
@@ -553,6 +565,11 @@ module lgz_enc_rm_tb;
         jobs.push_back(make_job(id++, 1664, 47, 4491, 4490, 2594));
         jobs.push_back(make_job(id++, 2016, 0, 131071, 6144, 0));
         jobs.push_back(make_job(id++, 6144, 0, 131071, 18528, 0));
+        jobs.push_back(make_job(id++, 40, 0, 5000, 17, 3));
+        jobs.push_back(make_job(id++, 40, 0, 17, 17, 5));
+        jobs.push_back(make_job(id++, 40, 30, 9, first_real(40, 30) + 5, -1));
+        jobs.push_back(make_job(id++, 1008, 7, 1495, 1500, 700));
+        jobs.push_back(make_job(id++, 1008, 7, 1481, 1500, 700));
         run_jobs(jobs);
 `ifndef LGZ_NETLIST
         $display("small_rate: %0d copy groups took part of the head, %0d the whole of a short copy",
