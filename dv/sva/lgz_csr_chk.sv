@@ -1,6 +1,8 @@
 // Register file checker
 
-module lgz_csr_chk (
+module lgz_csr_chk #(
+    parameter int DEC_NUM = 2
+) (
     input wire clk,
     input wire rst_n,
     input wire psel,
@@ -11,6 +13,9 @@ module lgz_csr_chk (
     input wire [3:0] pstrb,
     input wire pready,
     input wire pslverr,
+    input wire [31:0] prdata,
+    input wire [DEC_NUM-1:0] stat_dec_start,
+    input wire [DEC_NUM-1:0] stat_dec_busy,
     input wire ptab_req,
     input wire ptab_ack,
     input wire cmd_valid,
@@ -62,6 +67,62 @@ module lgz_csr_chk (
   a_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable)
   else $error("pslverr outside an access phase");
+
+  // Constant registers, read in the cycle that completes the access
+  logic read_done;
+  logic write_done;
+  logic [11:0] word_addr;
+  assign word_addr = {paddr[11:2], 2'b00};
+  assign read_done  = psel && penable && pready && !pwrite;
+  assign write_done = psel && penable && pready && pwrite && !pslverr;
+
+  a_caps_pipelines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_done && word_addr == 12'h004 |-> !pslverr && prdata[11:8] == DEC_NUM[3:0])
+  else $error("CAPS gives %0d decoder pipelines, the build has %0d", prdata[11:8], DEC_NUM);
+
+  a_version :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_done && word_addr == 12'h00C |-> !pslverr && prdata == 32'h0001_0001)
+  else $error("VERSION reads %h", prdata);
+
+  // Pipeline statistics: a write clears a counter, and the events of the
+  // write's own cycle count from the new value
+  logic [31:0] dec_jobs[2];
+  logic [31:0] dec_busy[2];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_jobs <= '{default: 0};
+      dec_busy <= '{default: 0};
+    end else begin
+      for (int p = 0; p < DEC_NUM; p++) begin
+        if (write_done && word_addr == 12'h240 + 8 * p) dec_jobs[p] <= 32'(stat_dec_start[p]);
+        else dec_jobs[p] <= dec_jobs[p] + 32'(stat_dec_start[p]);
+        if (write_done && word_addr == 12'h244 + 8 * p) dec_busy[p] <= 32'(stat_dec_busy[p]);
+        else dec_busy[p] <= dec_busy[p] + 32'(stat_dec_busy[p]);
+      end
+    end
+  end
+
+  // Read data is taken one cycle ahead of pready
+  for (genvar p = 0; p < 2; p++) begin : g_dec
+    if (p < DEC_NUM) begin : g_present
+      a_dec_jobs_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        read_done && word_addr == 12'h240 + 8 * p |-> !pslverr && prdata == $past(dec_jobs[p]))
+      else $error("STAT_DEC_JOBS(%0d) reads %0d, expected %0d", p, prdata, $past(dec_jobs[p]));
+
+      a_dec_busy_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        read_done && word_addr == 12'h244 + 8 * p |-> !pslverr && prdata == $past(dec_busy[p]))
+      else $error("STAT_DEC_BUSY(%0d) reads %0d, expected %0d", p, prdata, $past(dec_busy[p]));
+    end else begin : g_absent
+      a_dec_unmapped :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        psel && penable && pready && (word_addr == 12'h240 + 8 * p || word_addr == 12'h244 + 8 * p) |-> pslverr)
+      else $error("statistics of missing pipeline %0d answered without PSLVERR", p);
+    end
+  end
 
   // Requests to the portal and the job unit
   a_ptab_reply :
@@ -124,7 +185,9 @@ module lgz_csr_errlog_chk (
 
 endmodule
 
-bind lgz_csr lgz_csr_chk u_lgz_csr_chk (
+bind lgz_csr lgz_csr_chk #(
+    .DEC_NUM(DEC_NUM)
+) u_lgz_csr_chk (
     .clk      (clk),
     .rst_n    (rst_n),
     .psel     (psel),
@@ -135,6 +198,9 @@ bind lgz_csr lgz_csr_chk u_lgz_csr_chk (
     .pstrb    (pstrb),
     .pready   (pready),
     .pslverr  (pslverr),
+    .prdata   (prdata),
+    .stat_dec_start(stat_dec_start),
+    .stat_dec_busy(stat_dec_busy),
     .ptab_req (ptab_req),
     .ptab_ack (ptab_ack),
     .cmd_valid(cmd_valid),

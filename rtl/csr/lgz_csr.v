@@ -52,6 +52,8 @@ module lgz_csr (
     ev_record,
     ev_status,
     ev_half_iters,
+    stat_dec_start,
+    stat_dec_busy,
     jlog_valid,
     jlog_code,
     jlog_reason,
@@ -72,11 +74,13 @@ module lgz_csr (
   `include "lgz_regs.vh"
 
   parameter ENCODER = 0;
+  parameter DEC_NUM = 2;
 
   localparam STAT_NUM = 9;
   localparam LOG_W = LOG_CODE_W + LOG_REASON_W + WQ_W + PASID_W;
   localparam POLL_W = 4;
   localparam QUIET_W = 2;
+  localparam [1:0] DEC_LIMIT = DEC_NUM[1:0];
 
   input wire clk;
   input wire rst_n;
@@ -135,6 +139,8 @@ module lgz_csr (
   input wire ev_record;
   input wire [7:0] ev_status;
   input wire [HI_W-1:0] ev_half_iters;
+  input wire [DEC_NUM-1:0] stat_dec_start;
+  input wire [DEC_NUM-1:0] stat_dec_busy;
   input wire jlog_valid;
   input wire [LOG_CODE_W-1:0] jlog_code;
   input wire [LOG_REASON_W-1:0] jlog_reason;
@@ -210,6 +216,8 @@ module lgz_csr (
   // Statistics
   reg [31:0] stat[0:STAT_NUM-1];
   reg [31:0] stat_step[0:STAT_NUM-1];
+  reg [31:0] stat_dec_jobs[0:DEC_NUM-1];
+  reg [31:0] stat_dec_cycles[0:DEC_NUM-1];
 
   wire [ERRLOG_COUNT_W-1:0] log_count;
   wire log_overflow;
@@ -233,6 +241,9 @@ module lgz_csr (
   wire [11:0] wq_reg = {8'd0, paddr[3:2], 2'b00};
   wire in_stat_space = (paddr[11:8] == 4'h2) && (paddr[7:2] < STAT_NUM);
   wire [3:0] stat_sel = paddr[5:2];
+  wire in_dec_space = (paddr[11:4] == REG_STAT_DEC_JOBS[11:4]) && ({1'b0, paddr[3]} < DEC_LIMIT);
+  wire dec_sel = paddr[3];
+  wire dec_busy_sel = paddr[2];
 
   // Address of the registered write
   wire [11:0] write_offset = {csr_addr_s1[11:2], 2'b00};
@@ -241,7 +252,10 @@ module lgz_csr (
   wire [11:0] write_wq_reg = {8'd0, csr_addr_s1[3:2], 2'b00};
   wire write_in_stat_space = (csr_addr_s1[11:8] == 4'h2) && (csr_addr_s1[7:2] < STAT_NUM);
   wire [3:0] write_stat_sel = csr_addr_s1[5:2];
-  wire write_in_main_space = !write_in_wq_space && !write_in_stat_space;
+  wire write_in_dec_space = (csr_addr_s1[11:4] == REG_STAT_DEC_JOBS[11:4]) && ({1'b0, csr_addr_s1[3]} < DEC_LIMIT);
+  wire write_dec_sel = csr_addr_s1[3];
+  wire write_dec_busy_sel = csr_addr_s1[2];
+  wire write_in_main_space = !write_in_wq_space && !write_in_stat_space && !write_in_dec_space;
 
   reg mapped;
   reg read_only;
@@ -260,6 +274,16 @@ module lgz_csr (
   integer q;
   integer r;
   integer s;
+  integer p;
+
+  // Stop elaboration at an illegal pipeline count
+  // The check instances a module that does not exist, which every tool
+  // refuses, because Verilog-2005 has no elaboration-time error task.
+  generate
+    if ((DEC_NUM < 1) || (DEC_NUM > 2)) begin : g_illegal_dec_num
+      lgz_csr_illegal_dec_num u_stop ();
+    end
+  endgenerate
 
   assign depth_sel = wq_depth[wq_sel*WQ_DEPTH_W+:WQ_DEPTH_W];
 
@@ -269,7 +293,7 @@ module lgz_csr (
     read_only = 1'b0;
     if (in_wq_space) begin
       read_only = (wq_reg == REG_WQ_DEPTH);
-    end else if (in_stat_space) begin
+    end else if (in_stat_space || in_dec_space) begin
       read_only = 1'b0;
     end else begin
       case (offset)
@@ -285,11 +309,12 @@ module lgz_csr (
   // Refuse unmapped, read-only, partial and busy-command writes
   always @(*) begin
     write_ok = mapped && !read_only && (pstrb == 4'hF);
-    if (!in_wq_space && !in_stat_space && (offset == REG_CMD) && run_busy) write_ok = 1'b0;
+    if (!in_wq_space && !in_stat_space && !in_dec_space && (offset == REG_CMD) && run_busy) write_ok = 1'b0;
   end
 
   assign write_err = pwrite && !write_ok;
-  assign ptab_cmd_go = take && pwrite && write_ok && !in_wq_space && !in_stat_space && (offset == REG_PTAB_CMD);
+  assign ptab_cmd_go = take && pwrite && write_ok && !in_wq_space && !in_stat_space && !in_dec_space &&
+      (offset == REG_PTAB_CMD);
 
   // Register the access
   // The access takes one wait state, so that the table write and the read
@@ -341,11 +366,16 @@ module lgz_csr (
       for (r = 0; r < STAT_NUM; r = r + 1) begin
         if (stat_sel == r[3:0]) read_data = stat[r];
       end
+    end else if (in_dec_space) begin
+      for (r = 0; r < DEC_NUM; r = r + 1) begin
+        if (dec_sel == r[0]) read_data = dec_busy_sel ? stat_dec_cycles[r] : stat_dec_jobs[r];
+      end
     end else begin
       case (offset)
         REG_ID: read_data = ID_VALUE;
         REG_CAPS: begin
           read_data[CAPS_WQ_LSB+:4] = WQ_NUM[3:0];
+          read_data[CAPS_DEC_LSB+:CAPS_DEC_W] = DEC_NUM[CAPS_DEC_W-1:0];
           read_data[CAPS_ENCODER]   = (ENCODER != 0);
         end
         REG_STATUS: begin
@@ -418,7 +448,7 @@ module lgz_csr (
           REG_WQ_QUANTUM: wq_quantum[write_wq_sel] <= csr_wdata_s1[WQ_QUANTUM_W-1:0];
           default: ;
         endcase
-      end else if (!write_in_stat_space) begin
+      end else if (write_in_main_space) begin
         case (write_offset)
           REG_SALT_PERIOD: salt_period <= csr_wdata_s1[SALT_PERIOD_W-1:0];
           REG_ERR_VECTOR: begin
@@ -620,6 +650,25 @@ module lgz_csr (
       for (s = 0; s < STAT_NUM; s = s + 1) begin
         if (write_go && write_in_stat_space && (write_stat_sel == s[3:0])) stat[s] <= stat_step[s];
         else stat[s] <= stat[s] + stat_step[s];
+      end
+    end
+  end
+
+  // Count decoder pipeline starts and busy cycles, cleared the same way
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (p = 0; p < DEC_NUM; p = p + 1) begin
+        stat_dec_jobs[p]   <= 32'd0;
+        stat_dec_cycles[p] <= 32'd0;
+      end
+    end else begin
+      for (p = 0; p < DEC_NUM; p = p + 1) begin
+        if (write_go && write_in_dec_space && !write_dec_busy_sel && (write_dec_sel == p[0]))
+          stat_dec_jobs[p] <= {31'd0, stat_dec_start[p]};
+        else stat_dec_jobs[p] <= stat_dec_jobs[p] + {31'd0, stat_dec_start[p]};
+        if (write_go && write_in_dec_space && write_dec_busy_sel && (write_dec_sel == p[0]))
+          stat_dec_cycles[p] <= {31'd0, stat_dec_busy[p]};
+        else stat_dec_cycles[p] <= stat_dec_cycles[p] + {31'd0, stat_dec_busy[p]};
       end
     end
   end
