@@ -310,12 +310,18 @@ module tb_enc;
     return make_job(n, k, f, crc_mode, e, $urandom_range(ncb - 1), ncb, inject);
   endfunction
 
-  // Draw a free job number from the whole range
+  // Hand out job numbers in turn over the whole range. This draws no
+  // random number, so the tests keep their stimulus.
+  int next_id = 0;
   function automatic int free_id();
-    int free[$];
-    for (int i = 0; i < JOB_NUM; i++) if (!id_busy[i]) free.push_back(i);
-    if (free.size() == 0) return -1;
-    return free[$urandom_range(free.size() - 1)];
+    for (int i = 0; i < JOB_NUM; i++) begin
+      int id = (next_id + i) % JOB_NUM;
+      if (!id_busy[id]) begin
+        next_id = (id + 1) % JOB_NUM;
+        return id;
+      end
+    end
+    return -1;
   endfunction
 
   // Start a job under a free job number, as the job unit would
@@ -774,6 +780,7 @@ module tb_enc;
       // Cancels at random points of a job's life
       "cancel": begin
         int base;
+        int aimed = 0;
         for (int i = 0; i < count; i++) list.push_back(random_job(n++, INJECT_NONE));
         base = reported;
         fork
@@ -783,8 +790,10 @@ module tb_enc;
               int aim;
               int waited;
               repeat ($urandom_range(300)) @(negedge clk);
-              // Aim at a chosen stage half of the time, since some stages are brief
-              aim = $urandom_range(7);
+              // Aim at each stage once, then at a chosen stage half of the
+              // time, since some stages are brief
+              aim = (aimed < 4) ? aimed : $urandom_range(7);
+              aimed++;
               waited = 0;
               if (aim < 4) begin
                 while (waited < 3000 && reported < base + list.size() &&
