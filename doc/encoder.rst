@@ -175,7 +175,10 @@ CANCELLED       0                 0             0               0
 
 A job for which the cancel arrives before its report is reported CANCELLED
 unless it has already ended with FAULT or BUS_ERROR, even when its streams
-had finished. The cycles of an OK report are ceil((K+4)/8) + ceil(E/64).
+had finished. The cycles of an OK report are the encoder cycle function
+of the microarchitecture document (section "Encoder cost"). It is computed
+from the descriptor in the two cycles after the job is taken and kept with
+the job, because its adds and compares do not fit in the report's cycle.
 
 ``enc_start_ready`` is low during reset and in the first cycle after it.
 
@@ -191,7 +194,7 @@ enc_start_*            in                   job start, as in the microarchitectu
                                             document, "Job unit to encoder"
 enc_start_ready        out    1             the input stage and a buffer are free
 enc_done_*             out                  one-cycle report, in start order
-enc_cancel, _job       in     1, 3          level, stops the named job
+enc_cancel, _job       in     1, 4          level, stops the named job
 erd_*                  both   payload       read stream
 ewr_*                  bot h  output write  stream
 =====================  =====  ============  ==========================================
@@ -239,9 +242,19 @@ enc_throughput     20 jobs of K=6144, E=18444, Ncb=18528, random k0
 enc_init_random    12 random jobs after a start from random register and
                    memory values
 enc_init_fault     the fault test from random register and memory values
+enc_cost           24 jobs, each run alone: small matrices with E beyond
+                   N', among them K=40, F=39, Ncb=17, E=5,000 (N' = 1), an
+                   E up to Ncb that would wrap, and long copies, then jobs
+                   straight from the store and eight random jobs
 =================  ===========================================================
 
 The ``_busy`` variants repeat a test with backpressure on every handshake.
+Job numbers are handed out in turn over all 16. The cost test measures
+each job from the cycle that the RSC pair takes it to the cycle that its
+last word leaves the rate matcher, and fails when the report is more than
+64 cycles plus 1/32 of that time below it. The allowance covers the
+set-up and latencies of both stages and the rounding of each stretch of a
+walk from the store, which the cycle function leaves out for every job.
 The cancel test fails unless cancels reached the input stage, a waiting
 buffer, the RSC pair and the output stage.
 
@@ -251,8 +264,9 @@ and f2 even, that each bank is read for the lane whose position it holds,
 that every position stays below K, that groups arrive in order after the
 claim and the tail after the last group, that stream commands and write
 beats hold until taken, that a job is started only when free and reported
-only while held, that neither internal queue overflows, and that no port
-is active during reset.
+only while held, that neither internal queue overflows, that a report never reads a
+cycles figure that is still being computed, and that no port is active
+during reset.
 
 Results
 -------
@@ -274,6 +288,28 @@ corner, 400 MHz (203,528 cells)
 ``lgz_enc_rsc`` alone                         slack >= 0  +162 ps       yes
 ``lgz_enc_in`` alone                          slack >= 0  +13 ps        yes
 ============================================  ==========  ============  =====
+
+The reported cycles against the time of each job alone, from test
+``enc_cost`` (``make test``):
+
+==============================================  ========  ========  =======
+job                                             measured  reported  before
+==============================================  ========  ========  =======
+K=40, F=39, Ncb=17, E=5,000, copy of one bit    2,556     2,598     85
+K=40, F=0, Ncb=17, E=5,000, copy of 11 bits     285       2,598     85
+K=40, F=30, Ncb=12, E=2,000                     554       1,094     38
+K=1984, F=0, Ncb=6,048, E=131,071, copy         2,438     2,455     2,297
+K=40, F=8, Ncb=132, E=132, walked from the      80        78        9
+store before, now a copy
+K=6144, E=18,444, Ncb=18,528                    1,101     1,058     1,058
+K=6144, E=131,071, Ncb=18,528, k0=18,527        2,886     2,817     2,817
+==============================================  ========  ========  =======
+
+The "before" column is the release-1.0 figure ceil((K+4)/8) + ceil(E/64),
+and the same test fails on that design. The bound n is loose when Ncb
+ends inside the NULL positions at the top of the slots (11 non-NULL
+positions give n = 1 in the second row), so such jobs are charged up to
+about nine times their time.
 
 The input stage computes each word's share of both CRCs in the cycle
 that the word is formed, and the CRC registers then add only their own
@@ -388,7 +424,11 @@ Linear copy
 
 A group reads at most two slots, so a matrix of fewer than 64 rows gives
 fewer than 64 positions per group, and only four for K=40. A job with R
-below 64 and E beyond Ncb is therefore output in two steps. First the
+below 64 and E above n is therefore output in two steps, where n is the
+cost function's lower bound on N' (microarchitecture document, section
+"Encoder cost"). This takes every job whose walk from the store could
+wrap, since n is never above N', and every E beyond Ncb. The claim
+computes the choice from K, F, E and Ncb and keeps it with the store. First the
 walker makes one circle from k0, with the stretch that returns to the
 region of k0 cut at k0 (after the v1 bit of the pair where k0 is odd in the
 interlaced part). The packer writes the N' kept bits, e_0 to e_(N'-1), as
@@ -418,8 +458,9 @@ prefix) gives the rest of the copy and the whole head in one group, which
 then carries fewer than 64 bits. The reader issues its groups under the
 same queue limit as the walker.
 
-Jobs with E up to Ncb, and every job with 64 rows or more, are output
-straight from the store. A job that uses the copy holds its store until its
+Jobs with E up to n, and every job with 64 rows or more, are output
+straight from the store, so a walk of a small matrix never passes k0
+again. A job that uses the copy holds its store until its
 last word, like any other, so drops work the same way.
 
 Drops
@@ -537,8 +578,10 @@ enc_rm_budget       six back-to-back K=6144 rate-1/3 jobs against the
 enc_rm_small_rate   K=40, 520, 1008, 1056, 1984 and 2008 with E up to
                     131,071 far beyond Ncb, copies shorter than a word, E
                     just above Ncb, and K=2016 and 6144 from the store;
-                    fails unless groups took part of the head and the
-                    whole of a short copy
+                    then copies with E up to Ncb and above n (K=40 with
+                    Ncb=17 and Ncb=12, K=1008 with E=1,495 and Ncb=1,500)
+                    and E equal to n from the store; fails unless groups
+                    took part of the head and the whole of a short copy
 enc_rm_init_random  random jobs from random register values
 ==================  ==========================================================
 

@@ -145,10 +145,15 @@ order is then the one that the enqueue would give a cycle later.
 
 The cost is the decoder or encoder cycle function of the Legazpi-FEC
 microarchitecture (section Cost functions), chosen by the work queue's
-engine at the time of the enqueue. For a turn to serve at least one job, set the quantum to at
-least the largest cost that the queue sees (3,944 cycles for K = 6,144 with
-16 half-iterations and W = 64). A smaller quantum is correct but takes
-several visits per job. A quantum of 0 acts as 1.
+engine at the time of the enqueue. The encoder cost is saturated at
+65,535, the largest 16-bit value. For a turn to serve at least one job,
+set the quantum to at least the largest cost that the queue sees (3,944
+cycles for K = 6,144 with 16 half-iterations and W = 64). An encode job costs
+at most 2,841 cycles (K = 6,144, E = 131,071) when the bound n of that
+section is 64 or more, but a small matrix with a short circular buffer can
+cost up to the saturated 65,535.
+A smaller quantum is correct but takes several visits per job. A quantum
+of 0 acts as 1.
 
 Admission timing
 ----------------
