@@ -281,10 +281,12 @@ a layout, from ``make synth`` with ``SYNTH_TOP`` set to the module and
 ============================================  ==========  ============  =====
 figure                                        target      measured      met
 ============================================  ==========  ============  =====
-back-to-back K=6144 jobs, E=18444, steady     900         789 cycles    yes
+back-to-back K=6144 jobs, E=18444, steady     900         788 cycles    yes
 state (``make test``, enc_throughput)         cycles
-``lgz_enc`` with the rate matcher, slow       slack >= 0  +6 ps         yes
-corner, 400 MHz (203,528 cells)
+``lgz_enc`` with the rate matcher and the     slack >= 0  +34 ps        yes
+cycle function, 16 job contexts, slow
+corner, 400 MHz (152,951 cells, 68,460
+registers)
 ``lgz_enc_rsc`` alone                         slack >= 0  +162 ps       yes
 ``lgz_enc_in`` alone                          slack >= 0  +13 ps        yes
 ============================================  ==========  ============  =====
@@ -310,6 +312,10 @@ and the same test fails on that design. The bound n is loose when Ncb
 ends inside the NULL positions at the top of the slots (11 non-NULL
 positions give n = 1 in the second row), so such jobs are charged up to
 about nine times their time.
+
+Before the cycle function and the 16 job contexts, the same synthesis
+reported +6 ps and 203,528 cells. The latest path is still the input
+stage's CRC share below, not the cycle function.
 
 The input stage computes each word's share of both CRCs in the cycle
 that the word is formed, and the CRC registers then add only their own
