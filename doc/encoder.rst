@@ -291,6 +291,18 @@ registers)
 ``lgz_enc_in`` alone                          slack >= 0  +13 ps        yes
 ============================================  ==========  ============  =====
 
+The input stage computes each word's share of both CRCs in the cycle
+that the word is formed, and the CRC registers then add only their own
+terms, because the 64-bit update built as one step missed the clock in a
+whole-block synthesis. The worst path of ``lgz_enc`` runs from the input
+stage's word count through the word's alignment into that CRC share
+(``u_in.word_index`` to ``u_in.word_crc_a``), not through the cycle
+function. Synthesis trades spare time for area, so these slacks are small
+by design. Its own rough guess, without loads, is that a build for speed
+would leave about 690 ps to spare. Before the cycle function and the 16
+job contexts, the same synthesis reported +6 ps and 203,528 cells. The
+``lgz_enc_in`` row is from before the CRC share was split out.
+
 The reported cycles against the time of each job alone, from test
 ``enc_cost`` (``make test``):
 
@@ -312,20 +324,6 @@ and the same test fails on that design. The bound n is loose when Ncb
 ends inside the NULL positions at the top of the slots (11 non-NULL
 positions give n = 1 in the second row), so such jobs are charged up to
 about nine times their time.
-
-Before the cycle function and the 16 job contexts, the same synthesis
-reported +6 ps and 203,528 cells. The latest path is still the input
-stage's CRC share below, not the cycle function.
-
-The input stage computes each word's share of both CRCs in the cycle
-that the word is formed, and the CRC registers then add only their own
-terms, because the 64-bit update built as one step missed the clock in a
-whole-block synthesis. The worst path of ``lgz_enc`` now runs from the
-filler count through the word's alignment into that CRC share
-(``u_in.job_filler`` to ``u_in.word_crc_a``). Synthesis trades spare time
-for area, so these slacks are small by design. Its own rough guess,
-without loads, is that a build for speed would leave about 630 ps to
-spare. The ``lgz_enc_in`` row is from before this change.
 
 Rate matcher
 ------------

@@ -413,7 +413,7 @@ K=6144, E=18,444, Ncb=18,528                                1,058
 K=40, F=0, E=100, Ncb=192                   132     0       72
 K=40, F=0, E=5,000, Ncb=17                  1       5       2,598
 K=40, F=0, E=5,000, Ncb=192                 132     0       152
-K=2008, F=0, E=131,071, Ncb=6,048           6,036   0       2,458
+K=1984, F=0, E=131,071, Ncb=6,048           5,964   0       2,455
 ==========================================  ======  ======  ============
 
 Unit interfaces
