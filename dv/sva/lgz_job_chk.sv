@@ -1,6 +1,9 @@
 // Job unit checker
 
-module lgz_job_chk (
+module lgz_job_chk #(
+    parameter int DEC_NUM   = 2,
+    parameter int ENTRY_NUM = 16
+) (
     input wire clk,
     input wire rst_n,
     input wire dec_disp_valid,
@@ -8,11 +11,13 @@ module lgz_job_chk (
     input wire [511:0] dec_disp_desc,
     input wire [7:0] dec_disp_handle,
     input wire [19:0] dec_disp_pasid,
+    input wire [2:0] dec_disp_wq,
     input wire enc_disp_valid,
     input wire enc_disp_ready,
     input wire [511:0] enc_disp_desc,
     input wire [7:0] enc_disp_handle,
     input wire [19:0] enc_disp_pasid,
+    input wire [2:0] enc_disp_wq,
     input wire ret_valid,
     input wire [7:0] ret_handle,
     input wire blk_valid,
@@ -20,34 +25,42 @@ module lgz_job_chk (
     input wire [7:0] blk_index,
     input wire cmd_valid,
     input wire cmd_done,
-    input wire rdm_start_valid,
-    input wire rdm_start_ready,
-    input wire [2:0] rdm_start_job,
-    input wire rdm_start_buf,
-    input wire [511:0] rdm_start_desc,
-    input wire [19:0] rdm_start_pasid,
-    input wire rdm_start_priv,
-    input wire rdm_done_valid,
-    input wire [2:0] rdm_done_job,
-    input wire dec_start_valid,
-    input wire dec_start_ready,
-    input wire [2:0] dec_start_job,
-    input wire dec_start_buf,
-    input wire [511:0] dec_start_desc,
-    input wire [19:0] dec_start_pasid,
-    input wire dec_start_priv,
-    input wire dec_done_valid,
-    input wire [2:0] dec_done_job,
+    input wire [DEC_NUM-1:0] rdm_start_valid,
+    input wire [DEC_NUM-1:0] rdm_start_ready,
+    input wire [DEC_NUM*4-1:0] rdm_start_job,
+    input wire [DEC_NUM-1:0] rdm_start_buf,
+    input wire [DEC_NUM*512-1:0] rdm_start_desc,
+    input wire [DEC_NUM*20-1:0] rdm_start_pasid,
+    input wire [DEC_NUM-1:0] rdm_start_priv,
+    input wire [DEC_NUM-1:0] rdm_done_valid,
+    input wire [DEC_NUM*4-1:0] rdm_done_job,
+    input wire [DEC_NUM*2-1:0] rdm_done_status,
+    input wire [DEC_NUM-1:0] rdm_cancel,
+    input wire [DEC_NUM*4-1:0] rdm_cancel_job,
+    input wire [DEC_NUM-1:0] dec_start_valid,
+    input wire [DEC_NUM-1:0] dec_start_ready,
+    input wire [DEC_NUM*4-1:0] dec_start_job,
+    input wire [DEC_NUM-1:0] dec_start_buf,
+    input wire [DEC_NUM*512-1:0] dec_start_desc,
+    input wire [DEC_NUM*20-1:0] dec_start_pasid,
+    input wire [DEC_NUM-1:0] dec_start_priv,
+    input wire [DEC_NUM*24-1:0] dec_start_ctx,
+    input wire [DEC_NUM-1:0] dec_done_valid,
+    input wire [DEC_NUM*4-1:0] dec_done_job,
+    input wire [DEC_NUM-1:0] dec_cancel,
+    input wire [DEC_NUM*4-1:0] dec_cancel_job,
+    input wire [DEC_NUM-1:0] stat_dec_start,
+    input wire [DEC_NUM-1:0] stat_dec_busy,
     input wire enc_start_valid,
     input wire enc_start_ready,
-    input wire [2:0] enc_start_job,
+    input wire [3:0] enc_start_job,
     input wire [511:0] enc_start_desc,
     input wire [19:0] enc_start_pasid,
     input wire enc_start_priv,
     input wire enc_done_valid,
-    input wire [2:0] enc_done_job,
+    input wire [3:0] enc_done_job,
     input wire enc_cancel,
-    input wire [2:0] enc_cancel_job,
+    input wire [3:0] enc_cancel_job,
     input wire rec_cmd_valid,
     input wire rec_cmd_ready,
     input wire [19:0] rec_cmd_pasid,
@@ -63,101 +76,177 @@ module lgz_job_chk (
     input wire [10:0] irq_vector,
     input wire [19:0] irq_pasid,
     input wire disp_take,
-    input wire [2:0] alloc_entry,
-    input wire [7:0] entry_free,
-    input wire [3:0] dec_count,
-    input wire [3:0] enc_count
+    input wire [3:0] alloc_entry,
+    input wire [ENTRY_NUM-1:0] entry_free,
+    input wire [ENTRY_NUM-1:0] entry_ended,
+    input wire [ENTRY_NUM-1:0] entry_last,
+    input wire [4:0] dec_count,
+    input wire [4:0] enc_count,
+    input wire ctx_join,
+    input wire [3:0] ctx_join_entry,
+    input wire [3:0] ctx_join_ctx,
+    input wire ctx_event,
+    input wire [ENTRY_NUM-1:0] ctx_event_sel
 );
 
-  // Shadow of dispatched jobs, one queue per engine in dispatch order
-  bit [7:0] dec_handle_q[$];
-  bit [31:0] dec_tag_q[$];
-  bit [19:0] dec_pasid_q[$];
-  bit [63:0] dec_addr_q[$];
-  bit [7:0] enc_handle_q[$];
-  bit [31:0] enc_tag_q[$];
-  bit [19:0] enc_pasid_q[$];
-  bit [63:0] enc_addr_q[$];
-  bit [2:0] rdm_order_q[$];
-  bit [2:0] dec_order_q[$];
-  bit [2:0] enc_order_q[$];
+  typedef struct {
+    bit [31:0] tag;
+    bit [19:0] pasid;
+    bit [7:0] handle;
+    bit [2:0] wq;
+    bit [63:0] addr;
+    bit enc;
+  } job_t;
+
+  // Shadow of dispatched jobs in dispatch order, both engines
+  job_t open_q[$];
+  bit [7:0] retire_handle_q[$];
+  bit retire_enc_q[$];
   bit command_open;
   bit data_open;
   bit [63:0] command_addr;
   bit [19:0] command_pasid;
-  bit [7:0] retire_handle_q[$];
-  bit retire_enc_q[$];
   int dec_held;
   int enc_held;
   int records_open;
-  bit [7:0] in_rdm;
-  bit [7:0] in_dec;
-  bit [7:0] in_enc;
-  bit [31:0] engine_tag[8];
-  logic [7:0] tag_held;
+  int found;
+  bit flow_passed;
+  bit [3:0] rdm_order_q[DEC_NUM][$];
+  bit [3:0] dec_order_q[DEC_NUM][$];
+  bit [3:0] fill_q[DEC_NUM][$];
+  bit [3:0] enc_order_q[$];
+  bit [15:0] in_rdm[DEC_NUM];
+  bit [15:0] in_dec[DEC_NUM];
+  bit [15:0] in_enc;
+  bit [31:0] engine_tag[16];
+  int unsigned entry_seq[16];
+  int unsigned disp_seq;
+  int unsigned last_rdm_seq;
+  int core_jobs[DEC_NUM];
+  bit [3:0] ctx_q[16][$];
+  bit [3:0] entry_ctx[16];
+  logic [15:0] tag_held;
+  logic [DEC_NUM-1:0] rdm_take;
+  logic [DEC_NUM-1:0] dec_take;
+  logic [DEC_NUM-1:0] dec_fill_ok;
+  logic [DEC_NUM-1:0] dec_ctx_ok;
+  logic ctx_event_ok;
+  logic [3:0] ctx_event_entry;
+  logic rdm_order_ok;
+  logic record_flow_ok;
+  logic record_fields_ok;
+  int record_pos;
+  int unsigned shadow_version;
 
-  // The record goes to the engine whose oldest job it names
-  function automatic bit record_dec();
-    return dec_tag_q.size() > 0 && rec_wr_data[191:160] == dec_tag_q[0] &&
-        rec_wr_data[211:192] == dec_pasid_q[0];
+  assign rdm_take = rdm_start_valid & rdm_start_ready;
+  assign dec_take = dec_start_valid & dec_start_ready;
+
+  // Index of a one-hot entry mask
+  function automatic bit [3:0] index_of(bit [ENTRY_NUM-1:0] sel);
+    bit [3:0] index = '0;
+    for (int k = 0; k < ENTRY_NUM; k++) if (sel[k]) index |= 4'(k);
+    return index;
   endfunction
 
-  function automatic bit record_enc();
-    return enc_tag_q.size() > 0 && rec_wr_data[191:160] == enc_tag_q[0] &&
-        rec_wr_data[211:192] == enc_pasid_q[0];
+  // Job of the rate dematcher start taken this cycle
+  function automatic bit [3:0] taken_rdm_job();
+    for (int p = 0; p < DEC_NUM; p++) if (rdm_take[p]) return rdm_start_job[p*4+:4];
+    return '0;
   endfunction
+
+  // Position of the recorded job, and whether an older job of its flow is open
+  function automatic int record_position();
+    for (int n = 0; n < open_q.size(); n++) begin
+      if (open_q[n].tag == rec_wr_data[191:160] && open_q[n].pasid == rec_wr_data[211:192]) return n;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit older_of_flow(int position);
+    for (int n = 0; n < position; n++) begin
+      if (open_q[n].handle == open_q[position].handle && open_q[n].wq == open_q[position].wq &&
+          open_q[n].enc == open_q[position].enc)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Earlier entries of a pipeline's fill order that ended without a decode
+  function automatic bit fill_head_ok(int p, bit [3:0] job);
+    for (int n = 0; n < fill_q[p].size(); n++) begin
+      if (fill_q[p][n] == job) return 1;
+      if (!entry_ended[fill_q[p][n]]) return 0;
+    end
+    return 0;
+  endfunction
+
+  // Decide the shadow checks before the edge, so that the assertions sample
+  // them and not the shadow updated at the edge
+  always_comb begin
+    automatic int unsigned version = shadow_version;
+    record_pos = record_position() + int'(version & 0);
+    record_flow_ok = record_pos >= 0 && !older_of_flow(record_pos);
+    record_fields_ok = record_pos >= 0 && command_addr == open_q[record_pos].addr &&
+        command_pasid == open_q[record_pos].pasid;
+    rdm_order_ok = entry_seq[taken_rdm_job()] > last_rdm_seq;
+    for (int p = 0; p < DEC_NUM; p++) begin
+      dec_fill_ok[p] = fill_head_ok(p, dec_start_job[p*4+:4]);
+      dec_ctx_ok[p] = !entry_last[dec_start_job[p*4+:4]] ||
+          (ctx_q[entry_ctx[dec_start_job[p*4+:4]]].size() > 0 &&
+           ctx_q[entry_ctx[dec_start_job[p*4+:4]]][0] == dec_start_job[p*4+:4]);
+    end
+    ctx_event_entry = index_of(ctx_event_sel);
+    ctx_event_ok = ctx_q[entry_ctx[ctx_event_entry]].size() > 0 &&
+        ctx_q[entry_ctx[ctx_event_entry]][0] == ctx_event_entry;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_handle_q.delete();
-      dec_tag_q.delete();
-      dec_pasid_q.delete();
-      dec_addr_q.delete();
-      enc_handle_q.delete();
-      enc_tag_q.delete();
-      enc_pasid_q.delete();
-      enc_addr_q.delete();
-      rdm_order_q.delete();
-      dec_order_q.delete();
-      enc_order_q.delete();
-      command_open <= 1'b0;
-      data_open <= 1'b0;
+      open_q.delete();
       retire_handle_q.delete();
       retire_enc_q.delete();
+      command_open <= 1'b0;
+      data_open <= 1'b0;
       dec_held = 0;
       enc_held = 0;
       records_open <= 0;
-      in_rdm <= '0;
-      in_dec <= '0;
-      in_enc <= '0;
+      for (int p = 0; p < DEC_NUM; p++) begin
+        rdm_order_q[p].delete();
+        dec_order_q[p].delete();
+        fill_q[p].delete();
+        in_rdm[p] = '0;
+        in_dec[p] = '0;
+        core_jobs[p] = 0;
+      end
+      for (int c = 0; c < 16; c++) ctx_q[c].delete();
+      enc_order_q.delete();
+      in_enc = '0;
+      disp_seq = 0;
+      last_rdm_seq = 0;
+      shadow_version <= 0;
     end else begin
+      shadow_version <= shadow_version + 1;
+
+      // Dispatch
       if (dec_disp_valid && dec_disp_ready) begin
-        dec_handle_q.push_back(dec_disp_handle);
-        dec_tag_q.push_back(dec_disp_desc[223:192]);
-        dec_pasid_q.push_back(dec_disp_pasid);
-        dec_addr_q.push_back(dec_disp_desc[511:448]);
+        open_q.push_back('{dec_disp_desc[223:192], dec_disp_pasid, dec_disp_handle, dec_disp_wq,
+                           dec_disp_desc[511:448], 1'b0});
         dec_held++;
       end
       if (enc_disp_valid && enc_disp_ready) begin
-        enc_handle_q.push_back(enc_disp_handle);
-        enc_tag_q.push_back(enc_disp_desc[223:192]);
-        enc_pasid_q.push_back(enc_disp_pasid);
-        enc_addr_q.push_back(enc_disp_desc[511:448]);
+        open_q.push_back('{enc_disp_desc[223:192], enc_disp_pasid, enc_disp_handle, enc_disp_wq,
+                           enc_disp_desc[511:448], 1'b1});
         enc_held++;
       end
+      if (disp_take) entry_seq[alloc_entry] = ++disp_seq;
+
+      // Records and retirements
       if (rec_wr_valid && rec_wr_ready) begin
-        if (record_dec()) begin
-          retire_handle_q.push_back(dec_handle_q.pop_front());
-          retire_enc_q.push_back(1'b0);
-          void'(dec_tag_q.pop_front());
-          void'(dec_pasid_q.pop_front());
-          void'(dec_addr_q.pop_front());
-        end else if (record_enc()) begin
-          retire_handle_q.push_back(enc_handle_q.pop_front());
-          retire_enc_q.push_back(1'b1);
-          void'(enc_tag_q.pop_front());
-          void'(enc_pasid_q.pop_front());
-          void'(enc_addr_q.pop_front());
+        found = record_position();
+        if (found >= 0) begin
+          retire_handle_q.push_back(open_q[found].handle);
+          retire_enc_q.push_back(open_q[found].enc);
+          open_q.delete(found);
         end
       end
       if (ret_valid && retire_handle_q.size() > 0) begin
@@ -176,61 +265,173 @@ module lgz_job_chk (
       end
       if (rec_wr_valid && rec_wr_ready) data_open <= 1'b1;
       else if (rec_done_valid) data_open <= 1'b0;
-      if (rdm_done_valid && rdm_order_q.size() > 0) void'(rdm_order_q.pop_front());
-      if (dec_done_valid && dec_order_q.size() > 0) void'(dec_order_q.pop_front());
-      if (enc_done_valid && enc_order_q.size() > 0) void'(enc_order_q.pop_front());
-      if (rdm_start_valid && rdm_start_ready) rdm_order_q.push_back(rdm_start_job);
-      if (dec_start_valid && dec_start_ready) dec_order_q.push_back(dec_start_job);
-      if (enc_start_valid && enc_start_ready) enc_order_q.push_back(enc_start_job);
-      if (rdm_start_valid && rdm_start_ready) engine_tag[rdm_start_job] <= rdm_start_desc[223:192];
-      if (dec_start_valid && dec_start_ready) engine_tag[dec_start_job] <= dec_start_desc[223:192];
-      if (enc_start_valid && enc_start_ready) engine_tag[enc_start_job] <= enc_start_desc[223:192];
-      if (rdm_start_valid && rdm_start_ready) in_rdm[rdm_start_job] <= 1'b1;
-      if (rdm_done_valid) in_rdm[rdm_done_job] <= 1'b0;
-      if (dec_start_valid && dec_start_ready) in_dec[dec_start_job] <= 1'b1;
-      if (dec_done_valid) in_dec[dec_done_job] <= 1'b0;
-      if (enc_start_valid && enc_start_ready) in_enc[enc_start_job] <= 1'b1;
-      if (enc_done_valid) in_enc[enc_done_job] <= 1'b0;
+
+      // Pipelines
+      for (int p = 0; p < DEC_NUM; p++) begin
+        if (rdm_done_valid[p]) begin
+          if (rdm_order_q[p].size() > 0) void'(rdm_order_q[p].pop_front());
+          in_rdm[p][rdm_done_job[p*4+:4]] = 1'b0;
+        end
+        if (dec_done_valid[p]) begin
+          if (dec_order_q[p].size() > 0) void'(dec_order_q[p].pop_front());
+          in_dec[p][dec_done_job[p*4+:4]] = 1'b0;
+        end
+        if (rdm_take[p]) begin
+          rdm_order_q[p].push_back(rdm_start_job[p*4+:4]);
+          fill_q[p].push_back(rdm_start_job[p*4+:4]);
+          engine_tag[rdm_start_job[p*4+:4]] = rdm_start_desc[p*512+192+:32];
+          in_rdm[p][rdm_start_job[p*4+:4]] = 1'b1;
+          last_rdm_seq = entry_seq[rdm_start_job[p*4+:4]];
+        end
+        if (dec_take[p]) begin
+          dec_order_q[p].push_back(dec_start_job[p*4+:4]);
+          engine_tag[dec_start_job[p*4+:4]] = dec_start_desc[p*512+192+:32];
+          in_dec[p][dec_start_job[p*4+:4]] = 1'b1;
+          while (fill_q[p].size() > 0 && fill_q[p][0] != dec_start_job[p*4+:4])
+            void'(fill_q[p].pop_front());
+          if (fill_q[p].size() > 0) void'(fill_q[p].pop_front());
+        end
+        core_jobs[p] = core_jobs[p] + int'(dec_take[p]) - int'(dec_done_valid[p]);
+        // Drop filled jobs that ended without a decode
+        for (int n = fill_q[p].size() - 1; n >= 0; n--) begin
+          if (entry_ended[fill_q[p][n]] && !(dec_take[p] && dec_start_job[p*4+:4] == fill_q[p][n]))
+            fill_q[p].delete(n);
+        end
+      end
+      if (enc_done_valid) begin
+        if (enc_order_q.size() > 0) void'(enc_order_q.pop_front());
+        in_enc[enc_done_job] = 1'b0;
+      end
+      if (enc_start_valid && enc_start_ready) begin
+        enc_order_q.push_back(enc_start_job);
+        engine_tag[enc_start_job] = enc_start_desc[223:192];
+        in_enc[enc_start_job] = 1'b1;
+      end
+
+      // Context events in join order per context
+      if (ctx_event && ctx_q[entry_ctx[ctx_event_entry]].size() > 0 &&
+          ctx_q[entry_ctx[ctx_event_entry]][0] == ctx_event_entry)
+        void'(ctx_q[entry_ctx[ctx_event_entry]].pop_front());
+      if (ctx_join) begin
+        entry_ctx[ctx_join_entry] = ctx_join_ctx;
+        ctx_q[ctx_join_ctx].push_back(ctx_join_entry);
+      end
     end
   end
 
   // Jobs that an engine holds, by tag
   always_comb begin
-    for (int j = 0; j < 8; j++) begin
-      tag_held[j] = (in_rdm[j] || in_dec[j] || in_enc[j]) && (engine_tag[j] == rec_wr_data[191:160]);
+    for (int j = 0; j < 16; j++) begin
+      tag_held[j] = in_enc[j] && (engine_tag[j] == rec_wr_data[191:160]);
+      for (int p = 0; p < DEC_NUM; p++) begin
+        if ((in_rdm[p][j] || in_dec[p][j]) && (engine_tag[j] == rec_wr_data[191:160]))
+          tag_held[j] = 1'b1;
+      end
     end
   end
 
-  // Handshakes hold their payload
-  a_rdm_start_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rdm_start_valid && !rdm_start_ready |=>
-                   rdm_start_valid && $stable(
-      rdm_start_job
-  ) && $stable(
-      rdm_start_buf
-  ) && $stable(
-      rdm_start_desc
-  ) && $stable(
-      rdm_start_pasid
-  ) && $stable(
-      rdm_start_priv
-  ))
-  else $error("rdm_start dropped or changed before ready");
+  // Handshakes hold their payload, pipeline by pipeline
+  for (genvar p = 0; p < DEC_NUM; p++) begin : g_pipe
+    a_rdm_start_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) rdm_start_valid[p] && !rdm_start_ready[p] |=>
+                     rdm_start_valid[p] && $stable(
+        rdm_start_job[p*4+:4]
+    ) && $stable(
+        rdm_start_buf[p]
+    ) && $stable(
+        rdm_start_desc[p*512+:512]
+    ) && $stable(
+        rdm_start_pasid[p*20+:20]
+    ) && $stable(
+        rdm_start_priv[p]
+    ))
+    else $error("rdm_start of pipeline %0d dropped or changed before ready", p);
 
-  a_dec_start_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_start_valid && !dec_start_ready |=>
-                   dec_start_valid && $stable(
-      dec_start_job
-  ) && $stable(
-      dec_start_buf
-  ) && $stable(
-      dec_start_desc
-  ) && $stable(
-      dec_start_pasid
-  ) && $stable(
-      dec_start_priv
-  ))
-  else $error("dec_start dropped or changed before ready");
+    a_dec_start_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) dec_start_valid[p] && !dec_start_ready[p] |=>
+                     dec_start_valid[p] && $stable(
+        dec_start_job[p*4+:4]
+    ) && $stable(
+        dec_start_buf[p]
+    ) && $stable(
+        dec_start_desc[p*512+:512]
+    ) && $stable(
+        dec_start_pasid[p*20+:20]
+    ) && $stable(
+        dec_start_priv[p]
+    ) && $stable(
+        dec_start_ctx[p*24+:24]
+    ))
+    else $error("dec_start of pipeline %0d dropped or changed before ready", p);
+
+    // Each pipeline takes a job once and ends only jobs it holds, in start order
+    a_rdm_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rdm_take[p] |-> !in_rdm[p][rdm_start_job[p*4+:4]] &&
+                     !in_dec[p][rdm_start_job[p*4+:4]])
+    else $error("job %0d started on rate dematcher %0d twice", rdm_start_job[p*4+:4], p);
+
+    a_dec_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     dec_take[p] |-> !in_dec[p][dec_start_job[p*4+:4]])
+    else $error("job %0d started on core %0d twice", dec_start_job[p*4+:4], p);
+
+    a_rdm_done_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rdm_done_valid[p] |-> rdm_order_q[p].size() > 0 &&
+                     rdm_done_job[p*4+:4] == rdm_order_q[p][0])
+    else $error("rdm_done of pipeline %0d for job %0d out of start order", p, rdm_done_job[p*4+:4]);
+
+    a_dec_done_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     dec_done_valid[p] |-> dec_order_q[p].size() > 0 &&
+                     dec_done_job[p*4+:4] == dec_order_q[p][0])
+    else $error("dec_done of pipeline %0d for job %0d out of start order", p, dec_done_job[p*4+:4]);
+
+    a_rdm_cancel_known :
+    assert property (@(posedge clk) disable iff (!rst_n) rdm_cancel[p] |-> in_rdm[p][rdm_cancel_job[p*4+:4]])
+    else $error("rdm_cancel of pipeline %0d for job %0d that it does not hold", p,
+                rdm_cancel_job[p*4+:4]);
+
+    a_dec_cancel_known :
+    assert property (@(posedge clk) disable iff (!rst_n) dec_cancel[p] |-> in_dec[p][dec_cancel_job[p*4+:4]])
+    else $error("dec_cancel of pipeline %0d for job %0d that it does not hold", p,
+                dec_cancel_job[p*4+:4]);
+
+    // A pipeline decodes in the order of its fills
+    a_dec_fill_order :
+    assert property (@(posedge clk) disable iff (!rst_n) dec_take[p] |-> dec_fill_ok[p])
+    else $error("core %0d started job %0d ahead of an earlier fill", p, dec_start_job[p*4+:4]);
+
+    // A last CB reads its context only after every earlier event of it
+    a_ctx_read_order :
+    assert property (@(posedge clk) disable iff (!rst_n) dec_take[p] |-> dec_ctx_ok[p])
+    else $error("last CB job %0d started with earlier context events pending", dec_start_job[p*4+:4]);
+
+    // Statistics follow the decode handshakes
+    a_stat_start :
+    assert property (@(posedge clk) disable iff (!rst_n) ##1 stat_dec_start[p] == $past(dec_take[p]))
+    else $error("stat_dec_start of pipeline %0d is not its decode start", p);
+
+    a_stat_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) stat_dec_busy[p] == (core_jobs[p] > 0))
+    else $error("stat_dec_busy of pipeline %0d with %0d jobs in its core", p, core_jobs[p]);
+  end
+
+  // One rate dematcher start a cycle, in dispatch order
+  a_rdm_one_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(rdm_take) <= 1)
+  else $error("two rate dematcher starts in one cycle");
+
+  a_rdm_start_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (|rdm_take) |-> rdm_order_ok)
+  else $error("rate dematcher start out of dispatch order");
+
+  // Context events of one context follow dispatch order
+  a_ctx_event_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_event |-> ctx_event_ok)
+  else $error("context event of job %0d ahead of an earlier job of its context", ctx_event_entry);
 
   a_rec_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rec_cmd_valid && !rec_cmd_ready |=>
@@ -292,7 +493,7 @@ module lgz_job_chk (
   ))
   else $error("dispatch dropped or changed before ready");
 
-  // Records follow each engine's dispatch order, one each
+  // One record per job, in dispatch order within each (row, WQ) flow
   a_ret_has_job :
   assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> retire_handle_q.size() > 0)
   else $error("ret_valid for handle %0d with no record written", ret_handle);
@@ -304,13 +505,10 @@ module lgz_job_chk (
 
   a_record_order :
   assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && rec_wr_ready |->
-                   ((dec_tag_q.size() > 0 && rec_wr_data[191:160] == dec_tag_q[0] &&
-                     rec_wr_data[211:192] == dec_pasid_q[0]) ||
-                    (enc_tag_q.size() > 0 && rec_wr_data[191:160] == enc_tag_q[0] &&
-                     rec_wr_data[211:192] == enc_pasid_q[0])) && rec_wr_data[31])
+                   record_flow_ok && rec_wr_data[31])
   else
     $error(
-        "record with tag %h is not the oldest dispatched job of either engine", rec_wr_data[191:160]
+        "record with tag %h is not the oldest open job of its row and WQ", rec_wr_data[191:160]
     );
 
   a_record_first :
@@ -319,12 +517,7 @@ module lgz_job_chk (
 
   a_record_fields :
   assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && rec_wr_ready |->
-                   (dec_tag_q.size() > 0 && rec_wr_data[191:160] == dec_tag_q[0] &&
-                    rec_wr_data[211:192] == dec_pasid_q[0] && command_addr == dec_addr_q[0] &&
-                    command_pasid == dec_pasid_q[0]) ||
-                   (enc_tag_q.size() > 0 && rec_wr_data[191:160] == enc_tag_q[0] &&
-                    rec_wr_data[211:192] == enc_pasid_q[0] && command_addr == enc_addr_q[0] &&
-                    command_pasid == enc_pasid_q[0]))
+                   record_fields_ok)
   else $error("record command at %h is not the address of the recorded job", command_addr);
 
   a_record_done :
@@ -341,15 +534,15 @@ module lgz_job_chk (
 
   // Entries are shared, and each engine leaves two to the other
   a_jobs_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_held + enc_held <= 8)
-  else $error("%0d jobs outstanding in an 8-entry table", dec_held + enc_held);
+  assert property (@(posedge clk) disable iff (!rst_n) dec_held + enc_held <= ENTRY_NUM)
+  else $error("%0d jobs outstanding in a %0d-entry table", dec_held + enc_held, ENTRY_NUM);
 
   a_dec_share :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_held <= 6)
+  assert property (@(posedge clk) disable iff (!rst_n) dec_held <= ENTRY_NUM - 2)
   else $error("decoder holds %0d entries", dec_held);
 
   a_enc_share :
-  assert property (@(posedge clk) disable iff (!rst_n) enc_held <= 6)
+  assert property (@(posedge clk) disable iff (!rst_n) enc_held <= ENTRY_NUM - 2)
   else $error("encoder holds %0d entries", enc_held);
 
   a_disp_one :
@@ -357,27 +550,11 @@ module lgz_job_chk (
                    !(dec_disp_valid && dec_disp_ready && enc_disp_valid && enc_disp_ready))
   else $error("both dispatch ports taken in one cycle");
 
-  // Engines take each job once
-  a_rdm_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rdm_start_valid && rdm_start_ready |-> !in_rdm[rdm_start_job] && !in_dec[rdm_start_job])
-  else $error("job %0d started on the rate dematcher twice", rdm_start_job);
-
+  // The encoder takes each job once and ends only jobs it holds
   a_enc_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   enc_start_valid && enc_start_ready |-> !in_enc[enc_start_job] &&
-                   !in_rdm[enc_start_job] && !in_dec[enc_start_job])
-  else $error("job %0d started on the encoder twice or on two engines", enc_start_job);
-
-  a_dec_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   dec_start_valid && dec_start_ready |-> !in_dec[dec_start_job])
-  else $error("job %0d started on the core twice", dec_start_job);
-
-  // Engines end only jobs they hold
-  a_rdm_done_known :
-  assert property (@(posedge clk) disable iff (!rst_n) rdm_done_valid |-> in_rdm[rdm_done_job])
-  else $error("rdm_done for job %0d that the rate dematcher does not hold", rdm_done_job);
+                   enc_start_valid && enc_start_ready |-> !in_enc[enc_start_job])
+  else $error("job %0d started on the encoder twice", enc_start_job);
 
   a_enc_done_known :
   assert property (@(posedge clk) disable iff (!rst_n) enc_done_valid |-> in_enc[enc_done_job])
@@ -387,45 +564,31 @@ module lgz_job_chk (
   assert property (@(posedge clk) disable iff (!rst_n) enc_cancel |-> in_enc[enc_cancel_job])
   else $error("enc_cancel for job %0d that the encoder does not hold", enc_cancel_job);
 
-  a_dec_done_known :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_done_valid |-> in_dec[dec_done_job])
-  else $error("dec_done for job %0d that the core does not hold", dec_done_job);
-
-  // A dispatch takes a free entry, and the order lists name every used entry
-  a_take_free :
-  assert property (@(posedge clk) disable iff (!rst_n) disp_take |-> entry_free[alloc_entry])
-  else $error("dispatch taken into entry %0d, which is in use", alloc_entry);
-
-  a_lists_match_table :
-  assert property (@(posedge clk) disable iff (!rst_n) 8 - $countones(
-      entry_free
-  ) == dec_count + enc_count)
-  else
-    $error(
-        "%0d entries in use, %0d in the order lists",
-        8 - $countones(
-            entry_free
-        ),
-        dec_count + enc_count
-    );
-
-  // The engines end their jobs in start order, and the memory path answers a
-  // record after its command and data beat, as the formal harness assumes
-  a_rdm_done_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rdm_done_valid |-> rdm_order_q.size() > 0 && rdm_done_job == rdm_order_q[0])
-  else $error("rdm_done for job %0d out of start order", rdm_done_job);
-
-  a_dec_done_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   dec_done_valid |-> dec_order_q.size() > 0 && dec_done_job == dec_order_q[0])
-  else $error("dec_done for job %0d out of start order", dec_done_job);
-
   a_enc_done_order :
   assert property (@(posedge clk) disable iff (!rst_n)
                    enc_done_valid |-> enc_order_q.size() > 0 && enc_done_job == enc_order_q[0])
   else $error("enc_done for job %0d out of start order", enc_done_job);
 
+  // A dispatch takes a free entry, and the counts name every used entry
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_take |-> entry_free[alloc_entry])
+  else $error("dispatch taken into entry %0d, which is in use", alloc_entry);
+
+  a_counts_match_table :
+  assert property (@(posedge clk) disable iff (!rst_n) ENTRY_NUM - $countones(
+      entry_free
+  ) == dec_count + enc_count)
+  else
+    $error(
+        "%0d entries in use, %0d counted",
+        ENTRY_NUM - $countones(
+            entry_free
+        ),
+        dec_count + enc_count
+    );
+
+  // The memory path answers a record after its command and data beat, as
+  // the formal harness assumes
   a_rec_done_after_data :
   assert property (@(posedge clk) disable iff (!rst_n) rec_done_valid |-> data_open)
   else $error("record write answered before its data beat");
@@ -445,7 +608,10 @@ module lgz_job_chk (
 
 endmodule
 
-bind lgz_job lgz_job_chk u_lgz_job_chk (
+bind lgz_job lgz_job_chk #(
+    .DEC_NUM  (DEC_NUM),
+    .ENTRY_NUM(ENTRY_NUM)
+) u_lgz_job_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .dec_disp_valid (dec_disp_valid),
@@ -453,11 +619,13 @@ bind lgz_job lgz_job_chk u_lgz_job_chk (
     .dec_disp_desc  (dec_disp_desc),
     .dec_disp_handle(dec_disp_handle),
     .dec_disp_pasid (dec_disp_pasid),
+    .dec_disp_wq    (dec_disp_wq),
     .enc_disp_valid (enc_disp_valid),
     .enc_disp_ready (enc_disp_ready),
     .enc_disp_desc  (enc_disp_desc),
     .enc_disp_handle(enc_disp_handle),
     .enc_disp_pasid (enc_disp_pasid),
+    .enc_disp_wq    (enc_disp_wq),
     .ret_valid      (ret_valid),
     .ret_handle     (ret_handle),
     .blk_valid      (blk_valid),
@@ -474,6 +642,9 @@ bind lgz_job lgz_job_chk u_lgz_job_chk (
     .rdm_start_priv (rdm_start_priv),
     .rdm_done_valid (rdm_done_valid),
     .rdm_done_job   (rdm_done_job),
+    .rdm_done_status(rdm_done_status),
+    .rdm_cancel     (rdm_cancel),
+    .rdm_cancel_job (rdm_cancel_job),
     .dec_start_valid(dec_start_valid),
     .dec_start_ready(dec_start_ready),
     .dec_start_job  (dec_start_job),
@@ -481,8 +652,13 @@ bind lgz_job lgz_job_chk u_lgz_job_chk (
     .dec_start_desc (dec_start_desc),
     .dec_start_pasid(dec_start_pasid),
     .dec_start_priv (dec_start_priv),
+    .dec_start_ctx  (dec_start_ctx),
     .dec_done_valid (dec_done_valid),
     .dec_done_job   (dec_done_job),
+    .dec_cancel     (dec_cancel),
+    .dec_cancel_job (dec_cancel_job),
+    .stat_dec_start (stat_dec_start),
+    .stat_dec_busy  (stat_dec_busy),
     .enc_start_valid(enc_start_valid),
     .enc_start_ready(enc_start_ready),
     .enc_start_job  (enc_start_job),
@@ -510,63 +686,64 @@ bind lgz_job lgz_job_chk u_lgz_job_chk (
     .disp_take      (disp_take),
     .alloc_entry    (alloc_entry),
     .entry_free     (entry_free),
+    .entry_ended    (ended),
+    .entry_last     (entry_last),
     .dec_count      (dec_count),
-    .enc_count      (enc_count)
+    .enc_count      (enc_count),
+    .ctx_join       (u_ctx.join_valid),
+    .ctx_join_entry (u_ctx.join_entry),
+    .ctx_join_ctx   (u_ctx.join_ctx),
+    .ctx_event      (u_ctx.event_valid),
+    .ctx_event_sel  (u_ctx.event_sel)
 );
 
-// Dispatch order list of one engine
-module lgz_job_order_chk (
+// Age matrix of the job table
+module lgz_job_order_chk #(
+    parameter int ENTRY_NUM = 16
+) (
     input wire clk,
     input wire rst_n,
-    input wire push_valid,
-    input wire pop_valid,
-    input wire head_valid,
-    input wire [3:0] head,
-    input wire [3:0] tail,
-    input wire [3:0] walk_first,
-    input wire [3:0] walk_last,
-    input wire walk_step_first,
-    input wire walk_step_last,
-    input wire walk_has_first,
-    input wire walk_has_last
+    input wire alloc_valid,
+    input wire [3:0] alloc_entry,
+    input wire retire_valid,
+    input wire [3:0] retire_entry,
+    input wire [ENTRY_NUM-1:0] older_of_retire
 );
 
-  a_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> 4'(tail - head) != 4'd8)
-  else $error("push into a full order list");
+  // Live entries, shadowed from allocations and retirements
+  bit [ENTRY_NUM-1:0] live;
 
-  a_pop_has :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> head_valid)
-  else $error("pop from an empty order list");
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= '0;
+    else begin
+      if (retire_valid) live[retire_entry] <= 1'b0;
+      if (alloc_valid) live[alloc_entry] <= 1'b1;
+    end
+  end
 
-  // A walk stays between the head and the tail, so no retired entry is walked
-  a_walk_first_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) 4'(walk_first - head) <= 4'(tail - head))
-  else $error("walk at %0d outside head %0d and tail %0d", walk_first, head, tail);
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !live[alloc_entry])
+  else $error("entry %0d allocated while live", alloc_entry);
 
-  a_walk_last_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) 4'(walk_last - head) <= 4'(tail - head))
-  else $error("walk at %0d outside head %0d and tail %0d", walk_last, head, tail);
+  a_retire_live :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> live[retire_entry])
+  else $error("entry %0d retired while free", retire_entry);
 
-  a_walk_step_has :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (walk_step_first |-> walk_has_first) and (walk_step_last |-> walk_has_last))
-  else $error("walk stepped past the tail");
+  // The age row of a retiring entry names only live entries
+  a_retire_row_live :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> (older_of_retire & ~live) == '0)
+  else $error("age row of retiring entry %0d names a free entry", retire_entry);
 
 endmodule
 
-bind lgz_job_order lgz_job_order_chk u_lgz_job_order_chk (
+bind lgz_job_order lgz_job_order_chk #(
+    .ENTRY_NUM(ENTRY_NUM)
+) u_lgz_job_order_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .push_valid     (push_valid),
-    .pop_valid      (pop_valid),
-    .head_valid     (head_valid),
-    .head           (head),
-    .tail           (tail),
-    .walk_first     (walk_pos[0]),
-    .walk_last      (walk_pos[WALKS-1]),
-    .walk_step_first(walk_step[0]),
-    .walk_step_last (walk_step[WALKS-1]),
-    .walk_has_first (walk_has[0]),
-    .walk_has_last  (walk_has[WALKS-1])
+    .alloc_valid    (alloc_valid),
+    .alloc_entry    (alloc_entry),
+    .retire_valid   (retire_valid),
+    .retire_entry   (retire_entry),
+    .older_of_retire(older[retire_entry])
 );

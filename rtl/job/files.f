@@ -1,4 +1,5 @@
 rtl/job/lgz_job_order.v
+rtl/job/lgz_job_ctx.v
 rtl/job/lgz_job_check.v
 rtl/job/lgz_job_rec.v
 rtl/job/lgz_job.v

@@ -60,6 +60,7 @@ module lgz_job (
     dec_start_desc,
     dec_start_pasid,
     dec_start_priv,
+    dec_start_ctx,
     dec_buf_free,
     dec_buf_free_idx,
     dec_done_valid,
@@ -70,8 +71,12 @@ module lgz_job (
     dec_done_cycles,
     dec_done_bytes,
     dec_done_addr,
+    dec_done_crc,
+    dec_done_shift,
     dec_cancel,
     dec_cancel_job,
+    stat_dec_start,
+    stat_dec_busy,
     enc_start_valid,
     enc_start_ready,
     enc_start_job,
@@ -112,6 +117,28 @@ module lgz_job (
   `include "lgz_regs.vh"
   `include "lgz_job.vh"
 
+  parameter DEC_NUM = 2;
+  // Table size; builds use JOB_NUM, the formal harness a smaller table
+  parameter ENTRY_NUM = JOB_NUM;
+
+  localparam CRC_W = 24;
+  localparam CTX_W = DESC_TB_CTX_W;
+  localparam [ENTRY_NUM-1:0] ONE_HOT = 1;
+  localparam POS_W = JOB_W + 1;
+  localparam [POS_W-1:0] ENTRIES = ENTRY_NUM;
+  localparam [POS_W-1:0] RESERVE = JOB_RESERVE;
+  localparam BUF_NUM = 2 * DEC_NUM;
+
+  // Order picks: one slot each, then one per pipeline for three kinds
+  localparam PICK_RDM = 0;
+  localparam PICK_ENC = 1;
+  localparam PICK_ENC_STOP = 2;
+  localparam PICK_REC = 3;
+  localparam PICK_DEC = 4;
+  localparam PICK_RDM_STOP = 4 + DEC_NUM;
+  localparam PICK_DEC_STOP = 4 + 2 * DEC_NUM;
+  localparam PICKS = 4 + 3 * DEC_NUM;
+
   input wire clk;
   input wire rst_n;
   input wire dec_disp_valid;
@@ -149,40 +176,45 @@ module lgz_job (
   output wire [3:0] jlog_reason;
   output wire [WQ_W-1:0] jlog_wq;
   output wire [PASID_W-1:0] jlog_pasid;
-  output reg rdm_start_valid;
-  input wire rdm_start_ready;
-  output reg [JOB_W-1:0] rdm_start_job;
-  output reg rdm_start_buf;
-  output reg [DESC_W-1:0] rdm_start_desc;
-  output reg [PASID_W-1:0] rdm_start_pasid;
-  output reg rdm_start_priv;
-  input wire rdm_done_valid;
-  input wire [JOB_W-1:0] rdm_done_job;
-  input wire [DMA_STATUS_W-1:0] rdm_done_status;
-  input wire [7:0] rdm_done_stream;
-  input wire [31:0] rdm_done_bytes;
-  input wire [ADDR_W-1:0] rdm_done_addr;
-  output wire rdm_cancel;
-  output wire [JOB_W-1:0] rdm_cancel_job;
-  output reg dec_start_valid;
-  input wire dec_start_ready;
-  output reg [JOB_W-1:0] dec_start_job;
-  output reg dec_start_buf;
-  output reg [DESC_W-1:0] dec_start_desc;
-  output reg [PASID_W-1:0] dec_start_pasid;
-  output reg dec_start_priv;
-  input wire dec_buf_free;
-  input wire dec_buf_free_idx;
-  input wire dec_done_valid;
-  input wire [JOB_W-1:0] dec_done_job;
-  input wire [DMA_STATUS_W-1:0] dec_done_status;
-  input wire [3:0] dec_done_flags;
-  input wire [HI_W-1:0] dec_done_half_iters;
-  input wire [31:0] dec_done_cycles;
-  input wire [31:0] dec_done_bytes;
-  input wire [ADDR_W-1:0] dec_done_addr;
-  output wire dec_cancel;
-  output wire [JOB_W-1:0] dec_cancel_job;
+  output reg [DEC_NUM-1:0] rdm_start_valid;
+  input wire [DEC_NUM-1:0] rdm_start_ready;
+  output wire [DEC_NUM*JOB_W-1:0] rdm_start_job;
+  output wire [DEC_NUM-1:0] rdm_start_buf;
+  output wire [DEC_NUM*DESC_W-1:0] rdm_start_desc;
+  output wire [DEC_NUM*PASID_W-1:0] rdm_start_pasid;
+  output wire [DEC_NUM-1:0] rdm_start_priv;
+  input wire [DEC_NUM-1:0] rdm_done_valid;
+  input wire [DEC_NUM*JOB_W-1:0] rdm_done_job;
+  input wire [DEC_NUM*DMA_STATUS_W-1:0] rdm_done_status;
+  input wire [DEC_NUM*8-1:0] rdm_done_stream;
+  input wire [DEC_NUM*32-1:0] rdm_done_bytes;
+  input wire [DEC_NUM*ADDR_W-1:0] rdm_done_addr;
+  output wire [DEC_NUM-1:0] rdm_cancel;
+  output wire [DEC_NUM*JOB_W-1:0] rdm_cancel_job;
+  output reg [DEC_NUM-1:0] dec_start_valid;
+  input wire [DEC_NUM-1:0] dec_start_ready;
+  output reg [DEC_NUM*JOB_W-1:0] dec_start_job;
+  output reg [DEC_NUM-1:0] dec_start_buf;
+  output reg [DEC_NUM*DESC_W-1:0] dec_start_desc;
+  output reg [DEC_NUM*PASID_W-1:0] dec_start_pasid;
+  output reg [DEC_NUM-1:0] dec_start_priv;
+  output reg [DEC_NUM*CRC_W-1:0] dec_start_ctx;
+  input wire [DEC_NUM-1:0] dec_buf_free;
+  input wire [DEC_NUM-1:0] dec_buf_free_idx;
+  input wire [DEC_NUM-1:0] dec_done_valid;
+  input wire [DEC_NUM*JOB_W-1:0] dec_done_job;
+  input wire [DEC_NUM*DMA_STATUS_W-1:0] dec_done_status;
+  input wire [DEC_NUM*4-1:0] dec_done_flags;
+  input wire [DEC_NUM*HI_W-1:0] dec_done_half_iters;
+  input wire [DEC_NUM*32-1:0] dec_done_cycles;
+  input wire [DEC_NUM*32-1:0] dec_done_bytes;
+  input wire [DEC_NUM*ADDR_W-1:0] dec_done_addr;
+  input wire [DEC_NUM*CRC_W-1:0] dec_done_crc;
+  input wire [DEC_NUM*CRC_W-1:0] dec_done_shift;
+  output wire [DEC_NUM-1:0] dec_cancel;
+  output wire [DEC_NUM*JOB_W-1:0] dec_cancel_job;
+  output reg [DEC_NUM-1:0] stat_dec_start;
+  output wire [DEC_NUM-1:0] stat_dec_busy;
   output reg enc_start_valid;
   input wire enc_start_ready;
   output reg [JOB_W-1:0] enc_start_job;
@@ -220,46 +252,55 @@ module lgz_job (
   output wire [VECTOR_W-1:0] irq_vector;
   output wire [PASID_W-1:0] irq_pasid;
 
-  localparam [JOB_NUM-1:0] ONE_HOT = 1;
-  localparam POS_W = JOB_W + 1;
-  localparam [POS_W-1:0] ENTRIES = JOB_NUM;
-  localparam [POS_W-1:0] RESERVE = JOB_RESERVE;
-
   // Job table
-  reg [ENT_STATE_W-1:0] entry_state[0:JOB_NUM-1];
-  reg [JOB_NUM-1:0] entry_abort;
-  reg [HANDLE_W-1:0] entry_handle[0:JOB_NUM-1];
-  reg [PASID_W-1:0] entry_pasid[0:JOB_NUM-1];
-  reg [JOB_NUM-1:0] entry_priv;
-  reg [WQ_W-1:0] entry_wq[0:JOB_NUM-1];
-  reg [JOB_NUM-1:0] entry_irq;
-  reg [VECTOR_W-1:0] entry_vector[0:JOB_NUM-1];
-  reg [31:0] entry_tag[0:JOB_NUM-1];
-  reg [ADDR_W-1:0] entry_rec_addr[0:JOB_NUM-1];
-  reg [7:0] entry_status[0:JOB_NUM-1];
-  reg [7:0] entry_field[0:JOB_NUM-1];
-  reg [3:0] entry_flags[0:JOB_NUM-1];
-  reg [HI_W-1:0] entry_half_iters[0:JOB_NUM-1];
-  reg [31:0] entry_bytes[0:JOB_NUM-1];
-  reg [ADDR_W-1:0] entry_addr[0:JOB_NUM-1];
-  reg [31:0] entry_cycles[0:JOB_NUM-1];
-  reg [JOB_NUM-1:0] entry_buf;
+  reg [ENT_STATE_W-1:0] entry_state[0:ENTRY_NUM-1];
+  reg [ENTRY_NUM-1:0] entry_abort;
+  reg [ENTRY_NUM-1:0] entry_shown;
+  reg [ENTRY_NUM-1:0] entry_enc;
+  reg [ENTRY_NUM-1:0] entry_last;
+  reg [ENTRY_NUM-1:0] entry_pipe;
+  reg [ENTRY_NUM-1:0] entry_buf;
+  reg [HANDLE_W-1:0] entry_handle[0:ENTRY_NUM-1];
+  reg [PASID_W-1:0] entry_pasid[0:ENTRY_NUM-1];
+  reg [ENTRY_NUM-1:0] entry_priv;
+  reg [WQ_W-1:0] entry_wq[0:ENTRY_NUM-1];
+  reg [ENTRY_NUM-1:0] entry_irq;
+  reg [VECTOR_W-1:0] entry_vector[0:ENTRY_NUM-1];
+  reg [31:0] entry_tag[0:ENTRY_NUM-1];
+  reg [ADDR_W-1:0] entry_rec_addr[0:ENTRY_NUM-1];
+  reg [7:0] entry_status[0:ENTRY_NUM-1];
+  reg [7:0] entry_field[0:ENTRY_NUM-1];
+  reg [3:0] entry_flags[0:ENTRY_NUM-1];
+  reg [HI_W-1:0] entry_half_iters[0:ENTRY_NUM-1];
+  reg [31:0] entry_bytes[0:ENTRY_NUM-1];
+  reg [ADDR_W-1:0] entry_addr[0:ENTRY_NUM-1];
+  reg [31:0] entry_cycles[0:ENTRY_NUM-1];
 
-  // Input buffers
-  reg [1:0] buf_busy;
-  reg [JOB_W-1:0] buf_owner[0:1];
+  // Input buffers, two per pipeline
+  reg [BUF_NUM-1:0] buf_busy;
+  reg [JOB_W-1:0] buf_owner[0:BUF_NUM-1];
 
-  // Descriptor loads
+  // Registered picks of the order matrix
+  reg [PICKS*ENTRY_NUM-1:0] cand;
+
+  // Rate dematcher start, shared by the pipelines
   reg rdm_loading;
-  reg dec_loading;
+  reg [DEC_NUM-1:0] rdm_load_pipe;
+  reg [JOB_W-1:0] rdm_job;
+  reg rdm_buf;
+  reg [DESC_W-1:0] rdm_desc;
+  reg [PASID_W-1:0] rdm_pasid;
+  reg rdm_priv;
+
+  // Descriptor loads of the other starts
+  reg [DEC_NUM-1:0] dec_loading;
   reg enc_loading;
 
-  // Dispatch and record turns between the engines
+  // Dispatch turn between the engines
   reg disp_prefer_enc;
-  reg rec_prefer_enc;
 
   // Record being written
-  reg rec_enc;
+  reg rec_active;
   reg [JOB_W-1:0] rec_entry;
 
   // Command target
@@ -273,35 +314,16 @@ module lgz_job (
   reg [WQ_W-1:0] check_wq;
   reg check_enc;
   reg [JOB_W-1:0] check_entry;
+  reg check_tb;
+  reg check_first;
+  reg [CTX_W-1:0] check_ctx;
+
+  // Entries held per engine
+  reg [POS_W-1:0] dec_count;
+  reg [POS_W-1:0] enc_count;
 
   // Out of reset
   reg live;
-
-  // Dispatch order per engine
-  wire [POS_W-1:0] dec_count;
-  wire [POS_W-1:0] enc_count;
-  wire dec_head_valid;
-  wire enc_head_valid;
-  wire [JOB_W-1:0] dec_head_entry;
-  wire [JOB_W-1:0] enc_head_entry;
-  wire [1:0] dec_walk_step;
-  wire [1:0] dec_walk_has;
-  wire [2*JOB_W-1:0] dec_walk_entry;
-  wire enc_walk_step;
-  wire enc_walk_has;
-  wire [JOB_W-1:0] enc_walk_entry;
-  wire [2*JOB_NUM-1:0] dec_pick_mask;
-  wire [1:0] dec_pick_valid;
-  wire [2*JOB_W-1:0] dec_pick_entry;
-  wire enc_pick_valid;
-  wire [JOB_W-1:0] enc_pick_entry;
-
-  wire rdm_has = dec_walk_has[0];
-  wire dec_has = dec_walk_has[1];
-  wire enc_has = enc_walk_has;
-  wire [JOB_W-1:0] rdm_idx = dec_walk_entry[0+:JOB_W];
-  wire [JOB_W-1:0] dec_idx = dec_walk_entry[JOB_W+:JOB_W];
-  wire [JOB_W-1:0] enc_idx = enc_walk_entry;
 
   // Dispatch
   wire [POS_W-1:0] free_count;
@@ -320,7 +342,8 @@ module lgz_job (
   wire [PASID_W-1:0] disp_pasid;
   wire disp_priv;
   wire [WQ_W-1:0] disp_wq;
-  reg [JOB_W-1:0] alloc_entry;
+  wire [ENTRY_NUM-1:0] alloc_sel;
+  wire [JOB_W-1:0] alloc_entry;
 
   wire check_ready;
   wire check_busy;
@@ -330,56 +353,75 @@ module lgz_job (
   wire [HANDLE_W-1:0] check_handle;
   wire check_hit;
 
-  wire [JOB_NUM-1:0] entry_free;
-  wire [JOB_NUM-1:0] hit;
-  wire [JOB_NUM-1:0] present;
-  wire [JOB_NUM-1:0] wait_abort;
-  wire [JOB_NUM-1:0] rdm_presented;
-  wire [JOB_NUM-1:0] dec_presented;
-  wire [JOB_NUM-1:0] enc_presented;
-  wire [JOB_NUM-1:0] rdm_stop_mask;
-  wire [JOB_NUM-1:0] dec_stop_mask;
-  wire [JOB_NUM-1:0] enc_stop_mask;
+  // Entry masks
+  wire [ENTRY_NUM-1:0] entry_free;
+  wire [ENTRY_NUM-1:0] present;
+  wire [ENTRY_NUM-1:0] hit;
+  wire [ENTRY_NUM-1:0] stopped;
+  wire [ENTRY_NUM-1:0] wait_abort;
+  wire [ENTRY_NUM-1:0] ended;
+  wire [ENTRY_NUM-1:0] flow_clear;
+  wire [ENTRY_NUM-1:0] ctx_pending;
+  wire [ENTRY_NUM-1:0] ctx_clear;
+  wire [ENTRY_NUM-1:0] retirable;
+  wire [ENTRY_NUM-1:0] same_flow;
+  wire [ENTRY_NUM-1:0] rec_hold;
+  wire [ENTRY_NUM-1:0] enc_ending;
+  reg [ENTRY_NUM-1:0] rdm_ending;
+  reg [ENTRY_NUM-1:0] dec_ending;
+  wire [ENTRY_NUM-1:0] rdm_stop;
+  wire [ENTRY_NUM-1:0] dec_stop;
+  wire [ENTRY_NUM-1:0] enc_stop;
+  wire [DEC_NUM-1:0] rdm_all_sent;
+  wire [DEC_NUM-1:0] dec_all_sent;
+  wire enc_all_sent;
+  reg [ENTRY_NUM-1:0] cancel_sent;
+  reg [ENTRY_NUM-1:0] cancel_named;
+  wire [PICKS*ENTRY_NUM-1:0] pick_mask;
+  wire [PICKS*ENTRY_NUM-1:0] pick_sel;
   wire target_present;
 
-  wire rdm_entry_ready;
-  wire dec_entry_ready;
-  wire enc_entry_ready;
+  // Starts
+  wire rdm_go;
+  wire [DEC_NUM-1:0] pipe_open;
+  wire [DEC_NUM-1:0] rdm_pipe_sel;
+  wire rdm_pipe_index;
   wire rdm_issue;
-  wire dec_issue;
+  wire [DEC_NUM-1:0] rdm_take;
+  wire [DEC_NUM-1:0] dec_go;
+  wire [DEC_NUM-1:0] dec_issue;
+  wire [DEC_NUM-1:0] dec_busy;
+  wire [DEC_NUM-1:0] dec_take;
+  wire enc_go;
   wire enc_issue;
-  wire buf_choice;
-  wire [DESC_W-1:0] desc_rdata;
-  wire rdm_take;
-  wire dec_take;
   wire enc_take;
-  wire rdm_done_aborted;
-  wire dec_done_aborted;
+  wire [JOB_W-1:0] rdm_cand_entry;
+  wire [JOB_W-1:0] enc_cand_entry;
+  wire [DEC_NUM*JOB_W-1:0] dec_cand_entry;
+  wire [DEC_NUM-1:0] rdm_pick_buf;
+  wire [DESC_W-1:0] desc_rdata;
+  wire [JOB_W-1:0] desc_raddr;
+  wire [DEC_NUM*CRC_W-1:0] ctx_read_value;
+
+  // Ends
+  wire [DEC_NUM-1:0] rdm_done_aborted;
+  wire [DEC_NUM-1:0] dec_done_aborted;
+  wire [DEC_NUM-1:0] dec_done_ok;
   wire enc_done_aborted;
 
-  wire dec_head_done;
-  wire enc_head_done;
-  wire rec_pick_enc;
+  // Records
+  wire rec_go;
   wire [JOB_W-1:0] rec_pick;
   wire rec_start_ready;
   wire rec_start;
   wire rec_retire;
+  wire [ENTRY_NUM-1:0] rec_sel = ONE_HOT << rec_entry;
+  wire [ENTRY_NUM-1:0] check_sel = ONE_HOT << check_entry;
 
-  wire [JOB_NUM-1:0] alloc_sel = ONE_HOT << alloc_entry;
-  wire [JOB_NUM-1:0] check_sel = ONE_HOT << check_entry;
-  wire [JOB_NUM-1:0] rec_sel = ONE_HOT << rec_entry;
-  wire [JOB_NUM-1:0] rdm_sel = ONE_HOT << rdm_idx;
-  wire [JOB_NUM-1:0] rdm_start_sel = ONE_HOT << rdm_start_job;
-  wire [JOB_NUM-1:0] dec_start_sel = ONE_HOT << dec_start_job;
-  wire [JOB_NUM-1:0] enc_start_sel = ONE_HOT << enc_start_job;
-  wire [JOB_NUM-1:0] rdm_done_sel = ONE_HOT << rdm_done_job;
-  wire [JOB_NUM-1:0] dec_done_sel = ONE_HOT << dec_done_job;
-  wire [JOB_NUM-1:0] enc_done_sel = ONE_HOT << enc_done_job;
-  wire [JOB_NUM-1:0] owner_sel[0:1];
-
-  reg [JOB_NUM-1:0] release_buf;
-  reg [1:0] buf_clear;
+  reg [ENTRY_NUM-1:0] release_buf;
+  reg [BUF_NUM-1:0] buf_clear;
   integer i;
+  integer p;
   integer b;
 
   // Target of the current command
@@ -390,6 +432,18 @@ module lgz_job (
     input [WQ_W-1:0] wq;
     begin
       target_match = is_wq ? (wq == index[WQ_W-1:0]) : (handle == index);
+    end
+  endfunction
+
+  // Index of a one-hot entry mask
+  function [JOB_W-1:0] index_of;
+    input [ENTRY_NUM-1:0] sel;
+    integer k;
+    begin
+      index_of = {JOB_W{1'b0}};
+      for (k = 0; k < ENTRY_NUM; k = k + 1) begin
+        if (sel[k]) index_of = index_of | k[JOB_W-1:0];
+      end
     end
   endfunction
 
@@ -423,24 +477,28 @@ module lgz_job (
   assign disp_wq = enc_disp_take ? enc_disp_wq : dec_disp_wq;
 
   // Pick the lowest free entry
-  always @(*) begin
-    alloc_entry = {JOB_W{1'b0}};
-    for (i = JOB_NUM - 1; i >= 0; i = i - 1) begin
-      if (entry_free[i]) alloc_entry = i[JOB_W-1:0];
-    end
-  end
+  assign alloc_sel = entry_free & (~entry_free + 1'b1);
+  assign alloc_entry = index_of(alloc_sel);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       disp_prefer_enc <= 1'b0;
       check_enc <= 1'b0;
       check_entry <= {JOB_W{1'b0}};
+      check_tb <= 1'b0;
+      check_first <= 1'b0;
+      check_ctx <= {CTX_W{1'b0}};
+      check_wq <= {WQ_W{1'b0}};
     end else begin
       if (dec_disp_take) disp_prefer_enc <= 1'b1;
       if (enc_disp_take) disp_prefer_enc <= 1'b0;
       if (disp_take) begin
-        check_enc   <= enc_disp_take;
+        check_enc <= enc_disp_take;
         check_entry <= alloc_entry;
+        check_tb <= disp_desc[DESC_TB];
+        check_first <= disp_desc[DESC_TB_FIRST];
+        check_ctx <= disp_desc[DESC_TB_CTX_LSB+:CTX_W];
+        check_wq <= disp_wq;
       end
     end
   end
@@ -471,83 +529,103 @@ module lgz_job (
 
   // Keep descriptors until their engine starts
   lgz_ram_1r1w #(
-      .DEPTH (JOB_NUM),
+      .DEPTH (ENTRY_NUM),
       .WIDTH (DESC_W),
       .ADDR_W(JOB_W)
   ) u_desc_ram (
       .clk  (clk),
-      .re   (rdm_issue || dec_issue || enc_issue),
-      .raddr(rdm_issue ? rdm_idx : (dec_issue ? dec_idx : enc_idx)),
+      .re   (rdm_issue || (|dec_issue) || enc_issue),
+      .raddr(desc_raddr),
       .rdata(desc_rdata),
       .we   (disp_take),
       .waddr(alloc_entry),
       .wdata(disp_desc)
   );
 
-  // Keep each engine's jobs in dispatch order
+  // Keep the age of every entry and the older entries of its flow. A flow is
+  // a row and work queue on one engine: a work queue serves one engine, and
+  // the engine in the key keeps a rebinding in flight from tying the engines.
   lgz_job_order #(
-      .WALKS(2),
-      .PICKS(2)
-  ) u_dec_order (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(check_valid && !check_enc),
-      .push_entry(check_entry),
-      .pop_valid (rec_retire && !rec_enc),
-      .count     (dec_count),
-      .head_valid(dec_head_valid),
-      .head_entry(dec_head_entry),
-      .walk_step (dec_walk_step),
-      .walk_has  (dec_walk_has),
-      .walk_entry(dec_walk_entry),
-      .pick_mask (dec_pick_mask),
-      .pick_valid(dec_pick_valid),
-      .pick_entry(dec_pick_entry)
+      .ENTRY_NUM(ENTRY_NUM),
+      .PICKS    (PICKS)
+  ) u_order (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (check_valid),
+      .alloc_entry (check_entry),
+      .alloc_live  (~entry_free),
+      .alloc_flow  (same_flow),
+      .retire_valid(rec_retire),
+      .retire_entry(rec_entry),
+      .pick_mask   (pick_mask),
+      .pick_sel    (pick_sel),
+      .flow_clear  (flow_clear)
   );
 
-  lgz_job_order #(
-      .WALKS(1),
-      .PICKS(1)
-  ) u_enc_order (
+  // Order the context events of transport blocks
+  lgz_job_ctx #(
+      .DEC_NUM  (DEC_NUM),
+      .ENTRY_NUM(ENTRY_NUM)
+  ) u_ctx (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(check_valid && check_enc),
-      .push_entry(check_entry),
-      .pop_valid (rec_retire && rec_enc),
-      .count     (enc_count),
-      .head_valid(enc_head_valid),
-      .head_entry(enc_head_entry),
-      .walk_step (enc_walk_step),
-      .walk_has  (enc_walk_has),
-      .walk_entry(enc_walk_entry),
-      .pick_mask (enc_stop_mask),
-      .pick_valid(enc_pick_valid),
-      .pick_entry(enc_pick_entry)
+      .join_valid(check_valid && (check_status == ST_OK) && !check_enc && check_tb),
+      .join_entry(check_entry),
+      .join_ctx  (check_ctx),
+      .join_first(check_first),
+      .done_valid(dec_done_ok),
+      .done_entry(dec_done_job),
+      .done_crc  (dec_done_crc),
+      .done_shift(dec_done_shift),
+      .ended     (ended),
+      .pending   (ctx_pending),
+      .clear     (ctx_clear),
+      .read_entry(dec_start_job),
+      .read_value(ctx_read_value)
   );
 
-  // Abort hits and presence of the target
+  // Per-entry conditions
   genvar g;
+  genvar q;
   generate
-    for (g = 0; g < JOB_NUM; g = g + 1) begin : g_entry
+    for (g = 0; g < ENTRY_NUM; g = g + 1) begin : g_entry
       assign entry_free[g] = (entry_state[g] == E_FREE);
+      assign ended[g] = (entry_state[g] == E_DONE);
       assign present[g] = !entry_free[g] && target_match(
           target_is_wq, target_index, entry_handle[g], entry_wq[g]
       );
       assign hit[g] = abort_active && present[g];
-      assign rdm_presented[g] = (rdm_start_valid || rdm_loading) && (rdm_start_job == g);
-      assign dec_presented[g] = (dec_start_valid || dec_loading) && (dec_start_job == g);
-      assign enc_presented[g] = (enc_start_valid || enc_loading) && (enc_start_job == g);
-      assign wait_abort[g] = hit[g] && (((entry_state[g] == E_WAIT_RDM) && !rdm_presented[g]) ||
-                                        ((entry_state[g] == E_WAIT_DEC) && !dec_presented[g]) ||
-                                        ((entry_state[g] == E_WAIT_ENC) && !enc_presented[g]));
-      assign rdm_stop_mask[g] = (entry_state[g] == E_RDM) && (entry_abort[g] || hit[g]);
-      assign dec_stop_mask[g] = (entry_state[g] == E_DEC) && (entry_abort[g] || hit[g]);
-      assign enc_stop_mask[g] = (entry_state[g] == E_ENC) && (entry_abort[g] || hit[g]);
+      assign stopped[g] = entry_abort[g] || hit[g];
+      assign wait_abort[g] = hit[g] && !entry_shown[g] &&
+                             ((entry_state[g] == E_WAIT_RDM) || (entry_state[g] == E_WAIT_DEC) ||
+                              (entry_state[g] == E_WAIT_ENC));
+      assign enc_ending[g] = enc_done_valid && (enc_done_job == g);
+      assign rdm_stop[g] = (entry_state[g] == E_RDM) && stopped[g] && !rdm_ending[g];
+      assign dec_stop[g] = (entry_state[g] == E_DEC) && stopped[g] && !dec_ending[g];
+      assign enc_stop[g] = (entry_state[g] == E_ENC) && stopped[g] && !enc_ending[g];
+      assign same_flow[g] = (entry_handle[g] == check_handle) && (entry_wq[g] == check_wq) &&
+                            (entry_enc[g] == check_enc);
+      assign rec_hold[g] = rec_active && rec_sel[g];
+      assign retirable[g] = ended[g] && flow_clear[g] && !ctx_pending[g] && !rec_hold[g];
+
+      assign pick_mask[PICK_RDM*ENTRY_NUM+g] = (entry_state[g] == E_WAIT_RDM) &&
+                                               !entry_shown[g] && !stopped[g];
+      assign pick_mask[PICK_ENC*ENTRY_NUM+g] = (entry_state[g] == E_WAIT_ENC) &&
+                                               !entry_shown[g] && !stopped[g];
+      assign pick_mask[PICK_ENC_STOP*ENTRY_NUM+g] = enc_stop[g] && (!cancel_sent[g] || enc_all_sent);
+      assign pick_mask[PICK_REC*ENTRY_NUM+g] = retirable[g];
+      for (q = 0; q < DEC_NUM; q = q + 1) begin : g_pipe
+        localparam [0:0] PIPE_BIT = q;
+        wire on_pipe = (entry_pipe[g] == PIPE_BIT);
+        assign pick_mask[(PICK_DEC+q)*ENTRY_NUM+g] = (entry_state[g] == E_WAIT_DEC) && on_pipe &&
+                                                     !entry_shown[g] && !stopped[g];
+        assign pick_mask[(PICK_RDM_STOP+q)*ENTRY_NUM+g] = rdm_stop[g] && on_pipe &&
+                                                          (!cancel_sent[g] || rdm_all_sent[q]);
+        assign pick_mask[(PICK_DEC_STOP+q)*ENTRY_NUM+g] = dec_stop[g] && on_pipe &&
+                                                          (!cancel_sent[g] || dec_all_sent[q]);
+      end
     end
   endgenerate
-
-  assign owner_sel[0] = ONE_HOT << buf_owner[0];
-  assign owner_sel[1] = ONE_HOT << buf_owner[1];
 
   assign target_present = blk_active && ((|present) || ((check_busy || check_valid) && target_match(
       target_is_wq, target_index, check_handle, check_wq
@@ -557,68 +635,157 @@ module lgz_job (
       target_is_wq, target_index, enc_disp_handle, enc_disp_wq
   )));
 
-  // Cancel the oldest stopped job of each engine
-  assign dec_pick_mask = {dec_stop_mask, rdm_stop_mask};
-  assign rdm_cancel = dec_pick_valid[0];
-  assign rdm_cancel_job = dec_pick_entry[0+:JOB_W];
-  assign dec_cancel = dec_pick_valid[1];
-  assign dec_cancel_job = dec_pick_entry[JOB_W+:JOB_W];
-  assign enc_cancel = enc_pick_valid;
-  assign enc_cancel_job = enc_pick_entry;
+  // Leave a job that ends this cycle out of the next cancel pick
+  always @(*) begin
+    rdm_ending = {ENTRY_NUM{1'b0}};
+    dec_ending = {ENTRY_NUM{1'b0}};
+    for (p = 0; p < DEC_NUM; p = p + 1) begin
+      if (rdm_done_valid[p]) rdm_ending = rdm_ending | (ONE_HOT << rdm_done_job[p*JOB_W+:JOB_W]);
+      if (dec_done_valid[p]) dec_ending = dec_ending | (ONE_HOT << dec_done_job[p*JOB_W+:JOB_W]);
+    end
+  end
 
-  // Choose the next engine starts
-  assign rdm_entry_ready = rdm_has && (entry_state[rdm_idx] == E_WAIT_RDM) &&
-                           !entry_abort[rdm_idx] && !hit[rdm_idx];
-  assign dec_entry_ready = dec_has && (entry_state[dec_idx] == E_WAIT_DEC) &&
-                           !entry_abort[dec_idx] && !hit[dec_idx];
-  assign enc_entry_ready = enc_has && (entry_state[enc_idx] == E_WAIT_ENC) &&
-                           !entry_abort[enc_idx] && !hit[enc_idx];
-  assign buf_choice = buf_busy[0];
-  assign rdm_issue = rdm_entry_ready && !(&buf_busy) && !rdm_start_valid && !rdm_loading;
-  assign dec_issue = dec_entry_ready && !dec_start_valid && !dec_loading && !rdm_issue;
-  assign enc_issue = enc_entry_ready && !enc_start_valid && !enc_loading && !rdm_issue &&
-                     !dec_issue;
-  assign rdm_take = rdm_start_valid && rdm_start_ready;
-  assign dec_take = dec_start_valid && dec_start_ready;
+  // Name every stopped job once, oldest first, then hold the oldest. An
+  // engine with several jobs in its stages sees each cancel without waiting
+  // for the older ones to end.
+  generate
+    for (q = 0; q < DEC_NUM; q = q + 1) begin : g_sent
+      localparam [0:0] PIPE_BIT = q;
+      wire [ENTRY_NUM-1:0] on_pipe;
+      for (g = 0; g < ENTRY_NUM; g = g + 1) begin : g_entry
+        assign on_pipe[g] = (entry_pipe[g] == PIPE_BIT);
+      end
+      assign rdm_all_sent[q] = !(|(rdm_stop & on_pipe & ~cancel_sent));
+      assign dec_all_sent[q] = !(|(dec_stop & on_pipe & ~cancel_sent));
+    end
+  endgenerate
+  assign enc_all_sent = !(|(enc_stop & ~cancel_sent));
+
+  always @(*) begin
+    cancel_named = {ENTRY_NUM{1'b0}};
+    for (p = 0; p < DEC_NUM; p = p + 1) begin
+      if (rdm_cancel[p]) cancel_named = cancel_named | (ONE_HOT << rdm_cancel_job[p*JOB_W+:JOB_W]);
+      if (dec_cancel[p]) cancel_named = cancel_named | (ONE_HOT << dec_cancel_job[p*JOB_W+:JOB_W]);
+    end
+    if (enc_cancel) cancel_named = cancel_named | (ONE_HOT << enc_cancel_job);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cancel_sent <= {ENTRY_NUM{1'b0}};
+    else
+      cancel_sent <= (cancel_sent | cancel_named) & ~(check_valid ? check_sel : {ENTRY_NUM{1'b0}});
+  end
+
+  // Register every pick; a use checks that its entry still qualifies
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cand <= {(PICKS * ENTRY_NUM) {1'b0}};
+    else cand <= pick_sel;
+  end
+
+  // Cancel the oldest stopped job of each engine
+  generate
+    for (q = 0; q < DEC_NUM; q = q + 1) begin : g_cancel
+      wire [ENTRY_NUM-1:0] rdm_stop_cand = cand[(PICK_RDM_STOP+q)*ENTRY_NUM+:ENTRY_NUM];
+      wire [ENTRY_NUM-1:0] dec_stop_cand = cand[(PICK_DEC_STOP+q)*ENTRY_NUM+:ENTRY_NUM];
+      assign rdm_cancel[q] = |(rdm_stop_cand & rdm_stop);
+      assign rdm_cancel_job[q*JOB_W+:JOB_W] = index_of(rdm_stop_cand);
+      assign dec_cancel[q] = |(dec_stop_cand & dec_stop);
+      assign dec_cancel_job[q*JOB_W+:JOB_W] = index_of(dec_stop_cand);
+    end
+  endgenerate
+
+  assign enc_cancel = |(cand[PICK_ENC_STOP*ENTRY_NUM+:ENTRY_NUM] & enc_stop);
+  assign enc_cancel_job = index_of(cand[PICK_ENC_STOP*ENTRY_NUM+:ENTRY_NUM]);
+
+  // Start the oldest waiting decode job on the lowest pipeline that can fill
+  // a buffer, one start at a time, so starts follow dispatch order
+  assign rdm_go = |(cand[PICK_RDM*ENTRY_NUM+:ENTRY_NUM] & pick_mask[PICK_RDM*ENTRY_NUM+:ENTRY_NUM]);
+  assign rdm_cand_entry = index_of(cand[PICK_RDM*ENTRY_NUM+:ENTRY_NUM]);
+  generate
+    for (q = 0; q < DEC_NUM; q = q + 1) begin : g_open
+      assign pipe_open[q] = rdm_start_ready[q] && !(buf_busy[2*q] && buf_busy[2*q+1]);
+      assign rdm_pick_buf[q] = buf_busy[2*q];
+    end
+  endgenerate
+  assign rdm_pipe_sel = pipe_open & (~pipe_open + 1'b1);
+  assign rdm_pipe_index = (DEC_NUM > 1) && rdm_pipe_sel[DEC_NUM-1];
+  assign rdm_issue = rdm_go && (|pipe_open) && !rdm_loading && !(|rdm_start_valid);
+  assign rdm_take = rdm_start_valid & rdm_start_ready;
+
+  // Start each pipeline's decodes in fill order. A last CB of a transport
+  // block waits for every earlier context event, and its pipeline with it.
+  generate
+    for (q = 0; q < DEC_NUM; q = q + 1) begin : g_dec_go
+      wire [ENTRY_NUM-1:0] dec_cand = cand[(PICK_DEC+q)*ENTRY_NUM+:ENTRY_NUM];
+      assign dec_go[q] = |(dec_cand & pick_mask[(PICK_DEC+q)*ENTRY_NUM+:ENTRY_NUM] &
+                           (~entry_last | ctx_clear));
+      assign dec_cand_entry[q*JOB_W+:JOB_W] = index_of(dec_cand);
+      assign dec_busy[q] = dec_start_valid[q] || dec_loading[q];
+      if (q == 0) begin : g_first
+        assign dec_issue[q] = dec_go[q] && !dec_busy[q] && !rdm_issue;
+      end else begin : g_next
+        assign dec_issue[q] = dec_go[q] && !dec_busy[q] && !rdm_issue && !(|dec_issue[q-1:0]);
+      end
+    end
+  endgenerate
+  assign dec_take = dec_start_valid & dec_start_ready;
+
+  assign enc_go = |(cand[PICK_ENC*ENTRY_NUM+:ENTRY_NUM] & pick_mask[PICK_ENC*ENTRY_NUM+:ENTRY_NUM]);
+  assign enc_cand_entry = index_of(cand[PICK_ENC*ENTRY_NUM+:ENTRY_NUM]);
+  assign enc_issue = enc_go && !enc_start_valid && !enc_loading && !rdm_issue && !(|dec_issue);
   assign enc_take = enc_start_valid && enc_start_ready;
-  assign rdm_done_aborted = entry_abort[rdm_done_job] || hit[rdm_done_job] ||
-                            (rdm_done_status == DMA_CANCELLED);
-  assign dec_done_aborted = entry_abort[dec_done_job] || hit[dec_done_job] ||
-                            (dec_done_status == DMA_CANCELLED);
-  assign enc_done_aborted = entry_abort[enc_done_job] || hit[enc_done_job] ||
-                            (enc_done_status == DMA_CANCELLED);
+
+  // Read the descriptor of the one start issued this cycle
+  reg [JOB_W-1:0] dec_raddr;
+  always @(*) begin
+    dec_raddr = {JOB_W{1'b0}};
+    for (p = 0; p < DEC_NUM; p = p + 1) begin
+      if (dec_issue[p]) dec_raddr = dec_cand_entry[p*JOB_W+:JOB_W];
+    end
+  end
+  assign desc_raddr = rdm_issue ? rdm_cand_entry : ((|dec_issue) ? dec_raddr : enc_cand_entry);
 
   // Load the start ports
+  assign rdm_start_job = {DEC_NUM{rdm_job}};
+  assign rdm_start_buf = {DEC_NUM{rdm_buf}};
+  assign rdm_start_desc = {DEC_NUM{rdm_desc}};
+  assign rdm_start_pasid = {DEC_NUM{rdm_pasid}};
+  assign rdm_start_priv = {DEC_NUM{rdm_priv}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rdm_start_valid <= 1'b0;
-      rdm_start_job <= {JOB_W{1'b0}};
-      rdm_start_buf <= 1'b0;
+      rdm_start_valid <= {DEC_NUM{1'b0}};
       rdm_loading <= 1'b0;
-      dec_start_valid <= 1'b0;
-      dec_start_job <= {JOB_W{1'b0}};
-      dec_start_buf <= 1'b0;
-      dec_loading <= 1'b0;
+      rdm_load_pipe <= {DEC_NUM{1'b0}};
+      rdm_job <= {JOB_W{1'b0}};
+      rdm_buf <= 1'b0;
+      dec_start_valid <= {DEC_NUM{1'b0}};
+      dec_start_job <= {(DEC_NUM * JOB_W) {1'b0}};
+      dec_start_buf <= {DEC_NUM{1'b0}};
+      dec_loading <= {DEC_NUM{1'b0}};
       enc_start_valid <= 1'b0;
       enc_start_job <= {JOB_W{1'b0}};
       enc_loading <= 1'b0;
     end else begin
       rdm_loading <= rdm_issue;
-      dec_loading <= dec_issue;
-      enc_loading <= enc_issue;
       if (rdm_issue) begin
-        rdm_start_job <= rdm_idx;
-        rdm_start_buf <= buf_choice;
+        rdm_load_pipe <= rdm_pipe_sel;
+        rdm_job <= rdm_cand_entry;
+        rdm_buf <= |(rdm_pick_buf & rdm_pipe_sel);
       end
-      if (dec_issue) begin
-        dec_start_job <= dec_idx;
-        dec_start_buf <= entry_buf[dec_idx];
+      rdm_start_valid <= (rdm_start_valid & ~rdm_take) | (rdm_loading ? rdm_load_pipe :
+                                                          {DEC_NUM{1'b0}});
+      dec_loading <= dec_issue;
+      for (p = 0; p < DEC_NUM; p = p + 1) begin
+        if (dec_issue[p]) begin
+          dec_start_job[p*JOB_W+:JOB_W] <= dec_cand_entry[p*JOB_W+:JOB_W];
+          dec_start_buf[p] <= entry_buf[dec_cand_entry[p*JOB_W+:JOB_W]];
+        end
+        if (dec_loading[p]) dec_start_valid[p] <= 1'b1;
+        else if (dec_take[p]) dec_start_valid[p] <= 1'b0;
       end
-      if (enc_issue) enc_start_job <= enc_idx;
-      if (rdm_loading) rdm_start_valid <= 1'b1;
-      else if (rdm_take) rdm_start_valid <= 1'b0;
-      if (dec_loading) dec_start_valid <= 1'b1;
-      else if (dec_take) dec_start_valid <= 1'b0;
+      enc_loading <= enc_issue;
+      if (enc_issue) enc_start_job <= enc_cand_entry;
       if (enc_loading) enc_start_valid <= 1'b1;
       else if (enc_take) enc_start_valid <= 1'b0;
     end
@@ -626,14 +793,18 @@ module lgz_job (
 
   always @(posedge clk) begin
     if (rdm_loading) begin
-      rdm_start_desc  <= desc_rdata;
-      rdm_start_pasid <= entry_pasid[rdm_start_job];
-      rdm_start_priv  <= entry_priv[rdm_start_job];
+      rdm_desc  <= desc_rdata;
+      rdm_pasid <= entry_pasid[rdm_job];
+      rdm_priv  <= entry_priv[rdm_job];
     end
-    if (dec_loading) begin
-      dec_start_desc  <= desc_rdata;
-      dec_start_pasid <= entry_pasid[dec_start_job];
-      dec_start_priv  <= entry_priv[dec_start_job];
+    for (p = 0; p < DEC_NUM; p = p + 1) begin
+      if (dec_loading[p]) begin
+        dec_start_desc[p*DESC_W+:DESC_W] <= desc_rdata;
+        dec_start_pasid[p*PASID_W+:PASID_W] <= entry_pasid[dec_start_job[p*JOB_W+:JOB_W]];
+        dec_start_priv[p] <= entry_priv[dec_start_job[p*JOB_W+:JOB_W]];
+        dec_start_ctx[p*CRC_W+:CRC_W] <= entry_last[dec_start_job[p*JOB_W+:JOB_W]] ?
+            ctx_read_value[p*CRC_W+:CRC_W] : {CRC_W{1'b0}};
+      end
     end
     if (enc_loading) begin
       enc_start_desc  <= desc_rdata;
@@ -642,74 +813,150 @@ module lgz_job (
     end
   end
 
-  // Step the start walks past taken and finished jobs
-  assign dec_walk_step[0] = rdm_take || (rdm_has && (entry_state[rdm_idx] == E_DONE));
-  assign dec_walk_step[1] = dec_take || (dec_has && (entry_state[dec_idx] == E_DONE));
-  assign enc_walk_step = enc_take || (enc_has && (entry_state[enc_idx] == E_DONE));
+  // Statistics of each pipeline's core
+  generate
+    for (q = 0; q < DEC_NUM; q = q + 1) begin : g_stat
+      wire [ENTRY_NUM-1:0] in_core;
+      for (g = 0; g < ENTRY_NUM; g = g + 1) begin : g_entry
+        localparam [0:0] PIPE_BIT = q;
+        assign in_core[g] = (entry_state[g] == E_DEC) && (entry_pipe[g] == PIPE_BIT);
+      end
+      assign stat_dec_busy[q] = |in_core;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stat_dec_start <= {DEC_NUM{1'b0}};
+    else stat_dec_start <= dec_take;
+  end
+
+  // Ends of each pipeline
+  generate
+    for (q = 0; q < DEC_NUM; q = q + 1) begin : g_end
+      wire [JOB_W-1:0] rdm_end_job = rdm_done_job[q*JOB_W+:JOB_W];
+      wire [JOB_W-1:0] dec_end_job = dec_done_job[q*JOB_W+:JOB_W];
+      assign rdm_done_aborted[q] = stopped[rdm_end_job] ||
+                                   (rdm_done_status[q*DMA_STATUS_W+:DMA_STATUS_W] == DMA_CANCELLED);
+      assign dec_done_aborted[q] = stopped[dec_end_job] ||
+                                   (dec_done_status[q*DMA_STATUS_W+:DMA_STATUS_W] == DMA_CANCELLED);
+      assign dec_done_ok[q] = dec_done_valid[q] && !dec_done_aborted[q] &&
+                              (dec_done_status[q*DMA_STATUS_W+:DMA_STATUS_W] == DMA_OK);
+    end
+  endgenerate
+  assign enc_done_aborted = stopped[enc_done_job] || (enc_done_status == DMA_CANCELLED);
 
   // Release buffers of jobs the core will not read
   always @(*) begin
-    for (i = 0; i < JOB_NUM; i = i + 1) begin
-      release_buf[i] = 1'b0;
-      if (hit[i] && (entry_state[i] == E_WAIT_DEC) && !dec_presented[i]) release_buf[i] = 1'b1;
-      if (rdm_done_valid && rdm_done_sel[i] && (entry_state[i] == E_RDM) &&
-          ((rdm_done_status != DMA_OK) || rdm_done_aborted))
-        release_buf[i] = 1'b1;
-      if (dec_done_valid && dec_done_sel[i] && (entry_state[i] == E_DEC)) release_buf[i] = 1'b1;
+    for (i = 0; i < ENTRY_NUM; i = i + 1) begin
+      release_buf[i] = wait_abort[i] && (entry_state[i] == E_WAIT_DEC);
+      for (p = 0; p < DEC_NUM; p = p + 1) begin
+        if (rdm_done_valid[p] && (rdm_done_job[p*JOB_W+:JOB_W] == i[JOB_W-1:0]) &&
+            (entry_state[i] == E_RDM) &&
+            ((rdm_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] != DMA_OK) || rdm_done_aborted[p]))
+          release_buf[i] = 1'b1;
+        if (dec_done_valid[p] && (dec_done_job[p*JOB_W+:JOB_W] == i[JOB_W-1:0]) &&
+            (entry_state[i] == E_DEC))
+          release_buf[i] = 1'b1;
+      end
     end
-    for (b = 0; b < 2; b = b + 1) begin
-      buf_clear[b] = dec_buf_free && (dec_buf_free_idx == b[0]);
-      for (i = 0; i < JOB_NUM; i = i + 1) begin
-        if (release_buf[i] && (entry_buf[i] == b[0]) && owner_sel[b][i]) buf_clear[b] = 1'b1;
+    for (b = 0; b < BUF_NUM; b = b + 1) begin
+      buf_clear[b] = dec_buf_free[b>>1] && (dec_buf_free_idx[b>>1] == b[0]);
+      for (i = 0; i < ENTRY_NUM; i = i + 1) begin
+        if (release_buf[i] && (entry_pipe[i] == b[1]) && (entry_buf[i] == b[0]) &&
+            (buf_owner[b] == i[JOB_W-1:0]))
+          buf_clear[b] = 1'b1;
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_busy <= 2'b00;
+      buf_busy <= {BUF_NUM{1'b0}};
+      for (b = 0; b < BUF_NUM; b = b + 1) buf_owner[b] <= {JOB_W{1'b0}};
     end else begin
       buf_busy <= buf_busy & ~buf_clear;
-      if (rdm_issue) buf_busy[buf_choice] <= 1'b1;
+      for (p = 0; p < DEC_NUM; p = p + 1) begin
+        if (rdm_issue && rdm_pipe_sel[p]) begin
+          buf_busy[2*p+rdm_pick_buf[p]]  <= 1'b1;
+          buf_owner[2*p+rdm_pick_buf[p]] <= rdm_cand_entry;
+        end
+      end
     end
-  end
-
-  always @(posedge clk) begin
-    if (rdm_issue) buf_owner[buf_choice] <= rdm_idx;
   end
 
   // Move entries through their states
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = 0; i < JOB_NUM; i = i + 1) entry_state[i] <= E_FREE;
-      entry_abort <= {JOB_NUM{1'b0}};
+      for (i = 0; i < ENTRY_NUM; i = i + 1) entry_state[i] <= E_FREE;
+      entry_abort <= {ENTRY_NUM{1'b0}};
+      entry_shown <= {ENTRY_NUM{1'b0}};
     end else begin
-      for (i = 0; i < JOB_NUM; i = i + 1) begin
+      for (i = 0; i < ENTRY_NUM; i = i + 1) begin
         if (wait_abort[i]) entry_state[i] <= E_DONE;
         else if (hit[i] && (entry_state[i] != E_FREE) && (entry_state[i] != E_DONE))
           entry_abort[i] <= 1'b1;
         if (check_valid && check_sel[i]) begin
           entry_state[i] <= (check_status != ST_OK) ? E_DONE : (check_enc ? E_WAIT_ENC : E_WAIT_RDM);
           entry_abort[i] <= 1'b0;
+          entry_shown[i] <= 1'b0;
         end
-        if (rdm_take && rdm_start_sel[i]) entry_state[i] <= E_RDM;
-        if (rdm_done_valid && rdm_done_sel[i] && (entry_state[i] == E_RDM)) begin
-          entry_state[i] <= ((rdm_done_status == DMA_OK) && !rdm_done_aborted) ? E_WAIT_DEC : E_DONE;
+        if (rdm_issue && (rdm_cand_entry == i[JOB_W-1:0])) entry_shown[i] <= 1'b1;
+        if (enc_issue && (enc_cand_entry == i[JOB_W-1:0])) entry_shown[i] <= 1'b1;
+        for (p = 0; p < DEC_NUM; p = p + 1) begin
+          if (dec_issue[p] && (dec_cand_entry[p*JOB_W+:JOB_W] == i[JOB_W-1:0]))
+            entry_shown[i] <= 1'b1;
+          if (rdm_take[p] && (rdm_job == i[JOB_W-1:0])) begin
+            entry_state[i] <= E_RDM;
+            entry_shown[i] <= 1'b0;
+          end
+          if (rdm_done_valid[p] && (rdm_done_job[p*JOB_W+:JOB_W] == i[JOB_W-1:0]) &&
+              (entry_state[i] == E_RDM)) begin
+            entry_state[i] <= ((rdm_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] == DMA_OK) &&
+                               !rdm_done_aborted[p]) ? E_WAIT_DEC : E_DONE;
+          end
+          if (dec_take[p] && (dec_start_job[p*JOB_W+:JOB_W] == i[JOB_W-1:0])) begin
+            entry_state[i] <= E_DEC;
+            entry_shown[i] <= 1'b0;
+          end
+          if (dec_done_valid[p] && (dec_done_job[p*JOB_W+:JOB_W] == i[JOB_W-1:0]) &&
+              (entry_state[i] == E_DEC))
+            entry_state[i] <= E_DONE;
         end
-        if (dec_take && dec_start_sel[i]) entry_state[i] <= E_DEC;
-        if (dec_done_valid && dec_done_sel[i] && (entry_state[i] == E_DEC))
-          entry_state[i] <= E_DONE;
-        if (enc_take && enc_start_sel[i]) entry_state[i] <= E_ENC;
-        if (enc_done_valid && enc_done_sel[i] && (entry_state[i] == E_ENC))
+        if (enc_take && (enc_start_job == i[JOB_W-1:0])) begin
+          entry_state[i] <= E_ENC;
+          entry_shown[i] <= 1'b0;
+        end
+        if (enc_done_valid && (enc_done_job == i[JOB_W-1:0]) && (entry_state[i] == E_ENC))
           entry_state[i] <= E_DONE;
         if (rec_retire && rec_sel[i]) entry_state[i] <= E_FREE;
       end
     end
   end
 
+  // Place each decode job on its pipeline and buffer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_pipe <= {ENTRY_NUM{1'b0}};
+      entry_buf  <= {ENTRY_NUM{1'b0}};
+      entry_enc  <= {ENTRY_NUM{1'b0}};
+      entry_last <= {ENTRY_NUM{1'b0}};
+    end else begin
+      for (i = 0; i < ENTRY_NUM; i = i + 1) begin
+        if (disp_take && alloc_sel[i]) begin
+          entry_enc[i] <= enc_disp_take;
+          entry_last[i] <= disp_desc[DESC_TB] && disp_desc[DESC_TB_LAST] && !disp_desc[DESC_TB_FIRST];
+        end
+        if (rdm_issue && (rdm_cand_entry == i[JOB_W-1:0])) begin
+          entry_pipe[i] <= rdm_pipe_index;
+          entry_buf[i]  <= |(rdm_pick_buf & rdm_pipe_sel);
+        end
+      end
+    end
+  end
+
   // Record each job's outcome
   always @(posedge clk) begin
-    for (i = 0; i < JOB_NUM; i = i + 1) begin
+    for (i = 0; i < ENTRY_NUM; i = i + 1) begin
       if (disp_take && alloc_sel[i]) begin
         entry_handle[i] <= disp_handle;
         entry_pasid[i] <= disp_pasid;
@@ -730,40 +977,43 @@ module lgz_job (
         entry_addr[i] <= {ADDR_W{1'b0}};
         entry_cycles[i] <= 32'd0;
       end
-      if (rdm_issue && rdm_sel[i]) entry_buf[i] <= buf_choice;
-      if (rdm_done_valid && rdm_done_sel[i] && (entry_state[i] == E_RDM)) begin
-        if (rdm_done_aborted) begin
-          entry_status[i] <= ST_ABORTED;
-        end else if (rdm_done_status == DMA_FAULT) begin
-          entry_status[i] <= ST_FAULT;
-          entry_field[i]  <= rdm_done_stream;
-          entry_bytes[i]  <= rdm_done_bytes;
-          entry_addr[i]   <= rdm_done_addr;
-        end else if (rdm_done_status == DMA_BUS_ERROR) begin
-          entry_status[i] <= ST_BUS_ERROR;
-          entry_field[i]  <= rdm_done_stream;
+      for (p = 0; p < DEC_NUM; p = p + 1) begin
+        if (rdm_done_valid[p] && (rdm_done_job[p*JOB_W+:JOB_W] == i[JOB_W-1:0]) &&
+            (entry_state[i] == E_RDM)) begin
+          if (rdm_done_aborted[p]) begin
+            entry_status[i] <= ST_ABORTED;
+          end else if (rdm_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] == DMA_FAULT) begin
+            entry_status[i] <= ST_FAULT;
+            entry_field[i]  <= rdm_done_stream[p*8+:8];
+            entry_bytes[i]  <= rdm_done_bytes[p*32+:32];
+            entry_addr[i]   <= rdm_done_addr[p*ADDR_W+:ADDR_W];
+          end else if (rdm_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] == DMA_BUS_ERROR) begin
+            entry_status[i] <= ST_BUS_ERROR;
+            entry_field[i]  <= rdm_done_stream[p*8+:8];
+          end
+        end
+        if (dec_done_valid[p] && (dec_done_job[p*JOB_W+:JOB_W] == i[JOB_W-1:0]) &&
+            (entry_state[i] == E_DEC)) begin
+          if (dec_done_aborted[p]) begin
+            entry_status[i] <= ST_ABORTED;
+          end else if (dec_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] == DMA_FAULT) begin
+            entry_status[i] <= ST_FAULT;
+            entry_field[i]  <= STREAM_OUTPUT;
+            entry_bytes[i]  <= dec_done_bytes[p*32+:32];
+            entry_addr[i]   <= dec_done_addr[p*ADDR_W+:ADDR_W];
+          end else if (dec_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] == DMA_BUS_ERROR) begin
+            entry_status[i] <= ST_BUS_ERROR;
+            entry_field[i]  <= STREAM_OUTPUT;
+          end else begin
+            entry_status[i] <= ST_OK;
+            entry_flags[i] <= dec_done_flags[p*4+:4];
+            entry_half_iters[i] <= dec_done_half_iters[p*HI_W+:HI_W];
+            entry_cycles[i] <= dec_done_cycles[p*32+:32];
+            entry_bytes[i] <= dec_done_bytes[p*32+:32];
+          end
         end
       end
-      if (dec_done_valid && dec_done_sel[i] && (entry_state[i] == E_DEC)) begin
-        if (dec_done_aborted) begin
-          entry_status[i] <= ST_ABORTED;
-        end else if (dec_done_status == DMA_FAULT) begin
-          entry_status[i] <= ST_FAULT;
-          entry_field[i]  <= STREAM_OUTPUT;
-          entry_bytes[i]  <= dec_done_bytes;
-          entry_addr[i]   <= dec_done_addr;
-        end else if (dec_done_status == DMA_BUS_ERROR) begin
-          entry_status[i] <= ST_BUS_ERROR;
-          entry_field[i]  <= STREAM_OUTPUT;
-        end else begin
-          entry_status[i] <= ST_OK;
-          entry_flags[i] <= dec_done_flags;
-          entry_half_iters[i] <= dec_done_half_iters;
-          entry_cycles[i] <= dec_done_cycles;
-          entry_bytes[i] <= dec_done_bytes;
-        end
-      end
-      if (enc_done_valid && enc_done_sel[i] && (entry_state[i] == E_ENC)) begin
+      if (enc_done_valid && (enc_done_job == i[JOB_W-1:0]) && (entry_state[i] == E_ENC)) begin
         if (enc_done_aborted) begin
           entry_status[i] <= ST_ABORTED;
         end else if (enc_done_status == DMA_FAULT) begin
@@ -783,9 +1033,17 @@ module lgz_job (
     end
   end
 
-  // Track the work queue of the checked job
-  always @(posedge clk) begin
-    if (disp_take) check_wq <= disp_wq;
+  // Count the entries of each engine
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_count <= {POS_W{1'b0}};
+      enc_count <= {POS_W{1'b0}};
+    end else begin
+      dec_count <= dec_count + {{(POS_W - 1) {1'b0}}, check_valid && !check_enc} -
+                   {{(POS_W - 1) {1'b0}}, rec_retire && !entry_enc[rec_entry]};
+      enc_count <= enc_count + {{(POS_W - 1) {1'b0}}, check_valid && check_enc} -
+                   {{(POS_W - 1) {1'b0}}, rec_retire && entry_enc[rec_entry]};
+    end
   end
 
   // Take no dispatch while in reset
@@ -827,22 +1085,21 @@ module lgz_job (
     end
   end
 
-  // Retire the oldest finished job of either engine, alternating on a tie
-  assign dec_head_done = dec_head_valid && (entry_state[dec_head_entry] == E_DONE);
-  assign enc_head_done = enc_head_valid && (entry_state[enc_head_entry] == E_DONE);
-  assign rec_pick_enc = enc_head_done && (!dec_head_done || rec_prefer_enc);
-  assign rec_pick = rec_pick_enc ? enc_head_entry : dec_head_entry;
-  assign rec_start = (dec_head_done || enc_head_done) && rec_start_ready;
+  // Retire the oldest ended job whose flow and context let it
+  assign rec_go = |(cand[PICK_REC*ENTRY_NUM+:ENTRY_NUM] & retirable);
+  assign rec_pick = index_of(cand[PICK_REC*ENTRY_NUM+:ENTRY_NUM]);
+  assign rec_start = rec_go && rec_start_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_enc <= 1'b0;
-      rec_entry <= {JOB_W{1'b0}};
-      rec_prefer_enc <= 1'b0;
-    end else if (rec_start) begin
-      rec_enc <= rec_pick_enc;
-      rec_entry <= rec_pick;
-      rec_prefer_enc <= !rec_pick_enc;
+      rec_active <= 1'b0;
+      rec_entry  <= {JOB_W{1'b0}};
+    end else begin
+      if (rec_retire) rec_active <= 1'b0;
+      if (rec_start) begin
+        rec_active <= 1'b1;
+        rec_entry  <= rec_pick;
+      end
     end
   end
 

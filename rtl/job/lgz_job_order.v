@@ -1,98 +1,76 @@
-// Dispatch order of one engine
+// Job table age and flow order
 
 module lgz_job_order (
     clk,
     rst_n,
-    push_valid,
-    push_entry,
-    pop_valid,
-    count,
-    head_valid,
-    head_entry,
-    walk_step,
-    walk_has,
-    walk_entry,
+    alloc_valid,
+    alloc_entry,
+    alloc_live,
+    alloc_flow,
+    retire_valid,
+    retire_entry,
     pick_mask,
-    pick_valid,
-    pick_entry
+    pick_sel,
+    flow_clear
 );
   `include "lgz_params.vh"
 
-  parameter WALKS = 1;
+  parameter ENTRY_NUM = JOB_NUM;
   parameter PICKS = 1;
 
-  localparam POS_W = JOB_W + 1;
+  localparam [ENTRY_NUM-1:0] ONE_HOT = 1;
 
   input wire clk;
   input wire rst_n;
-  input wire push_valid;
-  input wire [JOB_W-1:0] push_entry;
-  input wire pop_valid;
-  output wire [POS_W-1:0] count;
-  output wire head_valid;
-  output wire [JOB_W-1:0] head_entry;
-  input wire [WALKS-1:0] walk_step;
-  output wire [WALKS-1:0] walk_has;
-  output wire [WALKS*JOB_W-1:0] walk_entry;
-  input wire [PICKS*JOB_NUM-1:0] pick_mask;
-  output wire [PICKS-1:0] pick_valid;
-  output wire [PICKS*JOB_W-1:0] pick_entry;
+  input wire alloc_valid;
+  input wire [JOB_W-1:0] alloc_entry;
+  input wire [ENTRY_NUM-1:0] alloc_live;
+  input wire [ENTRY_NUM-1:0] alloc_flow;
+  input wire retire_valid;
+  input wire [JOB_W-1:0] retire_entry;
+  input wire [PICKS*ENTRY_NUM-1:0] pick_mask;
+  output wire [PICKS*ENTRY_NUM-1:0] pick_sel;
+  output wire [ENTRY_NUM-1:0] flow_clear;
 
-  reg [JOB_W-1:0] order[0:JOB_NUM-1];
-  reg [POS_W-1:0] head;
-  reg [POS_W-1:0] tail;
-  reg [POS_W-1:0] walk_pos[0:WALKS-1];
+  // Entries older than each entry, and the older ones of its own flow
+  reg [ENTRY_NUM-1:0] older[0:ENTRY_NUM-1];
+  reg [ENTRY_NUM-1:0] flow_wait[0:ENTRY_NUM-1];
+
+  wire [ENTRY_NUM-1:0] alloc_sel = alloc_valid ? (ONE_HOT << alloc_entry) : {ENTRY_NUM{1'b0}};
+  wire [ENTRY_NUM-1:0] retire_sel = retire_valid ? (ONE_HOT << retire_entry) : {ENTRY_NUM{1'b0}};
   integer i;
 
-  // Oldest entry of a mask, scanning from the head
-  function [JOB_W:0] oldest;
-    input [JOB_NUM-1:0] mask;
-    input [JOB_W-1:0] from;
-    input [POS_W-1:0] used;
-    integer k;
-    reg [JOB_W-1:0] pos;
-    begin
-      oldest = {(JOB_W + 1) {1'b0}};
-      for (k = JOB_NUM - 1; k >= 0; k = k - 1) begin
-        pos = from + k[JOB_W-1:0];
-        if ((k < used) && mask[order[pos]]) oldest = {1'b1, order[pos]};
+  // Pick the entry of a mask that no other entry of the mask is older than
+  genvar g;
+  genvar e;
+  generate
+    for (g = 0; g < PICKS; g = g + 1) begin : g_pick
+      for (e = 0; e < ENTRY_NUM; e = e + 1) begin : g_entry
+        assign pick_sel[g*ENTRY_NUM+e] = pick_mask[g*ENTRY_NUM+e] &&
+                                         !(|(older[e] & pick_mask[g*ENTRY_NUM+:ENTRY_NUM]));
       end
     end
-  endfunction
-
-  assign count = tail - head;
-  assign head_valid = (head != tail);
-  assign head_entry = order[head[JOB_W-1:0]];
-
-  // Walk pointers and mask picks
-  genvar g;
-  generate
-    for (g = 0; g < WALKS; g = g + 1) begin : g_walk
-      assign walk_has[g] = (walk_pos[g] != tail);
-      assign walk_entry[g*JOB_W+:JOB_W] = order[walk_pos[g][JOB_W-1:0]];
-    end
-    for (g = 0; g < PICKS; g = g + 1) begin : g_pick
-      wire [JOB_W:0] found = oldest(pick_mask[g*JOB_NUM+:JOB_NUM], head[JOB_W-1:0], count);
-      assign pick_valid[g] = found[JOB_W];
-      assign pick_entry[g*JOB_W+:JOB_W] = found[JOB_W-1:0];
+    for (e = 0; e < ENTRY_NUM; e = e + 1) begin : g_flow
+      assign flow_clear[e] = (flow_wait[e] == {ENTRY_NUM{1'b0}});
     end
   endgenerate
 
-  // Push, pop and walk
+  // Fill a row at allocation and clear a column at retirement
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head <= {POS_W{1'b0}};
-      tail <= {POS_W{1'b0}};
-      for (i = 0; i < WALKS; i = i + 1) walk_pos[i] <= {POS_W{1'b0}};
-      for (i = 0; i < JOB_NUM; i = i + 1) order[i] <= {JOB_W{1'b0}};
-    end else begin
-      if (push_valid) begin
-        order[tail[JOB_W-1:0]] <= push_entry;
-        tail <= tail + 1'b1;
+      for (i = 0; i < ENTRY_NUM; i = i + 1) begin
+        older[i] <= {ENTRY_NUM{1'b0}};
+        flow_wait[i] <= {ENTRY_NUM{1'b0}};
       end
-      if (pop_valid) head <= head + 1'b1;
-      for (i = 0; i < WALKS; i = i + 1) begin
-        if (walk_step[i]) walk_pos[i] <= walk_pos[i] + 1'b1;
+    end else begin
+      for (i = 0; i < ENTRY_NUM; i = i + 1) begin
+        if (alloc_sel[i]) begin
+          older[i] <= alloc_live & ~alloc_sel & ~retire_sel;
+          flow_wait[i] <= alloc_live & alloc_flow & ~alloc_sel & ~retire_sel;
+        end else begin
+          older[i] <= older[i] & ~retire_sel;
+          flow_wait[i] <= flow_wait[i] & ~retire_sel;
+        end
       end
     end
   end

@@ -18,7 +18,9 @@ module tb_job;
   import "DPI-C" function int lgz_model_rec_word(input int index);
   import "DPI-C" function int lgz_model_validate_for(input int pasid);
 
+  parameter int DEC_NUM = 2;
   localparam int WATCHDOG_CYCLES = 2000000;
+  localparam int CRC_W = 24;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -64,43 +66,93 @@ module tb_job;
   logic [WQ_W-1:0] jlog_wq;
   logic [PASID_W-1:0] jlog_pasid;
 
-  // Rate dematcher port
-  logic rdm_start_valid;
-  logic rdm_start_ready;
-  logic [JOB_W-1:0] rdm_start_job;
-  logic rdm_start_buf;
-  logic [DESC_W-1:0] rdm_start_desc;
-  logic [PASID_W-1:0] rdm_start_pasid;
-  logic rdm_start_priv;
-  logic rdm_done_valid;
-  logic [JOB_W-1:0] rdm_done_job;
-  logic [DMA_STATUS_W-1:0] rdm_done_status;
-  logic [7:0] rdm_done_stream;
-  logic [31:0] rdm_done_bytes;
-  logic [ADDR_W-1:0] rdm_done_addr;
-  logic rdm_cancel;
-  logic [JOB_W-1:0] rdm_cancel_job;
+  // Rate dematcher ports, pipeline p in slice p
+  logic [DEC_NUM-1:0] rdm_start_valid;
+  logic [DEC_NUM-1:0] rdm_start_ready;
+  logic [DEC_NUM*JOB_W-1:0] rdm_start_job;
+  logic [DEC_NUM-1:0] rdm_start_buf;
+  logic [DEC_NUM*DESC_W-1:0] rdm_start_desc;
+  logic [DEC_NUM*PASID_W-1:0] rdm_start_pasid;
+  logic [DEC_NUM-1:0] rdm_start_priv;
+  logic [DEC_NUM-1:0] rdm_done_valid;
+  logic [DEC_NUM*JOB_W-1:0] rdm_done_job;
+  logic [DEC_NUM*DMA_STATUS_W-1:0] rdm_done_status;
+  logic [DEC_NUM*8-1:0] rdm_done_stream;
+  logic [DEC_NUM*32-1:0] rdm_done_bytes;
+  logic [DEC_NUM*ADDR_W-1:0] rdm_done_addr;
+  logic [DEC_NUM-1:0] rdm_cancel;
+  logic [DEC_NUM*JOB_W-1:0] rdm_cancel_job;
 
-  // Decoder core port
-  logic dec_start_valid;
-  logic dec_start_ready;
-  logic [JOB_W-1:0] dec_start_job;
-  logic dec_start_buf;
-  logic [DESC_W-1:0] dec_start_desc;
-  logic [PASID_W-1:0] dec_start_pasid;
-  logic dec_start_priv;
-  logic dec_buf_free;
-  logic dec_buf_free_idx;
-  logic dec_done_valid;
-  logic [JOB_W-1:0] dec_done_job;
-  logic [DMA_STATUS_W-1:0] dec_done_status;
-  logic [3:0] dec_done_flags;
-  logic [HI_W-1:0] dec_done_half_iters;
-  logic [31:0] dec_done_cycles;
-  logic [31:0] dec_done_bytes;
-  logic [ADDR_W-1:0] dec_done_addr;
-  logic dec_cancel;
-  logic [JOB_W-1:0] dec_cancel_job;
+  // Decoder core ports
+  logic [DEC_NUM-1:0] dec_start_valid;
+  logic [DEC_NUM-1:0] dec_start_ready;
+  logic [DEC_NUM*JOB_W-1:0] dec_start_job;
+  logic [DEC_NUM-1:0] dec_start_buf;
+  logic [DEC_NUM*DESC_W-1:0] dec_start_desc;
+  logic [DEC_NUM*PASID_W-1:0] dec_start_pasid;
+  logic [DEC_NUM-1:0] dec_start_priv;
+  logic [DEC_NUM*CRC_W-1:0] dec_start_ctx;
+  logic [DEC_NUM-1:0] dec_buf_free;
+  logic [DEC_NUM-1:0] dec_buf_free_idx;
+  logic [DEC_NUM-1:0] dec_done_valid;
+  logic [DEC_NUM*JOB_W-1:0] dec_done_job;
+  logic [DEC_NUM*DMA_STATUS_W-1:0] dec_done_status;
+  logic [DEC_NUM*4-1:0] dec_done_flags;
+  logic [DEC_NUM*HI_W-1:0] dec_done_half_iters;
+  logic [DEC_NUM*32-1:0] dec_done_cycles;
+  logic [DEC_NUM*32-1:0] dec_done_bytes;
+  logic [DEC_NUM*ADDR_W-1:0] dec_done_addr;
+  logic [DEC_NUM*CRC_W-1:0] dec_done_crc;
+  logic [DEC_NUM*CRC_W-1:0] dec_done_shift;
+  logic [DEC_NUM-1:0] dec_cancel;
+  logic [DEC_NUM*JOB_W-1:0] dec_cancel_job;
+  logic [DEC_NUM-1:0] stat_dec_start;
+  logic [DEC_NUM-1:0] stat_dec_busy;
+
+  // Pipeline stand-in drives, one process per pipeline
+  logic pipe_rdm_start_ready[DEC_NUM];
+  logic pipe_rdm_done_valid[DEC_NUM];
+  logic [JOB_W-1:0] pipe_rdm_done_job[DEC_NUM];
+  logic [DMA_STATUS_W-1:0] pipe_rdm_done_status[DEC_NUM];
+  logic [7:0] pipe_rdm_done_stream[DEC_NUM];
+  logic [31:0] pipe_rdm_done_bytes[DEC_NUM];
+  logic [ADDR_W-1:0] pipe_rdm_done_addr[DEC_NUM];
+  logic pipe_dec_start_ready[DEC_NUM];
+  logic pipe_dec_buf_free[DEC_NUM];
+  logic pipe_dec_buf_free_idx[DEC_NUM];
+  logic pipe_dec_done_valid[DEC_NUM];
+  logic [JOB_W-1:0] pipe_dec_done_job[DEC_NUM];
+  logic [DMA_STATUS_W-1:0] pipe_dec_done_status[DEC_NUM];
+  logic [3:0] pipe_dec_done_flags[DEC_NUM];
+  logic [HI_W-1:0] pipe_dec_done_half_iters[DEC_NUM];
+  logic [31:0] pipe_dec_done_cycles[DEC_NUM];
+  logic [31:0] pipe_dec_done_bytes[DEC_NUM];
+  logic [ADDR_W-1:0] pipe_dec_done_addr[DEC_NUM];
+  logic [CRC_W-1:0] pipe_dec_done_crc[DEC_NUM];
+  logic [CRC_W-1:0] pipe_dec_done_shift[DEC_NUM];
+
+  for (genvar p = 0; p < DEC_NUM; p++) begin : g_pipe_wires
+    assign rdm_start_ready[p] = pipe_rdm_start_ready[p];
+    assign rdm_done_valid[p] = pipe_rdm_done_valid[p];
+    assign rdm_done_job[p*JOB_W+:JOB_W] = pipe_rdm_done_job[p];
+    assign rdm_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] = pipe_rdm_done_status[p];
+    assign rdm_done_stream[p*8+:8] = pipe_rdm_done_stream[p];
+    assign rdm_done_bytes[p*32+:32] = pipe_rdm_done_bytes[p];
+    assign rdm_done_addr[p*ADDR_W+:ADDR_W] = pipe_rdm_done_addr[p];
+    assign dec_start_ready[p] = pipe_dec_start_ready[p];
+    assign dec_buf_free[p] = pipe_dec_buf_free[p];
+    assign dec_buf_free_idx[p] = pipe_dec_buf_free_idx[p];
+    assign dec_done_valid[p] = pipe_dec_done_valid[p];
+    assign dec_done_job[p*JOB_W+:JOB_W] = pipe_dec_done_job[p];
+    assign dec_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] = pipe_dec_done_status[p];
+    assign dec_done_flags[p*4+:4] = pipe_dec_done_flags[p];
+    assign dec_done_half_iters[p*HI_W+:HI_W] = pipe_dec_done_half_iters[p];
+    assign dec_done_cycles[p*32+:32] = pipe_dec_done_cycles[p];
+    assign dec_done_bytes[p*32+:32] = pipe_dec_done_bytes[p];
+    assign dec_done_addr[p*ADDR_W+:ADDR_W] = pipe_dec_done_addr[p];
+    assign dec_done_crc[p*CRC_W+:CRC_W] = pipe_dec_done_crc[p];
+    assign dec_done_shift[p*CRC_W+:CRC_W] = pipe_dec_done_shift[p];
+  end
 
   // Encoder port
   logic enc_start_valid;
@@ -189,7 +241,9 @@ module tb_job;
   logic [PASID_W-1:0] plog_pasid;
   logic init_done;
 
-  lgz_job u_job (
+  lgz_job #(
+      .DEC_NUM(DEC_NUM)
+  ) u_job (
       .clk                (clk),
       .rst_n              (rst_n),
       .dec_disp_valid     (dec_disp_valid),
@@ -249,6 +303,7 @@ module tb_job;
       .dec_start_desc     (dec_start_desc),
       .dec_start_pasid    (dec_start_pasid),
       .dec_start_priv     (dec_start_priv),
+      .dec_start_ctx      (dec_start_ctx),
       .dec_buf_free       (dec_buf_free),
       .dec_buf_free_idx   (dec_buf_free_idx),
       .dec_done_valid     (dec_done_valid),
@@ -259,8 +314,12 @@ module tb_job;
       .dec_done_cycles    (dec_done_cycles),
       .dec_done_bytes     (dec_done_bytes),
       .dec_done_addr      (dec_done_addr),
+      .dec_done_crc       (dec_done_crc),
+      .dec_done_shift     (dec_done_shift),
       .dec_cancel         (dec_cancel),
       .dec_cancel_job     (dec_cancel_job),
+      .stat_dec_start     (stat_dec_start),
+      .stat_dec_busy      (stat_dec_busy),
       .enc_start_valid    (enc_start_valid),
       .enc_start_ready    (enc_start_ready),
       .enc_start_job      (enc_start_job),

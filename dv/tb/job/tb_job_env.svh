@@ -46,8 +46,11 @@ bit job_cancelled[int unsigned];
 bit job_retired[int unsigned];
 bit job_in_core[int unsigned];
 bit job_enc[int unsigned];
-bit buf_used[2];
+bit buf_used[DEC_NUM][2];
 int job_buf[int unsigned];
+int job_pipe[int unsigned];
+longint job_seq[int unsigned];
+longint disp_seq = 0;
 
 // Stand-in programs, by tag
 int prog_rdm_status[int unsigned];
@@ -61,6 +64,8 @@ int prog_dec_hi[int unsigned];
 int prog_dec_cycles[int unsigned];
 int prog_dec_bytes[int unsigned];
 longint prog_dec_addr[int unsigned];
+logic [23:0] prog_dec_crc[int unsigned];
+logic [23:0] prog_dec_shift[int unsigned];
 int prog_dec_delay[int unsigned];
 int prog_out_delay[int unsigned];
 int prog_rec_status[int unsigned];
@@ -120,8 +125,26 @@ int records_crossed = 0;
 int enc_held_max = 0;
 int dec_held_max = 0;
 longint tally_half_iters = 0;
-int tb_buf_busy[2];
-int unsigned tb_buf_owner[2];
+int tb_buf_busy[DEC_NUM][2];
+int unsigned tb_buf_owner[DEC_NUM][2];
+bit pipe_rdm_hold[DEC_NUM];
+bit pipe_dec_hold[DEC_NUM];
+int rdm_starts[DEC_NUM];
+int dec_starts[DEC_NUM];
+int records_passed = 0;
+
+// Fill order per pipeline, and context events in dispatch order
+int unsigned fill_q[DEC_NUM][$];
+bit fill_failed[int unsigned];
+bit aborted_seen[int unsigned];
+bit end_known[int unsigned];
+bit fold_ok[int unsigned];
+int unsigned ctx_list[16][$];
+logic [23:0] ref_ctx[16];
+longint last_start_cycle[int unsigned];
+int ctx_folds = 0;
+int ctx_settles = 0;
+int ctx_reads = 0;
 int unsigned next_tag = 1;
 longint cycle = 0;
 string test_name;
@@ -388,6 +411,8 @@ task automatic program_job(int unsigned tag, int fault_pct);
   prog_dec_cycles[tag] = $urandom();
   prog_dec_bytes[tag] = $urandom_range(1, 6144);
   prog_dec_addr[tag] = {$urandom(), $urandom()};
+  prog_dec_crc[tag] = 24'($urandom());
+  prog_dec_shift[tag] = 24'($urandom());
   prog_rdm_delay[tag] = $urandom_range(0, 40);
   prog_dec_delay[tag] = $urandom_range(0, 60);
   prog_out_delay[tag] = $urandom_range(0, 30);
@@ -538,6 +563,9 @@ initial begin
         disp_spacing_min = cycle - last_disp_cycle;
       last_disp_cycle = cycle;
       expect_at_dispatch(tag);
+      job_seq[tag] = ++disp_seq;
+      if (job_valid[tag] && job_desc[tag][DESC_TB])
+        ctx_list[job_desc[tag][DESC_TB_CTX_LSB+:4]].push_back(tag);
       disp_q.push_back(tag);
       disp_busy = 0;
     end
@@ -573,6 +601,7 @@ initial begin
       end
       tb_wq_queued[job_wq[tag]]--;
       expect_at_dispatch(tag);
+      job_seq[tag] = ++disp_seq;
       disp_enc_q.push_back(tag);
       disp_enc_busy = 0;
     end
@@ -589,8 +618,8 @@ end
 
 // An engine job of an abort target must see its cancel within a few cycles
 int rdm_cancels = 0;
-int unsigned rdm_cur_tag = 0;
-int unsigned dec_cur_tag = 0;
+int unsigned rdm_cur_tag[DEC_NUM];
+int unsigned dec_cur_tag[DEC_NUM];
 int dec_cancels = 0;
 int abort_seen_cycles[int unsigned];
 
@@ -606,165 +635,328 @@ task automatic check_cancel_due(int unsigned tag, string engine);
   end
 endtask
 
-// Rate dematcher stand-in
-initial begin
-  rdm_start_ready = 1'b0;
-  rdm_done_valid = 1'b0;
-  rdm_done_job = '0;
-  rdm_done_status = '0;
-  rdm_done_stream = '0;
-  rdm_done_bytes = '0;
-  rdm_done_addr = '0;
-  forever begin
-    @(posedge clk);
-    rdm_done_valid  <= 1'b0;
-    rdm_start_ready <= ($urandom_range(0, 99) < rdm_ready_pct);
-    if (rst_n && rdm_start_valid && rdm_start_ready) begin
-      automatic int unsigned tag = rdm_start_desc[223:192];
-      automatic int job = rdm_start_job;
-      automatic int buffer = rdm_start_buf;
-      automatic bit cancelled = 0;
-      automatic int my_epoch = epoch;
-      rdm_start_ready <= 1'b0;
-      expect_true($sformatf("rate dematcher start of unknown tag %0d", tag), job_desc.exists(tag));
-      if (job_desc.exists(tag)) begin
-        expect_eq($sformatf("rdm_start_desc of tag %0d", tag), job_desc[tag] != rdm_start_desc, 0);
-        expect_eq($sformatf("rdm_start_pasid of tag %0d", tag), job_pasid[tag], rdm_start_pasid);
-        expect_eq($sformatf("rdm_start_priv of tag %0d", tag), job_priv[tag], rdm_start_priv);
-        expect_true($sformatf("tag %0d aborted at dispatch reached the rate dematcher", tag),
-                    !job_must_abort[tag]);
-        expect_true($sformatf("tag %0d failed validation but reached the rate dematcher", tag),
-                    job_valid[tag]);
-        expect_true($sformatf("encode tag %0d reached the rate dematcher", tag), !job_enc[tag]);
-      end
-      // A filled buffer whose job was aborted before the core took it is free again
-      if (tb_buf_busy[buffer] && !job_in_core[tb_buf_owner[buffer]] && (job_retired[tb_buf_owner[buffer]] ||
-          (tb_abort_cmd && blk_valid && target_hit(
-              job_handle[tb_buf_owner[buffer]], job_wq[tb_buf_owner[buffer]], blk_is_wq, blk_index
-          ))))
-        tb_buf_busy[buffer] = 0;
-      expect_eq($sformatf("input buffer %0d busy at rdm_start of tag %0d", buffer, tag),
-                tb_buf_busy[buffer], 0);
-      tb_buf_busy[buffer] = 1;
-      buf_used[buffer] = 1;
-      tb_buf_owner[buffer] = tag;
-      rdm_cur_tag = tag;
-      job_buf[tag] = buffer;
-      for (int c = 0; c < prog_rdm_delay[tag]; c++) begin
-        @(posedge clk);
-        if (rdm_cancel && rdm_cancel_job == job) begin
-          cancelled = 1;
-          rdm_cancels++;
-          break;
+// A pipeline stand-in is busy while it holds a job
+function automatic bit any_rdm_busy();
+  for (int p = 0; p < DEC_NUM; p++) if (rdm_cur_tag[p] != 0) return 1;
+  return 0;
+endfunction
+
+function automatic bit any_dec_busy();
+  for (int p = 0; p < DEC_NUM; p++) if (dec_cur_tag[p] != 0) return 1;
+  return 0;
+endfunction
+
+function automatic int buffers_busy();
+  int count = 0;
+  for (int p = 0; p < DEC_NUM; p++) count += tb_buf_busy[p][0] + tb_buf_busy[p][1];
+  return count;
+endfunction
+
+// Rate dematcher start order: one handshake a cycle, in dispatch order
+longint last_rdm_seq = 0;
+longint last_rdm_cycle = -1;
+int unsigned tag_of_job[JOB_NUM];
+
+task automatic note_rdm_start(int p, int unsigned tag, int job);
+  expect_true($sformatf("two rate dematcher starts in cycle %0d", cycle), last_rdm_cycle != cycle);
+  last_rdm_cycle = cycle;
+  if (job_seq.exists(tag)) begin
+    expect_true($sformatf("rate dematcher start of tag %0d (dispatch %0d) after dispatch %0d", tag,
+                          job_seq[tag], last_rdm_seq), job_seq[tag] > last_rdm_seq);
+    last_rdm_seq = job_seq[tag];
+  end
+  tag_of_job[job] = tag;
+  job_pipe[tag] = p;
+  fill_q[p].push_back(tag);
+  rdm_starts[p]++;
+endtask
+
+// Rate dematcher stand-ins, one per pipeline
+for (genvar gp = 0; gp < DEC_NUM; gp++) begin : g_rdm_stand_in
+  initial begin
+    pipe_rdm_start_ready[gp] = 1'b0;
+    pipe_rdm_done_valid[gp] = 1'b0;
+    pipe_rdm_done_job[gp] = '0;
+    pipe_rdm_done_status[gp] = '0;
+    pipe_rdm_done_stream[gp] = '0;
+    pipe_rdm_done_bytes[gp] = '0;
+    pipe_rdm_done_addr[gp] = '0;
+    forever begin
+      @(posedge clk);
+      pipe_rdm_done_valid[gp]  <= 1'b0;
+      pipe_rdm_start_ready[gp] <= ($urandom_range(0, 99) < rdm_ready_pct) && !pipe_rdm_hold[gp];
+      if (rst_n && rdm_start_valid[gp] && rdm_start_ready[gp]) begin
+        automatic int unsigned tag = rdm_start_desc[gp*DESC_W+192+:32];
+        automatic int job = rdm_start_job[gp*JOB_W+:JOB_W];
+        automatic int buffer = rdm_start_buf[gp];
+        automatic bit cancelled = 0;
+        automatic int my_epoch = epoch;
+        pipe_rdm_start_ready[gp] <= 1'b0;
+        expect_true($sformatf("rate dematcher start of unknown tag %0d", tag), job_desc.exists(tag));
+        if (job_desc.exists(tag)) begin
+          expect_eq($sformatf("rdm_start_desc of tag %0d", tag),
+                    job_desc[tag] != rdm_start_desc[gp*DESC_W+:DESC_W], 0);
+          expect_eq($sformatf("rdm_start_pasid of tag %0d", tag), job_pasid[tag],
+                    rdm_start_pasid[gp*PASID_W+:PASID_W]);
+          expect_eq($sformatf("rdm_start_priv of tag %0d", tag), job_priv[tag], rdm_start_priv[gp]);
+          expect_true($sformatf("tag %0d aborted at dispatch reached the rate dematcher", tag),
+                      !job_must_abort[tag]);
+          expect_true($sformatf("tag %0d failed validation but reached the rate dematcher", tag),
+                      job_valid[tag]);
+          expect_true($sformatf("encode tag %0d reached the rate dematcher", tag), !job_enc[tag]);
+          note_rdm_start(gp, tag, job);
         end
-        check_cancel_due(tag, "rate dematcher");
-        if (epoch != my_epoch) break;
+        // A filled buffer whose job was aborted before the core took it is free again
+        if (tb_buf_busy[gp][buffer] && !job_in_core.exists(tb_buf_owner[gp][buffer]) &&
+            (job_retired[tb_buf_owner[gp][buffer]] || aborted_seen.exists(tb_buf_owner[gp][buffer])))
+          tb_buf_busy[gp][buffer] = 0;
+        expect_eq($sformatf("input buffer %0d of pipeline %0d busy at rdm_start of tag %0d", buffer,
+                            gp, tag), tb_buf_busy[gp][buffer], 0);
+        tb_buf_busy[gp][buffer] = 1;
+        buf_used[gp][buffer] = 1;
+        tb_buf_owner[gp][buffer] = tag;
+        rdm_cur_tag[gp] = tag;
+        job_buf[tag] = buffer;
+        for (int c = 0; c < prog_rdm_delay[tag]; c++) begin
+          @(posedge clk);
+          if (rdm_cancel[gp] && rdm_cancel_job[gp*JOB_W+:JOB_W] == job) begin
+            cancelled = 1;
+            rdm_cancels++;
+            break;
+          end
+          check_cancel_due(tag, "rate dematcher");
+          if (epoch != my_epoch) break;
+        end
+        if (epoch != my_epoch) continue;
+        rdm_cur_tag[gp] = 0;
+        pipe_rdm_done_valid[gp] <= 1'b1;
+        pipe_rdm_done_job[gp]   <= job[JOB_W-1:0];
+        if (cancelled) begin
+          job_cancelled[tag] = 1;
+          pipe_rdm_done_status[gp] <= DMA_CANCELLED;
+        end else begin
+          pipe_rdm_done_status[gp] <= prog_rdm_status[tag][1:0];
+        end
+        pipe_rdm_done_stream[gp] <= prog_rdm_stream[tag][7:0];
+        pipe_rdm_done_bytes[gp]  <= prog_rdm_bytes[tag];
+        pipe_rdm_done_addr[gp]   <= prog_rdm_addr[tag];
+        if (cancelled || prog_rdm_status[tag] != DMA_OK) begin
+          tb_buf_busy[gp][buffer] = 0;
+          fill_failed[tag] = 1;
+        end
       end
-      if (epoch != my_epoch) continue;
-      rdm_cur_tag = 0;
-      rdm_done_valid <= 1'b1;
-      rdm_done_job   <= job[JOB_W-1:0];
-      if (cancelled) begin
-        job_cancelled[tag] = 1;
-        rdm_done_status <= DMA_CANCELLED;
-      end else begin
-        rdm_done_status <= prog_rdm_status[tag][1:0];
-      end
-      rdm_done_stream <= prog_rdm_stream[tag][7:0];
-      rdm_done_bytes  <= prog_rdm_bytes[tag];
-      rdm_done_addr   <= prog_rdm_addr[tag];
-      if (cancelled || prog_rdm_status[tag] != DMA_OK) tb_buf_busy[buffer] = 0;
     end
   end
 end
 
-// Decoder core stand-in: the core reads a buffer, then the output streamer finishes
-int unsigned out_q[$];
-int out_job_q[$];
+// Decoder core stand-ins: the core reads a buffer, then the output streamer finishes
+int unsigned out_q[DEC_NUM][$];
+int out_job_q[DEC_NUM][$];
 
-initial begin
-  dec_start_ready = 1'b0;
-  dec_buf_free = 1'b0;
-  dec_buf_free_idx = 1'b0;
-  forever begin
-    @(posedge clk);
-    dec_buf_free <= 1'b0;
-    dec_start_ready <= ($urandom_range(0, 99) < dec_ready_pct) && (out_q.size() < 2);
-    if (rst_n && dec_start_valid && dec_start_ready) begin
-      automatic int unsigned tag = dec_start_desc[223:192];
-      automatic int job = dec_start_job;
-      automatic int buffer = dec_start_buf;
-      automatic int my_epoch = epoch;
-      dec_start_ready <= 1'b0;
-      expect_true($sformatf("decoder start of unknown tag %0d", tag), job_desc.exists(tag));
-      if (job_desc.exists(tag)) begin
-        expect_eq($sformatf("dec_start_desc of tag %0d", tag), job_desc[tag] != dec_start_desc, 0);
-        expect_eq($sformatf("dec_start_pasid of tag %0d", tag), job_pasid[tag], dec_start_pasid);
-        expect_eq($sformatf("dec_start_priv of tag %0d", tag), job_priv[tag], dec_start_priv);
-        expect_eq($sformatf("dec_start_buf of tag %0d", tag), job_buf[tag], buffer);
-        expect_true($sformatf("tag %0d reached the core after a failed fill", tag),
-                    prog_rdm_status[tag] == DMA_OK && !job_cancelled[tag]);
-        expect_eq($sformatf("buffer owner at dec_start of tag %0d", tag), tb_buf_owner[buffer],
-                  tag);
-      end
-      dec_cur_tag = tag;
-      job_in_core[tag] = 1;
-      for (int c = 0; c < prog_dec_delay[tag]; c++) begin
-        @(posedge clk);
-        if (dec_cancel && dec_cancel_job == job) begin
-          job_cancelled[tag] = 1;
-          dec_cancels++;
-          break;
+// Check that a pipeline starts its decodes in the order of its fills
+task automatic note_dec_start(int p, int unsigned tag);
+  while (fill_q[p].size() > 0 && fill_q[p][0] != tag) begin
+    automatic int unsigned skipped = fill_q[p].pop_front();
+    expect_true($sformatf("pipeline %0d decodes tag %0d before tag %0d, filled earlier", p, tag,
+                          skipped), fill_failed.exists(skipped) || aborted_seen.exists(skipped));
+  end
+  expect_true($sformatf("decode start of tag %0d, not filled on pipeline %0d", tag, p),
+              fill_q[p].size() > 0);
+  if (fill_q[p].size() > 0) void'(fill_q[p].pop_front());
+  dec_starts[p]++;
+endtask
+
+for (genvar gp = 0; gp < DEC_NUM; gp++) begin : g_dec_stand_in
+  initial begin
+    pipe_dec_start_ready[gp] = 1'b0;
+    pipe_dec_buf_free[gp] = 1'b0;
+    pipe_dec_buf_free_idx[gp] = 1'b0;
+    forever begin
+      @(posedge clk);
+      pipe_dec_buf_free[gp] <= 1'b0;
+      pipe_dec_start_ready[gp] <= ($urandom_range(0, 99) < dec_ready_pct) &&
+          (out_q[gp].size() < 2) && !pipe_dec_hold[gp];
+      if (rst_n && dec_start_valid[gp] && dec_start_ready[gp]) begin
+        automatic int unsigned tag = dec_start_desc[gp*DESC_W+192+:32];
+        automatic int job = dec_start_job[gp*JOB_W+:JOB_W];
+        automatic int buffer = dec_start_buf[gp];
+        automatic int my_epoch = epoch;
+        pipe_dec_start_ready[gp] <= 1'b0;
+        expect_true($sformatf("decoder start of unknown tag %0d", tag), job_desc.exists(tag));
+        if (job_desc.exists(tag)) begin
+          expect_eq($sformatf("dec_start_desc of tag %0d", tag),
+                    job_desc[tag] != dec_start_desc[gp*DESC_W+:DESC_W], 0);
+          expect_eq($sformatf("dec_start_pasid of tag %0d", tag), job_pasid[tag],
+                    dec_start_pasid[gp*PASID_W+:PASID_W]);
+          expect_eq($sformatf("dec_start_priv of tag %0d", tag), job_priv[tag], dec_start_priv[gp]);
+          expect_eq($sformatf("dec_start_buf of tag %0d", tag), job_buf[tag], buffer);
+          expect_eq($sformatf("pipeline of tag %0d at its decode start", tag), job_pipe[tag], gp);
+          expect_true($sformatf("tag %0d reached the core after a failed fill", tag),
+                      prog_rdm_status[tag] == DMA_OK && !job_cancelled[tag]);
+          expect_eq($sformatf("buffer owner at dec_start of tag %0d", tag),
+                    tb_buf_owner[gp][buffer], tag);
+          note_dec_start(gp, tag);
+          ctx_check_start(tag, dec_start_ctx[gp*CRC_W+:CRC_W]);
         end
-        check_cancel_due(tag, "core");
-        if (epoch != my_epoch) break;
+        dec_cur_tag[gp] = tag;
+        job_in_core[tag] = 1;
+        for (int c = 0; c < prog_dec_delay[tag]; c++) begin
+          @(posedge clk);
+          if (dec_cancel[gp] && dec_cancel_job[gp*JOB_W+:JOB_W] == job) begin
+            job_cancelled[tag] = 1;
+            dec_cancels++;
+            break;
+          end
+          check_cancel_due(tag, "core");
+          if (epoch != my_epoch) break;
+        end
+        if (epoch != my_epoch) continue;
+        dec_cur_tag[gp] = 0;
+        pipe_dec_buf_free[gp] <= 1'b1;
+        pipe_dec_buf_free_idx[gp] <= buffer[0];
+        tb_buf_busy[gp][buffer] = 0;
+        out_q[gp].push_back(tag);
+        out_job_q[gp].push_back(job);
       end
-      if (epoch != my_epoch) continue;
-      dec_cur_tag = 0;
-      dec_buf_free <= 1'b1;
-      dec_buf_free_idx <= buffer[0];
-      tb_buf_busy[buffer] = 0;
-      out_q.push_back(tag);
-      out_job_q.push_back(job);
+    end
+  end
+
+  initial begin
+    pipe_dec_done_valid[gp] = 1'b0;
+    pipe_dec_done_job[gp] = '0;
+    pipe_dec_done_status[gp] = '0;
+    pipe_dec_done_flags[gp] = '0;
+    pipe_dec_done_half_iters[gp] = '0;
+    pipe_dec_done_cycles[gp] = '0;
+    pipe_dec_done_bytes[gp] = '0;
+    pipe_dec_done_addr[gp] = '0;
+    pipe_dec_done_crc[gp] = '0;
+    pipe_dec_done_shift[gp] = '0;
+    forever begin
+      @(posedge clk);
+      pipe_dec_done_valid[gp] <= 1'b0;
+      if (rst_n && out_q[gp].size() > 0) begin
+        automatic int unsigned tag = out_q[gp][0];
+        automatic int job = out_job_q[gp][0];
+        automatic int my_epoch = epoch;
+        for (int c = 0; c < prog_out_delay[tag] && !job_cancelled[tag]; c++) begin
+          @(posedge clk);
+          if (dec_cancel[gp] && dec_cancel_job[gp*JOB_W+:JOB_W] == job) begin
+            job_cancelled[tag] = 1;
+            dec_cancels++;
+          end
+          if (epoch != my_epoch) break;
+        end
+        if (epoch != my_epoch) continue;
+        pipe_dec_done_valid[gp] <= 1'b1;
+        pipe_dec_done_job[gp] <= job[JOB_W-1:0];
+        pipe_dec_done_status[gp] <= job_cancelled[tag] ? DMA_CANCELLED : prog_dec_status[tag][1:0];
+        pipe_dec_done_flags[gp] <= prog_dec_flags[tag][3:0];
+        pipe_dec_done_half_iters[gp] <= prog_dec_hi[tag][4:0];
+        pipe_dec_done_cycles[gp] <= prog_dec_cycles[tag];
+        pipe_dec_done_bytes[gp] <= prog_dec_bytes[tag];
+        pipe_dec_done_addr[gp] <= prog_dec_addr[tag];
+        pipe_dec_done_crc[gp] <= prog_dec_crc[tag];
+        pipe_dec_done_shift[gp] <= prog_dec_shift[tag];
+        void'(out_q[gp].pop_front());
+        void'(out_job_q[gp].pop_front());
+      end
     end
   end
 end
 
-initial begin
-  dec_done_valid = 1'b0;
-  dec_done_job = '0;
-  dec_done_status = '0;
-  dec_done_flags = '0;
-  dec_done_half_iters = '0;
-  dec_done_cycles = '0;
-  dec_done_bytes = '0;
-  dec_done_addr = '0;
-  forever begin
-    @(posedge clk);
-    dec_done_valid <= 1'b0;
-    if (rst_n && out_q.size() > 0) begin
-      automatic int unsigned tag = out_q[0];
-      automatic int job = out_job_q[0];
-      automatic int my_epoch = epoch;
-      for (int c = 0; c < prog_out_delay[tag] && !job_cancelled[tag]; c++) begin
-        @(posedge clk);
-        if (dec_cancel && dec_cancel_job == job) begin
-          job_cancelled[tag] = 1;
-          dec_cancels++;
+// Decoder statistics: a pulse per decode start, busy from start to done
+int stat_starts[DEC_NUM];
+longint stat_busy_cycles[DEC_NUM];
+longint ref_busy_cycles[DEC_NUM];
+int core_jobs[DEC_NUM];
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    for (int p = 0; p < DEC_NUM; p++) begin
+      stat_starts[p] += stat_dec_start[p];
+      stat_busy_cycles[p] += stat_dec_busy[p];
+      if (core_jobs[p] > 0) ref_busy_cycles[p]++;
+      core_jobs[p] += (dec_start_valid[p] && dec_start_ready[p]) - dec_done_valid[p];
+    end
+  end
+end
+
+// Context reference: every valid CB with tb set has an end event on its
+// context, handled in dispatch order; a last CB reads the running value at
+// its decode start, after every earlier event of its context
+function automatic logic [CRC_W-1:0] ref_gf_mul(logic [CRC_W-1:0] a, logic [CRC_W-1:0] b);
+  logic [CRC_W-1:0] acc = '0;
+  for (int i = CRC_W - 1; i >= 0; i--) begin
+    acc = {acc[CRC_W-2:0], 1'b0} ^ (acc[CRC_W-1] ? 24'h864CFB : 24'h0);
+    if (b[i]) acc ^= a;
+  end
+  return acc;
+endfunction
+
+task automatic ctx_advance(int c);
+  while (ctx_list[c].size() > 0 && end_known.exists(ctx_list[c][0])) begin
+    automatic int unsigned tag = ctx_list[c].pop_front();
+    if (fold_ok.exists(tag)) begin
+      if (job_desc[tag][DESC_TB_FIRST]) ref_ctx[c] = prog_dec_crc[tag];
+      else ref_ctx[c] = ref_gf_mul(ref_ctx[c], prog_dec_shift[tag]) ^ prog_dec_crc[tag];
+      ctx_folds++;
+    end else begin
+      ctx_settles++;
+    end
+  end
+endtask
+
+task automatic ctx_check_start(int unsigned tag, logic [CRC_W-1:0] seen);
+  logic [DESC_W-1:0] v = job_desc[tag];
+  int c = v[DESC_TB_CTX_LSB+:4];
+  bit last = v[DESC_TB] && v[DESC_TB_LAST] && !v[DESC_TB_FIRST];
+  if (!last) begin
+    expect_eq($sformatf("dec_start_ctx of tag %0d, not a last CB", tag), 0, seen);
+    return;
+  end
+  ctx_advance(c);
+  checks++;
+  if (ctx_list[c].size() == 0 || ctx_list[c][0] != tag) begin
+    errors++;
+    $error("last CB tag %0d started its decode while tag %0d of context %0d had not ended", tag,
+           ctx_list[c].size() > 0 ? ctx_list[c][0] : 0, c);
+    return;
+  end
+  expect_eq($sformatf("dec_start_ctx of last CB tag %0d on context %0d", tag, c), ref_ctx[c], seen);
+  ctx_reads++;
+  last_start_cycle[tag] = cycle;
+endtask
+
+// Ends as the job unit sees them, and abort hits on jobs in flight
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (tb_abort_cmd && blk_valid) begin
+      foreach (disp_q[n]) begin
+        automatic int unsigned tag = disp_q[n];
+        if (job_valid[tag] && !job_retired[tag] &&
+            target_hit(job_handle[tag], job_wq[tag], blk_is_wq, blk_index)) begin
+          aborted_seen[tag] = 1;
+          // A job that no engine holds ends at once; one on an engine ends with its cancel
+          if (!(job_pipe.exists(tag) && (rdm_cur_tag[job_pipe[tag]] == tag ||
+                                         dec_cur_tag[job_pipe[tag]] == tag ||
+                                         job_in_core.exists(tag))))
+            end_known[tag] = 1;
         end
-        if (epoch != my_epoch) break;
       end
-      if (epoch != my_epoch) continue;
-      dec_done_valid <= 1'b1;
-      dec_done_job <= job[JOB_W-1:0];
-      dec_done_status <= job_cancelled[tag] ? DMA_CANCELLED : prog_dec_status[tag][1:0];
-      dec_done_flags <= prog_dec_flags[tag][3:0];
-      dec_done_half_iters <= prog_dec_hi[tag][4:0];
-      dec_done_cycles <= prog_dec_cycles[tag];
-      dec_done_bytes <= prog_dec_bytes[tag];
-      dec_done_addr <= prog_dec_addr[tag];
-      void'(out_q.pop_front());
-      void'(out_job_q.pop_front());
+    end
+    for (int p = 0; p < DEC_NUM; p++) begin
+      if (rdm_done_valid[p]) begin
+        automatic int unsigned tag = tag_of_job[rdm_done_job[p*JOB_W+:JOB_W]];
+        if (rdm_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] != DMA_OK || aborted_seen.exists(tag))
+          end_known[tag] = 1;
+      end
+      if (dec_done_valid[p]) begin
+        automatic int unsigned tag = tag_of_job[dec_done_job[p*JOB_W+:JOB_W]];
+        end_known[tag] = 1;
+        if (dec_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] == DMA_OK && !aborted_seen.exists(tag))
+          fold_ok[tag] = 1;
+      end
     end
   end
 end
@@ -900,26 +1092,13 @@ initial begin
       rec_wr_ready <= 1'b0;
       records_seen++;
       tag = beat[191:160];
-      if (job_enc.exists(tag) && job_enc[tag]) begin
-        if (disp_enc_q.size() == 0) begin
-          errors++;
-          $error("encode record with no encode job outstanding: %h", beat[255:0]);
-          rec_busy = 0;
-          continue;
-        end
-        records_enc++;
-        if (disp_q.size() > 0 && disp_q[0] < disp_enc_q[0]) records_crossed++;
-        tag = disp_enc_q.pop_front();
-      end else begin
-        if (disp_q.size() == 0) begin
-          errors++;
-          $error("decode record with no decode job outstanding: %h", beat[255:0]);
-          rec_busy = 0;
-          continue;
-        end
-        if (disp_enc_q.size() > 0 && disp_enc_q[0] < disp_q[0]) records_crossed++;
-        tag = disp_q.pop_front();
+      if (!record_outstanding(tag)) begin
+        errors++;
+        $error("record of tag %0d with no such job outstanding: %h", tag, beat[255:0]);
+        rec_busy = 0;
+        continue;
       end
+      check_flow_order(tag);
       check_record(tag, pasid, priv, addr, len, beat);
       status = prog_rec_status[tag];
       repeat ($urandom_range(0, 12)) @(posedge clk);
@@ -954,6 +1133,60 @@ initial begin
     end
   end
 end
+
+// Find and remove a recorded job. Records of one row and WQ follow dispatch
+// order; a WQ serves one engine, so jobs that this testbench sends to both
+// engines under one row and WQ are ordered per engine.
+function automatic bit record_outstanding(int unsigned tag);
+  foreach (disp_q[n]) if (disp_q[n] == tag) return 1;
+  foreach (disp_enc_q[n]) if (disp_enc_q[n] == tag) return 1;
+  return 0;
+endfunction
+
+task automatic check_flow_order(int unsigned tag);
+  bit passed_other_engine = 0;
+  bit passed_other_flow = 0;
+  int found = -1;
+  foreach (disp_q[n]) begin
+    automatic int unsigned older = disp_q[n];
+    if (older == tag) found = n;
+    else if (job_seq[older] < job_seq[tag]) begin
+      if (job_handle[older] == job_handle[tag] && job_wq[older] == job_wq[tag] &&
+          job_enc[older] == job_enc[tag]) begin
+        errors++;
+        $error("record of tag %0d before tag %0d, dispatched earlier on the same row %0d and WQ %0d",
+               tag, older, job_handle[tag], job_wq[tag]);
+      end else begin
+        passed_other_flow = 1;
+        if (job_enc[tag]) passed_other_engine = 1;
+      end
+    end
+  end
+  foreach (disp_enc_q[n]) begin
+    automatic int unsigned older = disp_enc_q[n];
+    if (older == tag) found = n;
+    else if (job_seq[older] < job_seq[tag]) begin
+      if (job_handle[older] == job_handle[tag] && job_wq[older] == job_wq[tag] &&
+          job_enc[older] == job_enc[tag]) begin
+        errors++;
+        $error("record of tag %0d before tag %0d, dispatched earlier on the same row %0d and WQ %0d",
+               tag, older, job_handle[tag], job_wq[tag]);
+      end else begin
+        passed_other_flow = 1;
+        if (!job_enc[tag]) passed_other_engine = 1;
+      end
+    end
+  end
+  checks++;
+  if (job_enc[tag]) begin
+    records_enc++;
+    disp_enc_q.delete(found);
+  end else begin
+    disp_q.delete(found);
+  end
+  if (passed_other_engine) records_crossed++;
+  if (passed_other_flow) records_passed++;
+endtask
 
 // Error log model, portal entry first when both push in one cycle
 task automatic log_model_push(logic [LOG_CODE_W+LOG_REASON_W+WQ_W+PASID_W-1:0] job_entry,
@@ -1097,6 +1330,8 @@ task automatic check_reset_outputs();
             dec_cancel,
             enc_start_valid,
             enc_cancel,
+            stat_dec_start,
+            stat_dec_busy,
             rec_cmd_valid,
             rec_wr_valid,
             irq_valid,
@@ -1108,7 +1343,7 @@ endtask
 
 // VERSION offset and value of the interface specification's register table
 localparam logic [11:0] SPEC_VERSION_OFFSET = 12'h00C;
-localparam logic [31:0] SPEC_VERSION = 32'h0001_0000;
+localparam logic [31:0] SPEC_VERSION = 32'h0001_0001;
 
 // Reset and idle
 task automatic reset_all(bit read_on_release = 0, bit release_reads_version = 0);
@@ -1121,12 +1356,22 @@ task automatic reset_all(bit read_on_release = 0, bit release_reads_version = 0)
   enc_q.delete();
   retire_q.delete();
   irq_expect_q.delete();
-  out_q.delete();
-  out_job_q.delete();
+  for (int p = 0; p < DEC_NUM; p++) begin
+    out_q[p].delete();
+    out_job_q[p].delete();
+    fill_q[p].delete();
+    rdm_cur_tag[p] = 0;
+    dec_cur_tag[p] = 0;
+    tb_buf_busy[p][0] = 0;
+    tb_buf_busy[p][1] = 0;
+    core_jobs[p] = 0;
+  end
+  for (int c = 0; c < 16; c++) begin
+    ctx_list[c].delete();
+    ref_ctx[c] = '0;
+  end
   log_model_q.delete();
   log_model_overflow = 0;
-  rdm_cur_tag = 0;
-  dec_cur_tag = 0;
   tb_abort_cmd = 0;
   tally_completed = 0;
   tally_desc_error = 0;
@@ -1160,8 +1405,6 @@ task automatic reset_all(bit read_on_release = 0, bit release_reads_version = 0)
     row_wqmask[r] = 0;
     row_quota[r] = 0;
   end
-  tb_buf_busy[0] = 0;
-  tb_buf_busy[1] = 0;
   lgz_model_reset();
   repeat (5) begin
     @(posedge clk);

@@ -501,6 +501,27 @@ function automatic int outstanding(bit is_wq, int index);
   return count;
 endfunction
 
+// A job of the target on a rate dematcher or a core
+function automatic bit target_on_rdm(bit is_wq, int index);
+  for (int p = 0; p < DEC_NUM; p++) begin
+    if (rdm_cur_tag[p] != 0 && target_hit(
+            job_handle[rdm_cur_tag[p]], job_wq[rdm_cur_tag[p]], is_wq, index
+        ))
+      return 1;
+  end
+  return 0;
+endfunction
+
+function automatic bit target_on_dec(bit is_wq, int index);
+  for (int p = 0; p < DEC_NUM; p++) begin
+    if (dec_cur_tag[p] != 0 && target_hit(
+            job_handle[dec_cur_tag[p]], job_wq[dec_cur_tag[p]], is_wq, index
+        ))
+      return 1;
+  end
+  return 0;
+endfunction
+
 // Abort or drain in the middle of traffic
 task automatic test_block(int op, bit is_wq);
   int unsigned tag;
@@ -535,12 +556,7 @@ task automatic test_block(int op, bit is_wq);
       for (int c = 0; c < 6000; c++) begin
         @(posedge clk);
         if (op != CMD_OP_ABORT && c == 300) break;
-        if (rdm_cur_tag != 0 && dec_cur_tag != 0 && target_hit(
-                job_handle[rdm_cur_tag], job_wq[rdm_cur_tag], is_wq, index
-            ) && target_hit(
-                job_handle[dec_cur_tag], job_wq[dec_cur_tag], is_wq, index
-            ))
-          break;
+        if (target_on_rdm(is_wq, index) && target_on_dec(is_wq, index)) break;
       end
       dispatch_hold = 1;
     end
@@ -630,14 +646,13 @@ task automatic test_block(int op, bit is_wq);
     if (op == CMD_OP_ABORT) job_may_abort[tag] = 1;
   end
   repeat (200) @(posedge clk);
-  expect_eq("input buffers filled while the core stalls", 2, tb_buf_busy[0] + tb_buf_busy[1]);
+  expect_eq("input buffers filled while the cores stall", 2 * DEC_NUM, buffers_busy());
   run_command_start(op, is_wq, index);
   repeat (50) @(posedge clk);
   dec_ready_pct = 60;
   run_command_wait(op, is_wq, index);
   run_command(CMD_OP_RELEASE, 0, 0);
-  buf_used[0]   = 0;
-  buf_used[1]   = 0;
+  foreach (buf_used[p, b]) buf_used[p][b] = 0;
   dec_ready_pct = 20;
   for (int n = 0; n < 8; n++) begin
     d = small_desc();
@@ -647,7 +662,8 @@ task automatic test_block(int op, bit is_wq);
     send(d, is_wq ? 1 + n % ROWS_USED : index, is_wq ? index : n % 4, tag);
   end
   wait_quiet();
-  expect_true("both input buffers in use after the command", buf_used[0] && buf_used[1]);
+  expect_true("both input buffers of pipeline 0 in use after the command",
+              buf_used[0][0] && buf_used[0][1]);
   apb_expect(REG_STAT_ABORTED, tally_aborted);
   $display("[%0d] %s: %0d rate dematcher and %0d core cancels", cycle, test_name, rdm_cancels,
            dec_cancels);
@@ -790,8 +806,8 @@ task automatic test_reset();
 
     // Catch the unit busy, each round at another place
     case (round)
-      0: wait (rdm_cur_tag != 0);
-      1: wait (dec_cur_tag != 0 && sub_q.size() > 0);
+      0: wait (any_rdm_busy());
+      1: wait (any_dec_busy() && sub_q.size() > 0);
       default: wait (rec_busy);
     endcase
     repeat ($urandom_range(0, 3)) @(posedge clk);
@@ -1021,7 +1037,7 @@ task automatic share_phase(bit stalled_enc);
   enc_held_max = 0;
   if (stalled_enc) enc_ready_pct = 0;
   else dec_ready_pct = 0;
-  for (int n = 0; n < 12; n++) send_job(stalled_enc ? small_enc_desc() : small_desc(), 0);
+  for (int n = 0; n < JOB_NUM + 4; n++) send_job(stalled_enc ? small_enc_desc() : small_desc(), 0);
   repeat (400) @(posedge clk);
   expect_true($sformatf("%s backlog still queued", stalled),
               (stalled_enc ? sub_enc_q.size() : sub_q.size()) > 0);
@@ -1036,7 +1052,7 @@ task automatic share_phase(bit stalled_enc);
            waited, stalled, stalled_enc ? enc_held_max : dec_held_max);
   expect_eq($sformatf("%s jobs left while the %s stalls", other, stalled), 0, open_jobs(!stalled_enc
             ));
-  expect_eq($sformatf("%s jobs done while it stalls", stalled), 12, open_jobs(stalled_enc));
+  expect_eq($sformatf("%s jobs done while it stalls", stalled), JOB_NUM + 4, open_jobs(stalled_enc));
   expect_eq($sformatf("entries held by the stalled %s", stalled), JOB_NUM - 2,
             stalled_enc ? enc_held_max : dec_held_max);
   enc_ready_pct = 100;
@@ -1211,7 +1227,7 @@ endtask
 // Pick the test
 initial begin
   if (!$value$plusargs("test=%s", test_name)) test_name = "order";
-  $display("[0] test %s", test_name);
+  $display("[0] test %s, %0d decoder pipelines", test_name, DEC_NUM);
   reset_all();
   init_done = 1'b1;
   case (test_name)

@@ -1,0 +1,2 @@
+-f dv/tb/job/job.f
+-GDEC_NUM=1
