@@ -867,6 +867,7 @@ end
 
 // Decoder statistics: a pulse per decode start, busy from start to done
 int stat_starts[DEC_NUM];
+int dec_takes[DEC_NUM];
 longint stat_busy_cycles[DEC_NUM];
 longint ref_busy_cycles[DEC_NUM];
 int core_jobs[DEC_NUM];
@@ -875,6 +876,7 @@ always @(posedge clk) begin
   if (rst_n) begin
     for (int p = 0; p < DEC_NUM; p++) begin
       stat_starts[p] += stat_dec_start[p];
+      dec_takes[p] += dec_start_valid[p] && dec_start_ready[p];
       stat_busy_cycles[p] += stat_dec_busy[p];
       if (core_jobs[p] > 0) ref_busy_cycles[p]++;
       core_jobs[p] += (dec_start_valid[p] && dec_start_ready[p]) - dec_done_valid[p];
@@ -1365,6 +1367,10 @@ task automatic reset_all(bit read_on_release = 0, bit release_reads_version = 0)
     tb_buf_busy[p][0] = 0;
     tb_buf_busy[p][1] = 0;
     core_jobs[p] = 0;
+    stat_starts[p] = 0;
+    dec_takes[p] = 0;
+    stat_busy_cycles[p] = 0;
+    ref_busy_cycles[p] = 0;
   end
   for (int c = 0; c < 16; c++) begin
     ctx_list[c].delete();
@@ -1458,6 +1464,12 @@ endtask
 task automatic finish_test();
   string summary = "";
   wait_quiet();
+  for (int p = 0; p < DEC_NUM; p++) begin
+    expect_eq($sformatf("decode start pulses of pipeline %0d", p), dec_takes[p], stat_starts[p]);
+    expect_eq($sformatf("busy cycles of pipeline %0d", p), ref_busy_cycles[p], stat_busy_cycles[p]);
+    $display("[%0d] %s: pipeline %0d started %0d decodes and was busy %0d cycles", cycle, test_name,
+             p, stat_starts[p], stat_busy_cycles[p]);
+  end
   foreach (outcome_seen[key]) summary = {summary, $sformatf(" %s:%0d", key, outcome_seen[key])};
   $display("[%0d] %s: record outcomes%s", cycle, test_name, summary);
   $display("[%0d] %s: closest dispatches %0d cycles apart", cycle, test_name, disp_spacing_min);

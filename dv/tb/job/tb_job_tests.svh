@@ -1224,6 +1224,317 @@ task automatic test_enc_reset();
   end
 endtask
 
+// Pipeline steering: hold the other rate dematchers, send, and wait for the start
+task automatic wait_rdm_start(int unsigned tag, int limit = 5000);
+  int waited = 0;
+  while (!job_pipe.exists(tag) && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_true($sformatf("tag %0d reached a rate dematcher within %0d cycles", tag, limit),
+              job_pipe.exists(tag));
+endtask
+
+task automatic hold_rdm_except(int pipe);
+  for (int p = 0; p < DEC_NUM; p++) pipe_rdm_hold[p] = (p != pipe);
+endtask
+
+task automatic release_rdm();
+  for (int p = 0; p < DEC_NUM; p++) pipe_rdm_hold[p] = 0;
+endtask
+
+task automatic send_on(desc_t d, int row, int wq, int pipe, output int unsigned tag);
+  hold_rdm_except(pipe);
+  send(d, row, wq, tag);
+  wait_rdm_start(tag);
+  expect_eq($sformatf("pipeline of tag %0d", tag), pipe, job_pipe.exists(tag) ? job_pipe[tag] : -1);
+endtask
+
+function automatic desc_t cb_desc(int ctx, bit first, bit last, int stop = 0);
+  desc_t d = base_desc(lte_k($urandom_range(0, 10)));
+  d.tb = 1;
+  d.tb_ctx = ctx;
+  d.tb_first = first;
+  d.tb_last = last;
+  d.stop = stop;
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  prog_rdm_delay[d.tag] = 2;
+  prog_dec_delay[d.tag] = 10;
+  prog_out_delay[d.tag] = 2;
+  return d;
+endfunction
+
+// Short jobs of other flows retire while a long job holds the other pipeline
+task automatic test_flow_retire();
+  int unsigned long_tag;
+  int unsigned tag;
+  int unsigned same_flow[$];
+  int short_records;
+  int records_before;
+  desc_t d;
+  rdm_ready_pct = 100;
+  dec_ready_pct = 100;
+  rec_ready_pct = 80;
+
+  $display("[%0d] flow_retire: long job on pipeline %0d", cycle, DEC_NUM - 1);
+  d = small_desc();
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  prog_rdm_delay[d.tag] = 5;
+  prog_dec_delay[d.tag] = 8000;
+  send_on(d, 1, 0, DEC_NUM - 1, long_tag);
+  while (dec_cur_tag[DEC_NUM-1] != long_tag) @(posedge clk);
+
+  // Keep the long job's pipeline from filling more, so short jobs use pipeline 0
+  hold_rdm_except(0);
+  for (int n = 0; n < 3; n++) begin
+    d = small_desc();
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    prog_dec_delay[d.tag] = $urandom_range(5, 20);
+    send(d, 1, 0, tag);
+    same_flow.push_back(tag);
+  end
+  records_before = records_seen;
+  for (int n = 0; n < 3 * JOB_NUM; n++) begin
+    d = small_desc();
+    d.irq = $urandom_range(0, 1);
+    d.tag = next_tag++;
+    program_job(d.tag, 10);
+    prog_rdm_delay[d.tag] = $urandom_range(2, 20);
+    prog_dec_delay[d.tag] = $urandom_range(5, 30);
+    prog_out_delay[d.tag] = $urandom_range(0, 10);
+    send(d, 2 + n % (ROWS_USED - 1), n % 8, tag);
+  end
+
+  // Every short job of another flow gets its record while the long job decodes
+  while (records_seen - records_before < 3 * JOB_NUM && dec_cur_tag[DEC_NUM-1] == long_tag)
+    @(posedge clk);
+  short_records = records_seen - records_before;
+  $display("[%0d] flow_retire: %0d records while the long job decodes, %0d passed older jobs",
+           cycle, short_records, records_passed);
+  expect_true("the long job still decodes", dec_cur_tag[DEC_NUM-1] == long_tag);
+  expect_eq("records of other flows while the long job decodes", 3 * JOB_NUM, short_records);
+  foreach (same_flow[n]) begin
+    expect_true($sformatf("tag %0d of the long job's flow waits for its record", same_flow[n]),
+                !job_retired[same_flow[n]]);
+  end
+  release_rdm();
+endtask
+
+// Context events with CBs on both pipelines
+task automatic test_ctx_pipes();
+  int unsigned first_tag;
+  int unsigned last_tag;
+  int unsigned next_first;
+  int unsigned next_last;
+  int unsigned tag;
+  int other = DEC_NUM - 1;
+  desc_t d;
+  rdm_ready_pct = 100;
+  dec_ready_pct = 100;
+
+  $display("[%0d] ctx_pipes: last CB waits on pipeline %0d for a long first CB", cycle, other);
+  d = cb_desc(5, 1, 0);
+  prog_dec_delay[d.tag] = 600;
+  send_on(d, 1, 1, 0, first_tag);
+  d = cb_desc(5, 0, 0);
+  send_on(d, 1, 1, other, tag);
+  d = cb_desc(5, 0, 1, 2);
+  prog_dec_delay[d.tag] = 400;
+  send_on(d, 1, 1, other, last_tag);
+
+  // The next TB reopens the context while the last CB waits, and its first
+  // CB decodes on pipeline 0 before the last CB has ended
+  d = cb_desc(5, 1, 0);
+  send_on(d, 1, 1, 0, next_first);
+  d = cb_desc(5, 0, 1, 2);
+  send_on(d, 1, 1, 0, next_last);
+  release_rdm();
+  wait_quiet();
+  expect_true("the last CB read its context", last_start_cycle.exists(last_tag));
+  expect_true("the next TB's last CB read its context", last_start_cycle.exists(next_last));
+  expect_true("the first CB of the next TB waited for the last CB",
+              last_start_cycle[next_last] > last_start_cycle[last_tag]);
+
+  $display("[%0d] ctx_pipes: transport blocks spread over both pipelines", cycle);
+  rdm_ready_pct = 60;
+  dec_ready_pct = 60;
+  for (int tb_num = 0; tb_num < 40; tb_num++) begin
+    int ctx = tb_num % 3;
+    int row = 1 + tb_num % 3;
+    int cbs = $urandom_range(1, 5);
+    for (int n = 0; n < cbs; n++) begin
+      d = cb_desc(ctx, n == 0, n == cbs - 1, (n == cbs - 1 && n > 0) ? $urandom_range(0, 2) : 0);
+      program_job(d.tag, 8);
+      prog_rdm_delay[d.tag] = $urandom_range(0, 60);
+      prog_dec_delay[d.tag] = $urandom_range(0, 300);
+      prog_out_delay[d.tag] = $urandom_range(0, 40);
+      send(d, row, $urandom_range(0, 1) ? 1 : 6, tag);
+    end
+  end
+  wait_quiet();
+  $display("[%0d] ctx_pipes: %0d folds, %0d settles, %0d context reads", cycle, ctx_folds,
+           ctx_settles, ctx_reads);
+  expect_true("context reads on both pipelines", ctx_reads > 20);
+  expect_true("folds and settles", ctx_folds > 40 && ctx_settles > 0);
+endtask
+
+// An abort of an earlier CB while its last CB waits on the other pipeline
+task automatic dr12_case(bit is_wq, bit last_elsewhere);
+  int unsigned first_tag;
+  int unsigned last_tag;
+  int unsigned tag;
+  int other = DEC_NUM - 1;
+  int index = is_wq ? 2 : 2;
+  desc_t d;
+  $display("[%0d] %s: abort of the first CB's %s, last CB %s", cycle, test_name,
+           is_wq ? "work queue" : "row", last_elsewhere ? "outside the target" : "in the target");
+  // With two pipelines the first CB is still filling, as with a long
+  // input; with one it is still decoding, ahead of the last CB
+  d = cb_desc(9, 1, 0);
+  if (DEC_NUM > 1) prog_rdm_delay[d.tag] = 3000;
+  else prog_dec_delay[d.tag] = 3000;
+  send_on(d, 2, 2, 0, first_tag);
+  d = cb_desc(9, 0, 1, 2);
+  send_on(d, 2, last_elsewhere ? 3 : 2, other, last_tag);
+  release_rdm();
+
+  // Wait until the last CB is filled and waits for the first CB's event
+  while (!(job_in_core.exists(last_tag) || (rdm_cur_tag[other] == 0 && fill_q[other].size() > 0 &&
+                                            fill_q[other][$] == last_tag)))
+    @(posedge clk);
+  repeat (50) @(posedge clk);
+  expect_true("the last CB has not started its decode", !job_in_core.exists(last_tag));
+  if (DEC_NUM > 1) expect_true("the first CB still fills", rdm_cur_tag[0] == first_tag);
+  else expect_true("the first CB still decodes", dec_cur_tag[0] == first_tag);
+  job_may_abort[first_tag] = 1;
+  job_expect[first_tag] = rec_base(first_tag, job_pasid[first_tag], job_wq[first_tag], ST_ABORTED);
+  if (!last_elsewhere) begin
+    job_may_abort[last_tag] = 1;
+    job_expect[last_tag] = rec_base(last_tag, job_pasid[last_tag], job_wq[last_tag], ST_ABORTED);
+  end
+  run_command(CMD_OP_ABORT, is_wq, index);
+  run_command(CMD_OP_RELEASE, 0, 0);
+  wait_quiet();
+  expect_true("the first CB has its record", job_retired[first_tag]);
+  expect_true("the last CB has its record", job_retired[last_tag]);
+  if (last_elsewhere) expect_true("the last CB decoded", job_in_core.exists(last_tag));
+
+  // The context runs the next transport block on both pipelines
+  d = cb_desc(9, 1, 0);
+  send_on(d, 3, 4, 0, first_tag);
+  d = cb_desc(9, 0, 1, 2);
+  send_on(d, 3, 4, other, last_tag);
+  release_rdm();
+  wait_quiet();
+  expect_true("the next TB's last CB read its context", last_start_cycle.exists(last_tag));
+endtask
+
+task automatic test_dr12(bit is_wq);
+  rdm_ready_pct = 100;
+  dec_ready_pct = 100;
+  dr12_case(is_wq, 0);
+  if (is_wq) dr12_case(is_wq, 1);
+endtask
+
+// Every entry in use: fourteen decode jobs and two encode jobs
+task automatic test_full_table();
+  int unsigned tag;
+  int held_max = 0;
+  desc_t d;
+  dec_ready_pct = 0;
+  enc_ready_pct = 0;
+  $display("[%0d] full_table: both engines stalled", cycle);
+  for (int n = 0; n < JOB_NUM + 4; n++) begin
+    d = small_desc();
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    send(d, 1 + n % ROWS_USED, n % 8, tag);
+  end
+  for (int n = 0; n < 4; n++) send_job(small_enc_desc(), 0);
+  for (int c = 0; c < 1500; c++) begin
+    @(posedge clk);
+    if (disp_q.size() + disp_enc_q.size() > held_max) held_max = disp_q.size() + disp_enc_q.size();
+  end
+  $display("[%0d] full_table: %0d decode and %0d encode jobs held", cycle, disp_q.size(),
+           disp_enc_q.size());
+  expect_eq("jobs held in the table", JOB_NUM, held_max);
+  expect_eq("jobs held at the end of the stall", JOB_NUM, disp_q.size() + disp_enc_q.size());
+  expect_true("each engine holds its reserve", disp_q.size() >= 2 && disp_enc_q.size() >= 2);
+  expect_true("a decode job waits at the dispatch port", dec_disp_valid && !dec_disp_ready);
+  expect_eq("input buffers filled", 2 * DEC_NUM, buffers_busy());
+  dec_ready_pct = 100;
+  enc_ready_pct = 100;
+endtask
+
+// Assignment: the lower pipeline that can fill, one start at a time in dispatch order
+task automatic assign_step(string what, int expected_pipe);
+  int unsigned tag;
+  desc_t d = small_desc();
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  prog_rdm_delay[d.tag] = 3;
+  send(d, 1 + d.tag % ROWS_USED, d.tag % 8, tag);
+  if (expected_pipe < 0) begin
+    repeat (300) @(posedge clk);
+    expect_true($sformatf("%s: no start while every buffer is full", what), !job_pipe.exists(tag));
+    return;
+  end
+  wait_rdm_start(tag);
+  expect_eq($sformatf("%s: pipeline of tag %0d", what, tag), expected_pipe,
+            job_pipe.exists(tag) ? job_pipe[tag] : -1);
+  repeat (10) @(posedge clk);
+endtask
+
+task automatic test_assign();
+  int unsigned tag;
+  desc_t d;
+  rdm_ready_pct = 100;
+  dec_ready_pct = 100;
+  for (int p = 0; p < DEC_NUM; p++) pipe_dec_hold[p] = 1;
+  $display("[%0d] assign: cores stalled, rate dematchers steered", cycle);
+  assign_step("both ready", 0);
+  if (DEC_NUM > 1) begin
+    pipe_rdm_hold[0] = 1;
+    assign_step("pipeline 0 not ready", 1);
+    pipe_rdm_hold[0] = 0;
+    assign_step("both ready, one buffer each", 0);
+    assign_step("pipeline 0 full", 1);
+    assign_step("both full", -1);
+    pipe_dec_hold[1] = 0;
+    wait_rdm_start(next_tag - 1);
+    expect_eq("pipeline after pipeline 1 frees a buffer", 1, job_pipe[next_tag-1]);
+  end else begin
+    assign_step("one buffer used", 0);
+    assign_step("both full", -1);
+    pipe_dec_hold[0] = 0;
+    wait_rdm_start(next_tag - 1);
+  end
+  for (int p = 0; p < DEC_NUM; p++) pipe_dec_hold[p] = 0;
+  wait_quiet();
+
+  // Starts follow dispatch order whatever the readiness of each pipeline
+  $display("[%0d] assign: random readiness", cycle);
+  rdm_ready_pct = 30;
+  dec_ready_pct = 40;
+  for (int n = 0; n < 200; n++) begin
+    d = small_desc();
+    d.tag = next_tag++;
+    program_job(d.tag, 5);
+    prog_rdm_delay[d.tag] = $urandom_range(0, 30);
+    prog_dec_delay[d.tag] = $urandom_range(0, 60);
+    send(d, 1 + $urandom_range(0, ROWS_USED - 1), $urandom_range(0, 7), tag);
+  end
+  wait_quiet();
+  for (int p = 0; p < DEC_NUM; p++) begin
+    $display("[%0d] assign: pipeline %0d took %0d fills and %0d decodes", cycle, p, rdm_starts[p],
+             dec_starts[p]);
+    expect_true($sformatf("pipeline %0d used", p), rdm_starts[p] > 20);
+  end
+endtask
+
 // Pick the test
 initial begin
   if (!$value$plusargs("test=%s", test_name)) test_name = "order";
@@ -1254,6 +1565,12 @@ initial begin
     "enc_abort_wq": test_enc_block(CMD_OP_ABORT, 1);
     "enc_drain_wq": test_enc_block(CMD_OP_DRAIN, 1);
     "enc_reset": test_enc_reset();
+    "flow_retire": test_flow_retire();
+    "ctx_pipes": test_ctx_pipes();
+    "dr12_wq": test_dr12(1);
+    "dr12_row": test_dr12(0);
+    "full_table": test_full_table();
+    "assign": test_assign();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
