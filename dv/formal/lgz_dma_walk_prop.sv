@@ -24,11 +24,6 @@ module lgz_dma_walk_prop (
     input logic ch_ready
 );
   `include "lgz_mem.vh"
-  localparam logic [2:0] W_RESV = 3'd2;
-  localparam logic [2:0] W_ASK = 3'd3;
-  localparam logic [2:0] W_PEND = 3'd4;
-  localparam logic [2:0] W_SLEEP = 3'd5;
-  localparam logic [2:0] W_OUT = 3'd6;
 
   logic [3:0] next_beats;
   logic reserve;

@@ -1,6 +1,8 @@
 // DMA engine checker
 
-module lgz_dma_chk (
+module lgz_dma_chk #(
+    parameter int DEC_NUM = 2
+) (
     input logic clk,
     input logic rst_n,
     input logic m_awvalid,
@@ -27,14 +29,16 @@ module lgz_dma_chk (
     input logic m_rready,
     input logic [3:0] m_rid,
     input logic m_rlast,
-    input logic [2:0] ar_grant,
-    input logic [3:0] aw_grant,
-    input logic [5:0] rd_entry[0:2],
-    input logic [5:0] wr_entry[0:3],
-    input logic [51:0] rd_vpn[0:2],
-    input logic [51:0] wr_vpn[0:3],
-    input logic [19:0] rd_pasid[0:2],
-    input logic [19:0] wr_pasid[0:3],
+    input logic [4*DEC_NUM+2:0] cmd_valid,
+    input logic [4*DEC_NUM+2:0] cmd_ready,
+    input logic [20*(4*DEC_NUM+3)-1:0] cmd_pasid,
+    input logic [4*DEC_NUM+2:0] cmd_priv,
+    input logic [2*DEC_NUM:0] ar_grant,
+    input logic [2*DEC_NUM+1:0] aw_grant,
+    input logic [2*DEC_NUM:0] r_mine,
+    input logic [2*DEC_NUM+1:0] b_mine,
+    input logic [19:0] ar_pasid[0:2*DEC_NUM],
+    input logic [19:0] aw_pasid[0:2*DEC_NUM+1],
     input logic [6:0] ent_inuse[0:63],
     input logic [63:0] ent_visible,
     input logic install,
@@ -49,12 +53,17 @@ module lgz_dma_chk (
     input logic [51:0] inv_req_vpn_last,
     input logic inv_cpl_valid,
     input logic inv_cpl_ready,
-    input logic [2:0] walk_state[0:6],
-    input logic [2:0] walk_slot[0:6],
-    input logic [1:0] slot_state[0:7]
+    input logic [7:0] slot_free
 );
-  localparam logic [2:0] W_SLEEP = 3'd5;
-  localparam logic [1:0] SLOT_FREE = 2'd0;
+  `include "lgz_params.vh"
+  `include "lgz_mem.vh"
+
+  // Streams are numbered as in the client port vectors: rin of every
+  // pipeline, then hrd, hwr and owr, then erd, ewr and rec
+  localparam int STREAMS = PIPE_STREAMS * DEC_NUM + SHARED_STREAMS;
+  localparam int READS = PIPE_READS * DEC_NUM + SHARED_READS;
+  localparam int WRITES = PIPE_WRITES * DEC_NUM + SHARED_WRITES;
+
   typedef struct {
     logic [3:0] id;
     logic [19:0] pasid;
@@ -70,6 +79,63 @@ module lgz_dma_chk (
     logic [51:0] first;
     logic [51:0] last;
   } inv_t;
+
+  // The AXI ID of a pipeline's stream, and of a shared stream
+  function automatic logic [3:0] stream_id(int stream);
+    if (stream >= PIPE_STREAMS * DEC_NUM) return 4'(CLIENT_ENC_RD + stream - PIPE_STREAMS * DEC_NUM);
+    return 4'(CLIENT_PIPE1 * (stream % DEC_NUM) + stream / DEC_NUM);
+  endfunction
+
+  // The stream of each read and write port of the engine
+  function automatic int read_stream(int port);
+    if (port == READS - 1) return PIPE_STREAMS * DEC_NUM;
+    return (port % PIPE_READS) * DEC_NUM + port / PIPE_READS;
+  endfunction
+
+  function automatic int write_stream(int port);
+    if (port >= PIPE_WRITES * DEC_NUM) return PIPE_STREAMS * DEC_NUM + 1 + port - PIPE_WRITES * DEC_NUM;
+    return (PIPE_READS + port % PIPE_WRITES) * DEC_NUM + port / PIPE_WRITES;
+  endfunction
+
+  // Walker state, sleep slot and burst entry of every stream
+  logic [2:0] walk_state[0:STREAMS-1];
+  logic [2:0] walk_slot[0:STREAMS-1];
+  logic [5:0] rd_entry[0:READS-1];
+  logic [5:0] wr_entry[0:WRITES-1];
+  logic [51:0] rd_vpn[0:READS-1];
+  logic [51:0] wr_vpn[0:WRITES-1];
+
+  for (genvar p = 0; p < DEC_NUM; p++) begin : g_pipe
+    assign walk_state[p] = lgz_dma.g_pipe[p].u_rin.u_walk.state;
+    assign walk_state[DEC_NUM+p] = lgz_dma.g_pipe[p].u_hrd.u_walk.state;
+    assign walk_state[2*DEC_NUM+p] = lgz_dma.g_pipe[p].u_hwr.u_walk.state;
+    assign walk_state[3*DEC_NUM+p] = lgz_dma.g_pipe[p].u_owr.u_walk.state;
+    assign walk_slot[p] = lgz_dma.g_pipe[p].u_rin.u_walk.sleep_slot;
+    assign walk_slot[DEC_NUM+p] = lgz_dma.g_pipe[p].u_hrd.u_walk.sleep_slot;
+    assign walk_slot[2*DEC_NUM+p] = lgz_dma.g_pipe[p].u_hwr.u_walk.sleep_slot;
+    assign walk_slot[3*DEC_NUM+p] = lgz_dma.g_pipe[p].u_owr.u_walk.sleep_slot;
+    assign rd_entry[2*p] = lgz_dma.g_pipe[p].u_rin.ch_entry;
+    assign rd_entry[2*p+1] = lgz_dma.g_pipe[p].u_hrd.ch_entry;
+    assign wr_entry[2*p] = lgz_dma.g_pipe[p].u_hwr.ch_entry;
+    assign wr_entry[2*p+1] = lgz_dma.g_pipe[p].u_owr.ch_entry;
+    assign rd_vpn[2*p] = lgz_dma.g_pipe[p].u_rin.u_walk.lk_vpn;
+    assign rd_vpn[2*p+1] = lgz_dma.g_pipe[p].u_hrd.u_walk.lk_vpn;
+    assign wr_vpn[2*p] = lgz_dma.g_pipe[p].u_hwr.u_walk.lk_vpn;
+    assign wr_vpn[2*p+1] = lgz_dma.g_pipe[p].u_owr.u_walk.lk_vpn;
+  end
+
+  assign walk_state[4*DEC_NUM] = lgz_dma.u_erd.u_walk.state;
+  assign walk_state[4*DEC_NUM+1] = lgz_dma.u_ewr.u_walk.state;
+  assign walk_state[4*DEC_NUM+2] = lgz_dma.u_rec.u_walk.state;
+  assign walk_slot[4*DEC_NUM] = lgz_dma.u_erd.u_walk.sleep_slot;
+  assign walk_slot[4*DEC_NUM+1] = lgz_dma.u_ewr.u_walk.sleep_slot;
+  assign walk_slot[4*DEC_NUM+2] = lgz_dma.u_rec.u_walk.sleep_slot;
+  assign rd_entry[READS-1] = lgz_dma.u_erd.ch_entry;
+  assign wr_entry[WRITES-2] = lgz_dma.u_ewr.ch_entry;
+  assign wr_entry[WRITES-1] = lgz_dma.u_rec.ch_entry;
+  assign rd_vpn[READS-1] = lgz_dma.u_erd.u_walk.lk_vpn;
+  assign wr_vpn[WRITES-2] = lgz_dma.u_ewr.u_walk.lk_vpn;
+  assign wr_vpn[WRITES-1] = lgz_dma.u_rec.u_walk.lk_vpn;
 
   int generation[64];
   int matched_generation[64];
@@ -123,12 +189,81 @@ module lgz_dma_chk (
   );
 
   // A stream that waits for a translation waits on a busy slot
-  for (genvar c = 0; c < 7; c++) begin : g_walk
+  for (genvar s = 0; s < STREAMS; s++) begin : g_walk
     a_sleep_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
-      walk_state[c] == W_SLEEP |-> slot_state[walk_slot[c]] != SLOT_FREE)
-    else $error("client %0d waits on slot %0d, which is free", c, walk_slot[c]);
+      walk_state[s] == W_SLEEP |-> !slot_free[walk_slot[s]])
+    else $error("stream with ID %0d waits on slot %0d, which is free", stream_id(s), walk_slot[s]);
   end
+
+  // Each burst carries the ID of its stream and the PASID and privilege
+  // that the stream was opened with
+  logic [19:0] open_pasid[0:STREAMS-1];
+  logic open_priv[0:STREAMS-1];
+  logic [3:0] ar_want_id;
+  logic [20:0] ar_want_user;
+  logic [3:0] aw_want_id;
+  logic [20:0] aw_want_user;
+  logic [2*DEC_NUM:0] r_want;
+  logic [2*DEC_NUM+1:0] b_want;
+
+  always @(posedge clk) begin
+    for (int s = 0; s < STREAMS; s++) begin
+      if (cmd_valid[s] && cmd_ready[s]) begin
+        open_pasid[s] <= cmd_pasid[20*s+:20];
+        open_priv[s]  <= cmd_priv[s];
+      end
+    end
+  end
+
+  always_comb begin
+    ar_want_id = '0;
+    ar_want_user = '0;
+    for (int r = 0; r < READS; r++) begin
+      if (ar_grant[r]) begin
+        ar_want_id = stream_id(read_stream(r));
+        ar_want_user = {open_priv[read_stream(r)], open_pasid[read_stream(r)]};
+      end
+      r_want[r] = m_rvalid && m_rready && (m_rid == stream_id(read_stream(r)));
+    end
+    aw_want_id = '0;
+    aw_want_user = '0;
+    for (int w = 0; w < WRITES; w++) begin
+      if (aw_grant[w]) begin
+        aw_want_id = stream_id(write_stream(w));
+        aw_want_user = {open_priv[write_stream(w)], open_pasid[write_stream(w)]};
+      end
+      b_want[w] = m_bvalid && m_bready && (m_bid == stream_id(write_stream(w)));
+    end
+  end
+
+  a_ar_grant_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ar_grant))
+  else $error("read bursts of two streams granted at once");
+
+  a_aw_grant_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aw_grant))
+  else $error("write bursts of two streams granted at once");
+
+  a_ar_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |ar_grant |=> m_arvalid && m_arid == $past(ar_want_id) && m_aruser == $past(ar_want_user))
+  else $error("read burst with ID %0d and user bits %h, expected %0d and %h", m_arid, m_aruser,
+              $past(ar_want_id), $past(ar_want_user));
+
+  a_aw_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    |aw_grant |=> m_awvalid && m_awid == $past(aw_want_id) && m_awuser == $past(aw_want_user))
+  else $error("write burst with ID %0d and user bits %h, expected %0d and %h", m_awid, m_awuser,
+              $past(aw_want_id), $past(aw_want_user));
+
+  a_r_route :
+  assert property (@(posedge clk) disable iff (!rst_n) r_mine == r_want)
+  else $error("read data with ID %0d delivered to ports %b", m_rid, r_mine);
+
+  a_b_route :
+  assert property (@(posedge clk) disable iff (!rst_n) b_mine == b_want)
+  else $error("write response with ID %0d delivered to ports %b", m_bid, b_mine);
 
   // Burst form
   a_ar_4k :
@@ -165,20 +300,20 @@ module lgz_dma_chk (
         apply_cycle = cycle;
         foreach (matched_generation[e]) matched_generation[e] = generation[e];
       end
-      for (int r = 0; r < 3; r++) begin
+      for (int r = 0; r < READS; r++) begin
         if (ar_grant[r]) begin
           if (!ent_visible[rd_entry[r]] && ent_inuse[rd_entry[r]] == 0)
             $error("read issued with entry %0d, which no count holds", rd_entry[r]);
-          reads.push_back('{id: 4'(r == 2 ? 4 : r), pasid: rd_pasid[r], vpn: rd_vpn[r],
+          reads.push_back('{id: stream_id(read_stream(r)), pasid: ar_pasid[r], vpn: rd_vpn[r],
                           entry: rd_entry[r], generation: generation[rd_entry[r]], issued: cycle
                           });
         end
       end
-      for (int w = 0; w < 4; w++) begin
+      for (int w = 0; w < WRITES; w++) begin
         if (aw_grant[w]) begin
           if (!ent_visible[wr_entry[w]] && ent_inuse[wr_entry[w]] == 0)
             $error("write issued with entry %0d, which no count holds", wr_entry[w]);
-          writes.push_back('{id: 4'(w < 2 ? w + 2 : w + 3), pasid: wr_pasid[w], vpn: wr_vpn[w],
+          writes.push_back('{id: stream_id(write_stream(w)), pasid: aw_pasid[w], vpn: wr_vpn[w],
                            entry: wr_entry[w], generation: generation[wr_entry[w]], issued: cycle
                            });
         end
@@ -199,8 +334,10 @@ module lgz_dma_chk (
         if (index < 0) $error("write response for ID %0d with nothing outstanding", m_bid);
         else writes.delete(index);
       end
-      if (reads_out > 64) $error("%0d reads outstanding", reads_out);
-      if (writes_out > 32) $error("%0d writes outstanding", writes_out);
+      if (reads_out > DMA_READS_MAX) $error("%0d reads outstanding", reads_out);
+      if (writes_out > DMA_WRITES_MAX) $error("%0d writes outstanding", writes_out);
+      if (reads.size() > DMA_READS_MAX) $error("%0d reads issued and not retired", reads.size());
+      if (writes.size() > DMA_WRITES_MAX) $error("%0d writes issued and not retired", writes.size());
 
       // Nothing issued before the invalidation applied to a page in its range,
       // and nothing that used a matched entry, is outstanding at its completion
@@ -225,7 +362,9 @@ module lgz_dma_chk (
 
 endmodule
 
-bind lgz_dma lgz_dma_chk u_dma_chk (
+bind lgz_dma lgz_dma_chk #(
+    .DEC_NUM(DEC_NUM)
+) u_dma_chk (
     .clk(clk),
     .rst_n(rst_n),
     .m_awvalid(m_awvalid),
@@ -252,14 +391,28 @@ bind lgz_dma lgz_dma_chk u_dma_chk (
     .m_rready(m_rready),
     .m_rid(m_rid),
     .m_rlast(m_rlast),
+    .cmd_valid({
+      rec_cmd_valid, ewr_cmd_valid, erd_cmd_valid, owr_cmd_valid, hwr_cmd_valid, hrd_cmd_valid,
+      rin_cmd_valid
+    }),
+    .cmd_ready({
+      rec_cmd_ready, ewr_cmd_ready, erd_cmd_ready, owr_cmd_ready, hwr_cmd_ready, hrd_cmd_ready,
+      rin_cmd_ready
+    }),
+    .cmd_pasid({
+      rec_cmd_pasid, ewr_cmd_pasid, erd_cmd_pasid, owr_cmd_pasid, hwr_cmd_pasid, hrd_cmd_pasid,
+      rin_cmd_pasid
+    }),
+    .cmd_priv({
+      rec_cmd_priv, ewr_cmd_priv, erd_cmd_priv, owr_cmd_priv, hwr_cmd_priv, hrd_cmd_priv,
+      rin_cmd_priv
+    }),
     .ar_grant(ar_grant),
     .aw_grant(aw_grant),
-    .rd_entry('{u_rin.ch_entry, u_hrd.ch_entry, u_erd.ch_entry}),
-    .wr_entry('{u_hwr.ch_entry, u_owr.ch_entry, u_ewr.ch_entry, u_rec.ch_entry}),
-    .rd_vpn('{u_rin.lk_vpn, u_hrd.lk_vpn, u_erd.lk_vpn}),
-    .wr_vpn('{u_hwr.lk_vpn, u_owr.lk_vpn, u_ewr.lk_vpn, u_rec.lk_vpn}),
-    .rd_pasid('{ar_pasid[0], ar_pasid[1], ar_pasid[2]}),
-    .wr_pasid('{aw_pasid[0], aw_pasid[1], aw_pasid[2], aw_pasid[3]}),
+    .r_mine(r_mine),
+    .b_mine(b_mine),
+    .ar_pasid(ar_pasid),
+    .aw_pasid(aw_pasid),
     .ent_inuse(u_atc.ent_inuse),
     .ent_visible(u_atc.ent_visible),
     .install(u_atc.install),
@@ -274,29 +427,177 @@ bind lgz_dma lgz_dma_chk u_dma_chk (
     .inv_req_vpn_last(inv_req_vpn_last),
     .inv_cpl_valid(inv_cpl_valid),
     .inv_cpl_ready(inv_cpl_ready),
-    .walk_state(
-    '{
-        u_rin.u_walk.state,
-        u_hrd.u_walk.state,
-        u_hwr.u_walk.state,
-        u_owr.u_walk.state,
-        u_erd.u_walk.state,
-        u_ewr.u_walk.state,
-        u_rec.u_walk.state
-    }
-    ),
-    .walk_slot(
-    '{
-        u_rin.u_walk.sleep_slot,
-        u_hrd.u_walk.sleep_slot,
-        u_hwr.u_walk.sleep_slot,
-        u_owr.u_walk.sleep_slot,
-        u_erd.u_walk.sleep_slot,
-        u_ewr.u_walk.sleep_slot,
-        u_rec.u_walk.sleep_slot
-    }
-    ),
-    .slot_state(u_atc.slot_state)
+    .slot_free(u_atc.slot_free_vec)
+);
+
+// Read stream checker
+module lgz_dma_rd_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic live,
+    input logic cmd_valid,
+    input logic cmd_ready,
+    input logic [31:0] cmd_len,
+    input logic rd_valid,
+    input logic rd_ready,
+    input logic [511:0] rd_data,
+    input logic rd_last,
+    input logic done_valid,
+    input logic [1:0] done_status,
+    input logic [31:0] done_bytes,
+    input logic cancel
+);
+  logic open;
+  logic [31:0] length;
+  logic [32:0] beats;
+  logic [32:0] total;
+
+  assign total = ({1'b0, length} + 33'd63) >> 6;
+
+  // Follow the open stream and count its beats
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open  <= 1'b0;
+      beats <= '0;
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        open   <= 1'b1;
+        length <= cmd_len;
+        beats  <= '0;
+      end else begin
+        if (rd_valid && rd_ready) beats <= beats + 1'b1;
+        if (done_valid) open <= 1'b0;
+      end
+    end
+  end
+
+  a_quiet_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !live |-> !cmd_ready && !rd_valid && !done_valid)
+  else $error("read stream active in the first cycle after reset");
+
+  a_one_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> !open || done_valid)
+  else $error("read stream takes a command while one is open");
+
+  a_beat_open :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid || done_valid |-> open)
+  else $error("read beat or end with no stream open");
+
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_valid && !rd_ready && !cancel |=> (rd_valid && $stable({rd_data, rd_last})) || cancel)
+  else $error("read beat dropped or changed before it was taken");
+
+  a_last_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_valid && rd_ready |-> rd_last == (beats == total - 1'b1))
+  else $error("rd_last %0d on beat %0d of %0d", rd_last, beats, total);
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid)
+  else $error("read stream ends twice");
+
+  a_ok_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done_status == 2'd0 |-> beats == total && done_bytes == length)
+  else $error("read stream ends OK after %0d of %0d beats, %0d bytes", beats, total, done_bytes);
+
+endmodule
+
+bind lgz_dma_rd lgz_dma_rd_chk u_rd_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .live       (live),
+    .cmd_valid  (cmd_valid),
+    .cmd_ready  (cmd_ready),
+    .cmd_len    (cmd_len),
+    .rd_valid   (rd_valid),
+    .rd_ready   (rd_ready),
+    .rd_data    (rd_data),
+    .rd_last    (rd_last),
+    .done_valid (done_valid),
+    .done_status(done_status),
+    .done_bytes (done_bytes),
+    .cancel     (cancel)
+);
+
+// Write stream checker
+module lgz_dma_wr_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic live,
+    input logic cmd_valid,
+    input logic cmd_ready,
+    input logic [31:0] cmd_len,
+    input logic wr_valid,
+    input logic wr_ready,
+    input logic done_valid,
+    input logic [1:0] done_status,
+    input logic [31:0] done_bytes
+);
+  logic open;
+  logic [31:0] length;
+  logic [32:0] beats;
+  logic [32:0] total;
+
+  assign total = ({1'b0, length} + 33'd63) >> 6;
+
+  // Follow the open stream and count the beats it takes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open  <= 1'b0;
+      beats <= '0;
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        open   <= 1'b1;
+        length <= cmd_len;
+        beats  <= '0;
+      end else begin
+        if (wr_valid && wr_ready) beats <= beats + 1'b1;
+        if (done_valid) open <= 1'b0;
+      end
+    end
+  end
+
+  a_quiet_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !live |-> !cmd_ready && !wr_ready && !done_valid)
+  else $error("write stream active in the first cycle after reset");
+
+  a_one_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> !open || done_valid)
+  else $error("write stream takes a command while one is open");
+
+  a_beat_open :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_ready || done_valid |-> open)
+  else $error("write beat taken or end with no stream open");
+
+  a_beat_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_ready |-> beats < total)
+  else $error("write stream takes beat %0d of %0d", beats + 1, total);
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid)
+  else $error("write stream ends twice");
+
+  a_ok_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done_status == 2'd0 |-> beats == total && done_bytes == length)
+  else $error("write stream ends OK after %0d of %0d beats, %0d bytes", beats, total, done_bytes);
+
+endmodule
+
+bind lgz_dma_wr lgz_dma_wr_chk u_wr_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .live       (live),
+    .cmd_valid  (cmd_valid),
+    .cmd_ready  (cmd_ready),
+    .cmd_len    (cmd_len),
+    .wr_valid   (wr_valid),
+    .wr_ready   (wr_ready),
+    .done_valid (done_valid),
+    .done_status(done_status),
+    .done_bytes (done_bytes)
 );
 
 // Burst walker checker
@@ -333,11 +634,6 @@ module lgz_dma_walk_chk (
     input logic [31:0] remain
 );
   `include "lgz_mem.vh"
-  localparam logic [2:0] W_RESV = 3'd2;
-  localparam logic [2:0] W_ASK = 3'd3;
-  localparam logic [2:0] W_PEND = 3'd4;
-  localparam logic [2:0] W_SLEEP = 3'd5;
-  localparam logic [2:0] W_OUT = 3'd6;
 
   logic lookup_open;
   logic sleep_open;

@@ -160,6 +160,8 @@ module lgz_dma (
     rec_done_addr,
     rec_cancel
 );
+  parameter DEC_NUM = 2;
+
   `include "lgz_params.vh"
   `include "lgz_mem.vh"
 
@@ -229,68 +231,70 @@ module lgz_dma (
   input wire inv_cpl_ready;
   output wire [ITAG_W-1:0] inv_cpl_tag;
 
-  input wire rin_cmd_valid;
-  output wire rin_cmd_ready;
-  input wire [PASID_W-1:0] rin_cmd_pasid;
-  input wire rin_cmd_priv;
-  input wire [ADDR_W-1:0] rin_cmd_addr;
-  input wire [LEN_W-1:0] rin_cmd_len;
-  output wire rin_rd_valid;
-  input wire rin_rd_ready;
-  output wire [BEAT_W-1:0] rin_rd_data;
-  output wire rin_rd_last;
-  output wire rin_done_valid;
-  output wire [DMA_STATUS_W-1:0] rin_done_status;
-  output wire [LEN_W-1:0] rin_done_bytes;
-  output wire [ADDR_W-1:0] rin_done_addr;
-  input wire rin_cancel;
+  // Streams of each decoder pipeline, pipeline p in [p*w +: w]
+  input wire [DEC_NUM-1:0] rin_cmd_valid;
+  output wire [DEC_NUM-1:0] rin_cmd_ready;
+  input wire [DEC_NUM*PASID_W-1:0] rin_cmd_pasid;
+  input wire [DEC_NUM-1:0] rin_cmd_priv;
+  input wire [DEC_NUM*ADDR_W-1:0] rin_cmd_addr;
+  input wire [DEC_NUM*LEN_W-1:0] rin_cmd_len;
+  output wire [DEC_NUM-1:0] rin_rd_valid;
+  input wire [DEC_NUM-1:0] rin_rd_ready;
+  output wire [DEC_NUM*BEAT_W-1:0] rin_rd_data;
+  output wire [DEC_NUM-1:0] rin_rd_last;
+  output wire [DEC_NUM-1:0] rin_done_valid;
+  output wire [DEC_NUM*DMA_STATUS_W-1:0] rin_done_status;
+  output wire [DEC_NUM*LEN_W-1:0] rin_done_bytes;
+  output wire [DEC_NUM*ADDR_W-1:0] rin_done_addr;
+  input wire [DEC_NUM-1:0] rin_cancel;
 
-  input wire hrd_cmd_valid;
-  output wire hrd_cmd_ready;
-  input wire [PASID_W-1:0] hrd_cmd_pasid;
-  input wire hrd_cmd_priv;
-  input wire [ADDR_W-1:0] hrd_cmd_addr;
-  input wire [LEN_W-1:0] hrd_cmd_len;
-  output wire hrd_rd_valid;
-  input wire hrd_rd_ready;
-  output wire [BEAT_W-1:0] hrd_rd_data;
-  output wire hrd_rd_last;
-  output wire hrd_done_valid;
-  output wire [DMA_STATUS_W-1:0] hrd_done_status;
-  output wire [LEN_W-1:0] hrd_done_bytes;
-  output wire [ADDR_W-1:0] hrd_done_addr;
-  input wire hrd_cancel;
+  input wire [DEC_NUM-1:0] hrd_cmd_valid;
+  output wire [DEC_NUM-1:0] hrd_cmd_ready;
+  input wire [DEC_NUM*PASID_W-1:0] hrd_cmd_pasid;
+  input wire [DEC_NUM-1:0] hrd_cmd_priv;
+  input wire [DEC_NUM*ADDR_W-1:0] hrd_cmd_addr;
+  input wire [DEC_NUM*LEN_W-1:0] hrd_cmd_len;
+  output wire [DEC_NUM-1:0] hrd_rd_valid;
+  input wire [DEC_NUM-1:0] hrd_rd_ready;
+  output wire [DEC_NUM*BEAT_W-1:0] hrd_rd_data;
+  output wire [DEC_NUM-1:0] hrd_rd_last;
+  output wire [DEC_NUM-1:0] hrd_done_valid;
+  output wire [DEC_NUM*DMA_STATUS_W-1:0] hrd_done_status;
+  output wire [DEC_NUM*LEN_W-1:0] hrd_done_bytes;
+  output wire [DEC_NUM*ADDR_W-1:0] hrd_done_addr;
+  input wire [DEC_NUM-1:0] hrd_cancel;
 
-  input wire hwr_cmd_valid;
-  output wire hwr_cmd_ready;
-  input wire [PASID_W-1:0] hwr_cmd_pasid;
-  input wire hwr_cmd_priv;
-  input wire [ADDR_W-1:0] hwr_cmd_addr;
-  input wire [LEN_W-1:0] hwr_cmd_len;
-  input wire hwr_wr_valid;
-  output wire hwr_wr_ready;
-  input wire [BEAT_W-1:0] hwr_wr_data;
-  output wire hwr_done_valid;
-  output wire [DMA_STATUS_W-1:0] hwr_done_status;
-  output wire [LEN_W-1:0] hwr_done_bytes;
-  output wire [ADDR_W-1:0] hwr_done_addr;
-  input wire hwr_cancel;
+  input wire [DEC_NUM-1:0] hwr_cmd_valid;
+  output wire [DEC_NUM-1:0] hwr_cmd_ready;
+  input wire [DEC_NUM*PASID_W-1:0] hwr_cmd_pasid;
+  input wire [DEC_NUM-1:0] hwr_cmd_priv;
+  input wire [DEC_NUM*ADDR_W-1:0] hwr_cmd_addr;
+  input wire [DEC_NUM*LEN_W-1:0] hwr_cmd_len;
+  input wire [DEC_NUM-1:0] hwr_wr_valid;
+  output wire [DEC_NUM-1:0] hwr_wr_ready;
+  input wire [DEC_NUM*BEAT_W-1:0] hwr_wr_data;
+  output wire [DEC_NUM-1:0] hwr_done_valid;
+  output wire [DEC_NUM*DMA_STATUS_W-1:0] hwr_done_status;
+  output wire [DEC_NUM*LEN_W-1:0] hwr_done_bytes;
+  output wire [DEC_NUM*ADDR_W-1:0] hwr_done_addr;
+  input wire [DEC_NUM-1:0] hwr_cancel;
 
-  input wire owr_cmd_valid;
-  output wire owr_cmd_ready;
-  input wire [PASID_W-1:0] owr_cmd_pasid;
-  input wire owr_cmd_priv;
-  input wire [ADDR_W-1:0] owr_cmd_addr;
-  input wire [LEN_W-1:0] owr_cmd_len;
-  input wire owr_wr_valid;
-  output wire owr_wr_ready;
-  input wire [BEAT_W-1:0] owr_wr_data;
-  output wire owr_done_valid;
-  output wire [DMA_STATUS_W-1:0] owr_done_status;
-  output wire [LEN_W-1:0] owr_done_bytes;
-  output wire [ADDR_W-1:0] owr_done_addr;
-  input wire owr_cancel;
+  input wire [DEC_NUM-1:0] owr_cmd_valid;
+  output wire [DEC_NUM-1:0] owr_cmd_ready;
+  input wire [DEC_NUM*PASID_W-1:0] owr_cmd_pasid;
+  input wire [DEC_NUM-1:0] owr_cmd_priv;
+  input wire [DEC_NUM*ADDR_W-1:0] owr_cmd_addr;
+  input wire [DEC_NUM*LEN_W-1:0] owr_cmd_len;
+  input wire [DEC_NUM-1:0] owr_wr_valid;
+  output wire [DEC_NUM-1:0] owr_wr_ready;
+  input wire [DEC_NUM*BEAT_W-1:0] owr_wr_data;
+  output wire [DEC_NUM-1:0] owr_done_valid;
+  output wire [DEC_NUM*DMA_STATUS_W-1:0] owr_done_status;
+  output wire [DEC_NUM*LEN_W-1:0] owr_done_bytes;
+  output wire [DEC_NUM*ADDR_W-1:0] owr_done_addr;
+  input wire [DEC_NUM-1:0] owr_cancel;
 
+  // Shared streams
   input wire erd_cmd_valid;
   output wire erd_cmd_ready;
   input wire [PASID_W-1:0] erd_cmd_pasid;
@@ -337,28 +341,32 @@ module lgz_dma (
   output wire [ADDR_W-1:0] rec_done_addr;
   input wire rec_cancel;
 
-
-  localparam [DMA_CLIENTS-1:0] WRITE_CLIENTS = 7'b1101100;
-  localparam [MEM_ID_W-1:0] ID_RIN = CLIENT_RDM_IN;
-  localparam [MEM_ID_W-1:0] ID_HRD = CLIENT_HARQ_RD;
-  localparam [MEM_ID_W-1:0] ID_ERD = CLIENT_ENC_RD;
-  localparam [MEM_ID_W-1:0] ID_HWR = CLIENT_HARQ_WR;
-  localparam [MEM_ID_W-1:0] ID_OWR = CLIENT_OUT_WR;
-  localparam [MEM_ID_W-1:0] ID_EWR = CLIENT_ENC_WR;
-  localparam [MEM_ID_W-1:0] ID_REC = CLIENT_REC_WR;
+  localparam CLIENTS = PIPE_STREAMS * DEC_NUM + SHARED_STREAMS;
+  localparam READS = PIPE_READS * DEC_NUM + SHARED_READS;
+  localparam WRITES = PIPE_WRITES * DEC_NUM + SHARED_WRITES;
+  localparam ERD_CLIENT = CLIENT_ENC_RD;
+  localparam EWR_CLIENT = CLIENT_ENC_WR;
+  localparam REC_CLIENT = CLIENT_REC_WR;
+  localparam ERD_PORT = READS - 1;
+  localparam EWR_PORT = WRITES - 2;
+  localparam REC_PORT = WRITES - 1;
+  localparam [MEM_ID_W-1:0] ERD_ID = CLIENT_ENC_RD;
+  localparam [MEM_ID_W-1:0] EWR_ID = CLIENT_ENC_WR;
+  localparam [MEM_ID_W-1:0] REC_ID = CLIENT_REC_WR;
   localparam [DMA_OUT_W-1:0] READS_MAX = DMA_READS_MAX[DMA_OUT_W-1:0];
   localparam [DMA_OUT_W-1:0] WRITES_MAX = DMA_WRITES_MAX[DMA_OUT_W-1:0];
-  localparam WQ_ENTRY_W = 2 + BEATS_W;
+  localparam WQ_ENTRY_W = WRITES + BEATS_W;
 
   reg live;
 
-  // Lookup requests of the seven streams
-  wire [DMA_CLIENTS-1:0] lk_req;
-  wire [PASID_W-1:0] lk_pasid[0:DMA_CLIENTS-1];
-  wire [DMA_CLIENTS-1:0] lk_priv;
-  wire [VPN_W-1:0] lk_vpn[0:DMA_CLIENTS-1];
-  wire [DMA_CLIENTS-1:0] lk_grant;
-  wire [DMA_CLIENTS-1:0] res_mine;
+  // Lookup requests of every stream
+  wire [CLIENTS-1:0] lk_req;
+  wire [PASID_W-1:0] lk_pasid[0:CLIENTS-1];
+  wire [CLIENTS-1:0] lk_priv;
+  wire [VPN_W-1:0] lk_vpn[0:CLIENTS-1];
+  wire [CLIENTS-1:0] lk_grant;
+  wire [CLIENTS-1:0] client_write;
+  wire [CLIENTS-1:0] res_mine;
   reg lk_valid_q;
   reg [CLIENT_W-1:0] lk_client_q;
   reg [PASID_W-1:0] lk_pasid_q;
@@ -388,32 +396,42 @@ module lgz_dma (
   reg [ATC_ENTRY_W-1:0] ret_wr_entry;
 
   // Read issue
-  wire [DMA_READ_CLIENTS-1:0] ar_req;
-  wire [ADDR_W-1:0] ar_addr[0:DMA_READ_CLIENTS-1];
-  wire [AXI_LEN_W-1:0] ar_len[0:DMA_READ_CLIENTS-1];
-  wire [PASID_W-1:0] ar_pasid[0:DMA_READ_CLIENTS-1];
-  wire [DMA_READ_CLIENTS-1:0] ar_priv;
-  wire [DMA_READ_CLIENTS-1:0] ar_grant;
+  wire [READS-1:0] ar_req;
+  wire [ADDR_W-1:0] ar_addr[0:READS-1];
+  wire [AXI_LEN_W-1:0] ar_len[0:READS-1];
+  wire [PASID_W-1:0] ar_pasid[0:READS-1];
+  wire [READS-1:0] ar_priv;
+  wire [READS-1:0] ar_grant;
+  wire [MEM_ID_W-1:0] read_id[0:READS-1];
+  reg [MEM_ID_W-1:0] ar_sel_id;
+  reg [ADDR_W-1:0] ar_sel_addr;
+  reg [AXI_LEN_W-1:0] ar_sel_len;
+  reg [MEM_USER_W-1:0] ar_sel_user;
   wire ar_open;
-  wire [DMA_READ_CLIENTS-1:0] r_mine;
-  wire [ATC_ENTRY_W-1:0] rd_ret_entry[0:DMA_READ_CLIENTS-1];
+  wire [READS-1:0] r_mine;
+  wire [ATC_ENTRY_W-1:0] rd_ret_entry[0:READS-1];
   wire r_take;
   reg [DMA_OUT_W-1:0] reads_out;
 
   // Write issue
-  wire [DMA_WRITE_CLIENTS-1:0] aw_req;
-  wire [ADDR_W-1:0] aw_addr[0:DMA_WRITE_CLIENTS-1];
-  wire [AXI_LEN_W-1:0] aw_len[0:DMA_WRITE_CLIENTS-1];
-  wire [PASID_W-1:0] aw_pasid[0:DMA_WRITE_CLIENTS-1];
-  wire [DMA_WRITE_CLIENTS-1:0] aw_priv;
-  wire [DMA_WRITE_CLIENTS-1:0] aw_grant;
+  wire [WRITES-1:0] aw_req;
+  wire [ADDR_W-1:0] aw_addr[0:WRITES-1];
+  wire [AXI_LEN_W-1:0] aw_len[0:WRITES-1];
+  wire [PASID_W-1:0] aw_pasid[0:WRITES-1];
+  wire [WRITES-1:0] aw_priv;
+  wire [WRITES-1:0] aw_grant;
+  wire [MEM_ID_W-1:0] write_id[0:WRITES-1];
+  reg [MEM_ID_W-1:0] aw_sel_id;
+  reg [ADDR_W-1:0] aw_sel_addr;
+  reg [AXI_LEN_W-1:0] aw_sel_len;
+  reg [MEM_USER_W-1:0] aw_sel_user;
   wire aw_open;
-  wire [DMA_WRITE_CLIENTS-1:0] w_valid;
-  wire [BEAT_W-1:0] w_data[0:DMA_WRITE_CLIENTS-1];
-  wire [STRB_W-1:0] w_strb[0:DMA_WRITE_CLIENTS-1];
-  wire [DMA_WRITE_CLIENTS-1:0] w_pop;
-  wire [DMA_WRITE_CLIENTS-1:0] b_mine;
-  wire [ATC_ENTRY_W-1:0] wr_ret_entry[0:DMA_WRITE_CLIENTS-1];
+  wire [WRITES-1:0] w_valid;
+  wire [BEAT_W-1:0] w_data[0:WRITES-1];
+  wire [STRB_W-1:0] w_strb[0:WRITES-1];
+  wire [WRITES-1:0] w_pop;
+  wire [WRITES-1:0] b_mine;
+  wire [ATC_ENTRY_W-1:0] wr_ret_entry[0:WRITES-1];
   wire b_take;
   reg [DMA_OUT_W-1:0] writes_out;
 
@@ -421,11 +439,13 @@ module lgz_dma (
   wire wq_in_ready;
   wire wq_valid;
   wire [WQ_ENTRY_W-1:0] wq_data;
-  wire [1:0] wq_index;
+  wire [WRITES-1:0] wq_port;
   wire [BEATS_W-1:0] wq_last;
   wire w_take;
   wire w_next_valid;
   wire w_next_last;
+  reg [BEAT_W-1:0] w_next_data;
+  reg [STRB_W-1:0] w_next_strb;
   reg [BEATS_W-1:0] w_beat;
 
   // Write data output register and its skid register
@@ -438,10 +458,11 @@ module lgz_dma (
   reg [STRB_W-1:0] dma_wskid_strb_s1;
   reg dma_wskid_last_s1;
   wire dma_wout_free;
-  reg [1:0] aw_index;
-  reg [BEATS_W-1:0] aw_last;
 
   integer i;
+  genvar p;
+  genvar r;
+  genvar w;
 
   // Hold every ready low until the cycle after reset
   always @(posedge clk or negedge rst_n) begin
@@ -451,7 +472,7 @@ module lgz_dma (
 
   // Arbitrate lookups
   lgz_rr_arb #(
-      .N(DMA_CLIENTS)
+      .N(CLIENTS)
   ) u_lk_arb (
       .clk   (clk),
       .rst_n (rst_n),
@@ -465,13 +486,11 @@ module lgz_dma (
     sel_pasid = {PASID_W{1'b0}};
     sel_priv = 1'b0;
     sel_vpn = {VPN_W{1'b0}};
-    for (i = 0; i < DMA_CLIENTS; i = i + 1) begin
-      if (lk_grant[i]) begin
-        sel_client = i[CLIENT_W-1:0];
-        sel_pasid = lk_pasid[i];
-        sel_priv = lk_priv[i];
-        sel_vpn = lk_vpn[i];
-      end
+    for (i = 0; i < CLIENTS; i = i + 1) begin
+      sel_client = sel_client | (i[CLIENT_W-1:0] & {CLIENT_W{lk_grant[i]}});
+      sel_pasid = sel_pasid | (lk_pasid[i] & {PASID_W{lk_grant[i]}});
+      sel_priv = sel_priv | (lk_priv[i] & lk_grant[i]);
+      sel_vpn = sel_vpn | (lk_vpn[i] & {VPN_W{lk_grant[i]}});
     end
   end
 
@@ -485,10 +504,10 @@ module lgz_dma (
     lk_pasid_q <= sel_pasid;
     lk_priv_q <= sel_priv;
     lk_vpn_q <= sel_vpn;
-    lk_write_q <= |(lk_grant & WRITE_CLIENTS);
+    lk_write_q <= |(lk_grant & client_write);
   end
 
-  assign res_mine = res_valid ? {{(DMA_CLIENTS - 1) {1'b0}}, 1'b1} << res_client : {DMA_CLIENTS{1'b0}};
+  assign res_mine = res_valid ? {{(CLIENTS - 1) {1'b0}}, 1'b1} << res_client : {CLIENTS{1'b0}};
 
   lgz_atc u_atc (
       .clk              (clk),
@@ -540,100 +559,231 @@ module lgz_dma (
       .inv_cpl_tag      (inv_cpl_tag)
   );
 
-  // Serve the seven streams
-  lgz_dma_rd u_rin (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .live           (live),
-      .cmd_valid      (rin_cmd_valid),
-      .cmd_ready      (rin_cmd_ready),
-      .cmd_pasid      (rin_cmd_pasid),
-      .cmd_priv       (rin_cmd_priv),
-      .cmd_addr       (rin_cmd_addr),
-      .cmd_len        (rin_cmd_len),
-      .rd_valid       (rin_rd_valid),
-      .rd_ready       (rin_rd_ready),
-      .rd_data        (rin_rd_data),
-      .rd_last        (rin_rd_last),
-      .done_valid     (rin_done_valid),
-      .done_status    (rin_done_status),
-      .done_bytes     (rin_done_bytes),
-      .done_addr      (rin_done_addr),
-      .cancel         (rin_cancel),
-      .lk_req         (lk_req[CLIENT_RDM_IN]),
-      .lk_pasid       (lk_pasid[CLIENT_RDM_IN]),
-      .lk_priv        (lk_priv[CLIENT_RDM_IN]),
-      .lk_vpn         (lk_vpn[CLIENT_RDM_IN]),
-      .lk_grant       (lk_grant[CLIENT_RDM_IN]),
-      .res_valid      (res_mine[CLIENT_RDM_IN]),
-      .res_kind       (res_kind),
-      .res_ppn        (res_ppn),
-      .res_entry      (res_entry),
-      .res_slot       (res_slot),
-      .wake_cpl_valid (wake_cpl_valid),
-      .wake_cpl_slot  (wake_cpl_slot),
-      .wake_cpl_fault (wake_cpl_fault),
-      .wake_inst_valid(wake_inst_valid),
-      .wake_inst_slot (wake_inst_slot),
-      .ar_req         (ar_req[0]),
-      .ar_addr        (ar_addr[0]),
-      .ar_len         (ar_len[0]),
-      .ar_pasid       (ar_pasid[0]),
-      .ar_priv        (ar_priv[0]),
-      .ar_grant       (ar_grant[0]),
-      .r_valid        (r_mine[0]),
-      .r_data         (m_rdata),
-      .r_error        (m_rresp[1]),
-      .r_last         (m_rlast),
-      .ret_entry      (rd_ret_entry[0])
-  );
+  // Serve the four streams of each decoder pipeline
+  generate
+    for (p = 0; p < DEC_NUM; p = p + 1) begin : g_pipe
+      localparam integer FIRST_CLIENT = (p == 0) ? 0 : PIPE_STREAMS * p + SHARED_STREAMS;
+      localparam integer RIN_CLIENT = FIRST_CLIENT + CLIENT_RDM_IN;
+      localparam integer HRD_CLIENT = FIRST_CLIENT + CLIENT_HARQ_RD;
+      localparam integer HWR_CLIENT = FIRST_CLIENT + CLIENT_HARQ_WR;
+      localparam integer OWR_CLIENT = FIRST_CLIENT + CLIENT_OUT_WR;
+      localparam integer RIN_PORT = PIPE_READS * p;
+      localparam integer HRD_PORT = PIPE_READS * p + 1;
+      localparam integer HWR_PORT = PIPE_WRITES * p;
+      localparam integer OWR_PORT = PIPE_WRITES * p + 1;
+      localparam [MEM_ID_W-1:0] RIN_ID = CLIENT_PIPE1 * p + CLIENT_RDM_IN;
+      localparam [MEM_ID_W-1:0] HRD_ID = CLIENT_PIPE1 * p + CLIENT_HARQ_RD;
+      localparam [MEM_ID_W-1:0] HWR_ID = CLIENT_PIPE1 * p + CLIENT_HARQ_WR;
+      localparam [MEM_ID_W-1:0] OWR_ID = CLIENT_PIPE1 * p + CLIENT_OUT_WR;
 
-  lgz_dma_rd u_hrd (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .live           (live),
-      .cmd_valid      (hrd_cmd_valid),
-      .cmd_ready      (hrd_cmd_ready),
-      .cmd_pasid      (hrd_cmd_pasid),
-      .cmd_priv       (hrd_cmd_priv),
-      .cmd_addr       (hrd_cmd_addr),
-      .cmd_len        (hrd_cmd_len),
-      .rd_valid       (hrd_rd_valid),
-      .rd_ready       (hrd_rd_ready),
-      .rd_data        (hrd_rd_data),
-      .rd_last        (hrd_rd_last),
-      .done_valid     (hrd_done_valid),
-      .done_status    (hrd_done_status),
-      .done_bytes     (hrd_done_bytes),
-      .done_addr      (hrd_done_addr),
-      .cancel         (hrd_cancel),
-      .lk_req         (lk_req[CLIENT_HARQ_RD]),
-      .lk_pasid       (lk_pasid[CLIENT_HARQ_RD]),
-      .lk_priv        (lk_priv[CLIENT_HARQ_RD]),
-      .lk_vpn         (lk_vpn[CLIENT_HARQ_RD]),
-      .lk_grant       (lk_grant[CLIENT_HARQ_RD]),
-      .res_valid      (res_mine[CLIENT_HARQ_RD]),
-      .res_kind       (res_kind),
-      .res_ppn        (res_ppn),
-      .res_entry      (res_entry),
-      .res_slot       (res_slot),
-      .wake_cpl_valid (wake_cpl_valid),
-      .wake_cpl_slot  (wake_cpl_slot),
-      .wake_cpl_fault (wake_cpl_fault),
-      .wake_inst_valid(wake_inst_valid),
-      .wake_inst_slot (wake_inst_slot),
-      .ar_req         (ar_req[1]),
-      .ar_addr        (ar_addr[1]),
-      .ar_len         (ar_len[1]),
-      .ar_pasid       (ar_pasid[1]),
-      .ar_priv        (ar_priv[1]),
-      .ar_grant       (ar_grant[1]),
-      .r_valid        (r_mine[1]),
-      .r_data         (m_rdata),
-      .r_error        (m_rresp[1]),
-      .r_last         (m_rlast),
-      .ret_entry      (rd_ret_entry[1])
-  );
+      assign client_write[RIN_CLIENT] = 1'b0;
+      assign client_write[HRD_CLIENT] = 1'b0;
+      assign client_write[HWR_CLIENT] = 1'b1;
+      assign client_write[OWR_CLIENT] = 1'b1;
+      assign read_id[RIN_PORT] = RIN_ID;
+      assign read_id[HRD_PORT] = HRD_ID;
+      assign write_id[HWR_PORT] = HWR_ID;
+      assign write_id[OWR_PORT] = OWR_ID;
+
+      lgz_dma_rd u_rin (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .live           (live),
+          .cmd_valid      (rin_cmd_valid[p]),
+          .cmd_ready      (rin_cmd_ready[p]),
+          .cmd_pasid      (rin_cmd_pasid[p*PASID_W+:PASID_W]),
+          .cmd_priv       (rin_cmd_priv[p]),
+          .cmd_addr       (rin_cmd_addr[p*ADDR_W+:ADDR_W]),
+          .cmd_len        (rin_cmd_len[p*LEN_W+:LEN_W]),
+          .rd_valid       (rin_rd_valid[p]),
+          .rd_ready       (rin_rd_ready[p]),
+          .rd_data        (rin_rd_data[p*BEAT_W+:BEAT_W]),
+          .rd_last        (rin_rd_last[p]),
+          .done_valid     (rin_done_valid[p]),
+          .done_status    (rin_done_status[p*DMA_STATUS_W+:DMA_STATUS_W]),
+          .done_bytes     (rin_done_bytes[p*LEN_W+:LEN_W]),
+          .done_addr      (rin_done_addr[p*ADDR_W+:ADDR_W]),
+          .cancel         (rin_cancel[p]),
+          .lk_req         (lk_req[RIN_CLIENT]),
+          .lk_pasid       (lk_pasid[RIN_CLIENT]),
+          .lk_priv        (lk_priv[RIN_CLIENT]),
+          .lk_vpn         (lk_vpn[RIN_CLIENT]),
+          .lk_grant       (lk_grant[RIN_CLIENT]),
+          .res_valid      (res_mine[RIN_CLIENT]),
+          .res_kind       (res_kind),
+          .res_ppn        (res_ppn),
+          .res_entry      (res_entry),
+          .res_slot       (res_slot),
+          .wake_cpl_valid (wake_cpl_valid),
+          .wake_cpl_slot  (wake_cpl_slot),
+          .wake_cpl_fault (wake_cpl_fault),
+          .wake_inst_valid(wake_inst_valid),
+          .wake_inst_slot (wake_inst_slot),
+          .ar_req         (ar_req[RIN_PORT]),
+          .ar_addr        (ar_addr[RIN_PORT]),
+          .ar_len         (ar_len[RIN_PORT]),
+          .ar_pasid       (ar_pasid[RIN_PORT]),
+          .ar_priv        (ar_priv[RIN_PORT]),
+          .ar_grant       (ar_grant[RIN_PORT]),
+          .r_valid        (r_mine[RIN_PORT]),
+          .r_data         (m_rdata),
+          .r_error        (m_rresp[1]),
+          .r_last         (m_rlast),
+          .ret_entry      (rd_ret_entry[RIN_PORT])
+      );
+
+      lgz_dma_rd u_hrd (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .live           (live),
+          .cmd_valid      (hrd_cmd_valid[p]),
+          .cmd_ready      (hrd_cmd_ready[p]),
+          .cmd_pasid      (hrd_cmd_pasid[p*PASID_W+:PASID_W]),
+          .cmd_priv       (hrd_cmd_priv[p]),
+          .cmd_addr       (hrd_cmd_addr[p*ADDR_W+:ADDR_W]),
+          .cmd_len        (hrd_cmd_len[p*LEN_W+:LEN_W]),
+          .rd_valid       (hrd_rd_valid[p]),
+          .rd_ready       (hrd_rd_ready[p]),
+          .rd_data        (hrd_rd_data[p*BEAT_W+:BEAT_W]),
+          .rd_last        (hrd_rd_last[p]),
+          .done_valid     (hrd_done_valid[p]),
+          .done_status    (hrd_done_status[p*DMA_STATUS_W+:DMA_STATUS_W]),
+          .done_bytes     (hrd_done_bytes[p*LEN_W+:LEN_W]),
+          .done_addr      (hrd_done_addr[p*ADDR_W+:ADDR_W]),
+          .cancel         (hrd_cancel[p]),
+          .lk_req         (lk_req[HRD_CLIENT]),
+          .lk_pasid       (lk_pasid[HRD_CLIENT]),
+          .lk_priv        (lk_priv[HRD_CLIENT]),
+          .lk_vpn         (lk_vpn[HRD_CLIENT]),
+          .lk_grant       (lk_grant[HRD_CLIENT]),
+          .res_valid      (res_mine[HRD_CLIENT]),
+          .res_kind       (res_kind),
+          .res_ppn        (res_ppn),
+          .res_entry      (res_entry),
+          .res_slot       (res_slot),
+          .wake_cpl_valid (wake_cpl_valid),
+          .wake_cpl_slot  (wake_cpl_slot),
+          .wake_cpl_fault (wake_cpl_fault),
+          .wake_inst_valid(wake_inst_valid),
+          .wake_inst_slot (wake_inst_slot),
+          .ar_req         (ar_req[HRD_PORT]),
+          .ar_addr        (ar_addr[HRD_PORT]),
+          .ar_len         (ar_len[HRD_PORT]),
+          .ar_pasid       (ar_pasid[HRD_PORT]),
+          .ar_priv        (ar_priv[HRD_PORT]),
+          .ar_grant       (ar_grant[HRD_PORT]),
+          .r_valid        (r_mine[HRD_PORT]),
+          .r_data         (m_rdata),
+          .r_error        (m_rresp[1]),
+          .r_last         (m_rlast),
+          .ret_entry      (rd_ret_entry[HRD_PORT])
+      );
+
+      lgz_dma_wr u_hwr (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .live           (live),
+          .cmd_valid      (hwr_cmd_valid[p]),
+          .cmd_ready      (hwr_cmd_ready[p]),
+          .cmd_pasid      (hwr_cmd_pasid[p*PASID_W+:PASID_W]),
+          .cmd_priv       (hwr_cmd_priv[p]),
+          .cmd_addr       (hwr_cmd_addr[p*ADDR_W+:ADDR_W]),
+          .cmd_len        (hwr_cmd_len[p*LEN_W+:LEN_W]),
+          .wr_valid       (hwr_wr_valid[p]),
+          .wr_ready       (hwr_wr_ready[p]),
+          .wr_data        (hwr_wr_data[p*BEAT_W+:BEAT_W]),
+          .done_valid     (hwr_done_valid[p]),
+          .done_status    (hwr_done_status[p*DMA_STATUS_W+:DMA_STATUS_W]),
+          .done_bytes     (hwr_done_bytes[p*LEN_W+:LEN_W]),
+          .done_addr      (hwr_done_addr[p*ADDR_W+:ADDR_W]),
+          .cancel         (hwr_cancel[p]),
+          .lk_req         (lk_req[HWR_CLIENT]),
+          .lk_pasid       (lk_pasid[HWR_CLIENT]),
+          .lk_priv        (lk_priv[HWR_CLIENT]),
+          .lk_vpn         (lk_vpn[HWR_CLIENT]),
+          .lk_grant       (lk_grant[HWR_CLIENT]),
+          .res_valid      (res_mine[HWR_CLIENT]),
+          .res_kind       (res_kind),
+          .res_ppn        (res_ppn),
+          .res_entry      (res_entry),
+          .res_slot       (res_slot),
+          .wake_cpl_valid (wake_cpl_valid),
+          .wake_cpl_slot  (wake_cpl_slot),
+          .wake_cpl_fault (wake_cpl_fault),
+          .wake_inst_valid(wake_inst_valid),
+          .wake_inst_slot (wake_inst_slot),
+          .aw_req         (aw_req[HWR_PORT]),
+          .aw_addr        (aw_addr[HWR_PORT]),
+          .aw_len         (aw_len[HWR_PORT]),
+          .aw_pasid       (aw_pasid[HWR_PORT]),
+          .aw_priv        (aw_priv[HWR_PORT]),
+          .aw_grant       (aw_grant[HWR_PORT]),
+          .w_valid        (w_valid[HWR_PORT]),
+          .w_data         (w_data[HWR_PORT]),
+          .w_strb         (w_strb[HWR_PORT]),
+          .w_pop          (w_pop[HWR_PORT]),
+          .b_valid        (b_mine[HWR_PORT]),
+          .b_error        (m_bresp[1]),
+          .ret_entry      (wr_ret_entry[HWR_PORT])
+      );
+
+      lgz_dma_wr u_owr (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .live           (live),
+          .cmd_valid      (owr_cmd_valid[p]),
+          .cmd_ready      (owr_cmd_ready[p]),
+          .cmd_pasid      (owr_cmd_pasid[p*PASID_W+:PASID_W]),
+          .cmd_priv       (owr_cmd_priv[p]),
+          .cmd_addr       (owr_cmd_addr[p*ADDR_W+:ADDR_W]),
+          .cmd_len        (owr_cmd_len[p*LEN_W+:LEN_W]),
+          .wr_valid       (owr_wr_valid[p]),
+          .wr_ready       (owr_wr_ready[p]),
+          .wr_data        (owr_wr_data[p*BEAT_W+:BEAT_W]),
+          .done_valid     (owr_done_valid[p]),
+          .done_status    (owr_done_status[p*DMA_STATUS_W+:DMA_STATUS_W]),
+          .done_bytes     (owr_done_bytes[p*LEN_W+:LEN_W]),
+          .done_addr      (owr_done_addr[p*ADDR_W+:ADDR_W]),
+          .cancel         (owr_cancel[p]),
+          .lk_req         (lk_req[OWR_CLIENT]),
+          .lk_pasid       (lk_pasid[OWR_CLIENT]),
+          .lk_priv        (lk_priv[OWR_CLIENT]),
+          .lk_vpn         (lk_vpn[OWR_CLIENT]),
+          .lk_grant       (lk_grant[OWR_CLIENT]),
+          .res_valid      (res_mine[OWR_CLIENT]),
+          .res_kind       (res_kind),
+          .res_ppn        (res_ppn),
+          .res_entry      (res_entry),
+          .res_slot       (res_slot),
+          .wake_cpl_valid (wake_cpl_valid),
+          .wake_cpl_slot  (wake_cpl_slot),
+          .wake_cpl_fault (wake_cpl_fault),
+          .wake_inst_valid(wake_inst_valid),
+          .wake_inst_slot (wake_inst_slot),
+          .aw_req         (aw_req[OWR_PORT]),
+          .aw_addr        (aw_addr[OWR_PORT]),
+          .aw_len         (aw_len[OWR_PORT]),
+          .aw_pasid       (aw_pasid[OWR_PORT]),
+          .aw_priv        (aw_priv[OWR_PORT]),
+          .aw_grant       (aw_grant[OWR_PORT]),
+          .w_valid        (w_valid[OWR_PORT]),
+          .w_data         (w_data[OWR_PORT]),
+          .w_strb         (w_strb[OWR_PORT]),
+          .w_pop          (w_pop[OWR_PORT]),
+          .b_valid        (b_mine[OWR_PORT]),
+          .b_error        (m_bresp[1]),
+          .ret_entry      (wr_ret_entry[OWR_PORT])
+      );
+    end
+  endgenerate
+
+  // Serve the encoder and record streams
+  assign client_write[ERD_CLIENT] = 1'b0;
+  assign client_write[EWR_CLIENT] = 1'b1;
+  assign client_write[REC_CLIENT] = 1'b1;
+  assign read_id[ERD_PORT] = ERD_ID;
+  assign write_id[EWR_PORT] = EWR_ID;
+  assign write_id[REC_PORT] = REC_ID;
 
   lgz_dma_rd u_erd (
       .clk            (clk),
@@ -654,12 +804,12 @@ module lgz_dma (
       .done_bytes     (erd_done_bytes),
       .done_addr      (erd_done_addr),
       .cancel         (erd_cancel),
-      .lk_req         (lk_req[CLIENT_ENC_RD]),
-      .lk_pasid       (lk_pasid[CLIENT_ENC_RD]),
-      .lk_priv        (lk_priv[CLIENT_ENC_RD]),
-      .lk_vpn         (lk_vpn[CLIENT_ENC_RD]),
-      .lk_grant       (lk_grant[CLIENT_ENC_RD]),
-      .res_valid      (res_mine[CLIENT_ENC_RD]),
+      .lk_req         (lk_req[ERD_CLIENT]),
+      .lk_pasid       (lk_pasid[ERD_CLIENT]),
+      .lk_priv        (lk_priv[ERD_CLIENT]),
+      .lk_vpn         (lk_vpn[ERD_CLIENT]),
+      .lk_grant       (lk_grant[ERD_CLIENT]),
+      .res_valid      (res_mine[ERD_CLIENT]),
       .res_kind       (res_kind),
       .res_ppn        (res_ppn),
       .res_entry      (res_entry),
@@ -669,113 +819,17 @@ module lgz_dma (
       .wake_cpl_fault (wake_cpl_fault),
       .wake_inst_valid(wake_inst_valid),
       .wake_inst_slot (wake_inst_slot),
-      .ar_req         (ar_req[2]),
-      .ar_addr        (ar_addr[2]),
-      .ar_len         (ar_len[2]),
-      .ar_pasid       (ar_pasid[2]),
-      .ar_priv        (ar_priv[2]),
-      .ar_grant       (ar_grant[2]),
-      .r_valid        (r_mine[2]),
+      .ar_req         (ar_req[ERD_PORT]),
+      .ar_addr        (ar_addr[ERD_PORT]),
+      .ar_len         (ar_len[ERD_PORT]),
+      .ar_pasid       (ar_pasid[ERD_PORT]),
+      .ar_priv        (ar_priv[ERD_PORT]),
+      .ar_grant       (ar_grant[ERD_PORT]),
+      .r_valid        (r_mine[ERD_PORT]),
       .r_data         (m_rdata),
       .r_error        (m_rresp[1]),
       .r_last         (m_rlast),
-      .ret_entry      (rd_ret_entry[2])
-  );
-
-  lgz_dma_wr u_hwr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .live           (live),
-      .cmd_valid      (hwr_cmd_valid),
-      .cmd_ready      (hwr_cmd_ready),
-      .cmd_pasid      (hwr_cmd_pasid),
-      .cmd_priv       (hwr_cmd_priv),
-      .cmd_addr       (hwr_cmd_addr),
-      .cmd_len        (hwr_cmd_len),
-      .wr_valid       (hwr_wr_valid),
-      .wr_ready       (hwr_wr_ready),
-      .wr_data        (hwr_wr_data),
-      .done_valid     (hwr_done_valid),
-      .done_status    (hwr_done_status),
-      .done_bytes     (hwr_done_bytes),
-      .done_addr      (hwr_done_addr),
-      .cancel         (hwr_cancel),
-      .lk_req         (lk_req[CLIENT_HARQ_WR]),
-      .lk_pasid       (lk_pasid[CLIENT_HARQ_WR]),
-      .lk_priv        (lk_priv[CLIENT_HARQ_WR]),
-      .lk_vpn         (lk_vpn[CLIENT_HARQ_WR]),
-      .lk_grant       (lk_grant[CLIENT_HARQ_WR]),
-      .res_valid      (res_mine[CLIENT_HARQ_WR]),
-      .res_kind       (res_kind),
-      .res_ppn        (res_ppn),
-      .res_entry      (res_entry),
-      .res_slot       (res_slot),
-      .wake_cpl_valid (wake_cpl_valid),
-      .wake_cpl_slot  (wake_cpl_slot),
-      .wake_cpl_fault (wake_cpl_fault),
-      .wake_inst_valid(wake_inst_valid),
-      .wake_inst_slot (wake_inst_slot),
-      .aw_req         (aw_req[0]),
-      .aw_addr        (aw_addr[0]),
-      .aw_len         (aw_len[0]),
-      .aw_pasid       (aw_pasid[0]),
-      .aw_priv        (aw_priv[0]),
-      .aw_grant       (aw_grant[0]),
-      .w_valid        (w_valid[0]),
-      .w_data         (w_data[0]),
-      .w_strb         (w_strb[0]),
-      .w_pop          (w_pop[0]),
-      .b_valid        (b_mine[0]),
-      .b_error        (m_bresp[1]),
-      .ret_entry      (wr_ret_entry[0])
-  );
-
-  lgz_dma_wr u_owr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .live           (live),
-      .cmd_valid      (owr_cmd_valid),
-      .cmd_ready      (owr_cmd_ready),
-      .cmd_pasid      (owr_cmd_pasid),
-      .cmd_priv       (owr_cmd_priv),
-      .cmd_addr       (owr_cmd_addr),
-      .cmd_len        (owr_cmd_len),
-      .wr_valid       (owr_wr_valid),
-      .wr_ready       (owr_wr_ready),
-      .wr_data        (owr_wr_data),
-      .done_valid     (owr_done_valid),
-      .done_status    (owr_done_status),
-      .done_bytes     (owr_done_bytes),
-      .done_addr      (owr_done_addr),
-      .cancel         (owr_cancel),
-      .lk_req         (lk_req[CLIENT_OUT_WR]),
-      .lk_pasid       (lk_pasid[CLIENT_OUT_WR]),
-      .lk_priv        (lk_priv[CLIENT_OUT_WR]),
-      .lk_vpn         (lk_vpn[CLIENT_OUT_WR]),
-      .lk_grant       (lk_grant[CLIENT_OUT_WR]),
-      .res_valid      (res_mine[CLIENT_OUT_WR]),
-      .res_kind       (res_kind),
-      .res_ppn        (res_ppn),
-      .res_entry      (res_entry),
-      .res_slot       (res_slot),
-      .wake_cpl_valid (wake_cpl_valid),
-      .wake_cpl_slot  (wake_cpl_slot),
-      .wake_cpl_fault (wake_cpl_fault),
-      .wake_inst_valid(wake_inst_valid),
-      .wake_inst_slot (wake_inst_slot),
-      .aw_req         (aw_req[1]),
-      .aw_addr        (aw_addr[1]),
-      .aw_len         (aw_len[1]),
-      .aw_pasid       (aw_pasid[1]),
-      .aw_priv        (aw_priv[1]),
-      .aw_grant       (aw_grant[1]),
-      .w_valid        (w_valid[1]),
-      .w_data         (w_data[1]),
-      .w_strb         (w_strb[1]),
-      .w_pop          (w_pop[1]),
-      .b_valid        (b_mine[1]),
-      .b_error        (m_bresp[1]),
-      .ret_entry      (wr_ret_entry[1])
+      .ret_entry      (rd_ret_entry[ERD_PORT])
   );
 
   lgz_dma_wr u_ewr (
@@ -796,12 +850,12 @@ module lgz_dma (
       .done_bytes     (ewr_done_bytes),
       .done_addr      (ewr_done_addr),
       .cancel         (ewr_cancel),
-      .lk_req         (lk_req[CLIENT_ENC_WR]),
-      .lk_pasid       (lk_pasid[CLIENT_ENC_WR]),
-      .lk_priv        (lk_priv[CLIENT_ENC_WR]),
-      .lk_vpn         (lk_vpn[CLIENT_ENC_WR]),
-      .lk_grant       (lk_grant[CLIENT_ENC_WR]),
-      .res_valid      (res_mine[CLIENT_ENC_WR]),
+      .lk_req         (lk_req[EWR_CLIENT]),
+      .lk_pasid       (lk_pasid[EWR_CLIENT]),
+      .lk_priv        (lk_priv[EWR_CLIENT]),
+      .lk_vpn         (lk_vpn[EWR_CLIENT]),
+      .lk_grant       (lk_grant[EWR_CLIENT]),
+      .res_valid      (res_mine[EWR_CLIENT]),
       .res_kind       (res_kind),
       .res_ppn        (res_ppn),
       .res_entry      (res_entry),
@@ -811,19 +865,19 @@ module lgz_dma (
       .wake_cpl_fault (wake_cpl_fault),
       .wake_inst_valid(wake_inst_valid),
       .wake_inst_slot (wake_inst_slot),
-      .aw_req         (aw_req[2]),
-      .aw_addr        (aw_addr[2]),
-      .aw_len         (aw_len[2]),
-      .aw_pasid       (aw_pasid[2]),
-      .aw_priv        (aw_priv[2]),
-      .aw_grant       (aw_grant[2]),
-      .w_valid        (w_valid[2]),
-      .w_data         (w_data[2]),
-      .w_strb         (w_strb[2]),
-      .w_pop          (w_pop[2]),
-      .b_valid        (b_mine[2]),
+      .aw_req         (aw_req[EWR_PORT]),
+      .aw_addr        (aw_addr[EWR_PORT]),
+      .aw_len         (aw_len[EWR_PORT]),
+      .aw_pasid       (aw_pasid[EWR_PORT]),
+      .aw_priv        (aw_priv[EWR_PORT]),
+      .aw_grant       (aw_grant[EWR_PORT]),
+      .w_valid        (w_valid[EWR_PORT]),
+      .w_data         (w_data[EWR_PORT]),
+      .w_strb         (w_strb[EWR_PORT]),
+      .w_pop          (w_pop[EWR_PORT]),
+      .b_valid        (b_mine[EWR_PORT]),
       .b_error        (m_bresp[1]),
-      .ret_entry      (wr_ret_entry[2])
+      .ret_entry      (wr_ret_entry[EWR_PORT])
   );
 
   lgz_dma_wr u_rec (
@@ -844,12 +898,12 @@ module lgz_dma (
       .done_bytes     (rec_done_bytes),
       .done_addr      (rec_done_addr),
       .cancel         (rec_cancel),
-      .lk_req         (lk_req[CLIENT_REC_WR]),
-      .lk_pasid       (lk_pasid[CLIENT_REC_WR]),
-      .lk_priv        (lk_priv[CLIENT_REC_WR]),
-      .lk_vpn         (lk_vpn[CLIENT_REC_WR]),
-      .lk_grant       (lk_grant[CLIENT_REC_WR]),
-      .res_valid      (res_mine[CLIENT_REC_WR]),
+      .lk_req         (lk_req[REC_CLIENT]),
+      .lk_pasid       (lk_pasid[REC_CLIENT]),
+      .lk_priv        (lk_priv[REC_CLIENT]),
+      .lk_vpn         (lk_vpn[REC_CLIENT]),
+      .lk_grant       (lk_grant[REC_CLIENT]),
+      .res_valid      (res_mine[REC_CLIENT]),
       .res_kind       (res_kind),
       .res_ppn        (res_ppn),
       .res_entry      (res_entry),
@@ -859,19 +913,19 @@ module lgz_dma (
       .wake_cpl_fault (wake_cpl_fault),
       .wake_inst_valid(wake_inst_valid),
       .wake_inst_slot (wake_inst_slot),
-      .aw_req         (aw_req[3]),
-      .aw_addr        (aw_addr[3]),
-      .aw_len         (aw_len[3]),
-      .aw_pasid       (aw_pasid[3]),
-      .aw_priv        (aw_priv[3]),
-      .aw_grant       (aw_grant[3]),
-      .w_valid        (w_valid[3]),
-      .w_data         (w_data[3]),
-      .w_strb         (w_strb[3]),
-      .w_pop          (w_pop[3]),
-      .b_valid        (b_mine[3]),
+      .aw_req         (aw_req[REC_PORT]),
+      .aw_addr        (aw_addr[REC_PORT]),
+      .aw_len         (aw_len[REC_PORT]),
+      .aw_pasid       (aw_pasid[REC_PORT]),
+      .aw_priv        (aw_priv[REC_PORT]),
+      .aw_grant       (aw_grant[REC_PORT]),
+      .w_valid        (w_valid[REC_PORT]),
+      .w_data         (w_data[REC_PORT]),
+      .w_strb         (w_strb[REC_PORT]),
+      .w_pop          (w_pop[REC_PORT]),
+      .b_valid        (b_mine[REC_PORT]),
       .b_error        (m_bresp[1]),
-      .ret_entry      (wr_ret_entry[3])
+      .ret_entry      (wr_ret_entry[REC_PORT])
   );
 
   // Issue reads within the outstanding limit
@@ -880,14 +934,27 @@ module lgz_dma (
   assign m_arburst = AXI_BURST_INCR;
 
   lgz_rr_arb #(
-      .N(DMA_READ_CLIENTS)
+      .N(READS)
   ) u_ar_arb (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (ar_req & {DMA_READ_CLIENTS{ar_open}}),
+      .req   (ar_req & {READS{ar_open}}),
       .grant (ar_grant),
       .accept(ar_open)
   );
+
+  always @(*) begin
+    ar_sel_id   = {MEM_ID_W{1'b0}};
+    ar_sel_addr = {ADDR_W{1'b0}};
+    ar_sel_len  = {AXI_LEN_W{1'b0}};
+    ar_sel_user = {MEM_USER_W{1'b0}};
+    for (i = 0; i < READS; i = i + 1) begin
+      ar_sel_id   = ar_sel_id | (read_id[i] & {MEM_ID_W{ar_grant[i]}});
+      ar_sel_addr = ar_sel_addr | (ar_addr[i] & {ADDR_W{ar_grant[i]}});
+      ar_sel_len  = ar_sel_len | (ar_len[i] & {AXI_LEN_W{ar_grant[i]}});
+      ar_sel_user = ar_sel_user | ({ar_priv[i], ar_pasid[i]} & {MEM_USER_W{ar_grant[i]}});
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -898,14 +965,10 @@ module lgz_dma (
       m_aruser <= {MEM_USER_W{1'b0}};
     end else if (|ar_grant) begin
       m_arvalid <= 1'b1;
-      for (i = 0; i < DMA_READ_CLIENTS; i = i + 1) begin
-        if (ar_grant[i]) begin
-          m_araddr <= ar_addr[i];
-          m_arlen  <= ar_len[i];
-          m_aruser <= {ar_priv[i], ar_pasid[i]};
-        end
-      end
-      m_arid <= ar_grant[0] ? ID_RIN : ar_grant[1] ? ID_HRD : ID_ERD;
+      m_arid <= ar_sel_id;
+      m_araddr <= ar_sel_addr;
+      m_arlen <= ar_sel_len;
+      m_aruser <= ar_sel_user;
     end else if (m_arready) begin
       m_arvalid <= 1'b0;
     end
@@ -914,15 +977,19 @@ module lgz_dma (
   // Route read data by ID
   assign m_rready = live;
   assign r_take = m_rvalid && m_rready;
-  assign r_mine[0] = r_take && (m_rid == ID_RIN);
-  assign r_mine[1] = r_take && (m_rid == ID_HRD);
-  assign r_mine[2] = r_take && (m_rid == ID_ERD);
   assign ret_rd_valid = (|r_mine) && m_rlast;
 
+  generate
+    for (r = 0; r < READS; r = r + 1) begin : g_r_route
+      assign r_mine[r] = r_take && (m_rid == read_id[r]);
+    end
+  endgenerate
+
   always @(*) begin
-    ret_rd_entry = rd_ret_entry[0];
-    if (r_mine[1]) ret_rd_entry = rd_ret_entry[1];
-    if (r_mine[2]) ret_rd_entry = rd_ret_entry[2];
+    ret_rd_entry = {ATC_ENTRY_W{1'b0}};
+    for (i = 0; i < READS; i = i + 1) begin
+      ret_rd_entry = ret_rd_entry | (rd_ret_entry[i] & {ATC_ENTRY_W{r_mine[i]}});
+    end
   end
 
   // Issue writes whose data is buffered
@@ -931,23 +998,25 @@ module lgz_dma (
   assign m_awburst = AXI_BURST_INCR;
 
   lgz_rr_arb #(
-      .N(DMA_WRITE_CLIENTS)
+      .N(WRITES)
   ) u_aw_arb (
       .clk   (clk),
       .rst_n (rst_n),
-      .req   (aw_req & {DMA_WRITE_CLIENTS{aw_open}}),
+      .req   (aw_req & {WRITES{aw_open}}),
       .grant (aw_grant),
       .accept(aw_open)
   );
 
   always @(*) begin
-    aw_index = 2'd0;
-    aw_last  = aw_len[0][BEATS_W-1:0];
-    for (i = 0; i < DMA_WRITE_CLIENTS; i = i + 1) begin
-      if (aw_grant[i]) begin
-        aw_index = i[1:0];
-        aw_last  = aw_len[i][BEATS_W-1:0];
-      end
+    aw_sel_id   = {MEM_ID_W{1'b0}};
+    aw_sel_addr = {ADDR_W{1'b0}};
+    aw_sel_len  = {AXI_LEN_W{1'b0}};
+    aw_sel_user = {MEM_USER_W{1'b0}};
+    for (i = 0; i < WRITES; i = i + 1) begin
+      aw_sel_id   = aw_sel_id | (write_id[i] & {MEM_ID_W{aw_grant[i]}});
+      aw_sel_addr = aw_sel_addr | (aw_addr[i] & {ADDR_W{aw_grant[i]}});
+      aw_sel_len  = aw_sel_len | (aw_len[i] & {AXI_LEN_W{aw_grant[i]}});
+      aw_sel_user = aw_sel_user | ({aw_priv[i], aw_pasid[i]} & {MEM_USER_W{aw_grant[i]}});
     end
   end
 
@@ -960,21 +1029,17 @@ module lgz_dma (
       m_awuser <= {MEM_USER_W{1'b0}};
     end else if (|aw_grant) begin
       m_awvalid <= 1'b1;
-      m_awaddr  <= aw_addr[aw_index];
-      m_awlen   <= aw_len[aw_index];
-      m_awuser  <= {aw_priv[aw_index], aw_pasid[aw_index]};
-      case (aw_index)
-        2'd0: m_awid <= ID_HWR;
-        2'd1: m_awid <= ID_OWR;
-        2'd2: m_awid <= ID_EWR;
-        default: m_awid <= ID_REC;
-      endcase
+      m_awid <= aw_sel_id;
+      m_awaddr <= aw_sel_addr;
+      m_awlen <= aw_sel_len;
+      m_awuser <= aw_sel_user;
     end else if (m_awready) begin
       m_awvalid <= 1'b0;
     end
   end
 
   // Keep write data in address order
+  // The queue holds the granted port one-hot, so the W path needs no decoder.
   /* verilator lint_off PINCONNECTEMPTY */
   // The queue's fill count is not needed here
   lgz_fifo #(
@@ -986,7 +1051,7 @@ module lgz_dma (
       .rst_n    (rst_n),
       .in_valid (|aw_grant),
       .in_ready (wq_in_ready),
-      .in_data  ({aw_index, aw_last}),
+      .in_data  ({aw_grant, aw_sel_len[BEATS_W-1:0]}),
       .out_valid(wq_valid),
       .out_ready(w_take && w_next_last),
       .out_data (wq_data),
@@ -994,11 +1059,20 @@ module lgz_dma (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign wq_index = wq_data[WQ_ENTRY_W-1:BEATS_W];
+  assign wq_port = wq_data[WQ_ENTRY_W-1:BEATS_W];
   assign wq_last = wq_data[BEATS_W-1:0];
-  assign w_next_valid = wq_valid && w_valid[wq_index];
+  assign w_next_valid = wq_valid && (|(w_valid & wq_port));
   assign w_next_last = (w_beat == wq_last);
   assign w_take = w_next_valid && !dma_wskid_valid_s1;
+
+  always @(*) begin
+    w_next_data = {BEAT_W{1'b0}};
+    w_next_strb = {STRB_W{1'b0}};
+    for (i = 0; i < WRITES; i = i + 1) begin
+      w_next_data = w_next_data | (w_data[i] & {BEAT_W{wq_port[i]}});
+      w_next_strb = w_next_strb | (w_strb[i] & {STRB_W{wq_port[i]}});
+    end
+  end
 
   // Drive W from registers
   // The skid register takes the beat that arrives while the output waits,
@@ -1028,16 +1102,16 @@ module lgz_dma (
       dma_wout_strb_s1 <= dma_wskid_strb_s1;
       dma_wout_last_s1 <= dma_wskid_last_s1;
     end else if (dma_wout_free && w_take) begin
-      dma_wout_data_s1 <= w_data[wq_index];
-      dma_wout_strb_s1 <= w_strb[wq_index];
+      dma_wout_data_s1 <= w_next_data;
+      dma_wout_strb_s1 <= w_next_strb;
       dma_wout_last_s1 <= w_next_last;
     end
   end
 
   always @(posedge clk) begin
     if (!dma_wout_free && w_take) begin
-      dma_wskid_data_s1 <= w_data[wq_index];
-      dma_wskid_strb_s1 <= w_strb[wq_index];
+      dma_wskid_data_s1 <= w_next_data;
+      dma_wskid_strb_s1 <= w_next_strb;
       dma_wskid_last_s1 <= w_next_last;
     end
   end
@@ -1046,22 +1120,23 @@ module lgz_dma (
   assign m_wdata  = dma_wout_data_s1;
   assign m_wstrb  = dma_wout_strb_s1;
   assign m_wlast  = dma_wout_last_s1;
-  assign w_pop = w_take ? {{(DMA_WRITE_CLIENTS - 1) {1'b0}}, 1'b1} << wq_index :
-      {DMA_WRITE_CLIENTS{1'b0}};
+  assign w_pop    = wq_port & {WRITES{w_take}};
 
   // Route write responses by ID
   assign m_bready = live;
   assign b_take = m_bvalid && m_bready;
-  assign b_mine[0] = b_take && (m_bid == ID_HWR);
-  assign b_mine[1] = b_take && (m_bid == ID_OWR);
-  assign b_mine[2] = b_take && (m_bid == ID_EWR);
-  assign b_mine[3] = b_take && (m_bid == ID_REC);
   assign ret_wr_valid = |b_mine;
 
+  generate
+    for (w = 0; w < WRITES; w = w + 1) begin : g_b_route
+      assign b_mine[w] = b_take && (m_bid == write_id[w]);
+    end
+  endgenerate
+
   always @(*) begin
-    ret_wr_entry = wr_ret_entry[0];
-    for (i = 1; i < DMA_WRITE_CLIENTS; i = i + 1) begin
-      if (b_mine[i]) ret_wr_entry = wr_ret_entry[i];
+    ret_wr_entry = {ATC_ENTRY_W{1'b0}};
+    for (i = 0; i < WRITES; i = i + 1) begin
+      ret_wr_entry = ret_wr_entry | (wr_ret_entry[i] & {ATC_ENTRY_W{b_mine[i]}});
     end
   end
 

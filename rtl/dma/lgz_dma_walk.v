@@ -82,19 +82,9 @@ module lgz_dma_walk (
   output reg [ADDR_W-1:0] fault_addr;
   output reg [LEN_W-1:0] fault_bytes;
 
-  localparam STATE_W = 3;
-  localparam [STATE_W-1:0] W_IDLE = 3'd0;
-  localparam [STATE_W-1:0] W_CALC = 3'd1;
-  localparam [STATE_W-1:0] W_RESV = 3'd2;
-  localparam [STATE_W-1:0] W_ASK = 3'd3;
-  localparam [STATE_W-1:0] W_PEND = 3'd4;
-  localparam [STATE_W-1:0] W_SLEEP = 3'd5;
-  localparam [STATE_W-1:0] W_OUT = 3'd6;
-  localparam [STATE_W-1:0] W_END = 3'd7;
-
   localparam [BURST_OFF_W:0] BURST_ROOM = BURST_BYTES[BURST_OFF_W:0];
 
-  reg [STATE_W-1:0] state;
+  reg [WALK_STATE_W-1:0] state;
   reg [ADDR_W-1:0] first_addr;
   reg [VPN_W-1:0] next_page;
   reg [VPN_W-1:0] page_after;

@@ -18,10 +18,26 @@ localparam XL_WAIT = 2'd1;
 localparam XL_RETRY = 2'd2;
 localparam XL_FAULT = 2'd3;
 
+// Burst walker states
+localparam WALK_STATE_W = 3;
+localparam [WALK_STATE_W-1:0] W_IDLE = 3'd0;
+localparam [WALK_STATE_W-1:0] W_CALC = 3'd1;
+localparam [WALK_STATE_W-1:0] W_RESV = 3'd2;
+localparam [WALK_STATE_W-1:0] W_ASK = 3'd3;
+localparam [WALK_STATE_W-1:0] W_PEND = 3'd4;
+localparam [WALK_STATE_W-1:0] W_SLEEP = 3'd5;
+localparam [WALK_STATE_W-1:0] W_OUT = 3'd6;
+localparam [WALK_STATE_W-1:0] W_END = 3'd7;
+
 // DMA engine
-localparam CLIENT_W = 3;
-localparam DMA_READ_CLIENTS = 3;
-localparam DMA_WRITE_CLIENTS = 4;
+localparam CLIENT_W = 4;
+localparam PIPE_STREAMS = 4;
+localparam SHARED_STREAMS = 3;
+localparam PIPE_READS = 2;
+localparam PIPE_WRITES = 2;
+localparam SHARED_READS = 1;
+localparam SHARED_WRITES = 2;
+localparam PORT_INDEX_W = 3;
 localparam DMA_READS_MAX = 64;
 localparam DMA_WRITES_MAX = 32;
 localparam DMA_OUT_W = 7;

@@ -980,7 +980,9 @@ module lgz_fec (
   );
 
   // Memory path
-  lgz_dma u_dma (
+  lgz_dma #(
+    .DEC_NUM(1)
+  ) u_dma (
     .clk              (clk),
     .rst_n            (rst_sync_n),
     .m_awvalid        (m_awvalid),

@@ -4,6 +4,7 @@ module lgz_mem_tb;
   `include "lgz_params.vh"
   import lgz_bfm_pkg::*;
 
+  localparam int DEC_NUM = 2;
   localparam longint WATCHDOG = 400000;
   localparam int unsigned PASID_A = 20'h00011;
   localparam int unsigned PASID_B = 20'h00ABC;
@@ -38,29 +39,52 @@ module lgz_mem_tb;
   logic inv_req_valid, inv_req_ready, inv_req_all, inv_cpl_valid, inv_cpl_ready;
   logic [ITAG_W-1:0] inv_req_tag, inv_cpl_tag;
 
-  // Client streams
-  logic rin_cmd_valid, rin_cmd_ready, rin_cmd_priv;
-  logic [PASID_W-1:0] rin_cmd_pasid;
-  logic [ ADDR_W-1:0] rin_cmd_addr;
-  logic [  LEN_W-1:0] rin_cmd_len;
-  logic rin_rd_valid, rin_rd_ready, rin_rd_last;
-  logic [BEAT_W-1:0] rin_rd_data;
-  logic rin_done_valid, rin_cancel;
-  logic [DMA_STATUS_W-1:0] rin_done_status;
-  logic [LEN_W-1:0] rin_done_bytes;
-  logic [ADDR_W-1:0] rin_done_addr;
+  // Client streams, pipeline p in [p*w +: w]
+  wire [DEC_NUM-1:0] rin_cmd_valid, rin_cmd_ready, rin_cmd_priv;
+  wire [DEC_NUM*PASID_W-1:0] rin_cmd_pasid;
+  wire [DEC_NUM*ADDR_W-1:0] rin_cmd_addr;
+  wire [DEC_NUM*LEN_W-1:0] rin_cmd_len;
+  wire [DEC_NUM-1:0] rin_rd_valid, rin_rd_ready, rin_rd_last;
+  wire [DEC_NUM*BEAT_W-1:0] rin_rd_data;
+  wire [DEC_NUM-1:0] rin_done_valid, rin_cancel;
+  wire [DEC_NUM*DMA_STATUS_W-1:0] rin_done_status;
+  wire [DEC_NUM*LEN_W-1:0] rin_done_bytes;
+  wire [DEC_NUM*ADDR_W-1:0] rin_done_addr;
 
-  logic hrd_cmd_valid, hrd_cmd_ready, hrd_cmd_priv;
-  logic [PASID_W-1:0] hrd_cmd_pasid;
-  logic [ ADDR_W-1:0] hrd_cmd_addr;
-  logic [  LEN_W-1:0] hrd_cmd_len;
-  logic hrd_rd_valid, hrd_rd_ready, hrd_rd_last;
-  logic [BEAT_W-1:0] hrd_rd_data;
-  logic hrd_done_valid, hrd_cancel;
-  logic [DMA_STATUS_W-1:0] hrd_done_status;
-  logic [LEN_W-1:0] hrd_done_bytes;
-  logic [ADDR_W-1:0] hrd_done_addr;
+  wire [DEC_NUM-1:0] hrd_cmd_valid, hrd_cmd_ready, hrd_cmd_priv;
+  wire [DEC_NUM*PASID_W-1:0] hrd_cmd_pasid;
+  wire [DEC_NUM*ADDR_W-1:0] hrd_cmd_addr;
+  wire [DEC_NUM*LEN_W-1:0] hrd_cmd_len;
+  wire [DEC_NUM-1:0] hrd_rd_valid, hrd_rd_ready, hrd_rd_last;
+  wire [DEC_NUM*BEAT_W-1:0] hrd_rd_data;
+  wire [DEC_NUM-1:0] hrd_done_valid, hrd_cancel;
+  wire [DEC_NUM*DMA_STATUS_W-1:0] hrd_done_status;
+  wire [DEC_NUM*LEN_W-1:0] hrd_done_bytes;
+  wire [DEC_NUM*ADDR_W-1:0] hrd_done_addr;
 
+  wire [DEC_NUM-1:0] hwr_cmd_valid, hwr_cmd_ready, hwr_cmd_priv;
+  wire [DEC_NUM*PASID_W-1:0] hwr_cmd_pasid;
+  wire [DEC_NUM*ADDR_W-1:0] hwr_cmd_addr;
+  wire [DEC_NUM*LEN_W-1:0] hwr_cmd_len;
+  wire [DEC_NUM-1:0] hwr_wr_valid, hwr_wr_ready;
+  wire [DEC_NUM*BEAT_W-1:0] hwr_wr_data;
+  wire [DEC_NUM-1:0] hwr_done_valid, hwr_cancel;
+  wire [DEC_NUM*DMA_STATUS_W-1:0] hwr_done_status;
+  wire [DEC_NUM*LEN_W-1:0] hwr_done_bytes;
+  wire [DEC_NUM*ADDR_W-1:0] hwr_done_addr;
+
+  wire [DEC_NUM-1:0] owr_cmd_valid, owr_cmd_ready, owr_cmd_priv;
+  wire [DEC_NUM*PASID_W-1:0] owr_cmd_pasid;
+  wire [DEC_NUM*ADDR_W-1:0] owr_cmd_addr;
+  wire [DEC_NUM*LEN_W-1:0] owr_cmd_len;
+  wire [DEC_NUM-1:0] owr_wr_valid, owr_wr_ready;
+  wire [DEC_NUM*BEAT_W-1:0] owr_wr_data;
+  wire [DEC_NUM-1:0] owr_done_valid, owr_cancel;
+  wire [DEC_NUM*DMA_STATUS_W-1:0] owr_done_status;
+  wire [DEC_NUM*LEN_W-1:0] owr_done_bytes;
+  wire [DEC_NUM*ADDR_W-1:0] owr_done_addr;
+
+  // Shared client streams
   logic erd_cmd_valid, erd_cmd_ready, erd_cmd_priv;
   logic [PASID_W-1:0] erd_cmd_pasid;
   logic [ ADDR_W-1:0] erd_cmd_addr;
@@ -71,28 +95,6 @@ module lgz_mem_tb;
   logic [DMA_STATUS_W-1:0] erd_done_status;
   logic [LEN_W-1:0] erd_done_bytes;
   logic [ADDR_W-1:0] erd_done_addr;
-
-  logic hwr_cmd_valid, hwr_cmd_ready, hwr_cmd_priv;
-  logic [PASID_W-1:0] hwr_cmd_pasid;
-  logic [ ADDR_W-1:0] hwr_cmd_addr;
-  logic [  LEN_W-1:0] hwr_cmd_len;
-  logic hwr_wr_valid, hwr_wr_ready;
-  logic [BEAT_W-1:0] hwr_wr_data;
-  logic hwr_done_valid, hwr_cancel;
-  logic [DMA_STATUS_W-1:0] hwr_done_status;
-  logic [LEN_W-1:0] hwr_done_bytes;
-  logic [ADDR_W-1:0] hwr_done_addr;
-
-  logic owr_cmd_valid, owr_cmd_ready, owr_cmd_priv;
-  logic [PASID_W-1:0] owr_cmd_pasid;
-  logic [ ADDR_W-1:0] owr_cmd_addr;
-  logic [  LEN_W-1:0] owr_cmd_len;
-  logic owr_wr_valid, owr_wr_ready;
-  logic [BEAT_W-1:0] owr_wr_data;
-  logic owr_done_valid, owr_cancel;
-  logic [DMA_STATUS_W-1:0] owr_done_status;
-  logic [LEN_W-1:0] owr_done_bytes;
-  logic [ADDR_W-1:0] owr_done_addr;
 
   logic ewr_cmd_valid, ewr_cmd_ready, ewr_cmd_priv;
   logic [PASID_W-1:0] ewr_cmd_pasid;
@@ -116,7 +118,9 @@ module lgz_mem_tb;
   logic [LEN_W-1:0] rec_done_bytes;
   logic [ADDR_W-1:0] rec_done_addr;
 
-  lgz_dma u_dut (
+  lgz_dma #(
+      .DEC_NUM(DEC_NUM)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .m_awvalid(m_awvalid),
@@ -342,44 +346,161 @@ module lgz_mem_tb;
       .inv_cpl_tag(inv_cpl_tag)
   );
 
+  // Pipeline 0, pipeline 1, then the shared clients
   lgz_mem_rd_client u_rin (
       .clk(clk),
       .rst_n(rst_n),
-      .cmd_valid(rin_cmd_valid),
-      .cmd_ready(rin_cmd_ready),
-      .cmd_pasid(rin_cmd_pasid),
-      .cmd_priv(rin_cmd_priv),
-      .cmd_addr(rin_cmd_addr),
-      .cmd_len(rin_cmd_len),
-      .rd_valid(rin_rd_valid),
-      .rd_ready(rin_rd_ready),
-      .rd_data(rin_rd_data),
-      .rd_last(rin_rd_last),
-      .done_valid(rin_done_valid),
-      .done_status(rin_done_status),
-      .done_bytes(rin_done_bytes),
-      .done_addr(rin_done_addr),
-      .cancel(rin_cancel)
+      .cmd_valid(rin_cmd_valid[0]),
+      .cmd_ready(rin_cmd_ready[0]),
+      .cmd_pasid(rin_cmd_pasid[0*PASID_W+:PASID_W]),
+      .cmd_priv(rin_cmd_priv[0]),
+      .cmd_addr(rin_cmd_addr[0*ADDR_W+:ADDR_W]),
+      .cmd_len(rin_cmd_len[0*LEN_W+:LEN_W]),
+      .rd_valid(rin_rd_valid[0]),
+      .rd_ready(rin_rd_ready[0]),
+      .rd_data(rin_rd_data[0*BEAT_W+:BEAT_W]),
+      .rd_last(rin_rd_last[0]),
+      .done_valid(rin_done_valid[0]),
+      .done_status(rin_done_status[0*DMA_STATUS_W+:DMA_STATUS_W]),
+      .done_bytes(rin_done_bytes[0*LEN_W+:LEN_W]),
+      .done_addr(rin_done_addr[0*ADDR_W+:ADDR_W]),
+      .cancel(rin_cancel[0])
   );
 
   lgz_mem_rd_client u_hrd (
       .clk(clk),
       .rst_n(rst_n),
-      .cmd_valid(hrd_cmd_valid),
-      .cmd_ready(hrd_cmd_ready),
-      .cmd_pasid(hrd_cmd_pasid),
-      .cmd_priv(hrd_cmd_priv),
-      .cmd_addr(hrd_cmd_addr),
-      .cmd_len(hrd_cmd_len),
-      .rd_valid(hrd_rd_valid),
-      .rd_ready(hrd_rd_ready),
-      .rd_data(hrd_rd_data),
-      .rd_last(hrd_rd_last),
-      .done_valid(hrd_done_valid),
-      .done_status(hrd_done_status),
-      .done_bytes(hrd_done_bytes),
-      .done_addr(hrd_done_addr),
-      .cancel(hrd_cancel)
+      .cmd_valid(hrd_cmd_valid[0]),
+      .cmd_ready(hrd_cmd_ready[0]),
+      .cmd_pasid(hrd_cmd_pasid[0*PASID_W+:PASID_W]),
+      .cmd_priv(hrd_cmd_priv[0]),
+      .cmd_addr(hrd_cmd_addr[0*ADDR_W+:ADDR_W]),
+      .cmd_len(hrd_cmd_len[0*LEN_W+:LEN_W]),
+      .rd_valid(hrd_rd_valid[0]),
+      .rd_ready(hrd_rd_ready[0]),
+      .rd_data(hrd_rd_data[0*BEAT_W+:BEAT_W]),
+      .rd_last(hrd_rd_last[0]),
+      .done_valid(hrd_done_valid[0]),
+      .done_status(hrd_done_status[0*DMA_STATUS_W+:DMA_STATUS_W]),
+      .done_bytes(hrd_done_bytes[0*LEN_W+:LEN_W]),
+      .done_addr(hrd_done_addr[0*ADDR_W+:ADDR_W]),
+      .cancel(hrd_cancel[0])
+  );
+
+  lgz_mem_wr_client u_hwr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(hwr_cmd_valid[0]),
+      .cmd_ready(hwr_cmd_ready[0]),
+      .cmd_pasid(hwr_cmd_pasid[0*PASID_W+:PASID_W]),
+      .cmd_priv(hwr_cmd_priv[0]),
+      .cmd_addr(hwr_cmd_addr[0*ADDR_W+:ADDR_W]),
+      .cmd_len(hwr_cmd_len[0*LEN_W+:LEN_W]),
+      .wr_valid(hwr_wr_valid[0]),
+      .wr_ready(hwr_wr_ready[0]),
+      .wr_data(hwr_wr_data[0*BEAT_W+:BEAT_W]),
+      .done_valid(hwr_done_valid[0]),
+      .done_status(hwr_done_status[0*DMA_STATUS_W+:DMA_STATUS_W]),
+      .done_bytes(hwr_done_bytes[0*LEN_W+:LEN_W]),
+      .done_addr(hwr_done_addr[0*ADDR_W+:ADDR_W]),
+      .cancel(hwr_cancel[0])
+  );
+
+  lgz_mem_wr_client u_owr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(owr_cmd_valid[0]),
+      .cmd_ready(owr_cmd_ready[0]),
+      .cmd_pasid(owr_cmd_pasid[0*PASID_W+:PASID_W]),
+      .cmd_priv(owr_cmd_priv[0]),
+      .cmd_addr(owr_cmd_addr[0*ADDR_W+:ADDR_W]),
+      .cmd_len(owr_cmd_len[0*LEN_W+:LEN_W]),
+      .wr_valid(owr_wr_valid[0]),
+      .wr_ready(owr_wr_ready[0]),
+      .wr_data(owr_wr_data[0*BEAT_W+:BEAT_W]),
+      .done_valid(owr_done_valid[0]),
+      .done_status(owr_done_status[0*DMA_STATUS_W+:DMA_STATUS_W]),
+      .done_bytes(owr_done_bytes[0*LEN_W+:LEN_W]),
+      .done_addr(owr_done_addr[0*ADDR_W+:ADDR_W]),
+      .cancel(owr_cancel[0])
+  );
+
+  lgz_mem_rd_client u_rin1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(rin_cmd_valid[1]),
+      .cmd_ready(rin_cmd_ready[1]),
+      .cmd_pasid(rin_cmd_pasid[1*PASID_W+:PASID_W]),
+      .cmd_priv(rin_cmd_priv[1]),
+      .cmd_addr(rin_cmd_addr[1*ADDR_W+:ADDR_W]),
+      .cmd_len(rin_cmd_len[1*LEN_W+:LEN_W]),
+      .rd_valid(rin_rd_valid[1]),
+      .rd_ready(rin_rd_ready[1]),
+      .rd_data(rin_rd_data[1*BEAT_W+:BEAT_W]),
+      .rd_last(rin_rd_last[1]),
+      .done_valid(rin_done_valid[1]),
+      .done_status(rin_done_status[1*DMA_STATUS_W+:DMA_STATUS_W]),
+      .done_bytes(rin_done_bytes[1*LEN_W+:LEN_W]),
+      .done_addr(rin_done_addr[1*ADDR_W+:ADDR_W]),
+      .cancel(rin_cancel[1])
+  );
+
+  lgz_mem_rd_client u_hrd1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(hrd_cmd_valid[1]),
+      .cmd_ready(hrd_cmd_ready[1]),
+      .cmd_pasid(hrd_cmd_pasid[1*PASID_W+:PASID_W]),
+      .cmd_priv(hrd_cmd_priv[1]),
+      .cmd_addr(hrd_cmd_addr[1*ADDR_W+:ADDR_W]),
+      .cmd_len(hrd_cmd_len[1*LEN_W+:LEN_W]),
+      .rd_valid(hrd_rd_valid[1]),
+      .rd_ready(hrd_rd_ready[1]),
+      .rd_data(hrd_rd_data[1*BEAT_W+:BEAT_W]),
+      .rd_last(hrd_rd_last[1]),
+      .done_valid(hrd_done_valid[1]),
+      .done_status(hrd_done_status[1*DMA_STATUS_W+:DMA_STATUS_W]),
+      .done_bytes(hrd_done_bytes[1*LEN_W+:LEN_W]),
+      .done_addr(hrd_done_addr[1*ADDR_W+:ADDR_W]),
+      .cancel(hrd_cancel[1])
+  );
+
+  lgz_mem_wr_client u_hwr1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(hwr_cmd_valid[1]),
+      .cmd_ready(hwr_cmd_ready[1]),
+      .cmd_pasid(hwr_cmd_pasid[1*PASID_W+:PASID_W]),
+      .cmd_priv(hwr_cmd_priv[1]),
+      .cmd_addr(hwr_cmd_addr[1*ADDR_W+:ADDR_W]),
+      .cmd_len(hwr_cmd_len[1*LEN_W+:LEN_W]),
+      .wr_valid(hwr_wr_valid[1]),
+      .wr_ready(hwr_wr_ready[1]),
+      .wr_data(hwr_wr_data[1*BEAT_W+:BEAT_W]),
+      .done_valid(hwr_done_valid[1]),
+      .done_status(hwr_done_status[1*DMA_STATUS_W+:DMA_STATUS_W]),
+      .done_bytes(hwr_done_bytes[1*LEN_W+:LEN_W]),
+      .done_addr(hwr_done_addr[1*ADDR_W+:ADDR_W]),
+      .cancel(hwr_cancel[1])
+  );
+
+  lgz_mem_wr_client u_owr1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(owr_cmd_valid[1]),
+      .cmd_ready(owr_cmd_ready[1]),
+      .cmd_pasid(owr_cmd_pasid[1*PASID_W+:PASID_W]),
+      .cmd_priv(owr_cmd_priv[1]),
+      .cmd_addr(owr_cmd_addr[1*ADDR_W+:ADDR_W]),
+      .cmd_len(owr_cmd_len[1*LEN_W+:LEN_W]),
+      .wr_valid(owr_wr_valid[1]),
+      .wr_ready(owr_wr_ready[1]),
+      .wr_data(owr_wr_data[1*BEAT_W+:BEAT_W]),
+      .done_valid(owr_done_valid[1]),
+      .done_status(owr_done_status[1*DMA_STATUS_W+:DMA_STATUS_W]),
+      .done_bytes(owr_done_bytes[1*LEN_W+:LEN_W]),
+      .done_addr(owr_done_addr[1*ADDR_W+:ADDR_W]),
+      .cancel(owr_cancel[1])
   );
 
   lgz_mem_rd_client u_erd (
@@ -400,44 +521,6 @@ module lgz_mem_tb;
       .done_bytes(erd_done_bytes),
       .done_addr(erd_done_addr),
       .cancel(erd_cancel)
-  );
-
-  lgz_mem_wr_client u_hwr (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cmd_valid(hwr_cmd_valid),
-      .cmd_ready(hwr_cmd_ready),
-      .cmd_pasid(hwr_cmd_pasid),
-      .cmd_priv(hwr_cmd_priv),
-      .cmd_addr(hwr_cmd_addr),
-      .cmd_len(hwr_cmd_len),
-      .wr_valid(hwr_wr_valid),
-      .wr_ready(hwr_wr_ready),
-      .wr_data(hwr_wr_data),
-      .done_valid(hwr_done_valid),
-      .done_status(hwr_done_status),
-      .done_bytes(hwr_done_bytes),
-      .done_addr(hwr_done_addr),
-      .cancel(hwr_cancel)
-  );
-
-  lgz_mem_wr_client u_owr (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cmd_valid(owr_cmd_valid),
-      .cmd_ready(owr_cmd_ready),
-      .cmd_pasid(owr_cmd_pasid),
-      .cmd_priv(owr_cmd_priv),
-      .cmd_addr(owr_cmd_addr),
-      .cmd_len(owr_cmd_len),
-      .wr_valid(owr_wr_valid),
-      .wr_ready(owr_wr_ready),
-      .wr_data(owr_wr_data),
-      .done_valid(owr_done_valid),
-      .done_status(owr_done_status),
-      .done_bytes(owr_done_bytes),
-      .done_addr(owr_done_addr),
-      .cancel(owr_cancel)
   );
 
   lgz_mem_wr_client u_ewr (
@@ -513,22 +596,69 @@ module lgz_mem_tb;
     end
   end
 
+  // AXI IDs of the streams, as the microarchitecture's client table gives them
+  localparam logic [MEM_ID_W-1:0] ID_RIN0 = 4'd0;
+  localparam logic [MEM_ID_W-1:0] ID_HRD0 = 4'd1;
+  localparam logic [MEM_ID_W-1:0] ID_HWR0 = 4'd2;
+  localparam logic [MEM_ID_W-1:0] ID_OWR0 = 4'd3;
+  localparam logic [MEM_ID_W-1:0] ID_ERD = 4'd4;
+  localparam logic [MEM_ID_W-1:0] ID_EWR = 4'd5;
+  localparam logic [MEM_ID_W-1:0] ID_REC = 4'd6;
+  localparam logic [MEM_ID_W-1:0] ID_RIN1 = 4'd8;
+  localparam logic [MEM_ID_W-1:0] ID_HRD1 = 4'd9;
+  localparam logic [MEM_ID_W-1:0] ID_HWR1 = 4'd10;
+  localparam logic [MEM_ID_W-1:0] ID_OWR1 = 4'd11;
+
+  // Bursts seen per ID, and switches between the two pipelines' bursts
+  int unsigned ar_bursts[16];
+  int unsigned aw_bursts[16];
+  int unsigned pipe_switches;
+  int last_pipe = -1;
+
+  function automatic int id_pipe(logic [MEM_ID_W-1:0] id);
+    if (id inside {ID_RIN0, ID_HRD0, ID_HWR0, ID_OWR0}) return 0;
+    if (id inside {ID_RIN1, ID_HRD1, ID_HWR1, ID_OWR1}) return 1;
+    return -1;
+  endfunction
+
+  function automatic void count_burst(logic [MEM_ID_W-1:0] id);
+    if (id_pipe(id) >= 0) begin
+      if (last_pipe >= 0 && last_pipe != id_pipe(id)) pipe_switches++;
+      last_pipe = id_pipe(id);
+    end
+  endfunction
+
+  task automatic clear_burst_counts();
+    foreach (ar_bursts[i]) ar_bursts[i] = 0;
+    foreach (aw_bursts[i]) aw_bursts[i] = 0;
+    pipe_switches = 0;
+    last_pipe = -1;
+  endtask
+
   // Check that every burst carries its stream's PASID and privilege
   always @(posedge clk) begin
     if (rst_n && m_arvalid && m_arready) begin
+      ar_bursts[m_arid]++;
+      count_burst(m_arid);
       case (m_arid)
-        4'd0: check(m_aruser == {u_rin.priv, u_rin.cmd_pasid}, "AR user bits of rin");
-        4'd1: check(m_aruser == {u_hrd.priv, u_hrd.cmd_pasid}, "AR user bits of hrd");
-        4'd4: check(m_aruser == {u_erd.priv, u_erd.cmd_pasid}, "AR user bits of erd");
+        ID_RIN0: check(m_aruser == {u_rin.priv, u_rin.cmd_pasid}, "AR user bits of rin 0");
+        ID_HRD0: check(m_aruser == {u_hrd.priv, u_hrd.cmd_pasid}, "AR user bits of hrd 0");
+        ID_RIN1: check(m_aruser == {u_rin1.priv, u_rin1.cmd_pasid}, "AR user bits of rin 1");
+        ID_HRD1: check(m_aruser == {u_hrd1.priv, u_hrd1.cmd_pasid}, "AR user bits of hrd 1");
+        ID_ERD: check(m_aruser == {u_erd.priv, u_erd.cmd_pasid}, "AR user bits of erd");
         default: check(0, $sformatf("AR with ID %0d, which no read client has", m_arid));
       endcase
     end
     if (rst_n && m_awvalid && m_awready) begin
+      aw_bursts[m_awid]++;
+      count_burst(m_awid);
       case (m_awid)
-        4'd2: check(m_awuser == {u_hwr.priv, u_hwr.cmd_pasid}, "AW user bits of hwr");
-        4'd3: check(m_awuser == {u_owr.priv, u_owr.cmd_pasid}, "AW user bits of owr");
-        4'd5: check(m_awuser == {u_ewr.priv, u_ewr.cmd_pasid}, "AW user bits of ewr");
-        4'd6: check(m_awuser == {u_rec.priv, u_rec.cmd_pasid}, "AW user bits of rec");
+        ID_HWR0: check(m_awuser == {u_hwr.priv, u_hwr.cmd_pasid}, "AW user bits of hwr 0");
+        ID_OWR0: check(m_awuser == {u_owr.priv, u_owr.cmd_pasid}, "AW user bits of owr 0");
+        ID_HWR1: check(m_awuser == {u_hwr1.priv, u_hwr1.cmd_pasid}, "AW user bits of hwr 1");
+        ID_OWR1: check(m_awuser == {u_owr1.priv, u_owr1.cmd_pasid}, "AW user bits of owr 1");
+        ID_EWR: check(m_awuser == {u_ewr.priv, u_ewr.cmd_pasid}, "AW user bits of ewr");
+        ID_REC: check(m_awuser == {u_rec.priv, u_rec.cmd_pasid}, "AW user bits of rec");
         default: check(0, $sformatf("AW with ID %0d, which no write client has", m_awid));
       endcase
     end
@@ -557,9 +687,13 @@ module lgz_mem_tb;
   task automatic all_ready_percent(int unsigned percent);
     u_rin.ready_percent = percent;
     u_hrd.ready_percent = percent;
+    u_rin1.ready_percent = percent;
+    u_hrd1.ready_percent = percent;
     u_erd.ready_percent = percent;
     u_hwr.valid_percent = percent;
     u_owr.valid_percent = percent;
+    u_hwr1.valid_percent = percent;
+    u_owr1.valid_percent = percent;
     u_ewr.valid_percent = percent;
     u_rec.valid_percent = percent;
   endtask
@@ -667,9 +801,9 @@ module lgz_mem_tb;
   // Long streams on every client at once
   task automatic test_long(int unsigned bytes, int unsigned rounds);
     for (int unsigned round = 0; round < rounds; round++) begin
-      longint unsigned va[7];
-      $display("long: round %0d, %0d bytes on seven clients", round, bytes);
-      for (int c = 0; c < 7; c++) begin
+      longint unsigned va[11];
+      $display("long: round %0d, %0d bytes on all eleven clients", round, bytes);
+      for (int c = 0; c < 11; c++) begin
         va[c] = alloc_buffer(c % 2 ? PASID_B : PASID_A, bytes + 64, 0, 0);
         fill(c % 2 ? PASID_B : PASID_A, va[c], bytes);
       end
@@ -681,18 +815,22 @@ module lgz_mem_tb;
         u_owr.write_stream(PASID_A, va[4], bytes);
         u_ewr.write_stream(PASID_B, va[5], bytes);
         u_rec.write_stream(PASID_A, va[6], bytes);
+        u_rin1.read_stream(PASID_B, va[7], bytes);
+        u_hrd1.read_stream(PASID_A, va[8], bytes);
+        u_hwr1.write_stream(PASID_B, va[9], bytes);
+        u_owr1.write_stream(PASID_A, va[10], bytes);
       join
     end
   endtask
 
   // Reach the outstanding limits with slow memory
   task automatic test_outstanding();
-    longint unsigned va[4];
+    longint unsigned va[6];
     u_mem.latency_min   = 600;
     u_mem.latency_max   = 700;
     u_mem.ready_percent = 100;
     $display("outstanding: reads");
-    for (int c = 0; c < 3; c++) begin
+    for (int c = 0; c < 5; c++) begin
       va[c] = alloc_buffer(PASID_A, 65536, 0, 1);
       fill(PASID_A, va[c], 65536);
     end
@@ -700,6 +838,8 @@ module lgz_mem_tb;
       u_rin.read_stream(PASID_A, va[0], 65536);
       u_hrd.read_stream(PASID_A, va[1], 65536);
       u_erd.read_stream(PASID_A, va[2], 65536);
+      u_rin1.read_stream(PASID_A, va[3], 65536);
+      u_hrd1.read_stream(PASID_A, va[4], 65536);
     join
     $display("outstanding: most reads seen %0d", u_mem.max_reads);
     check(u_mem.max_reads == 64, $sformatf(
@@ -709,12 +849,14 @@ module lgz_mem_tb;
     u_mem.write_latency_min = 600;
     u_mem.write_latency_max = 700;
     $display("outstanding: writes");
-    for (int c = 0; c < 4; c++) va[c] = alloc_buffer(PASID_B, 32768, 0, 1);
+    for (int c = 0; c < 6; c++) va[c] = alloc_buffer(PASID_B, 32768, 0, 1);
     fork
       u_hwr.write_stream(PASID_B, va[0], 32768);
       u_owr.write_stream(PASID_B, va[1], 32768);
       u_ewr.write_stream(PASID_B, va[2], 32768);
       u_rec.write_stream(PASID_B, va[3], 32768);
+      u_hwr1.write_stream(PASID_B, va[4], 32768);
+      u_owr1.write_stream(PASID_B, va[5], 32768);
     join
     $display("outstanding: most writes seen %0d", u_mem.max_writes);
     check(u_mem.max_writes == 32, $sformatf(
@@ -759,10 +901,10 @@ module lgz_mem_tb;
 
   // More pages than entries, so entries are replaced under use
   task automatic test_pressure();
-    longint unsigned va[7];
+    longint unsigned va[11];
     int unsigned bytes = 40 * 4096;
-    $display("pressure: seven streams over %0d pages", 7 * 40);
-    for (int c = 0; c < 7; c++) begin
+    $display("pressure: eleven streams over %0d pages", 11 * 40);
+    for (int c = 0; c < 11; c++) begin
       va[c] = alloc_buffer(PASID_A, bytes, 0, 0);
       fill(PASID_A, va[c], bytes);
     end
@@ -774,6 +916,10 @@ module lgz_mem_tb;
       u_owr.write_stream(PASID_A, va[4], bytes);
       u_ewr.write_stream(PASID_A, va[5], bytes);
       u_rec.write_stream(PASID_A, va[6], bytes);
+      u_rin1.read_stream(PASID_A, va[7], bytes);
+      u_hrd1.read_stream(PASID_A, va[8], bytes);
+      u_hwr1.write_stream(PASID_A, va[9], bytes);
+      u_owr1.write_stream(PASID_A, va[10], bytes);
     join
     $display("pressure: %0d replacements", seen_replace);
     check(seen_replace != 0, "no entry was replaced");
@@ -841,14 +987,14 @@ module lgz_mem_tb;
   endtask
 
   // Random invalidations while every client streams
-  task automatic inval_storm(int unsigned count, int unsigned gap, longint unsigned va[7],
+  task automatic inval_storm(int unsigned count, int unsigned gap, longint unsigned va[11],
                              int unsigned bytes);
     for (int unsigned n = 0; n < count; n++) begin
       int c;
       longint unsigned page;
       logic [7:0] tag;
       repeat ($urandom_range(gap, 1)) @(posedge clk);
-      c = $urandom_range(6, 0);
+      c = $urandom_range(10, 0);
       page = (va[c] >> 12) + $urandom_range(bytes / 4096, 0);
       case ($urandom_range(
           3, 0
@@ -862,12 +1008,12 @@ module lgz_mem_tb;
   endtask
 
   task automatic test_inval_random(int unsigned bytes, int unsigned count, int unsigned gap);
-    longint unsigned va[7];
-    for (int c = 0; c < 7; c++) begin
+    longint unsigned va[11];
+    for (int c = 0; c < 11; c++) begin
       va[c] = alloc_buffer(PASID_A, bytes, 0, 0);
       fill(PASID_A, va[c], bytes);
     end
-    $display("inval_random: %0d invalidations during seven streams of %0d bytes", count, bytes);
+    $display("inval_random: %0d invalidations during eleven streams of %0d bytes", count, bytes);
     fork
       begin
         fork
@@ -878,6 +1024,10 @@ module lgz_mem_tb;
           u_owr.write_stream(PASID_A, va[4], bytes);
           u_ewr.write_stream(PASID_A, va[5], bytes);
           u_rec.write_stream(PASID_A, va[6], bytes);
+          u_rin1.read_stream(PASID_A, va[7], bytes);
+          u_hrd1.read_stream(PASID_A, va[8], bytes);
+          u_hwr1.write_stream(PASID_A, va[9], bytes);
+          u_owr1.write_stream(PASID_A, va[10], bytes);
         join
       end
       inval_storm(count, gap, va, bytes);
@@ -1052,7 +1202,11 @@ module lgz_mem_tb;
         3: u_hwr.write_stream(PASID_B, va, len);
         4: u_owr.write_stream(PASID_B, va, len);
         5: u_ewr.write_stream(PASID_B, va, len);
-        default: u_rec.write_stream(PASID_B, va, len);
+        6: u_rec.write_stream(PASID_B, va, len);
+        7: u_rin1.read_stream(PASID_B, va, len);
+        8: u_hrd1.read_stream(PASID_B, va, len);
+        9: u_hwr1.write_stream(PASID_B, va, len);
+        default: u_owr1.write_stream(PASID_B, va, len);
       endcase
       guard_check(guard, len);
     end
@@ -1066,6 +1220,8 @@ module lgz_mem_tb;
     all_ready_percent(40);
     u_hrd.priv = 1;
     u_owr.priv = 1;
+    u_rin1.priv = 1;
+    u_hwr1.priv = 1;
     $display("backpressure: %0d random streams per client", count);
     fork
       random_client_streams(0, count);
@@ -1075,36 +1231,51 @@ module lgz_mem_tb;
       random_client_streams(4, count);
       random_client_streams(5, count);
       random_client_streams(6, count);
+      random_client_streams(7, count);
+      random_client_streams(8, count);
+      random_client_streams(9, count);
+      random_client_streams(10, count);
     join
   endtask
 
   // Every ready and valid output is low in reset and in the cycle after it
   function automatic bit outputs_quiet();
-    return !(rin_cmd_ready || hrd_cmd_ready || erd_cmd_ready || hwr_cmd_ready || owr_cmd_ready ||
-             ewr_cmd_ready || rec_cmd_ready || rin_rd_valid || hrd_rd_valid || erd_rd_valid ||
-             hwr_wr_ready || owr_wr_ready || ewr_wr_ready || rec_wr_ready || rin_done_valid ||
-             hrd_done_valid || erd_done_valid || hwr_done_valid || owr_done_valid ||
-             ewr_done_valid || rec_done_valid || m_arvalid || m_awvalid || m_wvalid ||
+    return !((|rin_cmd_ready) || (|hrd_cmd_ready) || erd_cmd_ready || (|hwr_cmd_ready) ||
+             (|owr_cmd_ready) || ewr_cmd_ready || rec_cmd_ready || (|rin_rd_valid) ||
+             (|hrd_rd_valid) || erd_rd_valid || (|hwr_wr_ready) || (|owr_wr_ready) ||
+             ewr_wr_ready || rec_wr_ready || (|rin_done_valid) || (|hrd_done_valid) ||
+             erd_done_valid || (|hwr_done_valid) || (|owr_done_valid) || ewr_done_valid ||
+             rec_done_valid || m_arvalid || m_awvalid || m_wvalid ||
              m_rready || m_bready || xreq_valid || xcpl_ready || inv_req_ready || inv_cpl_valid);
   endfunction
 
   task automatic quiet_clients();
     u_rin.cmd_valid = 0;
     u_hrd.cmd_valid = 0;
+    u_rin1.cmd_valid = 0;
+    u_hrd1.cmd_valid = 0;
     u_erd.cmd_valid = 0;
     u_hwr.cmd_valid = 0;
     u_owr.cmd_valid = 0;
+    u_hwr1.cmd_valid = 0;
+    u_owr1.cmd_valid = 0;
     u_ewr.cmd_valid = 0;
     u_rec.cmd_valid = 0;
     u_hwr.wr_valid = 0;
     u_owr.wr_valid = 0;
+    u_hwr1.wr_valid = 0;
+    u_owr1.wr_valid = 0;
     u_ewr.wr_valid = 0;
     u_rec.wr_valid = 0;
     u_rin.cancel = 0;
     u_hrd.cancel = 0;
+    u_rin1.cancel = 0;
+    u_hrd1.cancel = 0;
     u_erd.cancel = 0;
     u_hwr.cancel = 0;
     u_owr.cancel = 0;
+    u_hwr1.cancel = 0;
+    u_owr1.cancel = 0;
     u_ewr.cancel = 0;
     u_rec.cancel = 0;
   endtask
@@ -1112,15 +1283,16 @@ module lgz_mem_tb;
   // Reset in mid-traffic, then streams that start in the first cycle after it
   task automatic test_reset(int unsigned rounds);
     for (int unsigned round = 0; round < rounds; round++) begin
-      longint unsigned va[7];
+      longint unsigned va[11];
       longint unsigned read_va;
       longint unsigned write_va;
+      longint unsigned other_va;
       int unsigned bytes = 30000;
-      for (int c = 0; c < 7; c++) begin
+      for (int c = 0; c < 11; c++) begin
         va[c] = alloc_buffer(PASID_A, bytes, 0, 0);
         fill(PASID_A, va[c], bytes);
       end
-      $display("reset: round %0d, traffic on seven clients", round);
+      $display("reset: round %0d, traffic on all eleven clients", round);
       fork
         begin
           fork
@@ -1131,6 +1303,10 @@ module lgz_mem_tb;
             u_owr.write_stream(PASID_A, va[4], bytes);
             u_ewr.write_stream(PASID_A, va[5], bytes);
             u_rec.write_stream(PASID_A, va[6], bytes);
+            u_rin1.read_stream(PASID_A, va[7], bytes);
+            u_hrd1.read_stream(PASID_A, va[8], bytes);
+            u_hwr1.write_stream(PASID_A, va[9], bytes);
+            u_owr1.write_stream(PASID_A, va[10], bytes);
             begin
               logic [7:0] tag;
               repeat ($urandom_range(300, 100)) @(posedge clk);
@@ -1148,6 +1324,7 @@ module lgz_mem_tb;
       quiet_clients();
       read_va  = alloc_buffer(PASID_B, 5000, 0, 0);
       write_va = alloc_buffer(PASID_B, 5000, 0, 0);
+      other_va = alloc_buffer(PASID_B, 3000, 0, 0);
       fill(PASID_B, read_va, 5000);
       repeat (3) begin
         @(posedge clk);
@@ -1156,6 +1333,7 @@ module lgz_mem_tb;
       fork
         u_rin.read_stream(PASID_B, read_va, 5000);
         u_hwr.write_stream(PASID_B, write_va, 5000);
+        u_owr1.write_stream(PASID_B, other_va, 3000);
         begin
           @(negedge clk);
           rst_n = 1'b1;
@@ -1238,11 +1416,153 @@ module lgz_mem_tb;
     join
   endtask
 
+
+  // One stream on each client alone, whose bursts must carry only its own ID
+  task automatic test_client_ids();
+    logic [MEM_ID_W-1:0] ids[11] = '{ID_RIN0, ID_HRD0, ID_ERD, ID_HWR0, ID_OWR0, ID_EWR, ID_REC,
+                                     ID_RIN1, ID_HRD1, ID_HWR1, ID_OWR1};
+    string names[11] = '{"rin 0", "hrd 0", "erd", "hwr 0", "owr 0", "ewr", "rec", "rin 1", "hrd 1",
+                         "hwr 1", "owr 1"};
+    for (int c = 0; c < 11; c++) begin
+      int unsigned pasid;
+      int unsigned len;
+      longint unsigned va;
+      guard_t guard;
+      pasid = (c % 2) ? PASID_B : PASID_A;
+      len = 3000 + 64 * c;
+      va = alloc_buffer(pasid, len + 256, 0, 0) + 64 + 7 * c;
+      fill(pasid, va - 64, len + 128);
+      guard = guard_take(pasid, va, len);
+      clear_burst_counts();
+      $display("client_ids: %0d bytes on %s, expected ID %0d", len, names[c], ids[c]);
+      case (c)
+        0: u_rin.read_stream(pasid, va, len);
+        1: u_hrd.read_stream(pasid, va, len);
+        2: u_erd.read_stream(pasid, va, len);
+        3: u_hwr.write_stream(pasid, va, len);
+        4: u_owr.write_stream(pasid, va, len);
+        5: u_ewr.write_stream(pasid, va, len);
+        6: u_rec.write_stream(pasid, va, len);
+        7: u_rin1.read_stream(pasid, va, len);
+        8: u_hrd1.read_stream(pasid, va, len);
+        9: u_hwr1.write_stream(pasid, va, len);
+        default: u_owr1.write_stream(pasid, va, len);
+      endcase
+      guard_check(guard, len);
+      for (int id = 0; id < 16; id++) begin
+        int unsigned bursts;
+        bursts = ar_bursts[id] + aw_bursts[id];
+        if (id == ids[c]) check(bursts >= 6, $sformatf("%s: %0d bursts with ID %0d", names[c], bursts, id));
+        else check(bursts == 0, $sformatf("%s: %0d bursts with ID %0d", names[c], bursts, id));
+      end
+    end
+  endtask
+
+  // Random streams on both pipelines at once, with backpressure everywhere
+  task automatic test_pipes_interleave(int unsigned count);
+    int unsigned pipe_bursts[2];
+    u_mem.ready_percent = 40;
+    u_mem.data_percent = 50;
+    u_xlate.ready_percent = 60;
+    u_xlate.answer_percent = 60;
+    all_ready_percent(50);
+    u_hrd1.priv = 1;
+    u_owr.priv = 1;
+    clear_burst_counts();
+    $display("pipes_interleave: %0d random streams on each of the eight pipeline clients", count);
+    fork
+      random_client_streams(0, count);
+      random_client_streams(1, count);
+      random_client_streams(3, count);
+      random_client_streams(4, count);
+      random_client_streams(7, count);
+      random_client_streams(8, count);
+      random_client_streams(9, count);
+      random_client_streams(10, count);
+    join
+    pipe_bursts[0] = ar_bursts[ID_RIN0] + ar_bursts[ID_HRD0] + aw_bursts[ID_HWR0] + aw_bursts[ID_OWR0];
+    pipe_bursts[1] = ar_bursts[ID_RIN1] + ar_bursts[ID_HRD1] + aw_bursts[ID_HWR1] + aw_bursts[ID_OWR1];
+    $display("pipes_interleave: %0d and %0d bursts, %0d switches between the pipelines",
+             pipe_bursts[0], pipe_bursts[1], pipe_switches);
+    check(pipe_bursts[0] != 0 && pipe_bursts[1] != 0, "a pipeline issued no burst");
+    check(4 * pipe_switches >= (pipe_bursts[0] < pipe_bursts[1] ? pipe_bursts[0] : pipe_bursts[1]),
+          "the two pipelines' bursts were not interleaved");
+  endtask
+
+  // Equal loads on both pipelines with the outstanding limits reached, so the
+  // arbitration alone decides how the bus is shared
+  localparam int unsigned FAIR_READ_BYTES = 98304;
+  localparam int unsigned FAIR_WRITE_BYTES = 49152;
+
+  task automatic test_pipes_fair();
+    longint unsigned va[8];
+    int unsigned done_first;
+    int unsigned pipe_beats[2];
+    int unsigned pipe_total;
+    u_mem.latency_min = 300;
+    u_mem.latency_max = 400;
+    u_mem.write_latency_min = 300;
+    u_mem.write_latency_max = 400;
+    u_mem.ready_percent = 100;
+    u_mem.data_percent = 100;
+    for (int c = 0; c < 8; c++) begin
+      va[c] = alloc_buffer(PASID_A, FAIR_READ_BYTES, 0, 0);
+      fill(PASID_A, va[c], FAIR_READ_BYTES);
+    end
+    pipe_total = 2 * (FAIR_READ_BYTES + FAIR_WRITE_BYTES) / 64;
+    clear_burst_counts();
+    $display("pipes_fair: both pipelines move %0d read and %0d write bytes per stream",
+             FAIR_READ_BYTES, FAIR_WRITE_BYTES);
+    fork
+      begin
+        fork
+          u_rin.read_stream(PASID_A, va[0], FAIR_READ_BYTES);
+          u_hrd.read_stream(PASID_A, va[1], FAIR_READ_BYTES);
+          u_hwr.write_stream(PASID_A, va[2], FAIR_WRITE_BYTES);
+          u_owr.write_stream(PASID_A, va[3], FAIR_WRITE_BYTES);
+        join
+        done_first = 0;
+      end
+      begin
+        fork
+          u_rin1.read_stream(PASID_A, va[4], FAIR_READ_BYTES);
+          u_hrd1.read_stream(PASID_A, va[5], FAIR_READ_BYTES);
+          u_hwr1.write_stream(PASID_A, va[6], FAIR_WRITE_BYTES);
+          u_owr1.write_stream(PASID_A, va[7], FAIR_WRITE_BYTES);
+        join
+        done_first = 1;
+      end
+    join_any
+    pipe_beats[0] = u_rin.beats_seen + u_hrd.beats_seen + u_hwr.beats_sent + u_owr.beats_sent;
+    pipe_beats[1] = u_rin1.beats_seen + u_hrd1.beats_seen + u_hwr1.beats_sent + u_owr1.beats_sent;
+    $display("pipes_fair: pipeline %0d done at cycle %0d, beats moved %0d and %0d of %0d each",
+             done_first, cycle, pipe_beats[0], pipe_beats[1], pipe_total);
+    $display("pipes_fair: read bursts %0d and %0d, write bursts %0d and %0d",
+             ar_bursts[ID_RIN0] + ar_bursts[ID_HRD0], ar_bursts[ID_RIN1] + ar_bursts[ID_HRD1],
+             aw_bursts[ID_HWR0] + aw_bursts[ID_OWR0], aw_bursts[ID_HWR1] + aw_bursts[ID_OWR1]);
+    check(100 * pipe_beats[1 - done_first] >= 85 * pipe_total, $sformatf(
+          "pipeline %0d had moved only %0d of %0d beats when the other finished",
+          1 - done_first, pipe_beats[1 - done_first], pipe_total));
+    wait fork;
+    $display("pipes_fair: both pipelines done at cycle %0d", cycle);
+  endtask
+
   initial begin
     int unsigned errors;
     if (!$value$plusargs("test=%s", test_name)) test_name = "align";
     $display("test %s: start", test_name);
     reset_all();
+    u_rin.name = "rin 0";
+    u_hrd.name = "hrd 0";
+    u_hwr.name = "hwr 0";
+    u_owr.name = "owr 0";
+    u_rin1.name = "rin 1";
+    u_hrd1.name = "hrd 1";
+    u_hwr1.name = "hwr 1";
+    u_owr1.name = "owr 1";
+    u_erd.name = "erd";
+    u_ewr.name = "ewr";
+    u_rec.name = "rec";
     reset_block();
     repeat (3) @(negedge clk);
 
@@ -1263,18 +1583,24 @@ module lgz_mem_tb;
       "reset": test_reset(3);
       "cancel": test_cancel();
       "bus_error": test_bus_error();
+      "client_ids": test_client_ids();
+      "pipes_interleave": test_pipes_interleave(10);
+      "pipes_fair": test_pipes_fair();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
     // Let the agents settle and sum up
     repeat (200) @(posedge clk);
     check(u_xlate.idle(), "the translation agent still has work");
-    errors = failures + check_errors + u_rin.mismatches + u_hrd.mismatches + u_erd.mismatches +
-        u_hwr.mismatches + u_owr.mismatches + u_ewr.mismatches + u_rec.mismatches;
+    errors = failures + check_errors + u_rin.mismatches + u_hrd.mismatches + u_hwr.mismatches +
+        u_owr.mismatches + u_rin1.mismatches + u_hrd1.mismatches + u_hwr1.mismatches +
+        u_owr1.mismatches + u_erd.mismatches + u_ewr.mismatches + u_rec.mismatches;
     $display(
         "test %s: %0d checks, %0d streams, %0d translation requests, %0d invalidations", test_name,
         checks,
-        u_rin.streams + u_hrd.streams + u_erd.streams + u_hwr.streams + u_owr.streams + u_ewr.streams + u_rec.streams,
+        u_rin.streams + u_hrd.streams + u_hwr.streams + u_owr.streams + u_rin1.streams +
+            u_hrd1.streams + u_hwr1.streams + u_owr1.streams + u_erd.streams + u_ewr.streams +
+            u_rec.streams,
         u_xlate.requests_seen, u_xlate.invalidations_done);
     $display("test %s: most reads %0d, most writes %0d, %0d errors", test_name, u_mem.max_reads,
              u_mem.max_writes, errors);
