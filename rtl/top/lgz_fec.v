@@ -104,7 +104,14 @@ module lgz_fec (
   prdata,
   pslverr
 );
+  parameter DEC_NUM = 2;
+
   `include "lgz_params.vh"
+
+  localparam HX_SLOTS = 2;
+  localparam CRC_W = 24;
+
+  genvar p;
 
   // Clock and reset
   input wire clk;
@@ -317,121 +324,128 @@ module lgz_fec (
   wire [HANDLE_W-1:0] csr_cmd_index;
   wire job_cmd_busy;
   wire job_cmd_done;
-  wire rdm_init_done;
+  wire [DEC_NUM-1:0] rdm_init_done;
 
-  // Job unit to rate dematcher
-  wire job_rdm_start_valid;
-  wire rdm_start_ready;
-  wire [JOB_W-1:0] job_rdm_start_job;
-  wire job_rdm_start_buf;
-  wire [DESC_W-1:0] job_rdm_start_desc;
-  wire [PASID_W-1:0] job_rdm_start_pasid;
-  wire job_rdm_start_priv;
-  wire rdm_done_valid;
-  wire [JOB_W-1:0] rdm_done_job;
-  wire [DMA_STATUS_W-1:0] rdm_done_status;
-  wire [7:0] rdm_done_stream;
-  wire [LEN_W-1:0] rdm_done_bytes;
-  wire [ADDR_W-1:0] rdm_done_addr;
-  wire job_rdm_cancel;
-  wire [JOB_W-1:0] job_rdm_cancel_job;
+  // Job unit to rate dematchers, pipeline p in [p*w +: w]
+  wire [DEC_NUM-1:0] job_rdm_start_valid;
+  wire [DEC_NUM-1:0] rdm_start_ready;
+  wire [DEC_NUM*JOB_W-1:0] job_rdm_start_job;
+  wire [DEC_NUM-1:0] job_rdm_start_buf;
+  wire [DEC_NUM*DESC_W-1:0] job_rdm_start_desc;
+  wire [DEC_NUM*PASID_W-1:0] job_rdm_start_pasid;
+  wire [DEC_NUM-1:0] job_rdm_start_priv;
+  wire [DEC_NUM-1:0] rdm_done_valid;
+  wire [DEC_NUM*JOB_W-1:0] rdm_done_job;
+  wire [DEC_NUM*DMA_STATUS_W-1:0] rdm_done_status;
+  wire [DEC_NUM*8-1:0] rdm_done_stream;
+  wire [DEC_NUM*LEN_W-1:0] rdm_done_bytes;
+  wire [DEC_NUM*ADDR_W-1:0] rdm_done_addr;
+  wire [DEC_NUM-1:0] job_rdm_cancel;
+  wire [DEC_NUM*JOB_W-1:0] job_rdm_cancel_job;
 
-  // Job unit to decoder core
-  wire job_dec_start_valid;
-  wire dec_start_ready;
-  wire [JOB_W-1:0] job_dec_start_job;
-  wire job_dec_start_buf;
-  wire [DESC_W-1:0] job_dec_start_desc;
-  wire [PASID_W-1:0] job_dec_start_pasid;
-  wire job_dec_start_priv;
-  wire dec_buf_free;
-  wire dec_buf_free_idx;
-  wire dec_done_valid;
-  wire [JOB_W-1:0] dec_done_job;
-  wire [DMA_STATUS_W-1:0] dec_done_status;
-  wire [3:0] dec_done_flags;
-  wire [HI_W-1:0] dec_done_half_iters;
-  wire [31:0] dec_done_cycles;
-  wire [LEN_W-1:0] dec_done_bytes;
-  wire [ADDR_W-1:0] dec_done_addr;
-  wire job_dec_cancel;
-  wire [JOB_W-1:0] job_dec_cancel_job;
+  // HARQ write slots of each rate dematcher
+  // With one pipeline no peer reads the slots
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DEC_NUM*HX_SLOTS-1:0] rdm_hx_valid;
+  wire [DEC_NUM*HX_SLOTS*JOB_W-1:0] rdm_hx_job;
+  wire [DEC_NUM*HX_SLOTS*PASID_W-1:0] rdm_hx_pasid;
+  wire [DEC_NUM*HX_SLOTS*ADDR_W-1:0] rdm_hx_first;
+  wire [DEC_NUM*HX_SLOTS*ADDR_W-1:0] rdm_hx_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Input buffer writes
-  wire rdm_inw_valid;
-  wire rdm_inw_buf;
-  wire [1:0] rdm_inw_sel;
-  wire [ROW_W-1:0] rdm_inw_row;
-  wire [255:0] rdm_inw_data;
-  wire rdm_tail_valid;
-  wire rdm_tail_buf;
-  wire [95:0] rdm_tail_data;
+  // Job unit to decoder cores
+  wire [DEC_NUM-1:0] job_dec_start_valid;
+  wire [DEC_NUM-1:0] dec_start_ready;
+  wire [DEC_NUM*JOB_W-1:0] job_dec_start_job;
+  wire [DEC_NUM-1:0] job_dec_start_buf;
+  wire [DEC_NUM*DESC_W-1:0] job_dec_start_desc;
+  wire [DEC_NUM*PASID_W-1:0] job_dec_start_pasid;
+  wire [DEC_NUM-1:0] job_dec_start_priv;
+  wire [DEC_NUM*CRC_W-1:0] job_dec_start_ctx;
+  wire [DEC_NUM-1:0] dec_buf_free;
+  wire [DEC_NUM-1:0] dec_buf_free_idx;
+  wire [DEC_NUM-1:0] dec_done_valid;
+  wire [DEC_NUM*JOB_W-1:0] dec_done_job;
+  wire [DEC_NUM*DMA_STATUS_W-1:0] dec_done_status;
+  wire [DEC_NUM*4-1:0] dec_done_flags;
+  wire [DEC_NUM*HI_W-1:0] dec_done_half_iters;
+  wire [DEC_NUM*32-1:0] dec_done_cycles;
+  wire [DEC_NUM*LEN_W-1:0] dec_done_bytes;
+  wire [DEC_NUM*ADDR_W-1:0] dec_done_addr;
+  wire [DEC_NUM*CRC_W-1:0] dec_done_crc;
+  wire [DEC_NUM*CRC_W-1:0] dec_done_shift;
+  wire [DEC_NUM-1:0] job_dec_cancel;
+  wire [DEC_NUM*JOB_W-1:0] job_dec_cancel_job;
 
-  // DMA client: rate dematcher input
-  wire rdm_in_cmd_valid;
-  wire rdm_in_cmd_ready;
-  wire [PASID_W-1:0] rdm_in_cmd_pasid;
-  wire rdm_in_cmd_priv;
-  wire [ADDR_W-1:0] rdm_in_cmd_addr;
-  wire [LEN_W-1:0] rdm_in_cmd_len;
-  wire rdm_in_rd_valid;
-  wire rdm_in_rd_ready;
-  wire [BEAT_W-1:0] rdm_in_rd_data;
-  wire rdm_in_rd_last;
-  wire rdm_in_done_valid;
-  wire [DMA_STATUS_W-1:0] rdm_in_done_status;
-  wire [LEN_W-1:0] rdm_in_done_bytes;
-  wire [ADDR_W-1:0] rdm_in_done_addr;
-  wire rdm_in_cancel;
+  // Decoder statistics
+  wire [DEC_NUM-1:0] job_stat_dec_start;
+  wire [DEC_NUM-1:0] job_stat_dec_busy;
 
-  // DMA client: HARQ read
-  wire rdm_hrd_cmd_valid;
-  wire rdm_hrd_cmd_ready;
-  wire [PASID_W-1:0] rdm_hrd_cmd_pasid;
-  wire rdm_hrd_cmd_priv;
-  wire [ADDR_W-1:0] rdm_hrd_cmd_addr;
-  wire [LEN_W-1:0] rdm_hrd_cmd_len;
-  wire rdm_hrd_rd_valid;
-  wire rdm_hrd_rd_ready;
-  wire [BEAT_W-1:0] rdm_hrd_rd_data;
-  wire rdm_hrd_rd_last;
-  wire rdm_hrd_done_valid;
-  wire [DMA_STATUS_W-1:0] rdm_hrd_done_status;
-  wire [LEN_W-1:0] rdm_hrd_done_bytes;
-  wire [ADDR_W-1:0] rdm_hrd_done_addr;
-  wire rdm_hrd_cancel;
+  // DMA client: rate dematcher input, per pipeline
+  wire [DEC_NUM-1:0] rdm_in_cmd_valid;
+  wire [DEC_NUM-1:0] rdm_in_cmd_ready;
+  wire [DEC_NUM*PASID_W-1:0] rdm_in_cmd_pasid;
+  wire [DEC_NUM-1:0] rdm_in_cmd_priv;
+  wire [DEC_NUM*ADDR_W-1:0] rdm_in_cmd_addr;
+  wire [DEC_NUM*LEN_W-1:0] rdm_in_cmd_len;
+  wire [DEC_NUM-1:0] rdm_in_rd_valid;
+  wire [DEC_NUM-1:0] rdm_in_rd_ready;
+  wire [DEC_NUM*BEAT_W-1:0] rdm_in_rd_data;
+  wire [DEC_NUM-1:0] rdm_in_rd_last;
+  wire [DEC_NUM-1:0] rdm_in_done_valid;
+  wire [DEC_NUM*DMA_STATUS_W-1:0] rdm_in_done_status;
+  wire [DEC_NUM*LEN_W-1:0] rdm_in_done_bytes;
+  wire [DEC_NUM*ADDR_W-1:0] rdm_in_done_addr;
+  wire [DEC_NUM-1:0] rdm_in_cancel;
 
-  // DMA client: HARQ write
-  wire rdm_hwr_cmd_valid;
-  wire rdm_hwr_cmd_ready;
-  wire [PASID_W-1:0] rdm_hwr_cmd_pasid;
-  wire rdm_hwr_cmd_priv;
-  wire [ADDR_W-1:0] rdm_hwr_cmd_addr;
-  wire [LEN_W-1:0] rdm_hwr_cmd_len;
-  wire rdm_hwr_wr_valid;
-  wire rdm_hwr_wr_ready;
-  wire [BEAT_W-1:0] rdm_hwr_wr_data;
-  wire rdm_hwr_done_valid;
-  wire [DMA_STATUS_W-1:0] rdm_hwr_done_status;
-  wire [LEN_W-1:0] rdm_hwr_done_bytes;
-  wire [ADDR_W-1:0] rdm_hwr_done_addr;
-  wire rdm_hwr_cancel;
+  // DMA client: HARQ read, per pipeline
+  wire [DEC_NUM-1:0] rdm_hrd_cmd_valid;
+  wire [DEC_NUM-1:0] rdm_hrd_cmd_ready;
+  wire [DEC_NUM*PASID_W-1:0] rdm_hrd_cmd_pasid;
+  wire [DEC_NUM-1:0] rdm_hrd_cmd_priv;
+  wire [DEC_NUM*ADDR_W-1:0] rdm_hrd_cmd_addr;
+  wire [DEC_NUM*LEN_W-1:0] rdm_hrd_cmd_len;
+  wire [DEC_NUM-1:0] rdm_hrd_rd_valid;
+  wire [DEC_NUM-1:0] rdm_hrd_rd_ready;
+  wire [DEC_NUM*BEAT_W-1:0] rdm_hrd_rd_data;
+  wire [DEC_NUM-1:0] rdm_hrd_rd_last;
+  wire [DEC_NUM-1:0] rdm_hrd_done_valid;
+  wire [DEC_NUM*DMA_STATUS_W-1:0] rdm_hrd_done_status;
+  wire [DEC_NUM*LEN_W-1:0] rdm_hrd_done_bytes;
+  wire [DEC_NUM*ADDR_W-1:0] rdm_hrd_done_addr;
+  wire [DEC_NUM-1:0] rdm_hrd_cancel;
 
-  // DMA client: decoder output
-  wire dec_owr_cmd_valid;
-  wire dec_owr_cmd_ready;
-  wire [PASID_W-1:0] dec_owr_cmd_pasid;
-  wire dec_owr_cmd_priv;
-  wire [ADDR_W-1:0] dec_owr_cmd_addr;
-  wire [LEN_W-1:0] dec_owr_cmd_len;
-  wire dec_owr_wr_valid;
-  wire dec_owr_wr_ready;
-  wire [BEAT_W-1:0] dec_owr_wr_data;
-  wire dec_owr_done_valid;
-  wire [DMA_STATUS_W-1:0] dec_owr_done_status;
-  wire [LEN_W-1:0] dec_owr_done_bytes;
-  wire [ADDR_W-1:0] dec_owr_done_addr;
-  wire dec_owr_cancel;
+  // DMA client: HARQ write, per pipeline
+  wire [DEC_NUM-1:0] rdm_hwr_cmd_valid;
+  wire [DEC_NUM-1:0] rdm_hwr_cmd_ready;
+  wire [DEC_NUM*PASID_W-1:0] rdm_hwr_cmd_pasid;
+  wire [DEC_NUM-1:0] rdm_hwr_cmd_priv;
+  wire [DEC_NUM*ADDR_W-1:0] rdm_hwr_cmd_addr;
+  wire [DEC_NUM*LEN_W-1:0] rdm_hwr_cmd_len;
+  wire [DEC_NUM-1:0] rdm_hwr_wr_valid;
+  wire [DEC_NUM-1:0] rdm_hwr_wr_ready;
+  wire [DEC_NUM*BEAT_W-1:0] rdm_hwr_wr_data;
+  wire [DEC_NUM-1:0] rdm_hwr_done_valid;
+  wire [DEC_NUM*DMA_STATUS_W-1:0] rdm_hwr_done_status;
+  wire [DEC_NUM*LEN_W-1:0] rdm_hwr_done_bytes;
+  wire [DEC_NUM*ADDR_W-1:0] rdm_hwr_done_addr;
+  wire [DEC_NUM-1:0] rdm_hwr_cancel;
+
+  // DMA client: decoder output, per pipeline
+  wire [DEC_NUM-1:0] dec_owr_cmd_valid;
+  wire [DEC_NUM-1:0] dec_owr_cmd_ready;
+  wire [DEC_NUM*PASID_W-1:0] dec_owr_cmd_pasid;
+  wire [DEC_NUM-1:0] dec_owr_cmd_priv;
+  wire [DEC_NUM*ADDR_W-1:0] dec_owr_cmd_addr;
+  wire [DEC_NUM*LEN_W-1:0] dec_owr_cmd_len;
+  wire [DEC_NUM-1:0] dec_owr_wr_valid;
+  wire [DEC_NUM-1:0] dec_owr_wr_ready;
+  wire [DEC_NUM*BEAT_W-1:0] dec_owr_wr_data;
+  wire [DEC_NUM-1:0] dec_owr_done_valid;
+  wire [DEC_NUM*DMA_STATUS_W-1:0] dec_owr_done_status;
+  wire [DEC_NUM*LEN_W-1:0] dec_owr_done_bytes;
+  wire [DEC_NUM*ADDR_W-1:0] dec_owr_done_addr;
+  wire [DEC_NUM-1:0] dec_owr_cancel;
 
   // DMA client: completion records
   wire job_rec_cmd_valid;
@@ -498,6 +512,16 @@ module lgz_fec (
   wire [LEN_W-1:0] enc_ewr_done_bytes;
   wire [ADDR_W-1:0] enc_ewr_done_addr;
   wire enc_ewr_cancel;
+
+  // Refuse a pipeline count other than 1 or 2 at elaboration
+  // Verilog-2005 has no elaboration-time error task, so an illegal DEC_NUM
+  // instances a module that does not exist, which stops every simulator,
+  // lint tool and synthesis run with the name below in its message.
+  generate
+    if ((DEC_NUM < 1) || (DEC_NUM > DEC_NUM_MAX)) begin : g_dec_num_check
+      lgz_fec_dec_num_must_be_1_or_2 u_dec_num_check ();
+    end
+  endgenerate
 
   // Synchronize the reset release
   lgz_rst_sync u_rst_sync (
@@ -626,7 +650,9 @@ module lgz_fec (
   );
 
   // Job unit
-  lgz_job u_job (
+  lgz_job #(
+    .DEC_NUM(DEC_NUM)
+  ) u_job (
     .clk                (clk),
     .rst_n              (rst_sync_n),
     .dec_disp_valid     (sfq_dec_disp_valid),
@@ -686,6 +712,7 @@ module lgz_fec (
     .dec_start_desc     (job_dec_start_desc),
     .dec_start_pasid    (job_dec_start_pasid),
     .dec_start_priv     (job_dec_start_priv),
+    .dec_start_ctx      (job_dec_start_ctx),
     .dec_buf_free       (dec_buf_free),
     .dec_buf_free_idx   (dec_buf_free_idx),
     .dec_done_valid     (dec_done_valid),
@@ -696,6 +723,8 @@ module lgz_fec (
     .dec_done_cycles    (dec_done_cycles),
     .dec_done_bytes     (dec_done_bytes),
     .dec_done_addr      (dec_done_addr),
+    .dec_done_crc       (dec_done_crc),
+    .dec_done_shift     (dec_done_shift),
     .dec_cancel         (job_dec_cancel),
     .dec_cancel_job     (job_dec_cancel_job),
     .enc_start_valid    (job_enc_start_valid),
@@ -730,12 +759,15 @@ module lgz_fec (
     .irq_valid          (irq_valid),
     .irq_ready          (irq_ready),
     .irq_vector         (irq_vector),
-    .irq_pasid          (irq_pasid)
+    .irq_pasid          (irq_pasid),
+    .stat_dec_start     (job_stat_dec_start),
+    .stat_dec_busy      (job_stat_dec_busy)
   );
 
   // Registers
   lgz_csr #(
-    .ENCODER(1)
+    .ENCODER(1),
+    .DEC_NUM(DEC_NUM)
   ) u_csr (
     .clk            (clk),
     .rst_n          (rst_sync_n),
@@ -801,133 +833,182 @@ module lgz_fec (
     .cmd_index      (csr_cmd_index),
     .cmd_busy       (job_cmd_busy),
     .cmd_done       (job_cmd_done),
-    .init_done      (rdm_init_done)
+    .stat_dec_start (job_stat_dec_start),
+    .stat_dec_busy  (job_stat_dec_busy),
+    .init_done      (&rdm_init_done)
   );
 
-  // Rate dematcher
-  lgz_rdm u_rdm (
-    .clk            (clk),
-    .rst_n          (rst_sync_n),
-    .rdm_start_valid(job_rdm_start_valid),
-    .rdm_start_ready(rdm_start_ready),
-    .rdm_start_job  (job_rdm_start_job),
-    .rdm_start_buf  (job_rdm_start_buf),
-    .rdm_start_desc (job_rdm_start_desc),
-    .rdm_start_pasid(job_rdm_start_pasid),
-    .rdm_start_priv (job_rdm_start_priv),
-    .rdm_done_valid (rdm_done_valid),
-    .rdm_done_job   (rdm_done_job),
-    .rdm_done_status(rdm_done_status),
-    .rdm_done_stream(rdm_done_stream),
-    .rdm_done_bytes (rdm_done_bytes),
-    .rdm_done_addr  (rdm_done_addr),
-    .rdm_cancel     (job_rdm_cancel),
-    .rdm_cancel_job (job_rdm_cancel_job),
-    .init_done      (rdm_init_done),
-    .inw_valid      (rdm_inw_valid),
-    .inw_buf        (rdm_inw_buf),
-    .inw_sel        (rdm_inw_sel),
-    .inw_row        (rdm_inw_row),
-    .inw_data       (rdm_inw_data),
-    .tail_valid     (rdm_tail_valid),
-    .tail_buf       (rdm_tail_buf),
-    .tail_data      (rdm_tail_data),
-    .rin_cmd_valid  (rdm_in_cmd_valid),
-    .rin_cmd_ready  (rdm_in_cmd_ready),
-    .rin_cmd_pasid  (rdm_in_cmd_pasid),
-    .rin_cmd_priv   (rdm_in_cmd_priv),
-    .rin_cmd_addr   (rdm_in_cmd_addr),
-    .rin_cmd_len    (rdm_in_cmd_len),
-    .rin_rd_valid   (rdm_in_rd_valid),
-    .rin_rd_ready   (rdm_in_rd_ready),
-    .rin_rd_data    (rdm_in_rd_data),
-    .rin_rd_last    (rdm_in_rd_last),
-    .rin_done_valid (rdm_in_done_valid),
-    .rin_done_status(rdm_in_done_status),
-    .rin_done_bytes (rdm_in_done_bytes),
-    .rin_done_addr  (rdm_in_done_addr),
-    .rin_cancel     (rdm_in_cancel),
-    .hrd_cmd_valid  (rdm_hrd_cmd_valid),
-    .hrd_cmd_ready  (rdm_hrd_cmd_ready),
-    .hrd_cmd_pasid  (rdm_hrd_cmd_pasid),
-    .hrd_cmd_priv   (rdm_hrd_cmd_priv),
-    .hrd_cmd_addr   (rdm_hrd_cmd_addr),
-    .hrd_cmd_len    (rdm_hrd_cmd_len),
-    .hrd_rd_valid   (rdm_hrd_rd_valid),
-    .hrd_rd_ready   (rdm_hrd_rd_ready),
-    .hrd_rd_data    (rdm_hrd_rd_data),
-    .hrd_rd_last    (rdm_hrd_rd_last),
-    .hrd_done_valid (rdm_hrd_done_valid),
-    .hrd_done_status(rdm_hrd_done_status),
-    .hrd_done_bytes (rdm_hrd_done_bytes),
-    .hrd_done_addr  (rdm_hrd_done_addr),
-    .hrd_cancel     (rdm_hrd_cancel),
-    .hwr_cmd_valid  (rdm_hwr_cmd_valid),
-    .hwr_cmd_ready  (rdm_hwr_cmd_ready),
-    .hwr_cmd_pasid  (rdm_hwr_cmd_pasid),
-    .hwr_cmd_priv   (rdm_hwr_cmd_priv),
-    .hwr_cmd_addr   (rdm_hwr_cmd_addr),
-    .hwr_cmd_len    (rdm_hwr_cmd_len),
-    .hwr_wr_valid   (rdm_hwr_wr_valid),
-    .hwr_wr_ready   (rdm_hwr_wr_ready),
-    .hwr_wr_data    (rdm_hwr_wr_data),
-    .hwr_done_valid (rdm_hwr_done_valid),
-    .hwr_done_status(rdm_hwr_done_status),
-    .hwr_done_bytes (rdm_hwr_done_bytes),
-    .hwr_done_addr  (rdm_hwr_done_addr),
-    .hwr_cancel     (rdm_hwr_cancel)
-  );
+  // Decoder pipelines
+  // The two rate dematchers see each other's HARQ write slots. A single
+  // pipeline has no peer, so its peer slots are never valid.
+  generate
+    for (p = 0; p < DEC_NUM; p = p + 1) begin : g_pipe
+      wire inw_valid;
+      wire inw_buf;
+      wire [1:0] inw_sel;
+      wire [ROW_W-1:0] inw_row;
+      wire [255:0] inw_data;
+      wire tail_valid;
+      wire tail_buf;
+      wire [95:0] tail_data;
+      wire [HX_SLOTS-1:0] peer_valid;
+      wire [HX_SLOTS*JOB_W-1:0] peer_job;
+      wire [HX_SLOTS*PASID_W-1:0] peer_pasid;
+      wire [HX_SLOTS*ADDR_W-1:0] peer_first;
+      wire [HX_SLOTS*ADDR_W-1:0] peer_last;
 
-  // Decoder core
-  lgz_dec u_dec (
-    .clk                (clk),
-    .rst_n              (rst_sync_n),
-    .dec_start_valid    (job_dec_start_valid),
-    .dec_start_ready    (dec_start_ready),
-    .dec_start_job      (job_dec_start_job),
-    .dec_start_buf      (job_dec_start_buf),
-    .dec_start_desc     (job_dec_start_desc),
-    .dec_start_pasid    (job_dec_start_pasid),
-    .dec_start_priv     (job_dec_start_priv),
-    .dec_buf_free       (dec_buf_free),
-    .dec_buf_free_idx   (dec_buf_free_idx),
-    .dec_done_valid     (dec_done_valid),
-    .dec_done_job       (dec_done_job),
-    .dec_done_status    (dec_done_status),
-    .dec_done_flags     (dec_done_flags),
-    .dec_done_half_iters(dec_done_half_iters),
-    .dec_done_cycles    (dec_done_cycles),
-    .dec_done_bytes     (dec_done_bytes),
-    .dec_done_addr      (dec_done_addr),
-    .dec_cancel         (job_dec_cancel),
-    .dec_cancel_job     (job_dec_cancel_job),
-    .prep_valid         (job_rdm_start_valid),
-    .prep_ready         (rdm_start_ready),
-    .prep_buf           (job_rdm_start_buf),
-    .prep_desc          (job_rdm_start_desc),
-    .inw_valid          (rdm_inw_valid),
-    .inw_buf            (rdm_inw_buf),
-    .inw_sel            (rdm_inw_sel),
-    .inw_row            (rdm_inw_row),
-    .inw_data           (rdm_inw_data),
-    .tail_valid         (rdm_tail_valid),
-    .tail_buf           (rdm_tail_buf),
-    .tail_data          (rdm_tail_data),
-    .owr_cmd_valid      (dec_owr_cmd_valid),
-    .owr_cmd_ready      (dec_owr_cmd_ready),
-    .owr_cmd_pasid      (dec_owr_cmd_pasid),
-    .owr_cmd_priv       (dec_owr_cmd_priv),
-    .owr_cmd_addr       (dec_owr_cmd_addr),
-    .owr_cmd_len        (dec_owr_cmd_len),
-    .owr_wr_valid       (dec_owr_wr_valid),
-    .owr_wr_ready       (dec_owr_wr_ready),
-    .owr_wr_data        (dec_owr_wr_data),
-    .owr_done_valid     (dec_owr_done_valid),
-    .owr_done_status    (dec_owr_done_status),
-    .owr_done_bytes     (dec_owr_done_bytes),
-    .owr_done_addr      (dec_owr_done_addr),
-    .owr_cancel         (dec_owr_cancel)
-  );
+      // Take the other pipeline's HARQ write slots
+      if (DEC_NUM == 2) begin : g_peer
+        assign peer_valid = rdm_hx_valid[(1-p)*HX_SLOTS+:HX_SLOTS];
+        assign peer_job   = rdm_hx_job[(1-p)*HX_SLOTS*JOB_W+:HX_SLOTS*JOB_W];
+        assign peer_pasid = rdm_hx_pasid[(1-p)*HX_SLOTS*PASID_W+:HX_SLOTS*PASID_W];
+        assign peer_first = rdm_hx_first[(1-p)*HX_SLOTS*ADDR_W+:HX_SLOTS*ADDR_W];
+        assign peer_last  = rdm_hx_last[(1-p)*HX_SLOTS*ADDR_W+:HX_SLOTS*ADDR_W];
+      end else begin : g_no_peer
+        assign peer_valid = {HX_SLOTS{1'b0}};
+        assign peer_job   = {(HX_SLOTS * JOB_W) {1'b0}};
+        assign peer_pasid = {(HX_SLOTS * PASID_W) {1'b0}};
+        assign peer_first = {(HX_SLOTS * ADDR_W) {1'b0}};
+        assign peer_last  = {(HX_SLOTS * ADDR_W) {1'b0}};
+      end
+
+      lgz_rdm u_rdm (
+        .clk            (clk),
+        .rst_n          (rst_sync_n),
+        .rdm_start_valid(job_rdm_start_valid[p]),
+        .rdm_start_ready(rdm_start_ready[p]),
+        .rdm_start_job  (job_rdm_start_job[p*JOB_W+:JOB_W]),
+        .rdm_start_buf  (job_rdm_start_buf[p]),
+        .rdm_start_desc (job_rdm_start_desc[p*DESC_W+:DESC_W]),
+        .rdm_start_pasid(job_rdm_start_pasid[p*PASID_W+:PASID_W]),
+        .rdm_start_priv (job_rdm_start_priv[p]),
+        .rdm_done_valid (rdm_done_valid[p]),
+        .rdm_done_job   (rdm_done_job[p*JOB_W+:JOB_W]),
+        .rdm_done_status(rdm_done_status[p*DMA_STATUS_W+:DMA_STATUS_W]),
+        .rdm_done_stream(rdm_done_stream[p*8+:8]),
+        .rdm_done_bytes (rdm_done_bytes[p*LEN_W+:LEN_W]),
+        .rdm_done_addr  (rdm_done_addr[p*ADDR_W+:ADDR_W]),
+        .rdm_cancel     (job_rdm_cancel[p]),
+        .rdm_cancel_job (job_rdm_cancel_job[p*JOB_W+:JOB_W]),
+        .init_done      (rdm_init_done[p]),
+        .inw_valid      (inw_valid),
+        .inw_buf        (inw_buf),
+        .inw_sel        (inw_sel),
+        .inw_row        (inw_row),
+        .inw_data       (inw_data),
+        .tail_valid     (tail_valid),
+        .tail_buf       (tail_buf),
+        .tail_data      (tail_data),
+        .hx_valid       (rdm_hx_valid[p*HX_SLOTS+:HX_SLOTS]),
+        .hx_job         (rdm_hx_job[p*HX_SLOTS*JOB_W+:HX_SLOTS*JOB_W]),
+        .hx_pasid       (rdm_hx_pasid[p*HX_SLOTS*PASID_W+:HX_SLOTS*PASID_W]),
+        .hx_first       (rdm_hx_first[p*HX_SLOTS*ADDR_W+:HX_SLOTS*ADDR_W]),
+        .hx_last        (rdm_hx_last[p*HX_SLOTS*ADDR_W+:HX_SLOTS*ADDR_W]),
+        .peer_valid     (peer_valid),
+        .peer_job       (peer_job),
+        .peer_pasid     (peer_pasid),
+        .peer_first     (peer_first),
+        .peer_last      (peer_last),
+        .rin_cmd_valid  (rdm_in_cmd_valid[p]),
+        .rin_cmd_ready  (rdm_in_cmd_ready[p]),
+        .rin_cmd_pasid  (rdm_in_cmd_pasid[p*PASID_W+:PASID_W]),
+        .rin_cmd_priv   (rdm_in_cmd_priv[p]),
+        .rin_cmd_addr   (rdm_in_cmd_addr[p*ADDR_W+:ADDR_W]),
+        .rin_cmd_len    (rdm_in_cmd_len[p*LEN_W+:LEN_W]),
+        .rin_rd_valid   (rdm_in_rd_valid[p]),
+        .rin_rd_ready   (rdm_in_rd_ready[p]),
+        .rin_rd_data    (rdm_in_rd_data[p*BEAT_W+:BEAT_W]),
+        .rin_rd_last    (rdm_in_rd_last[p]),
+        .rin_done_valid (rdm_in_done_valid[p]),
+        .rin_done_status(rdm_in_done_status[p*DMA_STATUS_W+:DMA_STATUS_W]),
+        .rin_done_bytes (rdm_in_done_bytes[p*LEN_W+:LEN_W]),
+        .rin_done_addr  (rdm_in_done_addr[p*ADDR_W+:ADDR_W]),
+        .rin_cancel     (rdm_in_cancel[p]),
+        .hrd_cmd_valid  (rdm_hrd_cmd_valid[p]),
+        .hrd_cmd_ready  (rdm_hrd_cmd_ready[p]),
+        .hrd_cmd_pasid  (rdm_hrd_cmd_pasid[p*PASID_W+:PASID_W]),
+        .hrd_cmd_priv   (rdm_hrd_cmd_priv[p]),
+        .hrd_cmd_addr   (rdm_hrd_cmd_addr[p*ADDR_W+:ADDR_W]),
+        .hrd_cmd_len    (rdm_hrd_cmd_len[p*LEN_W+:LEN_W]),
+        .hrd_rd_valid   (rdm_hrd_rd_valid[p]),
+        .hrd_rd_ready   (rdm_hrd_rd_ready[p]),
+        .hrd_rd_data    (rdm_hrd_rd_data[p*BEAT_W+:BEAT_W]),
+        .hrd_rd_last    (rdm_hrd_rd_last[p]),
+        .hrd_done_valid (rdm_hrd_done_valid[p]),
+        .hrd_done_status(rdm_hrd_done_status[p*DMA_STATUS_W+:DMA_STATUS_W]),
+        .hrd_done_bytes (rdm_hrd_done_bytes[p*LEN_W+:LEN_W]),
+        .hrd_done_addr  (rdm_hrd_done_addr[p*ADDR_W+:ADDR_W]),
+        .hrd_cancel     (rdm_hrd_cancel[p]),
+        .hwr_cmd_valid  (rdm_hwr_cmd_valid[p]),
+        .hwr_cmd_ready  (rdm_hwr_cmd_ready[p]),
+        .hwr_cmd_pasid  (rdm_hwr_cmd_pasid[p*PASID_W+:PASID_W]),
+        .hwr_cmd_priv   (rdm_hwr_cmd_priv[p]),
+        .hwr_cmd_addr   (rdm_hwr_cmd_addr[p*ADDR_W+:ADDR_W]),
+        .hwr_cmd_len    (rdm_hwr_cmd_len[p*LEN_W+:LEN_W]),
+        .hwr_wr_valid   (rdm_hwr_wr_valid[p]),
+        .hwr_wr_ready   (rdm_hwr_wr_ready[p]),
+        .hwr_wr_data    (rdm_hwr_wr_data[p*BEAT_W+:BEAT_W]),
+        .hwr_done_valid (rdm_hwr_done_valid[p]),
+        .hwr_done_status(rdm_hwr_done_status[p*DMA_STATUS_W+:DMA_STATUS_W]),
+        .hwr_done_bytes (rdm_hwr_done_bytes[p*LEN_W+:LEN_W]),
+        .hwr_done_addr  (rdm_hwr_done_addr[p*ADDR_W+:ADDR_W]),
+        .hwr_cancel     (rdm_hwr_cancel[p])
+      );
+
+      lgz_dec u_dec (
+        .clk                (clk),
+        .rst_n              (rst_sync_n),
+        .dec_start_valid    (job_dec_start_valid[p]),
+        .dec_start_ready    (dec_start_ready[p]),
+        .dec_start_job      (job_dec_start_job[p*JOB_W+:JOB_W]),
+        .dec_start_buf      (job_dec_start_buf[p]),
+        .dec_start_desc     (job_dec_start_desc[p*DESC_W+:DESC_W]),
+        .dec_start_pasid    (job_dec_start_pasid[p*PASID_W+:PASID_W]),
+        .dec_start_priv     (job_dec_start_priv[p]),
+        .dec_start_ctx      (job_dec_start_ctx[p*CRC_W+:CRC_W]),
+        .dec_buf_free       (dec_buf_free[p]),
+        .dec_buf_free_idx   (dec_buf_free_idx[p]),
+        .dec_done_valid     (dec_done_valid[p]),
+        .dec_done_job       (dec_done_job[p*JOB_W+:JOB_W]),
+        .dec_done_status    (dec_done_status[p*DMA_STATUS_W+:DMA_STATUS_W]),
+        .dec_done_flags     (dec_done_flags[p*4+:4]),
+        .dec_done_half_iters(dec_done_half_iters[p*HI_W+:HI_W]),
+        .dec_done_cycles    (dec_done_cycles[p*32+:32]),
+        .dec_done_bytes     (dec_done_bytes[p*LEN_W+:LEN_W]),
+        .dec_done_addr      (dec_done_addr[p*ADDR_W+:ADDR_W]),
+        .dec_done_crc       (dec_done_crc[p*CRC_W+:CRC_W]),
+        .dec_done_shift     (dec_done_shift[p*CRC_W+:CRC_W]),
+        .dec_cancel         (job_dec_cancel[p]),
+        .dec_cancel_job     (job_dec_cancel_job[p*JOB_W+:JOB_W]),
+        .prep_valid         (job_rdm_start_valid[p]),
+        .prep_ready         (rdm_start_ready[p]),
+        .prep_buf           (job_rdm_start_buf[p]),
+        .prep_desc          (job_rdm_start_desc[p*DESC_W+:DESC_W]),
+        .inw_valid          (inw_valid),
+        .inw_buf            (inw_buf),
+        .inw_sel            (inw_sel),
+        .inw_row            (inw_row),
+        .inw_data           (inw_data),
+        .tail_valid         (tail_valid),
+        .tail_buf           (tail_buf),
+        .tail_data          (tail_data),
+        .owr_cmd_valid      (dec_owr_cmd_valid[p]),
+        .owr_cmd_ready      (dec_owr_cmd_ready[p]),
+        .owr_cmd_pasid      (dec_owr_cmd_pasid[p*PASID_W+:PASID_W]),
+        .owr_cmd_priv       (dec_owr_cmd_priv[p]),
+        .owr_cmd_addr       (dec_owr_cmd_addr[p*ADDR_W+:ADDR_W]),
+        .owr_cmd_len        (dec_owr_cmd_len[p*LEN_W+:LEN_W]),
+        .owr_wr_valid       (dec_owr_wr_valid[p]),
+        .owr_wr_ready       (dec_owr_wr_ready[p]),
+        .owr_wr_data        (dec_owr_wr_data[p*BEAT_W+:BEAT_W]),
+        .owr_done_valid     (dec_owr_done_valid[p]),
+        .owr_done_status    (dec_owr_done_status[p*DMA_STATUS_W+:DMA_STATUS_W]),
+        .owr_done_bytes     (dec_owr_done_bytes[p*LEN_W+:LEN_W]),
+        .owr_done_addr      (dec_owr_done_addr[p*ADDR_W+:ADDR_W]),
+        .owr_cancel         (dec_owr_cancel[p])
+      );
+    end
+  endgenerate
 
   // Encoder
   lgz_enc u_enc (
@@ -981,7 +1062,7 @@ module lgz_fec (
 
   // Memory path
   lgz_dma #(
-    .DEC_NUM(1)
+    .DEC_NUM(DEC_NUM)
   ) u_dma (
     .clk              (clk),
     .rst_n            (rst_sync_n),
