@@ -15,19 +15,23 @@ BUILD := build
 
 all: lint test elab
 
-# Verilator and slang on the shipped build
+# Verilator and slang on each shipped build: two decoder pipelines and one
+LINT_DEC_NUMS ?= 2 1
+
 lint:
 	@mkdir -p $(BUILD)/lint
 	@pass=0; fail=0; \
-	echo "lint: verilator -Wall on $(TOP)"; \
-	if verilator --lint-only -Wall -Irtl/include dv/lint/waivers.vlt -f $(RTL_LIST) --top-module $(TOP) \
-	    > $(BUILD)/lint/verilator.log 2>&1; then pass=$$((pass+1)); echo "PASS  verilator"; \
-	else fail=$$((fail+1)); echo "FAIL  verilator"; grep -E '^%(Error|Warning)' $(BUILD)/lint/verilator.log | head -40; fi; \
-	echo "lint: slang on $(TOP)"; \
-	if slang -I rtl/include -f $(RTL_LIST) --top $(TOP) > $(BUILD)/lint/slang.log 2>&1 \
-	    && grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint/slang.log; then pass=$$((pass+1)); echo "PASS  slang"; \
-	else fail=$$((fail+1)); echo "FAIL  slang"; grep -E 'error|warning' $(BUILD)/lint/slang.log | head -40; fi; \
-	echo "lint: $$pass passed, $$fail failed"; test $$fail -eq 0
+	for n in $(LINT_DEC_NUMS); do \
+	  echo "lint: verilator -Wall on $(TOP), DEC_NUM=$$n"; \
+	  if verilator --lint-only -Wall -Irtl/include dv/lint/waivers.vlt -f $(RTL_LIST) --top-module $(TOP) \
+	      -GDEC_NUM=$$n > $(BUILD)/lint/verilator_dec$$n.log 2>&1; then pass=$$((pass+1)); echo "PASS  verilator DEC_NUM=$$n"; \
+	  else fail=$$((fail+1)); echo "FAIL  verilator DEC_NUM=$$n"; grep -E '^%(Error|Warning)' $(BUILD)/lint/verilator_dec$$n.log | head -40; fi; \
+	  echo "lint: slang on $(TOP), DEC_NUM=$$n"; \
+	  if slang -I rtl/include -f $(RTL_LIST) --top $(TOP) -G DEC_NUM=$$n > $(BUILD)/lint/slang_dec$$n.log 2>&1 \
+	      && grep -q 'Build succeeded: 0 errors, 0 warnings' $(BUILD)/lint/slang_dec$$n.log; then pass=$$((pass+1)); echo "PASS  slang DEC_NUM=$$n"; \
+	  else fail=$$((fail+1)); echo "FAIL  slang DEC_NUM=$$n"; grep -E 'error|warning' $(BUILD)/lint/slang_dec$$n.log | head -40; fi; \
+	done; \
+	echo "lint: $$pass passed, $$fail failed"; test $$fail -eq 0 && test $$pass -gt 0
 
 # Self-checking simulation tests
 test:
