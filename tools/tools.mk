@@ -4,7 +4,9 @@ SIM_CMD ?= poppy sim
 SIM_ARGS ?=
 ELAB_SIM_CMD ?= poppy elab
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
-ELAB_CMD ?= gatesyn lint --top lgz_fec --rules chip --no-latches -Irtl/include -f rtl/lgz_fec.f
+# Read the two-pipeline and the one-pipeline build in turn
+ELAB_LINT = gatesyn lint --top lgz_fec --rules chip --no-latches -Irtl/include -f rtl/lgz_fec.f
+ELAB_CMD ?= { $(ELAB_LINT) -G DEC_NUM=2 && $(ELAB_LINT) -G DEC_NUM=1; }
 SYNTH_CMD ?= gatesyn
 EQUIV_CMD ?= eqcheck
 PNR_EXE ?= /usr/local/bin/laypnr
