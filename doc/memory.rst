@@ -2,11 +2,20 @@ Memory path
 ===========
 
 The memory path moves every host byte of the block. ``lgz_dma`` is the
-module that the top level instantiates. It holds the seven client streams,
-the AXI4 memory master and the translation cache ``lgz_atc``, which sits
-inside it and owns the four translation streams. The ports of ``lgz_dma`` are
-those of the interface specification (memory master, translation streams) and
-of the microarchitecture document (DMA client streams).
+module that the top level instantiates. It holds the client streams, the AXI4
+memory master and the translation cache ``lgz_atc``, which sits inside it and
+owns the four translation streams. The ports of ``lgz_dma`` are those of the
+interface specification (memory master, translation streams) and of the
+microarchitecture document (DMA client streams).
+
+``lgz_dma`` has a parameter ``DEC_NUM``, the number of decoder pipelines (1 or
+2, default 2), which the top level passes down. Each pipeline has four streams
+of its own (rate dematcher input, HARQ read, HARQ write, decoder output), and
+the encoder input, encoder output and completion records are shared, so the
+engine serves 4 ``DEC_NUM`` + 3 streams, 11 with two pipelines. A pipeline's
+stream ports are ``DEC_NUM`` copies of the signal, pipeline p in
+bits [p*w +: w], and the generate block ``g_pipe[p]`` holds their four stream
+modules.
 
 ======================  =======================================================
 module                  role
@@ -32,21 +41,26 @@ beats and never crosses a 4 KB page. Each burst is translated on its own and
 carries ``{priv, PASID}`` on AxUSER. Addresses on the bus are 64-byte aligned,
 and a write marks the stream's bytes with its strobes.
 
-=======  ======  =========  =====================================================
-client   ID      direction  buffer
-=======  ======  =========  =====================================================
-rin      0       read       256-beat landing buffer
-hrd      1       read       256-beat landing buffer
-hwr      2       write      32-beat write buffer
-owr      3       write      32-beat write buffer
-erd      4       read       256-beat landing buffer
-ewr      5       write      32-beat write buffer
-rec      6       write      32-beat write buffer
-=======  ======  =========  =====================================================
+==========  ===================  ======  =========  ===========================
+client      stream               ID      direction  buffer
+==========  ===================  ======  =========  ===========================
+rin         rate dematcher       0, 8    read       256-beat landing buffer
+            input
+hrd         HARQ read            1, 9    read       256-beat landing buffer
+hwr         HARQ write           2, 10   write      32-beat write buffer
+owr         decoder output       3, 11   write      32-beat write buffer
+erd         encoder input        4       read       256-beat landing buffer
+ewr         encoder output       5       write      32-beat write buffer
+rec         completion records   6       write      32-beat write buffer
+==========  ===================  ======  =========  ===========================
 
-Each client has its own ID on the bus, so the data of a read stream returns in
-order. A read stream reserves landing space for a burst before it looks the
-burst up, and the burst's AR follows its translation, so ``m_rready`` and
+The first four clients exist once per pipeline, with the first ID for
+pipeline 0 and the second for pipeline 1, and ID 7 is never used. Each client
+has its own ID on the bus, so the data of a read stream returns in order.
+Every client has its own buffer, so two pipelines hold five landing buffers
+and six write buffers.
+
+A read stream reserves landing space for a burst before it looks the burst up, and the burst's AR follows its translation, so ``m_rready`` and
 ``m_bready`` stay high outside reset. A write stream looks a burst up only when
 all of the burst's beats are in its write buffer, and its AW follows the
 translation. A translation that a burst holds therefore never waits on a
@@ -56,8 +70,20 @@ ones.
 
 Each stream has one burst in translation at a time. The lookup port takes one
 request per cycle and answers two cycles after the grant. The lookup, AR and AW
-channels are each shared by round-robin arbitration (``lgz_rr_arb``). At most 64 reads and 32 writes are outstanding on the bus;
-a write counts from its AW to its B. W beats follow the order of the AWs.
+channels are each shared by round-robin arbitration (``lgz_rr_arb``) over all
+streams of both pipelines, so a requesting stream waits for at most one burst
+of every other stream, and one pipeline's traffic cannot lock out the other.
+At most 64 reads and 32 writes are outstanding on the bus, shared by all
+streams. A write counts from its AW to its B. W beats follow the order of the
+AWs.
+
+The arbiters pick their winner's fields with one-hot AND-OR selects, and the
+write order queue keeps the granted port one-hot, so the wider arbitration of
+two pipelines adds no decoder to the AR, AW and W paths. No registered stage is
+needed for the 11-way lookup arbiter. A synthesis of ``lgz_dma`` alone at
+``DEC_NUM`` = 2 (``make synth SYNTH_TOP=lgz_dma`` with ``SYNTH_LIST`` naming the
+file lists of ``rtl/common``, ``rtl/atc`` and ``rtl/dma``) placed its latest path inside a read stream's length sums, not in the
+arbitration.
 
 Every output of the memory master, apart from the constant size and burst
 fields, comes from a register. The W channel has an output register with a
@@ -194,10 +220,15 @@ These points are not fixed by the specification and were decided here:
 Verification
 ------------
 
-The testbench in ``dv/tb/mem`` drives all seven clients against the memory
+The testbench in ``dv/tb/mem`` builds ``lgz_dma`` with ``DEC_NUM`` = 2 and
+drives all eleven clients against the memory
 model and translation agent of ``dv/bfm``, with the checkers
 ``dv/sva/lgz_atc_chk.sv`` and ``dv/sva/lgz_dma_chk.sv`` bound in. The latter
-also binds ``lgz_dma_walk_chk`` to each burst walker, which checks the
+checks the ID and user bits of every burst against the stream it was granted
+to, the routing of R and B by ID and the outstanding limits. It binds
+``lgz_dma_rd_chk`` and ``lgz_dma_wr_chk`` to every stream, which check its
+handshakes, one open stream at a time, its beat count and its end, and
+``lgz_dma_walk_chk`` to each burst walker, which checks the
 walker's progress bound, reservations, translations and held bursts, and the
 translation cache's answers to it. Read data is compared byte by byte with
 the memory image. After a write, every byte of the
@@ -212,7 +243,7 @@ test                   case
 mem_align              lengths 1 to 9,000 at 7 offsets, within a beat, across
                        beats and across 4 KB
 mem_page2m             2 MB pages and their borders
-mem_long               64 KB streams on all seven clients at once
+mem_long               64 KB streams on all eleven clients at once
 mem_outstanding        64 reads and 32 writes outstanding are reached
 mem_fault              denial in mid-stream, on the first page, and a write to
                        a read-only page, with address and bytes checked
@@ -230,6 +261,14 @@ mem_reset              reset in mid-traffic, then streams opened in the first
                        cycle after it
 mem_cancel             cancel of a read and a write with transfers outstanding
 mem_bus_error          SLVERR on a read and DECERR on a write
+mem_client_ids         one stream on each client alone, whose bursts all carry
+                       the client's ID and user bits
+mem_pipes_interleave   random streams on the eight pipeline clients at once,
+                       with backpressure, data checked per stream and the two
+                       pipelines' bursts interleaved on the bus
+mem_pipes_fair         equal loads on both pipelines with the outstanding
+                       limits reached: when one pipeline ends, the other has
+                       moved at least 85% of its beats
 =====================  =========================================================
 
 Each ``mem_cx_`` test checks that its race was reached at least once, by
@@ -249,3 +288,7 @@ wait for a victim. Each stream's outstanding bursts are contiguous, so with at
 most 96 bursts outstanding and one lookup held per stream, at most about 26
 entries can be in use at once. The wait is kept because the models show that
 the replacement rule depends on it at smaller sizes.
+
+The lookup channel is never the bottleneck in the tests, so ``mem_pipes_fair``
+shows the round robin of the AR and AW arbiters only. The lookup arbiter's
+waiting bound is checked by the assertion bound to every ``lgz_rr_arb``.
