@@ -464,6 +464,15 @@ module lgz_dma (
   genvar r;
   genvar w;
 
+  // Refuse a pipeline count that the AXI IDs do not cover
+  // An illegal DEC_NUM instances a module that does not exist, the one
+  // elaboration-time stop that Verilog-2005 gives every tool.
+  generate
+    if ((DEC_NUM < 1) || (DEC_NUM > DEC_NUM_MAX)) begin : g_dec_num_check
+      lgz_dma_dec_num_must_be_1_or_2 u_dec_num_check ();
+    end
+  endgenerate
+
   // Hold every ready low until the cycle after reset
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) live <= 1'b0;
