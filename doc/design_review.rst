@@ -9,6 +9,9 @@ reading of the plan added R-1 to R-5. The change to acquisition at lane
 borders was reviewed the same way, by a reviewer who had no part in it and
 worked from the requirements and the documents, and added R-6 to R-9. A
 code review of the RTL and testbench before release 1.0 added CR-1 to CR-9.
+The second decoder pipeline was reviewed like the plan, by a reviewer who
+worked from the requirements and the plan alone, and added DR-12 to DR-15.
+A code review of release 1.0 added CR-10 to CR-13.
 The tests named here are registered in
 ``dv/tests`` and run by ``make test``. ``make model``, ``make synth`` and
 ``make accuracy`` run outside CI.
@@ -241,3 +244,83 @@ The tests named here are registered in
      - Every row's line number follows its line through the edits since
        the draw, and M08, whose line is gone, left the table.
      - ``make mutants``
+   * - DR-12
+     - A PASID sends CB0 (tb_first, E = 60,000) and CB1 (tb_last, stop rule
+       2) on one work queue, and CB1 lands on the other pipeline, where it
+       waits for CB0's fold. A work-queue abort stops CB0 with ABORTED, so
+       it never folds, and CB1 waits forever. Retirement stops and the
+       abort never reports done. An earlier CB that ends in a fault does
+       the same.
+     - high
+     - The job unit handles each context's events in dispatch order, and
+       every end settles its CB: an OK end folds, any other end settles
+       without a fold. An abort or cancel that targets a waiting last CB
+       ends it with ABORTED.
+     - ``job_dr12_wq``, ``job_dr12_row``, ``job_ctx_pipes``,
+       ``tb_abort_wait``
+   * - DR-13
+     - J1 (first transmission, HARQ out to image H) starts on pipeline 0
+       and J2 (retransmission, HARQ in and out on H) on pipeline 1 one
+       cycle later. J2 reads H while J1 still writes it, combines with
+       zeros, and the two write-backs race.
+     - high
+     - Each rate dematcher shows its jobs that touch a HARQ image (PASID
+       and byte range) in two slots. A job records, at its start, the
+       overlapping slots of the same PASID, both its own dematcher's and
+       the other one's, and starts its HARQ read, or its folding when it
+       only writes, when they have ended.
+     - ``rdm_peer_wait``, ``rdm_own_wait``, ``rdm_fold_wait``,
+       ``rdm_peer_free``, ``rdm_share``, ``harq_pair``,
+       ``harq_pair_host_latency``, ``harq_pair_write_at_b``
+   * - DR-14
+     - With retirement in dispatch order over both engines and 16 entries,
+       a long job on one pipeline (W=64 and 16 half-iterations, 3,928
+       cycles) holds every record while the other pipeline ends about 40
+       K=40 jobs of other flows, so the table fills and the second pipeline
+       stands idle.
+     - high
+     - Retirement per flow: each entry keeps the set of older live entries
+       of its own row and work queue, and the record writer takes the
+       oldest entry whose set is empty.
+     - ``job_flow_retire``, ``short_past_long``, ``table_full``
+   * - DR-15
+     - A first CB of the next TB on the same context could fold before the
+       previous TB's last CB, which waits on the other pipeline, has read
+       the context.
+     - high
+     - Covered by the per-context event order of DR-12: the first CB folds
+       only after the last CB has ended.
+     - ``job_ctx_pipes``, ``tb_split``
+   * - CR-10
+     - An encode job of fewer than 64 matrix rows with E beyond Ncb builds a
+       linear copy before it streams, which neither the scheduler's cost
+       nor the record's cycles charged (K=40, Ncb=17, E=5,000 took 2,524
+       cycles and was charged 123), so its PASID got more than its share of
+       the encoder.
+     - medium
+     - The encoder cost charges the small-matrix walk and the copy
+       (microarchitecture specification, Encoder cost), in the scheduler,
+       the record, the reference model and the scheduler testbench's
+       stand-in.
+     - ``enc_cost``, ``encode_copy_share``, ``sfq_enc_cost``
+   * - CR-11
+     - The encoder's input stage and the whole encoder missed the layout's
+       IR drop limit (110 mV and 119 mV against 31 mV) at a dense cluster
+       of XOR cells.
+     - medium
+     - Lower placement density for the encoder units only (layout notes,
+       Power grid).
+     - ``make pnr PNR_UNIT=lgz_enc_in``, ``make pnr PNR_UNIT=lgz_enc``
+   * - CR-12
+     - The scoreboard ignored a record of a job abandoned by a reset, so a
+       record written after the reset for such a job went unseen.
+     - medium
+     - The scoreboard fails on any record of an abandoned job written after
+       the reset.
+     - ``reset_mid_traffic``, ``pipes_reset``, ``encode_reset``
+   * - CR-13
+     - The DMA walker's checker and its proof retyped the walker's state
+       codes.
+     - low
+     - The codes stand once, in the memory include file.
+     - ``make formal`` (``lgz_dma_walk_prove``), the ``mem`` unit tests
