@@ -478,8 +478,51 @@ through the M1 and M2 rails alone. Two more grids were tried on that unit,
 each by one ``make pnr`` run outside the configuration: M7 straps 0.288 um
 wide every 10.8 um, joined to M6, gave 98 mV, and M5 straps every 2.16 um,
 the platform's own pitch, gave 41.5 mV. Neither was taken, because each
-changes the grid of every unit, and neither meets 31 mV. The miss is listed
-in the README's known issues.
+changes the grid of every unit, and neither meets 31 mV.
+
+The power analysis gives these XOR cells most of the unit's power. A
+report of instance power at WC on the layout of attempt 1, below, gives
+440 XOR and XNOR cells 0.05 to 0.13 mW each, 35 of the unit's 51 mW. The
+drop at such a pin grows with the current that one rail segment between two
+M5 straps carries, so it falls as the cells of the cluster are spread over
+more rows and segments. The placer spreads them no thinner than the
+utilization of the core, so ``syn/config.mk`` lowers the utilization and
+the placement density of ``lgz_enc_in`` alone, and no other unit's layout
+changes. Cell padding was not tried, because it widens every cell alike
+and leaves the XOR cells' share of a rail segment as it was at a given
+utilization.
+
+Each row below is one ``make pnr PNR_UNIT=lgz_enc_in`` run on the encoder
+RTL of release 1.0. The first is the release 1.0 layout of Large units.
+The other two were proved with ``make pnr-equiv PNR_UNIT=lgz_enc_in`` after
+the run, because ``make pnr`` stops at the failed report. The addon is
+``PLACE_DENSITY_LB_ADDON``, the density is the placer's target and the core
+area is that of the floorplan.
+
+===========  ======  =====  ============  ======  ==========  ========  ========  ========  =======  ========  =======  ==========
+settings     util.   addon  density       cells   core area   VDD drop  VSS drop  WC setup  WC hold  BC setup  BC hold  worst pins
+                                                  (um2)                                                                 (um)
+===========  ======  =====  ============  ======  ==========  ========  ========  ========  =======  ========  =======  ==========
+release 1.0  40%     0.20   not recorded  39,096  not         110.0 mV  113.0 mV  +87 ps    +90 ps   +1312 ps  +21 ps   (70, 24)
+                                                  recorded
+attempt 1    20%     0      0.21          40,570  31,314      48.3 mV   50.1 mV   +140 ps   +84 ps   +1342 ps  +14 ps   (43, 142)
+attempt 2    10%     0      0.11          44,559  62,605      32.8 mV   36.0 mV   +142 ps   +60 ps   +1294 ps  +9 ps    (232, 13)
+===========  ======  =====  ============  ======  ==========  ========  ========  ========  =======  ========  =======  ==========
+
+Both attempts route without a violation or a fault among fixed shapes, have
+both supply nets connected, meet both corners and were proved equivalent,
+and both miss the limit. The drop falls more slowly than the density, by
+a third from attempt 1 to attempt 2. In attempt 2 the hot XOR cells form
+two clusters at the core's lower right corner: 244 cells (22 mW) that feed
+the word share (``word_crc_a``), and 212 cells (17 mW) that feed the
+CRC24A register itself (``crc_a``), where the worst pins now lie.
+
+The configuration keeps the setting of attempt 2 for ``lgz_enc_in``,
+because it gives the lowest drop, at four times the core area of
+release 1.0 and with +9 ps of fast-corner hold. The whole ``lgz_enc`` keeps
+the release 1.0 setting and was not laid out again, since neither attempt
+met the limit, so its 119 mV stands. The miss of both units is listed in
+the README's known issues.
 
 A run of the whole ``lgz_qpp`` with this grid but before clock gating
 (894,581 cells) missed WC setup by 68 ps, on a path from the input
