@@ -129,6 +129,31 @@ small margin in the units alone, and leaves more room for the encoder and
 for layout. The two whole-block figures differ by 19 ps, less than 1% of
 the period, while the latest path stays in the SISO.
 
+Two decoder pipelines
+---------------------
+
+``make synth`` builds the block as the RTL gives it by default, with two
+decoder pipelines (``DEC_NUM`` = 2), and with clock gating. The row below
+was measured on the RTL of commit 2fa502f, the first with the
+two-pipeline top level.
+
+==============  =========  =========  ==========  ===========  ==========================================================
+make target     cells      registers  area (um2)  worst slack  worst path
+==============  =========  =========  ==========  ===========  ==========================================================
+``make synth``  2,516,487  889,660    595,509.8   +38 ps       ``g_pipe[1].u_dec.u_siso.u_win.beta_ctrl`` to
+                                                               ``g_pipe[1].u_dec.u_siso.g_lane[10].u_lane.beta_reg``
+==============  =========  =========  ==========  ===========  ==========================================================
+
+The block meets the clock, and its latest path is the SISO window control
+path of release 1.0, now in the second pipeline. Because no path fails,
+the paths between the job unit, the two pipelines and the DMA's clients
+were not reported one by one. Synthesis gated 778,678 register bits with
+147,329 clock gates, against 82,735 gates in release 1.0. The block has
+1,106,045 more cells and 383,844 more registers than the release 1.0 row
+of Whole block. The run took 8 minutes 43 seconds on three threads
+(``make synth JOBS=3``) and peaked at 9.6 GB. The one-pipeline build
+(``DEC_NUM`` = 1) was not synthesized whole.
+
 Changes for timing
 ------------------
 
