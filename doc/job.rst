@@ -2,16 +2,49 @@ Job unit and registers
 ======================
 
 The job unit (``lgz_job``) takes each job that the scheduler dispatches to
-the decoder or the encoder, validates its descriptor, keeps it in one of
-eight table entries, runs it through the rate dematcher and the decoder
-core or through the encoder, and writes its completion record under the
-job's own PASID. The records of each engine leave in that engine's dispatch
-order, while a decode record and an encode record may pass each other. The
-unit also sends the interrupt messages, runs the abort and drain commands
-and pushes record write failures into the error log.
+the decoder or the encoder, validates its descriptor, keeps it in one of 16
+table entries, runs it through a decoder pipeline (a rate dematcher and a
+decoder core) or through the encoder, and writes its completion record
+under the job's own PASID. With the build parameter ``DEC_NUM`` set to 2
+(the default) the unit feeds two decoder pipelines. Records of one row and
+work queue leave in dispatch order, and a long job of one flow does not
+hold back the records of other flows. The unit also keeps the 16 running
+transport-block CRCs, sends the interrupt messages, runs the abort and
+drain commands and pushes record write failures into the error log.
 The register file (``lgz_csr``) is the APB4 slave of the block. It holds
 the work-queue configuration, the permission-table staging registers, the
 statistics and the error log, and it starts the commands.
+
+Pipeline ports
+--------------
+
+Every port that serves a decoder pipeline is ``DEC_NUM`` copies of the
+signal of the microarchitecture document (section Unit interfaces), with
+pipeline p in bits [p*w +: w]. The dispatch, encoder, record, command,
+portal and event ports are single.
+
+=====================  =====  =================================================
+port                   width  use in the job unit
+=====================  =====  =================================================
+``rdm_start_*``        1      one start presented at a time, on one pipeline;
+                              the payload (job, buffer, descriptor, PASID,
+                              privilege) is the same on every copy and only
+                              the valid bit names the pipeline
+``rdm_done_*``         1      a fill ended; the job index names the entry
+``rdm_cancel*``        1      stop a job that this pipeline's dematcher holds
+``dec_start_*``        1      each pipeline has its own start register
+``dec_start_ctx``      24     running CRC for a last CB, else 0
+``dec_buf_free*``      1      the core has read the buffer
+``dec_done_*``         1      a decode ended; with an OK status
+                              ``dec_done_crc`` and ``dec_done_shift`` feed the
+                              context
+``dec_cancel*``        1      stop a job that this pipeline's core holds
+``stat_dec_start``     1      pulse in the cycle after each decode start
+                              handshake
+``stat_dec_busy``      1      high from the cycle after a decode start to the
+                              cycle of that job's ``dec_done``, while the
+                              core holds any job
+=====================  =====  =================================================
 
 Job flow
 --------
@@ -24,42 +57,50 @@ A dispatched job passes through these steps.
    take an entry, the ports take turns. A job that fails goes straight to
    the table with status DESC_ERROR and the code of the first failing
    check.
-2. **Table.** The eight entries are shared by the two engines. A job takes
+2. **Table.** The 16 entries are shared by the two engines. A job takes
    the lowest free entry when it is dispatched and frees it when its record
    retires. The descriptor is kept in a small RAM until its engine starts,
    and the fields the record needs (PASID, privilege, row, work queue, tag,
-   vector and record address) are kept in the entry. Each engine has an
-   order list (``lgz_job_order``) that holds its entries in dispatch order,
-   with walk pointers for the starts and a search for the oldest job to
-   cancel.
-3. **Rate dematcher.** Valid decode jobs are started on ``rdm_start_*`` in
-   dispatch order. Each start lends one of the two input buffers, which
+   vector and record address) are kept in the entry. An age matrix
+   (``lgz_job_order``) knows, for every entry, which live entries are older.
+   Every start, cancel and record choice is the oldest entry of a one-hot
+   mask, found in one AND-OR level per entry and registered before use.
+3. **Assignment and fill.** The oldest valid decode job that waits for a
+   fill goes to the lowest pipeline whose rate dematcher is ready and whose
+   core has a free input buffer. Only one start is presented at a time, so
+   at most one start handshake happens per cycle and starts follow dispatch
+   order. Each start lends one of the pipeline's two input buffers, which
    stays busy until the core pulses ``dec_buf_free`` for it, or until the
-   job ends without reaching the core. With two buffers the rate dematcher
-   fills job n+1 while the core decodes job n.
-4. **Core.** A job whose input buffer is full is started on
-   ``dec_start_*``, again in dispatch order.
+   job ends without reaching the core.
+4. **Core.** Each pipeline starts its decodes in the order of its fills:
+   its oldest filled job is presented on its ``dec_start_*``, and a younger
+   one never passes it. A last CB of a transport block also waits for its
+   context (below), and its pipeline waits with it.
 5. **Encoder.** Valid encode jobs are started on ``enc_start_*`` in
    dispatch order, as soon as the encoder is ready. The encoder holds
    several jobs in its stages and reports each one on ``enc_done_*`` in the
    order it took them.
-6. **Record.** When the oldest entry of an engine has all its data written
-   (``rdm_done`` with an error, ``dec_done`` or ``enc_done``), its 32-byte
-   record is written on the ``rec_`` stream, in bytes 0 to 31 of one beat.
-   When both engines have such an entry, they take turns. The stream's done
+6. **Record.** An entry whose job has ended can retire once every older
+   entry of its flow has retired and its context events are done. The
+   record writer takes the oldest such entry and writes its 32-byte record
+   on the ``rec_`` stream, in bytes 0 to 31 of one beat. The stream's done
    pulse is followed in the next cycle by ``ret_valid`` with the job's row
    and by ``ev_record``. The job's interrupt message follows when the
    descriptor asks for one, then the error interrupt when the record write
    failed and ``ERR_VECTOR.enable`` is set.
 
+The descriptor RAM has one read port. When several starts are due in one
+cycle, the rate dematcher start goes first, then the cores by pipeline
+index, then the encoder. A start is presented three cycles after its job
+became the oldest candidate (pick, descriptor read, load), and the next
+start of the same kind can be picked in the cycle after the handshake.
+
 Each engine is sure of two entries (``JOB_RESERVE``). While the other
 engine holds fewer than two, a dispatch is taken only if the entries left
 free afterwards make up the difference, so either engine can hold at most
-six. Without this rule a backlog of decode jobs waiting for the core could hold
-all eight entries while an encode job waits at the dispatch port, and the
-encoder would stand idle behind an unrelated engine. Each engine's jobs
-retire without waiting for the other engine, so the engines cannot hold up
-each other's records either.
+14. Without this rule a backlog of decode jobs waiting for the cores could
+hold every entry while an encode job waits at the dispatch port, and the
+encoder would stand idle behind an unrelated engine.
 
 The check of code 6 walks the permuted columns of the sub-block
 interleaver, one per cycle, until it finds a non-NULL position. For every
@@ -85,6 +126,23 @@ The record fields come from the validator (DESC_ERROR), from
 stream code that the encoder gives). Fields that do not apply to the status
 are 0. An OK encode record has flags and half_iters of 0.
 
+Retirement per flow
+-------------------
+
+A flow is a table row and work queue on one engine. When a job is
+validated, its entry records the set of live entries of its flow, all of
+them older. A bit of that set clears when its entry retires, and an ended
+job may retire once its set is empty. Records of one flow therefore leave
+in dispatch order, and records of different flows in any order. A K=40
+decode takes about 90 cycles, so while one pipeline runs a job of several
+thousand cycles the other can end and retire dozens of short jobs of other
+flows, far more than the table holds.
+
+The engine is part of the flow because a work queue serves one engine.
+Jobs of one row and work queue reach both engines only when a work queue is
+rebound while it holds descriptors, and those are then ordered per engine,
+as in release 1.0, so that the two engines never wait for each other.
+
 Transport-block contexts
 ------------------------
 
@@ -93,8 +151,46 @@ The validator keeps the open flag, the owner PASID and the owner row of the
 Transport-block CRC contexts) when a job passes every check, in dispatch
 order, so a second code block validated while the first one still decodes
 sees the context that the first one opened. An abort of a row closes every
-context that a job of that row opened. The running CRC itself is kept in
-the CRC unit.
+context that a job of that row opened.
+
+The running CRCs are kept in ``lgz_job_ctx``. Every CB with tb set that
+passes validation joins its context: its entry records the set of live
+entries of the same context whose event is still pending, and keeps its
+own event pending. The events of a context are handled one at a time in
+that order:
+
+========================  ====================================================
+CB ends with              event
+========================  ====================================================
+OK ``dec_done``           fold: ctx = ctx x^len + crc mod g24A, with
+                          ``dec_done_shift`` as x^len and ``dec_done_crc``
+                          as crc; ctx is taken as 0 for a first CB
+FAULT, BUS_ERROR,         settle: the running CRC is left as it was
+ABORTED
+DESC_ERROR                no event
+========================  ====================================================
+
+A job whose event must still wait keeps its CRC and shift in its entry. An
+event is handled in two cycles: the lowest entry whose set is empty picks
+its operands, and in the next cycle the carry-less 24 x 24 product is
+reduced with constant masks and written back, and the entry's bit clears
+in every other set. The job can retire only after its event.
+
+A last CB (tb and tb_last set, tb_first clear) reads the running CRC at its
+decode start, into ``dec_start_ctx``. It is presented to its core only
+when its set is empty, so every earlier CB of its context has been folded
+or settled. Its fill goes ahead while it waits. A first CB of the next
+transport block joins with the last CB in its set, so it cannot fold before
+the last CB has ended, and the value the last CB reads never changes under
+it. The wait cannot deadlock, because every CB waited for is ahead of the
+waiting one on its own pipeline or runs on the other.
+
+Any abort whose target holds a waiting last CB ends it at once with
+ABORTED, like every job that waits for an engine, and releases its input
+buffer. An earlier CB that is aborted or faults is settled, so a last CB
+that is not itself a target goes on to decode. This is the case of a work
+queue abort of the first CB while the last CB, on another work queue,
+waits on the other pipeline.
 
 Commands
 --------
@@ -109,16 +205,22 @@ command    effect
 abort      The target is blocked (``blk_valid``). Queued jobs of the target
            that are dispatched later get ABORTED records without engine
            time. Jobs waiting for an engine are retired as ABORTED at once.
-           Jobs on the rate dematcher, in the core or in the encoder are
-           stopped with ``rdm_cancel``, ``dec_cancel`` or ``enc_cancel``,
-           oldest first, and get ABORTED records. Jobs whose data is
-           already complete keep their own record.
+           Jobs on a rate dematcher, in a core or in the encoder are
+           stopped with ``rdm_cancel``, ``dec_cancel`` or ``enc_cancel``
+           and get ABORTED records. Jobs whose data is already complete
+           keep their own record.
 drain      The target is blocked. Its jobs run normally.
 release    The block is removed.
 =========  ===================================================================
 
 A row target matches jobs by table row, and a work-queue target by work
-queue. The target stays blocked until the next command.
+queue, on both pipelines. The target stays blocked until the next command.
+
+Each cancel port names one job at a time. It names every stopped job of its
+engine at least once, oldest first, and then stays on the oldest one, so an
+engine with several jobs in its stages sees each cancel without waiting for
+the older jobs to end. The cancels of a pipeline name only the jobs that
+this pipeline holds.
 
 ``CMD_STATUS.done`` follows the rule of the microarchitecture document
 (section Job unit to portal and registers). For a row target the register
@@ -161,86 +263,153 @@ Verification
 ------------
 
 The testbench in ``dv/tb/job`` runs both units together with stand-ins of
-its own for the scheduler's two ports, the rate dematcher, the core, the
-encoder, the record stream, the interrupt port and the portal's table port.
-The stand-ins take programmed statuses, delays and faults per job. The
-encoder stand-in holds up to three jobs and reports them in the order it
-took them. Records of decode descriptors that fail validation are compared
-word for word with the reference model, which also keeps the
-transport-block contexts. For an encode descriptor the testbench also
-builds the code from the model's checks shared by both opcodes (2 to 7 and
-13) and the encode rules of the interface specification, and requires the
-model's own encode validation to agree. Records of valid jobs are
-compared with the values the stand-ins returned. The scoreboard keeps one
-dispatch-order queue per engine.
+its own for the scheduler's two ports, one rate dematcher and one core per
+pipeline, the encoder, the record stream, the interrupt port and the
+portal's table port. Its parameter ``DEC_NUM`` is 2, and
+``dv/tb/job/job_dec1.f`` builds it with one pipeline. The stand-ins take
+programmed statuses, delays, CRCs and shifts per job, and each pipeline's
+stand-ins can be held not ready, which steers jobs to a chosen pipeline.
+The encoder stand-in holds up to three jobs and reports them in the order
+it took them. Records of decode descriptors that fail validation are
+compared word for word with the reference model, which also keeps the
+transport-block contexts' open flags and owners. For an encode descriptor
+the testbench also builds the code from the model's checks shared by both
+opcodes (2 to 7 and 13) and the encode rules of the interface
+specification, and requires the model's own encode validation to agree.
+Records of valid jobs are compared with the values the stand-ins returned.
 
-==================  ===========================================================
-test                content
-==================  ===========================================================
-job_regs            reset value and access type of every register, PSLVERR
-                    cases, partial strobes, configuration outputs, table row
-                    write, refusal and read, a command with operation 0
-job_stats           counters against random portal events and mixed records,
-                    then clearing
-job_validate        every check code with several variants, 300 small
-                    circular buffers for code 6, 400 random field mutations
-job_kscan           every K from 0 to 6,300 in steps of 4, and 6,143, 6,145
-                    and 8,191
-job_order           300 jobs with random delays, backpressure, stream faults
-                    and interrupts
-job_ctx             the context rules in a directed sequence, back-to-back
-                    single-CB blocks on one context, code blocks outside a
-                    block, a row abort that closes contexts, 250 random jobs
-job_abort_row,      abort with jobs queued, waiting and on both engines;
-job_abort_wq        refused submissions, done only when nothing is
-                    outstanding, release, then normal jobs; a second abort
-                    while both input buffers wait for a stalled core, after
-                    which both buffers must be used again
-job_drain_row,      the same with drain, no job aborted
+The scoreboard checks that each record is that of an outstanding job and
+that no older job of the same row, work queue and engine is still
+outstanding. It also checks, from the specification and not from the
+unit:
+
+* every rate dematcher start is one per cycle and later in dispatch order
+  than the one before;
+* each pipeline's decode starts follow its fills, skipping only jobs whose
+  fill failed or that an abort ended;
+* a last CB's ``dec_start_ctx`` equals a reference fold, in dispatch order,
+  of the earlier CBs of its context (fold on an OK end not hit by an abort,
+  settle otherwise, ctx taken as 0 for a first CB, multiplication done bit
+  by bit modulo 0x864CFB), and every earlier CB of the context has ended
+  when it starts; any other decode start carries 0;
+* ``stat_dec_start`` pulses once per decode start handshake and
+  ``stat_dec_busy`` is high for as many cycles as the stand-in core holds a
+  job.
+
+=====================  ========================================================
+test                   content
+=====================  ========================================================
+job_regs               reset value and access type of every register, PSLVERR
+                       cases, partial strobes, configuration outputs, table
+                       row write, refusal and read, a command with operation 0
+job_stats              counters against random portal events and mixed
+                       records, then clearing
+job_validate           every check code with several variants, 300 small
+                       circular buffers for code 6, 400 random field mutations
+job_kscan              every K from 0 to 6,300 in steps of 4, and 6,143,
+                       6,145 and 8,191
+job_order              300 jobs with random delays, backpressure, stream
+                       faults and interrupts
+job_ctx                the context rules in a directed sequence, back-to-back
+                       single-CB blocks on one context, code blocks outside a
+                       block, a row abort that closes contexts, 250 random
+                       jobs
+job_abort_row,         abort with jobs queued, waiting and on the engines;
+job_abort_wq           refused submissions, done only when nothing is
+                       outstanding, release, then normal jobs; a second abort
+                       while every input buffer waits for a stalled core,
+                       after which both buffers of pipeline 0 must be used
+                       again
+job_drain_row,         the same with drain, no job aborted
 job_drain_wq
-job_recfault        record write faults and bus errors, error interrupt off
-                    and on, error log contents
-job_errlog          two pushes into an empty log, overflow with two pushes at
-                    the last slot, pop order, pop and push at the full mark
-job_reset           reset in the rate dematcher, in the core and during a
-                    record write, outputs low in reset, a read of ``ID`` or
-                    ``VERSION`` in the first cycle after it
-job_enc_validate    every check code on encode jobs, each decode-only
-                    field alone, the crc_attach room at K=40, opcodes on
-                    the other engine's port, 200 small circular buffers,
-                    500 random mutations on both ports
-job_enc_mixed       400 decode and encode jobs with random delays,
-                    backpressure, stream faults, interrupts and record
-                    errors; records must pass older jobs of the other
-                    engine
-job_enc_share       each engine stalled with a backlog while the other
-                    finishes its jobs, the stalled one holding six entries;
-                    both engines backlogged
-job_enc_abort_row,  abort with several target jobs on the encoder, oldest
-job_enc_abort_wq    cancel first, then normal jobs
-job_enc_drain_wq    the same with drain
-job_enc_reset       reset with jobs on the encoder, during a record write and
-                    while a start waits
-==================  ===========================================================
+job_recfault           record write faults and bus errors, error interrupt off
+                       and on, error log contents
+job_errlog             two pushes into an empty log, overflow with two pushes
+                       at the last slot, pop order, pop and push at the full
+                       mark
+job_reset              reset in a rate dematcher, in a core and during a
+                       record write, outputs low in reset, a read of ``ID``
+                       or ``VERSION`` in the first cycle after it
+job_enc_validate       every check code on encode jobs, each decode-only
+                       field alone, the crc_attach room at K=40, opcodes on
+                       the other engine's port, 200 small circular buffers,
+                       500 random mutations on both ports
+job_enc_mixed          400 decode and encode jobs with random delays,
+                       backpressure, stream faults, interrupts and record
+                       errors; records must pass older jobs of the other
+                       engine
+job_enc_share          each engine stalled with a backlog of 20 jobs while
+                       the other finishes its jobs, the stalled one holding
+                       14 entries; both engines backlogged
+job_enc_abort_row,     abort with several target jobs on the encoder, then
+job_enc_abort_wq       normal jobs
+job_enc_drain_wq       the same with drain
+job_enc_reset          reset with jobs on the encoder, during a record write
+                       and while a start waits
+job_flow_retire        a job of 8,000 decode cycles on the last pipeline; 48
+                       short jobs of other flows on pipeline 0 must all get
+                       their records while it decodes, and three later jobs
+                       of its own flow must not
+job_ctx_pipes          a first CB decoding for 600 cycles on pipeline 0 while
+                       the last CB of its block waits on the other pipeline,
+                       and the next block's first CB decodes on pipeline 0
+                       before that last CB ends; then 40 blocks of 1 to 5
+                       CBs on three contexts with random delays, readiness
+                       and faults
+job_dr12_wq            a first CB filling for 3,000 cycles on pipeline 0 and
+                       its last CB waiting on the other pipeline: an abort of
+                       their work queue ends both with ABORTED; then the same
+                       with the last CB on another work queue, which must
+                       decode; each followed by a new block on the context
+job_dr12_row           the same abort by row
+job_full_table         both engines stalled with 24 jobs offered: the table
+                       holds 16, each engine at least two, and a decode job
+                       waits at its port
+job_assign             steered readiness: the lower pipeline when both can,
+                       the other when pipeline 0 is not ready or its buffers
+                       are full, no start while every buffer is full; then
+                       200 jobs with random readiness
+job_dec1_*             order, ctx, abort_row, enc_mixed, reset, ctx_pipes,
+                       dr12_wq and full_table with one pipeline
+=====================  ========================================================
+
+Each of the six tests added for two pipelines was run on a copy of the RTL
+with the feature it covers taken out, and failed: job_flow_retire with
+every older entry in the flow set, job_ctx_pipes and job_dr12_wq with the
+last CB not waiting for its context, job_ctx_pipes with events not waiting
+for earlier ones, job_dr12_wq and job_dr12_row with aborted CBs never
+settled, job_dr12_wq with a waiting last CB ended only by a row abort,
+job_assign with every job sent to pipeline 0, and job_full_table with an
+8-entry table.
 
 Bound assertions (``dv/sva/lgz_job_chk.sv`` and ``dv/sva/lgz_csr_chk.sv``)
 check the following:
 
 * Every start, record, interrupt and dispatch transfer holds until taken,
-  and only one dispatch is taken per cycle.
-* Each record is the oldest job of its engine, ``ret_valid`` follows it,
-  and there is one record per job.
+  ``dec_start_ctx`` included, and only one dispatch is taken per cycle.
+* Each record is that of an open job with no older open job of its row,
+  work queue and engine (a_record_order), ``ret_valid`` follows it, and
+  there is one record per job.
 * Each record follows its own command, which carries the job's record
   address and PASID, and no record is written while an engine still holds
   its job.
+* At most one rate dematcher start is taken per cycle (a_rdm_one_start),
+  and each is later in dispatch order than the one before
+  (a_rdm_start_order).
+* Each core starts the oldest job filled on its pipeline that has not
+  ended (a_dec_fill_order), and a last CB only when it is the oldest
+  pending event of its context (a_ctx_read_order). The context events of
+  the unit are handled in the order in which CBs joined their context
+  (a_ctx_event_order).
 * The engines end their jobs in start order, and the record stream answers a
   record only after its data beat. The formal proof of the job table assumes
   both.
-* No more than eight jobs are outstanding, and no engine holds more than
-  six.
-* A dispatch takes a free entry, the order lists hold exactly the entries
-  in use, and every start walk stays between the head and the tail of its
-  list.
-* No engine takes a job twice, or ends or cancels a job it does not hold.
+* No more than 16 jobs are outstanding, and no engine holds more than 14.
+* A dispatch takes a free entry, the engine counts match the entries in
+  use, and the age matrix allocates and retires only matching entries.
+* No pipeline or encoder takes a job twice, or ends or cancels a job it
+  does not hold.
+* ``stat_dec_start`` follows each decode handshake, and ``stat_dec_busy``
+  is high while the core holds a job.
 * The block target changes only by command.
 * The APB protocol holds, and the error log's count matches its pushes and pops.
