@@ -356,7 +356,8 @@ module tb_job;
   );
 
   lgz_csr #(
-      .ENCODER(1)
+      .ENCODER(1),
+      .DEC_NUM(DEC_NUM)
   ) u_csr (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -414,6 +415,8 @@ module tb_job;
       .jlog_reason    (jlog_reason),
       .jlog_wq        (jlog_wq),
       .jlog_pasid     (jlog_pasid),
+      .stat_dec_start (stat_dec_start),
+      .stat_dec_busy  (stat_dec_busy),
       .cmd_valid      (cmd_valid),
       .cmd_op         (cmd_op),
       .cmd_is_wq      (cmd_is_wq),

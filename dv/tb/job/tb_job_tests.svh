@@ -39,7 +39,7 @@ task automatic test_regs();
 
   // List every register
   regs.push_back('{REG_ID, ID_VALUE, 0, 1});
-  regs.push_back('{REG_CAPS, 32'h0001_0008, 0, 1});
+  regs.push_back('{REG_CAPS, 32'h0001_0008 | (DEC_NUM << 8), 0, 1});
   regs.push_back('{REG_STATUS, 32'h0, 0, 1});
   regs.push_back('{SPEC_VERSION_OFFSET, SPEC_VERSION, 0, 1});
   regs.push_back('{REG_CMD_STATUS, 32'h0, 0, 1});
@@ -63,6 +63,18 @@ task automatic test_regs();
   $display("[%0d] regs: reset values of %0d registers", cycle, regs.size());
   foreach (regs[i]) apb_expect(regs[i].addr, regs[i].reset);
   for (int a = REG_STAT_ACCEPTED; a <= REG_STAT_HALF_ITERS; a += 4) apb_expect(a[11:0], 0);
+  for (int p = 0; p < 2; p++) begin
+    logic [11:0] jobs_addr = REG_STAT_DEC_JOBS + p * REG_STAT_DEC_STRIDE;
+    logic [11:0] busy_addr = REG_STAT_DEC_BUSY + p * REG_STAT_DEC_STRIDE;
+    if (p < DEC_NUM) begin
+      apb_expect(jobs_addr, 0);
+      apb_expect(busy_addr, 0);
+    end else begin
+      apb_read(jobs_addr, data, 1);
+      apb_read(busy_addr, data, 1);
+      apb_write(jobs_addr, 32'h1, 4'hF, 1);
+    end
+  end
   apb_expect(REG_CMD, 0);
   apb_expect(REG_ERRLOG_POP, 0);
   apb_expect(REG_PTAB_CMD, 0);
@@ -231,11 +243,24 @@ task automatic test_stats();
   apb_expect(REG_STAT_HALF_ITERS, tally_half_iters);
   expect_true("stats traffic had descriptor errors and faults",
               tally_desc_error > 0 && tally_fault > 0);
+  for (int p = 0; p < DEC_NUM; p++) begin
+    $display("[%0d] stats: pipeline %0d took %0d decode starts and held jobs for %0d cycles",
+             cycle, p, dec_takes[p], ref_busy_cycles[p]);
+    apb_expect(REG_STAT_DEC_JOBS + p * REG_STAT_DEC_STRIDE, dec_takes[p]);
+    apb_expect(REG_STAT_DEC_BUSY + p * REG_STAT_DEC_STRIDE, ref_busy_cycles[p]);
+    expect_true($sformatf("pipeline %0d decoded jobs", p), dec_takes[p] > 10);
+  end
 
   // Clear by writing any value
   for (int a = REG_STAT_ACCEPTED; a <= REG_STAT_HALF_ITERS; a += 4) begin
     apb_write(a[11:0], $urandom());
     apb_expect(a[11:0], 0);
+  end
+  for (int p = 0; p < DEC_NUM; p++) begin
+    apb_write(REG_STAT_DEC_JOBS + p * REG_STAT_DEC_STRIDE, $urandom());
+    apb_expect(REG_STAT_DEC_JOBS + p * REG_STAT_DEC_STRIDE, 0);
+    apb_write(REG_STAT_DEC_BUSY + p * REG_STAT_DEC_STRIDE, $urandom());
+    apb_expect(REG_STAT_DEC_BUSY + p * REG_STAT_DEC_STRIDE, 0);
   end
 endtask
 
