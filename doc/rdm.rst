@@ -311,9 +311,10 @@ rdm_wait_cancel      a cancel while the HARQ read waits and while a
 rdm_slots            every combination of HARQ flags, two slots through the
                      write tail and a failed HARQ read, against the slot list
 rdm_slots_busy       as rdm_slots with 60 % backpressure
-rdm_share            16 random jobs on two images of two PASIDs, some of them
+rdm_share            20 random jobs on two images of two PASIDs, some of them
                      behind a write tail held up to 300 cycles, while the
-                     peer holds random slots on the same images; at least two
+                     peer holds random slots on the same images and every
+                     fifth job meets a matching peer slot; at least four
                      jobs must wait
 rdm_share_busy       as rdm_share with 60 % backpressure
 rdm_harq_chk         the HARQ image order checker on its own, with three cases

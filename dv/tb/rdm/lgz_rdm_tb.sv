@@ -1070,7 +1070,8 @@ module lgz_rdm_tb;
     end
   endtask
 
-  // Let the peer pipeline hold random slots on the shared images until told to stop
+  // Let the peer pipeline hold random slots on the shared images in its slot 1 until told to
+  // stop
   bit peer_stop = 1'b0;
   int peer_slots_set = 0;
 
@@ -1086,15 +1087,15 @@ module lgz_rdm_tb;
   end
   task automatic peer_random(int pasid_a, int pasid_b, longint image_a, longint image_b);
     while (!peer_stop) begin
-      int index = $urandom_range(1);
+      int index = 1;
       int pasid = $urandom_range(1) ? pasid_a : pasid_b;
       longint base = $urandom_range(1) ? image_a : image_b;
       longint first = base + $urandom_range(4000) - 2000;
-      repeat ($urandom_range(300)) @(negedge clk);
+      repeat ($urandom_range(150)) @(negedge clk);
       if (peer_stop) break;
       peer_set(index, 12 + $urandom_range(3), pasid, first, first + $urandom_range(3083));
       peer_slots_set++;
-      repeat (1 + $urandom_range(400)) @(negedge clk);
+      repeat ($urandom_range(600, 50)) @(negedge clk);
       peer_clear(index);
     end
   endtask
@@ -1670,7 +1671,7 @@ module lgz_rdm_tb;
         fork
           peer_random(pasids[0], pasids[1], images[0], images[1]);
         join_none
-        for (int n = 0; n < 16; n++) begin
+        for (int n = 0; n < 20; n++) begin
           int sizes[3] = '{40, 528, 1024};
           int k = sizes[$urandom_range(2)];
           int rv = $urandom_range(3);
@@ -1678,6 +1679,7 @@ module lgz_rdm_tb;
                       $urandom_range(1), n % 12);
           j.pasid = pasids[$urandom_range(1)];
           j.harq_addr = images[$urandom_range(1)] + 64'($urandom_range(2) * 1000);
+          if (n % 5 == 2) j.harq_in = 1'b1;
           for (int i = 0; i < j.e; i++) begin
             lgz_model_mem_write8(j.pasid, j.in_addr + i, $urandom_range(255));
           end
@@ -1687,6 +1689,17 @@ module lgz_rdm_tb;
           end
           tail_written[j.buffer] = 1'b0;
           hwr_done_wait = $urandom_range(1) ? 0 : $urandom_range(300);
+
+          // Make every fifth job wait for peer slot 0 for a while
+          if (n % 5 == 2) begin
+            peer_set(0, 15, j.pasid, j.harq_addr + 3 * j.k / 2, j.harq_addr + 3 * j.k + 100);
+            fork
+              begin
+                repeat ($urandom_range(400, 100)) @(negedge clk);
+                peer_clear(0);
+              end
+            join_none
+          end
           start_job(j);
           jobs_started++;
           @(negedge clk);
@@ -1698,7 +1711,7 @@ module lgz_rdm_tb;
         hwr_done_wait = 0;
         $display("[%0d] %0d jobs done, %0d failed, peer set %0d slots, %0d jobs waited", cycle,
                  done_count, done_failed, peer_slots_set, waited_jobs);
-        if (done_failed != 0 || peer_slots_set < 5 || waited_jobs < 2) begin
+        if (done_failed != 0 || peer_slots_set < 5 || waited_jobs < 4) begin
           $error("shared images: %0d jobs failed, %0d peer slots set, %0d jobs waited",
                  done_failed, peer_slots_set, waited_jobs);
           errors++;
