@@ -37,7 +37,6 @@ localparam PIPE_READS = 2;
 localparam PIPE_WRITES = 2;
 localparam SHARED_READS = 1;
 localparam SHARED_WRITES = 2;
-localparam PORT_INDEX_W = 3;
 localparam DMA_READS_MAX = 64;
 localparam DMA_WRITES_MAX = 32;
 localparam DMA_OUT_W = 7;
