@@ -17,6 +17,8 @@
 #define STATUS_OK 0
 #define STATUS_DESC_ERROR 1
 #define STATUS_FAULT 2
+#define STATUS_BUS_ERROR 3
+#define STATUS_ABORTED 4
 
 #define STREAM_INPUT 1
 #define STREAM_HARQ_RD 2
@@ -43,6 +45,8 @@ static uint32_t desc[16];
 static uint32_t record[8];
 static int out_bytes;
 static int last_pasid;
+static int end_status;
+static int end_stream;
 static uint16_t cb_map[3 * (LGZ_POS_MAX + 31)];
 
 /* Sparse memory */
@@ -112,6 +116,8 @@ void lgz_model_reset(void) {
   memset(record, 0, sizeof record);
   out_bytes = 0;
   last_pasid = 0;
+  end_status = STATUS_OK;
+  end_stream = 0;
 }
 
 void lgz_model_mem_write8(int pasid, long long addr, int value) {
@@ -269,6 +275,14 @@ static void record_fault(int stream, uint64_t start, uint64_t fault_addr) {
   record[3] = (uint32_t)(fault_addr >> 32);
 }
 
+static void record_end(int status, int stream) {
+  memset(record, 0, 5 * sizeof record[0]);
+  record[0] = (1u << 31) | ((uint32_t)stream << 8) | (uint32_t)status;
+}
+
+/* Test whether the testbench ends this run with an error on a stream */
+static int ends_at(int stream) { return end_status == STATUS_BUS_ERROR && end_stream == stream; }
+
 static void record_store(int pasid) {
   uint64_t addr = desc_addr(14);
   uint64_t fault_addr;
@@ -310,6 +324,10 @@ static int run_decode(int pasid) {
   if (D_HARQ_IN && stream_fault(pasid, harq_addr, harq_len, &fault_addr)) {
     record_fault(STREAM_HARQ_RD, harq_addr, fault_addr);
     return STATUS_FAULT;
+  }
+  if (ends_at(STREAM_INPUT) || (D_HARQ_IN && ends_at(STREAM_HARQ_RD))) {
+    record_end(STATUS_BUS_ERROR, end_stream);
+    return STATUS_BUS_ERROR;
   }
 
   /* Place the input on the circular buffer */
@@ -359,12 +377,16 @@ static int run_decode(int pasid) {
       record_fault(STREAM_HARQ_WR, harq_addr, fault_addr);
       return STATUS_FAULT;
     }
+    if (ends_at(STREAM_HARQ_WR)) {
+      record_end(STATUS_BUS_ERROR, STREAM_HARQ_WR);
+      return STATUS_BUS_ERROR;
+    }
     stream_write(pasid, harq_addr, buffer, harq_len);
   }
 
-  /* Decode */
+  /* Decode from the context value after every earlier CB of the context,
+     and fold only when the whole job ends well */
   struct tb_context *ctx = &contexts[D_TB_CTX];
-  if (D_TB && D_TB_FIRST) ctx->crc = 0;
   struct lgz_dec_cfg setup;
   setup.k = k;
   setup.f = f;
@@ -375,10 +397,9 @@ static int run_decode(int pasid) {
   setup.overlap = (int)D_OVERLAP;
   setup.stop = (int)D_STOP;
   setup.cb_crc24b = (int)D_CB_CRC24B;
-  setup.tb_ctx = D_TB ? ctx->crc : 0;
+  setup.tb_ctx = D_TB && !D_TB_FIRST ? ctx->crc : 0;
   int done = lgz_dec_run(&setup);
   int last = done - 1;
-  if (D_TB) ctx->crc = lgz_dec_tb_crc(last);
 
   /* Flags and counts of the record */
   uint32_t flags = 0;
@@ -401,7 +422,12 @@ static int run_decode(int pasid) {
     record_fault(STREAM_OUTPUT, out_addr, fault_addr);
     return STATUS_FAULT;
   }
+  if (ends_at(STREAM_OUTPUT)) {
+    record_end(STATUS_BUS_ERROR, STREAM_OUTPUT);
+    return STATUS_BUS_ERROR;
+  }
   stream_write(pasid, out_addr, buffer, (uint64_t)out_len);
+  if (D_TB) ctx->crc = lgz_dec_tb_crc(last);
 
   record[0] |= (flags << 16) | ((uint32_t)done << 24);
   record[1] = (uint32_t)out_len;
@@ -429,6 +455,10 @@ static int run_encode(int pasid) {
     record_fault(STREAM_INPUT, in_addr, fault_addr);
     return STATUS_FAULT;
   }
+  if (ends_at(STREAM_INPUT)) {
+    record_end(STATUS_BUS_ERROR, STREAM_INPUT);
+    return STATUS_BUS_ERROR;
+  }
 
   /* Build the code block: filler, payload, optional CRC */
   memset(bits, 0, sizeof bits);
@@ -455,6 +485,10 @@ static int run_encode(int pasid) {
     record_fault(STREAM_OUTPUT, out_addr, fault_addr);
     return STATUS_FAULT;
   }
+  if (ends_at(STREAM_OUTPUT)) {
+    record_end(STATUS_BUS_ERROR, STREAM_OUTPUT);
+    return STATUS_BUS_ERROR;
+  }
   stream_write(pasid, out_addr, buffer, (uint64_t)out_len);
   record[1] = (uint32_t)out_len;
   record[4] = (uint32_t)((k + 4 + 7) / 8 + (e + 63) / 64);
@@ -462,29 +496,46 @@ static int run_encode(int pasid) {
   return STATUS_OK;
 }
 
-int lgz_model_run(int pasid, int wq) {
+int lgz_model_run_end(int pasid, int wq, int status_end, int stream_end) {
   int status;
   last_pasid = pasid;
   record_clear(pasid, wq);
+  end_status = status_end;
+  end_stream = stream_end;
 
   /* Validate and update the TB context, which an encode job never uses */
   int code = check_desc(pasid);
-  if (code) {
+  if (code && end_status != STATUS_ABORTED) {
     record[0] |= ((uint32_t)code << 8) | STATUS_DESC_ERROR;
     record_store(pasid);
     return STATUS_DESC_ERROR;
   }
   struct tb_context *ctx = &contexts[D_TB_CTX];
-  if (D_TB && D_TB_FIRST && !D_TB_LAST) {
+  if (!code && D_TB && D_TB_FIRST && !D_TB_LAST) {
     ctx->open = 1;
     ctx->owner = pasid;
-  } else if (D_TB && D_TB_LAST) {
+  } else if (!code && D_TB && D_TB_LAST) {
     ctx->open = 0;
+  }
+
+  /* Settle an aborted job without a fold and without touching memory,
+     whose partial writes are undefined */
+  if (end_status == STATUS_ABORTED) {
+    record_end(STATUS_ABORTED, 0);
+    record_store(pasid);
+    return STATUS_ABORTED;
   }
 
   status = D_OPCODE == 2 ? run_encode(pasid) : run_decode(pasid);
   record_store(pasid);
   return status;
+}
+
+int lgz_model_run(int pasid, int wq) { return lgz_model_run_end(pasid, wq, STATUS_OK, 0); }
+
+void lgz_model_close_contexts(int pasid) {
+  for (int i = 0; i < TB_CONTEXTS; i++)
+    if (contexts[i].open && contexts[i].owner == pasid) contexts[i].open = 0;
 }
 
 int lgz_model_rec_word(int index) {
@@ -560,4 +611,70 @@ int lgz_model_encode(int k, const unsigned char *bits, unsigned char *d0,
   if (lgz_k_index(k) < 0) return -1;
   lgz_enc_turbo(k, lgz_model_qpp_f1(k), lgz_model_qpp_f2(k), bits, d0, d1, d2);
   return 0;
+}
+
+/* Register map: kind, reset value and writable bits of one offset */
+#define REG_UNMAPPED 0
+#define REG_RO 1
+#define REG_RW 2
+#define REG_WO 3
+#define REG_STAT 4
+
+struct reg_entry {
+  int addr;
+  int kind;
+  uint32_t reset;
+  uint32_t writable;
+};
+
+static const struct reg_entry reg_table[] = {
+    {0x000, REG_RO, 0x4C475A01u, 0},
+    {0x008, REG_RO, 0x00000001u, 0},
+    {0x00C, REG_RO, 0x00010001u, 0},
+    {0x010, REG_WO, 0, 0},
+    {0x014, REG_RO, 0, 0},
+    {0x018, REG_RW, 0, 0x0000FFFFu},
+    {0x01C, REG_RW, 0, 0x800007FFu},
+    {0x020, REG_RW, 0, 0x000000FFu},
+    {0x024, REG_RW, 0, 0x800FFFFFu},
+    {0x028, REG_RW, 0, 0x00FFFF03u},
+    {0x02C, REG_RW, 0, 0x000003FFu},
+    {0x030, REG_RW, 0, 0},
+    {0x300, REG_RO, 0, 0},
+    {0x304, REG_RO, 0, 0},
+    {0x308, REG_RO, 0, 0},
+    {0x30C, REG_WO, 0, 0},
+};
+
+int lgz_model_reg(int dec_num, int addr, int *reset, int *writable) {
+  *reset = 0;
+  *writable = 0;
+  addr &= 0xFFC;
+
+  /* Constant capabilities: 8 work queues, the pipelines, the encoder */
+  if (addr == 0x004) {
+    *reset = 8 | (dec_num << 8) | (1 << 16);
+    return REG_RO;
+  }
+
+  /* Work-queue blocks of 16 bytes */
+  if (addr >= 0x100 && addr < 0x180) {
+    static const uint32_t wq_writable[3] = {0x0000FF03u, 0x000003FFu, 0x00FFFFFFu};
+    int word = (addr & 0xF) >> 2;
+    if (word == 3) return REG_RO;
+    *writable = (int)wq_writable[word];
+    return REG_RW;
+  }
+
+  /* Statistics, then those of each decoder pipeline that the build has */
+  if (addr >= 0x200 && addr <= 0x220) return REG_STAT;
+  if (addr >= 0x240 && addr < 0x240 + 8 * dec_num) return REG_STAT;
+
+  for (size_t i = 0; i < sizeof reg_table / sizeof reg_table[0]; i++) {
+    if (reg_table[i].addr != addr) continue;
+    *reset = (int)reg_table[i].reset;
+    *writable = (int)reg_table[i].writable;
+    return reg_table[i].kind;
+  }
+  return REG_UNMAPPED;
 }

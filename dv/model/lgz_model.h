@@ -16,6 +16,17 @@ void lgz_model_deny_page(int pasid, long long vpn);
 void lgz_model_set_desc_word(int index, int value);
 int lgz_model_validate(void);
 int lgz_model_run(int pasid, int wq);
+
+/* Run with an end that the testbench imposes: status 3 (BUS_ERROR) on a
+   stream, or 4 (ABORTED), which settles a TB CB without a fold */
+int lgz_model_run_end(int pasid, int wq, int status_end, int stream_end);
+
+/* Close the TB contexts of a PASID, as an abort of its row does */
+void lgz_model_close_contexts(int pasid);
+
+/* Register map of a build with dec_num decoder pipelines: kind (0 unmapped,
+   1 RO, 2 RW, 3 WO, 4 statistic), reset value and writable bits */
+int lgz_model_reg(int dec_num, int addr, int *reset, int *writable);
 int lgz_model_cost(void);
 int lgz_model_rec_word(int index);
 int lgz_model_out_bytes(void);

@@ -381,6 +381,165 @@ static void test_round_trip(void) {
   }
 }
 
+
+/* Bitwise CRC24A over one bit per byte, first bit highest */
+static uint32_t crc24a_bits(const unsigned char *bits, int count) {
+  uint32_t crc = 0;
+  for (int i = 0; i < count; i++) {
+    int feedback = ((crc >> 23) & 1) ^ bits[i];
+    crc = (crc << 1) & 0xFFFFFFu;
+    if (feedback) crc ^= 0x864CFBu;
+  }
+  return crc;
+}
+
+/* A two-CB transport block whose TB CRC24A closes the second CB */
+struct tb_pair {
+  struct job first;
+  struct job last;
+};
+
+static struct tb_pair tb_pair_build(int pasid, int ctx) {
+  static unsigned char bits[80];
+  static unsigned char payload[8];
+  static unsigned char coded[512];
+  struct tb_pair pair;
+  for (int i = 0; i < 56; i++) bits[i] = rng() & 1;
+  uint32_t crc = crc24a_bits(bits, 56);
+  for (int t = 0; t < 24; t++) bits[56 + t] = (crc >> (23 - t)) & 1;
+
+  for (int n = 0; n < 2; n++) {
+    struct job j = job_default(40);
+    j.in_addr = 0x600000 + 0x1000 * n;
+    j.out_addr = 0x610000 + 0x1000 * n;
+    j.rec_addr = 0x620000 + 0x40 * n;
+    j.e = 132;
+    memset(payload, 0, sizeof payload);
+    for (int i = 0; i < 40; i++) payload[i / 8] |= (unsigned char)(bits[40 * n + i] << (i % 8));
+    encode_job(j, payload, 5, coded);
+    write_llrs(pasid, j.in_addr, coded, j.e, 60, 0);
+    j.tb = 1;
+    j.tb_ctx = ctx;
+    j.tb_first = n == 0;
+    j.tb_last = n == 1;
+    j.half_iters = 4;
+    if (n) pair.last = j;
+    else pair.first = j;
+  }
+  return pair;
+}
+
+/* Run the last CB and return its tb_crc_pass flag, or -1 when it is not OK */
+static int tb_last_pass(const struct tb_pair *pair, int pasid) {
+  job_load(&pair->last);
+  if (lgz_model_run(pasid, 1) != 0) return -1;
+  return (lgz_model_rec_word(0) >> 17) & 1;
+}
+
+/* Context events: fold on OK, settle on every other end, none for DESC_ERROR */
+static void test_context_events(void) {
+  const int pasid = 21;
+  struct tb_pair pair;
+  printf("context events: fold, settle and reads of a last CB\n");
+  lgz_model_reset();
+
+  /* Both CBs end well, so the TB check passes */
+  pair = tb_pair_build(pasid, 3);
+  job_load(&pair.first);
+  check_eq("first CB OK", 0, lgz_model_run(pasid, 1));
+  check_eq("last CB after an OK first CB", 1, tb_last_pass(&pair, pasid));
+
+  /* A first CB that faults on its output has decoded, but must not fold */
+  pair = tb_pair_build(pasid, 3);
+  pair.first.out_addr = 0x6F0000;
+  lgz_model_deny_page(pasid, 0x6F0);
+  job_load(&pair.first);
+  check_eq("first CB output fault", 2, lgz_model_run(pasid, 1));
+  check_eq("last CB after an output fault", 0, tb_last_pass(&pair, pasid));
+
+  /* The same with a bus error on the output stream */
+  pair = tb_pair_build(pasid, 3);
+  job_load(&pair.first);
+  check_eq("first CB output bus error", 3, lgz_model_run_end(pasid, 1, 3, 4));
+  check_eq("bus error record", (1u << 31) | (4u << 8) | 3u, (uint32_t)lgz_model_rec_word(0));
+  check_eq("last CB after an output bus error", 0, tb_last_pass(&pair, pasid));
+
+  /* An aborted first CB has opened the context but never folds */
+  pair = tb_pair_build(pasid, 3);
+  job_load(&pair.first);
+  check_eq("first CB aborted", 4, lgz_model_run_end(pasid, 1, 4, 0));
+  check_eq("aborted record", (1u << 31) | 4u, (uint32_t)lgz_model_rec_word(0));
+  check_eq("aborted record bytes", 0, lgz_model_rec_word(1));
+  check_eq("last CB after an aborted first CB", 0, tb_last_pass(&pair, pasid));
+
+  /* An OK first CB after a settled one starts from zero again */
+  pair = tb_pair_build(pasid, 3);
+  job_load(&pair.first);
+  check_eq("first CB OK again", 0, lgz_model_run(pasid, 1));
+  check_eq("last CB passes again", 1, tb_last_pass(&pair, pasid));
+
+  /* A first CB refused in validation has no event and opens nothing */
+  pair = tb_pair_build(pasid, 3);
+  pair.first.window = 3;
+  job_load(&pair.first);
+  check_eq("first CB refused", 1, lgz_model_run(pasid, 1));
+  check_eq("last CB without an open context", -1, tb_last_pass(&pair, pasid));
+  check_eq("last CB code", (1u << 31) | (12u << 8) | 1u, (uint32_t)lgz_model_rec_word(0));
+
+  /* An abort of the row closes the PASID's contexts */
+  pair = tb_pair_build(pasid, 7);
+  job_load(&pair.first);
+  check_eq("first CB before the row abort", 0, lgz_model_run(pasid, 1));
+  lgz_model_close_contexts(pasid + 1);
+  check_eq("other PASID's abort keeps the context", 1, tb_last_pass(&pair, pasid));
+  job_load(&pair.first);
+  check_eq("first CB again", 0, lgz_model_run(pasid, 1));
+  lgz_model_close_contexts(pasid);
+  check_eq("last CB after the row abort", -1, tb_last_pass(&pair, pasid));
+
+  /* A middle CB that is aborted leaves the first CB's fold in place */
+  pair = tb_pair_build(pasid, 9);
+  job_load(&pair.first);
+  check_eq("first CB of three", 0, lgz_model_run(pasid, 1));
+  struct job middle = pair.first;
+  middle.tb_first = 0;
+  job_load(&middle);
+  check_eq("middle CB aborted", 4, lgz_model_run_end(pasid, 1, 4, 0));
+  check_eq("last CB after an aborted middle CB", 1, tb_last_pass(&pair, pasid));
+}
+
+/* Register map of both builds */
+static void test_registers(void) {
+  int reset;
+  int writable;
+  printf("registers: constants and the statistics of each pipeline\n");
+  check_eq("CAPS kind", 1, lgz_model_reg(2, 0x004, &reset, &writable));
+  check_eq("CAPS, two pipelines", 0x00010208, reset);
+  lgz_model_reg(1, 0x004, &reset, &writable);
+  check_eq("CAPS, one pipeline", 0x00010108, reset);
+  lgz_model_reg(2, 0x00C, &reset, &writable);
+  check_eq("VERSION", 0x00010001, reset);
+  lgz_model_reg(2, 0x000, &reset, &writable);
+  check_eq("ID", 0x4C475A01, reset);
+  for (int dec_num = 1; dec_num <= 2; dec_num++) {
+    for (int p = 0; p < 2; p++) {
+      char what[64];
+      int kind = p < dec_num ? 4 : 0;
+      snprintf(what, sizeof what, "STAT_DEC_JOBS(%d), %d pipelines", p, dec_num);
+      check_eq(what, kind, lgz_model_reg(dec_num, 0x240 + 8 * p, &reset, &writable));
+      snprintf(what, sizeof what, "STAT_DEC_BUSY(%d), %d pipelines", p, dec_num);
+      check_eq(what, kind, lgz_model_reg(dec_num, 0x244 + 8 * p, &reset, &writable));
+    }
+  }
+  check_eq("0x224 unmapped", 0, lgz_model_reg(2, 0x224, &reset, &writable));
+  check_eq("0x23C unmapped", 0, lgz_model_reg(2, 0x23C, &reset, &writable));
+  check_eq("0x250 unmapped", 0, lgz_model_reg(2, 0x250, &reset, &writable));
+  check_eq("WQ_QUANTUM(7)", 2, lgz_model_reg(2, 0x178, &reset, &writable));
+  check_eq("WQ_QUANTUM writable", 0x00FFFFFF, writable);
+  check_eq("WQ_DEPTH(3)", 1, lgz_model_reg(2, 0x13C, &reset, &writable));
+  check_eq("0x180 unmapped", 0, lgz_model_reg(2, 0x180, &reset, &writable));
+}
+
 /* Encode-only and decode-only checks */
 static void test_encode_validation(void) {
   static const char *names[] = {"overlap", "out_llr", "harq_in", "harq_out", "stop 1",
@@ -1013,6 +1172,8 @@ int main(void) {
   test_encode_job();
   test_rate_dematching();
   test_round_trip();
+  test_context_events();
+  test_registers();
   test_schedule();
   test_stamps();
   test_saturation();
