@@ -1,5 +1,9 @@
 // Top-level testbench
 
+`ifndef LGZ_DEC_NUM
+`define LGZ_DEC_NUM 2
+`endif
+
 module tb_lgz_fec;
   import lgz_bfm_pkg::*;
 
@@ -29,6 +33,19 @@ module tb_lgz_fec;
   import "DPI-C" function int lgz_model_run(
     int pasid,
     int wq
+  );
+  import "DPI-C" function int lgz_model_run_end(
+    int pasid,
+    int wq,
+    int status_end,
+    int stream_end
+  );
+  import "DPI-C" function void lgz_model_close_contexts(int pasid);
+  import "DPI-C" function int lgz_model_reg(
+    input int dec_num,
+    input int addr,
+    output int reset,
+    output int writable
   );
   import "DPI-C" function int lgz_model_cost();
   import "DPI-C" function int lgz_model_rec_word(int index);
@@ -64,12 +81,16 @@ module tb_lgz_fec;
   localparam logic [11:0] REG_STAT_FAULT = 12'h218;
   localparam logic [11:0] REG_STAT_ABORTED = 12'h21C;
   localparam logic [11:0] REG_STAT_HALF_ITERS = 12'h220;
+  localparam logic [11:0] REG_STAT_DEC_JOBS = 12'h240;
+  localparam logic [11:0] REG_STAT_DEC_BUSY = 12'h244;
+  localparam logic [11:0] REG_STAT_DEC_STRIDE = 12'h008;
   localparam logic [11:0] REG_ERRLOG_COUNT = 12'h300;
   localparam logic [11:0] REG_ERRLOG_HEAD = 12'h304;
   localparam logic [11:0] REG_ERRLOG_PASID = 12'h308;
   localparam logic [11:0] REG_ERRLOG_POP = 12'h30C;
 
   localparam int CLOCK_MHZ = 400;
+  localparam int DEC_NUM = `LGZ_DEC_NUM;
 
   // Clock, reset and watchdog
   logic clk = 0;
@@ -215,7 +236,13 @@ module tb_lgz_fec;
   logic [31:0] prdata;
   logic pslverr;
 
+`ifdef LGZ_GATE
   lgz_fec dut (
+`else
+  lgz_fec #(
+      .DEC_NUM(DEC_NUM)
+  ) dut (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .s_awvalid(s_awvalid),
@@ -620,7 +647,50 @@ module tb_lgz_fec;
     end
   end
 
+  // Dispatch order of both engines, taken from the scheduler to job unit
+  // interface of the microarchitecture, because records of different flows may
+  // complete in any order while TB contexts and shared HARQ images follow dispatch
+  // order. A netlist has no such wires, so its records are checked in record order.
+`ifdef LGZ_GATE
+  localparam bit FOLLOW_DISPATCH = 0;
+  wire dec_dispatch = 1'b0;
+  wire [511:0] dec_dispatch_desc = '0;
+  wire [19:0] dec_dispatch_pasid = '0;
+  wire enc_dispatch = 1'b0;
+  wire [511:0] enc_dispatch_desc = '0;
+  wire [19:0] enc_dispatch_pasid = '0;
+`else
+  localparam bit FOLLOW_DISPATCH = 1;
+  wire dec_dispatch = dut.sfq_dec_disp_valid && dut.job_dec_disp_ready;
+  wire [511:0] dec_dispatch_desc = dut.sfq_dec_disp_desc;
+  wire [19:0] dec_dispatch_pasid = dut.sfq_dec_disp_pasid;
+  wire enc_dispatch = dut.sfq_enc_disp_valid && dut.job_enc_disp_ready;
+  wire [511:0] enc_dispatch_desc = dut.sfq_enc_disp_desc;
+  wire [19:0] enc_dispatch_pasid = dut.sfq_enc_disp_pasid;
+`endif
+
+  // Let the bank checkers of every decoder pipeline pass a conflict
+  function automatic void allow_bank_conflict(bit allow);
+`ifndef LGZ_GATE
+    dut.g_pipe[0].u_dec.u_qpp.u_chk.allow_conflict = allow;
+`ifndef LGZ_DEC_ONE
+    dut.g_pipe[1].u_dec.u_qpp.u_chk.allow_conflict = allow;
+`endif
+`endif
+  endfunction
+
+  // A self-test of the scoreboard announces the failures that it plants, which are
+  // then counted here instead of failing the test
+  int unsigned planted_expected = 0;
+  int unsigned planted_caught = 0;
+
   function automatic void fail(string text);
+    if (planted_expected != 0) begin
+      planted_expected--;
+      planted_caught++;
+      $display("[%0d] caught the planted fault: %s", cycle, text);
+      return;
+    end
     tb_errors++;
     $error("%s", text);
   endfunction

@@ -6,7 +6,6 @@ int unsigned out_page_owner[longint unsigned];
 int unsigned read_id_q[16][$];
 longint input_beats[int unsigned][$];
 longint output_aw_first[int unsigned];
-longint record_aw_cycle[int unsigned];
 
 // Follow the input beats and output writes of a job
 function automatic void follow_job(int unsigned id);
@@ -23,7 +22,6 @@ endfunction
 
 always @(posedge clk or negedge rst_n) begin
   int unsigned id;
-  longint unsigned line;
   if (!rst_n) begin
     foreach (read_id_q[i]) read_id_q[i].delete();
   end else begin
@@ -38,17 +36,10 @@ always @(posedge clk or negedge rst_n) begin
       if (m_rlast) void'(read_id_q[m_rid].pop_front());
     end
 
-    // Note the first output write and the record write of each job
-    if (m_awvalid && m_awready) begin
-      if (out_page_owner.exists(m_awaddr >> 12)) begin
-        id = out_page_owner[m_awaddr>>12];
-        if (!output_aw_first.exists(id)) output_aw_first[id] = cycle;
-      end
-      for (int beat = 0; beat <= m_awlen; beat++) begin
-        line = (m_awaddr >> 6) + beat;
-        if (rec_owner.exists(line) && !record_aw_cycle.exists(rec_owner[line]))
-          record_aw_cycle[rec_owner[line]] = cycle;
-      end
+    // Note the first output write of each job
+    if (m_awvalid && m_awready && out_page_owner.exists(m_awaddr >> 12)) begin
+      id = out_page_owner[m_awaddr>>12];
+      if (!output_aw_first.exists(id)) output_aw_first[id] = cycle;
     end
   end
 end
@@ -69,8 +60,7 @@ endfunction
 // backlogged flow has received S(t) = tQ - D(t) with 0 <= D(t) < c, c its job cost. At any dispatch
 // one flow is in its turn t and the other has finished t or t - 1 turns, so while both are
 // backlogged |S_X - S_Y| < Q + max(c_X, c_Y). The test checks this after every dispatch of the work
-// queue up to the one that empties a flow, in dispatch order, which is the order of the records'
-// writes. Serving in arrival order gives Y three jobs (3 c_Y > Q + c_Y) before X's first, a turn
+// queue up to the one that empties a flow, in dispatch order. Serving in arrival order gives Y three jobs (3 c_Y > Q + c_Y) before X's first, a turn
 // that ignores the quantum empties a whole bucket, and a round robin that charges a job instead of
 // its cost gives Y c_Y - c_X more per round, so each breaks the bound.
 task automatic test_fair_share();
@@ -162,17 +152,8 @@ task automatic test_fair_share();
   foreach (ids[i]) wait_job(ids[i]);
   foreach (blockers[i]) wait_job(blockers[i]);
 
-  // Rank the work queue's jobs by the write of their records
-  foreach (ids[i]) begin
-    int position;
-    if (!record_aw_cycle.exists(ids[i])) begin
-      fail($sformatf("fair_share: no record write seen for job %0d", ids[i]));
-      continue;
-    end
-    position = order.size();
-    while (position > 0 && record_aw_cycle[order[position-1]] > record_aw_cycle[ids[i]]) position--;
-    order.insert(position, ids[i]);
-  end
+  // Rank the work queue's jobs in dispatch order
+  rank_by_dispatch("fair_share", ids, order);
 
   // Walk the dispatches while both flows are backlogged
   cost_x = job_cost(ids[Y_JOBS]);

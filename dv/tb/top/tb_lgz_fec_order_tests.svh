@@ -192,13 +192,8 @@ task automatic test_harq_read_after_b();
   end
   wait_all_done();
 
-  // Put the jobs in dispatch order, which is the order of the decoder's records
-  foreach (ids[i]) begin
-    index = 0;
-    while (index < order.size() && jobs[order[index]].record_cycle <= jobs[ids[i]].record_cycle)
-      index++;
-    order.insert(index, ids[i]);
-  end
+  // Put the jobs in dispatch order
+  rank_by_dispatch("harq_read_after_b", ids, order);
 
   // Each job writes every line of its image once and reads it once with HARQ in, so the n-th
   // read of a line belongs to the n-th reader of the image, and likewise for B responses

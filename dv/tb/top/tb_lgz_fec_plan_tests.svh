@@ -230,9 +230,9 @@ task automatic test_salt_rotation();
   end
   wait_all_done();
 
-  // Rank the jobs by record, which is dispatch order for one engine
-  foreach (jobs[job]) if (jobs[job].state == JOB_DONE) order.push_back(job);
-  order.sort() with (jobs[item].record_cycle);
+  // Rank the jobs in dispatch order
+  foreach (jobs[job]) if (jobs[job].state == JOB_DONE && jobs[job].dispatched) order.push_back(job);
+  order.sort() with (jobs[item].dispatch_seq);
   foreach (order[i]) rank[order[i]] = i + 1;
 
   // Count enqueues hashed away from an older job of the flow that was still queued
@@ -347,7 +347,7 @@ task automatic test_salt_hash_order();
       foreach (ids[f]) if ((flow_bucket[f] == 0 ? 64 : flow_bucket[f]) == key) expected.push_back(ids[f]);
     end
     foreach (ids[f]) seen.push_back(ids[f]);
-    seen.sort() with (jobs[item].record_cycle);
+    seen.sort() with (jobs[item].dispatch_seq);
     foreach (expected[i]) begin
       if (seen[i] != expected[i]) begin
         matched = 0;
@@ -823,18 +823,14 @@ task automatic test_dec_bad_qpp();
     // Post the good job then, so that it is dispatched right behind and its input arrives
     // while the bad job decodes. Its HARQ image and LLR output show any input value lost.
     wait_started(id);
-`ifndef LGZ_GATE
-    dut.u_dec.u_qpp.u_chk.allow_conflict = 1'b1;
-`endif
+    allow_bank_conflict(1'b1);
     code = default_code(sizes[n]);
     code.harq_out = 1;
     code.out_llr = 1;
     good = submit(PASID_B, 0, code, LLR_CODEWORD);
     follow_job(good);
     while (!output_aw_first.exists(id) && jobs[id].state != JOB_DONE) @(posedge clk);
-`ifndef LGZ_GATE
-    dut.u_dec.u_qpp.u_chk.allow_conflict = 1'b0;
-`endif
+    allow_bank_conflict(1'b0);
     $display("[%0d] dec_bad_qpp: job %0d writes its output, bank checks on again", cycle, id);
     wait_job(id);
     wait_job(good);

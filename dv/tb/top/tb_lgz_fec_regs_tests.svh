@@ -30,6 +30,27 @@ function automatic void add_reg_spec(logic [11:0] addr, string name, int kind,
   reg_map.push_back(spec);
 endfunction
 
+// Add one register with the kind, reset value and writable bits that the model gives
+// for this build
+localparam int MODEL_REG_RO = 1;
+localparam int MODEL_REG_RW = 2;
+localparam int MODEL_REG_WO = 3;
+localparam int MODEL_REG_STAT = 4;
+
+function automatic void add_model_reg(logic [11:0] addr, string name);
+  int kind;
+  int reset;
+  int writable;
+  kind = lgz_model_reg(DEC_NUM, addr, reset, writable);
+  case (kind)
+    MODEL_REG_RO: add_reg_spec(addr, name, REG_RO, reset);
+    MODEL_REG_RW: add_reg_spec(addr, name, REG_RW, reset, '1, writable);
+    MODEL_REG_WO: add_reg_spec(addr, name, REG_WO);
+    MODEL_REG_STAT: add_reg_spec(addr, name, REG_STAT);
+    default: fail($sformatf("reg_reset_values: the model maps no %s at %h", name, addr));
+  endcase
+endfunction
+
 // Fill the table. STATUS is given as it reads once the sweep is done. A write-only register
 // reads 0, and so does the head of an empty error log.
 function automatic void build_reg_map();
@@ -44,46 +65,66 @@ function automatic void build_reg_map();
       "STAT_ABORTED",
       "STAT_HALF_ITERS"
   };
+  string names[13] = '{
+      "ID",
+      "CAPS",
+      "STATUS",
+      "VERSION",
+      "CMD",
+      "CMD_STATUS",
+      "SALT_PERIOD",
+      "ERR_VECTOR",
+      "PTAB_ROW",
+      "PTAB_PASID",
+      "PTAB_CTRL",
+      "PTAB_QUOTA",
+      "PTAB_CMD"
+  };
+  string errlog[4] = '{"ERRLOG_COUNT", "ERRLOG_HEAD", "ERRLOG_PASID", "ERRLOG_POP"};
   reg_map.delete();
-  add_reg_spec(12'h000, "ID", REG_RO, 32'h4C47_5A01);
-  add_reg_spec(12'h004, "CAPS", REG_RO, 32'h0001_0008);
-  add_reg_spec(12'h008, "STATUS", REG_RO, 32'h0000_0001);
-  add_reg_spec(12'h00C, "VERSION", REG_RO, 32'h0001_0000);
-  add_reg_spec(12'h010, "CMD", REG_WO);
-  add_reg_spec(12'h014, "CMD_STATUS", REG_RO);
-  add_reg_spec(12'h018, "SALT_PERIOD", REG_RW, 0, '1, 32'h0000_FFFF);
-  add_reg_spec(12'h01C, "ERR_VECTOR", REG_RW, 0, '1, 32'h8000_07FF);
-  add_reg_spec(12'h020, "PTAB_ROW", REG_RW, 0, '1, 32'h0000_00FF);
-  add_reg_spec(12'h024, "PTAB_PASID", REG_RW, 0, '1, 32'h800F_FFFF);
-  add_reg_spec(12'h028, "PTAB_CTRL", REG_RW, 0, '1, 32'h00FF_FF03);
-  add_reg_spec(12'h02C, "PTAB_QUOTA", REG_RW, 0, '1, 32'h0000_03FF);
-  add_reg_spec(12'h030, "PTAB_CMD", REG_RW);
+  foreach (names[i]) add_model_reg(12'(4 * i), names[i]);
   for (int q = 0; q < 8; q++) begin
-    add_reg_spec(12'h100 + 16 * q, $sformatf("WQ_CFG(%0d)", q), REG_RW, 0, '1, 32'h0000_FF03);
-    add_reg_spec(12'h104 + 16 * q, $sformatf("WQ_LIMIT(%0d)", q), REG_RW, 0, '1, 32'h0000_03FF);
-    add_reg_spec(12'h108 + 16 * q, $sformatf("WQ_QUANTUM(%0d)", q), REG_RW, 0, '1, 32'h00FF_FFFF);
-    add_reg_spec(12'h10C + 16 * q, $sformatf("WQ_DEPTH(%0d)", q), REG_RO);
+    add_model_reg(12'h100 + 16 * q, $sformatf("WQ_CFG(%0d)", q));
+    add_model_reg(12'h104 + 16 * q, $sformatf("WQ_LIMIT(%0d)", q));
+    add_model_reg(12'h108 + 16 * q, $sformatf("WQ_QUANTUM(%0d)", q));
+    add_model_reg(12'h10C + 16 * q, $sformatf("WQ_DEPTH(%0d)", q));
   end
-  foreach (stats[i]) add_reg_spec(12'h200 + 4 * i, stats[i], REG_STAT);
-  add_reg_spec(12'h300, "ERRLOG_COUNT", REG_RO);
-  add_reg_spec(12'h304, "ERRLOG_HEAD", REG_RO);
-  add_reg_spec(12'h308, "ERRLOG_PASID", REG_RO);
-  add_reg_spec(12'h30C, "ERRLOG_POP", REG_WO);
+  foreach (stats[i]) add_model_reg(12'h200 + 4 * i, stats[i]);
+  for (int p = 0; p < DEC_NUM; p++) begin
+    add_model_reg(REG_STAT_DEC_JOBS + REG_STAT_DEC_STRIDE * p, $sformatf("STAT_DEC_JOBS(%0d)", p));
+    add_model_reg(REG_STAT_DEC_BUSY + REG_STAT_DEC_STRIDE * p, $sformatf("STAT_DEC_BUSY(%0d)", p));
+  end
+  foreach (errlog[i]) add_model_reg(12'h300 + 4 * i, errlog[i]);
+
+  // Take the constants of this build from the model, and hold them to the specification
+  if (reg_map[1].reset !== (32'h0001_0008 | DEC_NUM << 8))
+    fail($sformatf("reg_reset_values: the model gives CAPS %h", reg_map[1].reset));
+  if (reg_map[3].reset !== SPEC_VERSION)
+    fail($sformatf("reg_reset_values: the model gives VERSION %h", reg_map[3].reset));
 endfunction
 
-// Addresses outside the map, some of them aliases of mapped registers in dropped address bits
-localparam logic [11:0] UNMAPPED[10] = '{
+// Addresses outside the map, some of them aliases of mapped registers in dropped address
+// bits, with the statistics of a pipeline that the build does not have
+localparam logic [11:0] UNMAPPED[14] = '{
     12'h034,
     12'h80C,
     12'h0FC,
     12'h180,
     12'h1F0,
     12'h224,
+    12'h23C,
+    12'h250,
     12'h310,
     12'h418,
     12'h81C,
-    12'hFFC
+    12'hFFC,
+    12'h248,
+    12'h24C
 };
+
+function automatic int unsigned unmapped_count();
+  return DEC_NUM > 1 ? 12 : 14;
+endfunction
 
 // Read every register and compare it with its reset value
 task automatic check_reset_values(string when);
@@ -185,13 +226,18 @@ task automatic check_register_fields();
 
   // Ignore address bits 1 and 0
   apb.expect_read(REG_ID | 12'h003, 32'h4C47_5A01);
-  apb.expect_read(REG_VERSION | 12'h001, 32'h0001_0000);
+  apb.expect_read(REG_VERSION | 12'h001, SPEC_VERSION);
+  apb.expect_read(REG_CAPS | 12'h002, 32'h0001_0008 | DEC_NUM << 8);
   apb.write(REG_SALT_PERIOD | 12'h002, 32'h0000_0055);
   apb.expect_read(REG_SALT_PERIOD, 32'h0000_0055);
   apb.write(REG_SALT_PERIOD | 12'h001, 32'h0000_0000);
 
   // Refuse unmapped addresses, which must change no register
-  foreach (UNMAPPED[i]) begin
+  for (int i = 0; i < unmapped_count(); i++) begin
+    int reset;
+    int writable;
+    if (lgz_model_reg(DEC_NUM, UNMAPPED[i], reset, writable) != 0)
+      fail($sformatf("reg_reset_values: the model maps %h", UNMAPPED[i]));
     apb.read(UNMAPPED[i], data, 1);
     apb.write(UNMAPPED[i], 32'hFFFF_FFFF, 1);
   end

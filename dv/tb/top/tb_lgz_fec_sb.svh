@@ -102,7 +102,21 @@ typedef struct {
   int unsigned input_reads;
   logic [31:0] record[8];
   int status;
+  bit dispatched;
+  bit dec_engine;
+  int unsigned dispatch_seq;
+  longint dispatch_cycle;
+  bit checked;
+  longint lost_cycle;
+  byte unsigned rec_snapshot[32];
 } job_t;
+
+// Decode jobs and context closes in dispatch order, not yet run in the model
+typedef struct {
+  bit close;
+  int unsigned id;
+  int unsigned pasid;
+} model_step_t;
 
 // Input LLR patterns
 localparam int LLR_CODEWORD = 0;
@@ -121,6 +135,12 @@ int unsigned page_owner[longint unsigned];
 int unsigned vpage_owner[page_key_t];
 int unsigned record_unaligned_percent;
 int unsigned order_q[string][$];
+model_step_t model_steps[$];
+int unsigned dispatch_order[$];
+int unsigned dispatch_count;
+int unsigned dec_in_flight;
+int unsigned dec_in_flight_max;
+int unsigned late_records;
 
 // Record word 0 bits that a test leaves free, by job
 logic [31:0] record_word0_free[int unsigned];
@@ -134,6 +154,14 @@ int unsigned count_fault;
 int unsigned count_half_iters;
 int unsigned count_ok;
 int unsigned count_aborted;
+
+// Decoder statistics: decodes surely started, decodes that may have started
+// (ABORTED, or an error on the HARQ write), engine cycles of OK decodes, and
+// the cycles from dispatch to record that bound the busy time
+int unsigned count_dec_started;
+int unsigned count_dec_unsure;
+longint unsigned sum_ok_cycles;
+longint unsigned sum_held_cycles;
 
 // Portal responses before the last reset, by the interface rules
 int unsigned refused_base;
@@ -507,7 +535,8 @@ function automatic int unsigned harq_shared_with(int unsigned id);
   foreach (jobs[other]) begin
     if (other != id && jobs[other].harq_va == jobs[id].harq_va &&
           jobs[other].pasid == jobs[id].pasid &&
-          (jobs[other].state == JOB_ACCEPTED || jobs[other].state == JOB_POSTED))
+          (jobs[other].state == JOB_ACCEPTED || jobs[other].state == JOB_POSTED ||
+           (jobs[other].state == JOB_DONE && !jobs[other].checked)))
       return other;
   end
   return 0;
@@ -557,13 +586,11 @@ function automatic void cover_record(job_t job, int status);
   endcase
 endfunction
 
-// Check a landed record
+// Take a landed record: state, order per flow and interrupt. A decode job is
+// checked against the model once every decode job dispatched before it is
+// checked, an encode job at once.
 function automatic void record_landed(int unsigned id, write_event_t event_info);
   string thread;
-  logic [31:0] expected[8];
-  logic [31:0] mask[8];
-  int status;
-  int unsigned later;
   job_t job;
   job = jobs[id];
   thread = thread_name(job.pasid, job.wq);
@@ -581,15 +608,24 @@ function automatic void record_landed(int unsigned id, write_event_t event_info)
       fail($sformatf("record: record for job %0d whose portal write was not accepted", id));
       return;
     end
-    JOB_LOST: return;
-    default:  ;
+    JOB_LOST: begin
+      late_records++;
+      fail($sformatf(
+           "record: job %0d, abandoned by the reset at cycle %0d, wrote a record at cycle %0d",
+           id,
+           job.lost_cycle,
+           cycle
+           ));
+      return;
+    end
+    default: ;
   endcase
 
   if (event_info.resp != 2'b00) begin
     $display("[%0d] record of job %0d got response %0d", cycle, id, event_info.resp);
   end
 
-  // Submission order per PASID and work queue
+  // Submission order per PASID and work queue, and no order between flows
   if (order_q[thread].size() == 0 || order_q[thread][0] != id) begin
     fail($sformatf(
          "order: record of job %0d on %s came before job %0d",
@@ -610,41 +646,115 @@ function automatic void record_landed(int unsigned id, write_event_t event_info)
   end
   job.record_cycle = cycle;
   job.state = JOB_DONE;
+  job.status = job.record[0][7:0];
   jobs[id] = job;
 
   if (job.no_record) fail($sformatf("record: job %0d wrote a record to a denied page", id));
-
-  // Check an aborted job without the model
-  if (job.record[0][7:0] == ST_ABORTED && job.allow_aborted) begin
-    expected = '{32'h8000_0000 | ST_ABORTED, 0, 0, 0, 0, job.words[6], job.pasid | job.wq << 24, 0};
-    foreach (mask[i]) mask[i] = '1;
-    jobs[id].status = ST_ABORTED;
-    compare_record(id, expected, mask);
-    cover_hit("aborted");
-    count_records++;
-    count_aborted++;
-    $display("[%0d] record job %0d pasid %h wq %0d K %0d: aborted", cycle, id, job.pasid, job.wq,
-             job.code.k);
-    if (job.code.irq) irq.expect_irq(job.code.vector[10:0], job.pasid[19:0], event_info.time_done);
+  if (job.code.irq) irq.expect_irq(job.code.vector[10:0], job.pasid[19:0], event_info.time_done);
+  if (job.dispatched && job.dec_engine) begin
+    if (dec_in_flight != 0) dec_in_flight--;
+    model_drain();
     return;
   end
 
-  // Run the job in the model, in record order
+  // Every job passes the dispatch interface, a queued job aborted by a command too
+  if (FOLLOW_DISPATCH && !job.dispatched && job.status != ST_ABORTED)
+    fail($sformatf("record: job %0d has a record but was never dispatched", id));
+  check_record(id);
+endfunction
+
+// Run the model on the jobs whose turn has come, in dispatch order
+function automatic void model_drain();
+  model_step_t step;
+  while (model_steps.size() != 0) begin
+    step = model_steps[0];
+    if (step.close) lgz_model_close_contexts(step.pasid);
+    else if (jobs[step.id].state == JOB_DONE) check_record(step.id);
+    else if (jobs[step.id].no_record && jobs[step.id].state == JOB_ACCEPTED) model_run_only(step.id);
+    else if (jobs[step.id].state != JOB_LOST) break;
+    void'(model_steps.pop_front());
+  end
+endfunction
+
+// Keep the model's state for a job whose record page is denied
+function automatic void model_run_only(int unsigned id);
+  for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, jobs[id].words[i]);
+  void'(lgz_model_run(jobs[id].pasid, jobs[id].wq));
+  jobs[id].checked = 1;
+endfunction
+
+// Note an abort of a PASID's row, which closes its TB contexts for every later dispatch
+function automatic void note_row_abort(int unsigned pasid);
+  model_steps.push_back('{close: 1, id: 0, pasid: pasid});
+  if (model_steps.size() == 1) model_drain();
+endfunction
+
+// Note a dispatch seen on the scheduler to job unit interface
+function automatic void note_dispatch(logic [511:0] desc, logic [19:0] pasid, bit decoder);
+  logic [31:0] tag;
+  int unsigned id;
+  tag = desc[6*32+:32];
+  id  = tag[15:0];
+
+  // Leave raw portal writes, which the scoreboard does not follow
+  if (tag[31:16] != 16'hC0DE || !jobs.exists(id)) return;
+  if (jobs[id].words[6] != tag || jobs[id].pasid[19:0] != pasid) return;
+  if (jobs[id].dispatched) begin
+    fail($sformatf("dispatch: job %0d dispatched a second time", id));
+    return;
+  end
+  jobs[id].dispatched = 1;
+  jobs[id].dec_engine = decoder;
+  jobs[id].dispatch_seq = dispatch_count++;
+  jobs[id].dispatch_cycle = cycle;
+  dispatch_order.push_back(id);
+  if (decoder) begin
+    model_steps.push_back('{close: 0, id: id, pasid: 0});
+    dec_in_flight++;
+    if (dec_in_flight > dec_in_flight_max) dec_in_flight_max = dec_in_flight;
+  end
+endfunction
+
+// Sort jobs in dispatch order
+function automatic void rank_by_dispatch(string test, int unsigned ids[$],
+                                         ref int unsigned order[$]);
+  order.delete();
+  foreach (ids[i]) begin
+    if (!jobs[ids[i]].dispatched) fail($sformatf("%s: job %0d was never dispatched", test, ids[i]));
+    else order.push_back(ids[i]);
+  end
+  order.sort() with (jobs[item].dispatch_seq);
+endfunction
+
+// Compare a record and the job's data with the model
+function automatic void check_record(int unsigned id);
+  logic [31:0] expected[8];
+  logic [31:0] mask[8];
+  int status;
+  int unsigned later;
+  int end_status;
+  int end_stream;
+  job_t job;
+  job = jobs[id];
+
+  // Impose the ends that the test caused: an abort, or an error response on a stream
+  end_status = ST_OK;
+  end_stream = 0;
+  if (job.record[0][7:0] == ST_ABORTED && job.allow_aborted) end_status = ST_ABORTED;
+  else if (job.bus_error_stream != 0) begin
+    end_status = ST_BUS_ERROR;
+    end_stream = job.bus_error_stream;
+  end
   for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, job.words[i]);
-  status = lgz_model_run(job.pasid, job.wq);
+  status = lgz_model_run_end(job.pasid, job.wq, end_status, end_stream);
   for (int i = 0; i < 8; i++) begin
     expected[i] = lgz_model_rec_word(i);
     mask[i] = '1;
   end
-  if (job.bus_error_stream != 0) begin
-    expected[0] = 32'h8000_0000 | ST_BUS_ERROR | job.bus_error_stream << 8;
-    for (int i = 1; i < 5; i++) expected[i] = 0;
-    expected[7] = 0;
-    status = ST_BUS_ERROR;
-  end
   if (record_word0_free.exists(id)) mask[0] &= ~record_word0_free[id];
   jobs[id].status = status;
-  if (job.expect_status >= 0 && status != job.expect_status) begin
+  jobs[id].checked = 1;
+  if (status != ST_ABORTED && job.expect_status >= 0 && status != job.expect_status) begin
     fail($sformatf(
          "record: job %0d ends with status %0d in the model (field %0d), the test intends %0d",
          id,
@@ -654,9 +764,17 @@ function automatic void record_landed(int unsigned id, write_event_t event_info)
          ));
   end
   compare_record(id, expected, mask);
-  cover_record(job, status);
-
   count_records++;
+  count_dec_stats(job, status);
+
+  if (status == ST_ABORTED) begin
+    cover_hit("aborted");
+    count_aborted++;
+    $display("[%0d] record job %0d pasid %h wq %0d K %0d: aborted", cycle, id, job.pasid, job.wq,
+             job.code.k);
+    return;
+  end
+  cover_record(job, status);
   case (status)
     ST_OK: count_ok++;
     ST_DESC_ERROR: count_desc_error++;
@@ -686,8 +804,26 @@ function automatic void record_landed(int unsigned id, write_event_t event_info)
       "[%0d] record job %0d pasid %h wq %0d K %0d: status %0d field %0d half-iters %0d cycles %0d",
       cycle, id, job.pasid, job.wq, job.code.k, job.record[0][7:0], job.record[0][15:8],
       job.record[0][28:24], job.record[4]);
+endfunction
 
-  if (job.code.irq) irq.expect_irq(job.code.vector[10:0], job.pasid[19:0], event_info.time_done);
+// Count what a checked decode job tells of the decoder statistics
+function automatic void count_dec_stats(job_t job, int status);
+  longint held_from;
+  if (!job.dec_engine || !job.dispatched) return;
+  held_from = job.dispatch_cycle;
+  sum_held_cycles += job.record_cycle - held_from + 1;
+  case (status)
+    ST_OK: begin
+      count_dec_started++;
+      sum_ok_cycles += job.record[4];
+    end
+    ST_FAULT, ST_BUS_ERROR: begin
+      if (job.record[0][15:8] == STREAM_OUTPUT) count_dec_started++;
+      else if (job.record[0][15:8] == STREAM_HARQ_WR) count_dec_unsure++;
+    end
+    ST_ABORTED: count_dec_unsure++;
+    default: ;
+  endcase
 endfunction
 
 // Collect portal outcomes
@@ -714,23 +850,72 @@ function automatic void collect_portal_outcomes();
 endfunction
 
 // Abandon every job without a record, with the portal's writes, as reset clears the job table.
-// Take the answers of the last edge first: the scoreboard may have run before the portal at that
-// edge, and an accept left for the next edge would bring a cleared job back.
+// Take the answers and records of the last edge first: the scoreboard may have run before the
+// portal and the memory at that edge, and an accept left for the next edge would bring a
+// cleared job back. A record of an abandoned job after this point fails.
 function automatic void abandon_jobs();
   collect_portal_outcomes();
+  take_write_events();
   portal.flush();
-  foreach (jobs[id])
-    if (jobs[id].state == JOB_POSTED || jobs[id].state == JOB_ACCEPTED) jobs[id].state = JOB_LOST;
+  foreach (jobs[id]) begin
+    if (jobs[id].state == JOB_POSTED || jobs[id].state == JOB_ACCEPTED) begin
+      jobs[id].state = JOB_LOST;
+      jobs[id].lost_cycle = cycle;
+      for (int i = 0; i < 32; i++) jobs[id].rec_snapshot[i] = va_read8(jobs[id].pasid, jobs[id].rec_va + i);
+    end
+  end
+
+  // Check the landed jobs that waited behind an abandoned one, then start the model afresh
+  model_drain();
+  if (model_steps.size() != 0)
+    fail($sformatf("model: %0d steps left after the reset", model_steps.size()));
+  model_steps.delete();
+  dec_in_flight = 0;
   foreach (order_q[name]) order_q[name].delete();
   irq.drop_expected();
   lgz_model_reset();
 endfunction
 
+// Find record writes by the line that holds their last byte
+function automatic void take_write_events();
+  write_event_t event_info;
+  longint unsigned line;
+  int unsigned id;
+  while (write_events.size() != 0) begin
+    event_info = write_events.pop_front();
+    for (int beat = 0; beat < event_info.beats; beat++) begin
+      line = (event_info.addr >> 6) + beat;
+      if (!rec_owner.exists(line)) continue;
+
+      // A record split over two pages lands with the B response of its second part
+      id = rec_owner[line];
+      if (rec_parts_left.exists(id) && rec_parts_left[id] > 1) rec_parts_left[id]--;
+      else record_landed(id, event_info);
+    end
+  end
+endfunction
+
+// Require that no abandoned job changed its record bytes after the reset, whether or not
+// its write got a B response
+function automatic void check_abandoned_records();
+  byte unsigned value;
+  foreach (jobs[id]) begin
+    if (jobs[id].state != JOB_LOST || jobs[id].lost_cycle == 0) continue;
+    for (int i = 0; i < 32; i++) begin
+      value = va_read8(jobs[id].pasid, jobs[id].rec_va + i);
+      if (value !== jobs[id].rec_snapshot[i]) begin
+        late_records++;
+        fail($sformatf("record: job %0d, abandoned at cycle %0d, changed its record byte %0d to %h",
+                       id, jobs[id].lost_cycle, i, value));
+        break;
+      end
+    end
+  end
+endfunction
+
 // Scoreboard
 always @(posedge clk) begin
   int unsigned id;
-  write_event_t event_info;
-  longint unsigned line;
 
   collect_portal_outcomes();
 
@@ -759,19 +944,10 @@ always @(posedge clk) begin
     end
   end
 
-  // Find record writes by the line that holds their last byte
-  while (write_events.size() != 0) begin
-    event_info = write_events.pop_front();
-    for (int beat = 0; beat < event_info.beats; beat++) begin
-      line = (event_info.addr >> 6) + beat;
-      if (!rec_owner.exists(line)) continue;
-
-      // A record split over two pages lands with the B response of its second part
-      id = rec_owner[line];
-      if (rec_parts_left.exists(id) && rec_parts_left[id] > 1) rec_parts_left[id]--;
-      else record_landed(id, event_info);
-    end
-  end
+  // Follow dispatches, then take landed records
+  if (rst_n && dec_dispatch === 1'b1) note_dispatch(dec_dispatch_desc, dec_dispatch_pasid, 1);
+  if (rst_n && enc_dispatch === 1'b1) note_dispatch(enc_dispatch_desc, enc_dispatch_pasid, 0);
+  take_write_events();
 end
 
 function automatic void check_user(string kind, int unsigned id, logic [63:0] addr,
@@ -823,8 +999,15 @@ function automatic void forget_job(int unsigned id);
   end
 endfunction
 
+// Wait for a job's record. Its model check may come later, once every decode job
+// dispatched before it has its record too.
 task automatic wait_job(int unsigned id);
   while (jobs[id].state == JOB_POSTED || jobs[id].state == JOB_ACCEPTED) @(posedge clk);
+endtask
+
+task automatic wait_checked(int unsigned id);
+  while (!jobs[id].checked && jobs[id].state != JOB_LOST && jobs[id].state != JOB_DROPPED)
+    @(posedge clk);
 endtask
 
 // Wait until a job reads its input, so that later jobs of other PASIDs are dispatched after it
@@ -893,6 +1076,11 @@ function automatic void clear_counts();
   count_half_iters = 0;
   count_ok = 0;
   count_aborted = 0;
+  count_dec_started = 0;
+  count_dec_unsure = 0;
+  sum_ok_cycles = 0;
+  sum_held_cycles = 0;
+  dec_in_flight_max = dec_in_flight;
   refused_base = portal.answered_refused;
   malformed_base = portal.answered_malformed;
   dropped_base = portal.answered_dropped;
@@ -922,6 +1110,37 @@ task automatic bring_up(bit first = 1);
   for (int wq = 0; wq < 8; wq++) setup_wq(wq);
 endtask
 
+// Check the decoder statistics against the checked decode jobs. Sum over the
+// pipelines, and per pipeline when no two decode jobs were ever held at once,
+// because an idle block assigns a job to pipeline 0.
+task automatic check_dec_stats();
+  logic [31:0] started[DEC_NUM];
+  logic [31:0] busy[DEC_NUM];
+  longint unsigned started_sum;
+  longint unsigned busy_sum;
+  for (int p = 0; p < DEC_NUM; p++) begin
+    apb.read(REG_STAT_DEC_JOBS + REG_STAT_DEC_STRIDE * p, started[p]);
+    apb.read(REG_STAT_DEC_BUSY + REG_STAT_DEC_STRIDE * p, busy[p]);
+    started_sum += started[p];
+    busy_sum += busy[p];
+    $display("[%0d] statistics: pipeline %0d started %0d decodes, busy %0d cycles", cycle, p,
+             started[p], busy[p]);
+  end
+  if (started_sum < count_dec_started || started_sum > count_dec_started + count_dec_unsure)
+    fail($sformatf("statistics: %0d decodes started over the pipelines, expected %0d to %0d",
+                   started_sum, count_dec_started, count_dec_started + count_dec_unsure));
+  if (busy_sum < sum_ok_cycles || busy_sum > sum_held_cycles)
+    fail($sformatf(
+         "statistics: %0d busy cycles over the pipelines, expected %0d (engine cycles) to %0d (held)",
+         busy_sum, sum_ok_cycles, sum_held_cycles));
+  if (dec_in_flight_max <= 1 && count_dec_unsure == 0) begin
+    for (int p = 1; p < DEC_NUM; p++) begin
+      if (started[p] != 0 || busy[p] != 0)
+        fail($sformatf("statistics: pipeline %0d ran a decode, though no two were ever held", p));
+    end
+  end
+endtask
+
 // Drain and report
 task automatic finish_test(int unsigned quiet_cycles = 2000, bit check_stats = 1);
   logic [31:0] data;
@@ -945,7 +1164,13 @@ task automatic finish_test(int unsigned quiet_cycles = 2000, bit check_stats = 1
     apb.expect_read(REG_STAT_RETRIED, portal.answered_refused - refused_base);
     apb.expect_read(REG_STAT_MALFORMED, portal.answered_malformed - malformed_base);
     apb.expect_read(REG_STAT_HALF_ITERS, count_half_iters);
+    check_dec_stats();
   end
+  if (model_steps.size() != 0) begin
+    fail($sformatf("model: %0d dispatched decode jobs never checked, the first job %0d",
+                   model_steps.size(), model_steps[0].id));
+  end
+  check_abandoned_records();
   $display(
       "summary: %0d accepted, %0d records (%0d ok, %0d refused, %0d faulted), %0d dropped, %0d retries",
       count_accepted, count_records, count_ok, count_desc_error, count_fault, count_dropped,
@@ -963,4 +1188,67 @@ task automatic finish_test(int unsigned quiet_cycles = 2000, bit check_stats = 1
   if (tb_errors + check_errors + apb.errors + irq.errors == 0) $display("TEST PASSED");
   else $display("TEST FAILED: %0d errors", tb_errors + check_errors + apb.errors + irq.errors);
   $finish;
+endtask
+
+// Plant a record of a job that a reset abandoned, as a block whose reset left the record
+// write pending would write it, and require that the scoreboard fails on it both when its
+// B response comes and when the record bytes are compared at the end
+task automatic test_sb_late_record();
+  code_t code;
+  int unsigned id;
+  int unsigned caught_before;
+  int unsigned late_before;
+  longint unsigned line;
+  bring_up();
+  add_pasid(PASID_A, 8'h01);
+  code = default_code(6144);
+  code.half_iters = 16;
+  id = submit(PASID_A, 0, code, LLR_CODEWORD);
+  wait_started(id);
+  repeat (200) @(posedge clk);
+  $display("[%0d] sb_late_record: reset with job %0d in flight", cycle, id);
+  @(negedge clk);
+  set_reset(0);
+  abandon_jobs();
+  repeat (8) @(posedge clk);
+  @(negedge clk);
+  set_reset(1);
+  clear_counts();
+  repeat (3) @(posedge clk);
+  if (jobs[id].state != JOB_LOST) fail($sformatf("sb_late_record: job %0d not abandoned", id));
+
+  // Write an OK record of the abandoned job and hand in its B response
+  late_before = late_records;
+  caught_before = planted_caught;
+  planted_expected = 1;
+  for (int i = 0; i < 32; i++) begin
+    byte unsigned value;
+    value = i < 4 ? 8'(32'h8000_0000 >> (8 * i)) : (i >= 20 && i < 24 ? jobs[id].words[6][8*(i-20)+:8] : 8'h00);
+    va_write8(PASID_A, jobs[id].rec_va + i, value);
+  end
+  line = (jobs[id].rec_pa + 31) >> 6;
+  write_events.push_back('{pasid: PASID_A, addr: line << 6, beats: 1, resp: 2'b00,
+                         time_done: $time});
+  repeat (2) @(posedge clk);
+  planted_expected = 0;
+  if (planted_caught != caught_before + 1 || late_records != late_before + 1)
+    fail("sb_late_record: the scoreboard took the planted record of an abandoned job");
+  else $display("[%0d] sb_late_record: the B response of the planted record failed the check", cycle);
+
+  // The record bytes changed after the reset, so the end-of-test comparison fails too
+  caught_before = planted_caught;
+  planted_expected = 1;
+  check_abandoned_records();
+  planted_expected = 0;
+  if (planted_caught != caught_before + 1)
+    fail("sb_late_record: the changed record bytes of an abandoned job passed");
+  else $display("[%0d] sb_late_record: the changed record bytes failed the check", cycle);
+  for (int i = 0; i < 32; i++) va_write8(PASID_A, jobs[id].rec_va + i, jobs[id].rec_snapshot[i]);
+  late_records = late_before;
+
+  // Run a job after the reset to its end
+  for (int wq = 0; wq < 8; wq++) setup_wq(wq);
+  add_pasid(PASID_A, 8'h01);
+  void'(submit(PASID_A, 0, default_code(1056), LLR_CODEWORD));
+  finish_test();
 endtask

@@ -32,16 +32,6 @@ task automatic hold_decoder(string test, int unsigned pasid, int unsigned wq,
            blockers.size(), wq, depth[9:0]);
 endtask
 
-// Sort jobs by the first AW of their record write, which is dispatch order for one engine
-function automatic void rank_by_record(string test, int unsigned ids[$], ref int unsigned order[$]);
-  order.delete();
-  foreach (ids[i]) begin
-    if (!record_aw_cycle.exists(ids[i]))
-      fail($sformatf("%s: no record write seen for job %0d", test, ids[i]));
-    else order.push_back(ids[i]);
-  end
-  order.sort() with (record_aw_cycle[item]);
-endfunction
 
 // Check that every job of a list is queued before the release
 task automatic expect_depth(string test, int unsigned wq, int unsigned count);
@@ -130,7 +120,7 @@ task automatic test_wrr_share();
   xlate.release_pages();
   foreach (ids[i]) wait_job(ids[i]);
   foreach (blockers[i]) wait_job(blockers[i]);
-  rank_by_record("wrr_share", ids, order);
+  rank_by_dispatch("wrr_share", ids, order);
 
   // Predict the queue of each dispatch by the weighted round robin rules
   foreach (left[q]) left[q] = 0;
@@ -321,7 +311,7 @@ task automatic run_deficit_case(int unsigned wq, int quantum, int x_jobs, int x_
   foreach (blockers[i]) wait_job(blockers[i]);
 
   // Compare the flows' order with the prediction
-  rank_by_record("deficit_carry", ids, order);
+  rank_by_dispatch("deficit_carry", ids, order);
   predict_drr(ids, pasids, buckets, quantum, predicted);
   mismatch = -1;
   foreach (predicted[i]) begin

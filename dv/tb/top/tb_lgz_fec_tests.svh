@@ -754,18 +754,21 @@ task automatic test_cycle_function();
   finish_test();
 endtask
 
-// Measure back-to-back throughput
+// Measure back-to-back throughput, 20 jobs for each decoder pipeline, against 900 Mb/s for each
 task automatic test_throughput();
   code_t code;
-  int unsigned ids[20];
+  int unsigned ids[];
   longint first;
   longint last;
   real rate;
+  real target;
   int overlap;
   overlap = 0;
   void'($value$plusargs("OVERLAP=%d", overlap));
+  ids = new[20 * DEC_NUM];
+  target = 900.0 * DEC_NUM;
   bring_up();
-  add_pasid(PASID_A, 8'h01, 32);
+  add_pasid(PASID_A, 8'h01, 64);
   memory.ready_percent = 100;
   memory.data_percent = 100;
   memory.latency_min = 20;
@@ -792,11 +795,11 @@ task automatic test_throughput();
     if (jobs[ids[i]].accept_cycle < first) first = jobs[ids[i]].accept_cycle;
     if (jobs[ids[i]].record_cycle > last) last = jobs[ids[i]].record_cycle;
   end
-  rate = 20.0 * 6144.0 * CLOCK_MHZ / real'(last - first);
-  $display("throughput: overlap %0d, 20 jobs in %0d cycles, %0.1f Mb/s at %0d MHz", overlap,
-           last - first, rate, CLOCK_MHZ);
-  if (!overlap && rate < 900.0)
-    fail($sformatf("throughput: %0.1f Mb/s is below the 900 Mb/s target", rate));
+  rate = real'(ids.size()) * 6144.0 * CLOCK_MHZ / real'(last - first);
+  $display("throughput: overlap %0d, %0d pipelines, %0d jobs in %0d cycles, %0.1f Mb/s at %0d MHz",
+           overlap, DEC_NUM, ids.size(), last - first, rate, CLOCK_MHZ);
+  if (!overlap && rate < target)
+    fail($sformatf("throughput: %0.1f Mb/s is below the %0.0f Mb/s target", rate, target));
   finish_test();
 endtask
 
@@ -854,7 +857,7 @@ task automatic test_portal_apb_irq();
   apb.write(12'h044, 32'h1, 1);
   apb.write(REG_ID, 32'h1, 1);
   apb.write(REG_SALT_PERIOD, 32'h40, 1, 4'h3);
-  apb.expect_read(REG_CAPS, 32'h8, 32'hF);
+  apb.expect_read(REG_CAPS, 32'h0001_0008 | DEC_NUM << 8);
 
   $display("[%0d] portal_apb_irq: interrupts after records", cycle);
   for (int i = 0; i < 4; i++) begin
@@ -908,6 +911,7 @@ task automatic test_abort_drain();
     if (i >= 4) jobs[ids[i]].expect_status = ST_ABORTED;
   end
   apb.write(REG_CMD, {16'd0, row[7:0], 5'd0, 1'b0, 2'd1});
+  note_row_abort(PASID_A);
   apb.write(REG_CMD, {16'd0, row[7:0], 5'd0, 1'b0, 2'd2}, 1);
   wait_command();
   wait_all_done();
@@ -1080,6 +1084,7 @@ initial begin
   $display("test %s", test_name);
   case (test_name)
     "smoke": test_smoke();
+    "sb_late_record": test_sb_late_record();
     "k40_k6144_filler": test_k40_k6144_filler();
     "e_below_k": test_e_below_k();
     "e_beyond_ncb": test_e_beyond_ncb();

@@ -388,7 +388,7 @@ task automatic test_salt_hash_steps();
       end
     end
     foreach (ids[f]) seen.push_back(ids[f]);
-    seen.sort() with (jobs[item].record_cycle);
+    seen.sort() with (jobs[item].dispatch_seq);
     $display("[%0d] salt_hash_steps: step %0d salt %h on the %s, buckets %p after bucket %0d",
              cycle, round, salt, encode ? "encoder" : "decoder", flow_bucket, last_bucket);
     matched = expected.size() == seen.size();
