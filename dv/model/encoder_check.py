@@ -196,6 +196,24 @@ def run_model(lib, job, payload):
     return status, record, np.frombuffer(out.raw, dtype=np.uint8)
 
 
+def encoder_cycles(job):
+    """Encoder cycle function of the microarchitecture (section Encoder cost)."""
+    k, f, e, ncb = job["k"], job["f"], job["e"], job["ncb"]
+    rows = k // 32 + 1
+    dummies = (28 - k % 32) % 32
+    nulls = dummies + f
+    used = nulls if ncb <= 32 * rows else 2 * nulls + dummies
+    n = ncb - used if ncb > used else 1
+    groups = -(-e // 64)
+    cycles = -(-(k + 4) // 8)
+    if rows >= 64:
+        return cycles + groups
+    if e <= n:
+        return cycles + groups + 64
+    shift = sum(1 for limit in (64, 16, 8, 4, 2) if n < limit)
+    return cycles + (groups << shift) + ncb // 64 + 64
+
+
 def check_job(lib, job, rng):
     length = job["k"] - job["f"] - (24 if job["crc_attach"] else 0)
     payload = rng.integers(0, 2, size=length)
@@ -208,7 +226,7 @@ def check_job(lib, job, rng):
         problems.append(f"status {status}, record word 0 {record[0]:#010x}")
         return problems
     word0 = 1 << 31
-    cycles = -(-(job["k"] + 4) // 8) + -(-e // 64)
+    cycles = encoder_cycles(job)
     for name, index, value in (("word 0", 0, word0), ("bytes", 1, out_len), ("cycles", 4, cycles),
                                ("tag", 5, job["tag"]), ("pasid and wq", 6, PASID | (3 << 24))):
         if record[index] != value:

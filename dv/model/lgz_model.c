@@ -245,6 +245,27 @@ int lgz_model_validate_for(int pasid) {
    this call has no PASID; lgz_model_validate_for takes one */
 int lgz_model_validate(void) { return lgz_model_validate_for(last_pasid); }
 
+/* Encoder cycle function from the raw fields K, F, E and Ncb: the RSC pass,
+   one cycle per output word, and for a matrix of fewer than 64 rows the
+   slower walk of the rate matcher, with a linear copy when E exceeds n */
+int lgz_model_enc_cycles(int k, int f, int e, int ncb) {
+  int rows = k / 32 + 1;
+  int dummies = ((28 - k % 32) % 32 + 32) % 32;
+  int kpi = 32 * rows;
+  int nulls = dummies + f;
+  int bound = ncb <= kpi ? nulls : 2 * nulls + dummies;
+  int n = ncb > bound ? ncb - bound : 1;
+  int small = rows < 64;
+  int copy = small && e > n;
+  int shift = n >= 64 ? 0 : n >= 16 ? 1 : n >= 8 ? 2 : n >= 4 ? 3 : n >= 2 ? 4 : 5;
+  int words = (e + 63) / 64;
+  int rsc = (k + 4 + 7) / 8;
+
+  if (copy) return rsc + (words << shift) + ncb / 64 + 64;
+  if (small) return rsc + words + 64;
+  return rsc + words;
+}
+
 int lgz_model_cost(void) {
   int k = (int)D_K;
   int lanes = lgz_lanes_for(k);
@@ -253,8 +274,11 @@ int lgz_model_cost(void) {
   int border = (int)D_W / 4 < sub_len / 2 ? (int)D_W / 4 : sub_len / 2;
   int hi = (int)D_HI;
 
-  if (D_OPCODE == 2)
-    return (k + 4 + 7) / 8 + ((int)D_E + 63) / 64 + LGZ_JOB_GAP;
+  /* The scheduler's cost is 16 bits wide */
+  if (D_OPCODE == 2) {
+    int cost = lgz_model_enc_cycles(k, (int)D_F, (int)D_E, (int)D_NCB) + LGZ_JOB_GAP;
+    return cost < 65535 ? cost : 65535;
+  }
   if (D_OVERLAP) return hi * (sub_len / 2 + border) + length + LGZ_JOB_GAP;
   return border + hi * (sub_len / 2 + length) + LGZ_JOB_GAP;
 }
@@ -491,7 +515,7 @@ static int run_encode(int pasid) {
   }
   stream_write(pasid, out_addr, buffer, (uint64_t)out_len);
   record[1] = (uint32_t)out_len;
-  record[4] = (uint32_t)((k + 4 + 7) / 8 + (e + 63) / 64);
+  record[4] = (uint32_t)lgz_model_enc_cycles(k, f, e, ncb);
   out_bytes = out_len;
   return STATUS_OK;
 }

@@ -28,6 +28,7 @@ void lgz_model_close_contexts(int pasid);
    1 RO, 2 RW, 3 WO, 4 statistic), reset value and writable bits */
 int lgz_model_reg(int dec_num, int addr, int *reset, int *writable);
 int lgz_model_cost(void);
+int lgz_model_enc_cycles(int k, int f, int e, int ncb);
 int lgz_model_rec_word(int index);
 int lgz_model_out_bytes(void);
 

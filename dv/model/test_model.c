@@ -85,6 +85,24 @@ static void job_load(const struct job *j) {
   for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, (int)w[i]);
 }
 
+/* Encoder cycle function, written out from its table: groups of output
+   words, doubled for each halving of n below 64 when the job copies */
+static int enc_cycles_expected(int k, int f, int e, int ncb) {
+  int rows = k / 32 + 1;
+  int dummies = (28 - k % 32 + 32) % 32;
+  int nulls = dummies + f;
+  int used = ncb <= 32 * rows ? nulls : 2 * nulls + dummies;
+  int n = ncb > used ? ncb - used : 1;
+  int groups = (e + 63) / 64;
+  int cycles = (k + 4 + 7) / 8;
+  if (rows >= 64) return cycles + groups;
+  if (e <= n) return cycles + groups + 64;
+  static const int limits[5] = {64, 16, 8, 4, 2};
+  for (int i = 0; i < 5; i++)
+    if (n < limits[i]) groups *= 2;
+  return cycles + groups + ncb / 64 + 64;
+}
+
 /* CRC known answers */
 static void test_crc(void) {
   unsigned char bits[6200];
@@ -692,7 +710,7 @@ static void test_encode_job(void) {
     lgz_model_mem_write_block(6, j.out_addr, coded, (j.e + 7) / 8 + 8);
     job_load(&j);
     snprintf(what, sizeof what, "K=%d E=%d cost", k, j.e);
-    check_eq(what, (k + 4 + 7) / 8 + (j.e + 63) / 64 + 24, lgz_model_cost());
+    check_eq(what, enc_cycles_expected(k, j.f, j.e, j.ncb) + 24, lgz_model_cost());
     snprintf(what, sizeof what, "K=%d E=%d status", k, j.e);
     check_eq(what, 0, lgz_model_run(6, 2));
     snprintf(what, sizeof what, "K=%d E=%d word 0", k, j.e);
@@ -701,7 +719,7 @@ static void test_encode_job(void) {
     check_eq(what, (j.e + 7) / 8, lgz_model_rec_word(1));
     check_eq(what, (j.e + 7) / 8, lgz_model_out_bytes());
     snprintf(what, sizeof what, "K=%d E=%d cycles", k, j.e);
-    check_eq(what, (k + 4 + 7) / 8 + (j.e + 63) / 64, lgz_model_rec_word(4));
+    check_eq(what, enc_cycles_expected(k, j.f, j.e, j.ncb), lgz_model_rec_word(4));
     snprintf(what, sizeof what, "K=%d E=%d words 2, 3 and 7", k, j.e);
     check_eq(what, 0, lgz_model_rec_word(2) | lgz_model_rec_word(3) | lgz_model_rec_word(7));
     snprintf(what, sizeof what, "K=%d E=%d pasid and wq", k, j.e);
@@ -1098,6 +1116,35 @@ static void test_record(void) {
   j.e = 100;
   job_load(&j);
   check_eq("cost encoder", 769 + 2 + 24, lgz_model_cost());
+
+  /* Encoder cycle function: the worked jobs of the cost functions */
+  check_eq("encode cycles K=6144", 1058, lgz_model_enc_cycles(6144, 0, 18444, 18528));
+  check_eq("encode cycles K=40 E=100", 72, lgz_model_enc_cycles(40, 0, 100, 192));
+  check_eq("encode cycles K=40 Ncb=17", 2598, lgz_model_enc_cycles(40, 0, 5000, 17));
+  check_eq("encode cycles K=40 E=5000", 152, lgz_model_enc_cycles(40, 0, 5000, 192));
+  check_eq("encode cycles K=2008", 2458, lgz_model_enc_cycles(2008, 0, 131071, 6048));
+
+  /* Every term by hand: K=1024 has R = 33, ND = 28, and with F = 8 and
+     Ncb = 200 <= K_Pi, U = 36, n = 164 */
+  check_eq("encode cycles small, no copy", 129 + 3 + 64, lgz_model_enc_cycles(1024, 8, 150, 200));
+  check_eq("encode cycles copy n=164", 129 + 3 + 3 + 64, lgz_model_enc_cycles(1024, 8, 165, 200));
+  check_eq("encode cycles copy n=10", 129 + (3 << 2) + 0 + 64, lgz_model_enc_cycles(1024, 8, 165, 46));
+  check_eq("encode cycles K=2048 not small", 257 + 3, lgz_model_enc_cycles(2048, 0, 165, 46));
+  check_eq("encode cycles K=2016 not small", 253 + 1, lgz_model_enc_cycles(2016, 0, 64, 100));
+  check_eq("encode cycles K=2008 Ncb=K_Pi", 252 + 2 + 64, lgz_model_enc_cycles(2008, 3, 100, 2016));
+  check_eq("encode cycles K=61 mod 32 = 29", 9 + (1 << 4) + 0 + 64, lgz_model_enc_cycles(61, 0, 64, 33));
+
+  /* The scheduler's cost saturates at 16 bits */
+  j = job_default(40);
+  j.opcode = 2;
+  j.ncb = 1;
+  j.e = 131071;
+  job_load(&j);
+  check_eq("cost encoder saturates", 65535, lgz_model_cost());
+  j.e = 100;
+  j.ncb = 192;
+  job_load(&j);
+  check_eq("cost encoder K=40", 72 + 24, lgz_model_cost());
 
   /* Flip all systematic signs: CRC never passes, so stop_fail */
   j = job_default(1024);

@@ -92,6 +92,30 @@ module tb_sfq;
     return 2048 + 64 * (n - 123);
   endfunction
 
+  // Encoder cost from the raw fields K, F, E and Ncb: the RSC pass, one cycle
+  // per output word, and for fewer than 64 matrix rows the rate matcher's walk,
+  // with a linear copy when E exceeds n. The scheduler's cost is 16 bits wide.
+  function automatic int encoder_cost(bit [DESC_W-1:0] desc);
+    int k, f, e, ncb, rows, dummies, nulls, used, n, groups, cycles, shift;
+    k = desc[DESC_K_LSB+:13];
+    f = desc[DESC_F_LSB+:6];
+    e = desc[DESC_E_LSB+:17];
+    ncb = desc[DESC_NCB_LSB+:15];
+    rows = k / 32 + 1;
+    dummies = (28 - k % 32 + 32) % 32;
+    nulls = dummies + f;
+    used = ncb <= 32 * rows ? nulls : 2 * nulls + dummies;
+    n = ncb > used ? ncb - used : 1;
+    groups = (e + 63) / 64;
+    cycles = (k + 4 + 7) / 8;
+    shift = n >= 64 ? 0 : n >= 16 ? 1 : n >= 8 ? 2 : n >= 4 ? 3 : n >= 2 ? 4 : 5;
+    if (rows >= 64) cycles += groups;
+    else if (e <= n) cycles += groups + 64;
+    else cycles += (groups << shift) + ncb / 64 + 64;
+    cycles += JOB_GAP;
+    return cycles < 65535 ? cycles : 65535;
+  endfunction
+
   // Decoder and encoder cost as written in the cost functions, from the
   // raw fields: P by K's divisibility, B, W/2 and Ab/2 rounded down
   function automatic int model_cost(bit [DESC_W-1:0] desc, bit encoder);
@@ -100,7 +124,7 @@ module tb_sfq;
     h = desc[DESC_HI_LSB+:5];
     w = desc[DESC_WIN_LSB+:7];
     e = desc[DESC_E_LSB+:17];
-    if (encoder) return (k + 4 + 7) / 8 + (e + 63) / 64 + JOB_GAP;
+    if (encoder) return encoder_cost(desc);
     lanes = 4;
     if ((k % 32) == 0) lanes = 16;
     else if ((k % 16) == 0) lanes = 8;
@@ -299,6 +323,9 @@ module tb_sfq;
     desc = random_desc($urandom_range(2, 16));
     desc[DESC_WIN_LSB+:7] = 2 * $urandom_range(8, 32);
     desc[DESC_OVERLAP] = $urandom_range(0, 1);
+    desc[DESC_F_LSB+:6] = $urandom_range(0, 3) == 0 ? $urandom_range(0, 63) : 0;
+    desc[DESC_NCB_LSB+:15] = $urandom_range(0, 1) ? 3 * 32 * (desc[DESC_K_LSB+:13] / 32 + 1) :
+        $urandom_range(0, 32767);
     // The cost is taken from the raw fields, so some jobs carry fields
     // that validation would refuse later
     if ($urandom_range(0, 3) == 0) begin
@@ -360,18 +387,37 @@ module tb_sfq;
     end
   endtask
 
-  // Decoder stand-in busy for the job's cost, when enabled
+  // Decoder stand-ins, each busy for its job's cost, when enabled. A build with two
+  // decoder pipelines takes a job whenever one of them is free, the lower one first.
+  localparam int STANDIN_MAX = 2;
   bit standin_mode = 1'b0;
+  int standin_count = 1;
   int ready_percent = 100;
-  int busy = 0;
+  int busy[STANDIN_MAX];
+  longint standin_time[STANDIN_MAX];
+  int enc_busy = 0;
 
   always @(posedge clk) begin
+    int free;
     if (rst_n && dec_disp_valid && dec_disp_ready) begin
       check_dispatch(0, dec_disp_desc, dec_disp_handle, dec_disp_pasid, dec_disp_priv, dec_disp_wq);
-      if (standin_mode) busy = model_cost(dec_disp_desc, 1'b0) - 1;
+      if (standin_mode) begin
+        int chosen;
+        chosen = -1;
+        for (int p = standin_count - 1; p >= 0; p--) if (busy[p] == 0) chosen = p;
+        if (chosen < 0) begin
+          $error("dispatch to the decoder while every stand-in is busy");
+          errors++;
+        end else begin
+          busy[chosen] = model_cost(dec_disp_desc, 1'b0) - 1;
+          standin_time[chosen] += model_cost(dec_disp_desc, 1'b0);
+        end
+      end
     end
-    if (rst_n && enc_disp_valid && enc_disp_ready)
+    if (rst_n && enc_disp_valid && enc_disp_ready) begin
       check_dispatch(1, enc_disp_desc, enc_disp_handle, enc_disp_pasid, enc_disp_priv, enc_disp_wq);
+      if (standin_mode) enc_busy = encoder_cost(enc_disp_desc) - 1;
+    end
     if (rst_n && deq_dec_valid) begin
       deq_total++;
       queued[deq_dec_wq]--;
@@ -381,12 +427,18 @@ module tb_sfq;
       queued[deq_enc_wq]--;
     end
     if (standin_mode) begin
-      if (busy > 0) busy = busy - 1;
-      dec_disp_ready <= (busy == 0) && !(dec_disp_valid && dec_disp_ready);
+      free = 0;
+      for (int p = 0; p < standin_count; p++) begin
+        if (busy[p] > 0) busy[p] = busy[p] - 1;
+        if (busy[p] == 0) free++;
+      end
+      dec_disp_ready <= free != 0;
+      if (enc_busy > 0) enc_busy = enc_busy - 1;
+      enc_disp_ready <= enc_busy == 0;
     end else begin
       dec_disp_ready <= ($urandom_range(1, 100) <= ready_percent);
+      enc_disp_ready <= ($urandom_range(1, 100) <= ready_percent);
     end
-    enc_disp_ready <= ($urandom_range(1, 100) <= ready_percent);
   end
 
   // Helpers
@@ -781,10 +833,12 @@ module tb_sfq;
     cfg_salt_period = 16'd64;
     cfg_wq_quantum[0+:24] = 24'd4096;
     standin_mode = 1'b1;
+    void'($value$plusargs("standins=%d", standin_count));
+    if (standin_count < 1 || standin_count > STANDIN_MAX) $fatal(1, "fair: %0d stand-ins", standin_count);
     for (int p = 0; p < 8; p++) pasids[p] = $urandom_range(1, 'hFFFFF);
     $display(
-        "fair: 8 PASIDs, PASID 0 (%05h) submits ten times as often, quota %0d each, salt period 64",
-        pasids[0], quota);
+        "fair: 8 PASIDs, PASID 0 (%05h) submits ten times as often, quota %0d each, salt period 64, %0d decoder stand-ins",
+        pasids[0], quota, standin_count);
     while (disp_total < target) begin
       int p, pick;
       pick = $urandom_range(0, 16);
@@ -803,15 +857,75 @@ module tb_sfq;
       $display("fair: PASID %05h: %0d jobs, %0d decoder cycles", pasids[p], flow_jobs[flow_of(0, p
                )], per_pasid[p]);
     end
+    for (int p = 0; p < standin_count; p++)
+      $display("fair: stand-in %0d: %0d decoder cycles", p, standin_time[p]);
+    if (standin_count > 1 && (standin_time[0] == 0 || standin_time[1] == 0)) begin
+      $error("fair: a decoder stand-in took no job");
+      errors++;
+    end
     jain = sum * sum / (8.0 * sum_sq);
-    $display("fair: Jain's index of decoder time over %0d jobs: %0.4f (target 0.95)", disp_total,
-             jain);
+    $display("fair: Jain's index of decoder time, summed over %0d stand-ins, over %0d jobs: %0.4f (target 0.95)",
+             standin_count, disp_total, jain);
     if (jain < 0.95) begin
       $error("fair: Jain's index %0.4f below 0.95", jain);
       errors++;
     end
     standin_mode = 1'b0;
     drain(8000000);
+  endtask
+
+  // Measure fairness of encoder time between PASIDs whose small-matrix jobs are
+  // copied linearly by the rate matcher and PASIDs with K=6144 jobs, with an
+  // encoder stand-in busy for each job's cost
+  task automatic test_enc_fair();
+    int pasids[8];
+    int quota = 48;
+    real sum, sum_sq, jain;
+    longint per_pasid[8];
+    int target = 1000;
+    int buckets[int];
+    cfg_wq_engine = 8'b0100_0000;
+    cfg_wq_quantum[6*24+:24] = 24'd1100;
+    cfg_salt_period = 16'd0;
+    standin_mode = 1'b1;
+
+    // Keep each PASID in a bucket of its own, so that every flow gets its own turn
+    for (int p = 0; p < 8; p++) begin
+      do pasids[p] = $urandom_range(1, 'hFFFFF);
+      while (buckets.exists(model_bucket(pasids[p], wq_salt[6])));
+      buckets[model_bucket(pasids[p], wq_salt[6])] = p;
+    end
+    $display("enc_fair: 4 PASIDs with K=40 E=5000 Ncb=192 copy jobs, 4 with K=6144 jobs, WQ 6");
+    while (disp_total < target) begin
+      int p;
+      bit [DESC_W-1:0] desc;
+      p = $urandom_range(0, 7);
+      desc = '0;
+      desc[DESC_OPCODE_LSB+:8] = OP_ENCODE;
+      desc[DESC_K_LSB+:13] = p < 4 ? 40 : 6144;
+      desc[DESC_E_LSB+:17] = p < 4 ? 5000 : 18444;
+      desc[DESC_NCB_LSB+:15] = p < 4 ? 192 : 18528;
+      if (flow_queued[flow_of(6, p)] < quota) enqueue(6, p, pasids[p], 1'b0, desc);
+      else @(negedge clk);
+    end
+    sum = 0;
+    sum_sq = 0;
+    for (int p = 0; p < 8; p++) begin
+      per_pasid[p] = flow_time[flow_of(6, p)];
+      sum += per_pasid[p];
+      sum_sq += real'(per_pasid[p]) * real'(per_pasid[p]);
+      $display("enc_fair: PASID %05h: %0d jobs, %0d encoder cycles", pasids[p],
+               flow_jobs[flow_of(6, p)], per_pasid[p]);
+    end
+    jain = sum * sum / (8.0 * sum_sq);
+    $display("enc_fair: Jain's index of encoder time over %0d jobs: %0.4f (target 0.95)",
+             disp_total, jain);
+    if (jain < 0.95) begin
+      $error("enc_fair: Jain's index %0.4f below 0.95", jain);
+      errors++;
+    end
+    standin_mode = 1'b0;
+    drain(2000000);
   endtask
 
   // Reset in mid-traffic, then traffic from the first cycle after reset
@@ -862,6 +976,10 @@ module tb_sfq;
       "fair": begin
         watchdog_limit = 20000000;
         test_fair();
+      end
+      "enc_fair": begin
+        watchdog_limit = 20000000;
+        test_enc_fair();
       end
       "reset": test_reset();
       "round_start": test_round_start();

@@ -48,6 +48,12 @@ module tb_lgz_fec;
     output int writable
   );
   import "DPI-C" function int lgz_model_cost();
+  import "DPI-C" function int lgz_model_enc_cycles(
+    int k,
+    int f,
+    int e,
+    int ncb
+  );
   import "DPI-C" function int lgz_model_rec_word(int index);
   import "DPI-C" function int lgz_model_out_bytes();
   import "DPI-C" function int lgz_model_lanes();

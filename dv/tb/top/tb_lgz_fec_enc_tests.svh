@@ -205,11 +205,11 @@ function automatic void check_enc_record_rules(int unsigned id);
   int unsigned cycles;
   if (jobs[id].status != ST_OK) return;
   bytes  = (jobs[id].code.e + 7) / 8;
-  cycles = (jobs[id].code.k + 4 + 7) / 8 + (jobs[id].code.e + 63) / 64;
+  cycles = lgz_model_enc_cycles(jobs[id].code.k, jobs[id].code.f, jobs[id].code.e, jobs[id].code.ncb);
   if (jobs[id].record[0] != 32'h8000_0000 || jobs[id].record[1] != bytes ||
       jobs[id].record[4] != cycles)
     fail($sformatf(
-         "encode: job %0d record words 0, 1, 4 are %h %0d %0d, the interface gives %h %0d %0d",
+         "encode: job %0d record words 0, 1, 4 are %h %0d %0d, the specification gives %h %0d %0d",
          id,
          jobs[id].record[0],
          jobs[id].record[1],

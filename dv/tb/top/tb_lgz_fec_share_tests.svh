@@ -356,3 +356,117 @@ task automatic test_deficit_carry();
   run_deficit_case(2, 100, 3, 6, 6, 2);
   finish_test();
 endtask
+
+// Share of encoder time between small-matrix copy jobs and K=6144 jobs.
+//
+// Eight PASIDs in eight buckets of encoder work queue 4 are backlogged with a quantum of 1,100
+// cycles. Four send K=40 jobs with E=5,000 and Ncb=192, which the rate matcher serves with a
+// linear copy (cost function 152 cycles), and four send K=6144 rate-1/3 jobs (1,058 cycles).
+// While the encoder is never idle, the time from one encode record to the next is the encoder
+// time of the later job. Over the records that land after every write is accepted and before
+// the first PASID's last dispatch, each PASID's share of encoder time must lie within 25% of
+// 1/8, and Jain's index of the eight shares must be at least 0.95. A cost function that charges
+// a copy job less than the encoder spends on it gives the copy PASIDs more than their share.
+task automatic test_enc_cost_share();
+  localparam int QUANTUM = 1100;
+  localparam int WQ = 4;
+  localparam int COPY_JOBS = 60;
+  localparam int LONG_JOBS = 10;
+  int unsigned pasids[8];
+  int unsigned rows_used[int unsigned];
+  int unsigned buckets_used[int];
+  int unsigned ids[$];
+  int unsigned order[$];
+  int unsigned last_of[8];
+  int unsigned pasid_index[int unsigned];
+  longint time_of[8];
+  int unsigned jobs_of[8];
+  longint start;
+  longint stop;
+  longint total;
+  int unsigned candidate;
+  int unsigned way;
+  real share;
+  real sum;
+  real sum_sq;
+  real jain;
+  code_t code;
+
+  bring_up();
+  setup_enc_wq(WQ, 1, 0, QUANTUM);
+
+  // Pick eight PASIDs in distinct buckets of the queue's first salt, each in a free table row
+  candidate = 20'h0_5000;
+  for (int p = 0; p < 8; p++) begin
+    while (buckets_used.exists(bucket_of(candidate, salt_after(WQ, 0)))) candidate++;
+    buckets_used[bucket_of(candidate, salt_after(WQ, 0))] = 1;
+    way = 0;
+    while (rows_used.exists(pasid_set(candidate) * 4 + way)) way++;
+    rows_used[pasid_set(candidate)*4+way] = 1;
+    pasids[p] = candidate;
+    pasid_index[candidate] = p;
+    add_pasid(candidate, 8'h10, 100, way, 0, 8'h04);
+    candidate++;
+  end
+  portal.issue_percent = 100;
+
+  // Interleave the submissions round by round, so that every PASID is backlogged early
+  $display("[%0d] enc_cost_share: %0d copy jobs on each of pasids %h %h %h %h, %0d K=6144 jobs on each of %h %h %h %h",
+           cycle, COPY_JOBS, pasids[0], pasids[1], pasids[2], pasids[3], LONG_JOBS, pasids[4],
+           pasids[5], pasids[6], pasids[7]);
+  for (int round = 0; round < COPY_JOBS; round++) begin
+    for (int p = 0; p < 8; p++) begin
+      if (p >= 4 && round >= LONG_JOBS) continue;
+      if (p < 4) begin
+        code = enc_code(40);
+        code.ncb = 192;
+        code.e = 5000;
+      end else code = enc_code(6144);
+      ids.push_back(submit_encode(pasids[p], WQ, code));
+      last_of[p] = ids[$];
+    end
+  end
+  foreach (ids[i]) wait_accepted(ids[i]);
+  start = cycle;
+  wait_all_done();
+
+  // Take the encoder time of each record while every PASID still had queued jobs
+  stop = 0;
+  for (int p = 0; p < 8; p++)
+    if (stop == 0 || jobs[last_of[p]].dispatch_cycle < stop) stop = jobs[last_of[p]].dispatch_cycle;
+  foreach (ids[i]) order.push_back(ids[i]);
+  order.sort() with (jobs[item].record_cycle);
+  total = 0;
+  for (int i = 1; i < order.size(); i++) begin
+    int p;
+    if (jobs[order[i-1]].record_cycle < start || jobs[order[i]].record_cycle > stop) continue;
+    p = pasid_index[jobs[order[i]].pasid];
+    time_of[p] += jobs[order[i]].record_cycle - jobs[order[i-1]].record_cycle;
+    jobs_of[p]++;
+    total += jobs[order[i]].record_cycle - jobs[order[i-1]].record_cycle;
+  end
+  if (total == 0) begin
+    fail($sformatf("enc_cost_share: no record between cycle %0d and %0d", start, stop));
+    finish_test();
+    return;
+  end
+
+  sum = 0;
+  sum_sq = 0;
+  for (int p = 0; p < 8; p++) begin
+    share = real'(time_of[p]) / real'(total);
+    sum += share;
+    sum_sq += share * share;
+    $display("[%0d] enc_cost_share: pasid %h (%s): %0d jobs, %0d encoder cycles, share %0.4f, %0.1f cycles per job",
+             cycle, pasids[p], p < 4 ? "copy" : "K=6144", jobs_of[p], time_of[p], share,
+             jobs_of[p] ? real'(time_of[p]) / jobs_of[p] : 0.0);
+    if (share < 0.75 / 8.0 || share > 1.25 / 8.0)
+      fail($sformatf("enc_cost_share: pasid %h has %0.4f of the encoder time, outside 1/8 +- 25%%",
+                     pasids[p], share));
+  end
+  jain = sum * sum / (8.0 * sum_sq);
+  $display("[%0d] enc_cost_share: cycles %0d to %0d, Jain's index of encoder time %0.4f (target 0.95)",
+           cycle, start, stop, jain);
+  if (jain < 0.95) fail($sformatf("enc_cost_share: Jain's index %0.4f is below 0.95", jain));
+  finish_test();
+endtask

@@ -1085,6 +1085,7 @@ initial begin
   case (test_name)
     "smoke": test_smoke();
     "sb_late_record": test_sb_late_record();
+    "enc_cost_share": test_enc_cost_share();
     "k40_k6144_filler": test_k40_k6144_filler();
     "e_below_k": test_e_below_k();
     "e_beyond_ncb": test_e_beyond_ncb();
