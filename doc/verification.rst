@@ -5,7 +5,9 @@ The block is verified at the top level by a module-based SystemVerilog
 testbench that drives every port of ``lgz_fec`` through bus-functional
 models and compares every completion record, output buffer and HARQ image
 with the C reference model. The testbench is written from the interface
-specification and the top's port list alone. Units with testbenches of
+specification and the top's port list, and it also watches the scheduler
+to job unit interface of the microarchitecture specification (section
+Unit interfaces) to learn the dispatch order. Units with testbenches of
 their own are described in their design notes.
 
 Testbench
@@ -16,6 +18,12 @@ models below, a handshake checker on each valid/ready pair that the block
 drives, and a cycle watchdog that ends a hung test with ``$fatal`` and lists
 the jobs still waiting for a record. The clock period is two time units, so
 all figures are in cycles.
+
+The block is built with the number of decoder pipelines that the define
+``LGZ_DEC_NUM`` gives, 2 unless set. ``dv/tb/top/top.f`` builds the default,
+on which every top-level test runs, and ``dv/tb/top/top_dec1.f`` builds
+``DEC_NUM`` = 1 for the tests whose names end in ``_dec1``. A test reads the
+build's pipeline count as ``DEC_NUM``.
 
 .. list-table::
    :header-rows: 1
@@ -94,17 +102,26 @@ responses. The checks are:
 * Each accepted write gets exactly one record. A second record, a record
   for a dropped or never accepted write, or a job without a record at the
   end is an error.
-* A reset in a test abandons every job that has no record yet, with the
-  portal model's queued and retried writes. The portal answers of the edge
-  before reset are taken first, so a write accepted in that edge is
-  abandoned too and no later record of its (PASID, WQ) waits for it.
-* Records of one (PASID, WQ) come in submission order.
-* The model runs each job when its record lands. Decoder jobs retire in
-  dispatch order, so record order is dispatch order for jobs that share
-  HARQ buffers or TB contexts.
+* Records of one (PASID, WQ) come in submission order. No order between
+  flows is checked, because records of other PASIDs or work queues may
+  overtake each other.
+* The testbench notes each dispatch on the scheduler to job unit interface
+  by the descriptor's tag. TB contexts and HARQ images shared by jobs
+  follow dispatch order, which records of different flows no longer show,
+  so a decode job runs in the model only once its record has landed and
+  every decode job dispatched before it has run. An encode job shares no
+  state and runs when its record lands. A record of a job that never
+  passed the dispatch interface is an error, unless the job is ABORTED.
+  The gate-level build has no such interface and runs every job when its
+  record lands.
 * All eight record words equal the model's. For a job with an injected bus
-  error, the expected record is built from the interface rules (status,
-  field, tag, pasid, wq, done, every other word 0).
+  error, the model runs the job up to that stream and ends it there with
+  BUS_ERROR. An ABORTED record, allowed only where the test expects an
+  abort, is compared with the model's run of an aborted job, which applies
+  the job's TB context validation, settles its context without a fold and
+  moves no data. A test that aborts a row calls ``note_row_abort()``, so
+  that the model closes the PASID's TB contexts at that point of the
+  dispatch order.
 * For OK and DESC_ERROR records, the whole output buffer with its guard band
   and the whole HARQ image equal the model's memory. The HARQ image is
   checked with the last job that uses it. A DESC_ERROR job must not have
@@ -112,15 +129,29 @@ responses. The checks are:
 * Each job carries the status its test intends (OK unless the test says
   otherwise), and the model must agree. This keeps a test from passing on
   records that are all refused.
-* An ABORTED record, allowed only where the test expects an abort, is built
-  from the interface rules (status, tag, pasid, wq, done, every other word
-  0) and the job does not run in the model.
+* A reset in a test abandons every job that has no record yet, with the
+  portal model's queued and retried writes. The portal answers and the
+  record B responses of the edge before reset are taken first, so a write
+  accepted in that edge is abandoned too and no later record of its (PASID,
+  WQ) waits for it. The testbench keeps each abandoned job's 32 record bytes
+  as they were at the reset. A record of an abandoned job that gets its B
+  response after the reset is an error, and so is any change of those bytes
+  by the end of the test, with or without a B response.
 * At the end, every WQ depth reads 0, and the statistics registers equal the
   scoreboard's counts (accepted, completed, refused, faulted, aborted,
   dropped and half-iterations). ``STAT_RETRIED`` must equal the number of
   well-formed writes answered with BUSER 0 and ``STAT_MALFORMED`` the number
   of malformed writes, both counted at the portal by the interface rules,
   so raw writes need no correction by hand.
+* At the end, the sum of ``STAT_DEC_JOBS`` over the pipelines lies between
+  the decode jobs that surely started (OK, or a fault or bus error on the
+  output) and that count plus the jobs that may have started (ABORTED, or a
+  fault or bus error on the HARQ write). The sum of ``STAT_DEC_BUSY`` lies
+  between the engine cycles of the OK decode records and the cycles from
+  each decode job's dispatch to its record's B response, both included.
+  When no two decode jobs were ever between dispatch and record at once,
+  pipeline 0 took them all, because an idle block assigns a job to the
+  lower index, so the other pipeline's statistics must read 0.
 * Every AR and AW to a job's pages carries the job's PASID and privileged
   bit, and so does every translation request for them.
 * Ready and valid outputs are low in reset and in the two synchronizer
@@ -156,10 +187,10 @@ the first has started reading its input.
 
    * - test
      - what it checks
-   * - ``smoke``
+   * - ``smoke``, ``smoke_dec1``
      - One PASID and WQ configured through APB, one K=6144 rate-1/3 decode
        with a random stored HARQ image combined and written back, with an
-       interrupt.
+       interrupt. The decoder statistics must show the job on pipeline 0.
    * - ``k40_k6144_filler``
      - K=40, 6144 and 1056 with F = 13, 45 and 27 back to back, hard and LLR
        output, on two WQs (DR-1).
@@ -216,7 +247,7 @@ the first has started reading its input.
      - PASID change and valid clear of a row with four jobs queued are
        refused, a quota change is not; after the jobs retire the change is
        taken and the old PASID is refused (R-1).
-   * - ``reset_mid_traffic``
+   * - ``reset_mid_traffic``, ``reset_mid_traffic_dec1``
      - Reset with jobs in flight, then a portal write, a portal read, an APB
        read and an invalidation presented from the cycle reset rises. The
        write must be retried, the read answered with SLVERR, the APB read
@@ -232,16 +263,18 @@ the first has started reading its input.
      - The record's engine cycles for P = 4, 8 and 16 (K=40, 48, 6144), with
        overlap off and on, equal the microarchitecture's function
        H (B/2 + L) or H B/2 + L, computed in the testbench (DR-11).
-   * - ``throughput``
-     - 20 back-to-back K=6144 rate-1/3 jobs with HARQ in and out, 11
-       half-iterations, W=32, no early stop, overlap off, from the first
-       accepted portal write to the 20th record's B response, printed in
-       Mb/s at 400 MHz. Fails below 900 Mb/s (DR-9).
+   * - ``throughput``, ``throughput_dec1``
+     - 20 back-to-back K=6144 rate-1/3 jobs for each decoder pipeline (40
+       at ``DEC_NUM`` = 2) with HARQ in and out, 11 half-iterations, W=32,
+       no early stop, overlap off, from the first accepted portal write to
+       the last record's B response, printed in Mb/s at 400 MHz. Fails below
+       900 Mb/s for each pipeline, 1,800 Mb/s at ``DEC_NUM`` = 2 (DR-9).
    * - ``throughput_overlap``
      - The same with overlap on, reported without a threshold.
    * - ``throughput_host_latency``, ``harq_retx_host_latency``
      - ``throughput`` and ``harq_retx`` with every memory read and write
-       answered after 300 to 600 cycles. The first fails below 900 Mb/s.
+       answered after 300 to 600 cycles. The first fails below 900 Mb/s
+       for each pipeline.
    * - ``portal_apb_irq``
      - Portal reads (one and four beats) get SLVERR with zero data; five
        malformed writes get SLVERR and are logged with code 1 and reason 1;
@@ -256,7 +289,7 @@ the first has started reading its input.
        a privileged one; a privileged write on an ordinary row runs too. The
        accesses and translation requests carry the privileged bit, and the
        records sit at unaligned addresses.
-   * - ``encode_basic``
+   * - ``encode_basic``, ``encode_basic_dec1``
      - Sixteen encode jobs on two work queues bound to the encoder: K=40 and
        K=6144 with filler, no CRC, CRC24A and CRC24B attached (down to one
        payload bit), E below K, E beyond Ncb (E up to 131,071, and Ncb = 2
@@ -264,7 +297,8 @@ the first has started reading its input.
        the size table, H and W values that a decode job would refuse, and an
        interrupt. Output bytes with their guard band and every record word
        equal the model's, and the record's bytes and cycles equal
-       ceil(E/8) and ceil((K+4)/8) + ceil(E/64).
+       ceil(E/8) and the encoder cycle function of the microarchitecture
+       specification (section Encoder cost).
    * - ``encode_desc_errors``
      - Encode descriptors failing codes 2 to 7, 10 (every decode-only bit and
        two reserved bits) and 13, each followed by a good encode job, with F +
@@ -349,7 +383,7 @@ the first has started reading its input.
        four more PASIDs that each submit a short job in each of eight
        rounds, with a dispatch between rounds. The testbench reads
        ``WQ_DEPTH`` around each write to learn how many dispatches came
-       before its enqueue, ranks the dispatches by record order and computes
+       before its enqueue, ranks the dispatches in dispatch order and computes
        each bucket from the scheduler's hash and salt. At least three
        enqueues must hash away from a job of their flow that is still
        queued, records keep per-flow order, and every enqueue must fall in
@@ -357,8 +391,7 @@ the first has started reading its input.
    * - ``salt_hash_order``
      - Nine PASIDs each queue one job on a work queue while the decoder is
        held by jobs of another queue, once after reset and once after nine
-       salt steps (salt period 1). The dispatch order, read from the
-       records, must be the increasing bucket order from bucket 1 with
+       salt steps (salt period 1). The dispatch order must be the increasing bucket order from bucket 1 with
        bucket 0 last and shared buckets in enqueue order, with each bucket
        computed from the scheduler's hash and salt. This checks the
        testbench's hash that ``salt_rotation`` relies on.
@@ -412,12 +445,14 @@ the first has started reading its input.
        denied as well (the input must be reported), and a HARQ read denied
        on its last page, which it reaches only while folding. Each record
        must equal the model's, and good jobs of another PASID follow.
-   * - ``reg_reset_values``
+   * - ``reg_reset_values``, ``reg_reset_values_dec1``
      - Every register of the register map read after the power-up reset and
        after a reset with jobs queued, entries in the error log, a command
-       done and every read-write register set, against a table of the
-       specification's values (read-write registers and statistics 0, ``ID``,
-       ``CAPS`` and ``VERSION`` constants, ``STATUS`` 1 after the sweep,
+       done and every read-write register set, against the reference
+       model's register map of the build (read-write registers and
+       statistics 0, the decoder statistics of each pipeline that the build
+       has, ``ID``, ``CAPS`` with the pipeline count in bits 11:8 and
+       ``VERSION`` 0x00010001 constants, ``STATUS`` 1 after the sweep,
        ``CMD_STATUS``, ``WQ_DEPTH``, ``ERRLOG_COUNT``, ``ERRLOG_HEAD`` and ``ERRLOG_PASID``
        0, and ``CMD`` and ``ERRLOG_POP`` 0 when read). All 256 table rows must read 0
        through the staging registers. Writes to read-only registers get
@@ -425,7 +460,8 @@ the first has started reading its input.
        specified fields, the outstanding count and the refused flag cannot
        be written, every partial strobe is refused, address bits 1 and 0 are
        ignored, and unmapped addresses (some of them aliases of mapped
-       registers in higher address bits) get PSLVERR and change nothing.
+       registers in higher address bits, and the statistics of pipeline 1
+       in a build with one) get PSLVERR and change nothing.
        Last, two logged portal writes of non-zero PASIDs are read and popped
        from the error log, after which ``ERRLOG_HEAD``, ``ERRLOG_PASID``,
        ``ERRLOG_POP`` and, after a release command, ``CMD`` must read 0.
@@ -434,8 +470,8 @@ the first has started reading its input.
        power-up reset, an idle reset and two resets with jobs in flight. The
        first read has its setup phase in the cycle in which reset rises and
        the second follows it, with ``VERSION`` first after two of the four
-       resets. Both must read the specification's values
-       without PSLVERR, the first after at least one wait state and the
+       resets. Both must read the specification's values (``VERSION``
+       0x00010001, release 1.1) without PSLVERR, the first after at least one wait state and the
        second after exactly one. Writes to ``VERSION`` (all ones, zero, a
        partial strobe, address bits 1 and 0 set, and one in the first cycle
        after reset) get PSLVERR, and every register of the map reads the same
@@ -454,7 +490,7 @@ the first has started reading its input.
        out. The memory model holds the B responses of every HARQ image page
        for 500 to 1,000 cycles and answers the rest at once, in its
        write-at-B mode. From the logged read and B cycles of each line, and
-       the dispatch order read from the records, the first HARQ read of each
+       the dispatch order, the first HARQ read of each
        job must come after the last B response of every earlier job's HARQ
        writes, and every line of an image must be read and written once per
        job. At least one retransmission must have started its input while
@@ -491,7 +527,7 @@ the first has started reading its input.
        18 of the other (H=2, cost 94), while the decoder is held by jobs of
        another queue whose input translations are withheld. Costs come
        from the reference model's cost function, and the dispatch order from
-       the order of the record writes. Up to the dispatch that empties a
+       the scheduler to job unit interface. Up to the dispatch that empties a
        flow, the two flows' decoder cycles must stay less than the quantum
        plus the larger cost apart, which deficit round robin guarantees and
        first-come service breaks after three jobs.
@@ -499,7 +535,7 @@ the first has started reading its input.
      - Three work queues of the decoder with weights 3, 1 and 0 (which acts
        as 1) queue 12, 5 and 5 jobs of two PASIDs each, costing 94, 226 and
        160 cycles, behind a decoder held by jobs of a fourth queue, with salt
-       period 1. The queue of every dispatch, read from the record order,
+       period 1. The queue of every dispatch, in dispatch order,
        must follow the weighted round robin rules (each queue keeps its
        turn for its weight in dispatches while it has jobs, then the next
        non-empty queue in index order takes over), and while all three are
@@ -527,13 +563,31 @@ the first has started reading its input.
        then released and every accepted job must have one record equal to
        the model's. At least one write must be retried for a full queue and
        one for its quota.
+   * - ``sb_late_record``
+     - A self-test of the scoreboard. A reset abandons a K=6144 job in its
+       decode, and the test then writes an OK record of that job into host
+       memory and hands the scoreboard a B response for its line, as a block
+       whose reset left the record write pending would. The scoreboard must
+       fail on the B response and again on the changed record bytes at the
+       end, each failure being counted as caught instead of failing the
+       test, and a job after the reset must run normally.
+   * - ``enc_cost_share``
+     - Eight PASIDs in eight buckets of one encoder work queue with a
+       quantum of 1,100 cycles, four with 60 small-matrix copy jobs each
+       (K=40, E=5,000, Ncb=192, cost function 152 cycles) and four with 10
+       K=6144 rate-1/3 jobs each (1,058 cycles). The encoder time of a job is
+       the time from the previous encode record's B response to its own.
+       Over the records that land after every write is accepted and before
+       the first PASID's last dispatch, each PASID's share of encoder time
+       must lie within 25% of 1/8, and Jain's index of the eight shares must
+       be at least 0.95.
    * - ``salt_hash_steps``
      - Salt period 7 and 48 rounds, so that round r enqueues at salt step r
        of work queue 0. Steps 0 to 47 cover every step that
        ``salt_rotation`` (46 dispatches on queue 0 in all) and
        ``salt_hash_order`` can reach. In each round the
        engine is held as in ``multi_pasid_full``, seven PASIDs queue one job
-       each on queue 0, and the order of their records must be the
+       each on queue 0, and their dispatch order must be the
        increasing bucket order after the bucket served last, with each
        bucket computed from the scheduler's hash and salt. Every eighth
        round runs on the decoder, the others on the encoder.
@@ -949,8 +1003,10 @@ Not yet covered
 The following are not checked at the top level:
 
 * Fairness over the requirements' case (eight PASIDs, 4,000 jobs, salt
-  rotation), which the scheduler testbench measures. ``fair_share`` checks
-  two flows of one work queue without salt rotation.
+  rotation), which the scheduler testbench measures with one decoder
+  stand-in (``sfq_fair``) and with two whose decoder time is summed
+  (``sfq_fair_two``). ``fair_share`` checks two flows of one work queue
+  without salt rotation.
 * The order between the flows of a work queue while its salt rotates and
   other queues compete. ``wrr_share`` runs that case, but checks only the
   queues' share and the per-flow order.
@@ -958,6 +1014,26 @@ The following are not checked at the top level:
 * The accuracy study against a floating-point decoder.
 
 These weaknesses of the top-level tests are known:
+
+* The dispatch order comes from the scheduler to job unit interface inside
+  the block, so a scheduler that dispatches in a wrong order is caught only
+  by the tests that predict the order (``fair_share``, ``wrr_share``,
+  ``deficit_carry``, ``salt_hash_order``, ``salt_hash_steps``), not by the
+  model comparison.
+* When a reset abandons a decode job, the decode jobs dispatched after it
+  that already have records are still checked, without the abandoned job's
+  effect on a shared HARQ image or TB context. No test shares an image or a
+  context across a reset.
+* The model takes a job aborted by a command to have passed validation, so
+  its TB context is opened or closed. The specification does not say
+  whether a queued job that a command ends at dispatch is validated, and no
+  test aborts a CB of a TB that another job then continues.
+* ``STAT_DEC_BUSY`` is checked only between bounds, and per pipeline only
+  when the jobs never overlapped, because the record does not say which
+  pipeline ran a job.
+* ``enc_cost_share`` takes the interval between encode records as a job's
+  encoder time, which holds only while the encoder is never idle, and its
+  25% bound is the testbench's own.
 
 * ``dec_bad_qpp`` takes the bad job's decode to lie between its last input
   beat and its first output write, because no port shows it. The bank

@@ -125,8 +125,9 @@ task automatic test_fair_share();
     wait_accepted(id);
     repeat (150) @(posedge clk);
     apb.read(REG_WQ_DEPTH + 16 * 1, depth);
-  end while (depth[9:0] == 0 && blockers.size() < 12);
-  if (depth[9:0] == 0) fail("fair_share: the decoder still takes jobs with 12 blocked");
+  end while (depth[9:0] == 0 && blockers.size() < BLOCKERS_MAX);
+  if (depth[9:0] == 0)
+    fail($sformatf("fair_share: the decoder still takes jobs with %0d blocked", BLOCKERS_MAX));
   $display("[%0d] fair_share: decoder held by %0d jobs, %0d still queued", cycle, blockers.size(),
            depth[9:0]);
 

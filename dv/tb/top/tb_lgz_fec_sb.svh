@@ -118,6 +118,9 @@ typedef struct {
   int unsigned pasid;
 } model_step_t;
 
+// Jobs that a test may hold in the job table before one stays queued, above its 16 entries
+localparam int BLOCKERS_MAX = 18;
+
 // Input LLR patterns
 localparam int LLR_CODEWORD = 0;
 localparam int LLR_RANDOM = 1;

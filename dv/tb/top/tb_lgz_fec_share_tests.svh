@@ -1,8 +1,8 @@
 // Work-queue share and deficit carry tests
 
 // Hold the decoder with short jobs of one queue whose input is never translated. Six go at once,
-// the most that the decoder's share of the job table takes, then one at a time until one stays
-// queued.
+// then one at a time until one stays queued, which takes the decoder's share of the 16 entries of
+// the job table and at most two more.
 task automatic hold_decoder(string test, int unsigned pasid, int unsigned wq,
                             ref int unsigned blockers[$]);
   int unsigned id;
@@ -26,8 +26,9 @@ task automatic hold_decoder(string test, int unsigned pasid, int unsigned wq,
     foreach (blockers[i]) wait_accepted(blockers[i]);
     repeat (150) @(posedge clk);
     apb.read(REG_WQ_DEPTH + 16 * wq, depth);
-  end while (depth[9:0] == 0 && blockers.size() < 12);
-  if (depth[9:0] == 0) fail($sformatf("%s: the decoder still takes jobs with 12 blocked", test));
+  end while (depth[9:0] == 0 && blockers.size() < BLOCKERS_MAX);
+  if (depth[9:0] == 0)
+    fail($sformatf("%s: the decoder still takes jobs with %0d blocked", test, BLOCKERS_MAX));
   $display("[%0d] %s: decoder held by %0d jobs of queue %0d, %0d still queued", cycle, test,
            blockers.size(), wq, depth[9:0]);
 endtask
