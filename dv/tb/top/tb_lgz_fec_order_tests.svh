@@ -141,6 +141,8 @@ task automatic test_harq_read_after_b();
   int unsigned writes_done[longint unsigned];
   longint last_b;
   longint last_b_job;
+  longint last_b_of[longint unsigned];
+  longint last_b_job_of[longint unsigned];
   longint first_read;
   longint first_input;
   int unsigned index;
@@ -196,11 +198,13 @@ task automatic test_harq_read_after_b();
   rank_by_dispatch("harq_read_after_b", ids, order);
 
   // Each job writes every line of its image once and reads it once with HARQ in, so the n-th
-  // read of a line belongs to the n-th reader of the image, and likewise for B responses
-  last_b = 0;
-  last_b_job = 0;
+  // read of a line belongs to the n-th reader of the image, and likewise for B responses. A
+  // read waits only for the writes of earlier jobs of its PASID to an overlapping image, and
+  // the three images here are disjoint, each of one PASID.
   foreach (order[n]) begin
     id = order[n];
+    last_b = last_b_of.exists(jobs[id].harq_va) ? last_b_of[jobs[id].harq_va] : 0;
+    last_b_job = last_b_of.exists(jobs[id].harq_va) ? last_b_job_of[jobs[id].harq_va] : 0;
     buffer_lines(jobs[id].pasid, jobs[id].harq_va, jobs[id].harq_len, lines);
     buffer_lines(jobs[id].pasid, jobs[id].in_va, jobs[id].in_len, input_lines);
     if (!reads_done.exists(jobs[id].harq_va)) begin
@@ -226,7 +230,7 @@ task automatic test_harq_read_after_b();
             (first_input < 0 || read_time(input_lines[l], 0) < first_input))
           first_input = read_time(input_lines[l], 0);
       end
-      $display("harq_read_after_b: job %0d (K %0d) input from %0d, HARQ read from %0d, last B of earlier HARQ writes %0d (job %0d)",
+      $display("harq_read_after_b: job %0d (K %0d) input from %0d, HARQ read from %0d, last B of earlier HARQ writes to its image %0d (job %0d)",
                id, jobs[id].code.k, first_input, first_read, last_b, last_b_job);
       if (first_read >= 0 && first_read <= last_b) begin
         fail($sformatf(
@@ -256,6 +260,8 @@ task automatic test_harq_read_after_b();
           last_b_job = id;
         end
       end
+      last_b_of[jobs[id].harq_va] = last_b;
+      last_b_job_of[jobs[id].harq_va] = last_b_job;
       writes_done[jobs[id].harq_va]++;
     end
     previous_image = jobs[id].harq_va;
