@@ -60,9 +60,10 @@ endfunction
 // backlogged flow has received S(t) = tQ - D(t) with 0 <= D(t) < c, c its job cost. At any dispatch
 // one flow is in its turn t and the other has finished t or t - 1 turns, so while both are
 // backlogged |S_X - S_Y| < Q + max(c_X, c_Y). The test checks this after every dispatch of the work
-// queue up to the one that empties a flow, in dispatch order. Serving in arrival order gives Y three jobs (3 c_Y > Q + c_Y) before X's first, a turn
-// that ignores the quantum empties a whole bucket, and a round robin that charges a job instead of
-// its cost gives Y c_Y - c_X more per round, so each breaks the bound.
+// queue up to the one that empties a flow, in dispatch order. Serving in arrival order gives Y
+// three jobs (3 c_Y > Q + c_Y) before X's first, a turn that ignores the quantum empties a whole
+// bucket, and a round robin that charges a job instead of its cost gives Y c_Y - c_X more per
+// round, so each breaks the bound.
 task automatic test_fair_share();
   localparam int QUANTUM = 300;
   localparam int X_JOBS = 18;
