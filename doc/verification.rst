@@ -573,14 +573,15 @@ the first has started reading its input.
        test, and a job after the reset must run normally.
    * - ``enc_cost_share``
      - Eight PASIDs in eight buckets of one encoder work queue with a
-       quantum of 1,100 cycles, four with 60 small-matrix copy jobs each
-       (K=40, E=5,000, Ncb=192, cost function 152 cycles) and four with 10
-       K=6144 rate-1/3 jobs each (1,058 cycles). The encoder time of a job is
+       quantum of 1,100 cycles. Two send 80 small-matrix copy jobs (K=40,
+       E=5,000, Ncb=192, cost function 152 cycles), two send 130 with
+       E=640 (83 cycles, 16 by the release 1.0 function) and four send 14
+       K=6144 rate-1/3 jobs (1,058 cycles). The encoder time of a job is
        the time from the previous encode record's B response to its own.
-       Over the records that land after every write is accepted and before
-       the first PASID's last dispatch, each PASID's share of encoder time
-       must lie within 25% of 1/8, and Jain's index of the eight shares must
-       be at least 0.95.
+       Over the records that land between the last PASID's first dispatch
+       and the first PASID's last dispatch, each PASID's share of encoder
+       time must lie within 25% of 1/8, and Jain's index of the eight
+       shares must be at least 0.95.
    * - ``salt_hash_steps``
      - Salt period 7 and 48 rounds, so that round r enqueues at salt step r
        of work queue 0. Steps 0 to 47 cover every step that

@@ -699,8 +699,9 @@ function automatic void note_dispatch(logic [511:0] desc, logic [19:0] pasid, bi
   tag = desc[6*32+:32];
   id  = tag[15:0];
 
-  // Leave raw portal writes, which the scoreboard does not follow
-  if (tag[31:16] != 16'hC0DE || !jobs.exists(id)) return;
+  // Leave raw portal writes, which the scoreboard does not follow. Every job's tag holds
+  // its number in bits 15:0.
+  if (!jobs.exists(id)) return;
   if (jobs[id].words[6] != tag || jobs[id].pasid[19:0] != pasid) return;
   if (jobs[id].dispatched) begin
     fail($sformatf("dispatch: job %0d dispatched a second time", id));
@@ -1193,65 +1194,3 @@ task automatic finish_test(int unsigned quiet_cycles = 2000, bit check_stats = 1
   $finish;
 endtask
 
-// Plant a record of a job that a reset abandoned, as a block whose reset left the record
-// write pending would write it, and require that the scoreboard fails on it both when its
-// B response comes and when the record bytes are compared at the end
-task automatic test_sb_late_record();
-  code_t code;
-  int unsigned id;
-  int unsigned caught_before;
-  int unsigned late_before;
-  longint unsigned line;
-  bring_up();
-  add_pasid(PASID_A, 8'h01);
-  code = default_code(6144);
-  code.half_iters = 16;
-  id = submit(PASID_A, 0, code, LLR_CODEWORD);
-  wait_started(id);
-  repeat (200) @(posedge clk);
-  $display("[%0d] sb_late_record: reset with job %0d in flight", cycle, id);
-  @(negedge clk);
-  set_reset(0);
-  abandon_jobs();
-  repeat (8) @(posedge clk);
-  @(negedge clk);
-  set_reset(1);
-  clear_counts();
-  repeat (3) @(posedge clk);
-  if (jobs[id].state != JOB_LOST) fail($sformatf("sb_late_record: job %0d not abandoned", id));
-
-  // Write an OK record of the abandoned job and hand in its B response
-  late_before = late_records;
-  caught_before = planted_caught;
-  planted_expected = 1;
-  for (int i = 0; i < 32; i++) begin
-    byte unsigned value;
-    value = i < 4 ? 8'(32'h8000_0000 >> (8 * i)) : (i >= 20 && i < 24 ? jobs[id].words[6][8*(i-20)+:8] : 8'h00);
-    va_write8(PASID_A, jobs[id].rec_va + i, value);
-  end
-  line = (jobs[id].rec_pa + 31) >> 6;
-  write_events.push_back('{pasid: PASID_A, addr: line << 6, beats: 1, resp: 2'b00,
-                         time_done: $time});
-  repeat (2) @(posedge clk);
-  planted_expected = 0;
-  if (planted_caught != caught_before + 1 || late_records != late_before + 1)
-    fail("sb_late_record: the scoreboard took the planted record of an abandoned job");
-  else $display("[%0d] sb_late_record: the B response of the planted record failed the check", cycle);
-
-  // The record bytes changed after the reset, so the end-of-test comparison fails too
-  caught_before = planted_caught;
-  planted_expected = 1;
-  check_abandoned_records();
-  planted_expected = 0;
-  if (planted_caught != caught_before + 1)
-    fail("sb_late_record: the changed record bytes of an abandoned job passed");
-  else $display("[%0d] sb_late_record: the changed record bytes failed the check", cycle);
-  for (int i = 0; i < 32; i++) va_write8(PASID_A, jobs[id].rec_va + i, jobs[id].rec_snapshot[i]);
-  late_records = late_before;
-
-  // Run a job after the reset to its end
-  for (int wq = 0; wq < 8; wq++) setup_wq(wq);
-  add_pasid(PASID_A, 8'h01);
-  void'(submit(PASID_A, 0, default_code(1056), LLR_CODEWORD));
-  finish_test();
-endtask

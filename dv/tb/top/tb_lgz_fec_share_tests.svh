@@ -361,23 +361,25 @@ endtask
 // Share of encoder time between small-matrix copy jobs and K=6144 jobs.
 //
 // Eight PASIDs in eight buckets of encoder work queue 4 are backlogged with a quantum of 1,100
-// cycles. Four send K=40 jobs with E=5,000 and Ncb=192, which the rate matcher serves with a
-// linear copy (cost function 152 cycles), and four send K=6144 rate-1/3 jobs (1,058 cycles).
-// While the encoder is never idle, the time from one encode record to the next is the encoder
-// time of the later job. Over the records that land after every write is accepted and before
-// the first PASID's last dispatch, each PASID's share of encoder time must lie within 25% of
-// 1/8, and Jain's index of the eight shares must be at least 0.95. A cost function that charges
-// a copy job less than the encoder spends on it gives the copy PASIDs more than their share.
+// cycles. Two send 80 K=40 jobs with E=5,000 and two send 130 with E=640, all with Ncb=192, which
+// the rate matcher serves with a linear copy (cost function 152 and 83 cycles), and four send 14
+// K=6144 rate-1/3 jobs (1,058 cycles). While the encoder is never idle, the time from one encode
+// record to the next is the encoder time of the later job. Over the records that land after
+// every PASID's first dispatch and before the first PASID's last dispatch, each PASID's share of
+// encoder time must lie within 25% of 1/8, and Jain's index of the eight shares must be at least
+// 0.95. An E=640 copy job costs 16 cycles by the release 1.0 function, several times less than
+// its encoder time, so its PASIDs would take more than their share.
 task automatic test_enc_cost_share();
   localparam int QUANTUM = 1100;
   localparam int WQ = 4;
-  localparam int COPY_JOBS = 60;
-  localparam int LONG_JOBS = 10;
+  int counts[8] = '{80, 80, 130, 130, 14, 14, 14, 14};
+  int sizes[8] = '{5000, 5000, 640, 640, 0, 0, 0, 0};
   int unsigned pasids[8];
   int unsigned rows_used[int unsigned];
   int unsigned buckets_used[int];
   int unsigned ids[$];
   int unsigned order[$];
+  int unsigned first_of[8];
   int unsigned last_of[8];
   int unsigned pasid_index[int unsigned];
   longint time_of[8];
@@ -387,6 +389,7 @@ task automatic test_enc_cost_share();
   longint total;
   int unsigned candidate;
   int unsigned way;
+  int unsigned posted;
   real share;
   real sum;
   real sum_sq;
@@ -406,35 +409,39 @@ task automatic test_enc_cost_share();
     rows_used[pasid_set(candidate)*4+way] = 1;
     pasids[p] = candidate;
     pasid_index[candidate] = p;
-    add_pasid(candidate, 8'h10, 100, way, 0, 8'h04);
+    add_pasid(candidate, 8'h10, 200, way, 0, 8'h04);
     candidate++;
   end
   portal.issue_percent = 100;
 
-  // Interleave the submissions round by round, so that every PASID is backlogged early
-  $display("[%0d] enc_cost_share: %0d copy jobs on each of pasids %h %h %h %h, %0d K=6144 jobs on each of %h %h %h %h",
-           cycle, COPY_JOBS, pasids[0], pasids[1], pasids[2], pasids[3], LONG_JOBS, pasids[4],
-           pasids[5], pasids[6], pasids[7]);
-  for (int round = 0; round < COPY_JOBS; round++) begin
+  // Interleave the submissions, so that every PASID is backlogged early
+  $display("[%0d] enc_cost_share: copy jobs E=5000 on pasids %h %h, E=640 on %h %h, K=6144 on %h %h %h %h",
+           cycle, pasids[0], pasids[1], pasids[2], pasids[3], pasids[4], pasids[5], pasids[6],
+           pasids[7]);
+  posted = 0;
+  for (int round = 0; posted < 476; round++) begin
     for (int p = 0; p < 8; p++) begin
-      if (p >= 4 && round >= LONG_JOBS) continue;
-      if (p < 4) begin
+      if (round >= counts[p]) continue;
+      if (sizes[p] != 0) begin
         code = enc_code(40);
         code.ncb = 192;
-        code.e = 5000;
+        code.e = sizes[p];
       end else code = enc_code(6144);
       ids.push_back(submit_encode(pasids[p], WQ, code));
+      if (round == 0) first_of[p] = ids[$];
       last_of[p] = ids[$];
+      posted++;
     end
   end
-  foreach (ids[i]) wait_accepted(ids[i]);
-  start = cycle;
   wait_all_done();
 
   // Take the encoder time of each record while every PASID still had queued jobs
+  start = 0;
   stop = 0;
-  for (int p = 0; p < 8; p++)
+  for (int p = 0; p < 8; p++) begin
+    if (jobs[first_of[p]].dispatch_cycle > start) start = jobs[first_of[p]].dispatch_cycle;
     if (stop == 0 || jobs[last_of[p]].dispatch_cycle < stop) stop = jobs[last_of[p]].dispatch_cycle;
+  end
   foreach (ids[i]) order.push_back(ids[i]);
   order.sort() with (jobs[item].record_cycle);
   total = 0;
@@ -459,8 +466,8 @@ task automatic test_enc_cost_share();
     sum += share;
     sum_sq += share * share;
     $display("[%0d] enc_cost_share: pasid %h (%s): %0d jobs, %0d encoder cycles, share %0.4f, %0.1f cycles per job",
-             cycle, pasids[p], p < 4 ? "copy" : "K=6144", jobs_of[p], time_of[p], share,
-             jobs_of[p] ? real'(time_of[p]) / jobs_of[p] : 0.0);
+             cycle, pasids[p], sizes[p] != 0 ? $sformatf("copy E=%0d", sizes[p]) : "K=6144",
+             jobs_of[p], time_of[p], share, jobs_of[p] ? real'(time_of[p]) / jobs_of[p] : 0.0);
     if (share < 0.75 / 8.0 || share > 1.25 / 8.0)
       fail($sformatf("enc_cost_share: pasid %h has %0.4f of the encoder time, outside 1/8 +- 25%%",
                      pasids[p], share));
