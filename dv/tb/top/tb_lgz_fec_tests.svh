@@ -1073,6 +1073,7 @@ endtask
 `include "tb_lgz_fec_share_tests.svh"
 `include "tb_lgz_fec_weak_tests.svh"
 `include "tb_lgz_fec_version_tests.svh"
+`include "tb_lgz_fec_pipe_tests.svh"
 
 // Select the test
 initial begin
@@ -1133,6 +1134,15 @@ initial begin
     "multi_pasid_full": test_multi_pasid_full();
     "salt_hash_steps": test_salt_hash_steps();
     "id_version_reset": test_id_version_reset();
+    "pipes_busy": test_pipes_busy();
+    "short_past_long": test_short_past_long();
+    "tb_split": test_tb_split();
+    "tb_abort_wait": test_tb_abort_wait();
+    "harq_pair": test_harq_pair();
+    "pipes_reset": test_pipes_reset();
+    "table_full": test_table_full();
+    "throughput_dual": test_throughput_dual();
+    "fair_dual": test_fair_dual();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
