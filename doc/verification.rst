@@ -543,6 +543,117 @@ backpressure, which stands for an idle host, unless the test's line sets
 other latencies. The other tests use the
 models' random defaults.
 
+Two decoder pipelines
+~~~~~~~~~~~~~~~~~~~~~
+
+The tests below need a build with two decoder pipelines and fail when
+``CAPS`` gives another count. The record does not name the pipeline, so
+they see the pipelines through ``STAT_DEC_JOBS(p)`` and ``STAT_DEC_BUSY(p)``
+only, read before and after each step. Where a case needs a job on a given
+pipeline, the test relies on the assignment rule of the microarchitecture
+document (section Decoder pipelines): a job goes to a pipeline whose rate
+dematcher can start, the lower index when both can. Inputs that must pass a
+CRC are codewords of a random payload, encoded by the reference model's
+encoder with the block's CRC24A or the CB's CRC24B in place. Each test
+first checks its own CRC24A and CRC24B against the model's CRC attach. All
+records, outputs and HARQ images are checked by the scoreboard as in every
+other test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - what it checks
+   * - ``pipes_busy``
+     - Four flows at once, twice: a 3-CB block with stop rule 2 on its last
+       CB and a CB CRC stop in its middle CB, CB CRC stops with overlap and
+       LLR output on zero and random HARQ images, noisy jobs without a stop
+       rule (one with W=64 and 16 half-iterations), and K=40 next to
+       K=6144. Both pipelines must start decodes, their sum must equal the
+       jobs run, and their summed busy cycles must exceed the elapsed
+       cycles, which only a run of both at once gives. Every last CB must
+       report tb_crc_pass.
+   * - ``short_past_long``
+     - A K=6144 job with W=64, 16 half-iterations and no stop rule on
+       pipeline 0, a K=40 job of its own flow in that pipeline's second
+       input buffer, then 20 K=40 jobs of four other flows. All 20 records
+       must land before the long job's record (DR-14). The decoder's share
+       of the job table is 14 entries, so this needs each short job to
+       retire on its own.
+   * - ``tb_split``
+     - A 2-CB block on context 7 whose first CB decodes for about 3,900
+       cycles on pipeline 0 while the last CB (stop rule 2) fills pipeline
+       1. No second decode may start while the first CB decodes. While the
+       last CB waits, a 3-CB block of the same PASID reopens context 7 with
+       a K=40 first CB that ends before the waiting CB, and a block of
+       another PASID runs on context 8. Every last CB must report
+       tb_crc_pass.
+   * - ``tb_abort_wait``
+     - A 2-CB block whose first CB has E = 131,071, so that its front end
+       keeps pipeline 0 busy while the last CB fills pipeline 1 and waits.
+       A work-queue abort, then in a second phase a row abort, must report
+       done, end both CBs ABORTED and let a job of another flow assigned
+       behind the waiting CB run (DR-12). In a third phase the first CB
+       faults on an input page instead, and the last CB must run to an OK
+       record without tb_crc_pass. After each phase a new block on the same
+       context must pass.
+   * - ``harq_pair``
+     - Retransmissions of one CB for K=40, 1056 and 6144: rv0 then rv2
+       with HARQ in, rv0 then rv1 with HARQ out alone, rv0, rv2 and rv3
+       chained, and the pairs of two PASIDs interleaved. The first
+       transmission's input translation is held until the second reads its
+       input, so the two meet on both pipelines (DR-13). Each case must
+       start a decode on both pipelines.
+   * - ``harq_pair_host_latency``, ``harq_pair_write_at_b``
+     - ``harq_pair`` with every memory access answered after 300 to 600
+       cycles, and with the memory model in its write-at-B mode with B
+       responses 200 to 900 cycles after the data.
+   * - ``pipes_reset``
+     - A row abort while both pipelines hold K=6144 jobs of two PASIDs
+       (at least one must end ABORTED, the other PASID's jobs run), then a
+       reset while both hold jobs. A portal write and a read of ``CAPS``
+       are presented in the cycle in which reset rises: the write must be
+       retried and ``CAPS`` must give two pipelines. The pipeline
+       statistics must read 0, and one job on each pipeline must run.
+   * - ``table_full``
+     - Eighteen long decodes, then ten encodes with E = 131,071. The test
+       counts the jobs that have left their queues and have no record.
+       Decode jobs alone must reach the decoder's share of 14 and stay
+       within 15, and with both engines backlogged the count must reach 16
+       with at least two encodes and stay within 18, while an encode record
+       lands. The count also takes in a descriptor that the scheduler holds
+       at each dispatch port, which ``WQ_DEPTH`` no longer counts, so it is
+       a bound and not the table's exact use.
+   * - ``throughput_dual``
+     - 40 back-to-back K=6144 rate-1/3 jobs with HARQ in and out, 11
+       half-iterations, W=32, no early stop and overlap off, on an idle
+       host, from the first accepted portal write to the 40th record's B
+       response. Fails below 1,800 Mb/s.
+   * - ``throughput_dual_overlap``, ``throughput_dual_host_latency``
+     - The same with overlap on, and with every memory access answered
+       after 300 to 600 cycles. Both report their figure without a
+       threshold.
+   * - ``fair_dual``
+     - Eight PASIDs in distinct buckets of one work queue (salt period 0,
+       quantum 500) queue jobs of eight shapes behind a held decoder. Seven
+       offer about 6,000 cycles of decoder time and one ten times that.
+       Jobs are ranked by their first input read, which follows the rate
+       dematchers' start order. Up to the last job of the first PASID to
+       run out, the record cycles of each PASID, summed over both
+       pipelines, must give Jain's index of at least 0.95. The rest of the
+       heavy PASID's jobs is then aborted.
+
+The fairness target of the requirements (4,000 jobs, salt rotation every
+64 dispatches) is measured in the scheduler testbench, not here. At the
+top level those jobs take at least 488,000 decoder cycles, about 244,000
+simulated cycles with both pipelines, far beyond the time of ``make
+test``. With few jobs per PASID, salt rotation can also put two PASIDs in
+one bucket for a large part of the run, and the index then reflects that
+collision, which only averages out over many rotations. ``fair_dual``
+therefore uses distinct buckets and no rotation, and checks that the
+scheduler's shares hold with two pipelines drawing jobs.
+
 Results
 -------
 
