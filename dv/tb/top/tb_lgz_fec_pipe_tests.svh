@@ -727,6 +727,7 @@ task automatic test_harq_pair();
   code_t code;
   int unsigned id;
   int unsigned second;
+  int unsigned waited;
   int count;
   int chains;
   pipe_stats_t earlier;
@@ -757,7 +758,16 @@ task automatic test_harq_pair();
           if (n == 1 && p == 0) second = id;
         end
       end
-      wait_started(second);
+
+      // Release the first transmission once the second reads its input
+      waited = 0;
+      while (jobs[second].input_reads == 0 && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (jobs[second].input_reads == 0)
+        fail($sformatf("harq_pair: K %0d case %0d, job %0d read no input while job %0d was held",
+                       sizes[s], variant, second, second - chains));
       repeat (200) @(posedge clk);
       xlate.release_pages();
       wait_all_done();
