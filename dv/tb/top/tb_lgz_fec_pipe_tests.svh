@@ -422,7 +422,7 @@ task automatic test_short_past_long();
   add_pasid(PASID_B, 8'h03);
   add_pasid(PASID_C, 8'h04);
   add_pasid(PASID_D, 8'h08);
-  add_pasid(PASID_E, 8'h06);
+  add_pasid(PASID_E, 8'h06, 64, 1);
   memory.ready_percent = 100;
   memory.data_percent = 100;
   memory.latency_min = 4;
