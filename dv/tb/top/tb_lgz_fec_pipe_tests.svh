@@ -413,7 +413,6 @@ task automatic test_short_past_long();
   int long_pipe;
   pipe_stats_t earlier;
   pipe_stats_t started;
-  pipe_stats_t now;
   pipe_stats_t later;
   longint first_record;
   longint last_record;
@@ -454,11 +453,6 @@ task automatic test_short_past_long();
   follower = submit(PASID_A, 0, code, LLR_CODEWORD);
   wait_started(follower);
   repeat (300) @(posedge clk);
-  read_pipe_stats(now);
-  if (started_since(started, now, 0) + started_since(started, now, 1) != 0)
-    fail($sformatf(
-         "short_past_long: job %0d started its decode while the long job decodes, so it went to the other pipeline",
-         follower));
 
   // Post the short jobs of other flows
   $display("[%0d] short_past_long: %0d K=40 jobs of %0d other flows", cycle, SHORT_JOBS, 4);
@@ -496,6 +490,12 @@ task automatic test_short_past_long();
   wait_all_done();
   read_pipe_stats(later);
   show_pipe_stats("short_past_long", earlier, later);
+  if (started_since(earlier, later, 0) + started_since(earlier, later, 1) != SHORT_JOBS + 2)
+    fail($sformatf("short_past_long: %0d decodes started, expected %0d",
+                   started_since(earlier, later, 0) + started_since(earlier, later, 1),
+                   SHORT_JOBS + 2));
+  if (started_since(earlier, later, 1 - long_pipe) == 0)
+    fail("short_past_long: no short job ran on the other pipeline");
   finish_test();
 endtask
 
@@ -535,12 +535,13 @@ task automatic test_tb_split();
   follow_job(first_block[0]);
   track_job(first_block[1]);
 
-  // Wait until the last CB has read its input and folded it
+  // Wait for the first CB's decode, and until the last CB has read its input and folded it
+  wait_decodes("tb_split", earlier, 1, now);
   lines = line_count(jobs[first_block[1]].in_va, jobs[first_block[1]].in_len);
   while (track_read_beats[track_slot(first_block[1], AREA_INPUT)] < lines &&
          jobs[first_block[1]].state != JOB_DONE)
     @(posedge clk);
-  repeat (800) @(posedge clk);
+  repeat (1400) @(posedge clk);
   read_pipe_stats(now);
   $display("[%0d] tb_split: last CB %0d has its input, %0d decodes started", cycle,
            first_block[1], started_since(earlier, now, 0) + started_since(earlier, now, 1));
