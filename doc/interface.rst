@@ -539,10 +539,10 @@ is issued before both reads have ended well. When a record's own write
 faults or gets an error response, the block logs it and sends the error
 interrupt.
 
-Records of one engine are written in dispatch order. A work queue is bound
-to one engine, so the records of one (PASID, WQ) pair follow the order of
-its accepted portal writes, while the order between the decoder's and the
-encoder's records is free.
+The records of one (PASID, WQ) pair follow the order of its accepted
+portal writes, also when the work queue is bound to the other engine while
+it still holds jobs. The order between different pairs is free (section
+Ordering).
 
 When irq is set, the interrupt message (vector, job PASID) follows the
 record's B response, whatever the record's status.
@@ -676,7 +676,8 @@ offset  name             type  fields
                                (0 decoder, 1 encoder), [15:8] WRR weight
 0x104   WQ_LIMIT(q)      RW    [9:0] descriptor limit, 0 means 512
 0x108   WQ_QUANTUM(q)    RW    [23:0] DRR quantum in engine cycles
-0x10C   WQ_DEPTH(q)      RO    [9:0] queued descriptors
+0x10C   WQ_DEPTH(q)      RO    [9:0] queued descriptors, not counting one
+                               held at the dispatch port
 0x200   STAT_ACCEPTED    RW    accepted portal writes
 0x204   STAT_RETRIED     RW    retried well-formed writes
 0x208   STAT_MALFORMED   RW    malformed writes
@@ -686,8 +687,9 @@ offset  name             type  fields
 0x218   STAT_FAULT       RW    FAULT and BUS_ERROR records
 0x21C   STAT_ABORTED     RW    ABORTED records
 0x220   STAT_HALF_ITERS  RW    half-iterations done
-0x240   STAT_DEC_JOBS(p) RW    at 0x240 + 8p: decodes started on decoder
-                               pipeline p
+0x240   STAT_DEC_JOBS(p) RW    at 0x240 + 8p: decode starts taken by the
+                               core of pipeline p (a core can take the
+                               next start while it still ends a job)
 0x244   STAT_DEC_BUSY(p) RW    at 0x244 + 8p: cycles in which pipeline p's
                                core holds a job, from its decode start to
                                the end of its output
