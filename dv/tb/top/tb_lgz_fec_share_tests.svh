@@ -1,8 +1,8 @@
 // Work-queue share and deficit carry tests
 
 // Hold the decoder with short jobs of one queue whose input is never translated. Six go at once,
-// the most that the decoder's share of the job table takes, then one at a time until one stays
-// queued.
+// then one at a time until one stays queued, which takes the decoder's share of the 16 entries of
+// the job table and at most two more.
 task automatic hold_decoder(string test, int unsigned pasid, int unsigned wq,
                             ref int unsigned blockers[$]);
   int unsigned id;
@@ -26,22 +26,13 @@ task automatic hold_decoder(string test, int unsigned pasid, int unsigned wq,
     foreach (blockers[i]) wait_accepted(blockers[i]);
     repeat (150) @(posedge clk);
     apb.read(REG_WQ_DEPTH + 16 * wq, depth);
-  end while (depth[9:0] == 0 && blockers.size() < 12);
-  if (depth[9:0] == 0) fail($sformatf("%s: the decoder still takes jobs with 12 blocked", test));
+  end while (depth[9:0] == 0 && blockers.size() < BLOCKERS_MAX);
+  if (depth[9:0] == 0)
+    fail($sformatf("%s: the decoder still takes jobs with %0d blocked", test, BLOCKERS_MAX));
   $display("[%0d] %s: decoder held by %0d jobs of queue %0d, %0d still queued", cycle, test,
            blockers.size(), wq, depth[9:0]);
 endtask
 
-// Sort jobs by the first AW of their record write, which is dispatch order for one engine
-function automatic void rank_by_record(string test, int unsigned ids[$], ref int unsigned order[$]);
-  order.delete();
-  foreach (ids[i]) begin
-    if (!record_aw_cycle.exists(ids[i]))
-      fail($sformatf("%s: no record write seen for job %0d", test, ids[i]));
-    else order.push_back(ids[i]);
-  end
-  order.sort() with (record_aw_cycle[item]);
-endfunction
 
 // Check that every job of a list is queued before the release
 task automatic expect_depth(string test, int unsigned wq, int unsigned count);
@@ -130,7 +121,7 @@ task automatic test_wrr_share();
   xlate.release_pages();
   foreach (ids[i]) wait_job(ids[i]);
   foreach (blockers[i]) wait_job(blockers[i]);
-  rank_by_record("wrr_share", ids, order);
+  rank_by_dispatch("wrr_share", ids, order);
 
   // Predict the queue of each dispatch by the weighted round robin rules
   foreach (left[q]) left[q] = 0;
@@ -321,7 +312,7 @@ task automatic run_deficit_case(int unsigned wq, int quantum, int x_jobs, int x_
   foreach (blockers[i]) wait_job(blockers[i]);
 
   // Compare the flows' order with the prediction
-  rank_by_record("deficit_carry", ids, order);
+  rank_by_dispatch("deficit_carry", ids, order);
   predict_drr(ids, pasids, buckets, quantum, predicted);
   mismatch = -1;
   foreach (predicted[i]) begin
@@ -364,5 +355,126 @@ task automatic test_deficit_carry();
   portal.issue_percent = 100;
   run_deficit_case(0, 300, 5, 4, 9, 2);
   run_deficit_case(2, 100, 3, 6, 6, 2);
+  finish_test();
+endtask
+
+// Share of encoder time between small-matrix copy jobs and K=6144 jobs.
+//
+// Eight PASIDs in eight buckets of encoder work queue 4 are backlogged with a quantum of 1,100
+// cycles. Two send 80 K=40 jobs with E=5,000 and two send 130 with E=640, all with Ncb=192, which
+// the rate matcher serves with a linear copy (cost function 152 and 83 cycles), and four send 14
+// K=6144 rate-1/3 jobs (1,058 cycles). While the encoder is never idle, the time from one encode
+// record to the next is the encoder time of the later job. Over the records that land after
+// every PASID's first dispatch and before the first PASID's last dispatch, each PASID's share of
+// encoder time must lie within 25% of 1/8, and Jain's index of the eight shares must be at least
+// 0.95. An E=640 copy job costs 16 cycles by the release 1.0 function, several times less than
+// its encoder time, so its PASIDs would take more than their share.
+task automatic test_enc_cost_share();
+  localparam int QUANTUM = 1100;
+  localparam int WQ = 4;
+  int counts[8] = '{80, 80, 130, 130, 14, 14, 14, 14};
+  int sizes[8] = '{5000, 5000, 640, 640, 0, 0, 0, 0};
+  int unsigned pasids[8];
+  int unsigned rows_used[int unsigned];
+  int unsigned buckets_used[int];
+  int unsigned ids[$];
+  int unsigned order[$];
+  int unsigned first_of[8];
+  int unsigned last_of[8];
+  int unsigned pasid_index[int unsigned];
+  longint time_of[8];
+  int unsigned jobs_of[8];
+  longint start;
+  longint stop;
+  longint total;
+  int unsigned candidate;
+  int unsigned way;
+  int unsigned posted;
+  real share;
+  real sum;
+  real sum_sq;
+  real jain;
+  code_t code;
+
+  bring_up();
+  setup_enc_wq(WQ, 1, 0, QUANTUM);
+
+  // Pick eight PASIDs in distinct buckets of the queue's first salt, each in a free table row
+  candidate = 20'h0_5000;
+  for (int p = 0; p < 8; p++) begin
+    while (buckets_used.exists(bucket_of(candidate, salt_after(WQ, 0)))) candidate++;
+    buckets_used[bucket_of(candidate, salt_after(WQ, 0))] = 1;
+    way = 0;
+    while (rows_used.exists(pasid_set(candidate) * 4 + way)) way++;
+    rows_used[pasid_set(candidate)*4+way] = 1;
+    pasids[p] = candidate;
+    pasid_index[candidate] = p;
+    add_pasid(candidate, 8'h10, 200, way, 0, 8'h04);
+    candidate++;
+  end
+  portal.issue_percent = 100;
+
+  // Interleave the submissions, so that every PASID is backlogged early
+  $display("[%0d] enc_cost_share: copy jobs E=5000 on pasids %h %h, E=640 on %h %h, K=6144 on %h %h %h %h",
+           cycle, pasids[0], pasids[1], pasids[2], pasids[3], pasids[4], pasids[5], pasids[6],
+           pasids[7]);
+  posted = 0;
+  for (int round = 0; posted < 476; round++) begin
+    for (int p = 0; p < 8; p++) begin
+      if (round >= counts[p]) continue;
+      if (sizes[p] != 0) begin
+        code = enc_code(40);
+        code.ncb = 192;
+        code.e = sizes[p];
+      end else code = enc_code(6144);
+      ids.push_back(submit_encode(pasids[p], WQ, code));
+      if (round == 0) first_of[p] = ids[$];
+      last_of[p] = ids[$];
+      posted++;
+    end
+  end
+  wait_all_done();
+
+  // Take the encoder time of each record while every PASID still had queued jobs
+  start = 0;
+  stop = 0;
+  for (int p = 0; p < 8; p++) begin
+    if (jobs[first_of[p]].dispatch_cycle > start) start = jobs[first_of[p]].dispatch_cycle;
+    if (stop == 0 || jobs[last_of[p]].dispatch_cycle < stop) stop = jobs[last_of[p]].dispatch_cycle;
+  end
+  foreach (ids[i]) order.push_back(ids[i]);
+  order.sort() with (jobs[item].record_cycle);
+  total = 0;
+  for (int i = 1; i < order.size(); i++) begin
+    int p;
+    if (jobs[order[i-1]].record_cycle < start || jobs[order[i]].record_cycle > stop) continue;
+    p = pasid_index[jobs[order[i]].pasid];
+    time_of[p] += jobs[order[i]].record_cycle - jobs[order[i-1]].record_cycle;
+    jobs_of[p]++;
+    total += jobs[order[i]].record_cycle - jobs[order[i-1]].record_cycle;
+  end
+  if (total == 0) begin
+    fail($sformatf("enc_cost_share: no record between cycle %0d and %0d", start, stop));
+    finish_test();
+    return;
+  end
+
+  sum = 0;
+  sum_sq = 0;
+  for (int p = 0; p < 8; p++) begin
+    share = real'(time_of[p]) / real'(total);
+    sum += share;
+    sum_sq += share * share;
+    $display("[%0d] enc_cost_share: pasid %h (%s): %0d jobs, %0d encoder cycles, share %0.4f, %0.1f cycles per job",
+             cycle, pasids[p], sizes[p] != 0 ? $sformatf("copy E=%0d", sizes[p]) : "K=6144",
+             jobs_of[p], time_of[p], share, jobs_of[p] ? real'(time_of[p]) / jobs_of[p] : 0.0);
+    if (share < 0.75 / 8.0 || share > 1.25 / 8.0)
+      fail($sformatf("enc_cost_share: pasid %h has %0.4f of the encoder time, outside 1/8 +- 25%%",
+                     pasids[p], share));
+  end
+  jain = sum * sum / (8.0 * sum_sq);
+  $display("[%0d] enc_cost_share: cycles %0d to %0d, Jain's index of encoder time %0.4f (target 0.95)",
+           cycle, start, stop, jain);
+  if (jain < 0.95) fail($sformatf("enc_cost_share: Jain's index %0.4f is below 0.95", jain));
   finish_test();
 endtask
