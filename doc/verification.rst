@@ -639,8 +639,8 @@ other test.
    * - ``tb_split``
      - A 2-CB block on context 7 whose first CB decodes for about 3,900
        cycles on pipeline 0 while the last CB (stop rule 2) fills pipeline
-       1. No second decode may start while the first CB decodes. While the
-       last CB waits, a 3-CB block of the same PASID reopens context 7 with
+       1. Once the last CB has its input, the first CB's must still be the
+       only decode started. While the last CB waits, a 3-CB block of the same PASID reopens context 7 with
        a K=40 first CB that ends before the waiting CB, and a block of
        another PASID runs on context 8. Every last CB must report
        tb_crc_pass.

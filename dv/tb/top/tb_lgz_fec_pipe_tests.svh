@@ -473,7 +473,8 @@ task automatic test_short_past_long();
     if (jobs[shorts[i]].state == JOB_DONE && jobs[shorts[i]].record_cycle < jobs[long_id].record_cycle)
     begin
       landed++;
-      if (first_record == 0) first_record = jobs[shorts[i]].record_cycle;
+      if (first_record == 0 || jobs[shorts[i]].record_cycle < first_record)
+        first_record = jobs[shorts[i]].record_cycle;
       if (jobs[shorts[i]].record_cycle > last_record) last_record = jobs[shorts[i]].record_cycle;
     end else
       fail($sformatf("short_past_long: short job %0d of pasid %h had no record before the long job's",
