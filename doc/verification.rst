@@ -699,15 +699,52 @@ other test.
        pipelines, must give Jain's index of at least 0.95. The rest of the
        heavy PASID's jobs is then aborted.
 
-The fairness target of the requirements (4,000 jobs, salt rotation every
-64 dispatches) is measured in the scheduler testbench, not here. At the
-top level those jobs take at least 488,000 decoder cycles, about 244,000
-simulated cycles with both pipelines, far beyond the time of ``make
-test``. With few jobs per PASID, salt rotation can also put two PASIDs in
-one bucket for a large part of the run, and the index then reflects that
-collision, which only averages out over many rotations. ``fair_dual``
-therefore uses distinct buckets and no rotation, and checks that the
-scheduler's shares hold with two pipelines drawing jobs.
+``fair_dual`` queues 360 jobs of eight PASIDs (176 of the seven light
+ones, 184 of the heavy one) behind 16 holding jobs, and about 45,900
+cycles are simulated in all, which took about 70 seconds. The fairness
+target of the requirements (4,000 jobs, salt rotation every 64 dispatches)
+is measured in the scheduler testbench instead. At the top level those
+jobs take at least 488,000 decoder cycles, about 244,000 simulated cycles
+with both pipelines, or about six minutes at the rate of ``fair_dual``,
+most of the ten minutes that ``make test`` aims at. With few jobs per
+PASID, salt rotation can also leave two PASIDs in one bucket for a large
+part of the run, and the index then shows that collision, which only
+averages out over many rotations. ``fair_dual`` therefore uses distinct
+buckets and no rotation, and checks that the scheduler's shares hold with
+two pipelines drawing jobs.
+
+The figures below were measured on the two-pipeline top by the runner of
+``make test`` (``dv/scripts/run_tests.py --only`` with the test's name).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 24 30
+
+   * - figure
+     - target or limit
+     - measured
+   * - throughput, overlap off (``throughput_dual``)
+     - at least 1,800 Mb/s
+     - 1,863.4 Mb/s (52,756 cycles)
+   * - throughput, overlap on (``throughput_dual_overlap``)
+     - reported
+     - 2,084.0 Mb/s (47,170 cycles)
+   * - throughput, host latency 300 to 600 cycles
+       (``throughput_dual_host_latency``)
+     - reported
+     - 1,758.8 Mb/s (55,894 cycles)
+   * - decodes per pipeline in the throughput tests
+     - reported
+     - 20 and 20
+   * - Jain's index of decoder time (``fair_dual``)
+     - at least 0.95
+     - 0.9979
+   * - short records before the long job's record (``short_past_long``)
+     - 20 of 20
+     - 20 of 20
+   * - jobs out of their queues without a record (``table_full``)
+     - decodes alone 14 to 15, both engines 16 to 18
+     - 15 and 18
 
 Results
 -------
