@@ -715,6 +715,11 @@ two pipelines drawing jobs.
 
 The figures below were measured on the two-pipeline top by the runner of
 ``make test`` (``dv/scripts/run_tests.py --only`` with the test's name).
+Run by hand on the one-pipeline build (``dv/tb/top/top_dec1.f``), where a
+long job must hold back the jobs behind it, ``short_past_long`` fails
+because every short record lands after the long job's, and ``pipes_busy``
+fails its checks of the second pipeline and of the summed busy cycles,
+besides the ``CAPS`` check.
 
 .. list-table::
    :header-rows: 1

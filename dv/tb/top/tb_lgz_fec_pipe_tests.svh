@@ -398,7 +398,7 @@ endtask
 // K=40 job of its own flow fills the other input buffer of its pipeline, so that by the
 // assignment rule of the microarchitecture (the lower pipeline index when both can take a job)
 // every later job goes to the other pipeline while the long job decodes. Then 20 K=40 jobs of
-// five other flows are posted. With the decoder's share of the job table at 14 entries, they can
+// four other flows are posted. With the decoder's share of the job table at 14 entries, they can
 // all run only when each retires on its own, so every one of their records must land before the
 // long job's record.
 task automatic test_short_past_long();
@@ -599,6 +599,10 @@ endtask
 // flow that was assigned behind the waiting CB must then run. In the third phase CB0 faults on a
 // late input page instead; it is settled without a fold, so the last CB runs, with the result
 // that the model gives for a context that CB0 never folded.
+localparam int END_WQ_ABORT = 0;
+localparam int END_ROW_ABORT = 1;
+localparam int END_FAULT = 2;
+
 task automatic abort_wait_phase(string phase, int unsigned pasid, int unsigned wq, int ctx,
                                 int kind);
   code_t codes[$];
@@ -624,7 +628,7 @@ task automatic abort_wait_phase(string phase, int unsigned pasid, int unsigned w
   submit_tb(pasid, wq, codes, block);
   track_job(block[0]);
   track_job(block[1]);
-  if (kind == 2) begin
+  if (kind == END_FAULT) begin
     page = (jobs[block[0]].in_va + 7 * jobs[block[0]].in_len / 10) >> 12;
     deny_4k(pasid, page);
     lgz_model_deny_page(pasid, page);
@@ -655,7 +659,7 @@ task automatic abort_wait_phase(string phase, int unsigned pasid, int unsigned w
   if (started_since(earlier, now, 0) + started_since(earlier, now, 1) != 0)
     fail($sformatf("tb_abort_wait: %s, a decode started before CB0 ended", phase));
 
-  if (kind == 2) begin
+  if (kind == END_FAULT) begin
     wait_job(block[0]);
     wait_job(block[1]);
     if (jobs[block[1]].status != ST_OK)
@@ -665,7 +669,7 @@ task automatic abort_wait_phase(string phase, int unsigned pasid, int unsigned w
       fail($sformatf("tb_abort_wait: %s, last CB %0d passed a block check without CB0's fold",
                      phase, block[1]));
   end else begin
-    run_abort(kind == 0, kind == 0 ? wq : row, taken, done);
+    run_abort(kind == END_WQ_ABORT, kind == END_WQ_ABORT ? wq : row, taken, done);
     $display("[%0d] tb_abort_wait: %s, command done %0d cycles after it was taken", cycle, phase,
              done - taken);
     wait_job(block[0]);
@@ -676,7 +680,7 @@ task automatic abort_wait_phase(string phase, int unsigned pasid, int unsigned w
                        phase, i, block[i], jobs[block[i]].status));
     end
     cover_hit($sformatf("tb_abort_wait_%0d", kind));
-    release_target(kind == 0, kind == 0 ? wq : row);
+    release_target(kind == END_WQ_ABORT, kind == END_WQ_ABORT ? wq : row);
   end
   wait_job(other);
   wait_all_done();
@@ -699,9 +703,9 @@ task automatic test_tb_abort_wait();
   add_pasid(PASID_B, 8'h10);
   add_pasid(PASID_C, 8'h04);
   add_pasid(PASID_D, 8'h08);
-  abort_wait_phase("work-queue abort", PASID_A, 1, 3, 0);
-  abort_wait_phase("row abort", PASID_C, 2, 4, 1);
-  abort_wait_phase("input fault", PASID_D, 3, 5, 2);
+  abort_wait_phase("work-queue abort", PASID_A, 1, 3, END_WQ_ABORT);
+  abort_wait_phase("row abort", PASID_C, 2, 4, END_ROW_ABORT);
+  abort_wait_phase("input fault", PASID_D, 3, 5, END_FAULT);
 
   // Run ordinary jobs of every flow
   $display("[%0d] tb_abort_wait: ordinary jobs after the aborts", cycle);
