@@ -650,8 +650,11 @@ other test.
        A work-queue abort, then in a second phase a row abort, must report
        done, end both CBs ABORTED and let a job of another flow assigned
        behind the waiting CB run (DR-12). In a third phase the first CB
-       faults on an input page instead, and the last CB must run to an OK
-       record without tb_crc_pass. After each phase a new block on the same
+       faults on an input page instead, and in a fourth the last CB sits on
+       another work queue, so that an abort of the first CB's queue stops
+       the first CB alone. In both, the last CB must run to an OK record
+       without tb_crc_pass, equal to the model's for a context that the
+       first CB never folded. After each phase a new block on the same
        context must pass.
    * - ``harq_pair``
      - Retransmissions of one CB for K=40, 1056 and 6144: rv0 then rv2

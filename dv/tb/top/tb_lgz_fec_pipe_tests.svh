@@ -597,16 +597,19 @@ endtask
 // last CB fills pipeline 1 and waits for CB0. The command (a work-queue abort or a row abort)
 // targets both CBs, so both must end ABORTED and the command must report done. A job of another
 // flow that was assigned behind the waiting CB must then run. In the third phase CB0 faults on a
-// late input page instead; it is settled without a fold, so the last CB runs, with the result
-// that the model gives for a context that CB0 never folded.
+// late input page instead, and in the fourth the last CB sits on another work queue than CB0,
+// so that a work-queue abort stops CB0 alone. CB0 is then settled without a fold, and the last
+// CB must run, with the result that the model gives for a context that CB0 never folded.
 localparam int END_WQ_ABORT = 0;
 localparam int END_ROW_ABORT = 1;
 localparam int END_FAULT = 2;
+localparam int END_FIRST_ABORT = 3;
 
 task automatic abort_wait_phase(string phase, int unsigned pasid, int unsigned wq, int ctx,
-                                int kind);
+                                int kind, int unsigned last_wq);
   code_t codes[$];
   code_t code;
+  longint unsigned inputs[$];
   int unsigned block[$];
   int unsigned other;
   int unsigned lines;
@@ -614,19 +617,27 @@ task automatic abort_wait_phase(string phase, int unsigned pasid, int unsigned w
   longint unsigned page;
   longint taken;
   longint done;
+  bit last_runs;
   pipe_stats_t earlier;
   pipe_stats_t now;
   read_pipe_stats(earlier);
   row = pasid_set(pasid) * 4;
+  last_runs = kind == END_FAULT || kind == END_FIRST_ABORT;
 
   codes.push_back(tb_code(6144, 0, ctx, 1, 0));
   codes.push_back(tb_code(1056, 11, ctx, 0, 1));
   codes[0].e = 131071;
   codes[1].out_llr = 1;
-  $display("[%0d] tb_abort_wait: %s, 2-CB block of pasid %h on queue %0d, context %0d", cycle,
-           phase, pasid, wq, ctx);
-  submit_tb(pasid, wq, codes, block);
+  $display("[%0d] tb_abort_wait: %s, 2-CB block of pasid %h on queues %0d and %0d, context %0d",
+           cycle, phase, pasid, wq, last_wq, ctx);
+  tb_inputs(pasid, codes, inputs);
+
+  // Post the last CB once CB0 reads its input, so that it is validated after CB0 even from
+  // another work queue
+  block.push_back(submit(pasid, wq, codes[0], LLR_CODEWORD, 1, 0, 0, inputs[0]));
   track_job(block[0]);
+  wait_started(block[0]);
+  block.push_back(submit(pasid, last_wq, codes[1], LLR_CODEWORD, 1, 0, 0, inputs[1]));
   track_job(block[1]);
   if (kind == END_FAULT) begin
     page = (jobs[block[0]].in_va + 7 * jobs[block[0]].in_len / 10) >> 12;
@@ -635,6 +646,7 @@ task automatic abort_wait_phase(string phase, int unsigned pasid, int unsigned w
     jobs[block[0]].expect_status = ST_FAULT;
   end else begin
     foreach (block[i]) begin
+      if (i == 1 && last_runs) continue;
       jobs[block[i]].allow_aborted = 1;
       jobs[block[i]].expect_status = ST_ABORTED;
     end
@@ -659,29 +671,28 @@ task automatic abort_wait_phase(string phase, int unsigned pasid, int unsigned w
   if (started_since(earlier, now, 0) + started_since(earlier, now, 1) != 0)
     fail($sformatf("tb_abort_wait: %s, a decode started before CB0 ended", phase));
 
-  if (kind == END_FAULT) begin
-    wait_job(block[0]);
-    wait_job(block[1]);
-    if (jobs[block[1]].status != ST_OK)
-      fail($sformatf("tb_abort_wait: %s, last CB %0d ended with status %0d", phase, block[1],
-                     jobs[block[1]].status));
-    else if (jobs[block[1]].record[0][16+FLAG_TB_CRC_PASS])
-      fail($sformatf("tb_abort_wait: %s, last CB %0d passed a block check without CB0's fold",
-                     phase, block[1]));
-  end else begin
-    run_abort(kind == END_WQ_ABORT, kind == END_WQ_ABORT ? wq : row, taken, done);
+  // End CB0 by the phase's means
+  if (kind != END_FAULT) begin
+    run_abort(kind != END_ROW_ABORT, kind == END_ROW_ABORT ? row : wq, taken, done);
     $display("[%0d] tb_abort_wait: %s, command done %0d cycles after it was taken", cycle, phase,
              done - taken);
-    wait_job(block[0]);
-    wait_job(block[1]);
-    foreach (block[i]) begin
-      if (jobs[block[i]].status != ST_ABORTED)
-        fail($sformatf("tb_abort_wait: %s, CB%0d (job %0d) ended with status %0d, expected ABORTED",
-                       phase, i, block[i], jobs[block[i]].status));
-    end
-    cover_hit($sformatf("tb_abort_wait_%0d", kind));
-    release_target(kind == END_WQ_ABORT, kind == END_WQ_ABORT ? wq : row);
   end
+  wait_job(block[0]);
+  wait_job(block[1]);
+  if (kind != END_FAULT && jobs[block[0]].status != ST_ABORTED)
+    fail($sformatf("tb_abort_wait: %s, CB0 (job %0d) ended with status %0d, expected ABORTED",
+                   phase, block[0], jobs[block[0]].status));
+  if (!last_runs && jobs[block[1]].status != ST_ABORTED)
+    fail($sformatf("tb_abort_wait: %s, last CB (job %0d) ended with status %0d, expected ABORTED",
+                   phase, block[1], jobs[block[1]].status));
+  if (last_runs && jobs[block[1]].status != ST_OK)
+    fail($sformatf("tb_abort_wait: %s, last CB %0d ended with status %0d", phase, block[1],
+                   jobs[block[1]].status));
+  else if (last_runs && jobs[block[1]].record[0][16+FLAG_TB_CRC_PASS])
+    fail($sformatf("tb_abort_wait: %s, last CB %0d passed a block check without CB0's fold",
+                   phase, block[1]));
+  cover_hit($sformatf("tb_abort_wait_%0d", kind));
+  if (kind != END_FAULT) release_target(kind != END_ROW_ABORT, kind == END_ROW_ABORT ? row : wq);
   wait_job(other);
   wait_all_done();
 
@@ -703,15 +714,18 @@ task automatic test_tb_abort_wait();
   add_pasid(PASID_B, 8'h10);
   add_pasid(PASID_C, 8'h04);
   add_pasid(PASID_D, 8'h08);
-  abort_wait_phase("work-queue abort", PASID_A, 1, 3, END_WQ_ABORT);
-  abort_wait_phase("row abort", PASID_C, 2, 4, END_ROW_ABORT);
-  abort_wait_phase("input fault", PASID_D, 3, 5, END_FAULT);
+  add_pasid(PASID_E, 8'h60, 64, 1);
+  abort_wait_phase("work-queue abort", PASID_A, 1, 3, END_WQ_ABORT, 1);
+  abort_wait_phase("row abort", PASID_C, 2, 4, END_ROW_ABORT, 2);
+  abort_wait_phase("input fault", PASID_D, 3, 5, END_FAULT, 3);
+  abort_wait_phase("abort of the first CB's queue", PASID_E, 5, 6, END_FIRST_ABORT, 6);
 
   // Run ordinary jobs of every flow
   $display("[%0d] tb_abort_wait: ordinary jobs after the aborts", cycle);
   for (int i = 0; i < 4; i++) begin
     void'(submit(PASID_A, 1, default_code(i % 2 ? 40 : 2048), LLR_CODEWORD));
     void'(submit(PASID_C, 2, default_code(1056, 11), LLR_CODEWORD));
+    void'(submit(PASID_E, 5 + i % 2, default_code(512), LLR_CODEWORD));
   end
   finish_test();
 endtask
