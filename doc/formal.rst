@@ -5,9 +5,10 @@ The formal proofs cover what simulation reaches least often: the order and
 counts of the flop FIFO, the waiting bound of the round-robin arbiter, the
 all-or-nothing commit of the portal, the eviction and invalidation rules of
 the translation cache, the per-flow order of the scheduler over its first
-dispatches and, at a reduced size, across a salt rotation, the per-engine
-record order of the job table with one record per job and both engines
-dispatching, and the progress bound of the DMA burst walker under an
+dispatches and, at a reduced size, across a salt rotation, the per-flow
+record order of the job table with one record per job, its start order over
+two decoder pipelines and the wait of a last CB behind the earlier CBs of its
+context, and the progress bound of the DMA burst walker under an
 environment that may stall. Each proof reads the unchanged RTL into a harness
 in ``dv/formal`` that drives every input freely, constrains the environment
 with a few stated assumptions and checks immediate assertions. SymbiYosys
@@ -93,10 +94,11 @@ unit                  property               statement
                                              that answer's page and entry
 ``lgz_dma_walk``      a_burst_held           a burst that is not taken stays offered,
                                              unchanged
-``lgz_job``           a_record_per_job       the records of each engine never
-                                             outnumber its accepted jobs
-``lgz_job``           a_record_order         the n-th record of each engine is that of
-                                             its n-th accepted job
+``lgz_job``           a_record_per_job       the records of each flow never outnumber
+                                             its accepted jobs
+``lgz_job``           a_record_order         the n-th record of each flow (row, work
+                                             queue and engine) is that of its n-th
+                                             accepted job
 ``lgz_job``           a_record_first         every record's data beat follows its own
                                              command
 ``lgz_job``           a_record_fields        a chosen job's record command and record
@@ -106,6 +108,15 @@ unit                  property               statement
 ``lgz_job``           a_retire_after_record  retirements never outnumber records
 ``lgz_job``           a_retire_order         the retirement after a chosen job's record
                                              names that job's row
+``lgz_job``           a_rdm_one_start        no two rate dematcher starts are taken in
+                                             one cycle
+``lgz_job``           a_rdm_start_order      each rate dematcher start is of a job
+                                             dispatched after the one started before
+``lgz_job``           a_dec_fill_order       each core starts only jobs filled on its
+                                             own pipeline, in dispatch order
+``lgz_job``           a_ctx_read_order       a last CB starts its decode only when no
+                                             earlier CB of its context is filling,
+                                             filled and waiting, or decoding
 ``lgz_sfq``           a_flow_dec,            a chosen flow's jobs leave on either
                       a_flow_enc             engine in arrival order, each once, and
                                              only after they arrived
@@ -123,11 +134,17 @@ channel's ready. The bound therefore holds however long the environment
 stalls. With every answer at once, a walk offers its first burst in its fifth
 cycle.
 
-The job table harness numbers the jobs of each engine in the low five bits of
-their tag, where bit 4 names the engine. The unit never reads the tag (no check
+The job table harness runs the unit with two decoder pipelines and a table of
+four entries (``DEC_NUM`` 2, ``ENTRY_NUM`` 4), so each engine holds at most
+two jobs. It numbers the jobs of each flow in the low four bits of their tag,
+names the flow (engine, row bit 0 and work queue bit 0) in bits 4 to 6, and
+numbers every job in bits 8 to 10. The unit never reads the tag (no check
 covers it) and only copies it into the record, so the numbering restricts no
 behaviour of the unit and names the job of every record. The harness finds a
-chosen job on an engine's start port by the same tag.
+chosen job on a start port by the same tag. It keeps, for every job number,
+whether the job is filling, filled and waiting, or decoding, from the ports
+and from its own copy of the abort target, and a filled job that an abort
+hits counts as ended, as the interface specification says.
 
 The bursts in flight of a cache entry are counted from the ports (a HIT answer
 adds one, ``ret_rd_valid`` and ``ret_wr_valid`` each take one away), not from
@@ -156,20 +173,19 @@ The walker's properties run in simulation in ``lgz_dma_walk_chk`` (in
 ``dv/sva/lgz_dma_chk.sv``), which is bound to each of the seven walkers of the
 memory path and counts the walker's own cycles from its ports as the harness
 does. The job table's properties run in ``lgz_job_chk`` as a_record_order,
-a_record_fields, a_record_first, a_record_done, a_ret_has_job and
-a_ret_order, which follow every job by its tag instead of a chosen one. Both
+a_record_fields, a_record_first, a_record_done, a_ret_has_job, a_ret_order,
+a_rdm_one_start, a_rdm_start_order, a_dec_fill_order and a_ctx_read_order,
+which follow every job by its tag or entry instead of a chosen one, and
+a_ctx_event_order adds the order of the context events inside the unit. Both
 checkers also check the assumptions of their proofs (a_result_granted and
 a_wait_not_woken of the walker, a_rdm_done_order, a_dec_done_order,
 a_enc_done_order and a_rec_done_after_data of the job unit), so every unit and
 top-level test that binds them shows that the assumptions hold there. They held
-in the 16 tests of the ``mem`` group, in the 21 tests of the ``job`` group and
-in the top-level tests ``smoke``, ``fault``, ``invalidate``,
-``reset_mid_traffic``, ``record_fault``, ``abort_drain``, ``random_1``,
-``encode_mixed_1``, ``encode_abort`` and ``encode_back_to_back_busy``. The
-other top-level tests were not run with them. a_burst_held, a_burst_bound and
-a_record_done were seen to fail in simulation on copies of the RTL carrying
-the planted faults ``walk_drop_burst`` and ``walk_lose_install_wake`` (in
-``mem_backpressure``) and ``job_enc_record_dec_head`` (in ``job_enc_mixed``).
+in the 16 tests of the ``mem`` group and in the 35 tests of the ``job``
+group. The top-level tests were run with the release 1.0 job checker, before
+the job unit had two pipelines. a_burst_held and a_burst_bound were seen to
+fail in simulation on copies of the RTL carrying the planted faults
+``walk_drop_burst`` and ``walk_lose_install_wake`` (in ``mem_backpressure``).
 
 The scheduler order properties have no concurrent form in the bound
 checkers. The scheduler testbench checks the same order in simulation with
@@ -199,14 +215,17 @@ other assumptions describe a well-behaved environment:
   page, entry and slot of each answer and its delay, wake-ups of any slot,
   the burst channel's ready and the stop input are free, and no delay is
   bounded.
-* The job table's rate dematcher, core and encoder end their started jobs in
-  start order, as the microarchitecture specification requires of the rate
-  dematcher and the encoder and the job checker checks for all three, and
-  the memory path answers a record write only after its data beat. An engine may
-  hold any number of jobs. Both dispatch ports, the abort, drain and release
-  commands, engine readiness and results, buffer releases and the record and
-  interrupt streams' readiness are free. The harness writes its own job
-  numbers into the tags, which the unit never reads.
+* The job table's rate dematchers, cores and encoder end their started jobs
+  in start order, as the microarchitecture specification requires of the
+  rate dematcher and the encoder and the job checker checks for all five,
+  and the memory path answers a record write only after its data beat. An
+  engine may hold any number of jobs. Both dispatch ports, the abort, drain
+  and release commands, engine readiness and results, buffer releases and
+  the record and interrupt streams' readiness are free. Jobs come from rows
+  0 and 1 and work queues 0 and 1, so that flows meet, and use transport-block
+  contexts 0 and 1. The harness writes its own job numbers into the tags,
+  which the unit never reads, and takes at most seven jobs after a reset, as
+  many as its numbers can tell apart.
 * The scheduler sees a fixed configuration and a fixed PASID per row, and
   the portal never enqueues into a full store.
 * The scheduler's rotation proof fixes the configuration (salt period 1, both
@@ -229,10 +248,10 @@ job                    size                        result
 ``lgz_atc``            4 entries (2 groups of 2),  k-induction, depth 6
                        8 slots, 4-bit counts
 ``lgz_dma_walk``       full size                   unbounded (pdr)
-``lgz_job``            full size, 8 entries, both  bounded, depth 21 (Bitwuzla)
-                       engines
-``lgz_job`` cover      the same                    cover, depth 21, reached at
-                                                   step 20
+``lgz_job``            4 entries, 2 decoder        bounded, depth 23 (Bitwuzla)
+                       pipelines and the encoder
+``lgz_job`` cover      the same                    cover, depth 23, reached at
+                                                   step 22
 ``lgz_sfq``            2 work queues, 2 rows,      bounded, depth 19 (abc bmc3)
                        8 slots, 64 buckets, free
                        bucket, cost and turn end
@@ -307,27 +326,34 @@ in two minutes and gave no answer for the next frame in four more.
 The job table proof, its cover and its planted faults use ``smtbmc`` with
 Bitwuzla, after the job file maps the memories to flops. With the memories
 left to the solver's arrays, Yices needed over a minute for the ninth step,
-and writing one cover trace took several minutes. ``abc bmc3`` needed about
-three minutes for depth 18, where Bitwuzla needs about two for depth 21. The
-cover and fault jobs write only the witness file, because a waveform of this
-model took minutes to write. Both engines can dispatch from the first cycle
-after reset, and the validator takes a job every five or six cycles. Covers
-run by hand (not kept) first reach a record of either engine that passes an
-older job of the other engine at step 15, and the record of an engine's
-second job, dispatched after a job of the other engine, at step 19. The kept
-cover ``c_second_passes`` reaches, at step 20, the record of an engine's
-second job while an older job of the other engine still waits for its record,
-so depth 21 holds two recorded jobs of one engine passing a job of the other.
-The cover job leaves the assertions out.
+and writing one cover trace took several minutes. The cover and fault jobs
+write only the witness file, because a waveform of this model took minutes
+to write. Both engines can dispatch from the first cycle after reset, and
+the validator takes a job every five or six cycles, so a job reaches its
+rate dematcher start at about step 10 and the second decode job at about
+step 16. The kept cover ``c_flow_passes`` reaches, at step 16, the record of
+a job while an older job still waits for its record, which with per-flow
+order is a job of another flow. The kept cover ``c_ctx_other_pipe`` reaches,
+at step 22, the decode start of a last CB on pipeline 1 after the first CB
+of its context was filled and decoded on pipeline 0, so depth 23 holds the
+shortest case of the context wait across the pipelines. The cover job leaves
+the assertions out.
+
+The release 1.0 proof ran the full eight-entry table with one pipeline to
+depth 21. With two pipelines and the context order, a full 16-entry table
+does not reach that depth in minutes, so the proof runs four entries, where
+the reserve rule still leaves each engine two.
 
 In one ``make formal`` run with three jobs at a time, while the machine ran
 about twice as many processes as it has cores, the whole target took 447
 seconds and its jobs 1,260 seconds together. The walker's unbounded proof took
-113 seconds, the job table's proof 229 seconds, its cover 45 seconds and the
-eleven planted faults of the two units 49 seconds together. The walker's
-earlier proof, with the environment that answered at once, took 36 seconds
-when run by hand, and the job table's earlier proof, at depth 14 with the
-encoder's port tied off, 8 seconds.
+113 seconds, the release 1.0 job table's proof 229 seconds, its cover 45
+seconds and the eleven planted faults of the two units 49 seconds together.
+The walker's earlier proof, with the environment that answered at once, took
+36 seconds when run by hand. Run alone by the script of ``make formal``, two
+jobs at a time while the machine ran about half again as many processes as
+it has cores, the two-pipeline job table's proof took 377 seconds to depth
+23, its cover 27 seconds and its seven planted faults 9 to 34 seconds each.
 
 Planted faults
 --------------
@@ -340,7 +366,10 @@ check, which must return a counterexample for that assertion. The bounded
 checks of the fault runs go to depth 10 for the FIFO, 16 for the arbiter, 6 for
 the portal, 8 for the permission table, 20 for the translation cache, where
 an eviction needs five installs, and 16 for the burst walker, the job table
-and the scheduler. The scheduler's fault ``sfq_never_park`` runs on the model
+and the scheduler. The job table's faults ``job_two_rdm_starts``,
+``job_dec_any_pipe`` and ``job_ctx_no_wait`` run to depth 23 (task
+``faults_deep``), because a second decode job reaches its rate dematcher
+start at about step 16 and a last CB its decode start at about step 21. The scheduler's fault ``sfq_never_park`` runs on the model
 with the free bucket, cost and turn end, to depth 18, because with the real
 hash a job is parked only after the first rotation, too late for the fault
 to show within 16 cycles. The fault ``sfq_drop_splice`` runs on the rotation
@@ -402,9 +431,16 @@ job_retire_tail            a_retire_order     the record names the next entry's
                                               row
 job_record_tail            a_record_fields    the record goes to the next entry's
                                               address
-job_enc_record_dec_head    a_record_done      every record takes the decoder's
-                                              oldest entry, also on the encoder's
-                                              turn
+job_record_not_ended       a_record_done      any live entry of an empty flow
+                                              set may retire
+job_flow_ignored           a_record_order     no entry waits for older entries
+                                              of its flow
+job_two_rdm_starts         a_rdm_one_start    a second start is presented on
+                                              another pipeline while one waits
+job_dec_any_pipe           a_dec_fill_order   a core takes a filled job of any
+                                              pipeline
+job_ctx_no_wait            a_ctx_read_order   every entry counts as having no
+                                              earlier context event
 sfq_store_flipped          a_flow_dec         the store writes the descriptor
                                               inverted
 sfq_never_park             a_flow_dec         a job is never parked behind its
@@ -412,13 +448,11 @@ sfq_never_park             a_flow_dec         a job is never parked behind its
 sfq_drop_splice            a_none_lost        the parked list is never spliced
 =========================  =================  ==================================
 
-The four walker faults from ``walk_result_early`` on and
-``job_enc_record_dec_head`` need the freed environment. Applied to the earlier
-harnesses, which answered the walker at once and tied off the encoder's
-dispatch port, none of them was found: ``abc pdr`` proved the earlier walker
-harness on each faulty walker, and ``abc bmc3`` found no counterexample in the
-earlier job table harness to depth 14. These runs were made by hand and are
-not kept.
+The four walker faults from ``walk_result_early`` on need the freed
+environment. Applied to the earlier
+harness, which answered the walker at once, none of them was found: ``abc
+pdr`` proved the earlier walker harness on each faulty walker. These runs
+were made by hand and are not kept.
 
 What is left out
 ----------------
@@ -435,9 +469,15 @@ What is left out
   bounds the walker's delay after each answer and not the waits for
   translations, reservations or a busy bus, which the proof leaves unbounded.
   The rest of the DMA engine has no proof.
-* The job table proof is bounded at 21 cycles. It shows that no record is
-  duplicated, early or out of its engine's order within that depth, but not
-  that every accepted job is recorded in the end.
+* The job table proof is bounded at 23 cycles and runs four entries. It
+  shows that no record is duplicated, early or out of its flow's order, and
+  that starts keep their order, within that depth, but not that every
+  accepted job is recorded in the end. Within 23 cycles a last CB waits for
+  at most one earlier CB of its context. The folds themselves (their order
+  and the value a last CB reads) are not in the proof: the unit's context
+  event order is checked by a_ctx_event_order in simulation, and the value
+  against the testbench's reference fold. A full table of 16 entries is
+  checked in simulation only (``job_full_table``).
 * The scheduler proof runs at 2 work queues, 2 rows, 8 slots and 64 buckets
   per work queue, and its descriptors vary only in the tag, the half-iteration
   count and the overlap bit. It is bounded at 19 cycles, within which only the

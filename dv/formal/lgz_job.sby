@@ -2,22 +2,26 @@
 bmc
 cover
 faults
+faults_deep
 
 [options]
 bmc: mode bmc
-bmc: depth 21
+bmc: depth 23
 cover: mode cover
-cover: depth 21
+cover: depth 23
 cover: vcd off
 faults: mode bmc
 faults: depth 16
 faults: vcd off
+faults_deep: mode bmc
+faults_deep: depth 23
+faults_deep: vcd off
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang --top lgz_job_prop lgz_ram_1r1w.v lgz_job_order.v lgz_job_check.v lgz_job_rec.v lgz_job.v lgz_job_prop.sv
+read_slang --top lgz_job_prop lgz_ram_1r1w.v lgz_job_order.v lgz_job_ctx.v lgz_job_check.v lgz_job_rec.v lgz_job.v lgz_job_prop.sv
 prep -top lgz_job_prop
 # Reach the covers without the assertions, which a cover trace need not keep
 cover: delete t:$check r:FLAVOR=assert %i
@@ -31,6 +35,7 @@ opt_clean
 [files]
 ../../rtl/common/lgz_ram_1r1w.v
 ../../rtl/job/lgz_job_order.v
+../../rtl/job/lgz_job_ctx.v
 ../../rtl/job/lgz_job_check.v
 ../../rtl/job/lgz_job_rec.v
 ../../rtl/job/lgz_job.v

@@ -21,22 +21,24 @@ module lgz_job_prop (
     input logic [7:0] cmd_index,
     input logic [10:0] cfg_err_vector,
     input logic cfg_err_enable,
-    input logic rdm_start_ready,
-    input logic rdm_done_pick,
-    input logic [1:0] rdm_done_status,
-    input logic [7:0] rdm_done_stream,
-    input logic [31:0] rdm_done_bytes,
-    input logic [63:0] rdm_done_addr,
-    input logic dec_start_ready,
-    input logic dec_buf_free,
-    input logic dec_buf_free_idx,
-    input logic dec_done_pick,
-    input logic [1:0] dec_done_status,
-    input logic [3:0] dec_done_flags,
-    input logic [4:0] dec_done_half_iters,
-    input logic [31:0] dec_done_cycles,
-    input logic [31:0] dec_done_bytes,
-    input logic [63:0] dec_done_addr,
+    input logic [1:0] rdm_start_ready,
+    input logic [1:0] rdm_done_pick,
+    input logic [3:0] rdm_done_status,
+    input logic [15:0] rdm_done_stream,
+    input logic [63:0] rdm_done_bytes,
+    input logic [127:0] rdm_done_addr,
+    input logic [1:0] dec_start_ready,
+    input logic [1:0] dec_buf_free,
+    input logic [1:0] dec_buf_free_idx,
+    input logic [1:0] dec_done_pick,
+    input logic [3:0] dec_done_status,
+    input logic [7:0] dec_done_flags,
+    input logic [9:0] dec_done_half_iters,
+    input logic [63:0] dec_done_cycles,
+    input logic [63:0] dec_done_bytes,
+    input logic [127:0] dec_done_addr,
+    input logic [47:0] dec_done_crc,
+    input logic [47:0] dec_done_shift,
     input logic enc_start_ready,
     input logic enc_done_pick,
     input logic [1:0] enc_done_status,
@@ -53,6 +55,9 @@ module lgz_job_prop (
     input logic irq_ready,
     input logic pick
 );
+  localparam int DEC_NUM = 2;
+  localparam int ENTRY_NUM = 4;
+
   logic dec_disp_ready;
   logic enc_disp_ready;
   logic ret_valid;
@@ -70,35 +75,38 @@ module lgz_job_prop (
   logic [3:0] jlog_reason;
   logic [2:0] jlog_wq;
   logic [19:0] jlog_pasid;
-  logic rdm_start_valid;
-  logic [2:0] rdm_start_job;
-  logic rdm_start_buf;
-  logic [511:0] rdm_start_desc;
-  logic [19:0] rdm_start_pasid;
-  logic rdm_start_priv;
-  logic rdm_done_valid;
-  logic [2:0] rdm_done_job;
-  logic rdm_cancel;
-  logic [2:0] rdm_cancel_job;
-  logic dec_start_valid;
-  logic [2:0] dec_start_job;
-  logic dec_start_buf;
-  logic [511:0] dec_start_desc;
-  logic [19:0] dec_start_pasid;
-  logic dec_start_priv;
-  logic dec_done_valid;
-  logic [2:0] dec_done_job;
-  logic dec_cancel;
-  logic [2:0] dec_cancel_job;
+  logic [1:0] rdm_start_valid;
+  logic [7:0] rdm_start_job;
+  logic [1:0] rdm_start_buf;
+  logic [1023:0] rdm_start_desc;
+  logic [39:0] rdm_start_pasid;
+  logic [1:0] rdm_start_priv;
+  logic [1:0] rdm_done_valid;
+  logic [7:0] rdm_done_job;
+  logic [1:0] rdm_cancel;
+  logic [7:0] rdm_cancel_job;
+  logic [1:0] dec_start_valid;
+  logic [7:0] dec_start_job;
+  logic [1:0] dec_start_buf;
+  logic [1023:0] dec_start_desc;
+  logic [39:0] dec_start_pasid;
+  logic [1:0] dec_start_priv;
+  logic [47:0] dec_start_ctx;
+  logic [1:0] dec_done_valid;
+  logic [7:0] dec_done_job;
+  logic [1:0] dec_cancel;
+  logic [7:0] dec_cancel_job;
+  logic [1:0] stat_dec_start;
+  logic [1:0] stat_dec_busy;
   logic enc_start_valid;
-  logic [2:0] enc_start_job;
+  logic [3:0] enc_start_job;
   logic [511:0] enc_start_desc;
   logic [19:0] enc_start_pasid;
   logic enc_start_priv;
   logic enc_done_valid;
-  logic [2:0] enc_done_job;
+  logic [3:0] enc_done_job;
   logic enc_cancel;
-  logic [2:0] enc_cancel_job;
+  logic [3:0] enc_cancel_job;
   logic [511:0] dec_desc;
   logic [511:0] enc_desc;
   logic rec_cmd_valid;
@@ -114,111 +122,119 @@ module lgz_job_prop (
   logic [10:0] irq_vector;
   logic [19:0] irq_pasid;
 
-  lgz_job u_job (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .dec_disp_valid    (dec_disp_valid),
-      .dec_disp_ready    (dec_disp_ready),
-      .dec_disp_desc     (dec_desc),
-      .dec_disp_handle   (dec_disp_handle),
-      .dec_disp_pasid    (dec_disp_pasid),
-      .dec_disp_priv     (dec_disp_priv),
-      .dec_disp_wq       (dec_disp_wq),
-      .enc_disp_valid    (enc_disp_valid),
-      .enc_disp_ready    (enc_disp_ready),
-      .enc_disp_desc     (enc_desc),
-      .enc_disp_handle   (enc_disp_handle),
-      .enc_disp_pasid    (enc_disp_pasid),
-      .enc_disp_priv     (enc_disp_priv),
-      .enc_disp_wq       (enc_disp_wq),
-      .ret_valid         (ret_valid),
-      .ret_handle        (ret_handle),
-      .blk_valid         (blk_valid),
-      .blk_is_wq         (blk_is_wq),
-      .blk_index         (blk_index),
-      .cmd_valid         (cmd_valid),
-      .cmd_op            (cmd_op),
-      .cmd_is_wq         (cmd_is_wq),
-      .cmd_index         (cmd_index),
-      .cmd_busy          (cmd_busy),
-      .cmd_done          (cmd_done),
-      .cfg_err_vector    (cfg_err_vector),
-      .cfg_err_enable    (cfg_err_enable),
-      .ev_record         (ev_record),
-      .ev_status         (ev_status),
-      .ev_half_iters     (ev_half_iters),
-      .jlog_valid        (jlog_valid),
-      .jlog_code         (jlog_code),
-      .jlog_reason       (jlog_reason),
-      .jlog_wq           (jlog_wq),
-      .jlog_pasid        (jlog_pasid),
-      .rdm_start_valid   (rdm_start_valid),
-      .rdm_start_ready   (rdm_start_ready),
-      .rdm_start_job     (rdm_start_job),
-      .rdm_start_buf     (rdm_start_buf),
-      .rdm_start_desc    (rdm_start_desc),
-      .rdm_start_pasid   (rdm_start_pasid),
-      .rdm_start_priv    (rdm_start_priv),
-      .rdm_done_valid    (rdm_done_valid),
-      .rdm_done_job      (rdm_done_job),
-      .rdm_done_status   (rdm_done_status),
-      .rdm_done_stream   (rdm_done_stream),
-      .rdm_done_bytes    (rdm_done_bytes),
-      .rdm_done_addr     (rdm_done_addr),
-      .rdm_cancel        (rdm_cancel),
-      .rdm_cancel_job    (rdm_cancel_job),
-      .dec_start_valid   (dec_start_valid),
-      .dec_start_ready   (dec_start_ready),
-      .dec_start_job     (dec_start_job),
-      .dec_start_buf     (dec_start_buf),
-      .dec_start_desc    (dec_start_desc),
-      .dec_start_pasid   (dec_start_pasid),
-      .dec_start_priv    (dec_start_priv),
-      .dec_buf_free      (dec_buf_free),
-      .dec_buf_free_idx  (dec_buf_free_idx),
-      .dec_done_valid    (dec_done_valid),
-      .dec_done_job      (dec_done_job),
-      .dec_done_status   (dec_done_status),
-      .dec_done_flags    (dec_done_flags),
+  lgz_job #(
+      .DEC_NUM  (DEC_NUM),
+      .ENTRY_NUM(ENTRY_NUM)
+  ) u_job (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dec_disp_valid     (dec_disp_valid),
+      .dec_disp_ready     (dec_disp_ready),
+      .dec_disp_desc      (dec_desc),
+      .dec_disp_handle    (dec_disp_handle),
+      .dec_disp_pasid     (dec_disp_pasid),
+      .dec_disp_priv      (dec_disp_priv),
+      .dec_disp_wq        (dec_disp_wq),
+      .enc_disp_valid     (enc_disp_valid),
+      .enc_disp_ready     (enc_disp_ready),
+      .enc_disp_desc      (enc_desc),
+      .enc_disp_handle    (enc_disp_handle),
+      .enc_disp_pasid     (enc_disp_pasid),
+      .enc_disp_priv      (enc_disp_priv),
+      .enc_disp_wq        (enc_disp_wq),
+      .ret_valid          (ret_valid),
+      .ret_handle         (ret_handle),
+      .blk_valid          (blk_valid),
+      .blk_is_wq          (blk_is_wq),
+      .blk_index          (blk_index),
+      .cmd_valid          (cmd_valid),
+      .cmd_op             (cmd_op),
+      .cmd_is_wq          (cmd_is_wq),
+      .cmd_index          (cmd_index),
+      .cmd_busy           (cmd_busy),
+      .cmd_done           (cmd_done),
+      .cfg_err_vector     (cfg_err_vector),
+      .cfg_err_enable     (cfg_err_enable),
+      .ev_record          (ev_record),
+      .ev_status          (ev_status),
+      .ev_half_iters      (ev_half_iters),
+      .jlog_valid         (jlog_valid),
+      .jlog_code          (jlog_code),
+      .jlog_reason        (jlog_reason),
+      .jlog_wq            (jlog_wq),
+      .jlog_pasid         (jlog_pasid),
+      .rdm_start_valid    (rdm_start_valid),
+      .rdm_start_ready    (rdm_start_ready),
+      .rdm_start_job      (rdm_start_job),
+      .rdm_start_buf      (rdm_start_buf),
+      .rdm_start_desc     (rdm_start_desc),
+      .rdm_start_pasid    (rdm_start_pasid),
+      .rdm_start_priv     (rdm_start_priv),
+      .rdm_done_valid     (rdm_done_valid),
+      .rdm_done_job       (rdm_done_job),
+      .rdm_done_status    (rdm_done_status),
+      .rdm_done_stream    (rdm_done_stream),
+      .rdm_done_bytes     (rdm_done_bytes),
+      .rdm_done_addr      (rdm_done_addr),
+      .rdm_cancel         (rdm_cancel),
+      .rdm_cancel_job     (rdm_cancel_job),
+      .dec_start_valid    (dec_start_valid),
+      .dec_start_ready    (dec_start_ready),
+      .dec_start_job      (dec_start_job),
+      .dec_start_buf      (dec_start_buf),
+      .dec_start_desc     (dec_start_desc),
+      .dec_start_pasid    (dec_start_pasid),
+      .dec_start_priv     (dec_start_priv),
+      .dec_start_ctx      (dec_start_ctx),
+      .dec_buf_free       (dec_buf_free),
+      .dec_buf_free_idx   (dec_buf_free_idx),
+      .dec_done_valid     (dec_done_valid),
+      .dec_done_job       (dec_done_job),
+      .dec_done_status    (dec_done_status),
+      .dec_done_flags     (dec_done_flags),
       .dec_done_half_iters(dec_done_half_iters),
-      .dec_done_cycles   (dec_done_cycles),
-      .dec_done_bytes    (dec_done_bytes),
-      .dec_done_addr     (dec_done_addr),
-      .dec_cancel        (dec_cancel),
-      .dec_cancel_job    (dec_cancel_job),
-      .enc_start_valid   (enc_start_valid),
-      .enc_start_ready   (enc_start_ready),
-      .enc_start_job     (enc_start_job),
-      .enc_start_desc    (enc_start_desc),
-      .enc_start_pasid   (enc_start_pasid),
-      .enc_start_priv    (enc_start_priv),
-      .enc_done_valid    (enc_done_valid),
-      .enc_done_job      (enc_done_job),
-      .enc_done_status   (enc_done_status),
-      .enc_done_stream   (enc_done_stream),
-      .enc_done_cycles   (enc_done_cycles),
-      .enc_done_bytes    (enc_done_bytes),
-      .enc_done_addr     (enc_done_addr),
-      .enc_cancel        (enc_cancel),
-      .enc_cancel_job    (enc_cancel_job),
-      .rec_cmd_valid     (rec_cmd_valid),
-      .rec_cmd_ready     (rec_cmd_ready),
-      .rec_cmd_pasid     (rec_cmd_pasid),
-      .rec_cmd_priv      (rec_cmd_priv),
-      .rec_cmd_addr      (rec_cmd_addr),
-      .rec_cmd_len       (rec_cmd_len),
-      .rec_wr_valid      (rec_wr_valid),
-      .rec_wr_ready      (rec_wr_ready),
-      .rec_wr_data       (rec_wr_data),
-      .rec_done_valid    (rec_done_valid),
-      .rec_done_status   (rec_done_status),
-      .rec_done_bytes    (rec_done_bytes),
-      .rec_done_addr     (rec_done_addr),
-      .rec_cancel        (rec_cancel),
-      .irq_valid         (irq_valid),
-      .irq_ready         (irq_ready),
-      .irq_vector        (irq_vector),
-      .irq_pasid         (irq_pasid)
+      .dec_done_cycles    (dec_done_cycles),
+      .dec_done_bytes     (dec_done_bytes),
+      .dec_done_addr      (dec_done_addr),
+      .dec_done_crc       (dec_done_crc),
+      .dec_done_shift     (dec_done_shift),
+      .dec_cancel         (dec_cancel),
+      .dec_cancel_job     (dec_cancel_job),
+      .stat_dec_start     (stat_dec_start),
+      .stat_dec_busy      (stat_dec_busy),
+      .enc_start_valid    (enc_start_valid),
+      .enc_start_ready    (enc_start_ready),
+      .enc_start_job      (enc_start_job),
+      .enc_start_desc     (enc_start_desc),
+      .enc_start_pasid    (enc_start_pasid),
+      .enc_start_priv     (enc_start_priv),
+      .enc_done_valid     (enc_done_valid),
+      .enc_done_job       (enc_done_job),
+      .enc_done_status    (enc_done_status),
+      .enc_done_stream    (enc_done_stream),
+      .enc_done_cycles    (enc_done_cycles),
+      .enc_done_bytes     (enc_done_bytes),
+      .enc_done_addr      (enc_done_addr),
+      .enc_cancel         (enc_cancel),
+      .enc_cancel_job     (enc_cancel_job),
+      .rec_cmd_valid      (rec_cmd_valid),
+      .rec_cmd_ready      (rec_cmd_ready),
+      .rec_cmd_pasid      (rec_cmd_pasid),
+      .rec_cmd_priv       (rec_cmd_priv),
+      .rec_cmd_addr       (rec_cmd_addr),
+      .rec_cmd_len        (rec_cmd_len),
+      .rec_wr_valid       (rec_wr_valid),
+      .rec_wr_ready       (rec_wr_ready),
+      .rec_wr_data        (rec_wr_data),
+      .rec_done_valid     (rec_done_valid),
+      .rec_done_status    (rec_done_status),
+      .rec_done_bytes     (rec_done_bytes),
+      .rec_done_addr      (rec_done_addr),
+      .rec_cancel         (rec_cancel),
+      .irq_valid          (irq_valid),
+      .irq_ready          (irq_ready),
+      .irq_vector         (irq_vector),
+      .irq_pasid          (irq_pasid)
   );
 
   logic started;
@@ -228,31 +244,44 @@ module lgz_job_prop (
   always @(posedge clk) started <= 1'b1;
   always @(*) if (!started) assume (!rst_n);
 
-  // Engines: each ends its started jobs in start order. A queue of eight
-  // holds every job that the table can start, so no count is assumed.
-  localparam int ENGINES = 3;
-  localparam int RDM = 0;
-  localparam int DEC = 1;
-  localparam int ENC = 2;
+  // Rows 0 and 1 and work queues 0 and 1 only, so that flows meet
+  always @(*) begin
+    assume (dec_disp_handle[7:1] == 7'd0);
+    assume (enc_disp_handle[7:1] == 7'd0);
+    assume (dec_disp_wq[2:1] == 2'd0);
+    assume (enc_disp_wq[2:1] == 2'd0);
+  end
 
-  logic [ENGINES-1:0][7:0][2:0] held_job;
-  logic [ENGINES-1:0][3:0] held_count;
+  // Engines: each ends its started jobs in start order. A queue of four
+  // holds every job that the table can start, so no count is assumed.
+  // Engines 0 and 1 are the rate dematchers, 2 and 3 the cores, 4 the encoder.
+  localparam int ENGINES = 5;
+  localparam int ENC = 4;
+
+  logic [ENGINES-1:0][3:0][3:0] held_job;
+  logic [ENGINES-1:0][2:0] held_count;
   logic [ENGINES-1:0] engine_take;
   logic [ENGINES-1:0] engine_done;
-  logic [ENGINES-1:0][2:0] engine_start_job;
+  logic [ENGINES-1:0][3:0] engine_start_job;
+  logic [ENGINES-1:0] engine_pick;
 
-  assign engine_take = {enc_start_valid && enc_start_ready, dec_start_valid && dec_start_ready,
-                        rdm_start_valid && rdm_start_ready};
-  assign engine_start_job[RDM] = rdm_start_job;
-  assign engine_start_job[DEC] = dec_start_job;
+  assign engine_take = {enc_start_valid && enc_start_ready, dec_start_valid & dec_start_ready,
+                        rdm_start_valid & rdm_start_ready};
+  assign engine_start_job[0] = rdm_start_job[3:0];
+  assign engine_start_job[1] = rdm_start_job[7:4];
+  assign engine_start_job[2] = dec_start_job[3:0];
+  assign engine_start_job[3] = dec_start_job[7:4];
   assign engine_start_job[ENC] = enc_start_job;
-  assign engine_done = {enc_done_pick && (held_count[ENC] != 4'd0),
-                        dec_done_pick && (held_count[DEC] != 4'd0),
-                        rdm_done_pick && (held_count[RDM] != 4'd0)};
-  assign rdm_done_valid = engine_done[RDM];
-  assign rdm_done_job = held_job[RDM][0];
-  assign dec_done_valid = engine_done[DEC];
-  assign dec_done_job = held_job[DEC][0];
+  assign engine_pick = {enc_done_pick, dec_done_pick, rdm_done_pick};
+
+  always @(*) begin
+    for (int e = 0; e < ENGINES; e++) engine_done[e] = engine_pick[e] && (held_count[e] != 3'd0);
+  end
+
+  assign rdm_done_valid = engine_done[1:0];
+  assign rdm_done_job = {held_job[1][0], held_job[0][0]};
+  assign dec_done_valid = engine_done[3:2];
+  assign dec_done_job = {held_job[3][0], held_job[2][0]};
   assign enc_done_valid = engine_done[ENC];
   assign enc_done_job = held_job[ENC][0];
 
@@ -261,7 +290,7 @@ module lgz_job_prop (
       held_count <= '0;
     end else begin
       for (int e = 0; e < ENGINES; e++) begin
-        held_count[e] <= held_count[e] - 4'(engine_done[e]) + 4'(engine_take[e]);
+        held_count[e] <= held_count[e] - 3'(engine_done[e]) + 3'(engine_take[e]);
       end
     end
   end
@@ -269,10 +298,10 @@ module lgz_job_prop (
   always @(posedge clk) begin
     for (int e = 0; e < ENGINES; e++) begin
       if (engine_done[e]) begin
-        for (int k = 0; k < 7; k++) held_job[e][k] <= held_job[e][k+1];
-        if (engine_take[e]) held_job[e][3'(held_count[e]-4'd1)] <= engine_start_job[e];
+        for (int k = 0; k < 3; k++) held_job[e][k] <= held_job[e][k+1];
+        if (engine_take[e]) held_job[e][2'(held_count[e]-3'd1)] <= engine_start_job[e];
       end else if (engine_take[e]) begin
-        held_job[e][3'(held_count[e])] <= engine_start_job[e];
+        held_job[e][2'(held_count[e])] <= engine_start_job[e];
       end
     end
   end
@@ -296,35 +325,43 @@ module lgz_job_prop (
     end
   end
 
-  // Number every job in its tag. The unit never reads the tag and only copies
-  // it into the record, so this leaves every behaviour of the unit possible
-  // and names the job of each record.
+  // Number every job in its tag: bits [3:0] count the jobs of its flow (row,
+  // work queue and engine, named in bits [6:4]), bits [10:8] count all jobs.
+  // The unit never reads the tag and only copies it into the record, so this
+  // leaves every behaviour of the unit possible and names the job of each
+  // record. Contexts 0 and 1 only, so that CBs of one context meet.
   localparam int TAG_LSB = 192;
   localparam int REC_TAG_LSB = 160;
   localparam int REC_PASID_LSB = 192;
+  localparam int TB_CTX_LSB = 24;
+  localparam int SLOTS = 8;
 
   logic dec_accept;
   logic enc_accept;
-  logic [4:0] dec_accepted;
-  logic [4:0] enc_accepted;
+  logic [2:0] dec_flow;
+  logic [2:0] enc_flow;
+  logic [7:0][3:0] flow_accepted;
+  logic [7:0][3:0] flow_recorded;
+  logic [2:0] accepted;
 
   assign dec_accept = dec_disp_valid && dec_disp_ready;
   assign enc_accept = enc_disp_valid && enc_disp_ready;
+  assign dec_flow = {1'b0, dec_disp_handle[0], dec_disp_wq[0]};
+  assign enc_flow = {1'b1, enc_disp_handle[0], enc_disp_wq[0]};
 
   always @(*) begin
     dec_desc = dec_disp_desc;
-    dec_desc[TAG_LSB+:5] = {1'b0, dec_accepted[3:0]};
+    dec_desc[TB_CTX_LSB+1+:3] = 3'd0;
+    dec_desc[TAG_LSB+:11] = {accepted, 1'b0, dec_flow, flow_accepted[dec_flow]};
     enc_desc = enc_disp_desc;
-    enc_desc[TAG_LSB+:5] = {1'b1, enc_accepted[3:0]};
+    enc_desc[TAG_LSB+:11] = {accepted, 1'b0, enc_flow, flow_accepted[enc_flow]};
   end
 
-  // Count accepted jobs, records and retirements per engine
+  // Count accepted jobs, records and retirements per flow
   logic command;
   logic record;
-  logic record_enc;
+  logic [2:0] record_flow;
   logic [3:0] record_number;
-  logic [4:0] dec_records;
-  logic [4:0] enc_records;
   logic [4:0] records;
   logic [4:0] retired;
   logic command_open;
@@ -333,23 +370,25 @@ module lgz_job_prop (
 
   assign command = rec_cmd_valid && rec_cmd_ready;
   assign record = rec_wr_valid && rec_wr_ready;
-  assign record_enc = rec_wr_data[REC_TAG_LSB+4];
+  assign record_flow = rec_wr_data[REC_TAG_LSB+4+:3];
   assign record_number = rec_wr_data[REC_TAG_LSB+:4];
-  assign records = dec_records + enc_records;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_accepted <= '0;
-      enc_accepted <= '0;
-      dec_records <= '0;
-      enc_records <= '0;
+      flow_accepted <= '0;
+      flow_recorded <= '0;
+      accepted <= '0;
+      records <= '0;
       retired <= '0;
       command_open <= 1'b0;
     end else begin
-      dec_accepted <= dec_accepted + 5'(dec_accept);
-      enc_accepted <= enc_accepted + 5'(enc_accept);
-      if (record && !record_enc) dec_records <= dec_records + 5'd1;
-      if (record && record_enc) enc_records <= enc_records + 5'd1;
+      if (dec_accept) flow_accepted[dec_flow] <= flow_accepted[dec_flow] + 4'd1;
+      if (enc_accept) flow_accepted[enc_flow] <= flow_accepted[enc_flow] + 4'd1;
+      if (dec_accept || enc_accept) accepted <= accepted + 3'd1;
+      if (record) begin
+        flow_recorded[record_flow] <= flow_recorded[record_flow] + 4'd1;
+        records <= records + 5'd1;
+      end
       retired <= retired + 5'(ret_valid);
       if (command) command_open <= 1'b1;
       else if (record) command_open <= 1'b0;
@@ -365,16 +404,16 @@ module lgz_job_prop (
 
   // Follow one chosen job of either engine to its record and its retirement
   logic watching;
-  logic watch_enc;
+  logic [2:0] watch_flow;
   logic [3:0] watch_number;
   logic [7:0] watch_handle;
   logic [19:0] watch_pasid;
   logic [63:0] watch_addr;
   logic watch_recorded;
   logic watch_record;
-  logic [4:0] watch_other;
+  logic [2:0] watch_total;
 
-  assign watch_record = watching && !watch_recorded && record && (record_enc == watch_enc) &&
+  assign watch_record = watching && !watch_recorded && record && (record_flow == watch_flow) &&
                         (record_number == watch_number);
 
   always @(posedge clk or negedge rst_n) begin
@@ -385,12 +424,12 @@ module lgz_job_prop (
       watch_recorded <= 1'b0;
       if ((dec_accept || enc_accept) && pick) begin
         watching <= 1'b1;
-        watch_enc <= enc_accept;
-        watch_number <= enc_accept ? enc_accepted[3:0] : dec_accepted[3:0];
+        watch_flow <= enc_accept ? enc_flow : dec_flow;
+        watch_number <= enc_accept ? flow_accepted[enc_flow] : flow_accepted[dec_flow];
         watch_handle <= enc_accept ? enc_disp_handle : dec_disp_handle;
         watch_pasid <= enc_accept ? enc_disp_pasid : dec_disp_pasid;
         watch_addr <= enc_accept ? enc_disp_desc[448+:64] : dec_disp_desc[448+:64];
-        watch_other <= enc_accept ? dec_accepted : enc_accepted;
+        watch_total <= accepted;
       end
     end else begin
       if (watch_record) watch_recorded <= 1'b1;
@@ -400,17 +439,20 @@ module lgz_job_prop (
 
   // Mark the engines that hold the chosen job, found by its tag at their start
   logic [ENGINES-1:0] watch_held;
-  logic [ENGINES-1:0][2:0] watch_entry;
+  logic [ENGINES-1:0][3:0] watch_entry;
   logic [ENGINES-1:0] watch_start;
-  logic [ENGINES-1:0][4:0] engine_start_tag;
+  logic [ENGINES-1:0][6:0] engine_start_tag;
 
-  assign engine_start_tag[RDM] = rdm_start_desc[TAG_LSB+:5];
-  assign engine_start_tag[DEC] = dec_start_desc[TAG_LSB+:5];
-  assign engine_start_tag[ENC] = enc_start_desc[TAG_LSB+:5];
+  assign engine_start_tag[0] = rdm_start_desc[TAG_LSB+:7];
+  assign engine_start_tag[1] = rdm_start_desc[512+TAG_LSB+:7];
+  assign engine_start_tag[2] = dec_start_desc[TAG_LSB+:7];
+  assign engine_start_tag[3] = dec_start_desc[512+TAG_LSB+:7];
+  assign engine_start_tag[ENC] = enc_start_desc[TAG_LSB+:7];
 
   always @(*) begin
     for (int e = 0; e < ENGINES; e++) begin
-      watch_start[e] = watching && engine_take[e] && (engine_start_tag[e] == {watch_enc, watch_number});
+      watch_start[e] = watching && engine_take[e] &&
+                       (engine_start_tag[e] == {watch_flow, watch_number});
     end
   end
 
@@ -432,14 +474,132 @@ module lgz_job_prop (
     end
   end
 
+  // Follow every decode job by its number: its context, its pipeline and
+  // where it is, so that a last CB's decode start can be checked against
+  // the earlier CBs of its context
+  logic [SLOTS-1:0] slot_tb;
+  logic [SLOTS-1:0] slot_ctx;
+  logic [SLOTS-1:0][7:0] slot_handle;
+  logic [SLOTS-1:0][2:0] slot_wq;
+  logic [SLOTS-1:0] slot_filling;
+  logic [SLOTS-1:0] slot_filled;
+  logic [SLOTS-1:0] slot_decoding;
+  logic [SLOTS-1:0] slot_pipe;
+  logic [SLOTS-1:0] slot_hit;
+  logic [SLOTS-1:0] slot_stopped;
+  logic [SLOTS-1:0] slot_held;
+  logic [3:0] rdm_last;
+  logic [1:0][3:0] dec_last;
+  logic [1:0][2:0] rdm_take_number;
+  logic [1:0][2:0] dec_take_number;
+  logic [1:0][2:0] rdm_done_number;
+  logic [1:0][2:0] dec_done_number;
+  logic [1:0] rdm_take;
+  logic [1:0] dec_take;
+  logic [1:0] dec_take_last;
+  logic [1:0] dec_take_ctx;
+  logic abort_mode;
+  logic [ENTRY_NUM-1:0][2:0] entry_number;
+
+  assign rdm_take = rdm_start_valid & rdm_start_ready;
+  assign dec_take = dec_start_valid & dec_start_ready;
+
+  always @(*) begin
+    for (int p = 0; p < DEC_NUM; p++) begin
+      rdm_take_number[p] = rdm_start_desc[p*512+TAG_LSB+8+:3];
+      dec_take_number[p] = dec_start_desc[p*512+TAG_LSB+8+:3];
+      rdm_done_number[p] = entry_number[rdm_done_job[p*4+:2]];
+      dec_done_number[p] = entry_number[dec_done_job[p*4+:2]];
+      dec_take_last[p] = dec_start_desc[p*512+22] && dec_start_desc[p*512+19] &&
+                         !dec_start_desc[p*512+18];
+      dec_take_ctx[p] = dec_start_desc[p*512+TB_CTX_LSB];
+    end
+    for (int n = 0; n < SLOTS; n++) begin
+      slot_hit[n] = blk_valid && abort_mode &&
+                    (blk_is_wq ? (slot_wq[n] == blk_index[2:0]) : (slot_handle[n] == blk_index));
+      slot_held[n] = slot_filling[n] || (slot_filled[n] && !slot_hit[n]) || slot_decoding[n];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_filling <= '0;
+      slot_filled <= '0;
+      slot_decoding <= '0;
+      slot_stopped <= '0;
+      abort_mode <= 1'b0;
+      rdm_last <= '0;
+      dec_last <= '0;
+    end else begin
+      if (cmd_valid && (cmd_op != 2'd0)) abort_mode <= (cmd_op == 2'd1);
+      // An abort hit stays with the job, as it does in the unit
+      slot_stopped <= slot_stopped | slot_hit;
+      if (dec_accept || enc_accept) slot_stopped[accepted] <= 1'b0;
+      for (int n = 0; n < SLOTS; n++) begin
+        if (slot_filled[n] && slot_hit[n]) slot_filled[n] <= 1'b0;
+      end
+      for (int p = 0; p < DEC_NUM; p++) begin
+        if (rdm_done_valid[p]) begin
+          slot_filling[rdm_done_number[p]] <= 1'b0;
+          slot_filled[rdm_done_number[p]] <= (rdm_done_status[p*2+:2] == 2'd0) &&
+              !slot_hit[rdm_done_number[p]] && !slot_stopped[rdm_done_number[p]];
+        end
+        if (dec_done_valid[p]) slot_decoding[dec_done_number[p]] <= 1'b0;
+        if (rdm_take[p]) begin
+          slot_filling[rdm_take_number[p]] <= 1'b1;
+          slot_pipe[rdm_take_number[p]] <= p[0];
+          rdm_last <= {1'b1, rdm_take_number[p]};
+        end
+        if (dec_take[p]) begin
+          slot_filled[dec_take_number[p]] <= 1'b0;
+          slot_decoding[dec_take_number[p]] <= 1'b1;
+          dec_last[p] <= {1'b1, dec_take_number[p]};
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dec_accept) begin
+      slot_tb[accepted] <= dec_disp_desc[22];
+      slot_ctx[accepted] <= dec_disp_desc[TB_CTX_LSB];
+      slot_handle[accepted] <= dec_disp_handle;
+      slot_wq[accepted] <= dec_disp_wq;
+    end
+    if (enc_accept) slot_tb[accepted] <= 1'b0;
+    for (int p = 0; p < DEC_NUM; p++) begin
+      if (rdm_take[p]) entry_number[rdm_start_job[p*4+:2]] <= rdm_take_number[p];
+    end
+  end
+
+  // An earlier CB of the same context still held by a pipeline
+  function automatic logic earlier_held(logic [2:0] number, logic ctx);
+    earlier_held = 1'b0;
+    for (int n = 0; n < SLOTS; n++) begin
+      if ((3'(n) < number) && slot_tb[n] && (slot_ctx[n] == ctx) && slot_held[n]) earlier_held = 1'b1;
+    end
+  endfunction
+
+  // Decode starts per pipeline: in fill order, and a last CB after every
+  // earlier CB of its context
+  logic [1:0] fill_order_ok;
+  logic [1:0] ctx_read_ok;
+
+  always @(*) begin
+    for (int p = 0; p < DEC_NUM; p++) begin
+      fill_order_ok[p] = !dec_take[p] || ((slot_pipe[dec_take_number[p]] == p[0]) &&
+                                          (!dec_last[p][3] || (dec_take_number[p] > dec_last[p][2:0])));
+      ctx_read_ok[p] = !(dec_take[p] && dec_take_last[p]) ||
+                       !earlier_held(dec_take_number[p], dec_take_ctx[p]);
+    end
+  end
+
   // Check counts and order
   always @(*) begin
     if (started && rst_n) begin
       a_record_per_job :
-      assert ((dec_records <= dec_accepted) && (enc_records <= enc_accepted) &&
-              (!record || (record_enc ? (enc_records != enc_accepted) : (dec_records != dec_accepted))));
-      a_record_order :
-      assert (!record || (record_number == (record_enc ? enc_records[3:0] : dec_records[3:0])));
+      assert (!record || (flow_recorded[record_flow] != flow_accepted[record_flow]));
+      a_record_order : assert (!record || (record_number == flow_recorded[record_flow]));
       a_record_first : assert (!record || command_open);
       a_record_fields :
       assert (!watch_record || ((command_addr == watch_addr) && (command_pasid == watch_pasid) &&
@@ -447,16 +607,29 @@ module lgz_job_prop (
       a_record_done : assert (!watch_record || (watch_held == '0));
       a_retire_after_record : assert (!ret_valid || (retired < records));
       a_retire_order : assert (!(watching && watch_recorded && ret_valid) || (ret_handle == watch_handle));
+      a_rdm_one_start : assert (!(rdm_take[0] && rdm_take[1]));
+      a_rdm_start_order :
+      assert (!(|rdm_take) || !rdm_last[3] ||
+              ((rdm_take[0] ? rdm_take_number[0] : rdm_take_number[1]) > rdm_last[2:0]));
+      a_dec_fill_order : assert (&fill_order_ok);
+      a_ctx_read_order : assert (&ctx_read_ok);
     end
   end
 
-  // Reach the record of an engine's second job while a job of the other
-  // engine, dispatched before it, is still waiting for its record
+  // Numbers stay within the slots over the bound
+  always @(*) begin
+    if (started && rst_n) assume (!(dec_accept || enc_accept) || (accepted != 3'd7));
+  end
+
+  // Reach the record of a job while an older job of another flow still
+  // waits for its record, and a last CB's decode start after an earlier CB
+  // of its context decoded on the other pipeline
   always @(*) begin
     if (started && rst_n) begin
-      c_second_passes :
-      cover (watch_record && (watch_number == 4'd1) &&
-             ((watch_enc ? dec_records : enc_records) < watch_other));
+      c_flow_passes : cover (watch_record && (watch_total != 3'd0) && (records == 5'd0));
+      c_ctx_other_pipe :
+      cover ((dec_take[1] && dec_take_last[1]) && (slot_pipe[0] == 1'b0) && slot_tb[0] &&
+             (slot_ctx[0] == dec_take_ctx[1]) && !slot_decoding[0] && !slot_filled[0]);
     end
   end
 
