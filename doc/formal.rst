@@ -186,6 +186,14 @@ group. The top-level tests were run with the release 1.0 job checker, before
 the job unit had two pipelines. a_burst_held and a_burst_bound were seen to
 fail in simulation on copies of the RTL carrying the planted faults
 ``walk_drop_burst`` and ``walk_lose_install_wake`` (in ``mem_backpressure``).
+a_record_order, a_dec_fill_order and a_record_done were seen to fail in
+``job_order`` on copies carrying ``job_flow_ignored``, ``job_dec_any_pipe``
+and ``job_record_not_ended``, a_ctx_read_order in ``job_ctx_pipes`` with
+``job_ctx_no_wait``'s fault applied in the job unit instead (the last CB not
+waiting for its context), a_ctx_event_order in ``job_ctx_pipes`` with context
+events that do not wait for earlier ones, and a_rdm_start_order in
+``job_assign`` with ``job_two_rdm_starts``. a_rdm_one_start was not seen to
+fail in simulation.
 
 The scheduler order properties have no concurrent form in the bound
 checkers. The scheduler testbench checks the same order in simulation with

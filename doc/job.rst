@@ -299,11 +299,14 @@ unit:
 =====================  ========================================================
 test                   content
 =====================  ========================================================
-job_regs               reset value and access type of every register, PSLVERR
-                       cases, partial strobes, configuration outputs, table
-                       row write, refusal and read, a command with operation 0
+job_regs               reset value and access type of every register (``CAPS``
+                       with the pipeline count of the build), PSLVERR cases,
+                       partial strobes, configuration outputs, table row
+                       write, refusal and read, a command with operation 0,
+                       the statistics of a pipeline the build lacks unmapped
 job_stats              counters against random portal events and mixed
-                       records, then clearing
+                       records, the decode starts and busy cycles of each
+                       pipeline against the handshakes, then clearing
 job_validate           every check code with several variants, 300 small
                        circular buffers for code 6, 400 random field mutations
 job_kscan              every K from 0 to 6,300 in steps of 4, and 6,143,
@@ -370,7 +373,7 @@ job_assign             steered readiness: the lower pipeline when both can,
                        are full, no start while every buffer is full; then
                        200 jobs with random readiness
 job_dec1_*             order, ctx, abort_row, enc_mixed, reset, ctx_pipes,
-                       dr12_wq and full_table with one pipeline
+                       dr12_wq, full_table, regs and stats with one pipeline
 =====================  ========================================================
 
 Each of the six tests added for two pipelines was run on a copy of the RTL
