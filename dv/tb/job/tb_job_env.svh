@@ -142,6 +142,7 @@ bit fold_ok[int unsigned];
 int unsigned ctx_list[16][$];
 logic [23:0] ref_ctx[16];
 longint last_start_cycle[int unsigned];
+longint done_cycle[int unsigned];
 int ctx_folds = 0;
 int ctx_settles = 0;
 int ctx_reads = 0;
@@ -956,6 +957,7 @@ always @(posedge clk) begin
       if (dec_done_valid[p]) begin
         automatic int unsigned tag = tag_of_job[dec_done_job[p*JOB_W+:JOB_W]];
         end_known[tag] = 1;
+        done_cycle[tag] = cycle;
         if (dec_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] == DMA_OK && !aborted_seen.exists(tag))
           fold_ok[tag] = 1;
       end

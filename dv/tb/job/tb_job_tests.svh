@@ -1380,8 +1380,12 @@ task automatic test_ctx_pipes();
   wait_quiet();
   expect_true("the last CB read its context", last_start_cycle.exists(last_tag));
   expect_true("the next TB's last CB read its context", last_start_cycle.exists(next_last));
-  expect_true("the first CB of the next TB waited for the last CB",
-              last_start_cycle[next_last] > last_start_cycle[last_tag]);
+  if (DEC_NUM > 1)
+    expect_true("the next TB's first CB ended while the last CB decoded",
+                done_cycle[next_first] > last_start_cycle[last_tag] &&
+                done_cycle[next_first] < done_cycle[last_tag]);
+  expect_true("the next TB's last CB read after the last CB ended",
+              last_start_cycle[next_last] > done_cycle[last_tag]);
 
   $display("[%0d] ctx_pipes: transport blocks spread over both pipelines", cycle);
   rdm_ready_pct = 60;
