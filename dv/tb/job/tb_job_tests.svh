@@ -1275,8 +1275,9 @@ task automatic send_on(desc_t d, int row, int wq, int pipe, output int unsigned 
   expect_eq($sformatf("pipeline of tag %0d", tag), pipe, job_pipe.exists(tag) ? job_pipe[tag] : -1);
 endtask
 
-function automatic desc_t cb_desc(int ctx, bit first, bit last, int stop = 0);
-  desc_t d = base_desc(lte_k($urandom_range(0, 10)));
+task automatic make_cb(output desc_t d, input int ctx, input bit first, input bit last,
+                       input int stop = 0);
+  d = base_desc(lte_k($urandom_range(0, 10)));
   d.tb = 1;
   d.tb_ctx = ctx;
   d.tb_first = first;
@@ -1287,8 +1288,7 @@ function automatic desc_t cb_desc(int ctx, bit first, bit last, int stop = 0);
   prog_rdm_delay[d.tag] = 2;
   prog_dec_delay[d.tag] = 10;
   prog_out_delay[d.tag] = 2;
-  return d;
-endfunction
+endtask
 
 // Short jobs of other flows retire while a long job holds the other pipeline
 task automatic test_flow_retire();
@@ -1361,20 +1361,20 @@ task automatic test_ctx_pipes();
   dec_ready_pct = 100;
 
   $display("[%0d] ctx_pipes: last CB waits on pipeline %0d for a long first CB", cycle, other);
-  d = cb_desc(5, 1, 0);
+  make_cb(d, 5, 1, 0);
   prog_dec_delay[d.tag] = 600;
   send_on(d, 1, 1, 0, first_tag);
-  d = cb_desc(5, 0, 0);
+  make_cb(d, 5, 0, 0);
   send_on(d, 1, 1, other, tag);
-  d = cb_desc(5, 0, 1, 2);
+  make_cb(d, 5, 0, 1, 2);
   prog_dec_delay[d.tag] = 400;
   send_on(d, 1, 1, other, last_tag);
 
   // The next TB reopens the context while the last CB waits, and its first
   // CB decodes on pipeline 0 before the last CB has ended
-  d = cb_desc(5, 1, 0);
+  make_cb(d, 5, 1, 0);
   send_on(d, 1, 1, 0, next_first);
-  d = cb_desc(5, 0, 1, 2);
+  make_cb(d, 5, 0, 1, 2);
   send_on(d, 1, 1, 0, next_last);
   release_rdm();
   wait_quiet();
@@ -1395,7 +1395,7 @@ task automatic test_ctx_pipes();
     int row = 1 + tb_num % 3;
     int cbs = $urandom_range(1, 5);
     for (int n = 0; n < cbs; n++) begin
-      d = cb_desc(ctx, n == 0, n == cbs - 1, (n == cbs - 1 && n > 0) ? $urandom_range(0, 2) : 0);
+      make_cb(d, ctx, n == 0, n == cbs - 1, (n == cbs - 1 && n > 0) ? $urandom_range(0, 2) : 0);
       program_job(d.tag, 8);
       prog_rdm_delay[d.tag] = $urandom_range(0, 60);
       prog_dec_delay[d.tag] = $urandom_range(0, 300);
@@ -1422,11 +1422,11 @@ task automatic dr12_case(bit is_wq, bit last_elsewhere);
            is_wq ? "work queue" : "row", last_elsewhere ? "outside the target" : "in the target");
   // With two pipelines the first CB is still filling, as with a long
   // input; with one it is still decoding, ahead of the last CB
-  d = cb_desc(9, 1, 0);
+  make_cb(d, 9, 1, 0);
   if (DEC_NUM > 1) prog_rdm_delay[d.tag] = 3000;
   else prog_dec_delay[d.tag] = 3000;
   send_on(d, 2, 2, 0, first_tag);
-  d = cb_desc(9, 0, 1, 2);
+  make_cb(d, 9, 0, 1, 2);
   send_on(d, 2, last_elsewhere ? 3 : 2, other, last_tag);
   release_rdm();
 
@@ -1452,9 +1452,9 @@ task automatic dr12_case(bit is_wq, bit last_elsewhere);
   if (last_elsewhere) expect_true("the last CB decoded", job_in_core.exists(last_tag));
 
   // The context runs the next transport block on both pipelines
-  d = cb_desc(9, 1, 0);
+  make_cb(d, 9, 1, 0);
   send_on(d, 3, 4, 0, first_tag);
-  d = cb_desc(9, 0, 1, 2);
+  make_cb(d, 9, 0, 1, 2);
   send_on(d, 3, 4, other, last_tag);
   release_rdm();
   wait_quiet();
