@@ -23,28 +23,25 @@ signal of the microarchitecture document (section Unit interfaces), with
 pipeline p in bits [p*w +: w]. The dispatch, encoder, record, command,
 portal and event ports are single.
 
-=====================  =====  =================================================
-port                   width  use in the job unit
-=====================  =====  =================================================
-``rdm_start_*``        1      one start presented at a time, on one pipeline;
-                              the payload (job, buffer, descriptor, PASID,
-                              privilege) is the same on every copy and only
-                              the valid bit names the pipeline
-``rdm_done_*``         1      a fill ended; the job index names the entry
-``rdm_cancel*``        1      stop a job that this pipeline's dematcher holds
-``dec_start_*``        1      each pipeline has its own start register
-``dec_start_ctx``      24     running CRC for a last CB, else 0
-``dec_buf_free*``      1      the core has read the buffer
-``dec_done_*``         1      a decode ended; with an OK status
-                              ``dec_done_crc`` and ``dec_done_shift`` feed the
-                              context
-``dec_cancel*``        1      stop a job that this pipeline's core holds
-``stat_dec_start``     1      pulse in the cycle after each decode start
-                              handshake
-``stat_dec_busy``      1      high from the cycle after a decode start to the
-                              cycle of that job's ``dec_done``, while the
-                              core holds any job
-=====================  =====  =================================================
+=====================  ========================================================
+ports                  use in the job unit
+=====================  ========================================================
+``rdm_start_*``        one start presented at a time, on one pipeline; the
+                       payload (job, buffer, descriptor, PASID, privilege) is
+                       the same on every copy and only the valid bit names the
+                       pipeline
+``rdm_done_*``         a fill ended; the job index names the entry
+``rdm_cancel*``        stop a job that this pipeline's rate dematcher holds
+``dec_start_*``        each pipeline has its own start register
+``dec_start_ctx``      24 bits, the running CRC for a last CB, else 0
+``dec_buf_free*``      the core has read the buffer
+``dec_done_*``         a decode ended; with an OK status ``dec_done_crc`` and
+                       ``dec_done_shift`` (24 bits each) feed the context
+``dec_cancel*``        stop a job that this pipeline's core holds
+``stat_dec_start``     pulse in the cycle after each decode start handshake
+``stat_dec_busy``      high from the cycle after a decode start to the cycle of
+                       that job's ``dec_done``, while the core holds any job
+=====================  ========================================================
 
 Job flow
 --------
