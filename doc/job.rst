@@ -362,6 +362,10 @@ job_dr12_wq            a first CB filling for 3,000 cycles on pipeline 0 and
                        with the last CB on another work queue, which must
                        decode; each followed by a new block on the context
 job_dr12_row           the same abort by row
+job_ctx_abort          eight rounds of blocks of 1 to 4 CBs on three contexts,
+                       each followed by an abort of a work queue, with checks
+                       and dispatch quiet when it starts (a row abort would
+                       close contexts, which the model does not follow)
 job_full_table         both engines stalled with 24 jobs offered: the table
                        holds 16, each engine at least two, and a decode job
                        waits at its port
@@ -370,7 +374,8 @@ job_assign             steered readiness: the lower pipeline when both can,
                        are full, no start while every buffer is full; then
                        200 jobs with random readiness
 job_dec1_*             order, ctx, abort_row, enc_mixed, reset, ctx_pipes,
-                       dr12_wq, full_table, regs and stats with one pipeline
+                       dr12_wq, full_table, regs, stats and ctx_abort with one
+                       pipeline
 =====================  ========================================================
 
 Each of the six tests added for two pipelines was run on a copy of the RTL

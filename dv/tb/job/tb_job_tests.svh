@@ -1564,6 +1564,52 @@ task automatic test_assign();
   end
 endtask
 
+// Transport blocks on both pipelines with work-queue aborts between them.
+// Row aborts are left out: they close contexts, which the model does not see.
+task automatic test_ctx_abort();
+  int unsigned tag;
+  bit accepted;
+  desc_t d;
+  rdm_ready_pct = 60;
+  dec_ready_pct = 60;
+  for (int round = 0; round < 8; round++) begin
+    int wq = (round % 2) ? 1 : 6;
+    $display("[%0d] ctx_abort: round %0d, abort of work queue %0d", cycle, round, wq);
+    for (int tb_num = 0; tb_num < 6; tb_num++) begin
+      int ctx = $urandom_range(0, 2);
+      int row = 1 + ctx;
+      int cbs = $urandom_range(1, 4);
+      for (int n = 0; n < cbs; n++) begin
+        make_cb(d, ctx, n == 0, n == cbs - 1, (n == cbs - 1 && n > 0) ? $urandom_range(0, 2) : 0);
+        program_job(d.tag, 5);
+        prog_rdm_delay[d.tag] = $urandom_range(0, 200);
+        prog_dec_delay[d.tag] = $urandom_range(0, 300);
+        prog_out_delay[d.tag] = $urandom_range(0, 30);
+        submit(d, row, pasid_of_row[row], row & 1, $urandom_range(0, 1) ? 1 : 6, tag, accepted);
+      end
+    end
+    repeat ($urandom_range(100, 600)) @(posedge clk);
+
+    // Let the checks empty, so that every dispatched job is valid or not before the abort
+    dispatch_hold = 1;
+    while (disp_busy || disp_enc_busy) @(posedge clk);
+    repeat (60) @(posedge clk);
+    foreach (job_desc[t]) begin
+      if (job_wq[t] == wq && !job_retired[t]) job_may_abort[t] = 1;
+    end
+    run_command_start(CMD_OP_ABORT, 1, wq);
+    repeat (4) @(posedge clk);
+    dispatch_hold = 0;
+    run_command_wait(CMD_OP_ABORT, 1, wq);
+    run_command(CMD_OP_RELEASE, 0, 0);
+  end
+  wait_quiet();
+  $display("[%0d] ctx_abort: %0d folds, %0d settles, %0d context reads, %0d aborted records",
+           cycle, ctx_folds, ctx_settles, ctx_reads, tally_aborted);
+  expect_true("aborted records", tally_aborted > 0);
+  expect_true("context reads", ctx_reads > 5);
+endtask
+
 // Pick the test
 initial begin
   if (!$value$plusargs("test=%s", test_name)) test_name = "order";
@@ -1600,6 +1646,7 @@ initial begin
     "dr12_row": test_dr12(0);
     "full_table": test_full_table();
     "assign": test_assign();
+    "ctx_abort": test_ctx_abort();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
