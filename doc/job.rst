@@ -126,19 +126,21 @@ are 0. An OK encode record has flags and half_iters of 0.
 Retirement per flow
 -------------------
 
-A flow is a table row and work queue on one engine. When a job is
-validated, its entry records the set of live entries of its flow, all of
-them older. A bit of that set clears when its entry retires, and an ended
-job may retire once its set is empty. Records of one flow therefore leave
-in dispatch order, and records of different flows in any order. A K=40
-decode takes about 90 cycles, so while one pipeline runs a job of several
-thousand cycles the other can end and retire dozens of short jobs of other
-flows, far more than the table holds.
+A flow is a table row and work queue. When a job is validated, its entry
+records the set of live entries of its flow, all of them older. A bit of
+that set clears when its entry retires, and an ended job may retire once its
+set is empty. Records of one flow therefore leave in dispatch order, and
+records of different flows in any order. A K=40 decode takes about 90
+cycles, so while one pipeline runs a job of several thousand cycles the
+other can end and retire dozens of short jobs of other flows, far more than
+the table holds.
 
-The engine is part of the flow because a work queue serves one engine.
-Jobs of one row and work queue reach both engines only when a work queue is
-rebound while it holds descriptors, and those are then ordered per engine,
-as in release 1.0, so that the two engines never wait for each other.
+The engine is not part of the flow. A work queue serves one engine, but when
+software rebinds it while one of its jobs still runs, the jobs of that row
+and work queue on the other engine wait for it, so their records keep
+submission order. A job only ever waits for older jobs, which end on their
+own engines, so the waits cannot form a circle, and the reserve rule still
+gives each engine its entries.
 
 Transport-block contexts
 ------------------------
@@ -276,7 +278,7 @@ specification, and requires the model's own encode validation to agree.
 Records of valid jobs are compared with the values the stand-ins returned.
 
 The scoreboard checks that each record is that of an outstanding job and
-that no older job of the same row, work queue and engine is still
+that no older job of the same row and work queue, on either engine, is still
 outstanding. It also checks, from the specification and not from the
 unit:
 
@@ -340,7 +342,8 @@ job_enc_mixed          400 decode and encode jobs with random delays,
                        engine
 job_enc_share          each engine stalled with a backlog of 20 jobs while
                        the other finishes its jobs, the stalled one holding
-                       14 entries; both engines backlogged
+                       14 entries, with work queues 0 to 3 on the decoder and
+                       4 to 7 on the encoder; both engines backlogged
 job_enc_abort_row,     abort with several target jobs on the encoder, then
 job_enc_abort_wq       normal jobs
 job_enc_drain_wq       the same with drain
@@ -366,6 +369,11 @@ job_ctx_abort          eight rounds of blocks of 1 to 4 CBs on three contexts,
                        each followed by an abort of a work queue, with checks
                        and dispatch quiet when it starts (a row abort would
                        close contexts, which the model does not follow)
+job_rebind             a decode job of 3,000 cycles on row 1, work queue 3,
+                       then an encode job and a decode descriptor through the
+                       encoder port on the same row and work queue: their
+                       records follow the long job's, while encode jobs of
+                       other flows pass it
 job_full_table         both engines stalled with 24 jobs offered: the table
                        holds 16, each engine at least two, and a decode job
                        waits at its port
@@ -392,9 +400,9 @@ check the following:
 
 * Every start, record, interrupt and dispatch transfer holds until taken,
   ``dec_start_ctx`` included, and only one dispatch is taken per cycle.
-* Each record is that of an open job with no older open job of its row,
-  work queue and engine (a_record_order), ``ret_valid`` follows it, and
-  there is one record per job.
+* Each record is that of an open job with no older open job of its row and
+  work queue (a_record_order), ``ret_valid`` follows it, and there is one
+  record per job.
 * Each record follows its own command, which carries the job's record
   address and PASID, and no record is written while an engine still holds
   its job.

@@ -164,8 +164,7 @@ module lgz_job_chk #(
 
   function automatic bit older_of_flow(int position);
     for (int n = 0; n < position; n++) begin
-      if (open_q[n].handle == open_q[position].handle && open_q[n].wq == open_q[position].wq &&
-          open_q[n].enc == open_q[position].enc)
+      if (open_q[n].handle == open_q[position].handle && open_q[n].wq == open_q[position].wq)
         return 1;
     end
     return 0;
@@ -493,7 +492,7 @@ module lgz_job_chk #(
   ))
   else $error("dispatch dropped or changed before ready");
 
-  // One record per job, in dispatch order within each (row, WQ) flow
+  // One record per job, in dispatch order within each row and work queue
   a_ret_has_job :
   assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> retire_handle_q.size() > 0)
   else $error("ret_valid for handle %0d with no record written", ret_handle);

@@ -543,8 +543,9 @@ module lgz_job (
   );
 
   // Keep the age of every entry and the older entries of its flow. A flow is
-  // a row and work queue on one engine: a work queue serves one engine, and
-  // the engine in the key keeps a rebinding in flight from tying the engines.
+  // a row and work queue, also across a rebinding of the work queue to the
+  // other engine, and a job waits only for older jobs, so nothing can wait
+  // in a circle.
   lgz_job_order #(
       .ENTRY_NUM(ENTRY_NUM),
       .PICKS    (PICKS)
@@ -603,8 +604,7 @@ module lgz_job (
       assign rdm_stop[g] = (entry_state[g] == E_RDM) && stopped[g] && !rdm_ending[g];
       assign dec_stop[g] = (entry_state[g] == E_DEC) && stopped[g] && !dec_ending[g];
       assign enc_stop[g] = (entry_state[g] == E_ENC) && stopped[g] && !enc_ending[g];
-      assign same_flow[g] = (entry_handle[g] == check_handle) && (entry_wq[g] == check_wq) &&
-                            (entry_enc[g] == check_enc);
+      assign same_flow[g] = (entry_handle[g] == check_handle) && (entry_wq[g] == check_wq);
       assign rec_hold[g] = rec_active && rec_sel[g];
       assign retirable[g] = ended[g] && flow_clear[g] && !ctx_pending[g] && !rec_hold[g];
 

@@ -143,6 +143,7 @@ int unsigned ctx_list[16][$];
 logic [23:0] ref_ctx[16];
 longint last_start_cycle[int unsigned];
 longint done_cycle[int unsigned];
+int record_index[int unsigned];
 int ctx_folds = 0;
 int ctx_settles = 0;
 int ctx_reads = 0;
@@ -1139,8 +1140,7 @@ initial begin
 end
 
 // Find and remove a recorded job. Records of one row and WQ follow dispatch
-// order; a WQ serves one engine, so jobs that this testbench sends to both
-// engines under one row and WQ are ordered per engine.
+// order, whichever engine ran each job.
 function automatic bit record_outstanding(int unsigned tag);
   foreach (disp_q[n]) if (disp_q[n] == tag) return 1;
   foreach (disp_enc_q[n]) if (disp_enc_q[n] == tag) return 1;
@@ -1155,8 +1155,7 @@ task automatic check_flow_order(int unsigned tag);
     automatic int unsigned older = disp_q[n];
     if (older == tag) found = n;
     else if (job_seq[older] < job_seq[tag]) begin
-      if (job_handle[older] == job_handle[tag] && job_wq[older] == job_wq[tag] &&
-          job_enc[older] == job_enc[tag]) begin
+      if (job_handle[older] == job_handle[tag] && job_wq[older] == job_wq[tag]) begin
         errors++;
         $error("record of tag %0d before tag %0d, dispatched earlier on the same row %0d and WQ %0d",
                tag, older, job_handle[tag], job_wq[tag]);
@@ -1170,8 +1169,7 @@ task automatic check_flow_order(int unsigned tag);
     automatic int unsigned older = disp_enc_q[n];
     if (older == tag) found = n;
     else if (job_seq[older] < job_seq[tag]) begin
-      if (job_handle[older] == job_handle[tag] && job_wq[older] == job_wq[tag] &&
-          job_enc[older] == job_enc[tag]) begin
+      if (job_handle[older] == job_handle[tag] && job_wq[older] == job_wq[tag]) begin
         errors++;
         $error("record of tag %0d before tag %0d, dispatched earlier on the same row %0d and WQ %0d",
                tag, older, job_handle[tag], job_wq[tag]);
@@ -1229,6 +1227,7 @@ task automatic check_record(int unsigned tag, logic [PASID_W-1:0] pasid, logic p
         tag, job_pasid[tag], job_wq[tag], job_desc[tag][159:0], expected, seen);
   end
   job_retired[tag] = 1;
+  record_index[tag] = records_seen;
   tally_completed++;
   if (seen[7:0] == ST_DESC_ERROR) outcome_seen[$sformatf("desc%0d", seen[15:8])]++;
   else outcome_seen[$sformatf("status%0d", seen[7:0])]++;

@@ -879,11 +879,11 @@ function automatic desc_t set_dec_only(desc_t d, int which);
   return d;
 endfunction
 
-task automatic send_job(desc_t d, int fault_pct);
+task automatic send_job(desc_t d, int fault_pct, int wq_low = 0, int wq_high = 7);
   int unsigned tag;
   d.tag = next_tag++;
   program_job(d.tag, fault_pct);
-  send(d, 1 + $urandom_range(0, ROWS_USED - 1), $urandom_range(0, 7), tag);
+  send(d, 1 + $urandom_range(0, ROWS_USED - 1), $urandom_range(wq_low, wq_high), tag);
 endtask
 
 // Encode descriptors against the model and the encode rules
@@ -1062,11 +1062,19 @@ task automatic share_phase(bit stalled_enc);
   enc_held_max = 0;
   if (stalled_enc) enc_ready_pct = 0;
   else dec_ready_pct = 0;
-  for (int n = 0; n < JOB_NUM + 4; n++) send_job(stalled_enc ? small_enc_desc() : small_desc(), 0);
+  // Bind work queues 0 to 3 to the decoder and 4 to 7 to the encoder, as
+  // software would, so that no job of one engine waits for the other's flow
+  for (int n = 0; n < JOB_NUM + 4; n++) begin
+    if (stalled_enc) send_job(small_enc_desc(), 0, 4, 7);
+    else send_job(small_desc(), 0, 0, 3);
+  end
   repeat (400) @(posedge clk);
   expect_true($sformatf("%s backlog still queued", stalled),
               (stalled_enc ? sub_enc_q.size() : sub_q.size()) > 0);
-  for (int n = 0; n < 10; n++) send_job(stalled_enc ? small_desc() : small_enc_desc(), 0);
+  for (int n = 0; n < 10; n++) begin
+    if (stalled_enc) send_job(small_desc(), 0, 0, 3);
+    else send_job(small_enc_desc(), 0, 4, 7);
+  end
   while (open_jobs(
       !stalled_enc
   ) > 0 && waited < 40000) begin
@@ -1610,6 +1618,46 @@ task automatic test_ctx_abort();
   expect_true("context reads", ctx_reads > 5);
 endtask
 
+// A work queue rebound to the other engine while a job of it still runs:
+// records of the row and work queue stay in submission order
+task automatic test_rebind();
+  int unsigned long_tag;
+  int unsigned enc_tag;
+  int unsigned wrong_tag;
+  desc_t d;
+  $display("[%0d] rebind: a long decode job on row 1, work queue 3", cycle);
+  d = small_desc();
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  prog_dec_delay[d.tag] = 3000;
+  send(d, 1, 3, long_tag);
+  while (!job_in_core.exists(long_tag)) @(posedge clk);
+
+  // The same row and work queue, now served by the encoder
+  d = small_enc_desc();
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  prog_enc_delay[d.tag] = 5;
+  send(d, 1, 3, enc_tag);
+  d = small_desc();
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  port_force = 1;
+  send(d, 1, 3, wrong_tag);
+  port_force = -1;
+
+  // Other flows on the encoder pass the long job
+  for (int n = 0; n < 6; n++) send_job(small_enc_desc(), 0, 4, 7);
+  wait_quiet();
+  $display("[%0d] rebind: records %0d, %0d and %0d of the flow", cycle, record_index[long_tag],
+           record_index[enc_tag], record_index[wrong_tag]);
+  expect_true("the encode job's record after the long job's",
+              record_index[enc_tag] > record_index[long_tag]);
+  expect_true("the refused descriptor's record after the encode job's",
+              record_index[wrong_tag] > record_index[enc_tag]);
+  expect_true("encode jobs of other flows passed the long job", records_crossed > 0);
+endtask
+
 // Pick the test
 initial begin
   if (!$value$plusargs("test=%s", test_name)) test_name = "order";
@@ -1647,6 +1695,7 @@ initial begin
     "full_table": test_full_table();
     "assign": test_assign();
     "ctx_abort": test_ctx_abort();
+    "rebind": test_rebind();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
