@@ -386,14 +386,14 @@ job_dec1_*             order, ctx, abort_row, enc_mixed, reset, ctx_pipes,
                        pipeline
 =====================  ========================================================
 
-Each of the six tests added for two pipelines was run on a copy of the RTL
-with the feature it covers taken out, and failed: job_flow_retire with
+Each of the eight tests added for two pipelines was run on a copy of the
+RTL with the feature it covers taken out, and failed: job_flow_retire with
 every older entry in the flow set, job_ctx_pipes and job_dr12_wq with the
 last CB not waiting for its context, job_ctx_pipes with events not waiting
-for earlier ones, job_dr12_wq and job_dr12_row with aborted CBs never
-settled, job_dr12_wq with a waiting last CB ended only by a row abort,
-job_assign with every job sent to pipeline 0, and job_full_table with an
-8-entry table.
+for earlier ones, job_dr12_wq, job_dr12_row and job_ctx_abort with aborted
+CBs never settled, job_dr12_wq with a waiting last CB ended only by a row
+abort, job_assign with every job sent to pipeline 0, job_full_table with an
+8-entry table, and job_rebind with the engine in the flow key.
 
 Bound assertions (``dv/sva/lgz_job_chk.sv`` and ``dv/sva/lgz_csr_chk.sv``)
 check the following:
