@@ -96,9 +96,9 @@ unit                  property               statement
                                              unchanged
 ``lgz_job``           a_record_per_job       the records of each flow never outnumber
                                              its accepted jobs
-``lgz_job``           a_record_order         the n-th record of each flow (row, work
-                                             queue and engine) is that of its n-th
-                                             accepted job
+``lgz_job``           a_record_order         the n-th record of each flow (row and work
+                                             queue, on either engine) is that of its
+                                             n-th accepted job
 ``lgz_job``           a_record_first         every record's data beat follows its own
                                              command
 ``lgz_job``           a_record_fields        a chosen job's record command and record
@@ -137,8 +137,9 @@ cycle.
 The job table harness runs the unit with two decoder pipelines and a table of
 four entries (``DEC_NUM`` 2, ``ENTRY_NUM`` 4), so each engine holds at most
 two jobs. It numbers the jobs of each flow in the low four bits of their tag,
-names the flow (engine, row bit 0 and work queue bit 0) in bits 4 to 6, and
-numbers every job in bits 8 to 10. The unit never reads the tag (no check
+names the flow (row bit 0 and work queue bit 0) in bits 4 and 5 and the
+engine in bit 6, and numbers every job in bits 8 to 10. Both engines take
+jobs of the same flows, as after a rebinding of a work queue. The unit never reads the tag (no check
 covers it) and only copies it into the record, so the numbering restricts no
 behaviour of the unit and names the job of every record. The harness finds a
 chosen job on a start port by the same tag. It keeps, for every job number,
@@ -360,8 +361,9 @@ seconds and the eleven planted faults of the two units 49 seconds together.
 The walker's earlier proof, with the environment that answered at once, took
 36 seconds when run by hand. Run alone by the script of ``make formal``, two
 jobs at a time while the machine ran about half again as many processes as
-it has cores, the two-pipeline job table's proof took 377 seconds to depth
-23, its cover 27 seconds and its seven planted faults 9 to 34 seconds each.
+it has cores, the two-pipeline job table's proof took 377 and 470 seconds to
+depth 23 in two runs, its cover 27 and 57 seconds, and its seven planted
+faults 9 to 55 seconds each.
 
 Planted faults
 --------------

@@ -325,8 +325,9 @@ module lgz_job_prop (
     end
   end
 
-  // Number every job in its tag: bits [3:0] count the jobs of its flow (row,
-  // work queue and engine, named in bits [6:4]), bits [10:8] count all jobs.
+  // Number every job in its tag: bits [3:0] count the jobs of its flow (row
+  // and work queue, named in bits [5:4]), bit 6 names the engine and bits
+  // [10:8] count all jobs.
   // The unit never reads the tag and only copies it into the record, so this
   // leaves every behaviour of the unit possible and names the job of each
   // record. Contexts 0 and 1 only, so that CBs of one context meet.
@@ -338,29 +339,29 @@ module lgz_job_prop (
 
   logic dec_accept;
   logic enc_accept;
-  logic [2:0] dec_flow;
-  logic [2:0] enc_flow;
-  logic [7:0][3:0] flow_accepted;
-  logic [7:0][3:0] flow_recorded;
+  logic [1:0] dec_flow;
+  logic [1:0] enc_flow;
+  logic [3:0][3:0] flow_accepted;
+  logic [3:0][3:0] flow_recorded;
   logic [2:0] accepted;
 
   assign dec_accept = dec_disp_valid && dec_disp_ready;
   assign enc_accept = enc_disp_valid && enc_disp_ready;
-  assign dec_flow = {1'b0, dec_disp_handle[0], dec_disp_wq[0]};
-  assign enc_flow = {1'b1, enc_disp_handle[0], enc_disp_wq[0]};
+  assign dec_flow = {dec_disp_handle[0], dec_disp_wq[0]};
+  assign enc_flow = {enc_disp_handle[0], enc_disp_wq[0]};
 
   always @(*) begin
     dec_desc = dec_disp_desc;
     dec_desc[TB_CTX_LSB+1+:3] = 3'd0;
-    dec_desc[TAG_LSB+:11] = {accepted, 1'b0, dec_flow, flow_accepted[dec_flow]};
+    dec_desc[TAG_LSB+:11] = {accepted, 2'b00, dec_flow, flow_accepted[dec_flow]};
     enc_desc = enc_disp_desc;
-    enc_desc[TAG_LSB+:11] = {accepted, 1'b0, enc_flow, flow_accepted[enc_flow]};
+    enc_desc[TAG_LSB+:11] = {accepted, 2'b01, enc_flow, flow_accepted[enc_flow]};
   end
 
   // Count accepted jobs, records and retirements per flow
   logic command;
   logic record;
-  logic [2:0] record_flow;
+  logic [1:0] record_flow;
   logic [3:0] record_number;
   logic [4:0] records;
   logic [4:0] retired;
@@ -370,7 +371,7 @@ module lgz_job_prop (
 
   assign command = rec_cmd_valid && rec_cmd_ready;
   assign record = rec_wr_valid && rec_wr_ready;
-  assign record_flow = rec_wr_data[REC_TAG_LSB+4+:3];
+  assign record_flow = rec_wr_data[REC_TAG_LSB+4+:2];
   assign record_number = rec_wr_data[REC_TAG_LSB+:4];
 
   always @(posedge clk or negedge rst_n) begin
@@ -413,7 +414,8 @@ module lgz_job_prop (
   logic watch_record;
   logic [2:0] watch_total;
 
-  assign watch_record = watching && !watch_recorded && record && (record_flow == watch_flow) &&
+  assign watch_record = watching && !watch_recorded && record &&
+                        (rec_wr_data[REC_TAG_LSB+4+:3] == watch_flow) &&
                         (record_number == watch_number);
 
   always @(posedge clk or negedge rst_n) begin
@@ -424,7 +426,7 @@ module lgz_job_prop (
       watch_recorded <= 1'b0;
       if ((dec_accept || enc_accept) && pick) begin
         watching <= 1'b1;
-        watch_flow <= enc_accept ? enc_flow : dec_flow;
+        watch_flow <= enc_accept ? {1'b1, enc_flow} : {1'b0, dec_flow};
         watch_number <= enc_accept ? flow_accepted[enc_flow] : flow_accepted[dec_flow];
         watch_handle <= enc_accept ? enc_disp_handle : dec_disp_handle;
         watch_pasid <= enc_accept ? enc_disp_pasid : dec_disp_pasid;
