@@ -170,8 +170,8 @@ DESC_ERROR                no event
 ========================  ====================================================
 
 A job whose event must still wait keeps its CRC and shift in its entry. An
-event is handled in two cycles: the lowest entry whose set is empty picks
-its operands, and in the next cycle the carry-less 24 x 24 product is
+event is handled in two cycles: the lowest entry that has ended and whose
+set is empty picks its operands, and in the next cycle the carry-less 24 x 24 product is
 reduced with constant masks and written back, and the entry's bit clears
 in every other set. The job can retire only after its event.
 
