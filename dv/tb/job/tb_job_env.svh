@@ -143,6 +143,8 @@ int unsigned ctx_list[16][$];
 logic [23:0] ref_ctx[16];
 longint last_start_cycle[int unsigned];
 longint done_cycle[int unsigned];
+longint abort_hit_cycle[int unsigned];
+longint offered_cycle[int unsigned];
 int record_index[int unsigned];
 int ctx_folds = 0;
 int ctx_settles = 0;
@@ -942,11 +944,30 @@ always @(posedge clk) begin
             target_hit(job_handle[tag], job_wq[tag], blk_is_wq, blk_index)) begin
           aborted_seen[tag] = 1;
           // A job that no engine holds ends at once; one on an engine ends with its cancel
-          if (!(job_pipe.exists(tag) && (rdm_cur_tag[job_pipe[tag]] == tag ||
+          if (!end_known.exists(tag) && !abort_hit_cycle.exists(tag) &&
+              !(job_pipe.exists(tag) && (rdm_cur_tag[job_pipe[tag]] == tag ||
                                          dec_cur_tag[job_pipe[tag]] == tag ||
                                          job_in_core.exists(tag))))
-            end_known[tag] = 1;
+            abort_hit_cycle[tag] = cycle;
         end
+      end
+    end
+
+    // A job already offered on a start port stays, is taken and is then
+    // cancelled. The offer shows two cycles after the unit commits to it, so
+    // a job hit by an abort counts as ended only if no port offers it by then.
+    for (int p = 0; p < DEC_NUM; p++) begin
+      if (rdm_start_valid[p]) offered_cycle[rdm_start_desc[p*DESC_W+192+:32]] = cycle;
+      if (dec_start_valid[p]) offered_cycle[dec_start_desc[p*DESC_W+192+:32]] = cycle;
+    end
+    begin
+      automatic int unsigned expired[$];
+      foreach (abort_hit_cycle[tag]) if (cycle - abort_hit_cycle[tag] >= 2) expired.push_back(tag);
+      foreach (expired[n]) begin
+        automatic int unsigned tag = expired[n];
+        if (!(offered_cycle.exists(tag) && offered_cycle[tag] >= abort_hit_cycle[tag] - 1))
+          end_known[tag] = 1;
+        abort_hit_cycle.delete(tag);
       end
     end
     for (int p = 0; p < DEC_NUM; p++) begin
