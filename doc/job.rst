@@ -290,7 +290,9 @@ unit:
   of the earlier CBs of its context (fold on an OK end not hit by an abort,
   settle otherwise, ctx taken as 0 for a first CB, multiplication done bit
   by bit modulo 0x864CFB), and every earlier CB of the context has ended
-  when it starts; any other decode start carries 0;
+  when it starts (a CB hit by an abort ends at once unless an engine holds
+  it or a start port offers it, else with its cancel); any other decode
+  start carries 0;
 * ``stat_dec_start`` pulses once per decode start handshake and
   ``stat_dec_busy`` is high for as many cycles as the stand-in core holds a
   job.
