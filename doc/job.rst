@@ -23,28 +23,25 @@ signal of the microarchitecture document (section Unit interfaces), with
 pipeline p in bits [p*w +: w]. The dispatch, encoder, record, command,
 portal and event ports are single.
 
-=====================  =====  =================================================
-port                   width  use in the job unit
-=====================  =====  =================================================
-``rdm_start_*``        1      one start presented at a time, on one pipeline;
-                              the payload (job, buffer, descriptor, PASID,
-                              privilege) is the same on every copy and only
-                              the valid bit names the pipeline
-``rdm_done_*``         1      a fill ended; the job index names the entry
-``rdm_cancel*``        1      stop a job that this pipeline's dematcher holds
-``dec_start_*``        1      each pipeline has its own start register
-``dec_start_ctx``      24     running CRC for a last CB, else 0
-``dec_buf_free*``      1      the core has read the buffer
-``dec_done_*``         1      a decode ended; with an OK status
-                              ``dec_done_crc`` and ``dec_done_shift`` feed the
-                              context
-``dec_cancel*``        1      stop a job that this pipeline's core holds
-``stat_dec_start``     1      pulse in the cycle after each decode start
-                              handshake
-``stat_dec_busy``      1      high from the cycle after a decode start to the
-                              cycle of that job's ``dec_done``, while the
-                              core holds any job
-=====================  =====  =================================================
+=====================  ========================================================
+ports                  use in the job unit
+=====================  ========================================================
+``rdm_start_*``        one start presented at a time, on one pipeline; the
+                       payload (job, buffer, descriptor, PASID, privilege) is
+                       the same on every copy and only the valid bit names the
+                       pipeline
+``rdm_done_*``         a fill ended; the job index names the entry
+``rdm_cancel*``        stop a job that this pipeline's rate dematcher holds
+``dec_start_*``        each pipeline has its own start register
+``dec_start_ctx``      24 bits, the running CRC for a last CB, else 0
+``dec_buf_free*``      the core has read the buffer
+``dec_done_*``         a decode ended; with an OK status ``dec_done_crc`` and
+                       ``dec_done_shift`` (24 bits each) feed the context
+``dec_cancel*``        stop a job that this pipeline's core holds
+``stat_dec_start``     pulse in the cycle after each decode start handshake
+``stat_dec_busy``      high from the cycle after a decode start to the cycle of
+                       that job's ``dec_done``, while the core holds any job
+=====================  ========================================================
 
 Job flow
 --------
@@ -129,19 +126,21 @@ are 0. An OK encode record has flags and half_iters of 0.
 Retirement per flow
 -------------------
 
-A flow is a table row and work queue on one engine. When a job is
-validated, its entry records the set of live entries of its flow, all of
-them older. A bit of that set clears when its entry retires, and an ended
-job may retire once its set is empty. Records of one flow therefore leave
-in dispatch order, and records of different flows in any order. A K=40
-decode takes about 90 cycles, so while one pipeline runs a job of several
-thousand cycles the other can end and retire dozens of short jobs of other
-flows, far more than the table holds.
+A flow is a table row and work queue. When a job is validated, its entry
+records the set of live entries of its flow, all of them older. A bit of
+that set clears when its entry retires, and an ended job may retire once its
+set is empty. Records of one flow therefore leave in dispatch order, and
+records of different flows in any order. A K=40 decode takes about 90
+cycles, so while one pipeline runs a job of several thousand cycles the
+other can end and retire dozens of short jobs of other flows, far more than
+the table holds.
 
-The engine is part of the flow because a work queue serves one engine.
-Jobs of one row and work queue reach both engines only when a work queue is
-rebound while it holds descriptors, and those are then ordered per engine,
-as in release 1.0, so that the two engines never wait for each other.
+The engine is not part of the flow. A work queue serves one engine, but when
+software rebinds it while one of its jobs still runs, the jobs of that row
+and work queue on the other engine wait for it, so their records keep
+submission order. A job only ever waits for older jobs, which end on their
+own engines, so the waits cannot form a circle, and the reserve rule still
+gives each engine its entries.
 
 Transport-block contexts
 ------------------------
@@ -171,8 +170,8 @@ DESC_ERROR                no event
 ========================  ====================================================
 
 A job whose event must still wait keeps its CRC and shift in its entry. An
-event is handled in two cycles: the lowest entry whose set is empty picks
-its operands, and in the next cycle the carry-less 24 x 24 product is
+event is handled in two cycles: the lowest entry that has ended and whose
+set is empty picks its operands, and in the next cycle the carry-less 24 x 24 product is
 reduced with constant masks and written back, and the entry's bit clears
 in every other set. The job can retire only after its event.
 
@@ -279,7 +278,7 @@ specification, and requires the model's own encode validation to agree.
 Records of valid jobs are compared with the values the stand-ins returned.
 
 The scoreboard checks that each record is that of an outstanding job and
-that no older job of the same row, work queue and engine is still
+that no older job of the same row and work queue, on either engine, is still
 outstanding. It also checks, from the specification and not from the
 unit:
 
@@ -291,7 +290,9 @@ unit:
   of the earlier CBs of its context (fold on an OK end not hit by an abort,
   settle otherwise, ctx taken as 0 for a first CB, multiplication done bit
   by bit modulo 0x864CFB), and every earlier CB of the context has ended
-  when it starts; any other decode start carries 0;
+  when it starts (a CB hit by an abort ends at once unless an engine holds
+  it or a start port offers it, else with its cancel); any other decode
+  start carries 0;
 * ``stat_dec_start`` pulses once per decode start handshake and
   ``stat_dec_busy`` is high for as many cycles as the stand-in core holds a
   job.
@@ -299,11 +300,14 @@ unit:
 =====================  ========================================================
 test                   content
 =====================  ========================================================
-job_regs               reset value and access type of every register, PSLVERR
-                       cases, partial strobes, configuration outputs, table
-                       row write, refusal and read, a command with operation 0
+job_regs               reset value and access type of every register (``CAPS``
+                       with the pipeline count of the build), PSLVERR cases,
+                       partial strobes, configuration outputs, table row
+                       write, refusal and read, a command with operation 0,
+                       the statistics of a pipeline the build lacks unmapped
 job_stats              counters against random portal events and mixed
-                       records, then clearing
+                       records, the decode starts and busy cycles of each
+                       pipeline against the handshakes, then clearing
 job_validate           every check code with several variants, 300 small
                        circular buffers for code 6, 400 random field mutations
 job_kscan              every K from 0 to 6,300 in steps of 4, and 6,143,
@@ -340,7 +344,8 @@ job_enc_mixed          400 decode and encode jobs with random delays,
                        engine
 job_enc_share          each engine stalled with a backlog of 20 jobs while
                        the other finishes its jobs, the stalled one holding
-                       14 entries; both engines backlogged
+                       14 entries, with work queues 0 to 3 on the decoder and
+                       4 to 7 on the encoder; both engines backlogged
 job_enc_abort_row,     abort with several target jobs on the encoder, then
 job_enc_abort_wq       normal jobs
 job_enc_drain_wq       the same with drain
@@ -362,6 +367,15 @@ job_dr12_wq            a first CB filling for 3,000 cycles on pipeline 0 and
                        with the last CB on another work queue, which must
                        decode; each followed by a new block on the context
 job_dr12_row           the same abort by row
+job_ctx_abort          eight rounds of blocks of 1 to 4 CBs on three contexts,
+                       each followed by an abort of a work queue, with checks
+                       and dispatch quiet when it starts (a row abort would
+                       close contexts, which the model does not follow)
+job_rebind             a decode job of 3,000 cycles on row 1, work queue 3,
+                       then an encode job and a decode descriptor through the
+                       encoder port on the same row and work queue: their
+                       records follow the long job's, while encode jobs of
+                       other flows pass it
 job_full_table         both engines stalled with 24 jobs offered: the table
                        holds 16, each engine at least two, and a decode job
                        waits at its port
@@ -370,26 +384,27 @@ job_assign             steered readiness: the lower pipeline when both can,
                        are full, no start while every buffer is full; then
                        200 jobs with random readiness
 job_dec1_*             order, ctx, abort_row, enc_mixed, reset, ctx_pipes,
-                       dr12_wq and full_table with one pipeline
+                       dr12_wq, full_table, regs, stats and ctx_abort with one
+                       pipeline
 =====================  ========================================================
 
-Each of the six tests added for two pipelines was run on a copy of the RTL
-with the feature it covers taken out, and failed: job_flow_retire with
+Each of the eight tests added for two pipelines was run on a copy of the
+RTL with the feature it covers taken out, and failed: job_flow_retire with
 every older entry in the flow set, job_ctx_pipes and job_dr12_wq with the
 last CB not waiting for its context, job_ctx_pipes with events not waiting
-for earlier ones, job_dr12_wq and job_dr12_row with aborted CBs never
-settled, job_dr12_wq with a waiting last CB ended only by a row abort,
-job_assign with every job sent to pipeline 0, and job_full_table with an
-8-entry table.
+for earlier ones, job_dr12_wq, job_dr12_row and job_ctx_abort with aborted
+CBs never settled, job_dr12_wq with a waiting last CB ended only by a row
+abort, job_assign with every job sent to pipeline 0, job_full_table with an
+8-entry table, and job_rebind with the engine in the flow key.
 
 Bound assertions (``dv/sva/lgz_job_chk.sv`` and ``dv/sva/lgz_csr_chk.sv``)
 check the following:
 
 * Every start, record, interrupt and dispatch transfer holds until taken,
   ``dec_start_ctx`` included, and only one dispatch is taken per cycle.
-* Each record is that of an open job with no older open job of its row,
-  work queue and engine (a_record_order), ``ret_valid`` follows it, and
-  there is one record per job.
+* Each record is that of an open job with no older open job of its row and
+  work queue (a_record_order), ``ret_valid`` follows it, and there is one
+  record per job.
 * Each record follows its own command, which carries the job's record
   address and PASID, and no record is written while an engine still holds
   its job.

@@ -639,8 +639,8 @@ other test.
    * - ``tb_split``
      - A 2-CB block on context 7 whose first CB decodes for about 3,900
        cycles on pipeline 0 while the last CB (stop rule 2) fills pipeline
-       1. No second decode may start while the first CB decodes. While the
-       last CB waits, a 3-CB block of the same PASID reopens context 7 with
+       1. Once the last CB has its input, the first CB's must still be the
+       only decode started. While the last CB waits, a 3-CB block of the same PASID reopens context 7 with
        a K=40 first CB that ends before the waiting CB, and a block of
        another PASID runs on context 8. Every last CB must report
        tb_crc_pass.
@@ -650,8 +650,11 @@ other test.
        A work-queue abort, then in a second phase a row abort, must report
        done, end both CBs ABORTED and let a job of another flow assigned
        behind the waiting CB run (DR-12). In a third phase the first CB
-       faults on an input page instead, and the last CB must run to an OK
-       record without tb_crc_pass. After each phase a new block on the same
+       faults on an input page instead, and in a fourth the last CB sits on
+       another work queue, so that an abort of the first CB's queue stops
+       the first CB alone. In both, the last CB must run to an OK record
+       without tb_crc_pass, equal to the model's for a context that the
+       first CB never folded. After each phase a new block on the same
        context must pass.
    * - ``harq_pair``
      - Retransmissions of one CB for K=40, 1056 and 6144: rv0 then rv2
@@ -699,15 +702,57 @@ other test.
        pipelines, must give Jain's index of at least 0.95. The rest of the
        heavy PASID's jobs is then aborted.
 
-The fairness target of the requirements (4,000 jobs, salt rotation every
-64 dispatches) is measured in the scheduler testbench, not here. At the
-top level those jobs take at least 488,000 decoder cycles, about 244,000
-simulated cycles with both pipelines, far beyond the time of ``make
-test``. With few jobs per PASID, salt rotation can also put two PASIDs in
-one bucket for a large part of the run, and the index then reflects that
-collision, which only averages out over many rotations. ``fair_dual``
-therefore uses distinct buckets and no rotation, and checks that the
-scheduler's shares hold with two pipelines drawing jobs.
+``fair_dual`` queues 360 jobs of eight PASIDs (176 of the seven light
+ones, 184 of the heavy one) behind 16 holding jobs, and about 45,900
+cycles are simulated in all, which took about 70 seconds. The fairness
+target of the requirements (4,000 jobs, salt rotation every 64 dispatches)
+is measured in the scheduler testbench instead. At the top level those
+jobs take at least 488,000 decoder cycles, about 244,000 simulated cycles
+with both pipelines, or about six minutes at the rate of ``fair_dual``,
+most of the ten minutes that ``make test`` aims at. With few jobs per
+PASID, salt rotation can also leave two PASIDs in one bucket for a large
+part of the run, and the index then shows that collision, which only
+averages out over many rotations. ``fair_dual`` therefore uses distinct
+buckets and no rotation, and checks that the scheduler's shares hold with
+two pipelines drawing jobs.
+
+The figures below were measured on the two-pipeline top by the runner of
+``make test`` (``dv/scripts/run_tests.py --only`` with the test's name).
+Run by hand on the one-pipeline build (``dv/tb/top/top_dec1.f``), where a
+long job must hold back the jobs behind it, ``short_past_long`` fails
+because every short record lands after the long job's, and ``pipes_busy``
+fails its checks of the second pipeline and of the summed busy cycles,
+besides the ``CAPS`` check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 24 30
+
+   * - figure
+     - target or limit
+     - measured
+   * - throughput, overlap off (``throughput_dual``)
+     - at least 1,800 Mb/s
+     - 1,863.4 Mb/s (52,756 cycles)
+   * - throughput, overlap on (``throughput_dual_overlap``)
+     - reported
+     - 2,084.0 Mb/s (47,170 cycles)
+   * - throughput, host latency 300 to 600 cycles
+       (``throughput_dual_host_latency``)
+     - reported
+     - 1,758.8 Mb/s (55,894 cycles)
+   * - decodes per pipeline in the throughput tests
+     - reported
+     - 20 and 20
+   * - Jain's index of decoder time (``fair_dual``)
+     - at least 0.95
+     - 0.9979
+   * - short records before the long job's record (``short_past_long``)
+     - 20 of 20
+     - 20 of 20
+   * - jobs out of their queues without a record (``table_full``)
+     - decodes alone 14 to 15, both engines 16 to 18
+     - 15 and 18
 
 Results
 -------

@@ -142,6 +142,10 @@ bit fold_ok[int unsigned];
 int unsigned ctx_list[16][$];
 logic [23:0] ref_ctx[16];
 longint last_start_cycle[int unsigned];
+longint done_cycle[int unsigned];
+longint abort_hit_cycle[int unsigned];
+longint offered_cycle[int unsigned];
+int record_index[int unsigned];
 int ctx_folds = 0;
 int ctx_settles = 0;
 int ctx_reads = 0;
@@ -940,11 +944,30 @@ always @(posedge clk) begin
             target_hit(job_handle[tag], job_wq[tag], blk_is_wq, blk_index)) begin
           aborted_seen[tag] = 1;
           // A job that no engine holds ends at once; one on an engine ends with its cancel
-          if (!(job_pipe.exists(tag) && (rdm_cur_tag[job_pipe[tag]] == tag ||
+          if (!end_known.exists(tag) && !abort_hit_cycle.exists(tag) &&
+              !(job_pipe.exists(tag) && (rdm_cur_tag[job_pipe[tag]] == tag ||
                                          dec_cur_tag[job_pipe[tag]] == tag ||
                                          job_in_core.exists(tag))))
-            end_known[tag] = 1;
+            abort_hit_cycle[tag] = cycle;
         end
+      end
+    end
+
+    // A job already offered on a start port stays, is taken and is then
+    // cancelled. The offer shows two cycles after the unit commits to it, so
+    // a job hit by an abort counts as ended only if no port offers it by then.
+    for (int p = 0; p < DEC_NUM; p++) begin
+      if (rdm_start_valid[p]) offered_cycle[rdm_start_desc[p*DESC_W+192+:32]] = cycle;
+      if (dec_start_valid[p]) offered_cycle[dec_start_desc[p*DESC_W+192+:32]] = cycle;
+    end
+    begin
+      automatic int unsigned expired[$];
+      foreach (abort_hit_cycle[tag]) if (cycle - abort_hit_cycle[tag] >= 2) expired.push_back(tag);
+      foreach (expired[n]) begin
+        automatic int unsigned tag = expired[n];
+        if (!(offered_cycle.exists(tag) && offered_cycle[tag] >= abort_hit_cycle[tag] - 1))
+          end_known[tag] = 1;
+        abort_hit_cycle.delete(tag);
       end
     end
     for (int p = 0; p < DEC_NUM; p++) begin
@@ -956,6 +979,7 @@ always @(posedge clk) begin
       if (dec_done_valid[p]) begin
         automatic int unsigned tag = tag_of_job[dec_done_job[p*JOB_W+:JOB_W]];
         end_known[tag] = 1;
+        done_cycle[tag] = cycle;
         if (dec_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] == DMA_OK && !aborted_seen.exists(tag))
           fold_ok[tag] = 1;
       end
@@ -1137,8 +1161,7 @@ initial begin
 end
 
 // Find and remove a recorded job. Records of one row and WQ follow dispatch
-// order; a WQ serves one engine, so jobs that this testbench sends to both
-// engines under one row and WQ are ordered per engine.
+// order, whichever engine ran each job.
 function automatic bit record_outstanding(int unsigned tag);
   foreach (disp_q[n]) if (disp_q[n] == tag) return 1;
   foreach (disp_enc_q[n]) if (disp_enc_q[n] == tag) return 1;
@@ -1153,8 +1176,7 @@ task automatic check_flow_order(int unsigned tag);
     automatic int unsigned older = disp_q[n];
     if (older == tag) found = n;
     else if (job_seq[older] < job_seq[tag]) begin
-      if (job_handle[older] == job_handle[tag] && job_wq[older] == job_wq[tag] &&
-          job_enc[older] == job_enc[tag]) begin
+      if (job_handle[older] == job_handle[tag] && job_wq[older] == job_wq[tag]) begin
         errors++;
         $error("record of tag %0d before tag %0d, dispatched earlier on the same row %0d and WQ %0d",
                tag, older, job_handle[tag], job_wq[tag]);
@@ -1168,8 +1190,7 @@ task automatic check_flow_order(int unsigned tag);
     automatic int unsigned older = disp_enc_q[n];
     if (older == tag) found = n;
     else if (job_seq[older] < job_seq[tag]) begin
-      if (job_handle[older] == job_handle[tag] && job_wq[older] == job_wq[tag] &&
-          job_enc[older] == job_enc[tag]) begin
+      if (job_handle[older] == job_handle[tag] && job_wq[older] == job_wq[tag]) begin
         errors++;
         $error("record of tag %0d before tag %0d, dispatched earlier on the same row %0d and WQ %0d",
                tag, older, job_handle[tag], job_wq[tag]);
@@ -1227,6 +1248,7 @@ task automatic check_record(int unsigned tag, logic [PASID_W-1:0] pasid, logic p
         tag, job_pasid[tag], job_wq[tag], job_desc[tag][159:0], expected, seen);
   end
   job_retired[tag] = 1;
+  record_index[tag] = records_seen;
   tally_completed++;
   if (seen[7:0] == ST_DESC_ERROR) outcome_seen[$sformatf("desc%0d", seen[15:8])]++;
   else outcome_seen[$sformatf("status%0d", seen[7:0])]++;

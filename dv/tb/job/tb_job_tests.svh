@@ -879,11 +879,11 @@ function automatic desc_t set_dec_only(desc_t d, int which);
   return d;
 endfunction
 
-task automatic send_job(desc_t d, int fault_pct);
+task automatic send_job(desc_t d, int fault_pct, int wq_low = 0, int wq_high = 7);
   int unsigned tag;
   d.tag = next_tag++;
   program_job(d.tag, fault_pct);
-  send(d, 1 + $urandom_range(0, ROWS_USED - 1), $urandom_range(0, 7), tag);
+  send(d, 1 + $urandom_range(0, ROWS_USED - 1), $urandom_range(wq_low, wq_high), tag);
 endtask
 
 // Encode descriptors against the model and the encode rules
@@ -1062,11 +1062,19 @@ task automatic share_phase(bit stalled_enc);
   enc_held_max = 0;
   if (stalled_enc) enc_ready_pct = 0;
   else dec_ready_pct = 0;
-  for (int n = 0; n < JOB_NUM + 4; n++) send_job(stalled_enc ? small_enc_desc() : small_desc(), 0);
+  // Bind work queues 0 to 3 to the decoder and 4 to 7 to the encoder, as
+  // software would, so that no job of one engine waits for the other's flow
+  for (int n = 0; n < JOB_NUM + 4; n++) begin
+    if (stalled_enc) send_job(small_enc_desc(), 0, 4, 7);
+    else send_job(small_desc(), 0, 0, 3);
+  end
   repeat (400) @(posedge clk);
   expect_true($sformatf("%s backlog still queued", stalled),
               (stalled_enc ? sub_enc_q.size() : sub_q.size()) > 0);
-  for (int n = 0; n < 10; n++) send_job(stalled_enc ? small_desc() : small_enc_desc(), 0);
+  for (int n = 0; n < 10; n++) begin
+    if (stalled_enc) send_job(small_desc(), 0, 0, 3);
+    else send_job(small_enc_desc(), 0, 4, 7);
+  end
   while (open_jobs(
       !stalled_enc
   ) > 0 && waited < 40000) begin
@@ -1275,8 +1283,9 @@ task automatic send_on(desc_t d, int row, int wq, int pipe, output int unsigned 
   expect_eq($sformatf("pipeline of tag %0d", tag), pipe, job_pipe.exists(tag) ? job_pipe[tag] : -1);
 endtask
 
-function automatic desc_t cb_desc(int ctx, bit first, bit last, int stop = 0);
-  desc_t d = base_desc(lte_k($urandom_range(0, 10)));
+task automatic make_cb(output desc_t d, input int ctx, input bit first, input bit last,
+                       input int stop = 0);
+  d = base_desc(lte_k($urandom_range(0, 10)));
   d.tb = 1;
   d.tb_ctx = ctx;
   d.tb_first = first;
@@ -1287,8 +1296,7 @@ function automatic desc_t cb_desc(int ctx, bit first, bit last, int stop = 0);
   prog_rdm_delay[d.tag] = 2;
   prog_dec_delay[d.tag] = 10;
   prog_out_delay[d.tag] = 2;
-  return d;
-endfunction
+endtask
 
 // Short jobs of other flows retire while a long job holds the other pipeline
 task automatic test_flow_retire();
@@ -1361,27 +1369,31 @@ task automatic test_ctx_pipes();
   dec_ready_pct = 100;
 
   $display("[%0d] ctx_pipes: last CB waits on pipeline %0d for a long first CB", cycle, other);
-  d = cb_desc(5, 1, 0);
+  make_cb(d, 5, 1, 0);
   prog_dec_delay[d.tag] = 600;
   send_on(d, 1, 1, 0, first_tag);
-  d = cb_desc(5, 0, 0);
+  make_cb(d, 5, 0, 0);
   send_on(d, 1, 1, other, tag);
-  d = cb_desc(5, 0, 1, 2);
+  make_cb(d, 5, 0, 1, 2);
   prog_dec_delay[d.tag] = 400;
   send_on(d, 1, 1, other, last_tag);
 
   // The next TB reopens the context while the last CB waits, and its first
   // CB decodes on pipeline 0 before the last CB has ended
-  d = cb_desc(5, 1, 0);
+  make_cb(d, 5, 1, 0);
   send_on(d, 1, 1, 0, next_first);
-  d = cb_desc(5, 0, 1, 2);
+  make_cb(d, 5, 0, 1, 2);
   send_on(d, 1, 1, 0, next_last);
   release_rdm();
   wait_quiet();
   expect_true("the last CB read its context", last_start_cycle.exists(last_tag));
   expect_true("the next TB's last CB read its context", last_start_cycle.exists(next_last));
-  expect_true("the first CB of the next TB waited for the last CB",
-              last_start_cycle[next_last] > last_start_cycle[last_tag]);
+  if (DEC_NUM > 1)
+    expect_true("the next TB's first CB ended while the last CB decoded",
+                done_cycle[next_first] > last_start_cycle[last_tag] &&
+                done_cycle[next_first] < done_cycle[last_tag]);
+  expect_true("the next TB's last CB read after the last CB ended",
+              last_start_cycle[next_last] > done_cycle[last_tag]);
 
   $display("[%0d] ctx_pipes: transport blocks spread over both pipelines", cycle);
   rdm_ready_pct = 60;
@@ -1391,7 +1403,7 @@ task automatic test_ctx_pipes();
     int row = 1 + tb_num % 3;
     int cbs = $urandom_range(1, 5);
     for (int n = 0; n < cbs; n++) begin
-      d = cb_desc(ctx, n == 0, n == cbs - 1, (n == cbs - 1 && n > 0) ? $urandom_range(0, 2) : 0);
+      make_cb(d, ctx, n == 0, n == cbs - 1, (n == cbs - 1 && n > 0) ? $urandom_range(0, 2) : 0);
       program_job(d.tag, 8);
       prog_rdm_delay[d.tag] = $urandom_range(0, 60);
       prog_dec_delay[d.tag] = $urandom_range(0, 300);
@@ -1418,11 +1430,11 @@ task automatic dr12_case(bit is_wq, bit last_elsewhere);
            is_wq ? "work queue" : "row", last_elsewhere ? "outside the target" : "in the target");
   // With two pipelines the first CB is still filling, as with a long
   // input; with one it is still decoding, ahead of the last CB
-  d = cb_desc(9, 1, 0);
+  make_cb(d, 9, 1, 0);
   if (DEC_NUM > 1) prog_rdm_delay[d.tag] = 3000;
   else prog_dec_delay[d.tag] = 3000;
   send_on(d, 2, 2, 0, first_tag);
-  d = cb_desc(9, 0, 1, 2);
+  make_cb(d, 9, 0, 1, 2);
   send_on(d, 2, last_elsewhere ? 3 : 2, other, last_tag);
   release_rdm();
 
@@ -1448,9 +1460,9 @@ task automatic dr12_case(bit is_wq, bit last_elsewhere);
   if (last_elsewhere) expect_true("the last CB decoded", job_in_core.exists(last_tag));
 
   // The context runs the next transport block on both pipelines
-  d = cb_desc(9, 1, 0);
+  make_cb(d, 9, 1, 0);
   send_on(d, 3, 4, 0, first_tag);
-  d = cb_desc(9, 0, 1, 2);
+  make_cb(d, 9, 0, 1, 2);
   send_on(d, 3, 4, other, last_tag);
   release_rdm();
   wait_quiet();
@@ -1560,6 +1572,92 @@ task automatic test_assign();
   end
 endtask
 
+// Transport blocks on both pipelines with work-queue aborts between them.
+// Row aborts are left out: they close contexts, which the model does not see.
+task automatic test_ctx_abort();
+  int unsigned tag;
+  bit accepted;
+  desc_t d;
+  rdm_ready_pct = 60;
+  dec_ready_pct = 60;
+  for (int round = 0; round < 8; round++) begin
+    int wq = (round % 2) ? 1 : 6;
+    $display("[%0d] ctx_abort: round %0d, abort of work queue %0d", cycle, round, wq);
+    for (int tb_num = 0; tb_num < 6; tb_num++) begin
+      int ctx = $urandom_range(0, 2);
+      int row = 1 + ctx;
+      int cbs = $urandom_range(1, 4);
+      for (int n = 0; n < cbs; n++) begin
+        make_cb(d, ctx, n == 0, n == cbs - 1, (n == cbs - 1 && n > 0) ? $urandom_range(0, 2) : 0);
+        program_job(d.tag, 5);
+        prog_rdm_delay[d.tag] = $urandom_range(0, 200);
+        prog_dec_delay[d.tag] = $urandom_range(0, 300);
+        prog_out_delay[d.tag] = $urandom_range(0, 30);
+        submit(d, row, pasid_of_row[row], row & 1, $urandom_range(0, 1) ? 1 : 6, tag, accepted);
+      end
+    end
+    repeat ($urandom_range(100, 600)) @(posedge clk);
+
+    // Let the checks empty, so that every dispatched job is valid or not before the abort
+    dispatch_hold = 1;
+    while (disp_busy || disp_enc_busy) @(posedge clk);
+    repeat (60) @(posedge clk);
+    foreach (job_desc[t]) begin
+      if (job_wq[t] == wq && !job_retired[t]) job_may_abort[t] = 1;
+    end
+    run_command_start(CMD_OP_ABORT, 1, wq);
+    repeat (4) @(posedge clk);
+    dispatch_hold = 0;
+    run_command_wait(CMD_OP_ABORT, 1, wq);
+    run_command(CMD_OP_RELEASE, 0, 0);
+  end
+  wait_quiet();
+  $display("[%0d] ctx_abort: %0d folds, %0d settles, %0d context reads, %0d aborted records",
+           cycle, ctx_folds, ctx_settles, ctx_reads, tally_aborted);
+  expect_true("aborted records", tally_aborted > 0);
+  expect_true("context reads", ctx_reads > 5);
+endtask
+
+// A work queue rebound to the other engine while a job of it still runs:
+// records of the row and work queue stay in submission order
+task automatic test_rebind();
+  int unsigned long_tag;
+  int unsigned enc_tag;
+  int unsigned wrong_tag;
+  desc_t d;
+  $display("[%0d] rebind: a long decode job on row 1, work queue 3", cycle);
+  d = small_desc();
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  prog_dec_delay[d.tag] = 3000;
+  send(d, 1, 3, long_tag);
+  while (!job_in_core.exists(long_tag)) @(posedge clk);
+
+  // The same row and work queue, now served by the encoder
+  d = small_enc_desc();
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  prog_enc_delay[d.tag] = 5;
+  send(d, 1, 3, enc_tag);
+  d = small_desc();
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  port_force = 1;
+  send(d, 1, 3, wrong_tag);
+  port_force = -1;
+
+  // Other flows on the encoder pass the long job
+  for (int n = 0; n < 6; n++) send_job(small_enc_desc(), 0, 4, 7);
+  wait_quiet();
+  $display("[%0d] rebind: records %0d, %0d and %0d of the flow", cycle, record_index[long_tag],
+           record_index[enc_tag], record_index[wrong_tag]);
+  expect_true("the encode job's record after the long job's",
+              record_index[enc_tag] > record_index[long_tag]);
+  expect_true("the refused descriptor's record after the encode job's",
+              record_index[wrong_tag] > record_index[enc_tag]);
+  expect_true("encode jobs of other flows passed the long job", records_crossed > 0);
+endtask
+
 // Pick the test
 initial begin
   if (!$value$plusargs("test=%s", test_name)) test_name = "order";
@@ -1596,6 +1694,8 @@ initial begin
     "dr12_row": test_dr12(0);
     "full_table": test_full_table();
     "assign": test_assign();
+    "ctx_abort": test_ctx_abort();
+    "rebind": test_rebind();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
