@@ -308,10 +308,10 @@ task automatic test_salt_hash_order();
     salt_steps = 9 * round;
 
     // Hold the decoder with jobs of another queue
-    $display("[%0d] salt_hash_order: round %0d, 10 long jobs on queue 1 hold the decoder", cycle,
-             round);
+    $display("[%0d] salt_hash_order: round %0d, %0d long jobs on queue 1 hold the decoder", cycle,
+             round, BLOCKERS_MAX);
     filler.delete();
-    for (int i = 0; i < 10; i++) begin
+    for (int i = 0; i < BLOCKERS_MAX; i++) begin
       code = default_code(2048);
       code.half_iters = 12;
       filler.push_back(submit(PASID_A, 1, code, LLR_CODEWORD));
@@ -462,7 +462,8 @@ task automatic test_retry_no_state();
   long_code = default_code(6144);
   long_code.half_iters = 16;
   long_code.window = 64;
-  for (int i = 0; i < 10; i++) filler.push_back(submit(PASID_A, 0, long_code, LLR_CODEWORD));
+  for (int i = 0; i < BLOCKERS_MAX; i++)
+    filler.push_back(submit(PASID_A, 0, long_code, LLR_CODEWORD));
   foreach (filler[i]) wait_accepted(filler[i]);
 
   // Let the engine take all it can, so that the next job of queue 1 stays queued
@@ -518,6 +519,7 @@ task automatic test_retry_store_full();
   logic [31:0] data;
   int unsigned polls;
   int unsigned count;
+  code_t code;
   bring_up();
   add_pasid(PASID_A, 8'h01, 64, 0);
   add_pasid(PASID_E, 8'h20, 1023, 1);
@@ -525,12 +527,20 @@ task automatic test_retry_store_full();
   portal.issue_percent = 100;
   memory.ready_percent = 100;
 
-  // Short jobs arrive faster than the decoder takes them, until queue 5 holds every slot
+  // Long jobs hold the decoder, and short jobs queue behind them until queue 5 holds every slot
   count = 530;
-  $display("[%0d] retry_store_full: %0d jobs of pasid %h on queue 5", cycle, count, PASID_E);
+  $display("[%0d] retry_store_full: %0d long and %0d short jobs of pasid %h on queue 5", cycle,
+           BLOCKERS_MAX, count, PASID_E);
+  for (int i = 0; i < BLOCKERS_MAX; i++) begin
+    code = default_code(6144);
+    code.half_iters = 16;
+    code.window = 64;
+    ids.push_back(submit(PASID_E, 5, code, LLR_CODEWORD));
+    jobs[ids[$]].allow_aborted = 1;
+  end
   for (int i = 0; i < count; i++) begin
     ids.push_back(submit(PASID_E, 5, default_code(40), LLR_CODEWORD));
-    jobs[ids[i]].allow_aborted = 1;
+    jobs[ids[$]].allow_aborted = 1;
   end
   polls = 0;
   do begin

@@ -3,15 +3,17 @@
 localparam int unsigned PASID_HOLD = 20'h3_A5C3;
 
 // Fill an engine with short jobs of one queue whose first input translation is held, so that
-// nothing more leaves the descriptor store for that engine until xlate.release_pages(). Each
-// engine holds at most six table entries and one descriptor in its dispatch register, so nine
-// jobs leave at least one queued.
+// nothing more leaves the descriptor store for that engine until xlate.release_pages(). The
+// other jobs may run on another decoder pipeline, but their records wait behind the held job
+// of their own flow, so they keep their entries. An engine holds at most its share of the 16
+// table entries and one descriptor in its dispatch register, so BLOCKERS_MAX jobs leave at
+// least one queued.
 task automatic hold_engine(string name, int unsigned pasid, int unsigned wq, bit encode,
                            int unsigned settle = 300);
   int unsigned ids[$];
   logic [31:0] depth;
   code_t code;
-  for (int i = 0; i < 9; i++) begin
+  for (int i = 0; i < BLOCKERS_MAX; i++) begin
     if (encode) begin
       code   = enc_code(40);
       code.e = 64;
