@@ -570,7 +570,11 @@ the first has started reading its input.
        whose reset left the record write pending would. The scoreboard must
        fail on the B response and again on the changed record bytes at the
        end, each failure being counted as caught instead of failing the
-       test, and a job after the reset must run normally.
+       test, and a job after the reset must run normally. The check was
+       shown to fail this way, with a synthetic record fed to the
+       scoreboard, not with a fault planted in a copy of the RTL. On the
+       two-pipeline block both planted failures were caught (the B
+       response 11 cycles after the reset, and the changed record bytes).
    * - ``enc_cost_share``
      - Eight PASIDs in eight buckets of one encoder work queue with a
        quantum of 1,100 cycles. Two send 80 small-matrix copy jobs (K=40,
