@@ -119,9 +119,9 @@ responses. The checks are:
   BUS_ERROR. An ABORTED record, allowed only where the test expects an
   abort, is compared with the model's run of an aborted job, which applies
   the job's TB context validation, settles its context without a fold and
-  moves no data. A test that aborts a row calls ``note_row_abort()``, so
-  that the model closes the PASID's TB contexts at that point of the
-  dispatch order.
+  moves no data. The scoreboard watches ``CMD`` writes, and at an abort of a
+  row whose PASID it configured, the model closes the PASID's TB contexts at
+  that point of the dispatch order.
 * For OK and DESC_ERROR records, the whole output buffer with its guard band
   and the whole HARQ image equal the model's memory. The HARQ image is
   checked with the last job that uses it. A DESC_ERROR job must not have

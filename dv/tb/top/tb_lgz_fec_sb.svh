@@ -144,6 +144,7 @@ int unsigned dispatch_count;
 int unsigned dec_in_flight;
 int unsigned dec_in_flight_max;
 int unsigned late_records;
+int unsigned row_pasid[int unsigned];
 
 // Record word 0 bits that a test leaves free, by job
 logic [31:0] record_word0_free[int unsigned];
@@ -692,6 +693,13 @@ function automatic void note_row_abort(int unsigned pasid);
   if (model_steps.size() == 1) model_drain();
 endfunction
 
+// Take every row abort that a test writes to CMD
+always @(posedge clk) begin
+  if (rst_n && psel && penable && pready && pwrite && !pslverr && paddr[11:2] == REG_CMD[11:2] &&
+      pwdata[1:0] == 2'd1 && !pwdata[2] && row_pasid.exists(pwdata[15:8]))
+    note_row_abort(row_pasid[pwdata[15:8]]);
+end
+
 // Note a dispatch seen on the scheduler to job unit interface
 function automatic void note_dispatch(logic [511:0] desc, logic [19:0] pasid, bit decoder);
   logic [31:0] tag;
@@ -875,6 +883,7 @@ function automatic void abandon_jobs();
     fail($sformatf("model: %0d steps left after the reset", model_steps.size()));
   model_steps.delete();
   dec_in_flight = 0;
+  row_pasid.delete();
   foreach (order_q[name]) order_q[name].delete();
   irq.drop_expected();
   lgz_model_reset();
@@ -1054,6 +1063,7 @@ task automatic table_write(int unsigned row, int unsigned pasid, bit valid, bit 
   apb.write(REG_PTAB_CMD, 32'd1);
   apb.read(REG_PTAB_CMD, data);
   refused = data[8];
+  if (!refused && valid) row_pasid[row] = pasid;
 endtask
 
 task automatic add_pasid(int unsigned pasid, logic [7:0] wq_mask, int unsigned quota = 64,

@@ -911,7 +911,6 @@ task automatic test_abort_drain();
     if (i >= 4) jobs[ids[i]].expect_status = ST_ABORTED;
   end
   apb.write(REG_CMD, {16'd0, row[7:0], 5'd0, 1'b0, 2'd1});
-  note_row_abort(PASID_A);
   apb.write(REG_CMD, {16'd0, row[7:0], 5'd0, 1'b0, 2'd2}, 1);
   wait_command();
   wait_all_done();
