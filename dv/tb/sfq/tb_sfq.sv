@@ -834,7 +834,8 @@ module tb_sfq;
     cfg_wq_quantum[0+:24] = 24'd4096;
     standin_mode = 1'b1;
     void'($value$plusargs("standins=%d", standin_count));
-    if (standin_count < 1 || standin_count > STANDIN_MAX) $fatal(1, "fair: %0d stand-ins", standin_count);
+    if (standin_count < 1 || standin_count > STANDIN_MAX)
+      $fatal(1, "fair: %0d stand-ins", standin_count);
     for (int p = 0; p < 8; p++) pasids[p] = $urandom_range(1, 'hFFFFF);
     $display(
         "fair: 8 PASIDs, PASID 0 (%05h) submits ten times as often, quota %0d each, salt period 64, %0d decoder stand-ins",
@@ -864,8 +865,9 @@ module tb_sfq;
       errors++;
     end
     jain = sum * sum / (8.0 * sum_sq);
-    $display("fair: Jain's index of decoder time, summed over %0d stand-ins, over %0d jobs: %0.4f (target 0.95)",
-             standin_count, disp_total, jain);
+    $display(
+        "fair: Jain's index of decoder time, summed over %0d stand-ins, over %0d jobs: %0.4f (target 0.95)",
+        standin_count, disp_total, jain);
     if (jain < 0.95) begin
       $error("fair: Jain's index %0.4f below 0.95", jain);
       errors++;
@@ -891,8 +893,9 @@ module tb_sfq;
 
     // Keep each PASID in a bucket of its own, so that every flow gets its own turn
     for (int p = 0; p < 8; p++) begin
-      do pasids[p] = $urandom_range(1, 'hFFFFF);
-      while (buckets.exists(model_bucket(pasids[p], wq_salt[6])));
+      do begin
+        pasids[p] = $urandom_range(1, 'hFFFFF);
+      end while (buckets.exists(model_bucket(pasids[p], wq_salt[6])));
       buckets[model_bucket(pasids[p], wq_salt[6])] = p;
     end
     $display("enc_fair: 4 PASIDs with K=40 E=5000 Ncb=192 copy jobs, 4 with K=6144 jobs, WQ 6");

@@ -595,7 +595,7 @@ endfunction
 // checked, an encode job at once.
 function automatic void record_landed(int unsigned id, write_event_t event_info);
   string thread;
-  job_t job;
+  job_t  job;
   job = jobs[id];
   thread = thread_name(job.pasid, job.wq);
 
@@ -674,7 +674,8 @@ function automatic void model_drain();
     step = model_steps[0];
     if (step.close) lgz_model_close_contexts(step.pasid);
     else if (jobs[step.id].state == JOB_DONE) check_record(step.id);
-    else if (jobs[step.id].no_record && jobs[step.id].state == JOB_ACCEPTED) model_run_only(step.id);
+    else if (jobs[step.id].no_record && jobs[step.id].state == JOB_ACCEPTED)
+      model_run_only(step.id);
     else if (jobs[step.id].state != JOB_LOST) break;
     void'(model_steps.pop_front());
   end
@@ -695,9 +696,11 @@ endfunction
 
 // Take every row abort that a test writes to CMD
 always @(posedge clk) begin
+  logic [7:0] row;
+  row = pwdata[15:8];
   if (rst_n && psel && penable && pready && pwrite && !pslverr && paddr[11:2] == REG_CMD[11:2] &&
-      pwdata[1:0] == 2'd1 && !pwdata[2] && row_pasid.exists(pwdata[15:8]))
-    note_row_abort(row_pasid[pwdata[15:8]]);
+      pwdata[1:0] == 2'd1 && !pwdata[2] && row_pasid.exists(row))
+    note_row_abort(row_pasid[row]);
 end
 
 // Note a dispatch seen on the scheduler to job unit interface
@@ -764,7 +767,7 @@ function automatic void check_record(int unsigned id);
     mask[i] = '1;
   end
   if (record_word0_free.exists(id)) mask[0] &= ~record_word0_free[id];
-  jobs[id].status = status;
+  jobs[id].status  = status;
   jobs[id].checked = 1;
   if (status != ST_ABORTED && job.expect_status >= 0 && status != job.expect_status) begin
     fail($sformatf(
@@ -873,7 +876,9 @@ function automatic void abandon_jobs();
     if (jobs[id].state == JOB_POSTED || jobs[id].state == JOB_ACCEPTED) begin
       jobs[id].state = JOB_LOST;
       jobs[id].lost_cycle = cycle;
-      for (int i = 0; i < 32; i++) jobs[id].rec_snapshot[i] = va_read8(jobs[id].pasid, jobs[id].rec_va + i);
+      for (int i = 0; i < 32; i++) begin
+        jobs[id].rec_snapshot[i] = va_read8(jobs[id].pasid, jobs[id].rec_va + i);
+      end
     end
   end
 
@@ -918,8 +923,13 @@ function automatic void check_abandoned_records();
       value = va_read8(jobs[id].pasid, jobs[id].rec_va + i);
       if (value !== jobs[id].rec_snapshot[i]) begin
         late_records++;
-        fail($sformatf("record: job %0d, abandoned at cycle %0d, changed its record byte %0d to %h",
-                       id, jobs[id].lost_cycle, i, value));
+        fail($sformatf(
+             "record: job %0d, abandoned at cycle %0d, changed its record byte %0d to %h",
+             id,
+             jobs[id].lost_cycle,
+             i,
+             value
+             ));
         break;
       end
     end
@@ -1141,12 +1151,19 @@ task automatic check_dec_stats();
              started[p], busy[p]);
   end
   if (started_sum < count_dec_started || started_sum > count_dec_started + count_dec_unsure)
-    fail($sformatf("statistics: %0d decodes started over the pipelines, expected %0d to %0d",
-                   started_sum, count_dec_started, count_dec_started + count_dec_unsure));
+    fail($sformatf(
+         "statistics: %0d decodes started over the pipelines, expected %0d to %0d",
+         started_sum,
+         count_dec_started,
+         count_dec_started + count_dec_unsure
+         ));
   if (busy_sum < sum_ok_cycles || busy_sum > sum_held_cycles)
     fail($sformatf(
          "statistics: %0d busy cycles over the pipelines, expected %0d (engine cycles) to %0d (held)",
-         busy_sum, sum_ok_cycles, sum_held_cycles));
+         busy_sum,
+         sum_ok_cycles,
+         sum_held_cycles
+         ));
   if (dec_in_flight_max <= 1 && count_dec_unsure == 0) begin
     for (int p = 1; p < DEC_NUM; p++) begin
       if (started[p] != 0 || busy[p] != 0)
@@ -1173,16 +1190,22 @@ task automatic finish_test(int unsigned quiet_cycles = 2000, bit check_stats = 1
 
     // Count every well-formed write refused, and every malformed one, raw writes included
     if (portal.answered_dropped - dropped_base != count_dropped)
-      fail($sformatf("portal: %0d writes dropped at the port, %0d by the scoreboard",
-                     portal.answered_dropped - dropped_base, count_dropped));
+      fail($sformatf(
+           "portal: %0d writes dropped at the port, %0d by the scoreboard",
+           portal.answered_dropped - dropped_base,
+           count_dropped
+           ));
     apb.expect_read(REG_STAT_RETRIED, portal.answered_refused - refused_base);
     apb.expect_read(REG_STAT_MALFORMED, portal.answered_malformed - malformed_base);
     apb.expect_read(REG_STAT_HALF_ITERS, count_half_iters);
     check_dec_stats();
   end
   if (model_steps.size() != 0) begin
-    fail($sformatf("model: %0d dispatched decode jobs never checked, the first job %0d",
-                   model_steps.size(), model_steps[0].id));
+    fail($sformatf(
+         "model: %0d dispatched decode jobs never checked, the first job %0d",
+         model_steps.size(),
+         model_steps[0].id
+         ));
   end
   check_abandoned_records();
   $display(

@@ -415,9 +415,10 @@ task automatic test_enc_cost_share();
   portal.issue_percent = 100;
 
   // Interleave the submissions, so that every PASID is backlogged early
-  $display("[%0d] enc_cost_share: copy jobs E=5000 on pasids %h %h, E=640 on %h %h, K=6144 on %h %h %h %h",
-           cycle, pasids[0], pasids[1], pasids[2], pasids[3], pasids[4], pasids[5], pasids[6],
-           pasids[7]);
+  $display(
+      "[%0d] enc_cost_share: copy jobs E=5000 on pasids %h %h, E=640 on %h %h, K=6144 on %h %h %h %h",
+      cycle, pasids[0], pasids[1], pasids[2], pasids[3], pasids[4], pasids[5], pasids[6],
+      pasids[7]);
   posted = 0;
   for (int round = 0; posted < 476; round++) begin
     for (int p = 0; p < 8; p++) begin
@@ -437,7 +438,7 @@ task automatic test_enc_cost_share();
 
   // Take the encoder time of each record while every PASID still had queued jobs
   start = 0;
-  stop = 0;
+  stop  = 0;
   for (int p = 0; p < 8; p++) begin
     if (jobs[first_of[p]].dispatch_cycle > start) start = jobs[first_of[p]].dispatch_cycle;
     if (stop == 0 || jobs[last_of[p]].dispatch_cycle < stop) stop = jobs[last_of[p]].dispatch_cycle;
@@ -465,16 +466,21 @@ task automatic test_enc_cost_share();
     share = real'(time_of[p]) / real'(total);
     sum += share;
     sum_sq += share * share;
-    $display("[%0d] enc_cost_share: pasid %h (%s): %0d jobs, %0d encoder cycles, share %0.4f, %0.1f cycles per job",
-             cycle, pasids[p], sizes[p] != 0 ? $sformatf("copy E=%0d", sizes[p]) : "K=6144",
-             jobs_of[p], time_of[p], share, jobs_of[p] ? real'(time_of[p]) / jobs_of[p] : 0.0);
+    $display(
+        "[%0d] enc_cost_share: pasid %h (%s): %0d jobs, %0d encoder cycles, share %0.4f, %0.1f cycles per job",
+        cycle, pasids[p], sizes[p] != 0 ? $sformatf("copy E=%0d", sizes[p]) : "K=6144", jobs_of[p],
+        time_of[p], share, jobs_of[p] ? real'(time_of[p]) / jobs_of[p] : 0.0);
     if (share < 0.75 / 8.0 || share > 1.25 / 8.0)
-      fail($sformatf("enc_cost_share: pasid %h has %0.4f of the encoder time, outside 1/8 +- 25%%",
-                     pasids[p], share));
+      fail($sformatf(
+           "enc_cost_share: pasid %h has %0.4f of the encoder time, outside 1/8 +- 25%%",
+           pasids[p],
+           share
+           ));
   end
   jain = sum * sum / (8.0 * sum_sq);
-  $display("[%0d] enc_cost_share: cycles %0d to %0d, Jain's index of encoder time %0.4f (target 0.95)",
-           cycle, start, stop, jain);
+  $display(
+      "[%0d] enc_cost_share: cycles %0d to %0d, Jain's index of encoder time %0.4f (target 0.95)",
+      cycle, start, stop, jain);
   if (jain < 0.95) fail($sformatf("enc_cost_share: Jain's index %0.4f is below 0.95", jain));
   finish_test();
 endtask
