@@ -119,9 +119,9 @@ responses. The checks are:
   BUS_ERROR. An ABORTED record, allowed only where the test expects an
   abort, is compared with the model's run of an aborted job, which applies
   the job's TB context validation, settles its context without a fold and
-  moves no data. A test that aborts a row calls ``note_row_abort()``, so
-  that the model closes the PASID's TB contexts at that point of the
-  dispatch order.
+  moves no data. The scoreboard watches ``CMD`` writes, and at an abort of a
+  row whose PASID it configured, the model closes the PASID's TB contexts at
+  that point of the dispatch order.
 * For OK and DESC_ERROR records, the whole output buffer with its guard band
   and the whole HARQ image equal the model's memory. The HARQ image is
   checked with the last job that uses it. A DESC_ERROR job must not have
@@ -570,7 +570,11 @@ the first has started reading its input.
        whose reset left the record write pending would. The scoreboard must
        fail on the B response and again on the changed record bytes at the
        end, each failure being counted as caught instead of failing the
-       test, and a job after the reset must run normally.
+       test, and a job after the reset must run normally. The check was
+       shown to fail this way, with a synthetic record fed to the
+       scoreboard, not with a fault planted in a copy of the RTL. On the
+       two-pipeline block both planted failures were caught (the B
+       response 11 cycles after the reset, and the changed record bytes).
    * - ``enc_cost_share``
      - Eight PASIDs in eight buckets of one encoder work queue with a
        quantum of 1,100 cycles. Two send 80 small-matrix copy jobs (K=40,
