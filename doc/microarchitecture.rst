@@ -742,7 +742,8 @@ enc_done_job        4
 enc_done_status     2      DMA status of the first failing stream, or
                            CANCELLED
 enc_done_stream     8      STREAM_* code of that stream (1 input, 4 output)
-enc_done_cycles     32     ceil((K+4)/8) + ceil(E/64)
+enc_done_cycles     32     OK: the encoder cycle function (section
+                           Encoder cost), else 0
 enc_done_bytes      32     OK: ceil(E/8); FAULT: bytes of the stream done
 enc_done_addr       64     FAULT: first address in the denied page
 enc_cancel          1      level, with ``enc_cancel_job``: stop the job
