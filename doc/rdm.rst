@@ -68,9 +68,12 @@ At its start handshake a job with harq_in or harq_out records every valid
 slot, its own two and the peer's two, with the job index that the slot
 holds. In the next two cycles it compares its PASID and image with each
 recorded slot. The 64-bit range compares are split into 32-bit halves with
-a register stage between them, because the peer's slots cross the block. A
-recorded slot is released for good when its PASID differs, its image does
-not overlap, it becomes invalid or it holds another job. The job's HARQ
+a register stage between them, because the peer's slots cross the block. An
+image that wraps past the top of the 64-bit address space has its last byte
+below its first, and it overlaps every image that holds its first byte or
+the byte at address 0. A recorded slot is released for good when its PASID
+differs, its image does not overlap, it becomes invalid or it holds another
+job. The job's HARQ
 read, or its folding and HARQ write when it has harq_out alone, waits
 until every recorded slot is released. Job indices of live jobs are unique
 and starts are taken in dispatch order, so a recorded slot always belongs
@@ -97,10 +100,11 @@ harq_out alone follow the same release. A job that fails or is cancelled
 while it waits drops its HARQ requests, which were never offered, and ends
 without opening either HARQ stream.
 
-Note that the rule orders a later reader behind an earlier writer, a later
-writer behind an earlier reader or writer, and never two jobs that only
-read. The interface specification asks a job with harq_out alone to wait
-before its first HARQ write. The unit holds its folding too, so that its
+Note that the slots carry no direction, so the rule also orders a later
+job behind an earlier one when both only read the image, as the interface
+specification's rule does (an earlier job without HARQ write has finished
+when its HARQ read has ended). The interface specification asks a job with
+harq_out alone to wait before its first HARQ write. The unit holds its folding too, so that its
 HARQ write beats are never queued at the DMA ahead of the wait.
 
 Front end
@@ -292,12 +296,14 @@ rdm_tail_wait        the last HARQ read beat held back 150 cycles, which
                      four tail bytes at K=40, checked against the model
 rdm_peer_wait        a peer slot of the same PASID that overlaps the image
                      (partly, by its first or its last byte alone, from a
-                     lower 4 GB page) or that moves on to another job; the
-                     read must come in the cycle after the release
+                     lower 4 GB page, or with either image wrapping past the
+                     top of the address space) or that moves on to another
+                     job; the read must come in the cycle after the release
 rdm_peer_wait_busy   as rdm_peer_wait with 60 % backpressure
 rdm_peer_free        a peer slot of another PASID, images that end just
-                     before or start just after, an image 4 GB higher and a
-                     slot that appears after the start; the read must come
+                     before or start just after, an image 4 GB higher, a
+                     wrapping image that ends below the job's and a slot
+                     that appears after the start; the read must come
                      in cycle 3 (cycle 2 for the late slot) after the start
 rdm_fold_wait        harq_out alone beside an overlapping peer slot (no row
                      and no HARQ write before the release) and beside one
@@ -317,8 +323,8 @@ rdm_share            20 random jobs on two images of two PASIDs, some of them
                      fifth job meets a matching peer slot; at least four
                      jobs must wait
 rdm_share_busy       as rdm_share with 60 % backpressure
-rdm_harq_chk         the HARQ image order checker on its own, with three cases
-                     it must flag and five it must pass
+rdm_harq_chk         the HARQ image order checker on its own, with four cases
+                     it must flag and six it must pass
 ===================  ==========================================================
 
 Bound assertions (``dv/sva/lgz_rdm_chk.sv``) check that stream commands

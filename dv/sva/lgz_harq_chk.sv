@@ -72,6 +72,29 @@ module lgz_harq_chk #(
     end
   end
 
+  // Tell whether two byte ranges share a byte. A range whose last byte lies below its first
+  // wraps past the top of the address space and is split in two.
+  localparam logic [63:0] TOP = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  function automatic logic plain_meet(logic [63:0] first_a, logic [63:0] last_a,
+                                      logic [63:0] first_b, logic [63:0] last_b);
+    return (first_a <= last_b) && (first_b <= last_a);
+  endfunction
+
+  function automatic logic ranges_meet(logic [63:0] first_a, logic [63:0] last_a,
+                                       logic [63:0] first_b, logic [63:0] last_b);
+    logic a_wraps = last_a < first_a;
+    logic b_wraps = last_b < first_b;
+    logic meet;
+    if (a_wraps && b_wraps) meet = 1'b1;
+    else if (a_wraps)
+      meet = plain_meet(first_a, TOP, first_b, last_b) || plain_meet(0, last_a, first_b, last_b);
+    else if (b_wraps)
+      meet = plain_meet(first_b, TOP, first_a, last_a) || plain_meet(0, last_b, first_a, last_a);
+    else meet = plain_meet(first_a, last_a, first_b, last_b);
+    return meet;
+  endfunction
+
   // Find, for each read command, an open write of an earlier job on the same bytes
   logic [PIPES-1:0] conflict;
   int conflict_pipe[PIPES];
@@ -85,8 +108,10 @@ module lgz_harq_chk #(
       conflict_pipe[p] = -1;
       for (int q = 0; q < PIPES; q++) begin
         if (write_open[q] && (write_number[q] < latest[p]) &&
-            (write_pasid[q] == hrd_cmd_pasid[p*20+:20]) && (write_first[q] <= last) &&
-            (first <= write_last[q])) begin
+            (write_pasid[q] == hrd_cmd_pasid[p*20+:20]) &&
+            ranges_meet(
+                write_first[q], write_last[q], first, last
+            )) begin
           conflict[p] = 1'b1;
           conflict_pipe[p] = q;
         end

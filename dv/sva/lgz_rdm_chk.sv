@@ -115,10 +115,18 @@ module lgz_rdm_chk (
     else if (rdm_done_valid && rdm_done_job == job_id) owned <= 1'b0;
   end
 
-  // Overlap of two byte ranges
+  // Overlap of two byte ranges, either of which may wrap past the top of the address space.
+  // Each range is unrolled to 66 bits and also tried one address space higher.
   function automatic logic overlaps(logic [63:0] first_a, logic [63:0] last_a, logic [63:0] first_b,
                                     logic [63:0] last_b);
-    return (first_a <= last_b) && (first_b <= last_a);
+    logic [65:0] a_first = {2'b00, first_a};
+    logic [65:0] a_last = {1'b0, last_a < first_a, last_a};
+    logic [65:0] b_first = {2'b00, first_b};
+    logic [65:0] b_last = {1'b0, last_b < first_b, last_b};
+    logic [65:0] space = 66'h1_0000_0000_0000_0000;
+    return ((a_first <= b_last) && (b_first <= a_last)) ||
+        ((a_first + space <= b_last) && (b_first <= a_last + space)) ||
+        ((a_first <= b_last + space) && (b_first + space <= a_last));
   endfunction
 
   // Track the HARQ write stream that is open, with its job and range

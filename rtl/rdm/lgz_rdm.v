@@ -252,11 +252,13 @@ module lgz_rdm (
   reg job_slot;
   reg tail_slot;
   reg [ADDR_W-1:0] job_harq_last;
+  reg job_harq_wrap;
   wire start_harq;
   wire start_slot;
   wire [RDM_SPAN_W-1:0] start_span;
   wire [ADDR_W-1:0] start_first;
   wire [ADDR_W-1:0] start_last;
+  wire start_wrap;
   wire job_slot_end;
   wire tail_slot_end;
 
@@ -272,6 +274,12 @@ module lgz_rdm (
   reg [RDM_HX_ALL-1:0] cmp_trail_hi_less;
   reg [RDM_HX_ALL-1:0] cmp_trail_hi_equal;
   reg [RDM_HX_ALL-1:0] cmp_trail_lo_within;
+  reg [RDM_HX_ALL-1:0] cmp_wrap_hi_less;
+  reg [RDM_HX_ALL-1:0] cmp_wrap_hi_equal;
+  reg [RDM_HX_ALL-1:0] cmp_wrap_lo_less;
+  reg [RDM_HX_ALL-1:0] slot_wrap;
+  reg [RDM_HX_ALL-1:0] slot_lead;
+  reg [RDM_HX_ALL-1:0] slot_trail;
   wire [RDM_HX_ALL-1:0] all_valid;
   wire [RDM_HX_ALL*JOB_W-1:0] all_job;
   wire [RDM_HX_ALL*PASID_W-1:0] all_pasid;
@@ -638,7 +646,8 @@ module lgz_rdm (
   assign start_span = {1'b0, rdm_start_desc[DESC_K_LSB+:K_W], 1'b0} +
                       {2'b00, rdm_start_desc[DESC_K_LSB+:K_W]} + RDM_IMAGE_TAIL;
   assign start_first = rdm_start_desc[DESC_HARQ_ADDR_LSB+:ADDR_W];
-  assign start_last = start_first + {{(ADDR_W - RDM_SPAN_W) {1'b0}}, start_span};
+  assign {start_wrap, start_last} = {1'b0, start_first} +
+                                    {{(ADDR_W + 1 - RDM_SPAN_W) {1'b0}}, start_span};
 
   // End a slot with its last HARQ stream, or with its job when that stream never opened. The
   // abort term repeats the exit condition of the abort state.
@@ -661,6 +670,7 @@ module lgz_rdm (
       job_slot <= 1'b0;
       tail_slot <= 1'b0;
       job_harq_last <= {ADDR_W{1'b0}};
+      job_harq_wrap <= 1'b0;
     end else begin
       if (job_slot_end) slot_valid[job_slot] <= 1'b0;
       if (tail_slot_end) slot_valid[tail_slot] <= 1'b0;
@@ -668,6 +678,7 @@ module lgz_rdm (
       if (start_fire) begin
         job_slot <= start_slot;
         job_harq_last <= start_last;
+        job_harq_wrap <= start_wrap;
         if (start_harq) begin
           slot_valid[start_slot] <= 1'b1;
           slot_job[start_slot*JOB_W+:JOB_W] <= rdm_start_job;
@@ -703,6 +714,9 @@ module lgz_rdm (
       cmp_trail_hi_less <= {RDM_HX_ALL{1'b0}};
       cmp_trail_hi_equal <= {RDM_HX_ALL{1'b0}};
       cmp_trail_lo_within <= {RDM_HX_ALL{1'b0}};
+      cmp_wrap_hi_less <= {RDM_HX_ALL{1'b0}};
+      cmp_wrap_hi_equal <= {RDM_HX_ALL{1'b0}};
+      cmp_wrap_lo_less <= {RDM_HX_ALL{1'b0}};
     end else begin
       for (cmp_slot = 0; cmp_slot < RDM_HX_ALL; cmp_slot = cmp_slot + 1) begin
         cmp_pasid[cmp_slot] <= (all_pasid[cmp_slot*PASID_W+:PASID_W] == job_pasid);
@@ -712,20 +726,34 @@ module lgz_rdm (
         cmp_trail_hi_less[cmp_slot] <= (job_harq_addr[63:32] < all_last[cmp_slot*ADDR_W+32+:32]);
         cmp_trail_hi_equal[cmp_slot] <= (job_harq_addr[63:32] == all_last[cmp_slot*ADDR_W+32+:32]);
         cmp_trail_lo_within[cmp_slot] <= (job_harq_addr[31:0] <= all_last[cmp_slot*ADDR_W+:32]);
+        cmp_wrap_hi_less[cmp_slot] <= (all_last[cmp_slot*ADDR_W+32+:32] <
+                                       all_first[cmp_slot*ADDR_W+32+:32]);
+        cmp_wrap_hi_equal[cmp_slot] <= (all_last[cmp_slot*ADDR_W+32+:32] ==
+                                        all_first[cmp_slot*ADDR_W+32+:32]);
+        cmp_wrap_lo_less[cmp_slot] <= (all_last[cmp_slot*ADDR_W+:32] < all_first[cmp_slot*ADDR_W+:32]);
       end
     end
   end
 
-  // Finish the compares and check which recorded slots still hold their job
+  // Finish the compares and check which recorded slots still hold their job. An image that
+  // wraps past the top of the address space has its last byte below its first. Two images
+  // overlap when both wrap, when one wraps and either byte compare holds, or when neither
+  // wraps and both hold.
   always @(*) begin
     for (held_slot = 0; held_slot < RDM_HX_ALL; held_slot = held_slot + 1) begin
+      slot_lead[held_slot] = cmp_lead_hi_less[held_slot] ||
+                             (cmp_lead_hi_equal[held_slot] && cmp_lead_lo_within[held_slot]);
+      slot_trail[held_slot] = cmp_trail_hi_less[held_slot] ||
+                              (cmp_trail_hi_equal[held_slot] && cmp_trail_lo_within[held_slot]);
+      slot_wrap[held_slot] = cmp_wrap_hi_less[held_slot] ||
+                             (cmp_wrap_hi_equal[held_slot] && cmp_wrap_lo_less[held_slot]);
       slot_match[held_slot] = cmp_pasid[held_slot] &&
-                      (cmp_lead_hi_less[held_slot] ||
-                       (cmp_lead_hi_equal[held_slot] && cmp_lead_lo_within[held_slot])) &&
-                      (cmp_trail_hi_less[held_slot] ||
-                       (cmp_trail_hi_equal[held_slot] && cmp_trail_lo_within[held_slot]));
+                              ((job_harq_wrap && slot_wrap[held_slot]) ||
+                               ((job_harq_wrap || slot_wrap[held_slot]) &&
+                                (slot_lead[held_slot] || slot_trail[held_slot])) ||
+                               (slot_lead[held_slot] && slot_trail[held_slot]));
       still_held[held_slot] = all_valid[held_slot] &&
-                         (all_job[held_slot*JOB_W+:JOB_W] == wait_job[held_slot*JOB_W+:JOB_W]);
+                              (all_job[held_slot*JOB_W+:JOB_W] == wait_job[held_slot*JOB_W+:JOB_W]);
     end
   end
 

@@ -168,6 +168,21 @@ module lgz_harq_chk_tb;
     read_open(0, 5, IMAGE, IMAGE_LEN);
     expect_failures("own job", 0, seen);
 
+    // A write that wraps past the top of the address space, read in its low part and beside it
+    seen = u_chk.failures;
+    start(0);
+    write_open(0, 5, 64'hFFFF_FFFF_FFFF_FF00, IMAGE_LEN);
+    start(1);
+    read_open(1, 5, 64'h40, IMAGE_LEN);
+    expect_failures("wrapping write", 1, seen);
+    seen = u_chk.failures;
+    start(0);
+    write_open(0, 5, 64'hFFFF_FFFF_FFFF_FF00, IMAGE_LEN);
+    start(1);
+    read_open(1, 5, 64'h1000, IMAGE_LEN);
+    read_open(1, 5, 64'hFFFF_FFFF_FFFF_F000, 64);
+    expect_failures("beside a wrapping write", 0, seen);
+
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

@@ -921,6 +921,19 @@ module lgz_rdm_tb;
     errors += bad;
   endtask
 
+  // Tell whether an address lies in a byte range, which wraps past the top of the address
+  // space when its last byte is below its first
+  function automatic bit in_range(bit [63:0] addr, bit [63:0] first, bit [63:0] last);
+    if (first <= last) return (addr >= first) && (addr <= last);
+    return (addr >= first) || (addr <= last);
+  endfunction
+
+  // Two ranges overlap when either one holds the other's first byte
+  function automatic bit ranges_overlap(bit [63:0] first_a, bit [63:0] last_a, bit [63:0] first_b,
+                                        bit [63:0] last_b);
+    return in_range(first_a, first_b, last_b) || in_range(first_b, first_a, last_a);
+  endfunction
+
   // Run a job while a peer slot holds an image, then release the slot by clearing it or, with
   // change_job, by giving it to another job. When the job must wait and has harq_in, the peer
   // job rewrites the shared bytes just before the release, so a read that came early would
@@ -931,15 +944,15 @@ module lgz_rdm_tb;
     int cycles;
     longint release_at;
     byte fresh[longint];
-    bit overlap = (pasid == j.pasid) && (first <= j.harq_addr + 3 * j.k + 11) &&
-        (j.harq_addr <= last);
+    bit overlap = (pasid == j.pasid) &&
+        ranges_overlap(first, last, j.harq_addr, j.harq_addr + 3 * j.k + 11);
     $display("[%0d] %s", cycle, name);
     if (overlap != expect_wait) $fatal(1, "%s: the case itself is wrong", name);
     load_job(j);
     if (expect_wait && j.harq_in) begin
       for (int i = 0; i < 3 * j.k + 12; i++) begin
         longint a = j.harq_addr + i;
-        if ((a >= first) && (a <= last)) begin
+        if (in_range(a, first, last)) begin
           byte value = byte'($urandom_range(255));
           fresh[image_key(j.pasid, a)] = value;
           lgz_model_mem_write8(j.pasid, a, value);
@@ -1527,6 +1540,15 @@ module lgz_rdm_tb;
         run_beside_peer("peer image crosses from a lower 4 GB page", j, 1, j.pasid,
                         j.harq_addr - 64'h1_0000_0000, j.harq_addr + 10, 300, 1'b1);
 
+        // Images that wrap past the top of the address space, the peer's and the job's own
+        j = new_job(1024, 16, 3000, 1, 0, 1, 1, 15);
+        j.harq_addr = 64'h40;
+        run_beside_peer("peer image wraps past the top", j, 1, j.pasid, 64'hFFFF_FFFF_FFFF_FF00,
+                        64'hFFFF_FFFF_FFFF_FF00 + 3083, 500, 1'b1);
+        j = new_job(104, 8, 400, 2, 0, 1, 1, 16);
+        j.harq_addr = 64'hFFFF_FFFF_FFFF_FF80;
+        run_beside_peer("own image wraps past the top", j, 0, j.pasid, 64'h20, 64'h30, 300, 1'b1);
+
         // A peer slot that moves on to a later job releases the wait
         j = new_job(1024, 0, 3000, 0, 0, 1, 1, 14);
         run_beside_peer("peer slot changes job", j, 1, j.pasid, j.harq_addr, j.harq_addr + 3083, 500,
@@ -1547,6 +1569,11 @@ module lgz_rdm_tb;
         j = new_job(528, 8, 1700, 3, 0, 1, 1, 12);
         run_beside_peer("peer image 4 GB higher", j, 0, j.pasid, j.harq_addr + 64'h1_0000_0000,
                         j.harq_addr + 64'h1_0000_0000 + 1595, 800, 1'b0);
+
+        j = new_job(1024, 16, 3000, 2, 0, 1, 1, 14);
+        j.harq_addr = 64'h1000;
+        run_beside_peer("wrapping peer image ends below", j, 1, j.pasid, 64'hFFFF_FFFF_FFFF_FF00,
+                        64'hFFFF_FFFF_FFFF_FF00 + 3083, 800, 1'b0);
 
         // A slot that appears after the start is not recorded
         j = new_job(1024, 16, 3000, 0, 0, 1, 1, 13);
