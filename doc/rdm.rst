@@ -366,8 +366,9 @@ folding, tails and stream ends of that job               628 cycles
 ===========================================  ==========  ============  =======
 
 Synthesis of the unit alone at the slow corner (``make synth
-SYNTH_TOP=lgz_rdm``) meets the 2,500 ps clock with 34 ps to spare by the
-synthesis estimate. Its latest path runs from K in ``rdm_start_desc`` through
-3K + 11 and the 64-bit add to the last byte of a slot, which must be known in
-the cycle after the start handshake. This is the thinnest margin of the
-unit, and the path is the first to shorten if the layout misses.
+SYNTH_TOP=lgz_rdm``) meets the 2,500 ps clock with 11 ps to spare by the
+synthesis estimate. Synthesis trades spare time for area, and its log puts
+the spare time of a build for speed at about 1,160 ps. The latest path runs
+from K in ``rdm_start_desc`` through 3K + 11 and the 64-bit add to the last
+byte of a slot, which must be known in the cycle after the start handshake.
+It is the first path to shorten if the layout misses.
