@@ -70,12 +70,12 @@ holds. In the next two cycles it compares its PASID and image with each
 recorded slot. The 64-bit range compares are split into 32-bit halves with
 a register stage between them, because the peer's slots cross the block. An
 image that wraps past the top of the 64-bit address space has its last byte
-below its first, and it overlaps every image that holds its first byte or
-the byte at address 0. A recorded slot is released for good when its PASID
-differs, its image does not overlap, it becomes invalid or it holds another
-job. The job's HARQ
-read, or its folding and HARQ write when it has harq_out alone, waits
-until every recorded slot is released. Job indices of live jobs are unique
+below its first. It is compared as two ranges, from its first byte to the
+top and from address 0 to its last byte. A recorded slot is released for
+good when its PASID differs, its image does not overlap, it becomes invalid
+or it holds another job. The job's HARQ read, or its folding and HARQ write
+when it has harq_out alone, waits until every recorded slot is released.
+Job indices of live jobs are unique
 and starts are taken in dispatch order, so a recorded slot always belongs
 to an earlier job, and the wait cannot form a cycle.
 
@@ -104,8 +104,9 @@ Note that the slots carry no direction, so the rule also orders a later
 job behind an earlier one when both only read the image, as the interface
 specification's rule does (an earlier job without HARQ write has finished
 when its HARQ read has ended). The interface specification asks a job with
-harq_out alone to wait before its first HARQ write. The unit holds its folding too, so that its
-HARQ write beats are never queued at the DMA ahead of the wait.
+harq_out alone to wait before its first HARQ write. The unit holds its
+folding too, so that its HARQ write beats are never queued at the DMA ahead
+of the wait.
 
 Front end
 ---------
