@@ -75,9 +75,9 @@ top and from address 0 to its last byte. A recorded slot is released for
 good when its PASID differs, its image does not overlap, it becomes invalid
 or it holds another job. The job's HARQ read, or its folding and HARQ write
 when it has harq_out alone, waits until every recorded slot is released.
-Job indices of live jobs are unique
-and starts are taken in dispatch order, so a recorded slot always belongs
-to an earlier job, and the wait cannot form a cycle.
+Job indices of live jobs are unique and starts are taken in dispatch order,
+so a recorded slot always belongs to an earlier job, and the wait cannot
+form a cycle.
 
 The wait adds the following latency, counted in cycles after the start
 handshake (cycle 0) or after a release:
