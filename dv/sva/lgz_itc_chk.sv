@@ -65,6 +65,14 @@ module lgz_itc_chk (
   input wire dec_buf_free;
   input wire init_busy;
 
+  // Skip the first edge, which an asynchronous reset from a random start
+  // state may not have reached yet
+  logic armed;
+  lgz_first_edge u_first_edge (
+      .clk  (clk),
+      .armed(armed)
+  );
+
   // Jobs taken by the core and not yet reported, one bit per job index
   reg [JOB_NUM-1:0] held;
   wire start_taken = dec_start_valid && dec_start_ready;
@@ -182,7 +190,7 @@ module lgz_itc_chk (
   end
 
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !dec_start_ready && !dec_done_valid && !dec_buf_free)
+  assert property (@(posedge clk) armed && !rst_n |-> !dec_start_ready && !dec_done_valid && !dec_buf_free)
   else begin
     failures++;
     $error("start ready, done or buffer free high in reset");

@@ -6,6 +6,7 @@ rtl/common/lgz_fifo.v
 -f rtl/crc/files.f
 -f rtl/siso/files.f
 -f rtl/itc/files.f
+dv/sva/lgz_first_edge.sv
 dv/sva/lgz_qpp_chk.sv
 dv/sva/lgz_crc_chk.sv
 dv/sva/lgz_itc_chk.sv
