@@ -682,7 +682,7 @@ module lgz_job (
     else cand <= pick_sel;
   end
 
-  // Cancel the oldest stopped job of each engine
+  // Drive each cancel port from its registered pick
   generate
     for (q = 0; q < DEC_NUM; q = q + 1) begin : g_cancel
       wire [ENTRY_NUM-1:0] rdm_stop_cand = cand[(PICK_RDM_STOP+q)*ENTRY_NUM+:ENTRY_NUM];
