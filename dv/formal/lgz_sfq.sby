@@ -81,6 +81,7 @@ word: opt_clean
 ../../rtl/sfq/lgz_sfq_free.v
 ../../rtl/sfq/lgz_sfq.v
 ../../rtl/include/lgz_desc.vh
+../../rtl/include/lgz_enc_cost.vh
 lgz_sfq_prop.sv
 
 [file lgz_params.vh]
@@ -104,7 +105,7 @@ small: localparam SLOT_W = 2;
 localparam VECTOR_W = 11;
 
 // Host buses
-localparam DESC_W = 128;
+localparam DESC_W = 160;
 localparam REC_W = 256;
 localparam BEAT_W = 512;
 localparam STRB_W = 64;
