@@ -527,9 +527,10 @@ A record carries tag, pasid, wq and done for every status. An OK record
 also carries flags, half_iters, bytes and cycles. A DESC_ERROR record
 carries field. A FAULT record carries field, bytes and fault_addr, and a
 BUS_ERROR record field. Every other field is 0. An OK encode record
-carries bytes = ceil(E/8), cycles = ceil((K+4)/8) + ceil(E/64) and flags
-and half_iters of 0. This cycles figure is the encoder's cost estimate, not
-a measured time. A FAULT or BUS_ERROR on one
+carries bytes = ceil(E/8), cycles = the encoder cycle function of the
+microarchitecture specification (section Encoder cost) and flags and
+half_iters of 0. This cycles figure is the encoder's cost estimate, not a
+measured time. A FAULT or BUS_ERROR on one
 stream ends the job, and no later stream of the job starts. When the HARQ
 read or write faults, the HARQ image is undefined. A decode job reads its
 input and its HARQ image together, then writes the HARQ image and then the
