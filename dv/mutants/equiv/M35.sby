@@ -19,5 +19,6 @@ opt_clean
 ../../../rtl/include/lgz_desc.vh
 ../../../rtl/include/lgz_rec.vh
 ../../../rtl/include/lgz_enc.vh
+../../../rtl/include/lgz_enc_cost.vh
 lgz_enc_mutant.v
 lgz_enc_equiv.sv

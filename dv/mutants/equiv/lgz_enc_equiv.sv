@@ -159,12 +159,12 @@ module lgz_enc_equiv (
     input logic clk,
     input logic rst_n,
     input logic enc_start_valid,
-    input logic [2:0] enc_start_job,
+    input logic [3:0] enc_start_job,
     input logic [511:0] enc_start_desc,
     input logic [19:0] enc_start_pasid,
     input logic enc_start_priv,
     input logic enc_cancel,
-    input logic [2:0] enc_cancel_job,
+    input logic [3:0] enc_cancel_job,
     input logic erd_cmd_ready,
     input logic erd_rd_valid,
     input logic [511:0] erd_rd_data,
@@ -185,7 +185,7 @@ module lgz_enc_equiv (
     input logic [63:0] in_bank_rdata,
     input logic full_in_ready,
     input logic full_out_valid,
-    input logic [3:0] full_out_data,
+    input logic [4:0] full_out_data,
     input logic [1:0] full_count,
     input logic rsc_job_ready,
     input logic rsc_done,
@@ -214,7 +214,7 @@ module lgz_enc_equiv (
     input logic rm_om_last,
     input logic rmq_in_ready,
     input logic rmq_out_valid,
-    input logic [2:0] rmq_out_data,
+    input logic [3:0] rmq_out_data,
     input logic [2:0] rmq_count
 );
   localparam logic [2:0] OUT_STREAM = 3'd2;
@@ -222,7 +222,7 @@ module lgz_enc_equiv (
 
   logic [1:0] enc_start_ready;
   logic [1:0] enc_done_valid;
-  logic [2:0] enc_done_job[2];
+  logic [3:0] enc_done_job[2];
   logic [1:0] enc_done_status[2];
   logic [7:0] enc_done_stream[2];
   logic [31:0] enc_done_cycles[2];
@@ -363,7 +363,8 @@ module lgz_enc_equiv (
          u_gold.erd_status, u_gold.erd_bytes, u_gold.erd_addr, u_gold.rsc_job, u_gold.rsc_buf,
          u_gold.rm_out_drop, u_gold.out_state, u_gold.out_job, u_gold.out_pasid, u_gold.out_priv,
          u_gold.out_addr, u_gold.out_len, u_gold.pack_count, u_gold.pack_data, u_gold.beat_data,
-         u_gold.beat_valid} ==
+         u_gold.beat_valid, u_gold.cost_pending, u_gold.cost_job, u_gold.cost_k, u_gold.cost_e,
+         u_gold.cost_ncb, u_gold.cost_real} ==
         {u_mutant.enc_done_valid, u_mutant.enc_done_job, u_mutant.enc_done_status, u_mutant.enc_done_stream,
          u_mutant.enc_done_cycles, u_mutant.enc_done_bytes, u_mutant.enc_done_addr, u_mutant.ctx_live,
          u_mutant.ctx_cancel, u_mutant.ctx_ended, u_mutant.order_head, u_mutant.order_tail,
@@ -372,18 +373,23 @@ module lgz_enc_equiv (
          u_mutant.in_finished, u_mutant.erd_seen, u_mutant.erd_status, u_mutant.erd_bytes,
          u_mutant.erd_addr, u_mutant.rsc_job, u_mutant.rsc_buf, u_mutant.rm_out_drop, u_mutant.out_state,
          u_mutant.out_job, u_mutant.out_pasid, u_mutant.out_priv, u_mutant.out_addr, u_mutant.out_len,
-         u_mutant.pack_count, u_mutant.pack_data, u_mutant.beat_data, u_mutant.beat_valid};
-    for (int job = 0; job < 8; job++) begin
+         u_mutant.pack_count, u_mutant.pack_data, u_mutant.beat_data, u_mutant.beat_valid,
+         u_mutant.cost_pending, u_mutant.cost_job, u_mutant.cost_k, u_mutant.cost_e, u_mutant.cost_ncb,
+         u_mutant.cost_real};
+    for (int slot = 0; slot < 8; slot++) begin
+      same_state = same_state && (u_gold.order_job[slot] == u_mutant.order_job[slot]);
+    end
+    for (int job = 0; job < 16; job++) begin
       same_state = same_state &&
           ({u_gold.ctx_pasid[job], u_gold.ctx_priv[job], u_gold.ctx_k[job], u_gold.ctx_filler[job],
             u_gold.ctx_f1[job], u_gold.ctx_f2[job], u_gold.ctx_e[job], u_gold.ctx_k0[job], u_gold.ctx_ncb[job],
             u_gold.ctx_out_addr[job], u_gold.ctx_status[job], u_gold.ctx_stream[job], u_gold.ctx_bytes[job],
-            u_gold.ctx_addr[job], u_gold.order_job[job]} ==
+            u_gold.ctx_addr[job], u_gold.ctx_cycles[job]} ==
            {u_mutant.ctx_pasid[job], u_mutant.ctx_priv[job], u_mutant.ctx_k[job], u_mutant.ctx_filler[job],
             u_mutant.ctx_f1[job], u_mutant.ctx_f2[job], u_mutant.ctx_e[job], u_mutant.ctx_k0[job],
             u_mutant.ctx_ncb[job], u_mutant.ctx_out_addr[job], u_mutant.ctx_status[job],
             u_mutant.ctx_stream[job], u_mutant.ctx_bytes[job], u_mutant.ctx_addr[job],
-            u_mutant.order_job[job]});
+            u_mutant.ctx_cycles[job]});
     end
   end
 
