@@ -88,12 +88,13 @@ module lgz_csr_chk #(
 
   // Pipeline statistics: a write clears a counter, and the events of the
   // write's own cycle count from the new value
-  logic [31:0] dec_jobs[2];
-  logic [31:0] dec_busy[2];
+  // Packed, because Verilator refuses $past of an unpacked element
+  logic [1:0][31:0] dec_jobs;
+  logic [1:0][31:0] dec_busy;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_jobs <= '{default: 0};
-      dec_busy <= '{default: 0};
+      dec_jobs <= '0;
+      dec_busy <= '0;
     end else begin
       for (int p = 0; p < DEC_NUM; p++) begin
         if (write_done && word_addr == 12'h240 + 8 * p) dec_jobs[p] <= 32'(stat_dec_start[p]);
