@@ -132,7 +132,7 @@ module lgz_job_chk #(
   logic [DEC_NUM-1:0] dec_ctx_ok;
   logic ctx_event_ok;
   logic [3:0] ctx_event_entry;
-  logic rdm_order_ok;
+  logic rdm_order_bad;
   logic record_flow_ok;
   logic record_fields_ok;
   int record_pos;
@@ -187,7 +187,6 @@ module lgz_job_chk #(
     record_flow_ok = record_pos >= 0 && !older_of_flow(record_pos);
     record_fields_ok = record_pos >= 0 && command_addr == open_q[record_pos].addr &&
         command_pasid == open_q[record_pos].pasid;
-    rdm_order_ok = entry_seq[taken_rdm_job()] > last_rdm_seq;
     for (int p = 0; p < DEC_NUM; p++) begin
       dec_fill_ok[p] = fill_head_ok(p, dec_start_job[p*4+:4]);
       dec_ctx_ok[p] = !entry_last[dec_start_job[p*4+:4]] ||
@@ -223,8 +222,13 @@ module lgz_job_chk #(
       disp_seq = 0;
       last_rdm_seq = 0;
       shadow_version <= 0;
+      rdm_order_bad <= 1'b0;
     end else begin
       shadow_version <= shadow_version + 1;
+
+      // Judge a start's order before this edge moves the shadow, and report
+      // it a cycle later: Verilator otherwise samples the moved shadow
+      rdm_order_bad <= (|rdm_take) && !(entry_seq[taken_rdm_job()] > last_rdm_seq);
 
       // Dispatch
       if (dec_disp_valid && dec_disp_ready) begin
@@ -424,7 +428,7 @@ module lgz_job_chk #(
 
   a_rdm_start_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (|rdm_take) |-> rdm_order_ok)
+                   !rdm_order_bad)
   else $error("rate dematcher start out of dispatch order");
 
   // Context events of one context follow dispatch order
