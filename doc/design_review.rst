@@ -302,22 +302,28 @@ The tests named here are registered in
        (microarchitecture specification, Encoder cost), in the scheduler,
        the record, the reference model and the scheduler testbench's
        stand-in.
-     - ``enc_cost``, ``encode_copy_share``, ``sfq_enc_cost``
+     - ``enc_cost``, ``enc_cost_share``, ``sfq_enc_fair``
    * - CR-11
      - The encoder's input stage and the whole encoder missed the layout's
        IR drop limit (110 mV and 119 mV against 31 mV) at a dense cluster
        of XOR cells.
      - medium
-     - Lower placement density for the encoder units only (layout notes,
-       Power grid).
-     - ``make pnr PNR_UNIT=lgz_enc_in``, ``make pnr PNR_UNIT=lgz_enc``
+     - Not met. Two layouts of the input stage at lower utilization and
+       placement density brought the drop to 48.3 mV and then 32.8 mV
+       (VDD) and 36.0 mV (VSS), and the second setting is kept for that
+       unit alone. The whole encoder was not laid out again (layout notes,
+       Power grid). The miss is a known issue.
+     - ``make pnr PNR_UNIT=lgz_enc_in``
    * - CR-12
      - The scoreboard ignored a record of a job abandoned by a reset, so a
        record written after the reset for such a job went unseen.
      - medium
      - The scoreboard fails on any record of an abandoned job written after
-       the reset.
-     - ``reset_mid_traffic``, ``pipes_reset``, ``encode_reset``
+       the reset, at its B response and if the record's bytes change by
+       the end of the test. A synthetic late record shows that the check
+       fails.
+     - ``sb_late_record``, ``reset_mid_traffic``, ``pipes_reset``,
+       ``encode_reset``
    * - CR-13
      - The DMA walker's checker and its proof retyped the walker's state
        codes.
