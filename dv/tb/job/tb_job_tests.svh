@@ -831,8 +831,8 @@ task automatic test_reset();
 
     // Catch the unit busy, each round at another place
     case (round)
-      0: wait (any_rdm_busy());
-      1: wait (any_dec_busy() && sub_q.size() > 0);
+      0: while (!any_rdm_busy()) @(posedge clk);
+      1: while (!(any_dec_busy() && sub_q.size() > 0)) @(posedge clk);
       default: wait (rec_busy);
     endcase
     repeat ($urandom_range(0, 3)) @(posedge clk);
