@@ -1150,6 +1150,14 @@ coverage build on a race of the scoreboard at a reset, which was fixed
 after it (the same test passes in both builds since). All three runs are
 far within the 120 minutes, and above the half-hour aim of CI.
 
+The code with two decoder pipelines (commit a07bede) was run once with
+``JOBS=6`` on eight cores while other work shared the machine. It counted
+335 tests passed and 1 failed in ``make test`` and 328 passed and 4 failed
+in ``make coverage`` (the failures and their fixes are in the README's
+known issues), and passed ``make lint``, ``make elab`` and ``make formal``
+(72 checks). That run was not on two cores, so it does not stand in for
+the figures above. The two-core time of this code has not been measured.
+
 Most of the time is simulation. The simulator takes about 2 seconds of CPU
 time to compile and start the top-level testbench and under 1 second for a
 unit testbench, against 6 to 50 seconds for a whole top-level test. One
