@@ -44,4 +44,5 @@ opt_clean
 ../../rtl/include/lgz_rec.vh
 ../../rtl/include/lgz_regs.vh
 ../../rtl/include/lgz_job.vh
+../../rtl/include/lgz_gf2.vh
 lgz_job_prop.sv

@@ -77,36 +77,7 @@ module lgz_job_ctx (
   integer i;
   integer p;
 
-  // Mask of reduction terms for one remainder bit
-  function automatic [2*CRC_W-2:0] reduce_mask;
-    input [4:0] bit_index;
-    integer degree;
-    reg [CRC_W-1:0] power;
-    begin
-      power = {{(CRC_W - 1) {1'b0}}, 1'b1};
-      for (degree = 0; degree < 2 * CRC_W - 1; degree = degree + 1) begin
-        reduce_mask[degree] = power[bit_index];
-        power = {power[CRC_W-2:0], 1'b0} ^ (power[CRC_W-1] ? POLY : {CRC_W{1'b0}});
-      end
-    end
-  endfunction
-
-  // Multiply modulo g24A: carry-less product, then constant reduction masks
-  function automatic [CRC_W-1:0] gf_mul;
-    input [CRC_W-1:0] a;
-    input [CRC_W-1:0] b;
-    reg [2*CRC_W-2:0] product;
-    integer index;
-    begin
-      product = {(2 * CRC_W - 1) {1'b0}};
-      for (index = 0; index < CRC_W; index = index + 1) begin
-        if (b[index]) product = product ^ ({{(CRC_W - 1) {1'b0}}, a} << index);
-      end
-      for (index = 0; index < CRC_W; index = index + 1) begin
-        gf_mul[index] = ^(product & reduce_mask(index[4:0]));
-      end
-    end
-  endfunction
+  `include "lgz_gf2.vh"
 
   // Find the entries whose turn it is
   genvar e;
@@ -177,7 +148,7 @@ module lgz_job_ctx (
       event_fold  <= pick_fold;
       event_ctx   <= pick_ctx;
       if (event_valid && event_fold) begin
-        ctx_value[event_ctx] <= gf_mul(event_base, event_shift) ^ event_crc;
+        ctx_value[event_ctx] <= gf_mul(event_base, event_shift, POLY) ^ event_crc;
       end
     end
   end
