@@ -1,5 +1,517 @@
+Release notes
+=============
+
+Legazpi-FEC is the LTE-Advanced turbo decoder and encoder offload that host
+processes share through eight work-queue portals. Each release below gives
+its contents, its sign-off and its figures, the newest first.
+
+Release 1.1
+-----------
+
+Release 1.1 adds a second decoder pipeline behind the same scheduler, and
+the fixes of the code review of release 1.0. The ``VERSION`` register reads
+0x00010001. A build with two pipelines, the default, runs two decode jobs
+at once. Everything that this section does not name works as in release
+1.0.
+
+Decoder pipelines
+~~~~~~~~~~~~~~~~~
+
+A decoder pipeline is one rate dematcher (``lgz_rdm``) and one decoder core
+(``lgz_dec`` with ``lgz_qpp``, ``lgz_siso``, ``lgz_itc`` and ``lgz_crc``),
+each with its own deinterleave buffer and its own input, extrinsic and
+output RAMs. The portal, the scheduler, the job unit, the DMA engine with
+its translation cache, the registers and the encoder stay single and are
+shared by both pipelines. Pipeline p is the generate block ``g_pipe[p]`` of
+``lgz_fec``, so the two pipelines are built from the same modules.
+
+The parameter ``DEC_NUM`` of ``lgz_fec`` sets the number of pipelines. It
+is 1 or 2 and defaults to 2, and any other value stops elaboration. To
+build one pipeline, you override it where you instantiate the block::
+
+   lgz_fec #(
+       .DEC_NUM(1)
+   ) u_fec (
+       ...
+   );
+
+The file list ``rtl/lgz_fec.f`` serves both builds. A one-pipeline build
+reports one pipeline in ``CAPS`` and leaves the statistics of pipeline 1
+unmapped. In the testbench the define ``LGZ_DEC_NUM`` sets the count, and
+the file list ``dv/tb/top/top_dec1.f`` sets it to 1 for the tests whose
+names end in ``_dec1``. ``make lint`` and ``make elab`` read both builds.
+``make synth`` and ``make pnr`` build the default, and the one-pipeline
+build has not been synthesized as a whole block.
+
+What you will see
+~~~~~~~~~~~~~~~~~
+
+**Job table and record order.** The job table holds 16 jobs between
+dispatch and record, against eight in release 1.0. Each engine is sure of
+two entries, so one engine alone can hold 14. A valid decode job goes, in
+dispatch order, to a pipeline whose rate dematcher can start and whose core
+has a free input buffer, the lower index when both can. Each pipeline
+starts its decodes in the order of its fills.
+
+Records now retire per flow. The records of one (PASID, work queue) pair
+follow the order of its accepted portal writes, also when the work queue is
+bound to the other engine while it still holds jobs. Records of different
+pairs may leave in any order, and a long job of one pair does not hold back
+the records of the others. The record does not say which pipeline ran a
+job.
+
+**Transport-block contexts.** The 16 running CRC contexts moved from the
+CRC unit into the job unit, because the CBs of one transport block may now
+decode on both pipelines at once. The block handles the events of one
+context strictly in dispatch order:
+
+* A CB that ends OK folds the CRC of its payload into the context.
+* A CB that ends with FAULT, BUS_ERROR or ABORTED leaves the context as it
+  was.
+* A last CB reads the context when its decode starts, so its decode waits
+  until every earlier CB of its context has ended. Its input is read and
+  dematched while it waits.
+* A first CB of the next transport block on the same context folds only
+  after that last CB has ended.
+
+An abort of the row or the work queue of a waiting last CB, or a cancel of
+it, ends it with ABORTED. When a last CB lands on the other pipeline than
+the CB before it, its core can stand idle for up to one CB decode. In
+release 1.0 a CB folded when its decode ended, even if its output write
+then failed, and a first CB cleared the context when its decode started.
+
+**HARQ image order.** A job with harq_in or harq_out waits only for the
+earlier jobs of its own PASID whose HARQ image overlaps its own. Its HARQ
+read, or its first HARQ write when it has harq_out alone, starts once each
+such job has finished with the image: its HARQ writes have their B
+responses, its HARQ read has ended when it writes no image, or it has ended
+without touching the image. Jobs that share an image therefore see it in
+dispatch order, whichever pipeline runs them, and jobs of other PASIDs or
+with disjoint images never wait for each other. Release 1.0 held every
+HARQ read behind the HARQ writes of every earlier job.
+
+**Encoder cycle function.** The encoder's cost now charges the slower walk
+of the rate matcher for a matrix of fewer than 64 rows (K below 2,016),
+and the linear copy that such a job builds when E exceeds its non-NULL
+positions (microarchitecture specification, Encoder cost). The scheduler
+charges this figure, capped at 65,535 cycles, and the cycles field of an OK
+encode record carries it in full. For K of 2,016 and above it is
+ceil((K+4)/8) + ceil(E/64), as in release 1.0. The rate matcher builds
+the linear copy exactly where the cost charges it, so that no walk from
+the store wraps. Release 1.0 copied only when E exceeded Ncb.
+
+**Pipeline statistics.** Two counters per pipeline give the decode starts
+that its core has taken (``STAT_DEC_JOBS``) and the cycles in which its
+core holds a job (``STAT_DEC_BUSY``).
+
+Units
+~~~~~
+
+===================  ==========================================================
+unit                 change in release 1.1
+===================  ==========================================================
+``lgz_fec``          parameter ``DEC_NUM``, one ``g_pipe[p]`` block per
+                     pipeline with its ``lgz_rdm`` and ``lgz_dec``
+``lgz_job``          16 entries with two sure for each engine, assignment of
+                     decode jobs to pipelines, retirement per flow, the 16
+                     transport-block contexts with their event order and fold
+                     (``lgz_job_ctx``), cancels by job index
+``lgz_rdm``          two HARQ image slots, a HARQ read or first HARQ write
+                     that waits for the overlapping slots of its PASID on
+                     both rate dematchers, images that wrap past the top of
+                     the address space compared as two ranges
+``lgz_dec``          takes the context value at decode start and returns the
+                     payload CRC and its shift at done, so ``lgz_crc`` keeps
+                     no running context
+``lgz_dma``          four streams per pipeline and three shared streams (11
+                     with two pipelines), round-robin arbiters, the 64 reads
+                     and 32 writes outstanding shared by all streams
+``lgz_csr``          ``CAPS`` pipeline count, the pipeline statistics,
+                     ``VERSION`` 1.1
+``lgz_enc``          the encoder cycle function in the record, job contexts
+                     for all 16 job indices
+``lgz_enc_rm``       the linear copy exactly where the encoder cost charges
+                     it, so that no walk from the store wraps
+``lgz_sfq``          encode jobs charged by the encoder cycle function
+===================  ==========================================================
+
+``lgz_portal``, ``lgz_atc``, ``lgz_qpp`` and ``lgz_siso`` have the source
+of release 1.0. The translation cache reads the client number width from
+the memory include file, which grew from 3 to 4 bits for the 11 streams.
+
+Registers
+~~~~~~~~~
+
+======  =================  ===================================================
+offset  register           change
+======  =================  ===================================================
+0x004   CAPS               new field [11:8], decoder pipelines (1 or 2)
+0x00C   VERSION            minor version 1, so the register reads 0x00010001
+0x10C   WQ_DEPTH(q)        now specified to leave out a descriptor that the
+                           scheduler holds at a dispatch port
+0x240   STAT_DEC_JOBS(p)   new, at 0x240 + 8p
+0x244   STAT_DEC_BUSY(p)   new, at 0x244 + 8p
+======  =================  ===================================================
+
+The interface specification (section Registers) gives every field.
+
+Compatibility
+~~~~~~~~~~~~~
+
+* Every register of release 1.0 keeps its offset, fields and reset value.
+  The new statistics take offsets 0x240 to 0x24C, which release 1.0 left
+  unmapped. In a one-pipeline build 0x248 and 0x24C stay unmapped and
+  answer with PSLVERR.
+* Software that checks ``VERSION`` must accept 0x00010001. Read the
+  pipeline count from ``CAPS`` [11:8], where release 1.0 reads 0.
+* ``WQ_DEPTH`` counts as it did in release 1.0, because the scheduler's
+  queue is unchanged. Only its description is new.
+* Records of different (PASID, work queue) pairs no longer leave in
+  dispatch order. Match a record to its job by its tag or its address.
+* The HARQ order covers the jobs of one PASID. Two PASIDs that map one HARQ
+  image must order their jobs themselves, for example by waiting for the
+  first job's record.
+* The cycles field of an OK encode record differs from release 1.0 for K
+  below 2,016, and the scheduler charges such jobs more.
+* The descriptor, the record layout and the status and reason codes are
+  those of release 1.0.
+
+Review findings
+~~~~~~~~~~~~~~~
+
+The second pipeline was reviewed before its RTL was written (DR-12 to
+DR-15), and release 1.0 had a code review (CR-10 to CR-13). The design
+review document gives each failing case.
+
+=======  ===============================================  =====================
+finding  change                                           tests
+=======  ===============================================  =====================
+DR-12    every end of a CB settles its context event,     ``job_dr12_wq``,
+         and an abort or cancel ends a waiting last CB    ``job_dr12_row``,
+                                                          ``job_ctx_pipes``,
+                                                          ``tb_abort_wait``
+DR-13    HARQ image slots, and the wait on overlapping    ``rdm_peer_wait``,
+         slots of the same PASID                          ``rdm_share``,
+                                                          ``harq_pair`` and
+                                                          its two variants
+DR-14    retirement per flow                              ``job_flow_retire``,
+                                                          ``short_past_long``,
+                                                          ``table_full``
+DR-15    a first CB of the next block folds only after    ``job_ctx_pipes``,
+         the last CB before it has ended                  ``tb_split``
+CR-10    the encoder cycle function in the scheduler,     ``enc_cost``,
+         the record, the model and the scheduler          ``enc_cost_share``,
+         testbench                                        ``sfq_enc_fair``
+CR-11    not met, see Known issues                        ``make pnr
+                                                          PNR_UNIT=lgz_enc_in``
+CR-12    the scoreboard fails on a record of a job that   ``sb_late_record``,
+         a reset abandoned                                ``pipes_reset``
+CR-13    the walker's state codes stand once, in the      ``make formal``, the
+         memory include file                              ``mem`` tests
+=======  ===============================================  =====================
+
+Sign-off steps
+~~~~~~~~~~~~~~
+
+The sign-off steps are those of release 1.0 (below), with these changes:
+
+* ``make lint`` runs Verilator and slang on both builds (``DEC_NUM`` 2 and
+  1).
+* ``make elab`` reads both builds.
+* ``make test`` runs the top-level tests at two pipelines, and the tests
+  whose names end in ``_dec1`` at one.
+* ``make synth``, ``make gate-reset`` and ``make gate-test`` use the
+  two-pipeline block.
+
+The new tests are described in the verification plan (section Two decoder
+pipelines) and in the unit documents.
+
+Figures
+~~~~~~~
+
+Every figure of this table that names no commit was measured on the RTL,
+testbench and layout configuration of the release commit, by the target
+named beside it. The simulation figures are at two pipelines unless the
+row names one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 16 28
+
+   * - figure
+     - target
+     - release 1.1
+     - make target
+   * - decoded throughput, 40 K=6144 jobs (20 per pipeline), rate 1/3,
+       HARQ, 11 half-iterations, W=32, overlap off
+     - >= 1,800 Mb/s
+     - @@FIGURE make test throughput_dual Mb/s and cycles@@
+     - ``make test`` (``throughput_dual``)
+   * - the same, measured by the test of release 1.0
+     - >= 1,800 Mb/s
+     - @@FIGURE make test throughput Mb/s and cycles@@
+     - ``make test`` (``throughput``)
+   * - the same with overlap on
+     - reported
+     - @@FIGURE make test throughput_dual_overlap Mb/s and cycles@@
+     - ``make test`` (``throughput_dual_overlap``)
+   * - the same with output and HARQ data in memory only at their B
+       responses
+     - >= 1,800 Mb/s
+     - @@FIGURE make test throughput_write_at_b Mb/s and cycles@@
+     - ``make test`` (``throughput_write_at_b``)
+   * - the same with a host memory latency of 300 to 600 cycles
+     - reported (the test asks 1,800 Mb/s)
+     - @@FIGURE make test throughput_host_latency Mb/s and cycles@@
+     - ``make test`` (``throughput_host_latency``)
+   * - the same, measured by the two-pipeline test
+     - reported
+     - @@FIGURE make test throughput_dual_host_latency Mb/s and cycles@@
+     - ``make test`` (``throughput_dual_host_latency``)
+   * - one pipeline, 20 K=6144 jobs as above
+     - >= 900 Mb/s
+     - @@FIGURE make test throughput_dec1 Mb/s and cycles@@
+     - ``make test`` (``throughput_dec1``)
+   * - one pipeline with a host memory latency of 300 to 600 cycles
+     - >= 900 Mb/s
+     - @@FIGURE make test throughput_host_latency_dec1 Mb/s and cycles@@
+     - ``make test`` (``throughput_host_latency_dec1``)
+   * - encode jobs, K=6144 rate 1/3 back to back, steady state over 20
+       jobs
+     - <= 900 cycles per job
+     - @@FIGURE make test encode_throughput cycles per job@@
+     - ``make test`` (``encode_throughput``)
+   * - job gap (last write to next first read), K=40 after K=6144, after
+       idle and in runs of K=40
+     - <= 24 cycles
+     - @@FIGURE make test core_job_gap largest job gap in cycles@@
+     - ``make test`` (``core_job_gap``)
+   * - rate dematcher, K=6144 rate 1/3 with HARQ in and out
+     - <= 1,300 cycles
+     - @@FIGURE make test rdm_budget cycles@@
+     - ``make test`` (``rdm_budget``)
+   * - Jain's index of decoder time, 8 PASIDs, one at ten times the load,
+       4,000 jobs, salt rotation every 64, summed over two decoder
+       stand-ins
+     - >= 0.95
+     - @@FIGURE make test sfq_fair_two Jain's index@@
+     - ``make test`` (``sfq_fair_two``)
+   * - the same with one decoder stand-in
+     - >= 0.95
+     - @@FIGURE make test sfq_fair Jain's index@@
+     - ``make test`` (``sfq_fair``)
+   * - the same at the top level, scaled to 360 jobs, both pipelines
+     - >= 0.95
+     - @@FIGURE make test fair_dual Jain's index@@
+     - ``make test`` (``fair_dual``)
+   * - Jain's index of encoder time, small-matrix copy jobs among K=6144
+       jobs, at the top level
+     - >= 0.95
+     - @@FIGURE make test enc_cost_share Jain's index@@
+     - ``make test`` (``enc_cost_share``)
+   * - the same in the scheduler testbench
+     - >= 0.95
+     - @@FIGURE make test sfq_enc_fair Jain's index@@
+     - ``make test`` (``sfq_enc_fair``)
+   * - registered tests passing
+     - all
+     - @@FIGURE make test tests passed of registered, and failing tests named in Known issues@@
+     - ``make test``
+   * - lint of both builds
+     - no warning
+     - @@FIGURE make lint checks passed of 4@@
+     - ``make lint``
+   * - elaboration of both builds: no latch, loop, undriven or multiply
+       driven net
+     - pass
+     - @@FIGURE make elab pass or fail@@
+     - ``make elab``
+   * - line and branch coverage of each RTL file, and cover points hit
+     - >= 90%, all
+     - @@FIGURE make coverage lines and branches hit of total, lowest file, cover points not hit@@
+     - ``make coverage``
+   * - proofs passing and planted faults caught
+     - all
+     - @@FIGURE make formal proof jobs and planted faults passed@@
+     - ``make formal``
+   * - mutants killed or proved equivalent
+     - all, at most two waived
+     - @@FIGURE make mutants rows killed, proved equivalent and waived of total@@
+     - ``make mutants``
+   * - CI wall time in a fresh clone on two cores (``JOBS=2``)
+     - half an hour (aim)
+     - @@FIGURE bash .ci/run minutes on two cores and the count line@@
+     - ``bash .ci/run``
+   * - Murphi models passing, each design choice needed
+     - all
+     - both models hold, and each of the 8 design choices gives its
+       counterexample (release 1.0, commit e19457b)
+     - ``make model``
+   * - accuracy gap to floating-point log-MAP at FER 0.1, K=6144 rate 1/3,
+       W=64, 16 half-iterations
+     - <= 0.3 dB
+     - +0.218 dB (commit 177deaf)
+     - ``make accuracy``
+   * - the same, K=1024 rate 0.9
+     - <= 0.3 dB
+     - +0.164 dB (commit 177deaf)
+     - ``make accuracy``
+   * - whole-block synthesis at two pipelines, slow corner, 400 MHz
+     - slack >= 0
+     - @@FIGURE make synth worst slack and cells@@
+     - ``make synth``
+   * - layout of each unit and part: routed, no DRC violation, setup and
+       hold slack >= 0 at both corners, IR drop <= 31 mV at WC, proved
+       equal
+     - every unit
+     - @@FIGURE make pnr PNR_UNIT=<unit> layouts passing of total, misses, and units kept from release 1.0@@
+     - ``make pnr PNR_UNIT=<unit>``
+   * - whole-block netlist through reset from unknown values
+     - pass
+     - @@FIGURE make gate-reset pass or fail and checks@@
+     - ``make gate-reset``
+   * - whole-block netlist running ``smoke``
+     - pass
+     - @@FIGURE make gate-test pass or fail@@
+     - ``make gate-test``
+
+The Murphi models and the translation cache RTL have not changed since
+release 1.0 (commit e19457b), so ``make model`` was not run again. ``make
+accuracy`` ran at commit 177deaf. Since that commit git shows no change to
+the decoder model (``dv/model/lgz_model_dec.c``, ``lgz_model_code.c`` and
+the model's internal headers), to the SISO and QPP RTL (``rtl/siso``,
+``rtl/qpp`` and the include files they read) or to the study's scripts
+(``dv/accuracy``). The study also compiles the model's job wrapper
+(``dv/model/lgz_model.c``), which changed in its transport-block context,
+bus-error, register and encoder cost code. A study job has no transport
+block, no HARQ image and no memory error, so it takes none of the changed
+branches. The decoder core's sequencing and CRC RTL changed for the
+contexts, and the tests check it bit for bit against the same model.
+
+Known issues
+~~~~~~~~~~~~
+
+Each issue is classed as a missing feature, a data corruption or a hang,
+or as none of these. Release 1.1 has every feature of the requirements and
+the second decoder pipeline, and no known data corruption or hang. The
+README lists the same issues with their figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - issue
+     - kind
+     - reason
+   * - The register header (``sw/include/lgz_fec_regs.h``) still gives
+       the ``VERSION`` value of release 1.0 and has neither the ``CAPS``
+       pipeline field nor the pipeline statistics.
+     - none
+     - The block itself is right, and no test reads the header. Software
+       that compares ``LGZ_VERSION_VALUE`` with ``VERSION`` sees a
+       mismatch, so take these values from the interface specification
+       (section Registers) until the header gives them.
+   * - Under a host memory latency of 300 to 600 cycles,
+       ``throughput_host_latency`` stays below the 1,800 Mb/s that the
+       test asks of two pipelines, and ``throughput_host_latency_dec1``
+       below 900 Mb/s. Both tests stay in and fail.
+     - none
+     - Both pipelines fill at once and share the read data channel, so
+       each fill stretches under the latency. More outstanding reads and
+       longer bursts, each tried on a copy of the RTL, did not help. The
+       requirements' case on an idle host meets its target in both
+       builds.
+   * - ``lgz_enc_in`` and the whole ``lgz_enc`` miss the layout's IR drop
+       limit of 31 mV at WC.
+     - none
+     - The worst pins lie in dense clusters of the CRC XOR cells, not at
+       the RAM macros. Every other check of both layouts passes, so this
+       is a physical margin, not a logic fault (Timing, Power grid).
+   * - The block is laid out unit by unit and part by part, not as one
+       layout, and fast-corner hold slack is small in most layouts.
+     - none
+     - The paths between units are timed in synthesis only. Every layout
+       meets setup and hold at both corners (Timing, Layout).
+   * - The gate-level runs use the synthesized netlist, not a routed one,
+       and the equivalence proofs take a library clock gate as the enable
+       of its registers.
+     - none
+     - The clock gates are inserted by synthesis and appear only in the
+       netlists (Timing, Clock gating).
+   * - The scheduler's order proof at full size is bounded at 19 cycles,
+       and the job table's proof, with both engines and two pipelines at
+       four entries, at 23 cycles. The equivalence proofs of mutants M35
+       and M36 start both copies from one power-up state.
+     - none
+     - The proofs reach less than the design does. The same orders are
+       checked in every simulation (Formal proofs and coverage, What is
+       left out).
+   * - ``abort_drain`` and ``encode_abort`` accept OK or ABORTED for a job
+       that is in flight when its abort comes.
+     - none
+     - The specification lets such a job stop at its next boundary, and
+       the model has no abort timing. ``abort_points`` checks the exact
+       status where the specification fixes it.
+   * - The check that a job abandoned by a reset writes no record was
+       shown to fail with a synthetic late record, not with a fault in a
+       copy of the RTL. The scoreboard learns the dispatch order from
+       wires inside the block.
+     - none
+     - A test weakness. A wrong dispatch order shows only in the tests that
+       predict the order.
+   * - The model treats a queued job that an abort ends at dispatch as
+       validated for the transport-block context rules, which the
+       specification does not state.
+     - none
+     - A gap in the specification, not a known wrong output.
+   * - ``dec_bad_qpp`` fails in the coverage build, so the
+       ``qpp_conflict`` cover point is not counted from it.
+     - none
+     - With two pipelines the good job runs on the other pipeline, and its
+       input overlaps the bad decode only by chance.
+       ``dec_bad_qpp_dec1`` keeps the case at one pipeline, where it holds
+       by construction.
+   * - The encoder cost overcharges a small-matrix job whose Ncb ends
+       inside the NULL prefix (K=40, Ncb=17 about nine times its time),
+       and costs above 65,535 cycles saturate.
+     - none
+     - Such jobs get less than their share of the encoder, never more.
+   * - The encoder keeps the context of all 16 job indices, although its
+       order queue holds at most eight jobs.
+     - none
+     - About 2,400 flops more than it needs. The logic is right.
+   * - With overlap off, some acquisition reads at lane borders return
+       a-priori values of one iteration earlier.
+     - none
+     - This is the specified schedule, which the reference model follows
+       bit for bit and the accuracy study measures.
+   * - With the other engine idle, one engine can hold only 14 of the 16
+       job table entries.
+     - none
+     - The two entries kept for each engine stop one engine's backlog from
+       holding up the other.
+   * - The coverage build turns off function inlining and waives its
+       warnings on impure functions. CI on two cores took 31.2 minutes in
+       release 1.0, over the half-hour aim, and release 1.1 has more tests.
+     - none
+     - This concerns the coverage build and the CI time alone, not the
+       shipped RTL. Figures gives the CI time of release 1.1.
+   * - The encoder's input stage has no time-out for a stream that ends OK
+       with fewer beats than its length implies, and the block has none
+       for a translation request.
+     - none
+     - The DMA unit ends a read stream OK only after every byte has been
+       delivered, and the interface specification requires the
+       translation agent to answer every request.
+   * - After reset the netlist leaves some payload outputs unknown until
+       their first transfer.
+     - none
+     - The interface specification defines these outputs only while their
+       valid is high (section Reset), and every ready and valid output is
+       known.
+
 Release 1.0
-===========
+-----------
 
 Release 1.0 is the first release of Legazpi-FEC, the LTE-Advanced turbo
 decoder and encoder offload that host processes share through eight
@@ -9,7 +521,7 @@ the documents, the test suite with its reference model, the proofs and the
 unit-by-unit layout sign-off described below.
 
 Units
------
+~~~~~
 
 ==============  ==============================================================
 unit            function
@@ -61,7 +573,7 @@ with the per-job parameters of the interface specification (section
 Descriptor).
 
 Register header
----------------
+~~~~~~~~~~~~~~~
 
 ``sw/include/lgz_fec_regs.h`` gives the register offsets and fields, the
 descriptor and record layouts and the status, reason and error-log codes
@@ -69,7 +581,7 @@ for software. It carries ``LGZ_VERSION_VALUE`` for the check of the
 ``VERSION`` register.
 
 Documents
----------
+~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -102,7 +614,7 @@ Documents
      - tool versions and the step that each runs
 
 Tests and proofs
-----------------
+~~~~~~~~~~~~~~~~
 
 The tests are listed one a line in ``dv/tests/*.tests``: the top-level
 tests of ``tb_lgz_fec``, the unit tests of the units with testbenches of
@@ -128,7 +640,7 @@ rate dematcher is laid out in one run. Each layout must keep its worst
 static IR drop at the slow corner within 31 mV, 5% of the supply.
 
 Sign-off steps
---------------
+~~~~~~~~~~~~~~
 
 You run CI with::
 
@@ -188,7 +700,7 @@ command                                 checks
 ``make synth``. ``tools/README.rst`` names the tool behind each step.
 
 Figures
--------
+~~~~~~~
 
 Every figure of this table was measured on the RTL, testbench and layout
 configuration of the release commit, by the target named beside it. The
@@ -297,11 +809,12 @@ reference model and study scripts are those of the release, byte for byte.
      - ``make gate-test``
 
 Known issues
-------------
+~~~~~~~~~~~~
 
 Each issue is classed as a missing feature, a data corruption or a hang,
 or as none of these. Release 1.0 has every feature of the requirements and
-no known data corruption or hang. The README lists the same issues.
+no known data corruption or hang. The README of release 1.0 listed the same
+issues.
 
 .. list-table::
    :header-rows: 1
