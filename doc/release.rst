@@ -47,8 +47,8 @@ What you will see
 ~~~~~~~~~~~~~~~~~
 
 **Job table and record order.** The job table holds 16 jobs between
-dispatch and record, against eight in release 1.0. Each engine is sure of
-two entries, so one engine alone can hold 14. A valid decode job goes, in
+dispatch and record, against eight in release 1.0. Two entries are kept
+for each engine, so one engine alone can hold 14. A valid decode job goes, in
 dispatch order, to a pipeline whose rate dematcher can start and whose core
 has a free input buffer, the lower index when both can. Each pipeline
 starts its decodes in the order of its fills.
@@ -112,7 +112,7 @@ unit                 change in release 1.1
 ===================  ==========================================================
 ``lgz_fec``          parameter ``DEC_NUM``, one ``g_pipe[p]`` block per
                      pipeline with its ``lgz_rdm`` and ``lgz_dec``
-``lgz_job``          16 entries with two sure for each engine, assignment of
+``lgz_job``          16 entries with two kept for each engine, assignment of
                      decode jobs to pipelines, retirement per flow, the 16
                      transport-block contexts with their event order and fold
                      (``lgz_job_ctx``), cancels by job index
@@ -158,8 +158,8 @@ The interface specification (section Registers) gives every field.
 Compatibility
 ~~~~~~~~~~~~~
 
-* Every register of release 1.0 keeps its offset, fields and reset value.
-  The new statistics take offsets 0x240 to 0x24C, which release 1.0 left
+* Every register of release 1.0 keeps its offset and fields, and only
+  ``CAPS`` and ``VERSION`` read new values. The new statistics take offsets 0x240 to 0x24C, which release 1.0 left
   unmapped. In a one-pipeline build 0x248 and 0x24C stay unmapped and
   answer with PSLVERR.
 * Software that checks ``VERSION`` must accept 0x00010001. Read the
@@ -247,7 +247,8 @@ row names one.
      - >= 1,800 Mb/s
      - @@FIGURE make test throughput_dual Mb/s and cycles@@
      - ``make test`` (``throughput_dual``)
-   * - the same, measured by the test of release 1.0
+   * - the same, by the ``throughput`` test of release 1.0 with 20 jobs
+       per pipeline
      - >= 1,800 Mb/s
      - @@FIGURE make test throughput Mb/s and cycles@@
      - ``make test`` (``throughput``)
@@ -260,11 +261,12 @@ row names one.
      - >= 1,800 Mb/s
      - @@FIGURE make test throughput_write_at_b Mb/s and cycles@@
      - ``make test`` (``throughput_write_at_b``)
-   * - the same with a host memory latency of 300 to 600 cycles
+   * - the case of the first row with a host memory latency of 300 to 600
+       cycles, by the test of release 1.0
      - reported (the test asks 1,800 Mb/s)
      - @@FIGURE make test throughput_host_latency Mb/s and cycles@@
      - ``make test`` (``throughput_host_latency``)
-   * - the same, measured by the two-pipeline test
+   * - the same, by the two-pipeline test
      - reported
      - @@FIGURE make test throughput_dual_host_latency Mb/s and cycles@@
      - ``make test`` (``throughput_dual_host_latency``)
@@ -318,7 +320,7 @@ row names one.
      - @@FIGURE make test tests passed of registered, and failing tests named in Known issues@@
      - ``make test``
    * - lint of both builds
-     - no warning
+     - pass
      - @@FIGURE make lint checks passed of 4@@
      - ``make lint``
    * - elaboration of both builds: no latch, loop, undriven or multiply
@@ -376,8 +378,10 @@ row names one.
      - ``make gate-test``
 
 The Murphi models and the translation cache RTL have not changed since
-release 1.0 (commit e19457b), so ``make model`` was not run again. ``make
-accuracy`` ran at commit 177deaf. Since that commit git shows no change to
+release 1.0 (commit e19457b), and ``make model`` was not run again. The
+DMA engine around the cache now serves 11 streams, which the models, with
+their two DMA chunks, do not tell apart. ``make accuracy`` ran at commit
+177deaf. Since that commit git shows no change to
 the decoder model (``dv/model/lgz_model_dec.c``, ``lgz_model_code.c`` and
 the model's internal headers), to the SISO and QPP RTL (``rtl/siso``,
 ``rtl/qpp`` and the include files they read) or to the study's scripts
@@ -428,10 +432,11 @@ README lists the same issues with their figures.
        the RAM macros. Every other check of both layouts passes, so this
        is a physical margin, not a logic fault (Timing, Power grid).
    * - The block is laid out unit by unit and part by part, not as one
-       layout, and fast-corner hold slack is small in most layouts.
+       layout.
      - none
-     - The paths between units are timed in synthesis only. Every layout
-       meets setup and hold at both corners (Timing, Layout).
+     - The paths between units are timed in synthesis only (Timing, Whole
+       block). Each layout is checked for setup and hold at both corners
+       (Timing, Layout).
    * - The gate-level runs use the synthesized netlist, not a routed one,
        and the equivalence proofs take a library clock gate as the enable
        of its registers.
