@@ -286,7 +286,7 @@ row names one.
    * - job gap (last write to next first read), K=40 after K=6144, after
        idle and in runs of K=40
      - <= 24 cycles
-     - @@FIGURE make test core_job_gap largest job gap in cycles@@
+     - @@FIGURE make test core_job_gap worst budgeted gap in cycles@@
      - ``make test`` (``core_job_gap``)
    * - rate dematcher, K=6144 rate 1/3 with HARQ in and out
      - <= 1,300 cycles
