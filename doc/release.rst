@@ -37,9 +37,10 @@ build one pipeline, you override it where you instantiate the block::
 
 The file list ``rtl/lgz_fec.f`` serves both builds. A one-pipeline build
 reports one pipeline in ``CAPS`` and leaves the statistics of pipeline 1
-unmapped. In the testbench the define ``LGZ_DEC_NUM`` sets the count, and
-the file list ``dv/tb/top/top_dec1.f`` sets it to 1 for the tests whose
-names end in ``_dec1``. ``make lint`` and ``make elab`` read both builds.
+unmapped. In the top-level testbench the define ``LGZ_DEC_NUM`` sets the
+count, and the file list ``dv/tb/top/top_dec1.f`` sets it to 1 for the
+tests whose names end in ``_dec1``. The job unit's tests ``job_dec1_*``
+build that unit with one pipeline (``dv/tb/job/job_dec1.f``). ``make lint`` and ``make elab`` read both builds.
 ``make synth`` and ``make pnr`` build the default, and the one-pipeline
 build has not been synthesized as a whole block.
 
@@ -218,8 +219,9 @@ The sign-off steps are those of release 1.0 (below), with these changes:
 * ``make lint`` runs Verilator and slang on both builds (``DEC_NUM`` 2 and
   1).
 * ``make elab`` reads both builds.
-* ``make test`` runs the top-level tests at two pipelines, and the tests
-  whose names end in ``_dec1`` at one.
+* ``make test`` runs the top-level tests at two pipelines, and the
+  top-level tests ending in ``_dec1`` and the job unit tests
+  ``job_dec1_*`` at one.
 * ``make synth``, ``make gate-reset`` and ``make gate-test`` use the
   two-pipeline block.
 
