@@ -180,9 +180,10 @@ Compatibility
 Review findings
 ~~~~~~~~~~~~~~~
 
-The second pipeline was reviewed before its RTL was written (DR-12 to
-DR-15), and release 1.0 had a code review (CR-10 to CR-13). The design
-review document gives each failing case.
+The plan of the second pipeline was reviewed like the first plan, from the
+requirements and the plan alone (DR-12 to DR-15), and the code of release
+1.0 was reviewed (CR-10 to CR-13). The Design review document gives each
+failing case.
 
 =======  ===============================================  =====================
 finding  change                                           tests
