@@ -174,8 +174,8 @@ Compatibility
   first job's record.
 * The cycles field of an OK encode record differs from release 1.0 for K
   below 2,016, and the scheduler charges such jobs more.
-* The descriptor, the record layout and the status and reason codes are
-  those of release 1.0.
+* The ports, the descriptor, the record layout and the status and reason
+  codes are those of release 1.0.
 
 Review findings
 ~~~~~~~~~~~~~~~
