@@ -165,8 +165,8 @@ Compatibility
   answer with PSLVERR.
 * Software that checks ``VERSION`` must accept 0x00010001. Read the
   pipeline count from ``CAPS`` [11:8], where release 1.0 reads 0.
-* ``WQ_DEPTH`` counts as it did in release 1.0, because the scheduler's
-  queue is unchanged. Only its description is new.
+* ``WQ_DEPTH`` counts as it did in release 1.0, because the portal that
+  keeps the count is unchanged. Only its description is new.
 * Records of different (PASID, work queue) pairs no longer leave in
   dispatch order. Match a record to its job by its tag or its address.
 * The HARQ order covers the jobs of one PASID. Two PASIDs that map one HARQ
