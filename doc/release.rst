@@ -154,14 +154,17 @@ offset  register           change
 0x244   STAT_DEC_BUSY(p)   new, at 0x244 + 8p
 ======  =================  ===================================================
 
-The interface specification (section Registers) gives every field.
+The interface specification (section Registers) gives every field. The
+register header ``sw/include/lgz_fec_regs.h`` gives the new version, field
+and offsets, and the test ``model_regs_header`` compiles it and checks its
+register offsets, fields and version against the RTL's register map.
 
 Compatibility
 ~~~~~~~~~~~~~
 
 * Every register of release 1.0 keeps its offset and fields, and only
-  ``CAPS`` and ``VERSION`` read new values. The new statistics take offsets 0x240 to 0x24C, which release 1.0 left
-  unmapped. In a one-pipeline build 0x248 and 0x24C stay unmapped and
+  ``CAPS`` and ``VERSION`` read new values. The new statistics take
+  offsets 0x240 to 0x24C, which release 1.0 left unmapped. In a one-pipeline build 0x248 and 0x24C stay unmapped and
   answer with PSLVERR.
 * Software that checks ``VERSION`` must accept 0x00010001. Read the
   pipeline count from ``CAPS`` [11:8], where release 1.0 reads 0.
@@ -180,10 +183,9 @@ Compatibility
 Review findings
 ~~~~~~~~~~~~~~~
 
-The plan of the second pipeline was reviewed like the first plan, from the
-requirements and the plan alone (DR-12 to DR-15), and the code of release
-1.0 was reviewed (CR-10 to CR-13). The Design review document gives each
-failing case.
+This release closes the findings of the design review of the second
+pipeline's plan (DR-12 to DR-15) and of the code review of release 1.0
+(CR-10 to CR-13). The Design review document gives each failing case.
 
 =======  ===============================================  =====================
 finding  change                                           tests
@@ -412,14 +414,6 @@ README lists the same issues with their figures.
    * - issue
      - kind
      - reason
-   * - The register header (``sw/include/lgz_fec_regs.h``) still gives
-       the ``VERSION`` value of release 1.0 and has neither the ``CAPS``
-       pipeline field nor the pipeline statistics.
-     - none
-     - The block itself is right, and no test reads the header. Software
-       that compares ``LGZ_VERSION_VALUE`` with ``VERSION`` sees a
-       mismatch, so take these values from the interface specification
-       (section Registers) until the header gives them.
    * - Under a host memory latency of 300 to 600 cycles,
        ``throughput_host_latency`` stays below the 1,800 Mb/s that the
        test asks of two pipelines, and ``throughput_host_latency_dec1``
