@@ -798,6 +798,7 @@ task automatic test_dec_bad_qpp();
   int unsigned good;
   int unsigned overlapped;
   longint input_end;
+  longint good_beats[$];
   longint output_start;
   int sizes[4] = '{40, 1056, 6144, 512};
   int f1s[4] = '{2, 0, 0, 2};
@@ -849,8 +850,9 @@ task automatic test_dec_bad_qpp();
     input_end = input_beats[id].size() ? input_beats[id][$] : 0;
     output_start = output_aw_first.exists(id) ? output_aw_first[id] : 0;
     overlapped = 0;
-    foreach (input_beats[good][i])
-      if (input_beats[good][i] > input_end && input_beats[good][i] < output_start) overlapped++;
+    good_beats = input_beats[good];
+    foreach (good_beats[i])
+      if (good_beats[i] > input_end && good_beats[i] < output_start) overlapped++;
     $display("[%0d] dec_bad_qpp: bad job input ends at %0d, output starts at %0d, %0d of %0d good input beats in between",
              cycle, input_end, output_start, overlapped, input_beats[good].size());
     if (!output_aw_first.exists(id)) fail($sformatf("dec_bad_qpp: job %0d wrote no output", id));

@@ -1,5 +1,9 @@
 // Register, record placement, retry and scoreboard self-tests
 
+// Identification values of the interface specification
+localparam logic [31:0] SPEC_ID = 32'h4C47_5A01;
+localparam logic [31:0] SPEC_VERSION = {16'd1, 16'd1};
+
 // Register map of the interface specification with its reset values
 localparam int REG_RO = 0;
 localparam int REG_RW = 1;

@@ -1068,11 +1068,11 @@ task automatic test_privileged();
 endtask
 
 `include "tb_lgz_fec_enc_tests.svh"
+`include "tb_lgz_fec_cover_tests.svh"
 `include "tb_lgz_fec_plan_tests.svh"
 `include "tb_lgz_fec_rdm_tests.svh"
 `include "tb_lgz_fec_regs_tests.svh"
 `include "tb_lgz_fec_order_tests.svh"
-`include "tb_lgz_fec_cover_tests.svh"
 `include "tb_lgz_fec_share_tests.svh"
 `include "tb_lgz_fec_weak_tests.svh"
 `include "tb_lgz_fec_version_tests.svh"

@@ -1,9 +1,5 @@
 // Identification register tests
 
-// Constants of the register map
-localparam logic [31:0] SPEC_ID = 32'h4C47_5A01;
-localparam logic [31:0] SPEC_VERSION = {16'd1, 16'd1};
-
 // Read one identification register and compare it with the specification
 task automatic expect_identity(string when, logic [11:0] addr, output int unsigned waits);
   logic [31:0] data;
