@@ -824,8 +824,15 @@ endfunction
 // Count what a checked decode job tells of the decoder statistics
 function automatic void count_dec_stats(job_t job, int status);
   longint held_from;
-  if (!job.dec_engine || !job.dispatched) return;
-  held_from = job.dispatch_cycle;
+
+  // A netlist shows no dispatch, so there a decode is known by its opcode and held from its accept
+  if (FOLLOW_DISPATCH) begin
+    if (!job.dec_engine || !job.dispatched) return;
+    held_from = job.dispatch_cycle;
+  end else begin
+    if (job.code.opcode != OP_DECODE) return;
+    held_from = job.accept_cycle;
+  end
   sum_held_cycles += job.record_cycle - held_from + 1;
   case (status)
     ST_OK: begin
@@ -1164,7 +1171,7 @@ task automatic check_dec_stats();
          sum_ok_cycles,
          sum_held_cycles
          ));
-  if (dec_in_flight_max <= 1 && count_dec_unsure == 0) begin
+  if (FOLLOW_DISPATCH && dec_in_flight_max <= 1 && count_dec_unsure == 0) begin
     for (int p = 1; p < DEC_NUM; p++) begin
       if (started[p] != 0 || busy[p] != 0)
         fail($sformatf("statistics: pipeline %0d ran a decode, though no two were ever held", p));
