@@ -304,47 +304,52 @@ The router's violations are then in
 Unit results
 ~~~~~~~~~~~~
 
-Every row of this and the next table was measured on the same RTL and
-configuration, those of release 1.0, each by one ``make pnr`` run to the
-end, proof included. The second table of each gives the faults among fixed
-shapes, the supply connections and the worst static IR drop at WC.
+Each row of the two tables below is one ``make pnr`` run to the end, proof
+included. The RTL column gives the RTL that the row was measured on. The
+units whose RTL changed for the second decoder pipeline and the encoder
+cost (``lgz_csr``, ``lgz_job``, ``lgz_itc``, ``lgz_crc``, ``lgz_sfq`` and
+``lgz_dma_walk``), and ``lgz_atc``, were laid out again on commit 30689a2.
+The other rows are those of release 1.0. The configuration of every unit in
+these tables is the same as in release 1.0. The second table gives the
+faults among fixed shapes, the supply connections and the worst static IR
+drop at WC.
 
-=====================================  ======  ======  ==========  =========  ===  ========  =======  ========  =======
-make target                            cells   macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold
-=====================================  ======  ======  ==========  =========  ===  ========  =======  ========  =======
-``make pnr PNR_UNIT=lgz_csr``          8,333   0       1,157       0          0    +769 ps   +58 ps   +1385 ps  +19 ps
-``make pnr PNR_UNIT=lgz_job``          47,525  0       6,756       0          0    +732 ps   +66 ps   +1307 ps  +12 ps
-``make pnr PNR_UNIT=lgz_portal``       83,827  0       13,726      0          0    +431 ps   +93 ps   +1077 ps  +15 ps
-``make pnr PNR_UNIT=lgz_itc``          26,552  0       3,595       0          0    +725 ps   +85 ps   +1111 ps  +18 ps
-``make pnr PNR_UNIT=lgz_crc``          21,567  8       5,397       0          0    +650 ps   +54 ps   +1362 ps  +16 ps
-``make pnr PNR_UNIT=lgz_sfq``          97,276  38      39,347      0          0    +78 ps    +83 ps   +1086 ps  +24 ps
-``make pnr PNR_UNIT=lgz_qpp_gen``      16,477  0       2,014       0          0    +1063 ps  +50 ps   +1528 ps  +19 ps
-``make pnr PNR_UNIT=lgz_qpp_init``     7,545   0       1,138       0          0    +1097 ps  +91 ps   +1291 ps  +19 ps
-``make pnr PNR_UNIT=lgz_qpp_master``   8,267   0       935         0          0    +583 ps   +75 ps   +1296 ps  +19 ps
-``make pnr PNR_UNIT=lgz_qpp_inbuf``    8,130   8       23,363      0          0    +1036 ps  +41 ps   +1289 ps  +7 ps
-``make pnr PNR_UNIT=lgz_qpp_ext``      13,512  24      8,286       0          0    +911 ps   +103 ps  +1485 ps  +19 ps
-``make pnr PNR_UNIT=lgz_rdm_walk``     3,174   0       419         0          0    +565 ps   +86 ps   +1293 ps  +18 ps
-``make pnr PNR_UNIT=lgz_rdm_llr``      30,045  0       3,538       0          0    +798 ps   +66 ps   +1138 ps  +18 ps
-``make pnr PNR_UNIT=lgz_rdm_fold``     43,762  0       7,472       0          0    +407 ps   +86 ps   +957 ps   +19 ps
-``make pnr PNR_UNIT=lgz_rdm_hpack``    11,786  0       1,725       0          0    +1249 ps  +79 ps   +1609 ps  +18 ps
-``make pnr PNR_UNIT=lgz_rdm_hunpack``  10,169  0       1,500       0          0    +1180 ps  +80 ps   +1414 ps  +25 ps
-``make pnr PNR_UNIT=lgz_atc``          50,270  0       7,708       0          0    +187 ps   +95 ps   +947 ps   +19 ps
-``make pnr PNR_UNIT=lgz_dma_rd``       29,283  16      8,272       0          0    +762 ps   +36 ps   +1180 ps  +16 ps
-``make pnr PNR_UNIT=lgz_dma_wr``       27,279  9       5,791       0          0    +684 ps   +32 ps   +1338 ps  +19 ps
-``make pnr PNR_UNIT=lgz_dma_walk``     4,553   0       519         0          0    +1183 ps  +59 ps   +1325 ps  +19 ps
-``make pnr PNR_UNIT=lgz_dma_buf``      9,037   8       3,316       0          0    +1255 ps  +41 ps   +1607 ps  +21 ps
-``make pnr PNR_UNIT=lgz_enc_rsc``      5,442   0       731         0          0    +1106 ps  +55 ps   +1686 ps  +17 ps
-``make pnr PNR_UNIT=lgz_siso_lane``    28,584  4       4,865       0          0    +173 ps   +30 ps   +1108 ps  +15 ps
-=====================================  ======  ======  ==========  =========  ===  ========  =======  ========  =======
+=====================================  =======  ======  ======  ==========  =========  ===  ========  =======  ========  =======
+make target                            RTL      cells   macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold
+=====================================  =======  ======  ======  ==========  =========  ===  ========  =======  ========  =======
+``make pnr PNR_UNIT=lgz_csr``          30689a2  9,241   0       1,274       0          0    +363 ps   +82 ps   +1193 ps  +18 ps
+``make pnr PNR_UNIT=lgz_job``          30689a2  71,147  8       11,636      0          0    +247 ps   +20 ps   +938 ps   +15 ps
+``make pnr PNR_UNIT=lgz_portal``       1.0      83,827  0       13,726      0          0    +431 ps   +93 ps   +1077 ps  +15 ps
+``make pnr PNR_UNIT=lgz_itc``          30689a2  28,082  0       3,767       0          0    +1047 ps  +77 ps   +1337 ps  +16 ps
+``make pnr PNR_UNIT=lgz_crc``          30689a2  20,247  8       5,150       0          0    +407 ps   +41 ps   +1253 ps  +13 ps
+``make pnr PNR_UNIT=lgz_sfq``          30689a2  98,579  38      39,410      0          0    +148 ps   +92 ps   +1123 ps  +13 ps
+``make pnr PNR_UNIT=lgz_qpp_gen``      1.0      16,477  0       2,014       0          0    +1063 ps  +50 ps   +1528 ps  +19 ps
+``make pnr PNR_UNIT=lgz_qpp_init``     1.0      7,545   0       1,138       0          0    +1097 ps  +91 ps   +1291 ps  +19 ps
+``make pnr PNR_UNIT=lgz_qpp_master``   1.0      8,267   0       935         0          0    +583 ps   +75 ps   +1296 ps  +19 ps
+``make pnr PNR_UNIT=lgz_qpp_inbuf``    1.0      8,130   8       23,363      0          0    +1036 ps  +41 ps   +1289 ps  +7 ps
+``make pnr PNR_UNIT=lgz_qpp_ext``      1.0      13,512  24      8,286       0          0    +911 ps   +103 ps  +1485 ps  +19 ps
+``make pnr PNR_UNIT=lgz_rdm_walk``     1.0      3,174   0       419         0          0    +565 ps   +86 ps   +1293 ps  +18 ps
+``make pnr PNR_UNIT=lgz_rdm_llr``      1.0      30,045  0       3,538       0          0    +798 ps   +66 ps   +1138 ps  +18 ps
+``make pnr PNR_UNIT=lgz_rdm_fold``     1.0      43,762  0       7,472       0          0    +407 ps   +86 ps   +957 ps   +19 ps
+``make pnr PNR_UNIT=lgz_rdm_hpack``    1.0      11,786  0       1,725       0          0    +1249 ps  +79 ps   +1609 ps  +18 ps
+``make pnr PNR_UNIT=lgz_rdm_hunpack``  1.0      10,169  0       1,500       0          0    +1180 ps  +80 ps   +1414 ps  +25 ps
+``make pnr PNR_UNIT=lgz_atc``          30689a2  50,183  0       7,716       0          0    +257 ps   +90 ps   +981 ps   +19 ps
+``make pnr PNR_UNIT=lgz_dma_rd``       1.0      29,283  16      8,272       0          0    +762 ps   +36 ps   +1180 ps  +16 ps
+``make pnr PNR_UNIT=lgz_dma_wr``       1.0      27,279  9       5,791       0          0    +684 ps   +32 ps   +1338 ps  +19 ps
+``make pnr PNR_UNIT=lgz_dma_walk``     30689a2  4,553   0       519         0          0    +1183 ps  +59 ps   +1325 ps  +19 ps
+``make pnr PNR_UNIT=lgz_dma_buf``      1.0      9,037   8       3,316       0          0    +1255 ps  +41 ps   +1607 ps  +21 ps
+``make pnr PNR_UNIT=lgz_enc_rsc``      1.0      5,442   0       731         0          0    +1106 ps  +55 ps   +1686 ps  +17 ps
+``make pnr PNR_UNIT=lgz_siso_lane``    1.0      28,584  4       4,865       0          0    +173 ps   +30 ps   +1108 ps  +15 ps
+=====================================  =======  ======  ======  ==========  =========  ===  ========  =======  ========  =======
 
 =====================================  ==================  =========  ==============  =========  ==============
 make target                            fixed-shape faults  VDD grid   VDD worst drop  VSS grid   VSS worst drop
 =====================================  ==================  =========  ==============  =========  ==============
-``make pnr PNR_UNIT=lgz_csr``          0                   connected  0.6 mV          connected  0.6 mV
-``make pnr PNR_UNIT=lgz_job``          0                   connected  0.9 mV          connected  0.8 mV
+``make pnr PNR_UNIT=lgz_csr``          0                   connected  0.7 mV          connected  0.6 mV
+``make pnr PNR_UNIT=lgz_job``          0                   connected  3.1 mV          connected  3.1 mV
 ``make pnr PNR_UNIT=lgz_portal``       0                   connected  1.0 mV          connected  1.0 mV
-``make pnr PNR_UNIT=lgz_itc``          0                   connected  0.9 mV          connected  0.8 mV
-``make pnr PNR_UNIT=lgz_crc``          0                   connected  3.1 mV          connected  3.1 mV
+``make pnr PNR_UNIT=lgz_itc``          0                   connected  0.7 mV          connected  0.7 mV
+``make pnr PNR_UNIT=lgz_crc``          0                   connected  3.2 mV          connected  3.1 mV
 ``make pnr PNR_UNIT=lgz_sfq``          0                   connected  3.3 mV          connected  3.4 mV
 ``make pnr PNR_UNIT=lgz_qpp_gen``      0                   connected  0.9 mV          connected  1.0 mV
 ``make pnr PNR_UNIT=lgz_qpp_init``     0                   connected  1.1 mV          connected  1.0 mV
@@ -365,14 +370,57 @@ make target                            fixed-shape faults  VDD grid   VDD worst 
 ``make pnr PNR_UNIT=lgz_siso_lane``    0                   connected  3.1 mV          connected  3.1 mV
 =====================================  ==================  =========  ==============  =========  ==============
 
-Every unit of this table is signed off. ``lgz_sfq`` is repaired with a hold
-margin of 40 ps: with the 20 ps of the other units its fast-corner hold
-once ended at -1 ps, from the arrival register (``arrival_desc``) to the
-write data of a descriptor store macro, whose library asks for 50 ps of
-hold, because detailed routing took 21 ps of the margin. A run before the
-scheduler's cost stage change missed WC setup by 51 ps, from the input
-``enq_desc`` through the job cost logic to ``arrival_cost``, which is why
-the cost is now computed from the arrival register (Changes for timing).
+Every unit of this table is signed off. The seven units laid out again
+passed at the first attempt.
+
+The release 1.0 rows stand because their units synthesize to the same
+netlist from this RTL. None of their files changed, and none of them reads
+a parameter that changed for the second pipeline (``JOB_NUM``, ``JOB_W``,
+``CLIENT_W`` and the client counts among them). ``lgz_dma_rd`` and
+``lgz_dma_wr`` contain ``lgz_dma_walk``, whose state codes moved into
+``rtl/include/lgz_mem.vh`` with the same width and values. Each of these
+sixteen units was synthesized with ``make pnr-synth`` from a copy of the
+release 1.0 tree and from a copy of commit 30689a2, and each pair of
+netlists is identical. ``lgz_dma_walk`` itself was laid out again and gives
+exactly the figures of its release 1.0 layout. ``lgz_atc`` has not changed
+either, but its client fields are ``CLIENT_W`` bits wide, which grew from 3
+to 4, so it was laid out again.
+
+``lgz_job`` grew the most. It tracks 16 jobs and holds the transport-block
+contexts, and has 71,147 cells against 47,525 in release 1.0. Its
+descriptor RAM of 16 entries of 512 bits is now larger than 4,096 bits, so
+the RAM wrapper builds it from eight register-file macros. Its WC setup
+slack fell from +732 ps to +247 ps and its WC hold slack is +20 ps.
+``lgz_crc`` no longer holds the contexts and has 1,320 fewer cells. The
+WC setup slack of ``lgz_csr`` fell from +769 ps to +363 ps, on a path from
+the input ``ev_record`` through hold buffers to a statistics counter.
+
+The seven runs went one after another, each on two cores
+(``NUM_CORES=2``), on a machine that ran other layouts and simulations
+beside them. The proof column includes the reference synthesis, and the
+largest process is the peak resident size of any one process of the run.
+
+==================================  =========  =====  =====  =========  ===============
+make target                         synthesis  flow   proof  whole run  largest process
+==================================  =========  =====  =====  =========  ===============
+``make pnr PNR_UNIT=lgz_csr``       3 s        117 s  12 s   2.2 min    0.41 GB
+``make pnr PNR_UNIT=lgz_dma_walk``  2 s        89 s   6 s    1.6 min    0.38 GB
+``make pnr PNR_UNIT=lgz_crc``       8 s        200 s  19 s   3.8 min    0.55 GB
+``make pnr PNR_UNIT=lgz_itc``       9 s        182 s  41 s   3.9 min    0.73 GB
+``make pnr PNR_UNIT=lgz_job``       27 s       431 s  70 s   8.8 min    1.6 GB
+``make pnr PNR_UNIT=lgz_atc``       22 s       384 s  105 s  8.5 min    1.2 GB
+``make pnr PNR_UNIT=lgz_sfq``       47 s       996 s  495 s  25.7 min   2.7 GB
+==================================  =========  =====  =====  =========  ===============
+
+``lgz_sfq`` is repaired with a hold margin of 40 ps: with the 20 ps of the
+other units its fast-corner hold once ended at -1 ps, from the arrival
+register (``arrival_desc``) to the write data of a descriptor store macro,
+whose library asks for 50 ps of hold, because detailed routing took 21 ps
+of the margin. In the layout of this RTL its fast-corner hold slack is
++13 ps, against +24 ps in release 1.0. A run before the scheduler's cost
+stage change missed WC setup by 51 ps, from the input ``enq_desc`` through
+the job cost logic to ``arrival_cost``, which is why the cost is now
+computed from the arrival register (Changes for timing).
 
 Large units
 ~~~~~~~~~~~
