@@ -518,6 +518,7 @@ module lgz_job (
       .in_pasid    (disp_pasid),
       .in_handle   (disp_handle),
       .abort_hit   (check_hit),
+      .abort_wq    (target_is_wq),
       .close_valid (cmd_valid && (cmd_op == CMD_OP_ABORT) && !cmd_is_wq),
       .close_handle(cmd_index),
       .out_valid   (check_valid),

@@ -10,6 +10,7 @@ module lgz_job_check (
     in_pasid,
     in_handle,
     abort_hit,
+    abort_wq,
     close_valid,
     close_handle,
     out_valid,
@@ -45,6 +46,7 @@ module lgz_job_check (
   input wire [PASID_W-1:0] in_pasid;
   input wire [HANDLE_W-1:0] in_handle;
   input wire abort_hit;
+  input wire abort_wq;
   input wire close_valid;
   input wire [HANDLE_W-1:0] close_handle;
   output reg out_valid;
@@ -59,6 +61,7 @@ module lgz_job_check (
   reg [HANDLE_W-1:0] handle;
   reg encode;
   reg aborted;
+  reg row_aborted;
 
   // Descriptor fields
   wire [DESC_OPCODE_W-1:0] opcode = words[DESC_OPCODE_LSB+:DESC_OPCODE_W];
@@ -119,6 +122,8 @@ module lgz_job_check (
   wire [BASE_W-1:0] first_position;
   wire ctx_ok;
   wire decide_ok;
+  wire row_hit;
+  wire ctx_apply;
   integer ci;
 
   assign in_ready = (state == V_IDLE);
@@ -155,26 +160,34 @@ module lgz_job_check (
                        bad_k0 || bad_half_iters || bad_window || bad_reserved || bad_stop ||
                        !ctx_ok || bad_qpp);
 
+  // Apply the context rules also to a job that a work-queue abort ends here.
+  // A row abort closes its PASID's contexts, so a job it hits opens none.
+  assign row_hit = abort_hit && !abort_wq;
+  assign ctx_apply = tb_member && decide_ok && !(row_aborted || row_hit);
+
   // Sequence the checks
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= V_IDLE;
       aborted <= 1'b0;
+      row_aborted <= 1'b0;
       out_valid <= 1'b0;
       out_status <= ST_OK;
       out_field <= 8'd0;
     end else begin
       out_valid <= 1'b0;
       if (busy && abort_hit) aborted <= 1'b1;
+      if (busy && row_hit) row_aborted <= 1'b1;
       case (state)
         V_IDLE: begin
           if (in_valid) begin
             aborted <= 1'b0;
-            state   <= V_SHAPE;
+            row_aborted <= 1'b0;
+            state <= V_SHAPE;
           end
         end
         V_SHAPE: state <= V_LIMIT;
-        V_LIMIT: state <= (aborted || bad_opcode || bad_k || bad_f || bad_e) ? V_DECIDE : V_WALK;
+        V_LIMIT: state <= (bad_opcode || bad_k || bad_f || bad_e) ? V_DECIDE : V_WALK;
         V_WALK: begin
           if (!column_empty || (column == 5'd31) || bad_ncb) state <= V_DECIDE;
         end
@@ -260,7 +273,7 @@ module lgz_job_check (
     if (!rst_n) begin
       ctx_open <= {CTX_NUM{1'b0}};
     end else begin
-      if ((state == V_DECIDE) && tb_member && !(aborted || abort_hit) && decide_ok) begin
+      if ((state == V_DECIDE) && ctx_apply) begin
         if (tb_first || tb_last) ctx_open[tb_ctx] <= tb_first && !tb_last;
       end
       if (close_valid) begin
@@ -273,7 +286,7 @@ module lgz_job_check (
 
   // Record the owner
   always @(posedge clk) begin
-    if ((state == V_DECIDE) && tb_member && tb_first && decide_ok && !(aborted || abort_hit)) begin
+    if ((state == V_DECIDE) && ctx_apply && tb_first) begin
       ctx_pasid[tb_ctx]  <= pasid;
       ctx_handle[tb_ctx] <= handle;
     end
