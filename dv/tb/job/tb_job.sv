@@ -15,6 +15,13 @@ module tb_job;
     input int pasid,
     input int wq
   );
+  import "DPI-C" function int lgz_model_run_end(
+    input int pasid,
+    input int wq,
+    input int status_end,
+    input int stream_end
+  );
+  import "DPI-C" function void lgz_model_close_contexts(input int pasid);
   import "DPI-C" function int lgz_model_rec_word(input int index);
   import "DPI-C" function int lgz_model_validate_for(input int pasid);
 

@@ -503,6 +503,14 @@ task automatic expect_at_dispatch(int unsigned tag);
     job_must_abort[tag] = 1;
     job_valid[tag] = 0;
     job_expect[tag] = rec_base(tag, job_pasid[tag], job_wq[tag], ST_ABORTED);
+
+    // Let the model check a decode job that a work-queue abort ends, so that
+    // a passing CB opens or closes its context. A row abort closes its
+    // PASID's contexts, which the model does not see, so it is left out.
+    if (blk_is_wq && !job_enc[tag] && v[7:0] == OP_DECODE) begin
+      for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, v[32*i+:32]);
+      void'(lgz_model_run_end(job_pasid[tag], job_wq[tag], ST_ABORTED, 0));
+    end
     return;
   end
 
@@ -1222,6 +1230,8 @@ task automatic log_model_push(logic [LOG_CODE_W+LOG_REASON_W+WQ_W+PASID_W-1:0] j
   else log_model_overflow = 1;
 endtask
 
+logic [REC_W-1:0] record_seen[int unsigned];
+
 task automatic check_record(int unsigned tag, logic [PASID_W-1:0] pasid, logic priv,
                             logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len,
                             logic [BEAT_W-1:0] beat);
@@ -1249,6 +1259,7 @@ task automatic check_record(int unsigned tag, logic [PASID_W-1:0] pasid, logic p
   end
   job_retired[tag] = 1;
   record_index[tag] = records_seen;
+  record_seen[tag] = seen;
   tally_completed++;
   if (seen[7:0] == ST_DESC_ERROR) outcome_seen[$sformatf("desc%0d", seen[15:8])]++;
   else outcome_seen[$sformatf("status%0d", seen[7:0])]++;

@@ -1618,6 +1618,172 @@ task automatic test_ctx_abort();
   expect_true("context reads", ctx_reads > 5);
 endtask
 
+// CBs that an abort ends at dispatch. A work-queue abort leaves the context
+// rules in force for a CB that passes its checks, a row abort opens nothing.
+int queued_mid_hits = 0;
+bit check_busy_before = 0;
+bit check_hit_before = 0;
+
+// Count checks that an abort hit part-way through. The checks are idle for
+// at least one cycle between jobs, so a rise of the hit while they stay busy
+// belongs to one job.
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (check_busy_before && !check_hit_before && u_job.u_check.busy && u_job.check_hit)
+      queued_mid_hits++;
+    check_busy_before <= u_job.u_check.busy;
+    check_hit_before  <= u_job.check_hit;
+  end
+end
+
+task automatic expect_record(string what, int unsigned tag, int status, int code = 0);
+  expect_true($sformatf("%s (tag %0d) has its record", what, tag), record_seen.exists(tag));
+  if (!record_seen.exists(tag)) return;
+  expect_eq($sformatf("%s (tag %0d) status", what, tag), status, record_seen[tag][7:0]);
+  expect_eq($sformatf("%s (tag %0d) check code", what, tag), code, record_seen[tag][15:8]);
+endtask
+
+// Abort a target while one CB waits in the queue, then let the CB dispatch
+task automatic abort_queued_cb(desc_t d, int row, int wq, bit is_wq, output int unsigned tag);
+  int index = is_wq ? wq : row;
+  dispatch_hold = 1;
+  while (disp_busy || disp_enc_busy) @(posedge clk);
+  send(d, row, wq, tag);
+  run_command_start(CMD_OP_ABORT, is_wq, index);
+  while (!blk_valid) @(posedge clk);
+  dispatch_hold = 0;
+  while (!job_seq.exists(tag)) @(posedge clk);
+  expect_true($sformatf("tag %0d dispatched during the abort", tag), job_must_abort[tag]);
+  run_command_wait(CMD_OP_ABORT, is_wq, index);
+  run_command(CMD_OP_RELEASE, 0, 0);
+endtask
+
+task automatic wait_dispatched(int unsigned tag);
+  while (!job_seq.exists(tag)) @(posedge clk);
+endtask
+
+task automatic test_ctx_queued();
+  int unsigned first_tag;
+  int unsigned middle_tag;
+  int unsigned last_tag;
+  int unsigned next_first;
+  int unsigned next_last;
+  desc_t d;
+  rdm_ready_pct = 100;
+  dec_ready_pct = 100;
+
+  // Work-queue abort of a queued first CB opens its context
+  $display("[%0d] ctx_queued: work-queue abort of a queued first CB", cycle);
+  make_cb(d, 10, 1, 0);
+  abort_queued_cb(d, 2, 1, 1, first_tag);
+  make_cb(d, 10, 0, 0);
+  send(d, 2, 2, middle_tag);
+  make_cb(d, 10, 0, 1);
+  send(d, 2, 2, last_tag);
+  wait_quiet();
+  expect_record("aborted first CB", first_tag, ST_ABORTED);
+  expect_record("middle CB after it", middle_tag, ST_OK);
+  expect_record("last CB after it", last_tag, ST_OK);
+
+  // Work-queue abort of a queued last CB closes its context
+  $display("[%0d] ctx_queued: work-queue abort of a queued last CB", cycle);
+  make_cb(d, 11, 1, 0);
+  send(d, 2, 2, first_tag);
+  make_cb(d, 11, 0, 0);
+  send(d, 2, 2, middle_tag);
+  wait_dispatched(middle_tag);
+  make_cb(d, 11, 0, 1);
+  abort_queued_cb(d, 2, 1, 1, last_tag);
+  make_cb(d, 11, 1, 0);
+  send(d, 3, 3, next_first);
+  make_cb(d, 11, 0, 1);
+  send(d, 3, 3, next_last);
+  wait_quiet();
+  expect_record("first CB", first_tag, ST_OK);
+  expect_record("middle CB", middle_tag, ST_OK);
+  expect_record("aborted last CB", last_tag, ST_ABORTED);
+  expect_record("first CB of another PASID", next_first, ST_OK);
+  expect_record("last CB of another PASID", next_last, ST_OK);
+
+  // A failing CB leaves the context as it was
+  $display("[%0d] ctx_queued: work-queue abort of a queued first CB that fails a check", cycle);
+  make_cb(d, 14, 1, 0);
+  d.f1 = d.k;
+  abort_queued_cb(d, 2, 1, 1, first_tag);
+  make_cb(d, 14, 0, 1);
+  send(d, 2, 2, last_tag);
+  make_cb(d, 14, 1, 1);
+  send(d, 3, 3, next_first);
+  wait_quiet();
+  expect_record("aborted first CB with a bad QPP", first_tag, ST_ABORTED);
+  expect_record("last CB after it", last_tag, ST_DESC_ERROR, FIELD_TB_CTX);
+  expect_record("single CB of another PASID", next_first, ST_OK);
+
+  // Row abort of a queued first CB opens nothing
+  $display("[%0d] ctx_queued: row abort of a queued first CB", cycle);
+  make_cb(d, 12, 1, 0);
+  abort_queued_cb(d, 1, 3, 0, first_tag);
+  make_cb(d, 12, 0, 0);
+  send(d, 1, 3, middle_tag);
+  make_cb(d, 12, 1, 0);
+  send(d, 4, 4, next_first);
+  make_cb(d, 12, 0, 1);
+  send(d, 4, 4, next_last);
+  wait_quiet();
+  expect_record("aborted first CB", first_tag, ST_ABORTED);
+  expect_record("middle CB of the aborted row", middle_tag, ST_DESC_ERROR, FIELD_TB_CTX);
+  expect_record("first CB of another PASID", next_first, ST_OK);
+  expect_record("last CB of another PASID", next_last, ST_OK);
+
+  // Row abort of a queued last CB: the abort closes the context
+  $display("[%0d] ctx_queued: row abort of a queued last CB", cycle);
+  make_cb(d, 13, 1, 0);
+  send(d, 1, 4, first_tag);
+  make_cb(d, 13, 0, 0);
+  send(d, 1, 4, middle_tag);
+  wait_dispatched(middle_tag);
+  job_may_abort[first_tag] = 1;
+  job_may_abort[middle_tag] = 1;
+  make_cb(d, 13, 0, 1);
+  abort_queued_cb(d, 1, 4, 0, last_tag);
+  lgz_model_close_contexts(pasid_of_row[1]);
+  make_cb(d, 13, 1, 0);
+  send(d, 4, 4, next_first);
+  make_cb(d, 13, 0, 1);
+  send(d, 4, 4, next_last);
+  wait_quiet();
+  expect_record("aborted last CB", last_tag, ST_ABORTED);
+  expect_record("first CB of another PASID", next_first, ST_OK);
+  expect_record("last CB of another PASID", next_last, ST_OK);
+
+  // Sweep the abort across the checks of a first CB
+  $display("[%0d] ctx_queued: work-queue aborts across the checks of a first CB", cycle);
+  for (int offset = 0; offset < 24; offset++) begin
+    make_cb(d, 15, 1, 0);
+    dispatch_hold = 1;
+    while (disp_busy || disp_enc_busy) @(posedge clk);
+    send(d, 2, 1, first_tag);
+    job_may_abort[first_tag] = 1;
+    fork
+      run_command_start(CMD_OP_ABORT, 1, 1);
+      begin
+        repeat (offset) @(posedge clk);
+        dispatch_hold = 0;
+      end
+    join
+    dispatch_hold = 0;
+    wait_dispatched(first_tag);
+    run_command_wait(CMD_OP_ABORT, 1, 1);
+    run_command(CMD_OP_RELEASE, 0, 0);
+    make_cb(d, 15, 0, 1);
+    send(d, 2, 2, last_tag);
+    wait_quiet();
+    expect_record($sformatf("last CB after an abort at offset %0d", offset), last_tag, ST_OK);
+  end
+  $display("[%0d] ctx_queued: %0d checks hit part-way by an abort", cycle, queued_mid_hits);
+  expect_true("an abort hit a check part-way", queued_mid_hits > 0);
+endtask
+
 // A work queue rebound to the other engine while a job of it still runs:
 // records of the row and work queue stay in submission order
 task automatic test_rebind();
@@ -1696,6 +1862,7 @@ initial begin
     "assign": test_assign();
     "ctx_abort": test_ctx_abort();
     "rebind": test_rebind();
+    "ctx_queued": test_ctx_queued();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
