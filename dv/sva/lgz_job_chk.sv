@@ -750,3 +750,57 @@ bind lgz_job_order lgz_job_order_chk #(
     .retire_entry   (retire_entry),
     .older_of_retire(older[retire_entry])
 );
+
+// TB contexts of the descriptor checks
+module lgz_job_check_chk #(
+    parameter int CTX_NUM = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire in_valid,
+    input wire in_ready,
+    input wire busy,
+    input wire abort_hit,
+    input wire abort_wq,
+    input wire out_valid,
+    input wire [CTX_NUM-1:0] ctx_open
+);
+
+  // Row abort hits on the job in the checks, shadowed from the inputs
+  bit row_hit_seen;
+  logic row_hit_any;
+
+  assign row_hit_any = row_hit_seen || (busy && abort_hit && !abort_wq);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) row_hit_seen <= 1'b0;
+    else if (in_valid && in_ready) row_hit_seen <= 1'b0;
+    else if (row_hit_any) row_hit_seen <= 1'b1;
+  end
+
+  // Contexts open only as a job leaves the checks
+  a_ctx_open_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_open & ~$past(ctx_open)) != '0 |-> out_valid)
+  else $error("context opened outside the end of a check");
+
+  // A job that a row abort hit opens no context
+  a_ctx_row_abort_opens_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && $past(row_hit_any) |-> (ctx_open & ~$past(ctx_open)) == '0)
+  else $error("a job hit by a row abort opened context bits %h", ctx_open & ~$past(ctx_open));
+
+endmodule
+
+bind lgz_job_check lgz_job_check_chk #(
+    .CTX_NUM(CTX_NUM)
+) u_lgz_job_check_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .busy     (busy),
+    .abort_hit(abort_hit),
+    .abort_wq (abort_wq),
+    .out_valid(out_valid),
+    .ctx_open (ctx_open)
+);
