@@ -152,6 +152,17 @@ order, so a second code block validated while the first one still decodes
 sees the context that the first one opened. An abort of a row closes every
 context that a job of that row opened.
 
+A CB that an abort of its work queue ends in the validator (it is
+dispatched while the abort is in force, or the abort comes during its
+checks) still takes every check. If it passes, it opens or closes its
+context as a validated CB does, and it ends ABORTED. It does not join its
+context, so the running CRC stays as it was and the CBs that follow it find
+the context open or closed as they would had it run. A CB that fails a
+check ends ABORTED and leaves the context as it was. The validator keeps
+the kind of the abort that hit the job for the rest of its checks. A CB
+that a row abort hits in the validator opens and closes nothing, because
+that abort closes the contexts of its row.
+
 The running CRCs are kept in ``lgz_job_ctx``. Every CB with tb set that
 passes validation joins its context: its entry records the set of live
 entries of the same context whose event is still pending, and keeps its
@@ -371,6 +382,16 @@ job_ctx_abort          eight rounds of blocks of 1 to 4 CBs on three contexts,
                        each followed by an abort of a work queue, with checks
                        and dispatch quiet when it starts (a row abort would
                        close contexts, which the model does not follow)
+job_ctx_queued         a first CB, a last CB and a first CB with a bad QPP
+                       held in the queue while a work-queue abort starts,
+                       then a first CB and a last CB held while a row abort
+                       starts; each aborted CB must end ABORTED, and the
+                       records of the CBs that follow it must show its
+                       context opened or closed by the rule above (work
+                       queue) or left as the row abort leaves it (row); then
+                       24 work-queue aborts started 0 to 23 cycles before a
+                       first CB dispatches, some of them during its checks,
+                       each followed by a last CB that must validate
 job_rebind             a decode job of 3,000 cycles on row 1, work queue 3,
                        then an encode job and a decode descriptor through the
                        encoder port on the same row and work queue: their
@@ -384,8 +405,8 @@ job_assign             steered readiness: the lower pipeline when both can,
                        are full, no start while every buffer is full; then
                        200 jobs with random readiness
 job_dec1_*             order, ctx, abort_row, enc_mixed, reset, ctx_pipes,
-                       dr12_wq, full_table, regs, stats and ctx_abort with one
-                       pipeline
+                       dr12_wq, full_table, regs, stats, ctx_abort and
+                       ctx_queued with one pipeline
 =====================  ========================================================
 
 Each of the eight tests added for two pipelines was run on a copy of the
@@ -396,6 +417,10 @@ for earlier ones, job_dr12_wq, job_dr12_row and job_ctx_abort with aborted
 CBs never settled, job_dr12_wq with a waiting last CB ended only by a row
 abort, job_assign with every job sent to pipeline 0, job_full_table with an
 8-entry table, and job_rebind with the engine in the flow key.
+job_ctx_queued and job_dec1_ctx_queued failed on a copy whose validator
+applies no context rule to a CB that an abort ends there. job_ctx_queued also failed on a copy whose validator opens contexts
+for a CB that a row abort hit, with a_ctx_row_abort_opens_none among its
+errors.
 
 Bound assertions (``dv/sva/lgz_job_chk.sv`` and ``dv/sva/lgz_csr_chk.sv``)
 check the following:
@@ -416,6 +441,9 @@ check the following:
   pending event of its context (a_ctx_read_order). The context events of
   the unit are handled in the order in which CBs joined their context
   (a_ctx_event_order).
+* A context opens only as a job leaves the validator (a_ctx_open_at_end),
+  and never for a job that a row abort hit there
+  (a_ctx_row_abort_opens_none).
 * The engines end their jobs in start order, and the record stream answers a
   record only after its data beat. The formal proof of the job table assumes
   both.
