@@ -162,7 +162,9 @@ module lgz_job_check (
 
   // Apply the context rules also to a job that a work-queue abort ends here.
   // A row abort closes its PASID's contexts, so a job it hits opens none.
-  assign row_hit = abort_hit && !abort_wq;
+  // The abort of the job's row counts from its command cycle, because the
+  // close then misses a context that this job opens in the same cycle.
+  assign row_hit = (abort_hit && !abort_wq) || (close_valid && (close_handle == handle));
   assign ctx_apply = tb_member && decide_ok && !(row_aborted || row_hit);
 
   // Sequence the checks
