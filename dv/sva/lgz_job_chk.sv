@@ -753,7 +753,8 @@ bind lgz_job_order lgz_job_order_chk #(
 
 // TB contexts of the descriptor checks
 module lgz_job_check_chk #(
-    parameter int CTX_NUM = 16
+    parameter int CTX_NUM  = 16,
+    parameter int HANDLE_W = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -762,15 +763,20 @@ module lgz_job_check_chk #(
     input wire busy,
     input wire abort_hit,
     input wire abort_wq,
+    input wire close_valid,
+    input wire [HANDLE_W-1:0] close_handle,
+    input wire [HANDLE_W-1:0] handle,
     input wire out_valid,
     input wire [CTX_NUM-1:0] ctx_open
 );
 
-  // Row abort hits on the job in the checks, shadowed from the inputs
+  // Row abort hits on the job in the checks, shadowed from the inputs. The
+  // command cycle of an abort of the job's row counts as a hit.
   bit row_hit_seen;
   logic row_hit_any;
 
-  assign row_hit_any = row_hit_seen || (busy && abort_hit && !abort_wq);
+  assign row_hit_any = row_hit_seen ||
+      (busy && ((abort_hit && !abort_wq) || (close_valid && (close_handle == handle))));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) row_hit_seen <= 1'b0;
@@ -792,15 +798,19 @@ module lgz_job_check_chk #(
 endmodule
 
 bind lgz_job_check lgz_job_check_chk #(
-    .CTX_NUM(CTX_NUM)
+    .CTX_NUM (CTX_NUM),
+    .HANDLE_W(HANDLE_W)
 ) u_lgz_job_check_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .busy     (busy),
-    .abort_hit(abort_hit),
-    .abort_wq (abort_wq),
-    .out_valid(out_valid),
-    .ctx_open (ctx_open)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in_valid),
+    .in_ready    (in_ready),
+    .busy        (busy),
+    .abort_hit   (abort_hit),
+    .abort_wq    (abort_wq),
+    .close_valid (close_valid),
+    .close_handle(close_handle),
+    .handle      (handle),
+    .out_valid   (out_valid),
+    .ctx_open    (ctx_open)
 );
