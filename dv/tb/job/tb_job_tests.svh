@@ -1621,8 +1621,10 @@ endtask
 // CBs that an abort ends at dispatch. A work-queue abort leaves the context
 // rules in force for a CB that passes its checks, a row abort opens nothing.
 int queued_mid_hits = 0;
+int queued_last_cycle_closes = 0;
 bit check_busy_before = 0;
 bit check_hit_before = 0;
+bit check_close_before = 0;
 
 // Count checks that an abort hit part-way through. The checks are idle for
 // at least one cycle between jobs, so a rise of the hit while they stay busy
@@ -1631,8 +1633,11 @@ always @(posedge clk) begin
   if (rst_n) begin
     if (check_busy_before && !check_hit_before && u_job.u_check.busy && u_job.check_hit)
       queued_mid_hits++;
-    check_busy_before <= u_job.u_check.busy;
-    check_hit_before  <= u_job.check_hit;
+    if (check_close_before && u_job.u_check.out_valid) queued_last_cycle_closes++;
+    check_busy_before  <= u_job.u_check.busy;
+    check_hit_before   <= u_job.check_hit;
+    check_close_before <= u_job.u_check.busy && u_job.u_check.close_valid &&
+        (u_job.u_check.close_handle == u_job.u_check.handle);
   end
 end
 
@@ -1656,6 +1661,20 @@ task automatic abort_queued_cb(desc_t d, int row, int wq, bit is_wq, output int 
   expect_true($sformatf("tag %0d dispatched during the abort", tag), job_must_abort[tag]);
   run_command_wait(CMD_OP_ABORT, is_wq, index);
   run_command(CMD_OP_RELEASE, 0, 0);
+endtask
+
+// Start an abort and let the held queue go, the queue lead cycles ahead
+task automatic abort_near_dispatch(bit is_wq, int index, int lead);
+  fork
+    begin
+      if (lead > 0) repeat (lead) @(posedge clk);
+      run_command_start(CMD_OP_ABORT, is_wq, index);
+    end
+    begin
+      if (lead < 0) repeat (-lead) @(posedge clk);
+      dispatch_hold = 0;
+    end
+  join
 endtask
 
 task automatic wait_dispatched(int unsigned tag);
@@ -1758,20 +1777,13 @@ task automatic test_ctx_queued();
 
   // Sweep the abort across the checks of a first CB
   $display("[%0d] ctx_queued: work-queue aborts across the checks of a first CB", cycle);
-  for (int offset = 0; offset < 24; offset++) begin
+  for (int offset = 0; offset < 32; offset++) begin
     make_cb(d, 15, 1, 0);
     dispatch_hold = 1;
     while (disp_busy || disp_enc_busy) @(posedge clk);
     send(d, 2, 1, first_tag);
     job_may_abort[first_tag] = 1;
-    fork
-      run_command_start(CMD_OP_ABORT, 1, 1);
-      begin
-        repeat (offset) @(posedge clk);
-        dispatch_hold = 0;
-      end
-    join
-    dispatch_hold = 0;
+    abort_near_dispatch(1, 1, offset - 12);
     wait_dispatched(first_tag);
     run_command_wait(CMD_OP_ABORT, 1, 1);
     run_command(CMD_OP_RELEASE, 0, 0);
@@ -1782,6 +1794,30 @@ task automatic test_ctx_queued();
   end
   $display("[%0d] ctx_queued: %0d checks hit part-way by an abort", cycle, queued_mid_hits);
   expect_true("an abort hit a check part-way", queued_mid_hits > 0);
+
+  // Sweep a row abort across the checks of a first CB of that row
+  $display("[%0d] ctx_queued: row aborts across the checks of a first CB", cycle);
+  for (int offset = 0; offset < 32; offset++) begin
+    make_cb(d, 9, 1, 0);
+    dispatch_hold = 1;
+    while (disp_busy || disp_enc_busy) @(posedge clk);
+    send(d, 1, 5, first_tag);
+    job_may_abort[first_tag] = 1;
+    abort_near_dispatch(0, 1, offset - 12);
+    wait_dispatched(first_tag);
+    run_command_wait(CMD_OP_ABORT, 0, 1);
+    run_command(CMD_OP_RELEASE, 0, 0);
+    lgz_model_close_contexts(pasid_of_row[1]);
+    make_cb(d, 9, 1, 1);
+    send(d, 4, 4, next_first);
+    wait_quiet();
+    expect_record($sformatf("single CB of another PASID after a row abort at offset %0d", offset),
+                  next_first, ST_OK);
+  end
+  $display("[%0d] ctx_queued: %0d checks ended in the command cycle of their row's abort", cycle,
+           queued_last_cycle_closes);
+  expect_true("a check ended in the command cycle of its row's abort",
+              queued_last_cycle_closes > 0);
 endtask
 
 // A work queue rebound to the other engine while a job of it still runs:
