@@ -161,7 +161,9 @@ the context open or closed as they would had it run. A CB that fails a
 check ends ABORTED and leaves the context as it was. The validator keeps
 the kind of the abort that hit the job for the rest of its checks. A CB
 that a row abort hits in the validator opens and closes nothing, because
-that abort closes the contexts of its row.
+that abort closes the contexts of its row. This includes a CB whose last
+check cycle is the command cycle of the abort, since the close in that
+cycle cannot see a context that the CB opens.
 
 The running CRCs are kept in ``lgz_job_ctx``. Every CB with tb set that
 passes validation joins its context: its entry records the set of live
@@ -389,9 +391,13 @@ job_ctx_queued         a first CB, a last CB and a first CB with a bad QPP
                        records of the CBs that follow it must show its
                        context opened or closed by the rule above (work
                        queue) or left as the row abort leaves it (row); then
-                       24 work-queue aborts started 0 to 23 cycles before a
-                       first CB dispatches, some of them during its checks,
-                       each followed by a last CB that must validate
+                       32 work-queue aborts started from 12 cycles before
+                       to 19 cycles after a held first CB is let go, some
+                       of them during its checks, each followed by a last
+                       CB that must validate; then the same sweep with row
+                       aborts of the first CB's row, one of them in its last
+                       check cycle, each followed by a single CB of another
+                       PASID on the context that must validate
 job_rebind             a decode job of 3,000 cycles on row 1, work queue 3,
                        then an encode job and a decode descriptor through the
                        encoder port on the same row and work queue: their
@@ -420,7 +426,8 @@ abort, job_assign with every job sent to pipeline 0, job_full_table with an
 job_ctx_queued and job_dec1_ctx_queued failed on a copy whose validator
 applies no context rule to a CB that an abort ends there. job_ctx_queued also failed on a copy whose validator opens contexts
 for a CB that a row abort hit, with a_ctx_row_abort_opens_none among its
-errors.
+errors, and both failed on a copy that counts a row abort only from the
+cycle after its command.
 
 Bound assertions (``dv/sva/lgz_job_chk.sv`` and ``dv/sva/lgz_csr_chk.sv``)
 check the following:
