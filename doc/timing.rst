@@ -308,7 +308,9 @@ Each row of the two tables below is one ``make pnr`` run to the end, proof
 included. The RTL column gives the RTL that the row was measured on. The
 units whose RTL changed for the second decoder pipeline and the encoder
 cost (``lgz_csr``, ``lgz_job``, ``lgz_itc``, ``lgz_crc``, ``lgz_sfq`` and
-``lgz_dma_walk``), and ``lgz_atc``, were laid out again on commit 30689a2.
+``lgz_dma_walk``), and ``lgz_atc``, were laid out again on commit 30689a2,
+and ``lgz_job`` once more on commit d334ecf, after the change of its
+transport-block context checks under an abort.
 The other rows are those of release 1.0. The configuration of every unit in
 these tables is the same as in release 1.0. The second table gives the
 faults among fixed shapes, the supply connections and the worst static IR
@@ -318,7 +320,7 @@ drop at WC.
 make target                            RTL      cells   macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold
 =====================================  =======  ======  ======  ==========  =========  ===  ========  =======  ========  =======
 ``make pnr PNR_UNIT=lgz_csr``          30689a2  9,241   0       1,274       0          0    +363 ps   +82 ps   +1193 ps  +18 ps
-``make pnr PNR_UNIT=lgz_job``          30689a2  71,147  8       11,636      0          0    +247 ps   +20 ps   +938 ps   +15 ps
+``make pnr PNR_UNIT=lgz_job``          d334ecf  69,352  8       11,501      0          0    +451 ps   +13 ps   +1009 ps  +15 ps
 ``make pnr PNR_UNIT=lgz_portal``       1.0      83,827  0       13,726      0          0    +431 ps   +93 ps   +1077 ps  +15 ps
 ``make pnr PNR_UNIT=lgz_itc``          30689a2  28,082  0       3,767       0          0    +1047 ps  +77 ps   +1337 ps  +16 ps
 ``make pnr PNR_UNIT=lgz_crc``          30689a2  20,247  8       5,150       0          0    +407 ps   +41 ps   +1253 ps  +13 ps
@@ -346,7 +348,7 @@ make target                            RTL      cells   macros  area (um2)  open
 make target                            fixed-shape faults  VDD grid   VDD worst drop  VSS grid   VSS worst drop
 =====================================  ==================  =========  ==============  =========  ==============
 ``make pnr PNR_UNIT=lgz_csr``          0                   connected  0.7 mV          connected  0.6 mV
-``make pnr PNR_UNIT=lgz_job``          0                   connected  3.1 mV          connected  3.1 mV
+``make pnr PNR_UNIT=lgz_job``          0                   connected  3.2 mV          connected  3.3 mV
 ``make pnr PNR_UNIT=lgz_portal``       0                   connected  1.0 mV          connected  1.0 mV
 ``make pnr PNR_UNIT=lgz_itc``          0                   connected  0.7 mV          connected  0.7 mV
 ``make pnr PNR_UNIT=lgz_crc``          0                   connected  3.2 mV          connected  3.1 mV
@@ -387,17 +389,19 @@ either, but its client fields are ``CLIENT_W`` bits wide, which grew from 3
 to 4, so it was laid out again.
 
 ``lgz_job`` grew the most. It tracks 16 jobs and holds the transport-block
-contexts, and has 71,147 cells against 47,525 in release 1.0. Its
+contexts, and has 69,352 cells against 47,525 in release 1.0. Its
 descriptor RAM of 16 entries of 512 bits is now larger than 4,096 bits, so
 the RAM wrapper builds it from eight register-file macros. Its WC setup
-slack fell from +732 ps to +247 ps and its WC hold slack is +20 ps.
+slack fell from +732 ps to +451 ps and its WC hold slack is +13 ps. Its
+run on commit 30689a2 gave 71,147 cells, +247 ps and +20 ps.
 ``lgz_crc`` no longer holds the contexts and has 1,320 fewer cells. The
 WC setup slack of ``lgz_csr`` fell from +769 ps to +363 ps, on a path from
 the input ``ev_record`` through hold buffers to a statistics counter.
 
 The seven runs went one after another, each on two cores
 (``NUM_CORES=2``), on a machine that ran other layouts and simulations
-beside them. The proof column includes the reference synthesis, and the
+beside them. The times of ``lgz_job`` are those of its run on commit
+30689a2; its run on commit d334ecf took 8.3 minutes at 1.5 GB. The proof column includes the reference synthesis, and the
 largest process is the peak resident size of any one process of the run.
 
 ==================================  =========  =====  =====  =========  ===============
