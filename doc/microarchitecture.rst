@@ -652,9 +652,9 @@ before its folding completes, it clears the deinterleave buffer before the
 next job.
 
 A slot of ``hx_*`` holds a job of this rate dematcher that has harq_in or
-harq_out set, from the cycle after its start handshake until its last HARQ
+harq_out set, from the second cycle after its start handshake until its last HARQ
 stream has ended (the write stream with harq_out, else the read stream) or
-the job has ended without opening it. At its start handshake a job with
+the job has ended without opening it. In the cycle after its start handshake a job with
 harq_in or harq_out records every valid slot, its own dematcher's and the
 peer's, that has the job's PASID and whose range overlaps the job's own
 image. Its HARQ read, or its folding when it has harq_out alone, begins

@@ -51,7 +51,7 @@ HARQ image slots
 ----------------
 
 A job with harq_in or harq_out holds one of the two slots ``hx_*`` from the
-cycle after its start handshake through the cycle in which the done of its
+second cycle after its start handshake through the cycle in which the done of its
 last HARQ stream arrives. That stream is the HARQ write with harq_out and the
 HARQ read otherwise. A job that ends without opening that stream (a failure
 or a cancel) frees its slot in the cycle in which ``rdm_done_valid`` is
@@ -64,9 +64,11 @@ write tail. A job without either flag takes no slot.
 The other pipeline's slots arrive on ``peer_*``. In a build with one
 pipeline these inputs are tied to 0.
 
-At its start handshake a job with harq_in or harq_out records every valid
-slot, its own two and the peer's two, with the job index that the slot
-holds. In the next two cycles it compares its PASID and image with each
+In the setup cycle after its start handshake, a job with harq_in or
+harq_out records every valid slot, its own two and the peer's two, with the
+job index that the slot holds, and takes its own slot. The image's last
+byte is formed in that cycle from the job's registers, so that no add lies
+between the start port and a register. In the next two cycles it compares its PASID and image with each
 recorded slot. The 64-bit range compares are split into 32-bit halves with
 a register stage between them, because the peer's slots cross the block. An
 image that wraps past the top of the 64-bit address space has its last byte
@@ -86,7 +88,7 @@ handshake (cycle 0) or after a release:
 case                                           HARQ read offered
 =============================================  ==========================
 no valid slot at the start                     cycle 2 after the start
-valid slots recorded, none matching            cycle 3 after the start
+valid slots recorded, none matching            cycle 4 after the start
 matching slots recorded                        the cycle after the last
                                                one is invalid or holds
                                                another job
@@ -304,8 +306,9 @@ rdm_peer_wait_busy   as rdm_peer_wait with 60 % backpressure
 rdm_peer_free        a peer slot of another PASID, images that end just
                      before or start just after, an image 4 GB higher, a
                      wrapping image that ends below the job's and a slot
-                     that appears after the start; the read must come
-                     in cycle 3 (cycle 2 for the late slot) after the start
+                     that appears after the setup cycle; the read must
+                     come in cycle 4 (cycle 2 for the late slot) after the
+                     start
 rdm_fold_wait        harq_out alone beside an overlapping peer slot (no row
                      and no HARQ write before the release) and beside one
                      of another PASID (folding before the release)
@@ -366,10 +369,9 @@ front end of that job                                    653 cycles
 folding, tails and stream ends of that job               628 cycles
 ===========================================  ==========  ============  =======
 
-Synthesis of the unit alone at the slow corner (``make synth
-SYNTH_TOP=lgz_rdm``) meets the 2,500 ps clock with 11 ps to spare by the
-synthesis estimate. Synthesis trades spare time for area, and its log puts
-the spare time of a build for speed at about 1,160 ps. The latest path runs
-from K in ``rdm_start_desc`` through 3K + 11 and the 64-bit add to the last
-byte of a slot, which must be known in the cycle after the start handshake.
-It is the first path to shorten if the layout misses.
+The image's last byte was first formed in the start cycle, from K in
+``rdm_start_desc`` through 3K + 11 and the 64-bit add to the slot's
+register. The layout of the unit missed the WC setup by 76 ps on that path
+(``make pnr PNR_UNIT=lgz_rdm``), where the hold repair had padded the start
+port with 28 buffers, so the add and the slot moved to the setup cycle,
+which costs a job beside valid slots one cycle before its HARQ read.

@@ -265,7 +265,10 @@ module lgz_rdm_chk (
     return hit;
   endfunction
 
-  // Keep the last start for the slot check
+  // Keep the last start for the slot check. The unit takes the slot and
+  // records the slots to wait for in the setup cycle after the start.
+  logic start_setup;
+  logic started_harq;
   logic [3:0] started_job;
   logic [19:0] started_pasid;
   logic [63:0] started_first;
@@ -273,15 +276,21 @@ module lgz_rdm_chk (
   logic started_holds;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      start_setup   <= 1'b0;
+      started_harq  <= 1'b0;
       started_job   <= 4'd0;
       started_pasid <= 20'd0;
       started_first <= 64'd0;
       started_last  <= 64'd0;
-    end else if (start_fire) begin
-      started_job   <= rdm_start_job;
-      started_pasid <= rdm_start_pasid;
-      started_first <= start_harq_addr;
-      started_last  <= start_last;
+    end else begin
+      start_setup <= start_fire;
+      if (start_fire) begin
+        started_harq  <= start_harq;
+        started_job   <= rdm_start_job;
+        started_pasid <= rdm_start_pasid;
+        started_first <= start_harq_addr;
+        started_last  <= start_last;
+      end
     end
   end
   assign started_holds = slot_holds(
@@ -297,14 +306,14 @@ module lgz_rdm_chk (
   );
 
   a_slot_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) start_fire && start_harq |=> started_holds)
+  assert property (@(posedge clk) disable iff (!rst_n) start_fire && start_harq |=> ##1 started_holds)
   else begin
     failures++;
     $error("job %0d with a HARQ flag holds no slot after its start", started_job);
   end
 
   a_slot_none :
-  assert property (@(posedge clk) disable iff (!rst_n) start_fire && !start_harq |=> ($countones(
+  assert property (@(posedge clk) disable iff (!rst_n) start_fire && !start_harq |=> ##1 ($countones(
       hx_valid
   ) <= $past(
       $countones(hx_valid)
@@ -381,6 +390,9 @@ module lgz_rdm_chk (
       recorded_job <= 16'd0;
       age <= 3'd0;
     end else if (start_fire) begin
+      recorded <= 4'd0;
+      age <= 3'd0;
+    end else if (start_setup) begin
       for (int i = 0; i < 4; i++) begin
         logic [19:0] pasid;
         logic [63:0] first;
@@ -388,8 +400,8 @@ module lgz_rdm_chk (
         pasid = (i < 2) ? hx_pasid[i*20+:20] : peer_pasid[(i-2)*20+:20];
         first = (i < 2) ? hx_first[i*64+:64] : peer_first[(i-2)*64+:64];
         last  = (i < 2) ? hx_last[i*64+:64] : peer_last[(i-2)*64+:64];
-        recorded[i] <= start_harq && all_valid[i] && (pasid == rdm_start_pasid) && overlaps(
-            first, last, start_harq_addr, start_last
+        recorded[i] <= started_harq && all_valid[i] && (pasid == started_pasid) && overlaps(
+            first, last, started_first, started_last
         );
       end
       recorded_job <= all_job;

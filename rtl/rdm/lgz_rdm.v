@@ -255,10 +255,11 @@ module lgz_rdm (
   reg job_harq_wrap;
   wire start_harq;
   wire start_slot;
-  wire [RDM_SPAN_W-1:0] start_span;
-  wire [ADDR_W-1:0] start_first;
-  wire [ADDR_W-1:0] start_last;
-  wire start_wrap;
+  wire job_harq;
+  wire [RDM_SPAN_W-1:0] job_harq_span;
+  wire [ADDR_W-1:0] setup_last;
+  wire setup_wrap;
+  wire setup_fire;
   wire job_slot_end;
   wire tail_slot_end;
 
@@ -640,14 +641,16 @@ module lgz_rdm (
     end
   end
 
-  // Size the HARQ image of a starting job
+  // Size the HARQ image in the setup cycle from the job's registers. The slot
+  // and the record of the slots to wait for follow there, one cycle after the
+  // start handshake, so that no add lies between the start port and a register.
   assign start_harq = rdm_start_desc[DESC_HARQ_IN] || rdm_start_desc[DESC_HARQ_OUT];
   assign start_slot = write_tail ? !tail_slot : 1'b0;
-  assign start_span = {1'b0, rdm_start_desc[DESC_K_LSB+:K_W], 1'b0} +
-                      {2'b00, rdm_start_desc[DESC_K_LSB+:K_W]} + RDM_IMAGE_TAIL;
-  assign start_first = rdm_start_desc[DESC_HARQ_ADDR_LSB+:ADDR_W];
-  assign {start_wrap, start_last} = {1'b0, start_first} +
-                                    {{(ADDR_W + 1 - RDM_SPAN_W) {1'b0}}, start_span};
+  assign job_harq = job_harq_in || job_harq_out;
+  assign setup_fire = (state == RDM_ST_SETUP);
+  assign job_harq_span = {1'b0, job_k, 1'b0} + {2'b00, job_k} + RDM_IMAGE_TAIL;
+  assign {setup_wrap, setup_last} = {1'b0, job_harq_addr} +
+                                    {{(ADDR_W + 1 - RDM_SPAN_W) {1'b0}}, job_harq_span};
 
   // End a slot with its last HARQ stream, or with its job when that stream never opened. The
   // abort term repeats the exit condition of the abort state.
@@ -675,16 +678,16 @@ module lgz_rdm (
       if (job_slot_end) slot_valid[job_slot] <= 1'b0;
       if (tail_slot_end) slot_valid[tail_slot] <= 1'b0;
       if (handover) tail_slot <= job_slot;
-      if (start_fire) begin
-        job_slot <= start_slot;
-        job_harq_last <= start_last;
-        job_harq_wrap <= start_wrap;
-        if (start_harq) begin
-          slot_valid[start_slot] <= 1'b1;
-          slot_job[start_slot*JOB_W+:JOB_W] <= rdm_start_job;
-          slot_pasid[start_slot*PASID_W+:PASID_W] <= rdm_start_pasid;
-          slot_first[start_slot*ADDR_W+:ADDR_W] <= start_first;
-          slot_last[start_slot*ADDR_W+:ADDR_W] <= start_last;
+      if (start_fire) job_slot <= start_slot;
+      if (setup_fire) begin
+        job_harq_last <= setup_last;
+        job_harq_wrap <= setup_wrap;
+        if (job_harq) begin
+          slot_valid[job_slot] <= 1'b1;
+          slot_job[job_slot*JOB_W+:JOB_W] <= job_id;
+          slot_pasid[job_slot*PASID_W+:PASID_W] <= job_pasid;
+          slot_first[job_slot*ADDR_W+:ADDR_W] <= job_harq_addr;
+          slot_last[job_slot*ADDR_W+:ADDR_W] <= setup_last;
         end
       end
     end
@@ -759,9 +762,9 @@ module lgz_rdm (
 
   assign wait_next = wait_slot & still_held & (wait_step[1] ? slot_match : {RDM_HX_ALL{1'b1}});
 
-  // Record the valid slots at the start handshake and release each one for good when it
+  // Record the valid slots in the setup cycle and release each one for good when it
   // clears, changes job or turns out not to overlap. The release reaches the streams one
-  // cycle later through hx_hold.
+  // cycle later through hx_hold, which holds a HARQ job's streams from its start.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_slot <= {RDM_HX_ALL{1'b0}};
@@ -769,10 +772,14 @@ module lgz_rdm (
       wait_step <= 2'b00;
       hx_hold   <= 1'b0;
     end else if (start_fire) begin
-      wait_slot <= start_harq ? all_valid : {RDM_HX_ALL{1'b0}};
+      wait_slot <= {RDM_HX_ALL{1'b0}};
+      wait_step <= 2'b00;
+      hx_hold   <= start_harq;
+    end else if (setup_fire) begin
+      wait_slot <= job_harq ? all_valid : {RDM_HX_ALL{1'b0}};
       wait_job  <= all_job;
-      wait_step <= start_harq ? 2'b01 : 2'b00;
-      hx_hold   <= start_harq && (|all_valid);
+      wait_step <= job_harq ? 2'b01 : 2'b00;
+      hx_hold   <= job_harq && (|all_valid);
     end else if (!job_live) begin
       wait_slot <= {RDM_HX_ALL{1'b0}};
       wait_step <= 2'b00;

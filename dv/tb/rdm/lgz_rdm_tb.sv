@@ -225,8 +225,8 @@ module lgz_rdm_tb;
     hwr_beat_data <= hwr_wr_data;
   end
 
-  // Reference of the HARQ image slots. A job with harq_in or harq_out holds a slot from the cycle
-  // after its start handshake through the cycle in which its last HARQ stream ends (the write
+  // Reference of the HARQ image slots. A job with harq_in or harq_out holds a slot from the second
+  // cycle after its start handshake through the cycle in which its last HARQ stream ends (the write
   // with harq_out, else the read), or through its done when that stream never opened.
   typedef struct {
     int job;
@@ -241,6 +241,7 @@ module lgz_rdm_tb;
     int slot;
   } slot_ref_t;
   slot_ref_t slot_refs[$];
+  slot_ref_t slot_starts[$];
   int slot_errors = 0;
   longint slot_checks = 0;
   bit slots_two = 1'b0;
@@ -301,6 +302,7 @@ module lgz_rdm_tb;
   // Apply the stream ends and starts of the cycle that ends
   task automatic slots_follow();
     int r;
+    while (slot_starts.size() != 0) slot_refs.push_back(slot_starts.pop_front());
     if (hwr_done_valid) begin
       r = -1;
       foreach (slot_refs[n]) if ((r < 0) && slot_refs[n].write_open) r = n;
@@ -346,13 +348,14 @@ module lgz_rdm_tb;
       entry.read_ended = 1'b0;
       entry.write_open = 1'b0;
       entry.slot = -1;
-      slot_refs.push_back(entry);
+      slot_starts.push_back(entry);
     end
   endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_refs.delete();
+      slot_starts.delete();
     end else begin
       if (rdm_done_valid) slots_job_done();
       check_slots();
@@ -1002,10 +1005,10 @@ module lgz_rdm_tb;
         errors++;
       end
     end else begin
-      // A recorded slot that does not match costs the two compare cycles alone
-      if (j.harq_in && (hrd_offer_cycle != job_first + 2)) begin
+      // A recorded slot that does not match costs the setup and two compare cycles alone
+      if (j.harq_in && (hrd_offer_cycle != job_first + 3)) begin
         $error("%s: HARQ read offered in cycle %0d, expected %0d", name, hrd_offer_cycle,
-               job_first + 2);
+               job_first + 3);
         errors++;
       end
       if ((inw_first_cycle < 0) || (inw_first_cycle >= release_at)) begin
@@ -1070,9 +1073,9 @@ module lgz_rdm_tb;
              tail_end + 2);
       errors++;
     end
-    if (!expect_wait && j.harq_in && (hrd_offer_cycle != job_first + 2)) begin
+    if (!expect_wait && j.harq_in && (hrd_offer_cycle != job_first + 3)) begin
       $error("%s: HARQ read offered in cycle %0d, expected %0d, before the tail ended at %0d",
-             name, hrd_offer_cycle, job_first + 2, tail_end);
+             name, hrd_offer_cycle, job_first + 3, tail_end);
       errors++;
     end
     if (!expect_wait && !j.harq_in && ((inw_first_cycle < 0) || (inw_first_cycle >= tail_end)))
@@ -1575,13 +1578,15 @@ module lgz_rdm_tb;
         run_beside_peer("wrapping peer image ends below", j, 1, j.pasid, 64'hFFFF_FFFF_FFFF_FF00,
                         64'hFFFF_FFFF_FFFF_FF00 + 3083, 800, 1'b0);
 
-        // A slot that appears after the start is not recorded
+        // A slot that appears after the setup cycle is not recorded
         j = new_job(1024, 16, 3000, 0, 0, 1, 1, 13);
         load_job(j);
         model_job(j);
         fork
           begin
+            // Show the slot after the setup cycle, in which the job records the slots
             do @(negedge clk); while (!start_fire);
+            @(negedge clk);
             peer_set(1, 4, j.pasid, j.harq_addr, j.harq_addr + 3083);
           end
           run_job(j, status, cycles);
