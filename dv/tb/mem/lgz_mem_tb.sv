@@ -899,6 +899,69 @@ module lgz_mem_tb;
     page = 0;
   endtask
 
+  // Each client against the permission of its own direction
+  task automatic test_perm_clients();
+    localparam int unsigned LEN = 3000;
+    longint unsigned read_only;
+    longint unsigned write_only;
+
+    // Write through every writer, first to a write-only buffer, then to a read-only one
+    $display("perm_clients: writers need write permission, not read permission");
+    write_only = alloc_buffer(PASID_B, 8192, 0, 1, 0, 1) + 10;
+    read_only  = alloc_buffer(PASID_B, 8192, 0, 1, 1, 0) + 10;
+    u_hwr.write_stream(PASID_B, write_only, LEN);
+    u_hwr.write_stream(PASID_B, read_only, LEN, 2'd1, read_only);
+    write_only = alloc_buffer(PASID_B, 8192, 0, 1, 0, 1) + 10;
+    read_only  = alloc_buffer(PASID_B, 8192, 0, 1, 1, 0) + 10;
+    u_owr.write_stream(PASID_B, write_only, LEN);
+    u_owr.write_stream(PASID_B, read_only, LEN, 2'd1, read_only);
+    write_only = alloc_buffer(PASID_B, 8192, 0, 1, 0, 1) + 10;
+    read_only  = alloc_buffer(PASID_B, 8192, 0, 1, 1, 0) + 10;
+    u_hwr1.write_stream(PASID_B, write_only, LEN);
+    u_hwr1.write_stream(PASID_B, read_only, LEN, 2'd1, read_only);
+    write_only = alloc_buffer(PASID_B, 8192, 0, 1, 0, 1) + 10;
+    read_only  = alloc_buffer(PASID_B, 8192, 0, 1, 1, 0) + 10;
+    u_owr1.write_stream(PASID_B, write_only, LEN);
+    u_owr1.write_stream(PASID_B, read_only, LEN, 2'd1, read_only);
+    write_only = alloc_buffer(PASID_B, 8192, 0, 1, 0, 1) + 10;
+    read_only  = alloc_buffer(PASID_B, 8192, 0, 1, 1, 0) + 10;
+    u_ewr.write_stream(PASID_B, write_only, LEN);
+    u_ewr.write_stream(PASID_B, read_only, LEN, 2'd1, read_only);
+    write_only = alloc_buffer(PASID_B, 8192, 0, 1, 0, 1) + 10;
+    read_only  = alloc_buffer(PASID_B, 8192, 0, 1, 1, 0) + 10;
+    u_rec.write_stream(PASID_B, write_only, LEN);
+    u_rec.write_stream(PASID_B, read_only, LEN, 2'd1, read_only);
+
+    // Read through every reader, first from a read-only buffer, then from a write-only one
+    $display("perm_clients: readers need read permission, not write permission");
+    read_only  = alloc_buffer(PASID_B, 8192, 0, 1, 1, 0) + 10;
+    write_only = alloc_buffer(PASID_B, 8192, 0, 1, 0, 1) + 10;
+    fill(PASID_B, read_only, LEN);
+    u_rin.read_stream(PASID_B, read_only, LEN);
+    u_rin.read_stream(PASID_B, write_only, LEN, 2'd1, write_only);
+    read_only  = alloc_buffer(PASID_B, 8192, 0, 1, 1, 0) + 10;
+    write_only = alloc_buffer(PASID_B, 8192, 0, 1, 0, 1) + 10;
+    fill(PASID_B, read_only, LEN);
+    u_hrd.read_stream(PASID_B, read_only, LEN);
+    u_hrd.read_stream(PASID_B, write_only, LEN, 2'd1, write_only);
+    read_only  = alloc_buffer(PASID_B, 8192, 0, 1, 1, 0) + 10;
+    write_only = alloc_buffer(PASID_B, 8192, 0, 1, 0, 1) + 10;
+    fill(PASID_B, read_only, LEN);
+    u_rin1.read_stream(PASID_B, read_only, LEN);
+    u_rin1.read_stream(PASID_B, write_only, LEN, 2'd1, write_only);
+    read_only  = alloc_buffer(PASID_B, 8192, 0, 1, 1, 0) + 10;
+    write_only = alloc_buffer(PASID_B, 8192, 0, 1, 0, 1) + 10;
+    fill(PASID_B, read_only, LEN);
+    u_hrd1.read_stream(PASID_B, read_only, LEN);
+    u_hrd1.read_stream(PASID_B, write_only, LEN, 2'd1, write_only);
+    read_only  = alloc_buffer(PASID_B, 8192, 0, 1, 1, 0) + 10;
+    write_only = alloc_buffer(PASID_B, 8192, 0, 1, 0, 1) + 10;
+    fill(PASID_B, read_only, LEN);
+    u_erd.read_stream(PASID_B, read_only, LEN);
+    u_erd.read_stream(PASID_B, write_only, LEN, 2'd1, write_only);
+    $display("perm_clients: 22 streams ended as their permissions ask");
+  endtask
+
   // More pages than entries, so entries are replaced under use
   task automatic test_pressure();
     longint unsigned va[11];
@@ -1586,6 +1649,7 @@ module lgz_mem_tb;
       "client_ids": test_client_ids();
       "pipes_interleave": test_pipes_interleave(10);
       "pipes_fair": test_pipes_fair();
+      "perm_clients": test_perm_clients();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
