@@ -430,6 +430,72 @@ bind lgz_dma lgz_dma_chk #(
     .slot_free(u_atc.slot_free_vec)
 );
 
+// Stream checker of either direction
+module lgz_dma_stream_chk #(
+    parameter string DIRECTION = "read"
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic live,
+    input logic cmd_valid,
+    input logic cmd_ready,
+    input logic [31:0] cmd_len,
+    input logic beat_offered,
+    input logic beat_taken,
+    input logic done_valid,
+    input logic [1:0] done_status,
+    input logic [31:0] done_bytes,
+    output logic [32:0] beats,
+    output logic [32:0] total
+);
+  logic open;
+  logic [31:0] length;
+
+  assign total = ({1'b0, length} + 33'd63) >> 6;
+
+  // Follow the open stream and count its beats
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open  <= 1'b0;
+      beats <= '0;
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        open   <= 1'b1;
+        length <= cmd_len;
+        beats  <= '0;
+      end else begin
+        if (beat_taken) beats <= beats + 1'b1;
+        if (done_valid) open <= 1'b0;
+      end
+    end
+  end
+
+  a_quiet_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !live |-> !cmd_ready && !beat_offered && !done_valid)
+  else $error("%s stream active in the first cycle after reset", DIRECTION);
+
+  a_one_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> !open || done_valid)
+  else $error("%s stream takes a command while one is open", DIRECTION);
+
+  a_beat_open :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_offered || done_valid |-> open)
+  else $error("%s beat or end with no stream open", DIRECTION);
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid)
+  else $error("%s stream ends twice", DIRECTION);
+
+  a_ok_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && done_status == 2'd0 |-> beats == total && done_bytes == length)
+  else
+    $error("%s stream ends OK after %0d of %0d beats, %0d bytes", DIRECTION, beats, total,
+           done_bytes);
+
+endmodule
+
 // Read stream checker
 module lgz_dma_rd_chk (
     input logic clk,
@@ -447,41 +513,27 @@ module lgz_dma_rd_chk (
     input logic [31:0] done_bytes,
     input logic cancel
 );
-  logic open;
-  logic [31:0] length;
   logic [32:0] beats;
   logic [32:0] total;
 
-  assign total = ({1'b0, length} + 33'd63) >> 6;
-
-  // Follow the open stream and count its beats
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open  <= 1'b0;
-      beats <= '0;
-    end else begin
-      if (cmd_valid && cmd_ready) begin
-        open   <= 1'b1;
-        length <= cmd_len;
-        beats  <= '0;
-      end else begin
-        if (rd_valid && rd_ready) beats <= beats + 1'b1;
-        if (done_valid) open <= 1'b0;
-      end
-    end
-  end
-
-  a_quiet_start :
-  assert property (@(posedge clk) disable iff (!rst_n) !live |-> !cmd_ready && !rd_valid && !done_valid)
-  else $error("read stream active in the first cycle after reset");
-
-  a_one_stream :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> !open || done_valid)
-  else $error("read stream takes a command while one is open");
-
-  a_beat_open :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid || done_valid |-> open)
-  else $error("read beat or end with no stream open");
+  // Track the stream, offering a beat on valid
+  lgz_dma_stream_chk #(
+      .DIRECTION("read")
+  ) u_stream (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .live        (live),
+      .cmd_valid   (cmd_valid),
+      .cmd_ready   (cmd_ready),
+      .cmd_len     (cmd_len),
+      .beat_offered(rd_valid),
+      .beat_taken  (rd_valid && rd_ready),
+      .done_valid  (done_valid),
+      .done_status (done_status),
+      .done_bytes  (done_bytes),
+      .beats       (beats),
+      .total       (total)
+  );
 
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -492,15 +544,6 @@ module lgz_dma_rd_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     rd_valid && rd_ready |-> rd_last == (beats == total - 1'b1))
   else $error("rd_last %0d on beat %0d of %0d", rd_last, beats, total);
-
-  a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid)
-  else $error("read stream ends twice");
-
-  a_ok_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid && done_status == 2'd0 |-> beats == total && done_bytes == length)
-  else $error("read stream ends OK after %0d of %0d beats, %0d bytes", beats, total, done_bytes);
 
 endmodule
 
@@ -535,54 +578,31 @@ module lgz_dma_wr_chk (
     input logic [1:0] done_status,
     input logic [31:0] done_bytes
 );
-  logic open;
-  logic [31:0] length;
   logic [32:0] beats;
   logic [32:0] total;
 
-  assign total = ({1'b0, length} + 33'd63) >> 6;
-
-  // Follow the open stream and count the beats it takes
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open  <= 1'b0;
-      beats <= '0;
-    end else begin
-      if (cmd_valid && cmd_ready) begin
-        open   <= 1'b1;
-        length <= cmd_len;
-        beats  <= '0;
-      end else begin
-        if (wr_valid && wr_ready) beats <= beats + 1'b1;
-        if (done_valid) open <= 1'b0;
-      end
-    end
-  end
-
-  a_quiet_start :
-  assert property (@(posedge clk) disable iff (!rst_n) !live |-> !cmd_ready && !wr_ready && !done_valid)
-  else $error("write stream active in the first cycle after reset");
-
-  a_one_stream :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> !open || done_valid)
-  else $error("write stream takes a command while one is open");
-
-  a_beat_open :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_ready || done_valid |-> open)
-  else $error("write beat taken or end with no stream open");
+  // Track the stream, offering a beat on ready
+  lgz_dma_stream_chk #(
+      .DIRECTION("write")
+  ) u_stream (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .live        (live),
+      .cmd_valid   (cmd_valid),
+      .cmd_ready   (cmd_ready),
+      .cmd_len     (cmd_len),
+      .beat_offered(wr_ready),
+      .beat_taken  (wr_valid && wr_ready),
+      .done_valid  (done_valid),
+      .done_status (done_status),
+      .done_bytes  (done_bytes),
+      .beats       (beats),
+      .total       (total)
+  );
 
   a_beat_bound :
   assert property (@(posedge clk) disable iff (!rst_n) wr_ready |-> beats < total)
   else $error("write stream takes beat %0d of %0d", beats + 1, total);
-
-  a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid)
-  else $error("write stream ends twice");
-
-  a_ok_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid && done_status == 2'd0 |-> beats == total && done_bytes == length)
-  else $error("write stream ends OK after %0d of %0d beats, %0d bytes", beats, total, done_bytes);
 
 endmodule
 
