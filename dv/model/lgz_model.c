@@ -41,6 +41,11 @@ struct tb_context {
 
 static struct page *pages[HASH_SIZE];
 static struct tb_context contexts[TB_CONTEXTS];
+
+/* PASID whose row abort is in force, from the abort to the next command */
+static int blocked_pasid;
+static int row_blocked;
+
 static uint32_t desc[16];
 static uint32_t record[8];
 static int out_bytes;
@@ -112,6 +117,7 @@ void lgz_model_reset(void) {
     pages[slot] = NULL;
   }
   memset(contexts, 0, sizeof contexts);
+  row_blocked = 0;
   memset(desc, 0, sizeof desc);
   memset(record, 0, sizeof record);
   out_bytes = 0;
@@ -534,11 +540,15 @@ int lgz_model_run_end(int pasid, int wq, int status_end, int stream_end) {
     record_store(pasid);
     return STATUS_DESC_ERROR;
   }
+  /* A CB that a row abort ends opens or closes nothing, since the abort
+     leaves every context of its PASID closed */
   struct tb_context *ctx = &contexts[D_TB_CTX];
-  if (!code && D_TB && D_TB_FIRST && !D_TB_LAST) {
+  int applies = !code && D_TB &&
+                !(end_status == STATUS_ABORTED && row_blocked && blocked_pasid == pasid);
+  if (applies && D_TB_FIRST && !D_TB_LAST) {
     ctx->open = 1;
     ctx->owner = pasid;
-  } else if (!code && D_TB && D_TB_LAST) {
+  } else if (applies && D_TB_LAST) {
     ctx->open = 0;
   }
 
@@ -560,7 +570,11 @@ int lgz_model_run(int pasid, int wq) { return lgz_model_run_end(pasid, wq, STATU
 void lgz_model_close_contexts(int pasid) {
   for (int i = 0; i < TB_CONTEXTS; i++)
     if (contexts[i].open && contexts[i].owner == pasid) contexts[i].open = 0;
+  blocked_pasid = pasid;
+  row_blocked = 1;
 }
+
+void lgz_model_release_rows(void) { row_blocked = 0; }
 
 int lgz_model_rec_word(int index) {
   return (index >= 0 && index < 8) ? (int)record[index] : 0;

@@ -21,8 +21,10 @@ int lgz_model_run(int pasid, int wq);
    stream, or 4 (ABORTED), which settles a TB CB without a fold */
 int lgz_model_run_end(int pasid, int wq, int status_end, int stream_end);
 
-/* Close the TB contexts of a PASID, as an abort of its row does */
+/* Close the TB contexts of a PASID, as an abort of its row does. Until the
+   next command, the CBs of the PASID that end ABORTED open no context. */
 void lgz_model_close_contexts(int pasid);
+void lgz_model_release_rows(void);
 
 /* Register map of a build with dec_num decoder pipelines: kind (0 unmapped,
    1 RO, 2 RW, 3 WO, 4 statistic), reset value and writable bits */

@@ -515,6 +515,16 @@ static void test_context_events(void) {
   lgz_model_close_contexts(pasid);
   check_eq("last CB after the row abort", -1, tb_last_pass(&pair, pasid));
 
+  /* A CB that the row abort ends opens nothing, and after the next command it does */
+  job_load(&pair.first);
+  check_eq("first CB ended by the row abort", 4, lgz_model_run_end(pasid, 1, 4, 0));
+  check_eq("last CB while the row is blocked", -1, tb_last_pass(&pair, pasid));
+  lgz_model_release_rows();
+  pair = tb_pair_build(pasid, 11);
+  job_load(&pair.first);
+  check_eq("first CB ended by a work-queue abort", 4, lgz_model_run_end(pasid, 1, 4, 0));
+  check_eq("last CB after a queue abort of the first", 0, tb_last_pass(&pair, pasid));
+
   /* A middle CB that is aborted leaves the first CB's fold in place */
   pair = tb_pair_build(pasid, 9);
   job_load(&pair.first);

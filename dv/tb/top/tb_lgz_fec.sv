@@ -41,6 +41,7 @@ module tb_lgz_fec;
     int stream_end
   );
   import "DPI-C" function void lgz_model_close_contexts(int pasid);
+  import "DPI-C" function void lgz_model_release_rows();
   import "DPI-C" function int lgz_model_reg(
     input int dec_num,
     input int addr,

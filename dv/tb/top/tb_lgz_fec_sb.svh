@@ -111,9 +111,10 @@ typedef struct {
   byte unsigned rec_snapshot[32];
 } job_t;
 
-// Decode jobs and context closes in dispatch order, not yet run in the model
+// Decode jobs, context closes and command ends in dispatch order, not yet run in the model
 typedef struct {
   bit close;
+  bit unblock;
   int unsigned id;
   int unsigned pasid;
 } model_step_t;
@@ -672,7 +673,8 @@ function automatic void model_drain();
   model_step_t step;
   while (model_steps.size() != 0) begin
     step = model_steps[0];
-    if (step.close) lgz_model_close_contexts(step.pasid);
+    if (step.unblock) lgz_model_release_rows();
+    else if (step.close) lgz_model_close_contexts(step.pasid);
     else if (jobs[step.id].state == JOB_DONE) check_record(step.id);
     else if (jobs[step.id].no_record && jobs[step.id].state == JOB_ACCEPTED)
       model_run_only(step.id);
@@ -690,17 +692,24 @@ endfunction
 
 // Note an abort of a PASID's row, which closes its TB contexts for every later dispatch
 function automatic void note_row_abort(int unsigned pasid);
-  model_steps.push_back('{close: 1, id: 0, pasid: pasid});
+  model_steps.push_back('{close: 1, unblock: 0, id: 0, pasid: pasid});
   if (model_steps.size() == 1) model_drain();
 endfunction
 
-// Take every row abort that a test writes to CMD
+// Note a command, which ends the block of the previous one
+function automatic void note_command();
+  model_steps.push_back('{close: 0, unblock: 1, id: 0, pasid: 0});
+  if (model_steps.size() == 1) model_drain();
+endfunction
+
+// Take every command and row abort that a test writes to CMD
 always @(posedge clk) begin
   logic [7:0] row;
   row = pwdata[15:8];
-  if (rst_n && psel && penable && pready && pwrite && !pslverr && paddr[11:2] == REG_CMD[11:2] &&
-      pwdata[1:0] == 2'd1 && !pwdata[2] && row_pasid.exists(row))
-    note_row_abort(row_pasid[row]);
+  if (rst_n && psel && penable && pready && pwrite && !pslverr && paddr[11:2] == REG_CMD[11:2]) begin
+    note_command();
+    if (pwdata[1:0] == 2'd1 && !pwdata[2] && row_pasid.exists(row)) note_row_abort(row_pasid[row]);
+  end
 end
 
 // Note a dispatch seen on the scheduler to job unit interface
@@ -724,7 +733,7 @@ function automatic void note_dispatch(logic [511:0] desc, logic [19:0] pasid, bi
   jobs[id].dispatch_cycle = cycle;
   dispatch_order.push_back(id);
   if (decoder) begin
-    model_steps.push_back('{close: 0, id: id, pasid: 0});
+    model_steps.push_back('{close: 0, unblock: 0, id: id, pasid: 0});
     dec_in_flight++;
     if (dec_in_flight > dec_in_flight_max) dec_in_flight_max = dec_in_flight;
   end
