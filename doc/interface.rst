@@ -411,7 +411,8 @@ the open flag and the owner in dispatch order:
   PASID. A CB with tb_last closes the context.
 * Any other case fails with code 12, and a CB that fails any check leaves
   the context as it was. An abort of a PASID row closes the contexts that
-  its PASID owns.
+  its PASID owns, and none of them opens again for a CB that the abort
+  ends.
 
 Each CB with tb set that passes validation has events on its context, and
 the block handles the events of one context strictly in dispatch order,
@@ -438,6 +439,12 @@ TB on the same context folds only after the previous TB's last CB has
 ended, so it never changes the value that the last CB reads. An abort of
 the PASID row or the work queue of a waiting last CB, or a cancel of it,
 ends it with ABORTED. A CB that fails validation has no event.
+
+A CB that an abort ends before an engine starts it, in the job table or
+before its dispatch, still takes its turn in dispatch order: it opens or
+closes its context by the rules above and is settled without a fold, so the
+CBs that follow it find the context as they would had it run. A drain ends
+no CB, so every CB of a drained target folds or settles by its own status.
 
 Output
 ------
