@@ -1077,6 +1077,8 @@ endtask
 `include "tb_lgz_fec_weak_tests.svh"
 `include "tb_lgz_fec_version_tests.svh"
 `include "tb_lgz_fec_pipe_tests.svh"
+`include "tb_lgz_fec_queued_tests.svh"
+`include "tb_lgz_fec_mix_tests.svh"
 
 // Select the test
 initial begin
@@ -1148,6 +1150,8 @@ initial begin
     "table_full": test_table_full();
     "throughput_dual": test_throughput_dual();
     "fair_dual": test_fair_dual();
+    "tb_abort_queued": test_tb_abort_queued();
+    "random_mix": test_random_mix();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
