@@ -443,8 +443,9 @@ ends it with ABORTED. A CB that fails validation has no event.
 A CB that an abort ends before an engine starts it, in the job table or
 before its dispatch, still takes its turn in dispatch order: it opens or
 closes its context by the rules above and is settled without a fold, so the
-CBs that follow it find the context as they would had it run. A drain ends
-no CB, so every CB of a drained target folds or settles by its own status.
+CBs that follow it find the context open or closed as if it had run. A
+drain ends no CB, so every CB of a drained target folds or settles by its
+own status.
 
 Output
 ------
