@@ -98,6 +98,9 @@ task automatic test_random_mix();
       code.vector = $urandom_range(2047, 0);
       void'(submit_encode(MIX_PASIDS[p], 2 + $urandom_range(1, 0), code, 1, priv));
     end else if (pick == 2 && has_previous[p]) begin
+      // Keep the privilege of the first transmission, because the testbench knows a page of
+      // the image by its last job and checks every access to it against that job's user bits
+      priv = jobs[previous[p]].priv;
       code = jobs[previous[p]].code;
       code.harq_in = 1;
       code.harq_out = $urandom_range(1, 0);
