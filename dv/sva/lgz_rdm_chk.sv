@@ -231,12 +231,14 @@ module lgz_rdm_chk (
     $error("tail values written outside the job's own buffer");
   end
 
-  // One job at a time
+  // One done for each job. The done of a job in the write tail and that of the cancelled job
+  // behind it can fall in consecutive cycles.
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) rdm_done_valid |=> !rdm_done_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdm_done_valid |=> !rdm_done_valid || (rdm_done_job != $past(rdm_done_job)))
   else begin
     failures++;
-    $error("done held for more than one cycle");
+    $error("done of job %0d held for more than one cycle", rdm_done_job);
   end
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rdm_start_ready |-> (state == ST_IDLE))
