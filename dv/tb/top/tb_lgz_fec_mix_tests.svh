@@ -10,11 +10,12 @@ task automatic mix_configure(int unsigned weights[4], int unsigned limits[4]);
 endtask
 
 // Let every outstanding job of a command's target end ABORTED. Wait for the answer of every
-// posted write first, so that no job of the target is accepted after the command.
+// posted write first, so that no job of the target is accepted after the command. A job whose
+// write was just accepted can still be posted in the scoreboard, so posted jobs count too.
 task automatic mix_allow_aborted(bit is_wq, int unsigned index);
   while (portal.backlog() != 0) @(posedge clk);
   foreach (jobs[id]) begin
-    if (jobs[id].state != JOB_ACCEPTED) continue;
+    if (jobs[id].state != JOB_ACCEPTED && jobs[id].state != JOB_POSTED) continue;
     if (is_wq ? jobs[id].wq == index : jobs[id].pasid == MIX_PASIDS[index]) begin
       jobs[id].allow_aborted = 1;
       jobs[id].expect_status = -1;
