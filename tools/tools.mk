@@ -4,6 +4,9 @@ SIM_CMD ?= poppy sim
 SIM_ARGS ?=
 ELAB_SIM_CMD ?= poppy elab
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
+# Keep each compiled design in a folder, for later runs of the same sources and
+# options. A design that loads C through DPI is compiled again on every run.
+SIM_CACHE ?= --cache {folder}
 # Read the two-pipeline and the one-pipeline build in turn
 ELAB_LINT = gatesyn lint --top lgz_fec --rules chip --no-latches -Irtl/include -f rtl/lgz_fec.f
 ELAB_CMD ?= { $(ELAB_LINT) -G DEC_NUM=2 && $(ELAB_LINT) -G DEC_NUM=1; }
@@ -15,6 +18,7 @@ export SIM_CMD
 export SIM_ARGS
 export ELAB_SIM_CMD
 export SIM_RANDOM_INIT
+export SIM_CACHE
 
 # Slow-corner libraries of the PDK, unpacked outside the repository
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
