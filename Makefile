@@ -33,9 +33,9 @@ lint:
 	done; \
 	echo "lint: $$pass passed, $$fail failed"; test $$fail -eq 0 && test $$pass -gt 0
 
-# Self-checking simulation tests
+# Self-checking simulation tests, longest first, with compiled designs kept
 test:
-	@$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/tests
+	@$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/tests --cache $(BUILD)/sim_cache
 
 # Whole-design read for latches, loops and drivers
 elab:

@@ -12,6 +12,7 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+TIMES = ROOT / "dv/scripts/test_times.txt"
 
 
 def read_tests(paths):
@@ -58,13 +59,19 @@ def read_known(path):
     return known
 
 
-def test_command(test):
+def test_command(test, cache=None):
     """The command line of a registered test, or (None, reason) when it cannot be built."""
     if "command" in test:
         return ["bash", "-c", test["command"]], ""
     command = shlex.split(os.environ.get("SIM_CMD", "")) + shlex.split(os.environ.get("SIM_ARGS", ""))
     if not command:
         return None, "no simulator command (SIM_CMD)"
+    # Let runs of the same sources and options share their compiled design
+    if cache:
+        template = os.environ.get("SIM_CACHE", "")
+        if not template:
+            return None, "no compile cache option (SIM_CACHE)"
+        command += shlex.split(template.format(folder=cache))
     command += ["-f", test["filelist"], "--top", test["top"], "--seed", test["seed"]]
     for word in test["plusargs"]:
         # Start the named module from random register and memory values
@@ -78,10 +85,78 @@ def test_command(test):
     return command, ""
 
 
-def run_one(test, build, timeout):
+def source_count(filelist, seen=None):
+    """Number of sources that a file list names, nested lists included."""
+    seen = seen if seen is not None else set()
+    path = ROOT / filelist
+    if filelist in seen or not path.exists():
+        return 0
+    seen.add(filelist)
+    words = shlex.split(path.read_text(), comments=True)
+    count = 0
+    for index, word in enumerate(words):
+        if word == "-f" and index + 1 < len(words):
+            count += source_count(words[index + 1], seen)
+        elif not word.startswith(("-", "+")) and (index == 0 or words[index - 1] != "-f"):
+            count += 1
+    return count
+
+
+def read_durations(path):
+    durations = {}
+    if path.exists():
+        for text in path.read_text().splitlines():
+            words = text.split("#", 1)[0].split()
+            if len(words) == 2:
+                durations[words[0]] = float(words[1])
+    return durations
+
+
+def write_times(log):
+    """Write the committed table of test times from the log of a whole run."""
+    times = {}
+    for text in pathlib.Path(log).read_text(errors="replace").splitlines():
+        match = re.match(r"^PASS\s+(\S+/\S+)\s+([0-9.]+) s", text)
+        if match:
+            times[match.group(1)] = float(match.group(2))
+    if not times:
+        raise SystemExit(f"no passing test with its time in {log}")
+    header = (f"# Test times in seconds, written by dv/scripts/run_tests.py --times-from from the log of\n"
+              f"# a whole make test run. They only set the order in which the tests start.\n")
+    TIMES.write_text(header + "".join(f"{name} {seconds:.1f}\n" for name, seconds in sorted(times.items())))
+    print(f"tests: wrote {len(times)} times to {TIMES}")
+
+
+def expected_seconds(tests, durations):
+    """Each test's time in its last run, else the mean of its testbench, else its source count."""
+    runs = {}
+    for test in tests:
+        name = f"{test['group']}/{test['name']}"
+        if name in durations and "filelist" in test:
+            runs.setdefault(test["filelist"], []).append(durations[name])
+    sizes = {}
+    expected = {}
+    for test in tests:
+        name = f"{test['group']}/{test['name']}"
+        if name in durations:
+            expected[name] = durations[name]
+        elif "filelist" not in test:
+            # Start a shell command early, since its length is unknown and such tests are few
+            expected[name] = float("inf")
+        elif test["filelist"] in runs:
+            expected[name] = sum(runs[test["filelist"]]) / len(runs[test["filelist"]])
+        else:
+            # A testbench with more sources simulates a larger design and runs longer
+            if test["filelist"] not in sizes:
+                sizes[test["filelist"]] = source_count(test["filelist"])
+            expected[name] = float(sizes[test["filelist"]])
+    return expected
+
+
+def run_one(test, build, timeout, cache=None):
     folder = build / test["group"] / test["name"]
     folder.mkdir(parents=True, exist_ok=True)
-    command, why = test_command(test)
+    command, why = test_command(test, cache)
     if command is None:
         return test, False, why, 0.0
     log = folder / "run.log"
@@ -111,9 +186,14 @@ def main():
     parser.add_argument("--build", default="build/tests")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--cache", default="", help="folder where the simulator may keep compiled designs")
     parser.add_argument("--only", action="append", default=[], help="test or group name")
+    parser.add_argument("--times-from", default="", help="write the table of test times from this log and stop")
     parser.add_argument("lists", nargs="*")
     args = parser.parse_args()
+    if args.times_from:
+        write_times(args.times_from)
+        return 0
 
     lists = [pathlib.Path(p) for p in args.lists] or sorted((ROOT / "dv/tests").glob("*.tests"))
     tests = read_tests(lists)
@@ -121,14 +201,29 @@ def main():
         tests = [t for t in tests if t["name"] in args.only or t["group"] in args.only]
     known = read_known(ROOT / "README.rst")
     build = ROOT / args.build
+    build.mkdir(parents=True, exist_ok=True)
+    cache = str((ROOT / args.cache).resolve()) if args.cache else None
+
+    # Start the longest tests first, so that the last ones to finish are short. The times of
+    # this build folder's last run go ahead of the committed table.
+    durations_file = build / "durations.txt"
+    durations = read_durations(TIMES)
+    durations.update(read_durations(durations_file))
+    expected = expected_seconds(tests, durations)
+    tests.sort(key=lambda t: -expected[f"{t['group']}/{t['name']}"])
+    measured = sum(1 for t in tests if f"{t['group']}/{t['name']}" in durations)
 
     passed = failed = known_failed = 0
-    print(f"running {len(tests)} tests on {args.jobs} workers", flush=True)
+    print(f"running {len(tests)} tests on {args.jobs} workers, longest first "
+          f"({measured} of them by a measured time)", flush=True)
+    started = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, build, args.timeout) for t in tests]
+        futures = [pool.submit(run_one, t, build, args.timeout, cache) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             test, ok, why, seconds = future.result()
             name = f"{test['group']}/{test['name']}"
+            if seconds > 0:
+                durations[name] = seconds
             if ok:
                 passed += 1
                 note = "  (listed as a known issue, now passing)" if test["name"] in known else ""
@@ -139,7 +234,10 @@ def main():
             else:
                 failed += 1
                 print(f"FAIL  {name}  {why}", flush=True)
+    durations_file.write_text("".join(f"{name} {seconds:.1f}\n" for name, seconds in sorted(durations.items())))
 
+    busy = sum(durations.get(f"{t['group']}/{t['name']}", 0.0) for t in tests)
+    print(f"tests: {time.time() - started:.0f} s on {args.jobs} workers, {busy:.0f} s summed over the tests")
     print(f"tests: {known_failed} failing tests named in the known-issues list of README.rst")
     print(f"test: {passed} passed, {failed} failed")
     return 1 if failed else 0
