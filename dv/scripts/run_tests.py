@@ -66,11 +66,10 @@ def test_command(test, cache=None):
     command = shlex.split(os.environ.get("SIM_CMD", "")) + shlex.split(os.environ.get("SIM_ARGS", ""))
     if not command:
         return None, "no simulator command (SIM_CMD)"
-    # Let runs of the same sources and options share their compiled design
-    if cache:
-        template = os.environ.get("SIM_CACHE", "")
-        if not template:
-            return None, "no compile cache option (SIM_CACHE)"
+    # Let runs of the same sources and options share their compiled design, where the
+    # simulator has an option for it
+    template = os.environ.get("SIM_CACHE", "")
+    if cache and template:
         command += shlex.split(template.format(folder=cache))
     command += ["-f", test["filelist"], "--top", test["top"], "--seed", test["seed"]]
     for word in test["plusargs"]:
