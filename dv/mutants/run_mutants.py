@@ -17,7 +17,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv/scripts"))
-from run_tests import read_known, read_tests, test_command  # noqa: E402
+from run_tests import TIMES, read_durations, read_known, read_tests, test_command  # noqa: E402
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 UNITS = ROOT / "dv/mutants/ci_units.txt"
 WAIVED = ROOT / "dv/mutants/waived.txt"
@@ -177,9 +177,16 @@ def main():
     print(f"mutants: {len(rows)} rows of units {', '.join(sorted(units)) or 'none'}, {args.jobs} at a time",
           flush=True)
 
+    # Start the rows whose tests run longest, by the table of test times
+    times = read_durations(TIMES)
+    tests = {t["name"]: f"{t['group']}/{t['name']}" for t in read_tests(sorted((ROOT / "dv/tests").glob("*.tests")))}
+    rows.sort(key=lambda r: -times.get(tests.get(r["test"], ""), 0.0))
+
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, why in pool.map(lambda r: run(r, build), rows):
+        futures = [pool.submit(run, row, build) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, why = future.result()
             label = f"{row['id']} {row['file']}:{row['line']} ({row['test']})"
             if verdict == "killed":
                 passed += 1
