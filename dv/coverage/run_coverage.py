@@ -17,7 +17,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "scripts"))
-from run_tests import read_known  # noqa: E402
+from run_tests import TIMES, read_durations, read_known  # noqa: E402
 
 TARGET = 90.0
 TOP_BENCH = "tb_lgz_fec"
@@ -302,8 +302,9 @@ def main():
 
     # Build the top level first and start each testbench's tests as soon as it is built. Tests
     # go longest first by the times of the last run, so the long top-level runs start early.
+    # Without a last run the simulation tests' table gives the order.
     durations_file = folder / "durations.txt"
-    durations = {}
+    durations = {name.split("/", 1)[-1]: seconds for name, seconds in read_durations(TIMES).items()}
     if durations_file.exists():
         for text in durations_file.read_text().splitlines():
             words = text.split()
