@@ -12,6 +12,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 FORMAL = ROOT / "dv" / "formal"
+TIMES = FORMAL / "times.txt"
 
 
 def read_tasks(sby):
@@ -93,6 +94,46 @@ def engine_text(sby, task):
     return " ".join(found)
 
 
+def job_size(sby, task):
+    """Bytes of the job's sources times its depth, which ranks the jobs by their usual length."""
+    size = 0
+    inside = False
+    for line in sby.read_text().splitlines():
+        text = line.strip()
+        if text.startswith("["):
+            inside = text == "[files]"
+            continue
+        if inside and text and not text.startswith("#"):
+            path = (sby.parent / text.split()[-1]).resolve()
+            size += path.stat().st_size if path.exists() else 0
+    return size * int(read_options(sby, task).get("depth", "20"))
+
+
+def read_durations(path):
+    durations = {}
+    if path.exists():
+        for text in path.read_text().splitlines():
+            words = text.split("#", 1)[0].split()
+            if len(words) == 3:
+                durations[f"{words[0]} {words[1]}"] = float(words[2])
+    return durations
+
+
+def write_times(log):
+    """Write the committed table of job times from the log of a whole run."""
+    times = {}
+    for text in pathlib.Path(log).read_text(errors="replace").splitlines():
+        match = re.match(r"^(PASS|FAIL)\s+(proof|fault)\s+(\S+)\s.*?\s([0-9.]+) s(\s|$)", text)
+        if match:
+            times[f"{match.group(2)} {match.group(3)}"] = float(match.group(4))
+    if not times:
+        raise SystemExit(f"no job with its time in {log}")
+    header = ("# Proof and planted-fault times in seconds, written by dv/formal/run_formal.py --times-from\n"
+              "# from the log of a whole make formal run. They only set the order in which the jobs start.\n")
+    TIMES.write_text(header + "".join(f"{name} {seconds:.1f}\n" for name, seconds in sorted(times.items())))
+    print(f"formal: wrote {len(times)} times to {TIMES}")
+
+
 def run_sby(sby, task, workdir, cwd, timeout):
     start = time.time()
     workdir.parent.mkdir(parents=True, exist_ok=True)
@@ -109,6 +150,11 @@ def run_sby(sby, task, workdir, cwd, timeout):
     status = done[-1][0] if done else ("TIMEOUT" if code is None else "ERROR")
     failed = re.findall(r"failed assertion \S+?\.(\S+) at", text)
     return {"status": status, "code": code, "failed": failed, "seconds": time.time() - start, "log": log}
+
+
+def unit_of(kind, item):
+    """The job file and task that a proof or a planted fault runs."""
+    return item if kind == "proof" else (item["sby"], item["task"])
 
 
 def run_proof(item, build, timeout):
@@ -192,7 +238,11 @@ def main():
     parser.add_argument("--only", default="", help="run only jobs whose name contains this text")
     parser.add_argument("--no-faults", action="store_true")
     parser.add_argument("--no-proofs", action="store_true")
+    parser.add_argument("--times-from", default="", help="write the table of job times from this log and stop")
     args = parser.parse_args()
+    if args.times_from:
+        write_times(args.times_from)
+        return 0
     build = pathlib.Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
@@ -204,15 +254,32 @@ def main():
     faults = [fault for fault in faults if args.only in fault["name"] or args.only in fault["sby"].stem]
     print(f"formal: {len(proofs)} proof jobs and {len(faults)} planted faults, {args.jobs} at a time", flush=True)
 
+    # Start the longest jobs first, by the last run's times, the committed table, or else by
+    # size and depth. The workers then finish close together instead of one running a long
+    # proof alone.
+    durations_file = build / "durations.txt"
+    durations = read_durations(TIMES)
+    durations.update(read_durations(durations_file))
+    work = [("proof", item, f"proof {item[0].stem}_{item[1]}") for item in proofs]
+    work += [("fault", fault, f"fault {fault['name']}") for fault in faults]
+    timed = [name for _, _, name in work if name in durations]
+    seconds_per_unit = (sum(durations[name] for name in timed) /
+                        max(1, sum(job_size(*unit_of(kind, item)) for kind, item, name in work if name in timed)))
+    work.sort(key=lambda entry: -durations.get(entry[2], job_size(*unit_of(entry[0], entry[1])) * seconds_per_unit))
+    print(f"formal: longest first, {len(timed)} of them by a measured time", flush=True)
+
     passed = 0
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # Start the proofs first and each planted fault behind them
-        futures = {pool.submit(run_proof, item, build, args.timeout): ("proof", item) for item in proofs}
-        futures.update({pool.submit(run_fault, fault, build, args.timeout): ("fault", fault) for fault in faults})
+        futures = {}
+        for kind, item, name in work:
+            task = run_proof if kind == "proof" else run_fault
+            futures[pool.submit(task, item, build, args.timeout)] = (kind, item, name)
         for future in concurrent.futures.as_completed(futures):
-            kind, item = futures[future]
+            kind, item, name = futures[future]
             result = future.result()
+            if result["seconds"] > 0:
+                durations[name] = result["seconds"]
             word = "PASS" if result["ok"] else "FAIL"
             passed += result["ok"]
             failed += not result["ok"]
@@ -225,6 +292,7 @@ def main():
                 verdict = "caught by" if result["ok"] else "missed by"
                 print(f"{word}  fault  {item['name']:<28} {verdict} {item['prop']} ({result['detail']}) "
                       f"{result['seconds']:7.1f} s", flush=True)
+    durations_file.write_text("".join(f"{name} {seconds:.1f}\n" for name, seconds in sorted(durations.items())))
 
     print(f"formal: {passed} passed, {failed} failed", flush=True)
     return 0 if failed == 0 and passed > 0 else 1
