@@ -120,8 +120,8 @@ def write_times(log):
             times[match.group(1)] = float(match.group(2))
     if not times:
         raise SystemExit(f"no passing test with its time in {log}")
-    header = (f"# Test times in seconds, written by dv/scripts/run_tests.py --times-from from the log of\n"
-              f"# a whole make test run. They only set the order in which the tests start.\n")
+    header = ("# Test times in seconds, written by dv/scripts/run_tests.py --times-from from the log of\n"
+              "# a whole make test run. They only set the order in which the tests start.\n")
     TIMES.write_text(header + "".join(f"{name} {seconds:.1f}\n" for name, seconds in sorted(times.items())))
     print(f"tests: wrote {len(times)} times to {TIMES}")
 
