@@ -1156,15 +1156,85 @@ The code with two decoder pipelines (commit a07bede) was run once with
 in ``make coverage`` (the failures and their fixes are in the README's
 known issues), and passed ``make lint``, ``make elab`` and ``make formal``
 (72 checks). That run was not on two cores, so it does not stand in for
-the figures above. The two-core time of this code has not been measured.
+the figures above.
 
-Most of the time is simulation. The simulator takes about 2 seconds of CPU
-time to compile and start the top-level testbench and under 1 second for a
-unit testbench, against 6 to 50 seconds for a whole top-level test. One
-elaboration shared by the tests of a testbench would therefore save at most
-about 4 minutes of CPU time in ``make test``, 2 minutes on two cores. ``make
-coverage`` already builds one model per testbench (13 builds, 711 to 918 s of
-CPU time in the runs above).
+Release 1.1 code on two cores
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The suite has grown to 338 simulation tests, 333 coverage runs on 18
+testbenches, 72 proof jobs and planted faults, and 32 mutants. The table
+gives one ``.ci/run`` of a fresh clone of commit 0f49221 on cores 0 and 1,
+measured as above. ``make lint`` and ``make elab`` ran beside ``make test``
+(see below), so their times overlap it and are not added to the total.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - target
+     - time
+     - result
+   * - ``make test``
+     - 2,871 s
+     - 336 passed, 0 failed, 2 failing tests named as known issues
+   * - ``make lint``, beside ``make test``
+     - 391 s
+     - 4 passed, 0 failed
+   * - ``make elab``, beside ``make test``
+     - 20 s
+     - 1 passed, 0 failed
+   * - ``make coverage``
+     - 2,547 s
+     - 331 passed, 0 failed
+   * - ``make formal``
+     - not finished when the table was filled in
+     - not counted
+   * - ``make mutants``
+     - not finished when the table was filled in
+     - not counted
+
+``make test`` and ``make coverage`` together took 5,418 s (90.3 minutes),
+and ``make formal`` started about 90 minutes after ``.ci/run`` began.
+``make formal`` alone on the same cores took 1,080 s with 72 passed
+(``make formal JOBS=2`` on commit 30689a2, with the earlier job order and
+the same jobs). The 32 mutants run unit tests and are estimated at about
+200 s from the release 1.0 figures above, which is an estimate and not a
+measurement. The whole run is therefore estimated at about 112 minutes,
+within the 120 minutes but far over the half-hour aim.
+
+The order of the work has little left to gain. ``make test`` took 2,871 s
+of wall time for 5,741 s summed over its tests, so both workers were busy
+almost to the end, and ``make formal`` cannot end before half of its 2,158 s
+summed. The time comes from the work itself.
+
+Most of the time is simulation, and the simulator spends it simulating,
+not compiling. The top-level testbench compiles and reaches time 0 in about
+3 s of CPU time, against 20 to 140 s for a whole top-level test, and in the
+run above the 86 passing top-level tests took 4,928 of the 5,606 s summed
+over the passing tests. ``make test`` keeps each compiled design in
+``build/sim_cache``, but the simulator does not keep a design that loads C
+through DPI, which leaves out the top-level testbench and most unit
+testbenches. For the scheduler testbench the cache cut a run from 0.43 s
+to 0.06 s. Running many tests through one compilation of the top-level
+testbench saved nothing, because each run still took as long as a run of
+its own. In ``make coverage`` the 18 builds took 2,781 s of CPU time and
+the 333 runs 2,172 s summed. The proof jobs and planted faults take
+2,158 s summed (``dv/formal/times.txt``).
+
+Each runner starts its longest work first, so that the last jobs to finish
+are short ones. ``make test`` and ``make formal`` take each item's time
+from their build folder's last run, and on a first run from the committed
+tables ``dv/scripts/test_times.txt`` and ``dv/formal/times.txt``. You
+rewrite a table from the log of a whole run with ``python3
+dv/scripts/run_tests.py --times-from build/ci/test.log`` or ``python3
+dv/formal/run_formal.py --times-from build/ci/formal.log``. A test or job
+missing from both is placed by the mean time of its testbench, or else by
+the size of its file list. ``make coverage`` and ``make mutants`` order
+their runs by the test table. The order sets only when each item starts,
+so every test, proof and mutant still runs and is counted as before.
+``dv/scripts/ci.sh`` starts ``make lint`` and ``make elab`` beside ``make
+test``, because each of them runs on one core, and prints their results
+after those of the tests.
 
 Not yet covered
 ---------------
