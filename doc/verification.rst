@@ -1209,7 +1209,7 @@ summed. The time comes from the work itself.
 
 Most of the time is simulation, and the simulator spends it simulating,
 not compiling. The top-level testbench compiles and reaches time 0 in about
-3 s of CPU time, against 20 to 140 s for a whole top-level test, and in the
+3 s of CPU time, against 19 to 156 s for a whole top-level test, and in the
 run above the 86 passing top-level tests took 4,928 of the 5,606 s summed
 over the passing tests. ``make test`` keeps each compiled design in
 ``build/sim_cache``, but the simulator does not keep a design that loads C
