@@ -21,12 +21,13 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 # Spread the encoder's input stage over a core four times the usual size,
-# because the XOR cells of its CRC word share drew more current through the
-# M1 and M2 rails between two M5 straps than the IR drop limit allows. The
-# placer cannot spread cells thinner than the utilization, so the
-# utilization is lowered with the density. The drop comes down by two
-# thirds but stays above the limit (timing document, Power grid).
-ifeq ($(DESIGN_NAME),lgz_enc_in)
+# alone and inside the whole encoder, because the XOR cells of its CRC word
+# share drew more current through the M1 and M2 rails between two M5 straps
+# than the IR drop limit allows. The placer cannot spread cells thinner than
+# the utilization, so the utilization is lowered with the density. The drop
+# of the input stage comes down by two thirds but stays above the limit
+# (timing document, Power grid).
+ifneq ($(filter $(DESIGN_NAME),lgz_enc_in lgz_enc),)
 export CORE_UTILIZATION = 10
 export PLACE_DENSITY_LB_ADDON = 0.0
 endif
