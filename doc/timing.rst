@@ -379,9 +379,16 @@ Large units
 
 ``lgz_siso`` is the window control and 16 identical lanes, so its lane is
 also laid out alone (above). The whole units, the two flop buffers and the
-whole ``lgz_rdm`` are laid out with 3 or 4 cores in 3 to 32 minutes of
-synthesis, flow and proof each (``lgz_rdm`` 32 minutes, with a proof of up
-to 12 GB), on a machine that ran other work beside them. Paths between parts are timed after routing in these rows.
+whole ``lgz_rdm`` are each laid out in one run, so paths between parts are
+timed after routing in these rows.
+
+The rows of ``lgz_rdm``, ``lgz_enc_rm`` and ``lgz_enc`` were measured on the
+RTL of release 1.1, the first two at commit 30689a2 and ``lgz_enc`` at
+commit e561eb4, which adds only its layout setting (Power grid, below). Each
+ran on three cores of a machine that ran other work beside them, and their
+times are in Clock gating, below. The other rows are those of release 1.0
+and were not measured again. The RTL of ``lgz_dma`` has changed since, for
+the clients of the second pipeline, so its row is not a result of this RTL.
 
 ====================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======
 make target                           cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold
@@ -391,10 +398,10 @@ make target                           cells    macros  area (um2)  open nets  DR
 ``make pnr PNR_UNIT=lgz_dma``         309,075  84      61,944      0          0    +206 ps   +6 ps    +983 ps   +10 ps
 ``make pnr PNR_UNIT=lgz_siso``        351,627  64      68,125      0          0    +72 ps    +26 ps   +876 ps   +11 ps
 ``make pnr PNR_UNIT=lgz_enc_in``      39,096   2       7,581       0          0    +87 ps    +90 ps   +1312 ps  +21 ps
-``make pnr PNR_UNIT=lgz_enc_rm``      117,484  0       23,021      0          0    +733 ps   +76 ps   +1442 ps  +17 ps
-``make pnr PNR_UNIT=lgz_enc``         182,922  2       34,163      0          0    +162 ps   +56 ps   +1311 ps  +5 ps
+``make pnr PNR_UNIT=lgz_enc_rm``      117,282  0       23,010      0          0    +247 ps   +78 ps   +1171 ps  +13 ps
+``make pnr PNR_UNIT=lgz_enc``         213,840  2       38,144      0          0    -14 ps    +59 ps   +1077 ps  +8 ps
 ``make pnr PNR_UNIT=lgz_qpp``         346,856  35      89,424      0          0    +192 ps   +47 ps   +1012 ps  +9 ps
-``make pnr PNR_UNIT=lgz_rdm``         538,761  0       98,250      0          0    +174 ps   +63 ps   +962 ps   +7 ps
+``make pnr PNR_UNIT=lgz_rdm``         545,821  0       98,960      0          0    -76 ps    +64 ps   +1008 ps  +4 ps
 ====================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======
 
 ====================================  ==================  =========  ==============  =========  ==============
@@ -405,30 +412,75 @@ make target                           fixed-shape faults  VDD grid   VDD worst d
 ``make pnr PNR_UNIT=lgz_dma``         0                   connected  4.8 mV          connected  4.8 mV
 ``make pnr PNR_UNIT=lgz_siso``        0                   connected  7.5 mV          connected  8.1 mV
 ``make pnr PNR_UNIT=lgz_enc_in``      0                   connected  110.0 mV        connected  113.0 mV
-``make pnr PNR_UNIT=lgz_enc_rm``      0                   connected  1.5 mV          connected  1.7 mV
-``make pnr PNR_UNIT=lgz_enc``         0                   connected  119.0 mV        connected  112.0 mV
+``make pnr PNR_UNIT=lgz_enc_rm``      0                   connected  0.8 mV          connected  0.9 mV
+``make pnr PNR_UNIT=lgz_enc``         0                   connected  33.3 mV         connected  32.3 mV
 ``make pnr PNR_UNIT=lgz_qpp``         0                   connected  3.2 mV          connected  3.3 mV
-``make pnr PNR_UNIT=lgz_rdm``         0                   connected  1.0 mV          connected  1.1 mV
+``make pnr PNR_UNIT=lgz_rdm``         0                   connected  1.3 mV          connected  1.1 mV
 ====================================  ==================  =========  ==============  =========  ==============
 
-Every routed netlist of this table was proved equivalent to its RTL. Every
-row routes without a violation or a fault among fixed shapes, has both
-supply nets connected and meets both corners. All but ``lgz_enc_in`` and
-the whole ``lgz_enc``, which carries it, are signed off: these two miss the
-IR drop limit (Power grid, below), and ``make pnr`` ends at its report for
-them, so their proofs ran as ``make pnr-equiv``. The rate dematcher, the
-QPP unit, ``lgz_dma`` and ``lgz_siso`` are signed off whole, and of the
-encoder only the rate matcher and the RSC pair. ``lgz_qpp`` is
-repaired with a hold margin of 40 ps, as ``lgz_sfq`` is, because an earlier
-run with 20 ps missed fast-corner hold by 5 ps.
+Every row routes without a violation or a fault among fixed shapes and has
+both supply nets connected. The rows of release 1.0 meet both corners, and
+every routed netlist of them was proved equivalent to its RTL. Of them all
+but ``lgz_enc_in`` are signed off, and ``lgz_enc_in`` misses the IR drop
+limit (Power grid, below). ``lgz_qpp`` is repaired with a hold margin of
+40 ps, as ``lgz_sfq`` is, because an earlier run with 20 ps missed
+fast-corner hold by 5 ps.
+
+Of the three rows of release 1.1, ``lgz_enc_rm`` is signed off, and its
+``make pnr`` run ended with its proof. ``lgz_rdm`` and ``lgz_enc`` miss WC
+setup, and ``lgz_enc`` also misses the IR drop limit with 33.3 mV (Power
+grid). ``make pnr`` stops at the failed report for these two. The routed
+``lgz_enc`` was then proved equivalent with ``make pnr-equiv``. The proof of
+the routed ``lgz_rdm`` has not been run, because it needs up to 12 GB and
+the shared machine did not have that much free while the layouts ran.
+So of the encoder only the rate matcher and the RSC pair are signed off,
+and of the rate dematcher only its parts (Unit results and
+``lgz_rdm_dibuf``), whose RTL has not changed since release 1.0. The logic
+of its top file, which holds the HARQ image slots of release 1.1, is not.
+
+Both setup misses lie on a path from an input port through logic of the
+start cycle to a register, where the hold repair has padded the port:
+
+=============================  ======================  ======  =======  ===========  ===========
+make target                    path                    slack   hold     hold buffer  rest of the
+                                                               buffers  delay        path
+=============================  ======================  ======  =======  ===========  ===========
+``make pnr PNR_UNIT=lgz_rdm``  ``rdm_start_desc[32]``  -76 ps  28       762 ps       1,745 ps
+                               to
+                               ``job_harq_last[63]``
+``make pnr PNR_UNIT=lgz_enc``  ``enc_start_desc[40]``  -14 ps  32       1,175 ps     1,265 ps
+                               to ``cost_real[14]``
+=============================  ======================  ======  =======  ===========  ===========
+
+The rest of the path is its delay after the 500 ps input delay and without
+the hold buffers, and it includes the wires.
+
+In ``lgz_rdm`` the path forms the last byte address of the HARQ image, the
+descriptor's HARQ address plus the image length, in the cycle that the job
+starts, and carries it through a 64-bit add. In ``lgz_enc`` it is the
+encoder's cost function (``lgz_enc_cost_real``), which counts the rows and
+null positions of the job from the descriptor's K, F and Ncb fields in one
+cycle. The minimum input delay of 50 ps counts from the ideal clock edge,
+while the clock reaches these registers about 480 ps later, so the repair
+pads such ports by 500 ps or more, and the padding adds to the setup path.
+Both units met setup after global routing, with a worst slack of +5 ps in
+``lgz_rdm``, on this path, and +75 ps in ``lgz_enc``, on another path from
+the same port. Detailed routing and extraction then took 81 ps and at
+least 88 ps. A layout setting cannot shorten a path whose padding the
+minimum delay demands, so both must be fixed in the RTL, for example by
+registering the descriptor fields before the arithmetic.
 
 Slack under 20 ps is thin for a sign-off, because detailed routing and
-extraction move it by that much. Fast-corner hold slack is under 20 ps in 28 of the 32 layouts: +5 ps in ``lgz_enc``, +7 ps in ``lgz_qpp_inbuf`` and ``lgz_rdm``, +9 ps in ``lgz_qpp``, +10 ps in ``lgz_dma``, +11 ps in ``lgz_siso``, +12 ps in ``lgz_job``, +13 ps in ``lgz_rdm_dibuf``, and 15 to 19 ps in twenty more. WC hold slack is +6 ps in ``lgz_dma``. No setup slack is under
-20 ps. The minimum port delays count from the ideal clock edge while the
-clock tree puts 140 to 750 ps of latency at the registers, so every input
-port of a large unit needs many hold buffers against its 50 ps minimum
-delay, and detailed routing takes a few picoseconds of the 20 ps margin
-that the repair leaves.
+extraction move it by that much. In this table fast-corner hold slack is
+under 20 ps in every row but ``lgz_enc_in``: +4 ps in ``lgz_rdm``, +8 ps in
+``lgz_enc``, +9 ps in ``lgz_qpp``, +10 ps in ``lgz_dma``, +11 ps in
+``lgz_siso``, +13 ps in ``lgz_rdm_dibuf`` and ``lgz_enc_rm`` and +15 ps in
+``lgz_qpp_outbuf``. WC hold slack is +6 ps in ``lgz_dma``. No setup slack
+that is met is under 20 ps. The minimum port delays count from the ideal
+clock edge while the clock tree puts 140 to 750 ps of latency at the
+registers, so every input port of a large unit needs many hold buffers
+against its 50 ps minimum delay, and detailed routing takes a few
+picoseconds of the 20 ps margin that the repair leaves.
 
 The output buffer of ``lgz_qpp`` registers its write port, and its banks
 have a write address of their own (the one-read one-write wrapper, still
@@ -544,10 +596,14 @@ CRC24A register itself (``crc_a``), where the worst pins now lie.
 
 The configuration keeps the setting of attempt 2 for ``lgz_enc_in``,
 because it gives the lowest drop, at four times the core area of
-release 1.0 and with +9 ps of fast-corner hold. The whole ``lgz_enc`` keeps
-the release 1.0 setting and was not laid out again, since neither attempt
-met the limit, so its 119 mV stands. The miss of both units is listed in
-the README's known issues.
+release 1.0 and with +9 ps of fast-corner hold. The whole ``lgz_enc``,
+which carries the input stage, takes the same setting. Its layout in
+Large units, with a core of 308,308 um2 and a placement density of 0.12,
+brings its drop from the 119.0 mV and 112.0 mV of release 1.0 down to
+33.3 mV on VDD and 32.3 mV on VSS, which still miss the limit. The average
+drop of that layout is 0.03 mV, so the worst drop lies in a small area,
+whose pins were not located. No other setting was tried on the whole
+encoder. The miss of both units is listed in the README's known issues.
 
 A run of the whole ``lgz_qpp`` with this grid but before clock gating
 (894,581 cells) missed WC setup by 68 ps, on a path from the input
@@ -636,25 +692,43 @@ and meets both corners, and each ``make pnr`` ended with its proof under
 the default job. In each, the second hold repair found nothing left to
 repair.
 
-The whole ``lgz_rdm`` is now laid out in one run, so the logic of its top
-file and the paths between its parts are timed after routing. Its
+The whole ``lgz_rdm`` is laid out in one run, so the logic of its top file
+and the paths between its parts are timed after routing. In release 1.0 its
 synthesis for layout gave 413,451 cells (with 41,743 gates for 176,582
-bits), against the 735,229 cells of the run that ran out of memory. Its
-fast-corner hold ends at +7 ps, below the 20 ps that the repair aims for.
+bits), against the 735,229 cells of the run that ran out of memory, and its
+fast-corner hold ended at +7 ps, below the 20 ps that the repair aims for.
+On the RTL of release 1.1 the synthesis for layout gives 416,417 cells, and
+the layout of Large units ends at +4 ps.
 
-====================================  =========  ======  =====  ==============
-make target                           synthesis  flow    proof  largest process
-====================================  =========  ======  =====  ==============
-``make pnr PNR_UNIT=lgz_qpp_outbuf``  33 s       20 min  225 s  3.9 GB
-``make pnr PNR_UNIT=lgz_rdm_dibuf``   3.5 min    27 min  190 s  9.0 GB
-``make pnr PNR_UNIT=lgz_rdm``         6 min      43 min  343 s  12.0 GB
-====================================  =========  ======  =====  ==============
+The times of the large layouts are below. The largest process is the
+largest resident size of any one step.
 
-The three runs used 3, 3 and 4 cores on a machine shared with other jobs,
-so the times are long against those of Large units. The flow itself peaked
-at 3.8, 5.8 and 6.2 GB, so the largest process of the last two was the
-proof. The ungated ``lgz_rdm_dibuf`` took 31 minutes of flow to the clock
-tree at up to 6.3 GB.
+====================================  ===  =========  ======  =======  ==============
+make target                           RTL  synthesis  flow    proof    largest process
+====================================  ===  =========  ======  =======  ==============
+``make pnr PNR_UNIT=lgz_qpp_outbuf``  1.0  33 s       20 min  225 s    3.9 GB
+``make pnr PNR_UNIT=lgz_rdm_dibuf``   1.0  3.5 min    27 min  190 s    9.0 GB
+``make pnr PNR_UNIT=lgz_rdm``         1.0  6 min      43 min  343 s    12.0 GB
+``make pnr PNR_UNIT=lgz_rdm``         1.1  4.9 min    81 min  not run  6.2 GB
+``make pnr PNR_UNIT=lgz_enc_rm``      1.1  64 s       11 min  185 s    4.5 GB
+``make pnr PNR_UNIT=lgz_enc``         1.1  94 s       24 min  413 s    6.2 GB
+====================================  ===  =========  ======  =======  ==============
+
+The three runs of release 1.0 used 3, 3 and 4 cores on a machine shared
+with other jobs, so the times are long against those of the other large
+units. The flow itself peaked at 3.8, 5.8 and 6.2 GB, so the largest
+process of the last two was the proof. The ungated ``lgz_rdm_dibuf`` took
+31 minutes of flow to the clock tree at up to 6.3 GB.
+
+The runs of release 1.1 used 3 cores each, at a load average of 22 to 43
+on the 8 cores of the machine, so their times are longer still and vary
+with the other work. The clock tree step alone took 40 minutes of the
+``lgz_rdm`` flow. The flow peaked at 6.2 GB (``lgz_rdm``), 2.1 GB
+(``lgz_enc_rm``) and 3.7 GB (``lgz_enc``), each in detailed routing, and
+the proofs at 4.5 GB and 6.2 GB. The proof of ``lgz_enc`` ran as ``make
+pnr-equiv`` after the failed report, and that of ``lgz_rdm`` was not run
+(Large units). For these runs the proof column gives the proof alone,
+without the reference, which took under 3 s.
 
 The first gated layout of ``lgz_qpp_outbuf`` missed sign-off with 1,024
 faults among fixed shapes. The repair had sized most gates up, some to the
