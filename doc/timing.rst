@@ -601,9 +601,14 @@ which carries the input stage, takes the same setting. Its layout in
 Large units, with a core of 308,308 um2 and a placement density of 0.12,
 brings its drop from the 119.0 mV and 112.0 mV of release 1.0 down to
 33.3 mV on VDD and 32.3 mV on VSS, which still miss the limit. The average
-drop of that layout is 0.03 mV, so the worst drop lies in a small area,
-whose pins were not located. No other setting was tried on the whole
-encoder. The miss of both units is listed in the README's known issues.
+drop of that layout is 0.03 mV. A second VDD analysis of the finished
+layout, outside the flow, gave the same 33.3 mV and put the worst pins at
+(276 um, 508 um), in a patch of about 21 um by 29 um where 214 cells see
+more than 20 mV of drop. 164 of them are XOR and XNOR cells, and 15 are
+bits of the word share register ``u_in.word_crc_a``, so the cause is the
+same CRC word share as in ``lgz_enc_in``. No other setting was tried on the
+whole encoder. The miss of both units is listed in the README's known
+issues.
 
 A run of the whole ``lgz_qpp`` with this grid but before clock gating
 (894,581 cells) missed WC setup by 68 ps, on a path from the input
