@@ -382,27 +382,28 @@ also laid out alone (above). The whole units, the two flop buffers and the
 whole ``lgz_rdm`` are each laid out in one run, so paths between parts are
 timed after routing in these rows.
 
-The rows of ``lgz_rdm``, ``lgz_enc_rm`` and ``lgz_enc`` were measured on the
-RTL of release 1.1, the first two at commit 30689a2 and ``lgz_enc`` at
-commit e561eb4, which adds only its layout setting (Power grid, below). Each
-ran on three cores of a machine that ran other work beside them, and their
-times are in Clock gating, below. The other rows are those of release 1.0
-and were not measured again. The RTL of ``lgz_dma`` has changed since, for
-the clients of the second pipeline, so its row is not a result of this RTL.
+The RTL column gives the RTL that each row was measured on. ``lgz_rdm``,
+``lgz_enc_rm`` and ``lgz_enc`` were laid out again on the RTL of release
+1.1, and commit e561eb4 adds only the layout setting of ``lgz_enc`` (Power
+grid, below) to commit 30689a2. Each ran on three cores of a machine that
+ran other work beside them, and their times are in Clock gating, below.
+The other rows are those of release 1.0. The RTL of ``lgz_dma`` has changed
+since, for the clients of the second pipeline, so its row is not a result
+of this RTL.
 
-====================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======
-make target                           cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold
-====================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======
-``make pnr PNR_UNIT=lgz_qpp_outbuf``  208,935  0       44,147      0          0    +795 ps   +64 ps   +1400 ps  +15 ps
-``make pnr PNR_UNIT=lgz_rdm_dibuf``   433,540  0       81,787      0          0    +242 ps   +80 ps   +1198 ps  +13 ps
-``make pnr PNR_UNIT=lgz_dma``         309,075  84      61,944      0          0    +206 ps   +6 ps    +983 ps   +10 ps
-``make pnr PNR_UNIT=lgz_siso``        351,627  64      68,125      0          0    +72 ps    +26 ps   +876 ps   +11 ps
-``make pnr PNR_UNIT=lgz_enc_in``      39,096   2       7,581       0          0    +87 ps    +90 ps   +1312 ps  +21 ps
-``make pnr PNR_UNIT=lgz_enc_rm``      117,282  0       23,010      0          0    +247 ps   +78 ps   +1171 ps  +13 ps
-``make pnr PNR_UNIT=lgz_enc``         213,840  2       38,144      0          0    -14 ps    +59 ps   +1077 ps  +8 ps
-``make pnr PNR_UNIT=lgz_qpp``         346,856  35      89,424      0          0    +192 ps   +47 ps   +1012 ps  +9 ps
-``make pnr PNR_UNIT=lgz_rdm``         545,821  0       98,960      0          0    -76 ps    +64 ps   +1008 ps  +4 ps
-====================================  =======  ======  ==========  =========  ===  ========  =======  ========  =======
+====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======
+make target                           RTL      cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold
+====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======
+``make pnr PNR_UNIT=lgz_qpp_outbuf``  1.0      208,935  0       44,147      0          0    +795 ps   +64 ps   +1400 ps  +15 ps
+``make pnr PNR_UNIT=lgz_rdm_dibuf``   1.0      433,540  0       81,787      0          0    +242 ps   +80 ps   +1198 ps  +13 ps
+``make pnr PNR_UNIT=lgz_dma``         1.0      309,075  84      61,944      0          0    +206 ps   +6 ps    +983 ps   +10 ps
+``make pnr PNR_UNIT=lgz_siso``        1.0      351,627  64      68,125      0          0    +72 ps    +26 ps   +876 ps   +11 ps
+``make pnr PNR_UNIT=lgz_enc_in``      1.0      39,096   2       7,581       0          0    +87 ps    +90 ps   +1312 ps  +21 ps
+``make pnr PNR_UNIT=lgz_enc_rm``      30689a2  117,282  0       23,010      0          0    +247 ps   +78 ps   +1171 ps  +13 ps
+``make pnr PNR_UNIT=lgz_enc``         e561eb4  213,840  2       38,144      0          0    -14 ps    +59 ps   +1077 ps  +8 ps
+``make pnr PNR_UNIT=lgz_qpp``         1.0      346,856  35      89,424      0          0    +192 ps   +47 ps   +1012 ps  +9 ps
+``make pnr PNR_UNIT=lgz_rdm``         30689a2  545,821  0       98,960      0          0    -76 ps    +64 ps   +1008 ps  +4 ps
+====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======
 
 ====================================  ==================  =========  ==============  =========  ==============
 make target                           fixed-shape faults  VDD grid   VDD worst drop  VSS grid   VSS worst drop
@@ -708,16 +709,16 @@ the layout of Large units ends at +4 ps.
 The times of the large layouts are below. The largest process is the
 largest resident size of any one step.
 
-====================================  ===  =========  ======  =======  ==============
-make target                           RTL  synthesis  flow    proof    largest process
-====================================  ===  =========  ======  =======  ==============
-``make pnr PNR_UNIT=lgz_qpp_outbuf``  1.0  33 s       20 min  225 s    3.9 GB
-``make pnr PNR_UNIT=lgz_rdm_dibuf``   1.0  3.5 min    27 min  190 s    9.0 GB
-``make pnr PNR_UNIT=lgz_rdm``         1.0  6 min      43 min  343 s    12.0 GB
-``make pnr PNR_UNIT=lgz_rdm``         1.1  4.9 min    81 min  not run  6.2 GB
-``make pnr PNR_UNIT=lgz_enc_rm``      1.1  64 s       11 min  185 s    4.5 GB
-``make pnr PNR_UNIT=lgz_enc``         1.1  94 s       24 min  413 s    6.2 GB
-====================================  ===  =========  ======  =======  ==============
+====================================  =======  =========  ======  =======  ==============
+make target                           RTL      synthesis  flow    proof    largest process
+====================================  =======  =========  ======  =======  ==============
+``make pnr PNR_UNIT=lgz_qpp_outbuf``  1.0      33 s       20 min  225 s    3.9 GB
+``make pnr PNR_UNIT=lgz_rdm_dibuf``   1.0      3.5 min    27 min  190 s    9.0 GB
+``make pnr PNR_UNIT=lgz_rdm``         1.0      6 min      43 min  343 s    12.0 GB
+``make pnr PNR_UNIT=lgz_rdm``         30689a2  4.9 min    81 min  not run  6.2 GB
+``make pnr PNR_UNIT=lgz_enc_rm``      30689a2  64 s       11 min  185 s    4.5 GB
+``make pnr PNR_UNIT=lgz_enc``         e561eb4  94 s       24 min  413 s    6.2 GB
+====================================  =======  =========  ======  =======  ==============
 
 The three runs of release 1.0 used 3, 3 and 4 cores on a machine shared
 with other jobs, so the times are long against those of the other large
