@@ -27,9 +27,10 @@ SYNTH_MACROS ?= fakeram7_256x256 fakeregfile_128x64
 # buffers in layout. The reset is named because an enable behind the clear
 # of an untimed input that is not a named reset keeps its multiplexer
 # (every bank of lgz_qpp_outbuf did). Leave it empty for the ungated build.
-SYNTH_GATING ?= --clock-gating --clock-gate ICGx1_ASAP7_75t_R --reset rst_n
+SYNTH_GATE_CELL ?= ICGx1_ASAP7_75t_R
+SYNTH_GATING ?= --clock-gating --clock-gate $(SYNTH_GATE_CELL) --reset rst_n
 
-.PHONY: synth synth-libs
+.PHONY: synth synth-libs synth-paths
 
 synth-libs:
 	@mkdir -p $(SYNTH_BUILD)/lib
@@ -50,6 +51,20 @@ synth: synth-libs
 	  -o $(SYNTH_BUILD)/$(SYNTH_TOP).v > $(SYNTH_BUILD)/$(SYNTH_TOP).log 2>&1 \
 	  || { tail -30 $(SYNTH_BUILD)/$(SYNTH_TOP).log; exit 1; }
 	@grep -iE "slack|WNS|area|cells" $(SYNTH_BUILD)/$(SYNTH_TOP).log | tail -20
+
+# Units whose paths to each other synth-paths times, by instance name
+SYNTH_PATH_UNITS ?= u_portal u_sfq u_job u_csr u_dma u_enc \
+  g_pipe[0].u_rdm g_pipe[0].u_dec g_pipe[1].u_rdm g_pipe[1].u_dec
+
+# Synthesize the block again in a script and time each pair of units
+synth-paths: synth-libs
+	@echo "synth-paths: $(SYNTH_TOP), worst path of each unit pair"
+	@$(SYNTH_CMD) tools/synth_paths.tcl $(SYNTH_BUILD) $(SYNTH_TOP) $(SYNTH_LIST) syn/lgz_fec.sdc $(JOBS) \
+	  $(if $(SYNTH_GATING),$(SYNTH_GATE_CELL),none) rst_n "$(SYNTH_MACROS)" "$(SYNTH_PATH_UNITS)" \
+	  > $(SYNTH_BUILD)/$(SYNTH_TOP).paths.log 2>&1 \
+	  || { tail -30 $(SYNTH_BUILD)/$(SYNTH_TOP).paths.log; exit 1; }
+	@awk -f tools/synth_paths.awk $(SYNTH_BUILD)/$(SYNTH_TOP).paths.log > $(SYNTH_BUILD)/$(SYNTH_TOP).paths.txt; \
+	  status=$$?; cat $(SYNTH_BUILD)/$(SYNTH_TOP).paths.txt; exit $$status
 
 include tools/pnr.mk
 include tools/gate.mk
