@@ -1,34 +1,11 @@
 # Paths between the units of the block
 
-# Take the words of tools.mk, where MACROS and UNITS are lists and GATE is
-# none for the ungated build
-if {[llength $argv] != 9} {
-  puts "synth_paths: expected 9 words, got [llength $argv]"
+# Take the words of tools.mk, where MACROS and UNITS are lists
+if {[llength $argv] != 6} {
+  puts "synth_paths: expected 6 words, got [llength $argv]"
   exit 1
 }
-lassign $argv build top list_file sdc threads gate reset macros units
-
-# Expand a file list, following nested lists
-proc read_file_list {path} {
-  set files {}
-  set channel [open $path r]
-  foreach line [split [read $channel] "\n"] {
-    set line [string trim $line]
-    if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
-      continue
-    }
-    if {[string match "+incdir+*" $line]} {
-      continue
-    }
-    if {[string match "-f *" $line]} {
-      lappend files {*}[read_file_list [string trim [string range $line 3 end]]]
-      continue
-    }
-    lappend files $line
-  }
-  close $channel
-  return $files
-}
+lassign $argv build top sdc threads macros units
 
 # Read the libraries, the macros last
 set macro_libs {}
@@ -44,23 +21,15 @@ foreach lib $macro_libs {
   read_liberty $lib
 }
 
-# Read the design as make synth does
-set files [read_file_list $list_file]
-puts "synth_paths: $top from [llength $files] files"
-read_rtl -top $top -include rtl/include -define LGZ_MACROS {*}$files
-set_design_rules -same_polarity
-if {$gate ne "none"} {
-  set_clock_gating -cells $gate
-  set_reset_inputs $reset
-}
+# Time the netlist of make synth as it stands
+# Synthesis leaves the buffers of wide nets to layout, so such a net is
+# timed here with all its pins on one driver.
 set_thread_count $threads
+read_verilog $build/$top.v
+link_design -as_written $top
 read_sdc $sdc
-
-# Synthesize and keep the netlist for comparison
-synthesize
-report_results
-report_estimate -path_count 4
-write_netlist $build/$top.paths.v
+puts "synth_paths: $build/$top.v read"
+report_worst_slack
 
 # Collect the cells of each unit
 array set unit_cells {}
@@ -115,25 +84,14 @@ foreach unit $units {
   puts "synth_paths: unit $unit has $count clock gates"
 }
 
-# Time every ordered pair, worst endpoint first
+# Report the worst path of every ordered pair in full
 foreach from $units {
   foreach to $units {
     if {$from eq $to} {
       continue
     }
     puts "pair $from $to"
-    report_checks -from $unit_cells($from) -to $unit_cells($to) -format end -path_count 1
-  }
-}
-
-# Show the failing paths in full
-foreach from $units {
-  foreach to $units {
-    if {$from eq $to} {
-      continue
-    }
-    puts "failing $from $to"
-    report_checks -from $unit_cells($from) -to $unit_cells($to) -slack_max 0 -path_count 3
+    report_checks -from $unit_cells($from) -to $unit_cells($to) -path_count 1
   }
 }
 puts "synth_paths: done"

@@ -56,12 +56,12 @@ synth: synth-libs
 SYNTH_PATH_UNITS ?= u_portal u_sfq u_job u_csr u_dma u_enc \
   g_pipe[0].u_rdm g_pipe[0].u_dec g_pipe[1].u_rdm g_pipe[1].u_dec
 
-# Synthesize the block again in a script and time each pair of units
+# Time the worst path of each unit pair in the netlist of make synth
 synth-paths: synth-libs
 	@echo "synth-paths: $(SYNTH_TOP), worst path of each unit pair"
-	@$(SYNTH_CMD) tools/synth_paths.tcl $(SYNTH_BUILD) $(SYNTH_TOP) $(SYNTH_LIST) syn/lgz_fec.sdc $(JOBS) \
-	  $(if $(SYNTH_GATING),$(SYNTH_GATE_CELL),none) rst_n "$(SYNTH_MACROS)" "$(SYNTH_PATH_UNITS)" \
-	  > $(SYNTH_BUILD)/$(SYNTH_TOP).paths.log 2>&1 \
+	@test -e $(SYNTH_BUILD)/$(SYNTH_TOP).v || { echo "synth-paths: run make synth first"; exit 1; }
+	@$(SYNTH_CMD) tools/synth_paths.tcl $(SYNTH_BUILD) $(SYNTH_TOP) syn/lgz_fec.sdc $(JOBS) \
+	  "$(SYNTH_MACROS)" "$(SYNTH_PATH_UNITS)" > $(SYNTH_BUILD)/$(SYNTH_TOP).paths.log 2>&1 \
 	  || { tail -30 $(SYNTH_BUILD)/$(SYNTH_TOP).paths.log; exit 1; }
 	@awk -f tools/synth_paths.awk $(SYNTH_BUILD)/$(SYNTH_TOP).paths.log > $(SYNTH_BUILD)/$(SYNTH_TOP).paths.txt; \
 	  status=$$?; cat $(SYNTH_BUILD)/$(SYNTH_TOP).paths.txt; exit $$status
