@@ -134,25 +134,162 @@ Two decoder pipelines
 
 ``make synth`` builds the block as the RTL gives it by default, with two
 decoder pipelines (``DEC_NUM`` = 2), and with clock gating. The row below
-was measured on the RTL of commit 2fa502f, the first with the
-two-pipeline top level.
+was measured on the RTL of commit 30689a2.
 
 ==============  =========  =========  ==========  ===========  ==========================================================
 make target     cells      registers  area (um2)  worst slack  worst path
 ==============  =========  =========  ==========  ===========  ==========================================================
-``make synth``  2,516,487  889,660    595,509.8   +38 ps       ``g_pipe[1].u_dec.u_siso.u_win.beta_ctrl`` to
-                                                               ``g_pipe[1].u_dec.u_siso.g_lane[10].u_lane.beta_reg``
+``make synth``  2,499,908  889,674    594,592.2   +136 ps      ``g_pipe[0].u_dec.u_siso.u_win.beta_ctrl`` to
+                                                               ``g_pipe[0].u_dec.u_siso.g_lane[0].u_lane.beta_reg``
 ==============  =========  =========  ==========  ===========  ==========================================================
 
 The block meets the clock, and its latest path is the SISO window control
-path of release 1.0, now in the second pipeline. Because no path fails,
-the paths between the job unit, the two pipelines and the DMA's clients
-were not reported one by one. Synthesis gated 778,678 register bits with
-147,329 clock gates, against 82,735 gates in release 1.0. The block has
-1,106,045 more cells and 383,844 more registers than the release 1.0 row
-of Whole block. The run took 8 minutes 43 seconds on three threads
-(``make synth JOBS=3``) and peaked at 9.6 GB. The one-pipeline build
-(``DEC_NUM`` = 1) was not synthesized whole.
+path of release 1.0, in the first pipeline. Synthesis gated 778,662
+register bits with 147,326 clock gates (Clock gating). The run took
+17 minutes 57 seconds with four threads (``make synth JOBS=4``), most of it
+on one thread, and peaked at 9.3 GB, on a machine shared with other jobs.
+The first run at two pipelines, on commit 2fa502f, gave +38 ps with
+2,516,487 cells, 889,660 registers and 595,509.8 um2, and named the same
+SISO path in the second pipeline. Why the slack grew by 98 ps between the
+two commits was not examined. The one-pipeline build (``DEC_NUM`` = 1) was
+not synthesized whole.
+
+A second run of the same synthesis from a script wrote a byte-identical
+netlist, and its estimate report gives the latest path of each kind. No
+path runs from an input port straight to an output port.
+
+==================  ===========================================================  ======
+kind                latest path                                                  slack
+==================  ===========================================================  ======
+register to         ``g_pipe[0].u_dec.u_siso.u_win.beta_ctrl`` to                +136 ps
+register            ``g_pipe[0].u_dec.u_siso.g_lane[0].u_lane.beta_reg``
+port to register    ``paddr`` to ``u_csr.csr_rdata_s1``                          +522 ps
+register to port    ``u_job.live`` to ``inv_req_ready``                          +309 ps
+==================  ===========================================================  ======
+
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+``make synth-paths`` times the netlist of ``make synth`` as it stands and
+gives the worst path from each unit to each other unit. The units are the
+instances of the top level, with the rate dematcher and the decoder of each
+pipeline counted apart, and without the reset synchronizer. The netlist is
+flat, so a unit is the set of its registers and macros, found by the prefix
+of their instance names, and each clock gate counts with the unit of the
+registers that it clocks. Every one of the 147,326 gates clocks registers
+of one unit alone. Synthesis may keep one register for two equal ones in
+different units, so a path can start in a unit other than the one whose RTL
+drives it (``u_sfq.arrival_valid`` stands for the register block's own copy
+of the portal's accept event).
+
+The run took 38 minutes 38 seconds at 2.8 GB (``make synth-paths JOBS=4``)
+on the netlist of commit 30689a2. Of the 90 ordered pairs, 49 have no path
+at all, and the 41 below have one.
+
+===================  ===================  =========  ==============================================================
+from                 to                   slack      worst path
+===================  ===================  =========  ==============================================================
+``u_portal``         ``u_sfq``            -31 ps     ``u_portal.p1_wq`` to ``u_sfq.arrival_bucket``
+``u_portal``         ``u_csr``            +793 ps    ``u_portal.p1_set`` to ``u_csr.csr_retry_s1``
+``u_sfq``            ``u_portal``         +318 ps    ``u_sfq.w_disp`` to ``u_portal.queued``
+``u_sfq``            ``u_job``            -735 ps    ``u_sfq.dec_disp_valid`` to a clock gate of ``u_job``
+``u_sfq``            ``u_csr``            -244 ps    ``u_sfq.arrival_valid`` to ``u_csr.stat``
+``u_job``            ``u_portal``         +500 ps    ``u_job.target_index`` to ``u_portal.u_table.row_count``
+``u_job``            ``u_sfq``            +1,590 ps  ``u_job.target_index`` to ``u_sfq.arrival_valid``
+``u_job``            ``u_csr``            -367 ps    ``u_job.stat_dec_start`` to ``u_csr.stat_dec_jobs``
+``u_job``            ``u_dma``            -306 ps    ``u_job.target_index`` to a clock gate of ``u_dma``
+``u_job``            ``u_enc``            -541 ps    ``u_job.enc_start_desc`` to ``u_enc.cost_real``
+``u_job``            ``g_pipe[0].u_rdm``  +30 ps     ``u_job.rdm_desc`` to ``g_pipe[0].u_rdm.job_harq_last``
+``u_job``            ``g_pipe[0].u_dec``  +617 ps    ``u_job.entry_state`` to
+                                                     ``g_pipe[0].u_dec.u_itc.u_stream.state``
+``u_job``            ``g_pipe[1].u_rdm``  +30 ps     ``u_job.rdm_desc`` to ``g_pipe[1].u_rdm.slot_last``
+``u_job``            ``g_pipe[1].u_dec``  +980 ps    ``u_job.target_index`` to ``g_pipe[1].u_dec.u_itc.rd_run``
+``u_csr``            ``u_portal``         -6,906 ps  ``u_csr.stage_pasid`` to a clock gate of ``u_portal``
+``u_csr``            ``u_sfq``            +388 ps    ``u_csr.wq_engine`` to ``u_sfq.wrr_credit``
+``u_csr``            ``u_job``            +1,317 ps  ``u_csr.err_enable`` to ``u_job.enc_count``
+``u_dma``            ``u_job``            +1,154 ps  ``u_dma.u_rec.u_walk.state`` to ``u_job.u_rec.state``
+``u_dma``            ``u_enc``            +541 ps    ``u_dma.u_ewr.done_valid`` to ``u_enc.ctx_ended``
+``u_dma``            ``g_pipe[0].u_rdm``  +301 ps    ``u_dma.g_pipe[0].u_hrd.active`` to
+                                                     ``g_pipe[0].u_rdm.u_hunpack.u_fifo.write_ptr``
+``u_dma``            ``g_pipe[0].u_dec``  +1,104 ps  ``u_dma.g_pipe[0].u_owr.u_walk.state`` to
+                                                     ``g_pipe[0].u_dec.u_itc.u_stream.state``
+``u_dma``            ``g_pipe[1].u_rdm``  +222 ps    ``u_dma.g_pipe[1].u_hrd.u_out.count`` to
+                                                     ``g_pipe[1].u_rdm.u_hunpack.u_fifo.write_ptr``
+``u_dma``            ``g_pipe[1].u_dec``  +1,469 ps  ``u_dma.g_pipe[1].u_owr.u_walk.state`` to
+                                                     ``g_pipe[1].u_dec.u_itc.u_stream.state``
+``u_enc``            ``u_job``            +631 ps    ``u_enc.enc_done_job`` to ``u_job.entry_bytes``
+``u_enc``            ``u_dma``            -441 ps    ``u_enc.out_state`` to ``u_dma.u_ewr.u_buf.ram_count``
+``g_pipe[0].u_rdm``  ``u_job``            +322 ps    ``g_pipe[0].u_rdm.state`` to ``u_job.u_desc_ram`` macro
+``g_pipe[0].u_rdm``  ``u_csr``            +1,963 ps  ``g_pipe[0].u_rdm.init_done`` to ``u_csr.csr_rdata_s1``
+``g_pipe[0].u_rdm``  ``u_dma``            -843 ps    ``g_pipe[0].u_rdm.state`` to a clock gate of ``u_dma``
+``g_pipe[0].u_rdm``  ``g_pipe[0].u_dec``  +981 ps    ``g_pipe[0].u_rdm.u_fold.inw_valid`` to
+                                                     ``g_pipe[0].u_dec.u_qpp.u_inbuf.g_buf[0].u_sys_even`` macro
+``g_pipe[0].u_rdm``  ``g_pipe[1].u_rdm``  +772 ps    ``g_pipe[0].u_rdm.slot_first`` to
+                                                     ``g_pipe[1].u_rdm.cmp_lead_hi_less``
+``g_pipe[0].u_dec``  ``u_job``            +386 ps    ``g_pipe[0].u_dec.u_itc.pend_state`` to ``u_job.entry_state``
+``g_pipe[0].u_dec``  ``u_dma``            -200 ps    ``g_pipe[0].u_dec.u_itc.dec_done_job`` to a clock gate of
+                                                     ``u_dma``
+``g_pipe[0].u_dec``  ``g_pipe[1].u_dec``  +1,026 ps  ``g_pipe[0].u_dec.u_itc.dec_done_job`` to
+                                                     ``g_pipe[1].u_dec.u_itc.rd_run``
+``g_pipe[1].u_rdm``  ``u_job``            +483 ps    ``g_pipe[1].u_rdm.state`` to ``u_job.u_desc_ram`` macro
+``g_pipe[1].u_rdm``  ``u_csr``            +1,961 ps  ``g_pipe[1].u_rdm.init_done`` to ``u_csr.csr_rdata_s1``
+``g_pipe[1].u_rdm``  ``u_dma``            -534 ps    ``g_pipe[1].u_rdm.state`` to
+                                                     ``u_dma.g_pipe[1].u_hwr.u_buf.ram_count``
+``g_pipe[1].u_rdm``  ``g_pipe[0].u_rdm``  +777 ps    ``g_pipe[1].u_rdm.slot_last`` to
+                                                     ``g_pipe[0].u_rdm.cmp_trail_hi_less``
+``g_pipe[1].u_rdm``  ``g_pipe[1].u_dec``  +1,283 ps  ``g_pipe[1].u_rdm.u_fold.inw_sel`` to
+                                                     ``g_pipe[1].u_dec.u_qpp.u_inbuf.g_buf[1].u_par1`` macro
+``g_pipe[1].u_dec``  ``u_job``            +455 ps    ``g_pipe[1].u_dec.u_itc.dec_done_valid`` to
+                                                     ``u_job.entry_bytes``
+``g_pipe[1].u_dec``  ``u_dma``            -303 ps    ``g_pipe[1].u_dec.u_itc.dec_done_valid`` to a clock gate of
+                                                     ``u_dma``
+``g_pipe[1].u_dec``  ``g_pipe[0].u_dec``  +676 ps    ``g_pipe[1].u_dec.u_itc.dec_done_valid`` to
+                                                     ``g_pipe[0].u_dec.u_itc.u_stream.state``
+===================  ===================  =========  ==============================================================
+
+This timing takes the cells as synthesis wrote them, with ideal clocks and
+wires by fan-out. Synthesis leaves the sizing of cells on late paths and the
+buffers of wide nets to layout, and counts them only in its estimate, which
+gives +136 ps for every path of the block. The same netlist timed as it
+stands gives -388,943 ps as its worst slack. So a pair can miss the clock
+here and meet it in the estimate, and the 12 negative pairs do. Each of
+them was read in full, and its missing time lies in cells of small drive
+strength.
+
+==============================  =========  =====  ==========  ===================================================
+pair                            slack      cells  widest net  what takes the time
+==============================  =========  =====  ==========  ===================================================
+``u_csr`` to ``u_portal``       -6,906 ps  9      259 pins    one inverter drives a PASID bit to the table write
+                                                              of ``u_portal`` (10.6 ns slew)
+``g_pipe[0].u_rdm`` to          -843 ps    9      390 pins    ``state`` of the rate dematcher through nets of
+``u_dma``                                                     116, 390 and 76 pins into a clock gate enable
+``u_sfq`` to ``u_job``          -735 ps    3      48 pins     decode dispatch handshake into clock gate enables
+``u_job`` to ``u_enc``          -541 ps    29     19 pins     encoder cost from the descriptor, adders of small
+                                                              cells
+``g_pipe[1].u_rdm`` to          -534 ps    18     11 pins     a NOR2 of the smallest size drives 50 fF, then the
+``u_dma``                                                     count of the HARQ write buffer
+``u_enc`` to ``u_dma``          -441 ps    15     11 pins     the same in the encoder write buffer
+``u_job`` to ``u_csr``          -367 ps    40     3 pins      ripple increment of a 32-bit decode job counter
+``u_job`` to ``u_dma``          -306 ps    17     76 pins     ``target_index`` through a 76-pin net into a clock
+                                                              gate enable
+``g_pipe[1].u_dec`` to          -303 ps    10     76 pins     end of a decode through another 76-pin net into a
+``u_dma``                                                     clock gate enable
+``u_sfq`` to ``u_csr``          -244 ps    42     25 pins     ripple increment of the 32-bit accept counter
+``g_pipe[0].u_dec`` to          -200 ps    13     76 pins     the same net and gate as ``g_pipe[1].u_dec``
+``u_dma``
+``u_portal`` to ``u_sfq``       -31 ps     29     41 pins     bucket hash with the salt of the work queue, 674 ps
+                                                              in three cells of 24 to 41 pins
+==============================  =========  =====  ==========  ===================================================
+
+In seven of the twelve pairs a cell of the smallest size drives a net of 41
+to 390 pins, and in six of these the stages on nets of 16 pins or more take
+longer than the pair misses by. The other five pairs are chains of 15 to 42
+cells of the smallest sizes, on nets of at most 25 pins: the encoder cost,
+the two write buffer counts and the two 32-bit counters. Layout buffers the
+wide nets and sizes the cells of late paths, and the estimate counts both.
+No path between units misses the clock in the estimate, so no RTL was
+changed for them. No layout of the whole block has timed these paths after
+sizing and buffering.
 
 Changes for timing
 ------------------
@@ -580,21 +717,25 @@ gating were measured with the recipe before the change, which
 ``SYNTH_GATING=`` still gives. The whole-block run without gating gave
 the cells and slack of the Whole block row above again.
 
-==========================================  ======  =========  =========  ==========  ===========  ======  ==========
-make target                                 gating  cells      registers  area (um2)  worst slack  gates   bits gated
-==========================================  ======  =========  =========  ==========  ===========  ======  ==========
+==========================================  ======  =========  =========  ==========  ===========  =======  ==========
+make target                                 gating  cells      registers  area (um2)  worst slack  gates    bits gated
+==========================================  ======  =========  =========  ==========  ===========  =======  ==========
 ``make synth SYNTH_TOP=lgz_qpp_outbuf``     off     274,436    99,091     44,422.5    +64 ps
-``make synth SYNTH_TOP=lgz_qpp_outbuf``     on      185,331    99,091     38,911.6    +140 ps      14,666  98,816
+``make synth SYNTH_TOP=lgz_qpp_outbuf``     on      185,331    99,091     38,911.6    +140 ps      14,666   98,816
 ``make synth SYNTH_TOP=lgz_rdm_dibuf``      off     542,320    159,846    77,839.8    +76 ps
-``make synth SYNTH_TOP=lgz_rdm_dibuf``      on      382,677    159,846    72,162.9    +0 ps        38,501  154,263
+``make synth SYNTH_TOP=lgz_rdm_dibuf``      on      382,677    159,846    72,162.9    +0 ps        38,501   154,263
 ``make synth``                              off     1,834,646  505,629    364,433.4   +6 ps
-``make synth``                              on      1,409,763  505,816    343,001.9   +8 ps        82,735  447,665
-==========================================  ======  =========  =========  ==========  ===========  ======  ==========
+``make synth``                              on      1,409,763  505,816    343,001.9   +8 ps        82,735   447,665
+``make synth``, two pipelines               on      2,499,908  889,674    594,592.2   +136 ps      147,326  778,662
+==========================================  ======  =========  =========  ==========  ===========  =======  ==========
 
-In the gated block 28 bits keep a multiplexer beside their gate, and 4,851
-bits in sets too small for a gate keep their multiplexers alone. Its
-latest path runs from ``u_dma.u_atc.inv_last`` to
-``u_dma.u_atc.slot_stale``. The latest path of the gated
+In the gated block of release 1.0, 28 bits keep a multiplexer beside their
+gate, and 4,851 bits in sets too small for a gate keep their multiplexers
+alone. Its latest path runs from ``u_dma.u_atc.inv_last`` to
+``u_dma.u_atc.slot_stale``. The last row is the two-pipeline block of
+commit 30689a2 (Two decoder pipelines), in which 56 bits keep a
+multiplexer beside their gate and 5,973 bits keep their multiplexers
+alone. Its ungated build was not synthesized. The latest path of the gated
 ``lgz_rdm_dibuf`` runs from the input ``fold_mode`` to a bank's read
 register, as it did without gating. Why its slack fell from +76 ps to 0 ps
 was not examined. Synthesis spends spare time on area, so the slack alone
@@ -807,19 +948,21 @@ its rate matcher and RSC pair only (Large units).
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-The whole-block netlist of ``make synth`` of release 1.0 (1,410,442 cells,
-505,816 registers and 82,735 clock gates, +28 ps estimated at the slow
-corner) runs in the simulator with the platform's cell
-models, without timing, and with the RAM macro models in ``dv/gate``. The
-clock gate's model is a latch that is open while the clock is low and an
-AND gate, so an unknown enable gives an unknown clock to the flops behind
-it. The macro models read on a read strobe,
-hold their read data otherwise and return the old word on a same-address
-write, as the flop build of the RAM wrappers does.
+The whole-block netlist of ``make synth`` with two decoder pipelines
+(commit 30689a2: 2,499,908 cells, 889,674 registers and 147,326 clock
+gates, +136 ps estimated at the slow corner) runs in the simulator with the
+platform's cell models, without timing, and with the RAM macro models in
+``dv/gate``. The clock gate's model is a latch that is open while the clock
+is low and an AND gate, so an unknown enable gives an unknown clock to the
+flops behind it. The macro models read on a read strobe, hold their read
+data otherwise and return the old word on a same-address write, as the flop
+build of the RAM wrappers does. The second pipeline adds only instances of
+the same two macros, and the ports of ``lgz_fec`` are those of release 1.0,
+so the gate testbenches needed no change.
 
-=====================================  ========================================  ======
+=====================================  ========================================  ==========
 make target                            check                                     result
-=====================================  ========================================  ======
+=====================================  ========================================  ==========
 ``make gate-reset``                    with all registers started at X, every    pass
                                        ready and valid output of ``lgz_fec`` is
                                        0 in the last cycle of reset and in the
@@ -831,27 +974,39 @@ make target                            check                                    
                                        ``m_awburst``, ``m_arsize`` and
                                        ``m_arburst`` have the values of the
                                        interface specification
-``make gate-test GATE_TEST=smoke``     the top-level ``smoke`` test: one         pass
-                                       K=6144 rate-1/3 decode with HARQ in
+``make gate-test GATE_TEST=smoke``     the top-level ``smoke`` test: one         fail
+                                       K=6144 rate-1/3 decode with HARQ in       (testbench)
                                        and out, checked against the reference
                                        model
-=====================================  ========================================  ======
+=====================================  ========================================  ==========
 
-Both passed on this netlist, and before on the gated netlist of the
-same RTL without the VERSION register and the scheduler change (the reset
-check in 26 s, the ``smoke`` test in 7 minutes at 3.5 GB) and on the
-ungated netlist of that RTL.
+The reset check took 63 s at 4.0 GB and the ``smoke`` test 7 minutes
+15 seconds at 5.8 GB, each on a machine shared with other jobs.
+
+The ``smoke`` test fails in its decoder statistics check, not in the
+netlist. The job ends OK, and its record, output and HARQ image match the
+reference model. The netlist's statistics registers then give one decode and
+2,079 busy cycles on pipeline 0, and none on pipeline 1, as the RTL does for
+one job on an idle block. The testbench expects none at all, because it
+counts decode jobs and their held cycles from the dispatches that it sees
+between the scheduler and the job unit, and a flat netlist has no such
+wires. A copy of the testbench that counts a decode job by its opcode and
+from its acceptance when it cannot see the dispatches, and that leaves out
+the per-pipeline check there, passed the same test on the same netlist
+(6 minutes 43 seconds at 6.0 GB). That copy is not part of the project,
+and the failure stays until the testbench is changed. The release 1.0
+netlist passed both runs, before the testbench checked the statistics.
 
 The reset check also lists the payload outputs that are still unknown,
 without failing on them. In this netlist they are ``s_bid``, ``s_bresp``,
 ``s_buser``, ``xreq_pasid``, ``xreq_priv``, ``xreq_vpn``, ``irq_vector``
-and ``irq_pasid``. Their registers and FIFO entries load only with a
-transfer, and the interface specification gives them no value before the
-first one.
+and ``irq_pasid``, the same as in release 1.0. Their registers and FIFO
+entries load only with a transfer, and the interface specification gives
+them no value before the first one.
 
 A copy of the reset check with ``rst_n`` held high from the start was run
-once, on the netlist of the +63 ps run above, to show that the check can
-fail: 15 of its 26 checks failed, with the ready and valid outputs unknown
-in the reset and synchronizer cycles and 12 of them still unknown after. No
-other top-level test has been run on the netlist, and no routed netlist has
-been simulated.
+once, on a release 1.0 netlist, to show that the check can fail: 15 of its
+26 checks failed, with the ready and valid outputs unknown in the reset and
+synchronizer cycles and 12 of them still unknown after. It was not run
+again on the two-pipeline netlist. No other top-level test has been run on
+the netlist, and no routed netlist has been simulated.
