@@ -1068,15 +1068,17 @@ task automatic test_privileged();
 endtask
 
 `include "tb_lgz_fec_enc_tests.svh"
+`include "tb_lgz_fec_cover_tests.svh"
 `include "tb_lgz_fec_plan_tests.svh"
 `include "tb_lgz_fec_rdm_tests.svh"
 `include "tb_lgz_fec_regs_tests.svh"
 `include "tb_lgz_fec_order_tests.svh"
-`include "tb_lgz_fec_cover_tests.svh"
 `include "tb_lgz_fec_share_tests.svh"
 `include "tb_lgz_fec_weak_tests.svh"
 `include "tb_lgz_fec_version_tests.svh"
 `include "tb_lgz_fec_pipe_tests.svh"
+`include "tb_lgz_fec_queued_tests.svh"
+`include "tb_lgz_fec_mix_tests.svh"
 
 // Select the test
 initial begin
@@ -1148,6 +1150,8 @@ initial begin
     "table_full": test_table_full();
     "throughput_dual": test_throughput_dual();
     "fair_dual": test_fair_dual();
+    "tb_abort_queued": test_tb_abort_queued();
+    "random_mix": test_random_mix();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
