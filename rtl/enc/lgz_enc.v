@@ -131,8 +131,14 @@ module lgz_enc (
   reg cost_pending;
   reg [JOB_W-1:0] cost_job;
   reg [K_W-1:0] cost_k;
+  reg [F_W-1:0] cost_f;
   reg [E_W-1:0] cost_e;
   reg [NCB_W-1:0] cost_ncb;
+  reg size_pending;
+  reg [JOB_W-1:0] size_job;
+  reg [K_W-1:0] size_k;
+  reg [E_W-1:0] size_e;
+  reg [NCB_W-1:0] size_ncb;
   reg [NCB_W-1:0] cost_real;
 
   // Jobs in the order they were taken
@@ -305,23 +311,36 @@ module lgz_enc (
       ctx_addr[out_job]   <= ewr_done_addr;
     end
     if (out_skip) ctx_status[rmq_job] <= DMA_CANCELLED;
-    if (cost_pending) ctx_cycles[cost_job] <= lgz_enc_cost_cycles(cost_k, cost_e, cost_ncb, cost_real);
+    if (size_pending) ctx_cycles[size_job] <= lgz_enc_cost_cycles(size_k, size_e, size_ncb, cost_real);
   end
 
-  // Register the cost inputs of a new job. Its report comes far later,
-  // after both of its streams.
+  // Register the cost inputs of a new job, then its non-NULL bound, so that
+  // no cost logic lies between the start port and a register. Its report
+  // comes far later, after both of its streams.
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cost_pending <= 1'b0;
-    else cost_pending <= take;
+    if (!rst_n) begin
+      cost_pending <= 1'b0;
+      size_pending <= 1'b0;
+    end else begin
+      cost_pending <= take;
+      size_pending <= cost_pending;
+    end
   end
 
   always @(posedge clk) begin
     if (take) begin
-      cost_job  <= enc_start_job;
-      cost_k    <= start_k;
-      cost_e    <= enc_start_desc[DESC_E_LSB+:E_W];
-      cost_ncb  <= enc_start_desc[DESC_NCB_LSB+:NCB_W];
-      cost_real <= lgz_enc_cost_real(start_k, start_filler, enc_start_desc[DESC_NCB_LSB+:NCB_W]);
+      cost_job <= enc_start_job;
+      cost_k   <= start_k;
+      cost_f   <= start_filler;
+      cost_e   <= enc_start_desc[DESC_E_LSB+:E_W];
+      cost_ncb <= enc_start_desc[DESC_NCB_LSB+:NCB_W];
+    end
+    if (cost_pending) begin
+      size_job  <= cost_job;
+      size_k    <= cost_k;
+      size_e    <= cost_e;
+      size_ncb  <= cost_ncb;
+      cost_real <= lgz_enc_cost_real(cost_k, cost_f, cost_ncb);
     end
   end
 

@@ -363,8 +363,9 @@ module lgz_enc_equiv (
          u_gold.erd_status, u_gold.erd_bytes, u_gold.erd_addr, u_gold.rsc_job, u_gold.rsc_buf,
          u_gold.rm_out_drop, u_gold.out_state, u_gold.out_job, u_gold.out_pasid, u_gold.out_priv,
          u_gold.out_addr, u_gold.out_len, u_gold.pack_count, u_gold.pack_data, u_gold.beat_data,
-         u_gold.beat_valid, u_gold.cost_pending, u_gold.cost_job, u_gold.cost_k, u_gold.cost_e,
-         u_gold.cost_ncb, u_gold.cost_real} ==
+         u_gold.beat_valid, u_gold.cost_pending, u_gold.cost_job, u_gold.cost_k, u_gold.cost_f,
+         u_gold.cost_e, u_gold.cost_ncb, u_gold.size_pending, u_gold.size_job, u_gold.size_k,
+         u_gold.size_e, u_gold.size_ncb, u_gold.cost_real} ==
         {u_mutant.enc_done_valid, u_mutant.enc_done_job, u_mutant.enc_done_status, u_mutant.enc_done_stream,
          u_mutant.enc_done_cycles, u_mutant.enc_done_bytes, u_mutant.enc_done_addr, u_mutant.ctx_live,
          u_mutant.ctx_cancel, u_mutant.ctx_ended, u_mutant.order_head, u_mutant.order_tail,
@@ -374,8 +375,9 @@ module lgz_enc_equiv (
          u_mutant.erd_addr, u_mutant.rsc_job, u_mutant.rsc_buf, u_mutant.rm_out_drop, u_mutant.out_state,
          u_mutant.out_job, u_mutant.out_pasid, u_mutant.out_priv, u_mutant.out_addr, u_mutant.out_len,
          u_mutant.pack_count, u_mutant.pack_data, u_mutant.beat_data, u_mutant.beat_valid,
-         u_mutant.cost_pending, u_mutant.cost_job, u_mutant.cost_k, u_mutant.cost_e, u_mutant.cost_ncb,
-         u_mutant.cost_real};
+         u_mutant.cost_pending, u_mutant.cost_job, u_mutant.cost_k, u_mutant.cost_f, u_mutant.cost_e,
+         u_mutant.cost_ncb, u_mutant.size_pending, u_mutant.size_job, u_mutant.size_k,
+         u_mutant.size_e, u_mutant.size_ncb, u_mutant.cost_real};
     for (int slot = 0; slot < 8; slot++) begin
       same_state = same_state && (u_gold.order_job[slot] == u_mutant.order_job[slot]);
     end
