@@ -133,29 +133,33 @@ Two decoder pipelines
 ---------------------
 
 ``make synth`` builds the block as the RTL gives it by default, with two
-decoder pipelines (``DEC_NUM`` = 2), and with clock gating. The row below
-was measured on the RTL of commit 30689a2.
+decoder pipelines (``DEC_NUM`` = 2), and with clock gating.
 
 ==============  =========  =========  ==========  ===========  ==========================================================
 make target     cells      registers  area (um2)  worst slack  worst path
 ==============  =========  =========  ==========  ===========  ==========================================================
-``make synth``  2,499,908  889,674    594,592.2   +136 ps      ``g_pipe[0].u_dec.u_siso.u_win.beta_ctrl`` to
-                                                               ``g_pipe[0].u_dec.u_siso.g_lane[0].u_lane.beta_reg``
+``make synth``  2,493,912  889,675    594,242.4   +10 ps       ``g_pipe[0].u_dec.u_siso.u_win.beta_ctrl`` to
+                                                               ``g_pipe[0].u_dec.u_siso.g_lane[3].u_lane.beta_reg``
 ==============  =========  =========  ==========  ===========  ==========================================================
 
 The block meets the clock, and its latest path is the SISO window control
-path of release 1.0, in the first pipeline. Synthesis gated 778,662
-register bits with 147,326 clock gates (Clock gating). The run took
-17 minutes 57 seconds with four threads (``make synth JOBS=4``), most of it
-on one thread, and peaked at 9.3 GB, on a machine shared with other jobs.
-The first run at two pipelines, on commit 2fa502f, gave +38 ps with
-2,516,487 cells, 889,660 registers and 595,509.8 um2, and named the same
-SISO path in the second pipeline. Why the slack grew by 98 ps between the
-two commits was not examined. The one-pipeline build (``DEC_NUM`` = 1) was
-not synthesized whole.
+path of release 1.0, in the first pipeline. Synthesis gated 778,654
+register bits with 147,324 clock gates (Clock gating). The run took
+34 minutes with three threads (``make synth JOBS=3``) and peaked at 9.5 GB,
+on a machine shared with layouts and a CI run. The row is the RTL of commit
+d155bf2, which is the release RTL but for the encoder's cost registers
+(Large units). The RTL of commit 30689a2, before the change of the job
+unit's context checks and the rate dematcher's setup cycle, gave +136 ps
+with 2,499,908 cells, 889,674 registers and 594,592.2 um2 and the same
+path, and the first run at two pipelines, on commit 2fa502f, gave +38 ps
+with 2,516,487 cells. Synthesis trades spare time for area, and why the
+estimate moved between these runs by more than their RTL changes suggest
+was not examined. The one-pipeline build (``DEC_NUM`` = 1) was not
+synthesized whole.
 
-A second run of the same synthesis from a script wrote a byte-identical
-netlist, and its estimate report gives the latest path of each kind. No
+On commit 30689a2 a second run of the same synthesis from a script wrote a
+byte-identical netlist, and its estimate report gives the latest path of
+each kind. No
 path runs from an input port straight to an output port.
 
 ==================  ===========================================================  ======
@@ -183,7 +187,11 @@ drives it (``u_sfq.arrival_valid`` stands for the register block's own copy
 of the portal's accept event).
 
 The run took 38 minutes 38 seconds at 2.8 GB (``make synth-paths JOBS=4``)
-on the netlist of commit 30689a2. Of the 90 ordered pairs, 49 have no path
+on the netlist of commit 30689a2. It was not repeated on the release RTL.
+Two of its pairs changed since: the rate dematcher now forms the HARQ
+image's last byte one cycle after its start (``u_job`` to
+``g_pipe[p].u_rdm``), and the encoder registers its cost inputs before it
+sizes the job (``u_job`` to ``u_enc``). Of the 90 ordered pairs, 49 have no path
 at all, and the 41 below have one.
 
 ===================  ===================  =========  ==============================================================
