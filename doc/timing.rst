@@ -1026,28 +1026,28 @@ make target                            check                                    
                                        ``m_awburst``, ``m_arsize`` and
                                        ``m_arburst`` have the values of the
                                        interface specification
-``make gate-test GATE_TEST=smoke``     the top-level ``smoke`` test: one         fail
-                                       K=6144 rate-1/3 decode with HARQ in       (testbench)
+``make gate-test GATE_TEST=smoke``     the top-level ``smoke`` test: one         pass
+                                       K=6144 rate-1/3 decode with HARQ in
                                        and out, checked against the reference
                                        model
 =====================================  ========================================  ==========
 
-The reset check took 63 s at 4.0 GB and the ``smoke`` test 7 minutes
-15 seconds at 5.8 GB, each on a machine shared with other jobs.
+The reset check took 63 s at 4.0 GB. The ``smoke`` test passed with the
+testbench of commit a743a73 in 2 minutes 32 seconds at 5.7 GB. Both ran on
+a machine shared with other jobs.
 
-The ``smoke`` test fails in its decoder statistics check, not in the
-netlist. The job ends OK, and its record, output and HARQ image match the
-reference model. The netlist's statistics registers then give one decode and
-2,079 busy cycles on pipeline 0, and none on pipeline 1, as the RTL does for
-one job on an idle block. The testbench expects none at all, because it
-counts decode jobs and their held cycles from the dispatches that it sees
-between the scheduler and the job unit, and a flat netlist has no such
-wires. A copy of the testbench that counts a decode job by its opcode and
-from its acceptance when it cannot see the dispatches, and that leaves out
-the per-pipeline check there, passed the same test on the same netlist
-(6 minutes 43 seconds at 6.0 GB). That copy is not part of the project,
-and the failure stays until the testbench is changed. The release 1.0
-netlist passed both runs, before the testbench checked the statistics.
+Before that commit the ``smoke`` test failed in its decoder statistics
+check, not in the netlist (7 minutes 15 seconds at 5.8 GB). The job ended
+OK, and its record, output and HARQ image matched the reference model. The
+netlist's statistics registers gave one decode and 2,079 busy cycles on
+pipeline 0, and none on pipeline 1, as the RTL does for one job on an idle
+block. The testbench expected none at all, because it counted decode jobs
+and their held cycles from the dispatches that it sees between the
+scheduler and the job unit, and a flat netlist has no such wires. It now
+counts a decode job by its opcode and from its acceptance when it cannot
+see the dispatches, and leaves out the per-pipeline check there. The
+release 1.0 netlist passed both runs, before the testbench checked the
+statistics.
 
 The reset check also lists the payload outputs that are still unknown,
 without failing on them. In this netlist they are ``s_bid``, ``s_bresp``,
