@@ -848,7 +848,7 @@ make target                                 gating  cells      registers  area (
 ``make synth SYNTH_TOP=lgz_rdm_dibuf``      on      382,677    159,846    72,162.9    +0 ps        38,501   154,263
 ``make synth``                              off     1,834,646  505,629    364,433.4   +6 ps
 ``make synth``                              on      1,409,763  505,816    343,001.9   +8 ps        82,735   447,665
-``make synth``, two pipelines               on      2,499,908  889,674    594,592.2   +136 ps      147,326  778,662
+``make synth``, two pipelines               on      2,493,912  889,675    594,242.4   +10 ps       147,324  778,654
 ==========================================  ======  =========  =========  ==========  ===========  =======  ==========
 
 In the gated block of release 1.0, 28 bits keep a multiplexer beside their
@@ -1089,8 +1089,8 @@ Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
 The whole-block netlist of ``make synth`` with two decoder pipelines
-(commit 30689a2: 2,499,908 cells, 889,674 registers and 147,326 clock
-gates, +136 ps estimated at the slow corner) runs in the simulator with the
+(commit d155bf2: 2,493,912 cells, 889,675 registers and 147,324 clock
+gates, +10 ps estimated at the slow corner) runs in the simulator with the
 platform's cell models, without timing, and with the RAM macro models in
 ``dv/gate``. The clock gate's model is a latch that is open while the clock
 is low and an AND gate, so an unknown enable gives an unknown clock to the
@@ -1120,9 +1120,13 @@ make target                            check                                    
                                        model
 =====================================  ========================================  ==========
 
-The reset check took 63 s at 4.0 GB. The ``smoke`` test passed with the
-testbench of commit a743a73 in 2 minutes 32 seconds at 5.7 GB. Both ran on
-a machine shared with other jobs.
+Both passed on the netlist of commit d155bf2, the ``smoke`` test in 9
+minutes 24 seconds at 5.8 GB on a machine shared with layouts and a CI run.
+On the netlist of commit 30689a2 both passed as well, the reset check in
+63 s at 4.0 GB and the ``smoke`` test with the testbench of commit a743a73
+in 2 minutes 32 seconds at 5.7 GB. The encoder's cost registers of the
+release commit came after these netlists, so no whole-block netlist of the
+release commit was simulated.
 
 Before that commit the ``smoke`` test failed in its decoder statistics
 check, not in the netlist (7 minutes 15 seconds at 5.8 GB). The job ended
