@@ -855,8 +855,8 @@ In the gated block of release 1.0, 28 bits keep a multiplexer beside their
 gate, and 4,851 bits in sets too small for a gate keep their multiplexers
 alone. Its latest path runs from ``u_dma.u_atc.inv_last`` to
 ``u_dma.u_atc.slot_stale``. The last row is the two-pipeline block of
-commit 30689a2 (Two decoder pipelines), in which 56 bits keep a
-multiplexer beside their gate and 5,973 bits keep their multiplexers
+commit d155bf2 (Two decoder pipelines), in which 56 bits keep a
+multiplexer beside their gate and 5,982 bits keep their multiplexers
 alone. Its ungated build was not synthesized. The latest path of the gated
 ``lgz_rdm_dibuf`` runs from the input ``fold_mode`` to a bank's read
 register, as it did without gating. Why its slack fell from +76 ps to 0 ps
