@@ -234,9 +234,13 @@ pipelines) and in the unit documents.
 Figures
 ~~~~~~~
 
-Every figure of this table that names no commit was measured on the RTL,
-testbench and layout configuration of the release commit, by the target
-named beside it. The simulation figures are at two pipelines unless the
+The simulation, coverage, proof and mutant figures come from one
+``.ci/run`` of a fresh clone of commit d155bf2 with four workers, and the
+synthesis and gate-level figures from the RTL of the same commit. The
+release commit differs from it in the encoder's cost registers (one more
+register stage after the start port, which changes no result), in the
+documents and in nothing else. The layout rows name their own commits in
+the timing document, section Layout. The simulation figures are at two pipelines unless the
 row names one.
 
 .. list-table::
@@ -250,92 +254,92 @@ row names one.
    * - decoded throughput, 40 K=6144 jobs (20 per pipeline), rate 1/3,
        HARQ, 11 half-iterations, W=32, overlap off
      - >= 1,800 Mb/s
-     - @@FIGURE make test throughput_dual Mb/s and cycles@@
+     - 1,862.3 Mb/s (52,787 cycles)
      - ``make test`` (``throughput_dual``)
    * - the same, by the ``throughput`` test of release 1.0 with 20 jobs
        per pipeline
      - >= 1,800 Mb/s
-     - @@FIGURE make test throughput Mb/s and cycles@@
+     - 1,862.8 Mb/s (52,771 cycles)
      - ``make test`` (``throughput``)
    * - the same with overlap on
      - reported
-     - @@FIGURE make test throughput_dual_overlap Mb/s and cycles@@
+     - 2,083.6 Mb/s (47,180 cycles)
      - ``make test`` (``throughput_dual_overlap``)
    * - the same with output and HARQ data in memory only at their B
        responses
      - >= 1,800 Mb/s
-     - @@FIGURE make test throughput_write_at_b Mb/s and cycles@@
+     - 1,862.5 Mb/s (52,782 cycles)
      - ``make test`` (``throughput_write_at_b``)
    * - the case of the first row with a host memory latency of 300 to 600
        cycles, by the test of release 1.0
      - reported (the test asks 1,800 Mb/s)
-     - @@FIGURE make test throughput_host_latency Mb/s and cycles@@
+     - 1,740.4 Mb/s (56,485 cycles), a known issue
      - ``make test`` (``throughput_host_latency``)
    * - the same, by the two-pipeline test
      - reported
-     - @@FIGURE make test throughput_dual_host_latency Mb/s and cycles@@
+     - 1,739.8 Mb/s (56,502 cycles)
      - ``make test`` (``throughput_dual_host_latency``)
    * - one pipeline, 20 K=6144 jobs as above
      - >= 900 Mb/s
-     - @@FIGURE make test throughput_dec1 Mb/s and cycles@@
+     - 940.2 Mb/s (52,280 cycles)
      - ``make test`` (``throughput_dec1``)
    * - one pipeline with a host memory latency of 300 to 600 cycles
      - >= 900 Mb/s
-     - @@FIGURE make test throughput_host_latency_dec1 Mb/s and cycles@@
+     - 903.9 Mb/s (54,378 cycles)
      - ``make test`` (``throughput_host_latency_dec1``)
    * - encode jobs, K=6144 rate 1/3 back to back, steady state over 20
        jobs
      - <= 900 cycles per job
-     - @@FIGURE make test encode_throughput cycles per job@@
+     - 789.5 cycles per job
      - ``make test`` (``encode_throughput``)
    * - job gap (last write to next first read), K=40 after K=6144, after
        idle and in runs of K=40
      - <= 24 cycles
-     - @@FIGURE make test core_job_gap worst budgeted gap in cycles@@
+     - 12 cycles
      - ``make test`` (``core_job_gap``)
    * - rate dematcher, K=6144 rate 1/3 with HARQ in and out
      - <= 1,300 cycles
-     - @@FIGURE make test rdm_budget cycles@@
+     - 1,281 cycles (653 front end, 628 folding)
      - ``make test`` (``rdm_budget``)
    * - Jain's index of decoder time, 8 PASIDs, one at ten times the load,
        4,000 jobs, salt rotation every 64, summed over two decoder
        stand-ins
      - >= 0.95
-     - @@FIGURE make test sfq_fair_two Jain's index@@
+     - 0.9962
      - ``make test`` (``sfq_fair_two``)
    * - the same with one decoder stand-in
      - >= 0.95
-     - @@FIGURE make test sfq_fair Jain's index@@
+     - 0.9966
      - ``make test`` (``sfq_fair``)
    * - the same at the top level, scaled to 360 jobs, both pipelines
      - >= 0.95
-     - @@FIGURE make test fair_dual Jain's index@@
+     - 0.9979
      - ``make test`` (``fair_dual``)
    * - Jain's index of encoder time, small-matrix copy jobs among K=6144
        jobs, at the top level
      - >= 0.95
-     - @@FIGURE make test enc_cost_share Jain's index@@
+     - 0.9865
      - ``make test`` (``enc_cost_share``)
    * - the same in the scheduler testbench
      - >= 0.95
-     - @@FIGURE make test sfq_enc_fair Jain's index@@
+     - 0.9998
      - ``make test`` (``sfq_enc_fair``)
    * - registered tests passing
      - all
-     - @@FIGURE make test tests passed of registered, and failing tests named in Known issues@@
+     - 352 of 353; ``throughput_host_latency`` fails as a known issue
      - ``make test``
    * - lint of both builds
      - pass
-     - @@FIGURE make lint checks passed of 4@@
+     - 4 of 4
      - ``make lint``
    * - elaboration of both builds: no latch, loop, undriven or multiply
        driven net
      - pass
-     - @@FIGURE make elab pass or fail@@
+     - pass
      - ``make elab``
    * - line and branch coverage of each RTL file, and cover points hit
      - >= 90%, all
-     - @@FIGURE make coverage lines and branches hit of total, lowest file, cover points not hit@@
+     - 99.5% of 2,406 lines and 99.6% of 1,904 branches, no file below 90%, every cover point hit (345 runs; ``dec_bad_qpp`` fails there as a known issue)
      - ``make coverage``
    * - proofs passing and planted faults caught
      - all
@@ -352,7 +356,7 @@ row names one.
    * - Murphi models passing, each design choice needed
      - all
      - both models hold, and each of the 8 design choices gives its
-       counterexample (release 1.0, commit e19457b)
+       counterexample (commit 30689a2)
      - ``make model``
    * - accuracy gap to floating-point log-MAP at FER 0.1, K=6144 rate 1/3,
        W=64, 16 half-iterations
@@ -365,7 +369,7 @@ row names one.
      - ``make accuracy``
    * - whole-block synthesis at two pipelines, slow corner, 400 MHz
      - slack >= 0
-     - @@FIGURE make synth worst slack and cells@@
+     - +10 ps, 2,493,912 cells (commit d155bf2)
      - ``make synth``
    * - layout of each unit and part: routed, no DRC violation, setup and
        hold slack >= 0 at both corners, IR drop <= 31 mV at WC, proved
@@ -375,16 +379,16 @@ row names one.
      - ``make pnr PNR_UNIT=<unit>``
    * - whole-block netlist through reset from unknown values
      - pass
-     - @@FIGURE make gate-reset pass or fail and checks@@
+     - pass (netlist of commit d155bf2)
      - ``make gate-reset``
    * - whole-block netlist running ``smoke``
      - pass
-     - @@FIGURE make gate-test pass or fail@@
+     - pass (netlist of commit d155bf2)
      - ``make gate-test``
 
 The Murphi models and the translation cache RTL have not changed since
-release 1.0 (commit e19457b), and ``make model`` was not run again. The
-DMA engine around the cache now serves 11 streams, which the models, with
+release 1.0 (commit e19457b), and ``make model`` passed again at commit
+30689a2. The DMA engine around the cache now serves 11 streams, which the models, with
 their two DMA chunks, do not tell apart. ``make accuracy`` ran at commit
 177deaf. Since that commit git shows no change to
 the decoder model (``dv/model/lgz_model_dec.c``, ``lgz_model_code.c`` and
@@ -416,8 +420,8 @@ README lists the same issues with their figures.
      - reason
    * - Under a host memory latency of 300 to 600 cycles,
        ``throughput_host_latency`` stays below the 1,800 Mb/s that the
-       test asks of two pipelines, and ``throughput_host_latency_dec1``
-       below 900 Mb/s. Both tests stay in and fail.
+       test asks of two pipelines (1,740.4 Mb/s). The test stays in and
+       fails. One pipeline meets its 900 Mb/s under the same latency.
      - none
      - Both pipelines fill at once and share the read data channel, so
        each fill stretches under the latency. More outstanding reads and
@@ -463,11 +467,6 @@ README lists the same issues with their figures.
      - none
      - A test weakness. A wrong dispatch order shows only in the tests that
        predict the order.
-   * - The model treats a queued job that an abort ends at dispatch as
-       validated for the transport-block context rules, which the
-       specification does not state.
-     - none
-     - A gap in the specification, not a known wrong output.
    * - ``dec_bad_qpp`` fails in the coverage build, so the
        ``qpp_conflict`` cover point is not counted from it.
      - none
@@ -475,6 +474,12 @@ README lists the same issues with their figures.
        input overlaps the bad decode only by chance.
        ``dec_bad_qpp_dec1`` keeps the case at one pipeline, where it holds
        by construction.
+   * - Mutant M50 survives its test without an equivalence proof.
+     - none
+     - Its loop step past the last work queue reads and writes bits that
+       do not exist, which elaboration drops, so no test can tell it from
+       the design. Two proof attempts did not finish (README, Known
+       issues).
    * - The encoder cost overcharges a small-matrix job whose Ncb ends
        inside the NULL prefix (K=40, Ncb=17 about nine times its time),
        and costs above 65,535 cycles saturate.
