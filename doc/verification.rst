@@ -762,9 +762,10 @@ Results
 -------
 
 The figures below come from the run of ``make test`` inside ``make ci`` in
-a fresh clone of the release code (8 tests at a time), in which all 277
-registered tests passed, 66 of them top-level tests and one the bus model
-self-test.
+a fresh clone of commit d155bf2 (4 tests at a time), in which 352 of the
+353 registered tests passed and ``throughput_host_latency`` failed as a
+known issue of the README. The README gives the other figures of the same
+run.
 
 .. list-table::
    :header-rows: 1
@@ -773,22 +774,24 @@ self-test.
    * - figure
      - target or limit
      - measured
-   * - throughput, overlap off (``throughput``)
-     - at least 900 Mb/s
-     - 940.7 Mb/s (52,252 cycles)
-   * - throughput, overlap on (``throughput_overlap``)
+   * - throughput, two pipelines, overlap off (``throughput_dual``)
+     - at least 1,800 Mb/s
+     - 1,862.3 Mb/s (52,787 cycles)
+   * - throughput, two pipelines, overlap on (``throughput_dual_overlap``)
      - reported
-     - 1,053.8 Mb/s (46,642 cycles)
+     - 2,083.6 Mb/s (47,180 cycles)
+   * - throughput, one pipeline, overlap off (``throughput_dec1``)
+     - at least 900 Mb/s
+     - 940.2 Mb/s (52,280 cycles)
    * - tests passing
-     - all
-     - 277 of 277
+     - all but the known issues
+     - 352 of 353
    * - most reads and writes outstanding at the memory master
      - 64 and 32
      - 64 and 32
 
 Every cover point of the table below was hit in the coverage run of the
-same CI run. The longest test, ``harq_write_at_b``, took 72.9 seconds of
-wall time.
+same CI run.
 
 Line and branch coverage
 ------------------------
