@@ -580,24 +580,26 @@ whole ``lgz_rdm`` are each laid out in one run, so paths between parts are
 timed after routing in these rows.
 
 The RTL column gives the RTL that each row was measured on. ``lgz_rdm``,
-``lgz_enc_rm`` and ``lgz_enc`` were laid out again on the RTL of release
-1.1, and commit e561eb4 adds only the layout setting of ``lgz_enc`` (Power
-grid, below) to commit 30689a2. Each ran on three cores of a machine that
-ran other work beside them, and their times are in Clock gating, below.
-The other rows are those of release 1.0. The RTL of ``lgz_dma`` has changed
-since, for the clients of the second pipeline, so its row is not a result
-of this RTL.
+``lgz_enc_rm``, ``lgz_enc`` and ``lgz_dma`` were laid out again on the RTL
+of release 1.1, and commit e561eb4 adds only the layout setting of
+``lgz_enc`` (Power grid, below) to commit 30689a2. The RTL of ``lgz_dma``
+has not changed since commit 30689a2. ``lgz_enc`` was laid out once more
+on commit 6bfdc20, the release RTL, after the change of its cost registers
+below. Each ran on three cores of a machine that ran other work beside
+them, and their times are in Clock gating, below. The other rows are those
+of release 1.0.
 
 ====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======
 make target                           RTL      cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold
 ====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======
 ``make pnr PNR_UNIT=lgz_qpp_outbuf``  1.0      208,935  0       44,147      0          0    +795 ps   +64 ps   +1400 ps  +15 ps
 ``make pnr PNR_UNIT=lgz_rdm_dibuf``   1.0      433,540  0       81,787      0          0    +242 ps   +80 ps   +1198 ps  +13 ps
-``make pnr PNR_UNIT=lgz_dma``         1.0      309,075  84      61,944      0          0    +206 ps   +6 ps    +983 ps   +10 ps
+``make pnr PNR_UNIT=lgz_dma``         30689a2  440,335  134     91,917      0          0    +34 ps    +1 ps    +873 ps   +6 ps
 ``make pnr PNR_UNIT=lgz_siso``        1.0      351,627  64      68,125      0          0    +72 ps    +26 ps   +876 ps   +11 ps
 ``make pnr PNR_UNIT=lgz_enc_in``      1.0      39,096   2       7,581       0          0    +87 ps    +90 ps   +1312 ps  +21 ps
 ``make pnr PNR_UNIT=lgz_enc_rm``      30689a2  117,282  0       23,010      0          0    +247 ps   +78 ps   +1171 ps  +13 ps
 ``make pnr PNR_UNIT=lgz_enc``         e561eb4  213,840  2       38,144      0          0    -14 ps    +59 ps   +1077 ps  +8 ps
+``make pnr PNR_UNIT=lgz_enc``         6bfdc20  211,139  2       38,133      0          0    -60 ps    +36 ps   +1085 ps  +6 ps
 ``make pnr PNR_UNIT=lgz_qpp``         1.0      346,856  35      89,424      0          0    +192 ps   +47 ps   +1012 ps  +9 ps
 ``make pnr PNR_UNIT=lgz_rdm``         30689a2  545,821  0       98,960      0          0    -76 ps    +64 ps   +1008 ps  +4 ps
 ====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======
@@ -607,11 +609,12 @@ make target                           fixed-shape faults  VDD grid   VDD worst d
 ====================================  ==================  =========  ==============  =========  ==============
 ``make pnr PNR_UNIT=lgz_qpp_outbuf``  0                   connected  0.9 mV          connected  1.3 mV
 ``make pnr PNR_UNIT=lgz_rdm_dibuf``   0                   connected  1.1 mV          connected  1.1 mV
-``make pnr PNR_UNIT=lgz_dma``         0                   connected  4.8 mV          connected  4.8 mV
+``make pnr PNR_UNIT=lgz_dma``         0                   connected  3.3 mV          connected  7.2 mV
 ``make pnr PNR_UNIT=lgz_siso``        0                   connected  7.5 mV          connected  8.1 mV
 ``make pnr PNR_UNIT=lgz_enc_in``      0                   connected  110.0 mV        connected  113.0 mV
 ``make pnr PNR_UNIT=lgz_enc_rm``      0                   connected  0.8 mV          connected  0.9 mV
 ``make pnr PNR_UNIT=lgz_enc``         0                   connected  33.3 mV         connected  32.3 mV
+``make pnr PNR_UNIT=lgz_enc``         0                   connected  27.2 mV         connected  27.6 mV
 ``make pnr PNR_UNIT=lgz_qpp``         0                   connected  3.2 mV          connected  3.3 mV
 ``make pnr PNR_UNIT=lgz_rdm``         0                   connected  1.3 mV          connected  1.1 mV
 ====================================  ==================  =========  ==============  =========  ==============
@@ -624,19 +627,16 @@ limit (Power grid, below). ``lgz_qpp`` is repaired with a hold margin of
 40 ps, as ``lgz_sfq`` is, because an earlier run with 20 ps missed
 fast-corner hold by 5 ps.
 
-Of the three rows of release 1.1, ``lgz_enc_rm`` is signed off, and its
-``make pnr`` run ended with its proof. ``lgz_rdm`` and ``lgz_enc`` miss WC
-setup, and ``lgz_enc`` also misses the IR drop limit with 33.3 mV (Power
-grid). ``make pnr`` stops at the failed report for these two. The routed
-``lgz_enc`` was then proved equivalent with ``make pnr-equiv``. The proof of
-the routed ``lgz_rdm`` has not been run, because it needs up to 12 GB and
-the shared machine did not have that much free while the layouts ran.
-So of the encoder only the rate matcher and the RSC pair are signed off,
-and of the rate dematcher only its parts (Unit results and
-``lgz_rdm_dibuf``), whose RTL has not changed since release 1.0. The logic
-of its top file, which holds the HARQ image slots of release 1.1, is not.
+Of the rows of release 1.1, ``lgz_enc_rm`` and ``lgz_dma`` are signed off,
+and each ``make pnr`` run ended with its proof (``lgz_dma`` with ``make
+pnr-equiv`` after the run). The first runs of ``lgz_rdm`` and ``lgz_enc``
+missed WC setup, on the two paths below, and ``lgz_enc`` also missed the
+IR drop limit with 33.3 mV (Power grid). ``make pnr`` stops at the failed
+report, and the routed ``lgz_enc`` was then proved equivalent with ``make
+pnr-equiv``. The routed ``lgz_rdm`` of that run was not proved, because its
+proof needs up to 12 GB and the shared machine did not have that much free.
 
-Both setup misses lie on a path from an input port through logic of the
+Both first misses lie on a path from an input port through logic of the
 start cycle to a register, where the hold repair has padded the port:
 
 =============================  ======================  ======  =======  ===========  ===========
@@ -648,25 +648,36 @@ make target                    path                    slack   hold     hold buf
                                ``job_harq_last[63]``
 ``make pnr PNR_UNIT=lgz_enc``  ``enc_start_desc[40]``  -14 ps  32       1,175 ps     1,265 ps
                                to ``cost_real[14]``
+``make pnr PNR_UNIT=lgz_enc``  ``enc_start_desc[52]``  -60 ps  47       about        about
+(commit 6bfdc20)               to ``in_len[9]``                         1,600 ps     900 ps
 =============================  ======================  ======  =======  ===========  ===========
 
 The rest of the path is its delay after the 500 ps input delay and without
 the hold buffers, and it includes the wires.
 
-In ``lgz_rdm`` the path forms the last byte address of the HARQ image, the
+In ``lgz_rdm`` the path formed the last byte address of the HARQ image, the
 descriptor's HARQ address plus the image length, in the cycle that the job
-starts, and carries it through a 64-bit add. In ``lgz_enc`` it is the
+starts, and carried it through a 64-bit add. In ``lgz_enc`` it was the
 encoder's cost function (``lgz_enc_cost_real``), which counts the rows and
 null positions of the job from the descriptor's K, F and Ncb fields in one
 cycle. The minimum input delay of 50 ps counts from the ideal clock edge,
 while the clock reaches these registers about 480 ps later, so the repair
 pads such ports by 500 ps or more, and the padding adds to the setup path.
-Both units met setup after global routing, with a worst slack of +5 ps in
-``lgz_rdm``, on this path, and +75 ps in ``lgz_enc``, on another path from
-the same port. Detailed routing and extraction then took 81 ps and at
-least 88 ps. A layout setting cannot shorten a path whose padding the
-minimum delay demands, so both must be fixed in the RTL, for example by
-registering the descriptor fields before the arithmetic.
+A layout setting cannot shorten a path whose padding the minimum delay
+demands, so both were changed in the RTL. The rate dematcher now forms the
+last byte in its setup cycle from its own registers (rate dematcher design
+notes, HARQ image slots), and the encoder registers the cost inputs before
+the cost function. The layout of ``lgz_enc`` on that RTL no longer has the
+cost path, but misses by 60 ps on the next port path, from the
+descriptor's K and F to the input stream length ``in_len``, with 47 hold
+buffers. Its core is spread to a quarter of the usual density for the IR
+drop (Power grid), and there the clock reaches the registers about 510 ps
+after the edge, so the padding grows with it. The same unit at the usual
+density met setup by 162 ps in release 1.0 and missed the IR drop limit.
+After two layouts of ``lgz_enc`` this round, its WC setup miss is listed in
+the README's known issues with the figures of both. The layout of
+``lgz_rdm`` on the changed RTL is the row of commit dfb02de, if it is in the
+table above.
 
 Slack under 20 ps is thin for a sign-off, because detailed routing and
 extraction move it by that much. In this table fast-corner hold slack is
@@ -804,9 +815,13 @@ layout, outside the flow, gave the same 33.3 mV and put the worst pins at
 (276 um, 508 um), in a patch of about 21 um by 29 um where 214 cells see
 more than 20 mV of drop. 164 of them are XOR and XNOR cells, and 15 are
 bits of the word share register ``u_in.word_crc_a``, so the cause is the
-same CRC word share as in ``lgz_enc_in``. No other setting was tried on the
-whole encoder. The miss of both units is listed in the README's known
-issues.
+same CRC word share as in ``lgz_enc_in``. The second layout of the whole
+encoder, with the same setting on the release RTL (commit 6bfdc20, whose
+change touches only the cost registers), gave 27.2 mV on VDD and 27.6 mV
+on VSS, within the limit, so the drop of this setting varies by some 6 mV
+with the placement. That layout misses WC setup instead (Large units). No
+other setting was tried on the whole encoder. The misses are listed in the
+README's known issues.
 
 A run of the whole ``lgz_qpp`` with this grid but before clock gating
 (894,581 cells) missed WC setup by 68 ps, on a path from the input
