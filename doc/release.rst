@@ -343,15 +343,15 @@ row names one.
      - ``make coverage``
    * - proofs passing and planted faults caught
      - all
-     - @@FIGURE make formal proof jobs and planted faults passed@@
+     - 26 proof jobs and 46 planted faults, all 72 passed
      - ``make formal``
    * - mutants killed or proved equivalent
      - all, at most two waived
-     - @@FIGURE make mutants rows killed, proved equivalent and waived of total@@
+     - 47 of 48: 39 killed, 6 proved equivalent, 2 waived; M50 survives without a proof, a known issue
      - ``make mutants``
    * - CI wall time in a fresh clone on two cores (``JOBS=2``)
      - half an hour (aim)
-     - @@FIGURE bash .ci/run minutes on two cores and the count line@@
+     - not met: about 112 minutes on two cores by estimate (test 48 and coverage 42 minutes measured at commit 0f49221); 77 minutes on four cores at commit d155bf2, 821 passed, 0 failed
      - ``bash .ci/run``
    * - Murphi models passing, each design choice needed
      - all
@@ -375,7 +375,7 @@ row names one.
        hold slack >= 0 at both corners, IR drop <= 31 mV at WC, proved
        equal
      - every unit
-     - @@FIGURE make pnr PNR_UNIT=<unit> layouts passing of total, misses, and units kept from release 1.0@@
+     - all but two: ``lgz_enc`` misses WC setup by 60 ps and ``lgz_enc_in`` the IR drop (32.8 mV). Laid out again: ``lgz_csr``, ``lgz_crc``, ``lgz_itc``, ``lgz_atc``, ``lgz_sfq``, ``lgz_dma_walk``, ``lgz_dma``, ``lgz_enc_rm``, ``lgz_job``, ``lgz_rdm`` and ``lgz_enc``; the others keep release 1.0 layouts, their netlists being unchanged
      - ``make pnr PNR_UNIT=<unit>``
    * - whole-block netlist through reset from unknown values
      - pass
@@ -428,12 +428,15 @@ README lists the same issues with their figures.
        longer bursts, each tried on a copy of the RTL, did not help. The
        requirements' case on an idle host meets its target in both
        builds.
-   * - ``lgz_enc_in`` and the whole ``lgz_enc`` miss the layout's IR drop
-       limit of 31 mV at WC.
+   * - ``lgz_enc_in`` misses the layout's IR drop limit of 31 mV at WC
+       (32.8 mV), and the whole ``lgz_enc``, laid out at the same low
+       density, meets it (27.2 mV) but misses WC setup by 60 ps.
      - none
-     - The worst pins lie in dense clusters of the CRC XOR cells, not at
-       the RAM macros. Every other check of both layouts passes, so this
-       is a physical margin, not a logic fault (Timing, Power grid).
+     - The worst IR pins lie in dense clusters of the CRC XOR cells. The
+       setup miss lies on an input port path that the hold repair pads
+       more in the spread core. Every other check of these layouts
+       passes, so these are physical margins, not logic faults (Timing,
+       Large units and Power grid).
    * - The block is laid out unit by unit and part by part, not as one
        layout.
      - none
@@ -500,11 +503,11 @@ README lists the same issues with their figures.
      - The two entries kept for each engine stop one engine's backlog from
        holding up the other.
    * - The coverage build turns off function inlining and waives its
-       warnings on impure functions. CI on two cores took 31.2 minutes in
-       release 1.0, over the half-hour aim, and release 1.1 has more tests.
+       warnings on impure functions. CI on two cores is estimated at about
+       112 minutes, far over the half-hour aim.
      - none
      - This concerns the coverage build and the CI time alone, not the
-       shipped RTL. Figures gives the CI time of release 1.1.
+       shipped RTL. The time is spent simulating, not compiling.
    * - The encoder's input stage has no time-out for a stream that ends OK
        with fewer beats than its length implies, and the block has none
        for a translation request.

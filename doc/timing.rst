@@ -582,7 +582,8 @@ timed after routing in these rows.
 The RTL column gives the RTL that each row was measured on. ``lgz_rdm``,
 ``lgz_enc_rm``, ``lgz_enc`` and ``lgz_dma`` were laid out again on the RTL
 of release 1.1, and commit e561eb4 adds only the layout setting of
-``lgz_enc`` (Power grid, below) to commit 30689a2. The RTL of ``lgz_dma``
+``lgz_enc`` (Power grid, below) to commit 30689a2. ``lgz_rdm`` was laid out
+once more on commit dfb02de, after the change of its setup cycle below. The RTL of ``lgz_dma``
 has not changed since commit 30689a2. ``lgz_enc`` was laid out once more
 on commit 6bfdc20, the release RTL, after the change of its cost registers
 below. Each ran on three cores of a machine that ran other work beside
@@ -602,6 +603,7 @@ make target                           RTL      cells    macros  area (um2)  open
 ``make pnr PNR_UNIT=lgz_enc``         6bfdc20  211,139  2       38,133      0          0    -60 ps    +36 ps   +1085 ps  +6 ps
 ``make pnr PNR_UNIT=lgz_qpp``         1.0      346,856  35      89,424      0          0    +192 ps   +47 ps   +1012 ps  +9 ps
 ``make pnr PNR_UNIT=lgz_rdm``         30689a2  545,821  0       98,960      0          0    -76 ps    +64 ps   +1008 ps  +4 ps
+``make pnr PNR_UNIT=lgz_rdm``         dfb02de  546,513  0       98,943      0          0    +284 ps   +63 ps   +948 ps   +7 ps
 ====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======
 
 ====================================  ==================  =========  ==============  =========  ==============
@@ -617,6 +619,7 @@ make target                           fixed-shape faults  VDD grid   VDD worst d
 ``make pnr PNR_UNIT=lgz_enc``         0                   connected  27.2 mV         connected  27.6 mV
 ``make pnr PNR_UNIT=lgz_qpp``         0                   connected  3.2 mV          connected  3.3 mV
 ``make pnr PNR_UNIT=lgz_rdm``         0                   connected  1.3 mV          connected  1.1 mV
+``make pnr PNR_UNIT=lgz_rdm``         0                   connected  1.2 mV          connected  1.2 mV
 ====================================  ==================  =========  ==============  =========  ==============
 
 Every row routes without a violation or a fault among fixed shapes and has
@@ -676,8 +679,10 @@ after the edge, so the padding grows with it. The same unit at the usual
 density met setup by 162 ps in release 1.0 and missed the IR drop limit.
 After two layouts of ``lgz_enc`` this round, its WC setup miss is listed in
 the README's known issues with the figures of both. The layout of
-``lgz_rdm`` on the changed RTL is the row of commit dfb02de, if it is in the
-table above.
+``lgz_rdm`` on the changed RTL (commit dfb02de, the release RTL of the
+unit) meets WC setup with +284 ps and every other check, in 1 hour 37
+minutes of synthesis and flow at 6.5 GB on a shared machine, and is signed
+off.
 
 Slack under 20 ps is thin for a sign-off, because detailed routing and
 extraction move it by that much. In this table fast-corner hold slack is

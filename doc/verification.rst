@@ -1208,6 +1208,14 @@ the same jobs). The 32 mutants run unit tests and are estimated at about
 measurement. The whole run is therefore estimated at about 112 minutes,
 within the 120 minutes but far over the half-hour aim.
 
+The release code (commit d155bf2) has 353 simulation tests, 345 coverage
+runs, the same 72 proof jobs and planted faults, and 48 mutants. Its one
+``.ci/run`` in a fresh clone with ``JOBS=4`` on four cores of a machine
+that ran layouts on the other four ended with 821 passed and 0 failed in
+4,601 s (77 minutes): ``make test`` 1,888 s, ``make lint`` 624 s and
+``make elab`` 27 s beside it, ``make coverage`` 1,400 s, ``make formal``
+619 s and ``make mutants`` 694 s. It was not timed on two cores.
+
 The order of the work has little left to gain. ``make test`` took 2,871 s
 of wall time for 5,741 s summed over its tests, so both workers were busy
 almost to the end, and ``make formal`` cannot end before half of its 2,158 s
