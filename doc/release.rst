@@ -388,15 +388,15 @@ row names one.
 
 The Murphi models and the translation cache RTL have not changed since
 release 1.0 (commit e19457b), and ``make model`` passed again at commit
-30689a2. The DMA engine around the cache now serves 11 streams, which the models, with
-their two DMA chunks, do not tell apart. ``make accuracy`` ran at commit
-177deaf. Since that commit git shows no change to
-the decoder model (``dv/model/lgz_model_dec.c``, ``lgz_model_code.c`` and
-the model's internal headers), to the SISO and QPP RTL (``rtl/siso``,
-``rtl/qpp``, ``lgz_core.vh``, ``lgz_qpp.vh`` and ``lgz_siso.vh``) or to the
-study's scripts (``dv/accuracy``). The shared ``lgz_params.vh``, which
-``lgz_siso`` also reads, changed only in job table, scheduler and DMA
-client constants that neither unit uses. The study also compiles the model's job wrapper
+30689a2. The DMA engine around the cache now serves 11 streams, which the
+models, with their two DMA chunks, do not tell apart. ``make accuracy`` ran
+at commit 177deaf. Since that commit git shows no change to the decoder
+model (``dv/model/lgz_model_dec.c``, ``lgz_model_code.c`` and the model's
+internal headers), to the SISO and QPP RTL (``rtl/siso``, ``rtl/qpp``,
+``lgz_core.vh``, ``lgz_qpp.vh`` and ``lgz_siso.vh``) or to the study's
+scripts (``dv/accuracy``). The shared ``lgz_params.vh``, which ``lgz_siso``
+also reads, changed only in job table, scheduler and DMA client constants
+that neither unit uses. The study also compiles the model's job wrapper
 (``dv/model/lgz_model.c``), which changed in its transport-block context,
 bus-error, register and encoder cost code. A study job has no transport
 block, no HARQ image and no memory error, so it takes none of the changed
