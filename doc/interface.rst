@@ -658,55 +658,55 @@ Registers
 Registers are 32 bits. Unused bits read 0. A read or write of an unmapped
 address, or a write to a read-only register, gets PSLVERR.
 
-======  ===============  ====  ==============================================
-offset  name             type  fields
-======  ===============  ====  ==============================================
-0x000   ID               RO    0x4C475A01
-0x004   CAPS             RO    [3:0] work queues (8), [11:8] decoder
-                               pipelines (1 or 2), [16] encoder present
-0x008   STATUS           RO    [0] initialized, [1] command busy
-0x00C   VERSION          RO    [31:16] major (1), [15:0] minor (1)
-0x010   CMD              WO    [1:0] 1 abort, 2 drain, 3 release (unblock);
-                               [2] target
-                               0 row, 1 WQ; [15:8] row or WQ
-0x014   CMD_STATUS       RO    [0] busy, [1] done
-0x018   SALT_PERIOD      RW    [15:0] dispatches per salt rotation, 0 never
-0x01C   ERR_VECTOR       RW    [10:0] error interrupt vector, [31] enable
-0x020   PTAB_ROW         RW    [7:0] row
-0x024   PTAB_PASID       RW    [19:0] PASID, [31] valid
-0x028   PTAB_CTRL        RW    [0] enable, [1] privilege required,
-                               [15:8] opcode mask (bit n allows opcode n),
-                               [23:16] WQ mask
-0x02C   PTAB_QUOTA       RW    [9:0] quota; [25:16] outstanding count (RO)
-0x030   PTAB_CMD         RW    write 1: write the row from the staging
-                               registers; write 2: read it into them;
-                               [8] refused (RO, last write)
-0x100   WQ_CFG(q)        RW    at 0x100 + 16q: [0] enable, [1] engine
-                               (0 decoder, 1 encoder), [15:8] WRR weight
-0x104   WQ_LIMIT(q)      RW    [9:0] descriptor limit, 0 means 512
-0x108   WQ_QUANTUM(q)    RW    [23:0] DRR quantum in engine cycles
-0x10C   WQ_DEPTH(q)      RO    [9:0] queued descriptors, not counting one
-                               held at the dispatch port
-0x200   STAT_ACCEPTED    RW    accepted portal writes
-0x204   STAT_RETRIED     RW    retried well-formed writes
-0x208   STAT_MALFORMED   RW    malformed writes
-0x20C   STAT_DROPPED     RW    dropped non-deferrable writes
-0x210   STAT_COMPLETED   RW    records written
-0x214   STAT_DESC_ERROR  RW    DESC_ERROR records
-0x218   STAT_FAULT       RW    FAULT and BUS_ERROR records
-0x21C   STAT_ABORTED     RW    ABORTED records
-0x220   STAT_HALF_ITERS  RW    half-iterations done
-0x240   STAT_DEC_JOBS(p) RW    at 0x240 + 8p: decode starts taken by the
-                               core of pipeline p (a core can take the
-                               next start while it still ends a job)
-0x244   STAT_DEC_BUSY(p) RW    at 0x244 + 8p: cycles in which pipeline p's
-                               core holds a job, from its decode start to
-                               the end of its output
-0x300   ERRLOG_COUNT     RO    [4:0] entries (up to 16), [31] overflow
-0x304   ERRLOG_HEAD      RO    [7:0] code, [11:8] reason, [14:12] WQ
-0x308   ERRLOG_PASID     RO    [19:0] PASID of the head entry
-0x30C   ERRLOG_POP       WO    any write removes the head entry
-======  ===============  ====  ==============================================
+======  ================  ====  ==============================================
+offset  name              type  fields
+======  ================  ====  ==============================================
+0x000   ID                RO    0x4C475A01
+0x004   CAPS              RO    [3:0] work queues (8), [11:8] decoder
+                                pipelines (1 or 2), [16] encoder present
+0x008   STATUS            RO    [0] initialized, [1] command busy
+0x00C   VERSION           RO    [31:16] major (1), [15:0] minor (1)
+0x010   CMD               WO    [1:0] 1 abort, 2 drain, 3 release (unblock);
+                                [2] target
+                                0 row, 1 WQ; [15:8] row or WQ
+0x014   CMD_STATUS        RO    [0] busy, [1] done
+0x018   SALT_PERIOD       RW    [15:0] dispatches per salt rotation, 0 never
+0x01C   ERR_VECTOR        RW    [10:0] error interrupt vector, [31] enable
+0x020   PTAB_ROW          RW    [7:0] row
+0x024   PTAB_PASID        RW    [19:0] PASID, [31] valid
+0x028   PTAB_CTRL         RW    [0] enable, [1] privilege required,
+                                [15:8] opcode mask (bit n allows opcode n),
+                                [23:16] WQ mask
+0x02C   PTAB_QUOTA        RW    [9:0] quota; [25:16] outstanding count (RO)
+0x030   PTAB_CMD          RW    write 1: write the row from the staging
+                                registers; write 2: read it into them;
+                                [8] refused (RO, last write)
+0x100   WQ_CFG(q)         RW    at 0x100 + 16q: [0] enable, [1] engine
+                                (0 decoder, 1 encoder), [15:8] WRR weight
+0x104   WQ_LIMIT(q)       RW    [9:0] descriptor limit, 0 means 512
+0x108   WQ_QUANTUM(q)     RW    [23:0] DRR quantum in engine cycles
+0x10C   WQ_DEPTH(q)       RO    [9:0] queued descriptors, not counting one
+                                held at the dispatch port
+0x200   STAT_ACCEPTED     RW    accepted portal writes
+0x204   STAT_RETRIED      RW    retried well-formed writes
+0x208   STAT_MALFORMED    RW    malformed writes
+0x20C   STAT_DROPPED      RW    dropped non-deferrable writes
+0x210   STAT_COMPLETED    RW    records written
+0x214   STAT_DESC_ERROR   RW    DESC_ERROR records
+0x218   STAT_FAULT        RW    FAULT and BUS_ERROR records
+0x21C   STAT_ABORTED      RW    ABORTED records
+0x220   STAT_HALF_ITERS   RW    half-iterations done
+0x240   STAT_DEC_JOBS(p)  RW    at 0x240 + 8p: decode starts taken by the
+                                core of pipeline p (a core can take the
+                                next start while it still ends a job)
+0x244   STAT_DEC_BUSY(p)  RW    at 0x244 + 8p: cycles in which pipeline p's
+                                core holds a job, from its decode start to
+                                the end of its output
+0x300   ERRLOG_COUNT      RO    [4:0] entries (up to 16), [31] overflow
+0x304   ERRLOG_HEAD       RO    [7:0] code, [11:8] reason, [14:12] WQ
+0x308   ERRLOG_PASID      RO    [19:0] PASID of the head entry
+0x30C   ERRLOG_POP        WO    any write removes the head entry
+======  ================  ====  ==============================================
 
 Every RW register resets to 0, and ID, CAPS and VERSION are constants.
 ID reads 0x4C475A01 and VERSION reads 0x00010001 (release 1.1) from the
