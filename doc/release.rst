@@ -375,7 +375,7 @@ row names one.
        hold slack >= 0 at both corners, IR drop <= 31 mV at WC, proved
        equal
      - every unit
-     - all but two: ``lgz_enc`` misses WC setup by 60 ps and ``lgz_enc_in`` the IR drop (32.8 mV). Laid out again: ``lgz_csr``, ``lgz_crc``, ``lgz_itc``, ``lgz_atc``, ``lgz_sfq``, ``lgz_dma_walk``, ``lgz_dma``, ``lgz_enc_rm``, ``lgz_job``, ``lgz_rdm`` and ``lgz_enc``; the others keep release 1.0 layouts, their netlists being unchanged
+     - all but three: ``lgz_enc`` misses WC setup by 60 ps, ``lgz_enc_in`` the IR drop (32.8 mV), and the proof of ``lgz_rdm``, which passes its layout report, was not finished at the release. Laid out again: ``lgz_csr``, ``lgz_crc``, ``lgz_itc``, ``lgz_atc``, ``lgz_sfq``, ``lgz_dma_walk``, ``lgz_dma``, ``lgz_enc_rm``, ``lgz_job``, ``lgz_rdm`` and ``lgz_enc``; the others keep release 1.0 layouts, their netlists being unchanged
      - ``make pnr PNR_UNIT=<unit>``
    * - whole-block netlist through reset from unknown values
      - pass
@@ -437,6 +437,12 @@ README lists the same issues with their figures.
        more in the spread core. Every other check of these layouts
        passes, so these are physical margins, not logic faults (Timing,
        Large units and Power grid).
+   * - The equivalence proof of the routed ``lgz_rdm`` of the release RTL
+       had not finished when the release was made.
+     - none
+     - Its layout passes every check of the report. The first layout of
+       the unit, before the setup-cycle change, was not proved either.
+       Its parts, whose RTL is that of release 1.0, are signed off.
    * - The block is laid out unit by unit and part by part, not as one
        layout.
      - none

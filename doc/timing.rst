@@ -680,9 +680,10 @@ density met setup by 162 ps in release 1.0 and missed the IR drop limit.
 After two layouts of ``lgz_enc`` this round, its WC setup miss is listed in
 the README's known issues with the figures of both. The layout of
 ``lgz_rdm`` on the changed RTL (commit dfb02de, the release RTL of the
-unit) meets WC setup with +284 ps and every other check, in 1 hour 37
-minutes of synthesis and flow at 6.5 GB on a shared machine, and is signed
-off.
+unit) meets WC setup with +284 ps and every other check of the report, in
+1 hour 37 minutes of synthesis and flow at 6.5 GB on a shared machine. Its
+equivalence proof (``make pnr-equiv PNR_UNIT=lgz_rdm``) was still running
+when this release was made, so it is not yet signed off.
 
 Slack under 20 ps is thin for a sign-off, because detailed routing and
 extraction move it by that much. In this table fast-corner hold slack is
