@@ -703,6 +703,7 @@ module tb_lgz_fec;
   endfunction
 
   `include "tb_lgz_fec_sb.svh"
+  `include "tb_lgz_fec_trace.svh"
   `include "tb_lgz_fec_tests.svh"
 
 endmodule
