@@ -173,6 +173,13 @@ exits with 0 and prints ``TEST PASSED``. ``+TEST=name`` selects the test,
 ``+JOBS=n`` sets the job count of the random and multi-PASID tests.
 ``+TRACE`` logs every handshake on the memory, translation, interrupt and
 portal response ports, which is where a failing test is read first.
+``+PIPE_TRACE`` prints one ``pipe_trace`` line for each decode job when its
+output ends, with the cycles at which its fill started, its input and HARQ
+read streams opened and delivered their first and last beats, its fold ran,
+its HARQ write was handed to the write tail and answered, and its decode
+was started, loaded into the core, drained and written out. The times of a
+job are taken from the ports of its pipeline, so you can compare the stages
+of two runs line by line. Without the plusarg nothing is printed.
 
 Tests
 -----
@@ -436,9 +443,13 @@ the first has started reading its input.
        the output, and the good job's LLR output and HARQ image must equal
        the model's. Some of the good job's input beats must arrive between
        the bad job's last input beat and its first output write, that is
-       while it decodes. Only the two bank checkers of the QPP unit pass
-       conflicts, from the bad job's first input read to its first output
-       write; every other assertion stays on.
+       while it decodes. With two pipelines, a K=6144 job (W=64, 16
+       half-iterations) and a K=40 job of a third PASID first take both
+       input buffers of pipeline 0, so the bad and the good job must both
+       fill on pipeline 1, and the test fails if they do not. Only the two
+       bank checkers of the QPP unit pass conflicts, from the bad job's
+       first input read to its first output write; every other assertion
+       stays on.
    * - ``rdm_harq_read_fault``
      - K=6144 jobs with HARQ in and out whose HARQ read is denied on its
        first page while the input arrives, the same with an input page

@@ -791,11 +791,58 @@ function automatic bit bank_conflict(int k, int f1, int f2);
   return 0;
 endfunction
 
-// Decode with coefficients that put two lanes in one bank
+// Wait until a pipeline has started a number of decodes since a reading of its statistic
+task automatic wait_pipe_decodes(string test, int pipe, logic [31:0] base, int unsigned count,
+                                 int unsigned limit = 20000);
+  logic [31:0] jobs_now;
+  longint start;
+  start = cycle;
+  do apb.read(12'(REG_STAT_DEC_JOBS + REG_STAT_DEC_STRIDE * pipe), jobs_now);
+  while (jobs_now - base < count && cycle - start < limit);
+  if (jobs_now - base < count)
+    fail($sformatf("%s: pipeline %0d started %0d decodes within %0d cycles, expected %0d", test,
+                   pipe, jobs_now - base, limit, count));
+endtask
+
+// Keep pipeline 0 without a free input buffer for about 3,900 cycles. A K=6144 job with W=64, 16
+// half-iterations and no stop rule decodes there, and a K=40 job of its own flow fills the second
+// buffer behind it. Each job goes to the lower pipeline that can take it, so pipeline 0 takes both.
+task automatic hold_pipe_zero(string test, output int unsigned long_id,
+                              output int unsigned follower);
+  code_t code;
+  logic [31:0] base;
+  apb.read(REG_STAT_DEC_JOBS, base);
+  code = default_code(6144);
+  code.window = 64;
+  code.half_iters = 16;
+  code.stop = STOP_NONE;
+  long_id = submit(PASID_C, 0, code, LLR_RANDOM);
+  wait_pipe_decodes(test, 0, base, 1);
+  code = default_code(40);
+  code.window = 16;
+  code.half_iters = 2;
+  follower = submit(PASID_C, 0, code, LLR_CODEWORD);
+  wait_started(follower);
+  if (!fill_pipe.exists(long_id) || !fill_pipe.exists(follower) || fill_pipe[long_id] != 0 ||
+      fill_pipe[follower] != 0)
+    fail($sformatf("%s: holding jobs %0d and %0d did not both fill on pipeline 0", test, long_id,
+                   follower));
+  $display("[%0d] %s: jobs %0d and %0d hold both input buffers of pipeline 0", cycle, test,
+           long_id, follower);
+endtask
+
+// Decode with coefficients that put two lanes in one bank.
+//
+// The good job of another PASID must fill while the bad job decodes. With one pipeline it fills
+// the second input buffer. With two, both jobs are kept on pipeline 1 by holding pipeline 0 first,
+// because a free pipeline 0 would take the good job and its input would overlap the bad decode
+// only by chance.
 task automatic test_dec_bad_qpp();
   code_t code;
   int unsigned id;
   int unsigned good;
+  int unsigned long_id;
+  int unsigned follower;
   int unsigned overlapped;
   longint input_end;
   longint good_beats[$];
@@ -806,7 +853,9 @@ task automatic test_dec_bad_qpp();
   bring_up();
   add_pasid(PASID_A, 8'h01);
   add_pasid(PASID_B, 8'h01);
+  add_pasid(PASID_C, 8'h01);
   foreach (sizes[n]) begin
+    if (DEC_NUM > 1) hold_pipe_zero("dec_bad_qpp", long_id, follower);
     code = default_code(sizes[n], n == 1 ? 11 : 0);
     code.f1 = f1s[n];
     code.f2 = f2s[n];
@@ -859,6 +908,13 @@ task automatic test_dec_bad_qpp();
     if (overlapped == 0)
       fail($sformatf("dec_bad_qpp: no input of good job %0d arrived while job %0d decoded", good,
                      id));
+    if (DEC_NUM > 1) begin
+      $display("[%0d] dec_bad_qpp: bad job %0d filled on pipeline %0d, good job %0d on pipeline %0d",
+               cycle, id, fill_pipe[id], good, fill_pipe[good]);
+      if (!fill_pipe.exists(id) || !fill_pipe.exists(good) || fill_pipe[good] != fill_pipe[id])
+        fail($sformatf("dec_bad_qpp: good job %0d did not fill on the pipeline of bad job %0d",
+                       good, id));
+    end
     if (!jobs[id].record[0][16+FLAG_QPP_CONFLICT])
       fail($sformatf("dec_bad_qpp: job %0d record has no QPP conflict flag", id));
     else cover_hit("qpp_conflict");
