@@ -703,7 +703,10 @@ module tb_lgz_fec;
   endfunction
 
   `include "tb_lgz_fec_sb.svh"
-  `include "tb_lgz_fec_trace.svh"
   `include "tb_lgz_fec_tests.svh"
+
+  // Keep the trace's processes last, so that the random streams of the processes above stay
+  // those of a build without it
+  `include "tb_lgz_fec_trace.svh"
 
 endmodule

@@ -135,6 +135,7 @@ int unsigned next_job_id = 1;
 int unsigned rec_owner[longint unsigned];
 int unsigned rec_parts_left[int unsigned];
 int unsigned input_owner[longint unsigned];
+int fill_pipe[int unsigned];
 int unsigned page_owner[longint unsigned];
 int unsigned vpage_owner[page_key_t];
 int unsigned record_unaligned_percent;
@@ -146,6 +147,12 @@ int unsigned dec_in_flight;
 int unsigned dec_in_flight_max;
 int unsigned late_records;
 int unsigned row_pasid[int unsigned];
+
+// Find the job whose input starts at an address
+function automatic int unsigned job_of_input(int unsigned pasid, longint unsigned addr);
+  foreach (jobs[id]) if (jobs[id].pasid == pasid && jobs[id].in_va == addr) return id;
+  return 0;
+endfunction
 
 // Record word 0 bits that a test leaves free, by job
 logic [31:0] record_word0_free[int unsigned];

@@ -28,9 +28,6 @@ typedef struct {
   longint out_end;
 } stage_times_t;
 
-// Pipeline that read each job's input, by the address of the input stream
-int fill_pipe[int unsigned];
-
 `ifndef LGZ_GATE
 
 function automatic void show_stage_times(int pipe, int count, int entry, stage_times_t t);
@@ -43,11 +40,6 @@ function automatic void show_stage_times(int pipe, int count, int entry, stage_t
            t.fill_end, t.dec_start, t.core_load, t.drain, t.out_cmd, t.out_last, t.out_end);
 endfunction
 
-// Find the job whose input starts at an address
-function automatic int unsigned job_of_input(int unsigned pasid, longint unsigned addr);
-  foreach (jobs[id]) if (jobs[id].pasid == pasid && jobs[id].in_va == addr) return id;
-  return 0;
-endfunction
 
 localparam int TRACE_JOB_W = 4;
 localparam int TRACE_PASID_W = 20;
