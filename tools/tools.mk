@@ -1,7 +1,11 @@
 # Tool commands for the project's make targets
 
 SIM_CMD ?= poppy sim
-SIM_ARGS ?=
+# Simulate each test on one thread along one path. By default a run starts
+# helper threads that cost more CPU time than they save once every core runs
+# a test: on one core the top-level fault test took 49 s of CPU time by
+# default and 20 s with these options, with the same output.
+SIM_ARGS ?= --threads 1 --repeat
 ELAB_SIM_CMD ?= poppy elab
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
 # Keep each compiled design in a folder, for later runs of the same sources and
