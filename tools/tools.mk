@@ -6,6 +6,8 @@ SIM_CMD ?= poppy sim
 # a test: on one core the top-level fault test took 49 s of CPU time by
 # default and 20 s with these options, with the same output.
 SIM_ARGS ?= --threads 1 --repeat
+# End a mutant's run at its first error, which already decides the kill
+MUTANT_SIM_ARGS ?= --stop-after-errors 1
 ELAB_SIM_CMD ?= poppy elab
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
 # Keep each compiled design in a folder, for later runs of the same sources and
@@ -20,6 +22,7 @@ PNR_EXE ?= /usr/local/bin/laypnr
 
 export SIM_CMD
 export SIM_ARGS
+export MUTANT_SIM_ARGS
 export ELAB_SIM_CMD
 export SIM_RANDOM_INIT
 export SIM_CACHE
