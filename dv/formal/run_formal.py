@@ -12,6 +12,9 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 FORMAL = ROOT / "dv" / "formal"
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+from run_tests import slot  # noqa: E402
+
 TIMES = FORMAL / "times.txt"
 
 
@@ -135,6 +138,11 @@ def write_times(log):
 
 
 def run_sby(sby, task, workdir, cwd, timeout):
+    with slot():
+        return run_sby_held(sby, task, workdir, cwd, timeout)
+
+
+def run_sby_held(sby, task, workdir, cwd, timeout):
     start = time.time()
     workdir.parent.mkdir(parents=True, exist_ok=True)
     log = workdir.parent / (workdir.name + ".log")

@@ -11,13 +11,15 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import shlex
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv/scripts"))
-from run_tests import TIMES, read_durations, read_known, read_tests, test_command  # noqa: E402
+from run_tests import TIMES, read_durations, read_known, read_tests, slot, test_command  # noqa: E402
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 UNITS = ROOT / "dv/mutants/ci_units.txt"
 WAIVED = ROOT / "dv/mutants/waived.txt"
@@ -100,7 +102,7 @@ def prove_equivalent(row, build):
     copied.write_text("\n".join(lines) + "\n")
     log = folder / "sby.log"
     try:
-        with open(log, "w") as handle:
+        with slot(), open(log, "w") as handle:
             subprocess.run(["sby", "-f", "-d", str(folder / "run"), str(copied)], cwd=folder, stdout=handle,
                            stderr=subprocess.STDOUT, timeout=1800)
     except subprocess.TimeoutExpired:
@@ -109,7 +111,23 @@ def prove_equivalent(row, build):
     return proved, f"{'proved' if proved else 'not proved'} equivalent by {job.name} (log {log})"
 
 
-def run(row, build):
+def run(row, build, equivalent=()):
+    """Run one row's test on its mutated copy, and prove a listed survivor equivalent.
+
+    Return the row, a verdict, a detail and the seconds of the test.
+    """
+    with slot():
+        start = time.time()
+        row, verdict, why = run_copy(row, build)
+        seconds = time.time() - start
+    # Prove outside the test's slot, because the proof takes a slot of its own
+    if verdict == "survived" and row["id"] in equivalent:
+        proved, why = prove_equivalent(row, build)
+        verdict = "proved" if proved else "not proved"
+    return row, verdict, why, seconds
+
+
+def run_copy(row, build):
     copy = build / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -136,6 +154,9 @@ def run(row, build):
     command, why = test_command(test)
     if command is None:
         return row, "error", why
+    # Stop at the first error, since one error already kills the mutant
+    if "command" not in test:
+        command += shlex.split(os.environ.get("MUTANT_SIM_ARGS", ""))
     log = copy / "sim.log"
     try:
         with open(log, "w") as handle:
@@ -184,18 +205,18 @@ def main():
 
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, row, build) for row in rows]
+        futures = [pool.submit(run, row, build, equivalent) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, verdict, why = future.result()
-            label = f"{row['id']} {row['file']}:{row['line']} ({row['test']})"
+            row, verdict, why, seconds = future.result()
+            label = f"{row['id']} {row['file']}:{row['line']} ({row['test']}, {seconds:.1f} s)"
             if verdict == "killed":
                 passed += 1
                 print(f"PASS  {label} killed", flush=True)
-            elif verdict == "survived" and row["id"] in equivalent:
-                proved, detail = prove_equivalent(row, build)
+            elif verdict in ("proved", "not proved"):
+                proved = verdict == "proved"
                 passed += proved
                 failed += not proved
-                print(f"{'PASS' if proved else 'FAIL'}  {label} survived, {detail}: {equivalent[row['id']]}",
+                print(f"{'PASS' if proved else 'FAIL'}  {label} survived, {why}: {equivalent[row['id']]}",
                       flush=True)
             elif verdict == "survived" and row["id"] in waived:
                 passed += 1

@@ -5,8 +5,8 @@ cd "$(dirname "$0")/../.."
 mkdir -p build/ci
 total_pass=0
 total_fail=0
-times=()
 ci_start=$(date +%s)
+targets=(lint elab test coverage formal mutants)
 
 # Add the count line of one target's log to the totals
 count() {
@@ -22,52 +22,53 @@ count() {
   total_fail=$((total_fail + $(echo "$line" | sed -E 's/.*: ([0-9]+) passed, ([0-9]+) failed.*/\2/')))
 }
 
-# Start lint and elab beside the tests, because each reads the design on
-# one core and would leave the second core idle
-pids=()
-for target in lint elab; do
+# Give the runners one slot file per job. Every simulation, coverage build, proof
+# and mutant holds a slot while it runs, so the targets can run side by side and
+# a core that one target leaves idle goes to the next.
+jobs=${JOBS:-$(nproc)}
+rm -rf build/ci/slots
+mkdir -p build/ci/slots
+for number in $(seq 1 "$jobs"); do
+  : > "build/ci/slots/slot$number"
+done
+export CI_SLOTS="$PWD/build/ci/slots"
+
+# Start every target at once. Lint and elab read the design on one core each
+# and take no slot.
+declare -A pid_of
+for target in "${targets[@]}"; do
   rm -f "build/ci/$target.seconds"
   (
     start=$(date +%s)
     make --no-print-directory "$target" > "build/ci/$target.log" 2>&1
     echo $(($(date +%s) - start)) > "build/ci/$target.seconds"
   ) &
-  pids+=($!)
+  pid_of[$!]=$target
 done
+echo "ci: started ${targets[*]} side by side on $jobs slots, logs in build/ci"
 
-# Run the tests while lint and elab finish
-echo "=== make test"
-start=$(date +%s)
-make --no-print-directory test 2>&1 | tee build/ci/test.log
-seconds=$(($(date +%s) - start))
-echo "time: test $seconds s"
-times+=("test $seconds s")
-count test
-
-# Report lint and elab
-wait "${pids[@]}"
-for target in lint elab; do
-  echo "=== make $target (beside make test)"
-  cat "build/ci/$target.log"
+# Print each target's log as it finishes
+times=()
+while [ ${#pid_of[@]} -gt 0 ]; do
+  finished=""
+  wait -n -p finished "${!pid_of[@]}"
+  [ -n "$finished" ] || break
+  target=${pid_of[$finished]}
+  unset "pid_of[$finished]"
   seconds=$(cat "build/ci/$target.seconds" 2> /dev/null || echo "?")
-  echo "time: $target $seconds s, beside make test"
-  times+=("$target $seconds s, beside make test")
-  count "$target"
-done
-
-# Run the remaining targets one after another
-for target in coverage formal mutants; do
-  echo "=== make $target"
-  start=$(date +%s)
-  make --no-print-directory "$target" 2>&1 | tee "build/ci/$target.log"
-  seconds=$(($(date +%s) - start))
+  echo "=== make $target ($seconds s from the start of the run)"
+  cat "build/ci/$target.log"
   echo "time: $target $seconds s"
   times+=("$target $seconds s")
   count "$target"
 done
+for target in "${pid_of[@]}"; do
+  echo "$target: not waited for, counted as one failure"
+  total_fail=$((total_fail + 1))
+done
 
 # Report the time of each target
-for entry in "${times[@]}"; do echo "time: $entry"; done
+for entry in "${times[@]}"; do echo "time: $entry, side by side"; done
 echo "time: all targets $(($(date +%s) - ci_start)) s"
 echo "$total_pass passed, $total_fail failed"
 [ "$total_fail" -eq 0 ]

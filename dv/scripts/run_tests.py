@@ -3,6 +3,8 @@
 
 import argparse
 import concurrent.futures
+import contextlib
+import fcntl
 import os
 import pathlib
 import re
@@ -13,6 +15,39 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TIMES = ROOT / "dv/scripts/test_times.txt"
+
+
+@contextlib.contextmanager
+def slot():
+    """Hold one of the slots that CI_SLOTS shares between the runners of one CI run.
+
+    CI_SLOTS names a folder of slot files, one per core. Each runner takes a slot for
+    every simulation, build or proof, so that runners started side by side keep the
+    cores full without running more jobs at once than there are slots. Without
+    CI_SLOTS a runner is limited by its own job count alone.
+    """
+    folder = os.environ.get("CI_SLOTS", "")
+    if not folder:
+        yield
+        return
+    files = sorted(pathlib.Path(folder).glob("slot*"))
+    if not files:
+        raise SystemExit(f"CI_SLOTS={folder} holds no slot files")
+    while True:
+        for path in files:
+            handle = open(path, "a")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except BlockingIOError:
+                handle.close()
+                continue
+            try:
+                yield
+            finally:
+                fcntl.flock(handle, fcntl.LOCK_UN)
+                handle.close()
+            return
+        time.sleep(0.2)
 
 
 def read_tests(paths):
@@ -159,6 +194,11 @@ def run_one(test, build, timeout, cache=None):
     if command is None:
         return test, False, why, 0.0
     log = folder / "run.log"
+    with slot():
+        return finish_one(test, command, log, timeout)
+
+
+def finish_one(test, command, log, timeout):
     start = time.time()
     try:
         with open(log, "w") as handle:
