@@ -797,7 +797,8 @@ Line and branch coverage
 ------------------------
 
 ``make coverage`` runs every registered testbench test (unit, bus-model,
-memory-path, random-initial-state and top-level) in a Verilator build with
+memory-path, random-initial-state and top-level) but those listed under Runs
+left out of coverage below, in a Verilator build with
 line, branch and user coverage and assertions on, merges the passing runs and
 checks each Verilog file of the shipped build (``rtl/lgz_fec.f``) against
 90% of its lines and 90% of its branches. It runs in ``make ci`` between
@@ -891,6 +892,24 @@ sign-extended 8-bit value cannot reach, and the zero that the flop builds of
 the RAM wrappers return for a read past the last row. That read is asserted
 never to happen (``lgz_ram_1r1w_chk``, ``lgz_ram_sp_chk``), and the zero only
 gives the netlist a defined value for the equivalence proof.
+
+Runs left out of coverage
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A run may be left out of ``make coverage`` only when a coverage run of every
+test (``make coverage-all``) shows that it hits no line, branch or cover
+point that the kept runs miss. ``make coverage-all`` runs the left-out tests
+too, and ``dv/coverage/coverage_gain.py`` then prints for each of them what
+it adds beyond the kept runs, and fails if any adds something. With
+``--propose SECONDS`` it suggests a new list, taking the longest runs
+first, and with ``--write`` it writes that list to
+``dv/coverage/left_out.txt`` (``test | reason``). Every test that is not in
+that file runs in ``make coverage``, so a new test is measured until it is
+listed. ``make coverage`` fails when the file names a test that is not
+registered, or when the file and the table below do not name the same
+tests.
+
+No run is left out yet.
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~

@@ -17,12 +17,14 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "scripts"))
-from run_tests import TIMES, read_durations, read_known  # noqa: E402
+from run_tests import TIMES, read_durations, read_known, slot  # noqa: E402
 
 TARGET = 90.0
 TOP_BENCH = "tb_lgz_fec"
 PLAN = ROOT / "doc" / "verification.rst"
 RTL_LIST = ROOT / "rtl" / "lgz_fec.f"
+LEFT_OUT = ROOT / "dv" / "coverage" / "left_out.txt"
+LEFT_OUT_HEADING = "Runs left out of coverage"
 
 
 def read_tests(names):
@@ -37,6 +39,40 @@ def read_tests(names):
             tests.append({"name": words[0], "filelist": words[1], "top": words[2], "seed": words[3],
                           "args": words[4:]})
     return tests
+
+
+def read_left_out(path):
+    """Tests that make coverage does not run, each with its reason."""
+    entries = {}
+    if not path.exists():
+        return entries
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        fields = [field.strip() for field in text.split(" | ")]
+        if len(fields) != 2 or not fields[0] or not fields[1]:
+            raise SystemExit(f"{path}:{number}: expected 'test | reason'")
+        entries[fields[0]] = fields[1]
+    return entries
+
+
+def plan_left_out():
+    """Test names of the plan's section on the runs left out of coverage, or None without it."""
+    lines = PLAN.read_text().splitlines()
+    for index, line in enumerate(lines[:-1]):
+        if line.strip() == LEFT_OUT_HEADING and set(lines[index + 1].strip()) <= {"~", "-", "="}:
+            names = set()
+            for position in range(index + 2, len(lines)):
+                text = lines[position]
+                following = lines[position + 1].strip() if position + 1 < len(lines) else ""
+                if text.strip() and len(following) >= 3 and set(following) <= {"~", "-", "=", "^"}:
+                    break
+                match = re.match(r"^\s+\* - ``(\w+)``", text)
+                if match:
+                    names.add(match.group(1))
+            return names
+    return None
 
 
 def read_names(path):
@@ -166,6 +202,12 @@ def run(test, folder, timeout):
     return passed, status, time.time() - start, data
 
 
+def held(function, *args):
+    """Call a build or run once it holds a slot of the CI run."""
+    with slot():
+        return function(*args)
+
+
 def parse_point(key):
     fields = {}
     for item in key.split("\x01"):
@@ -282,6 +324,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one run in seconds")
     parser.add_argument("--add", action="append", default=[], help="merge the passing runs of another coverage folder")
     parser.add_argument("--report-only", action="store_true", help="build and run nothing, only merge and report")
+    parser.add_argument("--all", action="store_true", help="run the tests of dv/coverage/left_out.txt too")
     args = parser.parse_args()
     folder = pathlib.Path(args.build).resolve()
     folder.mkdir(parents=True, exist_ok=True)
@@ -293,12 +336,34 @@ def main():
     names = read_names(pathlib.Path(args.tests)) if args.tests else []
     tests = [] if args.report_only else read_tests(set(names))
     missing = sorted(set(names) - {test["name"] for test in tests})
-    benches = sorted({(test["filelist"], test["top"]) for test in tests})
-    print(f"coverage: {len(tests)} tests on {len(benches)} testbenches, {args.jobs} jobs", flush=True)
     failures = 0
     for name in missing:
         print(f"FAIL  {name}: not registered", flush=True)
         failures += 1
+
+    # Leave out the runs that the plan lists as adding no coverage. Every other registered
+    # test runs, so a new test is measured until it is listed.
+    left_out = read_left_out(LEFT_OUT)
+    if not names and not args.all and not args.report_only:
+        registered = {test["name"] for test in read_tests(set())}
+        for name in sorted(set(left_out) - registered):
+            print(f"FAIL  {name}: listed in {LEFT_OUT.relative_to(ROOT)} but not a registered testbench test",
+                  flush=True)
+            failures += 1
+        listed = plan_left_out()
+        if listed is None:
+            print(f"FAIL  the verification plan has no section '{LEFT_OUT_HEADING}'", flush=True)
+            failures += 1
+        else:
+            for name in sorted(set(left_out) ^ listed):
+                where = "the plan" if name in listed else LEFT_OUT.relative_to(ROOT)
+                print(f"FAIL  {name}: left out of coverage only by {where}", flush=True)
+                failures += 1
+        tests = [test for test in tests if test["name"] not in left_out]
+        print(f"coverage: {len(left_out)} tests left out by {LEFT_OUT.relative_to(ROOT)}, "
+              f"because their runs add no line, branch or cover point", flush=True)
+    benches = sorted({(test["filelist"], test["top"]) for test in tests})
+    print(f"coverage: {len(tests)} tests on {len(benches)} testbenches, {args.jobs} jobs", flush=True)
 
     # Build the top level first and start each testbench's tests as soon as it is built. Tests
     # go longest first by the times of the last run, so the long top-level runs start early.
@@ -327,10 +392,10 @@ def main():
                     filelist, top, bench = item
                     # Keep each build's compile jobs within the jobs given to the target
                     threads = min(args.top_threads if top == TOP_BENCH else args.threads, max(1, args.jobs))
-                    running[pool.submit(build, filelist, top, bench, threads, args.opt_fast, args.opt_slow)] = (kind, item)
+                    running[pool.submit(held, build, filelist, top, bench, threads, args.opt_fast, args.opt_slow)] = (kind, item)
                 else:
                     test, bench = item
-                    running[pool.submit(run, test, bench, args.timeout)] = (kind, item)
+                    running[pool.submit(held, run, test, bench, args.timeout)] = (kind, item)
             finished, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in finished:
                 kind, item = running.pop(future)
