@@ -1,11 +1,9 @@
 # Tool commands for the project's make targets
 
 SIM_CMD ?= poppy sim
-# Simulate each test on one thread along one path. By default a run starts
-# helper threads that cost more CPU time than they save once every core runs
-# a test: on one core the top-level fault test took 49 s of CPU time by
-# default and 20 s with these options, with the same output.
-SIM_ARGS ?= --threads 1 --repeat
+# Keep the simulator's own threads. With --threads 1 --repeat each test ran on
+# one core, and the top-level tests took 20% longer in a two-core CI run.
+SIM_ARGS ?=
 # End a mutant's run at its first error, which already decides the kill
 MUTANT_SIM_ARGS ?= --stop-after-errors 1
 ELAB_SIM_CMD ?= poppy elab
