@@ -21,10 +21,8 @@ TIMES = ROOT / "dv/scripts/test_times.txt"
 def slot():
     """Hold one of the slots that CI_SLOTS shares between the runners of one CI run.
 
-    CI_SLOTS names a folder of slot files, one per core. Each runner takes a slot for
-    every simulation, build or proof, so that runners started side by side keep the
-    cores full without running more jobs at once than there are slots. Without
-    CI_SLOTS a runner is limited by its own job count alone.
+    CI_SLOTS names a folder of slot files, one per job. Without it a runner is limited
+    by its own job count alone.
     """
     folder = os.environ.get("CI_SLOTS", "")
     if not folder:
@@ -33,21 +31,31 @@ def slot():
     files = sorted(pathlib.Path(folder).glob("slot*"))
     if not files:
         raise SystemExit(f"CI_SLOTS={folder} holds no slot files")
-    while True:
-        for path in files:
-            handle = open(path, "a")
-            try:
-                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
-            except BlockingIOError:
-                handle.close()
-                continue
-            try:
-                yield
-            finally:
-                fcntl.flock(handle, fcntl.LOCK_UN)
-                handle.close()
-            return
-        time.sleep(0.2)
+
+    # Wait in line for the queue lock, and only then look for a free slot. Without the
+    # line, a runner that frees a slot takes it again at once, and a runner that polls
+    # may wait until every other target has ended.
+    held = None
+    with open(pathlib.Path(folder) / "queue", "a") as queue:
+        fcntl.flock(queue, fcntl.LOCK_EX)
+        while held is None:
+            for path in files:
+                handle = open(path, "a")
+                try:
+                    fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                except BlockingIOError:
+                    handle.close()
+                    continue
+                held = handle
+                break
+            else:
+                time.sleep(0.1)
+        fcntl.flock(queue, fcntl.LOCK_UN)
+    try:
+        yield
+    finally:
+        fcntl.flock(held, fcntl.LOCK_UN)
+        held.close()
 
 
 def read_tests(paths):
