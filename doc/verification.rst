@@ -801,8 +801,8 @@ memory-path, random-initial-state and top-level) but those listed under Runs
 left out of coverage below, in a Verilator build with
 line, branch and user coverage and assertions on, merges the passing runs and
 checks each Verilog file of the shipped build (``rtl/lgz_fec.f``) against
-90% of its lines and 90% of its branches. It runs in ``make ci`` between
-``make elab`` and ``make formal``. The report ``build/coverage/report.txt``
+90% of its lines and 90% of its branches. It runs in ``make ci`` beside the
+other targets. The report ``build/coverage/report.txt``
 gives one row per file, the cover points below with their counts, and every
 missed line and branch.
 
@@ -909,7 +909,73 @@ listed. ``make coverage`` fails when the file names a test that is not
 registered, or when the file and the table below do not name the same
 tests.
 
-No run is left out yet.
+The list was chosen from a coverage run of the 100 top-level tests of
+``dv/tests/top.tests`` and ``dv/tests/init.tests`` on commit 95ce7e7 (the
+coverage build is the same on later commits), made with
+``run_coverage.py --tests`` and read when 37 runs had passed. From those
+runs, ``coverage_gain.py --propose 100`` left out, longest first, each run of
+100 s or more whose lines, branches and cover points all lie in the runs
+still kept. Each run below was thus compared only with the kept top-level
+runs, and every unit run and every top-level run not yet measured stays in
+``make coverage``, so the kept set only grows. No left-out run adds a line,
+branch or cover point, so the merged figures and the per-file verdicts of
+``make coverage`` are those of all the runs. The seconds are those of that
+run, on a machine loaded with other work. ``throughput_host_latency``, a
+known issue, is not a candidate and keeps its treatment. A whole ``make
+coverage-all`` was not run, so the unit runs were not examined.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - test
+     - coverage run
+     - lines, branches and cover points its run hits, each also hit by a kept run
+   * - ``enc_cost_share``
+     - 673 s
+     - 1848 lines, 1236 branches, 7 cover points
+   * - ``throughput_dual_host_latency``
+     - 247 s
+     - 1926 lines, 1407 branches, 6 cover points
+   * - ``throughput``
+     - 235 s
+     - 1922 lines, 1407 branches, 6 cover points
+   * - ``throughput_write_at_b``
+     - 230 s
+     - 1922 lines, 1407 branches, 6 cover points
+   * - ``throughput_overlap``
+     - 220 s
+     - 1923 lines, 1402 branches, 6 cover points
+   * - ``throughput_dual_overlap``
+     - 215 s
+     - 1927 lines, 1402 branches, 6 cover points
+   * - ``throughput_dual``
+     - 208 s
+     - 1926 lines, 1407 branches, 6 cover points
+   * - ``harq_pair_host_latency``
+     - 197 s
+     - 1939 lines, 1450 branches, 10 cover points
+   * - ``harq_pair_write_at_b``
+     - 190 s
+     - 1944 lines, 1452 branches, 10 cover points
+   * - ``random_2``
+     - 179 s
+     - 1967 lines, 1485 branches, 21 cover points
+   * - ``throughput_dec1``
+     - 149 s
+     - 1922 lines, 1405 branches, 6 cover points
+   * - ``table_full``
+     - 142 s
+     - 2141 lines, 1585 branches, 11 cover points
+   * - ``throughput_host_latency_dec1``
+     - 140 s
+     - 1922 lines, 1407 branches, 6 cover points
+   * - ``tb_abort_queued``
+     - 125 s
+     - 1974 lines, 1471 branches, 12 cover points
+   * - ``encode_throughput``
+     - 120 s
+     - 1813 lines, 1199 branches, 4 cover points
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~
@@ -1115,159 +1181,141 @@ CI time
 -------
 
 ``.ci/run`` runs ``make ci``, which must end within 120 minutes on a CI
-machine with two cores. You measure it on two cores of a larger machine in a
-fresh clone with::
+machine with two cores, and should end within 75 minutes. You measure it on
+two cores of a larger machine in a fresh clone with::
 
    env JOBS=2 HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run
 
 Set ``JOBS`` as shown, because ``make`` takes its default from ``nproc``,
-which ``taskset`` does not change. ``make test``, ``make coverage`` and ``make
-mutants`` then run two jobs at once, no coverage build gets more than two
-compile jobs, and ``make formal`` runs two proof jobs at once. The times are
-those that ``dv/scripts/ci.sh`` prints for each target, measured on this
-machine's cores 0 and 1 while its other work was kept off them.
+which ``taskset`` does not change.
+
+Layout of the run
+~~~~~~~~~~~~~~~~~
+
+``dv/scripts/ci.sh`` starts ``make lint``, ``make elab``, ``make test``,
+``make coverage``, ``make formal`` and ``make mutants`` at once and prints
+each target's log when that target ends, with its time from the start of
+the run. The four runners share ``JOBS`` slots, the files of
+``build/ci/slots`` that ``CI_SLOTS`` names. Each simulation, coverage
+build, proof, planted fault and mutant holds a slot while it runs, so no
+more than ``JOBS`` of them run at once, and a core that one target leaves
+idle goes to another. A runner waits in line for a slot, so the targets
+take turns. Lint and elab read the design once each and take no slot. A
+target started on its own, outside ``make ci``, is limited by its own job
+count alone, as before.
+
+A mutant's simulation ends at its first error (``MUTANT_SIM_ARGS`` in
+``tools/tools.mk``), since one error already kills it. M41, whose FIFO
+checkers report in every cycle, took 196 s before and 1 s in the run
+below. The proofs of equivalent mutants run in the workers beside the
+other rows instead of one after another at the end.
+
+Measured run
+~~~~~~~~~~~~
+
+One ``.ci/run`` of a fresh clone of commit 95ce7e7 ran on cores 0 and 1,
+with the command above, while other work ran on the machine's other six
+cores. That commit had two weaknesses that later commits remove. It ran the
+simulator with ``--threads 1 --repeat``, which kept each test on
+one core but made the top-level tests slower: the first 22 of them took
+2,806 s against 2,340 s in the run of commit 0f49221 below, 20% more, so
+``tools/tools.mk`` keeps the simulator's default threads again. Its slots
+were taken by polling, so a runner that freed a slot took it again at
+once, and the other runners waited: ``make test`` had ended 9 tests after 56
+minutes, and the top-level coverage build had not started after 70.
+The slots are now handed out in turn. ``make coverage`` ran every test,
+because no run was yet listed as left out.
+
+At the time of writing the run had not ended. The table gives each
+target's state after 105 minutes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 30 20 50
 
    * - target
-     - three proof jobs, four compile jobs
-     - two proof jobs, two compile jobs
-     - release code
-   * - ``make lint``
-     - 21 s
-     - 24 s
-     - 23 s
-   * - ``make test``
-     - 932 s
-     - 748 s
-     - 691 s
-   * - ``make elab``
-     - 1 s
-     - 2 s
-     - 1 s
-   * - ``make coverage``
-     - 727 s
-     - 573 s
-     - 601 s
-   * - ``make formal``
-     - 325 s
-     - 274 s
-     - 390 s
-   * - ``make mutants``
-     - 179 s
-     - 183 s
-     - 167 s
-   * - ``make ci``
-     - 2,185 s (36.4 min)
-     - 1,804 s (30.1 min)
-     - 1,873 s (31.2 min)
-
-The first run was made before ``make formal`` and the coverage builds were
-held to ``JOBS``, and both of the first two passed all 622 checks. ``make
-test`` is the same in both and took 20% less time in the second, so most of
-the difference between them is the machine's variation from run to run,
-not a gain of the job limits. The third run is the code of release 1.0 with
-its larger proofs of the job table, the walker and the scheduler, and
-counted 652 passed and 1 failed: ``reg_reset_values`` failed in the
-coverage build on a race of the scoreboard at a reset, which was fixed
-after it (the same test passes in both builds since). All three runs are
-far within the 120 minutes, and above the half-hour aim of CI.
-
-The code with two decoder pipelines (commit a07bede) was run once with
-``JOBS=6`` on eight cores while other work shared the machine. It counted
-335 tests passed and 1 failed in ``make test`` and 328 passed and 4 failed
-in ``make coverage`` (the failures and their fixes are in the README's
-known issues), and passed ``make lint``, ``make elab`` and ``make formal``
-(72 checks). That run was not on two cores, so it does not stand in for
-the figures above.
-
-Release 1.1 code on two cores
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The suite has grown to 338 simulation tests, 333 coverage runs on 18
-testbenches, 72 proof jobs and planted faults, and 32 mutants. The table
-gives one ``.ci/run`` of a fresh clone of commit 0f49221 on cores 0 and 1,
-measured as above. ``make lint`` and ``make elab`` ran beside ``make test``
-(see below), so their times overlap it and are not added to the total.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - target
-     - time
+     - ended after
      - result
-   * - ``make test``
-     - 2,871 s
-     - 336 passed, 0 failed, 2 failing tests named as known issues
-   * - ``make lint``, beside ``make test``
-     - 391 s
+   * - ``make lint``
+     - 254 s
      - 4 passed, 0 failed
-   * - ``make elab``, beside ``make test``
-     - 20 s
+   * - ``make elab``
+     - 15 s
      - 1 passed, 0 failed
-   * - ``make coverage``
-     - 2,547 s
-     - 331 passed, 0 failed
-   * - ``make formal``
-     - not finished when the table was filled in
-     - not counted
    * - ``make mutants``
-     - not finished when the table was filled in
-     - not counted
+     - 4,192 s
+     - 47 passed, 0 failed, and M50 survived as a known issue. M28 waited
+       about 55 minutes for a slot.
+   * - ``make formal``
+     - 5,684 s
+     - 72 passed, 0 failed
+   * - ``make test``
+     - not ended
+     - 142 passed, 0 failed and 1 known issue of 353 tests
+   * - ``make coverage``
+     - not ended
+     - 17 of 18 builds and 260 of 347 runs passed, 0 failed. The
+       top-level build had not started.
 
-``make test`` and ``make coverage`` together took 5,418 s (90.3 minutes),
-and ``make formal`` started about 90 minutes after ``.ci/run`` began.
-``make formal`` alone on the same cores took 1,080 s with 72 passed
-(``make formal JOBS=2`` on commit 30689a2, with the earlier job order and
-the same jobs). The 32 mutants run unit tests and are estimated at about
-200 s from the release 1.0 figures above, which is an estimate and not a
-measurement. The whole run is therefore estimated at about 112 minutes,
-within the 120 minutes but far over the half-hour aim.
+Earlier runs on two cores, with the targets one after another: release 1.0
+took 31 minutes. Commit 0f49221 took 2,871 s in ``make test`` and 2,547 s
+in ``make coverage``, and ``make formal`` took 1,080 s alone (commit
+30689a2), which with the mutants gave an estimate of about 112 minutes.
 
-The release code (commit d155bf2) has 353 simulation tests, 345 coverage
-runs, the same 72 proof jobs and planted faults, and 48 mutants. Its one
-``.ci/run`` in a fresh clone with ``JOBS=4`` on four cores of a machine
-that ran layouts on the other four ended with 821 passed and 0 failed in
-4,601 s (77 minutes): ``make test`` 1,888 s, ``make lint`` 624 s and
-``make elab`` 27 s beside it, ``make coverage`` 1,400 s, ``make formal``
-619 s and ``make mutants`` 694 s. It was not timed on two cores.
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
 
-The order of the work has little left to gain. ``make test`` took 2,871 s
-of wall time for 5,741 s summed over its tests, so both workers were busy
-almost to the end, and ``make formal`` cannot end before half of its 2,158 s
-summed. The time comes from the work itself.
+The run cannot end before the work of its slots, divided by the two cores,
+is done. Summed over the items, from the runs above and
+``dv/formal/times.txt``, that work is:
 
-Most of the time is simulation, and the simulator spends it simulating,
-not compiling. The top-level testbench compiles and reaches time 0 in about
-3 s of CPU time, against 19 to 156 s for a whole top-level test, and in the
-run above the 86 passing top-level tests took 4,928 of the 5,606 s summed
-over the passing tests. ``make test`` keeps each compiled design in
-``build/sim_cache``, but the simulator does not keep a design that loads C
-through DPI, which leaves out the top-level testbench and most unit
-testbenches. For the scheduler testbench the cache cut a run from 0.43 s
-to 0.06 s. Running many tests through one compilation of the top-level
-testbench saved nothing, because each run still took as long as a run of
-its own. In ``make coverage`` the 18 builds took 2,781 s of CPU time and
-the 333 runs 2,172 s summed. The proof jobs and planted faults take
-2,158 s summed (``dv/formal/times.txt``).
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
 
-Each runner starts its longest work first, so that the last jobs to finish
-are short ones. ``make test`` and ``make formal`` take each item's time
-from their build folder's last run, and on a first run from the committed
-tables ``dv/scripts/test_times.txt`` and ``dv/formal/times.txt``. You
-rewrite a table from the log of a whole run with ``python3
-dv/scripts/run_tests.py --times-from build/ci/test.log`` or ``python3
-dv/formal/run_formal.py --times-from build/ci/formal.log``. A test or job
-missing from both is placed by the mean time of its testbench, or else by
-the size of its file list. ``make coverage`` and ``make mutants`` order
-their runs by the test table. The order sets only when each item starts,
-so every test, proof and mutant still runs and is counted as before.
-``dv/scripts/ci.sh`` starts ``make lint`` and ``make elab`` beside ``make
-test``, because each of them runs on one core, and prints their results
-after those of the tests.
+   * - work
+     - seconds of one core
+     - source
+   * - ``make test``, 353 tests
+     - about 5,700
+     - commit 0f49221, 5,741 s summed
+   * - ``make coverage``, 18 builds
+     - about 2,200
+     - 1,750 s of CPU time for 17 builds in the run above, and about
+       450 s for the top-level build
+   * - ``make coverage``, 347 runs
+     - about 2,200
+     - commit 0f49221, 2,172 s summed
+   * - ``make formal``, 26 proofs and 46 planted faults
+     - 2,158
+     - ``dv/formal/times.txt``
+   * - ``make mutants``, 48 rows and 6 proofs
+     - about 1,340
+     - 334 s of rows and 1,006 s of proofs in the run above
+
+That is about 13,600 s, or 113 minutes on two cores, before lint and elab.
+Laying the targets side by side takes away only the idle cores at the end
+of each target. To end under 75 minutes, the run must lose about 4,600 s
+of this work, and to keep room for the tests of release 1.2, which may add
+about 20 top-level tests, under 55 minutes about 7,000 s.
+
+Two other means were measured and gave little. A prebuilt shared library of
+the C model, loaded with ``-sv_lib``, did not let the simulator keep the
+top-level design in its cache (the cache folder stayed empty), and that
+design compiles and reaches time 0 in about 3 s, so a cache could save at
+most about 5 minutes. With ``--threads 1 --repeat``, the top-level test
+``harq_pair_write_at_b`` took 110 to 120 s of CPU time in every thread
+setting, on a loaded machine.
+
+Leaving runs out of ``make coverage`` (see Runs left out of coverage) is
+the largest saving left in the scripts. The 15 runs listed there took
+3,269 s of the 5,310 s of the 37 top-level coverage runs read, on a loaded
+machine. They were listed after the run above and are not in its figures.
+A testbench whose every run is left out is no longer built. Even if half
+of the coverage runs and builds were left out, the work would be about
+11,400 s, or 95 minutes on two cores, because ``make test`` alone is about
+48 minutes of work and ``make formal`` 18. The 75-minute aim needs less simulation work per
+top-level test or fewer such tests, shorter proofs, or a second machine.
 
 Not yet covered
 ---------------

@@ -56,6 +56,7 @@ def main():
                         help="propose a new list: leave out, longest first, each run of at least SECONDS "
                              "that adds nothing beyond the runs still kept")
     parser.add_argument("--write", action="store_true", help="write the proposed list to left_out.txt")
+    parser.add_argument("--table", action="store_true", help="print the list as a table for the verification plan")
     args = parser.parse_args()
     folder = pathlib.Path(args.build).resolve()
 
@@ -117,6 +118,12 @@ def main():
     print(f"coverage_gain: {len(left_out)} runs left out, {saved:.0f} of {total:.0f} s of runs; "
           f"testbenches no longer built: {', '.join(dropped) or 'none'}")
     print(f"coverage_gain: {adding} left-out runs add coverage, {len(everything - kept)} points lost")
+    if args.table:
+        print("\n.. list-table::\n   :header-rows: 1\n   :widths: 30 14 56\n")
+        print("   * - test\n     - coverage run\n     - what its run hits")
+        for name in sorted(left_out, key=lambda n: -seconds.get(n, 0.0)):
+            print(f"   * - ``{name}``\n     - {seconds.get(name, 0.0):.0f} s\n     - {describe(runs[name])}, "
+                  f"each also hit by a kept run")
     if args.write:
         header = ("# Tests that make coverage does not run: test | reason. Written by dv/coverage/coverage_gain.py\n"
                   "# --propose from a coverage run of every test (make coverage-all); the verification plan\n"
