@@ -1181,7 +1181,8 @@ CI time
 -------
 
 ``.ci/run`` runs ``make ci``, which must end within 120 minutes on a CI
-machine with two cores, and should end within 75 minutes. You measure it on
+machine with two cores. CI aims at half an hour, and the present goal is
+75 minutes, with room for the tests of release 1.2. You measure it on
 two cores of a larger machine in a fresh clone with::
 
    env JOBS=2 HOME=$(mktemp -d) taskset -c 0,1 bash .ci/run
@@ -1278,7 +1279,7 @@ is done. Summed over the items, from the runs above and
      - source
    * - ``make test``, 353 tests
      - about 5,700
-     - commit 0f49221, 5,741 s summed
+     - 5,741 s summed over the 338 tests of commit 0f49221
    * - ``make coverage``, 18 builds
      - about 2,200
      - 1,750 s of CPU time for 17 builds in the run above, and about
@@ -1302,10 +1303,11 @@ about 20 top-level tests, under 55 minutes about 7,000 s.
 Two other means were measured and gave little. A prebuilt shared library of
 the C model, loaded with ``-sv_lib``, did not let the simulator keep the
 top-level design in its cache (the cache folder stayed empty), and that
-design compiles and reaches time 0 in about 3 s, so a cache could save at
-most about 5 minutes. With ``--threads 1 --repeat``, the top-level test
-``harq_pair_write_at_b`` took 110 to 120 s of CPU time in every thread
-setting, on a loaded machine.
+design compiles and reaches time 0 in about 3 s, so a cache could save
+about 2 minutes of the run at most. The top-level test
+``harq_pair_write_at_b`` took 110 to 120 s of CPU time with the default
+threads, with ``--threads 1`` and with ``--threads 1 --repeat``, on a loaded
+machine.
 
 Leaving runs out of ``make coverage`` (see Runs left out of coverage) is
 the largest saving left in the scripts. The 15 runs listed there took
@@ -1314,8 +1316,9 @@ machine. They were listed after the run above and are not in its figures.
 A testbench whose every run is left out is no longer built. Even if half
 of the coverage runs and builds were left out, the work would be about
 11,400 s, or 95 minutes on two cores, because ``make test`` alone is about
-48 minutes of work and ``make formal`` 18. The 75-minute aim needs less simulation work per
-top-level test or fewer such tests, shorter proofs, or a second machine.
+48 minutes of work and ``make formal`` 18. The 75-minute goal needs less
+simulation work per top-level test or fewer such tests, shorter proofs, or
+a second machine.
 
 Not yet covered
 ---------------
