@@ -1227,8 +1227,8 @@ minutes, and the top-level coverage build had not started after 70.
 The slots are now handed out in turn. ``make coverage`` ran every test,
 because no run was yet listed as left out.
 
-At the time of writing the run had not ended. The table gives each
-target's state after 105 minutes.
+The run had not ended when this was written. The table gives each
+target's state after 120 minutes, which is already over CI's limit.
 
 .. list-table::
    :header-rows: 1
@@ -1252,11 +1252,12 @@ target's state after 105 minutes.
      - 72 passed, 0 failed
    * - ``make test``
      - not ended
-     - 142 passed, 0 failed and 1 known issue of 353 tests
+     - 337 passed, 0 failed and 1 known issue of 353 tests
    * - ``make coverage``
      - not ended
-     - 17 of 18 builds and 260 of 347 runs passed, 0 failed. The
-       top-level build had not started.
+     - 18 builds and 272 of 347 runs passed, 0 failed, and
+       ``throughput_host_latency`` failed as a known issue. The top-level
+       build had just ended and its runs had started.
 
 Earlier runs on two cores, with the targets one after another: release 1.0
 took 31 minutes. Commit 0f49221 took 2,871 s in ``make test`` and 2,547 s
@@ -1281,9 +1282,9 @@ is done. Summed over the items, from the runs above and
      - about 5,700
      - 5,741 s summed over the 338 tests of commit 0f49221
    * - ``make coverage``, 18 builds
-     - about 2,200
-     - 1,750 s of CPU time for 17 builds in the run above, and about
-       450 s for the top-level build
+     - 2,428
+     - CPU time of the builds in the run above, 678 s of them for the
+       top-level build
    * - ``make coverage``, 347 runs
      - about 2,200
      - commit 0f49221, 2,172 s summed
@@ -1294,11 +1295,11 @@ is done. Summed over the items, from the runs above and
      - about 1,340
      - 334 s of rows and 1,006 s of proofs in the run above
 
-That is about 13,600 s, or 113 minutes on two cores, before lint and elab.
+That is about 13,800 s, or 115 minutes on two cores, before lint and elab.
 Laying the targets side by side takes away only the idle cores at the end
-of each target. To end under 75 minutes, the run must lose about 4,600 s
+of each target. To end under 75 minutes, the run must lose about 4,800 s
 of this work, and to keep room for the tests of release 1.2, which may add
-about 20 top-level tests, under 55 minutes about 7,000 s.
+about 20 top-level tests, under 55 minutes about 7,200 s.
 
 Two other means were measured and gave little. A prebuilt shared library of
 the C model, loaded with ``-sv_lib``, did not let the simulator keep the
@@ -1315,7 +1316,7 @@ the largest saving left in the scripts. The 15 runs listed there took
 machine. They were listed after the run above and are not in its figures.
 A testbench whose every run is left out is no longer built. Even if half
 of the coverage runs and builds were left out, the work would be about
-11,400 s, or 95 minutes on two cores, because ``make test`` alone is about
+11,500 s, or 96 minutes on two cores, because ``make test`` alone is about
 48 minutes of work and ``make formal`` 18. The 75-minute goal needs less
 simulation work per top-level test or fewer such tests, shorter proofs, or
 a second machine.
