@@ -1228,7 +1228,7 @@ The slots are now handed out in turn. ``make coverage`` ran every test,
 because no run was yet listed as left out.
 
 The run had not ended when this was written. The table gives each
-target's state after 120 minutes, which is already over CI's limit.
+target's state after 120 minutes, the length of CI's limit.
 
 .. list-table::
    :header-rows: 1
