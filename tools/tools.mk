@@ -1,7 +1,11 @@
 # Tool commands for the project's make targets
 
 SIM_CMD ?= poppy sim
+# Keep the simulator's own threads. With --threads 1 --repeat each test ran on
+# one core, and the top-level tests took 20% longer in a two-core CI run.
 SIM_ARGS ?=
+# End a mutant's run at its first error, which already decides the kill
+MUTANT_SIM_ARGS ?= --stop-after-errors 1
 ELAB_SIM_CMD ?= poppy elab
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
 # Keep each compiled design in a folder, for later runs of the same sources and
@@ -16,6 +20,7 @@ PNR_EXE ?= /usr/local/bin/laypnr
 
 export SIM_CMD
 export SIM_ARGS
+export MUTANT_SIM_ARGS
 export ELAB_SIM_CMD
 export SIM_RANDOM_INIT
 export SIM_CACHE

@@ -3,6 +3,8 @@
 
 import argparse
 import concurrent.futures
+import contextlib
+import fcntl
 import os
 import pathlib
 import re
@@ -13,6 +15,47 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TIMES = ROOT / "dv/scripts/test_times.txt"
+
+
+@contextlib.contextmanager
+def slot():
+    """Hold one of the slots that CI_SLOTS shares between the runners of one CI run.
+
+    CI_SLOTS names a folder of slot files, one per job. Without it a runner is limited
+    by its own job count alone.
+    """
+    folder = os.environ.get("CI_SLOTS", "")
+    if not folder:
+        yield
+        return
+    files = sorted(pathlib.Path(folder).glob("slot*"))
+    if not files:
+        raise SystemExit(f"CI_SLOTS={folder} holds no slot files")
+
+    # Wait in line for the queue lock, and only then look for a free slot. Without the
+    # line, a runner that frees a slot takes it again at once, and a runner that polls
+    # may wait until every other target has ended.
+    held = None
+    with open(pathlib.Path(folder) / "queue", "a") as queue:
+        fcntl.flock(queue, fcntl.LOCK_EX)
+        while held is None:
+            for path in files:
+                handle = open(path, "a")
+                try:
+                    fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                except BlockingIOError:
+                    handle.close()
+                    continue
+                held = handle
+                break
+            else:
+                time.sleep(0.1)
+        fcntl.flock(queue, fcntl.LOCK_UN)
+    try:
+        yield
+    finally:
+        fcntl.flock(held, fcntl.LOCK_UN)
+        held.close()
 
 
 def read_tests(paths):
@@ -159,6 +202,11 @@ def run_one(test, build, timeout, cache=None):
     if command is None:
         return test, False, why, 0.0
     log = folder / "run.log"
+    with slot():
+        return finish_one(test, command, log, timeout)
+
+
+def finish_one(test, command, log, timeout):
     start = time.time()
     try:
         with open(log, "w") as handle:
