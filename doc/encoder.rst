@@ -26,8 +26,12 @@ Job flow
 --------
 
 A job is taken on ``enc_start_*`` when the input stage is idle and one of
-the two buffers is free. Its descriptor fields are kept in a context
-indexed by the job number, and the job number joins an order queue.
+the two buffers is free. The encoder registers the start port and the
+cancel port in every cycle and starts the job from these registers in the
+cycle after the take. Its descriptor fields are then kept in a context
+indexed by the job number, the job number joins an order queue, and the
+input stage sizes its read stream. ``enc_start_ready`` is low in that
+cycle, so no logic of a start lies between a port and a register.
 
 1. **Input.** The read stream is opened for ceil(L/8) bytes at in_addr,
    where L = K-F, or K-F-24 with crc_attach. The buffer is written as the
@@ -281,7 +285,7 @@ a layout, from ``make synth`` with ``SYNTH_TOP`` set to the module and
 ============================================  ==========  ============  =====
 figure                                        target      measured      met
 ============================================  ==========  ============  =====
-back-to-back K=6144 jobs, E=18444, steady     900         788 cycles    yes
+back-to-back K=6144 jobs, E=18444, steady     900         790 cycles    yes
 state (``make test``, enc_throughput)         cycles
 ``lgz_enc`` with the rate matcher and the     slack >= 0  +34 ps        yes
 cycle function, 16 job contexts, slow
@@ -290,6 +294,10 @@ registers)
 ``lgz_enc_rsc`` alone                         slack >= 0  +162 ps       yes
 ``lgz_enc_in`` alone                          slack >= 0  +13 ps        yes
 ============================================  ==========  ============  =====
+
+The throughput was 788 cycles before the start port was registered, which
+delays each job's read command by one cycle. The synthesis rows are from
+before that change.
 
 The input stage computes each word's share of both CRCs in the cycle
 that the word is formed, and the CRC registers then add only their own

@@ -142,8 +142,10 @@ module lgz_enc_chk #(
     input logic [JOBS-1:0] live,
     input logic report,
     input logic [JOB_BITS-1:0] head_job,
-    input logic cost_pending,
-    input logic [JOB_BITS-1:0] cost_job,
+    input logic start_pending,
+    input logic [JOB_BITS-1:0] start_job,
+    input logic size_pending,
+    input logic [JOB_BITS-1:0] size_job,
     input logic erd_cmd_valid,
     input logic erd_cmd_ready,
     input logic [116:0] erd_cmd_bits,
@@ -205,7 +207,7 @@ module lgz_enc_chk #(
   // A report never reads a cycle figure that is still being written
   a_cost_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-    report && cost_pending |-> head_job != cost_job)
+    report |-> !(start_pending && head_job == start_job) && !(size_pending && head_job == size_job))
   else begin
     failures++;
     $error("job %0d reported before its cycle figure was written", head_job);
@@ -324,8 +326,10 @@ bind lgz_enc lgz_enc_chk #(
     .live           (ctx_live),
     .report         (report),
     .head_job       (head_job),
-    .cost_pending   (cost_pending),
-    .cost_job       (cost_job),
+    .start_pending  (start_s1),
+    .start_job      (start_job_s1),
+    .size_pending   (size_pending),
+    .size_job       (size_job),
     .erd_cmd_valid  (erd_cmd_valid),
     .erd_cmd_ready  (erd_cmd_ready),
     .erd_cmd_bits   ({erd_cmd_pasid, erd_cmd_priv, erd_cmd_addr, erd_cmd_len}),

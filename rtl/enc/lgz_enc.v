@@ -127,13 +127,26 @@ module lgz_enc (
   reg [ADDR_W-1:0] ctx_addr[0:JOB_NUM-1];
   reg [ENC_COST_W-1:0] ctx_cycles[0:JOB_NUM-1];
 
-  // Cycle function of the job just taken, one step after the take
-  reg cost_pending;
-  reg [JOB_W-1:0] cost_job;
-  reg [K_W-1:0] cost_k;
-  reg [F_W-1:0] cost_f;
-  reg [E_W-1:0] cost_e;
-  reg [NCB_W-1:0] cost_ncb;
+  // Start port, registered before any use
+  reg start_s1;
+  reg [JOB_W-1:0] start_job_s1;
+  reg [PASID_W-1:0] start_pasid_s1;
+  reg start_priv_s1;
+  reg [K_W-1:0] start_k_s1;
+  reg [F_W-1:0] start_filler_s1;
+  reg start_crc_attach_s1;
+  reg start_crc24b_s1;
+  reg [K_W-1:0] start_f1_s1;
+  reg [K_W-1:0] start_f2_s1;
+  reg [E_W-1:0] start_e_s1;
+  reg [ENC_K0_W-1:0] start_k0_s1;
+  reg [NCB_W-1:0] start_ncb_s1;
+  reg [ADDR_W-1:0] start_in_addr_s1;
+  reg [ADDR_W-1:0] start_out_addr_s1;
+  reg cancel_s1;
+  reg [JOB_W-1:0] cancel_job_s1;
+
+  // Cycle function of the job just started, one step after the start
   reg size_pending;
   reg [JOB_W-1:0] size_job;
   reg [K_W-1:0] size_k;
@@ -149,9 +162,6 @@ module lgz_enc (
   wire [JOB_W-1:0] head_job;
   wire report;
   wire take;
-  wire [K_W-1:0] start_k;
-  wire [F_W-1:0] start_filler;
-  wire start_crc_attach;
   wire [K_W-1:0] start_payload;
   // Rounding sums: only their upper bits are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -270,31 +280,58 @@ module lgz_enc (
   wire unused_rd_last = erd_rd_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Take a job when the input stage and a buffer are free
-  assign start_k = enc_start_desc[DESC_K_LSB+:K_W];
-  assign start_filler = enc_start_desc[DESC_F_LSB+:F_W];
-  assign start_crc_attach = enc_start_desc[DESC_CRC_ATTACH];
-  assign start_payload = start_k - {{(K_W - F_W) {1'b0}}, start_filler} -
-      (start_crc_attach ? 13'd24 : 13'd0);
-  assign start_payload_sum = {1'b0, start_payload} + 14'd7;
-  assign start_buf = buf_busy[0];
-  assign enc_start_ready = running && (in_state == ENC_IN_IDLE) && !(&buf_busy) &&
+  // Take a job when the input stage and a buffer are free and no job is
+  // still being started
+  assign enc_start_ready = running && !start_s1 && (in_state == ENC_IN_IDLE) && !(&buf_busy) &&
       (order_count != ENC_ORDER_DEPTH[ENC_ORDER_AW:0]);
   assign take = enc_start_valid && enc_start_ready;
 
+  // Register the start and cancel ports in every cycle, without an enable,
+  // so that no decode, compare or add lies behind a port. The layout's hold
+  // repair pads these ports, and the padding adds to any logic behind them.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) start_s1 <= 1'b0;
+    else start_s1 <= take;
+  end
+
+  always @(posedge clk) begin
+    start_job_s1 <= enc_start_job;
+    start_pasid_s1 <= enc_start_pasid;
+    start_priv_s1 <= enc_start_priv;
+    start_k_s1 <= enc_start_desc[DESC_K_LSB+:K_W];
+    start_filler_s1 <= enc_start_desc[DESC_F_LSB+:F_W];
+    start_crc_attach_s1 <= enc_start_desc[DESC_CRC_ATTACH];
+    start_crc24b_s1 <= enc_start_desc[DESC_CB_CRC24B];
+    start_f1_s1 <= enc_start_desc[DESC_F1_LSB+:K_W];
+    start_f2_s1 <= enc_start_desc[DESC_F2_LSB+:K_W];
+    start_e_s1 <= enc_start_desc[DESC_E_LSB+:E_W];
+    start_k0_s1 <= enc_start_desc[DESC_K0_LSB+:ENC_K0_W];
+    start_ncb_s1 <= enc_start_desc[DESC_NCB_LSB+:NCB_W];
+    start_in_addr_s1 <= enc_start_desc[DESC_IN_ADDR_LSB+:ADDR_W];
+    start_out_addr_s1 <= enc_start_desc[DESC_OUT_ADDR_LSB+:ADDR_W];
+    cancel_s1 <= enc_cancel;
+    cancel_job_s1 <= enc_cancel_job;
+  end
+
+  // Size the input stream from the registered fields
+  assign start_payload = start_k_s1 - {{(K_W - F_W) {1'b0}}, start_filler_s1} -
+      (start_crc_attach_s1 ? 13'd24 : 13'd0);
+  assign start_payload_sum = {1'b0, start_payload} + 14'd7;
+  assign start_buf = buf_busy[0];
+
   // Keep each job's parameters
   always @(posedge clk) begin
-    if (take) begin
-      ctx_pasid[enc_start_job] <= enc_start_pasid;
-      ctx_priv[enc_start_job] <= enc_start_priv;
-      ctx_k[enc_start_job] <= start_k;
-      ctx_filler[enc_start_job] <= start_filler;
-      ctx_f1[enc_start_job] <= enc_start_desc[DESC_F1_LSB+:K_W];
-      ctx_f2[enc_start_job] <= enc_start_desc[DESC_F2_LSB+:K_W];
-      ctx_e[enc_start_job] <= enc_start_desc[DESC_E_LSB+:E_W];
-      ctx_k0[enc_start_job] <= enc_start_desc[DESC_K0_LSB+:ENC_K0_W];
-      ctx_ncb[enc_start_job] <= enc_start_desc[DESC_NCB_LSB+:ENC_NCB_W];
-      ctx_out_addr[enc_start_job] <= enc_start_desc[DESC_OUT_ADDR_LSB+:ADDR_W];
+    if (start_s1) begin
+      ctx_pasid[start_job_s1] <= start_pasid_s1;
+      ctx_priv[start_job_s1] <= start_priv_s1;
+      ctx_k[start_job_s1] <= start_k_s1;
+      ctx_filler[start_job_s1] <= start_filler_s1;
+      ctx_f1[start_job_s1] <= start_f1_s1;
+      ctx_f2[start_job_s1] <= start_f2_s1;
+      ctx_e[start_job_s1] <= start_e_s1;
+      ctx_k0[start_job_s1] <= start_k0_s1;
+      ctx_ncb[start_job_s1] <= start_ncb_s1;
+      ctx_out_addr[start_job_s1] <= start_out_addr_s1;
     end
     if (in_fail) begin
       ctx_status[in_job] <= (erd_status == DMA_OK) ? DMA_CANCELLED : erd_status;
@@ -314,37 +351,25 @@ module lgz_enc (
     if (size_pending) ctx_cycles[size_job] <= lgz_enc_cost_cycles(size_k, size_e, size_ncb, cost_real);
   end
 
-  // Register the cost inputs of a new job, then its non-NULL bound, so that
-  // no cost logic lies between the start port and a register. Its report
-  // comes far later, after both of its streams.
+  // Form the non-NULL bound of a new job from its registered fields, then
+  // its cycle figure. Its report comes far later, after both of its streams.
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cost_pending <= 1'b0;
-      size_pending <= 1'b0;
-    end else begin
-      cost_pending <= take;
-      size_pending <= cost_pending;
-    end
+    if (!rst_n) size_pending <= 1'b0;
+    else size_pending <= start_s1;
   end
 
   always @(posedge clk) begin
-    if (take) begin
-      cost_job <= enc_start_job;
-      cost_k   <= start_k;
-      cost_f   <= start_filler;
-      cost_e   <= enc_start_desc[DESC_E_LSB+:E_W];
-      cost_ncb <= enc_start_desc[DESC_NCB_LSB+:NCB_W];
-    end
-    if (cost_pending) begin
-      size_job  <= cost_job;
-      size_k    <= cost_k;
-      size_e    <= cost_e;
-      size_ncb  <= cost_ncb;
-      cost_real <= lgz_enc_cost_real(cost_k, cost_f, cost_ncb);
+    if (start_s1) begin
+      size_job  <= start_job_s1;
+      size_k    <= start_k_s1;
+      size_e    <= start_e_s1;
+      size_ncb  <= start_ncb_s1;
+      cost_real <= lgz_enc_cost_real(start_k_s1, start_filler_s1, start_ncb_s1);
     end
   end
 
-  // Track live, cancelled and ended jobs
+  // Track live, cancelled and ended jobs. A new job also takes a cancel of
+  // the cycle in which it was taken.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_live   <= {JOB_NUM{1'b0}};
@@ -356,10 +381,11 @@ module lgz_enc (
           ctx_live[job]   <= 1'b0;
           ctx_cancel[job] <= 1'b0;
           ctx_ended[job]  <= 1'b0;
-        end else if (take && enc_start_job == job[JOB_W-1:0]) begin
-          ctx_live[job]   <= 1'b1;
-          ctx_cancel[job] <= enc_cancel && (enc_cancel_job == job[JOB_W-1:0]);
-          ctx_ended[job]  <= 1'b0;
+        end else if (start_s1 && start_job_s1 == job[JOB_W-1:0]) begin
+          ctx_live[job] <= 1'b1;
+          ctx_cancel[job] <= (enc_cancel && (enc_cancel_job == job[JOB_W-1:0])) ||
+              (cancel_s1 && (cancel_job_s1 == job[JOB_W-1:0]));
+          ctx_ended[job] <= 1'b0;
         end else begin
           if (ctx_live[job] && enc_cancel && enc_cancel_job == job[JOB_W-1:0])
             ctx_cancel[job] <= 1'b1;
@@ -398,10 +424,10 @@ module lgz_enc (
       enc_done_addr <= {ADDR_W{1'b0}};
     end else begin
       enc_done_valid <= report;
-      if (take) order_tail <= order_tail + 1'b1;
+      if (start_s1) order_tail <= order_tail + 1'b1;
       if (report) order_head <= order_head + 1'b1;
-      if (take && !report) order_count <= order_count + 1'b1;
-      else if (report && !take) order_count <= order_count - 1'b1;
+      if (start_s1 && !report) order_count <= order_count + 1'b1;
+      else if (report && !start_s1) order_count <= order_count - 1'b1;
       if (report) begin
         enc_done_job <= head_job;
         enc_done_status <= head_status;
@@ -415,7 +441,7 @@ module lgz_enc (
   end
 
   always @(posedge clk) begin
-    if (take) order_job[order_tail] <= enc_start_job;
+    if (start_s1) order_job[order_tail] <= start_job_s1;
   end
 
   // Claim and release the bank store buffers
@@ -425,7 +451,7 @@ module lgz_enc (
       buf_busy <= 2'b00;
     end else begin
       running <= 1'b1;
-      if (take) buf_busy[start_buf] <= 1'b1;
+      if (start_s1) buf_busy[start_buf] <= 1'b1;
       if (in_fail) buf_busy[in_buf] <= 1'b0;
       if (full_skip) buf_busy[full_buf] <= 1'b0;
       if (rsc_done) buf_busy[rsc_buf] <= 1'b0;
@@ -461,12 +487,12 @@ module lgz_enc (
       end
       case (in_state)
         ENC_IN_IDLE: begin
-          if (take) begin
-            in_job <= enc_start_job;
+          if (start_s1) begin
+            in_job <= start_job_s1;
             in_buf <= start_buf;
-            in_pasid <= enc_start_pasid;
-            in_priv <= enc_start_priv;
-            in_addr <= enc_start_desc[DESC_IN_ADDR_LSB+:ADDR_W];
+            in_pasid <= start_pasid_s1;
+            in_priv <= start_priv_s1;
+            in_addr <= start_in_addr_s1;
             in_len <= {{(LEN_W - K_W + 2) {1'b0}}, start_payload_sum[K_W:3]};
             in_finished <= 1'b0;
             erd_seen <= 1'b0;
@@ -494,12 +520,12 @@ module lgz_enc (
   lgz_enc_in u_in (
       .clk             (clk),
       .rst_n           (rst_n),
-      .start           (take),
+      .start           (start_s1),
       .start_buf       (start_buf),
-      .start_k         (start_k),
-      .start_filler    (start_filler),
-      .start_crc_attach(start_crc_attach),
-      .start_crc24b    (enc_start_desc[DESC_CB_CRC24B]),
+      .start_k         (start_k_s1),
+      .start_filler    (start_filler_s1),
+      .start_crc_attach(start_crc_attach_s1),
+      .start_crc24b    (start_crc24b_s1),
       .drop            (in_drop),
       .done            (in_done),
       .in_valid        (erd_rd_valid),

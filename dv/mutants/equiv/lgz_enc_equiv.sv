@@ -363,8 +363,11 @@ module lgz_enc_equiv (
          u_gold.erd_status, u_gold.erd_bytes, u_gold.erd_addr, u_gold.rsc_job, u_gold.rsc_buf,
          u_gold.rm_out_drop, u_gold.out_state, u_gold.out_job, u_gold.out_pasid, u_gold.out_priv,
          u_gold.out_addr, u_gold.out_len, u_gold.pack_count, u_gold.pack_data, u_gold.beat_data,
-         u_gold.beat_valid, u_gold.cost_pending, u_gold.cost_job, u_gold.cost_k, u_gold.cost_f,
-         u_gold.cost_e, u_gold.cost_ncb, u_gold.size_pending, u_gold.size_job, u_gold.size_k,
+         u_gold.beat_valid, u_gold.start_s1, u_gold.start_job_s1, u_gold.start_pasid_s1,
+         u_gold.start_priv_s1, u_gold.start_k_s1, u_gold.start_filler_s1, u_gold.start_crc_attach_s1,
+         u_gold.start_crc24b_s1, u_gold.start_f1_s1, u_gold.start_f2_s1, u_gold.start_e_s1,
+         u_gold.start_k0_s1, u_gold.start_ncb_s1, u_gold.start_in_addr_s1, u_gold.start_out_addr_s1,
+         u_gold.cancel_s1, u_gold.cancel_job_s1, u_gold.size_pending, u_gold.size_job, u_gold.size_k,
          u_gold.size_e, u_gold.size_ncb, u_gold.cost_real} ==
         {u_mutant.enc_done_valid, u_mutant.enc_done_job, u_mutant.enc_done_status, u_mutant.enc_done_stream,
          u_mutant.enc_done_cycles, u_mutant.enc_done_bytes, u_mutant.enc_done_addr, u_mutant.ctx_live,
@@ -375,9 +378,12 @@ module lgz_enc_equiv (
          u_mutant.erd_addr, u_mutant.rsc_job, u_mutant.rsc_buf, u_mutant.rm_out_drop, u_mutant.out_state,
          u_mutant.out_job, u_mutant.out_pasid, u_mutant.out_priv, u_mutant.out_addr, u_mutant.out_len,
          u_mutant.pack_count, u_mutant.pack_data, u_mutant.beat_data, u_mutant.beat_valid,
-         u_mutant.cost_pending, u_mutant.cost_job, u_mutant.cost_k, u_mutant.cost_f, u_mutant.cost_e,
-         u_mutant.cost_ncb, u_mutant.size_pending, u_mutant.size_job, u_mutant.size_k,
-         u_mutant.size_e, u_mutant.size_ncb, u_mutant.cost_real};
+         u_mutant.start_s1, u_mutant.start_job_s1, u_mutant.start_pasid_s1, u_mutant.start_priv_s1,
+         u_mutant.start_k_s1, u_mutant.start_filler_s1, u_mutant.start_crc_attach_s1,
+         u_mutant.start_crc24b_s1, u_mutant.start_f1_s1, u_mutant.start_f2_s1, u_mutant.start_e_s1,
+         u_mutant.start_k0_s1, u_mutant.start_ncb_s1, u_mutant.start_in_addr_s1,
+         u_mutant.start_out_addr_s1, u_mutant.cancel_s1, u_mutant.cancel_job_s1, u_mutant.size_pending,
+         u_mutant.size_job, u_mutant.size_k, u_mutant.size_e, u_mutant.size_ncb, u_mutant.cost_real};
     for (int slot = 0; slot < 8; slot++) begin
       same_state = same_state && (u_gold.order_job[slot] == u_mutant.order_job[slot]);
     end
