@@ -130,7 +130,8 @@ unit                 change in release 1.1
 ``lgz_csr``          ``CAPS`` pipeline count, the pipeline statistics,
                      ``VERSION`` 1.1
 ``lgz_enc``          the encoder cycle function in the record, job contexts
-                     for all 16 job indices
+                     for all 16 job indices, the start and cancel ports
+                     registered before any use
 ``lgz_enc_rm``       the linear copy exactly where the encoder cost charges
                      it, so that no walk from the store wraps
 ``lgz_sfq``          encode jobs charged by the encoder cycle function
@@ -207,7 +208,9 @@ CR-10    the encoder cycle function in the scheduler,     ``enc_cost``,
          the record, the model and the scheduler          ``enc_cost_share``,
          testbench                                        ``sfq_enc_fair``
 CR-11    not met, see Known issues                        ``make pnr
-                                                          PNR_UNIT=lgz_enc_in``
+                                                          PNR_UNIT=lgz_enc_in``,
+                                                          ``make pnr
+                                                          PNR_UNIT=lgz_enc``
 CR-12    the scoreboard fails on a record of a job that   ``sb_late_record``,
          a reset abandoned                                ``pipes_reset``
 CR-13    the walker's state codes stand once, in the      ``make formal``, the
@@ -236,12 +239,15 @@ Figures
 
 The simulation, coverage, proof and mutant figures come from one
 ``.ci/run`` of a fresh clone of commit d155bf2 with four workers, and the
-synthesis and gate-level figures from the RTL of the same commit. The
-release commit differs from it in the encoder's cost registers (one more
-register stage after the start port, which changes no result), in the
-documents and in nothing else. The layout rows name their own commits in
-the timing document, section Layout. The simulation figures are at two pipelines unless the
-row names one.
+synthesis and gate-level figures from the RTL of the same commit, unless a
+row names another. Commit 0a86134 differs from it in the encoder alone,
+which registers its start and cancel ports before any use. On that commit
+the encoder's unit tests, its 17 top-level encode tests and ``make lint``
+passed, and mutant M35 was proved equivalent again. The encode rows, the
+synthesis and the gate-level runs name that commit, and the other
+simulation rows were not measured again. The layout rows name their own
+commits in the timing document, section Layout. The simulation figures are
+at two pipelines unless the row names one.
 
 .. list-table::
    :header-rows: 1
@@ -290,7 +296,7 @@ row names one.
    * - encode jobs, K=6144 rate 1/3 back to back, steady state over 20
        jobs
      - <= 900 cycles per job
-     - 789.5 cycles per job
+     - 790.9 cycles per job (commit 0a86134)
      - ``make test`` (``encode_throughput``)
    * - job gap (last write to next first read), K=40 after K=6144, after
        idle and in runs of K=40
@@ -318,7 +324,7 @@ row names one.
    * - Jain's index of encoder time, small-matrix copy jobs among K=6144
        jobs, at the top level
      - >= 0.95
-     - 0.9865
+     - 0.9842 (commit 0a86134)
      - ``make test`` (``enc_cost_share``)
    * - the same in the scheduler testbench
      - >= 0.95
@@ -369,21 +375,21 @@ row names one.
      - ``make accuracy``
    * - whole-block synthesis at two pipelines, slow corner, 400 MHz
      - slack >= 0
-     - +10 ps, 2,493,912 cells (commit d155bf2)
+     - +6 ps, 2,521,322 cells (commit 0a86134)
      - ``make synth``
    * - layout of each unit and part: routed, no DRC violation, setup and
        hold slack >= 0 at both corners, IR drop <= 31 mV at WC, proved
        equal
      - every unit
-     - all but three: ``lgz_enc`` misses WC setup by 60 ps, ``lgz_enc_in`` the IR drop (32.8 mV), and the proof of ``lgz_rdm``, which passes its layout report, was not finished at the release. Laid out again: ``lgz_csr``, ``lgz_crc``, ``lgz_itc``, ``lgz_atc``, ``lgz_sfq``, ``lgz_dma_walk``, ``lgz_dma``, ``lgz_enc_rm``, ``lgz_job``, ``lgz_rdm`` and ``lgz_enc``; the others keep release 1.0 layouts, their netlists being unchanged
+     - all but three: ``lgz_enc`` (commit 0a86134) meets WC setup with +295 ps and misses BC hold by 1 ps and the IR drop (51.6 mV), ``lgz_enc_in`` misses the IR drop (32.8 mV), and the proof of ``lgz_rdm``, which passes its layout report, has no answer. Laid out again: ``lgz_csr``, ``lgz_crc``, ``lgz_itc``, ``lgz_atc``, ``lgz_sfq``, ``lgz_dma_walk``, ``lgz_dma``, ``lgz_enc_rm``, ``lgz_job``, ``lgz_rdm`` and ``lgz_enc``; the others keep release 1.0 layouts, their netlists being unchanged
      - ``make pnr PNR_UNIT=<unit>``
    * - whole-block netlist through reset from unknown values
      - pass
-     - pass (netlist of commit d155bf2)
+     - pass (netlist of commit 0a86134)
      - ``make gate-reset``
    * - whole-block netlist running ``smoke``
      - pass
-     - pass (netlist of commit d155bf2)
+     - pass (netlist of commit 0a86134)
      - ``make gate-test``
 
 The Murphi models and the translation cache RTL have not changed since
@@ -429,16 +435,19 @@ README lists the same issues with their figures.
        requirements' case on an idle host meets its target in both
        builds.
    * - ``lgz_enc_in`` misses the layout's IR drop limit of 31 mV at WC
-       (32.8 mV), and the whole ``lgz_enc``, laid out at the same low
-       density, meets it (27.2 mV) but misses WC setup by 60 ps.
+       (32.8 mV). The whole ``lgz_enc``, laid out at the same low density
+       with its start port registered (commit 0a86134), meets WC setup
+       (+295 ps) but misses the IR drop limit (51.6 mV) and fast-corner
+       hold by 1 ps.
      - none
-     - The worst IR pins lie in dense clusters of the CRC XOR cells. The
-       setup miss lies on an input port path that the hold repair pads
-       more in the spread core. Every other check of these layouts
-       passes, so these are physical margins, not logic faults (Timing,
-       Large units and Power grid).
+     - The worst IR pins lie in dense clusters of the CRC XOR cells, and
+       the drop of the whole encoder at this setting ranged from 27.2 mV
+       to 53.3 mV over three layouts. The hold miss lies on a path of two
+       cells to a RAM macro's read address. These are physical margins,
+       not logic faults (Timing, Large units and Power grid).
    * - The equivalence proof of the routed ``lgz_rdm`` of the release RTL
-       had not finished when the release was made.
+       has no answer. It stopped at 700 s of its 1,800 s budget, and a new
+       layout for it was ended by the machine's out-of-memory killer.
      - none
      - Its layout passes every check of the report. The first layout of
        the unit, before the setup-cycle change, was not proved either.

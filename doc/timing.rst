@@ -138,24 +138,29 @@ decoder pipelines (``DEC_NUM`` = 2), and with clock gating.
 ==============  =========  =========  ==========  ===========  ==========================================================
 make target     cells      registers  area (um2)  worst slack  worst path
 ==============  =========  =========  ==========  ===========  ==========================================================
-``make synth``  2,493,912  889,675    594,242.4   +10 ps       ``g_pipe[0].u_dec.u_siso.u_win.beta_ctrl`` to
-                                                               ``g_pipe[0].u_dec.u_siso.g_lane[3].u_lane.beta_reg``
+``make synth``  2,521,322  889,928    596,041.0   +6 ps        ``g_pipe[0].u_dec.u_siso.u_win.beta_ctrl`` to
+                                                               ``g_pipe[0].u_dec.u_siso.g_lane[5].u_lane.beta_reg``
 ==============  =========  =========  ==========  ===========  ==========================================================
 
 The block meets the clock, and its latest path is the SISO window control
-path of release 1.0, in the first pipeline. Synthesis gated 778,654
-register bits with 147,324 clock gates (Clock gating). The run took
-34 minutes with three threads (``make synth JOBS=3``) and peaked at 9.5 GB,
-on a machine shared with layouts and a CI run. The row is the RTL of commit
-d155bf2, which is the release RTL but for the encoder's cost registers
-(Large units). The RTL of commit 30689a2, before the change of the job
-unit's context checks and the rate dematcher's setup cycle, gave +136 ps
-with 2,499,908 cells, 889,674 registers and 594,592.2 um2 and the same
-path, and the first run at two pipelines, on commit 2fa502f, gave +38 ps
-with 2,516,487 cells. Synthesis trades spare time for area, and why the
-estimate moved between these runs by more than their RTL changes suggest
-was not examined. The one-pipeline build (``DEC_NUM`` = 1) was not
-synthesized whole.
+path of release 1.0, in the first pipeline. Synthesis gated 778,651
+register bits with 147,324 clock gates (Clock gating). The row is the RTL
+of commit 0a86134, the release RTL with the encoder's start and cancel
+ports registered (Large units). The run took 16 minutes with three threads
+(``make synth JOBS=3``) and peaked at 9.5 GB, on a machine shared with
+simulations and coverage builds. An earlier start of it was ended by the
+machine's out-of-memory killer after 3 minutes. The RTL of commit d155bf2,
+the release RTL but for the encoder's cost registers and start port, gave
++10 ps with 2,493,912 cells, 889,675 registers and 594,242.4 um2 and the
+same path (to lane 3) in 34 minutes. Why the count grew by 27,410 cells
+with these encoder changes was not examined. The RTL of commit 30689a2,
+before the change of the job unit's context checks and the rate dematcher's
+setup cycle, gave +136 ps with 2,499,908 cells, 889,674 registers and
+594,592.2 um2 and the same path, and the first run at two pipelines, on
+commit 2fa502f, gave +38 ps with 2,516,487 cells. Synthesis trades spare
+time for area, and why the estimate moved between these runs by more than
+their RTL changes suggest was not examined. The one-pipeline build
+(``DEC_NUM`` = 1) was not synthesized whole.
 
 On commit 30689a2 a second run of the same synthesis from a script wrote a
 byte-identical netlist, and its estimate report gives the latest path of
@@ -190,8 +195,8 @@ The run took 38 minutes 38 seconds at 2.8 GB (``make synth-paths JOBS=4``)
 on the netlist of commit 30689a2. It was not repeated on the release RTL.
 Two of its pairs changed since: the rate dematcher now forms the HARQ
 image's last byte one cycle after its start (``u_job`` to
-``g_pipe[p].u_rdm``), and the encoder registers its cost inputs before it
-sizes the job (``u_job`` to ``u_enc``). Of the 90 ordered pairs, 49 have no path
+``g_pipe[p].u_rdm``), and the encoder registers its start port before any
+use (``u_job`` to ``u_enc``). Of the 90 ordered pairs, 49 have no path
 at all, and the 41 below have one.
 
 ===================  ===================  =========  ==============================================================
@@ -583,12 +588,13 @@ The RTL column gives the RTL that each row was measured on. ``lgz_rdm``,
 ``lgz_enc_rm``, ``lgz_enc`` and ``lgz_dma`` were laid out again on the RTL
 of release 1.1, and commit e561eb4 adds only the layout setting of
 ``lgz_enc`` (Power grid, below) to commit 30689a2. ``lgz_rdm`` was laid out
-once more on commit dfb02de, after the change of its setup cycle below. The RTL of ``lgz_dma``
-has not changed since commit 30689a2. ``lgz_enc`` was laid out once more
-on commit 6bfdc20, the release RTL, after the change of its cost registers
-below. Each ran on three cores of a machine that ran other work beside
-them, and their times are in Clock gating, below. The other rows are those
-of release 1.0.
+once more on commit dfb02de, after the change of its setup cycle below. The
+RTL of ``lgz_dma`` has not changed since commit 30689a2. ``lgz_enc`` was
+laid out once more on commit 6bfdc20, the release RTL, after the change of
+its cost registers below, and again on commit 0a86134, after its start port
+was registered. Each ran on three cores of a machine that ran other work
+beside them, and their times are in Clock gating, below. The other rows are
+those of release 1.0.
 
 ====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======
 make target                           RTL      cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold
@@ -601,6 +607,7 @@ make target                           RTL      cells    macros  area (um2)  open
 ``make pnr PNR_UNIT=lgz_enc_rm``      30689a2  117,282  0       23,010      0          0    +247 ps   +78 ps   +1171 ps  +13 ps
 ``make pnr PNR_UNIT=lgz_enc``         e561eb4  213,840  2       38,144      0          0    -14 ps    +59 ps   +1077 ps  +8 ps
 ``make pnr PNR_UNIT=lgz_enc``         6bfdc20  211,139  2       38,133      0          0    -60 ps    +36 ps   +1085 ps  +6 ps
+``make pnr PNR_UNIT=lgz_enc``         0a86134  212,724  2       37,969      0          0    +295 ps   +55 ps   +1253 ps  -1 ps
 ``make pnr PNR_UNIT=lgz_qpp``         1.0      346,856  35      89,424      0          0    +192 ps   +47 ps   +1012 ps  +9 ps
 ``make pnr PNR_UNIT=lgz_rdm``         30689a2  545,821  0       98,960      0          0    -76 ps    +64 ps   +1008 ps  +4 ps
 ``make pnr PNR_UNIT=lgz_rdm``         dfb02de  546,513  0       98,943      0          0    +284 ps   +63 ps   +948 ps   +7 ps
@@ -617,6 +624,7 @@ make target                           fixed-shape faults  VDD grid   VDD worst d
 ``make pnr PNR_UNIT=lgz_enc_rm``      0                   connected  0.8 mV          connected  0.9 mV
 ``make pnr PNR_UNIT=lgz_enc``         0                   connected  33.3 mV         connected  32.3 mV
 ``make pnr PNR_UNIT=lgz_enc``         0                   connected  27.2 mV         connected  27.6 mV
+``make pnr PNR_UNIT=lgz_enc``         0                   connected  51.6 mV         connected  53.3 mV
 ``make pnr PNR_UNIT=lgz_qpp``         0                   connected  3.2 mV          connected  3.3 mV
 ``make pnr PNR_UNIT=lgz_rdm``         0                   connected  1.3 mV          connected  1.1 mV
 ``make pnr PNR_UNIT=lgz_rdm``         0                   connected  1.2 mV          connected  1.2 mV
@@ -677,18 +685,51 @@ buffers. Its core is spread to a quarter of the usual density for the IR
 drop (Power grid), and there the clock reaches the registers about 510 ps
 after the edge, so the padding grows with it. The same unit at the usual
 density met setup by 162 ps in release 1.0 and missed the IR drop limit.
-After two layouts of ``lgz_enc`` this round, its WC setup miss is listed in
-the README's known issues with the figures of both. The layout of
-``lgz_rdm`` on the changed RTL (commit dfb02de, the release RTL of the
-unit) meets WC setup with +284 ps and every other check of the report, in
-1 hour 37 minutes of synthesis and flow at 6.5 GB on a shared machine. Its
-equivalence proof (``make pnr-equiv PNR_UNIT=lgz_rdm``) was still running
-when this release was made, so it is not yet signed off.
+
+The encoder now registers its start and cancel ports in every cycle, with
+no enable, and starts a job from those registers one cycle after the take
+(encoder design notes, Job flow). No length, decode or compare lies behind
+the start port, and the cost function and the input length are formed from
+registers. Its synthesis for layout gives 138,704 cells, 68,713 of them
+registers, and an estimate of +129 ps. The layout of ``lgz_enc`` on that
+RTL (commit 0a86134) meets WC setup with +295 ps, and its five latest paths
+end at the input stage's CRC word share (``u_in.word_crc_a``), none at a
+port. It misses two other checks. Fast-corner hold is -1 ps on a path of
+two cells from ``u_rsc.nat_raddr[4]`` to the read address of a register
+file of the input stage's natural store, whose library asks 50 ps of hold,
+after repairs that aim for 20 ps in hand. The IR drop is 51.6 mV on VDD and
+53.3 mV on VSS (Power grid). The clock tree step's hold repair added 29,156
+buffers. The run took 2.6 minutes of synthesis and 29 minutes of flow, at
+3.9 GB in detailed routing, at a load average of 50 to 76 on the 8 cores.
+Every other check of the report passes. ``make pnr`` stops at the failed
+report, and ``make pnr-equiv PNR_UNIT=lgz_enc`` then proved the routed
+netlist equivalent to the RTL in 6.5 minutes at 6.7 GB, with the reference.
+An earlier start of the same proof was ended by the machine's out-of-memory
+killer after 270 s of search, without an answer. A second layout was not
+run, because neither miss lies on a path that a change of the start port
+would move (README, Known issues).
+
+The layout of ``lgz_rdm`` on the changed RTL (commit dfb02de, the release
+RTL of the unit) meets WC setup with +284 ps and every other check of the
+report, in 1 hour 37 minutes of synthesis and flow at 6.5 GB on a shared
+machine. Its equivalence proof (``make pnr-equiv PNR_UNIT=lgz_rdm``) was
+still running, at 700 s of its 1,800 s budget, when that run was stopped.
+The outputs of that layout are not at hand, so the proof needs a new one.
+``make pnr PNR_UNIT=lgz_rdm`` was started again on commit e99c365, whose
+rate dematcher RTL is that of commit dfb02de (git shows no change to
+``rtl/rdm`` since). Its synthesis gave 418,258 cells, 183,205 of them
+registers, and an estimate of +4 ps, and the machine's out-of-memory killer
+ended its global placement after 25 minutes at 3.7 GB, while other work
+held most of the 24 GB. The layout was resumed from its last finished
+step (``make pnr-layout PNR_UNIT=lgz_rdm PNR_RESUME=1``) and had not
+finished when these figures were written, so the proof was not run, and
+``lgz_rdm`` is not signed off.
 
 Slack under 20 ps is thin for a sign-off, because detailed routing and
 extraction move it by that much. In this table fast-corner hold slack is
-under 20 ps in every row but ``lgz_enc_in``: +4 ps in ``lgz_rdm``, +8 ps in
-``lgz_enc``, +9 ps in ``lgz_qpp``, +10 ps in ``lgz_dma``, +11 ps in
+under 20 ps in every row but ``lgz_enc_in``: +4 ps in ``lgz_rdm``, +8 ps
+and +6 ps in the first two ``lgz_enc`` rows, whose third row misses by
+1 ps, +9 ps in ``lgz_qpp``, +10 ps in ``lgz_dma``, +11 ps in
 ``lgz_siso``, +13 ps in ``lgz_rdm_dibuf`` and ``lgz_enc_rm`` and +15 ps in
 ``lgz_qpp_outbuf``. WC hold slack is +6 ps in ``lgz_dma``. No setup slack
 that is met is under 20 ps. The minimum port delays count from the ideal
@@ -824,10 +865,16 @@ bits of the word share register ``u_in.word_crc_a``, so the cause is the
 same CRC word share as in ``lgz_enc_in``. The second layout of the whole
 encoder, with the same setting on the release RTL (commit 6bfdc20, whose
 change touches only the cost registers), gave 27.2 mV on VDD and 27.6 mV
-on VSS, within the limit, so the drop of this setting varies by some 6 mV
-with the placement. That layout misses WC setup instead (Large units). No
-other setting was tried on the whole encoder. The misses are listed in the
-README's known issues.
+on VSS, within the limit. That layout misses WC setup instead (Large
+units). The third, on commit 0a86134 with the start port registered, gave
+51.6 mV on VDD and 53.3 mV on VSS. A VDD analysis of that finished layout,
+outside the flow, gave the same 51.6 mV and put the worst pins at about
+(49 um, 293 um), on XOR and XNOR cells whose outputs reach the CRC24A word
+share register (``u_in.word_crc_a``), so the cause is again that word
+share. The drop of this setting thus ranges from 27.2 mV to 53.3 mV with
+the placement of nearly the same cells, and the one layout within the
+limit was the exception. No other setting was tried on the whole encoder.
+The misses are listed in the README's known issues.
 
 A run of the whole ``lgz_qpp`` with this grid but before clock gating
 (894,581 cells) missed WC setup by 68 ps, on a path from the input
@@ -869,15 +916,15 @@ make target                                 gating  cells      registers  area (
 ``make synth SYNTH_TOP=lgz_rdm_dibuf``      on      382,677    159,846    72,162.9    +0 ps        38,501   154,263
 ``make synth``                              off     1,834,646  505,629    364,433.4   +6 ps
 ``make synth``                              on      1,409,763  505,816    343,001.9   +8 ps        82,735   447,665
-``make synth``, two pipelines               on      2,493,912  889,675    594,242.4   +10 ps       147,324  778,654
+``make synth``, two pipelines               on      2,521,322  889,928    596,041.0   +6 ps        147,324  778,651
 ==========================================  ======  =========  =========  ==========  ===========  =======  ==========
 
 In the gated block of release 1.0, 28 bits keep a multiplexer beside their
 gate, and 4,851 bits in sets too small for a gate keep their multiplexers
 alone. Its latest path runs from ``u_dma.u_atc.inv_last`` to
 ``u_dma.u_atc.slot_stale``. The last row is the two-pipeline block of
-commit d155bf2 (Two decoder pipelines), in which 56 bits keep a
-multiplexer beside their gate and 5,982 bits keep their multiplexers
+commit 0a86134 (Two decoder pipelines), in which 56 bits keep a
+multiplexer beside their gate and 5,985 bits keep their multiplexers
 alone. Its ungated build was not synthesized. The latest path of the gated
 ``lgz_rdm_dibuf`` runs from the input ``fold_mode`` to a bank's read
 register, as it did without gating. Why its slack fell from +76 ps to 0 ps
@@ -940,6 +987,7 @@ make target                           RTL      synthesis  flow    proof    large
 ``make pnr PNR_UNIT=lgz_rdm``         30689a2  4.9 min    81 min  not run  6.2 GB
 ``make pnr PNR_UNIT=lgz_enc_rm``      30689a2  64 s       11 min  185 s    4.5 GB
 ``make pnr PNR_UNIT=lgz_enc``         e561eb4  94 s       24 min  413 s    6.2 GB
+``make pnr PNR_UNIT=lgz_enc``         0a86134  2.6 min    29 min  383 s    6.7 GB
 ====================================  =======  =========  ======  =======  ==============
 
 The three runs of release 1.0 used 3, 3 and 4 cores on a machine shared
@@ -956,7 +1004,9 @@ with the other work. The clock tree step alone took 40 minutes of the
 the proofs at 4.5 GB and 6.2 GB. The proof of ``lgz_enc`` ran as ``make
 pnr-equiv`` after the failed report, and that of ``lgz_rdm`` was not run
 (Large units). For these runs the proof column gives the proof alone,
-without the reference, which took under 3 s.
+without the reference, which took under 5 s. The last row ran at a load
+average of 50 to 76, its flow peaked at 3.9 GB in detailed routing, and its
+proof ran as ``make pnr-equiv`` after the failed report.
 
 The first gated layout of ``lgz_qpp_outbuf`` missed sign-off with 1,024
 faults among fixed shapes. The repair had sized most gates up, some to the
@@ -1110,8 +1160,8 @@ Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
 The whole-block netlist of ``make synth`` with two decoder pipelines
-(commit d155bf2: 2,493,912 cells, 889,675 registers and 147,324 clock
-gates, +10 ps estimated at the slow corner) runs in the simulator with the
+(commit 0a86134: 2,521,322 cells, 889,928 registers and 147,324 clock
+gates, +6 ps estimated at the slow corner) runs in the simulator with the
 platform's cell models, without timing, and with the RAM macro models in
 ``dv/gate``. The clock gate's model is a latch that is open while the clock
 is low and an AND gate, so an unknown enable gives an unknown clock to the
@@ -1141,15 +1191,16 @@ make target                            check                                    
                                        model
 =====================================  ========================================  ==========
 
-Both passed on the netlist of commit d155bf2, the ``smoke`` test in 9
-minutes 24 seconds at 5.8 GB on a machine shared with layouts and a CI run.
-On the netlist of commit 30689a2 both passed as well, the reset check in
-63 s at 4.0 GB and the ``smoke`` test with the testbench of commit a743a73
-in 2 minutes 32 seconds at 5.7 GB. The encoder's cost registers of the
-release commit came after these netlists, so no whole-block netlist of the
-release commit was simulated.
+Both passed on the netlist of commit 0a86134, the release RTL with the
+encoder's start port registered, the reset check in 57 s at 4.5 GB and the
+``smoke`` test in 4 minutes 2 seconds at 6.1 GB, on a machine shared with
+simulations and coverage builds. All 26 checks of the reset run passed. On
+the netlist of commit d155bf2 both passed as well, the ``smoke`` test in 9
+minutes 24 seconds at 5.8 GB, and on the netlist of commit 30689a2 the
+reset check in 63 s at 4.0 GB and the ``smoke`` test with the testbench of
+commit a743a73 in 2 minutes 32 seconds at 5.7 GB.
 
-Before that commit the ``smoke`` test failed in its decoder statistics
+Before commit a743a73 the ``smoke`` test failed in its decoder statistics
 check, not in the netlist (7 minutes 15 seconds at 5.8 GB). The job ended
 OK, and its record, output and HARQ image matched the reference model. The
 netlist's statistics registers gave one decode and 2,079 busy cycles on
