@@ -27,11 +27,11 @@ Job flow
 
 A job is taken on ``enc_start_*`` when the input stage is idle and one of
 the two buffers is free. The encoder registers the start port and the
-cancel port in every cycle and starts the job from these registers in the
-cycle after the take. Its descriptor fields are then kept in a context
-indexed by the job number, the job number joins an order queue, and the
-input stage sizes its read stream. ``enc_start_ready`` is low in that
-cycle, so no logic of a start lies between a port and a register.
+cancel port in every cycle, so that no logic lies between these ports and
+a register, and starts the job from those registers in the cycle after the
+take. Its descriptor fields are then kept in a context indexed by the job
+number, the job number joins an order queue, and the input stage sizes its
+read stream. ``enc_start_ready`` is low in that cycle.
 
 1. **Input.** The read stream is opened for ceil(L/8) bytes at in_addr,
    where L = K-F, or K-F-24 with crc_attach. The buffer is written as the
