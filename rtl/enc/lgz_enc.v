@@ -286,9 +286,9 @@ module lgz_enc (
       (order_count != ENC_ORDER_DEPTH[ENC_ORDER_AW:0]);
   assign take = enc_start_valid && enc_start_ready;
 
-  // Register the start and cancel ports in every cycle, without an enable,
-  // so that no decode, compare or add lies behind a port. The layout's hold
-  // repair pads these ports, and the padding adds to any logic behind them.
+  // Register the start port in every cycle, without an enable, so that no
+  // decode, compare or add lies behind it, and keep the cancel port a cycle
+  // for a cancel of the take cycle. The hold repair pads the input ports.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) start_s1 <= 1'b0;
     else start_s1 <= take;
