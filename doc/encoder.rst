@@ -26,10 +26,11 @@ Job flow
 --------
 
 A job is taken on ``enc_start_*`` when the input stage is idle and one of
-the two buffers is free. The encoder registers the start port and the
-cancel port in every cycle, so that no logic lies between these ports and
-a register, and starts the job from those registers in the cycle after the
-take. Its descriptor fields are then kept in a context indexed by the job
+the two buffers is free. The encoder registers the start port in every
+cycle, so that no add, decode or compare lies between the port and a
+register, and starts the job from those registers in the cycle after the
+take. It keeps the cancel port for a cycle as well, so that a cancel that
+comes with the take reaches the new job. Its descriptor fields are then kept in a context indexed by the job
 number, the job number joins an order queue, and the input stage sizes its
 read stream. ``enc_start_ready`` is low in that cycle.
 

@@ -130,8 +130,8 @@ unit                 change in release 1.1
 ``lgz_csr``          ``CAPS`` pipeline count, the pipeline statistics,
                      ``VERSION`` 1.1
 ``lgz_enc``          the encoder cycle function in the record, job contexts
-                     for all 16 job indices, the start and cancel ports
-                     registered before any use
+                     for all 16 job indices, the start port registered
+                     before any use
 ``lgz_enc_rm``       the linear copy exactly where the encoder cost charges
                      it, so that no walk from the store wraps
 ``lgz_sfq``          encode jobs charged by the encoder cycle function
@@ -241,7 +241,7 @@ The simulation, coverage, proof and mutant figures come from one
 ``.ci/run`` of a fresh clone of commit d155bf2 with four workers, and the
 synthesis and gate-level figures from the RTL of the same commit, unless a
 row names another. Commit 0a86134 differs from it in the encoder alone,
-which registers its start and cancel ports before any use. On that commit
+which registers its start port before any use. On that commit
 the encoder's unit tests, its 17 top-level encode tests and ``make lint``
 passed, and mutant M35 was proved equivalent again. The encode rows, the
 synthesis and the gate-level runs name that commit, and the other

@@ -145,8 +145,8 @@ make target     cells      registers  area (um2)  worst slack  worst path
 The block meets the clock, and its latest path is the SISO window control
 path of release 1.0, in the first pipeline. Synthesis gated 778,651
 register bits with 147,324 clock gates (Clock gating). The row is the RTL
-of commit 0a86134, the release RTL with the encoder's start and cancel
-ports registered (Large units). The run took 16 minutes with three threads
+of commit 0a86134, the release RTL with the encoder's start port
+registered (Large units). The run took 16 minutes with three threads
 (``make synth JOBS=3``) and peaked at 9.5 GB, on a machine shared with
 simulations and coverage builds. An earlier start of it was ended by the
 machine's out-of-memory killer after 3 minutes. The RTL of commit d155bf2,
@@ -686,9 +686,10 @@ drop (Power grid), and there the clock reaches the registers about 510 ps
 after the edge, so the padding grows with it. The same unit at the usual
 density met setup by 162 ps in release 1.0 and missed the IR drop limit.
 
-The encoder now registers its start and cancel ports in every cycle, with
-no enable, and starts a job from those registers one cycle after the take
-(encoder design notes, Job flow). No length, decode or compare lies behind
+The encoder now registers its start port in every cycle, with no enable,
+and starts a job from those registers one cycle after the take (encoder
+design notes, Job flow). It keeps the cancel port for a cycle as well, for
+a cancel that comes with the take. No length, decode or compare lies behind
 the start port, and the cost function and the input length are formed from
 registers. Its synthesis for layout gives 138,704 cells, 68,713 of them
 registers, and an estimate of +129 ps. The layout of ``lgz_enc`` on that
