@@ -11,7 +11,8 @@ worked from the requirements and the documents, and added R-6 to R-9. A
 code review of the RTL and testbench before release 1.0 added CR-1 to CR-9.
 The second decoder pipeline was reviewed like the plan, by a reviewer who
 worked from the requirements and the plan alone, and added DR-12 to DR-15.
-A code review of release 1.0 added CR-10 to CR-13.
+A code review of release 1.0 added CR-10 to CR-13, and a code review of
+the two-pipeline code added CR-14 to CR-17.
 The tests named here are registered in
 ``dv/tests`` and run by ``make test``. ``make model``, ``make synth`` and
 ``make accuracy`` run outside CI.
@@ -330,3 +331,58 @@ The tests named here are registered in
      - low
      - The codes stand once, in the memory include file.
      - ``make formal`` (``lgz_dma_walk_prove``), the ``mem`` unit tests
+   * - CR-14
+     - ``.ci/run`` was estimated at about 112 minutes on two cores
+       (``make test`` 48, ``make coverage`` 42), against CI's limit of 120,
+       so a submission from a two-core machine might not land.
+     - high
+     - Not met. The runners now start every target at once on shared job
+       slots, a mutant's run ends at its first error, and ``make coverage``
+       leaves out 15 long top-level runs that add no line, branch or cover
+       point (verification plan, Runs left out of coverage). One two-core
+       run of the earlier form of these changes had not ended after 120
+       minutes while other work loaded the machine's other cores. The work
+       adds up to about 13,800 core-seconds, about 115 minutes on two
+       cores, so the limit needs fewer or shorter simulations, not script
+       changes. Listed as a known issue.
+     - ``env JOBS=2 taskset -c 0,1 bash .ci/run`` (verification plan, CI
+       time)
+   * - CR-15
+     - At two pipelines the good job of ``dec_bad_qpp`` went to the idle
+       pipeline, so its input overlapped the bad decode only by chance (9
+       of 289 beats in the simulator, none in the coverage build, where
+       the test failed and ``qpp_conflict`` went uncounted).
+     - low
+     - A K=6144 job (W=64, 16 half-iterations) and a K=40 job first take
+       both input buffers of pipeline 0, so the bad and the good job fill
+       one after the other on pipeline 1. The test fails when they fill on
+       different pipelines or no good beat arrives during the bad decode.
+     - ``dec_bad_qpp`` (simulator and coverage build, ``qpp_conflict``
+       hit), ``dec_bad_qpp_dec1``
+   * - CR-16
+     - With a host latency of 300 to 600 cycles, 40 K=6144 HARQ jobs at two
+       pipelines take 56,485 cycles (1,740.4 Mb/s) against 52,771 with an
+       idle host. The stage trace shows that each decode waits for its own
+       HARQ write's B responses (535 and 564 cycles after the fold on the
+       two pipelines, 44 and 42 with an idle host), so the cores wait 498
+       and 1,088 cycles over 19 jobs and the first decodes start 1,543 and
+       1,722 cycles late. The read channel is not the cause.
+     - medium
+     - Not fixed, and listed as a known issue with the trace. A fix in the
+       job unit would start the decode at the end of the fold, keep the
+       HARQ write's status, and hold the output and record until its B
+       responses. A copy of the RTL with the timing of that fix alone
+       reached 1,792.9 Mb/s, still short because of the first fill and the
+       last B responses.
+     - ``throughput_host_latency`` and ``throughput`` with ``+PIPE_TRACE``
+   * - CR-17
+     - At the density that meets the IR drop limit, the whole encoder missed
+       WC setup by 60 ps on the path from ``enc_start_desc`` to the input
+       length, because hold repair pads the input ports of the spread core.
+     - medium
+     - The encoder registers its start and cancel ports before any use.
+       The next layout met WC setup with +295 ps but missed the IR drop
+       limit with 51.6 mV and BC hold by 1 ps inside the unit, so the
+       whole encoder is still not signed off, and the miss is a known
+       issue.
+     - ``make pnr PNR_UNIT=lgz_enc``

@@ -185,8 +185,9 @@ Review findings
 ~~~~~~~~~~~~~~~
 
 This release closes the findings of the design review of the second
-pipeline's plan (DR-12 to DR-15) and of the code review of release 1.0
-(CR-10 to CR-13). The Design review document gives each failing case.
+pipeline's plan (DR-12 to DR-15), of the code review of release 1.0
+(CR-10 to CR-13) and of the code review of the two-pipeline code (CR-14 to
+CR-17), three of which are listed as known issues with their figures. The Design review document gives each failing case.
 
 =======  ===============================================  =====================
 finding  change                                           tests
@@ -215,6 +216,16 @@ CR-12    the scoreboard fails on a record of a job that   ``sb_late_record``,
          a reset abandoned                                ``pipes_reset``
 CR-13    the walker's state codes stand once, in the      ``make formal``, the
          memory include file                              ``mem`` tests
+CR-14    not met: targets side by side on shared slots,   ``.ci/run`` on two
+         15 runs left out of coverage, see Known issues   cores
+CR-15    ``dec_bad_qpp`` fills the good job behind the    ``dec_bad_qpp``,
+         bad one on one pipeline by construction          ``dec_bad_qpp_dec1``
+CR-16    not fixed: a stage trace shows the wait for the  ``throughput`` and
+         HARQ write's B responses, see Known issues       ``throughput_host_
+                                                          latency`` with
+                                                          ``+PIPE_TRACE``
+CR-17    the encoder registers its start and cancel       ``make pnr
+         ports; setup met, IR drop and BC hold missed     PNR_UNIT=lgz_enc``
 =======  ===============================================  =====================
 
 Sign-off steps
