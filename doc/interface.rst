@@ -150,7 +150,36 @@ inv_cpl_tag        out  8
 
 At most eight translation requests are outstanding, one per tag. A
 completion may come in any order. A denied completion, or one without the
-permission that the access needs, ends the job with FAULT.
+permission that the access needs, ends the job with FAULT, unless the job
+asks for a page request (section Page requests).
+
+Page request streams
+~~~~~~~~~~~~~~~~~~~~
+
+Both streams use valid/ready handshakes and belong to the translation
+interface.
+
+=================  ===  =====  ===============================================
+port               dir  width  description
+=================  ===  =====  ===============================================
+preq_valid         out  1      page request
+preq_ready         in   1
+preq_tag           out  4      the stream that faulted, echoed by the
+                               response
+preq_pasid         out  20
+preq_priv          out  1
+preq_vpn           out  52     virtual 4 KB page number
+preq_write         out  1      1: write access, 0: read access
+prsp_valid         in   1      page response
+prsp_ready         out  1
+prsp_tag           in   4
+prsp_code          in   2      0 SUCCESS, 1 INVALID, 2 FAILURE (3 is taken
+                               as FAILURE)
+=================  ===  =====  ===============================================
+
+The tag of a page request is the number of the DMA stream that faulted
+(section Page requests), so at most one request per tag is outstanding,
+and a request never waits for a tag that another stream holds.
 
 Interrupt messages
 ~~~~~~~~~~~~~~~~~~
@@ -196,8 +225,12 @@ The block has one clock domain and one reset. While ``rst_n`` is low, and
 for the two cycles of the synchronizer after it rises, every ready and
 valid output is low. A reset clears the permission table, the queues, the
 job table, the translation cache, the statistics and the error log, and
-abandons every outstanding AXI, translation and interrupt transfer. The
-environment must reset its side of those ports too. From the first cycle
+abandons every outstanding AXI, translation, page request and interrupt
+transfer. The environment must reset its side of those ports too. In
+particular it drops, without an answer, every page request that is
+outstanding when ``rst_n`` falls, as a PCIe function reset does, so every
+tag is free after the reset and a response to a request from before the
+reset never reaches the block. From the first cycle
 after the synchronizer, the portal answers writes (with retry until the
 table has an entry) and the APB port answers accesses. An APB access whose
 setup or access phase falls in those cycles waits with ``pready`` low and
@@ -303,6 +336,10 @@ word   bits   field       job     meaning
 0      10     harq_in     decode  combine with the stored HARQ image
 0      11     harq_out    decode  write the combined HARQ image back
 0      12     irq         both    send an interrupt message after the record
+0      13     block_on_   both    on a missing page or a missing permission,
+              fault               send a page request and wait for the page
+                                  instead of ending with FAULT (section Page
+                                  requests)
 0      17:16  stop        decode  0 none, 1 CB CRC24B, 2 TB CRC24A on the
                                   last CB
 0      18     tb_first    decode  first CB of a transport block
@@ -363,6 +400,9 @@ code    field              fails when
                            tb_last
 12      tb_ctx             TB context rules (below)
 13      f1, f2             f1 >= K or f2 >= K
+14      block_on_fault     block_on_fault is set and ``WQ_CFG.pr_enable`` of
+                           the job's work queue is 0 when the job is
+                           validated
 ======  =================  ==================================================
 
 The QPP property of f1 and f2 is not checked. With coefficients that map
@@ -426,9 +466,10 @@ been handled:
 * A CB that ends any other way (FAULT or BUS_ERROR on any stream, or
   ABORTED) is settled without a fold, and leaves the running CRC as it was.
 * A last CB (tb_last set, tb_first clear) reads the running CRC when its
-  decode starts, so its decode starts only after every earlier CB of its
-  context has been folded or settled. Its input is read and dematched while
-  it waits.
+  decode starts. The job starts (its input is read) only after every
+  earlier CB of its context has been folded or settled, and later jobs
+  that do not depend on it start before it (section Page requests, What
+  waits with a job).
 
 The TB check of a last CB passes when the value it read, times x^len, plus
 its own payload CRC of the half-iteration, is zero. With stop rule 2,
@@ -518,6 +559,10 @@ word  bits     field         meaning
 0     17       tb_crc_pass   the TB CRC24A passed on this last CB
 0     18       stop_fail     a stop rule was set and its CRC never passed
 0     19       qpp_conflict  two lanes met in one bank
+0     21:20    pr            FAULT: the page request of the fault, 0 none
+                             sent, 1 answered INVALID, 2 answered FAILURE,
+                             3 answered SUCCESS and the page was still
+                             denied
 0     28:24    half_iters    half-iterations done
 0     31       done          always 1
 1     31:0     bytes         OK: output bytes written; FAULT: bytes of the
@@ -533,7 +578,7 @@ word  bits     field         meaning
 
 A record carries tag, pasid, wq and done for every status. An OK record
 also carries flags, half_iters, bytes and cycles. A DESC_ERROR record
-carries field. A FAULT record carries field, bytes and fault_addr, and a
+carries field. A FAULT record carries field, pr, bytes and fault_addr, and a
 BUS_ERROR record field. Every other field is 0. An OK encode record
 carries bytes = ceil(E/8), cycles = the encoder cycle function of the
 microarchitecture specification (section Encoder cost) and flags and
@@ -593,13 +638,145 @@ A job with harq_in or harq_out touches its HARQ image (the 3K + 12 bytes
 from ``harq_addr``) only after every earlier job of the same PASID whose
 image overlaps its own has finished with the image: the earlier job's HARQ
 writes have their B responses, its HARQ read has ended when it has no
-HARQ write, or it has ended without touching the image. The job's HARQ
-read waits, and a job with harq_out alone waits before its first HARQ
-write. A retransmission therefore always combines with the image that its
+HARQ write, or it has ended without touching the image. The job does not
+start until then, and later jobs that do not depend on it start before
+it. A retransmission therefore always combines with the image that its
 predecessor wrote, and jobs that share an image see it as if they had run
 one after the other in dispatch order, whichever decoder pipeline runs
 each of them. Jobs of other PASIDs, jobs with disjoint images and jobs
 with neither flag never wait for each other.
+
+Page requests
+-------------
+
+A job can wait for a page instead of failing on it. You opt in twice: the
+work queue must allow page requests (``WQ_CFG.pr_enable``), and the
+descriptor must ask for them (``block_on_fault``, word 0 bit 13, for both
+kinds of job). A job with ``block_on_fault`` on a work queue without
+``pr_enable`` fails validation with code 14. A job without
+``block_on_fault`` behaves exactly as in release 1.1, on any work queue.
+
+Every host access of a job runs on one DMA stream. The streams that can
+send a page request, and their tags, are:
+
+======  ===========================  =========================================
+tag     stream                       access
+======  ===========================  =========================================
+0       pipeline 0 input             read
+1       pipeline 0 HARQ read         read
+2       pipeline 0 HARQ write        write
+3       pipeline 0 output            write
+4       encoder input                read
+5       encoder output               write
+8       pipeline 1 input             read
+9       pipeline 1 HARQ read         read
+10      pipeline 1 HARQ write        write
+11      pipeline 1 output            write
+======  ===========================  =========================================
+
+Tags 8 to 11 exist only with two decoder pipelines. Records never send a
+page request: a record whose page is missing or read-only is a record fault
+as in release 1.1.
+
+Fault and request
+~~~~~~~~~~~~~~~~~
+
+A fault is recoverable when the stream belongs to a job with
+``block_on_fault`` and the translation of the page that one of its bursts
+needs is denied, or lacks the access of the stream (a write to a read-only
+page is the usual copy-on-write case), whether the translation comes from a
+completion or from an entry in the cache. The stream then stops at that
+burst. Bursts that it issued before complete as usual, and it issues
+nothing at or after the faulting burst while it waits. It gives up at once
+every translation that it looked up for bursts it has not issued, so a
+waiting stream holds no translation and an invalidation that the host sends
+before its answer can complete.
+
+The stream then waits until fewer than ``PR_ALLOC`` page requests are
+outstanding and sends one page request with its tag, the job's PASID and
+privilege, the virtual page of the faulting burst and the stream's access.
+Streams that wait for allocation are served round robin. A request is
+outstanding from its handshake until the handshake of its response. When
+two streams fault on one page, each sends its own request.
+
+Response
+~~~~~~~~
+
+========  =====================================================================
+code      outcome
+========  =====================================================================
+SUCCESS   The stream sends a new translation request for the page, even if
+          the cache holds a translation of it, and goes on from the faulting
+          burst. If the new translation still lacks the access, the job ends
+          with FAULT and pr 3. There is never a second page request for the
+          same fault.
+INVALID   The job ends with FAULT and pr 1.
+FAILURE   The job ends with FAULT and pr 2. Code 3 is taken as FAILURE.
+========  =====================================================================
+
+A FAULT record after a page request carries the stream, the bytes that the
+stream completed before the faulting burst and the first address of the
+stream in the faulting page, as any FAULT record does, and pr. A FAULT of a
+job without ``block_on_fault`` has pr 0. ``STAT_PR_SENT`` counts requests and
+``STAT_PR_FAILED`` responses INVALID and FAILURE.
+
+The translation request after SUCCESS is sent even while an older
+translation request of the same PASID and page is outstanding, and the
+older request's answer is not installed, because it may predate the host's
+change: the accesses that waited for it ask again. Its completion replaces
+any cached translation of the page. Later accesses to the page wait for it.
+
+What the host must do
+~~~~~~~~~~~~~~~~~~~~~
+
+The host must answer every page request with exactly one response with the
+request's tag. It may invalidate pages, including the requested one, and
+wait for the invalidation completion before it answers, as an operating
+system does for a copy-on-write fault. It must answer SUCCESS only after the
+page is present with the access, and must then answer the translation
+request that follows like any other. A response with a tag that has no
+outstanding request changes nothing and is logged with error-log code 5.
+The block has no time-out, so a page request that is never answered holds
+its job. A reset abandons outstanding page requests (section Reset).
+
+What waits with a job
+~~~~~~~~~~~~~~~~~~~~~
+
+A job that waits for a page holds its engine stage, and only what is
+behind it in that stage waits with it:
+
+* A decode job that waits holds its pipeline's rate dematcher (input and
+  HARQ streams) or its core (output stream). The pipeline reports that it
+  cannot start, so no new job is assigned to it. The jobs that it already
+  holds wait with it: at most one job whose input is dematched and, behind
+  a waiting output write, the job that the core decodes. Decode jobs that
+  do not depend on the waiting job run on the other pipeline.
+* The encoder is one engine for every encoder work queue, so an encode job
+  that waits for a page holds the encoding of every PASID until it
+  resumes or ends.
+* A decode job starts only when it cannot be made to wait for another job:
+  a last CB of a transport block only when every earlier CB of its context
+  has been folded or settled, and a job with harq_in or harq_out only when
+  every earlier job of its PASID whose HARQ image overlaps its own has
+  finished with the image (section Memory and translation). The oldest
+  decode job that can start goes first, so later jobs that depend on
+  nothing pass one that waits.
+* At most ``PR_POOL`` job table entries of each engine belong to jobs of
+  ``pr_enable`` work queues. While an engine's pool is full, the scheduler
+  dispatches no job of that engine's ``pr_enable`` work queues, and the
+  other work queues go on. A flow whose first job waits for a page, with
+  later jobs that ended and cannot retire before it, therefore never fills
+  the job table for other work queues.
+
+Abort and reset
+~~~~~~~~~~~~~~~
+
+An abort or drain that targets a job applies as to any job. A stream that
+waits for allocation has sent nothing and ends at once, and its job ends
+with ABORTED. A stream whose page request is outstanding keeps its tag
+until the response arrives, discards the response and then ends, so the
+job's ABORTED record, and the done of an abort that targets it, wait for
+the host's answer.
 
 Ordering
 --------
@@ -635,6 +812,15 @@ invalidation and an access in flight    the invalidation completes after the
 that used the page                      access retires
 abort and dispatch of the target's job  the job retires as ABORTED without
 in one cycle                            engine time
+two streams fault on one page           each sends its own page request
+page request outstanding and an         the invalidation completes without
+invalidation of its page                waiting for the response
+translation request after SUCCESS and   the older answer is not installed
+an older request for the same page      and its accesses ask again
+translation after SUCCESS and a cached  the new translation replaces the
+translation of the same page            cached one, which drains
+page response and an abort of its job   the abort ends the job after the
+                                        response, which is discarded
 ======================================  =====================================
 
 Abort and drain
@@ -663,9 +849,11 @@ offset  name              type  fields
 ======  ================  ====  ==============================================
 0x000   ID                RO    0x4C475A01
 0x004   CAPS              RO    [3:0] work queues (8), [11:8] decoder
-                                pipelines (1 or 2), [16] encoder present
+                                pipelines (1 or 2), [16] encoder present,
+                                [23:20] page request capacity (4 per
+                                pipeline plus 2: 10 or 6)
 0x008   STATUS            RO    [0] initialized, [1] command busy
-0x00C   VERSION           RO    [31:16] major (1), [15:0] minor (1)
+0x00C   VERSION           RO    [31:16] major (1), [15:0] minor (2)
 0x010   CMD               WO    [1:0] 1 abort, 2 drain, 3 release (unblock);
                                 [2] target
                                 0 row, 1 WQ; [15:8] row or WQ
@@ -681,8 +869,15 @@ offset  name              type  fields
 0x030   PTAB_CMD          RW    write 1: write the row from the staging
                                 registers; write 2: read it into them;
                                 [8] refused (RO, last write)
+0x034   PR_ALLOC          RW    [3:0] page requests the host accepts at
+                                once, 1 to the capacity in ``CAPS``, reset 1
+0x038   PR_POOL           RW    [3:0] decoder pool, [11:8] encoder pool:
+                                job table entries that jobs of
+                                ``pr_enable`` work queues may hold, 1 to 14
+                                each, reset 7 each
 0x100   WQ_CFG(q)         RW    at 0x100 + 16q: [0] enable, [1] engine
-                                (0 decoder, 1 encoder), [15:8] WRR weight
+                                (0 decoder, 1 encoder), [2] pr_enable (jobs
+                                may ask for page requests), [15:8] WRR weight
 0x104   WQ_LIMIT(q)       RW    [9:0] descriptor limit, 0 means 512
 0x108   WQ_QUANTUM(q)     RW    [23:0] DRR quantum in engine cycles
 0x10C   WQ_DEPTH(q)       RO    [9:0] queued descriptors, not counting one
@@ -696,6 +891,8 @@ offset  name              type  fields
 0x218   STAT_FAULT        RW    FAULT and BUS_ERROR records
 0x21C   STAT_ABORTED      RW    ABORTED records
 0x220   STAT_HALF_ITERS   RW    half-iterations done
+0x224   STAT_PR_SENT      RW    page requests sent
+0x228   STAT_PR_FAILED    RW    page responses INVALID or FAILURE
 0x240   STAT_DEC_JOBS(p)  RW    at 0x240 + 8p: decode starts taken by the
                                 core of pipeline p (a core can take the
                                 next start while it still ends a job)
@@ -708,9 +905,13 @@ offset  name              type  fields
 0x30C   ERRLOG_POP        WO    any write removes the head entry
 ======  ================  ====  ==============================================
 
-Every RW register resets to 0, and ID, CAPS and VERSION are constants.
-ID reads 0x4C475A01 and VERSION reads 0x00010001 (release 1.1) from the
-first access after reset on. The statistics of a decoder pipeline that the
+Every RW register resets to 0, except ``PR_ALLOC`` (1) and ``PR_POOL``
+(0x00000707), and ID, CAPS and VERSION are constants. ID reads 0x4C475A01
+and VERSION reads 0x00010002 (release 1.2) from the first access after reset
+on. A write of ``PR_ALLOC`` with a value of 0 or above the capacity, or of
+``PR_POOL`` with either field 0 or above 14, gets PSLVERR and changes
+nothing. Bits of ``PR_ALLOC`` and ``PR_POOL`` that the table does not name
+are ignored by a write. The statistics of a decoder pipeline that the
 build does not have (p = 1 when ``CAPS`` gives one pipeline) are unmapped. A read of a
 write-only register (``CMD``, ``ERRLOG_POP``) returns 0, and so do
 ``ERRLOG_HEAD`` and ``ERRLOG_PASID`` while the error log is empty. Statistics
@@ -724,8 +925,10 @@ is seen by every later access. When a
 record write fails, the job's own interrupt is still sent, followed by the
 error interrupt. Error log
 codes are 1 portal retry, 2 portal drop, 3 record fault and 4 record bus
-error. The reason is the portal reason code (1 malformed, 2 to 10 for the
-checks of the portal section), and 0 for codes 3 and 4.
+error, and 5 a page response whose tag has no outstanding page request.
+The reason is the portal reason code (1 malformed, 2 to 10 for the checks of
+the portal section), 0 for codes 3 and 4, and the response's tag for code
+5, whose WQ and PASID are 0.
 
 Errors
 ------
@@ -740,6 +943,11 @@ abort or drain pending
 non-deferrable write not accepted            dropped, logged
 descriptor fails validation                  DESC_ERROR record, no data
 translation denied or without permission     FAULT record, address and bytes
+the same, job with block_on_fault            page request, the job waits; FAULT
+                                             record with pr when it is not
+                                             answered SUCCESS or the page is
+                                             still denied
+page response with no outstanding request    no change, logged (code 5)
 SLVERR or DECERR on a data access            BUS_ERROR record
 two lanes in one bank                        normal record, conflict flag
 CRC still failing at the maximum count       normal record, stop_fail flag
@@ -762,7 +970,7 @@ salt period and the error interrupt, then read ``STATUS`` until bit 0
 (initialized) is 1::
 
     read   0x000  ID             0x4C475A01
-    read   0x00C  VERSION        0x00010001
+    read   0x00C  VERSION        0x00010002
     write  0x020  PTAB_ROW       0x0000009C   row 156: set 39, way 0
     write  0x024  PTAB_PASID     0x80000123   valid, PASID 0x00123
     write  0x028  PTAB_CTRL      0x00030601   enable, opcodes 1 and 2,

@@ -604,6 +604,93 @@ After a fault, a read stream delivers no more beats and ends; a write
 stream accepts and discards the client's remaining beats, then ends. A
 client has one stream open at a time.
 
+Page request signals between units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every client stream except records gains three signals. The client takes
+``cmd_block`` from the descriptor's ``block_on_fault`` bit, and passes
+``done_pr`` to the job unit beside the stream's status. ``pr_wait`` is
+high from the cycle the stream meets a recoverable fault until it issues
+the faulting burst again or ends, which covers the wait for allocation, the
+outstanding request and the translation after SUCCESS.
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+cmd_block           1      with ``cmd_valid``: faults of this stream are
+                           recoverable (client to DMA)
+pr_wait             1      level: the stream waits for a page (DMA to
+                           client)
+done_pr             2      with ``done_valid`` and FAULT: ``PR_OUT_*`` of
+                           the fault (DMA to client), 0 otherwise
+==================  =====  ==================================================
+
+The clients report the outcome and their waits to the job unit. A pipeline
+cannot take an assignment while ``rdm_pr_wait`` or ``dec_pr_wait`` of it is
+high.
+
+==================  ==========  =============================================
+signal              width       meaning
+==================  ==========  =============================================
+rdm_done_pr         DEC_NUM x2  with ``rdm_done_valid``, ``done_pr`` of the
+                                reported stream
+rdm_pr_wait         DEC_NUM     OR of the three streams' ``pr_wait``
+dec_done_pr         DEC_NUM x2  with ``dec_done_valid``, the output
+                                stream's ``done_pr``
+dec_pr_wait         DEC_NUM     the output stream's ``pr_wait``
+enc_done_pr         2           with ``enc_done_valid``, ``done_pr`` of the
+                                reported stream
+enc_pr_wait         1           OR of the encoder streams' ``pr_wait``
+==================  ==========  =============================================
+
+The register unit drives the configuration, and the DMA unit reports its
+events:
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+cfg_wq_pr_enable    8      ``WQ_CFG.pr_enable`` of each work queue (to the
+                           job unit and the scheduler)
+cfg_pr_alloc        4      ``PR_ALLOC`` (to the DMA unit)
+cfg_pr_pool_dec     4      ``PR_POOL`` decoder field (to the job unit)
+cfg_pr_pool_enc     4      ``PR_POOL`` encoder field (to the job unit)
+stat_pr_sent        1      pulse: a page request handshake (DMA to
+                           registers)
+stat_pr_failed      1      pulse: a response INVALID or FAILURE for an
+                           outstanding request
+prlog_valid         1      pulse: a response whose tag has no outstanding
+                           request (DMA to registers, error-log code 5)
+prlog_tag           4
+==================  =====  ==================================================
+
+The job unit counts, per engine, the live entries whose work queue had
+``pr_enable`` at dispatch, and tells the scheduler when that count has
+reached the engine's pool. The scheduler keeps such an engine's
+``pr_enable`` work queues out of its choice while the signal is high and
+while it holds a ``pr_enable`` descriptor of that engine that the job unit
+has not yet taken, so the count never passes the pool. The count includes
+an entry from the cycle after its dispatch handshake.
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+dec_pr_full         1      level: the decoder's pool is full (job unit to
+                           scheduler)
+enc_pr_full         1      the same for the encoder
+==================  =====  ==================================================
+
+Inside the DMA unit, the cache's lookup gains ``lk_force``. A forced lookup
+never hits and never merges into an outstanding request: it takes a free
+request slot of its own (result WAIT with that slot, or RETRY when no slot
+is free), and marks every outstanding request of the same PASID and page so
+that its completion is not installed and its waiters are woken to look up
+again. Later lookups of the page merge into the forced slot. Its
+completion is installed over a cached entry of the same page, which becomes
+invisible and is freed when its in-use count drains. A third count port,
+``ret_gb_valid`` with ``ret_gb_entry``, gives back the count of a burst
+that was looked up and never issued, beside ``ret_rd`` and ``ret_wr`` in
+the same cycle.
+
 Job unit to rate dematcher
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

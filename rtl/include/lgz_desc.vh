@@ -9,6 +9,7 @@ localparam DESC_OUT_LLR = 9;
 localparam DESC_HARQ_IN = 10;
 localparam DESC_HARQ_OUT = 11;
 localparam DESC_IRQ = 12;
+localparam DESC_BLOCK_ON_FAULT = 13;
 localparam DESC_STOP_LSB = 16;
 localparam DESC_STOP_W = 2;
 localparam DESC_TB_FIRST = 18;
@@ -44,7 +45,7 @@ localparam [255:0] DESC_RSVD_MASK = {
   32'h80FE_0000,
   32'hE000_E000,
   32'hE0C0_E000,
-  32'hF080_E000
+  32'hF080_C000
 };
 
 // Opcodes

@@ -82,4 +82,18 @@ localparam CLIENT_ENC_RD = 4;
 localparam CLIENT_ENC_WR = 5;
 localparam CLIENT_REC_WR = 6;
 localparam CLIENT_PIPE1 = 8;
+
+// Page requests
+localparam PR_TAG_W = 4;
+localparam PR_CODE_W = 2;
+localparam [PR_CODE_W-1:0] PR_SUCCESS = 2'd0;
+localparam [PR_CODE_W-1:0] PR_INVALID = 2'd1;
+localparam [PR_CODE_W-1:0] PR_FAILURE = 2'd2;
+localparam PR_OUT_W = 2;
+localparam [PR_OUT_W-1:0] PR_OUT_NONE = 2'd0;
+localparam [PR_OUT_W-1:0] PR_OUT_INVALID = 2'd1;
+localparam [PR_OUT_W-1:0] PR_OUT_FAILURE = 2'd2;
+localparam [PR_OUT_W-1:0] PR_OUT_DENIED = 2'd3;
+localparam PR_ALLOC_W = 4;
+localparam PR_POOL_W = 4;
 /* verilator lint_on UNUSEDPARAM */

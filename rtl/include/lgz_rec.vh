@@ -5,6 +5,8 @@
 localparam REC_STATUS_LSB = 0;
 localparam REC_FIELD_LSB = 8;
 localparam REC_FLAGS_LSB = 16;
+localparam REC_PR_LSB = 20;
+localparam REC_PR_W = 2;
 localparam REC_HI_LSB = 24;
 localparam REC_DONE = 31;
 localparam REC_BYTES_LSB = 32;
@@ -41,6 +43,7 @@ localparam FIELD_RESERVED = 8'd10;
 localparam FIELD_STOP = 8'd11;
 localparam FIELD_TB_CTX = 8'd12;
 localparam FIELD_QPP = 8'd13;
+localparam FIELD_PR = 8'd14;
 
 // Stream of a fault or bus error
 localparam STREAM_INPUT = 8'd1;
@@ -66,4 +69,5 @@ localparam LOG_PORTAL_RETRY = 8'd1;
 localparam LOG_PORTAL_DROP = 8'd2;
 localparam LOG_REC_FAULT = 8'd3;
 localparam LOG_REC_BUS_ERROR = 8'd4;
+localparam LOG_PR_STRAY = 8'd5;
 /* verilator lint_on UNUSEDPARAM */

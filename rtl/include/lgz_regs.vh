@@ -14,6 +14,8 @@ localparam [11:0] REG_PTAB_PASID = 12'h024;
 localparam [11:0] REG_PTAB_CTRL = 12'h028;
 localparam [11:0] REG_PTAB_QUOTA = 12'h02C;
 localparam [11:0] REG_PTAB_CMD = 12'h030;
+localparam [11:0] REG_PR_ALLOC = 12'h034;
+localparam [11:0] REG_PR_POOL = 12'h038;
 localparam [11:0] REG_WQ_BASE = 12'h100;
 localparam [11:0] REG_WQ_STRIDE = 12'h010;
 localparam [11:0] REG_WQ_CFG = 12'h000;
@@ -29,6 +31,8 @@ localparam [11:0] REG_STAT_DESC_ERROR = 12'h214;
 localparam [11:0] REG_STAT_FAULT = 12'h218;
 localparam [11:0] REG_STAT_ABORTED = 12'h21C;
 localparam [11:0] REG_STAT_HALF_ITERS = 12'h220;
+localparam [11:0] REG_STAT_PR_SENT = 12'h224;
+localparam [11:0] REG_STAT_PR_FAILED = 12'h228;
 localparam [11:0] REG_STAT_DEC_JOBS = 12'h240;
 localparam [11:0] REG_STAT_DEC_BUSY = 12'h244;
 localparam [11:0] REG_STAT_DEC_STRIDE = 12'h008;
@@ -40,11 +44,13 @@ localparam [11:0] REG_ERRLOG_POP = 12'h30C;
 // Constant values
 localparam [31:0] ID_VALUE = 32'h4C47_5A01;
 localparam [15:0] VERSION_MAJOR = 16'd1;
-localparam [15:0] VERSION_MINOR = 16'd1;
+localparam [15:0] VERSION_MINOR = 16'd2;
 localparam CAPS_WQ_LSB = 0;
 localparam CAPS_DEC_LSB = 8;
 localparam CAPS_DEC_W = 4;
 localparam CAPS_ENCODER = 16;
+localparam CAPS_PR_LSB = 20;
+localparam CAPS_PR_W = 4;
 
 // STATUS
 localparam STATUS_INITIALIZED = 0;
@@ -87,11 +93,19 @@ localparam PTAB_CMD_REFUSED = 8;
 // Work-queue registers
 localparam WQ_CFG_ENABLE = 0;
 localparam WQ_CFG_ENGINE = 1;
+localparam WQ_CFG_PR_ENABLE = 2;
 localparam WQ_CFG_WEIGHT_LSB = 8;
 localparam WQ_WEIGHT_W = 8;
 localparam WQ_LIMIT_W = 10;
 localparam WQ_QUANTUM_W = 24;
 localparam WQ_DEPTH_W = 10;
+
+// Page request allocation and pools
+localparam PR_ALLOC_RESET = 1;
+localparam PR_POOL_DEC_LSB = 0;
+localparam PR_POOL_ENC_LSB = 8;
+localparam PR_POOL_MAX = 14;
+localparam PR_POOL_RESET = 7;
 
 // Error log
 localparam ERRLOG_DEPTH = 16;
