@@ -30,7 +30,20 @@ module lgz_xlate_agent (
 
     input  logic       inv_cpl_valid,
     output logic       inv_cpl_ready,
-    input  logic [7:0] inv_cpl_tag
+    input  logic [7:0] inv_cpl_tag,
+
+    input  logic        preq_valid,
+    output logic        preq_ready,
+    input  logic [ 3:0] preq_tag,
+    input  logic [19:0] preq_pasid,
+    input  logic        preq_priv,
+    input  logic [51:0] preq_vpn,
+    input  logic        preq_write,
+
+    output logic       prsp_valid,
+    input  logic       prsp_ready,
+    output logic [3:0] prsp_tag,
+    output logic [1:0] prsp_code
 );
   import lgz_bfm_pkg::*;
 
@@ -253,5 +266,11 @@ module lgz_xlate_agent (
       inv_cpl_ready <= $urandom_range(99, 0) < ready_percent;
     end
   end
+
+  // Page requests: taken, never answered yet
+  assign preq_ready = rst_n;
+  assign prsp_valid = 1'b0;
+  assign prsp_tag = '0;
+  assign prsp_code = '0;
 
 endmodule

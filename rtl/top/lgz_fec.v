@@ -89,6 +89,17 @@ module lgz_fec (
   inv_cpl_valid,
   inv_cpl_ready,
   inv_cpl_tag,
+  preq_valid,
+  preq_ready,
+  preq_tag,
+  preq_pasid,
+  preq_priv,
+  preq_vpn,
+  preq_write,
+  prsp_valid,
+  prsp_ready,
+  prsp_tag,
+  prsp_code,
   irq_valid,
   irq_ready,
   irq_vector,
@@ -208,6 +219,19 @@ module lgz_fec (
   output wire inv_cpl_valid;
   input wire inv_cpl_ready;
   output wire [ITAG_W-1:0] inv_cpl_tag;
+
+  // Page request streams
+  output wire preq_valid;
+  input wire preq_ready;
+  output wire [PR_TAG_W-1:0] preq_tag;
+  output wire [PASID_W-1:0] preq_pasid;
+  output wire preq_priv;
+  output wire [VPN_W-1:0] preq_vpn;
+  output wire preq_write;
+  input wire prsp_valid;
+  output wire prsp_ready;
+  input wire [PR_TAG_W-1:0] prsp_tag;
+  input wire [PR_CODE_W-1:0] prsp_code;
 
   // Interrupt messages
   output wire irq_valid;
@@ -1223,5 +1247,14 @@ module lgz_fec (
     .rec_done_addr    (job_rec_done_addr),
     .rec_cancel       (job_rec_cancel)
   );
+
+  // Page request streams idle
+  assign preq_valid = 1'b0;
+  assign preq_tag = {PR_TAG_W{1'b0}};
+  assign preq_pasid = {PASID_W{1'b0}};
+  assign preq_priv = 1'b0;
+  assign preq_vpn = {VPN_W{1'b0}};
+  assign preq_write = 1'b0;
+  assign prsp_ready = 1'b0;
 
 endmodule

@@ -226,6 +226,17 @@ module tb_lgz_fec;
   logic inv_cpl_valid;
   logic inv_cpl_ready;
   logic [7:0] inv_cpl_tag;
+  logic preq_valid;
+  logic preq_ready;
+  logic [3:0] preq_tag;
+  logic [19:0] preq_pasid;
+  logic preq_priv;
+  logic [51:0] preq_vpn;
+  logic preq_write;
+  logic prsp_valid;
+  logic prsp_ready;
+  logic [3:0] prsp_tag;
+  logic [1:0] prsp_code;
 
   // Interrupts and configuration
   logic irq_valid;
@@ -338,6 +349,17 @@ module tb_lgz_fec;
       .inv_cpl_valid(inv_cpl_valid),
       .inv_cpl_ready(inv_cpl_ready),
       .inv_cpl_tag(inv_cpl_tag),
+      .preq_valid(preq_valid),
+      .preq_ready(preq_ready),
+      .preq_tag(preq_tag),
+      .preq_pasid(preq_pasid),
+      .preq_priv(preq_priv),
+      .preq_vpn(preq_vpn),
+      .preq_write(preq_write),
+      .prsp_valid(prsp_valid),
+      .prsp_ready(prsp_ready),
+      .prsp_tag(prsp_tag),
+      .prsp_code(prsp_code),
       .irq_valid(irq_valid),
       .irq_ready(irq_ready),
       .irq_vector(irq_vector),
@@ -452,7 +474,18 @@ module tb_lgz_fec;
       .inv_req_vpn_last(inv_req_vpn_last),
       .inv_cpl_valid(inv_cpl_valid),
       .inv_cpl_ready(inv_cpl_ready),
-      .inv_cpl_tag(inv_cpl_tag)
+      .inv_cpl_tag(inv_cpl_tag),
+      .preq_valid(preq_valid),
+      .preq_ready(preq_ready),
+      .preq_tag(preq_tag),
+      .preq_pasid(preq_pasid),
+      .preq_priv(preq_priv),
+      .preq_vpn(preq_vpn),
+      .preq_write(preq_write),
+      .prsp_valid(prsp_valid),
+      .prsp_ready(prsp_ready),
+      .prsp_tag(prsp_tag),
+      .prsp_code(prsp_code)
   );
 
   lgz_apb_bfm apb (
