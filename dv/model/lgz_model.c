@@ -25,11 +25,35 @@
 #define STREAM_HARQ_WR 3
 #define STREAM_OUTPUT 4
 
+#define WQ_NUM 8
+
+/* Access bits of a page */
+#define ACCESS_READ 1
+#define ACCESS_WRITE 2
+#define ACCESS_ALL 3
+
+/* Page response codes and what a SUCCESS grants */
+#define PR_SUCCESS 0
+#define PR_INVALID 1
+#define PR_FAILURE 2
+#define GRANT_ASKED 0
+#define GRANT_ALL 1
+#define GRANT_READ 2
+#define GRANT_NONE 3
+
+/* Record pr field */
+#define PR_NONE 0
+#define PR_ENDED_INVALID 1
+#define PR_ENDED_FAILURE 2
+#define PR_STILL_DENIED 3
+
 struct page {
   struct page *next;
   int pasid;
   uint64_t vpn;
-  int denied;
+  int access;
+  int response;
+  int grant;
   uint8_t *data;
 };
 
@@ -52,6 +76,10 @@ static int out_bytes;
 static int last_pasid;
 static int end_status;
 static int end_stream;
+static int pr_enable[WQ_NUM];
+static int run_wq;
+static int run_requests;
+static int run_failed;
 static uint16_t cb_map[3 * (LGZ_POS_MAX + 31)];
 
 /* Sparse memory */
@@ -68,6 +96,9 @@ static struct page *page_find(int pasid, uint64_t vpn, int create) {
   struct page *p = (struct page *)calloc(1, sizeof *p);
   p->pasid = pasid;
   p->vpn = vpn;
+  p->access = ACCESS_ALL;
+  p->response = PR_SUCCESS;
+  p->grant = GRANT_ALL;
   p->next = pages[slot];
   pages[slot] = p;
   return p;
@@ -85,22 +116,55 @@ static uint8_t mem_read(int pasid, uint64_t addr) {
   return p->data[addr & (PAGE_SIZE - 1)];
 }
 
-static int page_denied(int pasid, uint64_t vpn) {
+static int page_access(int pasid, uint64_t vpn) {
   struct page *p = page_find(pasid, vpn, 0);
-  return p && p->denied;
+  return p ? p->access : ACCESS_ALL;
 }
 
-/* Find the first denied page of a stream */
-static int stream_fault(int pasid, uint64_t addr, uint64_t length,
-                        uint64_t *fault_addr) {
+/* Answer a page request as the host does: SUCCESS adds what the page's
+   grant gives, the other codes change nothing. Return the record's pr
+   value, or -1 when the page now has the access */
+static int page_request(int pasid, uint64_t vpn, int need) {
+  struct page *p = page_find(pasid, vpn, 1);
+  run_requests++;
+  if (p->response != PR_SUCCESS) {
+    run_failed++;
+    return p->response == PR_INVALID ? PR_ENDED_INVALID : PR_ENDED_FAILURE;
+  }
+  switch (p->grant) {
+    case GRANT_ASKED:
+      p->access |= need == ACCESS_WRITE ? ACCESS_ALL : ACCESS_READ;
+      break;
+    case GRANT_ALL:
+      p->access = ACCESS_ALL;
+      break;
+    case GRANT_READ:
+      p->access |= ACCESS_READ;
+      break;
+    default:
+      break;
+  }
+  return (p->access & need) == need ? -1 : PR_STILL_DENIED;
+}
+
+/* Find the first page of a stream without the access. A stream that may
+   send page requests asks for each such page once and goes on when the
+   answer gives the access. */
+static int stream_fault(int pasid, uint64_t addr, uint64_t length, int need, int may_request,
+                        uint64_t *fault_addr, int *pr) {
+  *pr = PR_NONE;
   if (length == 0) return 0;
   uint64_t first = addr >> PAGE_BITS;
   uint64_t last = (addr + length - 1) >> PAGE_BITS;
   for (uint64_t vpn = first; vpn <= last; vpn++) {
-    if (page_denied(pasid, vpn)) {
-      *fault_addr = vpn == first ? addr : vpn << PAGE_BITS;
-      return 1;
+    if ((page_access(pasid, vpn) & need) == need) continue;
+    if (may_request) {
+      int outcome = page_request(pasid, vpn, need);
+      if (outcome < 0) continue;
+      *pr = outcome;
     }
+    *fault_addr = vpn == first ? addr : vpn << PAGE_BITS;
+    return 1;
   }
   return 0;
 }
@@ -117,7 +181,10 @@ void lgz_model_reset(void) {
     pages[slot] = NULL;
   }
   memset(contexts, 0, sizeof contexts);
+  memset(pr_enable, 0, sizeof pr_enable);
   row_blocked = 0;
+  run_requests = 0;
+  run_failed = 0;
   memset(desc, 0, sizeof desc);
   memset(record, 0, sizeof record);
   out_bytes = 0;
@@ -145,8 +212,27 @@ void lgz_model_mem_read_block(int pasid, long long addr, unsigned char *data,
 }
 
 void lgz_model_deny_page(int pasid, long long vpn) {
-  page_find(pasid, (uint64_t)vpn, 1)->denied = 1;
+  page_find(pasid, (uint64_t)vpn, 1)->access = 0;
 }
+
+void lgz_model_page_access(int pasid, long long vpn, int read, int write) {
+  page_find(pasid, (uint64_t)vpn, 1)->access = (read ? ACCESS_READ : 0) | (write ? ACCESS_WRITE : 0);
+}
+
+void lgz_model_page_response(int pasid, long long vpn, int code, int grant) {
+  struct page *p = page_find(pasid, (uint64_t)vpn, 1);
+  p->response = code == PR_SUCCESS ? PR_SUCCESS : code == PR_INVALID ? PR_INVALID : PR_FAILURE;
+  p->grant = grant & 3;
+}
+
+int lgz_model_page_state(int pasid, long long vpn) { return page_access(pasid, (uint64_t)vpn); }
+
+void lgz_model_set_pr_enable(int wq, int enable) {
+  if (wq >= 0 && wq < WQ_NUM) pr_enable[wq] = enable != 0;
+}
+
+int lgz_model_pr_requests(void) { return run_requests; }
+int lgz_model_pr_failed(void) { return run_failed; }
 
 /* Descriptor fields */
 static uint32_t field(int word, int lsb, int width) {
@@ -162,6 +248,7 @@ static uint64_t desc_addr(int word) {
 #define D_OUT_LLR field(0, 9, 1)
 #define D_HARQ_IN field(0, 10, 1)
 #define D_HARQ_OUT field(0, 11, 1)
+#define D_BLOCK_ON_FAULT field(0, 13, 1)
 #define D_STOP field(0, 16, 2)
 #define D_TB_FIRST field(0, 18, 1)
 #define D_TB_LAST field(0, 19, 1)
@@ -180,7 +267,7 @@ static uint64_t desc_addr(int word) {
 #define D_NCB field(4, 16, 15)
 #define D_TAG field(6, 0, 32)
 
-static const uint32_t reserved_mask[8] = {0xF080E000u, 0xE0C0E000u,
+static const uint32_t reserved_mask[8] = {0xF080C000u, 0xE0C0E000u,
                                           0xE000E000u, 0x80FE0000u,
                                           0x80008000u, 0xFFFFF800u,
                                           0x00000000u, 0xFFFFFFFFu};
@@ -196,7 +283,7 @@ void lgz_model_set_desc_word(int index, int value) {
 static int kpi_of(int k) { return 32 * ((k + 4 + 31) / 32); }
 
 /* Return the first failing check code, 0 when valid */
-static int check_desc(int pasid) {
+static int check_desc(int pasid, int wq) {
   int opcode = (int)D_OPCODE;
   int k = (int)D_K;
   int f = (int)D_F;
@@ -239,13 +326,16 @@ static int check_desc(int pasid) {
   }
 
   if ((int)D_F1 >= k || (int)D_F2 >= k) return 13;
+  if (D_BLOCK_ON_FAULT && !pr_enable[wq & (WQ_NUM - 1)]) return 14;
   return 0;
 }
 
-int lgz_model_validate_for(int pasid) {
-  int code = check_desc(pasid);
+int lgz_model_validate_on(int pasid, int wq) {
+  int code = check_desc(pasid, wq);
   return code ? (STATUS_DESC_ERROR << 8) | code : 0;
 }
+
+int lgz_model_validate_for(int pasid) { return lgz_model_validate_on(pasid, run_wq); }
 
 /* Check TB context ownership against the PASID of the last run, because
    this call has no PASID; lgz_model_validate_for takes one */
@@ -298,8 +388,8 @@ static void record_clear(int pasid, int wq) {
   out_bytes = 0;
 }
 
-static void record_fault(int stream, uint64_t start, uint64_t fault_addr) {
-  record[0] = (1u << 31) | ((uint32_t)stream << 8) | STATUS_FAULT;
+static void record_fault(int stream, uint64_t start, uint64_t fault_addr, int pr) {
+  record[0] = (1u << 31) | ((uint32_t)pr << 20) | ((uint32_t)stream << 8) | STATUS_FAULT;
   record[1] = (uint32_t)(fault_addr - start);
   record[2] = (uint32_t)fault_addr;
   record[3] = (uint32_t)(fault_addr >> 32);
@@ -316,7 +406,8 @@ static int ends_at(int stream) { return end_status == STATUS_BUS_ERROR && end_st
 static void record_store(int pasid) {
   uint64_t addr = desc_addr(14);
   uint64_t fault_addr;
-  if (stream_fault(pasid, addr, 32, &fault_addr)) return;
+  int pr;
+  if (stream_fault(pasid, addr, 32, ACCESS_WRITE, 0, &fault_addr, &pr)) return;
   for (int i = 0; i < 32; i++)
     mem_write(pasid, addr + i, (uint8_t)(record[i / 4] >> (8 * (i % 4))));
 }
@@ -344,15 +435,18 @@ static int run_decode(int pasid) {
   uint64_t harq_addr = desc_addr(10);
   uint64_t out_addr = desc_addr(12);
   uint64_t fault_addr;
+  int pr;
+  int requests = (int)D_BLOCK_ON_FAULT;
   int out_len = D_OUT_LLR ? k - f : (k - f + 7) / 8;
 
   /* Check the streams in their order */
-  if (stream_fault(pasid, in_addr, (uint64_t)e, &fault_addr)) {
-    record_fault(STREAM_INPUT, in_addr, fault_addr);
+  if (stream_fault(pasid, in_addr, (uint64_t)e, ACCESS_READ, requests, &fault_addr, &pr)) {
+    record_fault(STREAM_INPUT, in_addr, fault_addr, pr);
     return STATUS_FAULT;
   }
-  if (D_HARQ_IN && stream_fault(pasid, harq_addr, harq_len, &fault_addr)) {
-    record_fault(STREAM_HARQ_RD, harq_addr, fault_addr);
+  if (D_HARQ_IN &&
+      stream_fault(pasid, harq_addr, harq_len, ACCESS_READ, requests, &fault_addr, &pr)) {
+    record_fault(STREAM_HARQ_RD, harq_addr, fault_addr, pr);
     return STATUS_FAULT;
   }
   if (ends_at(STREAM_INPUT) || (D_HARQ_IN && ends_at(STREAM_HARQ_RD))) {
@@ -402,9 +496,9 @@ static int run_decode(int pasid) {
             (uint8_t)lgz_dec_llr[s][pos];
     for (int s = 0; s < 3; s++)
       for (int t = 0; t < 4; t++) buffer[3 * k + 4 * s + t] = (uint8_t)lgz_dec_llr[s][k + t];
-    if (stream_fault(pasid, harq_addr, harq_len, &fault_addr)) {
+    if (stream_fault(pasid, harq_addr, harq_len, ACCESS_WRITE, requests, &fault_addr, &pr)) {
       stream_write(pasid, harq_addr, buffer, fault_addr - harq_addr);
-      record_fault(STREAM_HARQ_WR, harq_addr, fault_addr);
+      record_fault(STREAM_HARQ_WR, harq_addr, fault_addr, pr);
       return STATUS_FAULT;
     }
     if (ends_at(STREAM_HARQ_WR)) {
@@ -447,9 +541,10 @@ static int run_decode(int pasid) {
     else if (lgz_dec_hard(last, f + j))
       buffer[j / 8] |= (uint8_t)(1u << (j % 8));
   }
-  if (stream_fault(pasid, out_addr, (uint64_t)out_len, &fault_addr)) {
+  if (stream_fault(pasid, out_addr, (uint64_t)out_len, ACCESS_WRITE, requests, &fault_addr,
+                   &pr)) {
     stream_write(pasid, out_addr, buffer, fault_addr - out_addr);
-    record_fault(STREAM_OUTPUT, out_addr, fault_addr);
+    record_fault(STREAM_OUTPUT, out_addr, fault_addr, pr);
     return STATUS_FAULT;
   }
   if (ends_at(STREAM_OUTPUT)) {
@@ -480,9 +575,11 @@ static int run_encode(int pasid) {
   uint64_t in_addr = desc_addr(8);
   uint64_t out_addr = desc_addr(12);
   uint64_t fault_addr;
+  int pr;
+  int requests = (int)D_BLOCK_ON_FAULT;
 
-  if (stream_fault(pasid, in_addr, (uint64_t)in_len, &fault_addr)) {
-    record_fault(STREAM_INPUT, in_addr, fault_addr);
+  if (stream_fault(pasid, in_addr, (uint64_t)in_len, ACCESS_READ, requests, &fault_addr, &pr)) {
+    record_fault(STREAM_INPUT, in_addr, fault_addr, pr);
     return STATUS_FAULT;
   }
   if (ends_at(STREAM_INPUT)) {
@@ -510,9 +607,10 @@ static int run_encode(int pasid) {
     j++;
   }
 
-  if (stream_fault(pasid, out_addr, (uint64_t)out_len, &fault_addr)) {
+  if (stream_fault(pasid, out_addr, (uint64_t)out_len, ACCESS_WRITE, requests, &fault_addr,
+                   &pr)) {
     stream_write(pasid, out_addr, buffer, fault_addr - out_addr);
-    record_fault(STREAM_OUTPUT, out_addr, fault_addr);
+    record_fault(STREAM_OUTPUT, out_addr, fault_addr, pr);
     return STATUS_FAULT;
   }
   if (ends_at(STREAM_OUTPUT)) {
@@ -529,12 +627,15 @@ static int run_encode(int pasid) {
 int lgz_model_run_end(int pasid, int wq, int status_end, int stream_end) {
   int status;
   last_pasid = pasid;
+  run_wq = wq;
+  run_requests = 0;
+  run_failed = 0;
   record_clear(pasid, wq);
   end_status = status_end;
   end_stream = stream_end;
 
   /* Validate and update the TB context, which an encode job never uses */
-  int code = check_desc(pasid);
+  int code = check_desc(pasid, wq);
   if (code && end_status != STATUS_ABORTED) {
     record[0] |= ((uint32_t)code << 8) | STATUS_DESC_ERROR;
     record_store(pasid);
@@ -668,7 +769,7 @@ struct reg_entry {
 static const struct reg_entry reg_table[] = {
     {0x000, REG_RO, 0x4C475A01u, 0},
     {0x008, REG_RO, 0x00000001u, 0},
-    {0x00C, REG_RO, 0x00010001u, 0},
+    {0x00C, REG_RO, 0x00010002u, 0},
     {0x010, REG_WO, 0, 0},
     {0x014, REG_RO, 0, 0},
     {0x018, REG_RW, 0, 0x0000FFFFu},
@@ -678,26 +779,48 @@ static const struct reg_entry reg_table[] = {
     {0x028, REG_RW, 0, 0x00FFFF03u},
     {0x02C, REG_RW, 0, 0x000003FFu},
     {0x030, REG_RW, 0, 0},
+    {0x034, REG_RW, 0x00000001u, 0x0000000Fu},
+    {0x038, REG_RW, 0x00000707u, 0x00000F0Fu},
     {0x300, REG_RO, 0, 0},
     {0x304, REG_RO, 0, 0},
     {0x308, REG_RO, 0, 0},
     {0x30C, REG_WO, 0, 0},
 };
 
+/* Page request streams: four per decoder pipeline and two of the encoder */
+int lgz_model_pr_capacity(int dec_num) { return 4 * dec_num + 2; }
+
+/* Tell whether a write of a whole word is refused for its value */
+int lgz_model_reg_refused(int dec_num, int addr, int value) {
+  int low = value & 0xF;
+  int high = (value >> 8) & 0xF;
+  addr &= 0xFFC;
+  if (addr == 0x034) return low == 0 || low > lgz_model_pr_capacity(dec_num);
+  if (addr == 0x038) return low == 0 || low > 14 || high == 0 || high > 14;
+  return 0;
+}
+
+/* Tell whether a tag names a page request stream of the build */
+int lgz_model_pr_tag_valid(int dec_num, int tag) {
+  if (tag >= 0 && tag <= 5) return 1;
+  return dec_num > 1 && tag >= 8 && tag <= 11;
+}
+
 int lgz_model_reg(int dec_num, int addr, int *reset, int *writable) {
   *reset = 0;
   *writable = 0;
   addr &= 0xFFC;
 
-  /* Constant capabilities: 8 work queues, the pipelines, the encoder */
+  /* Constant capabilities: 8 work queues, the pipelines, the encoder and
+     the page request capacity */
   if (addr == 0x004) {
-    *reset = 8 | (dec_num << 8) | (1 << 16);
+    *reset = 8 | (dec_num << 8) | (1 << 16) | (lgz_model_pr_capacity(dec_num) << 20);
     return REG_RO;
   }
 
   /* Work-queue blocks of 16 bytes */
   if (addr >= 0x100 && addr < 0x180) {
-    static const uint32_t wq_writable[3] = {0x0000FF03u, 0x000003FFu, 0x00FFFFFFu};
+    static const uint32_t wq_writable[3] = {0x0000FF07u, 0x000003FFu, 0x00FFFFFFu};
     int word = (addr & 0xF) >> 2;
     if (word == 3) return REG_RO;
     *writable = (int)wq_writable[word];
@@ -705,7 +828,7 @@ int lgz_model_reg(int dec_num, int addr, int *reset, int *writable) {
   }
 
   /* Statistics, then those of each decoder pipeline that the build has */
-  if (addr >= 0x200 && addr <= 0x220) return REG_STAT;
+  if (addr >= 0x200 && addr <= 0x228) return REG_STAT;
   if (addr >= 0x240 && addr < 0x240 + 8 * dec_num) return REG_STAT;
 
   for (size_t i = 0; i < sizeof reg_table / sizeof reg_table[0]; i++) {

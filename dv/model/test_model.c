@@ -34,7 +34,7 @@ static uint32_t rng(void) {
 
 struct job {
   int opcode, overlap, out_llr, harq_in, harq_out, stop;
-  int tb, tb_first, tb_last, cb_crc24b, crc_attach, tb_ctx;
+  int tb, tb_first, tb_last, cb_crc24b, crc_attach, tb_ctx, block_on_fault;
   int k, f, half_iters, f1, f2, e, window, k0, ncb;
   uint32_t tag;
   long long in_addr, harq_addr, out_addr, rec_addr;
@@ -64,7 +64,8 @@ static void job_load(const struct job *j) {
   memset(w, 0, sizeof w);
   w[0] = (uint32_t)j->opcode | (uint32_t)j->overlap << 8 |
          (uint32_t)j->out_llr << 9 | (uint32_t)j->harq_in << 10 |
-         (uint32_t)j->harq_out << 11 | (uint32_t)j->stop << 16 |
+         (uint32_t)j->harq_out << 11 | (uint32_t)j->block_on_fault << 13 |
+         (uint32_t)j->stop << 16 |
          (uint32_t)j->tb_first << 18 | (uint32_t)j->tb_last << 19 |
          (uint32_t)j->cb_crc24b << 20 | (uint32_t)j->crc_attach << 21 |
          (uint32_t)j->tb << 22 |
@@ -253,8 +254,10 @@ static void test_validation(void) {
   lgz_model_set_desc_word(7, 1);
   check_eq("reserved word 7", (1 << 8) | 10, lgz_model_validate_for(7));
   lgz_model_set_desc_word(7, 0);
-  lgz_model_set_desc_word(0, 0x000C2001);
-  check_eq("reserved bit 13", (1 << 8) | 10, lgz_model_validate_for(7));
+  lgz_model_set_desc_word(0, 0x00102001);
+  check_eq("bit 13 is block_on_fault, not reserved", (1 << 8) | 14, lgz_model_validate_on(7, 3));
+  lgz_model_set_desc_word(0, 0x00004001);
+  check_eq("reserved bit 14", (1 << 8) | 10, lgz_model_validate_for(7));
   j.stop = 3;
   EXPECT_CODE(11, "stop 3");
   j.stop = 2;
@@ -542,11 +545,11 @@ static void test_registers(void) {
   int writable;
   printf("registers: constants and the statistics of each pipeline\n");
   check_eq("CAPS kind", 1, lgz_model_reg(2, 0x004, &reset, &writable));
-  check_eq("CAPS, two pipelines", 0x00010208, reset);
+  check_eq("CAPS, two pipelines", 0x00A10208, reset);
   lgz_model_reg(1, 0x004, &reset, &writable);
-  check_eq("CAPS, one pipeline", 0x00010108, reset);
+  check_eq("CAPS, one pipeline", 0x00610108, reset);
   lgz_model_reg(2, 0x00C, &reset, &writable);
-  check_eq("VERSION", 0x00010001, reset);
+  check_eq("VERSION", 0x00010002, reset);
   lgz_model_reg(2, 0x000, &reset, &writable);
   check_eq("ID", 0x4C475A01, reset);
   for (int dec_num = 1; dec_num <= 2; dec_num++) {
@@ -559,13 +562,45 @@ static void test_registers(void) {
       check_eq(what, kind, lgz_model_reg(dec_num, 0x244 + 8 * p, &reset, &writable));
     }
   }
-  check_eq("0x224 unmapped", 0, lgz_model_reg(2, 0x224, &reset, &writable));
+  check_eq("STAT_PR_SENT", 4, lgz_model_reg(2, 0x224, &reset, &writable));
+  check_eq("STAT_PR_FAILED", 4, lgz_model_reg(1, 0x228, &reset, &writable));
+  check_eq("0x22C unmapped", 0, lgz_model_reg(2, 0x22C, &reset, &writable));
+  check_eq("0x03C unmapped", 0, lgz_model_reg(2, 0x03C, &reset, &writable));
   check_eq("0x23C unmapped", 0, lgz_model_reg(2, 0x23C, &reset, &writable));
   check_eq("0x250 unmapped", 0, lgz_model_reg(2, 0x250, &reset, &writable));
   check_eq("WQ_QUANTUM(7)", 2, lgz_model_reg(2, 0x178, &reset, &writable));
   check_eq("WQ_QUANTUM writable", 0x00FFFFFF, writable);
   check_eq("WQ_DEPTH(3)", 1, lgz_model_reg(2, 0x13C, &reset, &writable));
   check_eq("0x180 unmapped", 0, lgz_model_reg(2, 0x180, &reset, &writable));
+  check_eq("WQ_CFG(2)", 2, lgz_model_reg(2, 0x120, &reset, &writable));
+  check_eq("WQ_CFG writable with pr_enable", 0x0000FF07, writable);
+
+  /* Page request allocation and pools: reset values and refused writes */
+  check_eq("PR_ALLOC", 2, lgz_model_reg(2, 0x034, &reset, &writable));
+  check_eq("PR_ALLOC reset", 1, reset);
+  check_eq("PR_ALLOC writable", 0xF, writable);
+  check_eq("PR_POOL", 2, lgz_model_reg(1, 0x038, &reset, &writable));
+  check_eq("PR_POOL reset", 0x707, reset);
+  check_eq("PR_POOL writable", 0xF0F, writable);
+  check_eq("capacity, two pipelines", 10, lgz_model_pr_capacity(2));
+  check_eq("capacity, one pipeline", 6, lgz_model_pr_capacity(1));
+  check_eq("PR_ALLOC 0 refused", 1, lgz_model_reg_refused(2, 0x034, 0));
+  check_eq("PR_ALLOC 10 taken", 0, lgz_model_reg_refused(2, 0x034, 10));
+  check_eq("PR_ALLOC 11 refused", 1, lgz_model_reg_refused(2, 0x034, 11));
+  check_eq("PR_ALLOC 7 refused on one pipeline", 1, lgz_model_reg_refused(1, 0x034, 7));
+  check_eq("PR_ALLOC 0 under set high bits refused", 1, lgz_model_reg_refused(1, 0x034, 0xFFF0));
+  check_eq("PR_ALLOC 6 with high bits", 0, lgz_model_reg_refused(1, 0x036, 0xFFFFFFF6));
+  check_eq("PR_POOL 14, 14 taken", 0, lgz_model_reg_refused(2, 0x038, 0x0E0E));
+  check_eq("PR_POOL 15 refused", 1, lgz_model_reg_refused(2, 0x038, 0x0E0F));
+  check_eq("PR_POOL encoder 0 refused", 1, lgz_model_reg_refused(2, 0x038, 0x0007));
+  check_eq("SALT_PERIOD never refused", 0, lgz_model_reg_refused(2, 0x018, 0));
+  for (int tag = 0; tag < 16; tag++) {
+    char what[64];
+    snprintf(what, sizeof what, "tag %d, two pipelines", tag);
+    check_eq(what, tag <= 5 || (tag >= 8 && tag <= 11), lgz_model_pr_tag_valid(2, tag));
+    snprintf(what, sizeof what, "tag %d, one pipeline", tag);
+    check_eq(what, tag <= 5, lgz_model_pr_tag_valid(1, tag));
+  }
 }
 
 /* Encode-only and decode-only checks */
@@ -1209,6 +1244,155 @@ static void test_record(void) {
   check_eq("desc error bytes", 0, lgz_model_rec_word(1));
 }
 
+/* Validation code 14 and the pr field of FAULT records */
+static void test_page_requests(void) {
+  static unsigned char llr[20000];
+  printf("page requests: validation code 14 and the record's pr field\n");
+  lgz_model_reset();
+  for (int i = 0; i < (int)sizeof llr; i++) llr[i] = (unsigned char)(100 + i % 7);
+
+  /* block_on_fault needs pr_enable of the job's work queue, checked last */
+  struct job j = job_default(40);
+  j.block_on_fault = 1;
+  job_load(&j);
+  check_eq("block_on_fault without pr_enable", (1 << 8) | 14, lgz_model_validate_on(7, 2));
+  lgz_model_set_pr_enable(2, 1);
+  check_eq("block_on_fault with pr_enable", 0, lgz_model_validate_on(7, 2));
+  check_eq("other work queue", (1 << 8) | 14, lgz_model_validate_on(7, 3));
+  j.f1 = 40;
+  job_load(&j);
+  check_eq("code 13 before 14", (1 << 8) | 13, lgz_model_validate_on(7, 3));
+  j = job_default(40);
+  j.block_on_fault = 1;
+  j.opcode = 2;
+  job_load(&j);
+  check_eq("encode job, code 14", (1 << 8) | 14, lgz_model_validate_on(7, 3));
+  check_eq("encode job with pr_enable", 0, lgz_model_validate_on(7, 2));
+  j.opcode = 1;
+  job_load(&j);
+  check_eq("DESC_ERROR run", 1, lgz_model_run(7, 3));
+  check_eq("DESC_ERROR word 0", (1u << 31) | (14u << 8) | 1u, (uint32_t)lgz_model_rec_word(0));
+  check_eq("no page request for a refused job", 0, lgz_model_pr_requests());
+
+  /* Absent pages made present on request: the same record as without faults */
+  j = job_default(6144);
+  j.harq_in = 1;
+  j.harq_out = 1;
+  j.in_addr = 0x1000000 + 300;
+  j.harq_addr = 0x2000000 + 40;
+  j.out_addr = 0x3000000 + 4000;
+  lgz_model_mem_write_block(7, j.in_addr, llr, j.e);
+  job_load(&j);
+  check_eq("reference run", 0, lgz_model_run(7, 2));
+  uint32_t reference[8];
+  for (int i = 0; i < 8; i++) reference[i] = (uint32_t)lgz_model_rec_word(i);
+  lgz_model_mem_write_block(7, j.harq_addr, llr, 3 * 6144 + 12);
+  lgz_model_mem_write_block(8, j.in_addr, llr, j.e);
+  lgz_model_mem_write_block(8, j.harq_addr, llr, 3 * 6144 + 12);
+  lgz_model_mem_write_block(7, j.harq_addr, (unsigned char[3 * 6144 + 12]){0}, 3 * 6144 + 12);
+  j.block_on_fault = 1;
+  for (long long vpn = 0x1000; vpn <= 0x1004; vpn++) lgz_model_page_access(8, vpn, 0, 0);
+  for (long long vpn = 0x2000; vpn <= 0x2004; vpn++) {
+    lgz_model_page_access(8, vpn, 0, 0);
+    lgz_model_page_response(8, vpn, 0, 0);
+  }
+  lgz_model_page_access(8, 0x3000, 0, 0);
+  lgz_model_page_access(8, 0x3001, 1, 0);
+  lgz_model_page_response(8, 0x3001, 0, 0);
+  lgz_model_mem_write_block(8, j.harq_addr, (unsigned char[3 * 6144 + 12]){0}, 3 * 6144 + 12);
+  job_load(&j);
+  check_eq("absent pages run", 0, lgz_model_run(8, 2));
+  check_eq("page requests: 5 input, 5 HARQ read, 5 HARQ write, 2 output", 17,
+           lgz_model_pr_requests());
+  check_eq("none failed", 0, lgz_model_pr_failed());
+  for (int i = 0; i < 5; i++) {
+    char what[48];
+    snprintf(what, sizeof what, "absent pages record word %d", i);
+    check_eq(what, (long long)reference[i], (uint32_t)lgz_model_rec_word(i));
+  }
+  check_eq("HARQ page made writable", 3, lgz_model_page_state(8, 0x2002));
+  check_eq("output page made writable", 3, lgz_model_page_state(8, 0x3001));
+  job_load(&j);
+  check_eq("second run", 0, lgz_model_run(8, 2));
+  check_eq("no request once present", 0, lgz_model_pr_requests());
+
+  /* Each outcome on each stream */
+  static const struct {
+    int stream, code, grant, pr;
+  } outcomes[] = {{1, 1, 0, 1}, {2, 2, 0, 2}, {3, 3, 0, 2}, {4, 0, 3, 3},
+                  {1, 0, 3, 3}, {2, 1, 0, 1}, {3, 0, 2, 3}, {4, 2, 0, 2}};
+  for (int n = 0; n < (int)(sizeof outcomes / sizeof outcomes[0]); n++) {
+    int pasid = 20 + n;
+    long long base[5] = {0, 0x1000000, 0x2000000, 0x2000000, 0x3000000};
+    long long start[5] = {0, j.in_addr, j.harq_addr, j.harq_addr, j.out_addr};
+    long long vpn = (base[outcomes[n].stream] >> 12) + 1;
+    char what[64];
+    lgz_model_mem_write_block(pasid, j.in_addr, llr, j.e);
+    if (outcomes[n].stream == 3) lgz_model_page_access(pasid, vpn, 1, 0);
+    else lgz_model_page_access(pasid, vpn, 0, 0);
+    lgz_model_page_response(pasid, vpn, outcomes[n].code, outcomes[n].grant);
+    job_load(&j);
+    snprintf(what, sizeof what, "stream %d code %d grant %d status", outcomes[n].stream,
+             outcomes[n].code, outcomes[n].grant);
+    check_eq(what, 2, lgz_model_run(pasid, 2));
+    snprintf(what, sizeof what, "stream %d code %d word 0", outcomes[n].stream, outcomes[n].code);
+    check_eq(what,
+             (1u << 31) | ((uint32_t)outcomes[n].pr << 20) | ((uint32_t)outcomes[n].stream << 8) | 2u,
+             (uint32_t)lgz_model_rec_word(0));
+    snprintf(what, sizeof what, "stream %d code %d bytes", outcomes[n].stream, outcomes[n].code);
+    check_eq(what, ((vpn << 12) - start[outcomes[n].stream]), lgz_model_rec_word(1));
+    snprintf(what, sizeof what, "stream %d code %d address", outcomes[n].stream, outcomes[n].code);
+    check_eq(what, (uint32_t)(vpn << 12), (uint32_t)lgz_model_rec_word(2));
+    snprintf(what, sizeof what, "stream %d code %d requests", outcomes[n].stream, outcomes[n].code);
+    check_eq(what, 1, lgz_model_pr_requests());
+    check_eq("failed requests", outcomes[n].code != 0, lgz_model_pr_failed());
+  }
+
+  /* Without block_on_fault a read-only page ends the job with pr 0 */
+  j.block_on_fault = 0;
+  lgz_model_page_access(40, 0x3000, 1, 0);
+  lgz_model_mem_write_block(40, j.in_addr, llr, j.e);
+  job_load(&j);
+  check_eq("read-only output, no request", 2, lgz_model_run(40, 0));
+  check_eq("read-only output word 0", (1u << 31) | (4u << 8) | 2u, (uint32_t)lgz_model_rec_word(0));
+  check_eq("no page request", 0, lgz_model_pr_requests());
+
+  /* A record never sends a page request */
+  j = job_default(40);
+  j.block_on_fault = 1;
+  j.rec_addr = 0x5000020;
+  lgz_model_page_access(41, 0x5000, 1, 0);
+  lgz_model_mem_write8(41, j.rec_addr, 0x77);
+  job_load(&j);
+  check_eq("record on a read-only page", 0, lgz_model_run(41, 2));
+  check_eq("record page untouched", 0x77, lgz_model_mem_read8(41, j.rec_addr));
+  check_eq("record page stays read-only", 1, lgz_model_page_state(41, 0x5000));
+
+  /* Encoder streams */
+  j = job_default(6144);
+  j.opcode = 2;
+  j.block_on_fault = 1;
+  j.e = 18444;
+  j.in_addr = 0x6000000 + 500;
+  j.out_addr = 0x7000000 + 3000;
+  lgz_model_page_access(42, 0x6000, 0, 0);
+  lgz_model_page_response(42, 0x6000, 2, 0);
+  job_load(&j);
+  check_eq("encode input FAILURE", 2, lgz_model_run(42, 2));
+  check_eq("encode input word 0", (1u << 31) | (2u << 20) | (1u << 8) | 2u,
+           (uint32_t)lgz_model_rec_word(0));
+  check_eq("encode input address", 0x6000000 + 500, lgz_model_rec_word(2));
+  lgz_model_page_access(43, 0x7000, 0, 0);
+  lgz_model_page_access(43, 0x7001, 1, 0);
+  lgz_model_page_response(43, 0x7001, 1, 0);
+  job_load(&j);
+  check_eq("encode output INVALID", 2, lgz_model_run(43, 2));
+  check_eq("encode output word 0", (1u << 31) | (1u << 20) | (4u << 8) | 2u,
+           (uint32_t)lgz_model_rec_word(0));
+  check_eq("encode output bytes", 4096 - 3000, lgz_model_rec_word(1));
+  check_eq("encode output requests", 2, lgz_model_pr_requests());
+}
+
 /* Bank conflict with a bad coefficient still ends */
 static void test_conflict(void) {
   printf("conflict: bad f1, f2 set the flag\n");
@@ -1237,6 +1421,7 @@ int main(void) {
   test_isolation();
   test_record();
   test_conflict();
+  test_page_requests();
   printf("%d checks, %d failed\n", checks, failures);
   if (failures) {
     printf("TEST FAILED\n");
