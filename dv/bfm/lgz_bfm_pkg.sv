@@ -43,6 +43,30 @@ package lgz_bfm_pkg;
     longint time_done;
   } write_event_t;
 
+  // Host's answer to a page request for one page. A SUCCESS grants the access
+  // asked for (GRANT_ASKED), read and write, read alone or nothing; with
+  // invalidate set the host invalidates the page (or, with invalidate_all, the
+  // whole PASID) and waits for the completion before it answers. A latency of
+  // 0 takes the agent's random latency, and a held answer waits for
+  // release_page_answers().
+  localparam bit [1:0] PR_SUCCESS = 2'd0;
+  localparam bit [1:0] PR_INVALID = 2'd1;
+  localparam bit [1:0] PR_FAILURE = 2'd2;
+  localparam bit [1:0] PR_CODE_3 = 2'd3;
+  localparam bit [1:0] GRANT_ASKED = 2'd0;
+  localparam bit [1:0] GRANT_ALL = 2'd1;
+  localparam bit [1:0] GRANT_READ = 2'd2;
+  localparam bit [1:0] GRANT_NONE = 2'd3;
+
+  typedef struct {
+    bit [1:0] code;
+    bit [1:0] grant;
+    bit invalidate;
+    bit invalidate_all;
+    int unsigned latency;
+    bit hold;
+  } page_answer_t;
+
   // Portal write answer, in the order of the B responses
   typedef struct {
     int unsigned id;
@@ -65,6 +89,9 @@ package lgz_bfm_pkg;
 
   // Pages of one PASID that the translation agent denies
   bit denied_4k[page_key_t];
+
+  // Answers to page requests by page, SUCCESS with GRANT_ALL where none is set
+  page_answer_t page_answers[page_key_t];
 
   // Live translations and their cover counts by (PASID, physical page)
   longint xlat_time[xlat_key_t];
@@ -114,6 +141,7 @@ package lgz_bfm_pkg;
     pt_4k.delete();
     pt_2m.delete();
     denied_4k.delete();
+    page_answers.delete();
     xlat_time.delete();
     cover_read.delete();
     cover_write.delete();
@@ -186,6 +214,57 @@ package lgz_bfm_pkg;
 
   function automatic void deny_4k(int unsigned pasid, longint unsigned vpn);
     denied_4k[key(pasid, vpn)] = 1;
+  endfunction
+
+  // Set the access of a mapped 4 KB page, none meaning not present
+  function automatic void set_page_access(int unsigned pasid, longint unsigned vpn, bit read,
+                                          bit write);
+    if (!pt_4k.exists(key(pasid, vpn))) begin
+      report_error($sformatf("memory: access set on unmapped vpn %h of pasid %h", vpn, pasid));
+      return;
+    end
+    pt_4k[key(pasid, vpn)].read  = read;
+    pt_4k[key(pasid, vpn)].write = write;
+    if (read || write) denied_4k.delete(key(pasid, vpn));
+    else denied_4k[key(pasid, vpn)] = 1;
+  endfunction
+
+  function automatic bit [1:0] page_access(int unsigned pasid, longint unsigned vpn);
+    pte_t entry;
+    bit size2m;
+    if (!lookup(pasid, vpn, entry, size2m)) return 2'b00;
+    return {entry.write, entry.read};
+  endfunction
+
+  function automatic void set_page_answer(int unsigned pasid, longint unsigned vpn,
+                                          page_answer_t answer);
+    page_answers[key(pasid, vpn)] = answer;
+  endfunction
+
+  function automatic page_answer_t page_answer_of(int unsigned pasid, longint unsigned vpn);
+    page_answer_t answer;
+    if (page_answers.exists(key(pasid, vpn))) return page_answers[key(pasid, vpn)];
+    answer = '{code: PR_SUCCESS, grant: GRANT_ALL, invalidate: 0, invalidate_all: 0, latency: 0,
+               hold: 0};
+    return answer;
+  endfunction
+
+  // Make a page present with what a SUCCESS grants for a read or write request
+  function automatic void grant_page(int unsigned pasid, longint unsigned vpn, bit write_access,
+                                     bit [1:0] grant);
+    bit [1:0] access;
+    access = page_access(pasid, vpn);
+    case (grant)
+      GRANT_ASKED: access |= write_access ? 2'b11 : 2'b01;
+      GRANT_ALL: access = 2'b11;
+      GRANT_READ: access |= 2'b01;
+      default: ;
+    endcase
+    if (pt_4k.exists(key(pasid, vpn))) set_page_access(pasid, vpn, access[0], access[1]);
+    else if (access != 0) begin
+      report_error($sformatf("memory: page request granted for unmapped vpn %h of pasid %h", vpn,
+                             pasid));
+    end
   endfunction
 
   function automatic longint unsigned alloc_ppn();

@@ -1,6 +1,8 @@
 // Translation and invalidation agent
 
-module lgz_xlate_agent (
+module lgz_xlate_agent #(
+    parameter int DEC_NUM = 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -54,18 +56,62 @@ module lgz_xlate_agent (
   //   wait_invalidation() to wait for its completion. At each completion the
   //   agent retires the translations that the invalidation matched and checks
   //   that no access on those pages is still outstanding at the memory model.
-  //   hold_page() keeps requests for one page unanswered until release_pages().
+  //   hold_page() keeps requests for one page unanswered until release_pages(),
+  //   and release_oldest() lets the oldest held request of a page go. With
+  //   snapshot_page() a request is answered as the page was when it arrived.
+  //   Page requests are checked against the stream table, PR_ALLOC (pr_alloc,
+  //   which the testbench follows) and the translations delivered, and are
+  //   answered after pr_latency_min to pr_latency_max cycles as the page's
+  //   page_answer_t in lgz_bfm_pkg gives. When reset falls, every page request
+  //   outstanding is dropped without an answer. send_stray() sends a response
+  //   whose tag has no request.
   int unsigned latency_min = 2;
   int unsigned latency_max = 30;
   int unsigned ready_percent = 80;
   int unsigned answer_percent = 85;
+  int unsigned pr_latency_min = 50;
+  int unsigned pr_latency_max = 5000;
+  int unsigned pr_ready_percent = 80;
+  int unsigned pr_alloc = 1;
 
   typedef struct {
     logic [2:0] tag;
     int unsigned pasid;
     longint unsigned vpn;
     longint ready_time;
+    bit released;
+    bit snapshot;
+    bit snap_ok;
+    pte_t snap_pte;
+    bit snap_size2m;
   } request_t;
+
+  typedef struct {
+    logic [3:0] tag;
+    int unsigned pasid;
+    bit priv;
+    longint unsigned vpn;
+    bit write;
+    longint sent_cycle;
+    longint answer_time;
+    page_answer_t answer;
+    bit inv_queued;
+    logic [7:0] inv_tag;
+    bit released;
+  } page_request_t;
+
+  // Page request seen, answered or dropped, for the tests
+  typedef struct {
+    logic [3:0] tag;
+    int unsigned pasid;
+    longint unsigned vpn;
+    bit write;
+    longint sent_cycle;
+    longint valid_cycle;
+    longint answer_cycle;
+    bit [1:0] code;
+    bit dropped;
+  } page_event_t;
 
   typedef struct {
     logic [7:0] tag;
@@ -89,7 +135,29 @@ module lgz_xlate_agent (
   int unsigned invalidations_done;
   int unsigned max_pending;
   bit held_page[page_key_t];
+  bit snapshot_pages[page_key_t];
+  int unsigned requests_by_page[page_key_t];
+  longint xreq_cycles[page_key_t][$];
+  longint lacked_read[page_key_t];
+  longint lacked_write[page_key_t];
   longint cycle;
+
+  logic preq_ready_q;
+  page_request_t pr_pending[$];
+  bit pr_tag_busy[16];
+  bit prsp_hold;
+  page_request_t prsp_current;
+  bit prsp_stray;
+  logic [5:0] stray_q[$];
+  page_event_t pr_events[$];
+  int unsigned pr_sent;
+  int unsigned pr_failed;
+  int unsigned pr_answered;
+  int unsigned pr_dropped;
+  int unsigned pr_strays_sent;
+  int unsigned pr_max_outstanding;
+  longint preq_valid_since;
+  longint last_prsp_cycle;
 
   // Queue an invalidation and return its tag
   function automatic logic [7:0] invalidate(int unsigned pasid, bit all_pages,
@@ -120,8 +188,74 @@ module lgz_xlate_agent (
     held_page.delete();
   endfunction
 
+  // Let the oldest held request of a page be answered
+  function automatic void release_oldest(int unsigned pasid, longint unsigned vpn);
+    foreach (pending[i]) begin
+      if (pending[i].pasid == pasid && pending[i].vpn == vpn && !pending[i].released) begin
+        pending[i].released = 1;
+        return;
+      end
+    end
+  endfunction
+
+  // Answer later requests for a page as the page was when each arrived
+  function automatic void snapshot_page(int unsigned pasid, longint unsigned vpn);
+    snapshot_pages[key(pasid, vpn)] = 1;
+  endfunction
+
+  function automatic int unsigned request_count(int unsigned pasid, longint unsigned vpn);
+    return requests_by_page.exists(key(pasid, vpn)) ? requests_by_page[key(pasid, vpn)] : 0;
+  endfunction
+
+  function automatic int unsigned pending_for(int unsigned pasid, longint unsigned vpn);
+    int unsigned count;
+    foreach (pending[i]) if (pending[i].pasid == pasid && pending[i].vpn == vpn) count++;
+    return count;
+  endfunction
+
+  // Page requests outstanding, and held answers let go
+  function automatic int unsigned pr_outstanding();
+    int unsigned count;
+    foreach (pr_tag_busy[i]) count += pr_tag_busy[i];
+    return count;
+  endfunction
+
+  function automatic void release_page_answers();
+    foreach (pr_pending[i]) pr_pending[i].released = 1;
+  endfunction
+
+  function automatic void send_stray(logic [3:0] tag, bit [1:0] code);
+    stray_q.push_back({code, tag});
+  endfunction
+
+  // Tell whether a tag is one of the build's page request streams, and its access
+  function automatic bit pr_tag_valid(logic [3:0] tag);
+    if (tag <= 4'd5) return 1;
+    return DEC_NUM > 1 && tag >= 4'd8 && tag <= 4'd11;
+  endfunction
+
+  function automatic bit pr_tag_write(logic [3:0] tag);
+    return tag[2:0] == 3'd2 || tag[2:0] == 3'd3 || tag == 4'd5;
+  endfunction
+
   function automatic bit idle();
-    return pending.size() == 0 && !cpl_hold && inv_send_q.size() == 0 && inv_wait_q.size() == 0;
+    return pending.size() == 0 && !cpl_hold && inv_send_q.size() == 0 && inv_wait_q.size() == 0
+        && pr_pending.size() == 0 && !prsp_hold;
+  endfunction
+
+  // Drop every page request outstanding when reset falls, without an answer
+  function automatic void drop_page_requests();
+    foreach (pr_events[e]) begin
+      if (pr_events[e].answer_cycle == 0 && !pr_events[e].dropped) begin
+        pr_events[e].dropped = 1;
+        pr_dropped++;
+      end
+    end
+    pr_pending.delete();
+    foreach (pr_tag_busy[i]) pr_tag_busy[i] = 0;
+    prsp_hold = 0;
+    prsp_stray = 0;
+    stray_q.delete();
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -146,6 +280,16 @@ module lgz_xlate_agent (
       inv_req_vpn_first <= '0;
       inv_req_vpn_last <= '0;
       inv_cpl_ready <= 0;
+      drop_page_requests();
+      lacked_read.delete();
+      lacked_write.delete();
+      pr_alloc = 1;
+      pr_sent = 0;
+      pr_failed = 0;
+      preq_valid_since = -1;
+      prsp_valid <= 0;
+      prsp_tag <= '0;
+      prsp_code <= '0;
     end else begin
       request_t request;
       invalidation_t entry;
@@ -167,8 +311,15 @@ module lgz_xlate_agent (
         request.pasid = xreq_pasid;
         request.vpn = xreq_vpn;
         request.ready_time = cycle + longint'($urandom_range(latency_max, latency_min));
+        request.released = 0;
+        request.snapshot = snapshot_pages.exists(key(xreq_pasid, xreq_vpn));
+        request.snap_ok = lookup(xreq_pasid, xreq_vpn, request.snap_pte, request.snap_size2m);
         pending.push_back(request);
         requests_seen++;
+        if (!requests_by_page.exists(key(xreq_pasid, xreq_vpn)))
+          requests_by_page[key(xreq_pasid, xreq_vpn)] = 0;
+        requests_by_page[key(xreq_pasid, xreq_vpn)]++;
+        xreq_cycles[key(xreq_pasid, xreq_vpn)].push_back(cycle);
         if (pending.size() > max_pending) max_pending = pending.size();
       end
 
@@ -180,6 +331,10 @@ module lgz_xlate_agent (
           note_delivery(cpl_current.pasid, cpl_current.vpn, xcpl_ppn, xcpl_size2m, xcpl_read,
                         xcpl_write, $time);
         end
+
+        // Note the cycle of an answer without an access, which a page request may follow
+        if (!xcpl_ok || !xcpl_read) lacked_read[key(cpl_current.pasid, cpl_current.vpn)] = cycle;
+        if (!xcpl_ok || !xcpl_write) lacked_write[key(cpl_current.pasid, cpl_current.vpn)] = cycle;
       end
 
       // Send an invalidation request
@@ -224,7 +379,8 @@ module lgz_xlate_agent (
         int due[$];
         due.delete();
         foreach (pending[i]) begin
-          if (pending[i].ready_time <= cycle && !held_page.exists(key(pending[i].pasid, pending[i].vpn)))
+          if (pending[i].ready_time <= cycle &&
+              (pending[i].released || !held_page.exists(key(pending[i].pasid, pending[i].vpn))))
             due.push_back(i);
         end
         if (due.size() != 0 && $urandom_range(99, 0) < answer_percent) begin
@@ -233,6 +389,11 @@ module lgz_xlate_agent (
           pending.delete(index);
           cpl_hold = 1;
           ok = lookup(cpl_current.pasid, cpl_current.vpn, pte, size2m);
+          if (cpl_current.snapshot) begin
+            ok = cpl_current.snap_ok;
+            pte = cpl_current.snap_pte;
+            size2m = cpl_current.snap_size2m;
+          end
           if (!ok) denials_sent++;
           xcpl_valid <= 1;
           xcpl_tag <= cpl_current.tag;
@@ -264,13 +425,137 @@ module lgz_xlate_agent (
 
       xreq_ready <= $urandom_range(99, 0) < ready_percent;
       inv_cpl_ready <= $urandom_range(99, 0) < ready_percent;
+
+      take_page_request();
+      answer_page_requests();
     end
   end
 
-  // Page requests: taken, never answered yet
-  assign preq_ready = rst_n;
-  assign prsp_valid = 1'b0;
-  assign prsp_tag = '0;
-  assign prsp_code = '0;
+  // Take a page request and check it against the port rules
+  task automatic take_page_request();
+    page_request_t entry;
+    page_event_t event_info;
+    page_key_t page;
+    if (preq_valid && preq_valid_since < 0) preq_valid_since = cycle;
+    if (!(preq_valid && preq_ready_q)) return;
+    page = key(preq_pasid, preq_vpn);
+    if (!pr_tag_valid(preq_tag))
+      report_error($sformatf("page request: tag %0d names no stream of the build", preq_tag));
+    else if (preq_write !== pr_tag_write(preq_tag))
+      report_error($sformatf("page request: tag %0d asks for %s access, its stream needs %s",
+                             preq_tag, preq_write ? "write" : "read",
+                             pr_tag_write(preq_tag) ? "write" : "read"));
+    if (pr_tag_busy[preq_tag])
+      report_error($sformatf("page request: tag %0d sent again before its response", preq_tag));
+    if (pr_outstanding() >= pr_alloc)
+      report_error($sformatf("page request: tag %0d makes %0d outstanding, PR_ALLOC is %0d",
+                             preq_tag, pr_outstanding() + 1, pr_alloc));
+    if (preq_write ? !lacked_write.exists(page) : !lacked_read.exists(page))
+      report_error($sformatf(
+                   "page request: tag %0d for vpn %h of pasid %h (%s), whose translation never lacked the access",
+                   preq_tag, preq_vpn, preq_pasid, preq_write ? "write" : "read"));
+    entry.tag = preq_tag;
+    entry.pasid = preq_pasid;
+    entry.priv = preq_priv;
+    entry.vpn = preq_vpn;
+    entry.write = preq_write;
+    entry.sent_cycle = cycle;
+    entry.answer = page_answer_of(preq_pasid, preq_vpn);
+    entry.answer_time = cycle + (entry.answer.latency != 0 ? longint'(entry.answer.latency) :
+        longint'($urandom_range(pr_latency_max, pr_latency_min)));
+    entry.inv_queued = 0;
+    entry.inv_tag = 0;
+    entry.released = !entry.answer.hold;
+    pr_pending.push_back(entry);
+    pr_tag_busy[preq_tag] = 1;
+    pr_sent++;
+    if (pr_outstanding() > pr_max_outstanding) pr_max_outstanding = pr_outstanding();
+    event_info.tag = preq_tag;
+    event_info.pasid = preq_pasid;
+    event_info.vpn = preq_vpn;
+    event_info.write = preq_write;
+    event_info.sent_cycle = cycle;
+    event_info.valid_cycle = preq_valid_since;
+    event_info.answer_cycle = 0;
+    event_info.code = 0;
+    event_info.dropped = 0;
+    pr_events.push_back(event_info);
+    preq_valid_since = -1;
+  endtask
+
+  // Answer due page requests, invalidating the page first where the answer asks for it
+  task automatic answer_page_requests();
+    int due[$];
+    int index;
+    if (prsp_valid && prsp_ready) begin
+      prsp_hold = 0;
+      last_prsp_cycle = cycle;
+      if (prsp_stray) begin
+        prsp_stray = 0;
+        pr_strays_sent++;
+      end else begin
+        pr_tag_busy[prsp_current.tag] = 0;
+        pr_answered++;
+        if (prsp_current.answer.code != PR_SUCCESS) pr_failed++;
+        foreach (pr_events[e]) begin
+          if (pr_events[e].tag == prsp_current.tag && pr_events[e].sent_cycle ==
+              prsp_current.sent_cycle) begin
+            pr_events[e].answer_cycle = cycle;
+            pr_events[e].code = prsp_current.answer.code;
+          end
+        end
+      end
+    end
+
+    // Start the invalidations of answers that need one
+    foreach (pr_pending[i]) begin
+      if (pr_pending[i].answer_time <= cycle && pr_pending[i].released &&
+          pr_pending[i].answer.invalidate && !pr_pending[i].inv_queued) begin
+        pr_pending[i].inv_tag = invalidate(pr_pending[i].pasid, pr_pending[i].answer.invalidate_all,
+                                           pr_pending[i].vpn, pr_pending[i].vpn);
+        pr_pending[i].inv_queued = 1;
+      end
+    end
+
+    if (prsp_hold) return;
+    if (stray_q.size() != 0) begin
+      logic [5:0] stray;
+      stray = stray_q.pop_front();
+      prsp_hold = 1;
+      prsp_stray = 1;
+      prsp_valid <= 1;
+      prsp_tag <= stray[3:0];
+      prsp_code <= stray[5:4];
+      return;
+    end
+    foreach (pr_pending[i]) begin
+      if (pr_pending[i].answer_time <= cycle && pr_pending[i].released &&
+          (!pr_pending[i].answer.invalidate ||
+           (pr_pending[i].inv_queued && inv_done[pr_pending[i].inv_tag])))
+        due.push_back(i);
+    end
+    if (due.size() == 0) begin
+      prsp_valid <= 0;
+      return;
+    end
+
+    // Make the page present before a SUCCESS is sent
+    index = due[$urandom_range(due.size()-1, 0)];
+    prsp_current = pr_pending[index];
+    pr_pending.delete(index);
+    if (prsp_current.answer.code == PR_SUCCESS)
+      grant_page(prsp_current.pasid, prsp_current.vpn, prsp_current.write,
+                 prsp_current.answer.grant);
+    prsp_hold = 1;
+    prsp_valid <= 1;
+    prsp_tag <= prsp_current.tag;
+    prsp_code <= prsp_current.answer.code;
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) preq_ready_q <= 0;
+    else preq_ready_q <= $urandom_range(99, 0) < pr_ready_percent;
+  end
+  assign preq_ready = preq_ready_q;
 
 endmodule

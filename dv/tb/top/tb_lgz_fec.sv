@@ -25,6 +25,34 @@ module tb_lgz_fec;
     int pasid,
     longint vpn
   );
+  import "DPI-C" function void lgz_model_page_access(
+    int pasid,
+    longint vpn,
+    int read,
+    int write
+  );
+  import "DPI-C" function void lgz_model_page_response(
+    int pasid,
+    longint vpn,
+    int code,
+    int grant
+  );
+  import "DPI-C" function int lgz_model_page_state(
+    int pasid,
+    longint vpn
+  );
+  import "DPI-C" function void lgz_model_set_pr_enable(
+    int wq,
+    int enable
+  );
+  import "DPI-C" function int lgz_model_pr_requests();
+  import "DPI-C" function int lgz_model_pr_failed();
+  import "DPI-C" function int lgz_model_pr_capacity(int dec_num);
+  import "DPI-C" function int lgz_model_reg_refused(
+    int dec_num,
+    int addr,
+    int value
+  );
   import "DPI-C" function void lgz_model_set_desc_word(
     int index,
     int value
@@ -75,6 +103,8 @@ module tb_lgz_fec;
   localparam logic [11:0] REG_PTAB_CTRL = 12'h028;
   localparam logic [11:0] REG_PTAB_QUOTA = 12'h02C;
   localparam logic [11:0] REG_PTAB_CMD = 12'h030;
+  localparam logic [11:0] REG_PR_ALLOC = 12'h034;
+  localparam logic [11:0] REG_PR_POOL = 12'h038;
   localparam logic [11:0] REG_WQ_CFG = 12'h100;
   localparam logic [11:0] REG_WQ_LIMIT = 12'h104;
   localparam logic [11:0] REG_WQ_QUANTUM = 12'h108;
@@ -88,6 +118,8 @@ module tb_lgz_fec;
   localparam logic [11:0] REG_STAT_FAULT = 12'h218;
   localparam logic [11:0] REG_STAT_ABORTED = 12'h21C;
   localparam logic [11:0] REG_STAT_HALF_ITERS = 12'h220;
+  localparam logic [11:0] REG_STAT_PR_SENT = 12'h224;
+  localparam logic [11:0] REG_STAT_PR_FAILED = 12'h228;
   localparam logic [11:0] REG_STAT_DEC_JOBS = 12'h240;
   localparam logic [11:0] REG_STAT_DEC_BUSY = 12'h244;
   localparam logic [11:0] REG_STAT_DEC_STRIDE = 12'h008;
@@ -448,7 +480,9 @@ module tb_lgz_fec;
       .m_rlast(m_rlast)
   );
 
-  lgz_xlate_agent xlate (
+  lgz_xlate_agent #(
+      .DEC_NUM(DEC_NUM)
+  ) xlate (
       .clk(clk),
       .rst_n(rst_n),
       .xreq_valid(xreq_valid),
@@ -568,6 +602,15 @@ module tb_lgz_fec;
       .data ({xreq_tag, xreq_pasid, xreq_priv, xreq_vpn})
   );
   lgz_hs_chk #(
+      .WIDTH(4 + 20 + 1 + 52 + 1)
+  ) chk_preq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(preq_valid),
+      .ready(preq_ready),
+      .data ({preq_tag, preq_pasid, preq_priv, preq_vpn, preq_write})
+  );
+  lgz_hs_chk #(
       .WIDTH(8)
   ) chk_inv_cpl (
       .clk  (clk),
@@ -602,8 +645,10 @@ module tb_lgz_fec;
   int unsigned ready_low_count = 0;
 
   always @(posedge clk) begin
-    logic [15:0] outputs;
+    logic [17:0] outputs;
     outputs = {
+      preq_valid,
+      prsp_ready,
       s_awready,
       s_wready,
       s_bvalid,
@@ -682,6 +727,17 @@ module tb_lgz_fec;
         $display("[%0d] trace inv req tag %0d", cycle, inv_req_tag);
       if (inv_cpl_valid && inv_cpl_ready)
         $display("[%0d] trace inv cpl tag %0d", cycle, inv_cpl_tag);
+      if (preq_valid && preq_ready)
+        $display(
+            "[%0d] trace preq tag %0d pasid %h vpn %h write %0d",
+            cycle,
+            preq_tag,
+            preq_pasid,
+            preq_vpn,
+            preq_write
+        );
+      if (prsp_valid && prsp_ready)
+        $display("[%0d] trace prsp tag %0d code %0d", cycle, prsp_tag, prsp_code);
       if (irq_valid && irq_ready)
         $display("[%0d] trace irq vector %0d pasid %h", cycle, irq_vector, irq_pasid);
     end

@@ -104,7 +104,7 @@ endfunction
 function automatic int unsigned submit_encode(int unsigned pasid, int unsigned wq, code_t code,
                                               bit deferrable = 1, bit priv = 0,
                                               int in_offset = -1, int out_offset = -1,
-                                              bit big_pages = 0);
+                                              bit big_pages = 0, bit send = 1);
   job_t job;
   int unsigned id;
   int payload_bits;
@@ -163,7 +163,8 @@ function automatic int unsigned submit_encode(int unsigned pasid, int unsigned w
 
   build_words(code, 32'hEC0D_0000 | id, job.in_va, job.harq_va, job.out_va, job.rec_va, job.words);
   jobs[id] = job;
-  portal.post(id, pasid, priv, deferrable, wq, pack_words(job.words), 64 * $urandom_range(63, 0));
+  if (send)
+    portal.post(id, pasid, priv, deferrable, wq, pack_words(job.words), 64 * $urandom_range(63, 0));
   return id;
 endfunction
 

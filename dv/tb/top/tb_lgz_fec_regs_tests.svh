@@ -2,7 +2,11 @@
 
 // Identification values of the interface specification
 localparam logic [31:0] SPEC_ID = 32'h4C47_5A01;
-localparam logic [31:0] SPEC_VERSION = {16'd1, 16'd1};
+localparam logic [31:0] SPEC_VERSION = {16'd1, 16'd2};
+
+// Page request capacity: four streams per decoder pipeline and two of the encoder
+localparam int PR_CAPACITY = 4 * DEC_NUM + 2;
+localparam logic [31:0] SPEC_CAPS = 32'h0001_0008 | DEC_NUM << 8 | PR_CAPACITY << 20;
 
 // Register map of the interface specification with its reset values
 localparam int REG_RO = 0;
@@ -58,7 +62,7 @@ endfunction
 // Fill the table. STATUS is given as it reads once the sweep is done. A write-only register
 // reads 0, and so does the head of an empty error log.
 function automatic void build_reg_map();
-  string stats[9] = '{
+  string stats[11] = '{
       "STAT_ACCEPTED",
       "STAT_RETRIED",
       "STAT_MALFORMED",
@@ -67,9 +71,11 @@ function automatic void build_reg_map();
       "STAT_DESC_ERROR",
       "STAT_FAULT",
       "STAT_ABORTED",
-      "STAT_HALF_ITERS"
+      "STAT_HALF_ITERS",
+      "STAT_PR_SENT",
+      "STAT_PR_FAILED"
   };
-  string names[13] = '{
+  string names[15] = '{
       "ID",
       "CAPS",
       "STATUS",
@@ -82,7 +88,9 @@ function automatic void build_reg_map();
       "PTAB_PASID",
       "PTAB_CTRL",
       "PTAB_QUOTA",
-      "PTAB_CMD"
+      "PTAB_CMD",
+      "PR_ALLOC",
+      "PR_POOL"
   };
   string errlog[4] = '{"ERRLOG_COUNT", "ERRLOG_HEAD", "ERRLOG_PASID", "ERRLOG_POP"};
   reg_map.delete();
@@ -101,7 +109,7 @@ function automatic void build_reg_map();
   foreach (errlog[i]) add_model_reg(12'h300 + 4 * i, errlog[i]);
 
   // Take the constants of this build from the model, and hold them to the specification
-  if (reg_map[1].reset !== (32'h0001_0008 | DEC_NUM << 8))
+  if (reg_map[1].reset !== SPEC_CAPS)
     fail($sformatf("reg_reset_values: the model gives CAPS %h", reg_map[1].reset));
   if (reg_map[3].reset !== SPEC_VERSION)
     fail($sformatf("reg_reset_values: the model gives VERSION %h", reg_map[3].reset));
@@ -110,12 +118,12 @@ endfunction
 // Addresses outside the map, some of them aliases of mapped registers in dropped address
 // bits, with the statistics of a pipeline that the build does not have
 localparam logic [11:0] UNMAPPED[14] = '{
-    12'h034,
+    12'h03C,
     12'h80C,
     12'h0FC,
     12'h180,
     12'h1F0,
-    12'h224,
+    12'h22C,
     12'h23C,
     12'h250,
     12'h310,
@@ -203,7 +211,10 @@ task automatic check_register_fields();
 
   // Keep only the specified fields of read-write registers, and clear statistics on any write
   foreach (reg_map[i]) begin
-    if (reg_map[i].kind == REG_RW && reg_map[i].name != "PTAB_CMD") begin
+    if (reg_map[i].name == "PR_ALLOC" || reg_map[i].name == "PR_POOL") begin
+      check_refusing_register(reg_map[i].addr, reg_map[i].name, reg_map[i].reset,
+                              reg_map[i].writable);
+    end else if (reg_map[i].kind == REG_RW && reg_map[i].name != "PTAB_CMD") begin
       apb.write(reg_map[i].addr, 32'hFFFF_FFFF);
       apb.expect_read(reg_map[i].addr, reg_map[i].writable);
       apb.write(reg_map[i].addr, 32'h0000_0000);
@@ -231,7 +242,7 @@ task automatic check_register_fields();
   // Ignore address bits 1 and 0
   apb.expect_read(REG_ID | 12'h003, 32'h4C47_5A01);
   apb.expect_read(REG_VERSION | 12'h001, SPEC_VERSION);
-  apb.expect_read(REG_CAPS | 12'h002, 32'h0001_0008 | DEC_NUM << 8);
+  apb.expect_read(REG_CAPS | 12'h002, SPEC_CAPS);
   apb.write(REG_SALT_PERIOD | 12'h002, 32'h0000_0055);
   apb.expect_read(REG_SALT_PERIOD, 32'h0000_0055);
   apb.write(REG_SALT_PERIOD | 12'h001, 32'h0000_0000);
@@ -246,6 +257,34 @@ task automatic check_register_fields();
     apb.write(UNMAPPED[i], 32'hFFFF_FFFF, 1);
   end
   $display("[%0d] reg_reset_values: read-only, reserved, strobe and address checks done", cycle);
+endtask
+
+// Write values to a register that refuses some of them: a refused write gets PSLVERR and
+// changes nothing, a taken one keeps the named fields. The model tells which are refused.
+task automatic check_refusing_register(logic [11:0] addr, string name, logic [31:0] reset,
+                                       logic [31:0] writable);
+  logic [31:0] values[$];
+  logic [31:0] current;
+  bit refused;
+  values = '{32'h0000_0000, 32'hFFFF_FFFF, 32'h0000_0F0F, 32'h0000_0E0E, 32'h0000_0001,
+             32'h0000_0101, 32'hFFFF_F0F0, 32'h0000_0E0F, 32'h0000_0F0E, 32'h0000_0700,
+             32'h0000_0007, 32'h0000_0606, 32'h0000_0A0A, 32'h0000_0B0B, 32'hABCD_0203,
+             32'h0000_0909};
+  current = reset;
+  foreach (values[i]) begin
+    refused = lgz_model_reg_refused(DEC_NUM, addr, values[i]);
+    apb.write(addr, values[i], refused);
+    if (!refused) current = values[i] & writable;
+    apb.expect_read(addr, current);
+  end
+
+  // Refuse partial strobes whatever the value
+  for (int strobe = 0; strobe < 15; strobe++) apb.write(addr, 32'h0000_0202, 1, 4'(strobe));
+  apb.expect_read(addr, current);
+  apb.write(addr, reset);
+  apb.expect_read(addr, reset);
+  $display("[%0d] reg_reset_values: %s refused and took %0d values as the model gives", cycle,
+           name, values.size());
 endtask
 
 // Reset the block with the reference model and the environment, dropping jobs in flight
@@ -287,6 +326,10 @@ task automatic test_reg_reset_values();
   for (int wq = 0; wq < 8; wq++) setup_wq(wq, wq + 1, 500 + wq, 200000 + wq);
   apb.write(REG_SALT_PERIOD, 32'd5);
   apb.write(REG_ERR_VECTOR, 32'h8000_01F4);
+  apb.write(REG_PR_ALLOC, 32'd2);
+  apb.write(REG_PR_POOL, 32'h0000_0305);
+  apb.write(REG_WQ_CFG + 16 * 6, 32'h0000_0705);
+  apb.expect_read(REG_WQ_CFG + 16 * 6, 32'h0000_0705);
   add_pasid(PASID_A, 8'h01, 64);
   row = pasid_set(PASID_A) * 4;
   table_write(pasid_set(PASID_B) * 4 + 2, PASID_B, 1, 1, 1, 8'h02, 8'h81, 17, refused);

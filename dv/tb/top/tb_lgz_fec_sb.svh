@@ -65,6 +65,7 @@ typedef struct {
   int reserved_word;
   logic [31:0] reserved_bits;
   bit crc_attach;
+  bit block_on_fault;
 } code_t;
 
 typedef enum int {
@@ -109,6 +110,8 @@ typedef struct {
   bit checked;
   longint lost_cycle;
   byte unsigned rec_snapshot[32];
+  bit pr_enable_seen;
+  int unsigned pr_seen;
 } job_t;
 
 // Decode jobs, context closes and command ends in dispatch order, not yet run in the model
@@ -167,6 +170,13 @@ int unsigned count_dec_started;
 int unsigned count_dec_unsure;
 longint unsigned sum_ok_cycles;
 longint unsigned sum_held_cycles;
+
+// Page requests: pr_enable of each work queue as written, the agent's counts at the last
+// clear, and whether the test checks the page request statistics at its end
+bit wq_pr_enable[8];
+int unsigned pr_sent_base;
+int unsigned pr_failed_base;
+bit check_pr_stats;
 
 // Portal responses before the last reset, by the interface rules
 int unsigned refused_base;
@@ -321,6 +331,7 @@ function automatic code_t default_code(int k, int f = 0);
   code.reserved_word = 0;
   code.reserved_bits = 0;
   code.crc_attach = 0;
+  code.block_on_fault = 0;
   return code;
 endfunction
 
@@ -341,7 +352,8 @@ function automatic void build_words(code_t code, logic [31:0] tag, longint unsig
                                     longint unsigned rec_va, output logic [31:0] words[16]);
   foreach (words[i]) words[i] = 0;
   words[0] = code.opcode[7:0] | code.overlap << 8 | code.out_llr << 9 | code.harq_in << 10 |
-        code.harq_out << 11 | code.irq << 12 | code.stop[1:0] << 16 | code.tb_first << 18 |
+        code.harq_out << 11 | code.irq << 12 | code.block_on_fault << 13 | code.stop[1:0] << 16 |
+        code.tb_first << 18 |
         code.tb_last << 19 | code.cb_crc24b << 20 | code.crc_attach << 21 | code.tb << 22 |
         code.tb_ctx[3:0] << 24;
   words[1] = code.k[12:0] | code.f[5:0] << 16 | code.half_iters[4:0] << 24;
@@ -702,15 +714,70 @@ function automatic void note_command();
   if (model_steps.size() == 1) model_drain();
 endfunction
 
-// Take every command and row abort that a test writes to CMD
+// Take every command and row abort that a test writes to CMD, and follow pr_enable and
+// PR_ALLOC as they are written
 always @(posedge clk) begin
   logic [7:0] row;
+  bit written;
   row = pwdata[15:8];
-  if (rst_n && psel && penable && pready && pwrite && !pslverr && paddr[11:2] == REG_CMD[11:2]) begin
+  written = rst_n && psel && penable && pready && pwrite && !pslverr;
+  if (written && paddr[11:2] == REG_CMD[11:2]) begin
     note_command();
     if (pwdata[1:0] == 2'd1 && !pwdata[2] && row_pasid.exists(row)) note_row_abort(row_pasid[row]);
   end
+  if (written && paddr[11:7] == 5'b00010 && paddr[3:2] == 2'd0)
+    wq_pr_enable[paddr[6:4]] = pwdata[2];
+  if (written && paddr[11:2] == REG_PR_ALLOC[11:2]) xlate.pr_alloc = pwdata[3:0];
+  if (!rst_n) foreach (wq_pr_enable[q]) wq_pr_enable[q] = 0;
 end
+
+// Find the job whose stream of this tag covers a page request's page
+function automatic void note_page_request(logic [3:0] tag, logic [19:0] pasid, logic priv,
+                                          logic [51:0] vpn, logic write);
+  longint unsigned first;
+  longint unsigned length;
+  int unsigned found;
+  int stream;
+  bit encoder;
+  encoder = tag == 4'd4 || tag == 4'd5;
+  stream = encoder ? (tag == 4'd4 ? 0 : 3) : int'(tag[1:0]);
+  found = 0;
+  foreach (jobs[id]) begin
+    if (found != 0) break;
+    if (jobs[id].state != JOB_ACCEPTED || jobs[id].pasid[19:0] != pasid) continue;
+    if ((jobs[id].code.opcode == OP_ENCODE) != encoder) continue;
+    case (stream)
+      0: begin
+        first  = jobs[id].in_va;
+        length = jobs[id].in_len;
+      end
+      1, 2: begin
+        first  = jobs[id].harq_va;
+        length = jobs[id].harq_len;
+        if (stream == 1 ? !jobs[id].code.harq_in : !jobs[id].code.harq_out) length = 0;
+      end
+      default: begin
+        first  = jobs[id].out_va;
+        length = encoder ? (jobs[id].code.e + 7) / 8 : out_bytes_of(jobs[id].code);
+      end
+    endcase
+    if (length == 0 || vpn < first >> 12 || vpn > (first + length - 1) >> 12) continue;
+    found = id;
+  end
+  if (found == 0) begin
+    fail($sformatf("page request: tag %0d for vpn %h of pasid %h matches no stream of a job", tag,
+                   vpn, pasid));
+    return;
+  end
+  jobs[found].pr_seen++;
+  $display("[%0d] page request tag %0d of job %0d, vpn %h %s", cycle, tag, found, vpn,
+           write ? "write" : "read");
+  if (!jobs[found].code.block_on_fault)
+    fail($sformatf("page request: tag %0d for job %0d, which has no block_on_fault", tag, found));
+  if (priv !== jobs[found].priv)
+    fail($sformatf("page request: tag %0d carries priv %b, job %0d has %b", tag, priv, found,
+                   jobs[found].priv));
+endfunction
 
 // Note a dispatch seen on the scheduler to job unit interface
 function automatic void note_dispatch(logic [511:0] desc, logic [19:0] pasid, bit decoder);
@@ -731,6 +798,7 @@ function automatic void note_dispatch(logic [511:0] desc, logic [19:0] pasid, bi
   jobs[id].dec_engine = decoder;
   jobs[id].dispatch_seq = dispatch_count++;
   jobs[id].dispatch_cycle = cycle;
+  jobs[id].pr_enable_seen = wq_pr_enable[jobs[id].wq];
   dispatch_order.push_back(id);
   if (decoder) begin
     model_steps.push_back('{close: 0, unblock: 0, id: id, pasid: 0});
@@ -770,11 +838,13 @@ function automatic void check_record(int unsigned id);
     end_stream = job.bus_error_stream;
   end
   for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, job.words[i]);
+  lgz_model_set_pr_enable(job.wq, FOLLOW_DISPATCH ? job.pr_enable_seen : wq_pr_enable[job.wq]);
   status = lgz_model_run_end(job.pasid, job.wq, end_status, end_stream);
   for (int i = 0; i < 8; i++) begin
     expected[i] = lgz_model_rec_word(i);
     mask[i] = '1;
   end
+  check_page_requests(id, status, expected[0]);
   if (record_word0_free.exists(id)) mask[0] &= ~record_word0_free[id];
   jobs[id].status  = status;
   jobs[id].checked = 1;
@@ -828,6 +898,37 @@ function automatic void check_record(int unsigned id);
       "[%0d] record job %0d pasid %h wq %0d K %0d: status %0d field %0d half-iters %0d cycles %0d",
       cycle, id, job.pasid, job.wq, job.code.k, job.record[0][7:0], job.record[0][15:8],
       job.record[0][28:24], job.record[4]);
+endfunction
+
+// Compare the page requests seen for a job with the model's. Streams that end while another
+// of the job still runs leave the count open on that side: a decode job's HARQ read may ask
+// for pages after its input has failed, and its input may stop asking once its HARQ read has.
+function automatic void check_page_requests(int unsigned id, int status, logic [31:0] word0);
+  int unsigned model_count;
+  bit exact;
+  bit at_least;
+  job_t job;
+  job = jobs[id];
+  model_count = lgz_model_pr_requests();
+  if (status == ST_ABORTED || status == ST_BUS_ERROR) return;
+  exact = 1;
+  at_least = 0;
+  if (status == ST_FAULT && job.code.opcode == OP_DECODE) begin
+    if (word0[15:8] == STREAM_INPUT && job.code.harq_in) begin
+      exact = 0;
+      at_least = 1;
+    end else if (word0[15:8] == STREAM_HARQ_RD) exact = 0;
+  end
+  if (exact ? job.pr_seen != model_count :
+      at_least ? job.pr_seen < model_count : job.pr_seen > model_count)
+    fail($sformatf(
+         "page request: job %0d sent %0d page requests, the model %s %0d",
+         id,
+         job.pr_seen,
+         exact ? "asks for" : at_least ? "asks for at least" : "asks for at most",
+         model_count
+         ));
+  if (model_count != 0) cover_hit("page_request");
 endfunction
 
 // Count what a checked decode job tells of the decoder statistics
@@ -983,6 +1084,9 @@ always @(posedge clk) begin
     end
   end
 
+  if (rst_n && preq_valid && preq_ready)
+    note_page_request(preq_tag, preq_pasid, preq_priv, preq_vpn, preq_write);
+
   // Follow dispatches, then take landed records
   if (rst_n && dec_dispatch === 1'b1) note_dispatch(dec_dispatch_desc, dec_dispatch_pasid, 1);
   if (rst_n && enc_dispatch === 1'b1) note_dispatch(enc_dispatch_desc, enc_dispatch_pasid, 0);
@@ -1124,6 +1228,8 @@ function automatic void clear_counts();
   refused_base = portal.answered_refused;
   malformed_base = portal.answered_malformed;
   dropped_base = portal.answered_dropped;
+  pr_sent_base = xlate.pr_sent;
+  pr_failed_base = xlate.pr_failed;
 endfunction
 
 // Reset the block and its environment, then enable every work queue
@@ -1215,7 +1321,15 @@ task automatic finish_test(int unsigned quiet_cycles = 2000, bit check_stats = 1
     apb.expect_read(REG_STAT_MALFORMED, portal.answered_malformed - malformed_base);
     apb.expect_read(REG_STAT_HALF_ITERS, count_half_iters);
     check_dec_stats();
+
+    // Count page requests and failed responses at the ports
+    if (check_pr_stats || xlate.pr_sent != pr_sent_base) begin
+      apb.expect_read(REG_STAT_PR_SENT, xlate.pr_sent - pr_sent_base);
+      apb.expect_read(REG_STAT_PR_FAILED, xlate.pr_failed - pr_failed_base);
+    end
   end
+  if (xlate.pr_outstanding() != 0)
+    fail($sformatf("page request: %0d still outstanding at the end", xlate.pr_outstanding()));
   if (model_steps.size() != 0) begin
     fail($sformatf(
          "model: %0d dispatched decode jobs never checked, the first job %0d",
@@ -1232,6 +1346,10 @@ task automatic finish_test(int unsigned quiet_cycles = 2000, bit check_stats = 1
            memory.reads_done, memory.writes_done, memory.max_reads, memory.max_writes);
   $display("translation: %0d requests, %0d denials, %0d invalidations", xlate.requests_seen,
            xlate.denials_sent, xlate.invalidations_done);
+  if (xlate.pr_sent != 0 || xlate.pr_answered != 0)
+    $display("page requests: %0d sent since the last reset, %0d answered, %0d failed, %0d dropped, %0d strays, at most %0d outstanding",
+             xlate.pr_sent, xlate.pr_answered, xlate.pr_failed, xlate.pr_dropped,
+             xlate.pr_strays_sent, xlate.pr_max_outstanding);
   if (portal.retries != 0) cover_hit("portal_retry");
   if (count_dropped != 0) cover_hit("portal_drop");
   if (memory.max_reads > 1) cover_hit("reads_overlapped");

@@ -246,7 +246,7 @@ task automatic test_desc_errors();
         9: code.window = variant ? 33 : 14;
         10: begin
           code.reserved_word = variant ? 7 : 0;
-          code.reserved_bits = variant ? 32'h0000_0020 : 32'h0000_2000;
+          code.reserved_bits = variant ? 32'h0000_0020 : 32'h0000_4000;
         end
         11: begin
           code.stop = variant ? 3 : 2;
@@ -1079,6 +1079,7 @@ endtask
 `include "tb_lgz_fec_pipe_tests.svh"
 `include "tb_lgz_fec_queued_tests.svh"
 `include "tb_lgz_fec_mix_tests.svh"
+`include "tb_lgz_fec_pr_tests.svh"
 
 // Select the test
 initial begin
@@ -1152,6 +1153,21 @@ initial begin
     "fair_dual": test_fair_dual();
     "tb_abort_queued": test_tb_abort_queued();
     "random_mix": test_random_mix();
+    "pr_decode_absent": test_pr_decode_absent();
+    "pr_encode_absent": test_pr_encode_absent();
+    "pr_cow_harq": test_pr_cow_harq();
+    "pr_older_answer": test_pr_older_answer();
+    "pr_invalid_failure": test_pr_invalid_failure();
+    "pr_no_block": test_pr_no_block();
+    "pr_not_enabled": test_pr_not_enabled();
+    "pr_alloc_one": test_pr_alloc_one();
+    "pr_other_rate": test_pr_other_rate();
+    "pr_pool_flow": test_pr_pool_flow();
+    "pr_abort": test_pr_abort();
+    "pr_invalidate": test_pr_invalidate();
+    "pr_reset": test_pr_reset();
+    "pr_stray": test_pr_stray();
+    "pr_random": test_pr_random();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
