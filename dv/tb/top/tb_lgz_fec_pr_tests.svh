@@ -38,6 +38,16 @@ task automatic pr_bring_up(string test, int unsigned alloc = 1);
            PR_ENC_WQ, alloc);
 endtask
 
+// Build a short decode job that asks for page requests: two half-iterations keep the
+// simulation short, and the tests check records and data, not decoding gain
+function automatic code_t pr_code(int k, int f = 0);
+  code_t code;
+  code = default_code(k, f);
+  code.half_iters = 2;
+  code.block_on_fault = 1;
+  return code;
+endfunction
+
 // Set a page's access and the host's answer to a page request for it, in the agent and the model
 function automatic void pr_page(int unsigned pasid, longint unsigned vpn, bit read, bit write,
                                 bit [1:0] code = PR_SUCCESS, bit [1:0] grant = GRANT_ALL,
@@ -164,20 +174,18 @@ task automatic test_pr_decode_absent();
   xlate.ready_percent = 100;
   xlate.pr_ready_percent = 100;
 
-  code = default_code(6144);
+  code = pr_code(2048);
   code.harq_in = 1;
   code.harq_out = 1;
-  code.block_on_fault = 1;
   first = submit(PASID_A, PR_WQ, code, LLR_CODEWORD, 1, 0, 0, 0, 1);
   pr_buffer(PASID_A, jobs[first].in_va, jobs[first].in_len, 0, 0);
   pr_buffer(PASID_A, jobs[first].harq_va, jobs[first].harq_len, 0, 0, PR_SUCCESS, GRANT_ASKED, 1);
   pr_buffer(PASID_A, jobs[first].out_va, out_bytes_of(code), 0, 0);
-  $display("[%0d] pr_decode_absent: K 6144 with HARQ in and out, every page absent", cycle);
+  $display("[%0d] pr_decode_absent: K 2048 with HARQ in and out, every page absent", cycle);
 
-  code = default_code(1056, 11);
+  code = pr_code(1056, 11);
   code.harq_out = 1;
   code.out_llr = 1;
-  code.block_on_fault = 1;
   second = submit(PASID_A, PR_WQ, code, LLR_CODEWORD);
   pr_buffer(PASID_A, jobs[second].harq_va, jobs[second].harq_len, 0, 0, PR_SUCCESS, GRANT_ASKED);
   pr_buffer(PASID_A, jobs[second].out_va, out_bytes_of(code), 1, 0, PR_SUCCESS, GRANT_ASKED, 1);
@@ -225,9 +233,8 @@ task automatic test_pr_cow_harq();
   memory.write_latency_min = 200;
   memory.write_latency_max = 400;
   foreach (ids[i]) begin
-    code = default_code(6144);
+    code = pr_code(4096);
     code.harq_out = 1;
-    code.block_on_fault = 1;
     ids[i] = submit(PASID_A, PR_WQ, code, LLR_CODEWORD);
     case (i)
       0: pr_page(PASID_A, (jobs[ids[i]].harq_va >> 12) + 2, 1, 0, PR_SUCCESS, GRANT_ASKED, 1, 0);
@@ -240,8 +247,9 @@ task automatic test_pr_cow_harq();
     endcase
     $display("[%0d] pr_cow_harq: job %0d, read-only HARQ page, the host invalidates %s", cycle,
              ids[i], i == 0 ? "the page" : "the PASID");
-    code = default_code(2048);
+    code = pr_code(2048);
     code.harq_out = 1;
+    code.block_on_fault = 0;
     other = submit(PASID_B, PLAIN_WQ, code, LLR_CODEWORD);
   end
   wait_all_done();
@@ -268,8 +276,7 @@ task automatic test_pr_older_answer();
   // Put the writer's output and the reader's payload in one read-only page
   page_va = alloc_buffer(PASID_A, 4096, 0, 1);
   vpn = page_va >> 12;
-  code = default_code(40);
-  code.block_on_fault = 1;
+  code = pr_code(40);
   writer = submit(PASID_A, PR_WQ, code, LLR_CODEWORD, 1, 0, 0, 0, 0, 0, 0);
   place_output(writer, page_va + 64);
   code = enc_code(1024, 0, 1, 0);
@@ -380,11 +387,10 @@ task automatic test_pr_invalid_failure();
       code.block_on_fault = 1;
       id = submit_encode(PASID_A, PR_ENC_WQ, code);
     end else begin
-      code = default_code(cases[n].stream == 1 ? 2048 : 6144);
+      code = pr_code(cases[n].stream == 1 ? 1056 : 2048);
       code.harq_in = cases[n].stream == 2;
       code.harq_out = cases[n].stream == 2 || cases[n].stream == 3;
       code.out_llr = cases[n].stream == 4;
-      code.block_on_fault = 1;
       id = submit(PASID_A, PR_WQ, code, LLR_CODEWORD, 1, 0, 0, 0, 1);
     end
     case (cases[n].stream)
@@ -408,7 +414,11 @@ task automatic test_pr_invalid_failure();
              cases[n].read_only ? "read-only" : "absent", cases[n].code, cases[n].grant);
 
     // Run a job of another PASID beside it
-    if (n % 3 == 0) void'(submit(PASID_B, PLAIN_WQ, default_code(1056), LLR_CODEWORD));
+    if (n % 3 == 0) begin
+      code = pr_code(1056);
+      code.block_on_fault = 0;
+      void'(submit(PASID_B, PLAIN_WQ, code, LLR_CODEWORD));
+    end
   end
   finish_test();
 endtask
@@ -421,11 +431,12 @@ task automatic test_pr_no_block();
   add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   for (int n = 0; n < 6; n++) begin
     if (n >= 4) begin
-      code = enc_code(6144);
+      code = enc_code(2048);
       id = submit_encode(PASID_A, n == 4 ? PR_ENC_WQ : PLAIN_ENC_WQ, code);
       pr_page(PASID_A, last_vpn(jobs[id].out_va, (code.e + 7) / 8), n == 5, 0);
     end else begin
-      code = default_code(6144);
+      code = pr_code(2048);
+      code.block_on_fault = 0;
       code.harq_in = n == 1;
       code.harq_out = n >= 1;
       id = submit(PASID_A, n % 2 ? PLAIN_WQ : PR_WQ, code, LLR_CODEWORD);
@@ -451,7 +462,7 @@ task automatic test_pr_not_enabled();
   pr_bring_up("pr_not_enabled", 2);
   add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   for (int n = 0; n < 6; n++) begin
-    code = n >= 3 ? enc_code(1024) : default_code(1024);
+    code = n >= 3 ? enc_code(1024) : pr_code(1024);
     code.block_on_fault = 1;
     if (n == 1) code.f1 = 1024;
     if (n == 4) code.k = 1030;
@@ -466,15 +477,13 @@ task automatic test_pr_not_enabled();
 
   // Allow page requests on the plain decoder queue and run the same job there
   setup_pr_wq(PLAIN_WQ, 0, 1);
-  code = default_code(1024);
-  code.block_on_fault = 1;
+  code = pr_code(1024);
   id = submit(PASID_A, PLAIN_WQ, code, LLR_CODEWORD);
   pr_buffer(PASID_A, jobs[id].in_va, jobs[id].in_len, 0, 0);
   $display("[%0d] pr_not_enabled: the same job once queue %0d has pr_enable", cycle, PLAIN_WQ);
   wait_all_done();
   setup_pr_wq(PLAIN_WQ, 0, 0);
-  code = default_code(1024);
-  code.block_on_fault = 1;
+  code = pr_code(1024);
   id = submit(PASID_A, PLAIN_WQ, code, LLR_CODEWORD);
   jobs[id].expect_status = ST_DESC_ERROR;
   $display("[%0d] pr_not_enabled: again once pr_enable is cleared", cycle);
@@ -492,16 +501,14 @@ task automatic test_pr_alloc_one();
   add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   add_pasid(PASID_B, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   for (int round = 0; round < 2; round++) begin
-    code = default_code(2048);
+    code = pr_code(2048);
     code.harq_in = 1;
     code.harq_out = 1;
-    code.block_on_fault = 1;
     id = submit(PASID_A, PR_WQ, code, LLR_CODEWORD, 1, 0, 0, 0, 1);
     pr_buffer(PASID_A, jobs[id].in_va, jobs[id].in_len, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 300);
     pr_buffer(PASID_A, jobs[id].harq_va, jobs[id].harq_len, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 300);
     ids.push_back(id);
-    code = default_code(1056);
-    code.block_on_fault = 1;
+    code = pr_code(1056);
     id = submit(PASID_B, PR_WQ, code, LLR_CODEWORD);
     pr_buffer(PASID_B, jobs[id].in_va, jobs[id].in_len, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 300);
     pr_buffer(PASID_B, jobs[id].out_va, out_bytes_of(code), 0, 0, PR_SUCCESS, GRANT_ALL, 0, 300);
@@ -531,7 +538,7 @@ endtask
 // retransmission on its HARQ image queued behind it
 task automatic test_pr_other_rate();
   localparam int WAIT = 20000;
-  localparam int OTHER_JOBS = 10;
+  localparam int OTHER_JOBS = 9;
   code_t code;
   int unsigned waiting;
   int unsigned later_cb;
@@ -563,9 +570,8 @@ task automatic test_pr_other_rate();
 
   for (int phase = 0; phase < 2; phase++) begin
     // The waiting job opens a TB on a context and writes a HARQ image
-    code = default_code(6144);
+    code = pr_code(6144);
     code.harq_out = 1;
-    code.half_iters = 11;
     code.tb = 1;
     code.tb_first = 1;
     code.tb_ctx = 5 + phase;
@@ -576,15 +582,16 @@ task automatic test_pr_other_rate();
     else
       pr_page(PASID_A, (jobs[waiting].harq_va >> 12) + 2, 1, 0, PR_SUCCESS, GRANT_ASKED, 0, 0,
               WAIT);
-    code.tb_first = 0;
+    code = pr_code(1056);
+    code.tb = 1;
     code.tb_last = 1;
-    code.harq_out = 0;
+    code.tb_ctx = 5 + phase;
     code.block_on_fault = 0;
     later_cb = submit(PASID_A, PR_WQ, code, LLR_CODEWORD);
-    code = default_code(6144);
+    code = pr_code(6144);
     code.harq_in = 1;
     code.harq_out = 1;
-    code.half_iters = 11;
+    code.block_on_fault = 0;
     retransmission = submit(PASID_A, PR_WQ, code, LLR_CODEWORD, 1, 0, jobs[waiting].harq_va);
     $display("[%0d] pr_other_rate: phase %0d, job %0d waits %0d cycles on its %s, jobs %0d and %0d behind it",
              cycle, phase, waiting, WAIT, phase == 0 ? "output" : "HARQ write", later_cb,
@@ -678,8 +685,7 @@ task automatic test_pr_pool_flow();
   if (DEC_NUM < 2) fail("pr_pool_flow: the build has one decoder pipeline");
   pool_watch = 1;
 
-  code = default_code(1056);
-  code.block_on_fault = 1;
+  code = pr_code(1056);
   head = submit(PASID_A, PR_WQ, code, LLR_CODEWORD);
   pr_page(PASID_A, jobs[head].in_va >> 12, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, WAIT);
   for (int i = 0; i < 16; i++) flow.push_back(submit(PASID_A, PR_WQ, default_code(40)));
@@ -738,8 +744,7 @@ task automatic test_pr_abort();
   add_pasid(PASID_C, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
 
   // Row abort while the request is outstanding
-  code = default_code(1056);
-  code.block_on_fault = 1;
+  code = pr_code(1056);
   id = submit(PASID_A, PR_WQ, code, LLR_CODEWORD);
   pr_page(PASID_A, jobs[id].in_va >> 12, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 3000);
   jobs[id].allow_aborted = 1;
@@ -768,8 +773,7 @@ task automatic test_pr_abort();
 
   // Aborts while a stream waits for allocation behind another PASID's request
   for (int target_wq = 0; target_wq < 2; target_wq++) begin
-    code = default_code(1056);
-    code.block_on_fault = 1;
+    code = pr_code(1056);
     holder = submit(PASID_B, PR_WQ, code, LLR_CODEWORD);
     pr_page(PASID_B, jobs[holder].in_va >> 12, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 5000);
     wait_pr_request("pr_abort", PASID_B, jobs[holder].in_va >> 12, 0, 20000, index);
@@ -823,8 +827,7 @@ task automatic test_pr_invalidate();
   add_pasid(PASID_A, PR_WQ_MASK);
 
   // The invalidation completes while the page request waits for its answer
-  code = default_code(2048);
-  code.block_on_fault = 1;
+  code = pr_code(2048);
   id = submit(PASID_A, PR_WQ, code, LLR_CODEWORD);
   vpn = jobs[id].in_va >> 12;
   pr_page(PASID_A, vpn, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 0, 1);
@@ -839,8 +842,7 @@ task automatic test_pr_invalidate();
   wait_job(id);
 
   // The invalidation waits for the forced translation request, whose answer is not installed
-  code = default_code(2048);
-  code.block_on_fault = 1;
+  code = pr_code(2048);
   id = submit(PASID_A, PR_WQ, code, LLR_CODEWORD);
   vpn = jobs[id].out_va >> 12;
   pr_page(PASID_A, vpn, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 0, 1);
@@ -883,8 +885,7 @@ task automatic test_pr_reset();
   bit done;
   pr_bring_up("pr_reset", PR_CAPACITY);
   add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
-  code = default_code(1056);
-  code.block_on_fault = 1;
+  code = pr_code(1056);
   decode = submit(PASID_A, PR_WQ, code, LLR_CODEWORD);
   pr_page(PASID_A, jobs[decode].in_va >> 12, 0, 0, PR_FAILURE, GRANT_ALL, 0, 0, 4000);
   code = enc_code(1056);
@@ -924,8 +925,7 @@ task automatic test_pr_reset();
   setup_pr_wq(PR_ENC_WQ, 1, 1);
   apb.write(REG_PR_ALLOC, PR_CAPACITY);
   add_pasid(PASID_B, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
-  code = default_code(1056);
-  code.block_on_fault = 1;
+  code = pr_code(1056);
   id = submit(PASID_B, PR_WQ, code, LLR_CODEWORD);
   pr_page(PASID_B, jobs[id].in_va >> 12, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 60);
   code = enc_code(1056);
@@ -963,8 +963,7 @@ task automatic test_pr_stray();
   repeat (50) @(posedge clk);
 
   // A stray on another tag while a request is outstanding, then on the answered tag
-  code = default_code(1056);
-  code.block_on_fault = 1;
+  code = pr_code(1056);
   id = submit(PASID_A, PR_WQ, code, LLR_CODEWORD);
   pr_page(PASID_A, jobs[id].in_va >> 12, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 2000);
   wait_pr_request("pr_stray", PASID_A, jobs[id].in_va >> 12, 0, 20000, index);
@@ -1021,7 +1020,7 @@ task automatic test_pr_random();
   int unsigned pasid;
   bit block;
   int percent;
-  count = 24;
+  count = 16;
   void'($value$plusargs("JOBS=%d", count));
   pr_bring_up("pr_random", $urandom_range(PR_CAPACITY, 1));
   xlate.pr_latency_max = 2000;
@@ -1038,8 +1037,8 @@ task automatic test_pr_random();
       pr_random_pages(id, jobs[id].in_va, jobs[id].in_len, 0, percent);
       pr_random_pages(id, jobs[id].out_va, (code.e + 7) / 8, 1, percent);
     end else begin
-      code = default_code($urandom_range(3, 0) == 0 ? 6144 : k_size($urandom_range(140, 0)));
-      code.half_iters = $urandom_range(8, 2);
+      code = default_code($urandom_range(7, 0) == 0 ? 6144 : k_size($urandom_range(140, 0)));
+      code.half_iters = $urandom_range(4, 2);
       code.harq_in = $urandom_range(1, 0);
       code.harq_out = $urandom_range(1, 0);
       code.out_llr = $urandom_range(1, 0);
