@@ -215,9 +215,7 @@ module lgz_xlate_agent #(
 
   // Page requests outstanding, and held answers let go
   function automatic int unsigned pr_outstanding();
-    int unsigned count;
-    foreach (pr_tag_busy[i]) count += pr_tag_busy[i];
-    return count;
+    return pr_pending.size() + (prsp_hold && !prsp_stray ? 1 : 0);
   endfunction
 
   function automatic void release_page_answers();
@@ -297,8 +295,6 @@ module lgz_xlate_agent #(
       bit size2m;
       bit ok;
       int index;
-
-      cycle++;
 
       // Take a translation request
       if (xreq_valid && xreq_ready) begin
@@ -430,6 +426,9 @@ module lgz_xlate_agent #(
       answer_page_requests();
     end
   end
+
+  // Count every edge, in reset too, as the testbench does
+  always @(posedge clk) cycle++;
 
   // Take a page request and check it against the port rules
   task automatic take_page_request();

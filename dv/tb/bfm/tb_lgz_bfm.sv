@@ -50,6 +50,11 @@ module tb_lgz_bfm;
   logic [51:0] xreq_vpn, xcpl_ppn, inv_req_vpn_first, inv_req_vpn_last;
   logic inv_req_valid, inv_req_ready, inv_req_all, inv_cpl_valid, inv_cpl_ready;
   logic [7:0] inv_req_tag, inv_cpl_tag;
+  logic preq_valid, preq_ready, preq_priv, preq_write, prsp_valid, prsp_ready;
+  logic [3:0] preq_tag, prsp_tag;
+  logic [19:0] preq_pasid;
+  logic [51:0] preq_vpn;
+  logic [1:0] prsp_code;
 
   lgz_xlate_agent xlate (.*);
 
@@ -133,6 +138,13 @@ module tb_lgz_bfm;
   // Memory master: translate, then read or write. The test process alone drives
   // these signals, through the tasks below.
   task automatic quiet_master();
+    preq_valid = 0;
+    preq_tag = 0;
+    preq_pasid = 0;
+    preq_priv = 0;
+    preq_vpn = 0;
+    preq_write = 0;
+    prsp_ready = 0;
     m_awvalid = 0;
     m_wvalid = 0;
     m_arvalid = 0;
@@ -441,6 +453,140 @@ module tb_lgz_bfm;
     memory.write_latency_max = 40;
   endtask
 
+  // Page responses by tag, with the cycle of each
+  logic [1:0] page_codes[16];
+  longint page_answer_cycles[16];
+
+  always @(posedge clk) begin
+    if (prsp_valid && prsp_ready) begin
+      page_codes[prsp_tag] = prsp_code;
+      page_answer_cycles[prsp_tag] = cycle;
+    end
+  end
+
+  // Send one page request and return at its handshake
+  task automatic send_page_request(logic [3:0] tag, int unsigned pasid, longint unsigned vpn,
+                                   bit write);
+    page_answer_cycles[tag] = 0;
+    preq_valid <= 1;
+    preq_tag   <= tag;
+    preq_pasid <= pasid[19:0];
+    preq_priv  <= 0;
+    preq_vpn   <= vpn[51:0];
+    preq_write <= write;
+    do @(posedge clk); while (!preq_ready);
+    preq_valid <= 0;
+  endtask
+
+  task automatic wait_page_answer(logic [3:0] tag, int unsigned limit, string what);
+    longint start;
+    start = cycle;
+    while (page_answer_cycles[tag] == 0 && cycle - start < limit) @(posedge clk);
+    check(page_answer_cycles[tag] != 0, $sformatf("page request: %s never answered", what));
+  endtask
+
+  // Count the violations that a step makes the agent flag
+  task automatic expect_flags(int unsigned flagged_before, int unsigned count, string what);
+    check(violations_seen == flagged_before + count, $sformatf(
+          "page request: %s flagged %0d times, expected %0d", what, violations_seen - flagged_before, count));
+  endtask
+
+  task automatic page_request_test();
+    longint unsigned va;
+    longint unsigned vpn;
+    longint start;
+    answer_t answer;
+    page_answer_t page_answer;
+    int unsigned flagged_before;
+    int unsigned dropped;
+    prsp_ready <= 1;
+    va  = alloc_buffer(9, 12288, 0, 1);
+    vpn = va >> 12;
+
+    $display("page request: absent page made readable, then writable with an invalidation");
+    set_page_access(9, vpn, 0, 0);
+    page_answer = '{code: PR_SUCCESS, grant: GRANT_ASKED, invalidate: 0, invalidate_all: 0,
+                    latency: 60, hold: 0};
+    set_page_answer(9, vpn, page_answer);
+    translate(9, va, 1, answer);
+    check(!answer.ok, "page request: absent page translated");
+    start = cycle;
+    send_page_request(4'd0, 9, vpn, 0);
+    wait_page_answer(4'd0, 200, "read request");
+    check(page_codes[0] == PR_SUCCESS && page_answer_cycles[0] - start >= 60,
+          $sformatf("page request: read answered %0d after %0d cycles", page_codes[0],
+                    page_answer_cycles[0] - start));
+    check(page_access(9, vpn) == 2'b01, "page request: read request did not grant read alone");
+    translate(9, va, 2, answer);
+    check(answer.ok && answer.read && !answer.write, "page request: page not read-only");
+    page_answer.invalidate = 1;
+    set_page_answer(9, vpn, page_answer);
+    flagged_before = xlate.invalidations_done;
+    send_page_request(4'd2, 9, vpn, 1);
+    wait_page_answer(4'd2, 400, "write request");
+    check(xlate.invalidations_done == flagged_before + 1, "page request: no invalidation flagged_before the answer");
+    check(page_access(9, vpn) == 2'b11, "page request: write request did not grant write");
+
+    $display("page request: INVALID and FAILURE change no page");
+    set_page_access(9, vpn + 1, 0, 0);
+    page_answer = '{code: PR_FAILURE, grant: GRANT_ALL, invalidate: 0, invalidate_all: 0,
+                    latency: 50, hold: 0};
+    set_page_answer(9, vpn + 1, page_answer);
+    translate(9, va + 4096, 3, answer);
+    send_page_request(4'd4, 9, vpn + 1, 0);
+    wait_page_answer(4'd4, 200, "failed request");
+    check(page_codes[4] == PR_FAILURE && page_access(9, vpn + 1) == 2'b00,
+          "page request: FAILURE answer or page changed");
+
+    $display("page request: port rule violations are flagged");
+    expect_violations = 1;
+    flagged_before = violations_seen;
+    send_page_request(4'd7, 9, vpn + 1, 0);
+    wait_page_answer(4'd7, 200, "request on tag 7");
+    expect_flags(flagged_before, 1, "a tag of no stream");
+    flagged_before = violations_seen;
+    send_page_request(4'd1, 9, vpn + 1, 1);
+    wait_page_answer(4'd1, 200, "write on a read stream");
+    expect_flags(flagged_before, 1, "a write on a read stream");
+    flagged_before = violations_seen;
+    page_answer.latency = 50;
+    set_page_answer(9, vpn + 2, page_answer);
+    send_page_request(4'd3, 9, vpn + 2, 1);
+    wait_page_answer(4'd3, 200, "request on an unseen page");
+    expect_flags(flagged_before, 1, "a page never answered without the access");
+    flagged_before = violations_seen;
+    xlate.pr_alloc = 4;
+    page_answer.latency = 300;
+    set_page_answer(9, vpn + 1, page_answer);
+    send_page_request(4'd0, 9, vpn + 1, 0);
+    send_page_request(4'd0, 9, vpn + 1, 0);
+    repeat (2) @(posedge clk);
+    expect_flags(flagged_before, 1, "a tag sent twice");
+    flagged_before = violations_seen;
+    xlate.pr_alloc = 2;
+    send_page_request(4'd8, 9, vpn + 1, 0);
+    repeat (2) @(posedge clk);
+    expect_flags(flagged_before, 1, "a request past PR_ALLOC");
+    wait_page_answer(4'd8, 600, "request past PR_ALLOC");
+    while (xlate.pr_outstanding() != 0) @(posedge clk);
+    expect_violations = 0;
+
+    $display("page request: stray response and drop at reset");
+    xlate.send_stray(4'd11, PR_INVALID);
+    wait_page_answer(4'd11, 50, "stray");
+    check(xlate.pr_strays_sent == 1, "page request: stray not counted");
+    send_page_request(4'd5, 9, vpn, 1);
+    repeat (20) @(posedge clk);
+    dropped = xlate.pr_dropped;
+    rst_n = 0;
+    repeat (4) @(posedge clk);
+    rst_n = 1;
+    repeat (400) @(posedge clk);
+    check(xlate.pr_dropped == dropped + 1, "page request: outstanding request not dropped at reset");
+    check(page_answer_cycles[5] == 0, "page request: answer sent after reset");
+    check(xlate.pr_alloc == 1, "page request: PR_ALLOC not back to 1 after reset");
+  endtask
+
   // Complete each invalidation a few cycles after its request, ignoring accesses
   logic [7:0] inv_tags[$];
   int unsigned inv_wait;
@@ -475,6 +621,7 @@ module tb_lgz_bfm;
     repeat (3) @(posedge clk);
     portal_test();
     memory_test();
+    page_request_test();
     check(xlate.idle(), "translation: agent still busy at the end");
     errors += check_errors;
     if (errors == 0) $display("TEST PASSED");
