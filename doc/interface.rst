@@ -892,7 +892,9 @@ offset  name              type  fields
 0x21C   STAT_ABORTED      RW    ABORTED records
 0x220   STAT_HALF_ITERS   RW    half-iterations done
 0x224   STAT_PR_SENT      RW    page requests sent
-0x228   STAT_PR_FAILED    RW    page responses INVALID or FAILURE
+0x228   STAT_PR_FAILED    RW    responses INVALID or FAILURE to outstanding
+                                page requests (a stray response is not
+                                counted)
 0x240   STAT_DEC_JOBS(p)  RW    at 0x240 + 8p: decode starts taken by the
                                 core of pipeline p (a core can take the
                                 next start while it still ends a job)
