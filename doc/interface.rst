@@ -918,7 +918,7 @@ build does not have (p = 1 when ``CAPS`` gives one pipeline) are unmapped. A rea
 write-only register (``CMD``, ``ERRLOG_POP``) returns 0, and so do
 ``ERRLOG_HEAD`` and ``ERRLOG_PASID`` while the error log is empty. Statistics
 wrap at 2^32 and are cleared by a write of any value; an event in the cycle
-of that write counts from the new value. ``ERRLOG_COUNT.overflow`` is set
+of that write counts from the new value. Entries of one cycle are logged in the order portal, job unit, page response. ``ERRLOG_COUNT.overflow`` is set
 when an entry is lost to a full log and cleared when a pop empties the log.
 A ``CMD`` write with operation 0 runs as a command that does nothing. A
 ``PTAB_CMD`` write completes before the table has answered it, and its
@@ -966,7 +966,7 @@ work queue (0) and one encoder work queue (1).
 
 After ``rst_n`` rises, read ``ID`` and ``VERSION`` to identify the block,
 and ``CAPS`` to see whether the encoder is present. Every read-write
-register is 0 after reset, so every work queue is disabled and the
+register except ``PR_ALLOC`` and ``PR_POOL`` is 0 after reset, so every work queue is disabled and the
 permission table is empty. Program the table row, the work queues, the
 salt period and the error interrupt, then read ``STATUS`` until bit 0
 (initialized) is 1::

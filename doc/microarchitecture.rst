@@ -668,7 +668,7 @@ The job unit counts, per engine, the live entries whose work queue had
 reached the engine's pool. The scheduler keeps such an engine's
 ``pr_enable`` work queues out of its choice while the signal is high and
 while it holds a ``pr_enable`` descriptor of that engine that the job unit
-has not yet taken, so the count never passes the pool. The count includes
+has not yet taken, and in the cycle after the job unit takes one, so the count never passes the pool. The count includes
 an entry from the cycle after its dispatch handshake.
 
 ==================  =====  ==================================================
@@ -714,41 +714,22 @@ rdm_done_bytes      32
 rdm_done_addr       64
 rdm_cancel          1      level, with ``rdm_cancel_job``: stop the job
 rdm_cancel_job      4
-hx_valid            2      HARQ write slots of this rate dematcher (below)
-hx_job              2x4
-hx_pasid            2x20
-hx_first            2x64   first byte of the slot's HARQ image
-hx_last             2x64   last byte, ``harq_addr`` + 3K + 11
-peer_valid          2      the other pipeline's ``hx_*`` (0 with one
-peer_job            2x4    pipeline)
-peer_pasid          2x20
-peer_first          2x64
-peer_last           2x64
 ==================  =====  ==================================================
 
 The rate dematcher raises ``rdm_start_ready`` for the next job as soon as
 the previous job has folded and handed every HARQ write beat to the DMA,
 so at most two jobs are between start and done, the second one reading its
 input while the first one waits for its HARQ write responses. A job's HARQ
-read starts with its input stream, subject to the slot rule below. A
-failure of the HARQ read is reported only when the input stream has ended
+read starts with its input stream. The job unit starts a job with
+harq_in or harq_out only after every earlier job of its PASID on an
+overlapping image has finished with it, so the rate dematcher never waits
+for another job. A failure of the HARQ read is reported only when the input stream has ended
 well, so an input failure is the one reported when both fail. A cancelled
 job is reported with status CANCELLED, stream 0, bytes and address 0,
 after every open stream of the job has ended. After any job that ends
 before its folding completes, it clears the deinterleave buffer before the
 next job.
 
-A slot of ``hx_*`` holds a job of this rate dematcher that has harq_in or
-harq_out set, from the second cycle after its start handshake until its last HARQ
-stream has ended (the write stream with harq_out, else the read stream) or
-the job has ended without opening it. In the cycle after its start handshake a job with
-harq_in or harq_out records every valid slot, its own dematcher's and the
-peer's, that has the job's PASID and whose range overlaps the job's own
-image. Its HARQ read, or its folding when it has harq_out alone, begins
-only when every recorded slot is invalid or holds another job. Job indices
-of live entries are unique and starts are taken in dispatch order, so
-every recorded slot belongs to an earlier job. This replaces release 1.0's
-wait for the previous job's HARQ write stream.
 
 Rate dematcher to input buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
