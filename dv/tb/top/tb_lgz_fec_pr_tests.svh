@@ -222,7 +222,7 @@ task automatic test_pr_encode_absent();
 endtask
 
 // Copy-on-write of a HARQ page: the host invalidates the page, or the whole PASID, and waits for
-// the completion asked_before it answers, while later bursts of the stream hold translations
+// the completion before it answers, while later bursts of the stream hold translations
 task automatic test_pr_cow_harq();
   code_t code;
   int unsigned ids[3];
@@ -318,7 +318,7 @@ task automatic test_pr_older_answer();
   finish_test();
 endtask
 
-// Move a job's output or input into a chosen place asked_before it is posted
+// Move a job's output or input into a chosen place before it is posted
 function automatic void place_output(int unsigned id, longint unsigned va);
   job_t job;
   job = jobs[id];
