@@ -487,8 +487,9 @@ module tb_lgz_bfm;
 
   // Count the violations that a step makes the agent flag
   task automatic expect_flags(int unsigned flagged_before, int unsigned count, string what);
-    check(violations_seen == flagged_before + count, $sformatf(
-          "page request: %s flagged %0d times, expected %0d", what, violations_seen - flagged_before, count));
+    check(violations_seen == flagged_before + count,
+          $sformatf("page request: %s flagged %0d times, expected %0d", what,
+                    violations_seen - flagged_before, count));
   endtask
 
   task automatic page_request_test();

@@ -725,7 +725,7 @@ task automatic wait_abort_done(string test, int unsigned id, int event_index, bi
   end while (!data[1] && cycle - start < 40000);
   if (!data[1]) fail($sformatf("%s: abort never reported done", test));
   if (after_answer && event_index >= 0 && xlate.pr_events[event_index].answer_cycle == 0)
-    fail($sformatf("%s: abort done at cycle %0d asked_before the page response", test, cycle));
+    fail($sformatf("%s: abort done at cycle %0d before the page response", test, cycle));
   wait_job(id);
   if (jobs[id].record[0][7:0] != ST_ABORTED)
     fail($sformatf("%s: job %0d ended with status %0d, not ABORTED", test, id,
@@ -801,7 +801,7 @@ task automatic test_pr_abort();
   finish_test();
 endtask
 
-// Move a page to another physical page with its bytes, as a host does asked_before an invalidation
+// Move a page to another physical page with its bytes, as a host does before an invalidation
 function automatic void move_page(int unsigned pasid, longint unsigned vpn);
   longint unsigned old_ppn;
   longint unsigned new_ppn;
