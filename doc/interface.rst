@@ -774,9 +774,11 @@ Abort and reset
 An abort or drain that targets a job applies as to any job. A stream that
 waits for allocation has sent nothing and ends at once, and its job ends
 with ABORTED. A stream whose page request is outstanding keeps its tag
-until the response arrives, discards the response and then ends, so the
-job's ABORTED record, and the done of an abort that targets it, wait for
-the host's answer.
+until the response arrives, discards the response whatever its code,
+sends no translation request for it and then ends, so the job's ABORTED
+record, and the done of an abort that targets it, wait for the host's
+answer. A bus error of a burst that the stream issued before its fault ends
+a waiting stream in the same way, with BUS_ERROR.
 
 Ordering
 --------
@@ -893,8 +895,8 @@ offset  name              type  fields
 0x220   STAT_HALF_ITERS   RW    half-iterations done
 0x224   STAT_PR_SENT      RW    page requests sent
 0x228   STAT_PR_FAILED    RW    responses INVALID or FAILURE to outstanding
-                                page requests (a stray response is not
-                                counted)
+                                page requests, those of cancelled streams
+                                included (a stray response is not counted)
 0x240   STAT_DEC_JOBS(p)  RW    at 0x240 + 8p: decode starts taken by the
                                 core of pipeline p (a core can take the
                                 next start while it still ends a job)

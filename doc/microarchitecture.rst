@@ -610,9 +610,9 @@ Page request signals between units
 Every client stream except records gains three signals. The client takes
 ``cmd_block`` from the descriptor's ``block_on_fault`` bit, and passes
 ``done_pr`` to the job unit beside the stream's status. ``pr_wait`` is
-high from the cycle the stream meets a recoverable fault until it issues
-the faulting burst again or ends, which covers the wait for allocation, the
-outstanding request and the translation after SUCCESS.
+high from the cycle after the stream meets a recoverable fault until it
+issues the faulting burst again or ends, which covers the wait for
+allocation, the outstanding request and the translation after SUCCESS.
 
 ==================  =====  ==================================================
 signal              width  meaning
@@ -686,10 +686,10 @@ is free), and marks every outstanding request of the same PASID and page so
 that its completion is not installed and its waiters are woken to look up
 again. Later lookups of the page merge into the forced slot. Its
 completion is installed over a cached entry of the same page, which becomes
-invisible and is freed when its in-use count drains. A third count port,
-``ret_gb_valid`` with ``ret_gb_entry``, gives back the count of a burst
-that was looked up and never issued, beside ``ret_rd`` and ``ret_wr`` in
-the same cycle.
+invisible and is freed when its in-use count drains. A stream has at most
+one burst in translation, and a fault answer takes no count, so a stream
+that stops at a faulting burst holds no count to give back and the cache
+needs no port for it.
 
 Job unit to rate dematcher
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
