@@ -726,6 +726,23 @@ older request's answer is not installed, because it may predate the host's
 change: the accesses that waited for it ask again. Its completion replaces
 any cached translation of the page. Later accesses to the page wait for it.
 
+Latency
+~~~~~~~
+
+========================================  ====================================
+interval                                  at most
+========================================  ====================================
+denied completion, or lookup answer that  16 cycles, when fewer than
+shows a missing access, to ``preq_valid``  ``PR_ALLOC`` requests are
+                                          outstanding
+SUCCESS response to the translation       16 cycles, when a translation
+request that follows it                   request slot is free
+========================================  ====================================
+
+While one pipeline's job waits 20,000 cycles for a page, the other
+pipeline decodes back-to-back K=6,144 jobs of other PASIDs on other work
+queues at 90% or more of its rate without the wait.
+
 What the host must do
 ~~~~~~~~~~~~~~~~~~~~~
 
