@@ -37,8 +37,8 @@ module lgz_dma_chk #(
     input logic [2*DEC_NUM+1:0] aw_grant,
     input logic [2*DEC_NUM:0] r_mine,
     input logic [2*DEC_NUM+1:0] b_mine,
-    input logic [19:0] ar_pasid[0:2*DEC_NUM],
-    input logic [19:0] aw_pasid[0:2*DEC_NUM+1],
+    input logic [20*(2*DEC_NUM+1)-1:0] ar_pasid,
+    input logic [20*(2*DEC_NUM+2)-1:0] aw_pasid,
     input logic [6:0] ent_inuse[0:63],
     input logic [63:0] ent_visible,
     input logic install,
@@ -304,7 +304,7 @@ module lgz_dma_chk #(
         if (ar_grant[r]) begin
           if (!ent_visible[rd_entry[r]] && ent_inuse[rd_entry[r]] == 0)
             $error("read issued with entry %0d, which no count holds", rd_entry[r]);
-          reads.push_back('{id: stream_id(read_stream(r)), pasid: ar_pasid[r], vpn: rd_vpn[r],
+          reads.push_back('{id: stream_id(read_stream(r)), pasid: ar_pasid[20*r+:20], vpn: rd_vpn[r],
                           entry: rd_entry[r], generation: generation[rd_entry[r]], issued: cycle
                           });
         end
@@ -313,7 +313,7 @@ module lgz_dma_chk #(
         if (aw_grant[w]) begin
           if (!ent_visible[wr_entry[w]] && ent_inuse[wr_entry[w]] == 0)
             $error("write issued with entry %0d, which no count holds", wr_entry[w]);
-          writes.push_back('{id: stream_id(write_stream(w)), pasid: aw_pasid[w], vpn: wr_vpn[w],
+          writes.push_back('{id: stream_id(write_stream(w)), pasid: aw_pasid[20*w+:20], vpn: wr_vpn[w],
                            entry: wr_entry[w], generation: generation[wr_entry[w]], issued: cycle
                            });
         end

@@ -168,14 +168,14 @@ module lgz_dma (
   input wire clk;
   input wire rst_n;
 
-  output reg m_awvalid;
+  output wire m_awvalid;
   input wire m_awready;
-  output reg [MEM_ID_W-1:0] m_awid;
-  output reg [ADDR_W-1:0] m_awaddr;
-  output reg [AXI_LEN_W-1:0] m_awlen;
+  output wire [MEM_ID_W-1:0] m_awid;
+  output wire [ADDR_W-1:0] m_awaddr;
+  output wire [AXI_LEN_W-1:0] m_awlen;
   output wire [2:0] m_awsize;
   output wire [1:0] m_awburst;
-  output reg [MEM_USER_W-1:0] m_awuser;
+  output wire [MEM_USER_W-1:0] m_awuser;
   output wire m_wvalid;
   input wire m_wready;
   output wire [BEAT_W-1:0] m_wdata;
@@ -189,14 +189,14 @@ module lgz_dma (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [AXI_RESP_W-1:0] m_bresp;
   /* verilator lint_on UNUSEDSIGNAL */
-  output reg m_arvalid;
+  output wire m_arvalid;
   input wire m_arready;
-  output reg [MEM_ID_W-1:0] m_arid;
-  output reg [ADDR_W-1:0] m_araddr;
-  output reg [AXI_LEN_W-1:0] m_arlen;
+  output wire [MEM_ID_W-1:0] m_arid;
+  output wire [ADDR_W-1:0] m_araddr;
+  output wire [AXI_LEN_W-1:0] m_arlen;
   output wire [2:0] m_arsize;
   output wire [1:0] m_arburst;
-  output reg [MEM_USER_W-1:0] m_aruser;
+  output wire [MEM_USER_W-1:0] m_aruser;
   input wire m_rvalid;
   output wire m_rready;
   input wire [MEM_ID_W-1:0] m_rid;
@@ -353,30 +353,23 @@ module lgz_dma (
   localparam [MEM_ID_W-1:0] ERD_ID = CLIENT_ENC_RD;
   localparam [MEM_ID_W-1:0] EWR_ID = CLIENT_ENC_WR;
   localparam [MEM_ID_W-1:0] REC_ID = CLIENT_REC_WR;
-  localparam [DMA_OUT_W-1:0] READS_MAX = DMA_READS_MAX[DMA_OUT_W-1:0];
-  localparam [DMA_OUT_W-1:0] WRITES_MAX = DMA_WRITES_MAX[DMA_OUT_W-1:0];
-  localparam WQ_ENTRY_W = WRITES + BEATS_W;
 
   reg live;
 
   // Lookup requests of every stream
   wire [CLIENTS-1:0] lk_req;
-  wire [PASID_W-1:0] lk_pasid[0:CLIENTS-1];
+  wire [CLIENTS*PASID_W-1:0] lk_pasid;
   wire [CLIENTS-1:0] lk_priv;
-  wire [VPN_W-1:0] lk_vpn[0:CLIENTS-1];
+  wire [CLIENTS*VPN_W-1:0] lk_vpn;
   wire [CLIENTS-1:0] lk_grant;
   wire [CLIENTS-1:0] client_write;
   wire [CLIENTS-1:0] res_mine;
-  reg lk_valid_q;
-  reg [CLIENT_W-1:0] lk_client_q;
-  reg [PASID_W-1:0] lk_pasid_q;
-  reg lk_priv_q;
-  reg [VPN_W-1:0] lk_vpn_q;
-  reg lk_write_q;
-  reg [CLIENT_W-1:0] sel_client;
-  reg [PASID_W-1:0] sel_pasid;
-  reg sel_priv;
-  reg [VPN_W-1:0] sel_vpn;
+  wire lk_valid_q;
+  wire [CLIENT_W-1:0] lk_client_q;
+  wire [PASID_W-1:0] lk_pasid_q;
+  wire lk_priv_q;
+  wire [VPN_W-1:0] lk_vpn_q;
+  wire lk_write_q;
 
   // Translation cache answers
   wire res_valid;
@@ -391,78 +384,37 @@ module lgz_dma (
   wire wake_inst_valid;
   wire [XTAG_W-1:0] wake_inst_slot;
   wire ret_rd_valid;
-  reg [ATC_ENTRY_W-1:0] ret_rd_entry;
+  wire [ATC_ENTRY_W-1:0] ret_rd_entry;
   wire ret_wr_valid;
-  reg [ATC_ENTRY_W-1:0] ret_wr_entry;
+  wire [ATC_ENTRY_W-1:0] ret_wr_entry;
 
   // Read issue
   wire [READS-1:0] ar_req;
-  wire [ADDR_W-1:0] ar_addr[0:READS-1];
-  wire [AXI_LEN_W-1:0] ar_len[0:READS-1];
-  wire [PASID_W-1:0] ar_pasid[0:READS-1];
+  wire [READS*ADDR_W-1:0] ar_addr;
+  wire [READS*AXI_LEN_W-1:0] ar_len;
+  wire [READS*PASID_W-1:0] ar_pasid;
   wire [READS-1:0] ar_priv;
   wire [READS-1:0] ar_grant;
-  wire [MEM_ID_W-1:0] read_id[0:READS-1];
-  reg [MEM_ID_W-1:0] ar_sel_id;
-  reg [ADDR_W-1:0] ar_sel_addr;
-  reg [AXI_LEN_W-1:0] ar_sel_len;
-  reg [MEM_USER_W-1:0] ar_sel_user;
-  wire ar_open;
+  wire [READS*MEM_ID_W-1:0] read_id;
   wire [READS-1:0] r_mine;
-  wire [ATC_ENTRY_W-1:0] rd_ret_entry[0:READS-1];
-  wire r_take;
-  reg [DMA_OUT_W-1:0] reads_out;
+  wire [READS*ATC_ENTRY_W-1:0] rd_ret_entry;
 
   // Write issue
   wire [WRITES-1:0] aw_req;
-  wire [ADDR_W-1:0] aw_addr[0:WRITES-1];
-  wire [AXI_LEN_W-1:0] aw_len[0:WRITES-1];
-  wire [PASID_W-1:0] aw_pasid[0:WRITES-1];
+  wire [WRITES*ADDR_W-1:0] aw_addr;
+  wire [WRITES*AXI_LEN_W-1:0] aw_len;
+  wire [WRITES*PASID_W-1:0] aw_pasid;
   wire [WRITES-1:0] aw_priv;
   wire [WRITES-1:0] aw_grant;
-  wire [MEM_ID_W-1:0] write_id[0:WRITES-1];
-  reg [MEM_ID_W-1:0] aw_sel_id;
-  reg [ADDR_W-1:0] aw_sel_addr;
-  reg [AXI_LEN_W-1:0] aw_sel_len;
-  reg [MEM_USER_W-1:0] aw_sel_user;
-  wire aw_open;
+  wire [WRITES*MEM_ID_W-1:0] write_id;
   wire [WRITES-1:0] w_valid;
-  wire [BEAT_W-1:0] w_data[0:WRITES-1];
-  wire [STRB_W-1:0] w_strb[0:WRITES-1];
+  wire [WRITES*BEAT_W-1:0] w_data;
+  wire [WRITES*STRB_W-1:0] w_strb;
   wire [WRITES-1:0] w_pop;
   wire [WRITES-1:0] b_mine;
-  wire [ATC_ENTRY_W-1:0] wr_ret_entry[0:WRITES-1];
-  wire b_take;
-  reg [DMA_OUT_W-1:0] writes_out;
+  wire [WRITES*ATC_ENTRY_W-1:0] wr_ret_entry;
 
-  // Write data order
-  wire wq_in_ready;
-  wire wq_valid;
-  wire [WQ_ENTRY_W-1:0] wq_data;
-  wire [WRITES-1:0] wq_port;
-  wire [BEATS_W-1:0] wq_last;
-  wire w_take;
-  wire w_next_valid;
-  wire w_next_last;
-  reg [BEAT_W-1:0] w_next_data;
-  reg [STRB_W-1:0] w_next_strb;
-  reg [BEATS_W-1:0] w_beat;
-
-  // Write data output register and its skid register
-  reg dma_wout_valid_s1;
-  reg [BEAT_W-1:0] dma_wout_data_s1;
-  reg [STRB_W-1:0] dma_wout_strb_s1;
-  reg dma_wout_last_s1;
-  reg dma_wskid_valid_s1;
-  reg [BEAT_W-1:0] dma_wskid_data_s1;
-  reg [STRB_W-1:0] dma_wskid_strb_s1;
-  reg dma_wskid_last_s1;
-  wire dma_wout_free;
-
-  integer i;
   genvar p;
-  genvar r;
-  genvar w;
 
   // Refuse a pipeline count that the AXI IDs do not cover
   // An illegal DEC_NUM instances a module that does not exist, the one
@@ -480,41 +432,24 @@ module lgz_dma (
   end
 
   // Arbitrate lookups
-  lgz_rr_arb #(
-      .N(CLIENTS)
-  ) u_lk_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (lk_req),
-      .grant (lk_grant),
-      .accept(|lk_req)
+  lgz_dma_lookup #(
+      .CLIENTS(CLIENTS)
+  ) u_lookup (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (lk_req),
+      .req_pasid(lk_pasid),
+      .req_priv (lk_priv),
+      .req_vpn  (lk_vpn),
+      .req_write(client_write),
+      .grant    (lk_grant),
+      .lk_valid (lk_valid_q),
+      .lk_client(lk_client_q),
+      .lk_pasid (lk_pasid_q),
+      .lk_priv  (lk_priv_q),
+      .lk_vpn   (lk_vpn_q),
+      .lk_write (lk_write_q)
   );
-
-  always @(*) begin
-    sel_client = {CLIENT_W{1'b0}};
-    sel_pasid = {PASID_W{1'b0}};
-    sel_priv = 1'b0;
-    sel_vpn = {VPN_W{1'b0}};
-    for (i = 0; i < CLIENTS; i = i + 1) begin
-      sel_client = sel_client | (i[CLIENT_W-1:0] & {CLIENT_W{lk_grant[i]}});
-      sel_pasid = sel_pasid | (lk_pasid[i] & {PASID_W{lk_grant[i]}});
-      sel_priv = sel_priv | (lk_priv[i] & lk_grant[i]);
-      sel_vpn = sel_vpn | (lk_vpn[i] & {VPN_W{lk_grant[i]}});
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) lk_valid_q <= 1'b0;
-    else lk_valid_q <= |lk_req;
-  end
-
-  always @(posedge clk) begin
-    lk_client_q <= sel_client;
-    lk_pasid_q <= sel_pasid;
-    lk_priv_q <= sel_priv;
-    lk_vpn_q <= sel_vpn;
-    lk_write_q <= |(lk_grant & client_write);
-  end
 
   assign res_mine = res_valid ? {{(CLIENTS - 1) {1'b0}}, 1'b1} << res_client : {CLIENTS{1'b0}};
 
@@ -589,10 +524,10 @@ module lgz_dma (
       assign client_write[HRD_CLIENT] = 1'b0;
       assign client_write[HWR_CLIENT] = 1'b1;
       assign client_write[OWR_CLIENT] = 1'b1;
-      assign read_id[RIN_PORT] = RIN_ID;
-      assign read_id[HRD_PORT] = HRD_ID;
-      assign write_id[HWR_PORT] = HWR_ID;
-      assign write_id[OWR_PORT] = OWR_ID;
+      assign read_id[RIN_PORT*MEM_ID_W+:MEM_ID_W] = RIN_ID;
+      assign read_id[HRD_PORT*MEM_ID_W+:MEM_ID_W] = HRD_ID;
+      assign write_id[HWR_PORT*MEM_ID_W+:MEM_ID_W] = HWR_ID;
+      assign write_id[OWR_PORT*MEM_ID_W+:MEM_ID_W] = OWR_ID;
 
       lgz_dma_rd u_rin (
           .clk            (clk),
@@ -614,9 +549,9 @@ module lgz_dma (
           .done_addr      (rin_done_addr[p*ADDR_W+:ADDR_W]),
           .cancel         (rin_cancel[p]),
           .lk_req         (lk_req[RIN_CLIENT]),
-          .lk_pasid       (lk_pasid[RIN_CLIENT]),
+          .lk_pasid       (lk_pasid[RIN_CLIENT*PASID_W+:PASID_W]),
           .lk_priv        (lk_priv[RIN_CLIENT]),
-          .lk_vpn         (lk_vpn[RIN_CLIENT]),
+          .lk_vpn         (lk_vpn[RIN_CLIENT*VPN_W+:VPN_W]),
           .lk_grant       (lk_grant[RIN_CLIENT]),
           .res_valid      (res_mine[RIN_CLIENT]),
           .res_kind       (res_kind),
@@ -629,16 +564,16 @@ module lgz_dma (
           .wake_inst_valid(wake_inst_valid),
           .wake_inst_slot (wake_inst_slot),
           .ar_req         (ar_req[RIN_PORT]),
-          .ar_addr        (ar_addr[RIN_PORT]),
-          .ar_len         (ar_len[RIN_PORT]),
-          .ar_pasid       (ar_pasid[RIN_PORT]),
+          .ar_addr        (ar_addr[RIN_PORT*ADDR_W+:ADDR_W]),
+          .ar_len         (ar_len[RIN_PORT*AXI_LEN_W+:AXI_LEN_W]),
+          .ar_pasid       (ar_pasid[RIN_PORT*PASID_W+:PASID_W]),
           .ar_priv        (ar_priv[RIN_PORT]),
           .ar_grant       (ar_grant[RIN_PORT]),
           .r_valid        (r_mine[RIN_PORT]),
           .r_data         (m_rdata),
           .r_error        (m_rresp[1]),
           .r_last         (m_rlast),
-          .ret_entry      (rd_ret_entry[RIN_PORT])
+          .ret_entry      (rd_ret_entry[RIN_PORT*ATC_ENTRY_W+:ATC_ENTRY_W])
       );
 
       lgz_dma_rd u_hrd (
@@ -661,9 +596,9 @@ module lgz_dma (
           .done_addr      (hrd_done_addr[p*ADDR_W+:ADDR_W]),
           .cancel         (hrd_cancel[p]),
           .lk_req         (lk_req[HRD_CLIENT]),
-          .lk_pasid       (lk_pasid[HRD_CLIENT]),
+          .lk_pasid       (lk_pasid[HRD_CLIENT*PASID_W+:PASID_W]),
           .lk_priv        (lk_priv[HRD_CLIENT]),
-          .lk_vpn         (lk_vpn[HRD_CLIENT]),
+          .lk_vpn         (lk_vpn[HRD_CLIENT*VPN_W+:VPN_W]),
           .lk_grant       (lk_grant[HRD_CLIENT]),
           .res_valid      (res_mine[HRD_CLIENT]),
           .res_kind       (res_kind),
@@ -676,16 +611,16 @@ module lgz_dma (
           .wake_inst_valid(wake_inst_valid),
           .wake_inst_slot (wake_inst_slot),
           .ar_req         (ar_req[HRD_PORT]),
-          .ar_addr        (ar_addr[HRD_PORT]),
-          .ar_len         (ar_len[HRD_PORT]),
-          .ar_pasid       (ar_pasid[HRD_PORT]),
+          .ar_addr        (ar_addr[HRD_PORT*ADDR_W+:ADDR_W]),
+          .ar_len         (ar_len[HRD_PORT*AXI_LEN_W+:AXI_LEN_W]),
+          .ar_pasid       (ar_pasid[HRD_PORT*PASID_W+:PASID_W]),
           .ar_priv        (ar_priv[HRD_PORT]),
           .ar_grant       (ar_grant[HRD_PORT]),
           .r_valid        (r_mine[HRD_PORT]),
           .r_data         (m_rdata),
           .r_error        (m_rresp[1]),
           .r_last         (m_rlast),
-          .ret_entry      (rd_ret_entry[HRD_PORT])
+          .ret_entry      (rd_ret_entry[HRD_PORT*ATC_ENTRY_W+:ATC_ENTRY_W])
       );
 
       lgz_dma_wr u_hwr (
@@ -707,9 +642,9 @@ module lgz_dma (
           .done_addr      (hwr_done_addr[p*ADDR_W+:ADDR_W]),
           .cancel         (hwr_cancel[p]),
           .lk_req         (lk_req[HWR_CLIENT]),
-          .lk_pasid       (lk_pasid[HWR_CLIENT]),
+          .lk_pasid       (lk_pasid[HWR_CLIENT*PASID_W+:PASID_W]),
           .lk_priv        (lk_priv[HWR_CLIENT]),
-          .lk_vpn         (lk_vpn[HWR_CLIENT]),
+          .lk_vpn         (lk_vpn[HWR_CLIENT*VPN_W+:VPN_W]),
           .lk_grant       (lk_grant[HWR_CLIENT]),
           .res_valid      (res_mine[HWR_CLIENT]),
           .res_kind       (res_kind),
@@ -722,18 +657,18 @@ module lgz_dma (
           .wake_inst_valid(wake_inst_valid),
           .wake_inst_slot (wake_inst_slot),
           .aw_req         (aw_req[HWR_PORT]),
-          .aw_addr        (aw_addr[HWR_PORT]),
-          .aw_len         (aw_len[HWR_PORT]),
-          .aw_pasid       (aw_pasid[HWR_PORT]),
+          .aw_addr        (aw_addr[HWR_PORT*ADDR_W+:ADDR_W]),
+          .aw_len         (aw_len[HWR_PORT*AXI_LEN_W+:AXI_LEN_W]),
+          .aw_pasid       (aw_pasid[HWR_PORT*PASID_W+:PASID_W]),
           .aw_priv        (aw_priv[HWR_PORT]),
           .aw_grant       (aw_grant[HWR_PORT]),
           .w_valid        (w_valid[HWR_PORT]),
-          .w_data         (w_data[HWR_PORT]),
-          .w_strb         (w_strb[HWR_PORT]),
+          .w_data         (w_data[HWR_PORT*BEAT_W+:BEAT_W]),
+          .w_strb         (w_strb[HWR_PORT*STRB_W+:STRB_W]),
           .w_pop          (w_pop[HWR_PORT]),
           .b_valid        (b_mine[HWR_PORT]),
           .b_error        (m_bresp[1]),
-          .ret_entry      (wr_ret_entry[HWR_PORT])
+          .ret_entry      (wr_ret_entry[HWR_PORT*ATC_ENTRY_W+:ATC_ENTRY_W])
       );
 
       lgz_dma_wr u_owr (
@@ -755,9 +690,9 @@ module lgz_dma (
           .done_addr      (owr_done_addr[p*ADDR_W+:ADDR_W]),
           .cancel         (owr_cancel[p]),
           .lk_req         (lk_req[OWR_CLIENT]),
-          .lk_pasid       (lk_pasid[OWR_CLIENT]),
+          .lk_pasid       (lk_pasid[OWR_CLIENT*PASID_W+:PASID_W]),
           .lk_priv        (lk_priv[OWR_CLIENT]),
-          .lk_vpn         (lk_vpn[OWR_CLIENT]),
+          .lk_vpn         (lk_vpn[OWR_CLIENT*VPN_W+:VPN_W]),
           .lk_grant       (lk_grant[OWR_CLIENT]),
           .res_valid      (res_mine[OWR_CLIENT]),
           .res_kind       (res_kind),
@@ -770,18 +705,18 @@ module lgz_dma (
           .wake_inst_valid(wake_inst_valid),
           .wake_inst_slot (wake_inst_slot),
           .aw_req         (aw_req[OWR_PORT]),
-          .aw_addr        (aw_addr[OWR_PORT]),
-          .aw_len         (aw_len[OWR_PORT]),
-          .aw_pasid       (aw_pasid[OWR_PORT]),
+          .aw_addr        (aw_addr[OWR_PORT*ADDR_W+:ADDR_W]),
+          .aw_len         (aw_len[OWR_PORT*AXI_LEN_W+:AXI_LEN_W]),
+          .aw_pasid       (aw_pasid[OWR_PORT*PASID_W+:PASID_W]),
           .aw_priv        (aw_priv[OWR_PORT]),
           .aw_grant       (aw_grant[OWR_PORT]),
           .w_valid        (w_valid[OWR_PORT]),
-          .w_data         (w_data[OWR_PORT]),
-          .w_strb         (w_strb[OWR_PORT]),
+          .w_data         (w_data[OWR_PORT*BEAT_W+:BEAT_W]),
+          .w_strb         (w_strb[OWR_PORT*STRB_W+:STRB_W]),
           .w_pop          (w_pop[OWR_PORT]),
           .b_valid        (b_mine[OWR_PORT]),
           .b_error        (m_bresp[1]),
-          .ret_entry      (wr_ret_entry[OWR_PORT])
+          .ret_entry      (wr_ret_entry[OWR_PORT*ATC_ENTRY_W+:ATC_ENTRY_W])
       );
     end
   endgenerate
@@ -790,9 +725,9 @@ module lgz_dma (
   assign client_write[ERD_CLIENT] = 1'b0;
   assign client_write[EWR_CLIENT] = 1'b1;
   assign client_write[REC_CLIENT] = 1'b1;
-  assign read_id[ERD_PORT] = ERD_ID;
-  assign write_id[EWR_PORT] = EWR_ID;
-  assign write_id[REC_PORT] = REC_ID;
+  assign read_id[ERD_PORT*MEM_ID_W+:MEM_ID_W] = ERD_ID;
+  assign write_id[EWR_PORT*MEM_ID_W+:MEM_ID_W] = EWR_ID;
+  assign write_id[REC_PORT*MEM_ID_W+:MEM_ID_W] = REC_ID;
 
   lgz_dma_rd u_erd (
       .clk            (clk),
@@ -814,9 +749,9 @@ module lgz_dma (
       .done_addr      (erd_done_addr),
       .cancel         (erd_cancel),
       .lk_req         (lk_req[ERD_CLIENT]),
-      .lk_pasid       (lk_pasid[ERD_CLIENT]),
+      .lk_pasid       (lk_pasid[ERD_CLIENT*PASID_W+:PASID_W]),
       .lk_priv        (lk_priv[ERD_CLIENT]),
-      .lk_vpn         (lk_vpn[ERD_CLIENT]),
+      .lk_vpn         (lk_vpn[ERD_CLIENT*VPN_W+:VPN_W]),
       .lk_grant       (lk_grant[ERD_CLIENT]),
       .res_valid      (res_mine[ERD_CLIENT]),
       .res_kind       (res_kind),
@@ -829,16 +764,16 @@ module lgz_dma (
       .wake_inst_valid(wake_inst_valid),
       .wake_inst_slot (wake_inst_slot),
       .ar_req         (ar_req[ERD_PORT]),
-      .ar_addr        (ar_addr[ERD_PORT]),
-      .ar_len         (ar_len[ERD_PORT]),
-      .ar_pasid       (ar_pasid[ERD_PORT]),
+      .ar_addr        (ar_addr[ERD_PORT*ADDR_W+:ADDR_W]),
+      .ar_len         (ar_len[ERD_PORT*AXI_LEN_W+:AXI_LEN_W]),
+      .ar_pasid       (ar_pasid[ERD_PORT*PASID_W+:PASID_W]),
       .ar_priv        (ar_priv[ERD_PORT]),
       .ar_grant       (ar_grant[ERD_PORT]),
       .r_valid        (r_mine[ERD_PORT]),
       .r_data         (m_rdata),
       .r_error        (m_rresp[1]),
       .r_last         (m_rlast),
-      .ret_entry      (rd_ret_entry[ERD_PORT])
+      .ret_entry      (rd_ret_entry[ERD_PORT*ATC_ENTRY_W+:ATC_ENTRY_W])
   );
 
   lgz_dma_wr u_ewr (
@@ -860,9 +795,9 @@ module lgz_dma (
       .done_addr      (ewr_done_addr),
       .cancel         (ewr_cancel),
       .lk_req         (lk_req[EWR_CLIENT]),
-      .lk_pasid       (lk_pasid[EWR_CLIENT]),
+      .lk_pasid       (lk_pasid[EWR_CLIENT*PASID_W+:PASID_W]),
       .lk_priv        (lk_priv[EWR_CLIENT]),
-      .lk_vpn         (lk_vpn[EWR_CLIENT]),
+      .lk_vpn         (lk_vpn[EWR_CLIENT*VPN_W+:VPN_W]),
       .lk_grant       (lk_grant[EWR_CLIENT]),
       .res_valid      (res_mine[EWR_CLIENT]),
       .res_kind       (res_kind),
@@ -875,18 +810,18 @@ module lgz_dma (
       .wake_inst_valid(wake_inst_valid),
       .wake_inst_slot (wake_inst_slot),
       .aw_req         (aw_req[EWR_PORT]),
-      .aw_addr        (aw_addr[EWR_PORT]),
-      .aw_len         (aw_len[EWR_PORT]),
-      .aw_pasid       (aw_pasid[EWR_PORT]),
+      .aw_addr        (aw_addr[EWR_PORT*ADDR_W+:ADDR_W]),
+      .aw_len         (aw_len[EWR_PORT*AXI_LEN_W+:AXI_LEN_W]),
+      .aw_pasid       (aw_pasid[EWR_PORT*PASID_W+:PASID_W]),
       .aw_priv        (aw_priv[EWR_PORT]),
       .aw_grant       (aw_grant[EWR_PORT]),
       .w_valid        (w_valid[EWR_PORT]),
-      .w_data         (w_data[EWR_PORT]),
-      .w_strb         (w_strb[EWR_PORT]),
+      .w_data         (w_data[EWR_PORT*BEAT_W+:BEAT_W]),
+      .w_strb         (w_strb[EWR_PORT*STRB_W+:STRB_W]),
       .w_pop          (w_pop[EWR_PORT]),
       .b_valid        (b_mine[EWR_PORT]),
       .b_error        (m_bresp[1]),
-      .ret_entry      (wr_ret_entry[EWR_PORT])
+      .ret_entry      (wr_ret_entry[EWR_PORT*ATC_ENTRY_W+:ATC_ENTRY_W])
   );
 
   lgz_dma_wr u_rec (
@@ -908,9 +843,9 @@ module lgz_dma (
       .done_addr      (rec_done_addr),
       .cancel         (rec_cancel),
       .lk_req         (lk_req[REC_CLIENT]),
-      .lk_pasid       (lk_pasid[REC_CLIENT]),
+      .lk_pasid       (lk_pasid[REC_CLIENT*PASID_W+:PASID_W]),
       .lk_priv        (lk_priv[REC_CLIENT]),
-      .lk_vpn         (lk_vpn[REC_CLIENT]),
+      .lk_vpn         (lk_vpn[REC_CLIENT*VPN_W+:VPN_W]),
       .lk_grant       (lk_grant[REC_CLIENT]),
       .res_valid      (res_mine[REC_CLIENT]),
       .res_kind       (res_kind),
@@ -923,245 +858,90 @@ module lgz_dma (
       .wake_inst_valid(wake_inst_valid),
       .wake_inst_slot (wake_inst_slot),
       .aw_req         (aw_req[REC_PORT]),
-      .aw_addr        (aw_addr[REC_PORT]),
-      .aw_len         (aw_len[REC_PORT]),
-      .aw_pasid       (aw_pasid[REC_PORT]),
+      .aw_addr        (aw_addr[REC_PORT*ADDR_W+:ADDR_W]),
+      .aw_len         (aw_len[REC_PORT*AXI_LEN_W+:AXI_LEN_W]),
+      .aw_pasid       (aw_pasid[REC_PORT*PASID_W+:PASID_W]),
       .aw_priv        (aw_priv[REC_PORT]),
       .aw_grant       (aw_grant[REC_PORT]),
       .w_valid        (w_valid[REC_PORT]),
-      .w_data         (w_data[REC_PORT]),
-      .w_strb         (w_strb[REC_PORT]),
+      .w_data         (w_data[REC_PORT*BEAT_W+:BEAT_W]),
+      .w_strb         (w_strb[REC_PORT*STRB_W+:STRB_W]),
       .w_pop          (w_pop[REC_PORT]),
       .b_valid        (b_mine[REC_PORT]),
       .b_error        (m_bresp[1]),
-      .ret_entry      (wr_ret_entry[REC_PORT])
+      .ret_entry      (wr_ret_entry[REC_PORT*ATC_ENTRY_W+:ATC_ENTRY_W])
   );
 
-  // Issue reads within the outstanding limit
-  assign ar_open   = live && (!m_arvalid || m_arready) && (reads_out < READS_MAX);
-  assign m_arsize  = AXI_SIZE_64;
-  assign m_arburst = AXI_BURST_INCR;
-
-  lgz_rr_arb #(
-      .N(READS)
-  ) u_ar_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (ar_req & {READS{ar_open}}),
-      .grant (ar_grant),
-      .accept(ar_open)
+  // Issue reads and route their data
+  lgz_dma_read_issue #(
+      .READS(READS)
+  ) u_read_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .live       (live),
+      .ar_req     (ar_req),
+      .ar_addr    (ar_addr),
+      .ar_len     (ar_len),
+      .ar_pasid   (ar_pasid),
+      .ar_priv    (ar_priv),
+      .ar_grant   (ar_grant),
+      .read_id    (read_id),
+      .r_mine     (r_mine),
+      .track_entry(rd_ret_entry),
+      .ret_valid  (ret_rd_valid),
+      .ret_entry  (ret_rd_entry),
+      .m_arvalid  (m_arvalid),
+      .m_arready  (m_arready),
+      .m_arid     (m_arid),
+      .m_araddr   (m_araddr),
+      .m_arlen    (m_arlen),
+      .m_arsize   (m_arsize),
+      .m_arburst  (m_arburst),
+      .m_aruser   (m_aruser),
+      .m_rvalid   (m_rvalid),
+      .m_rready   (m_rready),
+      .m_rid      (m_rid),
+      .m_rlast    (m_rlast)
   );
 
-  always @(*) begin
-    ar_sel_id   = {MEM_ID_W{1'b0}};
-    ar_sel_addr = {ADDR_W{1'b0}};
-    ar_sel_len  = {AXI_LEN_W{1'b0}};
-    ar_sel_user = {MEM_USER_W{1'b0}};
-    for (i = 0; i < READS; i = i + 1) begin
-      ar_sel_id   = ar_sel_id | (read_id[i] & {MEM_ID_W{ar_grant[i]}});
-      ar_sel_addr = ar_sel_addr | (ar_addr[i] & {ADDR_W{ar_grant[i]}});
-      ar_sel_len  = ar_sel_len | (ar_len[i] & {AXI_LEN_W{ar_grant[i]}});
-      ar_sel_user = ar_sel_user | ({ar_priv[i], ar_pasid[i]} & {MEM_USER_W{ar_grant[i]}});
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_arvalid <= 1'b0;
-      m_arid <= {MEM_ID_W{1'b0}};
-      m_araddr <= {ADDR_W{1'b0}};
-      m_arlen <= {AXI_LEN_W{1'b0}};
-      m_aruser <= {MEM_USER_W{1'b0}};
-    end else if (|ar_grant) begin
-      m_arvalid <= 1'b1;
-      m_arid <= ar_sel_id;
-      m_araddr <= ar_sel_addr;
-      m_arlen <= ar_sel_len;
-      m_aruser <= ar_sel_user;
-    end else if (m_arready) begin
-      m_arvalid <= 1'b0;
-    end
-  end
-
-  // Route read data by ID
-  assign m_rready = live;
-  assign r_take = m_rvalid && m_rready;
-  assign ret_rd_valid = (|r_mine) && m_rlast;
-
-  generate
-    for (r = 0; r < READS; r = r + 1) begin : g_r_route
-      assign r_mine[r] = r_take && (m_rid == read_id[r]);
-    end
-  endgenerate
-
-  always @(*) begin
-    ret_rd_entry = {ATC_ENTRY_W{1'b0}};
-    for (i = 0; i < READS; i = i + 1) begin
-      ret_rd_entry = ret_rd_entry | (rd_ret_entry[i] & {ATC_ENTRY_W{r_mine[i]}});
-    end
-  end
-
-  // Issue writes whose data is buffered
-  assign aw_open   = live && (!m_awvalid || m_awready) && (writes_out < WRITES_MAX) && wq_in_ready;
-  assign m_awsize  = AXI_SIZE_64;
-  assign m_awburst = AXI_BURST_INCR;
-
-  lgz_rr_arb #(
-      .N(WRITES)
-  ) u_aw_arb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .req   (aw_req & {WRITES{aw_open}}),
-      .grant (aw_grant),
-      .accept(aw_open)
+  // Issue writes, order their data and route their responses
+  lgz_dma_write_issue #(
+      .WRITES(WRITES)
+  ) u_write_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .live       (live),
+      .aw_req     (aw_req),
+      .aw_addr    (aw_addr),
+      .aw_len     (aw_len),
+      .aw_pasid   (aw_pasid),
+      .aw_priv    (aw_priv),
+      .aw_grant   (aw_grant),
+      .write_id   (write_id),
+      .w_valid    (w_valid),
+      .w_data     (w_data),
+      .w_strb     (w_strb),
+      .w_pop      (w_pop),
+      .b_mine     (b_mine),
+      .track_entry(wr_ret_entry),
+      .ret_valid  (ret_wr_valid),
+      .ret_entry  (ret_wr_entry),
+      .m_awvalid  (m_awvalid),
+      .m_awready  (m_awready),
+      .m_awid     (m_awid),
+      .m_awaddr   (m_awaddr),
+      .m_awlen    (m_awlen),
+      .m_awsize   (m_awsize),
+      .m_awburst  (m_awburst),
+      .m_awuser   (m_awuser),
+      .m_wvalid   (m_wvalid),
+      .m_wready   (m_wready),
+      .m_wdata    (m_wdata),
+      .m_wstrb    (m_wstrb),
+      .m_wlast    (m_wlast),
+      .m_bvalid   (m_bvalid),
+      .m_bready   (m_bready),
+      .m_bid      (m_bid)
   );
-
-  always @(*) begin
-    aw_sel_id   = {MEM_ID_W{1'b0}};
-    aw_sel_addr = {ADDR_W{1'b0}};
-    aw_sel_len  = {AXI_LEN_W{1'b0}};
-    aw_sel_user = {MEM_USER_W{1'b0}};
-    for (i = 0; i < WRITES; i = i + 1) begin
-      aw_sel_id   = aw_sel_id | (write_id[i] & {MEM_ID_W{aw_grant[i]}});
-      aw_sel_addr = aw_sel_addr | (aw_addr[i] & {ADDR_W{aw_grant[i]}});
-      aw_sel_len  = aw_sel_len | (aw_len[i] & {AXI_LEN_W{aw_grant[i]}});
-      aw_sel_user = aw_sel_user | ({aw_priv[i], aw_pasid[i]} & {MEM_USER_W{aw_grant[i]}});
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_awvalid <= 1'b0;
-      m_awid <= {MEM_ID_W{1'b0}};
-      m_awaddr <= {ADDR_W{1'b0}};
-      m_awlen <= {AXI_LEN_W{1'b0}};
-      m_awuser <= {MEM_USER_W{1'b0}};
-    end else if (|aw_grant) begin
-      m_awvalid <= 1'b1;
-      m_awid <= aw_sel_id;
-      m_awaddr <= aw_sel_addr;
-      m_awlen <= aw_sel_len;
-      m_awuser <= aw_sel_user;
-    end else if (m_awready) begin
-      m_awvalid <= 1'b0;
-    end
-  end
-
-  // Keep write data in address order
-  // The queue holds the granted port one-hot, so the W path needs no decoder.
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The queue's fill count is not needed here
-  lgz_fifo #(
-      .WIDTH (WQ_ENTRY_W),
-      .DEPTH (WQUEUE_DEPTH),
-      .ADDR_W(WQUEUE_ADDR_W)
-  ) u_wqueue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (|aw_grant),
-      .in_ready (wq_in_ready),
-      .in_data  ({aw_grant, aw_sel_len[BEATS_W-1:0]}),
-      .out_valid(wq_valid),
-      .out_ready(w_take && w_next_last),
-      .out_data (wq_data),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign wq_port = wq_data[WQ_ENTRY_W-1:BEATS_W];
-  assign wq_last = wq_data[BEATS_W-1:0];
-  assign w_next_valid = wq_valid && (|(w_valid & wq_port));
-  assign w_next_last = (w_beat == wq_last);
-  assign w_take = w_next_valid && !dma_wskid_valid_s1;
-
-  always @(*) begin
-    w_next_data = {BEAT_W{1'b0}};
-    w_next_strb = {STRB_W{1'b0}};
-    for (i = 0; i < WRITES; i = i + 1) begin
-      w_next_data = w_next_data | (w_data[i] & {BEAT_W{wq_port[i]}});
-      w_next_strb = w_next_strb | (w_strb[i] & {STRB_W{wq_port[i]}});
-    end
-  end
-
-  // Drive W from registers
-  // The skid register takes the beat that arrives while the output waits,
-  // so the buffers see a registered ready and a burst still moves one beat
-  // per cycle.
-  assign dma_wout_free = !dma_wout_valid_s1 || m_wready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dma_wout_valid_s1  <= 1'b0;
-      dma_wskid_valid_s1 <= 1'b0;
-    end else if (dma_wout_free) begin
-      dma_wout_valid_s1  <= dma_wskid_valid_s1 || w_take;
-      dma_wskid_valid_s1 <= 1'b0;
-    end else if (w_take) begin
-      dma_wskid_valid_s1 <= 1'b1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dma_wout_data_s1 <= {BEAT_W{1'b0}};
-      dma_wout_strb_s1 <= {STRB_W{1'b0}};
-      dma_wout_last_s1 <= 1'b0;
-    end else if (dma_wout_free && dma_wskid_valid_s1) begin
-      dma_wout_data_s1 <= dma_wskid_data_s1;
-      dma_wout_strb_s1 <= dma_wskid_strb_s1;
-      dma_wout_last_s1 <= dma_wskid_last_s1;
-    end else if (dma_wout_free && w_take) begin
-      dma_wout_data_s1 <= w_next_data;
-      dma_wout_strb_s1 <= w_next_strb;
-      dma_wout_last_s1 <= w_next_last;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!dma_wout_free && w_take) begin
-      dma_wskid_data_s1 <= w_next_data;
-      dma_wskid_strb_s1 <= w_next_strb;
-      dma_wskid_last_s1 <= w_next_last;
-    end
-  end
-
-  assign m_wvalid = dma_wout_valid_s1;
-  assign m_wdata  = dma_wout_data_s1;
-  assign m_wstrb  = dma_wout_strb_s1;
-  assign m_wlast  = dma_wout_last_s1;
-  assign w_pop    = wq_port & {WRITES{w_take}};
-
-  // Route write responses by ID
-  assign m_bready = live;
-  assign b_take = m_bvalid && m_bready;
-  assign ret_wr_valid = |b_mine;
-
-  generate
-    for (w = 0; w < WRITES; w = w + 1) begin : g_b_route
-      assign b_mine[w] = b_take && (m_bid == write_id[w]);
-    end
-  endgenerate
-
-  always @(*) begin
-    ret_wr_entry = {ATC_ENTRY_W{1'b0}};
-    for (i = 0; i < WRITES; i = i + 1) begin
-      ret_wr_entry = ret_wr_entry | (wr_ret_entry[i] & {ATC_ENTRY_W{b_mine[i]}});
-    end
-  end
-
-  // Count outstanding bursts and write beats
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reads_out <= {DMA_OUT_W{1'b0}};
-      writes_out <= {DMA_OUT_W{1'b0}};
-      w_beat <= {BEATS_W{1'b0}};
-    end else begin
-      reads_out <= reads_out + {{(DMA_OUT_W - 1) {1'b0}}, (|ar_grant)} -
-          {{(DMA_OUT_W - 1) {1'b0}}, ret_rd_valid};
-      writes_out <= writes_out + {{(DMA_OUT_W - 1) {1'b0}}, (|aw_grant)} -
-          {{(DMA_OUT_W - 1) {1'b0}}, ret_wr_valid};
-      if (w_take) w_beat <= w_next_last ? {BEATS_W{1'b0}} : w_beat + 1'b1;
-    end
-  end
 
 endmodule
