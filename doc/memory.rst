@@ -17,19 +17,23 @@ stream ports are ``DEC_NUM`` copies of the signal, pipeline p in
 bits [p*w +: w], and the generate block ``g_pipe[p]`` holds their four stream
 modules.
 
-======================  =======================================================
-module                  role
-======================  =======================================================
-``lgz_dma``             lookup, AR and AW arbitration, write data order, routing
-                        of R and B by ID, outstanding counts
-``lgz_dma_rd``          one read stream: landing buffer, burst tracking,
-                        shifting memory beats into stream beats
-``lgz_dma_wr``          one write stream: shifting stream beats into memory
-                        beats with strobes, write buffer, burst tracking
-``lgz_dma_walk``        cuts a stream into bursts and translates each one
-``lgz_dma_buf``         RAM-backed FIFO with a two-entry output stage
-``lgz_atc``             translation cache, request slots, invalidation
-======================  =======================================================
+=======================  ======================================================
+module                   role
+=======================  ======================================================
+``lgz_dma``              the streams, the translation cache and the issue
+                         modules, wired by client
+``lgz_dma_lookup``       lookup arbitration and the registered lookup
+``lgz_dma_read_issue``   AR arbitration, routing of R by ID, outstanding reads
+``lgz_dma_write_issue``  AW arbitration, write data order, routing of B by ID,
+                         outstanding writes
+``lgz_dma_rd``           one read stream: landing buffer, burst tracking,
+                         shifting memory beats into stream beats
+``lgz_dma_wr``           one write stream: shifting stream beats into memory
+                         beats with strobes, write buffer, burst tracking
+``lgz_dma_walk``         cuts a stream into bursts and translates each one
+``lgz_dma_buf``          RAM-backed FIFO with a two-entry output stage
+``lgz_atc``              translation cache, request slots, invalidation
+=======================  ======================================================
 
 Streams and bursts
 ------------------
@@ -122,6 +126,92 @@ buffered beats and accepts beats while ``cancel`` is high. Both end after their
 issued bursts retire. When a fault is found on a burst inside a page whose
 earlier bursts were already written (the page was invalidated and then denied
 in between), those earlier bursts are not counted in ``done_bytes``.
+
+Page-fault state of a stream
+----------------------------
+
+Every stream except the record stream can wait for a page instead of ending
+with FAULT. The stream's burst walker holds this page-fault state, and the
+page request unit ``lgz_dma_page`` sends the requests and routes the
+responses. The tag of a stream's page request is its AXI ID (0 to 5 and 8 to
+11, as in the client table above), so each tag belongs to exactly one stream
+and a stream has at most one page request outstanding.
+
+A client asks for page requests with ``cmd_block`` beside its command. Only
+such a stream's faults are recoverable: a denied completion for the page of
+its burst, or a lookup that hits an entry without the stream's access. A
+completion that is granted without the access is installed, and the lookup
+that follows hits the entry and shows the fault. A stream without
+``cmd_block`` ends with FAULT as before.
+
+=======  ==================================================================
+state    what the walker does
+=======  ==================================================================
+ALLOC    waits for a page request slot, holding the burst's reservation
+PAGE     its request is granted, and it waits for the response
+ASK      after SUCCESS, asks again with a forced lookup
+=======  ==================================================================
+
+The walker stops at the faulting burst. Bursts that it issued before complete
+as usual, and a read stream keeps delivering their data. Each stream has one
+burst in translation at a time, and the next burst is looked up only after the
+previous one is issued, so no other burst of the stream holds a translation.
+A FAULT answer takes no in-use count, and neither does a denied completion, so
+a waiting stream holds no count, and an invalidation that the host sends
+before its answer completes once the issued bursts retire. The cache's
+give-back port therefore stays idle.
+
+``lgz_dma_page`` keeps the number of page requests that are granted and not
+yet answered. A waiting stream is granted, round robin among the waiting
+streams, while that number is below ``cfg_pr_alloc`` and the request output
+register is free. The number counts a request from its grant, before its
+handshake, so the requests outstanding at the port never exceed
+``PR_ALLOC``. When you lower ``PR_ALLOC`` below the number, no request is
+granted until enough responses have arrived. ``preq_*`` comes from registers.
+
+A response is taken in the cycle it arrives (``prsp_ready`` is high outside
+reset). It goes to the stream whose request with that tag has had its
+handshake. Its code decides the end:
+
+=========  ================================================================
+code       what the stream does
+=========  ================================================================
+SUCCESS    looks the burst up again with ``lk_force``, so the page is
+           translated anew by a request slot of its own, then issues the
+           burst once the translation hits
+INVALID    ends with FAULT and ``done_pr`` 1
+FAILURE    ends with FAULT and ``done_pr`` 2 (code 3 too)
+=========  ================================================================
+
+A forced lookup that finds no free slot asks again, still forced. When the
+translation after SUCCESS is denied or still lacks the access, the stream ends
+with FAULT and ``done_pr`` 3, without a second request. ``done_bytes`` and
+``done_addr`` are those of the faulting burst, as for any FAULT.
+
+A cancel, or a bus error of an earlier burst, ends a stream that waits for
+allocation at once, with CANCELLED or BUS_ERROR. A stream whose request is
+granted keeps its tag until the response, discards it and then ends with the
+same status. A fault that arrives while the stream is stopping ends the stream
+at once with that status.
+
+``pr_wait`` is high while the walker is in ALLOC or PAGE, and after SUCCESS
+until the faulting burst is issued or the stream ends.
+
+A response whose tag has no request past its handshake changes no state, and
+``prlog_valid`` pulses with its tag. ``stat_pr_sent`` pulses for each request
+handshake and ``stat_pr_failed`` for each response INVALID or FAILURE to an
+outstanding request. The three pulses come from registers, one cycle after
+their handshake. During reset ``preq_valid`` and ``prsp_ready`` are low, and
+the unit forgets every outstanding request.
+
+The time from the answer that shows a fault to ``preq_valid`` is two cycles
+when allocation allows and no other stream waits, and at most one more cycle
+for every other waiting stream ahead in the round robin, so at most 11 cycles
+with two pipelines and ``preq_ready`` high. After SUCCESS, the forced lookup
+waits for at most one lookup of every other stream (10 cycles), and the
+request slot sends ``xreq_valid`` four cycles after the grant, so the
+translation request follows the response within 15 cycles when a slot is
+free.
 
 Translation cache
 -----------------
