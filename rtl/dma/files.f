@@ -6,3 +6,4 @@ rtl/dma/lgz_dma_rd.v
 rtl/dma/lgz_dma_wr.v
 rtl/dma/lgz_dma_walk.v
 rtl/dma/lgz_dma_buf.v
+rtl/dma/lgz_dma_page.v

@@ -73,6 +73,9 @@ module lgz_dma (
     rin_done_bytes,
     rin_done_addr,
     rin_cancel,
+    rin_cmd_block,
+    rin_pr_wait,
+    rin_done_pr,
     hrd_cmd_valid,
     hrd_cmd_ready,
     hrd_cmd_pasid,
@@ -88,6 +91,9 @@ module lgz_dma (
     hrd_done_bytes,
     hrd_done_addr,
     hrd_cancel,
+    hrd_cmd_block,
+    hrd_pr_wait,
+    hrd_done_pr,
     hwr_cmd_valid,
     hwr_cmd_ready,
     hwr_cmd_pasid,
@@ -102,6 +108,9 @@ module lgz_dma (
     hwr_done_bytes,
     hwr_done_addr,
     hwr_cancel,
+    hwr_cmd_block,
+    hwr_pr_wait,
+    hwr_done_pr,
     owr_cmd_valid,
     owr_cmd_ready,
     owr_cmd_pasid,
@@ -116,6 +125,9 @@ module lgz_dma (
     owr_done_bytes,
     owr_done_addr,
     owr_cancel,
+    owr_cmd_block,
+    owr_pr_wait,
+    owr_done_pr,
     erd_cmd_valid,
     erd_cmd_ready,
     erd_cmd_pasid,
@@ -131,6 +143,9 @@ module lgz_dma (
     erd_done_bytes,
     erd_done_addr,
     erd_cancel,
+    erd_cmd_block,
+    erd_pr_wait,
+    erd_done_pr,
     ewr_cmd_valid,
     ewr_cmd_ready,
     ewr_cmd_pasid,
@@ -145,6 +160,9 @@ module lgz_dma (
     ewr_done_bytes,
     ewr_done_addr,
     ewr_cancel,
+    ewr_cmd_block,
+    ewr_pr_wait,
+    ewr_done_pr,
     rec_cmd_valid,
     rec_cmd_ready,
     rec_cmd_pasid,
@@ -158,7 +176,23 @@ module lgz_dma (
     rec_done_status,
     rec_done_bytes,
     rec_done_addr,
-    rec_cancel
+    rec_cancel,
+    preq_valid,
+    preq_ready,
+    preq_tag,
+    preq_pasid,
+    preq_priv,
+    preq_vpn,
+    preq_write,
+    prsp_valid,
+    prsp_ready,
+    prsp_tag,
+    prsp_code,
+    cfg_pr_alloc,
+    stat_pr_sent,
+    stat_pr_failed,
+    prlog_valid,
+    prlog_tag
 );
   parameter DEC_NUM = 2;
 
@@ -247,6 +281,9 @@ module lgz_dma (
   output wire [DEC_NUM*LEN_W-1:0] rin_done_bytes;
   output wire [DEC_NUM*ADDR_W-1:0] rin_done_addr;
   input wire [DEC_NUM-1:0] rin_cancel;
+  input wire [DEC_NUM-1:0] rin_cmd_block;
+  output wire [DEC_NUM-1:0] rin_pr_wait;
+  output wire [DEC_NUM*PR_OUT_W-1:0] rin_done_pr;
 
   input wire [DEC_NUM-1:0] hrd_cmd_valid;
   output wire [DEC_NUM-1:0] hrd_cmd_ready;
@@ -263,6 +300,9 @@ module lgz_dma (
   output wire [DEC_NUM*LEN_W-1:0] hrd_done_bytes;
   output wire [DEC_NUM*ADDR_W-1:0] hrd_done_addr;
   input wire [DEC_NUM-1:0] hrd_cancel;
+  input wire [DEC_NUM-1:0] hrd_cmd_block;
+  output wire [DEC_NUM-1:0] hrd_pr_wait;
+  output wire [DEC_NUM*PR_OUT_W-1:0] hrd_done_pr;
 
   input wire [DEC_NUM-1:0] hwr_cmd_valid;
   output wire [DEC_NUM-1:0] hwr_cmd_ready;
@@ -278,6 +318,9 @@ module lgz_dma (
   output wire [DEC_NUM*LEN_W-1:0] hwr_done_bytes;
   output wire [DEC_NUM*ADDR_W-1:0] hwr_done_addr;
   input wire [DEC_NUM-1:0] hwr_cancel;
+  input wire [DEC_NUM-1:0] hwr_cmd_block;
+  output wire [DEC_NUM-1:0] hwr_pr_wait;
+  output wire [DEC_NUM*PR_OUT_W-1:0] hwr_done_pr;
 
   input wire [DEC_NUM-1:0] owr_cmd_valid;
   output wire [DEC_NUM-1:0] owr_cmd_ready;
@@ -293,6 +336,9 @@ module lgz_dma (
   output wire [DEC_NUM*LEN_W-1:0] owr_done_bytes;
   output wire [DEC_NUM*ADDR_W-1:0] owr_done_addr;
   input wire [DEC_NUM-1:0] owr_cancel;
+  input wire [DEC_NUM-1:0] owr_cmd_block;
+  output wire [DEC_NUM-1:0] owr_pr_wait;
+  output wire [DEC_NUM*PR_OUT_W-1:0] owr_done_pr;
 
   // Shared streams
   input wire erd_cmd_valid;
@@ -310,6 +356,9 @@ module lgz_dma (
   output wire [LEN_W-1:0] erd_done_bytes;
   output wire [ADDR_W-1:0] erd_done_addr;
   input wire erd_cancel;
+  input wire erd_cmd_block;
+  output wire erd_pr_wait;
+  output wire [PR_OUT_W-1:0] erd_done_pr;
 
   input wire ewr_cmd_valid;
   output wire ewr_cmd_ready;
@@ -325,6 +374,9 @@ module lgz_dma (
   output wire [LEN_W-1:0] ewr_done_bytes;
   output wire [ADDR_W-1:0] ewr_done_addr;
   input wire ewr_cancel;
+  input wire ewr_cmd_block;
+  output wire ewr_pr_wait;
+  output wire [PR_OUT_W-1:0] ewr_done_pr;
 
   input wire rec_cmd_valid;
   output wire rec_cmd_ready;
@@ -341,6 +393,24 @@ module lgz_dma (
   output wire [ADDR_W-1:0] rec_done_addr;
   input wire rec_cancel;
 
+  // Page request streams, configuration and events
+  output wire preq_valid;
+  input wire preq_ready;
+  output wire [PR_TAG_W-1:0] preq_tag;
+  output wire [PASID_W-1:0] preq_pasid;
+  output wire preq_priv;
+  output wire [VPN_W-1:0] preq_vpn;
+  output wire preq_write;
+  input wire prsp_valid;
+  output wire prsp_ready;
+  input wire [PR_TAG_W-1:0] prsp_tag;
+  input wire [PR_CODE_W-1:0] prsp_code;
+  input wire [PR_ALLOC_W-1:0] cfg_pr_alloc;
+  output wire stat_pr_sent;
+  output wire stat_pr_failed;
+  output wire prlog_valid;
+  output wire [PR_TAG_W-1:0] prlog_tag;
+
   localparam CLIENTS = PIPE_STREAMS * DEC_NUM + SHARED_STREAMS;
   localparam READS = PIPE_READS * DEC_NUM + SHARED_READS;
   localparam WRITES = PIPE_WRITES * DEC_NUM + SHARED_WRITES;
@@ -353,6 +423,9 @@ module lgz_dma (
   localparam [MEM_ID_W-1:0] ERD_ID = CLIENT_ENC_RD;
   localparam [MEM_ID_W-1:0] EWR_ID = CLIENT_ENC_WR;
   localparam [MEM_ID_W-1:0] REC_ID = CLIENT_REC_WR;
+  localparam integer ERD_TAG = CLIENT_ENC_RD;
+  localparam integer EWR_TAG = CLIENT_ENC_WR;
+  localparam TAGS = (DEC_NUM > 1) ? CLIENT_PIPE1 * (DEC_NUM - 1) + PIPE_STREAMS : PIPE_STREAMS + 2;
 
   reg live;
 
@@ -361,6 +434,7 @@ module lgz_dma (
   wire [CLIENTS*PASID_W-1:0] lk_pasid;
   wire [CLIENTS-1:0] lk_priv;
   wire [CLIENTS*VPN_W-1:0] lk_vpn;
+  wire [CLIENTS-1:0] lk_force;
   wire [CLIENTS-1:0] lk_grant;
   wire [CLIENTS-1:0] client_write;
   wire [CLIENTS-1:0] res_mine;
@@ -370,6 +444,16 @@ module lgz_dma (
   wire lk_priv_q;
   wire [VPN_W-1:0] lk_vpn_q;
   wire lk_write_q;
+  wire lk_force_q;
+
+  // Page requests by tag
+  wire [TAGS-1:0] pr_req;
+  wire [TAGS*PASID_W-1:0] pr_pasid;
+  wire [TAGS-1:0] pr_priv;
+  wire [TAGS*VPN_W-1:0] pr_vpn;
+  wire [TAGS-1:0] pr_grant;
+  wire [TAGS-1:0] pr_rsp_valid;
+  wire [PR_CODE_W-1:0] pr_rsp_code;
 
   // Translation cache answers
   wire res_valid;
@@ -442,13 +526,15 @@ module lgz_dma (
       .req_priv (lk_priv),
       .req_vpn  (lk_vpn),
       .req_write(client_write),
+      .req_force(lk_force),
       .grant    (lk_grant),
       .lk_valid (lk_valid_q),
       .lk_client(lk_client_q),
       .lk_pasid (lk_pasid_q),
       .lk_priv  (lk_priv_q),
       .lk_vpn   (lk_vpn_q),
-      .lk_write (lk_write_q)
+      .lk_write (lk_write_q),
+      .lk_force (lk_force_q)
   );
 
   assign res_mine = res_valid ? {{(CLIENTS - 1) {1'b0}}, 1'b1} << res_client : {CLIENTS{1'b0}};
@@ -519,6 +605,10 @@ module lgz_dma (
       localparam [MEM_ID_W-1:0] HRD_ID = CLIENT_PIPE1 * p + CLIENT_HARQ_RD;
       localparam [MEM_ID_W-1:0] HWR_ID = CLIENT_PIPE1 * p + CLIENT_HARQ_WR;
       localparam [MEM_ID_W-1:0] OWR_ID = CLIENT_PIPE1 * p + CLIENT_OUT_WR;
+      localparam integer RIN_TAG = CLIENT_PIPE1 * p + CLIENT_RDM_IN;
+      localparam integer HRD_TAG = CLIENT_PIPE1 * p + CLIENT_HARQ_RD;
+      localparam integer HWR_TAG = CLIENT_PIPE1 * p + CLIENT_HARQ_WR;
+      localparam integer OWR_TAG = CLIENT_PIPE1 * p + CLIENT_OUT_WR;
 
       assign client_write[RIN_CLIENT] = 1'b0;
       assign client_write[HRD_CLIENT] = 1'b0;
@@ -528,6 +618,18 @@ module lgz_dma (
       assign read_id[HRD_PORT*MEM_ID_W+:MEM_ID_W] = HRD_ID;
       assign write_id[HWR_PORT*MEM_ID_W+:MEM_ID_W] = HWR_ID;
       assign write_id[OWR_PORT*MEM_ID_W+:MEM_ID_W] = OWR_ID;
+      assign pr_pasid[RIN_TAG*PASID_W+:PASID_W] = lk_pasid[RIN_CLIENT*PASID_W+:PASID_W];
+      assign pr_pasid[HRD_TAG*PASID_W+:PASID_W] = lk_pasid[HRD_CLIENT*PASID_W+:PASID_W];
+      assign pr_pasid[HWR_TAG*PASID_W+:PASID_W] = lk_pasid[HWR_CLIENT*PASID_W+:PASID_W];
+      assign pr_pasid[OWR_TAG*PASID_W+:PASID_W] = lk_pasid[OWR_CLIENT*PASID_W+:PASID_W];
+      assign pr_priv[RIN_TAG] = lk_priv[RIN_CLIENT];
+      assign pr_priv[HRD_TAG] = lk_priv[HRD_CLIENT];
+      assign pr_priv[HWR_TAG] = lk_priv[HWR_CLIENT];
+      assign pr_priv[OWR_TAG] = lk_priv[OWR_CLIENT];
+      assign pr_vpn[RIN_TAG*VPN_W+:VPN_W] = lk_vpn[RIN_CLIENT*VPN_W+:VPN_W];
+      assign pr_vpn[HRD_TAG*VPN_W+:VPN_W] = lk_vpn[HRD_CLIENT*VPN_W+:VPN_W];
+      assign pr_vpn[HWR_TAG*VPN_W+:VPN_W] = lk_vpn[HWR_CLIENT*VPN_W+:VPN_W];
+      assign pr_vpn[OWR_TAG*VPN_W+:VPN_W] = lk_vpn[OWR_CLIENT*VPN_W+:VPN_W];
 
       lgz_dma_rd u_rin (
           .clk            (clk),
@@ -548,10 +650,14 @@ module lgz_dma (
           .done_bytes     (rin_done_bytes[p*LEN_W+:LEN_W]),
           .done_addr      (rin_done_addr[p*ADDR_W+:ADDR_W]),
           .cancel         (rin_cancel[p]),
+          .cmd_block      (rin_cmd_block[p]),
+          .pr_wait        (rin_pr_wait[p]),
+          .done_pr        (rin_done_pr[p*PR_OUT_W+:PR_OUT_W]),
           .lk_req         (lk_req[RIN_CLIENT]),
           .lk_pasid       (lk_pasid[RIN_CLIENT*PASID_W+:PASID_W]),
           .lk_priv        (lk_priv[RIN_CLIENT]),
           .lk_vpn         (lk_vpn[RIN_CLIENT*VPN_W+:VPN_W]),
+          .lk_force       (lk_force[RIN_CLIENT]),
           .lk_grant       (lk_grant[RIN_CLIENT]),
           .res_valid      (res_mine[RIN_CLIENT]),
           .res_kind       (res_kind),
@@ -573,7 +679,11 @@ module lgz_dma (
           .r_data         (m_rdata),
           .r_error        (m_rresp[1]),
           .r_last         (m_rlast),
-          .ret_entry      (rd_ret_entry[RIN_PORT*ATC_ENTRY_W+:ATC_ENTRY_W])
+          .ret_entry      (rd_ret_entry[RIN_PORT*ATC_ENTRY_W+:ATC_ENTRY_W]),
+          .pr_req         (pr_req[RIN_TAG]),
+          .pr_grant       (pr_grant[RIN_TAG]),
+          .pr_rsp_valid   (pr_rsp_valid[RIN_TAG]),
+          .pr_rsp_code    (pr_rsp_code)
       );
 
       lgz_dma_rd u_hrd (
@@ -595,10 +705,14 @@ module lgz_dma (
           .done_bytes     (hrd_done_bytes[p*LEN_W+:LEN_W]),
           .done_addr      (hrd_done_addr[p*ADDR_W+:ADDR_W]),
           .cancel         (hrd_cancel[p]),
+          .cmd_block      (hrd_cmd_block[p]),
+          .pr_wait        (hrd_pr_wait[p]),
+          .done_pr        (hrd_done_pr[p*PR_OUT_W+:PR_OUT_W]),
           .lk_req         (lk_req[HRD_CLIENT]),
           .lk_pasid       (lk_pasid[HRD_CLIENT*PASID_W+:PASID_W]),
           .lk_priv        (lk_priv[HRD_CLIENT]),
           .lk_vpn         (lk_vpn[HRD_CLIENT*VPN_W+:VPN_W]),
+          .lk_force       (lk_force[HRD_CLIENT]),
           .lk_grant       (lk_grant[HRD_CLIENT]),
           .res_valid      (res_mine[HRD_CLIENT]),
           .res_kind       (res_kind),
@@ -620,7 +734,11 @@ module lgz_dma (
           .r_data         (m_rdata),
           .r_error        (m_rresp[1]),
           .r_last         (m_rlast),
-          .ret_entry      (rd_ret_entry[HRD_PORT*ATC_ENTRY_W+:ATC_ENTRY_W])
+          .ret_entry      (rd_ret_entry[HRD_PORT*ATC_ENTRY_W+:ATC_ENTRY_W]),
+          .pr_req         (pr_req[HRD_TAG]),
+          .pr_grant       (pr_grant[HRD_TAG]),
+          .pr_rsp_valid   (pr_rsp_valid[HRD_TAG]),
+          .pr_rsp_code    (pr_rsp_code)
       );
 
       lgz_dma_wr u_hwr (
@@ -641,10 +759,14 @@ module lgz_dma (
           .done_bytes     (hwr_done_bytes[p*LEN_W+:LEN_W]),
           .done_addr      (hwr_done_addr[p*ADDR_W+:ADDR_W]),
           .cancel         (hwr_cancel[p]),
+          .cmd_block      (hwr_cmd_block[p]),
+          .pr_wait        (hwr_pr_wait[p]),
+          .done_pr        (hwr_done_pr[p*PR_OUT_W+:PR_OUT_W]),
           .lk_req         (lk_req[HWR_CLIENT]),
           .lk_pasid       (lk_pasid[HWR_CLIENT*PASID_W+:PASID_W]),
           .lk_priv        (lk_priv[HWR_CLIENT]),
           .lk_vpn         (lk_vpn[HWR_CLIENT*VPN_W+:VPN_W]),
+          .lk_force       (lk_force[HWR_CLIENT]),
           .lk_grant       (lk_grant[HWR_CLIENT]),
           .res_valid      (res_mine[HWR_CLIENT]),
           .res_kind       (res_kind),
@@ -668,7 +790,11 @@ module lgz_dma (
           .w_pop          (w_pop[HWR_PORT]),
           .b_valid        (b_mine[HWR_PORT]),
           .b_error        (m_bresp[1]),
-          .ret_entry      (wr_ret_entry[HWR_PORT*ATC_ENTRY_W+:ATC_ENTRY_W])
+          .ret_entry      (wr_ret_entry[HWR_PORT*ATC_ENTRY_W+:ATC_ENTRY_W]),
+          .pr_req         (pr_req[HWR_TAG]),
+          .pr_grant       (pr_grant[HWR_TAG]),
+          .pr_rsp_valid   (pr_rsp_valid[HWR_TAG]),
+          .pr_rsp_code    (pr_rsp_code)
       );
 
       lgz_dma_wr u_owr (
@@ -689,10 +815,14 @@ module lgz_dma (
           .done_bytes     (owr_done_bytes[p*LEN_W+:LEN_W]),
           .done_addr      (owr_done_addr[p*ADDR_W+:ADDR_W]),
           .cancel         (owr_cancel[p]),
+          .cmd_block      (owr_cmd_block[p]),
+          .pr_wait        (owr_pr_wait[p]),
+          .done_pr        (owr_done_pr[p*PR_OUT_W+:PR_OUT_W]),
           .lk_req         (lk_req[OWR_CLIENT]),
           .lk_pasid       (lk_pasid[OWR_CLIENT*PASID_W+:PASID_W]),
           .lk_priv        (lk_priv[OWR_CLIENT]),
           .lk_vpn         (lk_vpn[OWR_CLIENT*VPN_W+:VPN_W]),
+          .lk_force       (lk_force[OWR_CLIENT]),
           .lk_grant       (lk_grant[OWR_CLIENT]),
           .res_valid      (res_mine[OWR_CLIENT]),
           .res_kind       (res_kind),
@@ -716,7 +846,11 @@ module lgz_dma (
           .w_pop          (w_pop[OWR_PORT]),
           .b_valid        (b_mine[OWR_PORT]),
           .b_error        (m_bresp[1]),
-          .ret_entry      (wr_ret_entry[OWR_PORT*ATC_ENTRY_W+:ATC_ENTRY_W])
+          .ret_entry      (wr_ret_entry[OWR_PORT*ATC_ENTRY_W+:ATC_ENTRY_W]),
+          .pr_req         (pr_req[OWR_TAG]),
+          .pr_grant       (pr_grant[OWR_TAG]),
+          .pr_rsp_valid   (pr_rsp_valid[OWR_TAG]),
+          .pr_rsp_code    (pr_rsp_code)
       );
     end
   endgenerate
@@ -728,6 +862,56 @@ module lgz_dma (
   assign read_id[ERD_PORT*MEM_ID_W+:MEM_ID_W] = ERD_ID;
   assign write_id[EWR_PORT*MEM_ID_W+:MEM_ID_W] = EWR_ID;
   assign write_id[REC_PORT*MEM_ID_W+:MEM_ID_W] = REC_ID;
+  assign pr_pasid[ERD_TAG*PASID_W+:PASID_W] = lk_pasid[ERD_CLIENT*PASID_W+:PASID_W];
+  assign pr_pasid[EWR_TAG*PASID_W+:PASID_W] = lk_pasid[EWR_CLIENT*PASID_W+:PASID_W];
+  assign pr_priv[ERD_TAG] = lk_priv[ERD_CLIENT];
+  assign pr_priv[EWR_TAG] = lk_priv[EWR_CLIENT];
+  assign pr_vpn[ERD_TAG*VPN_W+:VPN_W] = lk_vpn[ERD_CLIENT*VPN_W+:VPN_W];
+  assign pr_vpn[EWR_TAG*VPN_W+:VPN_W] = lk_vpn[EWR_CLIENT*VPN_W+:VPN_W];
+
+  // Tie off the record's tag and tag 7, which no stream uses
+  generate
+    if (TAGS > CLIENT_PIPE1) begin : g_idle_tags
+      assign pr_req[CLIENT_PIPE1-1:CLIENT_REC_WR] = {(CLIENT_PIPE1 - CLIENT_REC_WR) {1'b0}};
+      assign pr_pasid[CLIENT_PIPE1*PASID_W-1:CLIENT_REC_WR*PASID_W] =
+          {((CLIENT_PIPE1 - CLIENT_REC_WR) * PASID_W) {1'b0}};
+      assign pr_priv[CLIENT_PIPE1-1:CLIENT_REC_WR] = {(CLIENT_PIPE1 - CLIENT_REC_WR) {1'b0}};
+      assign pr_vpn[CLIENT_PIPE1*VPN_W-1:CLIENT_REC_WR*VPN_W] =
+          {((CLIENT_PIPE1 - CLIENT_REC_WR) * VPN_W) {1'b0}};
+    end
+  endgenerate
+
+  // Send page requests and route their responses
+  lgz_dma_page #(
+      .DEC_NUM(DEC_NUM)
+  ) u_page (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .live          (live),
+      .cfg_pr_alloc  (cfg_pr_alloc),
+      .req           (pr_req),
+      .req_pasid     (pr_pasid),
+      .req_priv      (pr_priv),
+      .req_vpn       (pr_vpn),
+      .grant         (pr_grant),
+      .rsp_valid     (pr_rsp_valid),
+      .rsp_code      (pr_rsp_code),
+      .preq_valid    (preq_valid),
+      .preq_ready    (preq_ready),
+      .preq_tag      (preq_tag),
+      .preq_pasid    (preq_pasid),
+      .preq_priv     (preq_priv),
+      .preq_vpn      (preq_vpn),
+      .preq_write    (preq_write),
+      .prsp_valid    (prsp_valid),
+      .prsp_ready    (prsp_ready),
+      .prsp_tag      (prsp_tag),
+      .prsp_code     (prsp_code),
+      .stat_pr_sent  (stat_pr_sent),
+      .stat_pr_failed(stat_pr_failed),
+      .prlog_valid   (prlog_valid),
+      .prlog_tag     (prlog_tag)
+  );
 
   lgz_dma_rd u_erd (
       .clk            (clk),
@@ -748,10 +932,14 @@ module lgz_dma (
       .done_bytes     (erd_done_bytes),
       .done_addr      (erd_done_addr),
       .cancel         (erd_cancel),
+      .cmd_block      (erd_cmd_block),
+      .pr_wait        (erd_pr_wait),
+      .done_pr        (erd_done_pr),
       .lk_req         (lk_req[ERD_CLIENT]),
       .lk_pasid       (lk_pasid[ERD_CLIENT*PASID_W+:PASID_W]),
       .lk_priv        (lk_priv[ERD_CLIENT]),
       .lk_vpn         (lk_vpn[ERD_CLIENT*VPN_W+:VPN_W]),
+      .lk_force       (lk_force[ERD_CLIENT]),
       .lk_grant       (lk_grant[ERD_CLIENT]),
       .res_valid      (res_mine[ERD_CLIENT]),
       .res_kind       (res_kind),
@@ -773,7 +961,11 @@ module lgz_dma (
       .r_data         (m_rdata),
       .r_error        (m_rresp[1]),
       .r_last         (m_rlast),
-      .ret_entry      (rd_ret_entry[ERD_PORT*ATC_ENTRY_W+:ATC_ENTRY_W])
+      .ret_entry      (rd_ret_entry[ERD_PORT*ATC_ENTRY_W+:ATC_ENTRY_W]),
+      .pr_req         (pr_req[ERD_TAG]),
+      .pr_grant       (pr_grant[ERD_TAG]),
+      .pr_rsp_valid   (pr_rsp_valid[ERD_TAG]),
+      .pr_rsp_code    (pr_rsp_code)
   );
 
   lgz_dma_wr u_ewr (
@@ -794,10 +986,14 @@ module lgz_dma (
       .done_bytes     (ewr_done_bytes),
       .done_addr      (ewr_done_addr),
       .cancel         (ewr_cancel),
+      .cmd_block      (ewr_cmd_block),
+      .pr_wait        (ewr_pr_wait),
+      .done_pr        (ewr_done_pr),
       .lk_req         (lk_req[EWR_CLIENT]),
       .lk_pasid       (lk_pasid[EWR_CLIENT*PASID_W+:PASID_W]),
       .lk_priv        (lk_priv[EWR_CLIENT]),
       .lk_vpn         (lk_vpn[EWR_CLIENT*VPN_W+:VPN_W]),
+      .lk_force       (lk_force[EWR_CLIENT]),
       .lk_grant       (lk_grant[EWR_CLIENT]),
       .res_valid      (res_mine[EWR_CLIENT]),
       .res_kind       (res_kind),
@@ -821,9 +1017,15 @@ module lgz_dma (
       .w_pop          (w_pop[EWR_PORT]),
       .b_valid        (b_mine[EWR_PORT]),
       .b_error        (m_bresp[1]),
-      .ret_entry      (wr_ret_entry[EWR_PORT*ATC_ENTRY_W+:ATC_ENTRY_W])
+      .ret_entry      (wr_ret_entry[EWR_PORT*ATC_ENTRY_W+:ATC_ENTRY_W]),
+      .pr_req         (pr_req[EWR_TAG]),
+      .pr_grant       (pr_grant[EWR_TAG]),
+      .pr_rsp_valid   (pr_rsp_valid[EWR_TAG]),
+      .pr_rsp_code    (pr_rsp_code)
   );
 
+  // Records never wait for a page, so their page request pins stay open
+  /* verilator lint_off PINCONNECTEMPTY */
   lgz_dma_wr u_rec (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -842,10 +1044,14 @@ module lgz_dma (
       .done_bytes     (rec_done_bytes),
       .done_addr      (rec_done_addr),
       .cancel         (rec_cancel),
+      .cmd_block      (1'b0),
+      .pr_wait        (),
+      .done_pr        (),
       .lk_req         (lk_req[REC_CLIENT]),
       .lk_pasid       (lk_pasid[REC_CLIENT*PASID_W+:PASID_W]),
       .lk_priv        (lk_priv[REC_CLIENT]),
       .lk_vpn         (lk_vpn[REC_CLIENT*VPN_W+:VPN_W]),
+      .lk_force       (lk_force[REC_CLIENT]),
       .lk_grant       (lk_grant[REC_CLIENT]),
       .res_valid      (res_mine[REC_CLIENT]),
       .res_kind       (res_kind),
@@ -869,8 +1075,13 @@ module lgz_dma (
       .w_pop          (w_pop[REC_PORT]),
       .b_valid        (b_mine[REC_PORT]),
       .b_error        (m_bresp[1]),
-      .ret_entry      (wr_ret_entry[REC_PORT*ATC_ENTRY_W+:ATC_ENTRY_W])
+      .ret_entry      (wr_ret_entry[REC_PORT*ATC_ENTRY_W+:ATC_ENTRY_W]),
+      .pr_req         (),
+      .pr_grant       (1'b0),
+      .pr_rsp_valid   (1'b0),
+      .pr_rsp_code    (pr_rsp_code)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Issue reads and route their data
   lgz_dma_read_issue #(

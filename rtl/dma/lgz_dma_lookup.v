@@ -8,13 +8,15 @@ module lgz_dma_lookup (
     req_priv,
     req_vpn,
     req_write,
+    req_force,
     grant,
     lk_valid,
     lk_client,
     lk_pasid,
     lk_priv,
     lk_vpn,
-    lk_write
+    lk_write,
+    lk_force
 );
   parameter CLIENTS = 11;
 
@@ -28,6 +30,7 @@ module lgz_dma_lookup (
   input wire [CLIENTS-1:0] req_priv;
   input wire [CLIENTS*VPN_W-1:0] req_vpn;
   input wire [CLIENTS-1:0] req_write;
+  input wire [CLIENTS-1:0] req_force;
   output wire [CLIENTS-1:0] grant;
   output reg lk_valid;
   output reg [CLIENT_W-1:0] lk_client;
@@ -35,6 +38,7 @@ module lgz_dma_lookup (
   output reg lk_priv;
   output reg [VPN_W-1:0] lk_vpn;
   output reg lk_write;
+  output reg lk_force;
 
   reg [CLIENT_W-1:0] sel_client;
   reg [PASID_W-1:0] sel_pasid;
@@ -80,6 +84,7 @@ module lgz_dma_lookup (
     lk_priv <= sel_priv;
     lk_vpn <= sel_vpn;
     lk_write <= |(grant & req_write);
+    lk_force <= |(grant & req_force);
   end
 
 endmodule

@@ -10,6 +10,7 @@ module lgz_dma_rd (
     cmd_priv,
     cmd_addr,
     cmd_len,
+    cmd_block,
     rd_valid,
     rd_ready,
     rd_data,
@@ -19,10 +20,13 @@ module lgz_dma_rd (
     done_bytes,
     done_addr,
     cancel,
+    pr_wait,
+    done_pr,
     lk_req,
     lk_pasid,
     lk_priv,
     lk_vpn,
+    lk_force,
     lk_grant,
     res_valid,
     res_kind,
@@ -44,7 +48,11 @@ module lgz_dma_rd (
     r_data,
     r_error,
     r_last,
-    ret_entry
+    ret_entry,
+    pr_req,
+    pr_grant,
+    pr_rsp_valid,
+    pr_rsp_code
 );
   `include "lgz_params.vh"
   `include "lgz_mem.vh"
@@ -58,6 +66,7 @@ module lgz_dma_rd (
   input wire cmd_priv;
   input wire [ADDR_W-1:0] cmd_addr;
   input wire [LEN_W-1:0] cmd_len;
+  input wire cmd_block;
   output wire rd_valid;
   input wire rd_ready;
   output wire [BEAT_W-1:0] rd_data;
@@ -67,10 +76,13 @@ module lgz_dma_rd (
   output reg [LEN_W-1:0] done_bytes;
   output reg [ADDR_W-1:0] done_addr;
   input wire cancel;
+  output wire pr_wait;
+  output reg [PR_OUT_W-1:0] done_pr;
   output wire lk_req;
   output wire [PASID_W-1:0] lk_pasid;
   output wire lk_priv;
   output wire [VPN_W-1:0] lk_vpn;
+  output wire lk_force;
   input wire lk_grant;
   input wire res_valid;
   input wire [XL_KIND_W-1:0] res_kind;
@@ -93,6 +105,10 @@ module lgz_dma_rd (
   input wire r_error;
   input wire r_last;
   output wire [ATC_ENTRY_W-1:0] ret_entry;
+  output wire pr_req;
+  input wire pr_grant;
+  input wire pr_rsp_valid;
+  input wire [PR_CODE_W-1:0] pr_rsp_code;
 
   localparam COUNT_W = LEN_W - BEAT_OFF_W + 1;
   localparam [LAND_ADDR_W:0] LAND_FULL = LAND_DEPTH[LAND_ADDR_W:0];
@@ -123,6 +139,7 @@ module lgz_dma_rd (
   wire walk_fault;
   wire [ADDR_W-1:0] walk_fault_addr;
   wire [LEN_W-1:0] walk_fault_bytes;
+  wire [PR_OUT_W-1:0] walk_fault_pr;
   wire [BEATS_W-1:0] next_beats;
   wire reserve;
   wire unreserve;
@@ -175,6 +192,7 @@ module lgz_dma_rd (
       .start_priv     (cmd_priv),
       .start_addr     (cmd_addr),
       .start_len      (cmd_len),
+      .start_block    (cmd_block),
       .stop           (stop),
       .next_beats     (next_beats),
       .reserve_ok     (land_free >= {{(LAND_ADDR_W + 1 - BEATS_W) {1'b0}}, next_beats}),
@@ -184,6 +202,7 @@ module lgz_dma_rd (
       .lk_pasid       (lk_pasid),
       .lk_priv        (lk_priv),
       .lk_vpn         (lk_vpn),
+      .lk_force       (lk_force),
       .lk_grant       (lk_grant),
       .res_valid      (res_valid),
       .res_kind       (res_kind),
@@ -205,7 +224,13 @@ module lgz_dma_rd (
       .busy           (walk_busy),
       .fault          (walk_fault),
       .fault_addr     (walk_fault_addr),
-      .fault_bytes    (walk_fault_bytes)
+      .fault_bytes    (walk_fault_bytes),
+      .fault_pr       (walk_fault_pr),
+      .pr_req         (pr_req),
+      .pr_grant       (pr_grant),
+      .pr_rsp_valid   (pr_rsp_valid),
+      .pr_rsp_code    (pr_rsp_code),
+      .pr_wait        (pr_wait)
   );
 
   // Track bursts for their retire notices
@@ -301,6 +326,7 @@ module lgz_dma_rd (
       land_free <= LAND_FULL;
       done_valid <= 1'b0;
       done_status <= DMA_OK;
+      done_pr <= PR_OUT_NONE;
       sizing <= 3'b000;
       out_count <= {COUNT_W{1'b0}};
       mem_count <= {COUNT_W{1'b0}};
@@ -333,6 +359,7 @@ module lgz_dma_rd (
         else if (walk_fault) done_status <= DMA_FAULT;
         else if (bus_error) done_status <= DMA_BUS_ERROR;
         else done_status <= DMA_CANCELLED;
+        done_pr <= (!(delivered && !discard) && walk_fault) ? walk_fault_pr : PR_OUT_NONE;
       end
     end
   end

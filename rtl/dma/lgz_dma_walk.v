@@ -8,6 +8,7 @@ module lgz_dma_walk (
     start_priv,
     start_addr,
     start_len,
+    start_block,
     stop,
     next_beats,
     reserve_ok,
@@ -17,6 +18,7 @@ module lgz_dma_walk (
     lk_pasid,
     lk_priv,
     lk_vpn,
+    lk_force,
     lk_grant,
     res_valid,
     res_kind,
@@ -38,7 +40,13 @@ module lgz_dma_walk (
     busy,
     fault,
     fault_addr,
-    fault_bytes
+    fault_bytes,
+    fault_pr,
+    pr_req,
+    pr_grant,
+    pr_rsp_valid,
+    pr_rsp_code,
+    pr_wait
 );
   `include "lgz_params.vh"
   `include "lgz_mem.vh"
@@ -50,6 +58,7 @@ module lgz_dma_walk (
   input wire start_priv;
   input wire [ADDR_W-1:0] start_addr;
   input wire [LEN_W-1:0] start_len;
+  input wire start_block;
   input wire stop;
   output reg [BEATS_W-1:0] next_beats;
   input wire reserve_ok;
@@ -59,6 +68,7 @@ module lgz_dma_walk (
   output wire [PASID_W-1:0] lk_pasid;
   output wire lk_priv;
   output wire [VPN_W-1:0] lk_vpn;
+  output wire lk_force;
   input wire lk_grant;
   input wire res_valid;
   input wire [XL_KIND_W-1:0] res_kind;
@@ -81,6 +91,12 @@ module lgz_dma_walk (
   output reg fault;
   output reg [ADDR_W-1:0] fault_addr;
   output reg [LEN_W-1:0] fault_bytes;
+  output reg [PR_OUT_W-1:0] fault_pr;
+  output wire pr_req;
+  input wire pr_grant;
+  input wire pr_rsp_valid;
+  input wire [PR_CODE_W-1:0] pr_rsp_code;
+  output wire pr_wait;
 
   localparam [BURST_OFF_W:0] BURST_ROOM = BURST_BYTES[BURST_OFF_W:0];
 
@@ -103,6 +119,9 @@ module lgz_dma_walk (
   reg chunk_last;
   reg [VPN_W-1:0] chunk_ppn;
   reg [XTAG_W-1:0] sleep_slot;
+  reg block;
+  reg forced;
+  reg retried;
 
   wire [BURST_OFF_W:0] room;
   wire fits;
@@ -116,6 +135,11 @@ module lgz_dma_walk (
   wire wake_retry;
   wire wake_fault;
   wire take_fault;
+  wire pend_fault;
+  wire sleep_fault;
+  wire recover;
+  wire rsp_success;
+  wire rsp_end;
 
   assign next_addr = {next_page, next_offset};
   assign offset_sum = {1'b0, next_offset} + {{(PAGE_OFF_W - BURST_OFF_W) {1'b0}}, chunk_bytes};
@@ -133,11 +157,14 @@ module lgz_dma_walk (
   assign lk_pasid = ch_pasid;
   assign lk_priv = ch_priv;
   assign lk_vpn = next_addr[ADDR_W-1:PAGE_OFF_W];
+  assign lk_force = forced;
 
   assign reserve = (state == W_RESV) && !stop && reserve_ok;
-  assign unreserve = ((state == W_ASK) && stop) || ((state == W_SLEEP) && (stop || wake_fault)) ||
+  assign unreserve = ((state == W_ASK) && stop) ||
+      ((state == W_SLEEP) && (stop || wake_fault) && !recover) ||
       ((state == W_PEND) && res_valid && (res_kind != XL_HIT) &&
-       ((res_kind == XL_FAULT) || stop));
+       ((res_kind == XL_FAULT) || stop) && !recover) ||
+      ((state == W_ALLOC) && stop) || rsp_end;
 
   assign ch_valid = (state == W_OUT);
   assign ch_addr = {chunk_ppn, next_addr[PAGE_OFF_W-1:BEAT_OFF_W], {BEAT_OFF_W{1'b0}}};
@@ -147,8 +174,19 @@ module lgz_dma_walk (
   assign wake_retry = (wake_cpl_valid && (wake_cpl_slot == sleep_slot) && !wake_cpl_fault) ||
       (wake_inst_valid && (wake_inst_slot == sleep_slot));
   assign wake_fault = wake_cpl_valid && (wake_cpl_slot == sleep_slot) && wake_cpl_fault;
-  assign take_fault = ((state == W_PEND) && res_valid && (res_kind == XL_FAULT)) ||
-      ((state == W_SLEEP) && wake_fault && !stop);
+  // Wait for a page at the first fault of a blocking stream's burst
+  // A blocking stream that is stopping ends at a fault with its stop status,
+  // as it would in its wait for allocation.
+  assign pend_fault = (state == W_PEND) && res_valid && (res_kind == XL_FAULT);
+  assign sleep_fault = (state == W_SLEEP) && wake_fault;
+  assign recover = (pend_fault || sleep_fault) && block && !retried && !stop;
+  assign rsp_success = (pr_rsp_code == PR_SUCCESS);
+  assign rsp_end = (state == W_PAGE) && pr_rsp_valid && (!rsp_success || stop);
+  assign take_fault = (pend_fault && !(block && stop) && !recover) ||
+      (sleep_fault && !stop && !recover) || (rsp_end && !stop);
+
+  assign pr_req = (state == W_ALLOC) && !stop;
+  assign pr_wait = (state == W_ALLOC) || (state == W_PAGE) || (retried && busy);
 
   // The fault names the first stream byte in the denied 4 KB page
   assign same_page = (next_addr[ADDR_W-1:PAGE_OFF_W] == first_addr[ADDR_W-1:PAGE_OFF_W]);
@@ -158,12 +196,20 @@ module lgz_dma_walk (
     if (!rst_n) begin
       state <= W_IDLE;
       fault <= 1'b0;
+      fault_pr <= PR_OUT_NONE;
+      block <= 1'b0;
+      forced <= 1'b0;
+      retried <= 1'b0;
     end else begin
       case (state)
         W_IDLE, W_END: begin
           if (start) begin
             state <= W_CALC;
             fault <= 1'b0;
+            fault_pr <= PR_OUT_NONE;
+            block <= start_block;
+            forced <= 1'b0;
+            retried <= 1'b0;
           end
         end
         W_CALC: state <= W_RESV;
@@ -181,19 +227,39 @@ module lgz_dma_walk (
               XL_HIT:   state <= W_OUT;
               XL_WAIT:  state <= stop ? W_END : W_SLEEP;
               XL_RETRY: state <= stop ? W_END : W_ASK;
-              default:  state <= W_END;
+              default:  state <= recover ? W_ALLOC : W_END;
             endcase
           end
         end
         W_SLEEP: begin
-          if (stop || wake_fault) state <= W_END;
+          if (recover) state <= W_ALLOC;
+          else if (stop || wake_fault) state <= W_END;
           else if (wake_retry) state <= W_ASK;
+        end
+        W_ALLOC: begin
+          if (stop) state <= W_END;
+          else if (pr_grant) state <= W_PAGE;
+        end
+        W_PAGE: begin
+          if (pr_rsp_valid) state <= rsp_end ? W_END : W_ASK;
         end
         default: begin
           if (ch_ready) state <= chunk_last ? W_END : W_CALC;
         end
       endcase
-      if (take_fault) fault <= 1'b1;
+      if (take_fault) begin
+        fault <= 1'b1;
+        if (rsp_end) fault_pr <= (pr_rsp_code == PR_INVALID) ? PR_OUT_INVALID : PR_OUT_FAILURE;
+        else if (retried) fault_pr <= PR_OUT_DENIED;
+      end
+
+      // Force the first lookup after SUCCESS, and allow one request per fault
+      if ((state == W_PAGE) && pr_rsp_valid && !rsp_end) begin
+        forced  <= 1'b1;
+        retried <= 1'b1;
+      end
+      if ((state == W_PEND) && res_valid && (res_kind != XL_RETRY)) forced <= 1'b0;
+      if ((state == W_OUT) && ch_ready) retried <= 1'b0;
     end
   end
 

@@ -10,6 +10,7 @@ module lgz_dma_wr (
     cmd_priv,
     cmd_addr,
     cmd_len,
+    cmd_block,
     wr_valid,
     wr_ready,
     wr_data,
@@ -18,10 +19,13 @@ module lgz_dma_wr (
     done_bytes,
     done_addr,
     cancel,
+    pr_wait,
+    done_pr,
     lk_req,
     lk_pasid,
     lk_priv,
     lk_vpn,
+    lk_force,
     lk_grant,
     res_valid,
     res_kind,
@@ -45,7 +49,11 @@ module lgz_dma_wr (
     w_pop,
     b_valid,
     b_error,
-    ret_entry
+    ret_entry,
+    pr_req,
+    pr_grant,
+    pr_rsp_valid,
+    pr_rsp_code
 );
   `include "lgz_params.vh"
   `include "lgz_mem.vh"
@@ -59,6 +67,7 @@ module lgz_dma_wr (
   input wire cmd_priv;
   input wire [ADDR_W-1:0] cmd_addr;
   input wire [LEN_W-1:0] cmd_len;
+  input wire cmd_block;
   input wire wr_valid;
   output wire wr_ready;
   input wire [BEAT_W-1:0] wr_data;
@@ -67,10 +76,13 @@ module lgz_dma_wr (
   output reg [LEN_W-1:0] done_bytes;
   output reg [ADDR_W-1:0] done_addr;
   input wire cancel;
+  output wire pr_wait;
+  output reg [PR_OUT_W-1:0] done_pr;
   output wire lk_req;
   output wire [PASID_W-1:0] lk_pasid;
   output wire lk_priv;
   output wire [VPN_W-1:0] lk_vpn;
+  output wire lk_force;
   input wire lk_grant;
   input wire res_valid;
   input wire [XL_KIND_W-1:0] res_kind;
@@ -95,6 +107,10 @@ module lgz_dma_wr (
   input wire b_valid;
   input wire b_error;
   output wire [ATC_ENTRY_W-1:0] ret_entry;
+  output wire pr_req;
+  input wire pr_grant;
+  input wire pr_rsp_valid;
+  input wire [PR_CODE_W-1:0] pr_rsp_code;
 
   localparam COUNT_W = LEN_W - BEAT_OFF_W + 1;
   localparam HELD_W = WBUF_ADDR_W + 2;
@@ -126,6 +142,7 @@ module lgz_dma_wr (
   wire walk_fault;
   wire [ADDR_W-1:0] walk_fault_addr;
   wire [LEN_W-1:0] walk_fault_bytes;
+  wire [PR_OUT_W-1:0] walk_fault_pr;
   wire [BEATS_W-1:0] next_beats;
   wire reserve;
   wire unreserve;
@@ -172,6 +189,7 @@ module lgz_dma_wr (
       .start_priv     (cmd_priv),
       .start_addr     (cmd_addr),
       .start_len      (cmd_len),
+      .start_block    (cmd_block),
       .stop           (stop),
       .next_beats     (next_beats),
       .reserve_ok     (uncommitted >= {{(HELD_W - BEATS_W) {1'b0}}, next_beats}),
@@ -181,6 +199,7 @@ module lgz_dma_wr (
       .lk_pasid       (lk_pasid),
       .lk_priv        (lk_priv),
       .lk_vpn         (lk_vpn),
+      .lk_force       (lk_force),
       .lk_grant       (lk_grant),
       .res_valid      (res_valid),
       .res_kind       (res_kind),
@@ -202,7 +221,13 @@ module lgz_dma_wr (
       .busy           (walk_busy),
       .fault          (walk_fault),
       .fault_addr     (walk_fault_addr),
-      .fault_bytes    (walk_fault_bytes)
+      .fault_bytes    (walk_fault_bytes),
+      .fault_pr       (walk_fault_pr),
+      .pr_req         (pr_req),
+      .pr_grant       (pr_grant),
+      .pr_rsp_valid   (pr_rsp_valid),
+      .pr_rsp_code    (pr_rsp_code),
+      .pr_wait        (pr_wait)
   );
 
   // Shift stream beats into memory beats
@@ -278,6 +303,7 @@ module lgz_dma_wr (
       unsent <= {HELD_W{1'b0}};
       done_valid <= 1'b0;
       done_status <= DMA_OK;
+      done_pr <= PR_OUT_NONE;
       sizing <= 3'b000;
     end else begin
       done_valid <= finish;
@@ -307,6 +333,7 @@ module lgz_dma_wr (
         else if (bus_error) done_status <= DMA_BUS_ERROR;
         else if (cancel_seen) done_status <= DMA_CANCELLED;
         else done_status <= DMA_OK;
+        done_pr <= walk_fault ? walk_fault_pr : PR_OUT_NONE;
       end
     end
   end

@@ -19,15 +19,17 @@ localparam XL_RETRY = 2'd2;
 localparam XL_FAULT = 2'd3;
 
 // Burst walker states
-localparam WALK_STATE_W = 3;
-localparam [WALK_STATE_W-1:0] W_IDLE = 3'd0;
-localparam [WALK_STATE_W-1:0] W_CALC = 3'd1;
-localparam [WALK_STATE_W-1:0] W_RESV = 3'd2;
-localparam [WALK_STATE_W-1:0] W_ASK = 3'd3;
-localparam [WALK_STATE_W-1:0] W_PEND = 3'd4;
-localparam [WALK_STATE_W-1:0] W_SLEEP = 3'd5;
-localparam [WALK_STATE_W-1:0] W_OUT = 3'd6;
-localparam [WALK_STATE_W-1:0] W_END = 3'd7;
+localparam WALK_STATE_W = 4;
+localparam [WALK_STATE_W-1:0] W_IDLE = 4'd0;
+localparam [WALK_STATE_W-1:0] W_CALC = 4'd1;
+localparam [WALK_STATE_W-1:0] W_RESV = 4'd2;
+localparam [WALK_STATE_W-1:0] W_ASK = 4'd3;
+localparam [WALK_STATE_W-1:0] W_PEND = 4'd4;
+localparam [WALK_STATE_W-1:0] W_SLEEP = 4'd5;
+localparam [WALK_STATE_W-1:0] W_OUT = 4'd6;
+localparam [WALK_STATE_W-1:0] W_END = 4'd7;
+localparam [WALK_STATE_W-1:0] W_ALLOC = 4'd8;
+localparam [WALK_STATE_W-1:0] W_PAGE = 4'd9;
 
 // DMA engine
 localparam CLIENT_W = 4;
