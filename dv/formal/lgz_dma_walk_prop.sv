@@ -8,6 +8,7 @@ module lgz_dma_walk_prop (
     input logic start_priv,
     input logic [63:0] start_addr,
     input logic [31:0] start_len,
+    input logic start_block,
     input logic stop,
     input logic reserve_ok,
     input logic lk_grant,
@@ -21,7 +22,10 @@ module lgz_dma_walk_prop (
     input logic wake_cpl_fault,
     input logic wake_inst_valid,
     input logic [2:0] wake_inst_slot,
-    input logic ch_ready
+    input logic ch_ready,
+    input logic pr_grant,
+    input logic pr_answer,
+    input logic [1:0] pr_rsp_code
 );
   `include "lgz_mem.vh"
 
@@ -43,8 +47,14 @@ module lgz_dma_walk_prop (
   logic fault;
   logic [63:0] fault_addr;
   logic [31:0] fault_bytes;
+  logic [1:0] fault_pr;
+  logic lk_force;
+  logic pr_req;
+  logic pr_rsp_valid;
+  logic pr_wait;
   logic started;
   logic [3:0] since;
+  logic page_wait;
   logic [9:0] block_end;
 
   lgz_dma_walk u_walk (
@@ -55,6 +65,7 @@ module lgz_dma_walk_prop (
       .start_priv     (start_priv),
       .start_addr     (start_addr),
       .start_len      (start_len),
+      .start_block    (start_block),
       .stop           (stop),
       .next_beats     (next_beats),
       .reserve_ok     (reserve_ok),
@@ -64,6 +75,7 @@ module lgz_dma_walk_prop (
       .lk_pasid       (lk_pasid),
       .lk_priv        (lk_priv),
       .lk_vpn         (lk_vpn),
+      .lk_force       (lk_force),
       .lk_grant       (lk_grant),
       .res_valid      (res_valid),
       .res_kind       (res_kind),
@@ -85,7 +97,13 @@ module lgz_dma_walk_prop (
       .busy           (busy),
       .fault          (fault),
       .fault_addr     (fault_addr),
-      .fault_bytes    (fault_bytes)
+      .fault_bytes    (fault_bytes),
+      .fault_pr       (fault_pr),
+      .pr_req         (pr_req),
+      .pr_grant       (pr_grant),
+      .pr_rsp_valid   (pr_rsp_valid),
+      .pr_rsp_code    (pr_rsp_code),
+      .pr_wait        (pr_wait)
   );
 
   // Start in reset
@@ -110,6 +128,20 @@ module lgz_dma_walk_prop (
     else if (granted) lookup_open <= 1'b1;
     else if (res_valid) lookup_open <= 1'b0;
   end
+
+  // Grant only a page request that is asked for, and answer each granted one
+  // once, a cycle or more later, as the page request unit does
+  logic page_open;
+
+  assign pr_rsp_valid = page_open && pr_answer;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) page_open <= 1'b0;
+    else if (pr_req && pr_grant) page_open <= 1'b1;
+    else if (pr_rsp_valid) page_open <= 1'b0;
+  end
+
+  always @(*) if (started && rst_n) assume (!pr_grant || pr_req);
 
   // A WAIT answer is never woken in its own cycle. The cache answers RETRY
   // instead when the slot is freed in that cycle.
@@ -159,7 +191,7 @@ module lgz_dma_walk_prop (
 
   // Count the cycles of a busy walk in which the walker holds no unanswered
   // request, since its start, its last burst, or an answer that makes it wait
-  // or ask again (WAIT, RETRY or a wake-up)
+  // or ask again (WAIT, RETRY, FAULT, a wake-up or a page response)
   logic waiting;
   logic restart;
 
@@ -167,8 +199,11 @@ module lgz_dma_walk_prop (
                    ((u_walk.state == W_ASK) && !lk_grant && !stop) ||
                    ((u_walk.state == W_PEND) && lookup_open && !res_valid) ||
                    ((u_walk.state == W_SLEEP) && sleep_open && !woken && !stop) ||
-                   ((u_walk.state == W_OUT) && !ch_ready);
-  assign restart = (res_valid && ((res_kind == XL_WAIT) || (res_kind == XL_RETRY))) || woken;
+                   ((u_walk.state == W_OUT) && !ch_ready) ||
+                   ((u_walk.state == W_ALLOC) && !pr_grant && !stop) ||
+                   ((u_walk.state == W_PAGE) && !pr_rsp_valid);
+  assign restart = (res_valid && ((res_kind == XL_WAIT) || (res_kind == XL_RETRY) ||
+                                   (res_kind == XL_FAULT))) || woken || pr_rsp_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) since <= '0;
@@ -197,6 +232,8 @@ module lgz_dma_walk_prop (
     offer_priv  <= ch_priv;
   end
 
+  assign page_wait = (u_walk.state == W_ALLOC) || (u_walk.state == W_PAGE);
+
   assign block_end = {1'b0, u_walk.next_addr[8:0]} + {1'b0, u_walk.chunk_bytes};
 
   always @(*) begin
@@ -214,23 +251,32 @@ module lgz_dma_walk_prop (
       assert (!offered || (ch_valid && (ch_addr == offer_addr) && (ch_len == offer_len) &&
                            (ch_entry == offer_entry) && (ch_pasid == offer_pasid) &&
                            (ch_priv == offer_priv)));
+      a_wait_no_count : assert (!page_wait || (!hit_open && !lookup_open && !ch_valid && !lk_req));
+      a_wait_flag : assert (!page_wait || pr_wait);
+      a_req_alloc : assert (!pr_req || (u_walk.state == W_ALLOC));
+      a_page_granted : assert ((u_walk.state != W_PAGE) || page_open);
+      a_no_block_wait : assert (u_walk.block || !page_wait);
     end
   end
 
   // Reach a walk of three bursts, and a burst after a wait for a slot
   logic [1:0] bursts;
   logic slept;
+  logic resumed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bursts <= '0;
       slept <= 1'b0;
+      resumed <= 1'b0;
     end else if (start && !busy) begin
       bursts <= '0;
       slept <= 1'b0;
+      resumed <= 1'b0;
     end else begin
       if (ch_valid && ch_ready && (bursts != 2'd3)) bursts <= bursts + 1'b1;
       if (woken) slept <= 1'b1;
+      if (pr_rsp_valid && (pr_rsp_code == 2'd0)) resumed <= 1'b1;
     end
   end
 
@@ -238,6 +284,8 @@ module lgz_dma_walk_prop (
     if (started && rst_n) begin
       c_three_bursts : cover (ch_valid && ch_ready && u_walk.chunk_last && (bursts == 2'd2));
       c_burst_after_wake : cover (ch_valid && ch_ready && slept && !offered);
+      c_burst_after_page : cover (ch_valid && ch_ready && resumed);
+      c_fault_after_page : cover (fault && (fault_pr == 2'd3));
     end
   end
 

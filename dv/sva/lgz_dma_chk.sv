@@ -53,7 +53,18 @@ module lgz_dma_chk #(
     input logic [51:0] inv_req_vpn_last,
     input logic inv_cpl_valid,
     input logic inv_cpl_ready,
-    input logic [7:0] slot_free
+    input logic [7:0] slot_free,
+    input logic preq_valid,
+    input logic preq_ready,
+    input logic [3:0] preq_tag,
+    input logic prsp_valid,
+    input logic prsp_ready,
+    input logic [3:0] prsp_tag,
+    input logic [3:0] cfg_pr_alloc,
+    input logic pr_load,
+    input logic pr_open,
+    input logic [6*DEC_NUM-1:0] pr_rsp_valid,
+    input logic live
 );
   `include "lgz_params.vh"
   `include "lgz_mem.vh"
@@ -98,7 +109,7 @@ module lgz_dma_chk #(
   endfunction
 
   // Walker state, sleep slot and burst entry of every stream
-  logic [2:0] walk_state[0:STREAMS-1];
+  logic [3:0] walk_state[0:STREAMS-1];
   logic [2:0] walk_slot[0:STREAMS-1];
   logic [5:0] rd_entry[0:READS-1];
   logic [5:0] wr_entry[0:WRITES-1];
@@ -360,6 +371,63 @@ module lgz_dma_chk #(
     end
   end
 
+  // Page requests: at most PR_ALLOC granted and unanswered, one request per
+  // tag until its response, and each response to exactly one stream
+  localparam int TAGS = 8 * DEC_NUM - 2 - 2 * (DEC_NUM - 1);
+  bit tag_sent[16];
+  int pr_sent;
+  int pr_granted;
+  int tag_wait[16];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (tag_sent[t]) tag_sent[t] = 0;
+      pr_sent = 0;
+      pr_granted = 0;
+    end else begin
+      if (pr_load) begin
+        if (pr_granted >= cfg_pr_alloc)
+          $error("page request granted with %0d granted and unanswered, PR_ALLOC %0d", pr_granted,
+                 cfg_pr_alloc);
+        pr_granted++;
+      end
+      if (preq_valid && preq_ready) begin
+        if (tag_sent[preq_tag]) $error("page request tag %0d reused before its response", preq_tag);
+        tag_sent[preq_tag] = 1;
+        pr_sent++;
+      end
+      if (prsp_valid && prsp_ready && tag_sent[prsp_tag]) begin
+        if (pr_rsp_valid != (1 << prsp_tag))
+          $error("page response tag %0d delivered to streams %b", prsp_tag, pr_rsp_valid);
+        tag_sent[prsp_tag] = 0;
+        pr_sent--;
+        pr_granted--;
+      end else if (pr_rsp_valid != '0) begin
+        $error("page response delivered to streams %b with no request of theirs out", pr_rsp_valid);
+      end
+      if (pr_sent > pr_granted) $error("%0d page requests sent, %0d granted", pr_sent, pr_granted);
+    end
+  end
+
+  a_pr_quiet_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !live |-> !preq_valid && !prsp_ready)
+  else $error("page request port active in the first cycle after reset");
+
+  // A stream waits for allocation at most one grant of every other stream
+  for (genvar s = 0; s < STREAMS - 1; s++) begin : g_alloc_wait
+    int open_cycles;
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) open_cycles <= 0;
+      else if (walk_state[s] != W_ALLOC) open_cycles <= 0;
+      else if (pr_open) open_cycles <= open_cycles + 1;
+    end
+
+    a_alloc_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) open_cycles < STREAMS - 1)
+    else $error("stream with ID %0d waited %0d open cycles for allocation", stream_id(s),
+                open_cycles);
+  end
+
 endmodule
 
 bind lgz_dma lgz_dma_chk #(
@@ -427,7 +495,18 @@ bind lgz_dma lgz_dma_chk #(
     .inv_req_vpn_last(inv_req_vpn_last),
     .inv_cpl_valid(inv_cpl_valid),
     .inv_cpl_ready(inv_cpl_ready),
-    .slot_free(u_atc.slot_free_vec)
+    .slot_free(u_atc.slot_free_vec),
+    .preq_valid(preq_valid),
+    .preq_ready(preq_ready),
+    .preq_tag(preq_tag),
+    .prsp_valid(prsp_valid),
+    .prsp_ready(prsp_ready),
+    .prsp_tag(prsp_tag),
+    .cfg_pr_alloc(cfg_pr_alloc),
+    .pr_load(u_page.load),
+    .pr_open(u_page.open),
+    .pr_rsp_valid(pr_rsp_valid),
+    .live(live)
 );
 
 // Stream checker of either direction
@@ -647,11 +726,15 @@ module lgz_dma_walk_chk (
     input logic [19:0] ch_pasid,
     input logic ch_priv,
     input logic busy,
-    input logic [2:0] state,
+    input logic [3:0] state,
     input logic [63:0] next_addr,
     input logic [9:0] chunk_bytes,
     input logic chunk_last,
-    input logic [31:0] remain
+    input logic [31:0] remain,
+    input logic pr_req,
+    input logic pr_grant,
+    input logic pr_rsp_valid,
+    input logic pr_wait
 );
   `include "lgz_mem.vh"
 
@@ -673,8 +756,11 @@ module lgz_dma_walk_chk (
                    ((state == W_ASK) && !lk_grant && !stop) ||
                    ((state == W_PEND) && lookup_open && !res_valid) ||
                    ((state == W_SLEEP) && sleep_open && !woken && !stop) ||
-                   ((state == W_OUT) && !ch_ready);
-  assign restart = (res_valid && ((res_kind == XL_WAIT) || (res_kind == XL_RETRY))) || woken;
+                   ((state == W_OUT) && !ch_ready) ||
+                   ((state == W_ALLOC) && !pr_grant && !stop) ||
+                   ((state == W_PAGE) && !pr_rsp_valid);
+  assign restart = (res_valid && ((res_kind == XL_WAIT) || (res_kind == XL_RETRY) ||
+                                   (res_kind == XL_FAULT))) || woken || pr_rsp_valid;
 
   // Follow the lookup, the slot wait, the reservation and the hit of the burst
   always @(posedge clk or negedge rst_n) begin
@@ -758,6 +844,45 @@ module lgz_dma_walk_chk (
   ))
   else $error("burst dropped or changed before it was taken");
 
+  // A stream in a page wait holds no translation and issues nothing; it
+  // resumes at the burst that faulted
+  logic [63:0] fault_addr_seen;
+  logic resumed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) resumed <= 1'b0;
+    else if (state == W_ALLOC || state == W_PAGE) resumed <= 1'b1;
+    else if ((ch_valid && ch_ready) || !busy) resumed <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (state == W_ALLOC || state == W_PAGE) fault_addr_seen <= next_addr;
+  end
+
+  a_wait_no_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state == W_ALLOC || state == W_PAGE) |-> !hit_open && !lookup_open)
+  else $error("stream holds a translation or a lookup while it waits for a page");
+
+  a_wait_no_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state == W_ALLOC || state == W_PAGE) |-> !ch_valid && !lk_req)
+  else $error("stream issues or looks up while it waits for a page");
+
+  a_resume_same :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ch_valid && resumed |-> next_addr == fault_addr_seen)
+  else $error("stream resumed at %h, its fault was at %h", next_addr, fault_addr_seen);
+
+  a_wait_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state == W_ALLOC || state == W_PAGE) |-> pr_wait)
+  else $error("pr_wait low while the stream waits for a page");
+
+  a_req_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) pr_req |-> state == W_ALLOC)
+  else $error("page request outside the wait for allocation");
+
 endmodule
 
 bind lgz_dma_walk lgz_dma_walk_chk u_walk_chk (
@@ -790,5 +915,9 @@ bind lgz_dma_walk lgz_dma_walk_chk u_walk_chk (
     .next_addr      (next_addr),
     .chunk_bytes    (chunk_bytes),
     .chunk_last     (chunk_last),
-    .remain         (remain)
+    .remain         (remain),
+    .pr_req         (pr_req),
+    .pr_grant       (pr_grant),
+    .pr_rsp_valid   (pr_rsp_valid),
+    .pr_wait        (pr_wait)
 );
