@@ -17,7 +17,10 @@ module lgz_mem_rd_client (
     input  logic [  1:0] done_status,
     input  logic [ 31:0] done_bytes,
     input  logic [ 63:0] done_addr,
-    output logic         cancel
+    output logic         cancel,
+    output logic         cmd_block,
+    input  logic         pr_wait,
+    input  logic [  1:0] done_pr
 );
   import lgz_bfm_pkg::*;
 
@@ -25,6 +28,7 @@ module lgz_mem_rd_client (
   int unsigned ready_percent = 100;
   int unsigned streams = 0;
   bit priv = 0;
+  bit block = 0;
   int unsigned mismatches = 0;
 
   bit busy;
@@ -37,6 +41,9 @@ module lgz_mem_rd_client (
   logic [1:0] status_seen;
   int unsigned bytes_seen;
   longint unsigned addr_seen;
+  logic [1:0] pr_seen;
+  bit waited;
+  longint wait_cycles;
 
   initial begin
     cmd_valid = 0;
@@ -44,6 +51,7 @@ module lgz_mem_rd_client (
     cmd_priv = 0;
     cmd_addr = '0;
     cmd_len = '0;
+    cmd_block = 0;
     rd_ready = 0;
     cancel = 0;
   end
@@ -98,6 +106,7 @@ module lgz_mem_rd_client (
         status_seen = done_status;
         bytes_seen  = done_bytes;
         addr_seen   = done_addr;
+      pr_seen     = done_pr;
       end
     end
   end
@@ -106,6 +115,19 @@ module lgz_mem_rd_client (
   always @(negedge clk) rd_ready <= $urandom_range(99, 0) < ready_percent;
 
   // Open a stream and wait for the handshake
+  // Note the page waits of the open stream
+  always @(posedge clk) begin
+    if (rst_n && pr_wait) begin
+      if (!busy) mismatch("pr_wait high with no stream open");
+      waited = 1;
+      wait_cycles++;
+    end
+  end
+
+  task automatic wait_pr_wait();
+    while (!pr_wait && !done_seen) @(posedge clk);
+  endtask
+
   task automatic open_stream(int unsigned pasid, longint unsigned addr, int unsigned len);
     @(negedge clk);
     busy = 1;
@@ -115,11 +137,14 @@ module lgz_mem_rd_client (
     beats_total = (len + 63) / 64;
     beats_seen = 0;
     done_seen = 0;
+    waited = 0;
+    wait_cycles = 0;
     cmd_valid = 1;
     cmd_pasid = pasid[19:0];
     cmd_priv = priv;
     cmd_addr = addr;
     cmd_len = len;
+    cmd_block = block;
     do @(posedge clk); while (!cmd_ready);
     @(negedge clk);
     cmd_valid = 0;
@@ -134,13 +159,20 @@ module lgz_mem_rd_client (
 
   // Read a stream and check its end
   task automatic read_stream(int unsigned pasid, longint unsigned addr, int unsigned len,
-                             logic [1:0] status = 2'd0, longint unsigned fault_addr = 0);
+                             logic [1:0] status = 2'd0, longint unsigned fault_addr = 0,
+                             logic [1:0] pr = 2'd0);
     open_stream(pasid, addr, len);
     wait_done();
-    check_end(status, fault_addr);
+    check_end(status, fault_addr, pr);
   endtask
 
-  task automatic check_end(logic [1:0] status, longint unsigned fault_addr);
+  task automatic check_end(logic [1:0] status, longint unsigned fault_addr, logic [1:0] pr = 2'd0);
+    if (pr_wait) mismatch("pr_wait still high after the stream ended");
+    if (pr_seen != pr) begin
+      mismatch($sformatf(
+               "stream va %h len %0d: done_pr expected %0d seen %0d", addr_now, len_now, pr, pr_seen
+               ));
+    end
     if (status_seen != status) begin
       mismatch($sformatf(
                "stream va %h len %0d: status expected %0d seen %0d",

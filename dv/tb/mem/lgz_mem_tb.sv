@@ -38,6 +38,19 @@ module lgz_mem_tb;
   logic xcpl_valid, xcpl_ready, xcpl_ok, xcpl_size2m, xcpl_read, xcpl_write;
   logic inv_req_valid, inv_req_ready, inv_req_all, inv_cpl_valid, inv_cpl_ready;
   logic [ITAG_W-1:0] inv_req_tag, inv_cpl_tag;
+  logic agent_xcpl_valid, agent_xcpl_ready, agent_xcpl_ok, agent_xcpl_size2m;
+  logic agent_xcpl_read, agent_xcpl_write;
+  logic [XTAG_W-1:0] agent_xcpl_tag;
+  logic [VPN_W-1:0] agent_xcpl_ppn;
+
+  // Page request streams and their registers
+  logic preq_valid, preq_ready, preq_priv, preq_write, prsp_valid, prsp_ready;
+  logic [PR_TAG_W-1:0] preq_tag, prsp_tag, prlog_tag;
+  logic [PASID_W-1:0] preq_pasid;
+  logic [VPN_W-1:0] preq_vpn;
+  logic [PR_CODE_W-1:0] prsp_code;
+  logic [PR_ALLOC_W-1:0] cfg_pr_alloc;
+  logic stat_pr_sent, stat_pr_failed, prlog_valid;
 
   // Client streams, pipeline p in [p*w +: w]
   wire [DEC_NUM-1:0] rin_cmd_valid, rin_cmd_ready, rin_cmd_priv;
@@ -50,6 +63,8 @@ module lgz_mem_tb;
   wire [DEC_NUM*DMA_STATUS_W-1:0] rin_done_status;
   wire [DEC_NUM*LEN_W-1:0] rin_done_bytes;
   wire [DEC_NUM*ADDR_W-1:0] rin_done_addr;
+  wire [DEC_NUM-1:0] rin_cmd_block, rin_pr_wait;
+  wire [DEC_NUM*PR_OUT_W-1:0] rin_done_pr;
 
   wire [DEC_NUM-1:0] hrd_cmd_valid, hrd_cmd_ready, hrd_cmd_priv;
   wire [DEC_NUM*PASID_W-1:0] hrd_cmd_pasid;
@@ -61,6 +76,8 @@ module lgz_mem_tb;
   wire [DEC_NUM*DMA_STATUS_W-1:0] hrd_done_status;
   wire [DEC_NUM*LEN_W-1:0] hrd_done_bytes;
   wire [DEC_NUM*ADDR_W-1:0] hrd_done_addr;
+  wire [DEC_NUM-1:0] hrd_cmd_block, hrd_pr_wait;
+  wire [DEC_NUM*PR_OUT_W-1:0] hrd_done_pr;
 
   wire [DEC_NUM-1:0] hwr_cmd_valid, hwr_cmd_ready, hwr_cmd_priv;
   wire [DEC_NUM*PASID_W-1:0] hwr_cmd_pasid;
@@ -72,6 +89,8 @@ module lgz_mem_tb;
   wire [DEC_NUM*DMA_STATUS_W-1:0] hwr_done_status;
   wire [DEC_NUM*LEN_W-1:0] hwr_done_bytes;
   wire [DEC_NUM*ADDR_W-1:0] hwr_done_addr;
+  wire [DEC_NUM-1:0] hwr_cmd_block, hwr_pr_wait;
+  wire [DEC_NUM*PR_OUT_W-1:0] hwr_done_pr;
 
   wire [DEC_NUM-1:0] owr_cmd_valid, owr_cmd_ready, owr_cmd_priv;
   wire [DEC_NUM*PASID_W-1:0] owr_cmd_pasid;
@@ -83,6 +102,8 @@ module lgz_mem_tb;
   wire [DEC_NUM*DMA_STATUS_W-1:0] owr_done_status;
   wire [DEC_NUM*LEN_W-1:0] owr_done_bytes;
   wire [DEC_NUM*ADDR_W-1:0] owr_done_addr;
+  wire [DEC_NUM-1:0] owr_cmd_block, owr_pr_wait;
+  wire [DEC_NUM*PR_OUT_W-1:0] owr_done_pr;
 
   // Shared client streams
   logic erd_cmd_valid, erd_cmd_ready, erd_cmd_priv;
@@ -95,6 +116,8 @@ module lgz_mem_tb;
   logic [DMA_STATUS_W-1:0] erd_done_status;
   logic [LEN_W-1:0] erd_done_bytes;
   logic [ADDR_W-1:0] erd_done_addr;
+  logic erd_cmd_block, erd_pr_wait;
+  logic [PR_OUT_W-1:0] erd_done_pr;
 
   logic ewr_cmd_valid, ewr_cmd_ready, ewr_cmd_priv;
   logic [PASID_W-1:0] ewr_cmd_pasid;
@@ -106,6 +129,8 @@ module lgz_mem_tb;
   logic [DMA_STATUS_W-1:0] ewr_done_status;
   logic [LEN_W-1:0] ewr_done_bytes;
   logic [ADDR_W-1:0] ewr_done_addr;
+  logic ewr_cmd_block, ewr_pr_wait;
+  logic [PR_OUT_W-1:0] ewr_done_pr;
 
   logic rec_cmd_valid, rec_cmd_ready, rec_cmd_priv;
   logic [PASID_W-1:0] rec_cmd_pasid;
@@ -117,6 +142,7 @@ module lgz_mem_tb;
   logic [DMA_STATUS_W-1:0] rec_done_status;
   logic [LEN_W-1:0] rec_done_bytes;
   logic [ADDR_W-1:0] rec_done_addr;
+  logic rec_cmd_block;
 
   lgz_dma #(
       .DEC_NUM(DEC_NUM)
@@ -193,6 +219,9 @@ module lgz_mem_tb;
       .rin_done_bytes(rin_done_bytes),
       .rin_done_addr(rin_done_addr),
       .rin_cancel(rin_cancel),
+      .rin_cmd_block(rin_cmd_block),
+      .rin_pr_wait(rin_pr_wait),
+      .rin_done_pr(rin_done_pr),
       .hrd_cmd_valid(hrd_cmd_valid),
       .hrd_cmd_ready(hrd_cmd_ready),
       .hrd_cmd_pasid(hrd_cmd_pasid),
@@ -208,6 +237,9 @@ module lgz_mem_tb;
       .hrd_done_bytes(hrd_done_bytes),
       .hrd_done_addr(hrd_done_addr),
       .hrd_cancel(hrd_cancel),
+      .hrd_cmd_block(hrd_cmd_block),
+      .hrd_pr_wait(hrd_pr_wait),
+      .hrd_done_pr(hrd_done_pr),
       .erd_cmd_valid(erd_cmd_valid),
       .erd_cmd_ready(erd_cmd_ready),
       .erd_cmd_pasid(erd_cmd_pasid),
@@ -223,6 +255,9 @@ module lgz_mem_tb;
       .erd_done_bytes(erd_done_bytes),
       .erd_done_addr(erd_done_addr),
       .erd_cancel(erd_cancel),
+      .erd_cmd_block(erd_cmd_block),
+      .erd_pr_wait(erd_pr_wait),
+      .erd_done_pr(erd_done_pr),
       .hwr_cmd_valid(hwr_cmd_valid),
       .hwr_cmd_ready(hwr_cmd_ready),
       .hwr_cmd_pasid(hwr_cmd_pasid),
@@ -237,6 +272,9 @@ module lgz_mem_tb;
       .hwr_done_bytes(hwr_done_bytes),
       .hwr_done_addr(hwr_done_addr),
       .hwr_cancel(hwr_cancel),
+      .hwr_cmd_block(hwr_cmd_block),
+      .hwr_pr_wait(hwr_pr_wait),
+      .hwr_done_pr(hwr_done_pr),
       .owr_cmd_valid(owr_cmd_valid),
       .owr_cmd_ready(owr_cmd_ready),
       .owr_cmd_pasid(owr_cmd_pasid),
@@ -251,6 +289,9 @@ module lgz_mem_tb;
       .owr_done_bytes(owr_done_bytes),
       .owr_done_addr(owr_done_addr),
       .owr_cancel(owr_cancel),
+      .owr_cmd_block(owr_cmd_block),
+      .owr_pr_wait(owr_pr_wait),
+      .owr_done_pr(owr_done_pr),
       .ewr_cmd_valid(ewr_cmd_valid),
       .ewr_cmd_ready(ewr_cmd_ready),
       .ewr_cmd_pasid(ewr_cmd_pasid),
@@ -265,6 +306,9 @@ module lgz_mem_tb;
       .ewr_done_bytes(ewr_done_bytes),
       .ewr_done_addr(ewr_done_addr),
       .ewr_cancel(ewr_cancel),
+      .ewr_cmd_block(ewr_cmd_block),
+      .ewr_pr_wait(ewr_pr_wait),
+      .ewr_done_pr(ewr_done_pr),
       .rec_cmd_valid(rec_cmd_valid),
       .rec_cmd_ready(rec_cmd_ready),
       .rec_cmd_pasid(rec_cmd_pasid),
@@ -278,7 +322,23 @@ module lgz_mem_tb;
       .rec_done_status(rec_done_status),
       .rec_done_bytes(rec_done_bytes),
       .rec_done_addr(rec_done_addr),
-      .rec_cancel(rec_cancel)
+      .rec_cancel(rec_cancel),
+      .preq_valid(preq_valid),
+      .preq_ready(preq_ready),
+      .preq_tag(preq_tag),
+      .preq_pasid(preq_pasid),
+      .preq_priv(preq_priv),
+      .preq_vpn(preq_vpn),
+      .preq_write(preq_write),
+      .prsp_valid(prsp_valid),
+      .prsp_ready(prsp_ready),
+      .prsp_tag(prsp_tag),
+      .prsp_code(prsp_code),
+      .cfg_pr_alloc(cfg_pr_alloc),
+      .stat_pr_sent(stat_pr_sent),
+      .stat_pr_failed(stat_pr_failed),
+      .prlog_valid(prlog_valid),
+      .prlog_tag(prlog_tag)
   );
 
   lgz_mem_bfm u_mem (
@@ -326,14 +386,14 @@ module lgz_mem_tb;
       .xreq_pasid(xreq_pasid),
       .xreq_priv(xreq_priv),
       .xreq_vpn(xreq_vpn),
-      .xcpl_valid(xcpl_valid),
-      .xcpl_ready(xcpl_ready),
-      .xcpl_tag(xcpl_tag),
-      .xcpl_ok(xcpl_ok),
-      .xcpl_ppn(xcpl_ppn),
-      .xcpl_size2m(xcpl_size2m),
-      .xcpl_read(xcpl_read),
-      .xcpl_write(xcpl_write),
+      .xcpl_valid(agent_xcpl_valid),
+      .xcpl_ready(agent_xcpl_ready),
+      .xcpl_tag(agent_xcpl_tag),
+      .xcpl_ok(agent_xcpl_ok),
+      .xcpl_ppn(agent_xcpl_ppn),
+      .xcpl_size2m(agent_xcpl_size2m),
+      .xcpl_read(agent_xcpl_read),
+      .xcpl_write(agent_xcpl_write),
       .inv_req_valid(inv_req_valid),
       .inv_req_ready(inv_req_ready),
       .inv_req_tag(inv_req_tag),
@@ -343,7 +403,59 @@ module lgz_mem_tb;
       .inv_req_vpn_last(inv_req_vpn_last),
       .inv_cpl_valid(inv_cpl_valid),
       .inv_cpl_ready(inv_cpl_ready),
-      .inv_cpl_tag(inv_cpl_tag)
+      .inv_cpl_tag(inv_cpl_tag),
+      .preq_valid(1'b0),
+      .preq_ready(),
+      .preq_tag(4'd0),
+      .preq_pasid(20'd0),
+      .preq_priv(1'b0),
+      .preq_vpn(52'd0),
+      .preq_write(1'b0),
+      .prsp_valid(),
+      .prsp_ready(1'b0),
+      .prsp_tag(),
+      .prsp_code()
+  );
+
+  lgz_mem_xcpl_hold u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .xreq_valid(xreq_valid),
+      .xreq_ready(xreq_ready),
+      .xreq_tag(xreq_tag),
+      .xreq_vpn(xreq_vpn),
+      .agent_valid(agent_xcpl_valid),
+      .agent_ready(agent_xcpl_ready),
+      .agent_tag(agent_xcpl_tag),
+      .agent_ok(agent_xcpl_ok),
+      .agent_ppn(agent_xcpl_ppn),
+      .agent_size2m(agent_xcpl_size2m),
+      .agent_read(agent_xcpl_read),
+      .agent_write(agent_xcpl_write),
+      .xcpl_valid(xcpl_valid),
+      .xcpl_ready(xcpl_ready),
+      .xcpl_tag(xcpl_tag),
+      .xcpl_ok(xcpl_ok),
+      .xcpl_ppn(xcpl_ppn),
+      .xcpl_size2m(xcpl_size2m),
+      .xcpl_read(xcpl_read),
+      .xcpl_write(xcpl_write)
+  );
+
+  lgz_mem_pr_agent u_pr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .preq_valid(preq_valid),
+      .preq_ready(preq_ready),
+      .preq_tag(preq_tag),
+      .preq_pasid(preq_pasid),
+      .preq_priv(preq_priv),
+      .preq_vpn(preq_vpn),
+      .preq_write(preq_write),
+      .prsp_valid(prsp_valid),
+      .prsp_ready(prsp_ready),
+      .prsp_tag(prsp_tag),
+      .prsp_code(prsp_code)
   );
 
   // Pipeline 0, pipeline 1, then the shared clients
@@ -364,7 +476,10 @@ module lgz_mem_tb;
       .done_status(rin_done_status[0*DMA_STATUS_W+:DMA_STATUS_W]),
       .done_bytes(rin_done_bytes[0*LEN_W+:LEN_W]),
       .done_addr(rin_done_addr[0*ADDR_W+:ADDR_W]),
-      .cancel(rin_cancel[0])
+      .cancel(rin_cancel[0]),
+      .cmd_block(rin_cmd_block[0]),
+      .pr_wait(rin_pr_wait[0]),
+      .done_pr(rin_done_pr[0*PR_OUT_W+:PR_OUT_W])
   );
 
   lgz_mem_rd_client u_hrd (
@@ -384,7 +499,10 @@ module lgz_mem_tb;
       .done_status(hrd_done_status[0*DMA_STATUS_W+:DMA_STATUS_W]),
       .done_bytes(hrd_done_bytes[0*LEN_W+:LEN_W]),
       .done_addr(hrd_done_addr[0*ADDR_W+:ADDR_W]),
-      .cancel(hrd_cancel[0])
+      .cancel(hrd_cancel[0]),
+      .cmd_block(hrd_cmd_block[0]),
+      .pr_wait(hrd_pr_wait[0]),
+      .done_pr(hrd_done_pr[0*PR_OUT_W+:PR_OUT_W])
   );
 
   lgz_mem_wr_client u_hwr (
@@ -403,7 +521,10 @@ module lgz_mem_tb;
       .done_status(hwr_done_status[0*DMA_STATUS_W+:DMA_STATUS_W]),
       .done_bytes(hwr_done_bytes[0*LEN_W+:LEN_W]),
       .done_addr(hwr_done_addr[0*ADDR_W+:ADDR_W]),
-      .cancel(hwr_cancel[0])
+      .cancel(hwr_cancel[0]),
+      .cmd_block(hwr_cmd_block[0]),
+      .pr_wait(hwr_pr_wait[0]),
+      .done_pr(hwr_done_pr[0*PR_OUT_W+:PR_OUT_W])
   );
 
   lgz_mem_wr_client u_owr (
@@ -422,7 +543,10 @@ module lgz_mem_tb;
       .done_status(owr_done_status[0*DMA_STATUS_W+:DMA_STATUS_W]),
       .done_bytes(owr_done_bytes[0*LEN_W+:LEN_W]),
       .done_addr(owr_done_addr[0*ADDR_W+:ADDR_W]),
-      .cancel(owr_cancel[0])
+      .cancel(owr_cancel[0]),
+      .cmd_block(owr_cmd_block[0]),
+      .pr_wait(owr_pr_wait[0]),
+      .done_pr(owr_done_pr[0*PR_OUT_W+:PR_OUT_W])
   );
 
   lgz_mem_rd_client u_rin1 (
@@ -442,7 +566,10 @@ module lgz_mem_tb;
       .done_status(rin_done_status[1*DMA_STATUS_W+:DMA_STATUS_W]),
       .done_bytes(rin_done_bytes[1*LEN_W+:LEN_W]),
       .done_addr(rin_done_addr[1*ADDR_W+:ADDR_W]),
-      .cancel(rin_cancel[1])
+      .cancel(rin_cancel[1]),
+      .cmd_block(rin_cmd_block[1]),
+      .pr_wait(rin_pr_wait[1]),
+      .done_pr(rin_done_pr[1*PR_OUT_W+:PR_OUT_W])
   );
 
   lgz_mem_rd_client u_hrd1 (
@@ -462,7 +589,10 @@ module lgz_mem_tb;
       .done_status(hrd_done_status[1*DMA_STATUS_W+:DMA_STATUS_W]),
       .done_bytes(hrd_done_bytes[1*LEN_W+:LEN_W]),
       .done_addr(hrd_done_addr[1*ADDR_W+:ADDR_W]),
-      .cancel(hrd_cancel[1])
+      .cancel(hrd_cancel[1]),
+      .cmd_block(hrd_cmd_block[1]),
+      .pr_wait(hrd_pr_wait[1]),
+      .done_pr(hrd_done_pr[1*PR_OUT_W+:PR_OUT_W])
   );
 
   lgz_mem_wr_client u_hwr1 (
@@ -481,7 +611,10 @@ module lgz_mem_tb;
       .done_status(hwr_done_status[1*DMA_STATUS_W+:DMA_STATUS_W]),
       .done_bytes(hwr_done_bytes[1*LEN_W+:LEN_W]),
       .done_addr(hwr_done_addr[1*ADDR_W+:ADDR_W]),
-      .cancel(hwr_cancel[1])
+      .cancel(hwr_cancel[1]),
+      .cmd_block(hwr_cmd_block[1]),
+      .pr_wait(hwr_pr_wait[1]),
+      .done_pr(hwr_done_pr[1*PR_OUT_W+:PR_OUT_W])
   );
 
   lgz_mem_wr_client u_owr1 (
@@ -500,7 +633,10 @@ module lgz_mem_tb;
       .done_status(owr_done_status[1*DMA_STATUS_W+:DMA_STATUS_W]),
       .done_bytes(owr_done_bytes[1*LEN_W+:LEN_W]),
       .done_addr(owr_done_addr[1*ADDR_W+:ADDR_W]),
-      .cancel(owr_cancel[1])
+      .cancel(owr_cancel[1]),
+      .cmd_block(owr_cmd_block[1]),
+      .pr_wait(owr_pr_wait[1]),
+      .done_pr(owr_done_pr[1*PR_OUT_W+:PR_OUT_W])
   );
 
   lgz_mem_rd_client u_erd (
@@ -520,7 +656,10 @@ module lgz_mem_tb;
       .done_status(erd_done_status),
       .done_bytes(erd_done_bytes),
       .done_addr(erd_done_addr),
-      .cancel(erd_cancel)
+      .cancel(erd_cancel),
+      .cmd_block(erd_cmd_block),
+      .pr_wait(erd_pr_wait),
+      .done_pr(erd_done_pr)
   );
 
   lgz_mem_wr_client u_ewr (
@@ -539,7 +678,10 @@ module lgz_mem_tb;
       .done_status(ewr_done_status),
       .done_bytes(ewr_done_bytes),
       .done_addr(ewr_done_addr),
-      .cancel(ewr_cancel)
+      .cancel(ewr_cancel),
+      .cmd_block(ewr_cmd_block),
+      .pr_wait(ewr_pr_wait),
+      .done_pr(ewr_done_pr)
   );
 
   lgz_mem_wr_client u_rec (
@@ -558,7 +700,10 @@ module lgz_mem_tb;
       .done_status(rec_done_status),
       .done_bytes(rec_done_bytes),
       .done_addr(rec_done_addr),
-      .cancel(rec_cancel)
+      .cancel(rec_cancel),
+      .cmd_block(rec_cmd_block),
+      .pr_wait(1'b0),
+      .done_pr(2'd0)
   );
 
   // Count the cache's rare cases as they happen
@@ -1309,7 +1454,8 @@ module lgz_mem_tb;
              ewr_wr_ready || rec_wr_ready || (|rin_done_valid) || (|hrd_done_valid) ||
              erd_done_valid || (|hwr_done_valid) || (|owr_done_valid) || ewr_done_valid ||
              rec_done_valid || m_arvalid || m_awvalid || m_wvalid ||
-             m_rready || m_bready || xreq_valid || xcpl_ready || inv_req_ready || inv_cpl_valid);
+             m_rready || m_bready || xreq_valid || xcpl_ready || inv_req_ready || inv_cpl_valid ||
+             preq_valid || prsp_ready || stat_pr_sent || stat_pr_failed || prlog_valid);
   endfunction
 
   task automatic quiet_clients();
@@ -1610,11 +1756,683 @@ module lgz_mem_tb;
     $display("pipes_fair: both pipelines done at cycle %0d", cycle);
   endtask
 
+  // Page request host
+  // The host answers each page request after a random latency, as the plan
+  // of its page says: a response code, whether it makes the page present
+  // with the access first, and whether it first invalidates a range of pages
+  // and waits for the completion, as an operating system does for a
+  // copy-on-write fault. A page without a plan is made present and answered
+  // SUCCESS.
+  typedef struct {
+    logic [1:0] code;
+    bit fix;
+    bit invalidate;
+    bit invalidate_all;
+    longint unsigned inv_first;
+    longint unsigned inv_last;
+  } pr_plan_t;
+
+  pr_plan_t pr_plans[page_key_t];
+  int unsigned pr_latency_min = 50;
+  int unsigned pr_latency_max = 400;
+  bit pr_hold_all;
+  int unsigned pr_answers;
+  int unsigned pr_inval_busy;
+  int unsigned stat_sent_seen;
+  int unsigned stat_failed_seen;
+  int unsigned prlog_seen;
+  logic [3:0] prlog_tags[$];
+
+  function automatic void plan_page(int unsigned pasid, longint unsigned vpn, logic [1:0] code,
+                                    bit fix = 1, bit invalidate = 0, bit invalidate_all = 0,
+                                    longint unsigned inv_first = 0, longint unsigned inv_last = 0);
+    pr_plan_t plan;
+    plan.code = code;
+    plan.fix = fix;
+    plan.invalidate = invalidate;
+    plan.invalidate_all = invalidate_all;
+    plan.inv_first = invalidate && !invalidate_all && inv_last == 0 ? vpn : inv_first;
+    plan.inv_last = invalidate && !invalidate_all && inv_last == 0 ? vpn : inv_last;
+    pr_plans[key(pasid, vpn)] = plan;
+  endfunction
+
+  // Make a page present with the access of a request
+  function automatic void make_present(int unsigned pasid, longint unsigned vpn, bit is_write);
+    denied_4k.delete(key(pasid, vpn));
+    if (pt_4k.exists(key(pasid, vpn))) begin
+      if (is_write) pt_4k[key(pasid, vpn)].write = 1;
+      else pt_4k[key(pasid, vpn)].read = 1;
+    end
+  endfunction
+
+  task automatic pr_answer(lgz_mem_pr_pkg::request_t request);
+    pr_plan_t plan;
+    logic [7:0] inv_tag;
+    plan = '{code: 2'd0, fix: 1, invalidate: 0, invalidate_all: 0, inv_first: 0, inv_last: 0};
+    if (pr_plans.exists(key(request.pasid, request.vpn))) plan = pr_plans[key(request.pasid, request.vpn)];
+    repeat ($urandom_range(pr_latency_max, pr_latency_min)) @(posedge clk);
+    while (pr_hold_all) @(posedge clk);
+    if (request.generation != u_pr.generation) return;
+    if (plan.invalidate) begin
+      foreach (outstanding[serial]) begin
+        if (outstanding[serial].pasid == request.pasid && outstanding[serial].is_write) begin
+          pr_inval_busy++;
+          break;
+        end
+      end
+      inv_tag = u_xlate.invalidate(request.pasid, plan.invalidate_all, plan.inv_first,
+                                   plan.inv_last);
+      u_xlate.wait_invalidation(inv_tag);
+      if (request.generation != u_pr.generation) return;
+    end
+    if (plan.code == 2'd0 && plan.fix) make_present(request.pasid, request.vpn, request.is_write);
+    @(negedge clk);
+    if (request.generation != u_pr.generation) return;
+    u_pr.respond(request.tag, plan.code);
+    pr_answers++;
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      while (u_pr.requests.size() != 0) begin
+        lgz_mem_pr_pkg::request_t request;
+        request = u_pr.requests.pop_front();
+        fork
+          pr_answer(request);
+        join_none
+      end
+    end
+  end
+
+  // Count the statistics pulses and the stray-response log
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (stat_pr_sent) stat_sent_seen++;
+      if (stat_pr_failed) stat_failed_seen++;
+      if (prlog_valid) begin
+        prlog_seen++;
+        prlog_tags.push_back(prlog_tag);
+      end
+    end
+  end
+
+  // Measure the time from a completion that shows a fault to its page
+  // request, and from SUCCESS to the translation request that follows
+  longint fault_cpl_cycle[page_key_t];
+  longint success_cycle[page_key_t];
+  logic [51:0] tag_vpn[16];
+  int unsigned tag_pasid[16];
+  longint fault_delay_max;
+  longint resume_delay_max;
+  int unsigned fault_delays;
+  int unsigned resume_delays;
+  bit preq_offered;
+  logic [51:0] cpl_vpn[8];
+  int unsigned cpl_pasid[8];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (xreq_valid && xreq_ready) begin
+        cpl_vpn[xreq_tag] = xreq_vpn;
+        cpl_pasid[xreq_tag] = xreq_pasid;
+      end
+      if (xcpl_valid && xcpl_ready && (!xcpl_ok || !xcpl_read || !xcpl_write)) begin
+        fault_cpl_cycle[key(cpl_pasid[xcpl_tag], cpl_vpn[xcpl_tag])] = cycle;
+      end
+      if (preq_valid && !preq_offered) begin
+        if (fault_cpl_cycle.exists(key(preq_pasid, preq_vpn))) begin
+          longint delay;
+          delay = cycle - fault_cpl_cycle[key(preq_pasid, preq_vpn)];
+          fault_cpl_cycle.delete(key(preq_pasid, preq_vpn));
+          fault_delays++;
+          if (delay > fault_delay_max) fault_delay_max = delay;
+        end
+      end
+      preq_offered = preq_valid && !preq_ready;
+      if (preq_valid && preq_ready) begin
+        tag_vpn[preq_tag] = preq_vpn;
+        tag_pasid[preq_tag] = preq_pasid;
+      end
+      if (prsp_valid && prsp_ready && prsp_code == 2'd0 && u_pr.tag_out[prsp_tag]) begin
+        success_cycle[key(tag_pasid[prsp_tag], tag_vpn[prsp_tag])] = cycle;
+      end
+      if (xreq_valid && success_cycle.exists(key(xreq_pasid, xreq_vpn))) begin
+        longint delay;
+        delay = cycle - success_cycle[key(xreq_pasid, xreq_vpn)];
+        success_cycle.delete(key(xreq_pasid, xreq_vpn));
+        resume_delays++;
+        if (delay > resume_delay_max) resume_delay_max = delay;
+      end
+    end else begin
+      fault_cpl_cycle.delete();
+      success_cycle.delete();
+      preq_offered = 0;
+    end
+  end
+
+  task automatic set_pr_alloc(int unsigned alloc);
+    @(negedge clk);
+    cfg_pr_alloc = alloc[PR_ALLOC_W-1:0];
+    u_pr.alloc = alloc;
+  endtask
+
+  task automatic all_block(bit block);
+    u_rin.block = block;
+    u_hrd.block = block;
+    u_hwr.block = block;
+    u_owr.block = block;
+    u_rin1.block = block;
+    u_hrd1.block = block;
+    u_hwr1.block = block;
+    u_owr1.block = block;
+    u_erd.block = block;
+    u_ewr.block = block;
+  endtask
+
+  // Check the page waits that a stream reported
+  function automatic void check_waited(string name, bit waited, bit expected);
+    check(waited == expected, $sformatf("%s: pr_wait %s", name,
+                                        expected ? "never high" : "high without a fault"));
+  endfunction
+
+  // One read and one write buffer per stream, each with one page absent
+  // (client c: 0 rin, 1 hrd, 2 hwr, 3 owr, then pipeline 1, 8 erd, 9 ewr)
+  longint unsigned pr_va[10];
+  int unsigned pr_len[10];
+  longint unsigned pr_page[10];
+  longint unsigned pr_fault_addr[10];
+
+  task automatic pr_buffers(int unsigned pages, int unsigned absent, bit read_only_write = 0);
+    for (int c = 0; c < 10; c++) begin
+      bit writes;
+      writes = c inside {2, 3, 6, 7, 9};
+      pr_len[c] = pages * 4096 - 300;
+      pr_va[c] = alloc_buffer(PASID_A, pr_len[c] + 200, 0, 1, 1, !(writes && read_only_write)) + 100;
+      fill(PASID_A, pr_va[c], pr_len[c]);
+      pr_page[c] = (pr_va[c] >> 12) + absent;
+      pr_fault_addr[c] = absent == 0 ? pr_va[c] : pr_page[c] << 12;
+      if (writes && read_only_write) begin
+        pr_page[c] = pr_va[c] >> 12;
+        pr_fault_addr[c] = pr_va[c];
+      end else begin
+        deny_4k(PASID_A, pr_page[c]);
+      end
+    end
+  endtask
+
+  // Run the ten streams on their buffers and check each end
+  task automatic pr_run_all(logic [1:0] status[10], logic [1:0] pr[10]);
+    longint unsigned fault[10];
+    for (int c = 0; c < 10; c++) fault[c] = pr_fault_addr[c];
+    fork
+      u_rin.read_stream(PASID_A, pr_va[0], pr_len[0], status[0], fault[0], pr[0]);
+      u_hrd.read_stream(PASID_A, pr_va[1], pr_len[1], status[1], fault[1], pr[1]);
+      u_hwr.write_stream(PASID_A, pr_va[2], pr_len[2], status[2], fault[2], pr[2]);
+      u_owr.write_stream(PASID_A, pr_va[3], pr_len[3], status[3], fault[3], pr[3]);
+      u_rin1.read_stream(PASID_A, pr_va[4], pr_len[4], status[4], fault[4], pr[4]);
+      u_hrd1.read_stream(PASID_A, pr_va[5], pr_len[5], status[5], fault[5], pr[5]);
+      u_hwr1.write_stream(PASID_A, pr_va[6], pr_len[6], status[6], fault[6], pr[6]);
+      u_owr1.write_stream(PASID_A, pr_va[7], pr_len[7], status[7], fault[7], pr[7]);
+      u_erd.read_stream(PASID_A, pr_va[8], pr_len[8], status[8], fault[8], pr[8]);
+      u_ewr.write_stream(PASID_A, pr_va[9], pr_len[9], status[9], fault[9], pr[9]);
+    join
+  endtask
+
+  function automatic void check_all_waited(bit expected);
+    check_waited("rin 0", u_rin.waited, expected);
+    check_waited("hrd 0", u_hrd.waited, expected);
+    check_waited("hwr 0", u_hwr.waited, expected);
+    check_waited("owr 0", u_owr.waited, expected);
+    check_waited("rin 1", u_rin1.waited, expected);
+    check_waited("hrd 1", u_hrd1.waited, expected);
+    check_waited("hwr 1", u_hwr1.waited, expected);
+    check_waited("owr 1", u_owr1.waited, expected);
+    check_waited("erd", u_erd.waited, expected);
+    check_waited("ewr", u_ewr.waited, expected);
+  endfunction
+
+  function automatic void check_requests(int unsigned prior[16], int unsigned expected);
+    logic [3:0] tags[10] = '{4'd0, 4'd1, 4'd2, 4'd3, 4'd8, 4'd9, 4'd10, 4'd11, 4'd4, 4'd5};
+    foreach (tags[i]) begin
+      check(u_pr.requests_by_tag[tags[i]] - prior[tags[i]] == expected, $sformatf(
+            "tag %0d sent %0d page requests, expected %0d", tags[i],
+            u_pr.requests_by_tag[tags[i]] - prior[tags[i]], expected));
+    end
+    check(u_pr.requests_by_tag[6] == 0 && u_pr.requests_by_tag[7] == 0,
+          "a page request with the record tag or tag 7");
+  endfunction
+
+  // Fault and SUCCESS on every stream, absent pages and copy-on-write
+  task automatic test_pr_success();
+    logic [1:0] ok[10] = '{default: 2'd0};
+    int unsigned prior[16];
+    longint unsigned rec_va;
+    set_pr_alloc(10);
+    all_block(1);
+
+    $display("pr_success: an absent page in mid-stream on all ten streams at once");
+    prior = u_pr.requests_by_tag;
+    pr_buffers(4, 2);
+    pr_run_all(ok, ok);
+    check_all_waited(1);
+    check_requests(prior, 1);
+
+    $display("pr_success: the first page absent");
+    prior = u_pr.requests_by_tag;
+    pr_buffers(2, 0);
+    pr_run_all(ok, ok);
+    check_requests(prior, 1);
+
+    $display("pr_success: writes to read-only buffers, upgraded after an invalidation");
+    prior = u_pr.requests_by_tag;
+    pr_buffers(3, 1, 1);
+    for (int c = 0; c < 10; c++) begin
+      if (c inside {2, 3, 6, 7, 9}) begin
+        for (longint unsigned page = pr_va[c] >> 12; page <= (pr_va[c] + pr_len[c] - 1) >> 12; page++)
+          plan_page(PASID_A, page, 2'd0, 1, 1);
+      end
+    end
+    pr_run_all(ok, ok);
+    check(u_xlate.invalidations_done >= 5, "no invalidation before the upgrades");
+
+    $display("pr_success: records never send a page request");
+    rec_va = alloc_buffer(PASID_A, 4096, 0, 1);
+    deny_4k(PASID_A, rec_va >> 12);
+    prior = u_pr.requests_by_tag;
+    u_rec.write_stream(PASID_A, rec_va + 64, 32, 2'd1, rec_va + 64);
+    check(u_pr.requests_seen == 0 || u_pr.requests_by_tag[6] == prior[6],
+          "the record stream sent a page request");
+    $display("pr_success: fault to request at most %0d cycles over %0d faults, SUCCESS to translation request at most %0d cycles over %0d",
+             fault_delay_max, fault_delays, resume_delay_max, resume_delays);
+  endtask
+
+  // INVALID and FAILURE end the stream with FAULT and the outcome
+  task automatic test_pr_fail();
+    logic [1:0] fault[10] = '{default: 2'd1};
+    logic [1:0] outcome[10];
+    set_pr_alloc(10);
+    all_block(1);
+    $display("pr_fail: INVALID on every stream");
+    pr_buffers(4, 2);
+    for (int c = 0; c < 10; c++) plan_page(PASID_A, pr_page[c], 2'd1);
+    outcome = '{default: 2'd1};
+    pr_run_all(fault, outcome);
+    check_all_waited(1);
+
+    $display("pr_fail: FAILURE and code 3 on every stream");
+    pr_buffers(3, 1);
+    for (int c = 0; c < 10; c++) plan_page(PASID_A, pr_page[c], c % 2 ? 2'd3 : 2'd2);
+    outcome = '{default: 2'd2};
+    pr_run_all(fault, outcome);
+
+    $display("pr_fail: SUCCESS that leaves the page denied");
+    pr_buffers(3, 2);
+    for (int c = 0; c < 10; c++) plan_page(PASID_A, pr_page[c], 2'd0, 0);
+    outcome = '{default: 2'd3};
+    pr_run_all(fault, outcome);
+
+    $display("pr_fail: SUCCESS that leaves a read-only page read-only");
+    pr_buffers(3, 1, 1);
+    for (int c = 0; c < 10; c++) begin
+      if (c inside {2, 3, 6, 7, 9}) begin
+        plan_page(PASID_A, pr_page[c], 2'd0, 0, 1);
+        outcome[c] = 2'd3;
+        fault[c] = 2'd1;
+      end else begin
+        outcome[c] = 2'd0;
+        fault[c] = 2'd0;
+        denied_4k.delete(key(PASID_A, pr_page[c]));
+      end
+    end
+    pr_run_all(fault, outcome);
+
+    $display("pr_fail: streams without cmd_block fault at once with no request");
+    all_block(0);
+    begin
+      int unsigned requests;
+      requests = u_pr.requests_seen;
+      pr_buffers(3, 1);
+      outcome = '{default: 2'd0};
+      fault = '{default: 2'd1};
+      pr_run_all(fault, outcome);
+      check(u_pr.requests_seen == requests, "a stream without cmd_block sent a page request");
+      check_all_waited(0);
+    end
+    check(stat_failed_seen == 20, $sformatf("%0d failed-request pulses, expected 20",
+                                            stat_failed_seen));
+  endtask
+
+  // One page request at a time for ten faulting streams, then a lowered PR_ALLOC
+  task automatic test_pr_alloc();
+    logic [1:0] ok[10] = '{default: 2'd0};
+    $display("pr_alloc: PR_ALLOC 1, ten streams fault at once");
+    set_pr_alloc(1);
+    all_block(1);
+    pr_latency_min = 20;
+    pr_latency_max = 200;
+    pr_buffers(3, 1);
+    pr_run_all(ok, ok);
+    check(u_pr.max_outstanding == 1, $sformatf("%0d page requests outstanding at most, expected 1",
+                                                 u_pr.max_outstanding));
+
+    $display("pr_alloc: PR_ALLOC 4 lowered to 1 with four requests outstanding");
+    set_pr_alloc(4);
+    pr_hold_all = 1;
+    pr_buffers(3, 1);
+    fork
+      pr_run_all(ok, ok);
+      begin
+        while (u_pr.outstanding < 4) @(posedge clk);
+        set_pr_alloc(1);
+        repeat (200) @(posedge clk);
+        check(u_pr.outstanding == 4, $sformatf("%0d requests outstanding while all are held",
+                                               u_pr.outstanding));
+        pr_hold_all = 0;
+      end
+    join
+    check(u_pr.max_outstanding == 4, $sformatf("%0d page requests outstanding at most, expected 4",
+                                                 u_pr.max_outstanding));
+  endtask
+
+  // Cancel while waiting for allocation and while the request is outstanding
+  task automatic test_pr_cancel();
+    longint unsigned va[4];
+    int unsigned prior[16];
+    int unsigned xreqs;
+    longint cancel_cycle;
+    set_pr_alloc(1);
+    all_block(1);
+    for (int c = 0; c < 4; c++) begin
+      va[c] = alloc_buffer(PASID_A, 3 * 4096, 0, 1) + 64;
+      fill(PASID_A, va[c], 3 * 4096 - 128);
+      deny_4k(PASID_A, (va[c] >> 12) + (c == 1 ? 0 : 1));
+    end
+    pr_hold_all = 1;
+    prior = u_pr.requests_by_tag;
+
+    $display("pr_cancel: a stream cancelled while it waits for allocation");
+    fork
+      u_rin.read_stream(PASID_A, va[0], 3 * 4096 - 128);
+      begin
+        while (u_pr.outstanding == 0) @(posedge clk);
+        u_hwr.open_stream(PASID_A, va[1], 3 * 4096 - 128);
+        fork
+          u_hwr.send_beats();
+        join_none
+        u_hwr.wait_pr_wait();
+        repeat (20) @(posedge clk);
+        check(u_pr.requests_by_tag[2] == prior[2], "a request sent past PR_ALLOC");
+        @(negedge clk);
+        u_hwr.stop_sending = 1;
+        u_hwr.cancel = 1;
+        cancel_cycle = cycle;
+        u_hwr.wait_done();
+        u_hwr.cancel = 0;
+        $display("pr_cancel: ended %0d cycles after the cancel", cycle - cancel_cycle);
+        // The walker ends at once; the stream then drops its 32 buffered beats,
+        // one per cycle
+        check(cycle - cancel_cycle < 40, $sformatf(
+              "the stream that waited for allocation ended %0d cycles after its cancel",
+              cycle - cancel_cycle));
+        check(u_hwr.status_seen == 2'd3 && u_hwr.pr_seen == 2'd0, $sformatf(
+              "the stream cancelled in its wait for allocation ended with %0d, pr %0d",
+              u_hwr.status_seen, u_hwr.pr_seen));
+        check(u_pr.requests_by_tag[2] == prior[2], "the cancelled stream sent a page request");
+
+        $display("pr_cancel: a stream cancelled while its request is outstanding");
+        pr_hold_all = 0;
+        while (u_pr.outstanding != 0) @(posedge clk);
+        pr_hold_all = 1;
+        u_owr.open_stream(PASID_A, va[2], 3 * 4096 - 128);
+        fork
+          u_owr.send_beats();
+        join_none
+        while (u_pr.requests_by_tag[3] == prior[3]) @(posedge clk);
+        @(negedge clk);
+        u_owr.stop_sending = 1;
+        u_owr.cancel = 1;
+        repeat (300) @(posedge clk);
+        check(!u_owr.done_seen, "a stream ended before the response to its page request");
+        xreqs = u_xlate.requests_seen;
+        pr_hold_all = 0;
+        u_owr.wait_done();
+        u_owr.cancel = 0;
+        check(u_owr.status_seen == 2'd3 && u_owr.pr_seen == 2'd0, $sformatf(
+              "the stream cancelled with its request outstanding ended with %0d, pr %0d",
+              u_owr.status_seen, u_owr.pr_seen));
+        repeat (100) @(posedge clk);
+        check(u_xlate.requests_seen == xreqs, "a translation request after a cancelled page wait");
+      end
+    join
+
+    $display("pr_cancel: INVALID to a cancelled read stream");
+    pr_hold_all = 1;
+    plan_page(PASID_A, (va[3] >> 12) + 1, 2'd1);
+    u_hrd.open_stream(PASID_A, va[3], 3 * 4096 - 128);
+    while (u_pr.requests_by_tag[1] == prior[1]) @(posedge clk);
+    @(negedge clk);
+    u_hrd.cancel = 1;
+    repeat (50) @(posedge clk);
+    pr_hold_all = 0;
+    u_hrd.wait_done();
+    u_hrd.cancel = 0;
+    check(u_hrd.status_seen == 2'd3 && u_hrd.pr_seen == 2'd0, $sformatf(
+          "the read stream cancelled with its request outstanding ended with %0d, pr %0d",
+          u_hrd.status_seen, u_hrd.pr_seen));
+
+    $display("pr_cancel: streams after the cancels");
+    for (int c = 0; c < 2; c++) begin
+      va[c] = alloc_buffer(PASID_A, 2 * 4096, 0, 1) + 64;
+      fill(PASID_A, va[c], 4096);
+      deny_4k(PASID_A, (va[c] >> 12) + 1);
+    end
+    fork
+      u_hwr.write_stream(PASID_A, va[0], 6000);
+      u_owr.write_stream(PASID_A, va[1], 6000);
+    join
+  endtask
+
+  // Responses whose tag has no outstanding request
+  task automatic test_pr_stray();
+    longint unsigned va;
+    logic [3:0] tags[$] = '{4'd9, 4'd6, 4'd15, 4'd0};
+    set_pr_alloc(4);
+    all_block(1);
+    $display("pr_stray: responses with no request at all");
+    foreach (tags[i]) begin
+      @(negedge clk);
+      u_pr.stray(tags[i], 2'(i));
+    end
+    repeat (20) @(posedge clk);
+    check(prlog_seen == 4, $sformatf("%0d stray responses logged, expected 4", prlog_seen));
+    foreach (tags[i]) begin
+      check(prlog_tags.size() > i && prlog_tags[i] == tags[i], $sformatf(
+            "stray response %0d logged with the wrong tag", i));
+    end
+    check(stat_failed_seen == 0, "a stray response counted as failed");
+
+    $display("pr_stray: a stray response beside an outstanding request");
+    va = alloc_buffer(PASID_A, 3 * 4096, 0, 1) + 64;
+    fill(PASID_A, va, 2 * 4096);
+    deny_4k(PASID_A, (va >> 12) + 1);
+    pr_hold_all = 1;
+    fork
+      u_owr.write_stream(PASID_A, va, 2 * 4096);
+      begin
+        while (u_pr.outstanding == 0) @(posedge clk);
+        @(negedge clk);
+        u_pr.stray(4'd2, 2'd1);
+        u_pr.stray(4'd11, 2'd0);
+        repeat (30) @(posedge clk);
+        check(u_owr.busy && !u_owr.done_seen, "a stray response ended a waiting stream");
+        check(prlog_seen == 6, $sformatf("%0d stray responses logged, expected 6", prlog_seen));
+        pr_hold_all = 0;
+      end
+    join
+    check(stat_failed_seen == 0, "a stray response counted as failed");
+  endtask
+
+  // Copy-on-write with the host's invalidation before the answer, while other
+  // bursts of the stream hold translations
+  task automatic test_pr_inval_cow();
+    longint unsigned va[2];
+    int unsigned len = 4 * 4096 - 256;
+    int unsigned invalidations;
+    set_pr_alloc(2);
+    all_block(1);
+    u_mem.write_latency_min = 400;
+    u_mem.write_latency_max = 600;
+    pr_latency_min = 10;
+    pr_latency_max = 30;
+    for (int c = 0; c < 2; c++) begin
+      va[c] = alloc_buffer(PASID_A, len + 256, 0, 1) + 128;
+
+      // Keep the last two pages read-only
+      pt_4k[key(PASID_A, (va[c] >> 12) + 2)].write = 0;
+      pt_4k[key(PASID_A, (va[c] >> 12) + 3)].write = 0;
+    end
+    plan_page(PASID_A, (va[0] >> 12) + 2, 2'd0, 1, 1, 0, va[0] >> 12, (va[0] >> 12) + 3);
+    plan_page(PASID_A, (va[0] >> 12) + 3, 2'd0, 1, 1, 0, va[0] >> 12, (va[0] >> 12) + 3);
+    plan_page(PASID_A, (va[1] >> 12) + 2, 2'd0, 1, 1, 1);
+    plan_page(PASID_A, (va[1] >> 12) + 3, 2'd0, 1, 1, 1);
+    invalidations = u_xlate.invalidations_done;
+    $display("pr_inval_cow: HARQ writes upgraded after a range and a whole-PASID invalidation");
+    fork
+      u_hwr.write_stream(PASID_A, va[0], len);
+      u_hwr1.write_stream(PASID_A, va[1], len);
+    join
+    check(u_xlate.invalidations_done == invalidations + 4, $sformatf(
+          "%0d invalidations completed, expected 4", u_xlate.invalidations_done - invalidations));
+    check(u_hwr.waited && u_hwr1.waited, "a HARQ write never waited for its page");
+    $display("pr_inval_cow: %0d of 4 invalidations started while writes of the PASID were outstanding",
+             pr_inval_busy);
+    check(pr_inval_busy >= 2, "no invalidation met the stream's outstanding writes");
+  endtask
+
+  // An older read-only answer in flight when SUCCESS arrives
+  task automatic test_pr_older_answer();
+    longint unsigned write_va;
+    longint unsigned read_va;
+    longint unsigned page;
+    int unsigned len = 2 * 4096 - 256;
+    set_pr_alloc(2);
+    all_block(1);
+    write_va = alloc_buffer(PASID_A, len + 256, 0, 1) + 128;
+    page = (write_va >> 12) + 1;
+    read_va = page << 12;
+    fill(PASID_A, read_va, 2048);
+    deny_4k(PASID_A, page);
+    pr_hold_all = 1;
+    $display("pr_older_answer: a HARQ write waits for its absent page");
+    fork
+      u_hwr.write_stream(PASID_A, write_va, len);
+      begin
+        while (u_pr.outstanding == 0) @(posedge clk);
+
+        // Map the page read-only and let a read on the other pipeline fetch it
+        $display("pr_older_answer: the host maps the page read-only, an input read fetches it");
+        denied_4k.delete(key(PASID_A, page));
+        pt_4k[key(PASID_A, page)].write = 0;
+        u_hold.catch_page(page);
+        fork
+          u_rin1.read_stream(PASID_A, read_va, 2048);
+        join_none
+        while (u_hold.caught !== 1'b1) @(posedge clk);
+
+        // Make the page writable without an invalidation and answer SUCCESS
+        $display("pr_older_answer: the page made writable and SUCCESS sent while the read-only answer is in flight");
+        pt_4k[key(PASID_A, page)].write = 1;
+        pr_hold_all = 0;
+        while (!success_cycle.exists(key(PASID_A, page)) && resume_delays == 0) @(posedge clk);
+        repeat (60) @(posedge clk);
+        u_hold.release_held();
+        wait fork;
+      end
+    join
+    check(u_hold.delivered == 1, "the read-only answer was never delivered");
+  endtask
+
+  // A reset with page requests outstanding, then faults on the same streams
+  task automatic test_pr_reset();
+    logic [1:0] ok[10] = '{default: 2'd0};
+    set_pr_alloc(10);
+    all_block(1);
+    pr_hold_all = 1;
+    pr_buffers(3, 1);
+    $display("pr_reset: ten page requests outstanding");
+    fork
+      begin
+        fork
+          pr_run_all(ok, ok);
+        join_none
+        while (u_pr.outstanding < 10) @(posedge clk);
+        repeat (20) @(posedge clk);
+        disable fork;
+      end
+    join
+    $display("pr_reset: reset asserted at cycle %0d", cycle);
+    @(negedge clk);
+    rst_n = 1'b0;
+    quiet_clients();
+    pr_hold_all = 0;
+    repeat (3) begin
+      @(posedge clk);
+      check(outputs_quiet(), "a ready or valid output is high in reset");
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    check(outputs_quiet(), "a ready or valid output is high in the first cycle after reset");
+    $display("pr_reset: the same streams fault again after the reset");
+    pr_buffers(3, 1);
+    pr_run_all(ok, ok);
+    check(u_pr.outstanding == 0, "page requests outstanding at the end");
+  endtask
+
+  // Both time budgets with every other stream busy
+  task automatic test_pr_budget();
+    longint unsigned va[11];
+    int unsigned bytes = 40000;
+    set_pr_alloc(10);
+    all_block(1);
+    pr_latency_min = 50;
+    pr_latency_max = 100;
+    $display("pr_budget: one absent page per stream, every stream busy");
+    for (int c = 0; c < 11; c++) begin
+      va[c] = alloc_buffer(PASID_A, bytes, 0, 0);
+      fill(PASID_A, va[c], bytes);
+      if (c != 6) deny_4k(PASID_A, (va[c] >> 12) + 3 + c % 4);
+    end
+    fork
+      u_rin.read_stream(PASID_A, va[0], bytes);
+      u_hrd.read_stream(PASID_A, va[1], bytes);
+      u_erd.read_stream(PASID_A, va[2], bytes);
+      u_hwr.write_stream(PASID_A, va[3], bytes);
+      u_owr.write_stream(PASID_A, va[4], bytes);
+      u_ewr.write_stream(PASID_A, va[5], bytes);
+      u_rec.write_stream(PASID_A, va[6], bytes);
+      u_rin1.read_stream(PASID_A, va[7], bytes);
+      u_hrd1.read_stream(PASID_A, va[8], bytes);
+      u_hwr1.write_stream(PASID_A, va[9], bytes);
+      u_owr1.write_stream(PASID_A, va[10], bytes);
+    join
+    $display("pr_budget: fault to page request at most %0d cycles over %0d faults", fault_delay_max,
+             fault_delays);
+    $display("pr_budget: SUCCESS to translation request at most %0d cycles over %0d", resume_delay_max,
+             resume_delays);
+    check(fault_delays == 10 && resume_delays == 10, "a fault or a resume was not measured");
+    check(fault_delay_max <= 16, "a page request came more than 16 cycles after its fault");
+    check(resume_delay_max <= 16, "a translation request came more than 16 cycles after SUCCESS");
+  endtask
+
   initial begin
     int unsigned errors;
     if (!$value$plusargs("test=%s", test_name)) test_name = "align";
     $display("test %s: start", test_name);
     reset_all();
+    cfg_pr_alloc = 4'd1;
+    u_pr.alloc = 1;
     u_rin.name = "rin 0";
     u_hrd.name = "hrd 0";
     u_hwr.name = "hwr 0";
@@ -1650,12 +2468,28 @@ module lgz_mem_tb;
       "pipes_interleave": test_pipes_interleave(10);
       "pipes_fair": test_pipes_fair();
       "perm_clients": test_perm_clients();
+      "pr_success": test_pr_success();
+      "pr_fail": test_pr_fail();
+      "pr_alloc": test_pr_alloc();
+      "pr_cancel": test_pr_cancel();
+      "pr_stray": test_pr_stray();
+      "pr_inval_cow": test_pr_inval_cow();
+      "pr_older_answer": test_pr_older_answer();
+      "pr_reset": test_pr_reset();
+      "pr_budget": test_pr_budget();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
     // Let the agents settle and sum up
     repeat (200) @(posedge clk);
     check(u_xlate.idle(), "the translation agent still has work");
+    check(u_pr.idle(), "page requests still outstanding");
+    check(stat_sent_seen == u_pr.requests_seen, $sformatf(
+          "%0d page requests sent, %0d counted", u_pr.requests_seen, stat_sent_seen));
+    check(stat_failed_seen == u_pr.failed_sent, $sformatf(
+          "%0d responses INVALID or FAILURE, %0d counted", u_pr.failed_sent, stat_failed_seen));
+    check(prlog_seen == u_pr.strays_sent, $sformatf(
+          "%0d stray responses, %0d logged", u_pr.strays_sent, prlog_seen));
     errors = failures + check_errors + u_rin.mismatches + u_hrd.mismatches + u_hwr.mismatches +
         u_owr.mismatches + u_rin1.mismatches + u_hrd1.mismatches + u_hwr1.mismatches +
         u_owr1.mismatches + u_erd.mismatches + u_ewr.mismatches + u_rec.mismatches;
@@ -1666,6 +2500,8 @@ module lgz_mem_tb;
             u_hrd1.streams + u_hwr1.streams + u_owr1.streams + u_erd.streams + u_ewr.streams +
             u_rec.streams,
         u_xlate.requests_seen, u_xlate.invalidations_done);
+    $display("test %s: %0d page requests, %0d answered, %0d stray responses", test_name,
+             u_pr.requests_seen, u_pr.responses_sent, u_pr.strays_sent);
     $display("test %s: most reads %0d, most writes %0d, %0d errors", test_name, u_mem.max_reads,
              u_mem.max_writes, errors);
     if (errors == 0) $display("TEST PASSED");

@@ -16,7 +16,10 @@ module lgz_mem_wr_client (
     input  logic [  1:0] done_status,
     input  logic [ 31:0] done_bytes,
     input  logic [ 63:0] done_addr,
-    output logic         cancel
+    output logic         cancel,
+    output logic         cmd_block,
+    input  logic         pr_wait,
+    input  logic [  1:0] done_pr
 );
   import lgz_bfm_pkg::*;
 
@@ -24,6 +27,7 @@ module lgz_mem_wr_client (
   int unsigned valid_percent = 100;
   int unsigned streams = 0;
   bit priv = 0;
+  bit block = 0;
   int unsigned mismatches = 0;
 
   bit busy;
@@ -38,6 +42,9 @@ module lgz_mem_wr_client (
   logic [1:0] status_seen;
   int unsigned bytes_seen;
   longint unsigned addr_seen;
+  logic [1:0] pr_seen;
+  bit waited;
+  longint wait_cycles;
   bit stop_sending;
 
   initial begin
@@ -46,6 +53,7 @@ module lgz_mem_wr_client (
     cmd_priv = 0;
     cmd_addr = '0;
     cmd_len = '0;
+    cmd_block = 0;
     wr_valid = 0;
     wr_data = '0;
     cancel = 0;
@@ -66,8 +74,22 @@ module lgz_mem_wr_client (
       status_seen = done_status;
       bytes_seen  = done_bytes;
       addr_seen   = done_addr;
+      pr_seen     = done_pr;
     end
   end
+
+  // Note the page waits of the open stream
+  always @(posedge clk) begin
+    if (rst_n && pr_wait) begin
+      if (!busy) mismatch("pr_wait high with no stream open");
+      waited = 1;
+      wait_cycles++;
+    end
+  end
+
+  task automatic wait_pr_wait();
+    while (!pr_wait && !done_seen) @(posedge clk);
+  endtask
 
   task automatic open_stream(int unsigned pasid, longint unsigned addr, int unsigned len);
     @(negedge clk);
@@ -78,6 +100,8 @@ module lgz_mem_wr_client (
     beats_total = (len + 63) / 64;
     beats_sent = 0;
     done_seen = 0;
+    waited = 0;
+    wait_cycles = 0;
     stop_sending = 0;
     data_now = new[len];
     foreach (data_now[i]) data_now[i] = byte'($urandom_range(255, 0));
@@ -86,6 +110,7 @@ module lgz_mem_wr_client (
     cmd_priv  = priv;
     cmd_addr  = addr;
     cmd_len   = len;
+    cmd_block = block;
     do @(posedge clk); while (!cmd_ready);
     @(negedge clk);
     cmd_valid = 0;
@@ -138,14 +163,21 @@ module lgz_mem_wr_client (
   endtask
 
   task automatic write_stream(int unsigned pasid, longint unsigned addr, int unsigned len,
-                              logic [1:0] status = 2'd0, longint unsigned fault_addr = 0);
+                              logic [1:0] status = 2'd0, longint unsigned fault_addr = 0,
+                              logic [1:0] pr = 2'd0);
     open_stream(pasid, addr, len);
     send_beats();
     wait_done();
-    check_end(status, fault_addr);
+    check_end(status, fault_addr, pr);
   endtask
 
-  task automatic check_end(logic [1:0] status, longint unsigned fault_addr);
+  task automatic check_end(logic [1:0] status, longint unsigned fault_addr, logic [1:0] pr = 2'd0);
+    if (pr_wait) mismatch("pr_wait still high after the stream ended");
+    if (pr_seen != pr) begin
+      mismatch($sformatf(
+               "stream va %h len %0d: done_pr expected %0d seen %0d", addr_now, len_now, pr, pr_seen
+               ));
+    end
     if (status_seen != status) begin
       mismatch($sformatf(
                "stream va %h len %0d: status expected %0d seen %0d",

@@ -11,4 +11,6 @@ dv/sva/lgz_atc_chk.sv
 dv/sva/lgz_dma_chk.sv
 dv/tb/mem/lgz_mem_rd_client.sv
 dv/tb/mem/lgz_mem_wr_client.sv
+dv/tb/mem/lgz_mem_pr_agent.sv
+dv/tb/mem/lgz_mem_xcpl_hold.sv
 dv/tb/mem/lgz_mem_tb.sv
