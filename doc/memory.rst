@@ -205,13 +205,17 @@ their handshake. During reset ``preq_valid`` and ``prsp_ready`` are low, and
 the unit forgets every outstanding request.
 
 The time from the answer that shows a fault to ``preq_valid`` is two cycles
-when allocation allows and no other stream waits, and at most one more cycle
-for every other waiting stream ahead in the round robin, so at most 11 cycles
-with two pipelines and ``preq_ready`` high. After SUCCESS, the forced lookup
-waits for at most one lookup of every other stream (10 cycles), and the
-request slot sends ``xreq_valid`` four cycles after the grant, so the
-translation request follows the response within 15 cycles when a slot is
-free.
+when allocation allows and no other stream waits, and one more cycle for
+every other waiting stream ahead in the round robin, so at most 11 cycles
+with two pipelines and ``preq_ready`` high. A completion that is granted
+without the access shows the fault only at the lookup after its install, so
+from that completion the time also includes the install and one lookup.
+After SUCCESS, the forced lookup waits for at most one lookup of every other
+stream (10 cycles), and the request slot raises ``xreq_valid`` four cycles
+after the grant, so the translation request follows the response within 15
+cycles when a slot is free. ``mem_pr_success`` measured at most 14 cycles
+from a completion to its page request, with ten streams faulting at once,
+and ``mem_pr_budget`` at most 2 and 6 cycles with every stream busy.
 
 Translation cache
 -----------------
@@ -327,6 +331,18 @@ cancel and random tests the 64 bytes on either side are compared with what was
 there before. The tests are listed in ``dv/tests/mem.tests`` and
 run with ``make test``.
 
+The testbench's page request agent takes every request, checks that its tag
+belongs to a stream and is not outstanding, that its access matches the
+stream and that no more than ``PR_ALLOC`` are outstanding, and answers as
+each test plans the page: with a response code, with or without making the
+page present, and optionally after invalidating a range and waiting for the
+completion. A reset drops every request without an answer. At the end of
+each test the statistics pulses and the stray-response log are compared
+with the agent's counts. ``lgz_dma_chk`` checks the page requests at the
+ports and the routing of each response, and ``lgz_dma_walk_chk`` checks
+that a waiting walker holds no translation or lookup, issues nothing and
+resumes at the burst that faulted.
+
 =====================  =========================================================
 test                   case
 =====================  =========================================================
@@ -359,6 +375,30 @@ mem_pipes_interleave   random streams on the eight pipeline clients at once,
 mem_pipes_fair         equal loads on both pipelines with the outstanding
                        limits reached: when one pipeline ends, the other has
                        moved at least 85% of its beats
+mem_pr_success         an absent page in mid-stream and on the first page of
+                       all ten streams at once, and copy-on-write upgrades of
+                       every write stream after an invalidation, each ending
+                       OK with one page request, and a record fault without
+                       one
+mem_pr_fail            INVALID, FAILURE, code 3, SUCCESS that leaves the page
+                       denied or read-only, and streams without
+                       ``cmd_block``, with status, ``done_pr``, bytes and
+                       address checked
+mem_pr_alloc           ``PR_ALLOC`` 1 with ten faulting streams, and 4 lowered
+                       to 1 with four requests outstanding
+mem_pr_cancel          cancel while waiting for allocation (no request, end
+                       at once) and while the request is outstanding (end
+                       after the response, no translation request)
+mem_pr_stray           responses with no request, beside an outstanding
+                       request, logged with their tags
+mem_pr_inval_cow       copy-on-write of HARQ writes whose host invalidates a
+                       range and a whole PASID before it answers, while the
+                       stream's earlier writes are outstanding
+mem_pr_older_answer    an older read-only answer for the page held in flight
+                       until after SUCCESS
+mem_pr_reset           a reset with ten page requests outstanding, then the
+                       same faults again
+mem_pr_budget          the fault and resume budgets with every stream busy
 =====================  =========================================================
 
 Each ``mem_cx_`` test checks that its race was reached at least once, by
