@@ -9,6 +9,9 @@ import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 RTL_MAP = ROOT / "rtl/include/lgz_regs.vh"
+# Include files whose plain numeric constants the header also mirrors
+RTL_EXTRA = [ROOT / "rtl/include/lgz_params.vh", ROOT / "rtl/include/lgz_desc.vh",
+             ROOT / "rtl/include/lgz_rec.vh"]
 HEADER = ROOT / "sw/include/lgz_fec_regs.h"
 WQ_NUM = 8
 DEC_NUM_MAX = 2
@@ -27,6 +30,8 @@ FIELDS = [
     ("LGZ_CAPS_DEC_LSB", "CAPS_DEC_LSB"),
     ("LGZ_CAPS_DEC_WIDTH", "CAPS_DEC_W"),
     ("LGZ_CAPS_ENCODER", "1 << CAPS_ENCODER"),
+    ("LGZ_CAPS_PR_LSB", "CAPS_PR_LSB"),
+    ("LGZ_CAPS_PR_WIDTH", "CAPS_PR_W"),
     ("LGZ_STATUS_INITIALIZED", "1 << STATUS_INITIALIZED"),
     ("LGZ_STATUS_CMD_BUSY", "1 << STATUS_CMD_BUSY"),
     ("LGZ_CMD_STATUS_BUSY", "1 << CMD_STATUS_BUSY"),
@@ -55,11 +60,28 @@ FIELDS = [
     ("LGZ_WQ_NUM", str(WQ_NUM)),
     ("LGZ_WQ_CFG_ENABLE", "1 << WQ_CFG_ENABLE"),
     ("LGZ_WQ_CFG_ENCODER", "1 << WQ_CFG_ENGINE"),
+    ("LGZ_WQ_CFG_PR_ENABLE", "1 << WQ_CFG_PR_ENABLE"),
     ("LGZ_WQ_CFG_WEIGHT_LSB", "WQ_CFG_WEIGHT_LSB"),
     ("LGZ_WQ_CFG_WEIGHT_WIDTH", "WQ_WEIGHT_W"),
     ("LGZ_WQ_LIMIT_WIDTH", "WQ_LIMIT_W"),
     ("LGZ_WQ_QUANTUM_WIDTH", "WQ_QUANTUM_W"),
     ("LGZ_WQ_DEPTH_WIDTH", "WQ_DEPTH_W"),
+    ("LGZ_PR_ALLOC_RESET", "PR_ALLOC_RESET"),
+    ("LGZ_PR_POOL_DEC_LSB", "PR_POOL_DEC_LSB"),
+    ("LGZ_PR_POOL_ENC_LSB", "PR_POOL_ENC_LSB"),
+    ("LGZ_PR_POOL_MAX", "PR_POOL_MAX"),
+    ("LGZ_PR_POOL_RESET", "PR_POOL_RESET"),
+    ("LGZ_PR_ALLOC_WIDTH", "PR_ALLOC_W"),
+    ("LGZ_PR_POOL_WIDTH", "PR_POOL_W"),
+    ("LGZ_LOG_PR_STRAY", "LOG_PR_STRAY"),
+    ("LGZ_D0_BLOCK_ON_FAULT", "1 << DESC_BLOCK_ON_FAULT"),
+    ("LGZ_R0_PR_LSB", "REC_PR_LSB"),
+    ("LGZ_R0_PR_WIDTH", "REC_PR_W"),
+    ("LGZ_CHECK_BLOCK_ON_FAULT", "FIELD_PR"),
+    ("LGZ_PR_NONE", "PR_OUT_NONE"),
+    ("LGZ_PR_INVALID", "PR_OUT_INVALID"),
+    ("LGZ_PR_FAILURE", "PR_OUT_FAILURE"),
+    ("LGZ_PR_DENIED", "PR_OUT_DENIED"),
     ("LGZ_ERRLOG_DEPTH", "ERRLOG_DEPTH"),
     ("LGZ_ERRLOG_COUNT_WIDTH", "ERRLOG_COUNT_W"),
     ("LGZ_ERRLOG_OVERFLOW", "1 << ERRLOG_OVERFLOW"),
@@ -79,13 +101,30 @@ def verilog_number(text):
     return int(text)
 
 
-def read_rtl_map():
+def read_constants(path, strict):
     values = {}
     pattern = re.compile(r"^\s*localparam\s+(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);")
-    for line in RTL_MAP.read_text().splitlines():
+    for line in path.read_text().splitlines():
         match = pattern.match(line)
-        if match:
+        if not match:
+            continue
+        try:
             values[match.group(1)] = verilog_number(match.group(2))
+        except ValueError:
+            # Derived constants of the other include files are not mirrored
+            if strict:
+                raise
+    return values
+
+
+def read_rtl_map():
+    return read_constants(RTL_MAP, True)
+
+
+def read_rtl_extra():
+    values = {}
+    for path in RTL_EXTRA:
+        values.update(read_constants(path, False))
     return values
 
 
@@ -108,11 +147,16 @@ def header_values(expressions):
 def main():
     rtl = read_rtl_map()
     print(f"regs: {len(rtl)} constants read from the RTL register map", flush=True)
+    extra = read_rtl_extra()
+    print(f"regs: {len(extra)} constants read from the descriptor, record and block constants", flush=True)
+    plain_offsets = {name: value for name, value in rtl.items() if name.startswith("REG_")}
+    for name, value in extra.items():
+        rtl.setdefault(name, value)
     pairs = []
 
     # Plain offsets
-    for name, value in rtl.items():
-        if name.startswith("REG_") and name not in INDEXED:
+    for name, value in plain_offsets.items():
+        if name not in INDEXED:
             pairs.append((f"LGZ_{name}", value, name))
 
     # Per work queue and per pipeline

@@ -16,6 +16,9 @@ module lgz_csr_chk #(
     input wire [31:0] prdata,
     input wire [DEC_NUM-1:0] stat_dec_start,
     input wire [DEC_NUM-1:0] stat_dec_busy,
+    input wire [3:0] cfg_pr_alloc,
+    input wire [3:0] cfg_pr_pool_dec,
+    input wire [3:0] cfg_pr_pool_enc,
     input wire ptab_req,
     input wire ptab_ack,
     input wire cmd_valid,
@@ -83,8 +86,57 @@ module lgz_csr_chk #(
 
   a_version :
   assert property (@(posedge clk) disable iff (!rst_n)
-    read_done && word_addr == 12'h00C |-> !pslverr && prdata == 32'h0001_0001)
+    read_done && word_addr == 12'h00C |-> !pslverr && prdata == 32'h0001_0002)
   else $error("VERSION reads %h", prdata);
+
+  // Page request capacity and limits
+  localparam int PR_CAPACITY = 4 * DEC_NUM + 2;
+  logic access_done;
+  logic alloc_bad;
+  logic pool_bad;
+  assign access_done = psel && penable && pready;
+  assign alloc_bad = pwdata[3:0] == 4'd0 || pwdata[3:0] > 4'(PR_CAPACITY);
+  assign pool_bad = pwdata[3:0] == 4'd0 || pwdata[3:0] > 4'd14 || pwdata[11:8] == 4'd0 ||
+                    pwdata[11:8] > 4'd14;
+
+  a_caps_pr_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_done && word_addr == 12'h004 |-> prdata[23:20] == 4'(PR_CAPACITY))
+  else $error("CAPS gives a page request capacity of %0d, expected %0d", prdata[23:20], PR_CAPACITY);
+
+  a_pr_alloc_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access_done && pwrite && word_addr == 12'h034 && alloc_bad |-> pslverr)
+  else $error("PR_ALLOC write of %0d accepted", pwdata[3:0]);
+
+  a_pr_pool_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access_done && pwrite && word_addr == 12'h038 && pool_bad |-> pslverr)
+  else $error("PR_POOL write of %h accepted", pwdata);
+
+  a_pr_alloc_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_pr_alloc != 4'd0 && cfg_pr_alloc <= 4'(PR_CAPACITY))
+  else $error("PR_ALLOC holds %0d", cfg_pr_alloc);
+
+  a_pr_pool_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_pr_pool_dec != 4'd0 && cfg_pr_pool_dec <= 4'd14 && cfg_pr_pool_enc != 4'd0 &&
+    cfg_pr_pool_enc <= 4'd14)
+  else $error("PR_POOL holds %0d and %0d", cfg_pr_pool_dec, cfg_pr_pool_enc);
+
+  // An accepted write takes effect at the end of its access
+  a_pr_alloc_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_done && word_addr == 12'h034 |=> cfg_pr_alloc == $past(pwdata[3:0]))
+  else $error("PR_ALLOC holds %0d after a write of %0d", cfg_pr_alloc, $past(pwdata[3:0]));
+
+  a_pr_pool_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_done && word_addr == 12'h038 |=>
+      cfg_pr_pool_dec == $past(pwdata[3:0]) && cfg_pr_pool_enc == $past(pwdata[11:8]))
+  else $error("PR_POOL holds %0d and %0d after a write of %h", cfg_pr_pool_dec, cfg_pr_pool_enc,
+              $past(pwdata));
 
   // Pipeline statistics: a write clears a counter, and the events of the
   // write's own cycle count from the new value
@@ -145,6 +197,7 @@ module lgz_csr_errlog_chk (
     input wire rst_n,
     input wire first_valid,
     input wire second_valid,
+    input wire third_valid,
     input wire pop,
     input wire [4:0] count,
     input wire overflow
@@ -155,33 +208,20 @@ module lgz_csr_errlog_chk (
   assert property (@(posedge clk) disable iff (!rst_n) count <= 16)
   else $error("error log holds %0d entries", count);
 
+  // Count the pushes and the pop of each cycle
+  int unsigned pushes;
+  int unsigned expected_count;
+  assign pushes = int'(first_valid) + int'(second_valid) + int'(third_valid);
+  assign expected_count = int'(count) + pushes - int'(pop && count != 0);
+
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(
-      count
-  ) + $past(
-      first_valid
-  ) + $past(
-      second_valid
-  ) - ($past(
-      pop
-  ) && $past(
-      count
-  ) != 0) || ($past(
-      count
-  ) + $past(
-      first_valid
-  ) + $past(
-      second_valid
-  ) - ($past(
-      pop
-  ) && $past(
-      count
-  ) != 0) > 16 && count == 16 && overflow))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    1'b1 |=> count == $past(expected_count) || ($past(expected_count) > 16 && count == 16 && overflow))
   else $error("error log count %0d does not follow pushes and pops", count);
 
   a_overflow_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   count == 16 && !pop && (first_valid || second_valid) |=> overflow)
+                   count == 16 && !pop && (first_valid || second_valid || third_valid) |=> overflow)
   else $error("push into a full log without the overflow mark");
 
 endmodule
@@ -202,6 +242,9 @@ bind lgz_csr lgz_csr_chk #(
     .prdata   (prdata),
     .stat_dec_start(stat_dec_start),
     .stat_dec_busy(stat_dec_busy),
+    .cfg_pr_alloc(cfg_pr_alloc),
+    .cfg_pr_pool_dec(cfg_pr_pool_dec),
+    .cfg_pr_pool_enc(cfg_pr_pool_enc),
     .ptab_req (ptab_req),
     .ptab_ack (ptab_ack),
     .cmd_valid(cmd_valid),
@@ -214,6 +257,7 @@ bind lgz_csr_errlog lgz_csr_errlog_chk u_lgz_csr_errlog_chk (
     .rst_n       (rst_n),
     .first_valid (first_valid),
     .second_valid(second_valid),
+    .third_valid (third_valid),
     .pop         (pop),
     .count       (count),
     .overflow    (overflow)

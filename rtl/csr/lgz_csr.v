@@ -19,6 +19,10 @@ module lgz_csr (
     cfg_wq_weight,
     cfg_wq_quantum,
     cfg_salt_period,
+    cfg_wq_pr_enable,
+    cfg_pr_alloc,
+    cfg_pr_pool_dec,
+    cfg_pr_pool_enc,
     ptab_req,
     ptab_write,
     ptab_row,
@@ -59,6 +63,10 @@ module lgz_csr (
     jlog_reason,
     jlog_wq,
     jlog_pasid,
+    stat_pr_sent,
+    stat_pr_failed,
+    prlog_valid,
+    prlog_tag,
     cmd_valid,
     cmd_op,
     cmd_is_wq,
@@ -76,11 +84,15 @@ module lgz_csr (
   parameter ENCODER = 0;
   parameter DEC_NUM = 2;
 
-  localparam STAT_NUM = 9;
+  localparam STAT_NUM = 11;
   localparam LOG_W = LOG_CODE_W + LOG_REASON_W + WQ_W + PASID_W;
   localparam POLL_W = 4;
   localparam QUIET_W = 2;
   localparam [1:0] DEC_LIMIT = DEC_NUM[1:0];
+
+  // Page request capacity: four streams per pipeline and two of the encoder
+  localparam [PR_ALLOC_W-1:0] PR_CAPACITY = 4 * DEC_NUM + 2;
+  localparam [PR_POOL_W-1:0] POOL_MAX = PR_POOL_MAX;
 
   input wire clk;
   input wire rst_n;
@@ -106,6 +118,10 @@ module lgz_csr (
   output wire [WQ_NUM*WQ_WEIGHT_W-1:0] cfg_wq_weight;
   output wire [WQ_NUM*WQ_QUANTUM_W-1:0] cfg_wq_quantum;
   output wire [SALT_PERIOD_W-1:0] cfg_salt_period;
+  output wire [WQ_NUM-1:0] cfg_wq_pr_enable;
+  output wire [PR_ALLOC_W-1:0] cfg_pr_alloc;
+  output wire [PR_POOL_W-1:0] cfg_pr_pool_dec;
+  output wire [PR_POOL_W-1:0] cfg_pr_pool_enc;
   output wire ptab_req;
   output wire ptab_write;
   output wire [HANDLE_W-1:0] ptab_row;
@@ -146,6 +162,10 @@ module lgz_csr (
   input wire [LOG_REASON_W-1:0] jlog_reason;
   input wire [WQ_W-1:0] jlog_wq;
   input wire [PASID_W-1:0] jlog_pasid;
+  input wire stat_pr_sent;
+  input wire stat_pr_failed;
+  input wire prlog_valid;
+  input wire [PR_TAG_W-1:0] prlog_tag;
   output reg cmd_valid;
   output reg [1:0] cmd_op;
   output reg cmd_is_wq;
@@ -166,6 +186,8 @@ module lgz_csr (
   localparam ST_FAULTS = 6;
   localparam ST_ABORTS = 7;
   localparam ST_HALF_ITERS = 8;
+  localparam ST_PR_SENT = 9;
+  localparam ST_PR_FAILED = 10;
 
   // Configuration
   reg [SALT_PERIOD_W-1:0] salt_period;
@@ -173,6 +195,10 @@ module lgz_csr (
   reg err_enable;
   reg [WQ_NUM-1:0] wq_enable;
   reg [WQ_NUM-1:0] wq_engine;
+  reg [WQ_NUM-1:0] wq_pr_enable;
+  reg [PR_ALLOC_W-1:0] pr_alloc;
+  reg [PR_POOL_W-1:0] pr_pool_dec;
+  reg [PR_POOL_W-1:0] pr_pool_enc;
   reg [WQ_WEIGHT_W-1:0] wq_weight[0:WQ_NUM-1];
   reg [WQ_LIMIT_W-1:0] wq_limit[0:WQ_NUM-1];
   reg [WQ_QUANTUM_W-1:0] wq_quantum[0:WQ_NUM-1];
@@ -212,6 +238,13 @@ module lgz_csr (
   reg [LOG_W-1:0] csr_plog_entry_s1;
   reg csr_jlog_valid_s1;
   reg [LOG_W-1:0] csr_jlog_entry_s1;
+
+  // Page request events, registered
+  reg csr_pr_sent_s1;
+  reg csr_pr_failed_s1;
+  reg csr_prlog_valid_s1;
+  reg [PR_TAG_W-1:0] csr_prlog_tag_s1;
+  wire [LOG_W-1:0] prlog_entry;
 
   // Statistics
   reg [31:0] stat[0:STAT_NUM-1];
@@ -260,6 +293,7 @@ module lgz_csr (
   reg mapped;
   reg read_only;
   reg write_ok;
+  reg value_ok;
   reg [31:0] read_data;
   wire write_err;
   wire write_go;
@@ -301,14 +335,33 @@ module lgz_csr (
         REG_ERRLOG_COUNT, REG_ERRLOG_HEAD, REG_ERRLOG_PASID: read_only = 1'b1;
         REG_CMD, REG_SALT_PERIOD, REG_ERR_VECTOR, REG_ERRLOG_POP: read_only = 1'b0;
         REG_PTAB_ROW, REG_PTAB_PASID, REG_PTAB_CTRL, REG_PTAB_QUOTA, REG_PTAB_CMD: read_only = 1'b0;
+        REG_PR_ALLOC, REG_PR_POOL: read_only = 1'b0;
         default: mapped = 1'b0;
       endcase
     end
   end
 
-  // Refuse unmapped, read-only, partial and busy-command writes
+  // Check the values of the page request limits
   always @(*) begin
-    write_ok = mapped && !read_only && (pstrb == 4'hF);
+    value_ok = 1'b1;
+    if (!in_wq_space && !in_stat_space && !in_dec_space) begin
+      case (offset)
+        REG_PR_ALLOC:
+        value_ok = (pwdata[PR_ALLOC_W-1:0] != {PR_ALLOC_W{1'b0}}) &&
+            (pwdata[PR_ALLOC_W-1:0] <= PR_CAPACITY);
+        REG_PR_POOL:
+        value_ok = (pwdata[PR_POOL_DEC_LSB+:PR_POOL_W] != {PR_POOL_W{1'b0}}) &&
+            (pwdata[PR_POOL_DEC_LSB+:PR_POOL_W] <= POOL_MAX) &&
+            (pwdata[PR_POOL_ENC_LSB+:PR_POOL_W] != {PR_POOL_W{1'b0}}) &&
+            (pwdata[PR_POOL_ENC_LSB+:PR_POOL_W] <= POOL_MAX);
+        default: value_ok = 1'b1;
+      endcase
+    end
+  end
+
+  // Refuse unmapped, read-only, partial, out-of-range and busy-command writes
+  always @(*) begin
+    write_ok = mapped && !read_only && (pstrb == 4'hF) && value_ok;
     if (!in_wq_space && !in_stat_space && !in_dec_space && (offset == REG_CMD) && run_busy) write_ok = 1'b0;
   end
 
@@ -356,6 +409,7 @@ module lgz_csr (
         REG_WQ_CFG: begin
           read_data[WQ_CFG_ENABLE] = wq_enable[wq_sel];
           read_data[WQ_CFG_ENGINE] = wq_engine[wq_sel];
+          read_data[WQ_CFG_PR_ENABLE] = wq_pr_enable[wq_sel];
           read_data[WQ_CFG_WEIGHT_LSB+:WQ_WEIGHT_W] = wq_weight[wq_sel];
         end
         REG_WQ_LIMIT: read_data[WQ_LIMIT_W-1:0] = wq_limit[wq_sel];
@@ -377,6 +431,7 @@ module lgz_csr (
           read_data[CAPS_WQ_LSB+:4] = WQ_NUM[3:0];
           read_data[CAPS_DEC_LSB+:CAPS_DEC_W] = DEC_NUM[CAPS_DEC_W-1:0];
           read_data[CAPS_ENCODER]   = (ENCODER != 0);
+          read_data[CAPS_PR_LSB+:CAPS_PR_W] = PR_CAPACITY;
         end
         REG_STATUS: begin
           read_data[STATUS_INITIALIZED] = init_done;
@@ -408,6 +463,11 @@ module lgz_csr (
           read_data[PTAB_COUNT_LSB+:PTAB_QUOTA_W] = stage_count;
         end
         REG_PTAB_CMD: read_data[PTAB_CMD_REFUSED] = stage_refused;
+        REG_PR_ALLOC: read_data[PR_ALLOC_W-1:0] = pr_alloc;
+        REG_PR_POOL: begin
+          read_data[PR_POOL_DEC_LSB+:PR_POOL_W] = pr_pool_dec;
+          read_data[PR_POOL_ENC_LSB+:PR_POOL_W] = pr_pool_enc;
+        end
         REG_ERRLOG_COUNT: begin
           read_data[ERRLOG_COUNT_W-1:0] = log_count;
           read_data[ERRLOG_OVERFLOW] = log_overflow;
@@ -431,6 +491,10 @@ module lgz_csr (
       err_enable  <= 1'b0;
       wq_enable   <= {WQ_NUM{1'b0}};
       wq_engine   <= {WQ_NUM{1'b0}};
+      wq_pr_enable <= {WQ_NUM{1'b0}};
+      pr_alloc <= PR_ALLOC_RESET[PR_ALLOC_W-1:0];
+      pr_pool_dec <= PR_POOL_RESET[PR_POOL_W-1:0];
+      pr_pool_enc <= PR_POOL_RESET[PR_POOL_W-1:0];
       for (q = 0; q < WQ_NUM; q = q + 1) begin
         wq_weight[q]  <= {WQ_WEIGHT_W{1'b0}};
         wq_limit[q]   <= {WQ_LIMIT_W{1'b0}};
@@ -442,6 +506,7 @@ module lgz_csr (
           REG_WQ_CFG: begin
             wq_enable[write_wq_sel] <= csr_wdata_s1[WQ_CFG_ENABLE];
             wq_engine[write_wq_sel] <= (ENCODER != 0) && csr_wdata_s1[WQ_CFG_ENGINE];
+            wq_pr_enable[write_wq_sel] <= csr_wdata_s1[WQ_CFG_PR_ENABLE];
             wq_weight[write_wq_sel] <= csr_wdata_s1[WQ_CFG_WEIGHT_LSB+:WQ_WEIGHT_W];
           end
           REG_WQ_LIMIT: wq_limit[write_wq_sel] <= csr_wdata_s1[WQ_LIMIT_W-1:0];
@@ -454,6 +519,11 @@ module lgz_csr (
           REG_ERR_VECTOR: begin
             err_vector <= csr_wdata_s1[ERR_VECTOR_LSB+:VECTOR_W];
             err_enable <= csr_wdata_s1[ERR_VECTOR_ENABLE];
+          end
+          REG_PR_ALLOC: pr_alloc <= csr_wdata_s1[PR_ALLOC_W-1:0];
+          REG_PR_POOL: begin
+            pr_pool_dec <= csr_wdata_s1[PR_POOL_DEC_LSB+:PR_POOL_W];
+            pr_pool_enc <= csr_wdata_s1[PR_POOL_ENC_LSB+:PR_POOL_W];
           end
           default: ;
         endcase
@@ -473,6 +543,10 @@ module lgz_csr (
   assign cfg_wq_enable = wq_enable;
   assign cfg_wq_engine = wq_engine;
   assign cfg_salt_period = salt_period;
+  assign cfg_wq_pr_enable = wq_pr_enable;
+  assign cfg_pr_alloc = pr_alloc;
+  assign cfg_pr_pool_dec = pr_pool_dec;
+  assign cfg_pr_pool_enc = pr_pool_enc;
   assign cfg_err_vector = err_vector;
   assign cfg_err_enable = err_enable;
 
@@ -613,6 +687,9 @@ module lgz_csr (
       csr_drop_s1 <= 1'b0;
       csr_plog_valid_s1 <= 1'b0;
       csr_jlog_valid_s1 <= 1'b0;
+      csr_pr_sent_s1 <= 1'b0;
+      csr_pr_failed_s1 <= 1'b0;
+      csr_prlog_valid_s1 <= 1'b0;
     end else begin
       csr_accept_s1 <= ev_accept;
       csr_retry_s1 <= ev_retry;
@@ -620,13 +697,22 @@ module lgz_csr (
       csr_drop_s1 <= ev_drop;
       csr_plog_valid_s1 <= plog_valid;
       csr_jlog_valid_s1 <= jlog_valid;
+      csr_pr_sent_s1 <= stat_pr_sent;
+      csr_pr_failed_s1 <= stat_pr_failed;
+      csr_prlog_valid_s1 <= prlog_valid;
     end
   end
 
   always @(posedge clk) begin
     csr_plog_entry_s1 <= {plog_code, plog_reason, plog_wq, plog_pasid};
     csr_jlog_entry_s1 <= {jlog_code, jlog_reason, jlog_wq, jlog_pasid};
+    csr_prlog_tag_s1 <= prlog_tag;
   end
+
+  // Log a stray page response by its tag, with WQ and PASID 0
+  assign prlog_entry = {
+    LOG_PR_STRAY, csr_prlog_tag_s1, {WQ_W{1'b0}}, {PASID_W{1'b0}}
+  };
 
   // Count events
   always @(*) begin
@@ -640,6 +726,8 @@ module lgz_csr (
     stat_step[ST_FAULTS][0] = ev_record && ((ev_status == ST_FAULT) || (ev_status == ST_BUS_ERROR));
     stat_step[ST_ABORTS][0] = ev_record && (ev_status == ST_ABORTED);
     if (ev_record) stat_step[ST_HALF_ITERS][HI_W-1:0] = ev_half_iters;
+    stat_step[ST_PR_SENT][0] = csr_pr_sent_s1;
+    stat_step[ST_PR_FAILED][0] = csr_pr_failed_s1;
   end
 
   // Clear on write, keeping the same cycle's events
@@ -682,6 +770,8 @@ module lgz_csr (
       .first_entry (csr_plog_entry_s1),
       .second_valid(csr_jlog_valid_s1),
       .second_entry(csr_jlog_entry_s1),
+      .third_valid (csr_prlog_valid_s1),
+      .third_entry (prlog_entry),
       .pop         (write_go && write_in_main_space && (write_offset == REG_ERRLOG_POP)),
       .count       (log_count),
       .overflow    (log_overflow),

@@ -18,6 +18,8 @@
 #define LGZ_REG_PTAB_CTRL 0x028u
 #define LGZ_REG_PTAB_QUOTA 0x02Cu
 #define LGZ_REG_PTAB_CMD 0x030u
+#define LGZ_REG_PR_ALLOC 0x034u
+#define LGZ_REG_PR_POOL 0x038u
 #define LGZ_REG_WQ_CFG(q) (0x100u + 16u * (q))
 #define LGZ_REG_WQ_LIMIT(q) (0x104u + 16u * (q))
 #define LGZ_REG_WQ_QUANTUM(q) (0x108u + 16u * (q))
@@ -31,6 +33,8 @@
 #define LGZ_REG_STAT_FAULT 0x218u
 #define LGZ_REG_STAT_ABORTED 0x21Cu
 #define LGZ_REG_STAT_HALF_ITERS 0x220u
+#define LGZ_REG_STAT_PR_SENT 0x224u
+#define LGZ_REG_STAT_PR_FAILED 0x228u
 #define LGZ_REG_STAT_DEC_JOBS(p) (0x240u + 8u * (p))
 #define LGZ_REG_STAT_DEC_BUSY(p) (0x244u + 8u * (p))
 #define LGZ_REG_ERRLOG_COUNT 0x300u
@@ -45,13 +49,15 @@
 /* Identification */
 #define LGZ_ID_VALUE 0x4C475A01u
 #define LGZ_VERSION_MAJOR 1u
-#define LGZ_VERSION_MINOR 1u
+#define LGZ_VERSION_MINOR 2u
 #define LGZ_VERSION_VALUE ((LGZ_VERSION_MAJOR << 16) | LGZ_VERSION_MINOR)
 #define LGZ_CAPS_WQ_LSB 0
 #define LGZ_CAPS_WQ_WIDTH 4
 #define LGZ_CAPS_DEC_LSB 8
 #define LGZ_CAPS_DEC_WIDTH 4
 #define LGZ_CAPS_ENCODER (1u << 16)
+#define LGZ_CAPS_PR_LSB 20
+#define LGZ_CAPS_PR_WIDTH 4
 
 /* STATUS and CMD_STATUS */
 #define LGZ_STATUS_INITIALIZED (1u << 0)
@@ -102,12 +108,24 @@
 #define LGZ_WQ_NUM 8
 #define LGZ_WQ_CFG_ENABLE (1u << 0)
 #define LGZ_WQ_CFG_ENCODER (1u << 1)
+#define LGZ_WQ_CFG_PR_ENABLE (1u << 2)
 #define LGZ_WQ_CFG_WEIGHT_LSB 8
 #define LGZ_WQ_CFG_WEIGHT_WIDTH 8
 #define LGZ_WQ_LIMIT_WIDTH 10
 #define LGZ_WQ_QUANTUM_WIDTH 24
 #define LGZ_WQ_DEPTH_WIDTH 10
 #define LGZ_PORTAL_OFFSET(q) (0x1000u * (q))
+
+/* Page request limits */
+#define LGZ_PR_ALLOC_WIDTH 4
+#define LGZ_PR_ALLOC_RESET 1u
+#define LGZ_PR_POOL_DEC_LSB 0
+#define LGZ_PR_POOL_ENC_LSB 8
+#define LGZ_PR_POOL_WIDTH 4
+#define LGZ_PR_POOL_MAX 14u
+#define LGZ_PR_POOL_RESET 7u
+#define LGZ_PR_POOL(dec, enc) \
+  (LGZ_PUT(dec, LGZ_PR_POOL_DEC_LSB, LGZ_PR_POOL_WIDTH) | LGZ_PUT(enc, LGZ_PR_POOL_ENC_LSB, LGZ_PR_POOL_WIDTH))
 
 /* Error log */
 #define LGZ_ERRLOG_DEPTH 16
@@ -124,6 +142,7 @@
 #define LGZ_LOG_PORTAL_DROP 2u
 #define LGZ_LOG_REC_FAULT 3u
 #define LGZ_LOG_REC_BUS_ERROR 4u
+#define LGZ_LOG_PR_STRAY 5u
 
 /* Portal reasons in the error log */
 #define LGZ_REASON_MALFORMED 1u
@@ -151,6 +170,7 @@
 #define LGZ_D0_HARQ_IN (1u << 10)
 #define LGZ_D0_HARQ_OUT (1u << 11)
 #define LGZ_D0_IRQ (1u << 12)
+#define LGZ_D0_BLOCK_ON_FAULT (1u << 13)
 #define LGZ_D0_STOP_LSB 16
 #define LGZ_D0_STOP_WIDTH 2
 #define LGZ_STOP_NONE 0u
@@ -194,7 +214,7 @@
 #define LGZ_D_REC_ADDR 14
 
 /* Reserved bits of words 0 to 7 */
-#define LGZ_D0_RSVD 0xF080E000u
+#define LGZ_D0_RSVD 0xF080C000u
 #define LGZ_D1_RSVD 0xE0C0E000u
 #define LGZ_D2_RSVD 0xE000E000u
 #define LGZ_D3_RSVD 0x80FE0000u
@@ -214,6 +234,8 @@
 #define LGZ_R0_TB_CRC_PASS (1u << 17)
 #define LGZ_R0_STOP_FAIL (1u << 18)
 #define LGZ_R0_QPP_CONFLICT (1u << 19)
+#define LGZ_R0_PR_LSB 20
+#define LGZ_R0_PR_WIDTH 2
 #define LGZ_R0_HALF_ITERS_LSB 24
 #define LGZ_R0_HALF_ITERS_WIDTH 5
 #define LGZ_R0_DONE (1u << 31)
@@ -247,6 +269,13 @@
 #define LGZ_CHECK_STOP 11u
 #define LGZ_CHECK_TB_CTX 12u
 #define LGZ_CHECK_QPP 13u
+#define LGZ_CHECK_BLOCK_ON_FAULT 14u
+
+/* Page request outcome of a FAULT record */
+#define LGZ_PR_NONE 0u
+#define LGZ_PR_INVALID 1u
+#define LGZ_PR_FAILURE 2u
+#define LGZ_PR_DENIED 3u
 
 /* Stream of a FAULT or BUS_ERROR record */
 #define LGZ_STREAM_INPUT 1u
