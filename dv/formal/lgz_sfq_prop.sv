@@ -85,7 +85,10 @@ module lgz_sfq_prop #(
       .cfg_wq_engine  (cfg_wq_engine),
       .cfg_wq_weight  (cfg_wq_weight),
       .cfg_wq_quantum (cfg_wq_quantum),
-      .cfg_salt_period(cfg_salt_period)
+      .cfg_salt_period(cfg_salt_period),
+      .cfg_wq_pr_enable('0),
+      .dec_pr_full    (1'b0),
+      .enc_pr_full    (1'b0)
   );
 
   logic started;

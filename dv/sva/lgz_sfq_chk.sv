@@ -26,7 +26,13 @@ module lgz_sfq_chk (
     input wire [511:0] enc_disp_desc,
     input wire [7:0] enc_disp_handle,
     input wire [19:0] enc_disp_pasid,
-    input wire [2:0] enc_disp_wq
+    input wire [2:0] enc_disp_wq,
+    input wire [7:0] cfg_wq_pr_enable,
+    input wire dec_pr_full,
+    input wire enc_pr_full,
+    input wire pick_valid,
+    input wire pick_engine,
+    input wire [2:0] pick_wq
 );
 
   // Shadow of queued slots and per-flow sequence numbers
@@ -129,6 +135,20 @@ module lgz_sfq_chk (
   ))
   else $error("encoder dispatch changed before it was taken");
 
+  // Choose no page request work queue of an engine whose pool is full or that
+  // still holds a page request job the job unit has not taken
+  a_dec_pool_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid && !pick_engine && cfg_wq_pr_enable[pick_wq] |->
+      !dec_pr_full && !(dec_disp_valid && cfg_wq_pr_enable[dec_disp_wq]))
+  else $error("decoder work queue %0d chosen with its page request pool closed", $sampled(pick_wq));
+
+  a_enc_pool_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid && pick_engine && cfg_wq_pr_enable[pick_wq] |->
+      !enc_pr_full && !(enc_disp_valid && cfg_wq_pr_enable[enc_disp_wq]))
+  else $error("encoder work queue %0d chosen with its page request pool closed", $sampled(pick_wq));
+
 endmodule
 
 bind lgz_sfq lgz_sfq_chk u_sfq_chk (
@@ -157,7 +177,13 @@ bind lgz_sfq lgz_sfq_chk u_sfq_chk (
     .enc_disp_desc  (enc_disp_desc),
     .enc_disp_handle(enc_disp_handle),
     .enc_disp_pasid (enc_disp_pasid),
-    .enc_disp_wq    (enc_disp_wq)
+    .enc_disp_wq    (enc_disp_wq),
+    .cfg_wq_pr_enable(cfg_wq_pr_enable),
+    .dec_pr_full    (dec_pr_full),
+    .enc_pr_full    (enc_pr_full),
+    .pick_valid     ((state == S_IDLE) && (can_dec || can_enc)),
+    .pick_engine    (pick_engine),
+    .pick_wq        (pick_wq)
 );
 
 // Free list checker

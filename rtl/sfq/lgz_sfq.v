@@ -30,7 +30,10 @@ module lgz_sfq (
     cfg_wq_engine,
     cfg_wq_weight,
     cfg_wq_quantum,
-    cfg_salt_period
+    cfg_salt_period,
+    cfg_wq_pr_enable,
+    dec_pr_full,
+    enc_pr_full
 );
   `include "lgz_params.vh"
   `include "lgz_sfq.vh"
@@ -68,6 +71,9 @@ module lgz_sfq (
   input wire [WQ_NUM*WEIGHT_W-1:0] cfg_wq_weight;
   input wire [WQ_NUM*QUANTUM_W-1:0] cfg_wq_quantum;
   input wire [PERIOD_W-1:0] cfg_salt_period;
+  input wire [WQ_NUM-1:0] cfg_wq_pr_enable;
+  input wire dec_pr_full;
+  input wire enc_pr_full;
 
   // Buckets of all work queues
   localparam BUCKET_W = $clog2(BUCKET_NUM);
@@ -209,6 +215,12 @@ module lgz_sfq (
 
   // Dispatch selection
   wire [WQ_NUM-1:0] wq_busy;
+  reg sfq_dec_pr_taken_s1;
+  reg sfq_enc_pr_taken_s1;
+  wire dec_pr_block;
+  wire enc_pr_block;
+  wire [WQ_NUM-1:0] wq_ready_dec;
+  wire [WQ_NUM-1:0] wq_ready_enc;
   wire [WQ_NUM-1:0] eligible_dec;
   wire [WQ_NUM-1:0] eligible_enc;
   wire can_dec;
@@ -570,9 +582,32 @@ module lgz_sfq (
     end
   endgenerate
 
+  // Note each page request job that the job unit takes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfq_dec_pr_taken_s1 <= 1'b0;
+      sfq_enc_pr_taken_s1 <= 1'b0;
+    end else begin
+      sfq_dec_pr_taken_s1 <= dec_disp_valid && dec_disp_ready && cfg_wq_pr_enable[dec_disp_wq];
+      sfq_enc_pr_taken_s1 <= enc_disp_valid && enc_disp_ready && cfg_wq_pr_enable[enc_disp_wq];
+    end
+  end
+
+  // Hold back page request work queues while their engine's pool is full
+  // A descriptor in the output register is not yet in the job unit's count,
+  // so it blocks the pool as well, and so does one taken in the cycle before,
+  // which keeps the count within the pool even if the full flag comes from a
+  // register.
+  assign dec_pr_block = dec_pr_full || sfq_dec_pr_taken_s1 ||
+                        (dec_disp_valid && cfg_wq_pr_enable[dec_disp_wq]);
+  assign enc_pr_block = enc_pr_full || sfq_enc_pr_taken_s1 ||
+                        (enc_disp_valid && cfg_wq_pr_enable[enc_disp_wq]);
+  assign wq_ready_dec = ~(cfg_wq_pr_enable & {WQ_NUM{dec_pr_block}});
+  assign wq_ready_enc = ~(cfg_wq_pr_enable & {WQ_NUM{enc_pr_block}});
+
   // Choose an engine with a free output and a waiting work queue
-  assign eligible_dec = wq_busy & ~cfg_wq_engine;
-  assign eligible_enc = wq_busy & cfg_wq_engine;
+  assign eligible_dec = wq_busy & ~cfg_wq_engine & wq_ready_dec;
+  assign eligible_enc = wq_busy & cfg_wq_engine & wq_ready_enc;
   assign can_dec = (|eligible_dec) && !dec_disp_valid;
   assign can_enc = (|eligible_enc) && !enc_disp_valid;
   assign pick_engine = (can_dec && can_enc) ? !last_engine : can_enc;

@@ -46,6 +46,9 @@ module tb_sfq;
   reg [WQ_NUM*WEIGHT_W-1:0] cfg_wq_weight = {WQ_NUM{8'd1}};
   reg [WQ_NUM*QUANTUM_W-1:0] cfg_wq_quantum = {WQ_NUM{24'd4096}};
   reg [15:0] cfg_salt_period = 16'd0;
+  reg [WQ_NUM-1:0] cfg_wq_pr_enable = '0;
+  reg dec_pr_full = 1'b0;
+  reg enc_pr_full = 1'b0;
 
   lgz_sfq #(
       .BUCKET_NUM(BUCKET_NUM)
@@ -79,7 +82,10 @@ module tb_sfq;
       .cfg_wq_engine  (cfg_wq_engine),
       .cfg_wq_weight  (cfg_wq_weight),
       .cfg_wq_quantum (cfg_wq_quantum),
-      .cfg_salt_period(cfg_salt_period)
+      .cfg_salt_period(cfg_salt_period),
+      .cfg_wq_pr_enable(cfg_wq_pr_enable),
+      .dec_pr_full    (dec_pr_full),
+      .enc_pr_full    (enc_pr_full)
   );
 
   // Reference functions
@@ -441,6 +447,68 @@ module tb_sfq;
     end
   end
 
+  // Page request pools of the job unit stand-in
+  // Each engine counts its live jobs of pr_enable work queues from the cycle
+  // after their dispatch handshake and raises its full flag when the count
+  // reaches the pool, one cycle later with pool_lag set. A job leaves the
+  // pool after a random time, or never while pool_hold is set.
+  int pool_size[2] = '{14, 14};
+  int pool_lag = 0;
+  bit pool_hold = 1'b0;
+  longint pool_release[2][$];
+  int pool_peak[2];
+  int pr_dispatched[2];
+  int pool_checked = 0;
+  bit pool_full_early[2];
+
+  always @(posedge clk) begin
+    bit full_now[2];
+    bit added[2];
+    if (!rst_n) begin
+      for (int e = 0; e < 2; e++) pool_release[e].delete();
+      dec_pr_full <= 1'b0;
+      enc_pr_full <= 1'b0;
+      pool_full_early[0] <= 1'b0;
+      pool_full_early[1] <= 1'b0;
+    end else begin
+      // Retire the jobs whose time has come
+      for (int e = 0; e < 2; e++) begin
+        if (!pool_hold) begin
+          for (int i = pool_release[e].size() - 1; i >= 0; i--)
+          if (pool_release[e][i] <= cycle) pool_release[e].delete(i);
+        end
+      end
+
+      // Count the jobs taken in this cycle
+      added[0] = dec_disp_valid && dec_disp_ready && cfg_wq_pr_enable[dec_disp_wq];
+      added[1] = enc_disp_valid && enc_disp_ready && cfg_wq_pr_enable[enc_disp_wq];
+      if (added[0]) begin
+        pool_release[0].push_back(cycle + $urandom_range(1, 300));
+        pr_dispatched[0]++;
+      end
+      if (added[1]) begin
+        pool_release[1].push_back(cycle + $urandom_range(1, 300));
+        pr_dispatched[1]++;
+      end
+      for (int e = 0; e < 2; e++) begin
+        if (added[e] && pool_release[e].size() > pool_size[e]) begin
+          $error("engine %0d holds %0d jobs of page request work queues, pool %0d", e,
+                 pool_release[e].size(), pool_size[e]);
+          errors++;
+        end
+        if (pool_release[e].size() > pool_peak[e]) pool_peak[e] = pool_release[e].size();
+        full_now[e] = pool_release[e].size() >= pool_size[e];
+      end
+      pool_checked++;
+
+      // Raise the full flags, at once or a cycle late
+      pool_full_early[0] <= full_now[0];
+      pool_full_early[1] <= full_now[1];
+      dec_pr_full <= (pool_lag != 0) ? pool_full_early[0] : full_now[0];
+      enc_pr_full <= (pool_lag != 0) ? pool_full_early[1] : full_now[1];
+    end
+  end
+
   // Helpers
 
   int used_slots;
@@ -731,6 +799,64 @@ module tb_sfq;
     drain(400000);
   endtask
 
+  // Page request work queues stop at their engine's pool, the others go on
+  task automatic test_pr_pool();
+    int pr_queued[2];
+    int start;
+    cfg_wq_engine = 8'b1110_0000;
+    cfg_wq_pr_enable = 8'b0010_0011;
+    pool_size[0] = 3;
+    pool_size[1] = 2;
+    ready_percent = 70;
+    pool_hold = 1'b1;
+    $display("pr_pool: WQ 0 and 1 (decoder) and 5 (encoder) with page requests, pools 3 and 2,");
+    $display("pr_pool: no job leaves a pool, 600 jobs on every work queue");
+    random_traffic(600, 8, 10, 50);
+
+    // Wait for every job of the other work queues
+    start = cycle;
+    while (cycle - start < 400000 &&
+           (queued[2] + queued[3] + queued[4] + queued[6] + queued[7] != 0 || dec_disp_valid && !cfg_wq_pr_enable[dec_disp_wq] || enc_disp_valid && !cfg_wq_pr_enable[enc_disp_wq]))
+    @(negedge clk);
+    repeat (200) @(negedge clk);
+    pr_queued[0] = queued[0] + queued[1];
+    pr_queued[1] = queued[5];
+    $display("pr_pool: other work queues drained, %0d and %0d page request jobs dispatched, %0d and %0d queued",
+             pr_dispatched[0], pr_dispatched[1], pr_queued[0], pr_queued[1]);
+    if (queued[2] + queued[3] + queued[4] + queued[6] + queued[7] != 0) begin
+      $error("pr_pool: the other work queues stopped behind the full pools");
+      errors++;
+    end
+    for (int e = 0; e < 2; e++) begin
+      if (pr_dispatched[e] != pool_size[e]) begin
+        $error("pr_pool: engine %0d dispatched %0d page request jobs with a pool of %0d", e,
+               pr_dispatched[e], pool_size[e]);
+        errors++;
+      end
+    end
+
+    // Let the pools drain and take the rest
+    $display("pr_pool: jobs now leave the pools after 1 to 300 cycles");
+    pool_hold = 1'b0;
+    drain(2000000);
+    $display("pr_pool: peaks %0d and %0d, %0d and %0d page request jobs, %0d cycles checked",
+             pool_peak[0], pool_peak[1], pr_dispatched[0], pr_dispatched[1], pool_checked);
+    for (int e = 0; e < 2; e++) begin
+      if (pool_peak[e] != pool_size[e]) begin
+        $error("pr_pool: engine %0d peaked at %0d, pool %0d", e, pool_peak[e], pool_size[e]);
+        errors++;
+      end
+    end
+
+    // Every queue at once, with the pools filling and draining
+    while (pool_release[0].size() + pool_release[1].size() != 0) @(negedge clk);
+    $display("pr_pool: 1500 jobs with pools of 1 and 1");
+    pool_size[0] = 1;
+    pool_size[1] = 1;
+    random_traffic(1500, 8, 12, 60);
+    drain(2000000);
+  endtask
+
   // Encoder work queues dispatch on their own port
   task automatic test_engines();
     cfg_wq_engine = 8'b1100_0000;
@@ -975,6 +1101,10 @@ module tb_sfq;
       "drr": test_drr();
       "wrr": test_wrr();
       "engines": test_engines();
+      "pr_pool": begin
+        void'($value$plusargs("pool_lag=%d", pool_lag));
+        test_pr_pool();
+      end
       "rotate": test_rotate();
       "fair": begin
         watchdog_limit = 20000000;
