@@ -41,17 +41,17 @@ module lgz_rdm_chk (
     input logic hwr_wr_ready,
     input logic [511:0] hwr_wr_data,
     input logic fold_start,
-    input logic hx_hold,
-    input logic [1:0] hx_valid,
-    input logic [7:0] hx_job,
-    input logic [39:0] hx_pasid,
-    input logic [127:0] hx_first,
-    input logic [127:0] hx_last,
-    input logic [1:0] peer_valid,
-    input logic [7:0] peer_job,
-    input logic [39:0] peer_pasid,
-    input logic [127:0] peer_first,
-    input logic [127:0] peer_last
+    input logic start_block,
+    input logic job_block,
+    input logic rin_cmd_block,
+    input logic hrd_cmd_block,
+    input logic hwr_cmd_block,
+    input logic rin_pr_wait,
+    input logic hrd_pr_wait,
+    input logic hwr_pr_wait,
+    input logic rdm_pr_wait,
+    input logic [1:0] rdm_done_status,
+    input logic [1:0] rdm_done_pr
 );
   localparam logic [2:0] ST_SWEEP = 3'd0;
   localparam logic [2:0] ST_IDLE = 3'd1;
@@ -247,203 +247,48 @@ module lgz_rdm_chk (
     $error("start taken outside the idle state");
   end
 
-  // Slots of the starting job
-  logic start_fire;
-  logic start_harq;
-  logic [63:0] start_last;
-  assign start_fire = rdm_start_valid && rdm_start_ready;
-  assign start_harq = start_harq_in || start_harq_out;
-  assign start_last = start_harq_addr + 64'(start_k) * 64'd3 + 64'd11;
-
-  function automatic logic slot_holds(logic [1:0] valid, logic [7:0] jobs, logic [39:0] pasids,
-                                      logic [127:0] firsts, logic [127:0] lasts, logic [3:0] job,
-                                      logic [19:0] pasid, logic [63:0] first, logic [63:0] last);
-    logic hit = 1'b0;
-    for (int i = 0; i < 2; i++) begin
-      if (valid[i] && (jobs[i*4+:4] == job) && (pasids[i*20+:20] == pasid) &&
-          (firsts[i*64+:64] == first) && (lasts[i*64+:64] == last))
-        hit = 1'b1;
-    end
-    return hit;
-  endfunction
-
-  // Keep the last start for the slot check. The unit takes the slot and
-  // records the slots to wait for in the setup cycle after the start.
-  logic start_setup;
-  logic started_harq;
-  logic [3:0] started_job;
-  logic [19:0] started_pasid;
-  logic [63:0] started_first;
-  logic [63:0] started_last;
-  logic started_holds;
+  // Give every stream command the job's block_on_fault bit
+  logic block_of_start;
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_setup   <= 1'b0;
-      started_harq  <= 1'b0;
-      started_job   <= 4'd0;
-      started_pasid <= 20'd0;
-      started_first <= 64'd0;
-      started_last  <= 64'd0;
-    end else begin
-      start_setup <= start_fire;
-      if (start_fire) begin
-        started_harq  <= start_harq;
-        started_job   <= rdm_start_job;
-        started_pasid <= rdm_start_pasid;
-        started_first <= start_harq_addr;
-        started_last  <= start_last;
-      end
-    end
-  end
-  assign started_holds = slot_holds(
-      hx_valid,
-      hx_job,
-      hx_pasid,
-      hx_first,
-      hx_last,
-      started_job,
-      started_pasid,
-      started_first,
-      started_last
-  );
-
-  a_slot_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) start_fire && start_harq |=> ##1 started_holds)
-  else begin
-    failures++;
-    $error("job %0d with a HARQ flag holds no slot after its start", started_job);
+    if (!rst_n) block_of_start <= 1'b0;
+    else if (rdm_start_valid && rdm_start_ready) block_of_start <= start_block;
   end
 
-  a_slot_none :
-  assert property (@(posedge clk) disable iff (!rst_n) start_fire && !start_harq |=> ##1 ($countones(
-      hx_valid
-  ) <= $past(
-      $countones(hx_valid)
-  )))
-  else begin
-    failures++;
-    $error("a job without HARQ flags took a slot");
-  end
-
-  a_slot_jobs_distinct :
+  a_block_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (hx_valid == 2'b11) |-> (hx_job[3:0] != hx_job[7:4]))
+    (state != ST_IDLE) && (state != ST_SWEEP) |-> job_block == block_of_start)
   else begin
     failures++;
-    $error("both slots hold job %0d", hx_job[3:0]);
+    $error("job holds block_on_fault %0d, its start gave %0d", job_block, block_of_start);
   end
 
-  // A slot keeps its job and image while it stays valid
-  for (genvar i = 0; i < 2; i++) begin : g_slot
-    a_slot_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) hx_valid[i] && $past(
-        hx_valid[i]
-    ) |-> $stable(
-        {hx_job[i*4+:4], hx_pasid[i*20+:20], hx_first[i*64+:64], hx_last[i*64+:64]}
-    ))
-    else begin
-      failures++;
-      $error("slot %0d changed while valid", i);
-    end
-
-    // A valid slot belongs to a job between start and done
-    a_slot_live :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      hx_valid[i] |-> (((order_tail - order_head) >= 3'd1) &&
-                       (order[order_head[1:0]] == hx_job[i*4+:4])) ||
-                      (((order_tail - order_head) == 3'd2) &&
-                       (order[order_head[1:0]+2'd1] == hx_job[i*4+:4])))
-    else begin
-      failures++;
-      $error("slot %0d holds job %0d, which is not between start and done", i, hx_job[i*4+:4]);
-    end
-  end
-
-  a_tail_slot :
+  a_cmd_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-    write_tail |-> (hx_valid[0] && hx_job[3:0] == tail_job) ||
-                   (hx_valid[1] && hx_job[7:4] == tail_job))
+    (!rin_cmd_valid || rin_cmd_block == job_block) && (!hrd_cmd_valid || hrd_cmd_block == job_block) &&
+      (!hwr_cmd_valid || hwr_cmd_block == job_block))
   else begin
     failures++;
-    $error("job %0d in the write tail holds no slot", tail_job);
+    $error("stream command without the job's block_on_fault bit");
   end
 
-  // Record, with a compare of its own, the slots that the starting job must wait for, and drop
-  // each one once it is invalid or holds another job
-  logic [ 3:0] all_valid;
-  logic [15:0] all_job;
-  logic [ 3:0] recorded;
-  logic [15:0] recorded_job;
-  logic [ 3:0] held;
-  logic [ 3:0] waiting;
-  logic [ 2:0] age;
-  assign all_valid = {peer_valid, hx_valid};
-  assign all_job   = {peer_job, hx_job};
-  always_comb begin
-    for (int i = 0; i < 4; i++) begin
-      held[i] = all_valid[i] && (all_job[i*4+:4] == recorded_job[i*4+:4]);
-    end
-  end
-  assign waiting = recorded & held;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recorded <= 4'd0;
-      recorded_job <= 16'd0;
-      age <= 3'd0;
-    end else if (start_fire) begin
-      recorded <= 4'd0;
-      age <= 3'd0;
-    end else if (start_setup) begin
-      for (int i = 0; i < 4; i++) begin
-        logic [19:0] pasid;
-        logic [63:0] first;
-        logic [63:0] last;
-        pasid = (i < 2) ? hx_pasid[i*20+:20] : peer_pasid[(i-2)*20+:20];
-        first = (i < 2) ? hx_first[i*64+:64] : peer_first[(i-2)*64+:64];
-        last  = (i < 2) ? hx_last[i*64+:64] : peer_last[(i-2)*64+:64];
-        recorded[i] <= started_harq && all_valid[i] && (pasid == started_pasid) && overlaps(
-            first, last, started_first, started_last
-        );
-      end
-      recorded_job <= all_job;
-      age <= 3'd0;
-    end else begin
-      recorded <= waiting;
-      if (age != 3'd7) age <= age + 3'd1;
-    end
-  end
-
-  // Open the HARQ streams and fold only when no recorded slot is held
-  a_read_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) hrd_cmd_valid |-> (waiting == 4'd0))
-  else begin
-    failures++;
-    $error("HARQ read offered while recorded slots %b are held", waiting);
-  end
-  a_write_waits :
+  // Report a page wait of any of the three streams
+  a_pr_wait_or :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hwr_cmd_valid && !write_tail |-> (waiting == 4'd0))
+    rdm_pr_wait == (rin_pr_wait || hrd_pr_wait || hwr_pr_wait))
   else begin
     failures++;
-    $error("HARQ write offered while recorded slots %b are held", waiting);
-  end
-  a_fold_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) fold_start |-> (waiting == 4'd0))
-  else begin
-    failures++;
-    $error("folding began while recorded slots %b are held", waiting);
+    $error("rdm_pr_wait is %0d with stream waits %b", rdm_pr_wait,
+           {rin_pr_wait, hrd_pr_wait, hwr_pr_wait});
   end
 
-  // Hold exactly while a recorded slot was held in the cycle before, once the compares are done
-  a_hold_exact :
+  // Give a page request outcome only with a FAULT
+  a_done_pr_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (age >= 3'd2) && (state != ST_IDLE) && (state != ST_SWEEP) |-> (hx_hold == $past(
-      waiting != 4'd0
-  )))
+    rdm_done_valid && rdm_done_pr != 2'd0 |-> rdm_done_status == 2'd1)
   else begin
     failures++;
-    $error("wait for slots is %0d, expected %0d", hx_hold, $past(waiting != 4'd0));
+    $error("done of job %0d with page request outcome %0d and status %0d", rdm_done_job,
+           rdm_done_pr, rdm_done_status);
   end
 endmodule
 
@@ -534,17 +379,17 @@ bind lgz_rdm lgz_rdm_chk u_rdm_chk (
     .hwr_wr_ready   (hwr_wr_ready),
     .hwr_wr_data    (hwr_wr_data),
     .fold_start     (fold_start),
-    .hx_hold        (hx_hold),
-    .hx_valid       (hx_valid),
-    .hx_job         (hx_job),
-    .hx_pasid       (hx_pasid),
-    .hx_first       (hx_first),
-    .hx_last        (hx_last),
-    .peer_valid     (peer_valid),
-    .peer_job       (peer_job),
-    .peer_pasid     (peer_pasid),
-    .peer_first     (peer_first),
-    .peer_last      (peer_last)
+    .start_block    (rdm_start_desc[DESC_BLOCK_ON_FAULT]),
+    .job_block      (job_block),
+    .rin_cmd_block  (rin_cmd_block),
+    .hrd_cmd_block  (hrd_cmd_block),
+    .hwr_cmd_block  (hwr_cmd_block),
+    .rin_pr_wait    (rin_pr_wait),
+    .hrd_pr_wait    (hrd_pr_wait),
+    .hwr_pr_wait    (hwr_pr_wait),
+    .rdm_pr_wait    (rdm_pr_wait),
+    .rdm_done_status(rdm_done_status),
+    .rdm_done_pr    (rdm_done_pr)
 );
 
 bind lgz_rdm_dibuf lgz_rdm_dibuf_chk u_dibuf_chk (

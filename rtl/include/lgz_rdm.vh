@@ -23,12 +23,6 @@ localparam RDM_SIZE_W = 6;
 localparam RDM_HFIFO_DEPTH = 4;
 localparam RDM_HFIFO_AW = 2;
 
-// HARQ image slots, own and peer
-localparam RDM_HX_SLOTS = 2;
-localparam RDM_HX_ALL = 4;
-localparam RDM_SPAN_W = 15;
-localparam [RDM_SPAN_W-1:0] RDM_IMAGE_TAIL = 15'd11;
-
 // Job states
 localparam RDM_ST_SWEEP = 3'd0;
 localparam RDM_ST_IDLE = 3'd1;

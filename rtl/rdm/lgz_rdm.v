@@ -16,18 +16,10 @@ module lgz_rdm (
     rdm_done_stream,
     rdm_done_bytes,
     rdm_done_addr,
+    rdm_done_pr,
+    rdm_pr_wait,
     rdm_cancel,
     rdm_cancel_job,
-    hx_valid,
-    hx_job,
-    hx_pasid,
-    hx_first,
-    hx_last,
-    peer_valid,
-    peer_job,
-    peer_pasid,
-    peer_first,
-    peer_last,
     init_done,
     inw_valid,
     inw_buf,
@@ -43,6 +35,7 @@ module lgz_rdm (
     rin_cmd_priv,
     rin_cmd_addr,
     rin_cmd_len,
+    rin_cmd_block,
     rin_rd_valid,
     rin_rd_ready,
     rin_rd_data,
@@ -51,6 +44,8 @@ module lgz_rdm (
     rin_done_status,
     rin_done_bytes,
     rin_done_addr,
+    rin_done_pr,
+    rin_pr_wait,
     rin_cancel,
     hrd_cmd_valid,
     hrd_cmd_ready,
@@ -58,6 +53,7 @@ module lgz_rdm (
     hrd_cmd_priv,
     hrd_cmd_addr,
     hrd_cmd_len,
+    hrd_cmd_block,
     hrd_rd_valid,
     hrd_rd_ready,
     hrd_rd_data,
@@ -66,6 +62,8 @@ module lgz_rdm (
     hrd_done_status,
     hrd_done_bytes,
     hrd_done_addr,
+    hrd_done_pr,
+    hrd_pr_wait,
     hrd_cancel,
     hwr_cmd_valid,
     hwr_cmd_ready,
@@ -73,6 +71,7 @@ module lgz_rdm (
     hwr_cmd_priv,
     hwr_cmd_addr,
     hwr_cmd_len,
+    hwr_cmd_block,
     hwr_wr_valid,
     hwr_wr_ready,
     hwr_wr_data,
@@ -80,6 +79,8 @@ module lgz_rdm (
     hwr_done_status,
     hwr_done_bytes,
     hwr_done_addr,
+    hwr_done_pr,
+    hwr_pr_wait,
     hwr_cancel
 );
   `include "lgz_params.vh"
@@ -102,18 +103,10 @@ module lgz_rdm (
   output reg [7:0] rdm_done_stream;
   output reg [LEN_W-1:0] rdm_done_bytes;
   output reg [ADDR_W-1:0] rdm_done_addr;
+  output reg [PR_OUT_W-1:0] rdm_done_pr;
+  output wire rdm_pr_wait;
   input wire rdm_cancel;
   input wire [JOB_W-1:0] rdm_cancel_job;
-  output wire [RDM_HX_SLOTS-1:0] hx_valid;
-  output wire [RDM_HX_SLOTS*JOB_W-1:0] hx_job;
-  output wire [RDM_HX_SLOTS*PASID_W-1:0] hx_pasid;
-  output wire [RDM_HX_SLOTS*ADDR_W-1:0] hx_first;
-  output wire [RDM_HX_SLOTS*ADDR_W-1:0] hx_last;
-  input wire [RDM_HX_SLOTS-1:0] peer_valid;
-  input wire [RDM_HX_SLOTS*JOB_W-1:0] peer_job;
-  input wire [RDM_HX_SLOTS*PASID_W-1:0] peer_pasid;
-  input wire [RDM_HX_SLOTS*ADDR_W-1:0] peer_first;
-  input wire [RDM_HX_SLOTS*ADDR_W-1:0] peer_last;
   output reg init_done;
   output wire inw_valid;
   output wire inw_buf;
@@ -129,6 +122,7 @@ module lgz_rdm (
   output wire rin_cmd_priv;
   output wire [ADDR_W-1:0] rin_cmd_addr;
   output wire [LEN_W-1:0] rin_cmd_len;
+  output wire rin_cmd_block;
   input wire rin_rd_valid;
   output wire rin_rd_ready;
   input wire [BEAT_W-1:0] rin_rd_data;
@@ -140,6 +134,8 @@ module lgz_rdm (
   input wire [DMA_STATUS_W-1:0] rin_done_status;
   input wire [LEN_W-1:0] rin_done_bytes;
   input wire [ADDR_W-1:0] rin_done_addr;
+  input wire [PR_OUT_W-1:0] rin_done_pr;
+  input wire rin_pr_wait;
   output wire rin_cancel;
   output wire hrd_cmd_valid;
   input wire hrd_cmd_ready;
@@ -147,6 +143,7 @@ module lgz_rdm (
   output wire hrd_cmd_priv;
   output wire [ADDR_W-1:0] hrd_cmd_addr;
   output wire [LEN_W-1:0] hrd_cmd_len;
+  output wire hrd_cmd_block;
   input wire hrd_rd_valid;
   output wire hrd_rd_ready;
   input wire [BEAT_W-1:0] hrd_rd_data;
@@ -157,6 +154,8 @@ module lgz_rdm (
   input wire [DMA_STATUS_W-1:0] hrd_done_status;
   input wire [LEN_W-1:0] hrd_done_bytes;
   input wire [ADDR_W-1:0] hrd_done_addr;
+  input wire [PR_OUT_W-1:0] hrd_done_pr;
+  input wire hrd_pr_wait;
   output wire hrd_cancel;
   output wire hwr_cmd_valid;
   input wire hwr_cmd_ready;
@@ -164,6 +163,7 @@ module lgz_rdm (
   output wire hwr_cmd_priv;
   output wire [ADDR_W-1:0] hwr_cmd_addr;
   output wire [LEN_W-1:0] hwr_cmd_len;
+  output wire hwr_cmd_block;
   output wire hwr_wr_valid;
   input wire hwr_wr_ready;
   output wire [BEAT_W-1:0] hwr_wr_data;
@@ -171,6 +171,8 @@ module lgz_rdm (
   input wire [DMA_STATUS_W-1:0] hwr_done_status;
   input wire [LEN_W-1:0] hwr_done_bytes;
   input wire [ADDR_W-1:0] hwr_done_addr;
+  input wire [PR_OUT_W-1:0] hwr_done_pr;
+  input wire hwr_pr_wait;
   output wire hwr_cancel;
 
   localparam [RDM_ADDR_W-1:0] SWEEP_LAST = RDM_DEPTH - 1;
@@ -192,6 +194,7 @@ module lgz_rdm (
   reg [RDM_POS_W-1:0] job_ncb;
   reg job_harq_in;
   reg job_harq_out;
+  reg job_block;
   reg [ADDR_W-1:0] job_in_addr;
   reg [ADDR_W-1:0] job_harq_addr;
 
@@ -220,6 +223,7 @@ module lgz_rdm (
   reg [DMA_STATUS_W-1:0] held_status;
   reg [LEN_W-1:0] held_bytes;
   reg [ADDR_W-1:0] held_addr;
+  reg [PR_OUT_W-1:0] held_pr;
   reg write_tail;
   reg [JOB_W-1:0] tail_job;
   reg tail_cancelled;
@@ -227,6 +231,7 @@ module lgz_rdm (
   reg [7:0] fail_stream;
   reg [LEN_W-1:0] fail_bytes;
   reg [ADDR_W-1:0] fail_addr;
+  reg [PR_OUT_W-1:0] fail_pr;
   wire rin_fail;
   wire hrd_fail;
   wire hwr_fail;
@@ -239,58 +244,6 @@ module lgz_rdm (
   wire job_active;
   wire fail_now;
   wire streams_idle;
-  wire start_fire;
-  wire job_live;
-  wire job_leaves;
-
-  // HARQ image slots of this unit
-  reg [RDM_HX_SLOTS-1:0] slot_valid;
-  reg [RDM_HX_SLOTS*JOB_W-1:0] slot_job;
-  reg [RDM_HX_SLOTS*PASID_W-1:0] slot_pasid;
-  reg [RDM_HX_SLOTS*ADDR_W-1:0] slot_first;
-  reg [RDM_HX_SLOTS*ADDR_W-1:0] slot_last;
-  reg job_slot;
-  reg tail_slot;
-  reg [ADDR_W-1:0] job_harq_last;
-  reg job_harq_wrap;
-  wire start_harq;
-  wire start_slot;
-  wire job_harq;
-  wire [RDM_SPAN_W-1:0] job_harq_span;
-  wire [ADDR_W-1:0] setup_last;
-  wire setup_wrap;
-  wire setup_fire;
-  wire job_slot_end;
-  wire tail_slot_end;
-
-  // Slots recorded at the start, own in bits 1:0 and the peer's in bits 3:2
-  reg [RDM_HX_ALL-1:0] wait_slot;
-  reg [RDM_HX_ALL*JOB_W-1:0] wait_job;
-  reg [1:0] wait_step;
-  reg hx_hold;
-  reg [RDM_HX_ALL-1:0] cmp_pasid;
-  reg [RDM_HX_ALL-1:0] cmp_lead_hi_less;
-  reg [RDM_HX_ALL-1:0] cmp_lead_hi_equal;
-  reg [RDM_HX_ALL-1:0] cmp_lead_lo_within;
-  reg [RDM_HX_ALL-1:0] cmp_trail_hi_less;
-  reg [RDM_HX_ALL-1:0] cmp_trail_hi_equal;
-  reg [RDM_HX_ALL-1:0] cmp_trail_lo_within;
-  reg [RDM_HX_ALL-1:0] cmp_wrap_hi_less;
-  reg [RDM_HX_ALL-1:0] cmp_wrap_hi_equal;
-  reg [RDM_HX_ALL-1:0] cmp_wrap_lo_less;
-  reg [RDM_HX_ALL-1:0] slot_wrap;
-  reg [RDM_HX_ALL-1:0] slot_lead;
-  reg [RDM_HX_ALL-1:0] slot_trail;
-  wire [RDM_HX_ALL-1:0] all_valid;
-  wire [RDM_HX_ALL*JOB_W-1:0] all_job;
-  wire [RDM_HX_ALL*PASID_W-1:0] all_pasid;
-  wire [RDM_HX_ALL*ADDR_W-1:0] all_first;
-  wire [RDM_HX_ALL*ADDR_W-1:0] all_last;
-  reg [RDM_HX_ALL-1:0] still_held;
-  reg [RDM_HX_ALL-1:0] slot_match;
-  wire [RDM_HX_ALL-1:0] wait_next;
-  integer cmp_slot;
-  integer held_slot;
 
   // Sub-module links
   wire walk_start;
@@ -342,8 +295,6 @@ module lgz_rdm (
   wire hrd_fifo_ready;
 
   assign rdm_start_ready = (state == RDM_ST_IDLE);
-  assign start_fire = rdm_start_valid && (state == RDM_ST_IDLE);
-  assign job_live = job_active || (state == RDM_ST_ABORT) || (state == RDM_ST_DONE);
   assign job_active = (state == RDM_ST_SETUP) || (state == RDM_ST_FRONT) ||
                       (state == RDM_ST_FOLD) || (state == RDM_ST_WAIT);
 
@@ -368,7 +319,7 @@ module lgz_rdm (
   assign walk_start = (state == RDM_ST_SETUP);
   assign walk_clear = (state == RDM_ST_ABORT) || (state == RDM_ST_SWEEP);
   assign front_done = walk_finished && !put_valid && !front_busy && rin_ok && !rin_open;
-  assign fold_start = (state == RDM_ST_FRONT) && front_done && !hx_hold;
+  assign fold_start = (state == RDM_ST_FRONT) && front_done;
   assign harq_drain = (state == RDM_ST_ABORT) || (state == RDM_ST_SWEEP) || (state == RDM_ST_IDLE);
 
   // Leave the HARQ write responses to the write tail once every beat is handed over, so that
@@ -395,6 +346,7 @@ module lgz_rdm (
       job_ncb <= {RDM_POS_W{1'b0}};
       job_harq_in <= 1'b0;
       job_harq_out <= 1'b0;
+      job_block <= 1'b0;
       job_in_addr <= {ADDR_W{1'b0}};
       job_harq_addr <= {ADDR_W{1'b0}};
       rows <= {RDM_ADDR_W{1'b0}};
@@ -410,6 +362,7 @@ module lgz_rdm (
       rdm_done_stream <= 8'd0;
       rdm_done_bytes <= {LEN_W{1'b0}};
       rdm_done_addr <= {ADDR_W{1'b0}};
+      rdm_done_pr <= PR_OUT_NONE;
     end else begin
       rdm_done_valid <= 1'b0;
       case (state)
@@ -434,6 +387,7 @@ module lgz_rdm (
             job_ncb <= rdm_start_desc[DESC_NCB_LSB+:RDM_POS_W];
             job_harq_in <= rdm_start_desc[DESC_HARQ_IN];
             job_harq_out <= rdm_start_desc[DESC_HARQ_OUT];
+            job_block <= rdm_start_desc[DESC_BLOCK_ON_FAULT];
             job_in_addr <= rdm_start_desc[DESC_IN_ADDR_LSB+:ADDR_W];
             job_harq_addr <= rdm_start_desc[DESC_HARQ_ADDR_LSB+:ADDR_W];
             state <= RDM_ST_SETUP;
@@ -463,6 +417,7 @@ module lgz_rdm (
           rdm_done_stream <= 8'd0;
           rdm_done_bytes <= {LEN_W{1'b0}};
           rdm_done_addr <= {ADDR_W{1'b0}};
+          rdm_done_pr <= PR_OUT_NONE;
           state <= RDM_ST_IDLE;
         end
         default: begin
@@ -473,6 +428,7 @@ module lgz_rdm (
             rdm_done_stream <= fail_stream;
             rdm_done_bytes <= fail_bytes;
             rdm_done_addr <= fail_addr;
+            rdm_done_pr <= fail_pr;
             state <= RDM_ST_SWEEP;
           end
         end
@@ -510,11 +466,13 @@ module lgz_rdm (
           rdm_done_stream <= 8'd0;
           rdm_done_bytes  <= {LEN_W{1'b0}};
           rdm_done_addr   <= {ADDR_W{1'b0}};
+          rdm_done_pr     <= PR_OUT_NONE;
         end else begin
           rdm_done_status <= hwr_done_status;
           rdm_done_stream <= hwr_tail_fail ? STREAM_HARQ_WR : 8'd0;
           rdm_done_bytes  <= hwr_tail_fail ? hwr_done_bytes : {LEN_W{1'b0}};
           rdm_done_addr   <= hwr_tail_fail ? hwr_done_addr : {ADDR_W{1'b0}};
+          rdm_done_pr     <= hwr_tail_fail ? hwr_done_pr : PR_OUT_NONE;
         end
       end
     end
@@ -553,10 +511,12 @@ module lgz_rdm (
       held_status <= DMA_OK;
       held_bytes <= {LEN_W{1'b0}};
       held_addr <= {ADDR_W{1'b0}};
+      held_pr <= PR_OUT_NONE;
       fail_status <= DMA_OK;
       fail_stream <= 8'd0;
       fail_bytes <= {LEN_W{1'b0}};
       fail_addr <= {ADDR_W{1'b0}};
+      fail_pr <= PR_OUT_NONE;
     end else begin
       if (state == RDM_ST_SETUP) begin
         rin_req <= !fail_now;
@@ -591,18 +551,13 @@ module lgz_rdm (
         held_status <= hrd_done_status;
         held_bytes  <= hrd_done_bytes;
         held_addr   <= hrd_done_addr;
+        held_pr     <= hrd_done_pr;
       end
       if (hwr_cmd_valid && hwr_cmd_ready) begin
         hwr_req  <= 1'b0;
         hwr_open <= 1'b1;
       end
 
-      // Drop the HARQ requests of a failed job that still waits for a slot. They were never
-      // offered, so no stream opens for a job that has already ended.
-      if ((state == RDM_ST_ABORT) && hx_hold) begin
-        hrd_req <= 1'b0;
-        hwr_req <= 1'b0;
-      end
       if (hwr_done_valid) begin
         hwr_open <= 1'b0;
         if (!write_tail) hwr_ok <= !hwr_fail;
@@ -616,178 +571,33 @@ module lgz_rdm (
           fail_stream <= STREAM_INPUT;
           fail_bytes  <= rin_done_bytes;
           fail_addr   <= rin_done_addr;
+          fail_pr     <= rin_done_pr;
         end else if (held_fire) begin
           fail_status <= hrd_held ? held_status : hrd_done_status;
           fail_stream <= STREAM_HARQ_RD;
           fail_bytes  <= hrd_held ? held_bytes : hrd_done_bytes;
           fail_addr   <= hrd_held ? held_addr : hrd_done_addr;
+          fail_pr     <= hrd_held ? held_pr : hrd_done_pr;
         end else if (hrd_fail) begin
           fail_status <= hrd_done_status;
           fail_stream <= STREAM_HARQ_RD;
           fail_bytes  <= hrd_done_bytes;
           fail_addr   <= hrd_done_addr;
+          fail_pr     <= hrd_done_pr;
         end else if (hwr_fail) begin
           fail_status <= hwr_done_status;
           fail_stream <= STREAM_HARQ_WR;
           fail_bytes  <= hwr_done_bytes;
           fail_addr   <= hwr_done_addr;
+          fail_pr     <= hwr_done_pr;
         end else begin
           fail_status <= DMA_CANCELLED;
           fail_stream <= 8'd0;
           fail_bytes  <= {LEN_W{1'b0}};
           fail_addr   <= {ADDR_W{1'b0}};
+          fail_pr     <= PR_OUT_NONE;
         end
       end
-    end
-  end
-
-  // Size the HARQ image in the setup cycle from the job's registers. The slot
-  // and the record of the slots to wait for follow there, one cycle after the
-  // start handshake, so that no add lies between the start port and a register.
-  assign start_harq = rdm_start_desc[DESC_HARQ_IN] || rdm_start_desc[DESC_HARQ_OUT];
-  assign start_slot = write_tail ? !tail_slot : 1'b0;
-  assign job_harq = job_harq_in || job_harq_out;
-  assign setup_fire = (state == RDM_ST_SETUP);
-  assign job_harq_span = {1'b0, job_k, 1'b0} + {2'b00, job_k} + RDM_IMAGE_TAIL;
-  assign {setup_wrap, setup_last} = {1'b0, job_harq_addr} +
-                                    {{(ADDR_W + 1 - RDM_SPAN_W) {1'b0}}, job_harq_span};
-
-  // End a slot with its last HARQ stream, or with its job when that stream never opened. The
-  // abort term repeats the exit condition of the abort state.
-  assign job_leaves = ((state == RDM_ST_DONE) ||
-                       ((state == RDM_ST_ABORT) && streams_idle && !put_valid && !front_busy &&
-                        !write_tail));
-  assign job_slot_end = job_live && (job_leaves ||
-                                     (job_harq_out ? (hwr_done_valid && !write_tail) :
-                                                     hrd_done_valid));
-  assign tail_slot_end = write_tail && hwr_done_valid;
-
-  // Hold the slots
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_valid <= {RDM_HX_SLOTS{1'b0}};
-      slot_job <= {(RDM_HX_SLOTS * JOB_W) {1'b0}};
-      slot_pasid <= {(RDM_HX_SLOTS * PASID_W) {1'b0}};
-      slot_first <= {(RDM_HX_SLOTS * ADDR_W) {1'b0}};
-      slot_last <= {(RDM_HX_SLOTS * ADDR_W) {1'b0}};
-      job_slot <= 1'b0;
-      tail_slot <= 1'b0;
-      job_harq_last <= {ADDR_W{1'b0}};
-      job_harq_wrap <= 1'b0;
-    end else begin
-      if (job_slot_end) slot_valid[job_slot] <= 1'b0;
-      if (tail_slot_end) slot_valid[tail_slot] <= 1'b0;
-      if (handover) tail_slot <= job_slot;
-      if (start_fire) job_slot <= start_slot;
-      if (setup_fire) begin
-        job_harq_last <= setup_last;
-        job_harq_wrap <= setup_wrap;
-        if (job_harq) begin
-          slot_valid[job_slot] <= 1'b1;
-          slot_job[job_slot*JOB_W+:JOB_W] <= job_id;
-          slot_pasid[job_slot*PASID_W+:PASID_W] <= job_pasid;
-          slot_first[job_slot*ADDR_W+:ADDR_W] <= job_harq_addr;
-          slot_last[job_slot*ADDR_W+:ADDR_W] <= setup_last;
-        end
-      end
-    end
-  end
-
-  assign hx_valid = slot_valid;
-  assign hx_job = slot_job;
-  assign hx_pasid = slot_pasid;
-  assign hx_first = slot_first;
-  assign hx_last = slot_last;
-
-  // Gather the own and the peer slots
-  assign all_valid = {peer_valid, slot_valid};
-  assign all_job = {peer_job, slot_job};
-  assign all_pasid = {peer_pasid, slot_pasid};
-  assign all_first = {peer_first, slot_first};
-  assign all_last = {peer_last, slot_last};
-
-  // Compare every slot with the running job's image in two halves. The 64-bit compares
-  // take a register stage so that the peer's slots, which cross the block, meet 400 MHz.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmp_pasid <= {RDM_HX_ALL{1'b0}};
-      cmp_lead_hi_less <= {RDM_HX_ALL{1'b0}};
-      cmp_lead_hi_equal <= {RDM_HX_ALL{1'b0}};
-      cmp_lead_lo_within <= {RDM_HX_ALL{1'b0}};
-      cmp_trail_hi_less <= {RDM_HX_ALL{1'b0}};
-      cmp_trail_hi_equal <= {RDM_HX_ALL{1'b0}};
-      cmp_trail_lo_within <= {RDM_HX_ALL{1'b0}};
-      cmp_wrap_hi_less <= {RDM_HX_ALL{1'b0}};
-      cmp_wrap_hi_equal <= {RDM_HX_ALL{1'b0}};
-      cmp_wrap_lo_less <= {RDM_HX_ALL{1'b0}};
-    end else begin
-      for (cmp_slot = 0; cmp_slot < RDM_HX_ALL; cmp_slot = cmp_slot + 1) begin
-        cmp_pasid[cmp_slot] <= (all_pasid[cmp_slot*PASID_W+:PASID_W] == job_pasid);
-        cmp_lead_hi_less[cmp_slot] <= (all_first[cmp_slot*ADDR_W+32+:32] < job_harq_last[63:32]);
-        cmp_lead_hi_equal[cmp_slot] <= (all_first[cmp_slot*ADDR_W+32+:32] == job_harq_last[63:32]);
-        cmp_lead_lo_within[cmp_slot] <= (all_first[cmp_slot*ADDR_W+:32] <= job_harq_last[31:0]);
-        cmp_trail_hi_less[cmp_slot] <= (job_harq_addr[63:32] < all_last[cmp_slot*ADDR_W+32+:32]);
-        cmp_trail_hi_equal[cmp_slot] <= (job_harq_addr[63:32] == all_last[cmp_slot*ADDR_W+32+:32]);
-        cmp_trail_lo_within[cmp_slot] <= (job_harq_addr[31:0] <= all_last[cmp_slot*ADDR_W+:32]);
-        cmp_wrap_hi_less[cmp_slot] <= (all_last[cmp_slot*ADDR_W+32+:32] <
-                                       all_first[cmp_slot*ADDR_W+32+:32]);
-        cmp_wrap_hi_equal[cmp_slot] <= (all_last[cmp_slot*ADDR_W+32+:32] ==
-                                        all_first[cmp_slot*ADDR_W+32+:32]);
-        cmp_wrap_lo_less[cmp_slot] <= (all_last[cmp_slot*ADDR_W+:32] < all_first[cmp_slot*ADDR_W+:32]);
-      end
-    end
-  end
-
-  // Finish the compares and check which recorded slots still hold their job. An image that
-  // wraps past the top of the address space has its last byte below its first. Two images
-  // overlap when both wrap, when one wraps and either byte compare holds, or when neither
-  // wraps and both hold.
-  always @(*) begin
-    for (held_slot = 0; held_slot < RDM_HX_ALL; held_slot = held_slot + 1) begin
-      slot_lead[held_slot] = cmp_lead_hi_less[held_slot] ||
-                             (cmp_lead_hi_equal[held_slot] && cmp_lead_lo_within[held_slot]);
-      slot_trail[held_slot] = cmp_trail_hi_less[held_slot] ||
-                              (cmp_trail_hi_equal[held_slot] && cmp_trail_lo_within[held_slot]);
-      slot_wrap[held_slot] = cmp_wrap_hi_less[held_slot] ||
-                             (cmp_wrap_hi_equal[held_slot] && cmp_wrap_lo_less[held_slot]);
-      slot_match[held_slot] = cmp_pasid[held_slot] &&
-                              ((job_harq_wrap && slot_wrap[held_slot]) ||
-                               ((job_harq_wrap || slot_wrap[held_slot]) &&
-                                (slot_lead[held_slot] || slot_trail[held_slot])) ||
-                               (slot_lead[held_slot] && slot_trail[held_slot]));
-      still_held[held_slot] = all_valid[held_slot] &&
-                              (all_job[held_slot*JOB_W+:JOB_W] == wait_job[held_slot*JOB_W+:JOB_W]);
-    end
-  end
-
-  assign wait_next = wait_slot & still_held & (wait_step[1] ? slot_match : {RDM_HX_ALL{1'b1}});
-
-  // Record the valid slots in the setup cycle and release each one for good when it
-  // clears, changes job or turns out not to overlap. The release reaches the streams one
-  // cycle later through hx_hold, which holds a HARQ job's streams from its start.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_slot <= {RDM_HX_ALL{1'b0}};
-      wait_job  <= {(RDM_HX_ALL * JOB_W) {1'b0}};
-      wait_step <= 2'b00;
-      hx_hold   <= 1'b0;
-    end else if (start_fire) begin
-      wait_slot <= {RDM_HX_ALL{1'b0}};
-      wait_step <= 2'b00;
-      hx_hold   <= start_harq;
-    end else if (setup_fire) begin
-      wait_slot <= job_harq ? all_valid : {RDM_HX_ALL{1'b0}};
-      wait_job  <= all_job;
-      wait_step <= job_harq ? 2'b01 : 2'b00;
-      hx_hold   <= job_harq && (|all_valid);
-    end else if (!job_live) begin
-      wait_slot <= {RDM_HX_ALL{1'b0}};
-      wait_step <= 2'b00;
-      hx_hold   <= 1'b0;
-    end else begin
-      wait_slot <= wait_next;
-      wait_step <= {wait_step[0], 1'b0};
-      hx_hold   <= |wait_next;
     end
   end
 
@@ -797,18 +607,24 @@ module lgz_rdm (
   assign rin_cmd_priv = job_priv;
   assign rin_cmd_addr = job_in_addr;
   assign rin_cmd_len = {15'd0, job_e};
+  assign rin_cmd_block = job_block;
   assign rin_cancel = (state == RDM_ST_ABORT) && rin_open;
-  assign hrd_cmd_valid = hrd_req && !hx_hold;
+  assign hrd_cmd_valid = hrd_req;
   assign hrd_cmd_pasid = job_pasid;
   assign hrd_cmd_priv = job_priv;
   assign hrd_cmd_addr = job_harq_addr;
   assign hrd_cmd_len = harq_len;
+  assign hrd_cmd_block = job_block;
   assign hrd_cancel = (state == RDM_ST_ABORT) && hrd_open;
-  assign hwr_cmd_valid = hwr_req && !write_tail && !hx_hold;
+  assign hwr_cmd_valid = hwr_req && !write_tail;
   assign hwr_cmd_pasid = job_pasid;
   assign hwr_cmd_priv = job_priv;
   assign hwr_cmd_addr = job_harq_addr;
   assign hwr_cmd_len = harq_len;
+  assign hwr_cmd_block = job_block;
+
+  // Report a page wait of any stream, the write tail's included
+  assign rdm_pr_wait = rin_pr_wait || hrd_pr_wait || hwr_pr_wait;
   assign hwr_cancel = write_tail ? (tail_cancelled || tail_cancel_hit) :
                       ((state == RDM_ST_ABORT) && hwr_open);
   assign hwr_wr_valid = hwr_beat_valid && !harq_drain;

@@ -61,17 +61,9 @@ module lgz_rdm_tb;
   logic [ADDR_W-1:0] rdm_done_addr;
   logic rdm_cancel = 1'b0;
   logic [JOB_W-1:0] rdm_cancel_job = '0;
+  logic [PR_OUT_W-1:0] rdm_done_pr;
+  logic rdm_pr_wait;
   logic init_done;
-  logic [1:0] hx_valid;
-  logic [2*JOB_W-1:0] hx_job;
-  logic [2*PASID_W-1:0] hx_pasid;
-  logic [2*ADDR_W-1:0] hx_first;
-  logic [2*ADDR_W-1:0] hx_last;
-  logic [1:0] peer_valid = '0;
-  logic [2*JOB_W-1:0] peer_job = '0;
-  logic [2*PASID_W-1:0] peer_pasid = '0;
-  logic [2*ADDR_W-1:0] peer_first = '0;
-  logic [2*ADDR_W-1:0] peer_last = '0;
   logic inw_valid;
   logic inw_buf;
   logic [1:0] inw_sel;
@@ -87,36 +79,45 @@ module lgz_rdm_tb;
   logic rin_cmd_priv;
   logic [ADDR_W-1:0] rin_cmd_addr;
   logic [LEN_W-1:0] rin_cmd_len;
+  logic rin_cmd_block;
   logic rin_rd_valid, rin_rd_ready, rin_rd_last;
   logic [BEAT_W-1:0] rin_rd_data;
   logic rin_done_valid;
   logic [DMA_STATUS_W-1:0] rin_done_status;
   logic [LEN_W-1:0] rin_done_bytes;
   logic [ADDR_W-1:0] rin_done_addr;
+  logic [PR_OUT_W-1:0] rin_done_pr;
+  logic rin_pr_wait = 1'b0;
   logic rin_cancel;
   logic hrd_cmd_valid, hrd_cmd_ready;
   logic [PASID_W-1:0] hrd_cmd_pasid;
   logic hrd_cmd_priv;
   logic [ADDR_W-1:0] hrd_cmd_addr;
   logic [LEN_W-1:0] hrd_cmd_len;
+  logic hrd_cmd_block;
   logic hrd_rd_valid, hrd_rd_ready, hrd_rd_last;
   logic [BEAT_W-1:0] hrd_rd_data;
   logic hrd_done_valid;
   logic [DMA_STATUS_W-1:0] hrd_done_status;
   logic [LEN_W-1:0] hrd_done_bytes;
   logic [ADDR_W-1:0] hrd_done_addr;
+  logic [PR_OUT_W-1:0] hrd_done_pr;
+  logic hrd_pr_wait = 1'b0;
   logic hrd_cancel;
   logic hwr_cmd_valid, hwr_cmd_ready;
   logic [PASID_W-1:0] hwr_cmd_pasid;
   logic hwr_cmd_priv;
   logic [ADDR_W-1:0] hwr_cmd_addr;
   logic [LEN_W-1:0] hwr_cmd_len;
+  logic hwr_cmd_block;
   logic hwr_wr_valid, hwr_wr_ready;
   logic [BEAT_W-1:0] hwr_wr_data;
   logic hwr_done_valid;
   logic [DMA_STATUS_W-1:0] hwr_done_status;
   logic [LEN_W-1:0] hwr_done_bytes;
   logic [ADDR_W-1:0] hwr_done_addr;
+  logic [PR_OUT_W-1:0] hwr_done_pr;
+  logic hwr_pr_wait = 1'b0;
   logic hwr_cancel;
 
   lgz_rdm u_dut (.*);
@@ -126,6 +127,10 @@ module lgz_rdm_tb;
   int rin_fault_beat;
   int hrd_fault_beat;
   int hwr_fault_beat;
+  int rin_fault_pr;
+  int hrd_fault_pr;
+  int hwr_fault_pr;
+  bit pr_wait_random = 1'b0;
   int hwr_done_wait;
   int hrd_done_wait;
   int hrd_last_wait;
@@ -187,6 +192,7 @@ module lgz_rdm_tb;
     int job;
     longint in_addr;
     longint harq_addr;
+    bit block;
   } job_t;
 
   job_t current;
@@ -200,6 +206,14 @@ module lgz_rdm_tb;
       $error(
           "%s stream opened with PASID %0h priv %0d address %0h length %0d, expected %0h %0d %0h %0d",
           name, pasid, priv, addr, len, current.pasid, current.priv, expected_addr, expected_len);
+      errors++;
+    end
+  endtask
+
+  // Check that a stream command carries the job's block_on_fault bit
+  task automatic check_block(string name, logic block);
+    if (block != current.block) begin
+      $error("%s stream opened with block_on_fault %0d, expected %0d", name, block, current.block);
       errors++;
     end
   endtask
@@ -223,144 +237,6 @@ module lgz_rdm_tb;
     hwr_cmd_fire <= rst_n && hwr_cmd_valid && hwr_cmd_ready;
     hwr_beat_fire <= rst_n && hwr_wr_valid && hwr_wr_ready;
     hwr_beat_data <= hwr_wr_data;
-  end
-
-  // Reference of the HARQ image slots. A job with harq_in or harq_out holds a slot from the second
-  // cycle after its start handshake through the cycle in which its last HARQ stream ends (the write
-  // with harq_out, else the read), or through its done when that stream never opened.
-  typedef struct {
-    int job;
-    int pasid;
-    longint first;
-    longint last;
-    bit harq_in;
-    bit harq_out;
-    bit read_open;
-    bit read_ended;
-    bit write_open;
-    int slot;
-  } slot_ref_t;
-  slot_ref_t slot_refs[$];
-  slot_ref_t slot_starts[$];
-  int slot_errors = 0;
-  longint slot_checks = 0;
-  bit slots_two = 1'b0;
-  bit slots_both = 1'b0;
-  bit [1:0] slots_used = 2'b00;
-
-  task automatic slot_error(string text);
-    if (slot_errors < 10) $error("[%0d] slots: %s", cycle, text);
-    slot_errors++;
-  endtask
-
-  // Compare the slot outputs of the cycle that ends with the reference
-  task automatic check_slots();
-    int seen = 0;
-    for (int i = 0; i < 2; i++) if (hx_valid[i]) seen++;
-    if (seen != slot_refs.size()) begin
-      slot_error($sformatf("%0d slots valid, expected %0d", seen, slot_refs.size()));
-    end
-    foreach (slot_refs[r]) begin
-      int found = -1;
-      for (int i = 0; i < 2; i++) begin
-        if (hx_valid[i] && (hx_job[i*JOB_W+:JOB_W] == JOB_W'(slot_refs[r].job)) &&
-            (hx_pasid[i*PASID_W+:PASID_W] == PASID_W'(slot_refs[r].pasid)) &&
-            (hx_first[i*ADDR_W+:ADDR_W] == slot_refs[r].first) &&
-            (hx_last[i*ADDR_W+:ADDR_W] == slot_refs[r].last)) begin
-          found = i;
-        end
-      end
-      if (found < 0) begin
-        slot_error($sformatf("no slot holds job %0d PASID %0h image %0h..%0h", slot_refs[r].job,
-                             slot_refs[r].pasid, slot_refs[r].first, slot_refs[r].last));
-      end else if ((slot_refs[r].slot >= 0) && (slot_refs[r].slot != found)) begin
-        slot_error($sformatf("job %0d moved from slot %0d to slot %0d", slot_refs[r].job,
-                             slot_refs[r].slot, found));
-      end else begin
-        slot_refs[r].slot = found;
-      end
-    end
-    slot_checks++;
-    if (hx_valid == 2'b11) slots_two = 1'b1;
-    if (hx_valid[0]) slots_used[0] = 1'b1;
-    if (hx_valid[1]) slots_used[1] = 1'b1;
-    slots_both = (slots_used == 2'b11);
-  endtask
-
-  // Remove the slot of a job that ended without its last HARQ stream open, which its done
-  // releases at once
-  task automatic slots_job_done();
-    int r = -1;
-    foreach (slot_refs[n]) begin
-      if ((r < 0) && (slot_refs[n].job == int'(rdm_done_job)) && !slot_refs[n].write_open &&
-          !(slot_refs[n].read_open && !slot_refs[n].harq_out))
-        r = n;
-    end
-    if (r >= 0) slot_refs.delete(r);
-  endtask
-
-  // Apply the stream ends and starts of the cycle that ends
-  task automatic slots_follow();
-    int r;
-    while (slot_starts.size() != 0) slot_refs.push_back(slot_starts.pop_front());
-    if (hwr_done_valid) begin
-      r = -1;
-      foreach (slot_refs[n]) if ((r < 0) && slot_refs[n].write_open) r = n;
-      if (r >= 0) slot_refs.delete(r);
-    end
-    if (hrd_done_valid) begin
-      r = -1;
-      foreach (slot_refs[n]) if ((r < 0) && slot_refs[n].read_open) r = n;
-      if (r >= 0) begin
-        slot_refs[r].read_open  = 1'b0;
-        slot_refs[r].read_ended = 1'b1;
-        if (!slot_refs[r].harq_out) slot_refs.delete(r);
-      end
-    end
-    if (hwr_cmd_valid && hwr_cmd_ready) begin
-      r = -1;
-      foreach (slot_refs[n]) begin
-        if ((r < 0) && slot_refs[n].harq_out && !slot_refs[n].write_open) r = n;
-      end
-      if (r >= 0) slot_refs[r].write_open = 1'b1;
-      else slot_error("HARQ write opened for no job with harq_out");
-    end
-    if (hrd_cmd_valid && hrd_cmd_ready) begin
-      r = -1;
-      foreach (slot_refs[n]) begin
-        if ((r < 0) && slot_refs[n].harq_in && !slot_refs[n].read_open &&
-            !slot_refs[n].read_ended)
-          r = n;
-      end
-      if (r >= 0) slot_refs[r].read_open = 1'b1;
-      else slot_error("HARQ read opened for no job with harq_in");
-    end
-    if (rdm_start_valid && rdm_start_ready &&
-        (rdm_start_desc[DESC_HARQ_IN] || rdm_start_desc[DESC_HARQ_OUT])) begin
-      slot_ref_t entry;
-      entry.job = int'(rdm_start_job);
-      entry.pasid = int'(rdm_start_pasid);
-      entry.first = rdm_start_desc[DESC_HARQ_ADDR_LSB+:ADDR_W];
-      entry.last = entry.first + 3 * longint'(rdm_start_desc[DESC_K_LSB+:K_W]) + 11;
-      entry.harq_in = rdm_start_desc[DESC_HARQ_IN];
-      entry.harq_out = rdm_start_desc[DESC_HARQ_OUT];
-      entry.read_open = 1'b0;
-      entry.read_ended = 1'b0;
-      entry.write_open = 1'b0;
-      entry.slot = -1;
-      slot_starts.push_back(entry);
-    end
-  endtask
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      slot_refs.delete();
-      slot_starts.delete();
-    end else begin
-      if (rdm_done_valid) slots_job_done();
-      check_slots();
-      slots_follow();
-    end
   end
 
   // Note the first offer of each HARQ stream and the first input-buffer write after a start
@@ -389,22 +265,6 @@ module lgz_rdm_tb;
     end
   end
 
-  // Drive one slot of the peer pipeline
-  task automatic peer_set(int index, int job, int pasid, longint first, longint last);
-    peer_valid[index] <= 1'b1;
-    peer_job[index*JOB_W+:JOB_W] <= JOB_W'(job);
-    peer_pasid[index*PASID_W+:PASID_W] <= PASID_W'(pasid);
-    peer_first[index*ADDR_W+:ADDR_W] <= first;
-    peer_last[index*ADDR_W+:ADDR_W] <= last;
-    $display("[%0d] peer slot %0d: job %0d PASID %0h image %0h..%0h", cycle, index, job, pasid,
-             first, last);
-  endtask
-
-  task automatic peer_clear(int index);
-    peer_valid[index] <= 1'b0;
-    $display("[%0d] peer slot %0d cleared", cycle, index);
-  endtask
-
   // Last stream ends and cancels
   longint rin_done_cycle = -1;
   logic [DMA_STATUS_W-1:0] rin_done_seen = DMA_OK;
@@ -422,6 +282,7 @@ module lgz_rdm_tb;
     rin_done_status = DMA_OK;
     rin_done_bytes = '0;
     rin_done_addr = '0;
+    rin_done_pr = '0;
     forever begin
       longint addr;
       int len;
@@ -435,6 +296,7 @@ module lgz_rdm_tb;
       if (!rin_cmd_fire) continue;
       check_command("input", rin_cmd_pasid, rin_cmd_priv, rin_cmd_addr, rin_cmd_len,
                     current.in_addr, current.e);
+      check_block("input", rin_cmd_block);
       addr  = rin_cmd_addr;
       len   = rin_cmd_len;
       pasid = rin_cmd_pasid;
@@ -472,14 +334,17 @@ module lgz_rdm_tb;
         rin_done_status <= DMA_FAULT;
         rin_done_bytes  <= beat * 64;
         rin_done_addr   <= addr + beat * 64;
+        rin_done_pr     <= PR_OUT_W'(rin_fault_pr);
         $display("[%0d] input stream ends with FAULT after %0d beats", cycle, beat);
       end else begin
         rin_done_status <= cut ? DMA_CANCELLED : DMA_OK;
         rin_done_bytes  <= cut ? beat * 64 : len;
         rin_done_addr   <= '0;
+        rin_done_pr     <= '0;
       end
       @(negedge clk);
       rin_done_valid <= 1'b0;
+      rin_done_pr    <= '0;
     end
   end
 
@@ -493,6 +358,7 @@ module lgz_rdm_tb;
     hrd_done_status = DMA_OK;
     hrd_done_bytes = '0;
     hrd_done_addr = '0;
+    hrd_done_pr = '0;
     forever begin
       longint addr;
       int len;
@@ -507,6 +373,7 @@ module lgz_rdm_tb;
       if (!hrd_cmd_fire) continue;
       check_command("HARQ read", hrd_cmd_pasid, hrd_cmd_priv, hrd_cmd_addr, hrd_cmd_len,
                     current.harq_addr, 3 * current.k + 12);
+      check_block("HARQ read", hrd_cmd_block);
       base = hrd_cmd_addr;
       addr = image_key(hrd_cmd_pasid, hrd_cmd_addr);
       len  = hrd_cmd_len;
@@ -563,14 +430,17 @@ module lgz_rdm_tb;
       if (cut && !hrd_cancel) begin
         hrd_done_status <= DMA_FAULT;
         hrd_done_addr   <= base + beat * 64;
+        hrd_done_pr     <= PR_OUT_W'(hrd_fault_pr);
         $display("[%0d] HARQ read stream ends with FAULT after %0d beats", cycle, beat);
       end else begin
         hrd_done_status <= cut ? DMA_CANCELLED : DMA_OK;
         hrd_done_addr   <= '0;
+        hrd_done_pr     <= '0;
       end
       hrd_done_bytes <= cut ? beat * 64 : len;
       @(negedge clk);
       hrd_done_valid <= 1'b0;
+      hrd_done_pr    <= '0;
     end
   end
 
@@ -582,6 +452,7 @@ module lgz_rdm_tb;
     hwr_done_status = DMA_OK;
     hwr_done_bytes = '0;
     hwr_done_addr = '0;
+    hwr_done_pr = '0;
     hwr_streams = 0;
     forever begin
       longint addr;
@@ -595,6 +466,7 @@ module lgz_rdm_tb;
       if (!hwr_cmd_fire) continue;
       check_command("HARQ write", hwr_cmd_pasid, hwr_cmd_priv, hwr_cmd_addr, hwr_cmd_len,
                     current.harq_addr, 3 * current.k + 12);
+      check_block("HARQ write", hwr_cmd_block);
       addr = hwr_cmd_addr;
       key  = image_key(hwr_cmd_pasid, hwr_cmd_addr);
       len  = hwr_cmd_len;
@@ -634,14 +506,17 @@ module lgz_rdm_tb;
         hwr_done_status <= DMA_FAULT;
         hwr_done_bytes  <= hwr_fault_beat * 64;
         hwr_done_addr   <= addr + hwr_fault_beat * 64;
+        hwr_done_pr     <= PR_OUT_W'(hwr_fault_pr);
         $display("[%0d] HARQ write stream ends with FAULT after %0d beats", cycle, hwr_fault_beat);
       end else begin
         hwr_done_status <= cut ? DMA_CANCELLED : DMA_OK;
         hwr_done_bytes  <= hwr_bytes_seen;
         hwr_done_addr   <= '0;
+        hwr_done_pr     <= '0;
       end
       @(negedge clk);
       hwr_done_valid <= 1'b0;
+      hwr_done_pr    <= '0;
     end
   end
 
@@ -704,6 +579,7 @@ module lgz_rdm_tb;
     j.job = job % JOB_NUM;
     j.in_addr = IN_BASE + 64'(job) * 64'h20000 + 64'($urandom_range(63));
     j.harq_addr = HARQ_BASE + 64'(job) * 64'h8000 + 64'($urandom_range(63));
+    j.block = 1'b0;
     return j;
   endfunction
 
@@ -711,7 +587,8 @@ module lgz_rdm_tb;
     logic [ 31:0] w [16];
     logic [511:0] d;
     foreach (w[i]) w[i] = '0;
-    w[0]  = 32'(OP_DECODE) | (32'(j.harq_in) << DESC_HARQ_IN) | (32'(j.harq_out) << DESC_HARQ_OUT);
+    w[0] = 32'(OP_DECODE) | (32'(j.harq_in) << DESC_HARQ_IN) | (32'(j.harq_out) << DESC_HARQ_OUT) |
+        (32'(j.block) << DESC_BLOCK_ON_FAULT);
     w[1]  = 32'(j.k) | (32'(j.f) << 16) | (32'd2 << 24);
     w[2]  = 32'(qpp_f1(j.k)) | (32'(qpp_f2(j.k)) << 16);
     w[3]  = 32'(j.e) | (32'd32 << 24);
@@ -747,6 +624,9 @@ module lgz_rdm_tb;
   task automatic model_job(job_t j);
     logic [511:0] d = desc_of(j);
     int code;
+    // Give the model the job without block_on_fault, which needs a work queue with page
+    // requests and changes nothing that the dematcher computes
+    d[DESC_BLOCK_ON_FAULT] = 1'b0;
     for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, int'(d[i*32+:32]));
     code = lgz_model_validate();
     if (code != 0) $fatal(1, "test %s: the model refuses the descriptor (0x%0h)", test_name, code);
@@ -835,6 +715,15 @@ module lgz_rdm_tb;
       $error("%s: done status %0d stream %0d bytes %0d address %0h, expected %0d %0d %0d %0h",
              name, rdm_done_status, rdm_done_stream, rdm_done_bytes, rdm_done_addr, status, stream,
              bytes, addr);
+      errors++;
+    end
+  endtask
+
+  // Check the page request outcome of the last done
+  task automatic check_pr(string name, int pr);
+    $display("[%0d] %s: done page request outcome %0d", cycle, name, rdm_done_pr);
+    if (rdm_done_pr != PR_OUT_W'(pr)) begin
+      $error("%s: done page request outcome %0d, expected %0d", name, rdm_done_pr, pr);
       errors++;
     end
   endtask
@@ -937,88 +826,6 @@ module lgz_rdm_tb;
     return in_range(first_a, first_b, last_b) || in_range(first_b, first_a, last_a);
   endfunction
 
-  // Run a job while a peer slot holds an image, then release the slot by clearing it or, with
-  // change_job, by giving it to another job. When the job must wait and has harq_in, the peer
-  // job rewrites the shared bytes just before the release, so a read that came early would
-  // combine with the old bytes and miss the model.
-  task automatic run_beside_peer(string name, job_t j, int index, int pasid, longint first,
-                                 longint last, int hold, bit expect_wait, int change_job = -1);
-    int status;
-    int cycles;
-    longint release_at;
-    byte fresh[longint];
-    bit overlap = (pasid == j.pasid) &&
-        ranges_overlap(first, last, j.harq_addr, j.harq_addr + 3 * j.k + 11);
-    $display("[%0d] %s", cycle, name);
-    if (overlap != expect_wait) $fatal(1, "%s: the case itself is wrong", name);
-    load_job(j);
-    if (expect_wait && j.harq_in) begin
-      for (int i = 0; i < 3 * j.k + 12; i++) begin
-        longint a = j.harq_addr + i;
-        if (in_range(a, first, last)) begin
-          byte value = byte'($urandom_range(255));
-          fresh[image_key(j.pasid, a)] = value;
-          lgz_model_mem_write8(j.pasid, a, value);
-        end
-      end
-    end
-    model_job(j);
-    @(negedge clk);
-    peer_set(index, 12, pasid, first, last);
-    release_at = -1;
-    fork
-      begin
-        do @(negedge clk); while (!start_fire);
-        repeat (hold) @(negedge clk);
-        foreach (fresh[key]) harq_image[key] = fresh[key];
-        if (change_job >= 0) peer_set(index, change_job, pasid, first, last);
-        else peer_clear(index);
-        release_at = cycle;
-      end
-      run_job(j, status, cycles);
-    join
-    @(negedge clk);
-    peer_clear(index);
-    if (status != DMA_OK) begin
-      $error("%s: status %0d, expected OK", name, status);
-      errors++;
-    end
-    check_job(j);
-    $display("[%0d] %s: start %0d, release %0d, HARQ read offered %0d, write offered %0d, first row %0d",
-             cycle, name, job_first, release_at, hrd_offer_cycle, hwr_offer_cycle, inw_first_cycle);
-
-    // A waiting job offers its HARQ streams in the cycle after the release
-    if (expect_wait) begin
-      if (j.harq_in && (hrd_offer_cycle != release_at + 1)) begin
-        $error("%s: HARQ read offered in cycle %0d, expected %0d", name, hrd_offer_cycle,
-               release_at + 1);
-        errors++;
-      end
-      if (j.harq_out && (hwr_offer_cycle != release_at + 1)) begin
-        $error("%s: HARQ write offered in cycle %0d, expected %0d", name, hwr_offer_cycle,
-               release_at + 1);
-        errors++;
-      end
-      if (inw_first_cycle <= release_at) begin
-        $error("%s: folding wrote the input buffer in cycle %0d, before the release at %0d", name,
-               inw_first_cycle, release_at);
-        errors++;
-      end
-    end else begin
-      // A recorded slot that does not match costs the setup and two compare cycles alone
-      if (j.harq_in && (hrd_offer_cycle != job_first + 3)) begin
-        $error("%s: HARQ read offered in cycle %0d, expected %0d", name, hrd_offer_cycle,
-               job_first + 3);
-        errors++;
-      end
-      if ((inw_first_cycle < 0) || (inw_first_cycle >= release_at)) begin
-        $error("%s: folding began in cycle %0d, not before the release at %0d", name,
-               inw_first_cycle, release_at);
-        errors++;
-      end
-    end
-  endtask
-
   // Start a job that leaves its HARQ write responses due for a while
   task automatic start_tail_job(job_t j, int hold);
     load_job(j);
@@ -1030,18 +837,13 @@ module lgz_rdm_tb;
     hwr_done_wait = 0;
   endtask
 
-  // Run a job behind the write tail of the job before it and check when its read is offered.
-  // A job on the tail's image takes that image as the tail wrote it.
-  task automatic run_behind_tail(string name, job_t first, job_t j, bit expect_wait);
+  // Run a job behind the write tail of the job before it, on an image that the tail does not
+  // write, and check that its HARQ streams and folding do not wait for the tail
+  task automatic run_behind_tail(string name, job_t first, job_t j);
     longint tail_end;
-    bit shared = (j.pasid == first.pasid) && (j.harq_addr == first.harq_addr);
     $display("[%0d] %s", cycle, name);
     start_tail_job(first, 400);
-    if (shared) begin
-      for (int i = 0; i < j.e; i++) lgz_model_mem_write8(j.pasid, j.in_addr + i, $urandom_range(255));
-    end else begin
-      load_job(j);
-    end
+    load_job(j);
     model_job(j);
     for (int s = 0; s < 4; s++) begin
       for (int r = 0; r < ROWS; r++) row_written[j.buffer][s][r] = 1'b0;
@@ -1067,52 +869,16 @@ module lgz_rdm_tb;
     $display("[%0d] %s: start %0d, tail write ended %0d, HARQ read offered %0d", cycle, name,
              job_first, tail_end, hrd_offer_cycle);
 
-    // The own slot clears in the cycle after the write's done, and the read follows a cycle later
-    if (expect_wait && (hrd_offer_cycle != tail_end + 2)) begin
-      $error("%s: HARQ read offered in cycle %0d, expected %0d", name, hrd_offer_cycle,
-             tail_end + 2);
-      errors++;
-    end
-    if (!expect_wait && j.harq_in && (hrd_offer_cycle != job_first + 3)) begin
+    // The HARQ read is offered in the cycle after the setup
+    if (j.harq_in && (hrd_offer_cycle != job_first + 1)) begin
       $error("%s: HARQ read offered in cycle %0d, expected %0d, before the tail ended at %0d",
-             name, hrd_offer_cycle, job_first + 3, tail_end);
+             name, hrd_offer_cycle, job_first + 1, tail_end);
       errors++;
     end
-    if (!expect_wait && !j.harq_in && ((inw_first_cycle < 0) || (inw_first_cycle >= tail_end)))
-        begin
+    if (!j.harq_in && ((inw_first_cycle < 0) || (inw_first_cycle >= tail_end))) begin
       $error("%s: folding began in cycle %0d, not before the tail ended at %0d", name,
              inw_first_cycle, tail_end);
       errors++;
-    end
-  endtask
-
-  // Let the peer pipeline hold random slots on the shared images in its slot 1 until told to
-  // stop
-  bit peer_stop = 1'b0;
-  int peer_slots_set = 0;
-
-  // Count the jobs that waited past their compares, to show that the case was reached
-  int waited_jobs = 0;
-  bit waited_now = 1'b0;
-  always @(posedge clk) begin
-    if (rdm_start_valid && rdm_start_ready) waited_now <= 1'b0;
-    else if (u_dut.hx_hold && (u_dut.wait_step == 2'b00) && !waited_now) begin
-      waited_now  <= 1'b1;
-      waited_jobs <= waited_jobs + 1;
-    end
-  end
-  task automatic peer_random(int pasid_a, int pasid_b, longint image_a, longint image_b);
-    while (!peer_stop) begin
-      int index = 1;
-      int pasid = $urandom_range(1) ? pasid_a : pasid_b;
-      longint base = $urandom_range(1) ? image_a : image_b;
-      longint first = base + $urandom_range(4000) - 2000;
-      repeat ($urandom_range(150)) @(negedge clk);
-      if (peer_stop) break;
-      peer_set(index, 12 + $urandom_range(3), pasid, first, first + $urandom_range(3083));
-      peer_slots_set++;
-      repeat ($urandom_range(600, 50)) @(negedge clk);
-      peer_clear(index);
     end
   endtask
 
@@ -1139,6 +905,9 @@ module lgz_rdm_tb;
     rin_fault_beat = -1;
     hrd_fault_beat = -1;
     hwr_fault_beat = -1;
+    rin_fault_pr = 0;
+    hrd_fault_pr = 0;
+    hwr_fault_pr = 0;
     hwr_done_wait = 0;
     hrd_done_wait = 0;
     hrd_last_wait = 0;
@@ -1343,10 +1112,7 @@ module lgz_rdm_tb;
         check_job(first);
         j = new_job(1024, 16, 2600, 2, 0, 1, 1, 2);
         j.pasid = first.pasid;
-        j.harq_addr = first.harq_addr;
-        for (int i = 0; i < j.e; i++) begin
-          lgz_model_mem_write8(j.pasid, j.in_addr + i, $urandom_range(255));
-        end
+        load_job(j);
         model_job(j);
         for (int s = 0; s < 4; s++) begin
           for (int r = 0; r < ROWS; r++) row_written[j.buffer][s][r] = 1'b0;
@@ -1518,179 +1284,122 @@ module lgz_rdm_tb;
         full_job(j, cycles);
         hrd_last_wait = 0;
       end
-      "peer_wait": begin
-        longint last;
-        // Same PASID and a partial overlap, on each peer slot
-        j = new_job(1024, 16, 3000, 1, 0, 1, 1, 9);
-        run_beside_peer("peer slot 1 overlaps the image", j, 1, j.pasid, j.harq_addr + 1000,
-                        j.harq_addr + 6000, 600, 1'b1);
-        j = new_job(1024, 16, 2600, 2, 0, 1, 0, 10);
-        run_beside_peer("peer slot 0 overlaps the image", j, 0, j.pasid, j.harq_addr - 4000,
-                        j.harq_addr + 100, 500, 1'b1);
-
-        // One shared byte at either end
-        j = new_job(528, 8, 1700, 0, 0, 1, 1, 11);
-        last = j.harq_addr + 3 * j.k + 11;
-        run_beside_peer("peer image ends on the first byte", j, 1, j.pasid, j.harq_addr - 3000,
-                        j.harq_addr, 400, 1'b1);
-        j = new_job(528, 8, 1700, 1, 0, 1, 1, 12);
-        last = j.harq_addr + 3 * j.k + 11;
-        run_beside_peer("peer image starts on the last byte", j, 0, j.pasid, last, last + 3000,
-                        400, 1'b1);
-
-        // A peer image that starts in a lower 4 GB page and reaches into the image
-        j = new_job(104, 0, 400, 3, 0, 1, 1, 13);
-        run_beside_peer("peer image crosses from a lower 4 GB page", j, 1, j.pasid,
-                        j.harq_addr - 64'h1_0000_0000, j.harq_addr + 10, 300, 1'b1);
-
-        // Images that wrap past the top of the address space, the peer's and the job's own
-        j = new_job(1024, 16, 3000, 1, 0, 1, 1, 15);
-        j.harq_addr = 64'h40;
-        run_beside_peer("peer image wraps past the top", j, 1, j.pasid, 64'hFFFF_FFFF_FFFF_FF00,
-                        64'hFFFF_FFFF_FFFF_FF00 + 3083, 500, 1'b1);
-        j = new_job(104, 8, 400, 2, 0, 1, 1, 16);
-        j.harq_addr = 64'hFFFF_FFFF_FFFF_FF80;
-        run_beside_peer("own image wraps past the top", j, 0, j.pasid, 64'h20, 64'h30, 300, 1'b1);
-
-        // A peer slot that moves on to a later job releases the wait
-        j = new_job(1024, 0, 3000, 0, 0, 1, 1, 14);
-        run_beside_peer("peer slot changes job", j, 1, j.pasid, j.harq_addr, j.harq_addr + 3083, 500,
-                        1'b1, 5);
-      end
-      "peer_free": begin
-        longint last;
-        j = new_job(1024, 16, 3000, 1, 0, 1, 1, 9);
-        run_beside_peer("peer slot of another PASID", j, 1, j.pasid + 1, j.harq_addr,
-                        j.harq_addr + 3083, 800, 1'b0);
-        j = new_job(1024, 16, 3000, 2, 0, 1, 0, 10);
-        run_beside_peer("peer image ends just before", j, 0, j.pasid, j.harq_addr - 3084,
-                        j.harq_addr - 1, 800, 1'b0);
-        j = new_job(528, 8, 1700, 0, 0, 1, 1, 11);
-        last = j.harq_addr + 3 * j.k + 11;
-        run_beside_peer("peer image starts just after", j, 1, j.pasid, last + 1, last + 5000, 800,
-                        1'b0);
-        j = new_job(528, 8, 1700, 3, 0, 1, 1, 12);
-        run_beside_peer("peer image 4 GB higher", j, 0, j.pasid, j.harq_addr + 64'h1_0000_0000,
-                        j.harq_addr + 64'h1_0000_0000 + 1595, 800, 1'b0);
-
-        j = new_job(1024, 16, 3000, 2, 0, 1, 1, 14);
-        j.harq_addr = 64'h1000;
-        run_beside_peer("wrapping peer image ends below", j, 1, j.pasid, 64'hFFFF_FFFF_FFFF_FF00,
-                        64'hFFFF_FFFF_FFFF_FF00 + 3083, 800, 1'b0);
-
-        // A slot that appears after the setup cycle is not recorded
-        j = new_job(1024, 16, 3000, 0, 0, 1, 1, 13);
-        load_job(j);
-        model_job(j);
-        fork
-          begin
-            // Show the slot after the setup cycle, in which the job records the slots
-            do @(negedge clk); while (!start_fire);
-            @(negedge clk);
-            peer_set(1, 4, j.pasid, j.harq_addr, j.harq_addr + 3083);
-          end
-          run_job(j, status, cycles);
-        join
-        peer_clear(1);
-        if (status != DMA_OK) begin
-          $error("job beside a later peer slot: status %0d", status);
-          errors++;
-        end
-        check_job(j);
-        if (hrd_offer_cycle != job_first + 1) begin
-          $error("a peer slot that appeared after the start delayed the HARQ read to %0d, expected %0d",
-                 hrd_offer_cycle, job_first + 1);
-          errors++;
-        end
-      end
-      "fold_wait": begin
-        j = new_job(1024, 16, 3000, 1, 0, 0, 1, 9);
-        run_beside_peer("harq_out alone waits before folding", j, 1, j.pasid, j.harq_addr + 64,
-                        j.harq_addr + 128, 900, 1'b1);
-        j = new_job(6144, 8, 9000, 2, 0, 0, 1, 10);
-        run_beside_peer("harq_out alone on both peer slots", j, 0, j.pasid, j.harq_addr,
-                        j.harq_addr + 18443, 1200, 1'b1);
-        j = new_job(1024, 16, 3000, 3, 0, 0, 1, 11);
-        run_beside_peer("harq_out alone beside another PASID", j, 1, j.pasid + 7, j.harq_addr,
-                        j.harq_addr + 3083, 1500, 1'b0);
-      end
-      "own_wait": begin
+      "no_wait": begin
         job_t first;
+        // Jobs behind a write tail on another image, of the same PASID and of another, take
+        // their HARQ streams and fold at once, since the job unit orders jobs on one image
         first = new_job(1024, 16, 2000, 0, 0, 0, 1, 9);
         j = new_job(1024, 16, 2600, 2, 0, 1, 1, 10);
         j.pasid = first.pasid;
-        j.harq_addr = first.harq_addr;
-        run_behind_tail("own write tail on the same image", first, j, 1'b1);
+        j.harq_addr = first.harq_addr + 3084;
+        run_behind_tail("write tail on the next image of the PASID", first, j);
         first = new_job(528, 8, 1700, 0, 0, 0, 1, 11);
         j = new_job(528, 8, 1700, 1, 0, 1, 1, 12);
         j.harq_addr = first.harq_addr;
-        run_behind_tail("own write tail of another PASID", first, j, 1'b0);
+        run_behind_tail("write tail of another PASID on the same address", first, j);
         first = new_job(1024, 16, 2000, 0, 0, 1, 1, 13);
         j = new_job(1024, 16, 2000, 2, 0, 1, 0, 14);
-        j.pasid = first.pasid;
-        j.harq_addr = first.harq_addr + 3084;
-        run_behind_tail("own write tail on the next image", first, j, 1'b0);
-      end
-      "wait_cancel": begin
-        // Cancel a job while it waits for its HARQ read, and one that waits to fold
-        for (int n = 0; n < 2; n++) begin
-          j = new_job(1024, 16, 3000, 1, 0, n == 0, 1, 9 + n);
-          load_job(j);
-          @(negedge clk);
-          peer_set(1, 3, j.pasid, j.harq_addr, j.harq_addr + 3083);
-          run_job(j, status, cycles, 300);
-          $display("[%0d] cancelled while waiting: status %0d, HARQ read offered %0d, write offered %0d",
-                   cycle, status, hrd_offer_cycle, hwr_offer_cycle);
-          if (status != DMA_CANCELLED || hrd_offer_cycle >= 0 || hwr_offer_cycle >= 0 ||
-              inw_first_cycle >= 0) begin
-            $error("job cancelled while waiting: status %0d, read offered %0d, write offered %0d, first row %0d; expected CANCELLED with no HARQ stream and no row",
-                   status, hrd_offer_cycle, hwr_offer_cycle, inw_first_cycle);
-            errors++;
-          end
-          peer_clear(1);
-          j = new_job(1024, 8, 1500, 2, 0, 1, 1, 11 + n);
-          full_job(j, cycles);
-        end
-      end
-      "slots": begin
-        job_t first;
-        // Each kind of job alone, then two slots at once through the write tail
-        j = new_job(1024, 16, 3000, 0, 0, 1, 0, 9);
-        full_job(j, cycles);
-        j = new_job(528, 8, 1700, 1, 0, 0, 1, 10);
-        full_job(j, cycles);
-        j = new_job(104, 8, 400, 2, 0, 1, 1, 11);
-        full_job(j, cycles);
-        j = new_job(1024, 0, 2000, 3, 0, 0, 0, 12);
-        full_job(j, cycles);
-        first = new_job(1024, 16, 2000, 0, 0, 1, 1, 13);
-        j = new_job(528, 8, 1700, 1, 0, 1, 1, 14);
-        run_behind_tail("two slots through the write tail", first, j, 1'b0);
+        run_behind_tail("HARQ read behind the write tail", first, j);
         first = new_job(528, 16, 2000, 0, 0, 0, 1, 15);
         j = new_job(104, 8, 400, 1, 0, 0, 1, 0);
-        run_behind_tail("harq_out alone behind the write tail", first, j, 1'b0);
-
-        // A failed HARQ read ends a job that never opens its write
+        run_behind_tail("harq_out alone behind the write tail", first, j);
+      end
+      "pr": begin
+        job_t first;
+        // Give every stream command the descriptor's block_on_fault bit
+        pr_wait_random = 1'b1;
         j = new_job(1024, 16, 3000, 0, 0, 1, 1, 1);
+        j.block = 1'b1;
+        full_job(j, cycles);
+        j = new_job(528, 8, 1700, 1, 0, 1, 1, 2);
+        full_job(j, cycles);
+
+        // Report the page request outcome of the failing stream
+        j = new_job(6144, 0, 18444, 0, 0, 1, 1, 3);
+        j.block = 1'b1;
         load_job(j);
-        hrd_fault_beat = 5;
+        rin_fault_beat = 40;
+        rin_fault_pr = PR_OUT_INVALID;
         run_job(j, status, cycles);
+        check_end("input fault after a page request", DMA_FAULT, STREAM_INPUT, 40 * 64,
+                  j.in_addr + 40 * 64);
+        check_pr("input fault after a page request", PR_OUT_INVALID);
+        rin_fault_beat = -1;
+        j = new_job(1024, 16, 3000, 1, 0, 1, 1, 4);
+        j.block = 1'b1;
+        load_job(j);
+        hrd_fault_beat = 10;
+        hrd_fault_pr = PR_OUT_FAILURE;
+        run_job(j, status, cycles);
+        check_end("HARQ read fault after a page request", DMA_FAULT, STREAM_HARQ_RD, 10 * 64,
+                  j.harq_addr + 10 * 64);
+        check_pr("HARQ read fault after a page request", PR_OUT_FAILURE);
         hrd_fault_beat = -1;
-        if (status != DMA_FAULT) begin
-          $error("HARQ read fault: status %0d, expected FAULT", status);
-          errors++;
-        end
-        if (!slots_both || !slots_two) begin
-          $error("the slot test used slot 0 and 1 %0d, two slots at once %0d", slots_both,
-                 slots_two);
+
+        // A HARQ read failure held behind the input keeps its outcome
+        j = new_job(6144, 0, 18444, 2, 0, 1, 1, 5);
+        j.block = 1'b1;
+        load_job(j);
+        hrd_fault_beat = 0;
+        hrd_fault_pr = PR_OUT_DENIED;
+        run_job(j, status, cycles);
+        check_end("held HARQ read fault after a page request", DMA_FAULT, STREAM_HARQ_RD, 0,
+                  j.harq_addr);
+        check_pr("held HARQ read fault after a page request", PR_OUT_DENIED);
+        hrd_fault_beat = -1;
+
+        // A HARQ write that fails before the write tail, and one that fails in it
+        j = new_job(1024, 16, 2000, 0, 0, 1, 1, 6);
+        j.block = 1'b1;
+        load_job(j);
+        hrd_done_wait = 300;
+        hwr_fault_beat = 10;
+        hwr_fault_pr = PR_OUT_DENIED;
+        hwr_done_wait = 4;
+        run_job(j, status, cycles);
+        check_end("HARQ write fault before the tail", DMA_FAULT, STREAM_HARQ_WR, 10 * 64,
+                  j.harq_addr + 10 * 64);
+        check_pr("HARQ write fault before the tail", PR_OUT_DENIED);
+        hrd_done_wait = 0;
+        hwr_done_wait = 0;
+        j = new_job(1024, 16, 2000, 0, 0, 0, 1, 7);
+        j.block = 1'b1;
+        load_job(j);
+        hwr_fault_beat = 20;
+        hwr_fault_pr = PR_OUT_FAILURE;
+        run_job(j, status, cycles);
+        check_end("HARQ write fault in the tail", DMA_FAULT, STREAM_HARQ_WR, 20 * 64,
+                  j.harq_addr + 20 * 64);
+        check_pr("HARQ write fault in the tail", PR_OUT_FAILURE);
+        hwr_fault_beat = -1;
+
+        // A fault without a page request reports outcome 0
+        j = new_job(1024, 8, 900, 1, 0, 0, 1, 8);
+        load_job(j);
+        rin_fault_beat = 3;
+        rin_fault_pr = PR_OUT_NONE;
+        run_job(j, status, cycles);
+        check_pr("input fault without a page request", PR_OUT_NONE);
+        rin_fault_beat = -1;
+        j = new_job(104, 8, 400, 2, 0, 1, 1, 9);
+        full_job(j, cycles);
+        pr_wait_random = 1'b0;
+        $display("pr: rdm_pr_wait compared in %0d cycles, %0d with a wait", pr_wait_checks,
+                 pr_wait_high);
+        if (pr_wait_high == 0) begin
+          $error("pr: no stream ever waited for a page");
           errors++;
         end
       end
       "random_share": begin
-        // Jobs on two images of two PASIDs back to back, while the peer holds random slots
+        // Jobs on two images of two PASIDs back to back. The testbench starts a job on an image
+        // only after every earlier job on an overlapping image of its PASID is done, as the job
+        // unit does.
         int pasids[2] = '{16'h140, 16'h141};
         longint images[2] = '{HARQ_BASE + 64'h10_0000, HARQ_BASE + 64'h10_0c00};
         int jobs_started = 0;
+        int jobs_held = 0;
+        job_t started[$];
         for (int p = 0; p < 2; p++) begin
           for (int m = 0; m < 2; m++) begin
             for (int i = 0; i < 3 * 6144 + 12; i++) begin
@@ -1700,18 +1409,32 @@ module lgz_rdm_tb;
             end
           end
         end
-        fork
-          peer_random(pasids[0], pasids[1], images[0], images[1]);
-        join_none
         for (int n = 0; n < 20; n++) begin
           int sizes[3] = '{40, 528, 1024};
           int k = sizes[$urandom_range(2)];
           int rv = $urandom_range(3);
+          bit depends;
           j = new_job(k, (k > 40) ? 16 : 0, 3 * k + $urandom_range(600), rv, 0, $urandom_range(1),
                       $urandom_range(1), n % 12);
           j.pasid = pasids[$urandom_range(1)];
           j.harq_addr = images[$urandom_range(1)] + 64'($urandom_range(2) * 1000);
+          j.block = $urandom_range(1);
           if (n % 5 == 2) j.harq_in = 1'b1;
+
+          // Wait for the earlier jobs when the new one shares bytes of an image with them
+          depends = 1'b0;
+          foreach (started[m]) begin
+            if ((started[m].harq_in || started[m].harq_out) && (j.harq_in || j.harq_out) &&
+                (started[m].pasid == j.pasid) &&
+                ranges_overlap(started[m].harq_addr, started[m].harq_addr + 3 * started[m].k + 11,
+                               j.harq_addr, j.harq_addr + 3 * j.k + 11))
+              depends = 1'b1;
+          end
+          if (depends) begin
+            jobs_held++;
+            while (done_count < jobs_started) @(negedge clk);
+          end
+          if (done_count == jobs_started) started.delete();
           for (int i = 0; i < j.e; i++) begin
             lgz_model_mem_write8(j.pasid, j.in_addr + i, $urandom_range(255));
           end
@@ -1721,31 +1444,19 @@ module lgz_rdm_tb;
           end
           tail_written[j.buffer] = 1'b0;
           hwr_done_wait = $urandom_range(1) ? 0 : $urandom_range(300);
-
-          // Make every fifth job wait for peer slot 0 for a while
-          if (n % 5 == 2) begin
-            peer_set(0, 15, j.pasid, j.harq_addr + 3 * j.k / 2, j.harq_addr + 3 * j.k + 100);
-            fork
-              begin
-                repeat ($urandom_range(400, 100)) @(negedge clk);
-                peer_clear(0);
-              end
-            join_none
-          end
           start_job(j);
+          started.push_back(j);
           jobs_started++;
           @(negedge clk);
           while (!rdm_start_ready) @(negedge clk);
           check_job(j);
         end
         while (done_count < jobs_started) @(negedge clk);
-        peer_stop = 1'b1;
         hwr_done_wait = 0;
-        $display("[%0d] %0d jobs done, %0d failed, peer set %0d slots, %0d jobs waited", cycle,
-                 done_count, done_failed, peer_slots_set, waited_jobs);
-        if (done_failed != 0 || peer_slots_set < 5 || waited_jobs < 4) begin
-          $error("shared images: %0d jobs failed, %0d peer slots set, %0d jobs waited",
-                 done_failed, peer_slots_set, waited_jobs);
+        $display("[%0d] %0d jobs done, %0d failed, %0d held for an earlier job on their image",
+                 cycle, done_count, done_failed, jobs_held);
+        if (done_failed != 0 || jobs_held < 4) begin
+          $error("shared images: %0d jobs failed, %0d held", done_failed, jobs_held);
           errors++;
         end
       end
@@ -1765,15 +1476,37 @@ module lgz_rdm_tb;
     endcase
 
     repeat (10) @(negedge clk);
-    errors += u_dut.u_rdm_chk.failures + u_dut.u_dibuf.u_dibuf_chk.failures + slot_errors;
-    $display("slots: %0d cycles compared, %0d mismatches", slot_checks, slot_errors);
-    if (slot_checks == 0) begin
-      $error("the slot outputs were never compared");
-      errors++;
-    end
+    errors += u_dut.u_rdm_chk.failures + u_dut.u_dibuf.u_dibuf_chk.failures;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
+  end
+
+  // Let the streams wait for pages at random, and compare the unit's report with their OR
+  int pr_wait_checks = 0;
+  int pr_wait_high = 0;
+  always @(negedge clk) begin
+    if (pr_wait_random) begin
+      if ($urandom_range(19) == 0) rin_pr_wait <= !rin_pr_wait;
+      if ($urandom_range(19) == 0) hrd_pr_wait <= !hrd_pr_wait;
+      if ($urandom_range(19) == 0) hwr_pr_wait <= !hwr_pr_wait;
+    end else begin
+      rin_pr_wait <= 1'b0;
+      hrd_pr_wait <= 1'b0;
+      hwr_pr_wait <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      pr_wait_checks <= pr_wait_checks + 1;
+      if (rdm_pr_wait) pr_wait_high <= pr_wait_high + 1;
+      if (rdm_pr_wait !== (rin_pr_wait || hrd_pr_wait || hwr_pr_wait)) begin
+        $error("rdm_pr_wait is %0d with stream waits %b", rdm_pr_wait,
+               {rin_pr_wait, hrd_pr_wait, hwr_pr_wait});
+        errors++;
+      end
+    end
   end
 
   // Watch the stream ends and cancels
