@@ -251,3 +251,62 @@ bind lgz_dec lgz_itc_chk u_itc_chk (
     .dec_buf_free   (dec_buf_free),
     .init_busy      (init_busy)
 );
+
+// Page request signals of the decoder core
+module lgz_dec_pr_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic dec_start_valid,
+    input logic dec_start_ready,
+    input logic [511:0] dec_start_desc,
+    input logic owr_cmd_valid,
+    input logic owr_cmd_block,
+    input logic owr_pr_wait,
+    input logic dec_pr_wait,
+    input logic dec_done_valid,
+    input logic [1:0] dec_done_status,
+    input logic [1:0] dec_done_pr
+);
+  `include "lgz_desc.vh"
+
+  // Keep the block bits of the jobs between start and done, oldest first. The core streams
+  // the output of its oldest unreported job.
+  bit blocks[$];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) blocks.delete();
+    else begin
+      if (dec_done_valid && blocks.size() != 0) void'(blocks.pop_front());
+      if (dec_start_valid && dec_start_ready) blocks.push_back(dec_start_desc[DESC_BLOCK_ON_FAULT]);
+    end
+  end
+
+  a_owr_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    owr_cmd_valid |-> blocks.size() != 0 && owr_cmd_block == blocks[0])
+  else $error("output stream opened with block_on_fault %0d, the job has %0d", owr_cmd_block,
+              blocks.size() != 0 ? blocks[0] : 1'b0);
+
+  a_pr_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_pr_wait == owr_pr_wait)
+  else $error("dec_pr_wait is %0d, the output stream's wait %0d", dec_pr_wait, owr_pr_wait);
+
+  a_done_pr_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_done_valid && dec_done_pr != 2'd0 |-> dec_done_status == 2'd1)
+  else $error("done with page request outcome %0d and status %0d", dec_done_pr, dec_done_status);
+endmodule
+
+bind lgz_dec lgz_dec_pr_chk u_dec_pr_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .dec_start_valid(dec_start_valid),
+    .dec_start_ready(dec_start_ready),
+    .dec_start_desc (dec_start_desc),
+    .owr_cmd_valid  (owr_cmd_valid),
+    .owr_cmd_block  (owr_cmd_block),
+    .owr_pr_wait    (owr_pr_wait),
+    .dec_pr_wait    (dec_pr_wait),
+    .dec_done_valid (dec_done_valid),
+    .dec_done_status(dec_done_status),
+    .dec_done_pr    (dec_done_pr)
+);

@@ -20,6 +20,8 @@ module lgz_dec (
     dec_done_cycles,
     dec_done_bytes,
     dec_done_addr,
+    dec_done_pr,
+    dec_pr_wait,
     dec_cancel,
     dec_cancel_job,
     dec_start_ctx,
@@ -43,6 +45,7 @@ module lgz_dec (
     owr_cmd_priv,
     owr_cmd_addr,
     owr_cmd_len,
+    owr_cmd_block,
     owr_wr_valid,
     owr_wr_ready,
     owr_wr_data,
@@ -50,6 +53,8 @@ module lgz_dec (
     owr_done_status,
     owr_done_bytes,
     owr_done_addr,
+    owr_done_pr,
+    owr_pr_wait,
     owr_cancel
 );
   `include "lgz_params.vh"
@@ -78,6 +83,8 @@ module lgz_dec (
   output wire [31:0] dec_done_cycles;
   output wire [LEN_W-1:0] dec_done_bytes;
   output wire [ADDR_W-1:0] dec_done_addr;
+  output wire [PR_OUT_W-1:0] dec_done_pr;
+  output wire dec_pr_wait;
   input wire dec_cancel;
   input wire [JOB_W-1:0] dec_cancel_job;
   input wire [CRC_W-1:0] dec_start_ctx;
@@ -104,6 +111,7 @@ module lgz_dec (
   output wire owr_cmd_priv;
   output wire [ADDR_W-1:0] owr_cmd_addr;
   output wire [LEN_W-1:0] owr_cmd_len;
+  output wire owr_cmd_block;
   output wire owr_wr_valid;
   input wire owr_wr_ready;
   output wire [BEAT_W-1:0] owr_wr_data;
@@ -111,6 +119,8 @@ module lgz_dec (
   input wire [DMA_STATUS_W-1:0] owr_done_status;
   input wire [LEN_W-1:0] owr_done_bytes;
   input wire [ADDR_W-1:0] owr_done_addr;
+  input wire [PR_OUT_W-1:0] owr_done_pr;
+  input wire owr_pr_wait;
   output wire owr_cancel;
 
   // Fields of the job that the sequencer loads next
@@ -234,6 +244,7 @@ module lgz_dec (
       .dec_done_cycles    (dec_done_cycles),
       .dec_done_bytes     (dec_done_bytes),
       .dec_done_addr      (dec_done_addr),
+      .dec_done_pr        (dec_done_pr),
       .dec_cancel         (dec_cancel),
       .dec_cancel_job     (dec_cancel_job),
       .dec_start_ctx      (dec_start_ctx),
@@ -245,6 +256,7 @@ module lgz_dec (
       .owr_cmd_priv       (owr_cmd_priv),
       .owr_cmd_addr       (owr_cmd_addr),
       .owr_cmd_len        (owr_cmd_len),
+      .owr_cmd_block      (owr_cmd_block),
       .owr_wr_valid       (owr_wr_valid),
       .owr_wr_ready       (owr_wr_ready),
       .owr_wr_data        (owr_wr_data),
@@ -252,6 +264,7 @@ module lgz_dec (
       .owr_done_status    (owr_done_status),
       .owr_done_bytes     (owr_done_bytes),
       .owr_done_addr      (owr_done_addr),
+      .owr_done_pr        (owr_done_pr),
       .owr_cancel         (owr_cancel),
       .init_start         (check),
       .init_sub_len       (check_sub_len),
@@ -459,5 +472,8 @@ module lgz_dec (
       .verdict_crc    (verdict_crc),
       .verdict_shift  (verdict_shift)
   );
+
+  // Report the output stream's page wait
+  assign dec_pr_wait = owr_pr_wait;
 
 endmodule

@@ -20,6 +20,7 @@ module lgz_itc (
     dec_done_cycles,
     dec_done_bytes,
     dec_done_addr,
+    dec_done_pr,
     dec_cancel,
     dec_cancel_job,
     dec_start_ctx,
@@ -31,6 +32,7 @@ module lgz_itc (
     owr_cmd_priv,
     owr_cmd_addr,
     owr_cmd_len,
+    owr_cmd_block,
     owr_wr_valid,
     owr_wr_ready,
     owr_wr_data,
@@ -38,6 +40,7 @@ module lgz_itc (
     owr_done_status,
     owr_done_bytes,
     owr_done_addr,
+    owr_done_pr,
     owr_cancel,
     init_start,
     init_sub_len,
@@ -113,6 +116,7 @@ module lgz_itc (
   output reg [31:0] dec_done_cycles;
   output reg [LEN_W-1:0] dec_done_bytes;
   output reg [ADDR_W-1:0] dec_done_addr;
+  output reg [PR_OUT_W-1:0] dec_done_pr;
   input wire dec_cancel;
   input wire [JOB_W-1:0] dec_cancel_job;
   input wire [CRC_W-1:0] dec_start_ctx;
@@ -125,6 +129,7 @@ module lgz_itc (
   output wire owr_cmd_priv;
   output wire [ADDR_W-1:0] owr_cmd_addr;
   output wire [LEN_W-1:0] owr_cmd_len;
+  output wire owr_cmd_block;
   output wire owr_wr_valid;
   input wire owr_wr_ready;
   output wire [BEAT_W-1:0] owr_wr_data;
@@ -132,6 +137,7 @@ module lgz_itc (
   input wire [DMA_STATUS_W-1:0] owr_done_status;
   input wire [LEN_W-1:0] owr_done_bytes;
   input wire [ADDR_W-1:0] owr_done_addr;
+  input wire [PR_OUT_W-1:0] owr_done_pr;
   output wire owr_cancel;
 
   output reg init_start;
@@ -203,7 +209,8 @@ module lgz_itc (
   localparam R_JOB = R_PASID + PASID_W;
   localparam R_CRC = R_JOB + JOB_W;
   localparam R_SHIFT = R_CRC + CRC_W;
-  localparam RES_W = R_SHIFT + CRC_W;
+  localparam R_BLOCK = R_SHIFT + CRC_W;
+  localparam RES_W = R_BLOCK + 1;
 
   localparam [1:0] PEND_EMPTY = 2'd0;
   localparam [1:0] PEND_KICK = 2'd1;
@@ -226,6 +233,7 @@ module lgz_itc (
   reg [WIN_W-1:0] pend_win;
   reg pend_overlap;
   reg pend_out_llr;
+  reg pend_block;
   reg [DESC_STOP_W-1:0] pend_stop;
   reg [ADDR_W-1:0] pend_addr;
   reg [2:0] pend_lanes_log2;
@@ -249,6 +257,7 @@ module lgz_itc (
   reg d_overlap;
   reg [DESC_STOP_W-1:0] d_stop;
   reg [ADDR_W-1:0] d_addr;
+  reg d_block;
   reg d_tb_last_cb;
   reg [CRC_W-1:0] d_crc;
   reg [CRC_W-1:0] d_shift;
@@ -315,6 +324,7 @@ module lgz_itc (
   wire [DMA_STATUS_W-1:0] stream_status;
   wire [LEN_W-1:0] stream_bytes;
   wire [ADDR_W-1:0] stream_addr;
+  wire [PR_OUT_W-1:0] stream_pr;
 
   // Pick P from K and take the fields of a new job
   assign start_k = dec_start_desc[DESC_K_LSB+:K_W];
@@ -388,6 +398,7 @@ module lgz_itc (
       pend_win <= dec_start_desc[DESC_WIN_LSB+:WIN_W];
       pend_overlap <= dec_start_desc[DESC_OVERLAP];
       pend_out_llr <= dec_start_desc[DESC_OUT_LLR];
+      pend_block <= dec_start_desc[DESC_BLOCK_ON_FAULT];
       pend_stop <= dec_start_desc[DESC_STOP_LSB+:DESC_STOP_W];
       pend_addr <= dec_start_desc[DESC_OUT_ADDR_LSB+:ADDR_W];
       pend_lanes_log2 <= start_lanes_log2;
@@ -434,6 +445,7 @@ module lgz_itc (
       d_overlap <= pend_overlap;
       d_stop <= pend_stop;
       d_addr <= pend_addr;
+      d_block <= pend_block;
       d_tb_last_cb <= pend_tb && pend_tb_last;
       d_pairs <= init_sub_len[SUB_W-1:1];
       d_last_pair <= init_sub_len[SUB_W-1:1] - 1'b1;
@@ -652,6 +664,7 @@ module lgz_itc (
   assign flags[FLAG_QPP_CONFLICT] = conflict;
 
   assign d_res = {
+    d_block,
     d_shift,
     d_crc,
     d_job,
@@ -722,6 +735,7 @@ module lgz_itc (
       .cfg_lanes_log2 (s_res[R_LANES+:3]),
       .cfg_out_llr    (s_res[R_OUT_LLR]),
       .cfg_buf        (s_res[R_OUT_BUF]),
+      .cfg_block      (s_res[R_BLOCK]),
       .str_valid      (str_valid),
       .str_buf        (str_buf),
       .str_rows       (str_rows),
@@ -733,6 +747,7 @@ module lgz_itc (
       .owr_cmd_priv   (owr_cmd_priv),
       .owr_cmd_addr   (owr_cmd_addr),
       .owr_cmd_len    (owr_cmd_len),
+      .owr_cmd_block  (owr_cmd_block),
       .owr_wr_valid   (owr_wr_valid),
       .owr_wr_ready   (owr_wr_ready),
       .owr_wr_data    (owr_wr_data),
@@ -740,10 +755,12 @@ module lgz_itc (
       .owr_done_status(owr_done_status),
       .owr_done_bytes (owr_done_bytes),
       .owr_done_addr  (owr_done_addr),
+      .owr_done_pr    (owr_done_pr),
       .done           (stream_done),
       .done_status    (stream_status),
       .done_bytes     (stream_bytes),
-      .done_addr      (stream_addr)
+      .done_addr      (stream_addr),
+      .done_pr        (stream_pr)
   );
 
   // Report the finished job
@@ -759,6 +776,7 @@ module lgz_itc (
       dec_done_addr <= {ADDR_W{1'b0}};
       dec_done_crc <= {CRC_W{1'b0}};
       dec_done_shift <= {CRC_W{1'b0}};
+      dec_done_pr <= PR_OUT_NONE;
     end else begin
       dec_done_valid <= s_valid && (stream_done || (!s_started && s_res[R_CANCEL]));
       if (s_valid && (stream_done || (!s_started && s_res[R_CANCEL]))) begin
@@ -769,6 +787,7 @@ module lgz_itc (
         dec_done_cycles <= s_res[R_CYCLES+:32];
         dec_done_bytes <= stream_done ? stream_bytes : {LEN_W{1'b0}};
         dec_done_addr <= stream_done ? stream_addr : {ADDR_W{1'b0}};
+        dec_done_pr <= (stream_done && (stream_status == DMA_FAULT)) ? stream_pr : PR_OUT_NONE;
         dec_done_crc <= s_res[R_CRC+:CRC_W];
         dec_done_shift <= s_res[R_SHIFT+:CRC_W];
       end

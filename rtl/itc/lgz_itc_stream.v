@@ -13,6 +13,7 @@ module lgz_itc_stream (
     cfg_lanes_log2,
     cfg_out_llr,
     cfg_buf,
+    cfg_block,
     str_valid,
     str_buf,
     str_rows,
@@ -24,6 +25,7 @@ module lgz_itc_stream (
     owr_cmd_priv,
     owr_cmd_addr,
     owr_cmd_len,
+    owr_cmd_block,
     owr_wr_valid,
     owr_wr_ready,
     owr_wr_data,
@@ -31,10 +33,12 @@ module lgz_itc_stream (
     owr_done_status,
     owr_done_bytes,
     owr_done_addr,
+    owr_done_pr,
     done,
     done_status,
     done_bytes,
-    done_addr
+    done_addr,
+    done_pr
 );
   `include "lgz_params.vh"
   `include "lgz_core.vh"
@@ -56,6 +60,7 @@ module lgz_itc_stream (
   input wire [2:0] cfg_lanes_log2;
   input wire cfg_out_llr;
   input wire cfg_buf;
+  input wire cfg_block;
   output wire str_valid;
   output wire str_buf;
   output reg [LANES*ROW_W-1:0] str_rows;
@@ -67,6 +72,7 @@ module lgz_itc_stream (
   output wire owr_cmd_priv;
   output wire [ADDR_W-1:0] owr_cmd_addr;
   output wire [LEN_W-1:0] owr_cmd_len;
+  output wire owr_cmd_block;
   output wire owr_wr_valid;
   input wire owr_wr_ready;
   output wire [BEAT_W-1:0] owr_wr_data;
@@ -74,10 +80,12 @@ module lgz_itc_stream (
   input wire [DMA_STATUS_W-1:0] owr_done_status;
   input wire [LEN_W-1:0] owr_done_bytes;
   input wire [ADDR_W-1:0] owr_done_addr;
+  input wire [PR_OUT_W-1:0] owr_done_pr;
   output reg done;
   output reg [DMA_STATUS_W-1:0] done_status;
   output reg [LEN_W-1:0] done_bytes;
   output reg [ADDR_W-1:0] done_addr;
+  output reg [PR_OUT_W-1:0] done_pr;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_CMD = 3'd1;
@@ -96,6 +104,7 @@ module lgz_itc_stream (
   reg [DMA_STATUS_W-1:0] seen_status;
   reg [LEN_W-1:0] seen_bytes;
   reg [ADDR_W-1:0] seen_addr;
+  reg [PR_OUT_W-1:0] seen_pr;
 
   // Pipeline: read, then compact, then append
   reg read_q;
@@ -139,6 +148,7 @@ module lgz_itc_stream (
   assign owr_cmd_priv = cfg_priv;
   assign owr_cmd_addr = cfg_addr;
   assign owr_cmd_len = length;
+  assign owr_cmd_block = cfg_block;
   assign payload = cfg_k - {{(K_W - F_W) {1'b0}}, cfg_filler};
   assign payload_bytes = payload[K_W-1:3] + {{(K_W - 4) {1'b0}}, |payload[2:0]};
   assign read_keep = read_count_q - read_skip_q;
@@ -180,10 +190,12 @@ module lgz_itc_stream (
       seen_status <= {DMA_STATUS_W{1'b0}};
       seen_bytes <= {LEN_W{1'b0}};
       seen_addr <= {ADDR_W{1'b0}};
+      seen_pr <= PR_OUT_NONE;
       done <= 1'b0;
       done_status <= {DMA_STATUS_W{1'b0}};
       done_bytes <= {LEN_W{1'b0}};
       done_addr <= {ADDR_W{1'b0}};
+      done_pr <= PR_OUT_NONE;
     end else begin
       done <= 1'b0;
       if (owr_done_valid) begin
@@ -191,6 +203,7 @@ module lgz_itc_stream (
         seen_status <= owr_done_status;
         seen_bytes  <= owr_done_bytes;
         seen_addr   <= owr_done_addr;
+        seen_pr     <= owr_done_pr;
       end
       case (state)
         ST_IDLE: begin
@@ -236,6 +249,7 @@ module lgz_itc_stream (
             done_status <= seen_status;
             done_bytes <= (seen_status == DMA_OK) ? length : seen_bytes;
             done_addr <= seen_addr;
+            done_pr <= seen_pr;
           end
         end
         default: state <= ST_IDLE;

@@ -161,6 +161,8 @@ module tb_core;
       .owr_done_status    (owr_done_status),
       .owr_done_bytes     (owr_done_bytes),
       .owr_done_addr      (owr_done_addr),
+      .owr_done_pr        (2'd0),
+      .owr_pr_wait        (1'b0),
       .owr_cancel         (owr_cancel)
   );
 
