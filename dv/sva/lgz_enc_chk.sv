@@ -346,3 +346,35 @@ bind lgz_enc lgz_enc_chk #(
     .buf_busy       (buf_busy),
     .erd_rd_ready   (erd_rd_ready)
 );
+
+// Page request signals of the encoder
+module lgz_enc_pr_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic erd_pr_wait,
+    input logic ewr_pr_wait,
+    input logic enc_pr_wait,
+    input logic enc_done_valid,
+    input logic [1:0] enc_done_status,
+    input logic [1:0] enc_done_pr
+);
+  a_pr_wait_or :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_pr_wait == (erd_pr_wait || ewr_pr_wait))
+  else $error("enc_pr_wait is %0d with stream waits %b", enc_pr_wait, {erd_pr_wait, ewr_pr_wait});
+
+  a_done_pr_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enc_done_valid && enc_done_pr != 2'd0 |-> enc_done_status == 2'd1)
+  else $error("done with page request outcome %0d and status %0d", enc_done_pr, enc_done_status);
+endmodule
+
+bind lgz_enc lgz_enc_pr_chk u_enc_pr_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .erd_pr_wait    (erd_pr_wait),
+    .ewr_pr_wait    (ewr_pr_wait),
+    .enc_pr_wait    (enc_pr_wait),
+    .enc_done_valid (enc_done_valid),
+    .enc_done_status(enc_done_status),
+    .enc_done_pr    (enc_done_pr)
+);

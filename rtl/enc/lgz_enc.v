@@ -16,6 +16,8 @@ module lgz_enc (
     enc_done_cycles,
     enc_done_bytes,
     enc_done_addr,
+    enc_done_pr,
+    enc_pr_wait,
     enc_cancel,
     enc_cancel_job,
     erd_cmd_valid,
@@ -24,6 +26,7 @@ module lgz_enc (
     erd_cmd_priv,
     erd_cmd_addr,
     erd_cmd_len,
+    erd_cmd_block,
     erd_rd_valid,
     erd_rd_ready,
     erd_rd_data,
@@ -32,6 +35,8 @@ module lgz_enc (
     erd_done_status,
     erd_done_bytes,
     erd_done_addr,
+    erd_done_pr,
+    erd_pr_wait,
     erd_cancel,
     ewr_cmd_valid,
     ewr_cmd_ready,
@@ -39,6 +44,7 @@ module lgz_enc (
     ewr_cmd_priv,
     ewr_cmd_addr,
     ewr_cmd_len,
+    ewr_cmd_block,
     ewr_wr_valid,
     ewr_wr_ready,
     ewr_wr_data,
@@ -46,6 +52,8 @@ module lgz_enc (
     ewr_done_status,
     ewr_done_bytes,
     ewr_done_addr,
+    ewr_done_pr,
+    ewr_pr_wait,
     ewr_cancel
 );
   `include "lgz_params.vh"
@@ -73,6 +81,8 @@ module lgz_enc (
   output reg [31:0] enc_done_cycles;
   output reg [LEN_W-1:0] enc_done_bytes;
   output reg [ADDR_W-1:0] enc_done_addr;
+  output reg [PR_OUT_W-1:0] enc_done_pr;
+  output wire enc_pr_wait;
   input wire enc_cancel;
   input wire [JOB_W-1:0] enc_cancel_job;
 
@@ -82,6 +92,7 @@ module lgz_enc (
   output wire erd_cmd_priv;
   output wire [ADDR_W-1:0] erd_cmd_addr;
   output wire [LEN_W-1:0] erd_cmd_len;
+  output wire erd_cmd_block;
   input wire erd_rd_valid;
   output wire erd_rd_ready;
   input wire [BEAT_W-1:0] erd_rd_data;
@@ -90,6 +101,8 @@ module lgz_enc (
   input wire [DMA_STATUS_W-1:0] erd_done_status;
   input wire [LEN_W-1:0] erd_done_bytes;
   input wire [ADDR_W-1:0] erd_done_addr;
+  input wire [PR_OUT_W-1:0] erd_done_pr;
+  input wire erd_pr_wait;
   output wire erd_cancel;
 
   output wire ewr_cmd_valid;
@@ -98,6 +111,7 @@ module lgz_enc (
   output wire ewr_cmd_priv;
   output wire [ADDR_W-1:0] ewr_cmd_addr;
   output wire [LEN_W-1:0] ewr_cmd_len;
+  output wire ewr_cmd_block;
   output wire ewr_wr_valid;
   input wire ewr_wr_ready;
   output wire [BEAT_W-1:0] ewr_wr_data;
@@ -105,6 +119,8 @@ module lgz_enc (
   input wire [DMA_STATUS_W-1:0] ewr_done_status;
   input wire [LEN_W-1:0] ewr_done_bytes;
   input wire [ADDR_W-1:0] ewr_done_addr;
+  input wire [PR_OUT_W-1:0] ewr_done_pr;
+  input wire ewr_pr_wait;
   output wire ewr_cancel;
 
   // Job contexts, indexed by job
@@ -731,5 +747,31 @@ module lgz_enc (
   assign ewr_wr_valid = beat_valid && out_open;
   assign ewr_wr_data = beat_data;
   assign ewr_cancel = out_open && ctx_cancel[out_job];
+
+  // Page requests: each job's block_on_fault bit and the outcome of its failing stream
+  reg [JOB_NUM-1:0] ctx_block;
+  reg [PR_OUT_W-1:0] ctx_pr[0:JOB_NUM-1];
+  reg [PR_OUT_W-1:0] erd_pr;
+
+  always @(posedge clk) begin
+    if (take) ctx_block[enc_start_job] <= enc_start_desc[DESC_BLOCK_ON_FAULT];
+    if (in_fail) ctx_pr[in_job] <= erd_pr;
+    if (out_end) ctx_pr[out_job] <= ewr_done_pr;
+  end
+
+  // Keep the input stream's outcome with its status
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) erd_pr <= PR_OUT_NONE;
+    else if (erd_done_valid && in_state == ENC_IN_RUN) erd_pr <= erd_done_pr;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) enc_done_pr <= PR_OUT_NONE;
+    else if (report) enc_done_pr <= head_fault ? ctx_pr[head_job] : PR_OUT_NONE;
+  end
+
+  assign erd_cmd_block = ctx_block[in_job];
+  assign ewr_cmd_block = ctx_block[out_job];
+  assign enc_pr_wait = erd_pr_wait || ewr_pr_wait;
 
 endmodule

@@ -200,6 +200,8 @@ module tb_enc;
       .erd_done_status(erd_done_status),
       .erd_done_bytes (erd_done_bytes),
       .erd_done_addr  (erd_done_addr),
+      .erd_done_pr    (2'd0),
+      .erd_pr_wait    (1'b0),
       .erd_cancel     (erd_cancel),
       .ewr_cmd_valid  (ewr_cmd_valid),
       .ewr_cmd_ready  (ewr_cmd_ready),
@@ -214,6 +216,8 @@ module tb_enc;
       .ewr_done_status(ewr_done_status),
       .ewr_done_bytes (ewr_done_bytes),
       .ewr_done_addr  (ewr_done_addr),
+      .ewr_done_pr    (2'd0),
+      .ewr_pr_wait    (1'b0),
       .ewr_cancel     (ewr_cancel)
   );
 
