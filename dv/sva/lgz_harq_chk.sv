@@ -1,9 +1,12 @@
 // HARQ image order checker
 
-// Earlier is taken from the order of the start handshakes of the rate dematchers, which the
-// job unit takes in dispatch order, one per cycle. A dematcher opens its HARQ streams only for
-// the job it runs, its most recent start, so each command takes the sequence number of that
-// start. A write stream keeps its number until its done, also after the next start.
+// A job holds its HARQ image from its start handshake. Its write is pending from the start,
+// when it has harq_out, until the done of its HARQ write stream, and its read is pending, when
+// it has harq_in, until the done of its HARQ read stream. Either ends at the job's done if the
+// stream never opens. Earlier is taken from the order of the start handshakes, which the job
+// unit gives jobs on one image in dispatch order. A dematcher opens its HARQ streams only for
+// the job it runs, its most recent start, and a write stream that outlives that job belongs
+// to the job that opened it.
 module lgz_harq_chk #(
     parameter int PIPES  = 2,
     parameter bit REPORT = 1'b1
@@ -12,63 +15,102 @@ module lgz_harq_chk #(
     input logic rst_n,
     input logic [PIPES-1:0] start_valid,
     input logic [PIPES-1:0] start_ready,
+    input logic [PIPES*4-1:0] start_job,
+    input logic [PIPES*512-1:0] start_desc,
+    input logic [PIPES*20-1:0] start_pasid,
+    input logic [PIPES-1:0] done_valid,
+    input logic [PIPES*4-1:0] done_job,
     input logic [PIPES-1:0] hrd_cmd_valid,
     input logic [PIPES-1:0] hrd_cmd_ready,
-    input logic [PIPES*20-1:0] hrd_cmd_pasid,
-    input logic [PIPES*64-1:0] hrd_cmd_addr,
-    input logic [PIPES*32-1:0] hrd_cmd_len,
+    input logic [PIPES-1:0] hrd_done_valid,
     input logic [PIPES-1:0] hwr_cmd_valid,
     input logic [PIPES-1:0] hwr_cmd_ready,
-    input logic [PIPES*20-1:0] hwr_cmd_pasid,
-    input logic [PIPES*64-1:0] hwr_cmd_addr,
-    input logic [PIPES*32-1:0] hwr_cmd_len,
     input logic [PIPES-1:0] hwr_done_valid
 );
+  localparam int JOBS = 16;
+  localparam int HARQ_IN = 10;
+  localparam int HARQ_OUT = 11;
+  localparam int K_LSB = 32;
+  localparam int HARQ_ADDR_LSB = 320;
+
   int failures = 0;
 
-  // Number the starts
+  // Jobs by index, with their images and pending streams
+  longint number[JOBS];
+  logic live[JOBS];
+  logic [19:0] pasid[JOBS];
+  logic [63:0] first[JOBS];
+  logic [63:0] last[JOBS];
+  logic read_pending[JOBS];
+  logic write_pending[JOBS];
+
+  // The job that each pipeline runs, and the job of its open streams
+  int running[PIPES];
+  int reader[PIPES];
+  int writer[PIPES];
   longint next_number;
-  longint latest[PIPES];
-  logic write_open[PIPES];
-  longint write_number[PIPES];
-  logic [19:0] write_pasid[PIPES];
-  logic [63:0] write_first[PIPES];
-  logic [63:0] write_last[PIPES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_number <= 0;
+      for (int j = 0; j < JOBS; j++) begin
+        live[j] <= 1'b0;
+        read_pending[j] <= 1'b0;
+        write_pending[j] <= 1'b0;
+      end
       for (int p = 0; p < PIPES; p++) begin
-        latest[p] <= -1;
-        write_open[p] <= 1'b0;
-        write_number[p] <= -1;
-        write_pasid[p] <= 20'd0;
-        write_first[p] <= 64'd0;
-        write_last[p] <= 64'd0;
+        running[p] <= -1;
+        reader[p]  <= -1;
+        writer[p]  <= -1;
       end
     end else begin
-      longint number;
-      number = next_number;
+      longint count;
+      count = next_number;
+
+      // End the streams and the jobs
+      for (int p = 0; p < PIPES; p++) begin
+        if (hrd_done_valid[p] && reader[p] >= 0) begin
+          read_pending[reader[p]] <= 1'b0;
+          reader[p] <= -1;
+        end
+        if (hwr_done_valid[p] && writer[p] >= 0) begin
+          write_pending[writer[p]] <= 1'b0;
+          writer[p] <= -1;
+        end
+        if (done_valid[p]) begin
+          int j;
+          j = int'(done_job[p*4+:4]);
+          live[j] <= 1'b0;
+          read_pending[j] <= 1'b0;
+          write_pending[j] <= 1'b0;
+        end
+      end
+
+      // Open the streams of the running job
+      for (int p = 0; p < PIPES; p++) begin
+        if (hrd_cmd_valid[p] && hrd_cmd_ready[p]) reader[p] <= running[p];
+        if (hwr_cmd_valid[p] && hwr_cmd_ready[p]) writer[p] <= running[p];
+      end
+
+      // Number the starts and take their images
       for (int p = 0; p < PIPES; p++) begin
         if (start_valid[p] && start_ready[p]) begin
-          latest[p] <= number;
-          number = number + 1;
+          int j;
+          logic [511:0] desc;
+          j = int'(start_job[p*4+:4]);
+          desc = start_desc[p*512+:512];
+          running[p] <= j;
+          number[j] <= count;
+          count = count + 1;
+          live[j] <= 1'b1;
+          pasid[j] <= start_pasid[p*20+:20];
+          first[j] <= desc[HARQ_ADDR_LSB+:64];
+          last[j] <= desc[HARQ_ADDR_LSB+:64] + 64'(desc[K_LSB+:13]) * 64'd3 + 64'd11;
+          read_pending[j] <= desc[HARQ_IN];
+          write_pending[j] <= desc[HARQ_OUT];
         end
       end
-      next_number <= number;
-
-      // Follow each HARQ write stream from its command to its done
-      for (int p = 0; p < PIPES; p++) begin
-        if (hwr_cmd_valid[p] && hwr_cmd_ready[p]) begin
-          write_open[p]   <= 1'b1;
-          write_number[p] <= latest[p];
-          write_pasid[p]  <= hwr_cmd_pasid[p*20+:20];
-          write_first[p]  <= hwr_cmd_addr[p*64+:64];
-          write_last[p]   <= hwr_cmd_addr[p*64+:64] + 64'(hwr_cmd_len[p*32+:32]) - 64'd1;
-        end else if (hwr_done_valid[p]) begin
-          write_open[p] <= 1'b0;
-        end
-      end
+      next_number <= count;
     end
   end
 
@@ -95,25 +137,35 @@ module lgz_harq_chk #(
     return meet;
   endfunction
 
-  // Find, for each read command, an open write of an earlier job on the same bytes
-  logic [PIPES-1:0] conflict;
-  int conflict_pipe[PIPES];
+  // Find, for each HARQ command, an earlier job of the PASID on the same bytes whose write, or
+  // for a write command whose read, is still pending
+  logic [PIPES-1:0] read_conflict;
+  logic [PIPES-1:0] write_conflict;
+  int read_blocker[PIPES];
+  int write_blocker[PIPES];
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
-      logic [63:0] first;
-      logic [63:0] last;
-      first = hrd_cmd_addr[p*64+:64];
-      last = first + 64'(hrd_cmd_len[p*32+:32]) - 64'd1;
-      conflict[p] = 1'b0;
-      conflict_pipe[p] = -1;
-      for (int q = 0; q < PIPES; q++) begin
-        if (write_open[q] && (write_number[q] < latest[p]) &&
-            (write_pasid[q] == hrd_cmd_pasid[p*20+:20]) &&
-            ranges_meet(
-                write_first[q], write_last[q], first, last
-            )) begin
-          conflict[p] = 1'b1;
-          conflict_pipe[p] = q;
+      int j;
+      j = running[p];
+      read_conflict[p] = 1'b0;
+      write_conflict[p] = 1'b0;
+      read_blocker[p] = -1;
+      write_blocker[p] = -1;
+      if (j >= 0) begin
+        for (int e = 0; e < JOBS; e++) begin
+          if (live[e] && (e != j) && (number[e] < number[j]) && (pasid[e] == pasid[j]) &&
+              ranges_meet(
+                  first[e], last[e], first[j], last[j]
+              )) begin
+            if (write_pending[e]) begin
+              read_conflict[p] = 1'b1;
+              read_blocker[p] = e;
+            end
+            if (write_pending[e] || read_pending[e]) begin
+              write_conflict[p] = 1'b1;
+              write_blocker[p] = e;
+            end
+          end
         end
       end
     end
@@ -122,15 +174,29 @@ module lgz_harq_chk #(
   for (genvar p = 0; p < PIPES; p++) begin : g_pipe
     a_read_after_write :
     assert property (@(posedge clk) disable iff (!rst_n)
-      hrd_cmd_valid[p] && hrd_cmd_ready[p] |-> !conflict[p])
+      hrd_cmd_valid[p] && hrd_cmd_ready[p] |-> !read_conflict[p])
     else begin
       failures++;
       if (REPORT) begin
-        $error("pipeline %0d opened a HARQ read while pipeline %0d still writes the image", p,
-               conflict_pipe[p]);
+        $error("pipeline %0d opened a HARQ read of job %0d while earlier job %0d still writes the image",
+               p, running[p], read_blocker[p]);
       end else begin
-        $display("[harq] pipeline %0d opened a HARQ read while pipeline %0d still writes the image",
-                 p, conflict_pipe[p]);
+        $display("[harq] pipeline %0d opened a HARQ read of job %0d while earlier job %0d still writes the image",
+                 p, running[p], read_blocker[p]);
+      end
+    end
+
+    a_write_after_access :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hwr_cmd_valid[p] && hwr_cmd_ready[p] |-> !write_conflict[p])
+    else begin
+      failures++;
+      if (REPORT) begin
+        $error("pipeline %0d opened a HARQ write of job %0d while earlier job %0d still uses the image",
+               p, running[p], write_blocker[p]);
+      end else begin
+        $display("[harq] pipeline %0d opened a HARQ write of job %0d while earlier job %0d still uses the image",
+                 p, running[p], write_blocker[p]);
       end
     end
   end
@@ -145,15 +211,15 @@ bind lgz_fec lgz_harq_chk #(
     .rst_n         (rst_n),
     .start_valid   (job_rdm_start_valid),
     .start_ready   (rdm_start_ready),
+    .start_job     (job_rdm_start_job),
+    .start_desc    (job_rdm_start_desc),
+    .start_pasid   (job_rdm_start_pasid),
+    .done_valid    (rdm_done_valid),
+    .done_job      (rdm_done_job),
     .hrd_cmd_valid (rdm_hrd_cmd_valid),
     .hrd_cmd_ready (rdm_hrd_cmd_ready),
-    .hrd_cmd_pasid (rdm_hrd_cmd_pasid),
-    .hrd_cmd_addr  (rdm_hrd_cmd_addr),
-    .hrd_cmd_len   (rdm_hrd_cmd_len),
+    .hrd_done_valid(rdm_hrd_done_valid),
     .hwr_cmd_valid (rdm_hwr_cmd_valid),
     .hwr_cmd_ready (rdm_hwr_cmd_ready),
-    .hwr_cmd_pasid (rdm_hwr_cmd_pasid),
-    .hwr_cmd_addr  (rdm_hwr_cmd_addr),
-    .hwr_cmd_len   (rdm_hwr_cmd_len),
     .hwr_done_valid(rdm_hwr_done_valid)
 );

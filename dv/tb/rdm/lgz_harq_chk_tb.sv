@@ -7,16 +7,16 @@ module lgz_harq_chk_tb;
 
   logic [1:0] start_valid = '0;
   logic [1:0] start_ready = '0;
+  logic [7:0] start_job = '0;
+  logic [1023:0] start_desc = '0;
+  logic [39:0] start_pasid = '0;
+  logic [1:0] done_valid = '0;
+  logic [7:0] done_job = '0;
   logic [1:0] hrd_cmd_valid = '0;
   logic [1:0] hrd_cmd_ready = '0;
-  logic [39:0] hrd_cmd_pasid = '0;
-  logic [127:0] hrd_cmd_addr = '0;
-  logic [63:0] hrd_cmd_len = '0;
+  logic [1:0] hrd_done_valid = '0;
   logic [1:0] hwr_cmd_valid = '0;
   logic [1:0] hwr_cmd_ready = '0;
-  logic [39:0] hwr_cmd_pasid = '0;
-  logic [127:0] hwr_cmd_addr = '0;
-  logic [63:0] hwr_cmd_len = '0;
   logic [1:0] hwr_done_valid = '0;
   int errors = 0;
 
@@ -29,42 +29,79 @@ module lgz_harq_chk_tb;
       .rst_n         (rst_n),
       .start_valid   (start_valid),
       .start_ready   (start_ready),
+      .start_job     (start_job),
+      .start_desc    (start_desc),
+      .start_pasid   (start_pasid),
+      .done_valid    (done_valid),
+      .done_job      (done_job),
       .hrd_cmd_valid (hrd_cmd_valid),
       .hrd_cmd_ready (hrd_cmd_ready),
-      .hrd_cmd_pasid (hrd_cmd_pasid),
-      .hrd_cmd_addr  (hrd_cmd_addr),
-      .hrd_cmd_len   (hrd_cmd_len),
+      .hrd_done_valid(hrd_done_valid),
       .hwr_cmd_valid (hwr_cmd_valid),
       .hwr_cmd_ready (hwr_cmd_ready),
-      .hwr_cmd_pasid (hwr_cmd_pasid),
-      .hwr_cmd_addr  (hwr_cmd_addr),
-      .hwr_cmd_len   (hwr_cmd_len),
       .hwr_done_valid(hwr_done_valid)
   );
 
+  // A K=1024 image is 3084 bytes
   localparam longint IMAGE = 64'h0000_0002_0000_1000;
-  localparam int IMAGE_LEN = 3084;
+  localparam int K = 1024;
+  localparam int IMAGE_LEN = 3 * K + 12;
 
-  // Pulse one handshake on a pipeline for a cycle
-  task automatic start(int pipe);
+  // Start a job on a pipeline with its HARQ flags and image
+  task automatic start(int pipe, int job, int pasid, longint addr, bit harq_in, bit harq_out,
+                       int k = K);
+    logic [511:0] desc;
+    desc = '0;
+    desc[7:0] = 8'h01;
+    desc[10] = harq_in;
+    desc[11] = harq_out;
+    desc[32+:13] = 13'(k);
+    desc[320+:64] = addr;
     @(negedge clk);
     start_valid[pipe] <= 1'b1;
     start_ready[pipe] <= 1'b1;
+    start_job[pipe*4+:4] <= 4'(job);
+    start_desc[pipe*512+:512] <= desc;
+    start_pasid[pipe*20+:20] <= 20'(pasid);
     @(negedge clk);
     start_valid[pipe] <= 1'b0;
     start_ready[pipe] <= 1'b0;
   endtask
 
-  task automatic write_open(int pipe, int pasid, longint addr, int len);
+  task automatic job_done(int pipe, int job);
+    @(negedge clk);
+    done_valid[pipe] <= 1'b1;
+    done_job[pipe*4+:4] <= 4'(job);
+    @(negedge clk);
+    done_valid[pipe] <= 1'b0;
+  endtask
+
+  // Offer a command for a few cycles before it is taken, which counts once
+  task automatic read_open(int pipe);
+    @(negedge clk);
+    hrd_cmd_valid[pipe] <= 1'b1;
+    repeat (3) @(negedge clk);
+    hrd_cmd_ready[pipe] <= 1'b1;
+    @(negedge clk);
+    hrd_cmd_valid[pipe] <= 1'b0;
+    hrd_cmd_ready[pipe] <= 1'b0;
+  endtask
+
+  task automatic write_open(int pipe);
     @(negedge clk);
     hwr_cmd_valid[pipe] <= 1'b1;
+    repeat (2) @(negedge clk);
     hwr_cmd_ready[pipe] <= 1'b1;
-    hwr_cmd_pasid[pipe*20+:20] <= 20'(pasid);
-    hwr_cmd_addr[pipe*64+:64] <= addr;
-    hwr_cmd_len[pipe*32+:32] <= 32'(len);
     @(negedge clk);
     hwr_cmd_valid[pipe] <= 1'b0;
     hwr_cmd_ready[pipe] <= 1'b0;
+  endtask
+
+  task automatic read_done(int pipe);
+    @(negedge clk);
+    hrd_done_valid[pipe] <= 1'b1;
+    @(negedge clk);
+    hrd_done_valid[pipe] <= 1'b0;
   endtask
 
   task automatic write_done(int pipe);
@@ -72,20 +109,6 @@ module lgz_harq_chk_tb;
     hwr_done_valid[pipe] <= 1'b1;
     @(negedge clk);
     hwr_done_valid[pipe] <= 1'b0;
-  endtask
-
-  // Offer the read for a few cycles before it is taken, which counts once
-  task automatic read_open(int pipe, int pasid, longint addr, int len);
-    @(negedge clk);
-    hrd_cmd_valid[pipe] <= 1'b1;
-    hrd_cmd_pasid[pipe*20+:20] <= 20'(pasid);
-    hrd_cmd_addr[pipe*64+:64] <= addr;
-    hrd_cmd_len[pipe*32+:32] <= 32'(len);
-    repeat (3) @(negedge clk);
-    hrd_cmd_ready[pipe] <= 1'b1;
-    @(negedge clk);
-    hrd_cmd_valid[pipe] <= 1'b0;
-    hrd_cmd_ready[pipe] <= 1'b0;
   endtask
 
   // Close the case and compare the failures it raised with the expected count
@@ -109,78 +132,110 @@ module lgz_harq_chk_tb;
 
     // The later job on the other pipeline reads while the earlier write is open
     seen = u_chk.failures;
-    start(0);
-    write_open(0, 5, IMAGE, IMAGE_LEN);
-    start(1);
-    read_open(1, 5, IMAGE + 100, IMAGE_LEN);
+    start(0, 1, 5, IMAGE, 0, 1);
+    write_open(0);
+    start(1, 2, 5, IMAGE + 100, 1, 0);
+    read_open(1);
     expect_failures("peer write open", 1, seen);
 
-    // The same after the write's done
+    // The same before the earlier write has opened
     seen = u_chk.failures;
-    start(0);
-    write_open(0, 5, IMAGE, IMAGE_LEN);
-    start(1);
+    start(0, 1, 5, IMAGE, 0, 1);
+    start(1, 2, 5, IMAGE, 1, 1);
+    read_open(1);
+    expect_failures("peer write not yet open", 1, seen);
+
+    // The same after the write's done, and after a job that ended without its write
+    seen = u_chk.failures;
+    start(0, 1, 5, IMAGE, 0, 1);
+    write_open(0);
     write_done(0);
-    read_open(1, 5, IMAGE, IMAGE_LEN);
+    start(1, 2, 5, IMAGE, 1, 0);
+    read_open(1);
     expect_failures("peer write done", 0, seen);
+    seen = u_chk.failures;
+    start(0, 1, 5, IMAGE, 1, 1);
+    job_done(0, 1);
+    start(1, 2, 5, IMAGE, 1, 1);
+    read_open(1);
+    write_open(1);
+    expect_failures("earlier job ended early", 0, seen);
 
     // Another PASID, then a disjoint image on each side, then one shared byte
     seen = u_chk.failures;
-    start(0);
-    write_open(0, 5, IMAGE, IMAGE_LEN);
-    start(1);
-    read_open(1, 6, IMAGE, IMAGE_LEN);
+    start(0, 1, 5, IMAGE, 0, 1);
+    write_open(0);
+    start(1, 2, 6, IMAGE, 1, 0);
+    read_open(1);
     expect_failures("another PASID", 0, seen);
     seen = u_chk.failures;
-    start(0);
-    write_open(0, 5, IMAGE, IMAGE_LEN);
-    start(1);
-    read_open(1, 5, IMAGE + 64'(IMAGE_LEN), IMAGE_LEN);
-    read_open(1, 5, IMAGE - 64'(IMAGE_LEN), IMAGE_LEN);
+    start(0, 1, 5, IMAGE, 0, 1);
+    write_open(0);
+    start(1, 2, 5, IMAGE + 64'(IMAGE_LEN), 1, 0);
+    read_open(1);
+    start(1, 3, 5, IMAGE - 64'(IMAGE_LEN), 1, 0);
+    read_open(1);
     expect_failures("adjacent images", 0, seen);
     seen = u_chk.failures;
-    start(0);
-    write_open(0, 5, IMAGE, IMAGE_LEN);
-    start(1);
-    read_open(1, 5, IMAGE + 64'(IMAGE_LEN) - 1, IMAGE_LEN);
+    start(0, 1, 5, IMAGE, 0, 1);
+    write_open(0);
+    start(1, 2, 5, IMAGE + 64'(IMAGE_LEN) - 1, 1, 0);
+    read_open(1);
     expect_failures("one shared byte", 1, seen);
 
-    // A write of a later job does not order an earlier job's read
+    // A later job writes while an earlier job's read is pending, then after it ended
     seen = u_chk.failures;
-    start(1);
-    start(0);
-    write_open(0, 5, IMAGE, IMAGE_LEN);
-    read_open(1, 5, IMAGE, IMAGE_LEN);
-    expect_failures("later job's write", 0, seen);
+    start(1, 1, 5, IMAGE, 1, 0);
+    start(0, 2, 5, IMAGE, 0, 1);
+    write_open(0);
+    read_open(1);
+    expect_failures("later write before an earlier read", 1, seen);
+    seen = u_chk.failures;
+    start(1, 1, 5, IMAGE, 1, 0);
+    read_open(1);
+    read_done(1);
+    start(0, 2, 5, IMAGE, 0, 1);
+    write_open(0);
+    expect_failures("later write after an earlier read", 0, seen);
+
+    // Two later writes of the image while an earlier write is pending
+    seen = u_chk.failures;
+    start(0, 1, 5, IMAGE, 0, 1);
+    write_open(0);
+    start(1, 2, 5, IMAGE, 0, 1);
+    write_open(1);
+    expect_failures("write after write", 1, seen);
 
     // On one pipeline, the next job reads while the write tail is open
     seen = u_chk.failures;
-    start(0);
-    write_open(0, 5, IMAGE, IMAGE_LEN);
-    start(0);
-    read_open(0, 5, IMAGE, IMAGE_LEN);
+    start(0, 1, 5, IMAGE, 0, 1);
+    write_open(0);
+    start(0, 2, 5, IMAGE, 1, 1);
+    read_open(0);
     expect_failures("own write tail", 1, seen);
 
     // A job's own write does not order its own read
     seen = u_chk.failures;
-    start(0);
-    write_open(0, 5, IMAGE, IMAGE_LEN);
-    read_open(0, 5, IMAGE, IMAGE_LEN);
+    start(0, 1, 5, IMAGE, 1, 1);
+    read_open(0);
+    write_open(0);
+    read_done(0);
     expect_failures("own job", 0, seen);
 
     // A write that wraps past the top of the address space, read in its low part and beside it
     seen = u_chk.failures;
-    start(0);
-    write_open(0, 5, 64'hFFFF_FFFF_FFFF_FF00, IMAGE_LEN);
-    start(1);
-    read_open(1, 5, 64'h40, IMAGE_LEN);
+    start(0, 1, 5, 64'hFFFF_FFFF_FFFF_FF00, 0, 1);
+    write_open(0);
+    start(1, 2, 5, 64'h40, 1, 0);
+    read_open(1);
     expect_failures("wrapping write", 1, seen);
     seen = u_chk.failures;
-    start(0);
-    write_open(0, 5, 64'hFFFF_FFFF_FFFF_FF00, IMAGE_LEN);
-    start(1);
-    read_open(1, 5, 64'h1000, IMAGE_LEN);
-    read_open(1, 5, 64'hFFFF_FFFF_FFFF_F000, 64);
+    start(0, 1, 5, 64'hFFFF_FFFF_FFFF_FF00, 0, 1);
+    write_open(0);
+    start(1, 2, 5, 64'h1000, 1, 0);
+    read_open(1);
+    start(1, 3, 5, 64'hFFFF_FFFF_FFFF_F000, 1, 0, 40);
+    read_open(1);
     expect_failures("beside a wrapping write", 0, seen);
 
     if (errors == 0) $display("TEST PASSED");
