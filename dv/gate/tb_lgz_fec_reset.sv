@@ -56,6 +56,10 @@ module tb_lgz_fec_reset;
   reg [VPN_W-1:0] inv_req_vpn_first = '0;
   reg [VPN_W-1:0] inv_req_vpn_last = '0;
   reg inv_cpl_ready = 1'b1;
+  reg preq_ready = 1'b1;
+  reg prsp_valid = 1'b0;
+  reg [PR_TAG_W-1:0] prsp_tag = '0;
+  reg [PR_CODE_W-1:0] prsp_code = '0;
   reg irq_ready = 1'b1;
   reg psel = 1'b0;
   reg penable = 1'b0;
@@ -107,6 +111,13 @@ module tb_lgz_fec_reset;
   wire inv_req_ready;
   wire inv_cpl_valid;
   wire [ITAG_W-1:0] inv_cpl_tag;
+  wire preq_valid;
+  wire [PR_TAG_W-1:0] preq_tag;
+  wire [PASID_W-1:0] preq_pasid;
+  wire preq_priv;
+  wire [VPN_W-1:0] preq_vpn;
+  wire preq_write;
+  wire prsp_ready;
   wire irq_valid;
   wire [VECTOR_W-1:0] irq_vector;
   wire [PASID_W-1:0] irq_pasid;
@@ -203,6 +214,17 @@ module tb_lgz_fec_reset;
     .inv_cpl_valid(inv_cpl_valid),
     .inv_cpl_ready(inv_cpl_ready),
     .inv_cpl_tag(inv_cpl_tag),
+    .preq_valid(preq_valid),
+    .preq_ready(preq_ready),
+    .preq_tag(preq_tag),
+    .preq_pasid(preq_pasid),
+    .preq_priv(preq_priv),
+    .preq_vpn(preq_vpn),
+    .preq_write(preq_write),
+    .prsp_valid(prsp_valid),
+    .prsp_ready(prsp_ready),
+    .prsp_tag(prsp_tag),
+    .prsp_code(prsp_code),
     .irq_valid(irq_valid),
     .irq_ready(irq_ready),
     .irq_vector(irq_vector),
@@ -250,7 +272,7 @@ module tb_lgz_fec_reset;
   endtask
 
   // Ready and valid outputs that must be low in reset and in the synchronizer
-  wire [15:0] handshake_out = {
+  wire [17:0] handshake_out = {
     s_awready,
     s_wready,
     s_bvalid,
@@ -265,12 +287,14 @@ module tb_lgz_fec_reset;
     xcpl_ready,
     inv_req_ready,
     inv_cpl_valid,
+    preq_valid,
+    prsp_ready,
     irq_valid,
     pready
   };
 
   task automatic check_low(input string when);
-    if (handshake_out !== 16'd0) begin
+    if (handshake_out !== 18'd0) begin
       $display("FAIL  ready and valid outputs are %b %s, expected all low", handshake_out, when);
       failures = failures + 1;
     end else begin
@@ -291,6 +315,8 @@ module tb_lgz_fec_reset;
     check_known("xcpl_ready", xcpl_ready);
     check_known("inv_req_ready", inv_req_ready);
     check_known("inv_cpl_valid", inv_cpl_valid);
+    check_known("preq_valid", preq_valid);
+    check_known("prsp_ready", prsp_ready);
     check_known("irq_valid", irq_valid);
     check_known("pready", pready);
     check_known("pslverr", pslverr);
@@ -331,6 +357,11 @@ module tb_lgz_fec_reset;
     note_payload("xreq_priv", xreq_priv);
     note_payload("xreq_vpn", xreq_vpn);
     note_payload("inv_cpl_tag", inv_cpl_tag);
+    note_payload("preq_tag", preq_tag);
+    note_payload("preq_pasid", preq_pasid);
+    note_payload("preq_priv", preq_priv);
+    note_payload("preq_vpn", preq_vpn);
+    note_payload("preq_write", preq_write);
     note_payload("irq_vector", irq_vector);
     note_payload("irq_pasid", irq_pasid);
     note_payload("prdata", prdata);

@@ -119,7 +119,6 @@ module lgz_fec (
 
   `include "lgz_params.vh"
 
-  localparam HX_SLOTS = 2;
   localparam CRC_W = 24;
 
   genvar p;
@@ -298,6 +297,24 @@ module lgz_fec (
   wire [15:0] csr_cfg_salt_period;
   wire [VECTOR_W-1:0] csr_cfg_err_vector;
   wire csr_cfg_err_enable;
+  wire [WQ_NUM-1:0] csr_cfg_wq_pr_enable;
+  wire [PR_ALLOC_W-1:0] csr_cfg_pr_alloc;
+  wire [PR_POOL_W-1:0] csr_cfg_pr_pool_dec;
+  wire [PR_POOL_W-1:0] csr_cfg_pr_pool_enc;
+
+  // Page request pools, events and waits
+  wire job_dec_pr_full;
+  wire job_enc_pr_full;
+  wire dma_stat_pr_sent;
+  wire dma_stat_pr_failed;
+  wire dma_prlog_valid;
+  wire [PR_TAG_W-1:0] dma_prlog_tag;
+  wire [DEC_NUM*PR_OUT_W-1:0] rdm_done_pr;
+  wire [DEC_NUM-1:0] rdm_pr_wait;
+  wire [DEC_NUM*PR_OUT_W-1:0] dec_done_pr;
+  wire [DEC_NUM-1:0] dec_pr_wait;
+  wire [PR_OUT_W-1:0] enc_done_pr;
+  wire enc_pr_wait;
   wire [WQ_NUM*10-1:0] portal_wq_depth;
 
   // Permission table access
@@ -367,16 +384,6 @@ module lgz_fec (
   wire [DEC_NUM-1:0] job_rdm_cancel;
   wire [DEC_NUM*JOB_W-1:0] job_rdm_cancel_job;
 
-  // HARQ write slots of each rate dematcher
-  // With one pipeline no peer reads the slots
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [DEC_NUM*HX_SLOTS-1:0] rdm_hx_valid;
-  wire [DEC_NUM*HX_SLOTS*JOB_W-1:0] rdm_hx_job;
-  wire [DEC_NUM*HX_SLOTS*PASID_W-1:0] rdm_hx_pasid;
-  wire [DEC_NUM*HX_SLOTS*ADDR_W-1:0] rdm_hx_first;
-  wire [DEC_NUM*HX_SLOTS*ADDR_W-1:0] rdm_hx_last;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Job unit to decoder cores
   wire [DEC_NUM-1:0] job_dec_start_valid;
   wire [DEC_NUM-1:0] dec_start_ready;
@@ -412,6 +419,7 @@ module lgz_fec (
   wire [DEC_NUM-1:0] rdm_in_cmd_priv;
   wire [DEC_NUM*ADDR_W-1:0] rdm_in_cmd_addr;
   wire [DEC_NUM*LEN_W-1:0] rdm_in_cmd_len;
+  wire [DEC_NUM-1:0] rdm_in_cmd_block;
   wire [DEC_NUM-1:0] rdm_in_rd_valid;
   wire [DEC_NUM-1:0] rdm_in_rd_ready;
   wire [DEC_NUM*BEAT_W-1:0] rdm_in_rd_data;
@@ -420,6 +428,8 @@ module lgz_fec (
   wire [DEC_NUM*DMA_STATUS_W-1:0] rdm_in_done_status;
   wire [DEC_NUM*LEN_W-1:0] rdm_in_done_bytes;
   wire [DEC_NUM*ADDR_W-1:0] rdm_in_done_addr;
+  wire [DEC_NUM*PR_OUT_W-1:0] rdm_in_done_pr;
+  wire [DEC_NUM-1:0] rdm_in_pr_wait;
   wire [DEC_NUM-1:0] rdm_in_cancel;
 
   // DMA client: HARQ read, per pipeline
@@ -429,6 +439,7 @@ module lgz_fec (
   wire [DEC_NUM-1:0] rdm_hrd_cmd_priv;
   wire [DEC_NUM*ADDR_W-1:0] rdm_hrd_cmd_addr;
   wire [DEC_NUM*LEN_W-1:0] rdm_hrd_cmd_len;
+  wire [DEC_NUM-1:0] rdm_hrd_cmd_block;
   wire [DEC_NUM-1:0] rdm_hrd_rd_valid;
   wire [DEC_NUM-1:0] rdm_hrd_rd_ready;
   wire [DEC_NUM*BEAT_W-1:0] rdm_hrd_rd_data;
@@ -437,6 +448,8 @@ module lgz_fec (
   wire [DEC_NUM*DMA_STATUS_W-1:0] rdm_hrd_done_status;
   wire [DEC_NUM*LEN_W-1:0] rdm_hrd_done_bytes;
   wire [DEC_NUM*ADDR_W-1:0] rdm_hrd_done_addr;
+  wire [DEC_NUM*PR_OUT_W-1:0] rdm_hrd_done_pr;
+  wire [DEC_NUM-1:0] rdm_hrd_pr_wait;
   wire [DEC_NUM-1:0] rdm_hrd_cancel;
 
   // DMA client: HARQ write, per pipeline
@@ -446,6 +459,7 @@ module lgz_fec (
   wire [DEC_NUM-1:0] rdm_hwr_cmd_priv;
   wire [DEC_NUM*ADDR_W-1:0] rdm_hwr_cmd_addr;
   wire [DEC_NUM*LEN_W-1:0] rdm_hwr_cmd_len;
+  wire [DEC_NUM-1:0] rdm_hwr_cmd_block;
   wire [DEC_NUM-1:0] rdm_hwr_wr_valid;
   wire [DEC_NUM-1:0] rdm_hwr_wr_ready;
   wire [DEC_NUM*BEAT_W-1:0] rdm_hwr_wr_data;
@@ -453,6 +467,8 @@ module lgz_fec (
   wire [DEC_NUM*DMA_STATUS_W-1:0] rdm_hwr_done_status;
   wire [DEC_NUM*LEN_W-1:0] rdm_hwr_done_bytes;
   wire [DEC_NUM*ADDR_W-1:0] rdm_hwr_done_addr;
+  wire [DEC_NUM*PR_OUT_W-1:0] rdm_hwr_done_pr;
+  wire [DEC_NUM-1:0] rdm_hwr_pr_wait;
   wire [DEC_NUM-1:0] rdm_hwr_cancel;
 
   // DMA client: decoder output, per pipeline
@@ -462,6 +478,7 @@ module lgz_fec (
   wire [DEC_NUM-1:0] dec_owr_cmd_priv;
   wire [DEC_NUM*ADDR_W-1:0] dec_owr_cmd_addr;
   wire [DEC_NUM*LEN_W-1:0] dec_owr_cmd_len;
+  wire [DEC_NUM-1:0] dec_owr_cmd_block;
   wire [DEC_NUM-1:0] dec_owr_wr_valid;
   wire [DEC_NUM-1:0] dec_owr_wr_ready;
   wire [DEC_NUM*BEAT_W-1:0] dec_owr_wr_data;
@@ -469,6 +486,8 @@ module lgz_fec (
   wire [DEC_NUM*DMA_STATUS_W-1:0] dec_owr_done_status;
   wire [DEC_NUM*LEN_W-1:0] dec_owr_done_bytes;
   wire [DEC_NUM*ADDR_W-1:0] dec_owr_done_addr;
+  wire [DEC_NUM*PR_OUT_W-1:0] dec_owr_done_pr;
+  wire [DEC_NUM-1:0] dec_owr_pr_wait;
   wire [DEC_NUM-1:0] dec_owr_cancel;
 
   // DMA client: completion records
@@ -511,6 +530,7 @@ module lgz_fec (
   wire enc_erd_cmd_priv;
   wire [ADDR_W-1:0] enc_erd_cmd_addr;
   wire [LEN_W-1:0] enc_erd_cmd_len;
+  wire enc_erd_cmd_block;
   wire enc_erd_rd_valid;
   wire enc_erd_rd_ready;
   wire [BEAT_W-1:0] enc_erd_rd_data;
@@ -519,6 +539,8 @@ module lgz_fec (
   wire [DMA_STATUS_W-1:0] enc_erd_done_status;
   wire [LEN_W-1:0] enc_erd_done_bytes;
   wire [ADDR_W-1:0] enc_erd_done_addr;
+  wire [PR_OUT_W-1:0] enc_erd_done_pr;
+  wire enc_erd_pr_wait;
   wire enc_erd_cancel;
 
   // DMA client: encoder output
@@ -528,6 +550,7 @@ module lgz_fec (
   wire enc_ewr_cmd_priv;
   wire [ADDR_W-1:0] enc_ewr_cmd_addr;
   wire [LEN_W-1:0] enc_ewr_cmd_len;
+  wire enc_ewr_cmd_block;
   wire enc_ewr_wr_valid;
   wire enc_ewr_wr_ready;
   wire [BEAT_W-1:0] enc_ewr_wr_data;
@@ -535,6 +558,8 @@ module lgz_fec (
   wire [DMA_STATUS_W-1:0] enc_ewr_done_status;
   wire [LEN_W-1:0] enc_ewr_done_bytes;
   wire [ADDR_W-1:0] enc_ewr_done_addr;
+  wire [PR_OUT_W-1:0] enc_ewr_done_pr;
+  wire enc_ewr_pr_wait;
   wire enc_ewr_cancel;
 
   // Refuse a pipeline count other than 1 or 2 at elaboration
@@ -670,7 +695,10 @@ module lgz_fec (
     .cfg_wq_engine  (csr_cfg_wq_engine),
     .cfg_wq_weight  (csr_cfg_wq_weight),
     .cfg_wq_quantum (csr_cfg_wq_quantum),
-    .cfg_salt_period(csr_cfg_salt_period)
+    .cfg_salt_period(csr_cfg_salt_period),
+    .cfg_wq_pr_enable(csr_cfg_wq_pr_enable),
+    .dec_pr_full    (job_dec_pr_full),
+    .enc_pr_full    (job_enc_pr_full)
   );
 
   // Job unit
@@ -706,6 +734,11 @@ module lgz_fec (
     .cmd_done           (job_cmd_done),
     .cfg_err_vector     (csr_cfg_err_vector),
     .cfg_err_enable     (csr_cfg_err_enable),
+    .cfg_wq_pr_enable   (csr_cfg_wq_pr_enable),
+    .cfg_pr_pool_dec    (csr_cfg_pr_pool_dec),
+    .cfg_pr_pool_enc    (csr_cfg_pr_pool_enc),
+    .dec_pr_full        (job_dec_pr_full),
+    .enc_pr_full        (job_enc_pr_full),
     .ev_record          (job_ev_record),
     .ev_status          (job_ev_status),
     .ev_half_iters      (job_ev_half_iters),
@@ -727,6 +760,8 @@ module lgz_fec (
     .rdm_done_stream    (rdm_done_stream),
     .rdm_done_bytes     (rdm_done_bytes),
     .rdm_done_addr      (rdm_done_addr),
+    .rdm_done_pr        (rdm_done_pr),
+    .rdm_pr_wait        (rdm_pr_wait),
     .rdm_cancel         (job_rdm_cancel),
     .rdm_cancel_job     (job_rdm_cancel_job),
     .dec_start_valid    (job_dec_start_valid),
@@ -749,6 +784,8 @@ module lgz_fec (
     .dec_done_addr      (dec_done_addr),
     .dec_done_crc       (dec_done_crc),
     .dec_done_shift     (dec_done_shift),
+    .dec_done_pr        (dec_done_pr),
+    .dec_pr_wait        (dec_pr_wait),
     .dec_cancel         (job_dec_cancel),
     .dec_cancel_job     (job_dec_cancel_job),
     .enc_start_valid    (job_enc_start_valid),
@@ -764,6 +801,8 @@ module lgz_fec (
     .enc_done_cycles    (enc_done_cycles),
     .enc_done_bytes     (enc_done_bytes),
     .enc_done_addr      (enc_done_addr),
+    .enc_done_pr        (enc_done_pr),
+    .enc_pr_wait        (enc_pr_wait),
     .enc_cancel         (job_enc_cancel),
     .enc_cancel_job     (job_enc_cancel_job),
     .rec_cmd_valid      (job_rec_cmd_valid),
@@ -811,6 +850,10 @@ module lgz_fec (
     .cfg_wq_weight  (csr_cfg_wq_weight),
     .cfg_wq_quantum (csr_cfg_wq_quantum),
     .cfg_salt_period(csr_cfg_salt_period),
+    .cfg_wq_pr_enable(csr_cfg_wq_pr_enable),
+    .cfg_pr_alloc   (csr_cfg_pr_alloc),
+    .cfg_pr_pool_dec(csr_cfg_pr_pool_dec),
+    .cfg_pr_pool_enc(csr_cfg_pr_pool_enc),
     .cfg_err_vector (csr_cfg_err_vector),
     .cfg_err_enable (csr_cfg_err_enable),
     .wq_depth       (portal_wq_depth),
@@ -851,6 +894,10 @@ module lgz_fec (
     .jlog_reason    (job_jlog_reason),
     .jlog_wq        (job_jlog_wq),
     .jlog_pasid     (job_jlog_pasid),
+    .stat_pr_sent   (dma_stat_pr_sent),
+    .stat_pr_failed (dma_stat_pr_failed),
+    .prlog_valid    (dma_prlog_valid),
+    .prlog_tag      (dma_prlog_tag),
     .cmd_valid      (csr_cmd_valid),
     .cmd_op         (csr_cmd_op),
     .cmd_is_wq      (csr_cmd_is_wq),
@@ -863,8 +910,6 @@ module lgz_fec (
   );
 
   // Decoder pipelines
-  // The two rate dematchers see each other's HARQ write slots. A single
-  // pipeline has no peer, so its peer slots are never valid.
   generate
     for (p = 0; p < DEC_NUM; p = p + 1) begin : g_pipe
       wire inw_valid;
@@ -875,27 +920,6 @@ module lgz_fec (
       wire tail_valid;
       wire tail_buf;
       wire [95:0] tail_data;
-      wire [HX_SLOTS-1:0] peer_valid;
-      wire [HX_SLOTS*JOB_W-1:0] peer_job;
-      wire [HX_SLOTS*PASID_W-1:0] peer_pasid;
-      wire [HX_SLOTS*ADDR_W-1:0] peer_first;
-      wire [HX_SLOTS*ADDR_W-1:0] peer_last;
-
-      // Take the other pipeline's HARQ write slots
-      if (DEC_NUM == 2) begin : g_peer
-        assign peer_valid = rdm_hx_valid[(1-p)*HX_SLOTS+:HX_SLOTS];
-        assign peer_job   = rdm_hx_job[(1-p)*HX_SLOTS*JOB_W+:HX_SLOTS*JOB_W];
-        assign peer_pasid = rdm_hx_pasid[(1-p)*HX_SLOTS*PASID_W+:HX_SLOTS*PASID_W];
-        assign peer_first = rdm_hx_first[(1-p)*HX_SLOTS*ADDR_W+:HX_SLOTS*ADDR_W];
-        assign peer_last  = rdm_hx_last[(1-p)*HX_SLOTS*ADDR_W+:HX_SLOTS*ADDR_W];
-      end else begin : g_no_peer
-        assign peer_valid = {HX_SLOTS{1'b0}};
-        assign peer_job   = {(HX_SLOTS * JOB_W) {1'b0}};
-        assign peer_pasid = {(HX_SLOTS * PASID_W) {1'b0}};
-        assign peer_first = {(HX_SLOTS * ADDR_W) {1'b0}};
-        assign peer_last  = {(HX_SLOTS * ADDR_W) {1'b0}};
-      end
-
       lgz_rdm u_rdm (
         .clk            (clk),
         .rst_n          (rst_sync_n),
@@ -912,6 +936,8 @@ module lgz_fec (
         .rdm_done_stream(rdm_done_stream[p*8+:8]),
         .rdm_done_bytes (rdm_done_bytes[p*LEN_W+:LEN_W]),
         .rdm_done_addr  (rdm_done_addr[p*ADDR_W+:ADDR_W]),
+        .rdm_done_pr    (rdm_done_pr[p*PR_OUT_W+:PR_OUT_W]),
+        .rdm_pr_wait    (rdm_pr_wait[p]),
         .rdm_cancel     (job_rdm_cancel[p]),
         .rdm_cancel_job (job_rdm_cancel_job[p*JOB_W+:JOB_W]),
         .init_done      (rdm_init_done[p]),
@@ -923,22 +949,13 @@ module lgz_fec (
         .tail_valid     (tail_valid),
         .tail_buf       (tail_buf),
         .tail_data      (tail_data),
-        .hx_valid       (rdm_hx_valid[p*HX_SLOTS+:HX_SLOTS]),
-        .hx_job         (rdm_hx_job[p*HX_SLOTS*JOB_W+:HX_SLOTS*JOB_W]),
-        .hx_pasid       (rdm_hx_pasid[p*HX_SLOTS*PASID_W+:HX_SLOTS*PASID_W]),
-        .hx_first       (rdm_hx_first[p*HX_SLOTS*ADDR_W+:HX_SLOTS*ADDR_W]),
-        .hx_last        (rdm_hx_last[p*HX_SLOTS*ADDR_W+:HX_SLOTS*ADDR_W]),
-        .peer_valid     (peer_valid),
-        .peer_job       (peer_job),
-        .peer_pasid     (peer_pasid),
-        .peer_first     (peer_first),
-        .peer_last      (peer_last),
         .rin_cmd_valid  (rdm_in_cmd_valid[p]),
         .rin_cmd_ready  (rdm_in_cmd_ready[p]),
         .rin_cmd_pasid  (rdm_in_cmd_pasid[p*PASID_W+:PASID_W]),
         .rin_cmd_priv   (rdm_in_cmd_priv[p]),
         .rin_cmd_addr   (rdm_in_cmd_addr[p*ADDR_W+:ADDR_W]),
         .rin_cmd_len    (rdm_in_cmd_len[p*LEN_W+:LEN_W]),
+        .rin_cmd_block  (rdm_in_cmd_block[p]),
         .rin_rd_valid   (rdm_in_rd_valid[p]),
         .rin_rd_ready   (rdm_in_rd_ready[p]),
         .rin_rd_data    (rdm_in_rd_data[p*BEAT_W+:BEAT_W]),
@@ -947,6 +964,8 @@ module lgz_fec (
         .rin_done_status(rdm_in_done_status[p*DMA_STATUS_W+:DMA_STATUS_W]),
         .rin_done_bytes (rdm_in_done_bytes[p*LEN_W+:LEN_W]),
         .rin_done_addr  (rdm_in_done_addr[p*ADDR_W+:ADDR_W]),
+        .rin_done_pr    (rdm_in_done_pr[p*PR_OUT_W+:PR_OUT_W]),
+        .rin_pr_wait    (rdm_in_pr_wait[p]),
         .rin_cancel     (rdm_in_cancel[p]),
         .hrd_cmd_valid  (rdm_hrd_cmd_valid[p]),
         .hrd_cmd_ready  (rdm_hrd_cmd_ready[p]),
@@ -954,6 +973,7 @@ module lgz_fec (
         .hrd_cmd_priv   (rdm_hrd_cmd_priv[p]),
         .hrd_cmd_addr   (rdm_hrd_cmd_addr[p*ADDR_W+:ADDR_W]),
         .hrd_cmd_len    (rdm_hrd_cmd_len[p*LEN_W+:LEN_W]),
+        .hrd_cmd_block  (rdm_hrd_cmd_block[p]),
         .hrd_rd_valid   (rdm_hrd_rd_valid[p]),
         .hrd_rd_ready   (rdm_hrd_rd_ready[p]),
         .hrd_rd_data    (rdm_hrd_rd_data[p*BEAT_W+:BEAT_W]),
@@ -962,6 +982,8 @@ module lgz_fec (
         .hrd_done_status(rdm_hrd_done_status[p*DMA_STATUS_W+:DMA_STATUS_W]),
         .hrd_done_bytes (rdm_hrd_done_bytes[p*LEN_W+:LEN_W]),
         .hrd_done_addr  (rdm_hrd_done_addr[p*ADDR_W+:ADDR_W]),
+        .hrd_done_pr    (rdm_hrd_done_pr[p*PR_OUT_W+:PR_OUT_W]),
+        .hrd_pr_wait    (rdm_hrd_pr_wait[p]),
         .hrd_cancel     (rdm_hrd_cancel[p]),
         .hwr_cmd_valid  (rdm_hwr_cmd_valid[p]),
         .hwr_cmd_ready  (rdm_hwr_cmd_ready[p]),
@@ -969,6 +991,7 @@ module lgz_fec (
         .hwr_cmd_priv   (rdm_hwr_cmd_priv[p]),
         .hwr_cmd_addr   (rdm_hwr_cmd_addr[p*ADDR_W+:ADDR_W]),
         .hwr_cmd_len    (rdm_hwr_cmd_len[p*LEN_W+:LEN_W]),
+        .hwr_cmd_block  (rdm_hwr_cmd_block[p]),
         .hwr_wr_valid   (rdm_hwr_wr_valid[p]),
         .hwr_wr_ready   (rdm_hwr_wr_ready[p]),
         .hwr_wr_data    (rdm_hwr_wr_data[p*BEAT_W+:BEAT_W]),
@@ -976,6 +999,8 @@ module lgz_fec (
         .hwr_done_status(rdm_hwr_done_status[p*DMA_STATUS_W+:DMA_STATUS_W]),
         .hwr_done_bytes (rdm_hwr_done_bytes[p*LEN_W+:LEN_W]),
         .hwr_done_addr  (rdm_hwr_done_addr[p*ADDR_W+:ADDR_W]),
+        .hwr_done_pr    (rdm_hwr_done_pr[p*PR_OUT_W+:PR_OUT_W]),
+        .hwr_pr_wait    (rdm_hwr_pr_wait[p]),
         .hwr_cancel     (rdm_hwr_cancel[p])
       );
 
@@ -1002,6 +1027,8 @@ module lgz_fec (
         .dec_done_addr      (dec_done_addr[p*ADDR_W+:ADDR_W]),
         .dec_done_crc       (dec_done_crc[p*CRC_W+:CRC_W]),
         .dec_done_shift     (dec_done_shift[p*CRC_W+:CRC_W]),
+        .dec_done_pr        (dec_done_pr[p*PR_OUT_W+:PR_OUT_W]),
+        .dec_pr_wait        (dec_pr_wait[p]),
         .dec_cancel         (job_dec_cancel[p]),
         .dec_cancel_job     (job_dec_cancel_job[p*JOB_W+:JOB_W]),
         .prep_valid         (job_rdm_start_valid[p]),
@@ -1022,6 +1049,7 @@ module lgz_fec (
         .owr_cmd_priv       (dec_owr_cmd_priv[p]),
         .owr_cmd_addr       (dec_owr_cmd_addr[p*ADDR_W+:ADDR_W]),
         .owr_cmd_len        (dec_owr_cmd_len[p*LEN_W+:LEN_W]),
+        .owr_cmd_block      (dec_owr_cmd_block[p]),
         .owr_wr_valid       (dec_owr_wr_valid[p]),
         .owr_wr_ready       (dec_owr_wr_ready[p]),
         .owr_wr_data        (dec_owr_wr_data[p*BEAT_W+:BEAT_W]),
@@ -1029,6 +1057,8 @@ module lgz_fec (
         .owr_done_status    (dec_owr_done_status[p*DMA_STATUS_W+:DMA_STATUS_W]),
         .owr_done_bytes     (dec_owr_done_bytes[p*LEN_W+:LEN_W]),
         .owr_done_addr      (dec_owr_done_addr[p*ADDR_W+:ADDR_W]),
+        .owr_done_pr        (dec_owr_done_pr[p*PR_OUT_W+:PR_OUT_W]),
+        .owr_pr_wait        (dec_owr_pr_wait[p]),
         .owr_cancel         (dec_owr_cancel[p])
       );
     end
@@ -1051,6 +1081,8 @@ module lgz_fec (
     .enc_done_cycles(enc_done_cycles),
     .enc_done_bytes (enc_done_bytes),
     .enc_done_addr  (enc_done_addr),
+    .enc_done_pr    (enc_done_pr),
+    .enc_pr_wait    (enc_pr_wait),
     .enc_cancel     (job_enc_cancel),
     .enc_cancel_job (job_enc_cancel_job),
     .erd_cmd_valid  (enc_erd_cmd_valid),
@@ -1059,6 +1091,7 @@ module lgz_fec (
     .erd_cmd_priv   (enc_erd_cmd_priv),
     .erd_cmd_addr   (enc_erd_cmd_addr),
     .erd_cmd_len    (enc_erd_cmd_len),
+    .erd_cmd_block  (enc_erd_cmd_block),
     .erd_rd_valid   (enc_erd_rd_valid),
     .erd_rd_ready   (enc_erd_rd_ready),
     .erd_rd_data    (enc_erd_rd_data),
@@ -1067,6 +1100,8 @@ module lgz_fec (
     .erd_done_status(enc_erd_done_status),
     .erd_done_bytes (enc_erd_done_bytes),
     .erd_done_addr  (enc_erd_done_addr),
+    .erd_done_pr    (enc_erd_done_pr),
+    .erd_pr_wait    (enc_erd_pr_wait),
     .erd_cancel     (enc_erd_cancel),
     .ewr_cmd_valid  (enc_ewr_cmd_valid),
     .ewr_cmd_ready  (enc_ewr_cmd_ready),
@@ -1074,6 +1109,7 @@ module lgz_fec (
     .ewr_cmd_priv   (enc_ewr_cmd_priv),
     .ewr_cmd_addr   (enc_ewr_cmd_addr),
     .ewr_cmd_len    (enc_ewr_cmd_len),
+    .ewr_cmd_block  (enc_ewr_cmd_block),
     .ewr_wr_valid   (enc_ewr_wr_valid),
     .ewr_wr_ready   (enc_ewr_wr_ready),
     .ewr_wr_data    (enc_ewr_wr_data),
@@ -1081,6 +1117,8 @@ module lgz_fec (
     .ewr_done_status(enc_ewr_done_status),
     .ewr_done_bytes (enc_ewr_done_bytes),
     .ewr_done_addr  (enc_ewr_done_addr),
+    .ewr_done_pr    (enc_ewr_done_pr),
+    .ewr_pr_wait    (enc_ewr_pr_wait),
     .ewr_cancel     (enc_ewr_cancel)
   );
 
@@ -1145,12 +1183,29 @@ module lgz_fec (
     .inv_cpl_valid    (inv_cpl_valid),
     .inv_cpl_ready    (inv_cpl_ready),
     .inv_cpl_tag      (inv_cpl_tag),
+    .preq_valid       (preq_valid),
+    .preq_ready       (preq_ready),
+    .preq_tag         (preq_tag),
+    .preq_pasid       (preq_pasid),
+    .preq_priv        (preq_priv),
+    .preq_vpn         (preq_vpn),
+    .preq_write       (preq_write),
+    .prsp_valid       (prsp_valid),
+    .prsp_ready       (prsp_ready),
+    .prsp_tag         (prsp_tag),
+    .prsp_code        (prsp_code),
+    .cfg_pr_alloc     (csr_cfg_pr_alloc),
+    .stat_pr_sent     (dma_stat_pr_sent),
+    .stat_pr_failed   (dma_stat_pr_failed),
+    .prlog_valid      (dma_prlog_valid),
+    .prlog_tag        (dma_prlog_tag),
     .rin_cmd_valid    (rdm_in_cmd_valid),
     .rin_cmd_ready    (rdm_in_cmd_ready),
     .rin_cmd_pasid    (rdm_in_cmd_pasid),
     .rin_cmd_priv     (rdm_in_cmd_priv),
     .rin_cmd_addr     (rdm_in_cmd_addr),
     .rin_cmd_len      (rdm_in_cmd_len),
+    .rin_cmd_block    (rdm_in_cmd_block),
     .rin_rd_valid     (rdm_in_rd_valid),
     .rin_rd_ready     (rdm_in_rd_ready),
     .rin_rd_data      (rdm_in_rd_data),
@@ -1159,6 +1214,8 @@ module lgz_fec (
     .rin_done_status  (rdm_in_done_status),
     .rin_done_bytes   (rdm_in_done_bytes),
     .rin_done_addr    (rdm_in_done_addr),
+    .rin_done_pr      (rdm_in_done_pr),
+    .rin_pr_wait      (rdm_in_pr_wait),
     .rin_cancel       (rdm_in_cancel),
     .hrd_cmd_valid    (rdm_hrd_cmd_valid),
     .hrd_cmd_ready    (rdm_hrd_cmd_ready),
@@ -1166,6 +1223,7 @@ module lgz_fec (
     .hrd_cmd_priv     (rdm_hrd_cmd_priv),
     .hrd_cmd_addr     (rdm_hrd_cmd_addr),
     .hrd_cmd_len      (rdm_hrd_cmd_len),
+    .hrd_cmd_block    (rdm_hrd_cmd_block),
     .hrd_rd_valid     (rdm_hrd_rd_valid),
     .hrd_rd_ready     (rdm_hrd_rd_ready),
     .hrd_rd_data      (rdm_hrd_rd_data),
@@ -1174,6 +1232,8 @@ module lgz_fec (
     .hrd_done_status  (rdm_hrd_done_status),
     .hrd_done_bytes   (rdm_hrd_done_bytes),
     .hrd_done_addr    (rdm_hrd_done_addr),
+    .hrd_done_pr      (rdm_hrd_done_pr),
+    .hrd_pr_wait      (rdm_hrd_pr_wait),
     .hrd_cancel       (rdm_hrd_cancel),
     .hwr_cmd_valid    (rdm_hwr_cmd_valid),
     .hwr_cmd_ready    (rdm_hwr_cmd_ready),
@@ -1181,6 +1241,7 @@ module lgz_fec (
     .hwr_cmd_priv     (rdm_hwr_cmd_priv),
     .hwr_cmd_addr     (rdm_hwr_cmd_addr),
     .hwr_cmd_len      (rdm_hwr_cmd_len),
+    .hwr_cmd_block    (rdm_hwr_cmd_block),
     .hwr_wr_valid     (rdm_hwr_wr_valid),
     .hwr_wr_ready     (rdm_hwr_wr_ready),
     .hwr_wr_data      (rdm_hwr_wr_data),
@@ -1188,6 +1249,8 @@ module lgz_fec (
     .hwr_done_status  (rdm_hwr_done_status),
     .hwr_done_bytes   (rdm_hwr_done_bytes),
     .hwr_done_addr    (rdm_hwr_done_addr),
+    .hwr_done_pr      (rdm_hwr_done_pr),
+    .hwr_pr_wait      (rdm_hwr_pr_wait),
     .hwr_cancel       (rdm_hwr_cancel),
     .owr_cmd_valid    (dec_owr_cmd_valid),
     .owr_cmd_ready    (dec_owr_cmd_ready),
@@ -1195,6 +1258,7 @@ module lgz_fec (
     .owr_cmd_priv     (dec_owr_cmd_priv),
     .owr_cmd_addr     (dec_owr_cmd_addr),
     .owr_cmd_len      (dec_owr_cmd_len),
+    .owr_cmd_block    (dec_owr_cmd_block),
     .owr_wr_valid     (dec_owr_wr_valid),
     .owr_wr_ready     (dec_owr_wr_ready),
     .owr_wr_data      (dec_owr_wr_data),
@@ -1202,6 +1266,8 @@ module lgz_fec (
     .owr_done_status  (dec_owr_done_status),
     .owr_done_bytes   (dec_owr_done_bytes),
     .owr_done_addr    (dec_owr_done_addr),
+    .owr_done_pr      (dec_owr_done_pr),
+    .owr_pr_wait      (dec_owr_pr_wait),
     .owr_cancel       (dec_owr_cancel),
     .erd_cmd_valid    (enc_erd_cmd_valid),
     .erd_cmd_ready    (enc_erd_cmd_ready),
@@ -1209,6 +1275,7 @@ module lgz_fec (
     .erd_cmd_priv     (enc_erd_cmd_priv),
     .erd_cmd_addr     (enc_erd_cmd_addr),
     .erd_cmd_len      (enc_erd_cmd_len),
+    .erd_cmd_block    (enc_erd_cmd_block),
     .erd_rd_valid     (enc_erd_rd_valid),
     .erd_rd_ready     (enc_erd_rd_ready),
     .erd_rd_data      (enc_erd_rd_data),
@@ -1217,6 +1284,8 @@ module lgz_fec (
     .erd_done_status  (enc_erd_done_status),
     .erd_done_bytes   (enc_erd_done_bytes),
     .erd_done_addr    (enc_erd_done_addr),
+    .erd_done_pr      (enc_erd_done_pr),
+    .erd_pr_wait      (enc_erd_pr_wait),
     .erd_cancel       (enc_erd_cancel),
     .ewr_cmd_valid    (enc_ewr_cmd_valid),
     .ewr_cmd_ready    (enc_ewr_cmd_ready),
@@ -1224,6 +1293,7 @@ module lgz_fec (
     .ewr_cmd_priv     (enc_ewr_cmd_priv),
     .ewr_cmd_addr     (enc_ewr_cmd_addr),
     .ewr_cmd_len      (enc_ewr_cmd_len),
+    .ewr_cmd_block    (enc_ewr_cmd_block),
     .ewr_wr_valid     (enc_ewr_wr_valid),
     .ewr_wr_ready     (enc_ewr_wr_ready),
     .ewr_wr_data      (enc_ewr_wr_data),
@@ -1231,6 +1301,8 @@ module lgz_fec (
     .ewr_done_status  (enc_ewr_done_status),
     .ewr_done_bytes   (enc_ewr_done_bytes),
     .ewr_done_addr    (enc_ewr_done_addr),
+    .ewr_done_pr      (enc_ewr_done_pr),
+    .ewr_pr_wait      (enc_ewr_pr_wait),
     .ewr_cancel       (enc_ewr_cancel),
     .rec_cmd_valid    (job_rec_cmd_valid),
     .rec_cmd_ready    (job_rec_cmd_ready),
@@ -1247,14 +1319,5 @@ module lgz_fec (
     .rec_done_addr    (job_rec_done_addr),
     .rec_cancel       (job_rec_cancel)
   );
-
-  // Page request streams idle
-  assign preq_valid = 1'b0;
-  assign preq_tag = {PR_TAG_W{1'b0}};
-  assign preq_pasid = {PASID_W{1'b0}};
-  assign preq_priv = 1'b0;
-  assign preq_vpn = {VPN_W{1'b0}};
-  assign preq_write = 1'b0;
-  assign prsp_ready = 1'b0;
 
 endmodule
