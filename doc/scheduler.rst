@@ -155,6 +155,30 @@ cost up to the saturated 65,535.
 A smaller quantum is correct but takes several visits per job. A quantum
 of 0 acts as 1.
 
+Page request pools
+------------------
+
+A job of a work queue with ``WQ_CFG.pr_enable`` may wait for a page, and
+its flow's later jobs cannot retire before it. The job unit therefore
+counts, for each engine, its live jobs that came from ``pr_enable`` work
+queues, and raises ``dec_pr_full`` or ``enc_pr_full`` while that count has
+reached the engine's field of ``PR_POOL``. The scheduler treats the
+engine's ``pr_enable`` work queues as not ready while any of the following
+holds:
+
+* the engine's full signal is high,
+* the engine's output register holds a descriptor of a ``pr_enable`` work
+  queue, which the job unit's count does not yet include,
+* the job unit took such a descriptor in the cycle before.
+
+The last case covers a full signal that the job unit forms from a register
+a cycle after its count, so the count never passes the pool. Other work
+queues of the engine are chosen as before. A work queue that is not ready
+is skipped by the weighted round robin like an empty one, and its buckets
+keep their deficits and their place in the round. The ``pr_enable`` bit is
+read in the cycle of the choice, so a change of ``WQ_CFG`` applies to the
+next dispatch.
+
 Admission timing
 ----------------
 
@@ -208,8 +232,22 @@ test                      result
                           queued jobs, all in flow order
 ``sfq_b8_round_start``    four jobs in buckets 0, 1, 4 and 7 of 8 leave
                           in the order 1, 4, 7, 0, as the model predicts
+``sfq_pr_pool``           with pools of 3 and 2 that never drain, exactly
+                          3 decoder and 2 encoder jobs leave the
+                          ``pr_enable`` work queues while every job of the
+                          five other work queues leaves, then all jobs
+                          leave in flow order once the pools drain, and
+                          1,500 more with pools of 1
+``sfq_pr_pool_lag``       as ``sfq_pr_pool`` with the full signals a cycle
+                          late
 ``portal_back_to_back``   64 writes answered in 64 consecutive cycles
 ========================  ===============================================
+
+The job unit stand-in of the ``sfq_pr_pool`` tests keeps the pools from
+the dispatch handshakes, retires each job after 1 to 300 cycles, and fails
+the test when a dispatch brings a pool above its size. A bound assertion
+checks that no ``pr_enable`` work queue is chosen while its engine's full
+signal is high or its output register holds a ``pr_enable`` descriptor.
 
 The decoder stand-in of the fairness test is busy for exactly the decoder
 cycle function of each job. Each PASID may have 48 jobs queued, as a
