@@ -91,8 +91,9 @@ module lgz_csr (
   localparam [1:0] DEC_LIMIT = DEC_NUM[1:0];
 
   // Page request capacity: four streams per pipeline and two of the encoder
-  localparam [PR_ALLOC_W-1:0] PR_CAPACITY = 4 * DEC_NUM + 2;
-  localparam [PR_POOL_W-1:0] POOL_MAX = PR_POOL_MAX;
+  localparam PR_STREAMS = 4 * DEC_NUM + 2;
+  localparam [PR_ALLOC_W-1:0] PR_CAPACITY = PR_STREAMS[PR_ALLOC_W-1:0];
+  localparam [PR_POOL_W-1:0] POOL_MAX = PR_POOL_MAX[PR_POOL_W-1:0];
 
   input wire clk;
   input wire rst_n;
