@@ -1378,7 +1378,7 @@ endtask
 
 // VERSION offset and value of the interface specification's register table
 localparam logic [11:0] SPEC_VERSION_OFFSET = 12'h00C;
-localparam logic [31:0] SPEC_VERSION = 32'h0001_0001;
+localparam logic [31:0] SPEC_VERSION = 32'h0001_0002;
 
 // Reset and idle
 task automatic reset_all(bit read_on_release = 0, bit release_reads_version = 0);

@@ -26,11 +26,11 @@ task automatic test_regs();
   reg_t regs[$];
   logic [31:0] data;
   logic [11:0] unmapped[] = '{
-      12'h034,
+      12'h03C,
       12'h0FC,
       12'h180,
       12'h1FC,
-      12'h224,
+      12'h22C,
       12'h2FC,
       12'h310,
       12'h400,
@@ -39,7 +39,7 @@ task automatic test_regs();
 
   // List every register
   regs.push_back('{REG_ID, ID_VALUE, 0, 1});
-  regs.push_back('{REG_CAPS, 32'h0001_0008 | (DEC_NUM << 8), 0, 1});
+  regs.push_back('{REG_CAPS, 32'h0001_0008 | (DEC_NUM << 8) | ((4 * DEC_NUM + 2) << 20), 0, 1});
   regs.push_back('{REG_STATUS, 32'h0, 0, 1});
   regs.push_back('{SPEC_VERSION_OFFSET, SPEC_VERSION, 0, 1});
   regs.push_back('{REG_CMD_STATUS, 32'h0, 0, 1});
@@ -50,7 +50,7 @@ task automatic test_regs();
   regs.push_back('{REG_PTAB_CTRL, 32'h0, 32'h00FF_FF03, 0});
   regs.push_back('{REG_PTAB_QUOTA, 32'h0, 32'h0000_03FF, 0});
   for (int q = 0; q < WQ_NUM; q++) begin
-    regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_CFG, 32'h0, 32'h0000_FF03, 0});
+    regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_CFG, 32'h0, 32'h0000_FF07, 0});
     regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_LIMIT, 32'h0, 32'h0000_03FF, 0});
     regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_QUANTUM, 32'h0, 32'h00FF_FFFF, 0});
     regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_DEPTH, 32'h0, 0, 1});
@@ -62,7 +62,9 @@ task automatic test_regs();
   // Check reset values
   $display("[%0d] regs: reset values of %0d registers", cycle, regs.size());
   foreach (regs[i]) apb_expect(regs[i].addr, regs[i].reset);
-  for (int a = REG_STAT_ACCEPTED; a <= REG_STAT_HALF_ITERS; a += 4) apb_expect(a[11:0], 0);
+  for (int a = REG_STAT_ACCEPTED; a <= REG_STAT_PR_FAILED; a += 4) apb_expect(a[11:0], 0);
+  apb_expect(REG_PR_ALLOC, 32'h1);
+  apb_expect(REG_PR_POOL, 32'h0000_0707);
   for (int p = 0; p < 2; p++) begin
     logic [11:0] jobs_addr = REG_STAT_DEC_JOBS + p * REG_STAT_DEC_STRIDE;
     logic [11:0] busy_addr = REG_STAT_DEC_BUSY + p * REG_STAT_DEC_STRIDE;
@@ -93,9 +95,39 @@ task automatic test_regs();
     apb_expect(regs[i].addr, 32'hA5A5_5A5A & regs[i].rw_mask);
   end
 
+  // Keep the page request limits within their ranges and ignore unnamed bits
+  $display("[%0d] regs: page request limits", cycle);
+  for (int v = 0; v < 16; v++) begin
+    bit alloc_bad = (v == 0) || (v > 4 * DEC_NUM + 2);
+    logic [31:0] previous;
+    apb_read(REG_PR_ALLOC, previous);
+    apb_write(REG_PR_ALLOC, 32'hFFFF_FFF0 | v, 4'hF, alloc_bad);
+    apb_expect(REG_PR_ALLOC, alloc_bad ? previous : v);
+    if (!alloc_bad) expect_eq("cfg_pr_alloc", v, u_csr.cfg_pr_alloc);
+  end
+  for (int v = 0; v < 16; v++) begin
+    int dec_field = v;
+    int enc_field = 15 - v;
+    bit pool_bad = (dec_field == 0) || (dec_field > 14) || (enc_field == 0) || (enc_field > 14);
+    logic [31:0] previous;
+    apb_read(REG_PR_POOL, previous);
+    apb_write(REG_PR_POOL, 32'hFFFF_F0F0 | (enc_field << 8) | dec_field, 4'hF, pool_bad);
+    apb_expect(REG_PR_POOL, pool_bad ? previous : ((enc_field << 8) | dec_field));
+    if (!pool_bad) begin
+      expect_eq("cfg_pr_pool_dec", dec_field, u_csr.cfg_pr_pool_dec);
+      expect_eq("cfg_pr_pool_enc", enc_field, u_csr.cfg_pr_pool_enc);
+    end
+  end
+  apb_write(REG_PR_POOL, 32'h0000_0E01);
+  apb_write(REG_PR_POOL, 32'h0000_0F01, 4'hF, 1);
+  apb_write(REG_PR_POOL, 32'h0000_0E00, 4'hF, 1);
+  apb_write(REG_PR_ALLOC, 32'h0000_0003, 4'h7, 1);
+  apb_expect(REG_PR_POOL, 32'h0000_0E01);
+
   // Check the configuration outputs
   for (int q = 0; q < WQ_NUM; q++) begin
-    apb_write(REG_WQ_BASE + 16 * q + REG_WQ_CFG, 32'h0000_0001 | ((q & 1) << 1) | (q << 8));
+    apb_write(REG_WQ_BASE + 16 * q + REG_WQ_CFG,
+              32'h0000_0001 | ((q & 1) << 1) | (((q >> 1) & 1) << 2) | (q << 8));
     apb_write(REG_WQ_BASE + 16 * q + REG_WQ_LIMIT, 100 + q);
     apb_write(REG_WQ_BASE + 16 * q + REG_WQ_QUANTUM, 32'h12_3400 + q);
   end
@@ -105,6 +137,7 @@ task automatic test_regs();
   for (int q = 0; q < WQ_NUM; q++) begin
     expect_eq($sformatf("cfg_wq_enable[%0d]", q), 1, cfg_wq_enable[q]);
     expect_eq($sformatf("cfg_wq_engine[%0d]", q), q & 1, cfg_wq_engine[q]);
+    expect_eq($sformatf("cfg_wq_pr_enable[%0d]", q), (q >> 1) & 1, u_csr.cfg_wq_pr_enable[q]);
     expect_eq($sformatf("cfg_wq_weight[%0d]", q), q, cfg_wq_weight[q*8+:8]);
     expect_eq($sformatf("cfg_wq_limit[%0d]", q), 100 + q, cfg_wq_limit[q*10+:10]);
     expect_eq($sformatf("cfg_wq_quantum[%0d]", q), 32'h12_3400 + q, cfg_wq_quantum[q*24+:24]);
