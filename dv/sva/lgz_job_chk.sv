@@ -86,7 +86,22 @@ module lgz_job_chk #(
     input wire [3:0] ctx_join_entry,
     input wire [3:0] ctx_join_ctx,
     input wire ctx_event,
-    input wire [ENTRY_NUM-1:0] ctx_event_sel
+    input wire [ENTRY_NUM-1:0] ctx_event_sel,
+    input wire [7:0] cfg_wq_pr_enable,
+    input wire [3:0] cfg_pr_pool_dec,
+    input wire [3:0] cfg_pr_pool_enc,
+    input wire dec_pr_full,
+    input wire enc_pr_full,
+    input wire [DEC_NUM-1:0] rdm_pr_wait,
+    input wire [DEC_NUM-1:0] dec_pr_wait,
+    input wire enc_pr_wait,
+    input wire [ENTRY_NUM-1:0] entry_image_live,
+    input wire [ENTRY_NUM-1:0] entry_ctx_clear,
+    input wire [ENTRY_NUM-1:0] rdm_pick_mask,
+    input wire rdm_issue,
+    input wire [3:0] rdm_issue_entry,
+    input wire [DEC_NUM-1:0] rdm_issue_pipe,
+    input wire enc_issue
 );
 
   typedef struct {
@@ -121,7 +136,6 @@ module lgz_job_chk #(
   bit [31:0] engine_tag[16];
   int unsigned entry_seq[16];
   int unsigned disp_seq;
-  int unsigned last_rdm_seq;
   int core_jobs[DEC_NUM];
   bit [3:0] ctx_q[16][$];
   bit [3:0] entry_ctx[16];
@@ -132,11 +146,23 @@ module lgz_job_chk #(
   logic [DEC_NUM-1:0] dec_ctx_ok;
   logic ctx_event_ok;
   logic [3:0] ctx_event_entry;
-  logic rdm_order_bad;
   logic record_flow_ok;
   logic record_fields_ok;
   int record_pos;
   int unsigned shadow_version;
+
+  // Shadow of each entry's HARQ image and page request pool membership
+  bit entry_harq[16];
+  bit [19:0] entry_pasid[16];
+  bit [64:0] entry_first[16];
+  bit [64:0] entry_last_byte[16];
+  bit [ENTRY_NUM-1:0] pool_dec;
+  bit [ENTRY_NUM-1:0] pool_enc;
+  bit [ENTRY_NUM-1:0] prev_rdm_pick;
+  logic [ENTRY_NUM-1:0] harq_blockers;
+  logic rdm_pass_bad;
+  int pool_dec_count;
+  int pool_enc_count;
 
   assign rdm_take = rdm_start_valid & rdm_start_ready;
   assign dec_take = dec_start_valid & dec_start_ready;
@@ -179,9 +205,26 @@ module lgz_job_chk #(
     return 0;
   endfunction
 
+  // Earlier live entries on an overlapping image of the same PASID, from the
+  // shadow and not from the unit's masks
+  function automatic logic [ENTRY_NUM-1:0] image_blockers(bit [3:0] job);
+    logic [ENTRY_NUM-1:0] found = '0;
+    if (!entry_harq[job]) return found;
+    for (int k = 0; k < ENTRY_NUM; k++) begin
+      if (k != job && entry_harq[k] && entry_image_live[k] && entry_seq[k] < entry_seq[job] &&
+          entry_pasid[k] == entry_pasid[job] && entry_first[k] <= entry_last_byte[job] &&
+          entry_first[job] <= entry_last_byte[k])
+        found[k] = 1'b1;
+    end
+    return found;
+  endfunction
+
   // Decide the shadow checks before the edge, so that the assertions sample
   // them and not the shadow updated at the edge
   always_comb begin
+    harq_blockers = image_blockers(taken_rdm_job());
+    pool_dec_count = $countones(pool_dec);
+    pool_enc_count = $countones(pool_enc);
     automatic int unsigned version = shadow_version;
     record_pos = record_position() + int'(version & 0);
     record_flow_ok = record_pos >= 0 && !older_of_flow(record_pos);
@@ -220,15 +263,41 @@ module lgz_job_chk #(
       enc_order_q.delete();
       in_enc = '0;
       disp_seq = 0;
-      last_rdm_seq = 0;
       shadow_version <= 0;
-      rdm_order_bad <= 1'b0;
+      rdm_pass_bad <= 1'b0;
+      prev_rdm_pick <= '0;
+      pool_dec <= '0;
+      pool_enc <= '0;
+      for (int k = 0; k < 16; k++) entry_harq[k] = 1'b0;
     end else begin
       shadow_version <= shadow_version + 1;
 
-      // Judge a start's order before this edge moves the shadow, and report
-      // it a cycle later: Verilator otherwise samples the moved shadow
-      rdm_order_bad <= (|rdm_take) && !(entry_seq[taken_rdm_job()] > last_rdm_seq);
+      // Judge an assignment before this edge moves the shadow, and report it
+      // a cycle later: Verilator otherwise samples the moved shadow. The job
+      // assigned is the oldest that could start when it was picked.
+      rdm_pass_bad <= 1'b0;
+      for (int k = 0; k < ENTRY_NUM; k++) begin
+        if (rdm_issue && prev_rdm_pick[k] && entry_seq[k] < entry_seq[rdm_issue_entry])
+          rdm_pass_bad <= 1'b1;
+      end
+      prev_rdm_pick <= rdm_pick_mask;
+
+      // Page request pool members, from the cycle after the handshake until
+      // the entry frees
+      pool_dec <= pool_dec & ~entry_free;
+      pool_enc <= pool_enc & ~entry_free;
+      if (dec_disp_valid && dec_disp_ready && cfg_wq_pr_enable[dec_disp_wq])
+        pool_dec[alloc_entry] <= 1'b1;
+      if (enc_disp_valid && enc_disp_ready && cfg_wq_pr_enable[enc_disp_wq])
+        pool_enc[alloc_entry] <= 1'b1;
+      if (disp_take) begin
+        entry_harq[alloc_entry] = !(enc_disp_valid && enc_disp_ready) &&
+            (dec_disp_desc[10] || dec_disp_desc[11]);
+        entry_pasid[alloc_entry] = dec_disp_pasid;
+        entry_first[alloc_entry] = {1'b0, dec_disp_desc[383:320]};
+        entry_last_byte[alloc_entry] = {1'b0, dec_disp_desc[383:320]} +
+            65'(3 * dec_disp_desc[44:32]) + 65'd11;
+      end
 
       // Dispatch
       if (dec_disp_valid && dec_disp_ready) begin
@@ -284,7 +353,6 @@ module lgz_job_chk #(
           fill_q[p].push_back(rdm_start_job[p*4+:4]);
           engine_tag[rdm_start_job[p*4+:4]] = rdm_start_desc[p*512+192+:32];
           in_rdm[p][rdm_start_job[p*4+:4]] = 1'b1;
-          last_rdm_seq = entry_seq[rdm_start_job[p*4+:4]];
         end
         if (dec_take[p]) begin
           dec_order_q[p].push_back(dec_start_job[p*4+:4]);
@@ -428,8 +496,61 @@ module lgz_job_chk #(
 
   a_rdm_start_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !rdm_order_bad)
-  else $error("rate dematcher start out of dispatch order");
+                   !rdm_pass_bad)
+  else $error("rate dematcher start passed an older job that could start");
+
+  // No assigned decode job waits for another job: at its fill a last CB has
+  // every earlier event of its context behind it, and a HARQ job no earlier
+  // job of its PASID on an overlapping image that has not finished with it
+  for (genvar p = 0; p < DEC_NUM; p++) begin : g_no_wait
+    a_rdm_start_ctx_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rdm_take[p] && entry_last[rdm_start_job[p*4+:4]] |->
+                     entry_ctx_clear[rdm_start_job[p*4+:4]])
+    else $error("last CB job %0d filled with earlier context events pending", rdm_start_job[p*4+:4]);
+
+    a_rdm_start_image_free :
+    assert property (@(posedge clk) disable iff (!rst_n) rdm_take[p] |-> harq_blockers == '0)
+    else $error("HARQ job %0d filled while earlier jobs %h on its image are unfinished",
+                rdm_start_job[p*4+:4], harq_blockers);
+
+    // A pipeline that waits for a page is assigned nothing
+    a_rdm_no_assign_in_page_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rdm_issue && rdm_issue_pipe[p] |-> !rdm_pr_wait[p] && !dec_pr_wait[p])
+    else $error("job assigned to pipeline %0d while it waits for a page", p);
+  end
+
+  // No encode start while the encoder waits for a page
+  a_enc_no_start_in_page_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_issue |-> !enc_pr_wait)
+  else $error("encode job started while the encoder waits for a page");
+
+  // Each engine's page request entries stay within its pool. After the pool
+  // register is lowered below the count, the count only falls.
+  a_pool_dec_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pool_dec_count <= cfg_pr_pool_dec || pool_dec_count <= $past(pool_dec_count))
+  else $error("%0d decoder entries of page request work queues, pool %0d", pool_dec_count,
+              cfg_pr_pool_dec);
+
+  a_pool_enc_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pool_enc_count <= cfg_pr_pool_enc || pool_enc_count <= $past(pool_enc_count))
+  else $error("%0d encoder entries of page request work queues, pool %0d", pool_enc_count,
+              cfg_pr_pool_enc);
+
+  a_pool_dec_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dec_pr_full == (pool_dec_count >= cfg_pr_pool_dec))
+  else $error("dec_pr_full %0d with %0d entries in a pool of %0d", dec_pr_full, pool_dec_count,
+              cfg_pr_pool_dec);
+
+  a_pool_enc_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   enc_pr_full == (pool_enc_count >= cfg_pr_pool_enc))
+  else $error("enc_pr_full %0d with %0d entries in a pool of %0d", enc_pr_full, pool_enc_count,
+              cfg_pr_pool_enc);
 
   // Context events of one context follow dispatch order
   a_ctx_event_order :
@@ -697,7 +818,22 @@ bind lgz_job lgz_job_chk #(
     .ctx_join_entry (u_ctx.join_entry),
     .ctx_join_ctx   (u_ctx.join_ctx),
     .ctx_event      (u_ctx.event_valid),
-    .ctx_event_sel  (u_ctx.event_sel)
+    .ctx_event_sel  (u_ctx.event_sel),
+    .cfg_wq_pr_enable(cfg_wq_pr_enable),
+    .cfg_pr_pool_dec(cfg_pr_pool_dec),
+    .cfg_pr_pool_enc(cfg_pr_pool_enc),
+    .dec_pr_full    (dec_pr_full),
+    .enc_pr_full    (enc_pr_full),
+    .rdm_pr_wait    (rdm_pr_wait),
+    .dec_pr_wait    (dec_pr_wait),
+    .enc_pr_wait    (enc_pr_wait),
+    .entry_image_live(image_live),
+    .entry_ctx_clear(ctx_clear),
+    .rdm_pick_mask  (pick_mask[PICK_RDM*ENTRY_NUM+:ENTRY_NUM]),
+    .rdm_issue      (u_start.rdm_issue),
+    .rdm_issue_entry(u_start.rdm_cand_entry),
+    .rdm_issue_pipe (u_start.rdm_pipe_sel),
+    .enc_issue      (u_start.enc_issue)
 );
 
 // Age matrix of the job table
@@ -813,4 +949,115 @@ bind lgz_job_check lgz_job_check_chk #(
     .handle      (handle),
     .out_valid   (out_valid),
     .ctx_open    (ctx_open)
+);
+
+// HARQ image wait masks
+module lgz_job_wait_chk #(
+    parameter int ENTRY_NUM = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire join_valid,
+    input wire [3:0] join_entry,
+    input wire [ENTRY_NUM-1:0] image_live,
+    input wire [ENTRY_NUM-1:0] harq_mask[ENTRY_NUM]
+);
+
+  // Join order of the entries, shadowed from the joins
+  int unsigned join_seq[ENTRY_NUM];
+  int unsigned joins;
+  logic [ENTRY_NUM-1:0] past_live;
+  logic masks_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      joins <= 0;
+      past_live <= '0;
+    end else begin
+      past_live <= image_live;
+      if (join_valid) begin
+        join_seq[join_entry] <= joins + 1;
+        joins <= joins + 1;
+      end
+    end
+  end
+
+  // A mask names only entries that joined earlier and were finishing with
+  // their image in the cycle before
+  always_comb begin
+    masks_ok = 1'b1;
+    for (int i = 0; i < ENTRY_NUM; i++) begin
+      for (int j = 0; j < ENTRY_NUM; j++) begin
+        if (harq_mask[i][j] && !(past_live[j] && join_seq[j] < join_seq[i])) masks_ok = 1'b0;
+      end
+    end
+  end
+
+  a_harq_mask_older_live :
+  assert property (@(posedge clk) disable iff (!rst_n) masks_ok)
+  else $error("a HARQ wait mask names an entry that is not an older job on its image");
+
+endmodule
+
+bind lgz_job_wait lgz_job_wait_chk #(
+    .ENTRY_NUM(ENTRY_NUM)
+) u_lgz_job_wait_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .join_valid(join_valid),
+    .join_entry(join_entry),
+    .image_live(image_live),
+    .harq_mask (harq_mask)
+);
+
+// Context wait masks
+module lgz_job_ctx_mask_chk #(
+    parameter int ENTRY_NUM = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire join_valid,
+    input wire [3:0] join_entry,
+    input wire [ENTRY_NUM-1:0] pending,
+    input wire [ENTRY_NUM-1:0] wait_mask[ENTRY_NUM]
+);
+
+  int unsigned join_seq[ENTRY_NUM];
+  int unsigned joins;
+  logic masks_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) joins <= 0;
+    else if (join_valid) begin
+      join_seq[join_entry] <= joins + 1;
+      joins <= joins + 1;
+    end
+  end
+
+  // A context mask names only pending events of entries that joined earlier
+  always_comb begin
+    masks_ok = 1'b1;
+    for (int i = 0; i < ENTRY_NUM; i++) begin
+      for (int j = 0; j < ENTRY_NUM; j++) begin
+        if (pending[i] && wait_mask[i][j] && !(pending[j] && join_seq[j] < join_seq[i]))
+          masks_ok = 1'b0;
+      end
+    end
+  end
+
+  a_ctx_mask_older_live :
+  assert property (@(posedge clk) disable iff (!rst_n) masks_ok)
+  else $error("a context wait mask names an entry that is not an older pending event");
+
+endmodule
+
+bind lgz_job_ctx lgz_job_ctx_mask_chk #(
+    .ENTRY_NUM(ENTRY_NUM)
+) u_lgz_job_ctx_mask_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .join_valid(join_valid),
+    .join_entry(join_entry),
+    .pending   (pending),
+    .wait_mask (wait_mask)
 );

@@ -30,6 +30,11 @@ module lgz_job (
     cmd_done,
     cfg_err_vector,
     cfg_err_enable,
+    cfg_wq_pr_enable,
+    cfg_pr_pool_dec,
+    cfg_pr_pool_enc,
+    dec_pr_full,
+    enc_pr_full,
     ev_record,
     ev_status,
     ev_half_iters,
@@ -51,6 +56,8 @@ module lgz_job (
     rdm_done_stream,
     rdm_done_bytes,
     rdm_done_addr,
+    rdm_done_pr,
+    rdm_pr_wait,
     rdm_cancel,
     rdm_cancel_job,
     dec_start_valid,
@@ -73,6 +80,8 @@ module lgz_job (
     dec_done_addr,
     dec_done_crc,
     dec_done_shift,
+    dec_done_pr,
+    dec_pr_wait,
     dec_cancel,
     dec_cancel_job,
     stat_dec_start,
@@ -90,6 +99,8 @@ module lgz_job (
     enc_done_cycles,
     enc_done_bytes,
     enc_done_addr,
+    enc_done_pr,
+    enc_pr_wait,
     enc_cancel,
     enc_cancel_job,
     rec_cmd_valid,
@@ -127,7 +138,6 @@ module lgz_job (
   localparam POS_W = JOB_W + 1;
   localparam [POS_W-1:0] ENTRIES = ENTRY_NUM;
   localparam [POS_W-1:0] RESERVE = JOB_RESERVE;
-  localparam BUF_NUM = 2 * DEC_NUM;
 
   // Order picks: one slot each, then one per pipeline for three kinds
   localparam PICK_RDM = 0;
@@ -168,6 +178,11 @@ module lgz_job (
   output reg cmd_done;
   input wire [VECTOR_W-1:0] cfg_err_vector;
   input wire cfg_err_enable;
+  input wire [WQ_NUM-1:0] cfg_wq_pr_enable;
+  input wire [PR_POOL_W-1:0] cfg_pr_pool_dec;
+  input wire [PR_POOL_W-1:0] cfg_pr_pool_enc;
+  output wire dec_pr_full;
+  output wire enc_pr_full;
   output wire ev_record;
   output wire [7:0] ev_status;
   output wire [HI_W-1:0] ev_half_iters;
@@ -176,7 +191,7 @@ module lgz_job (
   output wire [3:0] jlog_reason;
   output wire [WQ_W-1:0] jlog_wq;
   output wire [PASID_W-1:0] jlog_pasid;
-  output reg [DEC_NUM-1:0] rdm_start_valid;
+  output wire [DEC_NUM-1:0] rdm_start_valid;
   input wire [DEC_NUM-1:0] rdm_start_ready;
   output wire [DEC_NUM*JOB_W-1:0] rdm_start_job;
   output wire [DEC_NUM-1:0] rdm_start_buf;
@@ -189,16 +204,18 @@ module lgz_job (
   input wire [DEC_NUM*8-1:0] rdm_done_stream;
   input wire [DEC_NUM*32-1:0] rdm_done_bytes;
   input wire [DEC_NUM*ADDR_W-1:0] rdm_done_addr;
+  input wire [DEC_NUM*PR_OUT_W-1:0] rdm_done_pr;
+  input wire [DEC_NUM-1:0] rdm_pr_wait;
   output wire [DEC_NUM-1:0] rdm_cancel;
   output wire [DEC_NUM*JOB_W-1:0] rdm_cancel_job;
-  output reg [DEC_NUM-1:0] dec_start_valid;
+  output wire [DEC_NUM-1:0] dec_start_valid;
   input wire [DEC_NUM-1:0] dec_start_ready;
-  output reg [DEC_NUM*JOB_W-1:0] dec_start_job;
-  output reg [DEC_NUM-1:0] dec_start_buf;
-  output reg [DEC_NUM*DESC_W-1:0] dec_start_desc;
-  output reg [DEC_NUM*PASID_W-1:0] dec_start_pasid;
-  output reg [DEC_NUM-1:0] dec_start_priv;
-  output reg [DEC_NUM*CRC_W-1:0] dec_start_ctx;
+  output wire [DEC_NUM*JOB_W-1:0] dec_start_job;
+  output wire [DEC_NUM-1:0] dec_start_buf;
+  output wire [DEC_NUM*DESC_W-1:0] dec_start_desc;
+  output wire [DEC_NUM*PASID_W-1:0] dec_start_pasid;
+  output wire [DEC_NUM-1:0] dec_start_priv;
+  output wire [DEC_NUM*CRC_W-1:0] dec_start_ctx;
   input wire [DEC_NUM-1:0] dec_buf_free;
   input wire [DEC_NUM-1:0] dec_buf_free_idx;
   input wire [DEC_NUM-1:0] dec_done_valid;
@@ -211,16 +228,18 @@ module lgz_job (
   input wire [DEC_NUM*ADDR_W-1:0] dec_done_addr;
   input wire [DEC_NUM*CRC_W-1:0] dec_done_crc;
   input wire [DEC_NUM*CRC_W-1:0] dec_done_shift;
+  input wire [DEC_NUM*PR_OUT_W-1:0] dec_done_pr;
+  input wire [DEC_NUM-1:0] dec_pr_wait;
   output wire [DEC_NUM-1:0] dec_cancel;
   output wire [DEC_NUM*JOB_W-1:0] dec_cancel_job;
-  output reg [DEC_NUM-1:0] stat_dec_start;
+  output wire [DEC_NUM-1:0] stat_dec_start;
   output wire [DEC_NUM-1:0] stat_dec_busy;
-  output reg enc_start_valid;
+  output wire enc_start_valid;
   input wire enc_start_ready;
-  output reg [JOB_W-1:0] enc_start_job;
-  output reg [DESC_W-1:0] enc_start_desc;
-  output reg [PASID_W-1:0] enc_start_pasid;
-  output reg enc_start_priv;
+  output wire [JOB_W-1:0] enc_start_job;
+  output wire [DESC_W-1:0] enc_start_desc;
+  output wire [PASID_W-1:0] enc_start_pasid;
+  output wire enc_start_priv;
   input wire enc_done_valid;
   input wire [JOB_W-1:0] enc_done_job;
   input wire [DMA_STATUS_W-1:0] enc_done_status;
@@ -228,6 +247,8 @@ module lgz_job (
   input wire [31:0] enc_done_cycles;
   input wire [31:0] enc_done_bytes;
   input wire [ADDR_W-1:0] enc_done_addr;
+  input wire [PR_OUT_W-1:0] enc_done_pr;
+  input wire enc_pr_wait;
   output wire enc_cancel;
   output wire [JOB_W-1:0] enc_cancel_job;
   output wire rec_cmd_valid;
@@ -258,8 +279,7 @@ module lgz_job (
   reg [ENTRY_NUM-1:0] entry_shown;
   reg [ENTRY_NUM-1:0] entry_enc;
   reg [ENTRY_NUM-1:0] entry_last;
-  reg [ENTRY_NUM-1:0] entry_pipe;
-  reg [ENTRY_NUM-1:0] entry_buf;
+  reg [ENTRY_NUM-1:0] entry_pr;
   reg [HANDLE_W-1:0] entry_handle[0:ENTRY_NUM-1];
   reg [PASID_W-1:0] entry_pasid[0:ENTRY_NUM-1];
   reg [ENTRY_NUM-1:0] entry_priv;
@@ -268,33 +288,9 @@ module lgz_job (
   reg [VECTOR_W-1:0] entry_vector[0:ENTRY_NUM-1];
   reg [31:0] entry_tag[0:ENTRY_NUM-1];
   reg [ADDR_W-1:0] entry_rec_addr[0:ENTRY_NUM-1];
-  reg [7:0] entry_status[0:ENTRY_NUM-1];
-  reg [7:0] entry_field[0:ENTRY_NUM-1];
-  reg [3:0] entry_flags[0:ENTRY_NUM-1];
-  reg [HI_W-1:0] entry_half_iters[0:ENTRY_NUM-1];
-  reg [31:0] entry_bytes[0:ENTRY_NUM-1];
-  reg [ADDR_W-1:0] entry_addr[0:ENTRY_NUM-1];
-  reg [31:0] entry_cycles[0:ENTRY_NUM-1];
-
-  // Input buffers, two per pipeline
-  reg [BUF_NUM-1:0] buf_busy;
-  reg [JOB_W-1:0] buf_owner[0:BUF_NUM-1];
 
   // Registered picks of the order matrix
   reg [PICKS*ENTRY_NUM-1:0] cand;
-
-  // Rate dematcher start, shared by the pipelines
-  reg rdm_loading;
-  reg [DEC_NUM-1:0] rdm_load_pipe;
-  reg [JOB_W-1:0] rdm_job;
-  reg rdm_buf;
-  reg [DESC_W-1:0] rdm_desc;
-  reg [PASID_W-1:0] rdm_pasid;
-  reg rdm_priv;
-
-  // Descriptor loads of the other starts
-  reg [DEC_NUM-1:0] dec_loading;
-  reg enc_loading;
 
   // Dispatch turn between the engines
   reg disp_prefer_enc;
@@ -316,11 +312,15 @@ module lgz_job (
   reg [JOB_W-1:0] check_entry;
   reg check_tb;
   reg check_first;
+  reg check_harq;
   reg [CTX_W-1:0] check_ctx;
+  reg [PASID_W-1:0] check_pasid;
 
-  // Entries held per engine
+  // Entries held per engine, and those of page request work queues
   reg [POS_W-1:0] dec_count;
   reg [POS_W-1:0] enc_count;
+  reg [POS_W-1:0] dec_pr_count;
+  reg [POS_W-1:0] enc_pr_count;
 
   // Out of reset
   reg live;
@@ -331,6 +331,8 @@ module lgz_job (
   wire [POS_W-1:0] enc_keep;
   wire dec_room;
   wire enc_room;
+  wire dec_pr_block;
+  wire enc_pr_block;
   wire disp_open;
   wire dec_want;
   wire enc_want;
@@ -342,6 +344,7 @@ module lgz_job (
   wire [PASID_W-1:0] disp_pasid;
   wire disp_priv;
   wire [WQ_W-1:0] disp_wq;
+  wire disp_pr;
   wire [ENTRY_NUM-1:0] alloc_sel;
   wire [JOB_W-1:0] alloc_entry;
 
@@ -352,6 +355,7 @@ module lgz_job (
   wire [7:0] check_field;
   wire [HANDLE_W-1:0] check_handle;
   wire check_hit;
+  wire check_joins;
 
   // Entry masks
   wire [ENTRY_NUM-1:0] entry_free;
@@ -363,6 +367,12 @@ module lgz_job (
   wire [ENTRY_NUM-1:0] flow_clear;
   wire [ENTRY_NUM-1:0] ctx_pending;
   wire [ENTRY_NUM-1:0] ctx_clear;
+  wire [ENTRY_NUM-1:0] harq_clear;
+  wire [ENTRY_NUM-1:0] fill_clear;
+  wire [ENTRY_NUM-1:0] fill_pending;
+  wire [ENTRY_NUM-1:0] image_live;
+  wire [ENTRY_NUM-1:0] same_pasid;
+  wire [ENTRY_NUM-1:0] startable;
   wire [ENTRY_NUM-1:0] retirable;
   wire [ENTRY_NUM-1:0] same_flow;
   wire [ENTRY_NUM-1:0] rec_hold;
@@ -380,34 +390,29 @@ module lgz_job (
   wire [PICKS*ENTRY_NUM-1:0] pick_mask;
   wire [PICKS*ENTRY_NUM-1:0] pick_sel;
   wire target_present;
+  wire [ENTRY_NUM-1:0] entry_pipe;
 
   // Starts
-  wire rdm_go;
-  wire [DEC_NUM-1:0] pipe_open;
-  wire [DEC_NUM-1:0] rdm_pipe_sel;
-  wire rdm_pipe_index;
-  wire rdm_issue;
-  wire [DEC_NUM-1:0] rdm_take;
-  wire [DEC_NUM-1:0] dec_go;
-  wire [DEC_NUM-1:0] dec_issue;
-  wire [DEC_NUM-1:0] dec_busy;
-  wire [DEC_NUM-1:0] dec_take;
-  wire enc_go;
-  wire enc_issue;
-  wire enc_take;
-  wire [JOB_W-1:0] rdm_cand_entry;
-  wire [JOB_W-1:0] enc_cand_entry;
-  wire [DEC_NUM*JOB_W-1:0] dec_cand_entry;
-  wire [DEC_NUM-1:0] rdm_pick_buf;
+  wire [ENTRY_NUM-1:0] issue_sel;
+  wire [ENTRY_NUM-1:0] rdm_taken;
+  wire [ENTRY_NUM-1:0] dec_taken;
+  wire [ENTRY_NUM-1:0] enc_taken;
+  wire desc_re;
   wire [DESC_W-1:0] desc_rdata;
   wire [JOB_W-1:0] desc_raddr;
-  wire [DEC_NUM*CRC_W-1:0] ctx_read_value;
+  wire [JOB_W-1:0] load_entry;
+  wire [CRC_W-1:0] ctx_read_value;
+  wire [CRC_W-1:0] load_ctx;
 
   // Ends
   wire [DEC_NUM-1:0] rdm_done_aborted;
   wire [DEC_NUM-1:0] dec_done_aborted;
   wire [DEC_NUM-1:0] dec_done_ok;
   wire enc_done_aborted;
+  wire [DEC_NUM*ENTRY_NUM-1:0] rdm_end_sel;
+  wire [DEC_NUM*ENTRY_NUM-1:0] dec_end_sel;
+  wire [ENTRY_NUM-1:0] enc_end_sel;
+  reg [ENTRY_NUM-1:0] release_buf;
 
   // Records
   wire rec_go;
@@ -415,14 +420,20 @@ module lgz_job (
   wire rec_start_ready;
   wire rec_start;
   wire rec_retire;
+  wire [7:0] rec_status;
+  wire [7:0] rec_field;
+  wire [3:0] rec_flags;
+  wire [HI_W-1:0] rec_half_iters;
+  wire [31:0] rec_bytes;
+  wire [ADDR_W-1:0] rec_addr;
+  wire [31:0] rec_cycles;
+  wire [PR_OUT_W-1:0] rec_pr;
   wire [ENTRY_NUM-1:0] rec_sel = ONE_HOT << rec_entry;
   wire [ENTRY_NUM-1:0] check_sel = ONE_HOT << check_entry;
+  wire [ENTRY_NUM-1:0] check_valid_sel = check_valid ? check_sel : {ENTRY_NUM{1'b0}};
 
-  reg [ENTRY_NUM-1:0] release_buf;
-  reg [BUF_NUM-1:0] buf_clear;
   integer i;
   integer p;
-  integer b;
 
   // Target of the current command
   function target_match;
@@ -460,12 +471,23 @@ module lgz_job (
   assign dec_room = (free_count > dec_keep);
   assign enc_room = (free_count > enc_keep);
 
+  // Compare each engine's page request entries with its pool. A descriptor
+  // of a page request work queue is not taken while its pool is full, so the
+  // count never passes the pool, also when software lowers the pool or sets
+  // pr_enable while the scheduler holds such a descriptor.
+  assign dec_pr_full = (dec_pr_count >= {1'b0, cfg_pr_pool_dec});
+  assign enc_pr_full = (enc_pr_count >= {1'b0, cfg_pr_pool_enc});
+  assign dec_pr_block = dec_pr_full && cfg_wq_pr_enable[dec_disp_wq];
+  assign enc_pr_block = enc_pr_full && cfg_wq_pr_enable[enc_disp_wq];
+
   // Take one dispatch at a time, alternating when both engines want one
   assign disp_open = live && check_ready && !check_valid;
-  assign dec_want = dec_disp_valid && dec_room;
-  assign enc_want = enc_disp_valid && enc_room;
-  assign dec_disp_ready = disp_open && dec_room && !(enc_want && disp_prefer_enc);
-  assign enc_disp_ready = disp_open && enc_room && !(dec_want && !disp_prefer_enc);
+  assign dec_want = dec_disp_valid && dec_room && !dec_pr_block;
+  assign enc_want = enc_disp_valid && enc_room && !enc_pr_block;
+  assign dec_disp_ready = disp_open && dec_room && !dec_pr_block &&
+                          !(enc_want && disp_prefer_enc);
+  assign enc_disp_ready = disp_open && enc_room && !enc_pr_block &&
+                          !(dec_want && !disp_prefer_enc);
   assign dec_disp_take = dec_disp_valid && dec_disp_ready;
   assign enc_disp_take = enc_disp_valid && enc_disp_ready;
   assign disp_take = dec_disp_take || enc_disp_take;
@@ -475,6 +497,7 @@ module lgz_job (
   assign disp_pasid = enc_disp_take ? enc_disp_pasid : dec_disp_pasid;
   assign disp_priv = enc_disp_take ? enc_disp_priv : dec_disp_priv;
   assign disp_wq = enc_disp_take ? enc_disp_wq : dec_disp_wq;
+  assign disp_pr = cfg_wq_pr_enable[disp_wq];
 
   // Pick the lowest free entry
   assign alloc_sel = entry_free & (~entry_free + 1'b1);
@@ -487,8 +510,10 @@ module lgz_job (
       check_entry <= {JOB_W{1'b0}};
       check_tb <= 1'b0;
       check_first <= 1'b0;
+      check_harq <= 1'b0;
       check_ctx <= {CTX_W{1'b0}};
       check_wq <= {WQ_W{1'b0}};
+      check_pasid <= {PASID_W{1'b0}};
     end else begin
       if (dec_disp_take) disp_prefer_enc <= 1'b1;
       if (enc_disp_take) disp_prefer_enc <= 1'b0;
@@ -497,8 +522,10 @@ module lgz_job (
         check_entry <= alloc_entry;
         check_tb <= disp_desc[DESC_TB];
         check_first <= disp_desc[DESC_TB_FIRST];
+        check_harq <= disp_desc[DESC_HARQ_IN] || disp_desc[DESC_HARQ_OUT];
         check_ctx <= disp_desc[DESC_TB_CTX_LSB+:CTX_W];
         check_wq <= disp_wq;
+        check_pasid <= disp_pasid;
       end
     end
   end
@@ -507,6 +534,7 @@ module lgz_job (
   assign check_hit = abort_active && target_match(
       target_is_wq, target_index, check_handle, check_wq
   );
+  assign check_joins = check_valid && (check_status == ST_OK) && !check_enc;
 
   lgz_job_check u_check (
       .clk         (clk),
@@ -515,6 +543,7 @@ module lgz_job (
       .in_ready    (check_ready),
       .in_words    (disp_desc[255:0]),
       .in_encode   (enc_disp_take),
+      .in_pr_enable(disp_pr),
       .in_pasid    (disp_pasid),
       .in_handle   (disp_handle),
       .abort_hit   (check_hit),
@@ -535,7 +564,7 @@ module lgz_job (
       .ADDR_W(JOB_W)
   ) u_desc_ram (
       .clk  (clk),
-      .re   (rdm_issue || (|dec_issue) || enc_issue),
+      .re   (desc_re),
       .raddr(desc_raddr),
       .rdata(desc_rdata),
       .we   (disp_take),
@@ -571,7 +600,7 @@ module lgz_job (
   ) u_ctx (
       .clk       (clk),
       .rst_n     (rst_n),
-      .join_valid(check_valid && (check_status == ST_OK) && !check_enc && check_tb),
+      .join_valid(check_joins && check_tb),
       .join_entry(check_entry),
       .join_ctx  (check_ctx),
       .join_first(check_first),
@@ -582,8 +611,25 @@ module lgz_job (
       .ended     (ended),
       .pending   (ctx_pending),
       .clear     (ctx_clear),
-      .read_entry(dec_start_job),
+      .read_entry(load_entry),
       .read_value(ctx_read_value)
+  );
+
+  // Keep the earlier jobs whose HARQ image each decode job waits for
+  lgz_job_wait #(
+      .ENTRY_NUM(ENTRY_NUM)
+  ) u_wait (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .range_valid(disp_take),
+      .range_first(disp_desc[DESC_HARQ_ADDR_LSB+:ADDR_W]),
+      .range_k    (disp_desc[DESC_K_LSB+:K_W]),
+      .join_valid (check_valid),
+      .join_entry (check_entry),
+      .join_harq  (check_joins && check_harq),
+      .same_pasid (same_pasid),
+      .image_live (image_live),
+      .harq_clear (harq_clear)
   );
 
   // Per-entry conditions
@@ -606,11 +652,19 @@ module lgz_job (
       assign dec_stop[g] = (entry_state[g] == E_DEC) && stopped[g] && !dec_ending[g];
       assign enc_stop[g] = (entry_state[g] == E_ENC) && stopped[g] && !enc_ending[g];
       assign same_flow[g] = (entry_handle[g] == check_handle) && (entry_wq[g] == check_wq);
+      assign same_pasid[g] = (entry_pasid[g] == check_pasid);
+      assign image_live[g] = (entry_state[g] == E_WAIT_RDM) || (entry_state[g] == E_RDM);
+      assign fill_pending[g] = (entry_state[g] == E_RDM) || (entry_state[g] == E_WAIT_DEC);
       assign rec_hold[g] = rec_active && rec_sel[g];
       assign retirable[g] = ended[g] && flow_clear[g] && !ctx_pending[g] && !rec_hold[g];
 
+      // A decode job starts only when it will wait for no other job: a last
+      // CB after every earlier event of its context, a HARQ job after every
+      // earlier job on an overlapping image of its PASID
+      assign startable[g] = (!entry_last[g] || ctx_clear[g]) && harq_clear[g];
+
       assign pick_mask[PICK_RDM*ENTRY_NUM+g] = (entry_state[g] == E_WAIT_RDM) &&
-                                               !entry_shown[g] && !stopped[g];
+                                               !entry_shown[g] && !stopped[g] && startable[g];
       assign pick_mask[PICK_ENC*ENTRY_NUM+g] = (entry_state[g] == E_WAIT_ENC) &&
                                                !entry_shown[g] && !stopped[g];
       assign pick_mask[PICK_ENC_STOP*ENTRY_NUM+g] = enc_stop[g] && (!cancel_sent[g] || enc_all_sent);
@@ -619,7 +673,8 @@ module lgz_job (
         localparam [0:0] PIPE_BIT = q;
         wire on_pipe = (entry_pipe[g] == PIPE_BIT);
         assign pick_mask[(PICK_DEC+q)*ENTRY_NUM+g] = (entry_state[g] == E_WAIT_DEC) && on_pipe &&
-                                                     !entry_shown[g] && !stopped[g];
+                                                     !entry_shown[g] && !stopped[g] &&
+                                                     fill_clear[g];
         assign pick_mask[(PICK_RDM_STOP+q)*ENTRY_NUM+g] = rdm_stop[g] && on_pipe &&
                                                           (!cancel_sent[g] || rdm_all_sent[q]);
         assign pick_mask[(PICK_DEC_STOP+q)*ENTRY_NUM+g] = dec_stop[g] && on_pipe &&
@@ -673,8 +728,7 @@ module lgz_job (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) cancel_sent <= {ENTRY_NUM{1'b0}};
-    else
-      cancel_sent <= (cancel_sent | cancel_named) & ~(check_valid ? check_sel : {ENTRY_NUM{1'b0}});
+    else cancel_sent <= (cancel_sent | cancel_named) & ~check_valid_sel;
   end
 
   // Register every pick; a use checks that its entry still qualifies
@@ -698,121 +752,64 @@ module lgz_job (
   assign enc_cancel = |(cand[PICK_ENC_STOP*ENTRY_NUM+:ENTRY_NUM] & enc_stop);
   assign enc_cancel_job = index_of(cand[PICK_ENC_STOP*ENTRY_NUM+:ENTRY_NUM]);
 
-  // Start the oldest waiting decode job on the lowest pipeline that can fill
-  // a buffer, one start at a time, so starts follow dispatch order
-  assign rdm_go = |(cand[PICK_RDM*ENTRY_NUM+:ENTRY_NUM] & pick_mask[PICK_RDM*ENTRY_NUM+:ENTRY_NUM]);
-  assign rdm_cand_entry = index_of(cand[PICK_RDM*ENTRY_NUM+:ENTRY_NUM]);
-  generate
-    for (q = 0; q < DEC_NUM; q = q + 1) begin : g_open
-      assign pipe_open[q] = rdm_start_ready[q] && !(buf_busy[2*q] && buf_busy[2*q+1]);
-      assign rdm_pick_buf[q] = buf_busy[2*q];
-    end
-  endgenerate
-  assign rdm_pipe_sel = pipe_open & (~pipe_open + 1'b1);
-  assign rdm_pipe_index = (DEC_NUM > 1) && rdm_pipe_sel[DEC_NUM-1];
-  assign rdm_issue = rdm_go && (|pipe_open) && !rdm_loading && !(|rdm_start_valid);
-  assign rdm_take = rdm_start_valid & rdm_start_ready;
+  // Start jobs and assign decode jobs to pipelines
+  assign load_ctx = entry_last[load_entry] ? ctx_read_value : {CRC_W{1'b0}};
 
-  // Start each pipeline's decodes in fill order. A last CB of a transport
-  // block waits for every earlier context event, and its pipeline with it.
-  generate
-    for (q = 0; q < DEC_NUM; q = q + 1) begin : g_dec_go
-      wire [ENTRY_NUM-1:0] dec_cand = cand[(PICK_DEC+q)*ENTRY_NUM+:ENTRY_NUM];
-      assign dec_go[q] = |(dec_cand & pick_mask[(PICK_DEC+q)*ENTRY_NUM+:ENTRY_NUM] &
-                           (~entry_last | ctx_clear));
-      assign dec_cand_entry[q*JOB_W+:JOB_W] = index_of(dec_cand);
-      assign dec_busy[q] = dec_start_valid[q] || dec_loading[q];
-      if (q == 0) begin : g_first
-        assign dec_issue[q] = dec_go[q] && !dec_busy[q] && !rdm_issue;
-      end else begin : g_next
-        assign dec_issue[q] = dec_go[q] && !dec_busy[q] && !rdm_issue && !(|dec_issue[q-1:0]);
-      end
-    end
-  endgenerate
-  assign dec_take = dec_start_valid & dec_start_ready;
-
-  assign enc_go = |(cand[PICK_ENC*ENTRY_NUM+:ENTRY_NUM] & pick_mask[PICK_ENC*ENTRY_NUM+:ENTRY_NUM]);
-  assign enc_cand_entry = index_of(cand[PICK_ENC*ENTRY_NUM+:ENTRY_NUM]);
-  assign enc_issue = enc_go && !enc_start_valid && !enc_loading && !rdm_issue && !(|dec_issue);
-  assign enc_take = enc_start_valid && enc_start_ready;
-
-  // Read the descriptor of the one start issued this cycle
-  reg [JOB_W-1:0] dec_raddr;
-  always @(*) begin
-    dec_raddr = {JOB_W{1'b0}};
-    for (p = 0; p < DEC_NUM; p = p + 1) begin
-      if (dec_issue[p]) dec_raddr = dec_cand_entry[p*JOB_W+:JOB_W];
-    end
-  end
-  assign desc_raddr = rdm_issue ? rdm_cand_entry : ((|dec_issue) ? dec_raddr : enc_cand_entry);
-
-  // Load the start ports
-  assign rdm_start_job = {DEC_NUM{rdm_job}};
-  assign rdm_start_buf = {DEC_NUM{rdm_buf}};
-  assign rdm_start_desc = {DEC_NUM{rdm_desc}};
-  assign rdm_start_pasid = {DEC_NUM{rdm_pasid}};
-  assign rdm_start_priv = {DEC_NUM{rdm_priv}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rdm_start_valid <= {DEC_NUM{1'b0}};
-      rdm_loading <= 1'b0;
-      rdm_load_pipe <= {DEC_NUM{1'b0}};
-      rdm_job <= {JOB_W{1'b0}};
-      rdm_buf <= 1'b0;
-      dec_start_valid <= {DEC_NUM{1'b0}};
-      dec_start_job <= {(DEC_NUM * JOB_W) {1'b0}};
-      dec_start_buf <= {DEC_NUM{1'b0}};
-      dec_loading <= {DEC_NUM{1'b0}};
-      enc_start_valid <= 1'b0;
-      enc_start_job <= {JOB_W{1'b0}};
-      enc_loading <= 1'b0;
-    end else begin
-      rdm_loading <= rdm_issue;
-      if (rdm_issue) begin
-        rdm_load_pipe <= rdm_pipe_sel;
-        rdm_job <= rdm_cand_entry;
-        rdm_buf <= |(rdm_pick_buf & rdm_pipe_sel);
-      end
-      rdm_start_valid <= (rdm_start_valid & ~rdm_take) | (rdm_loading ? rdm_load_pipe :
-                                                          {DEC_NUM{1'b0}});
-      dec_loading <= dec_issue;
-      for (p = 0; p < DEC_NUM; p = p + 1) begin
-        if (dec_issue[p]) begin
-          dec_start_job[p*JOB_W+:JOB_W] <= dec_cand_entry[p*JOB_W+:JOB_W];
-          dec_start_buf[p] <= entry_buf[dec_cand_entry[p*JOB_W+:JOB_W]];
-        end
-        if (dec_loading[p]) dec_start_valid[p] <= 1'b1;
-        else if (dec_take[p]) dec_start_valid[p] <= 1'b0;
-      end
-      enc_loading <= enc_issue;
-      if (enc_issue) enc_start_job <= enc_cand_entry;
-      if (enc_loading) enc_start_valid <= 1'b1;
-      else if (enc_take) enc_start_valid <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rdm_loading) begin
-      rdm_desc  <= desc_rdata;
-      rdm_pasid <= entry_pasid[rdm_job];
-      rdm_priv  <= entry_priv[rdm_job];
-    end
-    for (p = 0; p < DEC_NUM; p = p + 1) begin
-      if (dec_loading[p]) begin
-        dec_start_desc[p*DESC_W+:DESC_W] <= desc_rdata;
-        dec_start_pasid[p*PASID_W+:PASID_W] <= entry_pasid[dec_start_job[p*JOB_W+:JOB_W]];
-        dec_start_priv[p] <= entry_priv[dec_start_job[p*JOB_W+:JOB_W]];
-        dec_start_ctx[p*CRC_W+:CRC_W] <= entry_last[dec_start_job[p*JOB_W+:JOB_W]] ?
-            ctx_read_value[p*CRC_W+:CRC_W] : {CRC_W{1'b0}};
-      end
-    end
-    if (enc_loading) begin
-      enc_start_desc  <= desc_rdata;
-      enc_start_pasid <= entry_pasid[enc_start_job];
-      enc_start_priv  <= entry_priv[enc_start_job];
-    end
-  end
+  lgz_job_start #(
+      .DEC_NUM  (DEC_NUM),
+      .ENTRY_NUM(ENTRY_NUM)
+  ) u_start (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rdm_cand        (cand[PICK_RDM*ENTRY_NUM+:ENTRY_NUM]),
+      .rdm_mask        (pick_mask[PICK_RDM*ENTRY_NUM+:ENTRY_NUM]),
+      .dec_cand        (cand[PICK_DEC*ENTRY_NUM+:DEC_NUM*ENTRY_NUM]),
+      .dec_mask        (pick_mask[PICK_DEC*ENTRY_NUM+:DEC_NUM*ENTRY_NUM]),
+      .enc_cand        (cand[PICK_ENC*ENTRY_NUM+:ENTRY_NUM]),
+      .enc_mask        (pick_mask[PICK_ENC*ENTRY_NUM+:ENTRY_NUM]),
+      .fill_pending    (fill_pending),
+      .release_buf     (release_buf),
+      .desc_re         (desc_re),
+      .desc_raddr      (desc_raddr),
+      .desc_rdata      (desc_rdata),
+      .load_entry      (load_entry),
+      .load_pasid      (entry_pasid[load_entry]),
+      .load_priv       (entry_priv[load_entry]),
+      .load_ctx        (load_ctx),
+      .issue_sel       (issue_sel),
+      .rdm_taken       (rdm_taken),
+      .dec_taken       (dec_taken),
+      .enc_taken       (enc_taken),
+      .entry_pipe      (entry_pipe),
+      .fill_clear      (fill_clear),
+      .rdm_start_valid (rdm_start_valid),
+      .rdm_start_ready (rdm_start_ready),
+      .rdm_start_job   (rdm_start_job),
+      .rdm_start_buf   (rdm_start_buf),
+      .rdm_start_desc  (rdm_start_desc),
+      .rdm_start_pasid (rdm_start_pasid),
+      .rdm_start_priv  (rdm_start_priv),
+      .rdm_pr_wait     (rdm_pr_wait),
+      .dec_start_valid (dec_start_valid),
+      .dec_start_ready (dec_start_ready),
+      .dec_start_job   (dec_start_job),
+      .dec_start_buf   (dec_start_buf),
+      .dec_start_desc  (dec_start_desc),
+      .dec_start_pasid (dec_start_pasid),
+      .dec_start_priv  (dec_start_priv),
+      .dec_start_ctx   (dec_start_ctx),
+      .dec_buf_free    (dec_buf_free),
+      .dec_buf_free_idx(dec_buf_free_idx),
+      .dec_pr_wait     (dec_pr_wait),
+      .stat_dec_start  (stat_dec_start),
+      .enc_start_valid (enc_start_valid),
+      .enc_start_ready (enc_start_ready),
+      .enc_start_job   (enc_start_job),
+      .enc_start_desc  (enc_start_desc),
+      .enc_start_pasid (enc_start_pasid),
+      .enc_start_priv  (enc_start_priv),
+      .enc_pr_wait     (enc_pr_wait)
+  );
 
   // Statistics of each pipeline's core
   generate
@@ -826,11 +823,6 @@ module lgz_job (
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stat_dec_start <= {DEC_NUM{1'b0}};
-    else stat_dec_start <= dec_take;
-  end
-
   // Ends of each pipeline
   generate
     for (q = 0; q < DEC_NUM; q = q + 1) begin : g_end
@@ -842,6 +834,15 @@ module lgz_job (
                                    (dec_done_status[q*DMA_STATUS_W+:DMA_STATUS_W] == DMA_CANCELLED);
       assign dec_done_ok[q] = dec_done_valid[q] && !dec_done_aborted[q] &&
                               (dec_done_status[q*DMA_STATUS_W+:DMA_STATUS_W] == DMA_OK);
+      for (g = 0; g < ENTRY_NUM; g = g + 1) begin : g_entry
+        assign rdm_end_sel[q*ENTRY_NUM+g] = rdm_done_valid[q] && (rdm_end_job == g) &&
+                                            (entry_state[g] == E_RDM);
+        assign dec_end_sel[q*ENTRY_NUM+g] = dec_done_valid[q] && (dec_end_job == g) &&
+                                            (entry_state[g] == E_DEC);
+      end
+    end
+    for (g = 0; g < ENTRY_NUM; g = g + 1) begin : g_enc_end
+      assign enc_end_sel[g] = enc_ending[g] && (entry_state[g] == E_ENC);
     end
   endgenerate
   assign enc_done_aborted = stopped[enc_done_job] || (enc_done_status == DMA_CANCELLED);
@@ -851,36 +852,10 @@ module lgz_job (
     for (i = 0; i < ENTRY_NUM; i = i + 1) begin
       release_buf[i] = wait_abort[i] && (entry_state[i] == E_WAIT_DEC);
       for (p = 0; p < DEC_NUM; p = p + 1) begin
-        if (rdm_done_valid[p] && (rdm_done_job[p*JOB_W+:JOB_W] == i[JOB_W-1:0]) &&
-            (entry_state[i] == E_RDM) &&
+        if (rdm_end_sel[p*ENTRY_NUM+i] &&
             ((rdm_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] != DMA_OK) || rdm_done_aborted[p]))
           release_buf[i] = 1'b1;
-        if (dec_done_valid[p] && (dec_done_job[p*JOB_W+:JOB_W] == i[JOB_W-1:0]) &&
-            (entry_state[i] == E_DEC))
-          release_buf[i] = 1'b1;
-      end
-    end
-    for (b = 0; b < BUF_NUM; b = b + 1) begin
-      buf_clear[b] = dec_buf_free[b>>1] && (dec_buf_free_idx[b>>1] == b[0]);
-      for (i = 0; i < ENTRY_NUM; i = i + 1) begin
-        if (release_buf[i] && (entry_pipe[i] == b[1]) && (entry_buf[i] == b[0]) &&
-            (buf_owner[b] == i[JOB_W-1:0]))
-          buf_clear[b] = 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buf_busy <= {BUF_NUM{1'b0}};
-      for (b = 0; b < BUF_NUM; b = b + 1) buf_owner[b] <= {JOB_W{1'b0}};
-    end else begin
-      buf_busy <= buf_busy & ~buf_clear;
-      for (p = 0; p < DEC_NUM; p = p + 1) begin
-        if (rdm_issue && rdm_pipe_sel[p]) begin
-          buf_busy[2*p+rdm_pick_buf[p]]  <= 1'b1;
-          buf_owner[2*p+rdm_pick_buf[p]] <= rdm_cand_entry;
-        end
+        if (dec_end_sel[p*ENTRY_NUM+i]) release_buf[i] = 1'b1;
       end
     end
   end
@@ -896,66 +871,55 @@ module lgz_job (
         if (wait_abort[i]) entry_state[i] <= E_DONE;
         else if (hit[i] && (entry_state[i] != E_FREE) && (entry_state[i] != E_DONE))
           entry_abort[i] <= 1'b1;
-        if (check_valid && check_sel[i]) begin
+        if (check_valid_sel[i]) begin
           entry_state[i] <= (check_status != ST_OK) ? E_DONE : (check_enc ? E_WAIT_ENC : E_WAIT_RDM);
           entry_abort[i] <= 1'b0;
           entry_shown[i] <= 1'b0;
         end
-        if (rdm_issue && (rdm_cand_entry == i[JOB_W-1:0])) entry_shown[i] <= 1'b1;
-        if (enc_issue && (enc_cand_entry == i[JOB_W-1:0])) entry_shown[i] <= 1'b1;
+        if (issue_sel[i]) entry_shown[i] <= 1'b1;
+        if (rdm_taken[i]) begin
+          entry_state[i] <= E_RDM;
+          entry_shown[i] <= 1'b0;
+        end
         for (p = 0; p < DEC_NUM; p = p + 1) begin
-          if (dec_issue[p] && (dec_cand_entry[p*JOB_W+:JOB_W] == i[JOB_W-1:0]))
-            entry_shown[i] <= 1'b1;
-          if (rdm_take[p] && (rdm_job == i[JOB_W-1:0])) begin
-            entry_state[i] <= E_RDM;
-            entry_shown[i] <= 1'b0;
-          end
-          if (rdm_done_valid[p] && (rdm_done_job[p*JOB_W+:JOB_W] == i[JOB_W-1:0]) &&
-              (entry_state[i] == E_RDM)) begin
+          if (rdm_end_sel[p*ENTRY_NUM+i]) begin
             entry_state[i] <= ((rdm_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] == DMA_OK) &&
                                !rdm_done_aborted[p]) ? E_WAIT_DEC : E_DONE;
           end
-          if (dec_take[p] && (dec_start_job[p*JOB_W+:JOB_W] == i[JOB_W-1:0])) begin
-            entry_state[i] <= E_DEC;
-            entry_shown[i] <= 1'b0;
-          end
-          if (dec_done_valid[p] && (dec_done_job[p*JOB_W+:JOB_W] == i[JOB_W-1:0]) &&
-              (entry_state[i] == E_DEC))
-            entry_state[i] <= E_DONE;
+          if (dec_end_sel[p*ENTRY_NUM+i]) entry_state[i] <= E_DONE;
         end
-        if (enc_take && (enc_start_job == i[JOB_W-1:0])) begin
+        if (dec_taken[i]) begin
+          entry_state[i] <= E_DEC;
+          entry_shown[i] <= 1'b0;
+        end
+        if (enc_taken[i]) begin
           entry_state[i] <= E_ENC;
           entry_shown[i] <= 1'b0;
         end
-        if (enc_done_valid && (enc_done_job == i[JOB_W-1:0]) && (entry_state[i] == E_ENC))
-          entry_state[i] <= E_DONE;
+        if (enc_end_sel[i]) entry_state[i] <= E_DONE;
         if (rec_retire && rec_sel[i]) entry_state[i] <= E_FREE;
       end
     end
   end
 
-  // Place each decode job on its pipeline and buffer
+  // Mark the engine, last CBs and page request work queues
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_pipe <= {ENTRY_NUM{1'b0}};
-      entry_buf  <= {ENTRY_NUM{1'b0}};
       entry_enc  <= {ENTRY_NUM{1'b0}};
       entry_last <= {ENTRY_NUM{1'b0}};
+      entry_pr   <= {ENTRY_NUM{1'b0}};
     end else begin
       for (i = 0; i < ENTRY_NUM; i = i + 1) begin
         if (disp_take && alloc_sel[i]) begin
           entry_enc[i] <= enc_disp_take;
           entry_last[i] <= disp_desc[DESC_TB] && disp_desc[DESC_TB_LAST] && !disp_desc[DESC_TB_FIRST];
-        end
-        if (rdm_issue && (rdm_cand_entry == i[JOB_W-1:0])) begin
-          entry_pipe[i] <= rdm_pipe_index;
-          entry_buf[i]  <= |(rdm_pick_buf & rdm_pipe_sel);
+          entry_pr[i] <= disp_pr;
         end
       end
     end
   end
 
-  // Record each job's outcome
+  // Keep what the record and the starts need
   always @(posedge clk) begin
     for (i = 0; i < ENTRY_NUM; i = i + 1) begin
       if (disp_take && alloc_sel[i]) begin
@@ -968,82 +932,71 @@ module lgz_job (
         entry_tag[i] <= disp_desc[DESC_TAG_LSB+:DESC_TAG_W];
         entry_rec_addr[i] <= disp_desc[DESC_REC_ADDR_LSB+:ADDR_W];
       end
-      if (wait_abort[i]) entry_status[i] <= ST_ABORTED;
-      if (check_valid && check_sel[i]) begin
-        entry_status[i] <= check_status;
-        entry_field[i] <= check_field;
-        entry_flags[i] <= 4'd0;
-        entry_half_iters[i] <= {HI_W{1'b0}};
-        entry_bytes[i] <= 32'd0;
-        entry_addr[i] <= {ADDR_W{1'b0}};
-        entry_cycles[i] <= 32'd0;
-      end
-      for (p = 0; p < DEC_NUM; p = p + 1) begin
-        if (rdm_done_valid[p] && (rdm_done_job[p*JOB_W+:JOB_W] == i[JOB_W-1:0]) &&
-            (entry_state[i] == E_RDM)) begin
-          if (rdm_done_aborted[p]) begin
-            entry_status[i] <= ST_ABORTED;
-          end else if (rdm_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] == DMA_FAULT) begin
-            entry_status[i] <= ST_FAULT;
-            entry_field[i]  <= rdm_done_stream[p*8+:8];
-            entry_bytes[i]  <= rdm_done_bytes[p*32+:32];
-            entry_addr[i]   <= rdm_done_addr[p*ADDR_W+:ADDR_W];
-          end else if (rdm_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] == DMA_BUS_ERROR) begin
-            entry_status[i] <= ST_BUS_ERROR;
-            entry_field[i]  <= rdm_done_stream[p*8+:8];
-          end
-        end
-        if (dec_done_valid[p] && (dec_done_job[p*JOB_W+:JOB_W] == i[JOB_W-1:0]) &&
-            (entry_state[i] == E_DEC)) begin
-          if (dec_done_aborted[p]) begin
-            entry_status[i] <= ST_ABORTED;
-          end else if (dec_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] == DMA_FAULT) begin
-            entry_status[i] <= ST_FAULT;
-            entry_field[i]  <= STREAM_OUTPUT;
-            entry_bytes[i]  <= dec_done_bytes[p*32+:32];
-            entry_addr[i]   <= dec_done_addr[p*ADDR_W+:ADDR_W];
-          end else if (dec_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] == DMA_BUS_ERROR) begin
-            entry_status[i] <= ST_BUS_ERROR;
-            entry_field[i]  <= STREAM_OUTPUT;
-          end else begin
-            entry_status[i] <= ST_OK;
-            entry_flags[i] <= dec_done_flags[p*4+:4];
-            entry_half_iters[i] <= dec_done_half_iters[p*HI_W+:HI_W];
-            entry_cycles[i] <= dec_done_cycles[p*32+:32];
-            entry_bytes[i] <= dec_done_bytes[p*32+:32];
-          end
-        end
-      end
-      if (enc_done_valid && (enc_done_job == i[JOB_W-1:0]) && (entry_state[i] == E_ENC)) begin
-        if (enc_done_aborted) begin
-          entry_status[i] <= ST_ABORTED;
-        end else if (enc_done_status == DMA_FAULT) begin
-          entry_status[i] <= ST_FAULT;
-          entry_field[i]  <= enc_done_stream;
-          entry_bytes[i]  <= enc_done_bytes;
-          entry_addr[i]   <= enc_done_addr;
-        end else if (enc_done_status == DMA_BUS_ERROR) begin
-          entry_status[i] <= ST_BUS_ERROR;
-          entry_field[i]  <= enc_done_stream;
-        end else begin
-          entry_status[i] <= ST_OK;
-          entry_cycles[i] <= enc_done_cycles;
-          entry_bytes[i]  <= enc_done_bytes;
-        end
-      end
     end
   end
 
-  // Count the entries of each engine
+  // Record each job's outcome
+  lgz_job_result #(
+      .DEC_NUM  (DEC_NUM),
+      .ENTRY_NUM(ENTRY_NUM)
+  ) u_result (
+      .clk                (clk),
+      .check_sel          (check_valid_sel),
+      .check_status       (check_status),
+      .check_field        (check_field),
+      .abort_sel          (wait_abort),
+      .rdm_end_sel        (rdm_end_sel),
+      .rdm_done_aborted   (rdm_done_aborted),
+      .rdm_done_status    (rdm_done_status),
+      .rdm_done_stream    (rdm_done_stream),
+      .rdm_done_bytes     (rdm_done_bytes),
+      .rdm_done_addr      (rdm_done_addr),
+      .rdm_done_pr        (rdm_done_pr),
+      .dec_end_sel        (dec_end_sel),
+      .dec_done_aborted   (dec_done_aborted),
+      .dec_done_status    (dec_done_status),
+      .dec_done_flags     (dec_done_flags),
+      .dec_done_half_iters(dec_done_half_iters),
+      .dec_done_cycles    (dec_done_cycles),
+      .dec_done_bytes     (dec_done_bytes),
+      .dec_done_addr      (dec_done_addr),
+      .dec_done_pr        (dec_done_pr),
+      .enc_end_sel        (enc_end_sel),
+      .enc_done_aborted   (enc_done_aborted),
+      .enc_done_status    (enc_done_status),
+      .enc_done_stream    (enc_done_stream),
+      .enc_done_cycles    (enc_done_cycles),
+      .enc_done_bytes     (enc_done_bytes),
+      .enc_done_addr      (enc_done_addr),
+      .enc_done_pr        (enc_done_pr),
+      .read_entry         (rec_pick),
+      .read_status        (rec_status),
+      .read_field         (rec_field),
+      .read_flags         (rec_flags),
+      .read_half_iters    (rec_half_iters),
+      .read_bytes         (rec_bytes),
+      .read_addr          (rec_addr),
+      .read_cycles        (rec_cycles),
+      .read_pr            (rec_pr)
+  );
+
+  // Count the entries of each engine, and of its page request work queues
+  // from the cycle after the dispatch handshake
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_count <= {POS_W{1'b0}};
       enc_count <= {POS_W{1'b0}};
+      dec_pr_count <= {POS_W{1'b0}};
+      enc_pr_count <= {POS_W{1'b0}};
     end else begin
       dec_count <= dec_count + {{(POS_W - 1) {1'b0}}, check_valid && !check_enc} -
                    {{(POS_W - 1) {1'b0}}, rec_retire && !entry_enc[rec_entry]};
       enc_count <= enc_count + {{(POS_W - 1) {1'b0}}, check_valid && check_enc} -
                    {{(POS_W - 1) {1'b0}}, rec_retire && entry_enc[rec_entry]};
+      dec_pr_count <= dec_pr_count + {{(POS_W - 1) {1'b0}}, dec_disp_take && disp_pr} -
+                      {{(POS_W - 1) {1'b0}}, rec_retire && !entry_enc[rec_entry] && entry_pr[rec_entry]};
+      enc_pr_count <= enc_pr_count + {{(POS_W - 1) {1'b0}}, enc_disp_take && disp_pr} -
+                      {{(POS_W - 1) {1'b0}}, rec_retire && entry_enc[rec_entry] && entry_pr[rec_entry]};
     end
   end
 
@@ -1117,13 +1070,14 @@ module lgz_job (
       .job_irq        (entry_irq[rec_pick]),
       .job_vector     (entry_vector[rec_pick]),
       .job_tag        (entry_tag[rec_pick]),
-      .job_status     (entry_status[rec_pick]),
-      .job_field      (entry_field[rec_pick]),
-      .job_flags      (entry_flags[rec_pick]),
-      .job_half_iters (entry_half_iters[rec_pick]),
-      .job_bytes      (entry_bytes[rec_pick]),
-      .job_addr       (entry_addr[rec_pick]),
-      .job_cycles     (entry_cycles[rec_pick]),
+      .job_status     (rec_status),
+      .job_field      (rec_field),
+      .job_flags      (rec_flags),
+      .job_pr         (rec_pr),
+      .job_half_iters (rec_half_iters),
+      .job_bytes      (rec_bytes),
+      .job_addr       (rec_addr),
+      .job_cycles     (rec_cycles),
       .retire         (rec_retire),
       .rec_cmd_valid  (rec_cmd_valid),
       .rec_cmd_ready  (rec_cmd_ready),

@@ -7,6 +7,7 @@ module lgz_job_check (
     in_ready,
     in_words,
     in_encode,
+    in_pr_enable,
     in_pasid,
     in_handle,
     abort_hit,
@@ -43,6 +44,7 @@ module lgz_job_check (
   output wire in_ready;
   input wire [WORDS_W-1:0] in_words;
   input wire in_encode;
+  input wire in_pr_enable;
   input wire [PASID_W-1:0] in_pasid;
   input wire [HANDLE_W-1:0] in_handle;
   input wire abort_hit;
@@ -60,6 +62,7 @@ module lgz_job_check (
   reg [PASID_W-1:0] pasid;
   reg [HANDLE_W-1:0] handle;
   reg encode;
+  reg pr_enable;
   reg aborted;
   reg row_aborted;
 
@@ -80,6 +83,7 @@ module lgz_job_check (
   wire [NCB_W-1:0] k0 = words[DESC_K0_LSB+:NCB_W];
   wire [NCB_W-1:0] ncb = words[DESC_NCB_LSB+:NCB_W];
   wire crc_attach = words[DESC_CRC_ATTACH];
+  wire block_on_fault = words[DESC_BLOCK_ON_FAULT];
 
   // Field checks that need no arithmetic
   reg bad_opcode;
@@ -94,6 +98,7 @@ module lgz_job_check (
   reg bad_reserved;
   reg bad_stop;
   reg bad_qpp;
+  reg bad_pr;
 
   // Circular-buffer shape
   reg [ROWS_W-1:0] rows;
@@ -158,7 +163,7 @@ module lgz_job_check (
                   (ctx_open[tb_ctx] && (ctx_pasid[tb_ctx] == pasid));
   assign decide_ok = !(bad_opcode || bad_k || bad_f || bad_e || bad_ncb || bad_empty ||
                        bad_k0 || bad_half_iters || bad_window || bad_reserved || bad_stop ||
-                       !ctx_ok || bad_qpp);
+                       !ctx_ok || bad_qpp || bad_pr);
 
   // Apply the context rules also to a job that a work-queue abort ends here.
   // A row abort closes its PASID's contexts, so a job it hits opens none.
@@ -216,7 +221,8 @@ module lgz_job_check (
             else if (bad_reserved) out_field <= FIELD_RESERVED;
             else if (bad_stop) out_field <= FIELD_STOP;
             else if (!ctx_ok) out_field <= FIELD_TB_CTX;
-            else out_field <= FIELD_QPP;
+            else if (bad_qpp) out_field <= FIELD_QPP;
+            else out_field <= FIELD_PR;
           end
         end
       endcase
@@ -230,6 +236,7 @@ module lgz_job_check (
       pasid  <= in_pasid;
       handle <= in_handle;
       encode <= in_encode;
+      pr_enable <= in_pr_enable;
     end
   end
 
@@ -248,6 +255,7 @@ module lgz_job_check (
                         (encode && (|(words[31:0] & DESC_DEC_ONLY_MASK)));
         bad_stop <= (stop == 2'd3) || ((stop == STOP_TB) && !(tb_member && tb_last));
         bad_qpp <= (f1 >= k_size) || (f2 >= k_size);
+        bad_pr <= block_on_fault && !pr_enable;
         bad_empty <= 1'b0;
         rows <= k_padded[K_W:5];
         column <= {COL_W{1'b0}};

@@ -41,8 +41,8 @@ module lgz_job_ctx (
   input wire [ENTRY_NUM-1:0] ended;
   output reg [ENTRY_NUM-1:0] pending;
   output wire [ENTRY_NUM-1:0] clear;
-  input wire [DEC_NUM*JOB_W-1:0] read_entry;
-  output wire [DEC_NUM*CRC_W-1:0] read_value;
+  input wire [JOB_W-1:0] read_entry;
+  output wire [CRC_W-1:0] read_value;
 
   // Running values
   reg [CRC_W-1:0] ctx_value[0:CTX_NUM-1];
@@ -81,17 +81,14 @@ module lgz_job_ctx (
 
   // Find the entries whose turn it is
   genvar e;
-  genvar q;
   generate
     for (e = 0; e < ENTRY_NUM; e = e + 1) begin : g_entry
       assign same_ctx[e] = pending[e] && (entry_ctx[e] == join_ctx);
       assign clear[e] = (wait_mask[e] == {ENTRY_NUM{1'b0}});
       assign due[e] = pending[e] && ended[e] && clear[e] && !settle_sel[e];
     end
-    for (q = 0; q < DEC_NUM; q = q + 1) begin : g_read
-      assign read_value[q*CRC_W+:CRC_W] = ctx_value[entry_ctx[read_entry[q*JOB_W+:JOB_W]]];
-    end
   endgenerate
+  assign read_value = ctx_value[entry_ctx[read_entry]];
 
   // Take the lowest due entry; due entries never share a context
   assign pick = due & (~due + 1'b1);

@@ -16,6 +16,7 @@ module lgz_job_rec (
     job_status,
     job_field,
     job_flags,
+    job_pr,
     job_half_iters,
     job_bytes,
     job_addr,
@@ -77,6 +78,7 @@ module lgz_job_rec (
   input wire [7:0] job_status;
   input wire [7:0] job_field;
   input wire [3:0] job_flags;
+  input wire [PR_OUT_W-1:0] job_pr;
   input wire [HI_W-1:0] job_half_iters;
   input wire [31:0] job_bytes;
   input wire [ADDR_W-1:0] job_addr;
@@ -129,7 +131,8 @@ module lgz_job_rec (
   assign record_next[REC_STATUS_LSB+:8] = job_status;
   assign record_next[REC_FIELD_LSB+:8] = job_field;
   assign record_next[REC_FLAGS_LSB+:4] = job_flags;
-  assign record_next[23:20] = 4'd0;
+  assign record_next[REC_PR_LSB+:REC_PR_W] = job_pr;
+  assign record_next[23:22] = 2'd0;
   assign record_next[REC_HI_LSB+:HI_W] = job_half_iters;
   assign record_next[30:29] = 2'd0;
   assign record_next[REC_DONE] = 1'b1;

@@ -73,6 +73,13 @@ module tb_job;
   logic [WQ_W-1:0] jlog_wq;
   logic [PASID_W-1:0] jlog_pasid;
 
+  // Page request configuration and pools
+  logic [WQ_NUM-1:0] cfg_wq_pr_enable;
+  logic [PR_POOL_W-1:0] cfg_pr_pool_dec;
+  logic [PR_POOL_W-1:0] cfg_pr_pool_enc;
+  logic dec_pr_full;
+  logic enc_pr_full;
+
   // Rate dematcher ports, pipeline p in slice p
   logic [DEC_NUM-1:0] rdm_start_valid;
   logic [DEC_NUM-1:0] rdm_start_ready;
@@ -87,6 +94,8 @@ module tb_job;
   logic [DEC_NUM*8-1:0] rdm_done_stream;
   logic [DEC_NUM*32-1:0] rdm_done_bytes;
   logic [DEC_NUM*ADDR_W-1:0] rdm_done_addr;
+  logic [DEC_NUM*PR_OUT_W-1:0] rdm_done_pr;
+  logic [DEC_NUM-1:0] rdm_pr_wait;
   logic [DEC_NUM-1:0] rdm_cancel;
   logic [DEC_NUM*JOB_W-1:0] rdm_cancel_job;
 
@@ -111,6 +120,8 @@ module tb_job;
   logic [DEC_NUM*ADDR_W-1:0] dec_done_addr;
   logic [DEC_NUM*CRC_W-1:0] dec_done_crc;
   logic [DEC_NUM*CRC_W-1:0] dec_done_shift;
+  logic [DEC_NUM*PR_OUT_W-1:0] dec_done_pr;
+  logic [DEC_NUM-1:0] dec_pr_wait;
   logic [DEC_NUM-1:0] dec_cancel;
   logic [DEC_NUM*JOB_W-1:0] dec_cancel_job;
   logic [DEC_NUM-1:0] stat_dec_start;
@@ -124,6 +135,8 @@ module tb_job;
   logic [7:0] pipe_rdm_done_stream[DEC_NUM];
   logic [31:0] pipe_rdm_done_bytes[DEC_NUM];
   logic [ADDR_W-1:0] pipe_rdm_done_addr[DEC_NUM];
+  logic [PR_OUT_W-1:0] pipe_rdm_done_pr[DEC_NUM];
+  logic pipe_rdm_pr_wait[DEC_NUM];
   logic pipe_dec_start_ready[DEC_NUM];
   logic pipe_dec_buf_free[DEC_NUM];
   logic pipe_dec_buf_free_idx[DEC_NUM];
@@ -137,6 +150,8 @@ module tb_job;
   logic [ADDR_W-1:0] pipe_dec_done_addr[DEC_NUM];
   logic [CRC_W-1:0] pipe_dec_done_crc[DEC_NUM];
   logic [CRC_W-1:0] pipe_dec_done_shift[DEC_NUM];
+  logic [PR_OUT_W-1:0] pipe_dec_done_pr[DEC_NUM];
+  logic pipe_dec_pr_wait[DEC_NUM];
 
   for (genvar p = 0; p < DEC_NUM; p++) begin : g_pipe_wires
     assign rdm_start_ready[p] = pipe_rdm_start_ready[p];
@@ -146,6 +161,8 @@ module tb_job;
     assign rdm_done_stream[p*8+:8] = pipe_rdm_done_stream[p];
     assign rdm_done_bytes[p*32+:32] = pipe_rdm_done_bytes[p];
     assign rdm_done_addr[p*ADDR_W+:ADDR_W] = pipe_rdm_done_addr[p];
+    assign rdm_done_pr[p*PR_OUT_W+:PR_OUT_W] = pipe_rdm_done_pr[p];
+    assign rdm_pr_wait[p] = pipe_rdm_pr_wait[p];
     assign dec_start_ready[p] = pipe_dec_start_ready[p];
     assign dec_buf_free[p] = pipe_dec_buf_free[p];
     assign dec_buf_free_idx[p] = pipe_dec_buf_free_idx[p];
@@ -159,6 +176,8 @@ module tb_job;
     assign dec_done_addr[p*ADDR_W+:ADDR_W] = pipe_dec_done_addr[p];
     assign dec_done_crc[p*CRC_W+:CRC_W] = pipe_dec_done_crc[p];
     assign dec_done_shift[p*CRC_W+:CRC_W] = pipe_dec_done_shift[p];
+    assign dec_done_pr[p*PR_OUT_W+:PR_OUT_W] = pipe_dec_done_pr[p];
+    assign dec_pr_wait[p] = pipe_dec_pr_wait[p];
   end
 
   // Encoder port
@@ -175,6 +194,8 @@ module tb_job;
   logic [31:0] enc_done_cycles;
   logic [31:0] enc_done_bytes;
   logic [ADDR_W-1:0] enc_done_addr;
+  logic [PR_OUT_W-1:0] enc_done_pr;
+  logic enc_pr_wait;
   logic enc_cancel;
   logic [JOB_W-1:0] enc_cancel_job;
 
@@ -280,6 +301,11 @@ module tb_job;
       .cmd_done           (cmd_done),
       .cfg_err_vector     (cfg_err_vector),
       .cfg_err_enable     (cfg_err_enable),
+      .cfg_wq_pr_enable   (cfg_wq_pr_enable),
+      .cfg_pr_pool_dec    (cfg_pr_pool_dec),
+      .cfg_pr_pool_enc    (cfg_pr_pool_enc),
+      .dec_pr_full        (dec_pr_full),
+      .enc_pr_full        (enc_pr_full),
       .ev_record          (ev_record),
       .ev_status          (ev_status),
       .ev_half_iters      (ev_half_iters),
@@ -301,6 +327,8 @@ module tb_job;
       .rdm_done_stream    (rdm_done_stream),
       .rdm_done_bytes     (rdm_done_bytes),
       .rdm_done_addr      (rdm_done_addr),
+      .rdm_done_pr        (rdm_done_pr),
+      .rdm_pr_wait        (rdm_pr_wait),
       .rdm_cancel         (rdm_cancel),
       .rdm_cancel_job     (rdm_cancel_job),
       .dec_start_valid    (dec_start_valid),
@@ -323,6 +351,8 @@ module tb_job;
       .dec_done_addr      (dec_done_addr),
       .dec_done_crc       (dec_done_crc),
       .dec_done_shift     (dec_done_shift),
+      .dec_done_pr        (dec_done_pr),
+      .dec_pr_wait        (dec_pr_wait),
       .dec_cancel         (dec_cancel),
       .dec_cancel_job     (dec_cancel_job),
       .stat_dec_start     (stat_dec_start),
@@ -340,6 +370,8 @@ module tb_job;
       .enc_done_cycles    (enc_done_cycles),
       .enc_done_bytes     (enc_done_bytes),
       .enc_done_addr      (enc_done_addr),
+      .enc_done_pr        (enc_done_pr),
+      .enc_pr_wait        (enc_pr_wait),
       .enc_cancel         (enc_cancel),
       .enc_cancel_job     (enc_cancel_job),
       .rec_cmd_valid      (rec_cmd_valid),

@@ -7,6 +7,7 @@ typedef struct {
   int harq_in;
   int harq_out;
   int irq;
+  int block_on_fault;
   int stop;
   int tb;
   int tb_first;
@@ -75,6 +76,9 @@ int prog_enc_cycles[int unsigned];
 int prog_enc_bytes[int unsigned];
 longint prog_enc_addr[int unsigned];
 int prog_enc_delay[int unsigned];
+int prog_rdm_pr[int unsigned];
+int prog_dec_pr[int unsigned];
+int prog_enc_pr[int unsigned];
 
 // Queues in submission and dispatch order
 int unsigned sub_q[$];
@@ -110,6 +114,19 @@ longint disp_spacing_min = 1000000;
 bit ptab_refuse = 0;
 bit log_push_on_rec_fail = 0;
 logic [LOG_CODE_W+LOG_REASON_W+WQ_W+PASID_W-1:0] log_push_entry;
+
+// Page request configuration and waits, as the register unit and the
+// pipelines would drive them
+initial begin
+  cfg_wq_pr_enable = '0;
+  cfg_pr_pool_dec = PR_POOL_RESET;
+  cfg_pr_pool_enc = PR_POOL_RESET;
+  enc_pr_wait = 1'b0;
+  for (int p = 0; p < DEC_NUM; p++) begin
+    pipe_rdm_pr_wait[p] = 1'b0;
+    pipe_dec_pr_wait[p] = 1'b0;
+  end
+end
 
 // Results
 int checks = 0;
@@ -255,6 +272,7 @@ function automatic desc_t base_desc(int k);
   d.harq_in = 0;
   d.harq_out = 0;
   d.irq = 0;
+  d.block_on_fault = 0;
   d.stop = $urandom_range(0, 1);
   d.tb = 0;
   d.tb_first = 0;
@@ -308,6 +326,7 @@ function automatic logic [DESC_W-1:0] pack_desc(desc_t d);
   v[10] = d.harq_in[0];
   v[11] = d.harq_out[0];
   v[12] = d.irq[0];
+  v[13] = d.block_on_fault[0];
   v[17:16] = d.stop[1:0];
   v[22] = d.tb[0];
   v[18] = d.tb_first[0];
@@ -359,6 +378,7 @@ function automatic logic [REC_W-1:0] rec_expected_run(int unsigned tag);
   if (prog_rdm_status[tag] == DMA_FAULT) begin
     r = rec_base(tag, pasid, wq, ST_FAULT);
     r[15:8] = prog_rdm_stream[tag][7:0];
+    r[21:20] = prog_rdm_pr[tag][1:0];
     r[63:32] = prog_rdm_bytes[tag];
     r[127:64] = prog_rdm_addr[tag];
   end else if (prog_rdm_status[tag] == DMA_BUS_ERROR) begin
@@ -367,6 +387,7 @@ function automatic logic [REC_W-1:0] rec_expected_run(int unsigned tag);
   end else if (prog_dec_status[tag] == DMA_FAULT) begin
     r = rec_base(tag, pasid, wq, ST_FAULT);
     r[15:8] = STREAM_OUTPUT;
+    r[21:20] = prog_dec_pr[tag][1:0];
     r[63:32] = prog_dec_bytes[tag];
     r[127:64] = prog_dec_addr[tag];
   end else if (prog_dec_status[tag] == DMA_BUS_ERROR) begin
@@ -389,6 +410,7 @@ function automatic logic [REC_W-1:0] rec_expected_enc(int unsigned tag);
   if (prog_enc_status[tag] == DMA_FAULT) begin
     r = rec_base(tag, pasid, wq, ST_FAULT);
     r[15:8] = prog_enc_stream[tag][7:0];
+    r[21:20] = prog_enc_pr[tag][1:0];
     r[63:32] = prog_enc_bytes[tag];
     r[127:64] = prog_enc_addr[tag];
   end else if (prog_enc_status[tag] == DMA_BUS_ERROR) begin
@@ -427,6 +449,9 @@ task automatic program_job(int unsigned tag, int fault_pct);
   prog_enc_bytes[tag] = $urandom_range(1, 16384);
   prog_enc_addr[tag] = {$urandom(), $urandom()};
   prog_enc_delay[tag] = $urandom_range(0, 60);
+  prog_rdm_pr[tag] = $urandom_range(0, 3);
+  prog_dec_pr[tag] = $urandom_range(0, 3);
+  prog_enc_pr[tag] = $urandom_range(0, 3);
   if (pick < fault_pct) prog_enc_status[tag] = DMA_FAULT;
   else if (pick < fault_pct + fault_pct / 2) prog_enc_status[tag] = DMA_BUS_ERROR;
   if (pick < fault_pct) prog_rdm_status[tag] = DMA_FAULT;
@@ -543,6 +568,16 @@ task automatic expect_at_dispatch(int unsigned tag);
   end
 endtask
 
+// Pick the oldest submission whose work queue may dispatch: the scheduler
+// keeps page request work queues out while the engine's pool is full, so
+// every work queue keeps its own order
+function automatic int disp_choice(ref int unsigned queue[$], input logic pool_full);
+  foreach (queue[n]) begin
+    if (!(pool_full && cfg_wq_pr_enable[job_wq[queue[n]]])) return n;
+  end
+  return -1;
+endfunction
+
 // Scheduler stand-in
 initial begin
   dec_disp_valid = 1'b0;
@@ -553,9 +588,10 @@ initial begin
   dec_disp_wq = '0;
   forever begin
     @(posedge clk);
-    if (rst_n && !dispatch_hold && sub_q.size() > 0) begin
-      automatic int unsigned tag = sub_q.pop_front();
+    if (rst_n && !dispatch_hold && sub_q.size() > 0 && disp_choice(sub_q, dec_pr_full) >= 0) begin
+      automatic int unsigned tag = sub_q[disp_choice(sub_q, dec_pr_full)];
       automatic int my_epoch = epoch;
+      sub_q.delete(disp_choice(sub_q, dec_pr_full));
       disp_busy = 1;
       repeat ($urandom_range(0, disp_gap_max)) @(posedge clk);
       dec_disp_valid <= 1'b1;
@@ -578,6 +614,10 @@ initial begin
       job_seq[tag] = ++disp_seq;
       if (job_valid[tag] && job_desc[tag][DESC_TB])
         ctx_list[job_desc[tag][DESC_TB_CTX_LSB+:4]].push_back(tag);
+      if (job_valid[tag]) begin
+        dec_hist_q.push_back(tag);
+        if (dec_hist_q.size() > 4 * JOB_NUM) void'(dec_hist_q.pop_front());
+      end
       disp_q.push_back(tag);
       disp_busy = 0;
     end
@@ -594,9 +634,11 @@ initial begin
   enc_disp_wq = '0;
   forever begin
     @(posedge clk);
-    if (rst_n && !dispatch_hold && sub_enc_q.size() > 0) begin
-      automatic int unsigned tag = sub_enc_q.pop_front();
+    if (rst_n && !dispatch_hold && sub_enc_q.size() > 0 &&
+        disp_choice(sub_enc_q, enc_pr_full) >= 0) begin
+      automatic int unsigned tag = sub_enc_q[disp_choice(sub_enc_q, enc_pr_full)];
       automatic int my_epoch = epoch;
+      sub_enc_q.delete(disp_choice(sub_enc_q, enc_pr_full));
       disp_enc_busy = 1;
       repeat ($urandom_range(0, disp_gap_max)) @(posedge clk);
       enc_disp_valid <= 1'b1;
@@ -664,18 +706,116 @@ function automatic int buffers_busy();
   return count;
 endfunction
 
-// Rate dematcher start order: one handshake a cycle, in dispatch order
-longint last_rdm_seq = 0;
+// Wait reference of the interface specification: a decode job starts only
+// when every earlier CB of its context has ended (for a last CB) and every
+// earlier job of its PASID on an overlapping HARQ image has finished with
+// the image; the oldest job that can start goes first
+localparam int PASS_SLACK = 6;
+longint image_done_cycle[int unsigned];
+longint end_cycle[int unsigned];
+longint first_offer_cycle[int unsigned];
+longint ctx_event_cycle[int unsigned];
+
+// Note the cycle in which the unit handles each context event
+always @(posedge clk) begin
+  if (rst_n && u_job.u_ctx.event_valid) begin
+    for (int e = 0; e < JOB_NUM; e++) begin
+      if (u_job.u_ctx.event_sel[e]) ctx_event_cycle[u_job.entry_tag[e]] = cycle;
+    end
+  end
+end
+int unsigned dec_hist_q[$];
+int passes_seen = 0;
+int waits_seen = 0;
+
+function automatic bit is_last_cb(int unsigned tag);
+  logic [DESC_W-1:0] v = job_desc[tag];
+  return v[DESC_TB] && v[DESC_TB_LAST] && !v[DESC_TB_FIRST];
+endfunction
+
+function automatic bit uses_harq(int unsigned tag);
+  return job_desc[tag][DESC_HARQ_IN] || job_desc[tag][DESC_HARQ_OUT];
+endfunction
+
+function automatic bit images_overlap(int unsigned a, int unsigned b);
+  longint unsigned a_first = job_desc[a][DESC_HARQ_ADDR_LSB+:64];
+  longint unsigned b_first = job_desc[b][DESC_HARQ_ADDR_LSB+:64];
+  longint unsigned a_last = a_first + 3 * job_desc[a][DESC_K_LSB+:13] + 11;
+  longint unsigned b_last = b_first + 3 * job_desc[b][DESC_K_LSB+:13] + 11;
+  return a_first <= b_last && b_first <= a_last;
+endfunction
+
+// Whether a job still waits for an earlier one, and when its last wait ended
+task automatic wait_state(int unsigned tag, input bit for_pass, output bit blocked,
+                          output longint resolved);
+  blocked  = 0;
+  resolved = -1;
+  foreach (dec_hist_q[n]) begin
+    automatic int unsigned older = dec_hist_q[n];
+    automatic bit ctx_dep;
+    automatic bit harq_dep;
+    automatic bit done;
+    automatic longint when;
+    if (older == tag || job_seq[older] >= job_seq[tag] || !job_valid[older]) continue;
+    ctx_dep = is_last_cb(tag) && job_desc[older][DESC_TB] &&
+        job_desc[older][DESC_TB_CTX_LSB+:4] == job_desc[tag][DESC_TB_CTX_LSB+:4];
+    harq_dep = uses_harq(tag) && uses_harq(older) && job_pasid[older] == job_pasid[tag] &&
+        images_overlap(tag, older);
+    if (!ctx_dep && !harq_dep) continue;
+    done = 1;
+    when = -1;
+    // The unit handles the events of all contexts one at a time, so a job
+    // that another one passes may still wait for the event of an ended CB
+    if (ctx_dep) begin
+      if (!end_known.exists(older)) done = 0;
+      else if (for_pass && !ctx_event_cycle.exists(older)) done = 0;
+      else if (for_pass) when = ctx_event_cycle[older];
+      else when = end_cycle.exists(older) ? end_cycle[older] : -1;
+    end
+    if (harq_dep) begin
+      if (image_done_cycle.exists(older)) begin
+        if (image_done_cycle[older] > when) when = image_done_cycle[older];
+      end else if (end_known.exists(older)) begin
+        if (end_cycle.exists(older) && end_cycle[older] > when) when = end_cycle[older];
+      end else if (!job_retired[older]) begin
+        done = 0;
+      end
+    end
+    if (!done) blocked = 1;
+    else if (when > resolved) resolved = when;
+  end
+endtask
+
+// Rate dematcher start order: one handshake a cycle, the oldest job that can start
 longint last_rdm_cycle = -1;
 int unsigned tag_of_job[JOB_NUM];
 
 task automatic note_rdm_start(int p, int unsigned tag, int job);
+  bit blocked;
+  longint resolved;
+  longint offer;
   expect_true($sformatf("two rate dematcher starts in cycle %0d", cycle), last_rdm_cycle != cycle);
   last_rdm_cycle = cycle;
   if (job_seq.exists(tag)) begin
-    expect_true($sformatf("rate dematcher start of tag %0d (dispatch %0d) after dispatch %0d", tag,
-                          job_seq[tag], last_rdm_seq), job_seq[tag] > last_rdm_seq);
-    last_rdm_seq = job_seq[tag];
+    wait_state(tag, 0, blocked, resolved);
+    expect_true($sformatf("rate dematcher start of tag %0d while it waits for an earlier job", tag),
+                !blocked);
+    if (resolved >= 0 && job_seq.exists(tag)) waits_seen++;
+
+    // An earlier job that waits for a fill may be passed only while it waits
+    offer = first_offer_cycle.exists(tag) ? first_offer_cycle[tag] : cycle;
+    foreach (disp_q[n]) begin
+      automatic int unsigned older = disp_q[n];
+      if (!job_seq.exists(older) || job_seq[older] >= job_seq[tag] || !job_valid[older] ||
+          job_pipe.exists(older) || end_known.exists(older) || aborted_seen.exists(older) ||
+          job_retired[older])
+        continue;
+      wait_state(older, 1, blocked, resolved);
+      expect_true($sformatf(
+          "rate dematcher start of tag %0d (offered in cycle %0d) passes tag %0d, whose last wait ended in cycle %0d",
+          tag, offer, older, resolved), blocked || resolved >= offer - PASS_SLACK);
+      passes_seen++;
+    end
   end
   tag_of_job[job] = tag;
   job_pipe[tag] = p;
@@ -693,6 +833,7 @@ for (genvar gp = 0; gp < DEC_NUM; gp++) begin : g_rdm_stand_in
     pipe_rdm_done_stream[gp] = '0;
     pipe_rdm_done_bytes[gp] = '0;
     pipe_rdm_done_addr[gp] = '0;
+    pipe_rdm_done_pr[gp] = '0;
     forever begin
       @(posedge clk);
       pipe_rdm_done_valid[gp]  <= 1'b0;
@@ -746,9 +887,13 @@ for (genvar gp = 0; gp < DEC_NUM; gp++) begin : g_rdm_stand_in
         if (cancelled) begin
           job_cancelled[tag] = 1;
           pipe_rdm_done_status[gp] <= DMA_CANCELLED;
+          pipe_rdm_done_pr[gp] <= PR_OUT_NONE;
         end else begin
           pipe_rdm_done_status[gp] <= prog_rdm_status[tag][1:0];
+          pipe_rdm_done_pr[gp] <= (prog_rdm_status[tag] == DMA_FAULT) ? prog_rdm_pr[tag][1:0] :
+                                                                          PR_OUT_NONE;
         end
+        image_done_cycle[tag] = cycle;
         pipe_rdm_done_stream[gp] <= prog_rdm_stream[tag][7:0];
         pipe_rdm_done_bytes[gp]  <= prog_rdm_bytes[tag];
         pipe_rdm_done_addr[gp]   <= prog_rdm_addr[tag];
@@ -844,6 +989,7 @@ for (genvar gp = 0; gp < DEC_NUM; gp++) begin : g_dec_stand_in
     pipe_dec_done_addr[gp] = '0;
     pipe_dec_done_crc[gp] = '0;
     pipe_dec_done_shift[gp] = '0;
+    pipe_dec_done_pr[gp] = '0;
     forever begin
       @(posedge clk);
       pipe_dec_done_valid[gp] <= 1'b0;
@@ -863,6 +1009,8 @@ for (genvar gp = 0; gp < DEC_NUM; gp++) begin : g_dec_stand_in
         pipe_dec_done_valid[gp] <= 1'b1;
         pipe_dec_done_job[gp] <= job[JOB_W-1:0];
         pipe_dec_done_status[gp] <= job_cancelled[tag] ? DMA_CANCELLED : prog_dec_status[tag][1:0];
+        pipe_dec_done_pr[gp] <= (!job_cancelled[tag] && prog_dec_status[tag] == DMA_FAULT) ?
+            prog_dec_pr[tag][1:0] : PR_OUT_NONE;
         pipe_dec_done_flags[gp] <= prog_dec_flags[tag][3:0];
         pipe_dec_done_half_iters[gp] <= prog_dec_hi[tag][4:0];
         pipe_dec_done_cycles[gp] <= prog_dec_cycles[tag];
@@ -965,7 +1113,11 @@ always @(posedge clk) begin
     // cancelled. The offer shows two cycles after the unit commits to it, so
     // a job hit by an abort counts as ended only if no port offers it by then.
     for (int p = 0; p < DEC_NUM; p++) begin
-      if (rdm_start_valid[p]) offered_cycle[rdm_start_desc[p*DESC_W+192+:32]] = cycle;
+      if (rdm_start_valid[p]) begin
+        offered_cycle[rdm_start_desc[p*DESC_W+192+:32]] = cycle;
+        if (!first_offer_cycle.exists(rdm_start_desc[p*DESC_W+192+:32]))
+          first_offer_cycle[rdm_start_desc[p*DESC_W+192+:32]] = cycle;
+      end
       if (dec_start_valid[p]) offered_cycle[dec_start_desc[p*DESC_W+192+:32]] = cycle;
     end
     begin
@@ -973,20 +1125,25 @@ always @(posedge clk) begin
       foreach (abort_hit_cycle[tag]) if (cycle - abort_hit_cycle[tag] >= 2) expired.push_back(tag);
       foreach (expired[n]) begin
         automatic int unsigned tag = expired[n];
-        if (!(offered_cycle.exists(tag) && offered_cycle[tag] >= abort_hit_cycle[tag] - 1))
+        if (!(offered_cycle.exists(tag) && offered_cycle[tag] >= abort_hit_cycle[tag] - 1)) begin
           end_known[tag] = 1;
+          end_cycle[tag] = cycle;
+        end
         abort_hit_cycle.delete(tag);
       end
     end
     for (int p = 0; p < DEC_NUM; p++) begin
       if (rdm_done_valid[p]) begin
         automatic int unsigned tag = tag_of_job[rdm_done_job[p*JOB_W+:JOB_W]];
-        if (rdm_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] != DMA_OK || aborted_seen.exists(tag))
+        if (rdm_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] != DMA_OK || aborted_seen.exists(tag)) begin
           end_known[tag] = 1;
+          end_cycle[tag] = cycle;
+        end
       end
       if (dec_done_valid[p]) begin
         automatic int unsigned tag = tag_of_job[dec_done_job[p*JOB_W+:JOB_W]];
         end_known[tag] = 1;
+        end_cycle[tag] = cycle;
         done_cycle[tag] = cycle;
         if (dec_done_status[p*DMA_STATUS_W+:DMA_STATUS_W] == DMA_OK && !aborted_seen.exists(tag))
           fold_ok[tag] = 1;
@@ -1076,12 +1233,14 @@ always @(posedge clk) begin
       if (j.cancelled) begin
         job_cancelled[j.tag] = 1;
         enc_done_status <= DMA_CANCELLED;
+        enc_done_pr <= PR_OUT_NONE;
         enc_done_stream <= 8'd0;
         enc_done_cycles <= 32'd0;
         enc_done_bytes  <= 32'd0;
         enc_done_addr   <= '0;
       end else begin
         enc_done_status <= prog_enc_status[j.tag][1:0];
+        enc_done_pr <= (prog_enc_status[j.tag] == DMA_FAULT) ? prog_enc_pr[j.tag][1:0] : PR_OUT_NONE;
         enc_done_stream <= prog_enc_stream[j.tag][7:0];
         enc_done_cycles <= prog_enc_cycles[j.tag];
         enc_done_bytes  <= prog_enc_bytes[j.tag];
@@ -1143,6 +1302,7 @@ initial begin
       rec_done_valid  <= 1'b1;
       rec_done_status <= status[1:0];
       retire_q.push_back(tag);
+      pool_ret_q.push_back(tag);
       if (job_desc[tag][DESC_IRQ])
         irq_expect_q.push_back(
             {job_desc[tag][DESC_VECTOR_LSB+:VECTOR_W], job_pasid[tag][PASID_W-1:0]});
@@ -1286,6 +1446,60 @@ always @(posedge clk) begin
   end
 end
 
+// Pool reference: live entries of page request work queues per engine, from
+// the cycle after the dispatch handshake until the entry frees, which is the
+// retirement cycle or the last interrupt handshake of the job
+int unsigned pool_ret_q[$];
+bit pool_counted[int unsigned];
+int pool_ref[2];
+int pool_ref_max[2];
+int pool_full_cycles[2];
+int unsigned pool_irq_tag = 0;
+int pool_irqs_left = 0;
+
+task automatic pool_free(int unsigned tag);
+  if (pool_counted.exists(tag) && pool_counted[tag]) pool_ref[job_enc[tag]]--;
+  pool_counted.delete(tag);
+endtask
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    pool_ref = '{0, 0};
+    pool_counted.delete();
+    pool_ret_q.delete();
+    pool_irqs_left = 0;
+  end else begin
+    expect_eq("dec_pr_full against the pool reference", pool_ref[0] >= cfg_pr_pool_dec,
+              dec_pr_full);
+    expect_eq("enc_pr_full against the pool reference", pool_ref[1] >= cfg_pr_pool_enc,
+              enc_pr_full);
+    pool_full_cycles[0] += dec_pr_full;
+    pool_full_cycles[1] += enc_pr_full;
+    if (dec_disp_valid && dec_disp_ready) begin
+      pool_counted[dec_disp_desc[DESC_TAG_LSB+:32]] = cfg_wq_pr_enable[dec_disp_wq];
+      pool_ref[0] += cfg_wq_pr_enable[dec_disp_wq];
+    end
+    if (enc_disp_valid && enc_disp_ready) begin
+      pool_counted[enc_disp_desc[DESC_TAG_LSB+:32]] = cfg_wq_pr_enable[enc_disp_wq];
+      pool_ref[1] += cfg_wq_pr_enable[enc_disp_wq];
+    end
+    if (irq_valid && irq_ready && pool_irqs_left > 0) begin
+      pool_irqs_left--;
+      if (pool_irqs_left == 0) pool_free(pool_irq_tag);
+    end
+    if (ret_valid && pool_ret_q.size() > 0) begin
+      automatic int unsigned tag = pool_ret_q.pop_front();
+      automatic int irqs = job_desc[tag][DESC_IRQ] + (prog_rec_status[tag] != DMA_OK && cfg_err_enable);
+      if (irqs == 0) pool_free(tag);
+      else begin
+        pool_irq_tag = tag;
+        pool_irqs_left = irqs;
+      end
+    end
+    for (int e = 0; e < 2; e++) if (pool_ref[e] > pool_ref_max[e]) pool_ref_max[e] = pool_ref[e];
+  end
+end
+
 // Interrupt sink
 initial begin
   irq_ready = 1'b0;
@@ -1378,7 +1592,7 @@ endtask
 
 // VERSION offset and value of the interface specification's register table
 localparam logic [11:0] SPEC_VERSION_OFFSET = 12'h00C;
-localparam logic [31:0] SPEC_VERSION = 32'h0001_0001;
+localparam logic [31:0] SPEC_VERSION = 32'h0001_0002;
 
 // Reset and idle
 task automatic reset_all(bit read_on_release = 0, bit release_reads_version = 0);

@@ -1434,16 +1434,14 @@ task automatic dr12_case(bit is_wq, bit last_elsewhere);
   if (DEC_NUM > 1) prog_rdm_delay[d.tag] = 3000;
   else prog_dec_delay[d.tag] = 3000;
   send_on(d, 2, 2, 0, first_tag);
-  make_cb(d, 9, 0, 1, 2);
-  send_on(d, 2, last_elsewhere ? 3 : 2, other, last_tag);
   release_rdm();
+  make_cb(d, 9, 0, 1, 2);
+  send(d, 2, last_elsewhere ? 3 : 2, last_tag);
 
-  // Wait until the last CB is filled and waits for the first CB's event
-  while (!(job_in_core.exists(last_tag) || (rdm_cur_tag[other] == 0 && fill_q[other].size() > 0 &&
-                                            fill_q[other][$] == last_tag)))
-    @(posedge clk);
+  // The last CB waits in the table for the first CB's event, before its fill
+  while (!job_seq.exists(last_tag)) @(posedge clk);
   repeat (50) @(posedge clk);
-  expect_true("the last CB has not started its decode", !job_in_core.exists(last_tag));
+  expect_true("the last CB has not started its fill", !job_pipe.exists(last_tag));
   if (DEC_NUM > 1) expect_true("the first CB still fills", rdm_cur_tag[0] == first_tag);
   else expect_true("the first CB still decodes", dec_cur_tag[0] == first_tag);
   job_may_abort[first_tag] = 1;
