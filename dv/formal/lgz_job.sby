@@ -21,7 +21,7 @@ faults_deep: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang --top lgz_job_prop lgz_ram_1r1w.v lgz_job_order.v lgz_job_ctx.v lgz_job_check.v lgz_job_rec.v lgz_job.v lgz_job_prop.sv
+read_slang --top lgz_job_prop lgz_ram_1r1w.v lgz_job_order.v lgz_job_ctx.v lgz_job_check.v lgz_job_rec.v lgz_job_wait.v lgz_job_start.v lgz_job_result.v lgz_job.v lgz_job_prop.sv
 prep -top lgz_job_prop
 # Reach the covers without the assertions, which a cover trace need not keep
 cover: delete t:$check r:FLAVOR=assert %i
@@ -38,6 +38,9 @@ opt_clean
 ../../rtl/job/lgz_job_ctx.v
 ../../rtl/job/lgz_job_check.v
 ../../rtl/job/lgz_job_rec.v
+../../rtl/job/lgz_job_wait.v
+../../rtl/job/lgz_job_start.v
+../../rtl/job/lgz_job_result.v
 ../../rtl/job/lgz_job.v
 ../../rtl/include/lgz_params.vh
 ../../rtl/include/lgz_desc.vh

@@ -53,6 +53,15 @@ module lgz_job_prop (
     input logic [31:0] rec_done_bytes,
     input logic [63:0] rec_done_addr,
     input logic irq_ready,
+    input logic [7:0] cfg_wq_pr_enable,
+    input logic [3:0] cfg_pr_pool_dec,
+    input logic [3:0] cfg_pr_pool_enc,
+    input logic [3:0] rdm_done_pr,
+    input logic [1:0] rdm_pr_wait,
+    input logic [3:0] dec_done_pr,
+    input logic [1:0] dec_pr_wait,
+    input logic [1:0] enc_done_pr,
+    input logic enc_pr_wait,
     input logic pick
 );
   localparam int DEC_NUM = 2;
@@ -121,6 +130,8 @@ module lgz_job_prop (
   logic irq_valid;
   logic [10:0] irq_vector;
   logic [19:0] irq_pasid;
+  logic dec_pr_full;
+  logic enc_pr_full;
 
   lgz_job #(
       .DEC_NUM  (DEC_NUM),
@@ -155,6 +166,11 @@ module lgz_job_prop (
       .cmd_done           (cmd_done),
       .cfg_err_vector     (cfg_err_vector),
       .cfg_err_enable     (cfg_err_enable),
+      .cfg_wq_pr_enable   (cfg_wq_pr_enable),
+      .cfg_pr_pool_dec    (cfg_pr_pool_dec),
+      .cfg_pr_pool_enc    (cfg_pr_pool_enc),
+      .dec_pr_full        (dec_pr_full),
+      .enc_pr_full        (enc_pr_full),
       .ev_record          (ev_record),
       .ev_status          (ev_status),
       .ev_half_iters      (ev_half_iters),
@@ -176,6 +192,8 @@ module lgz_job_prop (
       .rdm_done_stream    (rdm_done_stream),
       .rdm_done_bytes     (rdm_done_bytes),
       .rdm_done_addr      (rdm_done_addr),
+      .rdm_done_pr        (rdm_done_pr),
+      .rdm_pr_wait        (rdm_pr_wait),
       .rdm_cancel         (rdm_cancel),
       .rdm_cancel_job     (rdm_cancel_job),
       .dec_start_valid    (dec_start_valid),
@@ -198,6 +216,8 @@ module lgz_job_prop (
       .dec_done_addr      (dec_done_addr),
       .dec_done_crc       (dec_done_crc),
       .dec_done_shift     (dec_done_shift),
+      .dec_done_pr        (dec_done_pr),
+      .dec_pr_wait        (dec_pr_wait),
       .dec_cancel         (dec_cancel),
       .dec_cancel_job     (dec_cancel_job),
       .stat_dec_start     (stat_dec_start),
@@ -215,6 +235,8 @@ module lgz_job_prop (
       .enc_done_cycles    (enc_done_cycles),
       .enc_done_bytes     (enc_done_bytes),
       .enc_done_addr      (enc_done_addr),
+      .enc_done_pr        (enc_done_pr),
+      .enc_pr_wait        (enc_pr_wait),
       .enc_cancel         (enc_cancel),
       .enc_cancel_job     (enc_cancel_job),
       .rec_cmd_valid      (rec_cmd_valid),
@@ -336,6 +358,8 @@ module lgz_job_prop (
   localparam int REC_PASID_LSB = 192;
   localparam int TB_CTX_LSB = 24;
   localparam int SLOTS = 8;
+  localparam int HARQ_LSB = 320;
+  localparam int K_LSB = 32;
 
   logic dec_accept;
   logic enc_accept;
@@ -353,6 +377,7 @@ module lgz_job_prop (
   always @(*) begin
     dec_desc = dec_disp_desc;
     dec_desc[TB_CTX_LSB+1+:3] = 3'd0;
+    dec_desc[HARQ_LSB+8+:56] = 56'd0;
     dec_desc[TAG_LSB+:11] = {accepted, 2'b00, dec_flow, flow_accepted[dec_flow]};
     enc_desc = enc_disp_desc;
     enc_desc[TAG_LSB+:11] = {accepted, 2'b01, enc_flow, flow_accepted[enc_flow]};
@@ -490,8 +515,6 @@ module lgz_job_prop (
   logic [SLOTS-1:0] slot_hit;
   logic [SLOTS-1:0] slot_stopped;
   logic [SLOTS-1:0] slot_held;
-  logic [3:0] rdm_last;
-  logic [1:0][3:0] dec_last;
   logic [1:0][2:0] rdm_take_number;
   logic [1:0][2:0] dec_take_number;
   logic [1:0][2:0] rdm_done_number;
@@ -502,6 +525,23 @@ module lgz_job_prop (
   logic [1:0] dec_take_ctx;
   logic abort_mode;
   logic [ENTRY_NUM-1:0][2:0] entry_number;
+  logic [SLOTS-1:0] slot_harq;
+  logic [SLOTS-1:0][19:0] slot_pasid;
+  logic [SLOTS-1:0][8:0] slot_first;
+  logic [SLOTS-1:0][15:0] slot_last;
+  logic [SLOTS-1:0] slot_ended;
+  logic [SLOTS-1:0] slot_image_done;
+  logic [SLOTS-1:0][3:0] slot_fill_seq;
+  logic [3:0] fill_count;
+  logic [1:0][4:0] dec_last_fill;
+  logic [ENTRY_NUM-1:0][2:0] alloc_number;
+  logic [ENTRY_NUM-1:0] pool_dec;
+  logic [ENTRY_NUM-1:0] pool_enc;
+  logic [ENTRY_NUM-1:0] past_free;
+  logic [2:0] pool_dec_count;
+  logic [2:0] pool_enc_count;
+  logic [2:0] past_pool_dec_count;
+  logic [2:0] past_pool_enc_count;
 
   assign rdm_take = rdm_start_valid & rdm_start_ready;
   assign dec_take = dec_start_valid & dec_start_ready;
@@ -530,9 +570,61 @@ module lgz_job_prop (
       slot_decoding <= '0;
       slot_stopped <= '0;
       abort_mode <= 1'b0;
-      rdm_last <= '0;
-      dec_last <= '0;
+      slot_ended <= '0;
+      slot_image_done <= '0;
+      fill_count <= '0;
+      dec_last_fill <= '0;
+      pool_dec <= '0;
+      pool_enc <= '0;
+      past_free <= '1;
+      past_pool_dec_count <= '0;
+      past_pool_enc_count <= '0;
     end else begin
+      past_free <= u_job.entry_free;
+      past_pool_dec_count <= pool_dec_count;
+      past_pool_enc_count <= pool_enc_count;
+
+      // Jobs end at a failed check, a failed or aborted fill, a decode end
+      // or their record; their image is free from their fill's end on
+      if (dec_accept || enc_accept) begin
+        slot_ended[accepted] <= 1'b0;
+        slot_image_done[accepted] <= 1'b0;
+      end
+      if (u_job.check_valid && (u_job.check_status != 8'd0)) begin
+        slot_ended[alloc_number[u_job.check_entry]] <= 1'b1;
+        slot_image_done[alloc_number[u_job.check_entry]] <= 1'b1;
+      end
+      if (record) begin
+        slot_ended[rec_wr_data[REC_TAG_LSB+8+:3]] <= 1'b1;
+        slot_image_done[rec_wr_data[REC_TAG_LSB+8+:3]] <= 1'b1;
+      end
+      for (int n = 0; n < SLOTS; n++) begin
+        if (slot_hit[n] && !slot_filling[n] && !slot_decoding[n]) begin
+          slot_ended[n] <= 1'b1;
+          slot_image_done[n] <= 1'b1;
+        end
+      end
+      for (int p = 0; p < DEC_NUM; p++) begin
+        if (rdm_done_valid[p]) begin
+          slot_image_done[rdm_done_number[p]] <= 1'b1;
+          if ((rdm_done_status[p*2+:2] != 2'd0) || slot_hit[rdm_done_number[p]] ||
+              slot_stopped[rdm_done_number[p]])
+            slot_ended[rdm_done_number[p]] <= 1'b1;
+        end
+        if (dec_done_valid[p]) slot_ended[dec_done_number[p]] <= 1'b1;
+        if (rdm_take[p]) begin
+          slot_fill_seq[rdm_take_number[p]] <= fill_count;
+          fill_count <= fill_count + 4'd1;
+        end
+        if (dec_take[p]) dec_last_fill[p] <= {1'b1, slot_fill_seq[dec_take_number[p]]};
+      end
+
+      // Page request pool members from the cycle after the handshake
+      pool_dec <= pool_dec & ~(u_job.entry_free & ~past_free);
+      pool_enc <= pool_enc & ~(u_job.entry_free & ~past_free);
+      if (dec_accept && cfg_wq_pr_enable[dec_disp_wq]) pool_dec[u_job.alloc_entry] <= 1'b1;
+      if (enc_accept && cfg_wq_pr_enable[enc_disp_wq]) pool_enc[u_job.alloc_entry] <= 1'b1;
+
       if (cmd_valid && (cmd_op != 2'd0)) abort_mode <= (cmd_op == 2'd1);
       // An abort hit stays with the job, as it does in the unit
       slot_stopped <= slot_stopped | slot_hit;
@@ -550,12 +642,10 @@ module lgz_job_prop (
         if (rdm_take[p]) begin
           slot_filling[rdm_take_number[p]] <= 1'b1;
           slot_pipe[rdm_take_number[p]] <= p[0];
-          rdm_last <= {1'b1, rdm_take_number[p]};
         end
         if (dec_take[p]) begin
           slot_filled[dec_take_number[p]] <= 1'b0;
           slot_decoding[dec_take_number[p]] <= 1'b1;
-          dec_last[p] <= {1'b1, dec_take_number[p]};
         end
       end
     end
@@ -569,6 +659,14 @@ module lgz_job_prop (
       slot_wq[accepted] <= dec_disp_wq;
     end
     if (enc_accept) slot_tb[accepted] <= 1'b0;
+    if (dec_accept) begin
+      slot_harq[accepted] <= dec_disp_desc[10] || dec_disp_desc[11];
+      slot_pasid[accepted] <= dec_disp_pasid;
+      slot_first[accepted] <= {1'b0, dec_desc[HARQ_LSB+:8]};
+      slot_last[accepted] <= {8'd0, dec_desc[HARQ_LSB+:8]} + 16'(3 * dec_desc[K_LSB+:13]) + 16'd11;
+    end
+    if (enc_accept) slot_harq[accepted] <= 1'b0;
+    if (dec_accept || enc_accept) alloc_number[u_job.alloc_entry] <= accepted;
     for (int p = 0; p < DEC_NUM; p++) begin
       if (rdm_take[p]) entry_number[rdm_start_job[p*4+:2]] <= rdm_take_number[p];
     end
@@ -582,15 +680,44 @@ module lgz_job_prop (
     end
   endfunction
 
+  // An earlier CB of the same context that has not ended
+  function automatic logic earlier_open(logic [2:0] number, logic ctx);
+    earlier_open = 1'b0;
+    for (int n = 0; n < SLOTS; n++) begin
+      if ((3'(n) < number) && slot_tb[n] && (slot_ctx[n] == ctx) && !slot_ended[n])
+        earlier_open = 1'b1;
+    end
+  endfunction
+
+  // An earlier job of the same PASID on an overlapping HARQ image that has
+  // not finished with it
+  function automatic logic earlier_image(logic [2:0] number);
+    earlier_image = 1'b0;
+    for (int n = 0; n < SLOTS; n++) begin
+      if ((3'(n) < number) && slot_harq[number] && slot_harq[n] && !slot_image_done[n] &&
+          (slot_pasid[n] == slot_pasid[number]) && ({7'd0, slot_first[n]} <= slot_last[number]) &&
+          ({7'd0, slot_first[number]} <= slot_last[n]))
+        earlier_image = 1'b1;
+    end
+  endfunction
+
   // Decode starts per pipeline: in fill order, and a last CB after every
   // earlier CB of its context
   logic [1:0] fill_order_ok;
   logic [1:0] ctx_read_ok;
+  logic [1:0] start_clear_ok;
+  logic [1:0] image_clear_ok;
 
   always @(*) begin
     for (int p = 0; p < DEC_NUM; p++) begin
       fill_order_ok[p] = !dec_take[p] || ((slot_pipe[dec_take_number[p]] == p[0]) &&
-                                          (!dec_last[p][3] || (dec_take_number[p] > dec_last[p][2:0])));
+                                          (!dec_last_fill[p][4] ||
+                                           (slot_fill_seq[dec_take_number[p]] > dec_last_fill[p][3:0])));
+      start_clear_ok[p] = !rdm_take[p] || (!(rdm_start_desc[p*512+22] && rdm_start_desc[p*512+19] &&
+                                             !rdm_start_desc[p*512+18]) ||
+                                           !earlier_open(rdm_take_number[p],
+                                                         rdm_start_desc[p*512+TB_CTX_LSB]));
+      image_clear_ok[p] = !rdm_take[p] || !earlier_image(rdm_take_number[p]);
       ctx_read_ok[p] = !(dec_take[p] && dec_take_last[p]) ||
                        !earlier_held(dec_take_number[p], dec_take_ctx[p]);
     end
@@ -610,12 +737,31 @@ module lgz_job_prop (
       a_retire_after_record : assert (!ret_valid || (retired < records));
       a_retire_order : assert (!(watching && watch_recorded && ret_valid) || (ret_handle == watch_handle));
       a_rdm_one_start : assert (!(rdm_take[0] && rdm_take[1]));
-      a_rdm_start_order :
-      assert (!(|rdm_take) || !rdm_last[3] ||
-              ((rdm_take[0] ? rdm_take_number[0] : rdm_take_number[1]) > rdm_last[2:0]));
       a_dec_fill_order : assert (&fill_order_ok);
       a_ctx_read_order : assert (&ctx_read_ok);
+      a_start_ctx_clear : assert (&start_clear_ok);
+      a_start_image_clear : assert (&image_clear_ok);
+      a_no_assign_in_page_wait :
+      assert (!u_job.u_start.rdm_issue ||
+              !(|(u_job.u_start.rdm_pipe_sel & (rdm_pr_wait | dec_pr_wait))));
+      a_no_encode_in_page_wait : assert (!(u_job.u_start.enc_issue && enc_pr_wait));
+      a_pool_dec_bound :
+      assert ((pool_dec_count <= 3'(cfg_pr_pool_dec)) || (pool_dec_count <= past_pool_dec_count));
+      a_pool_enc_bound :
+      assert ((pool_enc_count <= 3'(cfg_pr_pool_enc)) || (pool_enc_count <= past_pool_enc_count));
     end
+  end
+
+  // Count the pool members
+  always @(*) begin
+    pool_dec_count = 3'($countones(pool_dec & ~(u_job.entry_free & ~past_free)));
+    pool_enc_count = 3'($countones(pool_enc & ~(u_job.entry_free & ~past_free)));
+  end
+
+  // Pools of 1 to 3 entries, so that a small table fills them
+  always @(*) begin
+    assume ((cfg_pr_pool_dec >= 4'd1) && (cfg_pr_pool_dec <= 4'd3));
+    assume ((cfg_pr_pool_enc >= 4'd1) && (cfg_pr_pool_enc <= 4'd3));
   end
 
   // Numbers stay within the slots over the bound

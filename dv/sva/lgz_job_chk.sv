@@ -159,6 +159,7 @@ module lgz_job_chk #(
   bit [ENTRY_NUM-1:0] pool_dec;
   bit [ENTRY_NUM-1:0] pool_enc;
   bit [ENTRY_NUM-1:0] prev_rdm_pick;
+  bit [ENTRY_NUM-1:0] past_free;
   logic [ENTRY_NUM-1:0] harq_blockers;
   logic rdm_pass_bad;
   int pool_dec_count;
@@ -223,8 +224,8 @@ module lgz_job_chk #(
   // them and not the shadow updated at the edge
   always_comb begin
     harq_blockers = image_blockers(taken_rdm_job());
-    pool_dec_count = $countones(pool_dec);
-    pool_enc_count = $countones(pool_enc);
+    pool_dec_count = $countones(pool_dec & ~(entry_free & ~past_free));
+    pool_enc_count = $countones(pool_enc & ~(entry_free & ~past_free));
     automatic int unsigned version = shadow_version;
     record_pos = record_position() + int'(version & 0);
     record_flow_ok = record_pos >= 0 && !older_of_flow(record_pos);
@@ -268,6 +269,7 @@ module lgz_job_chk #(
       prev_rdm_pick <= '0;
       pool_dec <= '0;
       pool_enc <= '0;
+      past_free <= '1;
       for (int k = 0; k < 16; k++) entry_harq[k] = 1'b0;
     end else begin
       shadow_version <= shadow_version + 1;
@@ -284,8 +286,11 @@ module lgz_job_chk #(
 
       // Page request pool members, from the cycle after the handshake until
       // the entry frees
-      pool_dec <= pool_dec & ~entry_free;
-      pool_enc <= pool_enc & ~entry_free;
+      // An entry stays free through its checks, so it leaves the pool only
+      // when it becomes free again
+      past_free <= entry_free;
+      pool_dec <= pool_dec & ~(entry_free & ~past_free);
+      pool_enc <= pool_enc & ~(entry_free & ~past_free);
       if (dec_disp_valid && dec_disp_ready && cfg_wq_pr_enable[dec_disp_wq])
         pool_dec[alloc_entry] <= 1'b1;
       if (enc_disp_valid && enc_disp_ready && cfg_wq_pr_enable[enc_disp_wq])

@@ -130,6 +130,7 @@ end
 
 // Results
 int checks = 0;
+int pr_refusals = 0;
 int errors = 0;
 int records_seen = 0;
 int tally_completed = 0;
@@ -506,6 +507,7 @@ function automatic int enc_check_code(logic [DESC_W-1:0] v, int pasid);
   int f = v[53:48];
   m[7:0] = OP_DECODE;
   m[31:0] = m[31:0] & ~SPEC_DEC_ONLY;
+  m[DESC_BLOCK_ON_FAULT] = 1'b0;
   m[60:56] = 5'd2;
   m[126:120] = 7'd32;
   for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, m[32*i+:32]);
@@ -522,6 +524,13 @@ task automatic expect_at_dispatch(int unsigned tag);
   int status;
   int code;
   logic [DESC_W-1:0] v = job_desc[tag];
+
+  // Check 14 comes last: block_on_fault on a work queue without pr_enable
+  // when the job is dispatched. The other checks see the descriptor without
+  // the bit, and a job that fails only check 14 leaves its context alone.
+  bit block = v[DESC_BLOCK_ON_FAULT];
+  bit pr_refused = block && !cfg_wq_pr_enable[job_wq[tag]];
+  v[DESC_BLOCK_ON_FAULT] = 1'b0;
   if (blk_valid && tb_abort_cmd && target_hit(
           job_handle[tag], job_wq[tag], blk_is_wq, blk_index
       )) begin
@@ -547,6 +556,10 @@ task automatic expect_at_dispatch(int unsigned tag);
     for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, v[32*i+:32]);
     model_code = lgz_model_validate_for(job_pasid[tag]) & 'hFF;
     expect_eq($sformatf("model check code of encode tag %0d", tag), code, model_code);
+    if (code == 0 && pr_refused) begin
+      code = 14;
+      pr_refusals++;
+    end
   end else code = -1;
   if (code >= 0) begin
     job_valid[tag]  = (code == 0);
@@ -558,6 +571,13 @@ task automatic expect_at_dispatch(int unsigned tag);
     return;
   end
   for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, v[32*i+:32]);
+  if (pr_refused && (lgz_model_validate_for(job_pasid[tag]) & 'hFF) == 0) begin
+    job_valid[tag] = 0;
+    job_expect[tag] = rec_base(tag, job_pasid[tag], job_wq[tag], ST_DESC_ERROR);
+    job_expect[tag][15:8] = FIELD_PR;
+    pr_refusals++;
+    return;
+  end
   status = lgz_model_run(job_pasid[tag], job_wq[tag]);
   if (status == ST_DESC_ERROR) begin
     job_valid[tag]  = 0;
@@ -1161,6 +1181,7 @@ typedef struct {
   int waited;
 } enc_job_t;
 enc_job_t enc_q[$];
+int enc_starts_seen = 0;
 int enc_cancels = 0;
 
 always @(posedge clk) begin
@@ -1173,6 +1194,7 @@ always @(posedge clk) begin
   end else begin
     if (enc_start_valid && enc_start_ready) begin
       automatic int unsigned tag = enc_start_desc[223:192];
+      enc_starts_seen++;
       automatic enc_job_t j;
       expect_true($sformatf("encoder start of unknown tag %0d", tag), job_desc.exists(tag));
       if (job_desc.exists(tag)) begin

@@ -1858,6 +1858,377 @@ task automatic test_rebind();
   expect_true("encode jobs of other flows passed the long job", records_crossed > 0);
 endtask
 
+// Validation code 14 and the pr field of FAULT records
+task automatic test_pr_validate();
+  int unsigned tag;
+  int unsigned first_tag;
+  desc_t d;
+  int bad;
+  cfg_wq_pr_enable <= 8'b1010_0101;
+  repeat (2) @(posedge clk);
+
+  $display("[%0d] pr_validate: block_on_fault on work queues with and without pr_enable", cycle);
+  for (int n = 0; n < 96; n++) begin
+    d = (n % 3 == 2) ? small_enc_desc() : small_desc();
+    d.block_on_fault = (n % 4 != 3);
+    d.tag = next_tag++;
+
+    // Fail an earlier check on some jobs, which then keeps its own code
+    bad = (n / 8) % 4;
+    if (bad == 1) d.e = 0;
+    else if (bad == 2) d.rsvd[32*$urandom_range(0, 7)+:32] = $urandom() | 32'h8000_0000;
+    else if (bad == 3 && d.opcode == OP_DECODE) d.f1 = d.k;
+    program_job(d.tag, 20);
+    send(d, 1 + n % ROWS_USED, n % 8, tag);
+  end
+  wait_quiet();
+  $display("[%0d] pr_validate: %0d jobs refused with code 14", cycle, pr_refusals);
+  expect_true("jobs refused with code 14", pr_refusals >= 9);
+
+  // A first CB refused by check 14 leaves its context closed, so the last CB
+  // after it fails check 12
+  $display("[%0d] pr_validate: a refused first CB opens no context", cycle);
+  make_cb(d, 7, 1, 0);
+  d.block_on_fault = 1;
+  send(d, 1, 1, first_tag);
+  make_cb(d, 7, 0, 1);
+  send(d, 1, 1, tag);
+  wait_quiet();
+  expect_record("refused first CB", first_tag, ST_DESC_ERROR, FIELD_PR);
+  expect_record("last CB after it", tag, ST_DESC_ERROR, FIELD_TB_CTX);
+
+  // A first CB allowed on a pr_enable work queue opens it as usual
+  make_cb(d, 7, 1, 0);
+  d.block_on_fault = 1;
+  send(d, 1, 2, first_tag);
+  make_cb(d, 7, 0, 1);
+  d.block_on_fault = 1;
+  send(d, 1, 2, tag);
+  wait_quiet();
+  expect_record("allowed first CB", first_tag, ST_OK);
+  expect_record("allowed last CB", tag, ST_OK);
+
+  // FAULT records carry the outcome of each stream's page request
+  $display("[%0d] pr_validate: pr field of FAULT records from every stream", cycle);
+  for (int n = 0; n < 48; n++) begin
+    d = (n % 3 == 2) ? small_enc_desc() : small_desc();
+    d.block_on_fault = 1;
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    prog_rdm_pr[d.tag] = n % 4;
+    prog_dec_pr[d.tag] = n % 4;
+    prog_enc_pr[d.tag] = n % 4;
+    case ((n / 4) % 4)
+      0: prog_rdm_status[d.tag] = DMA_FAULT;
+      1: prog_dec_status[d.tag] = DMA_FAULT;
+      2: prog_enc_status[d.tag] = DMA_FAULT;
+      default: begin
+        prog_rdm_status[d.tag] = DMA_BUS_ERROR;
+        prog_enc_status[d.tag] = DMA_BUS_ERROR;
+      end
+    endcase
+    send(d, 1 + n % ROWS_USED, 0, tag);
+  end
+  wait_quiet();
+  expect_true("FAULT records", tally_fault > 20);
+  cfg_wq_pr_enable <= '0;
+endtask
+
+// A last CB and a HARQ retransmission wait in the table behind a long
+// fill, and later jobs that depend on nothing pass them
+task automatic pass_case(bit harq);
+  int unsigned first_tag;
+  int unsigned wait_tag;
+  int unsigned tag;
+  int unsigned free_tags[$];
+  int records_before;
+  longint image = 64'h0005_0000;
+  desc_t d;
+  $display("[%0d] wait_pass: %s behind a fill of 1,500 cycles", cycle,
+           harq ? "a HARQ retransmission" : "a last CB");
+  if (harq) begin
+    d = small_desc();
+    d.harq_out = 1;
+    d.harq_addr = image;
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+  end else begin
+    make_cb(d, 11, 1, 0);
+  end
+  prog_rdm_delay[d.tag] = 1500;
+  send_on(d, 1, 2, 0, first_tag);
+  release_rdm();
+
+  // The job that must wait
+  if (harq) begin
+    d = small_desc();
+    d.harq_in  = 1;
+    d.harq_out = 1;
+    d.harq_addr = image + 64;
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+  end else begin
+    make_cb(d, 11, 0, 1, 2);
+  end
+  send(d, 1, 2, wait_tag);
+
+  // Jobs that depend on nothing: plain jobs, and with HARQ the same image
+  // under another PASID and a disjoint image of the same PASID
+  records_before = records_seen;
+  for (int n = 0; n < 6; n++) begin
+    d = small_desc();
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    if (harq && n < 2) begin
+      d.harq_in = 1;
+      d.harq_out = 1;
+      d.harq_addr = (n == 0) ? image : image + 64'h10_0000;
+    end
+    prog_dec_delay[d.tag] = 20;
+    send(d, (harq && n == 1) ? 1 : 2 + n % (ROWS_USED - 1), 3, tag);
+    free_tags.push_back(tag);
+  end
+  // With one pipeline the long fill holds the only rate dematcher, and the
+  // wait reference checks each later fill
+  if (DEC_NUM > 1) begin
+    while (!job_pipe.exists(free_tags[$]) && rdm_cur_tag[0] == first_tag) @(posedge clk);
+    repeat (20) @(posedge clk);
+    expect_true("the waiting job has not started its fill", !job_pipe.exists(wait_tag));
+    foreach (free_tags[n]) begin
+      expect_true($sformatf("independent tag %0d started its fill", free_tags[n]),
+                  job_pipe.exists(free_tags[n]));
+    end
+    while (records_seen - records_before < free_tags.size() && rdm_cur_tag[0] == first_tag)
+      @(posedge clk);
+    expect_true("the long fill still runs", rdm_cur_tag[0] == first_tag);
+    foreach (free_tags[n]) begin
+      expect_true($sformatf("independent tag %0d has its record while the long fill runs",
+                            free_tags[n]), job_retired[free_tags[n]]);
+    end
+  end
+  wait_quiet();
+  expect_true("the waiting job decoded", job_in_core.exists(wait_tag));
+  if (harq)
+    expect_true("the retransmission filled after the first job finished with the image",
+                first_offer_cycle[wait_tag] > image_done_cycle[first_tag]);
+  else
+    expect_true("the last CB filled after the first CB ended",
+                first_offer_cycle[wait_tag] > done_cycle[first_tag]);
+endtask
+
+task automatic test_wait_pass();
+  rdm_ready_pct = 100;
+  dec_ready_pct = 100;
+  pass_case(0);
+  pass_case(1);
+
+  // Random HARQ jobs of two PASIDs on four images, with faults and aborts of
+  // nothing, checked by the wait reference at every fill
+  $display("[%0d] wait_pass: 200 random jobs on shared images and contexts", cycle);
+  rdm_ready_pct = 60;
+  dec_ready_pct = 60;
+  for (int n = 0; n < 200; n++) begin
+    desc_t d;
+    int unsigned tag;
+    int kind = $urandom_range(0, 3);
+    if (kind == 0) begin
+      make_cb(d, n % 2, 1, 0);
+    end else if (kind == 1) begin
+      make_cb(d, n % 2, 0, 1, $urandom_range(0, 2));
+    end else begin
+      d = small_desc();
+      d.tag = next_tag++;
+      d.harq_in = $urandom_range(0, 1);
+      d.harq_out = $urandom_range(0, 1);
+      d.harq_addr = 64'h0007_0000 + 64'h2000 * $urandom_range(0, 3) + $urandom_range(0, 255);
+    end
+    program_job(d.tag, 5);
+    prog_rdm_delay[d.tag] = $urandom_range(0, 120);
+    prog_dec_delay[d.tag] = $urandom_range(0, 80);
+    send(d, 1 + $urandom_range(0, 1), $urandom_range(0, 7), tag);
+  end
+  wait_quiet();
+  $display("[%0d] wait_pass: %0d fills after a wait, %0d passes of a waiting job", cycle,
+           waits_seen, passes_seen);
+  expect_true("jobs waited", waits_seen > 20);
+  expect_true("jobs passed waiting ones", passes_seen > 20);
+endtask
+
+// No assignment to a pipeline that waits for a page, no encode start while
+// the encoder waits for one
+task automatic pr_wait_step(string what, int expected_pipe);
+  int unsigned tag;
+  desc_t d = small_desc();
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  send(d, 1, 0, tag);
+  if (expected_pipe < 0) begin
+    repeat (300) @(posedge clk);
+    expect_true($sformatf("%s: no fill", what), !job_pipe.exists(tag));
+    return;
+  end
+  wait_rdm_start(tag);
+  expect_eq($sformatf("%s: pipeline of tag %0d", what, tag), expected_pipe,
+            job_pipe.exists(tag) ? job_pipe[tag] : -1);
+endtask
+
+task automatic test_pr_wait();
+  int unsigned tag;
+  int enc_takes;
+  rdm_ready_pct = 100;
+  dec_ready_pct = 100;
+  $display("[%0d] pr_wait: pipelines that wait for a page", cycle);
+  pipe_rdm_pr_wait[0] = 1'b1;
+  if (DEC_NUM > 1) begin
+    pr_wait_step("rate dematcher 0 waits", 1);
+    pr_wait_step("rate dematcher 0 still waits", 1);
+    pipe_dec_pr_wait[1] = 1'b1;
+    pr_wait_step("rate dematcher 0 and core 1 wait", -1);
+    pipe_rdm_pr_wait[0] = 1'b0;
+    wait_rdm_start(next_tag - 1);
+    expect_eq("pipeline after rate dematcher 0 resumes", 0, job_pipe[next_tag-1]);
+    pipe_dec_pr_wait[0] = 1'b1;
+    pipe_dec_pr_wait[1] = 1'b0;
+    pr_wait_step("core 0 waits", 1);
+    pipe_dec_pr_wait[0] = 1'b0;
+  end else begin
+    pr_wait_step("rate dematcher waits", -1);
+    pipe_rdm_pr_wait[0] = 1'b0;
+    pipe_dec_pr_wait[0] = 1'b1;
+    repeat (300) @(posedge clk);
+    expect_true("core waits: no fill", !job_pipe.exists(next_tag - 1));
+    pipe_dec_pr_wait[0] = 1'b0;
+    wait_rdm_start(next_tag - 1);
+  end
+  wait_quiet();
+
+  $display("[%0d] pr_wait: the encoder waits for a page", cycle);
+  enc_pr_wait = 1'b1;
+  enc_takes = enc_starts_seen;
+  send_job(small_enc_desc(), 0);
+  repeat (300) @(posedge clk);
+  expect_eq("encode starts while the encoder waits", enc_takes, enc_starts_seen);
+  enc_pr_wait = 1'b0;
+  wait_quiet();
+  expect_eq("encode starts after the wait", enc_takes + 1, enc_starts_seen);
+
+  // Random waits on every pipeline and the encoder under traffic
+  $display("[%0d] pr_wait: random page waits under traffic", cycle);
+  fork
+    begin
+      mixed_traffic(150);
+      wait_quiet();
+    end
+    begin
+      repeat (5) @(posedge clk);
+      while (sub_q.size() > 0 || sub_enc_q.size() > 0 || disp_q.size() > 0 || disp_enc_q.size() > 0) begin
+        repeat ($urandom_range(5, 80)) @(posedge clk);
+        for (int p = 0; p < DEC_NUM; p++) begin
+          pipe_rdm_pr_wait[p] = ($urandom_range(0, 3) == 0);
+          pipe_dec_pr_wait[p] = ($urandom_range(0, 3) == 0);
+        end
+        enc_pr_wait = ($urandom_range(0, 3) == 0);
+      end
+      for (int p = 0; p < DEC_NUM; p++) begin
+        pipe_rdm_pr_wait[p] = 1'b0;
+        pipe_dec_pr_wait[p] = 1'b0;
+      end
+      enc_pr_wait = 1'b0;
+    end
+  join
+endtask
+
+// Page request pools: entries of pr_enable work queues per engine
+task automatic pool_fill(int jobs, int wq, bit enc);
+  int unsigned tag;
+  desc_t d;
+  for (int n = 0; n < jobs; n++) begin
+    d = enc ? small_enc_desc() : small_desc();
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    if (enc) begin
+      port_force = 1;
+      send(d, 1 + n % ROWS_USED, wq, tag);
+      port_force = -1;
+    end else begin
+      send(d, 1 + n % ROWS_USED, wq, tag);
+    end
+  end
+endtask
+
+function automatic int queued_on(int wq);
+  int count = 0;
+  foreach (sub_q[n]) count += (job_wq[sub_q[n]] == wq);
+  foreach (sub_enc_q[n]) count += (job_wq[sub_enc_q[n]] == wq);
+  return count;
+endfunction
+
+task automatic test_pr_pool();
+  rdm_ready_pct = 0;
+  dec_ready_pct = 0;
+  enc_ready_pct = 0;
+  cfg_wq_pr_enable <= 8'b0010_0110;
+  cfg_pr_pool_dec <= 3;
+  cfg_pr_pool_enc <= 2;
+  repeat (2) @(posedge clk);
+  pool_ref_max = '{0, 0};
+
+  $display("[%0d] pr_pool: engines stalled, pools of 3 and 2", cycle);
+  pool_fill(6, 1, 0);
+  pool_fill(6, 0, 0);
+  pool_fill(4, 2, 0);
+  pool_fill(4, 5, 1);
+  pool_fill(3, 4, 1);
+  repeat (600) @(posedge clk);
+  $display("[%0d] pr_pool: %0d and %0d pool entries, %0d and %0d jobs queued", cycle,
+           pool_ref[0], pool_ref[1], sub_q.size(), sub_enc_q.size());
+  expect_eq("decoder pool entries", 3, pool_ref[0]);
+  expect_eq("encoder pool entries", 2, pool_ref[1]);
+  expect_true("decoder pool full", dec_pr_full);
+  expect_true("encoder pool full", enc_pr_full);
+  expect_eq("jobs of other work queues dispatched", 0, queued_on(0) + queued_on(4));
+  expect_eq("decoder jobs of pr_enable work queues held back", 7, queued_on(1) + queued_on(2));
+
+  // Lower the pools below the counts: nothing more is taken and the counts
+  // only fall as the engines run
+  $display("[%0d] pr_pool: pools lowered to 1 with the engines running", cycle);
+  cfg_pr_pool_dec <= 1;
+  cfg_pr_pool_enc <= 1;
+  repeat (50) @(posedge clk);
+  expect_eq("decoder pool entries after lowering", 3, pool_ref[0]);
+  rdm_ready_pct = 100;
+  dec_ready_pct = 100;
+  enc_ready_pct = 100;
+  while (pool_ref[0] > 1 || pool_ref[1] > 1) @(posedge clk);
+  pool_ref_max = '{pool_ref[0], pool_ref[1]};
+  wait_quiet();
+  expect_true("decoder pool stayed at 1 once reached", pool_ref_max[0] <= 1);
+  expect_true("encoder pool stayed at 1 once reached", pool_ref_max[1] <= 1);
+
+  // Raise the pools: more jobs of pr_enable work queues are held at once
+  $display("[%0d] pr_pool: pools raised to 14 with the engines stalled", cycle);
+  rdm_ready_pct = 0;
+  dec_ready_pct = 0;
+  enc_ready_pct = 0;
+  cfg_pr_pool_dec <= 14;
+  cfg_pr_pool_enc <= 14;
+  pool_ref_max = '{0, 0};
+  pool_fill(8, 1, 0);
+  pool_fill(3, 5, 1);
+  repeat (600) @(posedge clk);
+  expect_eq("decoder pool entries after raising", 8, pool_ref[0]);
+  expect_eq("encoder pool entries after raising", 3, pool_ref[1]);
+  rdm_ready_pct = 100;
+  dec_ready_pct = 100;
+  enc_ready_pct = 100;
+  wait_quiet();
+  $display("[%0d] pr_pool: full %0d and %0d cycles", cycle, pool_full_cycles[0],
+           pool_full_cycles[1]);
+  cfg_wq_pr_enable <= '0;
+  cfg_pr_pool_dec <= PR_POOL_RESET;
+  cfg_pr_pool_enc <= PR_POOL_RESET;
+endtask
+
 // Pick the test
 initial begin
   if (!$value$plusargs("test=%s", test_name)) test_name = "order";
@@ -1897,6 +2268,10 @@ initial begin
     "ctx_abort": test_ctx_abort();
     "rebind": test_rebind();
     "ctx_queued": test_ctx_queued();
+    "pr_validate": test_pr_validate();
+    "wait_pass": test_wait_pass();
+    "pr_wait": test_pr_wait();
+    "pr_pool": test_pr_pool();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
