@@ -41,6 +41,26 @@ ports                  use in the job unit
 ``stat_dec_start``     pulse in the cycle after each decode start handshake
 ``stat_dec_busy``      high from the cycle after a decode start to the cycle of
                        that job's ``dec_done``, while the core holds any job
+``rdm_pr_wait``,       a stream of the pipeline waits for a page; the pipeline
+``dec_pr_wait``        is assigned no job while either is high
+``rdm_done_pr``,       the page request outcome of a FAULT, copied into the
+``dec_done_pr``        record's pr field
+=====================  ========================================================
+
+The page request ports of the encoder and the configuration are single:
+
+=====================  ========================================================
+ports                  use in the job unit
+=====================  ========================================================
+``enc_pr_wait``        no encode job is started while it is high
+``enc_done_pr``        the page request outcome of an encoder FAULT
+``cfg_wq_pr_enable``   ``WQ_CFG.pr_enable`` of each work queue, read in the
+                       cycle of the dispatch handshake for check 14 and for
+                       the pools
+``cfg_pr_pool_dec``,   the ``PR_POOL`` fields
+``cfg_pr_pool_enc``
+``dec_pr_full``,       high while the engine's pool count is at least its
+``enc_pr_full``        pool register (to the scheduler)
 =====================  ========================================================
 
 Job flow
@@ -63,20 +83,26 @@ A dispatched job passes through these steps.
    Every start, cancel and record choice is the oldest entry of a one-hot
    mask, found in one AND-OR level per entry and registered before use.
 3. **Assignment and fill.** The oldest valid decode job that waits for a
-   fill goes to the lowest pipeline whose rate dematcher is ready and whose
-   core has a free input buffer. Only one start is presented at a time, so
-   at most one start handshake happens per cycle and starts follow dispatch
-   order. Each start lends one of the pipeline's two input buffers, which
-   stays busy until the core pulses ``dec_buf_free`` for it, or until the
-   job ends without reaching the core.
+   fill and whose wait masks are clear (section Wait masks) goes to the
+   lowest pipeline whose rate dematcher is ready, whose core has a free
+   input buffer and which reports no page wait on ``rdm_pr_wait`` or
+   ``dec_pr_wait``. Later jobs that wait for nothing therefore pass a job
+   that waits. Only one start is presented at a time, so at most one start
+   handshake happens per cycle. Each start lends one of the pipeline's two
+   input buffers, which stays busy until the core pulses ``dec_buf_free``
+   for it, or until the job ends without reaching the core.
 4. **Core.** Each pipeline starts its decodes in the order of its fills:
    its oldest filled job is presented on its ``dec_start_*``, and a younger
-   one never passes it. A last CB of a transport block also waits for its
-   context (below), and its pipeline waits with it.
+   one never passes it. Because fills no longer follow dispatch order, each
+   entry records at its assignment the job that holds the pipeline's other
+   buffer while that job's fill or decode start is pending, and it is not
+   presented to the core before that job. An assigned job never waits for
+   another job, so a core never stands idle behind a job of its pipeline
+   that waits for a context.
 5. **Encoder.** Valid encode jobs are started on ``enc_start_*`` in
-   dispatch order, as soon as the encoder is ready. The encoder holds
-   several jobs in its stages and reports each one on ``enc_done_*`` in the
-   order it took them.
+   dispatch order, as soon as the encoder is ready and ``enc_pr_wait`` is
+   low. The encoder holds several jobs in its stages and reports each one on
+   ``enc_done_*`` in the order it took them.
 6. **Record.** An entry whose job has ended can retire once every older
    entry of its flow has retired and its context events are done. The
    record writer takes the oldest such entry and writes its 32-byte record
@@ -109,6 +135,13 @@ column, which are at most three because at most 94 positions of d0 are
 dummies or filler. K is checked by range and by the step of its range. No
 table and no divide is used.
 
+Check 14 fails a job whose ``block_on_fault`` bit is set while
+``cfg_wq_pr_enable`` of its work queue was low in the cycle of its dispatch
+handshake. It is the last check, so a job that fails an earlier check keeps
+that check's code, and like every failing CB it leaves its context as it
+was. The pools read the same value, so a job counts in its engine's pool
+exactly when it was allowed to ask for page requests.
+
 An encode job skips checks 8 and 9, fails check 3 also when crc_attach is
 set and F + 24 >= K, and fails check 10 also when any decode-only bit of
 word 0 is set, so an encode job never touches a transport-block context.
@@ -121,7 +154,10 @@ The record fields come from the validator (DESC_ERROR), from
 ``dec_done_*`` (OK, or FAULT or BUS_ERROR on the output stream) or from
 ``enc_done_*`` (OK with bytes and cycles, or FAULT or BUS_ERROR with the
 stream code that the encoder gives). Fields that do not apply to the status
-are 0. An OK encode record has flags and half_iters of 0.
+are 0. An OK encode record has flags and half_iters of 0. A FAULT record
+carries in pr the ``rdm_done_pr``, ``dec_done_pr`` or ``enc_done_pr`` that
+came with the reported stream's status, and every other record has pr 0,
+including an ABORTED job whose engine reported a FAULT after the abort.
 
 Retirement per flow
 -------------------
@@ -189,20 +225,69 @@ reduced with constant masks and written back, and the entry's bit clears
 in every other set. The job can retire only after its event.
 
 A last CB (tb and tb_last set, tb_first clear) reads the running CRC at its
-decode start, into ``dec_start_ctx``. It is presented to its core only
+decode start, into ``dec_start_ctx``. It is assigned to a pipeline only
 when its set is empty, so every earlier CB of its context has been folded
-or settled. Its fill goes ahead while it waits. A first CB of the next
-transport block joins with the last CB in its set, so it cannot fold before
-the last CB has ended, and the value the last CB reads never changes under
-it. The wait cannot deadlock, because every CB waited for is ahead of the
-waiting one on its own pipeline or runs on the other.
+or settled, and it waits in the table until then, without a buffer. A first
+CB of the next transport block joins with the last CB in its set, so it
+cannot fold before the last CB has ended, and the value the last CB reads
+never changes under it. The wait cannot deadlock, because a job waits only
+for earlier jobs and an assigned job waits for none.
 
 Any abort whose target holds a waiting last CB ends it at once with
-ABORTED, like every job that waits for an engine, and releases its input
-buffer. An earlier CB that is aborted or faults is settled, so a last CB
+ABORTED, like every job that waits for an engine. An earlier CB that is aborted or faults is settled, so a last CB
 that is not itself a target goes on to decode. This is the case of a work
 queue abort of the first CB while the last CB, on another work queue,
 waits on the other pipeline.
+
+Wait masks
+----------
+
+No decode job is assigned to a pipeline and then made to wait there for
+another job. Each entry keeps two masks of the earlier entries that it waits
+for, both complete in the cycle the job leaves the checks, and the job is
+startable while both are clear:
+
+* The context mask is the set of ``lgz_job_ctx`` above. Only a last CB
+  waits for it.
+* The HARQ mask holds, for a job with harq_in or harq_out, the earlier
+  decode entries of the same PASID with harq_in or harq_out whose image
+  (``harq_addr`` to ``harq_addr`` + 3K + 11) overlaps its own and that are
+  still waiting for a fill or filling. A bit clears when its entry leaves
+  those states, at its ``rdm_done`` (every HARQ write has its B response,
+  or the job ended early) or when an abort ends it before its fill. An entry
+  that leaves them never returns to them, and a freed entry leaves every
+  mask.
+
+``lgz_job_wait`` keeps the images and the HARQ masks. It takes the image
+of each dispatched job, adds 3K + 11 in the next cycle and compares the
+image with every entry's image in the cycle after, one comparator pair per
+entry. The checks take at least five cycles, so the compares are settled
+when the job joins. Each wait bit of a mask is ANDed with the current state
+of its entry, so a mask clears in the cycle its last predecessor finishes.
+
+The pick of the oldest startable job is one AND-OR level per entry over
+the age matrix, with the two mask-clear bits in its mask, and it is
+registered before use like every other pick.
+
+A start that is already presented stays presented. A pipeline whose
+``rdm_pr_wait`` or ``dec_pr_wait`` rises in the two cycles between the
+assignment and the presentation therefore still gets the job, and it waits
+there with the page. The same holds for an encode job and ``enc_pr_wait``.
+
+Page request pools
+------------------
+
+Each engine counts its entries whose work queue had ``pr_enable`` in the
+cycle of the dispatch handshake, from the next cycle until the entry frees.
+``dec_pr_full`` and ``enc_pr_full`` are high while the count is at least
+the engine's ``PR_POOL`` field. The scheduler keeps the engine's
+``pr_enable`` work queues out of its choice while the signal is high. The
+job unit also takes no descriptor of a ``pr_enable`` work queue while its
+engine's pool is full, so the count never rises past the pool even when
+software lowers ``PR_POOL`` or sets ``pr_enable`` while the scheduler holds
+such a descriptor. Such a descriptor then waits at the dispatch port until
+the count falls below the pool. After ``PR_POOL`` is lowered below the
+count, the count only falls.
 
 Commands
 --------
@@ -295,8 +380,19 @@ that no older job of the same row and work queue, on either engine, is still
 outstanding. It also checks, from the specification and not from the
 unit:
 
-* every rate dematcher start is one per cycle and later in dispatch order
-  than the one before;
+* every rate dematcher start is one per cycle, and at its start the job
+  waits for no earlier job by the rules of the interface specification
+  (every earlier CB of its context ended, for a last CB, and every earlier
+  job of its PASID on an overlapping image finished with the image, for a
+  HARQ job);
+* a start passes an earlier job that waits for a fill only while that job
+  waits for another one, or within six cycles of the end of its last wait,
+  counted from the first cycle the later start is presented; for a context
+  wait the end is the cycle in which the unit handles the event;
+* the pool signals equal a reference count of the live jobs of
+  ``pr_enable`` work queues per engine, kept from the dispatch handshakes,
+  the retirements and the interrupt handshakes, compared with
+  ``PR_POOL`` every cycle;
 * each pipeline's decode starts follow its fills, skipping only jobs whose
   fill failed or that an abort ended;
 * a last CB's ``dec_start_ctx`` equals a reference fold, in dispatch order,
@@ -375,10 +471,10 @@ job_ctx_pipes          a first CB decoding for 600 cycles on pipeline 0 while
                        CBs on three contexts with random delays, readiness
                        and faults
 job_dr12_wq            a first CB filling for 3,000 cycles on pipeline 0 and
-                       its last CB waiting on the other pipeline: an abort of
-                       their work queue ends both with ABORTED; then the same
-                       with the last CB on another work queue, which must
-                       decode; each followed by a new block on the context
+                       its last CB waiting in the table: an abort of their
+                       work queue ends both with ABORTED; then the same with
+                       the last CB on another work queue, which must decode;
+                       each followed by a new block on the context
 job_dr12_row           the same abort by row
 job_ctx_abort          eight rounds of blocks of 1 to 4 CBs on three contexts,
                        each followed by an abort of a work queue, with checks
@@ -410,9 +506,27 @@ job_assign             steered readiness: the lower pipeline when both can,
                        the other when pipeline 0 is not ready or its buffers
                        are full, no start while every buffer is full; then
                        200 jobs with random readiness
+job_pr_validate        check 14 on both ports with and without ``pr_enable``,
+                       behind earlier failing checks, a refused first CB that
+                       leaves its context closed, and the pr field of FAULT
+                       records from every stream with each outcome
+job_wait_pass          a last CB and a HARQ retransmission behind a fill of
+                       1,500 cycles: six later jobs that depend on nothing
+                       (another PASID on the same image, a disjoint image of
+                       the same PASID, plain jobs) fill, decode and get their
+                       records on the other pipeline first; then 200 random
+                       CBs and HARQ jobs of two PASIDs on four images
+job_pr_wait            no assignment to a pipeline whose rate dematcher or
+                       core waits for a page, and no encode start while the
+                       encoder waits, then 150 mixed jobs under random page
+                       waits
+job_pr_pool            stalled engines with pools of 3 and 2: the pools fill,
+                       other work queues still dispatch; pools lowered below
+                       the counts with the engines running, then raised
 job_dec1_*             order, ctx, abort_row, enc_mixed, reset, ctx_pipes,
-                       dr12_wq, full_table, regs, stats, ctx_abort and
-                       ctx_queued with one pipeline
+                       dr12_wq, full_table, regs, stats, ctx_abort,
+                       ctx_queued, wait_pass, pr_wait and pr_pool with one
+                       pipeline
 =====================  ========================================================
 
 Each of the eight tests added for two pipelines was run on a copy of the
@@ -441,8 +555,20 @@ check the following:
   address and PASID, and no record is written while an engine still holds
   its job.
 * At most one rate dematcher start is taken per cycle (a_rdm_one_start),
-  and each is later in dispatch order than the one before
-  (a_rdm_start_order).
+  and each assignment picks the oldest job that could start in the cycle
+  before (a_rdm_start_order).
+* No assigned decode job waits for another job: a last CB is filled only
+  with its context mask clear (a_rdm_start_ctx_clear), and a HARQ job only
+  when no earlier live job of its PASID on an overlapping image, found from
+  the checker's own copy of the descriptors, is still waiting for a fill or
+  filling (a_rdm_start_image_free).
+* The wait masks name only older entries that are still live
+  (a_harq_mask_older_live, a_ctx_mask_older_live).
+* No job is assigned to a pipeline that waits for a page, and no encode job
+  is started while the encoder waits for one.
+* Each engine's count of ``pr_enable`` entries stays within its pool, or
+  only falls after the pool was lowered (a_pool_dec_bound,
+  a_pool_enc_bound), and the full signals follow that count.
 * Each core starts the oldest job filled on its pipeline that has not
   ended (a_dec_fill_order), and a last CB only when it is the oldest
   pending event of its context (a_ctx_read_order). The context events of

@@ -542,6 +542,8 @@ module lgz_job_prop (
   logic [2:0] pool_enc_count;
   logic [2:0] past_pool_dec_count;
   logic [2:0] past_pool_enc_count;
+  logic [3:0] past_pool_dec;
+  logic [3:0] past_pool_enc;
 
   assign rdm_take = rdm_start_valid & rdm_start_ready;
   assign dec_take = dec_start_valid & dec_start_ready;
@@ -579,7 +581,11 @@ module lgz_job_prop (
       past_free <= '1;
       past_pool_dec_count <= '0;
       past_pool_enc_count <= '0;
+      past_pool_dec <= '0;
+      past_pool_enc <= '0;
     end else begin
+      past_pool_dec <= cfg_pr_pool_dec;
+      past_pool_enc <= cfg_pr_pool_enc;
       past_free <= u_job.entry_free;
       past_pool_dec_count <= pool_dec_count;
       past_pool_enc_count <= pool_enc_count;
@@ -746,9 +752,11 @@ module lgz_job_prop (
               !(|(u_job.u_start.rdm_pipe_sel & (rdm_pr_wait | dec_pr_wait))));
       a_no_encode_in_page_wait : assert (!(u_job.u_start.enc_issue && enc_pr_wait));
       a_pool_dec_bound :
-      assert ((pool_dec_count <= 3'(cfg_pr_pool_dec)) || (pool_dec_count <= past_pool_dec_count));
+      assert ((pool_dec_count <= past_pool_dec_count) ||
+              ({1'b0, past_pool_dec_count} < past_pool_dec));
       a_pool_enc_bound :
-      assert ((pool_enc_count <= 3'(cfg_pr_pool_enc)) || (pool_enc_count <= past_pool_enc_count));
+      assert ((pool_enc_count <= past_pool_enc_count) ||
+              ({1'b0, past_pool_enc_count} < past_pool_enc));
     end
   end
 

@@ -531,17 +531,20 @@ module lgz_job_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) enc_issue |-> !enc_pr_wait)
   else $error("encode job started while the encoder waits for a page");
 
-  // Each engine's page request entries stay within its pool. After the pool
-  // register is lowered below the count, the count only falls.
+  // Each engine's page request entries stay within its pool: the count
+  // rises only from below the pool register of the cycle of the take, so
+  // after the pool is lowered below the count, the count only falls
   a_pool_dec_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pool_dec_count <= cfg_pr_pool_dec || pool_dec_count <= $past(pool_dec_count))
+                   pool_dec_count <= $past(pool_dec_count) ||
+                   $past(pool_dec_count) < $past(cfg_pr_pool_dec))
   else $error("%0d decoder entries of page request work queues, pool %0d", pool_dec_count,
               cfg_pr_pool_dec);
 
   a_pool_enc_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pool_enc_count <= cfg_pr_pool_enc || pool_enc_count <= $past(pool_enc_count))
+                   pool_enc_count <= $past(pool_enc_count) ||
+                   $past(pool_enc_count) < $past(cfg_pr_pool_enc))
   else $error("%0d encoder entries of page request work queues, pool %0d", pool_enc_count,
               cfg_pr_pool_enc);
 

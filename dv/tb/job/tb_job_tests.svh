@@ -2051,7 +2051,9 @@ task automatic test_wait_pass();
   $display("[%0d] wait_pass: %0d fills after a wait, %0d passes of a waiting job", cycle,
            waits_seen, passes_seen);
   expect_true("jobs waited", waits_seen > 20);
-  expect_true("jobs passed waiting ones", passes_seen > 20);
+  // One pipeline passes a waiting job only while its single rate dematcher
+  // is free, so fewer passes are required there
+  expect_true("jobs passed waiting ones", passes_seen > ((DEC_NUM > 1) ? 20 : 3));
 endtask
 
 // No assignment to a pipeline that waits for a page, no encode start while
