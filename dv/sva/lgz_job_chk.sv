@@ -223,10 +223,10 @@ module lgz_job_chk #(
   // Decide the shadow checks before the edge, so that the assertions sample
   // them and not the shadow updated at the edge
   always_comb begin
+    automatic int unsigned version = shadow_version;
     harq_blockers = image_blockers(taken_rdm_job());
     pool_dec_count = $countones(pool_dec & ~(entry_free & ~past_free));
     pool_enc_count = $countones(pool_enc & ~(entry_free & ~past_free));
-    automatic int unsigned version = shadow_version;
     record_pos = record_position() + int'(version & 0);
     record_flow_ok = record_pos >= 0 && !older_of_flow(record_pos);
     record_fields_ok = record_pos >= 0 && command_addr == open_q[record_pos].addr &&

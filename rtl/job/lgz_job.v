@@ -484,10 +484,8 @@ module lgz_job (
   assign disp_open = live && check_ready && !check_valid;
   assign dec_want = dec_disp_valid && dec_room && !dec_pr_block;
   assign enc_want = enc_disp_valid && enc_room && !enc_pr_block;
-  assign dec_disp_ready = disp_open && dec_room && !dec_pr_block &&
-                          !(enc_want && disp_prefer_enc);
-  assign enc_disp_ready = disp_open && enc_room && !enc_pr_block &&
-                          !(dec_want && !disp_prefer_enc);
+  assign dec_disp_ready = disp_open && dec_room && !dec_pr_block && !(enc_want && disp_prefer_enc);
+  assign enc_disp_ready = disp_open && enc_room && !enc_pr_block && !(dec_want && !disp_prefer_enc);
   assign dec_disp_take = dec_disp_valid && dec_disp_ready;
   assign enc_disp_take = enc_disp_valid && enc_disp_ready;
   assign disp_take = dec_disp_take || enc_disp_take;

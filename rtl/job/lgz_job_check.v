@@ -232,8 +232,8 @@ module lgz_job_check (
   // Capture the job
   always @(posedge clk) begin
     if (in_valid && in_ready) begin
-      words  <= in_words;
-      pasid  <= in_pasid;
+      words <= in_words;
+      pasid <= in_pasid;
       handle <= in_handle;
       encode <= in_encode;
       pr_enable <= in_pr_enable;

@@ -1194,8 +1194,8 @@ always @(posedge clk) begin
   end else begin
     if (enc_start_valid && enc_start_ready) begin
       automatic int unsigned tag = enc_start_desc[223:192];
-      enc_starts_seen++;
       automatic enc_job_t j;
+      enc_starts_seen++;
       expect_true($sformatf("encoder start of unknown tag %0d", tag), job_desc.exists(tag));
       if (job_desc.exists(tag)) begin
         expect_eq($sformatf("enc_start_desc of tag %0d", tag), job_desc[tag] != enc_start_desc, 0);

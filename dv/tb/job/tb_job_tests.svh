@@ -26,11 +26,11 @@ task automatic test_regs();
   reg_t regs[$];
   logic [31:0] data;
   logic [11:0] unmapped[] = '{
-      12'h034,
+      12'h03C,
       12'h0FC,
       12'h180,
       12'h1FC,
-      12'h224,
+      12'h22C,
       12'h2FC,
       12'h310,
       12'h400,
@@ -39,7 +39,7 @@ task automatic test_regs();
 
   // List every register
   regs.push_back('{REG_ID, ID_VALUE, 0, 1});
-  regs.push_back('{REG_CAPS, 32'h0001_0008 | (DEC_NUM << 8), 0, 1});
+  regs.push_back('{REG_CAPS, 32'h0001_0008 | (DEC_NUM << 8) | ((4 * DEC_NUM + 2) << 20), 0, 1});
   regs.push_back('{REG_STATUS, 32'h0, 0, 1});
   regs.push_back('{SPEC_VERSION_OFFSET, SPEC_VERSION, 0, 1});
   regs.push_back('{REG_CMD_STATUS, 32'h0, 0, 1});
@@ -50,7 +50,7 @@ task automatic test_regs();
   regs.push_back('{REG_PTAB_CTRL, 32'h0, 32'h00FF_FF03, 0});
   regs.push_back('{REG_PTAB_QUOTA, 32'h0, 32'h0000_03FF, 0});
   for (int q = 0; q < WQ_NUM; q++) begin
-    regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_CFG, 32'h0, 32'h0000_FF03, 0});
+    regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_CFG, 32'h0, 32'h0000_FF07, 0});
     regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_LIMIT, 32'h0, 32'h0000_03FF, 0});
     regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_QUANTUM, 32'h0, 32'h00FF_FFFF, 0});
     regs.push_back('{REG_WQ_BASE + 16 * q + REG_WQ_DEPTH, 32'h0, 0, 1});
@@ -62,7 +62,9 @@ task automatic test_regs();
   // Check reset values
   $display("[%0d] regs: reset values of %0d registers", cycle, regs.size());
   foreach (regs[i]) apb_expect(regs[i].addr, regs[i].reset);
-  for (int a = REG_STAT_ACCEPTED; a <= REG_STAT_HALF_ITERS; a += 4) apb_expect(a[11:0], 0);
+  for (int a = REG_STAT_ACCEPTED; a <= REG_STAT_PR_FAILED; a += 4) apb_expect(a[11:0], 0);
+  apb_expect(REG_PR_ALLOC, PR_ALLOC_RESET);
+  apb_expect(REG_PR_POOL, (PR_POOL_RESET << 8) | PR_POOL_RESET);
   for (int p = 0; p < 2; p++) begin
     logic [11:0] jobs_addr = REG_STAT_DEC_JOBS + p * REG_STAT_DEC_STRIDE;
     logic [11:0] busy_addr = REG_STAT_DEC_BUSY + p * REG_STAT_DEC_STRIDE;
@@ -125,6 +127,26 @@ task automatic test_regs();
     apb_read(unmapped[i], data, 1);
     apb_write(unmapped[i], 32'h1, 4'hF, 1);
   end
+
+  // Page request allocation and pools: a field of 0 or above its limit is
+  // refused, and bits outside the fields are ignored
+  $display("[%0d] regs: PR_ALLOC and PR_POOL limits", cycle);
+  apb_write(REG_PR_ALLOC, 4 * DEC_NUM + 2);
+  apb_expect(REG_PR_ALLOC, 4 * DEC_NUM + 2);
+  apb_write(REG_PR_ALLOC, 0, 4'hF, 1);
+  apb_write(REG_PR_ALLOC, 4 * DEC_NUM + 3, 4'hF, 1);
+  apb_expect(REG_PR_ALLOC, 4 * DEC_NUM + 2);
+  apb_write(REG_PR_ALLOC, 32'hFFFF_FFF2);
+  apb_expect(REG_PR_ALLOC, 2);
+  apb_write(REG_PR_POOL, 32'h0000_0E01);
+  apb_expect(REG_PR_POOL, 32'h0000_0E01);
+  apb_write(REG_PR_POOL, 32'h0000_0F01, 4'hF, 1);
+  apb_write(REG_PR_POOL, 32'h0000_010F, 4'hF, 1);
+  apb_write(REG_PR_POOL, 32'h0000_0100, 4'hF, 1);
+  apb_write(REG_PR_POOL, 32'h0000_0001, 4'hF, 1);
+  apb_expect(REG_PR_POOL, 32'h0000_0E01);
+  apb_write(REG_PR_POOL, 32'hFFFF_F3F5);
+  apb_expect(REG_PR_POOL, 32'h0000_0305);
 
   // Refuse partial strobes
   apb_write(REG_SALT_PERIOD, 32'h0000_1111);
