@@ -410,7 +410,9 @@ unit:
 test                   content
 =====================  ========================================================
 job_regs               reset value and access type of every register (``CAPS``
-                       with the pipeline count of the build), PSLVERR cases,
+                       with the pipeline count and page request capacity of
+                       the build), the limits of ``PR_ALLOC`` and ``PR_POOL``,
+                       PSLVERR cases,
                        partial strobes, configuration outputs, table row
                        write, refusal and read, a command with operation 0,
                        the statistics of a pipeline the build lacks unmapped

@@ -2038,11 +2038,55 @@ task automatic pass_case(bit harq);
                 first_offer_cycle[wait_tag] > done_cycle[first_tag]);
 endtask
 
+// A job that passes a waiting one and fills first on a pipeline decodes
+// first there, also when the waiting job then fills the other buffer
+task automatic fill_order_case();
+  int unsigned first_tag;
+  int unsigned wait_tag;
+  int unsigned pass_tag;
+  desc_t d;
+  $display("[%0d] wait_pass: fill order on pipeline 0 after a pass", cycle);
+  pipe_dec_hold[0] = 1;
+  d = small_desc();
+  d.harq_out = 1;
+  d.harq_addr = 64'h0009_0000;
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  prog_rdm_delay[d.tag] = 300;
+  send_on(d, 1, 2, 1, first_tag);
+  hold_rdm_except(0);
+  d = small_desc();
+  d.harq_in = 1;
+  d.harq_out = 1;
+  d.harq_addr = 64'h0009_0000;
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  send(d, 1, 2, wait_tag);
+  d = small_desc();
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  send(d, 2, 3, pass_tag);
+  wait_rdm_start(pass_tag);
+  wait_rdm_start(wait_tag, 2000);
+  repeat (20) @(posedge clk);
+  expect_eq("pipeline of the passing job", 0, job_pipe.exists(pass_tag) ? job_pipe[pass_tag] : -1);
+  expect_eq("pipeline of the waiting job", 0, job_pipe.exists(wait_tag) ? job_pipe[wait_tag] : -1);
+  expect_true("the passing job filled first",
+              first_offer_cycle[pass_tag] < first_offer_cycle[wait_tag]);
+  pipe_dec_hold[0] = 0;
+  while (!job_in_core.exists(pass_tag) && !job_in_core.exists(wait_tag)) @(posedge clk);
+  expect_true("the passing job decodes first on pipeline 0",
+              job_in_core.exists(pass_tag) && !job_in_core.exists(wait_tag));
+  release_rdm();
+  wait_quiet();
+endtask
+
 task automatic test_wait_pass();
   rdm_ready_pct = 100;
   dec_ready_pct = 100;
   pass_case(0);
   pass_case(1);
+  if (DEC_NUM > 1) fill_order_case();
 
   // Random HARQ jobs of two PASIDs on four images, with faults and aborts of
   // nothing, checked by the wait reference at every fill
