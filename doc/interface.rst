@@ -401,8 +401,8 @@ code    field              fails when
 12      tb_ctx             TB context rules (below)
 13      f1, f2             f1 >= K or f2 >= K
 14      block_on_fault     block_on_fault is set and ``WQ_CFG.pr_enable`` of
-                           the job's work queue is 0 when the job is
-                           validated
+                           the job's work queue is 0 in the cycle the job
+                           is dispatched
 ======  =================  ==================================================
 
 The QPP property of f1 and f2 is not checked. With coefficients that map
@@ -767,7 +767,9 @@ behind it in that stage waits with it:
   cannot start, so no new job is assigned to it. The jobs that it already
   holds wait with it: at most one job whose input is dematched and, behind
   a waiting output write, the job that the core decodes. Decode jobs that
-  do not depend on the waiting job run on the other pipeline.
+  do not depend on the waiting job run on the other pipeline. A job
+  assigned to a pipeline, or started on the encoder, in the two cycles
+  before it reports a page wait still goes to it and waits with it.
 * The encoder is one engine for every encoder work queue, so an encode job
   that waits for a page holds the encoding of every PASID until it
   resumes or ends.

@@ -443,13 +443,13 @@ shared units are vectors named as below, and the wires that stay inside a
 pipeline (rate dematcher to input buffers) are declared in the generate
 block. The job index is 4 bits (16 entries).
 
-The job unit assigns each valid decode job, in dispatch order, to a
-pipeline whose rate dematcher is ready and whose core has a free input
-buffer, the lower index when both are. It takes at most one rate
-dematcher start per cycle, and never takes a job's start before the start
-of an earlier decode job. Each pipeline starts its decodes in the order of
-its fills. Cancels name the job index, and each pipeline acts only on a
-job that it holds.
+The job unit assigns the oldest valid decode job whose context and HARQ
+waits are clear to the lowest pipeline whose rate dematcher is ready, whose
+core has a free input buffer and which reports no page wait. A later job
+can be assigned before an earlier one that waits. It takes at most one rate
+dematcher start per cycle. Each pipeline starts its decodes in the order of
+its fills. Cancels name the job index, and each pipeline acts only on a job
+that it holds.
 
 The job unit gives the register unit two signals per pipeline:
 ``stat_dec_start``, a pulse for each decode start taken, and
@@ -668,7 +668,7 @@ The job unit counts, per engine, the live entries whose work queue had
 reached the engine's pool. The scheduler keeps such an engine's
 ``pr_enable`` work queues out of its choice while the signal is high and
 while it holds a ``pr_enable`` descriptor of that engine that the job unit
-has not yet taken, and in the cycle after the job unit takes one, so the count never passes the pool. The count includes
+has not yet taken, and in the cycle after the job unit takes one, so the count never passes the pool. The job unit also takes no descriptor of a ``pr_enable`` work queue while that engine's pool is full. The count includes
 an entry from the cycle after its dispatch handshake.
 
 ==================  =====  ==================================================
