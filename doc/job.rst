@@ -265,6 +265,10 @@ entry. The checks take at least five cycles, so the compares are settled
 when the job joins. Each wait bit of a mask is ANDed with the current state
 of its entry, so a mask clears in the cycle its last predecessor finishes.
 
+The parameter ``IMAGE_W`` sets how many address bits the images keep, all
+64 in every build. The formal harness keeps its HARQ addresses below 256
+and sets it to 16, so that the proof does not carry 64-bit compares.
+
 The pick of the oldest startable job is one AND-OR level per entry over
 the age matrix, with the two mask-clear bits in its mask, and it is
 registered before use like every other pick.

@@ -133,9 +133,12 @@ module lgz_job_prop (
   logic dec_pr_full;
   logic enc_pr_full;
 
+  // The harness holds HARQ addresses below 256, so 16 image bits cover
+  // every image
   lgz_job #(
       .DEC_NUM  (DEC_NUM),
-      .ENTRY_NUM(ENTRY_NUM)
+      .ENTRY_NUM(ENTRY_NUM),
+      .IMAGE_W  (16)
   ) u_job (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -380,6 +383,7 @@ module lgz_job_prop (
     dec_desc[HARQ_LSB+8+:56] = 56'd0;
     dec_desc[TAG_LSB+:11] = {accepted, 2'b00, dec_flow, flow_accepted[dec_flow]};
     enc_desc = enc_disp_desc;
+    enc_desc[HARQ_LSB+8+:56] = 56'd0;
     enc_desc[TAG_LSB+:11] = {accepted, 2'b01, enc_flow, flow_accepted[enc_flow]};
   end
 

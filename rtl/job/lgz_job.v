@@ -131,6 +131,8 @@ module lgz_job (
   parameter DEC_NUM = 2;
   // Table size; builds use JOB_NUM, the formal harness a smaller table
   parameter ENTRY_NUM = JOB_NUM;
+  // HARQ image address bits compared; builds compare all of them
+  parameter IMAGE_W = ADDR_W;
 
   localparam CRC_W = 24;
   localparam CTX_W = DESC_TB_CTX_W;
@@ -615,7 +617,8 @@ module lgz_job (
 
   // Keep the earlier jobs whose HARQ image each decode job waits for
   lgz_job_wait #(
-      .ENTRY_NUM(ENTRY_NUM)
+      .ENTRY_NUM(ENTRY_NUM),
+      .IMAGE_W  (IMAGE_W)
   ) u_wait (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -16,9 +16,12 @@ module lgz_job_wait (
   `include "lgz_params.vh"
 
   parameter ENTRY_NUM = JOB_NUM;
+  // Image address bits compared; builds compare all, the formal harness
+  // fewer, with the upper address bits held at 0
+  parameter IMAGE_W = ADDR_W;
 
   localparam [ENTRY_NUM-1:0] ONE_HOT = 1;
-  localparam LAST_W = ADDR_W + 1;
+  localparam LAST_W = IMAGE_W + 1;
   localparam [LAST_W-1:0] IMAGE_TAIL = 11;
 
   input wire clk;
@@ -34,13 +37,13 @@ module lgz_job_wait (
   output wire [ENTRY_NUM-1:0] harq_clear;
 
   // Image of the job in the checks
-  reg [ADDR_W-1:0] check_first;
+  reg [IMAGE_W-1:0] check_first;
   reg [K_W-1:0] check_k;
   reg [LAST_W-1:0] check_last;
 
   // Image of each entry, and the earlier entries whose image it waits for
   reg [ENTRY_NUM-1:0] entry_harq;
-  reg [ADDR_W-1:0] entry_first[0:ENTRY_NUM-1];
+  reg [IMAGE_W-1:0] entry_first[0:ENTRY_NUM-1];
   reg [LAST_W-1:0] entry_last[0:ENTRY_NUM-1];
   reg [ENTRY_NUM-1:0] harq_mask[0:ENTRY_NUM-1];
 
@@ -56,7 +59,7 @@ module lgz_job_wait (
   // at least five cycles, so the compares below settle before the job joins.
   always @(posedge clk) begin
     if (range_valid) begin
-      check_first <= range_first;
+      check_first <= range_first[IMAGE_W-1:0];
       check_k <= range_k;
     end
     check_last <= {1'b0, check_first} + image_span;
