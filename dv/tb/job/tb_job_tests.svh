@@ -63,8 +63,8 @@ task automatic test_regs();
   $display("[%0d] regs: reset values of %0d registers", cycle, regs.size());
   foreach (regs[i]) apb_expect(regs[i].addr, regs[i].reset);
   for (int a = REG_STAT_ACCEPTED; a <= REG_STAT_PR_FAILED; a += 4) apb_expect(a[11:0], 0);
-  apb_expect(REG_PR_ALLOC, PR_ALLOC_RESET);
-  apb_expect(REG_PR_POOL, (PR_POOL_RESET << 8) | PR_POOL_RESET);
+  apb_expect(REG_PR_ALLOC, 32'h1);
+  apb_expect(REG_PR_POOL, 32'h0000_0707);
   for (int p = 0; p < 2; p++) begin
     logic [11:0] jobs_addr = REG_STAT_DEC_JOBS + p * REG_STAT_DEC_STRIDE;
     logic [11:0] busy_addr = REG_STAT_DEC_BUSY + p * REG_STAT_DEC_STRIDE;
@@ -95,9 +95,39 @@ task automatic test_regs();
     apb_expect(regs[i].addr, 32'hA5A5_5A5A & regs[i].rw_mask);
   end
 
+  // Keep the page request limits within their ranges and ignore unnamed bits
+  $display("[%0d] regs: page request limits", cycle);
+  for (int v = 0; v < 16; v++) begin
+    bit alloc_bad = (v == 0) || (v > 4 * DEC_NUM + 2);
+    logic [31:0] previous;
+    apb_read(REG_PR_ALLOC, previous);
+    apb_write(REG_PR_ALLOC, 32'hFFFF_FFF0 | v, 4'hF, alloc_bad);
+    apb_expect(REG_PR_ALLOC, alloc_bad ? previous : v);
+    if (!alloc_bad) expect_eq("cfg_pr_alloc", v, u_csr.cfg_pr_alloc);
+  end
+  for (int v = 0; v < 16; v++) begin
+    int dec_field = v;
+    int enc_field = 15 - v;
+    bit pool_bad = (dec_field == 0) || (dec_field > 14) || (enc_field == 0) || (enc_field > 14);
+    logic [31:0] previous;
+    apb_read(REG_PR_POOL, previous);
+    apb_write(REG_PR_POOL, 32'hFFFF_F0F0 | (enc_field << 8) | dec_field, 4'hF, pool_bad);
+    apb_expect(REG_PR_POOL, pool_bad ? previous : ((enc_field << 8) | dec_field));
+    if (!pool_bad) begin
+      expect_eq("cfg_pr_pool_dec", dec_field, u_csr.cfg_pr_pool_dec);
+      expect_eq("cfg_pr_pool_enc", enc_field, u_csr.cfg_pr_pool_enc);
+    end
+  end
+  apb_write(REG_PR_POOL, 32'h0000_0E01);
+  apb_write(REG_PR_POOL, 32'h0000_0F01, 4'hF, 1);
+  apb_write(REG_PR_POOL, 32'h0000_0E00, 4'hF, 1);
+  apb_write(REG_PR_ALLOC, 32'h0000_0003, 4'h7, 1);
+  apb_expect(REG_PR_POOL, 32'h0000_0E01);
+
   // Check the configuration outputs
   for (int q = 0; q < WQ_NUM; q++) begin
-    apb_write(REG_WQ_BASE + 16 * q + REG_WQ_CFG, 32'h0000_0001 | ((q & 1) << 1) | (q << 8));
+    apb_write(REG_WQ_BASE + 16 * q + REG_WQ_CFG,
+              32'h0000_0001 | ((q & 1) << 1) | (((q >> 1) & 1) << 2) | (q << 8));
     apb_write(REG_WQ_BASE + 16 * q + REG_WQ_LIMIT, 100 + q);
     apb_write(REG_WQ_BASE + 16 * q + REG_WQ_QUANTUM, 32'h12_3400 + q);
   end
@@ -107,6 +137,7 @@ task automatic test_regs();
   for (int q = 0; q < WQ_NUM; q++) begin
     expect_eq($sformatf("cfg_wq_enable[%0d]", q), 1, cfg_wq_enable[q]);
     expect_eq($sformatf("cfg_wq_engine[%0d]", q), q & 1, cfg_wq_engine[q]);
+    expect_eq($sformatf("cfg_wq_pr_enable[%0d]", q), (q >> 1) & 1, u_csr.cfg_wq_pr_enable[q]);
     expect_eq($sformatf("cfg_wq_weight[%0d]", q), q, cfg_wq_weight[q*8+:8]);
     expect_eq($sformatf("cfg_wq_limit[%0d]", q), 100 + q, cfg_wq_limit[q*10+:10]);
     expect_eq($sformatf("cfg_wq_quantum[%0d]", q), 32'h12_3400 + q, cfg_wq_quantum[q*24+:24]);
