@@ -415,7 +415,9 @@ test                   content
 =====================  ========================================================
 job_regs               reset value and access type of every register (``CAPS``
                        with the pipeline count and page request capacity of
-                       the build), the limits of ``PR_ALLOC`` and ``PR_POOL``,
+                       the build), every value of ``PR_ALLOC`` and
+                       ``PR_POOL`` with the page request configuration
+                       outputs,
                        PSLVERR cases,
                        partial strobes, configuration outputs, table row
                        write, refusal and read, a command with operation 0,

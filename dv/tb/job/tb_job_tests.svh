@@ -159,26 +159,6 @@ task automatic test_regs();
     apb_write(unmapped[i], 32'h1, 4'hF, 1);
   end
 
-  // Page request allocation and pools: a field of 0 or above its limit is
-  // refused, and bits outside the fields are ignored
-  $display("[%0d] regs: PR_ALLOC and PR_POOL limits", cycle);
-  apb_write(REG_PR_ALLOC, 4 * DEC_NUM + 2);
-  apb_expect(REG_PR_ALLOC, 4 * DEC_NUM + 2);
-  apb_write(REG_PR_ALLOC, 0, 4'hF, 1);
-  apb_write(REG_PR_ALLOC, 4 * DEC_NUM + 3, 4'hF, 1);
-  apb_expect(REG_PR_ALLOC, 4 * DEC_NUM + 2);
-  apb_write(REG_PR_ALLOC, 32'hFFFF_FFF2);
-  apb_expect(REG_PR_ALLOC, 2);
-  apb_write(REG_PR_POOL, 32'h0000_0E01);
-  apb_expect(REG_PR_POOL, 32'h0000_0E01);
-  apb_write(REG_PR_POOL, 32'h0000_0F01, 4'hF, 1);
-  apb_write(REG_PR_POOL, 32'h0000_010F, 4'hF, 1);
-  apb_write(REG_PR_POOL, 32'h0000_0100, 4'hF, 1);
-  apb_write(REG_PR_POOL, 32'h0000_0001, 4'hF, 1);
-  apb_expect(REG_PR_POOL, 32'h0000_0E01);
-  apb_write(REG_PR_POOL, 32'hFFFF_F3F5);
-  apb_expect(REG_PR_POOL, 32'h0000_0305);
-
   // Refuse partial strobes
   apb_write(REG_SALT_PERIOD, 32'h0000_1111);
   for (int strb = 0; strb < 15; strb++) apb_write(REG_SALT_PERIOD, 32'h0000_2222, strb[3:0], 1);
