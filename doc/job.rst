@@ -551,6 +551,12 @@ for a CB that a row abort hit, with a_ctx_row_abort_opens_none among its
 errors, and both failed on a copy that counts a row abort only from the
 cycle after its command.
 
+job_wait_pass passed on a copy of the RTL without the fill-order mask of
+the core starts. The mask matters only when two fills of one pipeline end in
+consecutive cycles while its start port is busy, and the stand-in rate
+dematcher holds one job at a time, so no test reaches that case, and the
+proof of the job table does not reach it within its depth either.
+
 Bound assertions (``dv/sva/lgz_job_chk.sv`` and ``dv/sva/lgz_csr_chk.sv``)
 check the following:
 
