@@ -747,7 +747,7 @@ What the host must do
 ~~~~~~~~~~~~~~~~~~~~~
 
 The host must answer every page request with exactly one response with the
-request's tag. It may invalidate pages, including the requested one, and
+request's tag, at least one cycle after the request's handshake. It may invalidate pages, including the requested one, and
 wait for the invalidation completion before it answers, as an operating
 system does for a copy-on-write fault. It must answer SUCCESS only after the
 page is present with the access, and must then answer the translation
