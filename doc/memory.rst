@@ -173,6 +173,49 @@ A stale completion is never installed, and its bursts ask again, so they
 translate the page anew. The stale bit is read when the slot is installed,
 not when its completion arrives.
 
+An invalidation matches every valid entry of its range, visible or not,
+because an entry also becomes invisible when a newer translation of its page
+is installed over it, and a burst may still count on it.
+
+Page requests
+-------------
+
+A stream of a ``block_on_fault`` job that meets a fault stops at the faulting
+burst and sends a page request from ``lgz_dma``. The cache takes part in two
+ways: a forced lookup, which ``lk_force`` marks beside ``lk_valid``, and the
+install over an existing entry.
+
+A stream sends a forced lookup for its faulting burst when it resumes after
+SUCCESS, and only for that burst. The forced lookup never counts a hit and
+never merges into an outstanding slot. In stage 2 it takes a free slot, or
+answers RETRY when none is free, and the stream then asks again with a
+forced lookup. When it takes a slot it marks every other outstanding slot of
+the PASID whose 2 MB region holds the page stale, in the same way as an
+invalidation, because their answers may predate the host's change. Later
+lookups of the page merge into the forced slot as into any other. After the
+WAIT answer the stream's lookups of the burst are ordinary ones.
+
+A forced slot that is marked stale, by an invalidation or by a later forced
+lookup of the page, is not freed. When its stale completion arrives, or when
+it is parked and would be dropped, the slot sends its translation request
+again with the same tag and its stale bit clear, and its bursts keep
+waiting. A resumed burst therefore only ever sees an answer that was given
+after its page response. An invalidation does not wait for the request that
+is sent again.
+
+Every install hides each other visible entry of the same PASID and privilege
+whose span overlaps the new entry's span, and the victim is never hidden. A
+hidden entry is freed once its count drains, like an invalidated entry, so
+one page never has two visible entries. A lookup in stage 1 that matched a
+hidden entry is not counted in stage 2, by the same check again that covers
+an invalidation.
+
+A stopped stream must hold no count, so that an invalidation that the host
+sends before its answer can complete (DR-16). The DMA unit meets this
+without a port of its own: a stream has at most one burst in translation,
+it looks a burst up only after the previous one is issued, and a FAULT
+answer takes no count.
+
 Rules found by the models
 -------------------------
 
@@ -199,7 +242,30 @@ installed, and its stale bit is read at install.    mem_cx_requalify
 A lookup that would merge into a slot freed in the  mem_cx_merge
 same cycle asks again, because that slot's wake-up
 has already gone out.
+A stopped stream holds no count of a burst that was  PR-1
+looked up and not issued (DR-16).
+A forced lookup takes a slot of its own and never    PR-2
+merges into an earlier request (DR-17).
+A forced lookup marks the earlier requests of its    PR-3
+page stale (DR-17).
+A stale forced request is sent again and keeps its   PR-4, atc_forced_stale
+waiters.
+An install hides the other visible entries of its    PR-5, atc_install_over
+page.
+An invalidation matches invisible entries that are   PR-6, atc_inval_hidden
+still counted.
 ==================================================  ==========================
+
+The cases named PR-n are described in ``dv/tests/cases/murphi_cases.rst``
+for the top-level tests. The ``atc_`` tests are those of the cache's unit
+testbench.
+
+The models also bound the DMA unit. A burst that holds a count and cannot
+issue because an earlier burst of its stream still waits for its
+translation keeps an entry from being a victim. The number of such bursts
+over all streams must stay below the 64 entries, or every entry can be held
+while the earlier bursts wait for a victim. The DMA unit has none, because
+it looks bursts up in order, one at a time per stream.
 
 Decisions
 ---------
@@ -216,6 +282,11 @@ These points are not fixed by the specification and were decided here:
 * BUS_ERROR and CANCELLED report 0 bytes and address 0.
 * Invalidation completions follow request order because requests run one at a
   time.
+* A stale forced request is sent again rather than waking its bursts, which
+  the message model showed necessary when two streams fault on one page.
+* An install hides the older entries of its page at the install and not at
+  the forced lookup, so other streams keep hitting the old entry until the
+  new answer is in.
 
 Verification
 ------------

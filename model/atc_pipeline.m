@@ -13,6 +13,8 @@ const
   VICTIM_NEEDS_IDLE: true;
   NO_INSTALL_IN_APPLY: true;
   WAKE_COVERS_L2: true;
+  INSTALL_OVER_HIDES_OLD: true;
+  INVAL_MATCHES_INVISIBLE: true;
 
 type
   page_t: 0..PAGES-1;
@@ -46,6 +48,7 @@ type
     state: slot_state_t;
     page: page_t;
     stale: boolean;
+    forced: boolean;
     tr: trans_t;
   end;
 
@@ -53,6 +56,7 @@ type
   chunk_rec: record
     state: chunk_state_t;
     page: page_t;
+    forced: boolean;
     slot: slot_t;
     entry: entry_t;
     tr: trans_t;
@@ -158,14 +162,24 @@ begin
 end;
 
 -- One clock cycle. The parameters are the environment's choices for the
--- cycle: a chunk that asks for a page, a translation completion, a new
--- invalidation, an issue to the bus and a bus response.
-ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
+-- cycle: a chunk that asks for a page (forced or not), a translation
+-- completion, a new invalidation, an issue to the bus and a bus response.
+-- Choices that would
+-- repeat another instance are left out, and a forced lookup is made only
+-- for page 0 while it has a visible entry, which is the case that matters
+-- here and needs no second page.
+ruleset ask: chunk_sel_t; ask_page: page_t; ask_forced: boolean; cpl: slot_sel_t;
         inv: inv_sel_t; grant: boolean; issue: chunk_sel_t; resp: chunk_sel_t do
   rule "cycle"
-    (ask = CHUNKS | chunk[ask].state = C_IDLE | chunk[ask].state = C_ASK)
+    (ask = CHUNKS -> (ask_page = 0 & !ask_forced))
+    & (ask != CHUNKS -> (chunk[ask].state = C_IDLE
+                         | (chunk[ask].state = C_ASK & ask_page = 0 & !ask_forced)))
+    & (ask_forced -> ask_page = 0 & exists e: entry_t do
+                       entries[e].valid & entries[e].visible & entries[e].tr.page = ask_page
+                     endexists)
     & (cpl = SLOTS | cpl_pending[cpl])
     & (inv = PAGES + 1 | (!inv_fifo_valid & !inv_outstanding))
+    & (inv >= PAGES -> !grant)
     & (issue = CHUNKS | chunk[issue].state = C_HOLD)
     & (resp = CHUNKS | chunk[resp].state = C_OUT)
   ==>
@@ -181,6 +195,8 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
     install_slot: slot_t;
     install_entry: entry_t;
     next_l2_killed: boolean;
+    forced: boolean;
+    resend: array [slot_t] of boolean;
     done: boolean;
     new_inv: inv_rec;
   begin
@@ -190,6 +206,9 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
     for e: entry_t do
       inc[e] := 0;
       dec[e] := 0;
+    end;
+    for s: slot_t do
+      resend[s] := false;
     end;
 
     -- Apply last cycle's retire notices
@@ -212,7 +231,8 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
 
     -- Check, count and answer in lookup stage 2
     if l2_valid then
-      hit := l2_hit & !l2_killed;
+      forced := chunk[l2_chunk].forced;
+      hit := l2_hit & !l2_killed & !forced;
       if REQUALIFY then
         hit := hit & entries[l2_entry].visible;
       end;
@@ -229,7 +249,7 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
       else
         done := false;
         for s: slot_t do
-          if !done & slots[s].state != SLOT_FREE & !slots[s].stale
+          if !done & !forced & slots[s].state != SLOT_FREE & !slots[s].stale
              & slots[s].page = chunk[l2_chunk].page then
             done := true;
             next_chunk[l2_chunk].state := C_WAIT;
@@ -242,8 +262,21 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
             next_slots[s].state := SLOT_SENT;
             next_slots[s].page := chunk[l2_chunk].page;
             next_slots[s].stale := false;
+            next_slots[s].forced := forced;
             next_chunk[l2_chunk].state := C_WAIT;
             next_chunk[l2_chunk].slot := s;
+            next_chunk[l2_chunk].forced := false;
+          end;
+        end;
+        -- Mark the older requests of the page, so that a forced request is
+        -- never overtaken by an answer that predates it
+        if done & forced then
+          for s: slot_t do
+            if slots[s].state != SLOT_FREE & next_slots[s].state != SLOT_FREE then
+              if s != next_chunk[l2_chunk].slot & slots[s].page = chunk[l2_chunk].page then
+                next_slots[s].stale := true;
+              end;
+            end;
           end;
         end;
         if !done then
@@ -269,7 +302,11 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
     if cpl != SLOTS then
       assert slots[cpl].state = SLOT_SENT "completion for a slot that is not waiting";
       cpl_pending[cpl] := false;
-      if slots[cpl].stale | !cpl_tr[cpl].ok then
+      if slots[cpl].stale & slots[cpl].forced then
+        -- Ask again for a stale forced request and keep its waiters
+        next_slots[cpl].stale := false;
+        resend[cpl] := true;
+      elsif slots[cpl].stale | !cpl_tr[cpl].ok then
         for c: chunk_t do
           if chunk[c].state = C_WAIT & chunk[c].slot = cpl then
             if slots[cpl].stale then
@@ -300,9 +337,22 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
         install_slot := s;
       end;
     end;
-    if install_valid & (slots[install_slot].stale | (victim_any() & !(NO_INSTALL_IN_APPLY & inv_state = INV_APPLY))) then
+    if install_valid & slots[install_slot].stale & slots[install_slot].forced then
+      next_slots[install_slot].state := SLOT_SENT;
+      next_slots[install_slot].stale := false;
+      undefine next_slots[install_slot].tr;
+      resend[install_slot] := true;
+    elsif install_valid & (slots[install_slot].stale | (victim_any() & !(NO_INSTALL_IN_APPLY & inv_state = INV_APPLY))) then
       if !slots[install_slot].stale then
         install_entry := victim_pick();
+        if INSTALL_OVER_HIDES_OLD then
+          for e: entry_t do
+            if e != install_entry & entries[e].valid & entries[e].visible
+               & entries[e].tr.page = slots[install_slot].page then
+              next_entries[e].visible := false;
+            end;
+          end;
+        end;
         next_entries[install_entry].valid := true;
         next_entries[install_entry].visible := true;
         next_entries[install_entry].matched := false;
@@ -343,7 +393,8 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
       end;
     case INV_APPLY:
       for e: entry_t do
-        if entries[e].valid & entries[e].visible & inv_hits(inv_cur, entries[e].tr.page) then
+        if entries[e].valid & (entries[e].visible | INVAL_MATCHES_INVISIBLE)
+           & inv_hits(inv_cur, entries[e].tr.page) then
           next_entries[e].visible := false;
           next_entries[e].matched := true;
         end;
@@ -418,7 +469,7 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
 
     -- Let the agent take new requests
     for s: slot_t do
-      if next_slots[s].state = SLOT_SENT & slots[s].state = SLOT_FREE then
+      if resend[s] | (next_slots[s].state = SLOT_SENT & slots[s].state = SLOT_FREE) then
         cpl_pending[s] := true;
         cpl_tr[s].page := next_slots[s].page;
         cpl_tr[s].ok := allowed[next_slots[s].page];
@@ -481,6 +532,7 @@ ruleset ask: chunk_sel_t; ask_page: page_t; cpl: slot_sel_t;
       l1_chunk := ask;
       if chunk[ask].state = C_IDLE then
         next_chunk[ask].page := ask_page;
+        next_chunk[ask].forced := ask_forced;
       end;
       next_chunk[ask].state := C_L1;
     else
@@ -548,6 +600,14 @@ invariant "held translations match their entries"
 invariant "in-use count equals the holders"
   forall e: entry_t do
     entries[e].valid -> entries[e].inuse = holders(e)
+  endforall;
+
+invariant "one page never has two visible entries"
+  forall e: entry_t do
+    forall f: entry_t do
+      (e != f & entries[e].valid & entries[e].visible & entries[f].valid & entries[f].visible)
+        -> entries[e].tr.page != entries[f].tr.page
+    endforall
   endforall;
 
 invariant "waiters wait on a busy slot"
