@@ -75,7 +75,13 @@ unit                  property               statement
                                              bursts in flight or is counted in stage 2
 ``lgz_atc``           a_inv_drained          no invalidation completion is raised while a
                                              burst that hit an entry matched by that
-                                             invalidation has not retired
+                                             invalidation has not retired, whether the
+                                             entry was visible or hidden by a newer
+                                             install
+``lgz_atc``           a_one_visible          no other visible entry of the same PASID
+                                             and privilege overlaps a visible entry's
+                                             span
+``lgz_atc``           a_force_no_use         a forced lookup is never counted as a hit
 ``lgz_atc``           a_inuse_count          an entry's in-use count equals its HIT
                                              answers minus its retirements
 ``lgz_dma_walk``      a_burst_bound          a busy walk spends fewer than five cycles
@@ -159,8 +165,11 @@ checkers where those exist: a_bound, a_full, a_empty, a_count and a_order of
 the FIFO checkers, a_onehot, a_subset, a_live and a_fair of the arbiter
 checkers, a_row_count, a_slot_count, a_wq_count and a_slot_sum of the portal
 checkers, a_busy_kept of the permission table checker, and a_victim_idle,
-a_no_underflow, a_inv_drained and a_port_drained of the translation cache
-checkers. The simulation forms follow every word, requester, row or entry
+a_no_underflow, a_inv_drained, a_port_drained, a_one_visible and
+a_force_no_hit of the translation cache checkers. The simulation form of
+a_one_visible compares each installed entry with every other entry in the
+cycle after its install, which covers every visible entry because entries
+become visible only there. The simulation forms follow every word, requester, row or entry
 at once instead of a chosen one. a_port_drained counts the bursts of each
 entry from the ports, as the proof does. Each of the five forms added last
 (a_order, a_fair, a_slot_sum, a_busy_kept and a_port_drained) was seen to
@@ -424,6 +433,11 @@ atc_install_invalid        a_visible_valid    install leaves the entry invalid
 atc_apply_to_idle          a_pending_step     apply returns to idle
 atc_apply_unmarked         a_pending_held     apply marks no entry
 atc_complete_matched       a_cpl_drained      completion ignores matched entries
+atc_install_beside         a_one_visible      an install leaves the older entry
+                                              of its page visible
+atc_inval_skips_hidden     a_inv_drained      the invalidation matches visible
+                                              entries only
+atc_force_hits             a_force_no_use     a forced lookup takes a hit
 walk_stuck_calc            a_burst_bound      the walker stays in its sizing state
 walk_empty_burst           a_burst_size       the walk starts with nothing left
 walk_short_burst           a_block_fill       a burst stops one byte short of its

@@ -158,8 +158,8 @@ burst in translation at a time, and the next burst is looked up only after the
 previous one is issued, so no other burst of the stream holds a translation.
 A FAULT answer takes no in-use count, and neither does a denied completion, so
 a waiting stream holds no count, and an invalidation that the host sends
-before its answer completes once the issued bursts retire. The cache's
-give-back port therefore stays idle.
+before its answer completes once the issued bursts retire. The cache
+therefore needs no port that gives counts back.
 
 ``lgz_dma_page`` keeps the number of page requests that are granted and not
 yet answered. A waiting stream is granted, round robin among the waiting
@@ -474,6 +474,32 @@ mem_pr_budget          the fault and resume budgets with every stream busy
 
 Each ``mem_cx_`` test checks that its race was reached at least once, by
 counting the event inside the cache.
+
+The cache also has a testbench of its own in ``dv/tb/atc``, which drives
+``lgz_atc`` alone with a translation agent whose answers each test plans, and
+binds ``dv/sva/lgz_atc_chk.sv``. Its tests are listed in
+``dv/tests/atc.tests``. Expected pages come from the test's own agent.
+
+=====================  =========================================================
+test                   case
+=====================  =========================================================
+atc_install_over       a forced lookup of a cached read-only page answers WAIT
+                       on a slot of its own, the old entry answers HIT (and
+                       FAULT for a write) until the forced answer is installed,
+                       and every lookup after the install gets the new page,
+                       while a burst still counts on the old entry
+atc_inval_hidden       an invalidation of a page whose old entry a forced
+                       install hid while a burst counts on it completes only
+                       after that burst retires, once with the install before
+                       the invalidation and once with the invalidation right
+                       behind the completion
+atc_forced_stale       a second forced lookup of a page marks the first forced
+                       request stale, whose answer is then asked again under
+                       the same tag without waking its waiters, and both
+                       answers are installed in the order they arrive; an
+                       older plain request marked by a forced lookup is not
+                       installed and its waiters ask again
+=====================  =========================================================
 
 Known limits
 ------------

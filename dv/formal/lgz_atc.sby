@@ -15,7 +15,7 @@ cover: depth 24
 smtbmc yices
 
 [script]
-read_slang --top lgz_atc_prop lgz_fifo.v lgz_rr_arb.v lgz_atc.v lgz_atc_prop.sv
+read_slang --top lgz_atc_prop lgz_fifo.v lgz_rr_arb.v lgz_atc_inv.v lgz_atc.v lgz_atc_prop.sv
 prep -top lgz_atc_prop
 flatten
 opt_clean
@@ -23,6 +23,7 @@ opt_clean
 [files]
 ../../rtl/common/lgz_fifo.v
 ../../rtl/common/lgz_rr_arb.v
+../../rtl/atc/lgz_atc_inv.v
 ../../rtl/atc/lgz_atc.v
 ../../rtl/include/lgz_params.vh
 lgz_atc_prop.sv

@@ -13,6 +13,7 @@ module lgz_atc_prop #(
     input logic lk_priv,
     input logic [51:0] lk_vpn,
     input logic lk_write,
+    input logic lk_force,
     input logic ret_rd_valid,
     input logic [ENTRY_W-1:0] ret_rd_entry,
     input logic ret_wr_valid,
@@ -70,6 +71,7 @@ module lgz_atc_prop #(
       .lk_priv          (lk_priv),
       .lk_vpn           (lk_vpn),
       .lk_write         (lk_write),
+      .lk_force         (lk_force),
       .res_valid        (res_valid),
       .res_client       (res_client),
       .res_kind         (res_kind),
@@ -121,6 +123,7 @@ module lgz_atc_prop #(
   logic inv_match;
   logic pending;
   logic waited;
+  logic [ENTRIES-1:0] same_page;
 
   // Start in reset
   initial started = 1'b0;
@@ -152,7 +155,7 @@ module lgz_atc_prop #(
   // Match the watched entry against the invalidation being applied
   assign low_page = u_atc.ent_size2m[watch] ? {u_atc.ent_vpn[watch][51:9], 9'h000} : u_atc.ent_vpn[watch];
   assign high_page = u_atc.ent_size2m[watch] ? {u_atc.ent_vpn[watch][51:9], 9'h1ff} : u_atc.ent_vpn[watch];
-  assign inv_match = u_atc.ent_valid[watch] && u_atc.ent_visible[watch] && (u_atc.ent_pasid[watch] == u_atc.inv_pasid) &&
+  assign inv_match = u_atc.ent_valid[watch] && (u_atc.ent_pasid[watch] == u_atc.inv_pasid) &&
       (u_atc.inv_all || ((low_page <= u_atc.inv_last) && (high_page >= u_atc.inv_first)));
 
   // Remember a match until its bursts retire or the invalidation completes
@@ -176,6 +179,25 @@ module lgz_atc_prop #(
       a_victim_idle :
       assert (!(u_atc.install && (u_atc.victim_entry == watch) && ((shadow_use != '0) || use_watch)));
       a_inv_drained : assert (!(inv_cpl_valid && pending && (shadow_use != '0)));
+    end
+  end
+
+  // Compare the watched entry's span with every other entry's
+  always @(*) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      same_page[e] = (e != watch) && u_atc.ent_valid[e] && u_atc.ent_visible[e] &&
+          (u_atc.ent_pasid[e] == u_atc.ent_pasid[watch]) && (u_atc.ent_priv[e] == u_atc.ent_priv[watch]) &&
+          (u_atc.ent_vpn[e][51:9] == u_atc.ent_vpn[watch][51:9]) &&
+          (u_atc.ent_size2m[e] || u_atc.ent_size2m[watch] ||
+           (u_atc.ent_vpn[e][8:0] == u_atc.ent_vpn[watch][8:0]));
+    end
+  end
+
+  // Keep one visible entry per page, and never answer a forced lookup from an entry
+  always @(*) begin
+    if (started && rst_n) begin
+      a_one_visible : assert (!(u_atc.ent_valid[watch] && u_atc.ent_visible[watch] && (|same_page)));
+      a_force_no_use : assert (!(u_atc.l2_force && u_atc.l2_use));
     end
   end
 
@@ -204,6 +226,7 @@ module lgz_atc_prop #(
       c_evict_used :
       cover (u_atc.install && (u_atc.victim_entry == watch) && u_atc.ent_valid[watch]);
       c_inv_waited : cover (inv_cpl_valid && waited);
+      c_install_over : cover (u_atc.install && u_atc.inst_over[watch] && (shadow_use != '0));
     end
   end
 

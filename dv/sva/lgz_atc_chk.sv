@@ -7,6 +7,10 @@ module lgz_atc_chk (
     input logic [63:0] ent_visible,
     input logic [63:0] ent_matched,
     input logic [6:0] ent_inuse[0:63],
+    input logic [19:0] ent_pasid[0:63],
+    input logic [63:0] ent_priv,
+    input logic [51:0] ent_vpn[0:63],
+    input logic [63:0] ent_size2m,
     input logic [63:0] use_vec,
     input logic [63:0] ret_rd_vec,
     input logic [63:0] ret_wr_vec,
@@ -14,6 +18,15 @@ module lgz_atc_chk (
     input logic [5:0] victim_entry,
     input logic l2_use,
     input logic [5:0] l2_entry,
+    input logic l2_valid,
+    input logic l2_force,
+    input logic [1:0] res_kind,
+    input logic [7:0] alloc_vec,
+    input logic [7:0] slot_forced,
+    input logic cpl_take,
+    input logic wake_cpl_valid,
+    input logic wake_inst_valid,
+    input logic [2:0] wake_inst_slot,
     input logic [1:0] slot_state[0:7],
     input logic [7:0] slot_stale,
     input logic [7:0] inv_slot_match,
@@ -34,7 +47,13 @@ module lgz_atc_chk (
     input logic inv_cpl_ready,
     input logic [7:0] inv_cpl_tag
 );
+  localparam logic [1:0] SLOT_FREE = 2'd0;
   localparam logic [1:0] SLOT_SENT = 2'd2;
+  localparam logic [1:0] XL_HIT = 2'd0;
+
+  logic install_q;
+  logic [5:0] installed_q;
+  logic [63:0] overlap;
 
   logic [7:0] inv_order[$];
   bit   [7:0] tag_out;
@@ -79,6 +98,51 @@ module lgz_atc_chk (
     assert property (@(posedge clk) disable iff (!rst_n) ent_matched[e] |-> !ent_visible[e])
     else $error("entry %0d: matched by an invalidation but still visible", e);
   end
+
+  // Compare each entry with the one installed in the last cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) install_q <= 1'b0;
+    else install_q <= install;
+    installed_q <= victim_entry;
+  end
+
+  always_comb begin
+    for (int e = 0; e < 64; e++) begin
+      overlap[e] = (e != installed_q) && ent_valid[e] && ent_visible[e] &&
+          (ent_pasid[e] == ent_pasid[installed_q]) && (ent_priv[e] == ent_priv[installed_q]) &&
+          (ent_vpn[e][51:9] == ent_vpn[installed_q][51:9]) &&
+          (ent_size2m[e] || ent_size2m[installed_q] || (ent_vpn[e][8:0] == ent_vpn[installed_q][8:0]));
+    end
+  end
+
+  // One visible entry per page, checked where entries become visible
+  a_one_visible :
+  assert property (@(posedge clk) disable iff (!rst_n) install_q |-> overlap == '0)
+  else $error("entry %0d installed beside visible entries %h of its page", installed_q, overlap);
+
+  // Forced lookups
+  a_force_no_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    l2_valid && l2_force |-> !l2_use && res_kind != XL_HIT)
+  else $error("forced lookup answered from the cache");
+
+  a_force_own_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    l2_valid && l2_force && (alloc_vec == '0) |-> res_kind != 2'd1)
+  else $error("forced lookup waits on a slot it did not take");
+
+  for (genvar s = 0; s < 8; s++) begin : g_slot
+    a_forced_keeps_waiters :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_forced[s] && slot_stale[s] && slot_state[s] != SLOT_FREE |->
+        !(wake_inst_valid && wake_inst_slot == s))
+    else $error("stale forced slot %0d woke its waiters", s);
+  end
+
+  a_forced_cpl_no_wake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_take && slot_forced[xcpl_tag] && slot_stale[xcpl_tag] |-> !wake_cpl_valid)
+  else $error("stale forced slot %0d woke its waiters on its completion", xcpl_tag);
 
   // Uses and replacements
   a_use_visible :
@@ -154,6 +218,10 @@ bind lgz_atc lgz_atc_chk u_atc_chk (
     .ent_visible   (ent_visible),
     .ent_matched   (ent_matched),
     .ent_inuse     (ent_inuse),
+    .ent_pasid     (ent_pasid),
+    .ent_priv      (ent_priv),
+    .ent_vpn       (ent_vpn),
+    .ent_size2m    (ent_size2m),
     .use_vec       (use_vec),
     .ret_rd_vec    (ret_rd_vec),
     .ret_wr_vec    (ret_wr_vec),
@@ -161,6 +229,15 @@ bind lgz_atc lgz_atc_chk u_atc_chk (
     .victim_entry  (victim_entry),
     .l2_use        (l2_use),
     .l2_entry      (l2_entry),
+    .l2_valid      (l2_valid),
+    .l2_force      (l2_force),
+    .res_kind      (res_kind),
+    .alloc_vec     (alloc_vec),
+    .slot_forced   (slot_forced),
+    .cpl_take      (cpl_take),
+    .wake_cpl_valid(wake_cpl_valid),
+    .wake_inst_valid(wake_inst_valid),
+    .wake_inst_slot(wake_inst_slot),
     .slot_state    (slot_state),
     .slot_stale    (slot_stale),
     .inv_slot_match(inv_slot_match),
@@ -218,7 +295,7 @@ module lgz_atc_drain_chk (
       logic [51:0] high_page;
       low_page = ent_size2m[e] ? {ent_vpn[e][51:9], 9'h000} : ent_vpn[e];
       high_page = ent_size2m[e] ? {ent_vpn[e][51:9], 9'h1ff} : ent_vpn[e];
-      matched[e] = ent_valid[e] && ent_visible[e] && (ent_pasid[e] == inv_pasid) &&
+      matched[e] = ent_valid[e] && (ent_pasid[e] == inv_pasid) &&
           (inv_all || ((low_page <= inv_last) && (high_page >= inv_first)));
       busy[e] = pending[e] && (bursts[e] != 0);
     end

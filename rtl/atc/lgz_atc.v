@@ -9,6 +9,7 @@ module lgz_atc (
     lk_priv,
     lk_vpn,
     lk_write,
+    lk_force,
     res_valid,
     res_client,
     res_kind,
@@ -61,6 +62,7 @@ module lgz_atc (
   input wire lk_priv;
   input wire [VPN_W-1:0] lk_vpn;
   input wire lk_write;
+  input wire lk_force;
 
   output wire res_valid;
   output wire [CLIENT_W-1:0] res_client;
@@ -104,9 +106,9 @@ module lgz_atc (
   input wire [VPN_W-1:0] inv_req_vpn_first;
   input wire [VPN_W-1:0] inv_req_vpn_last;
 
-  output reg inv_cpl_valid;
+  output wire inv_cpl_valid;
   input wire inv_cpl_ready;
-  output reg [ITAG_W-1:0] inv_cpl_tag;
+  output wire [ITAG_W-1:0] inv_cpl_tag;
 
   localparam SLOT_STATE_W = 2;
   localparam [SLOT_STATE_W-1:0] SLOT_FREE = 2'd0;
@@ -115,12 +117,8 @@ module lgz_atc (
   localparam [SLOT_STATE_W-1:0] SLOT_PARKED = 2'd3;
 
   localparam INV_STATE_W = 2;
-  localparam [INV_STATE_W-1:0] INV_IDLE = 2'd0;
   localparam [INV_STATE_W-1:0] INV_APPLY = 2'd1;
-  localparam [INV_STATE_W-1:0] INV_WAIT = 2'd2;
-  localparam [INV_STATE_W-1:0] INV_CPL = 2'd3;
 
-  localparam INV_FIFO_W = ITAG_W + PASID_W + 1 + 2 * VPN_W;
   localparam VPN_HIGH_W = VPN_W - PAGE_2M_W;
 
   // Find the lowest set bit
@@ -162,6 +160,7 @@ module lgz_atc (
   // Request slots
   reg [SLOT_STATE_W-1:0] slot_state[0:ATC_SLOTS-1];
   reg [ATC_SLOTS-1:0] slot_stale;
+  reg [ATC_SLOTS-1:0] slot_forced;
   reg [PASID_W-1:0] slot_pasid[0:ATC_SLOTS-1];
   reg [ATC_SLOTS-1:0] slot_priv;
   reg [VPN_W-1:0] slot_vpn[0:ATC_SLOTS-1];
@@ -177,24 +176,20 @@ module lgz_atc (
   reg l2_priv;
   reg [VPN_W-1:0] l2_vpn;
   reg l2_write;
+  reg l2_force;
   reg l2_hit;
   reg [ATC_ENTRY_W-1:0] l2_entry;
   reg [ATC_ENTRIES-1:0] l2_entry_vec;
   reg l2_killed;
 
   // Invalidation
-  reg [INV_STATE_W-1:0] inv_state;
-  reg [ITAG_W-1:0] inv_tag;
-  reg [PASID_W-1:0] inv_pasid;
-  reg inv_all;
-  reg [VPN_W-1:0] inv_first;
-  reg [VPN_W-1:0] inv_last;
+  wire [INV_STATE_W-1:0] inv_state;
+  wire [PASID_W-1:0] inv_pasid;
+  wire inv_all;
+  wire [VPN_W-1:0] inv_first;
+  wire [VPN_W-1:0] inv_last;
+  wire inv_drained;
   reg live;
-
-  wire inv_fifo_in_ready;
-  wire inv_fifo_out_valid;
-  wire [INV_FIFO_W-1:0] inv_fifo_out_data;
-  wire inv_fifo_pop;
 
   wire [ATC_ENTRIES-1:0] l1_match;
   wire l1_hit;
@@ -206,6 +201,13 @@ module lgz_atc (
   wire [ATC_SLOTS-1:0] slot_req_vec;
   wire [ATC_SLOTS-1:0] slot_parked_vec;
   wire [ATC_SLOTS-1:0] slot_pending_stale;
+  wire [ATC_SLOTS-1:0] force_slot_match;
+  wire [ATC_SLOTS-1:0] force_mark;
+  wire [ATC_ENTRIES-1:0] inst_over;
+  wire [PASID_W-1:0] inst_pasid;
+  wire inst_priv;
+  wire [VPN_W-1:0] inst_vpn;
+  wire inst_size2m;
   wire [ATC_ENTRIES-1:0] victim_free;
   wire [ATC_ENTRIES-1:0] victim_idle;
   wire [ATC_ENTRIES-1:0] victim_req;
@@ -228,12 +230,14 @@ module lgz_atc (
   wire [ATC_SLOTS-1:0] slot_freed_now;
 
   wire cpl_take;
+  wire cpl_resend;
   wire cpl_free;
   wire inst_any;
   wire [XTAG_W-1:0] inst_slot;
   wire inst_stale;
   wire install;
   wire drop;
+  wire inst_resend;
   wire xreq_load;
   wire [XTAG_W-1:0] xreq_slot;
 
@@ -244,6 +248,7 @@ module lgz_atc (
   wire [ATC_SLOTS-1:0] load_vec;
   wire [ATC_SLOTS-1:0] cpl_vec;
   wire [ATC_SLOTS-1:0] done_vec;
+  wire [ATC_SLOTS-1:0] resend_vec;
 
   genvar e;
   genvar s;
@@ -257,6 +262,8 @@ module lgz_atc (
   assign load_vec = xreq_load ? {{(ATC_SLOTS - 1) {1'b0}}, 1'b1} << xreq_slot : {ATC_SLOTS{1'b0}};
   assign cpl_vec = cpl_take ? {{(ATC_SLOTS - 1) {1'b0}}, 1'b1} << xcpl_tag : {ATC_SLOTS{1'b0}};
   assign done_vec = install || drop ? {{(ATC_SLOTS - 1) {1'b0}}, 1'b1} << inst_slot : {ATC_SLOTS{1'b0}};
+  assign resend_vec = (cpl_resend ? cpl_vec : {ATC_SLOTS{1'b0}}) |
+      (inst_resend ? {{(ATC_SLOTS - 1) {1'b0}}, 1'b1} << inst_slot : {ATC_SLOTS{1'b0}});
 
   // Compare tags in stage 1
   generate
@@ -274,8 +281,17 @@ module lgz_atc (
           ent_vpn[e];
       assign high_page = ent_size2m[e] ? {ent_vpn[e][VPN_W-1:PAGE_2M_W], {PAGE_2M_W{1'b1}}} :
           ent_vpn[e];
-      assign inv_entry_match[e] = ent_valid[e] && ent_visible[e] && (ent_pasid[e] == inv_pasid) &&
+      // An entry that a newer install hid may still be counted, so the
+      // invalidation matches it too.
+      assign inv_entry_match[e] = ent_valid[e] && (ent_pasid[e] == inv_pasid) &&
           (inv_all || ((low_page <= inv_last) && (high_page >= inv_first)));
+
+      // Hide the visible entries that overlap the span being installed
+      assign inst_over[e] = ent_valid[e] && ent_visible[e] && (ent_pasid[e] == inst_pasid) &&
+          (ent_priv[e] == inst_priv) &&
+          (ent_vpn[e][VPN_W-1:PAGE_2M_W] == inst_vpn[VPN_W-1:PAGE_2M_W]) &&
+          (ent_size2m[e] || inst_size2m ||
+           (ent_vpn[e][PAGE_2M_W-1:0] == inst_vpn[PAGE_2M_W-1:0]));
 
       // Pick victims among idle visible entries, never the one stage 2 counts
       assign victim_free[e] = !ent_valid[e] && !l2_entry_vec[e];
@@ -295,7 +311,7 @@ module lgz_atc (
       assign slot_free_vec[s] = (slot_state[s] == SLOT_FREE);
       assign slot_req_vec[s] = (slot_state[s] == SLOT_REQ);
       assign slot_parked_vec[s] = (slot_state[s] == SLOT_PARKED);
-      assign slot_merge_match[s] = !slot_free_vec[s] && !slot_stale[s] &&
+      assign slot_merge_match[s] = !l2_force && !slot_free_vec[s] && !slot_stale[s] &&
           (slot_pasid[s] == l2_pasid) && (slot_priv[s] == l2_priv) && (slot_vpn[s] == l2_vpn);
       assign slot_pending_stale[s] = slot_stale[s] &&
           ((slot_state[s] == SLOT_REQ) || (slot_state[s] == SLOT_SENT));
@@ -307,13 +323,18 @@ module lgz_atc (
           (inv_all || (({region, {PAGE_2M_W{1'b0}}} <= inv_last) &&
                        ({region, {PAGE_2M_W{1'b1}}} >= inv_first)));
 
+      // Mark the older requests whose answer may cover the forced page
+      assign force_slot_match[s] = !slot_free_vec[s] && (slot_pasid[s] == l2_pasid) &&
+          (region == l2_vpn[VPN_W-1:PAGE_2M_W]);
+      assign force_mark[s] = l2_alloc && l2_force && force_slot_match[s] && !alloc_vec[s];
+
       assign slot_freed_now[s] = (cpl_free && cpl_vec[s]) || done_vec[s];
     end
   endgenerate
 
   // Check the hit again in stage 2
   assign l2_visible = ent_visible[l2_entry];
-  assign l2_hit_ok = l2_valid && l2_hit && !l2_killed && l2_visible;
+  assign l2_hit_ok = l2_valid && l2_hit && !l2_killed && l2_visible && !l2_force;
   assign l2_perm = l2_write ? ent_write[l2_entry] : ent_read[l2_entry];
   assign l2_use = l2_hit_ok && l2_perm;
   assign l2_merge = l2_valid && !l2_hit_ok && (|slot_merge_match);
@@ -339,7 +360,8 @@ module lgz_atc (
   // Take translation completions
   assign xcpl_ready = live;
   assign cpl_take = xcpl_valid && live;
-  assign cpl_free = cpl_take && (slot_stale[xcpl_tag] || !xcpl_ok);
+  assign cpl_resend = cpl_take && slot_stale[xcpl_tag] && slot_forced[xcpl_tag];
+  assign cpl_free = cpl_take && !cpl_resend && (slot_stale[xcpl_tag] || !xcpl_ok);
   assign wake_cpl_valid = cpl_free;
   assign wake_cpl_slot = xcpl_tag;
   assign wake_cpl_fault = !slot_stale[xcpl_tag];
@@ -349,12 +371,19 @@ module lgz_atc (
   assign inst_any = |slot_parked_vec;
   assign inst_slot = slot_index(slot_parked_vec);
   assign inst_stale = slot_stale[inst_slot];
-  assign drop = inst_any && inst_stale;
+  assign drop = inst_any && inst_stale && !slot_forced[inst_slot];
+  assign inst_resend = inst_any && inst_stale && slot_forced[inst_slot];
   assign victim_entry = entry_index(victim_pick);
   assign victim_ok = (|victim_pick) && (victim_free[victim_entry] || victim_idle[victim_entry]);
   assign install = inst_any && !inst_stale && victim_ok && (inv_state != INV_APPLY);
   assign wake_inst_valid = install || drop;
   assign wake_inst_slot = inst_slot;
+
+  // Select the tag of the slot being installed
+  assign inst_pasid = slot_pasid[inst_slot];
+  assign inst_priv = slot_priv[inst_slot];
+  assign inst_vpn = slot_vpn[inst_slot];
+  assign inst_size2m = slot_size2m[inst_slot];
 
   // Pick the victim over two cycles and check the pick again when it is
   // used. This keeps the entry state and the install decision out of the
@@ -404,12 +433,14 @@ module lgz_atc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       l2_valid <= 1'b0;
+      l2_force <= 1'b0;
       l2_hit <= 1'b0;
       l2_killed <= 1'b0;
       l2_entry <= {ATC_ENTRY_W{1'b0}};
       l2_entry_vec <= {ATC_ENTRIES{1'b0}};
     end else begin
       l2_valid <= lk_valid;
+      l2_force <= lk_valid && lk_force;
       l2_hit <= lk_valid && l1_hit;
       l2_entry <= l1_entry;
       l2_entry_vec <= lk_valid ? (l1_match & (~l1_match + 1'b1)) : {ATC_ENTRIES{1'b0}};
@@ -440,9 +471,11 @@ module lgz_atc (
           ent_visible[i] <= 1'b1;
           ent_matched[i] <= 1'b0;
         end else if ((inv_state == INV_APPLY) && inv_entry_match[i]) begin
+          {ent_visible[i], ent_matched[i]} <= 2'b01;
+        end else if (install && inst_over[i]) begin
           ent_visible[i] <= 1'b0;
-          ent_matched[i] <= 1'b1;
-        end else if (ent_matched[i] && (ent_inuse[i] == {ATC_USE_W{1'b0}})) begin
+        end else if (ent_valid[i] && !ent_visible[i] &&
+                     (ent_inuse[i] == {ATC_USE_W{1'b0}})) begin
           ent_valid[i]   <= 1'b0;
           ent_matched[i] <= 1'b0;
         end
@@ -472,17 +505,26 @@ module lgz_atc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (j = 0; j < ATC_SLOTS; j = j + 1) slot_state[j] <= SLOT_FREE;
-      slot_stale <= {ATC_SLOTS{1'b0}};
+      slot_stale  <= {ATC_SLOTS{1'b0}};
+      slot_forced <= {ATC_SLOTS{1'b0}};
     end else begin
       for (j = 0; j < ATC_SLOTS; j = j + 1) begin
         if (alloc_vec[j]) begin
+          slot_state[j]  <= SLOT_REQ;
+          slot_stale[j]  <= 1'b0;
+          slot_forced[j] <= l2_force;
+        end else if (resend_vec[j]) begin
+          // Send a stale forced request again and keep its waiters, which
+          // must not fall back on an entry older than their page response
           slot_state[j] <= SLOT_REQ;
           slot_stale[j] <= 1'b0;
         end else begin
           if (load_vec[j]) slot_state[j] <= SLOT_SENT;
           else if (cpl_vec[j]) slot_state[j] <= cpl_free ? SLOT_FREE : SLOT_PARKED;
           else if (done_vec[j]) slot_state[j] <= SLOT_FREE;
-          if ((inv_state == INV_APPLY) && inv_slot_match[j]) slot_stale[j] <= 1'b1;
+          if (((inv_state == INV_APPLY) && inv_slot_match[j]) || force_mark[j]) begin
+            slot_stale[j] <= 1'b1;
+          end
         end
       end
     end
@@ -531,60 +573,29 @@ module lgz_atc (
     end
   end
 
-  // Queue invalidation requests
-  assign inv_req_ready = live && inv_fifo_in_ready;
-  assign inv_fifo_pop  = (inv_state == INV_IDLE) && inv_fifo_out_valid;
+  // Run the invalidations
+  assign inv_drained = !(|(ent_valid & ent_matched)) && !(|slot_pending_stale);
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The queue's fill count is not needed here
-  lgz_fifo #(
-      .WIDTH (INV_FIFO_W),
-      .DEPTH (ATC_INV_DEPTH),
-      .ADDR_W(ATC_INV_ADDR_W)
-  ) u_inv_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (inv_req_valid && live),
-      .in_ready (inv_fifo_in_ready),
-      .in_data  ({inv_req_tag, inv_req_pasid, inv_req_all, inv_req_vpn_first, inv_req_vpn_last}),
-      .out_valid(inv_fifo_out_valid),
-      .out_ready(inv_fifo_pop),
-      .out_data (inv_fifo_out_data),
-      .count    ()
+  lgz_atc_inv u_inv (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .live             (live),
+      .inv_req_valid    (inv_req_valid),
+      .inv_req_ready    (inv_req_ready),
+      .inv_req_tag      (inv_req_tag),
+      .inv_req_pasid    (inv_req_pasid),
+      .inv_req_all      (inv_req_all),
+      .inv_req_vpn_first(inv_req_vpn_first),
+      .inv_req_vpn_last (inv_req_vpn_last),
+      .inv_cpl_valid    (inv_cpl_valid),
+      .inv_cpl_ready    (inv_cpl_ready),
+      .inv_cpl_tag      (inv_cpl_tag),
+      .drained          (inv_drained),
+      .inv_state        (inv_state),
+      .inv_pasid        (inv_pasid),
+      .inv_all          (inv_all),
+      .inv_first        (inv_first),
+      .inv_last         (inv_last)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Run one invalidation at a time
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inv_state <= INV_IDLE;
-      inv_cpl_valid <= 1'b0;
-      inv_cpl_tag <= {ITAG_W{1'b0}};
-    end else begin
-      case (inv_state)
-        INV_IDLE:  if (inv_fifo_pop) inv_state <= INV_APPLY;
-        INV_APPLY: inv_state <= INV_WAIT;
-        INV_WAIT: begin
-          if (!(|(ent_valid & ent_matched)) && !(|slot_pending_stale)) begin
-            inv_state <= INV_CPL;
-            inv_cpl_valid <= 1'b1;
-            inv_cpl_tag <= inv_tag;
-          end
-        end
-        default: begin
-          if (inv_cpl_ready) begin
-            inv_state <= INV_IDLE;
-            inv_cpl_valid <= 1'b0;
-          end
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (inv_fifo_pop) begin
-      {inv_tag, inv_pasid, inv_all, inv_first, inv_last} <= inv_fifo_out_data;
-    end
-  end
 
 endmodule

@@ -1,0 +1,7 @@
++incdir+rtl/include
+-f rtl/common/files.f
+-f rtl/atc/files.f
+dv/sva/lgz_first_edge.sv
+dv/sva/lgz_common_chk.sv
+dv/sva/lgz_atc_chk.sv
+dv/tb/atc/tb_atc.sv
