@@ -336,8 +336,8 @@ installed, and its stale bit is read at install.    mem_cx_requalify
 A lookup that would merge into a slot freed in the  mem_cx_merge
 same cycle asks again, because that slot's wake-up
 has already gone out.
-A stopped stream holds no count of a burst that was  PR-1
-looked up and not issued (DR-16).
+A stopped stream holds no count of a burst that     PR-1
+was looked up and not issued (DR-16).
 A forced lookup takes a slot of its own and never    PR-2
 merges into an earlier request (DR-17).
 A forced lookup marks the earlier requests of its    PR-3
@@ -371,8 +371,9 @@ These points are not fixed by the specification and were decided here:
   256 beats per read client while 64 reads can still be outstanding.
 * Privilege is part of an entry's tag. An invalidation matches both privilege
   levels of its PASID.
-* A hit on an entry without the needed permission ends the stream with
-  FAULT, and the page is not requested again.
+* A hit on an entry without the needed permission ends a stream without
+  ``cmd_block`` with FAULT, and the page is not requested again. A stream
+  with ``cmd_block`` sends a page request instead.
 * BUS_ERROR and CANCELLED report 0 bytes and address 0.
 * Invalidation completions follow request order because requests run one at a
   time.
