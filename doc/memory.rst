@@ -158,8 +158,8 @@ burst in translation at a time, and the next burst is looked up only after the
 previous one is issued, so no other burst of the stream holds a translation.
 A FAULT answer takes no in-use count, and neither does a denied completion, so
 a waiting stream holds no count, and an invalidation that the host sends
-before its answer completes once the issued bursts retire. The cache's
-give-back port therefore stays idle.
+before its answer completes once the issued bursts retire. The cache
+therefore needs no port that gives counts back.
 
 ``lgz_dma_page`` keeps the number of page requests that are granted and not
 yet answered. A waiting stream is granted, round robin among the waiting
@@ -267,6 +267,49 @@ A stale completion is never installed, and its bursts ask again, so they
 translate the page anew. The stale bit is read when the slot is installed,
 not when its completion arrives.
 
+An invalidation matches every valid entry of its range, visible or not,
+because an entry also becomes invisible when a newer translation of its page
+is installed over it, and a burst may still count on it.
+
+Page requests
+-------------
+
+A stream of a ``block_on_fault`` job that meets a fault stops at the faulting
+burst and sends a page request from ``lgz_dma``. The cache takes part in two
+ways: a forced lookup, which ``lk_force`` marks beside ``lk_valid``, and the
+install over an existing entry.
+
+A stream sends a forced lookup for its faulting burst when it resumes after
+SUCCESS, and only for that burst. The forced lookup never counts a hit and
+never merges into an outstanding slot. In stage 2 it takes a free slot, or
+answers RETRY when none is free, and the stream then asks again with a
+forced lookup. When it takes a slot it marks every other outstanding slot of
+the PASID whose 2 MB region holds the page stale, in the same way as an
+invalidation, because their answers may predate the host's change. Later
+lookups of the page merge into the forced slot as into any other. After the
+WAIT answer the stream's lookups of the burst are ordinary ones.
+
+A forced slot that is marked stale, by an invalidation or by a later forced
+lookup of the page, is not freed. When its stale completion arrives, or when
+it is parked and would be dropped, the slot sends its translation request
+again with the same tag and its stale bit clear, and its bursts keep
+waiting. A resumed burst therefore only ever sees an answer that was given
+after its page response. An invalidation does not wait for the request that
+is sent again.
+
+Every install hides each other visible entry of the same PASID and privilege
+whose span overlaps the new entry's span, and the victim is never hidden. A
+hidden entry is freed once its count drains, like an invalidated entry, so
+one page never has two visible entries. A lookup in stage 1 that matched a
+hidden entry is not counted in stage 2, by the same check again that covers
+an invalidation.
+
+A stopped stream must hold no count, so that an invalidation that the host
+sends before its answer can complete (DR-16). The DMA unit meets this
+without a port of its own: a stream has at most one burst in translation,
+it looks a burst up only after the previous one is issued, and a FAULT
+answer takes no count.
+
 Rules found by the models
 -------------------------
 
@@ -293,7 +336,30 @@ installed, and its stale bit is read at install.    mem_cx_requalify
 A lookup that would merge into a slot freed in the  mem_cx_merge
 same cycle asks again, because that slot's wake-up
 has already gone out.
+A stopped stream holds no count of a burst that     PR-1
+was looked up and not issued (DR-16).
+A forced lookup takes a slot of its own and never    PR-2
+merges into an earlier request (DR-17).
+A forced lookup marks the earlier requests of its    PR-3
+page stale (DR-17).
+A stale forced request is sent again and keeps its   PR-4, atc_forced_stale
+waiters.
+An install hides the other visible entries of its    PR-5, atc_install_over
+page.
+An invalidation matches invisible entries that are   PR-6, atc_inval_hidden
+still counted.
 ==================================================  ==========================
+
+The cases named PR-n are described in ``dv/tests/cases/murphi_cases.rst``
+for the top-level tests. The ``atc_`` tests are those of the cache's unit
+testbench.
+
+The models also bound the DMA unit. A burst that holds a count and cannot
+issue because an earlier burst of its stream still waits for its
+translation keeps an entry from being a victim. The number of such bursts
+over all streams must stay below the 64 entries, or every entry can be held
+while the earlier bursts wait for a victim. The DMA unit has none, because
+it looks bursts up in order, one at a time per stream.
 
 Decisions
 ---------
@@ -305,11 +371,17 @@ These points are not fixed by the specification and were decided here:
   256 beats per read client while 64 reads can still be outstanding.
 * Privilege is part of an entry's tag. An invalidation matches both privilege
   levels of its PASID.
-* A hit on an entry without the needed permission ends the stream with
-  FAULT, and the page is not requested again.
+* A hit on an entry without the needed permission ends a stream without
+  ``cmd_block`` with FAULT, and the page is not requested again. A stream
+  with ``cmd_block`` sends a page request instead.
 * BUS_ERROR and CANCELLED report 0 bytes and address 0.
 * Invalidation completions follow request order because requests run one at a
   time.
+* A stale forced request is sent again rather than waking its bursts, which
+  the message model showed necessary when two streams fault on one page.
+* An install hides the older entries of its page at the install and not at
+  the forced lookup, so other streams keep hitting the old entry until the
+  new answer is in.
 
 Verification
 ------------
@@ -403,6 +475,32 @@ mem_pr_budget          the fault and resume budgets with every stream busy
 
 Each ``mem_cx_`` test checks that its race was reached at least once, by
 counting the event inside the cache.
+
+The cache also has a testbench of its own in ``dv/tb/atc``, which drives
+``lgz_atc`` alone with a translation agent whose answers each test plans, and
+binds ``dv/sva/lgz_atc_chk.sv``. Its tests are listed in
+``dv/tests/atc.tests``. Expected pages come from the test's own agent.
+
+=====================  =========================================================
+test                   case
+=====================  =========================================================
+atc_install_over       a forced lookup of a cached read-only page answers WAIT
+                       on a slot of its own, the old entry answers HIT (and
+                       FAULT for a write) until the forced answer is installed,
+                       and every lookup after the install gets the new page,
+                       while a burst still counts on the old entry
+atc_inval_hidden       an invalidation of a page whose old entry a forced
+                       install hid while a burst counts on it completes only
+                       after that burst retires, once with the install before
+                       the invalidation and once with the invalidation right
+                       behind the completion
+atc_forced_stale       a second forced lookup of a page marks the first forced
+                       request stale, whose answer is then asked again under
+                       the same tag without waking its waiters, and both
+                       answers are installed in the order they arrive; an
+                       older plain request marked by a forced lookup is not
+                       installed and its waiters ask again
+=====================  =========================================================
 
 Known limits
 ------------
