@@ -259,8 +259,9 @@ task automatic test_pr_cow_harq();
 endtask
 
 // An older translation request for the page, answered read-only after SUCCESS arrives: the
-// forced request passes it, and the older answer is not installed
-task automatic test_pr_older_answer();
+// forced request passes it, and the older answer is not installed. In a second round the older
+// answer is installed before SUCCESS, and the forced request must still be sent.
+task automatic pr_older_round(int round);
   code_t code;
   int unsigned writer;
   int unsigned reader;
@@ -270,8 +271,6 @@ task automatic test_pr_older_answer();
   longint unsigned vpn;
   longint start;
   logic [7:0] tag;
-  pr_bring_up("pr_older_answer", 1);
-  add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
 
   // Put the writer's output and the reader's payload in one read-only page
   page_va = alloc_buffer(PASID_A, 4096, 0, 1);
@@ -282,7 +281,7 @@ task automatic test_pr_older_answer();
   code = enc_code(1024, 0, 1, 0);
   reader = submit_encode(PASID_A, PLAIN_ENC_WQ, code, 1, 0, -1, -1, 0, 0);
   place_input(reader, page_va + 1024);
-  pr_page(PASID_A, vpn, 1, 0, PR_SUCCESS, GRANT_ASKED, 0, 0, 0, 1);
+  pr_page(PASID_A, vpn, 1, 0, PR_SUCCESS, GRANT_ASKED, 0, 0, 50, 1);
 
   // Let the writer fault and wait with its request outstanding
   post_job(writer);
@@ -293,28 +292,50 @@ task automatic test_pr_older_answer();
   xlate.wait_invalidation(tag);
   xlate.snapshot_page(PASID_A, vpn);
   xlate.hold_page(PASID_A, vpn);
-  asked_before = xlate.request_count(PASID_A, vpn);
   post_job(reader);
   start = cycle;
   while (xlate.pending_for(PASID_A, vpn) == 0 && cycle - start < 20000) @(posedge clk);
   if (xlate.pending_for(PASID_A, vpn) == 0) fail("pr_older_answer: the reader never asked");
-  $display("[%0d] pr_older_answer: reader's request held, the host makes the page writable", cycle);
 
-  // Answer SUCCESS and wait for the forced request beside the held one
+  // In the second round, answer the reader read-only before the host's answer
+  if (round == 1) begin
+    xlate.release_oldest(PASID_A, vpn);
+    while (xlate.pending_for(PASID_A, vpn) != 0) @(posedge clk);
+    repeat (100) @(posedge clk);
+    $display("[%0d] pr_older_answer: round 1, read-only answer delivered before SUCCESS", cycle);
+  end else begin
+    $display("[%0d] pr_older_answer: round 0, reader's request held, the host makes the page writable",
+             cycle);
+  end
+
+  // Answer SUCCESS and wait for the forced request
+  asked_before = xlate.request_count(PASID_A, vpn);
   xlate.release_page_answers();
   start = cycle;
-  while (xlate.pending_for(PASID_A, vpn) < 2 && cycle - start < 2000) @(posedge clk);
-  if (xlate.pending_for(PASID_A, vpn) < 2)
-    fail($sformatf("pr_older_answer: no second translation request after SUCCESS (%0d requests)",
-                   xlate.request_count(PASID_A, vpn) - asked_before));
-  else $display("[%0d] pr_older_answer: forced request sent, the older answer goes first", cycle);
+  while (xlate.request_count(PASID_A, vpn) == asked_before && cycle - start < 2000) @(posedge clk);
+  if (xlate.request_count(PASID_A, vpn) == asked_before)
+    fail($sformatf("pr_older_answer: round %0d, no translation request within 2000 cycles of SUCCESS at cycle %0d",
+                   round, xlate.pr_events[index].answer_cycle));
+  else if (round == 0 && xlate.pending_for(PASID_A, vpn) < 2)
+    fail("pr_older_answer: round 0, the forced request did not pass the older one");
+  else
+    $display("[%0d] pr_older_answer: round %0d, forced request sent after SUCCESS", cycle, round);
 
   // Answer the older request read-only, then the rest as the page is now
   xlate.release_oldest(PASID_A, vpn);
   repeat (200) @(posedge clk);
   xlate.release_pages();
-  wait_all_done();
+  xlate.snapshot_pages.delete();
+  wait_job(writer);
+  wait_job(reader);
   if (page_access(PASID_A, vpn) != 2'b11) fail("pr_older_answer: page not made writable");
+endtask
+
+task automatic test_pr_older_answer();
+  pr_bring_up("pr_older_answer", 1);
+  add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
+  pr_older_round(0);
+  pr_older_round(1);
   finish_test();
 endtask
 
