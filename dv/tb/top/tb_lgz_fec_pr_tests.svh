@@ -637,6 +637,9 @@ task automatic test_pr_other_rate();
     wait_all_done();
 
     // Rate of the other PASID's records inside the wait
+    foreach (others[i])
+      $display("pr_other_rate: phase %0d, job %0d dispatched at %0d, record at %0d", phase,
+               others[i], jobs[others[i]].dispatch_cycle, jobs[others[i]].record_cycle);
     first_record = 0;
     last_record = 0;
     in_window = 0;
@@ -851,7 +854,7 @@ task automatic test_pr_invalidate();
   code = pr_code(2048);
   id = submit(PASID_A, PR_WQ, code, LLR_CODEWORD);
   vpn = jobs[id].in_va >> 12;
-  pr_page(PASID_A, vpn, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 0, 1);
+  pr_page(PASID_A, vpn, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 50, 1);
   wait_pr_request("pr_invalidate", PASID_A, vpn, 0, 20000, index);
   tag = xlate.invalidate(PASID_A, 0, vpn, vpn);
   start = cycle;
@@ -866,7 +869,7 @@ task automatic test_pr_invalidate();
   code = pr_code(2048);
   id = submit(PASID_A, PR_WQ, code, LLR_CODEWORD);
   vpn = jobs[id].out_va >> 12;
-  pr_page(PASID_A, vpn, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 0, 1);
+  pr_page(PASID_A, vpn, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 50, 1);
   wait_pr_request("pr_invalidate", PASID_A, vpn, 1, 40000, index);
   xlate.snapshot_page(PASID_A, vpn);
   xlate.hold_page(PASID_A, vpn);
