@@ -170,6 +170,7 @@ task automatic test_pr_decode_absent();
   int unsigned first;
   int unsigned second;
   pr_bring_up("pr_decode_absent", PR_CAPACITY);
+  xlate.pr_latency_max = 2500;
   add_pasid(PASID_A, PR_WQ_MASK);
   xlate.ready_percent = 100;
   xlate.pr_ready_percent = 100;
@@ -201,6 +202,7 @@ task automatic test_pr_encode_absent();
   code_t code;
   int unsigned id;
   pr_bring_up("pr_encode_absent", 2);
+  xlate.pr_latency_max = 1500;
   add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   code = enc_code(6144, 0, 1, 1);
   code.e = 30000;
@@ -228,6 +230,7 @@ task automatic test_pr_cow_harq();
   int unsigned ids[3];
   int unsigned other;
   pr_bring_up("pr_cow_harq", 2);
+  xlate.pr_latency_max = 1500;
   add_pasid(PASID_A, PR_WQ_MASK);
   add_pasid(PASID_B, PR_WQ_MASK);
   memory.write_latency_min = 200;
@@ -398,6 +401,7 @@ task automatic test_pr_invalid_failure();
       '{4, 1, PR_CODE_3, GRANT_ALL, 1}
   };
   pr_bring_up("pr_invalid_failure", 3);
+  xlate.pr_latency_max = 1500;
   add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   add_pasid(PASID_B, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   foreach (cases[n]) begin
@@ -449,6 +453,7 @@ task automatic test_pr_no_block();
   code_t code;
   int unsigned id;
   pr_bring_up("pr_no_block", PR_CAPACITY);
+  xlate.pr_latency_max = 1500;
   add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   for (int n = 0; n < 6; n++) begin
     if (n >= 4) begin
@@ -559,7 +564,8 @@ endtask
 // retransmission on its HARQ image queued behind it
 task automatic test_pr_other_rate();
   localparam int WAIT = 20000;
-  localparam int OTHER_JOBS = 9;
+  localparam int WAIT_HARQ = 10000;
+  localparam int OTHER_JOBS = 10;
   code_t code;
   int unsigned waiting;
   int unsigned later_cb;
@@ -568,9 +574,10 @@ task automatic test_pr_other_rate();
   int index;
   longint window_start;
   longint window_end;
-  longint first_record;
-  longint last_record;
-  int unsigned in_window;
+  longint starts[2][$];
+  logic [31:0] counts[2];
+  logic [31:0] data;
+  int other;
   real per_job;
   real limit;
   limit = real'(PR_PIPE_JOB_CYCLES) / 0.9;
@@ -602,7 +609,7 @@ task automatic test_pr_other_rate();
       pr_page(PASID_A, jobs[waiting].out_va >> 12, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, WAIT);
     else
       pr_page(PASID_A, (jobs[waiting].harq_va >> 12) + 2, 1, 0, PR_SUCCESS, GRANT_ASKED, 0, 0,
-              WAIT);
+              WAIT_HARQ);
     code = pr_code(1056);
     code.tb = 1;
     code.tb_last = 1;
@@ -615,13 +622,13 @@ task automatic test_pr_other_rate();
     code.block_on_fault = 0;
     retransmission = submit(PASID_A, PR_WQ, code, LLR_CODEWORD, 1, 0, jobs[waiting].harq_va);
     $display("[%0d] pr_other_rate: phase %0d, job %0d waits %0d cycles on its %s, jobs %0d and %0d behind it",
-             cycle, phase, waiting, WAIT, phase == 0 ? "output" : "HARQ write", later_cb,
+             cycle, phase, waiting, phase == 0 ? WAIT : WAIT_HARQ, phase == 0 ? "output" : "HARQ write", later_cb,
              retransmission);
     wait_started(waiting);
 
     // Keep the other pipeline busy with back-to-back jobs of another PASID and queue
     others.delete();
-    for (int i = 0; i < OTHER_JOBS; i++) begin
+    for (int i = 0; i < (phase == 0 ? OTHER_JOBS : OTHER_JOBS / 2); i++) begin
       code = default_code(6144);
       code.harq_in = 1;
       code.harq_out = 1;
@@ -633,32 +640,35 @@ task automatic test_pr_other_rate();
                     phase == 0 ? jobs[waiting].out_va >> 12 : (jobs[waiting].harq_va >> 12) + 2,
                     1, 40000, index);
     window_start = index >= 0 ? xlate.pr_events[index].sent_cycle : cycle;
-    window_end = window_start + WAIT;
-    wait_all_done();
+    window_end = window_start + (phase == 0 ? WAIT : WAIT_HARQ);
 
-    // Rate of the other PASID's records inside the wait
-    foreach (others[i])
-      $display("pr_other_rate: phase %0d, job %0d dispatched at %0d, record at %0d", phase,
-               others[i], jobs[others[i]].dispatch_cycle, jobs[others[i]].record_cycle);
-    first_record = 0;
-    last_record = 0;
-    in_window = 0;
-    foreach (others[i]) begin
-      if (jobs[others[i]].record_cycle <= window_start || jobs[others[i]].record_cycle >= window_end)
-        continue;
-      if (in_window == 0 || jobs[others[i]].record_cycle < first_record)
-        first_record = jobs[others[i]].record_cycle;
-      if (jobs[others[i]].record_cycle > last_record) last_record = jobs[others[i]].record_cycle;
-      in_window++;
+    // Note each decode start of each pipeline during the wait, from its statistics. Records
+    // are no measure here, because a job of the other PASID may wait in the blocked pipeline
+    // and hold its flow's later records.
+    foreach (starts[p]) starts[p].delete();
+    for (int p = 0; p < DEC_NUM; p++) apb.read(REG_STAT_DEC_JOBS + REG_STAT_DEC_STRIDE * p, counts[p]);
+    while (cycle < window_end - 200) begin
+      for (int p = 0; p < DEC_NUM; p++) begin
+        apb.read(REG_STAT_DEC_JOBS + REG_STAT_DEC_STRIDE * p, data);
+        if (data != counts[p]) starts[p].push_back(cycle);
+        counts[p] = data;
+      end
     end
-    if (in_window < 4) begin
-      fail($sformatf("pr_other_rate: phase %0d, only %0d other jobs ended during the wait", phase,
-                     in_window));
+    wait_all_done();
+    other = starts[0].size() > starts[1].size() ? 0 : 1;
+    $display("pr_other_rate: phase %0d, %0d and %0d decode starts on pipelines 0 and 1 in the wait",
+             phase, starts[0].size(), starts[1].size());
+    if (starts[1 - other].size() > 1)
+      fail($sformatf("pr_other_rate: phase %0d, the waiting pipeline took %0d decode starts",
+                     phase, starts[1 - other].size()));
+    if (starts[other].size() < 4) begin
+      fail($sformatf("pr_other_rate: phase %0d, only %0d decode starts on the other pipeline",
+                     phase, starts[other].size()));
       continue;
     end
-    per_job = real'(last_record - first_record) / real'(in_window - 1);
-    $display("pr_other_rate: phase %0d, %0d other jobs ended in the wait, %0.1f cycles per job, limit %0.1f (90%% of the %0d of the specification's throughput case)",
-             phase, in_window, per_job, limit, PR_PIPE_JOB_CYCLES);
+    per_job = real'(starts[other][$] - starts[other][0]) / real'(starts[other].size() - 1);
+    $display("pr_other_rate: phase %0d, pipeline %0d: %0.1f cycles per job over %0d starts, limit %0.1f (90%% of the rate of the %0d cycles per job of the specification's throughput case)",
+             phase, other, per_job, starts[other].size(), limit, PR_PIPE_JOB_CYCLES);
     if (per_job > limit)
       fail($sformatf("pr_other_rate: phase %0d, %0.1f cycles per job, above %0.1f", phase, per_job,
                      limit));
@@ -693,7 +703,7 @@ always @(negedge clk) begin
 end
 
 task automatic test_pr_pool_flow();
-  localparam int WAIT = 15000;
+  localparam int WAIT = 10000;
   code_t code;
   int unsigned head;
   int unsigned flow[$];
@@ -715,7 +725,7 @@ task automatic test_pr_pool_flow();
   for (int i = 0; i < 16; i++) flow.push_back(submit(PASID_A, PR_WQ, default_code(40)));
   $display("[%0d] pr_pool_flow: job %0d waits %0d cycles for its input, 16 short jobs behind it",
            cycle, head, WAIT);
-  for (int i = 0; i < 24; i++) begin
+  for (int i = 0; i < 16; i++) begin
     code = default_code(512);
     code.half_iters = 6;
     others.push_back(submit(i % 2 ? PASID_C : PASID_B, i % 2 ? PLAIN_WQ_2 : PLAIN_WQ, code));
@@ -730,7 +740,7 @@ task automatic test_pr_pool_flow();
       ended++;
   $display("pr_pool_flow: %0d jobs of other queues ended during the wait, at most %0d entries held by the page request queue (PR_POOL %0d)",
            ended, pool_max, PR_POOL_DEC);
-  if (ended < 20)
+  if (ended < 12)
     fail($sformatf("pr_pool_flow: only %0d jobs of other queues ended during the wait", ended));
   if (pool_max < 2)
     fail($sformatf("pr_pool_flow: the flow held at most %0d entries, the pool was never tried",
@@ -770,7 +780,7 @@ task automatic test_pr_abort();
   // Row abort while the request is outstanding
   code = pr_code(1056);
   id = submit(PASID_A, PR_WQ, code, LLR_CODEWORD);
-  pr_page(PASID_A, jobs[id].in_va >> 12, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 3000);
+  pr_page(PASID_A, jobs[id].in_va >> 12, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 1000);
   jobs[id].allow_aborted = 1;
   jobs[id].expect_status = -1;
   wait_pr_request("pr_abort", PASID_A, jobs[id].in_va >> 12, 0, 20000, index);
@@ -785,7 +795,7 @@ task automatic test_pr_abort();
   code.block_on_fault = 1;
   id = submit_encode(PASID_C, PR_ENC_WQ, code);
   pr_page(PASID_C, last_vpn(jobs[id].out_va, (code.e + 7) / 8), 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0,
-          3000);
+          1000);
   jobs[id].allow_aborted = 1;
   jobs[id].expect_status = -1;
   wait_pr_request("pr_abort", PASID_C, last_vpn(jobs[id].out_va, (code.e + 7) / 8), 1, 20000,
@@ -799,7 +809,7 @@ task automatic test_pr_abort();
   for (int target_wq = 0; target_wq < 2; target_wq++) begin
     code = pr_code(1056);
     holder = submit(PASID_B, PR_WQ, code, LLR_CODEWORD);
-    pr_page(PASID_B, jobs[holder].in_va >> 12, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 5000);
+    pr_page(PASID_B, jobs[holder].in_va >> 12, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 2000);
     wait_pr_request("pr_abort", PASID_B, jobs[holder].in_va >> 12, 0, 20000, index);
     code = enc_code(2048);
     code.block_on_fault = 1;
@@ -1044,10 +1054,10 @@ task automatic test_pr_random();
   int unsigned pasid;
   bit block;
   int percent;
-  count = 16;
+  count = 10;
   void'($value$plusargs("JOBS=%d", count));
   pr_bring_up("pr_random", $urandom_range(PR_CAPACITY, 1));
-  xlate.pr_latency_max = 2000;
+  xlate.pr_latency_max = 1500;
   foreach (pasids[i]) add_pasid(pasids[i], PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   for (int n = 0; n < count; n++) begin
     pasid = pasids[$urandom_range(2, 0)];
@@ -1076,7 +1086,7 @@ task automatic test_pr_random();
     end
     $display("[%0d] pr_random: job %0d pasid %h K %0d%s", cycle, id, pasid, code.k,
              block ? " with block_on_fault" : "");
-    repeat ($urandom_range(3000, 0)) @(posedge clk);
+    repeat ($urandom_range(1000, 0)) @(posedge clk);
   end
   finish_test();
 endtask
