@@ -559,6 +559,23 @@ task automatic test_pr_alloc_one();
   finish_test();
 endtask
 
+// Note the last output burst of each watched job, by its physical output pages
+int unsigned output_page_job[longint unsigned];
+longint last_output_aw[int unsigned];
+
+always @(posedge clk) begin
+  if (rst_n && m_awvalid && m_awready && output_page_job.exists(m_awaddr >> 12))
+    last_output_aw[output_page_job[m_awaddr>>12]] = cycle;
+end
+
+function automatic void watch_output(int unsigned id);
+  longint unsigned pa;
+  longint unsigned length;
+  length = out_bytes_of(jobs[id].code);
+  for (longint unsigned vpn = jobs[id].out_va >> 12; vpn <= last_vpn(jobs[id].out_va, length); vpn++)
+    if (va_to_pa(jobs[id].pasid, vpn << 12, pa)) output_page_job[pa>>12] = id;
+endfunction
+
 // The other pipeline keeps its rate while one pipeline's job waits 20,000 cycles for a page,
 // first on its output write, then on its HARQ write, each with a later CB of its TB and a
 // retransmission on its HARQ image queued behind it
@@ -575,6 +592,7 @@ task automatic test_pr_other_rate();
   longint window_start;
   longint window_end;
   longint starts[2][$];
+  longint ends[$];
   logic [31:0] counts[2];
   logic [31:0] data;
   int other;
@@ -635,6 +653,7 @@ task automatic test_pr_other_rate();
       code.half_iters = 11;
       code.window = 32;
       others.push_back(submit(PASID_B, PLAIN_WQ, code, LLR_CODEWORD, 1, 0, 0, 0, 1));
+      watch_output(others[$]);
     end
     wait_pr_request("pr_other_rate", PASID_A,
                     phase == 0 ? jobs[waiting].out_va >> 12 : (jobs[waiting].harq_va >> 12) + 2,
@@ -667,8 +686,24 @@ task automatic test_pr_other_rate();
       continue;
     end
     per_job = real'(starts[other][$] - starts[other][0]) / real'(starts[other].size() - 1);
-    $display("pr_other_rate: phase %0d, pipeline %0d: %0.1f cycles per job over %0d starts, limit %0.1f (90%% of the rate of the %0d cycles per job of the specification's throughput case)",
-             phase, other, per_job, starts[other].size(), limit, PR_PIPE_JOB_CYCLES);
+    $display("pr_other_rate: phase %0d, pipeline %0d: %0.1f cycles between decode starts over %0d starts",
+             phase, other, per_job, starts[other].size());
+
+    // Take the rate from the ends of the other jobs' outputs inside the wait
+    ends.delete();
+    foreach (others[i])
+      if (last_output_aw.exists(others[i]) && last_output_aw[others[i]] > window_start &&
+          last_output_aw[others[i]] < window_end)
+        ends.push_back(last_output_aw[others[i]]);
+    ends.sort();
+    if (ends.size() < 3) begin
+      fail($sformatf("pr_other_rate: phase %0d, only %0d other jobs wrote their output in the wait",
+                     phase, ends.size()));
+      continue;
+    end
+    per_job = real'(ends[$] - ends[0]) / real'(ends.size() - 1);
+    $display("pr_other_rate: phase %0d, %0.1f cycles per job between output ends over %0d jobs, limit %0.1f (90%% of the rate of the %0d cycles per job of the specification's throughput case)",
+             phase, per_job, ends.size(), limit, PR_PIPE_JOB_CYCLES);
     if (per_job > limit)
       fail($sformatf("pr_other_rate: phase %0d, %0.1f cycles per job, above %0.1f", phase, per_job,
                      limit));
