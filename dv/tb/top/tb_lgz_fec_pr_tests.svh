@@ -359,6 +359,7 @@ function automatic void place_input(int unsigned id, longint unsigned va);
   for (int unsigned i = 0; i < job.in_len; i++)
     host_write8(job.pasid, va + i, byte'(lgz_model_mem_read8(job.pasid, job.in_va + i)));
   job.in_va = va;
+  own_pages(id, job.pasid, va, job.in_len);
   build_words(job.code, job.words[6], job.in_va, job.harq_va, job.out_va, job.rec_va, job.words);
   jobs[id] = job;
 endfunction
@@ -880,6 +881,7 @@ function automatic void move_page(int unsigned pasid, longint unsigned vpn);
     phys_line[(new_ppn<<6)+line] = phys_read_line((old_ppn << 12) + 64 * line);
   pt_4k[key(pasid, vpn)].ppn = new_ppn;
   if (page_owner.exists(old_ppn)) page_owner[new_ppn] = page_owner[old_ppn];
+  pa_vpage[new_ppn] = vpn;
 endfunction
 
 // Invalidations of the page while its page request, and then its forced translation request,

@@ -140,6 +140,7 @@ int unsigned rec_parts_left[int unsigned];
 int unsigned input_owner[longint unsigned];
 int unsigned page_owner[longint unsigned];
 int unsigned vpage_owner[page_key_t];
+longint unsigned pa_vpage[longint unsigned];
 int unsigned record_unaligned_percent;
 int unsigned order_q[string][$];
 model_step_t model_steps[$];
@@ -177,6 +178,17 @@ bit wq_pr_enable[8];
 int unsigned pr_sent_base;
 int unsigned pr_failed_base;
 bit check_pr_stats;
+
+// Streams that wait for a page: from the page request to its response, the stream may issue
+// nothing at or past its faulting page
+typedef struct {
+  int unsigned id;
+  logic [3:0] tag;
+  bit write;
+  longint unsigned vpn;
+  longint unsigned last;
+} pr_wait_t;
+pr_wait_t pr_waits[$];
 
 // Portal responses before the last reset, by the interface rules
 int unsigned refused_base;
@@ -407,7 +419,10 @@ function automatic void own_pages(int unsigned id, int unsigned pasid, longint u
                                   longint unsigned length);
   longint unsigned pa;
   for (longint unsigned page = va >> 12; page <= (va + length - 1) >> 12; page++) begin
-    if (va_to_pa(pasid, page << 12, pa)) page_owner[pa>>12] = id;
+    if (va_to_pa(pasid, page << 12, pa)) begin
+      page_owner[pa>>12] = id;
+      pa_vpage[pa>>12] = page;
+    end
     vpage_owner[key(pasid, page)] = id;
   end
 endfunction
@@ -770,6 +785,7 @@ function automatic void note_page_request(logic [3:0] tag, logic [19:0] pasid, l
     return;
   end
   jobs[found].pr_seen++;
+  pr_waits.push_back('{id: found, tag: tag, write: write, vpn: vpn, last: (first + length - 1) >> 12});
   $display("[%0d] page request tag %0d of job %0d, vpn %h %s", cycle, tag, found, vpn,
            write ? "write" : "read");
   if (!jobs[found].code.block_on_fault)
@@ -1086,12 +1102,38 @@ always @(posedge clk) begin
 
   if (rst_n && preq_valid && preq_ready)
     note_page_request(preq_tag, preq_pasid, preq_priv, preq_vpn, preq_write);
+  if (rst_n && m_arvalid && m_arready) check_pr_wait(0, m_araddr, m_aruser[19:0]);
+  if (rst_n && m_awvalid && m_awready) check_pr_wait(1, m_awaddr, m_awuser[19:0]);
+  if (rst_n && prsp_valid && prsp_ready) begin
+    for (int i = pr_waits.size() - 1; i >= 0; i--) if (pr_waits[i].tag == prsp_tag) pr_waits.delete(i);
+  end
+  if (!rst_n) pr_waits.delete();
 
   // Follow dispatches, then take landed records
   if (rst_n && dec_dispatch === 1'b1) note_dispatch(dec_dispatch_desc, dec_dispatch_pasid, 1);
   if (rst_n && enc_dispatch === 1'b1) note_dispatch(enc_dispatch_desc, enc_dispatch_pasid, 0);
   take_write_events();
 end
+
+// Fail an access of a waiting stream at or past its faulting page
+function automatic void check_pr_wait(bit write, logic [63:0] addr, logic [19:0] pasid);
+  longint unsigned vpn;
+  if (pr_waits.size() == 0 || !pa_vpage.exists(addr >> 12)) return;
+  vpn = pa_vpage[addr>>12];
+  foreach (pr_waits[i]) begin
+    if (pr_waits[i].write != write || jobs[pr_waits[i].id].pasid[19:0] != pasid) continue;
+    if (vpn >= pr_waits[i].vpn && vpn <= pr_waits[i].last)
+      fail($sformatf(
+           "page request: %s at %h (vpn %h) while the stream of tag %0d of job %0d waits for vpn %h",
+           write ? "write" : "read",
+           addr,
+           vpn,
+           pr_waits[i].tag,
+           pr_waits[i].id,
+           pr_waits[i].vpn
+           ));
+  end
+endfunction
 
 function automatic void check_user(string kind, int unsigned id, logic [63:0] addr,
                                    logic [20:0] user);
