@@ -487,6 +487,7 @@ task automatic test_pr_not_enabled();
   code_t code;
   int unsigned id;
   pr_bring_up("pr_not_enabled", 2);
+  xlate.pr_latency_max = 1000;
   add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   for (int n = 0; n < 6; n++) begin
     code = n >= 3 ? enc_code(1024) : pr_code(1024);
