@@ -138,6 +138,7 @@ module lgz_xlate_agent #(
   bit snapshot_pages[page_key_t];
   int unsigned requests_by_page[page_key_t];
   longint xreq_cycles[page_key_t][$];
+  logic [2:0] xreq_tags[page_key_t][$];
   longint lacked_read[page_key_t];
   longint lacked_write[page_key_t];
   longint cycle;
@@ -196,6 +197,23 @@ module lgz_xlate_agent #(
         return;
       end
     end
+  endfunction
+
+  // Let the newest held request of a page be answered
+  function automatic void release_newest(int unsigned pasid, longint unsigned vpn);
+    for (int i = pending.size() - 1; i >= 0; i--) begin
+      if (pending[i].pasid == pasid && pending[i].vpn == vpn && !pending[i].released) begin
+        pending[i].released = 1;
+        return;
+      end
+    end
+  endfunction
+
+  // Tags of the requests of a page still waiting for their answers, oldest first
+  function automatic void pending_tags(int unsigned pasid, longint unsigned vpn,
+                                       ref logic [2:0] tags[$]);
+    tags.delete();
+    foreach (pending[i]) if (pending[i].pasid == pasid && pending[i].vpn == vpn) tags.push_back(pending[i].tag);
   endfunction
 
   // Answer later requests for a page as the page was when each arrived
@@ -316,6 +334,7 @@ module lgz_xlate_agent #(
           requests_by_page[key(xreq_pasid, xreq_vpn)] = 0;
         requests_by_page[key(xreq_pasid, xreq_vpn)]++;
         xreq_cycles[key(xreq_pasid, xreq_vpn)].push_back(cycle);
+        xreq_tags[key(xreq_pasid, xreq_vpn)].push_back(xreq_tag);
         if (pending.size() > max_pending) max_pending = pending.size();
       end
 

@@ -1080,6 +1080,7 @@ endtask
 `include "tb_lgz_fec_queued_tests.svh"
 `include "tb_lgz_fec_mix_tests.svh"
 `include "tb_lgz_fec_pr_tests.svh"
+`include "tb_lgz_fec_prcase_tests.svh"
 
 // Select the test
 initial begin
@@ -1168,6 +1169,12 @@ initial begin
     "pr_reset": test_pr_reset();
     "pr_stray": test_pr_stray();
     "pr_random": test_pr_random();
+    "pr_case_give_back": test_pr_case_give_back();
+    "pr_case_forced_slot": test_pr_case_forced_slot();
+    "pr_case_older_after": test_pr_case_older_after();
+    "pr_case_two_forced": test_pr_case_two_forced();
+    "pr_case_install_over": test_pr_case_install_over();
+    "pr_case_inval_hidden": test_pr_case_inval_hidden();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
