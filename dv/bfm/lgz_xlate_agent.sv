@@ -236,8 +236,10 @@ module lgz_xlate_agent #(
     return pr_pending.size() + (prsp_hold && !prsp_stray ? 1 : 0);
   endfunction
 
+  // Let every held page answer go, those of later requests too
   function automatic void release_page_answers();
     foreach (pr_pending[i]) pr_pending[i].released = 1;
+    foreach (page_answers[page]) page_answers[page].hold = 0;
   endfunction
 
   function automatic void send_stray(logic [3:0] tag, bit [1:0] code);

@@ -200,6 +200,7 @@ task automatic test_pr_case_two_forced();
     code.harq_out = 1;
     ids[i] = submit(PASID_A, PR_WQ, code, LLR_CODEWORD, 1, 0, 0, 0, 0, 0, 0);
     place_harq(ids[i], page_va + 2048 * i);
+    jobs[ids[i]].pr_shared = 1;
     post_job(ids[i]);
   end
   start = cycle;

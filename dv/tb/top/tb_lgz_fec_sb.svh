@@ -112,6 +112,7 @@ typedef struct {
   byte unsigned rec_snapshot[32];
   bit pr_enable_seen;
   int unsigned pr_seen;
+  bit pr_shared;
 } job_t;
 
 // Decode jobs, context closes and command ends in dispatch order, not yet run in the model
@@ -777,6 +778,9 @@ function automatic void note_page_request(logic [3:0] tag, logic [19:0] pasid, l
       end
     endcase
     if (length == 0 || vpn < first >> 12 || vpn > (first + length - 1) >> 12) continue;
+
+    // Pass over a job whose stream of this kind already waits, as when two jobs share a page
+    if (stream_waits(id, tag)) continue;
     found = id;
   end
   if (found == 0) begin
@@ -927,6 +931,10 @@ function automatic void check_page_requests(int unsigned id, int status, logic [
   job = jobs[id];
   model_count = lgz_model_pr_requests();
   if (status == ST_ABORTED || status == ST_BUS_ERROR) return;
+
+  // Jobs that fault on one page at once each send a request, where the model's serial run
+  // sends one, so a test that shares a page leaves the count open
+  if (job.pr_shared) return;
   exact = 1;
   at_least = 0;
   if (status == ST_FAULT && job.code.opcode == OP_DECODE) begin
@@ -1114,6 +1122,12 @@ always @(posedge clk) begin
   if (rst_n && enc_dispatch === 1'b1) note_dispatch(enc_dispatch_desc, enc_dispatch_pasid, 0);
   take_write_events();
 end
+
+// Tell whether a job's stream of a tag's kind has a page request outstanding
+function automatic bit stream_waits(int unsigned id, logic [3:0] tag);
+  foreach (pr_waits[i]) if (pr_waits[i].id == id && pr_waits[i].tag[2:0] == tag[2:0]) return 1;
+  return 0;
+endfunction
 
 // Fail an access of a waiting stream at or past its faulting page
 function automatic void check_pr_wait(bit write, logic [63:0] addr, logic [19:0] pasid);
