@@ -265,6 +265,10 @@ entry. The checks take at least five cycles, so the compares are settled
 when the job joins. Each wait bit of a mask is ANDed with the current state
 of its entry, so a mask clears in the cycle its last predecessor finishes.
 
+The parameter ``IMAGE_W`` sets how many address bits the images keep, all
+64 in every build. The formal harness keeps its HARQ addresses below 256
+and sets it to 16, so that the proof does not carry 64-bit compares.
+
 The pick of the oldest startable job is one AND-OR level per entry over
 the age matrix, with the two mask-clear bits in its mask, and it is
 registered before use like every other pick.
@@ -411,7 +415,9 @@ test                   content
 =====================  ========================================================
 job_regs               reset value and access type of every register (``CAPS``
                        with the pipeline count and page request capacity of
-                       the build), the limits of ``PR_ALLOC`` and ``PR_POOL``,
+                       the build), every value of ``PR_ALLOC`` and
+                       ``PR_POOL`` with the page request configuration
+                       outputs,
                        PSLVERR cases,
                        partial strobes, configuration outputs, table row
                        write, refusal and read, a command with operation 0,
@@ -544,6 +550,12 @@ applies no context rule to a CB that an abort ends there. job_ctx_queued also fa
 for a CB that a row abort hit, with a_ctx_row_abort_opens_none among its
 errors, and both failed on a copy that counts a row abort only from the
 cycle after its command.
+
+job_wait_pass passed on a copy of the RTL without the fill-order mask of
+the core starts. The mask matters only when two fills of one pipeline end in
+consecutive cycles while its start port is busy, and the stand-in rate
+dematcher holds one job at a time, so no test reaches that case, and the
+proof of the job table does not reach it within its depth either.
 
 Bound assertions (``dv/sva/lgz_job_chk.sv`` and ``dv/sva/lgz_csr_chk.sv``)
 check the following:
