@@ -333,6 +333,7 @@ task automatic test_pr_case_inval_hidden();
   memory.latency_min = 4;
   memory.latency_max = 40;
   if (!held) fail("pr_case_inval_hidden: the reader issued no read burst to the page");
+  else $display("[%0d] pr_case_inval_hidden: the reader's read burst to the page is held", cycle);
 
   // SUCCESS: the forced answer is installed over the counted entry, then the host invalidates
   asked = xlate.request_count(PASID_A, vpn);
