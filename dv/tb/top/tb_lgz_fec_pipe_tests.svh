@@ -735,9 +735,10 @@ endtask
 // Each case posts back to back the transmissions of one CB on one HARQ image: rv0 with HARQ out
 // then rv2 with HARQ in and out, rv0 then rv1 with HARQ out alone, and rv0, rv2 and rv3
 // chained. The last case interleaves the pairs of two PASIDs on their own images. The first
-// transmission's first input translation is held until the second one reads its input, so the
-// second is assigned to the other pipeline and is ready to touch the image before the first has
-// written it. Outputs and the last image of each chain must equal the model's serial result.
+// transmission's first input translation is held for a while, during which the second one,
+// which overlaps its image, must not start: it reads no input until the first has finished
+// with the image. Outputs and the last image of each chain must equal the model's serial
+// result.
 task automatic test_harq_pair();
   int sizes[3] = '{40, 1056, 6144};
   int fillers[3] = '{0, 11, 0};
@@ -779,25 +780,18 @@ task automatic test_harq_pair();
         end
       end
 
-      // Release the first transmission once the second reads its input
+      // Hold the first transmission, then release it; the second must not start meanwhile
       waited = 0;
-      while (jobs[second].input_reads == 0 && waited < 5000) begin
+      while (jobs[second].input_reads == 0 && waited < 2000) begin
         @(posedge clk);
         waited++;
       end
-      if (jobs[second].input_reads == 0)
-        fail($sformatf("harq_pair: K %0d case %0d, job %0d read no input while job %0d was held",
+      if (jobs[second].input_reads != 0)
+        fail($sformatf("harq_pair: K %0d case %0d, job %0d read its input while job %0d was held",
                        sizes[s], variant, second, second - chains));
-      repeat (200) @(posedge clk);
       xlate.release_pages();
       wait_all_done();
       read_pipe_stats(later);
-      for (int p = 0; p < PIPE_COUNT; p++) begin
-        if (started_since(earlier, later, p) == 0)
-          fail($sformatf(
-               "harq_pair: K %0d case %0d ran no transmission on pipeline %0d, so the pair did not meet",
-               sizes[s], variant, p));
-      end
       if (started_since(earlier, later, 0) + started_since(earlier, later, 1) != count * chains)
         fail($sformatf("harq_pair: K %0d case %0d started %0d decodes, expected %0d", sizes[s],
                        variant, started_since(earlier, later, 0) + started_since(earlier, later, 1),
