@@ -138,6 +138,7 @@ module lgz_xlate_agent #(
   bit snapshot_pages[page_key_t];
   int unsigned requests_by_page[page_key_t];
   longint xreq_cycles[page_key_t][$];
+  logic [2:0] xreq_tags[page_key_t][$];
   longint lacked_read[page_key_t];
   longint lacked_write[page_key_t];
   longint cycle;
@@ -198,6 +199,23 @@ module lgz_xlate_agent #(
     end
   endfunction
 
+  // Let the newest held request of a page be answered
+  function automatic void release_newest(int unsigned pasid, longint unsigned vpn);
+    for (int i = pending.size() - 1; i >= 0; i--) begin
+      if (pending[i].pasid == pasid && pending[i].vpn == vpn && !pending[i].released) begin
+        pending[i].released = 1;
+        return;
+      end
+    end
+  endfunction
+
+  // Tags of the requests of a page still waiting for their answers, oldest first
+  function automatic void pending_tags(int unsigned pasid, longint unsigned vpn,
+                                       ref logic [2:0] tags[$]);
+    tags.delete();
+    foreach (pending[i]) if (pending[i].pasid == pasid && pending[i].vpn == vpn) tags.push_back(pending[i].tag);
+  endfunction
+
   // Answer later requests for a page as the page was when each arrived
   function automatic void snapshot_page(int unsigned pasid, longint unsigned vpn);
     snapshot_pages[key(pasid, vpn)] = 1;
@@ -218,8 +236,10 @@ module lgz_xlate_agent #(
     return pr_pending.size() + (prsp_hold && !prsp_stray ? 1 : 0);
   endfunction
 
+  // Let every held page answer go, those of later requests too
   function automatic void release_page_answers();
     foreach (pr_pending[i]) pr_pending[i].released = 1;
+    foreach (page_answers[page]) page_answers[page].hold = 0;
   endfunction
 
   function automatic void send_stray(logic [3:0] tag, bit [1:0] code);
@@ -316,6 +336,7 @@ module lgz_xlate_agent #(
           requests_by_page[key(xreq_pasid, xreq_vpn)] = 0;
         requests_by_page[key(xreq_pasid, xreq_vpn)]++;
         xreq_cycles[key(xreq_pasid, xreq_vpn)].push_back(cycle);
+        xreq_tags[key(xreq_pasid, xreq_vpn)].push_back(xreq_tag);
         if (pending.size() > max_pending) max_pending = pending.size();
       end
 

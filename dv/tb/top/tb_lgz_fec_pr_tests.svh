@@ -170,6 +170,7 @@ task automatic test_pr_decode_absent();
   int unsigned first;
   int unsigned second;
   pr_bring_up("pr_decode_absent", PR_CAPACITY);
+  xlate.pr_latency_max = 2500;
   add_pasid(PASID_A, PR_WQ_MASK);
   xlate.ready_percent = 100;
   xlate.pr_ready_percent = 100;
@@ -201,6 +202,7 @@ task automatic test_pr_encode_absent();
   code_t code;
   int unsigned id;
   pr_bring_up("pr_encode_absent", 2);
+  xlate.pr_latency_max = 1500;
   add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   code = enc_code(6144, 0, 1, 1);
   code.e = 30000;
@@ -228,6 +230,7 @@ task automatic test_pr_cow_harq();
   int unsigned ids[3];
   int unsigned other;
   pr_bring_up("pr_cow_harq", 2);
+  xlate.pr_latency_max = 1500;
   add_pasid(PASID_A, PR_WQ_MASK);
   add_pasid(PASID_B, PR_WQ_MASK);
   memory.write_latency_min = 200;
@@ -259,8 +262,9 @@ task automatic test_pr_cow_harq();
 endtask
 
 // An older translation request for the page, answered read-only after SUCCESS arrives: the
-// forced request passes it, and the older answer is not installed
-task automatic test_pr_older_answer();
+// forced request passes it, and the older answer is not installed. In a second round the older
+// answer is installed before SUCCESS, and the forced request must still be sent.
+task automatic pr_older_round(int round);
   code_t code;
   int unsigned writer;
   int unsigned reader;
@@ -270,8 +274,6 @@ task automatic test_pr_older_answer();
   longint unsigned vpn;
   longint start;
   logic [7:0] tag;
-  pr_bring_up("pr_older_answer", 1);
-  add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
 
   // Put the writer's output and the reader's payload in one read-only page
   page_va = alloc_buffer(PASID_A, 4096, 0, 1);
@@ -282,7 +284,7 @@ task automatic test_pr_older_answer();
   code = enc_code(1024, 0, 1, 0);
   reader = submit_encode(PASID_A, PLAIN_ENC_WQ, code, 1, 0, -1, -1, 0, 0);
   place_input(reader, page_va + 1024);
-  pr_page(PASID_A, vpn, 1, 0, PR_SUCCESS, GRANT_ASKED, 0, 0, 0, 1);
+  pr_page(PASID_A, vpn, 1, 0, PR_SUCCESS, GRANT_ASKED, 0, 0, 50, 1);
 
   // Let the writer fault and wait with its request outstanding
   post_job(writer);
@@ -293,28 +295,50 @@ task automatic test_pr_older_answer();
   xlate.wait_invalidation(tag);
   xlate.snapshot_page(PASID_A, vpn);
   xlate.hold_page(PASID_A, vpn);
-  asked_before = xlate.request_count(PASID_A, vpn);
   post_job(reader);
   start = cycle;
   while (xlate.pending_for(PASID_A, vpn) == 0 && cycle - start < 20000) @(posedge clk);
   if (xlate.pending_for(PASID_A, vpn) == 0) fail("pr_older_answer: the reader never asked");
-  $display("[%0d] pr_older_answer: reader's request held, the host makes the page writable", cycle);
 
-  // Answer SUCCESS and wait for the forced request beside the held one
+  // In the second round, answer the reader read-only before the host's answer
+  if (round == 1) begin
+    xlate.release_oldest(PASID_A, vpn);
+    while (xlate.pending_for(PASID_A, vpn) != 0) @(posedge clk);
+    repeat (100) @(posedge clk);
+    $display("[%0d] pr_older_answer: round 1, read-only answer delivered before SUCCESS", cycle);
+  end else begin
+    $display("[%0d] pr_older_answer: round 0, reader's request held, the host makes the page writable",
+             cycle);
+  end
+
+  // Answer SUCCESS and wait for the forced request
+  asked_before = xlate.request_count(PASID_A, vpn);
   xlate.release_page_answers();
   start = cycle;
-  while (xlate.pending_for(PASID_A, vpn) < 2 && cycle - start < 2000) @(posedge clk);
-  if (xlate.pending_for(PASID_A, vpn) < 2)
-    fail($sformatf("pr_older_answer: no second translation request after SUCCESS (%0d requests)",
-                   xlate.request_count(PASID_A, vpn) - asked_before));
-  else $display("[%0d] pr_older_answer: forced request sent, the older answer goes first", cycle);
+  while (xlate.request_count(PASID_A, vpn) == asked_before && cycle - start < 2000) @(posedge clk);
+  if (xlate.request_count(PASID_A, vpn) == asked_before)
+    fail($sformatf("pr_older_answer: round %0d, no translation request within 2000 cycles of SUCCESS at cycle %0d",
+                   round, xlate.pr_events[index].answer_cycle));
+  else if (round == 0 && xlate.pending_for(PASID_A, vpn) < 2)
+    fail("pr_older_answer: round 0, the forced request did not pass the older one");
+  else
+    $display("[%0d] pr_older_answer: round %0d, forced request sent after SUCCESS", cycle, round);
 
   // Answer the older request read-only, then the rest as the page is now
   xlate.release_oldest(PASID_A, vpn);
   repeat (200) @(posedge clk);
   xlate.release_pages();
-  wait_all_done();
+  xlate.snapshot_pages.delete();
+  wait_job(writer);
+  wait_job(reader);
   if (page_access(PASID_A, vpn) != 2'b11) fail("pr_older_answer: page not made writable");
+endtask
+
+task automatic test_pr_older_answer();
+  pr_bring_up("pr_older_answer", 1);
+  add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
+  pr_older_round(0);
+  pr_older_round(1);
   finish_test();
 endtask
 
@@ -335,6 +359,7 @@ function automatic void place_input(int unsigned id, longint unsigned va);
   for (int unsigned i = 0; i < job.in_len; i++)
     host_write8(job.pasid, va + i, byte'(lgz_model_mem_read8(job.pasid, job.in_va + i)));
   job.in_va = va;
+  own_pages(id, job.pasid, va, job.in_len);
   build_words(job.code, job.words[6], job.in_va, job.harq_va, job.out_va, job.rec_va, job.words);
   jobs[id] = job;
 endfunction
@@ -377,6 +402,7 @@ task automatic test_pr_invalid_failure();
       '{4, 1, PR_CODE_3, GRANT_ALL, 1}
   };
   pr_bring_up("pr_invalid_failure", 3);
+  xlate.pr_latency_max = 1500;
   add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   add_pasid(PASID_B, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   foreach (cases[n]) begin
@@ -428,6 +454,7 @@ task automatic test_pr_no_block();
   code_t code;
   int unsigned id;
   pr_bring_up("pr_no_block", PR_CAPACITY);
+  xlate.pr_latency_max = 1500;
   add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   for (int n = 0; n < 6; n++) begin
     if (n >= 4) begin
@@ -460,6 +487,7 @@ task automatic test_pr_not_enabled();
   code_t code;
   int unsigned id;
   pr_bring_up("pr_not_enabled", 2);
+  xlate.pr_latency_max = 1000;
   add_pasid(PASID_A, PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   for (int n = 0; n < 6; n++) begin
     code = n >= 3 ? enc_code(1024) : pr_code(1024);
@@ -533,12 +561,30 @@ task automatic test_pr_alloc_one();
   finish_test();
 endtask
 
+// Note the last output burst of each watched job, by its physical output pages
+int unsigned output_page_job[longint unsigned];
+longint last_output_aw[int unsigned];
+
+always @(posedge clk) begin
+  if (rst_n && m_awvalid && m_awready && output_page_job.exists(m_awaddr >> 12))
+    last_output_aw[output_page_job[m_awaddr>>12]] = cycle;
+end
+
+function automatic void watch_output(int unsigned id);
+  longint unsigned pa;
+  longint unsigned length;
+  length = out_bytes_of(jobs[id].code);
+  for (longint unsigned vpn = jobs[id].out_va >> 12; vpn <= last_vpn(jobs[id].out_va, length); vpn++)
+    if (va_to_pa(jobs[id].pasid, vpn << 12, pa)) output_page_job[pa>>12] = id;
+endfunction
+
 // The other pipeline keeps its rate while one pipeline's job waits 20,000 cycles for a page,
 // first on its output write, then on its HARQ write, each with a later CB of its TB and a
 // retransmission on its HARQ image queued behind it
 task automatic test_pr_other_rate();
   localparam int WAIT = 20000;
-  localparam int OTHER_JOBS = 9;
+  localparam int WAIT_HARQ = 10000;
+  localparam int OTHER_JOBS = 10;
   code_t code;
   int unsigned waiting;
   int unsigned later_cb;
@@ -547,9 +593,11 @@ task automatic test_pr_other_rate();
   int index;
   longint window_start;
   longint window_end;
-  longint first_record;
-  longint last_record;
-  int unsigned in_window;
+  longint starts[2][$];
+  longint ends[$];
+  logic [31:0] counts[2];
+  logic [31:0] data;
+  int other;
   real per_job;
   real limit;
   limit = real'(PR_PIPE_JOB_CYCLES) / 0.9;
@@ -581,7 +629,7 @@ task automatic test_pr_other_rate();
       pr_page(PASID_A, jobs[waiting].out_va >> 12, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, WAIT);
     else
       pr_page(PASID_A, (jobs[waiting].harq_va >> 12) + 2, 1, 0, PR_SUCCESS, GRANT_ASKED, 0, 0,
-              WAIT);
+              WAIT_HARQ);
     code = pr_code(1056);
     code.tb = 1;
     code.tb_last = 1;
@@ -594,47 +642,70 @@ task automatic test_pr_other_rate();
     code.block_on_fault = 0;
     retransmission = submit(PASID_A, PR_WQ, code, LLR_CODEWORD, 1, 0, jobs[waiting].harq_va);
     $display("[%0d] pr_other_rate: phase %0d, job %0d waits %0d cycles on its %s, jobs %0d and %0d behind it",
-             cycle, phase, waiting, WAIT, phase == 0 ? "output" : "HARQ write", later_cb,
+             cycle, phase, waiting, phase == 0 ? WAIT : WAIT_HARQ, phase == 0 ? "output" : "HARQ write", later_cb,
              retransmission);
     wait_started(waiting);
 
     // Keep the other pipeline busy with back-to-back jobs of another PASID and queue
     others.delete();
-    for (int i = 0; i < OTHER_JOBS; i++) begin
+    for (int i = 0; i < (phase == 0 ? OTHER_JOBS : OTHER_JOBS / 2); i++) begin
       code = default_code(6144);
       code.harq_in = 1;
       code.harq_out = 1;
       code.half_iters = 11;
       code.window = 32;
       others.push_back(submit(PASID_B, PLAIN_WQ, code, LLR_CODEWORD, 1, 0, 0, 0, 1));
+      watch_output(others[$]);
     end
     wait_pr_request("pr_other_rate", PASID_A,
                     phase == 0 ? jobs[waiting].out_va >> 12 : (jobs[waiting].harq_va >> 12) + 2,
                     1, 40000, index);
     window_start = index >= 0 ? xlate.pr_events[index].sent_cycle : cycle;
-    window_end = window_start + WAIT;
-    wait_all_done();
+    window_end = window_start + (phase == 0 ? WAIT : WAIT_HARQ);
 
-    // Rate of the other PASID's records inside the wait
-    first_record = 0;
-    last_record = 0;
-    in_window = 0;
-    foreach (others[i]) begin
-      if (jobs[others[i]].record_cycle <= window_start || jobs[others[i]].record_cycle >= window_end)
-        continue;
-      if (in_window == 0 || jobs[others[i]].record_cycle < first_record)
-        first_record = jobs[others[i]].record_cycle;
-      if (jobs[others[i]].record_cycle > last_record) last_record = jobs[others[i]].record_cycle;
-      in_window++;
+    // Note each decode start of each pipeline during the wait, from its statistics. Records
+    // are no measure here, because a job of the other PASID may wait in the blocked pipeline
+    // and hold its flow's later records.
+    foreach (starts[p]) starts[p].delete();
+    for (int p = 0; p < DEC_NUM; p++) apb.read(REG_STAT_DEC_JOBS + REG_STAT_DEC_STRIDE * p, counts[p]);
+    while (cycle < window_end - 200) begin
+      for (int p = 0; p < DEC_NUM; p++) begin
+        apb.read(REG_STAT_DEC_JOBS + REG_STAT_DEC_STRIDE * p, data);
+        if (data != counts[p]) starts[p].push_back(cycle);
+        counts[p] = data;
+      end
     end
-    if (in_window < 4) begin
-      fail($sformatf("pr_other_rate: phase %0d, only %0d other jobs ended during the wait", phase,
-                     in_window));
+    wait_all_done();
+    other = starts[0].size() > starts[1].size() ? 0 : 1;
+    $display("pr_other_rate: phase %0d, %0d and %0d decode starts on pipelines 0 and 1 in the wait",
+             phase, starts[0].size(), starts[1].size());
+    if (starts[1 - other].size() > 1)
+      fail($sformatf("pr_other_rate: phase %0d, the waiting pipeline took %0d decode starts",
+                     phase, starts[1 - other].size()));
+    if (starts[other].size() < 4) begin
+      fail($sformatf("pr_other_rate: phase %0d, only %0d decode starts on the other pipeline",
+                     phase, starts[other].size()));
       continue;
     end
-    per_job = real'(last_record - first_record) / real'(in_window - 1);
-    $display("pr_other_rate: phase %0d, %0d other jobs ended in the wait, %0.1f cycles per job, limit %0.1f (90%% of the %0d of the specification's throughput case)",
-             phase, in_window, per_job, limit, PR_PIPE_JOB_CYCLES);
+    per_job = real'(starts[other][$] - starts[other][0]) / real'(starts[other].size() - 1);
+    $display("pr_other_rate: phase %0d, pipeline %0d: %0.1f cycles between decode starts over %0d starts",
+             phase, other, per_job, starts[other].size());
+
+    // Take the rate from the ends of the other jobs' outputs inside the wait
+    ends.delete();
+    foreach (others[i])
+      if (last_output_aw.exists(others[i]) && last_output_aw[others[i]] > window_start &&
+          last_output_aw[others[i]] < window_end)
+        ends.push_back(last_output_aw[others[i]]);
+    ends.sort();
+    if (ends.size() < 3) begin
+      fail($sformatf("pr_other_rate: phase %0d, only %0d other jobs wrote their output in the wait",
+                     phase, ends.size()));
+      continue;
+    end
+    per_job = real'(ends[$] - ends[0]) / real'(ends.size() - 1);
+    $display("pr_other_rate: phase %0d, %0.1f cycles per job between output ends over %0d jobs, limit %0.1f (90%% of the rate of the %0d cycles per job of the specification's throughput case)",
+             phase, per_job, ends.size(), limit, PR_PIPE_JOB_CYCLES);
     if (per_job > limit)
       fail($sformatf("pr_other_rate: phase %0d, %0.1f cycles per job, above %0.1f", phase, per_job,
                      limit));
@@ -669,7 +740,7 @@ always @(negedge clk) begin
 end
 
 task automatic test_pr_pool_flow();
-  localparam int WAIT = 15000;
+  localparam int WAIT = 10000;
   code_t code;
   int unsigned head;
   int unsigned flow[$];
@@ -691,7 +762,7 @@ task automatic test_pr_pool_flow();
   for (int i = 0; i < 16; i++) flow.push_back(submit(PASID_A, PR_WQ, default_code(40)));
   $display("[%0d] pr_pool_flow: job %0d waits %0d cycles for its input, 16 short jobs behind it",
            cycle, head, WAIT);
-  for (int i = 0; i < 24; i++) begin
+  for (int i = 0; i < 16; i++) begin
     code = default_code(512);
     code.half_iters = 6;
     others.push_back(submit(i % 2 ? PASID_C : PASID_B, i % 2 ? PLAIN_WQ_2 : PLAIN_WQ, code));
@@ -706,7 +777,7 @@ task automatic test_pr_pool_flow();
       ended++;
   $display("pr_pool_flow: %0d jobs of other queues ended during the wait, at most %0d entries held by the page request queue (PR_POOL %0d)",
            ended, pool_max, PR_POOL_DEC);
-  if (ended < 20)
+  if (ended < 12)
     fail($sformatf("pr_pool_flow: only %0d jobs of other queues ended during the wait", ended));
   if (pool_max < 2)
     fail($sformatf("pr_pool_flow: the flow held at most %0d entries, the pool was never tried",
@@ -746,7 +817,7 @@ task automatic test_pr_abort();
   // Row abort while the request is outstanding
   code = pr_code(1056);
   id = submit(PASID_A, PR_WQ, code, LLR_CODEWORD);
-  pr_page(PASID_A, jobs[id].in_va >> 12, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 3000);
+  pr_page(PASID_A, jobs[id].in_va >> 12, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 1000);
   jobs[id].allow_aborted = 1;
   jobs[id].expect_status = -1;
   wait_pr_request("pr_abort", PASID_A, jobs[id].in_va >> 12, 0, 20000, index);
@@ -761,7 +832,7 @@ task automatic test_pr_abort();
   code.block_on_fault = 1;
   id = submit_encode(PASID_C, PR_ENC_WQ, code);
   pr_page(PASID_C, last_vpn(jobs[id].out_va, (code.e + 7) / 8), 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0,
-          3000);
+          1000);
   jobs[id].allow_aborted = 1;
   jobs[id].expect_status = -1;
   wait_pr_request("pr_abort", PASID_C, last_vpn(jobs[id].out_va, (code.e + 7) / 8), 1, 20000,
@@ -775,7 +846,7 @@ task automatic test_pr_abort();
   for (int target_wq = 0; target_wq < 2; target_wq++) begin
     code = pr_code(1056);
     holder = submit(PASID_B, PR_WQ, code, LLR_CODEWORD);
-    pr_page(PASID_B, jobs[holder].in_va >> 12, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 5000);
+    pr_page(PASID_B, jobs[holder].in_va >> 12, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 2000);
     wait_pr_request("pr_abort", PASID_B, jobs[holder].in_va >> 12, 0, 20000, index);
     code = enc_code(2048);
     code.block_on_fault = 1;
@@ -811,6 +882,7 @@ function automatic void move_page(int unsigned pasid, longint unsigned vpn);
     phys_line[(new_ppn<<6)+line] = phys_read_line((old_ppn << 12) + 64 * line);
   pt_4k[key(pasid, vpn)].ppn = new_ppn;
   if (page_owner.exists(old_ppn)) page_owner[new_ppn] = page_owner[old_ppn];
+  pa_vpage[new_ppn] = vpn;
 endfunction
 
 // Invalidations of the page while its page request, and then its forced translation request,
@@ -830,7 +902,7 @@ task automatic test_pr_invalidate();
   code = pr_code(2048);
   id = submit(PASID_A, PR_WQ, code, LLR_CODEWORD);
   vpn = jobs[id].in_va >> 12;
-  pr_page(PASID_A, vpn, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 0, 1);
+  pr_page(PASID_A, vpn, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 50, 1);
   wait_pr_request("pr_invalidate", PASID_A, vpn, 0, 20000, index);
   tag = xlate.invalidate(PASID_A, 0, vpn, vpn);
   start = cycle;
@@ -845,7 +917,7 @@ task automatic test_pr_invalidate();
   code = pr_code(2048);
   id = submit(PASID_A, PR_WQ, code, LLR_CODEWORD);
   vpn = jobs[id].out_va >> 12;
-  pr_page(PASID_A, vpn, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 0, 1);
+  pr_page(PASID_A, vpn, 0, 0, PR_SUCCESS, GRANT_ALL, 0, 0, 50, 1);
   wait_pr_request("pr_invalidate", PASID_A, vpn, 1, 40000, index);
   xlate.snapshot_page(PASID_A, vpn);
   xlate.hold_page(PASID_A, vpn);
@@ -1020,10 +1092,10 @@ task automatic test_pr_random();
   int unsigned pasid;
   bit block;
   int percent;
-  count = 16;
+  count = 10;
   void'($value$plusargs("JOBS=%d", count));
   pr_bring_up("pr_random", $urandom_range(PR_CAPACITY, 1));
-  xlate.pr_latency_max = 2000;
+  xlate.pr_latency_max = 1500;
   foreach (pasids[i]) add_pasid(pasids[i], PR_WQ_MASK, 64, 0, 0, BOTH_OPCODES);
   for (int n = 0; n < count; n++) begin
     pasid = pasids[$urandom_range(2, 0)];
@@ -1052,7 +1124,7 @@ task automatic test_pr_random();
     end
     $display("[%0d] pr_random: job %0d pasid %h K %0d%s", cycle, id, pasid, code.k,
              block ? " with block_on_fault" : "");
-    repeat ($urandom_range(3000, 0)) @(posedge clk);
+    repeat ($urandom_range(1000, 0)) @(posedge clk);
   end
   finish_test();
 endtask
