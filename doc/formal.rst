@@ -8,8 +8,9 @@ the translation cache, the per-flow order of the scheduler over its first
 dispatches and, at a reduced size, across a salt rotation, the per-flow
 record order of the job table with one record per job, its start order over
 two decoder pipelines and the wait of a last CB behind the earlier CBs of its
-context, and the progress bound of the DMA burst walker under an
-environment that may stall. Each proof reads the unchanged RTL into a harness
+context, the progress bound of the DMA burst walker under an environment
+that may stall, the walker's wait for a page request, and the tag and
+allocation rules of the page request unit. Each proof reads the unchanged RTL into a harness
 in ``dv/formal`` that drives every input freely, constrains the environment
 with a few stated assumptions and checks immediate assertions. SymbiYosys
 runs the harnesses with two engines: ``abc pdr`` for unbounded proofs and
@@ -81,7 +82,8 @@ unit                  property               statement
 ``lgz_dma_walk``      a_burst_bound          a busy walk spends fewer than five cycles
                                              of its own after its start, its last
                                              burst, or the last answer that made it
-                                             wait or ask again
+                                             wait or ask again (WAIT, RETRY, FAULT,
+                                             a wake-up or a page response)
 ``lgz_dma_walk``      a_burst_size           no burst carries zero bytes
 ``lgz_dma_walk``      a_block_fill           every burst but the last ends at a 512-byte
                                              boundary
@@ -94,6 +96,39 @@ unit                  property               statement
                                              that answer's page and entry
 ``lgz_dma_walk``      a_burst_held           a burst that is not taken stays offered,
                                              unchanged
+``lgz_dma_walk``      a_wait_no_count        while it waits for a page request or its
+                                             response, the walk holds no lookup, no
+                                             HIT and no burst
+``lgz_dma_walk``      a_wait_flag            ``pr_wait`` is high during that wait
+``lgz_dma_walk``      a_req_alloc            ``pr_req`` is raised only in the wait for
+                                             a page request slot
+``lgz_dma_walk``      a_page_granted         the walk waits for a response only to a
+                                             granted request
+``lgz_dma_walk``      a_no_block_wait        only a walk of a blocking stream waits
+                                             for a page
+``lgz_dma_page``      a_grant_one            at most one grant in a cycle
+``lgz_dma_page``      a_grant_asked          no grant without its stream's request
+``lgz_dma_page``      a_grant_below          a grant comes only while fewer requests
+                                             than ``cfg_pr_alloc`` are granted and
+                                             unanswered
+``lgz_dma_page``      a_tag_regrant          a tag is never granted again before its
+                                             response
+``lgz_dma_page``      a_tag_once             a tag is sent once per grant
+``lgz_dma_page``      a_sent_granted         only granted tags are sent
+``lgz_dma_page``      a_rsp_routed           a response reaches exactly the stream of
+                                             its tag when that tag was sent, and a
+                                             stray response reaches none
+``lgz_dma_page``      a_port_held            a request that is not taken stays offered
+                                             with its tag
+``lgz_dma_page``      a_port_tag             every request carries the tag of one of
+                                             the six streams
+``lgz_dma_page``      a_count                the unit's request count equals grants
+                                             minus answers
+``lgz_dma_page``      a_quiet_start          no request and no response ready in the
+                                             first cycle after reset
+``lgz_dma_page``      a_outstanding          with a fixed ``cfg_pr_alloc``, no more
+                                             requests than it are sent and unanswered
+                                             (fixed task only)
 ``lgz_job``           a_record_per_job       the records of each flow never outnumber
                                              its accepted jobs
 ``lgz_job``           a_record_order         the n-th record of each flow (row and work
@@ -129,10 +164,10 @@ unit                  property               statement
 
 A cycle of the walker is its own unless it waits for an answer that its
 environment has not given yet: a reservation, a lookup grant, the result of a
-granted lookup, the wake-up of the slot of a WAIT answer, or the burst
-channel's ready. The bound therefore holds however long the environment
-stalls. With every answer at once, a walk offers its first burst in its fifth
-cycle.
+granted lookup, the wake-up of the slot of a WAIT answer, the burst
+channel's ready, the grant of a page request, or its response. The bound
+therefore holds however long the environment stalls. With every answer at
+once, a walk offers its first burst in its fifth cycle.
 
 The job table harness runs the unit with two decoder pipelines and a table of
 four entries (``DEC_NUM`` 2, ``ENTRY_NUM`` 4), so each engine holds at most
@@ -223,7 +258,15 @@ other assumptions describe a well-behaved environment:
   the slot is freed in that cycle. Reservations, lookup grants, the kind,
   page, entry and slot of each answer and its delay, wake-ups of any slot,
   the burst channel's ready and the stop input are free, and no delay is
-  bounded.
+  bounded. The page request unit grants only a page request that the walker
+  raises and answers each grant once, one or more cycles later, with a free
+  code. The grant, the answer's delay and the blocking bit of each walk are
+  free.
+* The page request harness runs the unit with one decoder pipeline, whose six
+  streams each ask for a page of their own. ``cfg_pr_alloc`` stays between 1
+  and 6, and may change in any cycle except in the fixed task, where it is
+  constant after reset. The translation agent may answer any tag at any time,
+  stray tags included, and takes requests whenever it likes.
 * The job table's rate dematchers, cores and encoder end their started jobs
   in start order, as the microarchitecture specification requires of the
   rate dematcher and the encoder and the job checker checks for all five,
@@ -257,6 +300,9 @@ job                    size                        result
 ``lgz_atc``            4 entries (2 groups of 2),  k-induction, depth 6
                        8 slots, 4-bit counts
 ``lgz_dma_walk``       full size                   unbounded (pdr)
+``lgz_dma_page``       one pipeline, 6 streams,    unbounded (pdr), free and
+                       16 tags                     fixed ``cfg_pr_alloc``
+``lgz_dma_page``       the same                    cover, depth 12
 ``lgz_job``            4 entries, 2 decoder        bounded, depth 23 (Bitwuzla)
                        pipelines and the encoder
 ``lgz_job`` cover      the same                    cover, depth 23, reached at
@@ -376,7 +422,7 @@ check, which must return a counterexample for that assertion. The bounded
 checks of the fault runs go to depth 10 for the FIFO, 16 for the arbiter, 6 for
 the portal, 8 for the permission table, 20 for the translation cache, where
 an eviction needs five installs, and 16 for the burst walker, the job table
-and the scheduler. The job table's faults ``job_two_rdm_starts``,
+and the scheduler, and 12 for the page request unit. The job table's faults ``job_two_rdm_starts``,
 ``job_dec_any_pipe`` and ``job_ctx_no_wait`` run to depth 23 (task
 ``faults_deep``), because a second decode job reaches its rate dematcher
 start at about step 16 and a last CB its decode start at about step 21. The scheduler's fault ``sfq_never_park`` runs on the model
@@ -437,6 +483,16 @@ walk_drop_burst            a_burst_held       the walker drops a burst that the
                                               channel did not take
 walk_lose_install_wake     a_burst_bound      the walker ignores the wake-up that
                                               follows an install
+walk_ask_in_page_wait      a_wait_no_count    the walker asks for a lookup while
+                                              it waits for a page
+walk_page_unflagged        a_wait_flag        ``pr_wait`` low while the walker
+                                              waits for a response
+walk_request_in_page       a_req_alloc        ``pr_req`` stays high while the
+                                              walker waits for the response
+walk_page_ungranted        a_page_granted     the walker waits for a response
+                                              without a grant
+walk_recover_unblocked     a_no_block_wait    a stream that does not block waits
+                                              for a page
 job_retire_tail            a_retire_order     the record names the next entry's
                                               row
 job_record_tail            a_record_fields    the record goes to the next entry's
@@ -456,6 +512,26 @@ sfq_store_flipped          a_flow_dec         the store writes the descriptor
 sfq_never_park             a_flow_dec         a job is never parked behind its
                                               flow's old bucket
 sfq_drop_splice            a_none_lost        the parked list is never spliced
+page_two_grants            a_grant_one        the arbiter grants every masked
+                                              request
+page_grant_unasked         a_grant_asked      streams that do not ask are
+                                              eligible
+page_regrant_tag           a_tag_regrant      a granted tag may be granted again
+page_past_alloc            a_grant_below      one grant more than
+                                              ``cfg_pr_alloc``
+page_send_twice            a_tag_once         the request stays offered after
+                                              its handshake
+page_tag_of_request        a_sent_granted     the request carries the next tag
+page_stray_routed          a_rsp_routed       a response to an unsent tag is
+                                              routed
+page_load_over_held        a_port_held        a grant replaces a request not
+                                              taken
+page_tag_inverted          a_port_tag         the request carries the inverted
+                                              tag
+page_count_no_answer       a_count            answers do not lower the count
+page_ready_in_reset        a_quiet_start      ``prsp_ready`` is high in reset
+page_fixed_past_alloc      a_outstanding      one request more than
+                                              ``cfg_pr_alloc`` (fixed task)
 =========================  =================  ==================================
 
 The four walker faults from ``walk_result_early`` on need the freed
@@ -463,6 +539,11 @@ environment. Applied to the earlier
 harness, which answered the walker at once, none of them was found: ``abc
 pdr`` proved the earlier walker harness on each faulty walker. These runs
 were made by hand and are not kept.
+
+``page_two_grants`` changes the round-robin arbiter inside the page request
+unit, because the unit passes on the arbiter's grant unchanged.
+``page_fixed_past_alloc`` makes the change of ``page_past_alloc`` and runs on
+the fixed task (``faults_fixed``), where a_outstanding is checked.
 
 What is left out
 ----------------
@@ -478,7 +559,12 @@ What is left out
 * The burst walker's progress bound counts only its own cycles, so it
   bounds the walker's delay after each answer and not the waits for
   translations, reservations or a busy bus, which the proof leaves unbounded.
-  The rest of the DMA engine has no proof.
+  The rest of the DMA engine has no proof, apart from the page request unit.
+* The page request proof runs one pipeline's six streams. It checks tags,
+  grants, counts and the routing of responses, but not that a request
+  carries the PASID, page and direction of the stream that was granted. The
+  walker proof leaves the page request unit's answer free, so it does not
+  show that a page response ever comes.
 * The job table proof is bounded at 23 cycles and runs four entries. It
   shows that no record is duplicated, early or out of its flow's order, and
   that starts keep their order, within that depth, but not that every

@@ -3,6 +3,7 @@ prove_free free prove
 prove_fixed fixed prove
 cover free cover
 faults free bmc
+faults_fixed fixed bmc
 
 [options]
 prove: mode prove
