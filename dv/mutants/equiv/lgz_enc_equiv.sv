@@ -173,12 +173,16 @@ module lgz_enc_equiv (
     input logic [1:0] erd_done_status,
     input logic [31:0] erd_done_bytes,
     input logic [63:0] erd_done_addr,
+    input logic [1:0] erd_done_pr,
+    input logic erd_pr_wait,
     input logic ewr_cmd_ready,
     input logic ewr_wr_ready,
     input logic ewr_done_valid,
     input logic [1:0] ewr_done_status,
     input logic [31:0] ewr_done_bytes,
     input logic [63:0] ewr_done_addr,
+    input logic [1:0] ewr_done_pr,
+    input logic ewr_pr_wait,
     input logic in_done,
     input logic in_ready,
     input logic [63:0] in_nat_rdata,
@@ -228,11 +232,14 @@ module lgz_enc_equiv (
   logic [31:0] enc_done_cycles[2];
   logic [31:0] enc_done_bytes[2];
   logic [63:0] enc_done_addr[2];
+  logic [1:0] enc_done_pr[2];
+  logic [1:0] enc_pr_wait;
   logic [1:0] erd_cmd_valid;
   logic [19:0] erd_cmd_pasid[2];
   logic [1:0] erd_cmd_priv;
   logic [63:0] erd_cmd_addr[2];
   logic [31:0] erd_cmd_len[2];
+  logic [1:0] erd_cmd_block;
   logic [1:0] erd_rd_ready;
   logic [1:0] erd_cancel;
   logic [1:0] ewr_cmd_valid;
@@ -240,6 +247,7 @@ module lgz_enc_equiv (
   logic [1:0] ewr_cmd_priv;
   logic [63:0] ewr_cmd_addr[2];
   logic [31:0] ewr_cmd_len[2];
+  logic [1:0] ewr_cmd_block;
   logic [1:0] ewr_wr_valid;
   logic [511:0] ewr_wr_data[2];
   logic [1:0] ewr_cancel;
@@ -260,6 +268,8 @@ module lgz_enc_equiv (
       .enc_done_cycles(enc_done_cycles[0]),
       .enc_done_bytes (enc_done_bytes[0]),
       .enc_done_addr  (enc_done_addr[0]),
+      .enc_done_pr    (enc_done_pr[0]),
+      .enc_pr_wait    (enc_pr_wait[0]),
       .enc_cancel     (enc_cancel),
       .enc_cancel_job (enc_cancel_job),
       .erd_cmd_valid  (erd_cmd_valid[0]),
@@ -268,6 +278,7 @@ module lgz_enc_equiv (
       .erd_cmd_priv   (erd_cmd_priv[0]),
       .erd_cmd_addr   (erd_cmd_addr[0]),
       .erd_cmd_len    (erd_cmd_len[0]),
+      .erd_cmd_block  (erd_cmd_block[0]),
       .erd_rd_valid   (erd_rd_valid),
       .erd_rd_ready   (erd_rd_ready[0]),
       .erd_rd_data    (erd_rd_data),
@@ -276,6 +287,8 @@ module lgz_enc_equiv (
       .erd_done_status(erd_done_status),
       .erd_done_bytes (erd_done_bytes),
       .erd_done_addr  (erd_done_addr),
+      .erd_done_pr    (erd_done_pr),
+      .erd_pr_wait    (erd_pr_wait),
       .erd_cancel     (erd_cancel[0]),
       .ewr_cmd_valid  (ewr_cmd_valid[0]),
       .ewr_cmd_ready  (ewr_cmd_ready),
@@ -283,6 +296,7 @@ module lgz_enc_equiv (
       .ewr_cmd_priv   (ewr_cmd_priv[0]),
       .ewr_cmd_addr   (ewr_cmd_addr[0]),
       .ewr_cmd_len    (ewr_cmd_len[0]),
+      .ewr_cmd_block  (ewr_cmd_block[0]),
       .ewr_wr_valid   (ewr_wr_valid[0]),
       .ewr_wr_ready   (ewr_wr_ready),
       .ewr_wr_data    (ewr_wr_data[0]),
@@ -290,6 +304,8 @@ module lgz_enc_equiv (
       .ewr_done_status(ewr_done_status),
       .ewr_done_bytes (ewr_done_bytes),
       .ewr_done_addr  (ewr_done_addr),
+      .ewr_done_pr    (ewr_done_pr),
+      .ewr_pr_wait    (ewr_pr_wait),
       .ewr_cancel     (ewr_cancel[0])
   );
 
@@ -309,6 +325,8 @@ module lgz_enc_equiv (
       .enc_done_cycles(enc_done_cycles[1]),
       .enc_done_bytes (enc_done_bytes[1]),
       .enc_done_addr  (enc_done_addr[1]),
+      .enc_done_pr    (enc_done_pr[1]),
+      .enc_pr_wait    (enc_pr_wait[1]),
       .enc_cancel     (enc_cancel),
       .enc_cancel_job (enc_cancel_job),
       .erd_cmd_valid  (erd_cmd_valid[1]),
@@ -317,6 +335,7 @@ module lgz_enc_equiv (
       .erd_cmd_priv   (erd_cmd_priv[1]),
       .erd_cmd_addr   (erd_cmd_addr[1]),
       .erd_cmd_len    (erd_cmd_len[1]),
+      .erd_cmd_block  (erd_cmd_block[1]),
       .erd_rd_valid   (erd_rd_valid),
       .erd_rd_ready   (erd_rd_ready[1]),
       .erd_rd_data    (erd_rd_data),
@@ -325,6 +344,8 @@ module lgz_enc_equiv (
       .erd_done_status(erd_done_status),
       .erd_done_bytes (erd_done_bytes),
       .erd_done_addr  (erd_done_addr),
+      .erd_done_pr    (erd_done_pr),
+      .erd_pr_wait    (erd_pr_wait),
       .erd_cancel     (erd_cancel[1]),
       .ewr_cmd_valid  (ewr_cmd_valid[1]),
       .ewr_cmd_ready  (ewr_cmd_ready),
@@ -332,6 +353,7 @@ module lgz_enc_equiv (
       .ewr_cmd_priv   (ewr_cmd_priv[1]),
       .ewr_cmd_addr   (ewr_cmd_addr[1]),
       .ewr_cmd_len    (ewr_cmd_len[1]),
+      .ewr_cmd_block  (ewr_cmd_block[1]),
       .ewr_wr_valid   (ewr_wr_valid[1]),
       .ewr_wr_ready   (ewr_wr_ready),
       .ewr_wr_data    (ewr_wr_data[1]),
@@ -339,6 +361,8 @@ module lgz_enc_equiv (
       .ewr_done_status(ewr_done_status),
       .ewr_done_bytes (ewr_done_bytes),
       .ewr_done_addr  (ewr_done_addr),
+      .ewr_done_pr    (ewr_done_pr),
+      .ewr_pr_wait    (ewr_pr_wait),
       .ewr_cancel     (ewr_cancel[1])
   );
 
@@ -365,7 +389,8 @@ module lgz_enc_equiv (
          u_gold.out_addr, u_gold.out_len, u_gold.pack_count, u_gold.pack_data, u_gold.beat_data,
          u_gold.beat_valid, u_gold.cost_pending, u_gold.cost_job, u_gold.cost_k, u_gold.cost_f,
          u_gold.cost_e, u_gold.cost_ncb, u_gold.size_pending, u_gold.size_job, u_gold.size_k,
-         u_gold.size_e, u_gold.size_ncb, u_gold.cost_real} ==
+         u_gold.size_e, u_gold.size_ncb, u_gold.cost_real, u_gold.enc_done_pr, u_gold.ctx_block,
+         u_gold.erd_pr} ==
         {u_mutant.enc_done_valid, u_mutant.enc_done_job, u_mutant.enc_done_status, u_mutant.enc_done_stream,
          u_mutant.enc_done_cycles, u_mutant.enc_done_bytes, u_mutant.enc_done_addr, u_mutant.ctx_live,
          u_mutant.ctx_cancel, u_mutant.ctx_ended, u_mutant.order_head, u_mutant.order_tail,
@@ -377,7 +402,8 @@ module lgz_enc_equiv (
          u_mutant.pack_count, u_mutant.pack_data, u_mutant.beat_data, u_mutant.beat_valid,
          u_mutant.cost_pending, u_mutant.cost_job, u_mutant.cost_k, u_mutant.cost_f, u_mutant.cost_e,
          u_mutant.cost_ncb, u_mutant.size_pending, u_mutant.size_job, u_mutant.size_k,
-         u_mutant.size_e, u_mutant.size_ncb, u_mutant.cost_real};
+         u_mutant.size_e, u_mutant.size_ncb, u_mutant.cost_real, u_mutant.enc_done_pr,
+         u_mutant.ctx_block, u_mutant.erd_pr};
     for (int slot = 0; slot < 8; slot++) begin
       same_state = same_state && (u_gold.order_job[slot] == u_mutant.order_job[slot]);
     end
@@ -386,12 +412,12 @@ module lgz_enc_equiv (
           ({u_gold.ctx_pasid[job], u_gold.ctx_priv[job], u_gold.ctx_k[job], u_gold.ctx_filler[job],
             u_gold.ctx_f1[job], u_gold.ctx_f2[job], u_gold.ctx_e[job], u_gold.ctx_k0[job], u_gold.ctx_ncb[job],
             u_gold.ctx_out_addr[job], u_gold.ctx_status[job], u_gold.ctx_stream[job], u_gold.ctx_bytes[job],
-            u_gold.ctx_addr[job], u_gold.ctx_cycles[job]} ==
+            u_gold.ctx_addr[job], u_gold.ctx_cycles[job], u_gold.ctx_pr[job]} ==
            {u_mutant.ctx_pasid[job], u_mutant.ctx_priv[job], u_mutant.ctx_k[job], u_mutant.ctx_filler[job],
             u_mutant.ctx_f1[job], u_mutant.ctx_f2[job], u_mutant.ctx_e[job], u_mutant.ctx_k0[job],
             u_mutant.ctx_ncb[job], u_mutant.ctx_out_addr[job], u_mutant.ctx_status[job],
             u_mutant.ctx_stream[job], u_mutant.ctx_bytes[job], u_mutant.ctx_addr[job],
-            u_mutant.ctx_cycles[job]});
+            u_mutant.ctx_cycles[job], u_mutant.ctx_pr[job]});
     end
   end
 
@@ -429,14 +455,16 @@ module lgz_enc_equiv (
   always @(*) begin
     same_outputs =
         {enc_start_ready[0], enc_done_valid[0], enc_done_job[0], enc_done_status[0], enc_done_stream[0],
-         enc_done_cycles[0], enc_done_bytes[0], enc_done_addr[0], erd_cmd_valid[0], erd_cmd_pasid[0],
-         erd_cmd_priv[0], erd_cmd_addr[0], erd_cmd_len[0], erd_rd_ready[0], erd_cancel[0], ewr_cmd_valid[0],
-         ewr_cmd_pasid[0], ewr_cmd_priv[0], ewr_cmd_addr[0], ewr_cmd_len[0], ewr_wr_valid[0],
+         enc_done_cycles[0], enc_done_bytes[0], enc_done_addr[0], enc_done_pr[0], enc_pr_wait[0],
+         erd_cmd_valid[0], erd_cmd_pasid[0], erd_cmd_priv[0], erd_cmd_addr[0], erd_cmd_len[0],
+         erd_cmd_block[0], erd_rd_ready[0], erd_cancel[0], ewr_cmd_valid[0], ewr_cmd_pasid[0],
+         ewr_cmd_priv[0], ewr_cmd_addr[0], ewr_cmd_len[0], ewr_cmd_block[0], ewr_wr_valid[0],
          ewr_wr_data[0], ewr_cancel[0]} ==
         {enc_start_ready[1], enc_done_valid[1], enc_done_job[1], enc_done_status[1], enc_done_stream[1],
-         enc_done_cycles[1], enc_done_bytes[1], enc_done_addr[1], erd_cmd_valid[1], erd_cmd_pasid[1],
-         erd_cmd_priv[1], erd_cmd_addr[1], erd_cmd_len[1], erd_rd_ready[1], erd_cancel[1], ewr_cmd_valid[1],
-         ewr_cmd_pasid[1], ewr_cmd_priv[1], ewr_cmd_addr[1], ewr_cmd_len[1], ewr_wr_valid[1],
+         enc_done_cycles[1], enc_done_bytes[1], enc_done_addr[1], enc_done_pr[1], enc_pr_wait[1],
+         erd_cmd_valid[1], erd_cmd_pasid[1], erd_cmd_priv[1], erd_cmd_addr[1], erd_cmd_len[1],
+         erd_cmd_block[1], erd_rd_ready[1], erd_cancel[1], ewr_cmd_valid[1], ewr_cmd_pasid[1],
+         ewr_cmd_priv[1], ewr_cmd_addr[1], ewr_cmd_len[1], ewr_cmd_block[1], ewr_wr_valid[1],
          ewr_wr_data[1], ewr_cancel[1]};
   end
 

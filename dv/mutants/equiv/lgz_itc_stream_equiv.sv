@@ -13,6 +13,7 @@ module lgz_itc_stream_equiv (
     cfg_lanes_log2,
     cfg_out_llr,
     cfg_buf,
+    cfg_block,
     str_data_even,
     str_data_odd,
     owr_cmd_ready,
@@ -20,7 +21,8 @@ module lgz_itc_stream_equiv (
     owr_done_valid,
     owr_done_status,
     owr_done_bytes,
-    owr_done_addr
+    owr_done_addr,
+    owr_done_pr
 );
   `include "lgz_params.vh"
   `include "lgz_core.vh"
@@ -39,6 +41,7 @@ module lgz_itc_stream_equiv (
   input logic [2:0] cfg_lanes_log2;
   input logic cfg_out_llr;
   input logic cfg_buf;
+  input logic cfg_block;
   input logic [SYS_W-1:0] str_data_even;
   input logic [SYS_W-1:0] str_data_odd;
   input logic owr_cmd_ready;
@@ -47,6 +50,7 @@ module lgz_itc_stream_equiv (
   input logic [DMA_STATUS_W-1:0] owr_done_status;
   input logic [LEN_W-1:0] owr_done_bytes;
   input logic [ADDR_W-1:0] owr_done_addr;
+  input logic [PR_OUT_W-1:0] owr_done_pr;
 
   logic [1:0] str_valid;
   logic [1:0] str_buf;
@@ -56,12 +60,14 @@ module lgz_itc_stream_equiv (
   logic [1:0] owr_cmd_priv;
   logic [ADDR_W-1:0] owr_cmd_addr[2];
   logic [LEN_W-1:0] owr_cmd_len[2];
+  logic [1:0] owr_cmd_block;
   logic [1:0] owr_wr_valid;
   logic [BEAT_W-1:0] owr_wr_data[2];
   logic [1:0] done;
   logic [DMA_STATUS_W-1:0] done_status[2];
   logic [LEN_W-1:0] done_bytes[2];
   logic [ADDR_W-1:0] done_addr[2];
+  logic [PR_OUT_W-1:0] done_pr[2];
 
   lgz_itc_stream u_gold (
       .clk            (clk),
@@ -76,6 +82,7 @@ module lgz_itc_stream_equiv (
       .cfg_lanes_log2 (cfg_lanes_log2),
       .cfg_out_llr    (cfg_out_llr),
       .cfg_buf        (cfg_buf),
+      .cfg_block      (cfg_block),
       .str_valid      (str_valid[0]),
       .str_buf        (str_buf[0]),
       .str_rows       (str_rows[0]),
@@ -87,6 +94,7 @@ module lgz_itc_stream_equiv (
       .owr_cmd_priv   (owr_cmd_priv[0]),
       .owr_cmd_addr   (owr_cmd_addr[0]),
       .owr_cmd_len    (owr_cmd_len[0]),
+      .owr_cmd_block  (owr_cmd_block[0]),
       .owr_wr_valid   (owr_wr_valid[0]),
       .owr_wr_ready   (owr_wr_ready),
       .owr_wr_data    (owr_wr_data[0]),
@@ -94,10 +102,12 @@ module lgz_itc_stream_equiv (
       .owr_done_status(owr_done_status),
       .owr_done_bytes (owr_done_bytes),
       .owr_done_addr  (owr_done_addr),
+      .owr_done_pr    (owr_done_pr),
       .done           (done[0]),
       .done_status    (done_status[0]),
       .done_bytes     (done_bytes[0]),
-      .done_addr      (done_addr[0])
+      .done_addr      (done_addr[0]),
+      .done_pr        (done_pr[0])
   );
 
   lgz_itc_stream_mutant u_mutant (
@@ -113,6 +123,7 @@ module lgz_itc_stream_equiv (
       .cfg_lanes_log2 (cfg_lanes_log2),
       .cfg_out_llr    (cfg_out_llr),
       .cfg_buf        (cfg_buf),
+      .cfg_block      (cfg_block),
       .str_valid      (str_valid[1]),
       .str_buf        (str_buf[1]),
       .str_rows       (str_rows[1]),
@@ -124,6 +135,7 @@ module lgz_itc_stream_equiv (
       .owr_cmd_priv   (owr_cmd_priv[1]),
       .owr_cmd_addr   (owr_cmd_addr[1]),
       .owr_cmd_len    (owr_cmd_len[1]),
+      .owr_cmd_block  (owr_cmd_block[1]),
       .owr_wr_valid   (owr_wr_valid[1]),
       .owr_wr_ready   (owr_wr_ready),
       .owr_wr_data    (owr_wr_data[1]),
@@ -131,10 +143,12 @@ module lgz_itc_stream_equiv (
       .owr_done_status(owr_done_status),
       .owr_done_bytes (owr_done_bytes),
       .owr_done_addr  (owr_done_addr),
+      .owr_done_pr    (owr_done_pr),
       .done           (done[1]),
       .done_status    (done_status[1]),
       .done_bytes     (done_bytes[1]),
-      .done_addr      (done_addr[1])
+      .done_addr      (done_addr[1]),
+      .done_pr        (done_pr[1])
   );
 
   logic started;
@@ -151,14 +165,14 @@ module lgz_itc_stream_equiv (
     same_state =
         {u_gold.state, u_gold.length, u_gold.sub_block, u_gold.last_sub_block, u_gold.row_base,
          u_gold.sub_base, u_gold.done_seen, u_gold.seen_status, u_gold.seen_bytes, u_gold.seen_addr,
-         u_gold.done, u_gold.done_status, u_gold.done_bytes, u_gold.done_addr, u_gold.read_q,
+         u_gold.seen_pr, u_gold.done, u_gold.done_status, u_gold.done_bytes, u_gold.done_addr, u_gold.done_pr, u_gold.read_q,
          u_gold.read_sub_block_q, u_gold.read_skip_q, u_gold.read_count_q, u_gold.pack_data,
          u_gold.pack_count, u_gold.acc, u_gold.fill, u_gold.u_fifo.write_ptr, u_gold.u_fifo.read_ptr,
          u_gold.u_fifo.count} ==
         {u_mutant.state, u_mutant.length, u_mutant.sub_block, u_mutant.last_sub_block,
          u_mutant.row_base, u_mutant.sub_base, u_mutant.done_seen, u_mutant.seen_status,
-         u_mutant.seen_bytes, u_mutant.seen_addr, u_mutant.done, u_mutant.done_status,
-         u_mutant.done_bytes, u_mutant.done_addr, u_mutant.read_q, u_mutant.read_sub_block_q,
+         u_mutant.seen_bytes, u_mutant.seen_addr, u_mutant.seen_pr, u_mutant.done, u_mutant.done_status,
+         u_mutant.done_bytes, u_mutant.done_addr, u_mutant.done_pr, u_mutant.read_q, u_mutant.read_sub_block_q,
          u_mutant.read_skip_q, u_mutant.read_count_q, u_mutant.pack_data, u_mutant.pack_count,
          u_mutant.acc, u_mutant.fill, u_mutant.u_fifo.write_ptr, u_mutant.u_fifo.read_ptr,
          u_mutant.u_fifo.count};
@@ -171,11 +185,11 @@ module lgz_itc_stream_equiv (
   always @(*) begin
     same_outputs =
         {str_valid[0], str_buf[0], str_rows[0], owr_cmd_valid[0], owr_cmd_pasid[0], owr_cmd_priv[0],
-         owr_cmd_addr[0], owr_cmd_len[0], owr_wr_valid[0], owr_wr_data[0], done[0], done_status[0],
-         done_bytes[0], done_addr[0]} ==
+         owr_cmd_addr[0], owr_cmd_len[0], owr_cmd_block[0], owr_wr_valid[0], owr_wr_data[0], done[0],
+         done_status[0], done_bytes[0], done_addr[0], done_pr[0]} ==
         {str_valid[1], str_buf[1], str_rows[1], owr_cmd_valid[1], owr_cmd_pasid[1], owr_cmd_priv[1],
-         owr_cmd_addr[1], owr_cmd_len[1], owr_wr_valid[1], owr_wr_data[1], done[1], done_status[1],
-         done_bytes[1], done_addr[1]};
+         owr_cmd_addr[1], owr_cmd_len[1], owr_cmd_block[1], owr_wr_valid[1], owr_wr_data[1], done[1],
+         done_status[1], done_bytes[1], done_addr[1], done_pr[1]};
   end
 
   // Let both copies power up alike; only the reset value of the flag differs
