@@ -26,7 +26,8 @@ prints one line per job as it finishes, then a count, and fails if any job
 fails. ``FORMAL_JOBS`` sets how many jobs run at once (3 by default, or
 ``JOBS`` if that is fewer). Work folders go to ``build/formal``. A job counts
 as passed only if the solver returns PASS. A counterexample, an undecided
-induction (UNKNOWN), an error or a time-out is a failure. ``make ci`` runs the
+induction (UNKNOWN), an error or a time-out is a failure. A job's time-out
+is 20 minutes of wall time, and it ends the job's solvers with the job. ``make ci`` runs the
 target.
 
 Each harness also carries cover statements, which ``make formal`` runs as

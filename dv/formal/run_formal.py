@@ -3,9 +3,11 @@
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -139,12 +141,17 @@ def run_sby(sby, task, workdir, cwd, timeout):
     workdir.parent.mkdir(parents=True, exist_ok=True)
     log = workdir.parent / (workdir.name + ".log")
     command = ["sby", "-f", "-d", str(workdir), str(sby), task]
-    try:
-        with open(log, "w") as handle:
-            result = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        code = None
+    # Run the job in a process group of its own and end the whole group at the time-out,
+    # because the solvers that it starts would otherwise keep running after it
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
     text = log.read_text(errors="replace") if log.exists() else ""
     done = re.findall(r"DONE \((\w+), rc=(\d+)\)", text)
     status = done[-1][0] if done else ("TIMEOUT" if code is None else "ERROR")
