@@ -40,6 +40,10 @@ module lgz_csr_equiv (
     jlog_reason,
     jlog_wq,
     jlog_pasid,
+    stat_pr_sent,
+    stat_pr_failed,
+    prlog_valid,
+    prlog_tag,
     cmd_busy,
     cmd_done,
     init_done
@@ -51,7 +55,7 @@ module lgz_csr_equiv (
   // Take the block's own settings
   localparam ENCODER = 1;
   localparam DEC_NUM = 2;
-  localparam STAT_NUM = 9;
+  localparam STAT_NUM = 11;
 
   input logic clk;
   input logic rst_n;
@@ -92,6 +96,10 @@ module lgz_csr_equiv (
   input logic [LOG_REASON_W-1:0] jlog_reason;
   input logic [WQ_W-1:0] jlog_wq;
   input logic [PASID_W-1:0] jlog_pasid;
+  input logic stat_pr_sent;
+  input logic stat_pr_failed;
+  input logic prlog_valid;
+  input logic [PR_TAG_W-1:0] prlog_tag;
   input logic cmd_busy;
   input logic cmd_done;
   input logic init_done;
@@ -105,6 +113,10 @@ module lgz_csr_equiv (
   logic [WQ_NUM*WQ_WEIGHT_W-1:0] cfg_wq_weight[2];
   logic [WQ_NUM*WQ_QUANTUM_W-1:0] cfg_wq_quantum[2];
   logic [SALT_PERIOD_W-1:0] cfg_salt_period[2];
+  logic [WQ_NUM-1:0] cfg_wq_pr_enable[2];
+  logic [PR_ALLOC_W-1:0] cfg_pr_alloc[2];
+  logic [PR_POOL_W-1:0] cfg_pr_pool_dec[2];
+  logic [PR_POOL_W-1:0] cfg_pr_pool_enc[2];
   logic [1:0] ptab_req;
   logic [1:0] ptab_write;
   logic [HANDLE_W-1:0] ptab_row[2];
@@ -144,6 +156,10 @@ module lgz_csr_equiv (
       .cfg_wq_weight  (cfg_wq_weight[0]),
       .cfg_wq_quantum (cfg_wq_quantum[0]),
       .cfg_salt_period(cfg_salt_period[0]),
+      .cfg_wq_pr_enable(cfg_wq_pr_enable[0]),
+      .cfg_pr_alloc   (cfg_pr_alloc[0]),
+      .cfg_pr_pool_dec(cfg_pr_pool_dec[0]),
+      .cfg_pr_pool_enc(cfg_pr_pool_enc[0]),
       .ptab_req       (ptab_req[0]),
       .ptab_write     (ptab_write[0]),
       .ptab_row       (ptab_row[0]),
@@ -184,6 +200,10 @@ module lgz_csr_equiv (
       .jlog_reason    (jlog_reason),
       .jlog_wq        (jlog_wq),
       .jlog_pasid     (jlog_pasid),
+      .stat_pr_sent   (stat_pr_sent),
+      .stat_pr_failed (stat_pr_failed),
+      .prlog_valid    (prlog_valid),
+      .prlog_tag      (prlog_tag),
       .cmd_valid      (cmd_valid[0]),
       .cmd_op         (cmd_op[0]),
       .cmd_is_wq      (cmd_is_wq[0]),
@@ -217,6 +237,10 @@ module lgz_csr_equiv (
       .cfg_wq_weight  (cfg_wq_weight[1]),
       .cfg_wq_quantum (cfg_wq_quantum[1]),
       .cfg_salt_period(cfg_salt_period[1]),
+      .cfg_wq_pr_enable(cfg_wq_pr_enable[1]),
+      .cfg_pr_alloc   (cfg_pr_alloc[1]),
+      .cfg_pr_pool_dec(cfg_pr_pool_dec[1]),
+      .cfg_pr_pool_enc(cfg_pr_pool_enc[1]),
       .ptab_req       (ptab_req[1]),
       .ptab_write     (ptab_write[1]),
       .ptab_row       (ptab_row[1]),
@@ -257,6 +281,10 @@ module lgz_csr_equiv (
       .jlog_reason    (jlog_reason),
       .jlog_wq        (jlog_wq),
       .jlog_pasid     (jlog_pasid),
+      .stat_pr_sent   (stat_pr_sent),
+      .stat_pr_failed (stat_pr_failed),
+      .prlog_valid    (prlog_valid),
+      .prlog_tag      (prlog_tag),
       .cmd_valid      (cmd_valid[1]),
       .cmd_op         (cmd_op[1]),
       .cmd_is_wq      (cmd_is_wq[1]),
@@ -291,6 +319,8 @@ module lgz_csr_equiv (
          u_gold.salt_period, u_gold.stage_count, u_gold.stage_enable, u_gold.stage_opc,
          u_gold.stage_pasid, u_gold.stage_priv, u_gold.stage_quota, u_gold.stage_refused,
          u_gold.stage_row, u_gold.stage_valid, u_gold.stage_wqmask, u_gold.wq_enable, u_gold.wq_engine,
+         u_gold.wq_pr_enable, u_gold.pr_alloc, u_gold.pr_pool_dec, u_gold.pr_pool_enc,
+         u_gold.csr_pr_sent_s1, u_gold.csr_pr_failed_s1, u_gold.csr_prlog_valid_s1, u_gold.csr_prlog_tag_s1,
          u_gold.u_errlog.write_ptr, u_gold.u_errlog.read_ptr, u_gold.u_errlog.count,
          u_gold.u_errlog.overflow} ==
         {u_mutant.cmd_index, u_mutant.cmd_is_wq, u_mutant.cmd_op, u_mutant.cmd_valid,
@@ -305,7 +335,9 @@ module lgz_csr_equiv (
          u_mutant.salt_period, u_mutant.stage_count, u_mutant.stage_enable, u_mutant.stage_opc,
          u_mutant.stage_pasid, u_mutant.stage_priv, u_mutant.stage_quota, u_mutant.stage_refused,
          u_mutant.stage_row, u_mutant.stage_valid, u_mutant.stage_wqmask, u_mutant.wq_enable,
-         u_mutant.wq_engine, u_mutant.u_errlog.write_ptr, u_mutant.u_errlog.read_ptr,
+         u_mutant.wq_engine, u_mutant.wq_pr_enable, u_mutant.pr_alloc, u_mutant.pr_pool_dec,
+         u_mutant.pr_pool_enc, u_mutant.csr_pr_sent_s1, u_mutant.csr_pr_failed_s1,
+         u_mutant.csr_prlog_valid_s1, u_mutant.csr_prlog_tag_s1, u_mutant.u_errlog.write_ptr, u_mutant.u_errlog.read_ptr,
          u_mutant.u_errlog.count, u_mutant.u_errlog.overflow};
     for (int queue = 0; queue < WQ_NUM; queue++) begin
       same_state = same_state &&
@@ -329,12 +361,14 @@ module lgz_csr_equiv (
   always @(*) begin
     same_outputs =
         {pready[0], prdata[0], pslverr[0], cfg_wq_enable[0], cfg_wq_engine[0], cfg_wq_limit[0],
-         cfg_wq_weight[0], cfg_wq_quantum[0], cfg_salt_period[0], ptab_req[0], ptab_write[0],
+         cfg_wq_weight[0], cfg_wq_quantum[0], cfg_salt_period[0], cfg_wq_pr_enable[0], cfg_pr_alloc[0],
+         cfg_pr_pool_dec[0], cfg_pr_pool_enc[0], ptab_req[0], ptab_write[0],
          ptab_row[0], ptab_wvalid[0], ptab_wpasid[0], ptab_wenable[0], ptab_wpriv[0], ptab_wopc[0],
          ptab_wwqmask[0], ptab_wquota[0], cmd_valid[0], cmd_op[0], cmd_is_wq[0], cmd_index[0],
          cfg_err_vector[0], cfg_err_enable[0]} ==
         {pready[1], prdata[1], pslverr[1], cfg_wq_enable[1], cfg_wq_engine[1], cfg_wq_limit[1],
-         cfg_wq_weight[1], cfg_wq_quantum[1], cfg_salt_period[1], ptab_req[1], ptab_write[1],
+         cfg_wq_weight[1], cfg_wq_quantum[1], cfg_salt_period[1], cfg_wq_pr_enable[1], cfg_pr_alloc[1],
+         cfg_pr_pool_dec[1], cfg_pr_pool_enc[1], ptab_req[1], ptab_write[1],
          ptab_row[1], ptab_wvalid[1], ptab_wpasid[1], ptab_wenable[1], ptab_wpriv[1], ptab_wopc[1],
          ptab_wwqmask[1], ptab_wquota[1], cmd_valid[1], cmd_op[1], cmd_is_wq[1], cmd_index[1],
          cfg_err_vector[1], cfg_err_enable[1]};
