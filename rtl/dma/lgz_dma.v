@@ -548,6 +548,7 @@ module lgz_dma (
       .lk_priv          (lk_priv_q),
       .lk_vpn           (lk_vpn_q),
       .lk_write         (lk_write_q),
+      .lk_force         (lk_force_q),
       .res_valid        (res_valid),
       .res_client       (res_client),
       .res_kind         (res_kind),
