@@ -763,13 +763,14 @@ A job that waits for a page holds its engine stage, and only what is
 behind it in that stage waits with it:
 
 * A decode job that waits holds its pipeline's rate dematcher (input and
-  HARQ streams) or its core (output stream). The pipeline reports that it
-  cannot start, so no new job is assigned to it. The jobs that it already
-  holds wait with it: at most one job whose input is dematched and, behind
-  a waiting output write, the job that the core decodes. Decode jobs that
-  do not depend on the waiting job run on the other pipeline. A job
-  assigned to a pipeline, or started on the encoder, in the two cycles
-  before it reports a page wait still goes to it and waits with it.
+  HARQ streams) or its core (output stream). A pipeline that holds a
+  decode job with ``block_on_fault`` takes no other job until that job has
+  ended its last stream, and a pipeline with a stream in a page wait takes
+  none either. So no job is ever held behind another job's page wait, and
+  decode jobs that do not depend on the waiting job run on the other
+  pipeline. A pipeline that runs ``block_on_fault`` jobs therefore
+  overlaps no fill with a decode, which lowers its rate for those jobs
+  only.
 * The encoder is one engine for every encoder work queue, so an encode job
   that waits for a page holds the encoding of every PASID until it
   resumes or ends.
