@@ -149,7 +149,12 @@ inv_cpl_tag        out  8
 =================  ===  =====  ===============================================
 
 At most eight translation requests are outstanding, one per tag. A
-completion may come in any order. A denied completion, or one without the
+completion may come in any order. After a SUCCESS page response the block
+sends a translation request for the page even when it holds a translation
+for it. When an invalidation or a later such request overlaps that request,
+the block may send another translation request with the same tag for the
+same page after the first one's completion, and you answer it like any
+other. A denied completion, or one without the
 permission that the access needs, ends the job with FAULT, unless the job
 asks for a page request (section Page requests).
 
@@ -610,7 +615,8 @@ for a missing page and goes on serving hits to other pages. An
 invalidation request makes the matching translations unusable at once. Its
 completion is sent only when no access that used a matching translation is
 still outstanding on the memory master (the last R beat or the B response
-has been received) and no translation request that the invalidation
+has been received), including an access that used a translation that a
+newer translation of the same page has replaced, and no translation request that the invalidation
 overlapped is still outstanding. After an invalidation completion, no
 access uses a translation that it matched. Invalidations complete in the
 order of their requests.
@@ -843,6 +849,12 @@ translation after SUCCESS and a cached  the new translation replaces the
 translation of the same page            cached one, which drains
 page response and an abort of its job   the abort ends the job after the
                                         response, which is discarded
+two streams fault on one page and both  each stream resumes with a
+get SUCCESS                             translation answered after its own
+                                        response
+a newer translation of a page installed an invalidation of the page
+while an access that used the older     completes after that access
+one is outstanding                      retires
 ======================================  =====================================
 
 Abort and drain

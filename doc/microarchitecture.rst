@@ -682,9 +682,13 @@ enc_pr_full         1      the same for the encoder
 Inside the DMA unit, the cache's lookup gains ``lk_force``. A forced lookup
 never hits and never merges into an outstanding request: it takes a free
 request slot of its own (result WAIT with that slot, or RETRY when no slot
-is free), and marks every outstanding request of the same PASID and page so
-that its completion is not installed and its waiters are woken to look up
-again. Later lookups of the page merge into the forced slot. Its
+is free), and marks every outstanding request of the same PASID whose 2 MB
+region holds the page, so that its completion is not installed and its
+waiters are woken to look up again. A forced request that is itself marked
+so, by a later forced request or an invalidation, is sent again with the
+same tag after its completion and keeps its waiters, because waiters woken
+to look up again would hit the old entry and fail although the host has
+fixed the page (a counterexample of the translation message model). Later lookups of the page merge into the forced slot. Its
 completion is installed over a cached entry of the same page, which becomes
 invisible and is freed when its in-use count drains. A stream has at most
 one burst in translation, and a fault answer takes no count, so a stream
