@@ -85,8 +85,9 @@ A dispatched job passes through these steps.
 3. **Assignment and fill.** The oldest valid decode job that waits for a
    fill and whose wait masks are clear (section Wait masks) goes to the
    lowest pipeline whose rate dematcher is ready, whose core has a free
-   input buffer and which reports no page wait on ``rdm_pr_wait`` or
-   ``dec_pr_wait``. Later jobs that wait for nothing therefore pass a job
+   input buffer, which reports no page wait on ``rdm_pr_wait`` or
+   ``dec_pr_wait`` and which holds no unfinished ``block_on_fault`` job
+   (section Wait masks). Later jobs that wait for nothing therefore pass a job
    that waits. Only one start is presented at a time, so at most one start
    handshake happens per cycle. Each start lends one of the pipeline's two
    input buffers, which stays busy until the core pulses ``dec_buf_free``
@@ -277,6 +278,19 @@ A start that is already presented stays presented. A pipeline whose
 ``rdm_pr_wait`` or ``dec_pr_wait`` rises in the two cycles between the
 assignment and the presentation therefore still gets the job, and it waits
 there with the page. The same holds for an encode job and ``enc_pr_wait``.
+
+A pipeline that holds a decode job with ``block_on_fault`` is assigned no
+other job from that job's fill start until its ``dec_done``, or until the
+job ends earlier with a failed or cancelled fill, an abort or a cancelled
+decode. Such a job can still meet a page fault after its pipeline is ready
+again, on its output write or on the tail of its HARQ write, and a job
+filled behind it would then wait for another job's page and hold the
+retirements of its own flow. The ``block_on_fault`` job itself may go to a
+pipeline that holds other jobs. Each entry keeps a bit from its fill start
+until its input buffer is released, and each pipeline registers the OR of
+its entries' next bits, so the pipeline is closed from the cycle after the
+fill start. Only pipelines that run ``block_on_fault`` jobs lose the overlap
+of one job's fill with another's decode.
 
 Page request pools
 ------------------

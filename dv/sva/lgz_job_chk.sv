@@ -1069,3 +1069,87 @@ bind lgz_job_ctx lgz_job_ctx_mask_chk #(
     .pending   (pending),
     .wait_mask (wait_mask)
 );
+
+// Job unit checker of block_on_fault pipelines
+
+module lgz_job_bof_chk #(
+    parameter int DEC_NUM   = 2,
+    parameter int ENTRY_NUM = 16,
+    parameter int JOB_W     = 4,
+    parameter int DESC_W    = 512
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [DEC_NUM-1:0] rdm_start_valid,
+    input wire [DEC_NUM-1:0] rdm_start_ready,
+    input wire [DEC_NUM*JOB_W-1:0] rdm_start_job,
+    input wire [DEC_NUM*DESC_W-1:0] rdm_start_desc,
+    input wire [ENTRY_NUM-1:0] ended,
+    input wire [ENTRY_NUM-1:0] entry_free
+);
+  localparam int BlockOnFault = 13;
+
+  logic [DEC_NUM-1:0] rdm_take;
+  logic [ENTRY_NUM-1:0] bof_live;
+  logic [ENTRY_NUM-1:0] bof_pipe[DEC_NUM];
+  logic [DEC_NUM-1:0] bof_started;
+
+  assign rdm_take = rdm_start_valid & rdm_start_ready;
+
+  // Track each block_on_fault job from its fill start until its entry ends
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bof_live <= '0;
+      for (int p = 0; p < DEC_NUM; p++) bof_pipe[p] <= '0;
+    end else begin
+      for (int e = 0; e < ENTRY_NUM; e++) begin
+        if (ended[e] || entry_free[e]) begin
+          bof_live[e] <= 1'b0;
+          for (int p = 0; p < DEC_NUM; p++) bof_pipe[p][e] <= 1'b0;
+        end
+      end
+      for (int p = 0; p < DEC_NUM; p++) begin
+        if (rdm_take[p] && rdm_start_desc[p*DESC_W+BlockOnFault]) begin
+          bof_live[rdm_start_job[p*JOB_W+:JOB_W]] <= 1'b1;
+          bof_pipe[p][rdm_start_job[p*JOB_W+:JOB_W]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A pipeline that holds an unfinished block_on_fault job fills no other job
+  for (genvar p = 0; p < DEC_NUM; p++) begin : g_bof
+    logic [ENTRY_NUM-1:0] others;
+    always_comb begin
+      others = bof_pipe[p] & bof_live;
+      others[rdm_start_job[p*JOB_W+:JOB_W]] = 1'b0;
+    end
+
+    a_rdm_no_start_behind_bof :
+    assert property (@(posedge clk) disable iff (!rst_n) rdm_take[p] |-> others == '0)
+    else $error("pipeline %0d filled job %0d while it holds unfinished block_on_fault jobs %h",
+                p, rdm_start_job[p*JOB_W+:JOB_W], others);
+
+    assign bof_started[p] = rdm_take[p] && rdm_start_desc[p*DESC_W+BlockOnFault];
+
+    c_rdm_start_bof :
+    cover property (@(posedge clk) disable iff (!rst_n) bof_started[p]);
+  end
+
+endmodule
+
+bind lgz_job lgz_job_bof_chk #(
+    .DEC_NUM  (DEC_NUM),
+    .ENTRY_NUM(ENTRY_NUM),
+    .JOB_W    (JOB_W),
+    .DESC_W   (DESC_W)
+) u_lgz_job_bof_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rdm_start_valid(rdm_start_valid),
+    .rdm_start_ready(rdm_start_ready),
+    .rdm_start_job  (rdm_start_job),
+    .rdm_start_desc (rdm_start_desc),
+    .ended          (ended),
+    .entry_free     (entry_free)
+);

@@ -53,6 +53,7 @@ module lgz_job_start (
     enc_pr_wait
 );
   `include "lgz_params.vh"
+  `include "lgz_desc.vh"
 
   parameter DEC_NUM = 2;
   parameter ENTRY_NUM = JOB_NUM;
@@ -131,6 +132,12 @@ module lgz_job_start (
   reg [JOB_W-1:0] buf_owner[0:BUF_NUM-1];
   reg [BUF_NUM-1:0] buf_clear;
 
+  // Live block_on_fault decode jobs, and the pipelines that hold one
+  reg [ENTRY_NUM-1:0] bof_live;
+  reg [ENTRY_NUM-1:0] bof_live_next;
+  reg [DEC_NUM-1:0] pipe_bof;
+  reg [DEC_NUM-1:0] pipe_bof_next;
+
   // Earlier fills of the same pipeline that each entry must let decode first
   reg [ENTRY_NUM-1:0] fill_wait[0:ENTRY_NUM-1];
   reg [ENTRY_NUM-1:0] fill_ahead;
@@ -172,7 +179,8 @@ module lgz_job_start (
 
   // Assign the oldest startable decode job to the lowest pipeline that can
   // fill a buffer. A pipeline whose streams wait for a page takes nothing
-  // new, so only the jobs it already holds wait with it.
+  // new, and neither does one that holds a block_on_fault job that may
+  // still meet a fault, so no job is ever held behind another job's page.
   assign rdm_go = |(rdm_cand & rdm_mask);
   assign rdm_cand_entry = index_of(rdm_cand);
 
@@ -180,7 +188,7 @@ module lgz_job_start (
   generate
     for (q = 0; q < DEC_NUM; q = q + 1) begin : g_open
       assign pipe_open[q] = rdm_start_ready[q] && !(buf_busy[2*q] && buf_busy[2*q+1]) &&
-                            !rdm_pr_wait[q] && !dec_pr_wait[q];
+                            !rdm_pr_wait[q] && !dec_pr_wait[q] && !pipe_bof[q];
       assign rdm_pick_buf[q] = buf_busy[2*q];
     end
   endgenerate
@@ -330,6 +338,31 @@ module lgz_job_start (
           buf_owner[2*p+rdm_pick_buf[p]] <= rdm_cand_entry;
         end
       end
+    end
+  end
+
+  // Mark a block_on_fault job from its fill start until its buffer is
+  // released, which is when its decode output has ended or the job ended
+  // otherwise. A HARQ write tail keeps the job in its fill until the tail
+  // ends, so the mark covers the tail too.
+  always @(*) begin
+    bof_live_next = (rdm_taken & {ENTRY_NUM{rdm_desc[DESC_BLOCK_ON_FAULT]}}) |
+                    (bof_live & ~release_buf);
+    for (p = 0; p < DEC_NUM; p = p + 1) begin
+      pipe_bof_next[p] = 1'b0;
+      for (i = 0; i < ENTRY_NUM; i = i + 1) begin
+        if (bof_live_next[i] && (entry_pipe[i] == p[0])) pipe_bof_next[p] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bof_live <= {ENTRY_NUM{1'b0}};
+      pipe_bof <= {DEC_NUM{1'b0}};
+    end else begin
+      bof_live <= bof_live_next;
+      pipe_bof <= pipe_bof_next;
     end
   end
 
