@@ -2351,7 +2351,156 @@ initial begin
     "wait_pass": test_wait_pass();
     "pr_wait": test_pr_wait();
     "pr_pool": test_pr_pool();
+    "bof_pipe": test_bof_pipe();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
 end
+
+// A pipeline that holds a block_on_fault job takes no other job until that
+// job's decode has ended
+longint bof_fill_cycle[int unsigned];
+bit bof_watch = 0;
+
+always @(posedge clk) begin
+  if (rst_n && bof_watch) begin
+    for (int p = 0; p < DEC_NUM; p++) begin
+      if (rdm_start_valid[p] && rdm_start_ready[p])
+        bof_fill_cycle[rdm_start_desc[p*DESC_W+192+:32]] = cycle;
+    end
+  end
+end
+
+task automatic bof_later_jobs(int count, ref int unsigned tags[$]);
+  int unsigned tag;
+  desc_t d;
+  for (int n = 0; n < count; n++) begin
+    d = small_desc();
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    prog_rdm_delay[d.tag] = $urandom_range(5, 30);
+    prog_dec_delay[d.tag] = $urandom_range(5, 30);
+    prog_out_delay[d.tag] = $urandom_range(0, 10);
+    send(d, 1 + n % ROWS_USED, 1 + n % 3, tag);
+    tags.push_back(tag);
+  end
+endtask
+
+task automatic test_bof_pipe();
+  int unsigned held;
+  int unsigned plain;
+  int unsigned tag;
+  int unsigned later[$];
+  int on_other;
+  desc_t d;
+  rdm_ready_pct = 100;
+  dec_ready_pct = 100;
+  cfg_wq_pr_enable <= 8'b0000_0001;
+  bof_watch = 1;
+  repeat (2) @(posedge clk);
+
+  // Fill a block_on_fault job on pipeline 0 with a long decode
+  $display("[%0d] bof_pipe: block_on_fault job on pipeline 0, later jobs of other queues",
+           cycle);
+  d = small_desc();
+  d.block_on_fault = 1;
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  prog_rdm_delay[d.tag] = 20;
+  prog_dec_delay[d.tag] = 900;
+  prog_out_delay[d.tag] = 60;
+  send_on(d, 1, 0, 0, held);
+  release_rdm();
+
+  // Send later jobs while it decodes; pipeline 0 keeps a free buffer and a
+  // ready rate dematcher throughout
+  bof_later_jobs(8, later);
+  while (!done_cycle.exists(held)) @(posedge clk);
+  $display("[%0d] bof_pipe: tag %0d filled at %0d, decode done at %0d", cycle, held,
+           bof_fill_cycle[held], done_cycle[held]);
+  on_other = 0;
+  foreach (later[n]) begin
+    tag = later[n];
+    if (!bof_fill_cycle.exists(tag) || bof_fill_cycle[tag] > done_cycle[held]) continue;
+    expect_true($sformatf("tag %0d filled on pipeline %0d at %0d, before the decode done of tag %0d",
+                          tag, job_pipe[tag], bof_fill_cycle[tag], held), job_pipe[tag] != 0);
+    on_other++;
+  end
+  $display("[%0d] bof_pipe: %0d of %0d later jobs filled during the decode", cycle, on_other,
+           later.size());
+  if (DEC_NUM > 1) expect_eq("later jobs filled on pipeline 1 during the decode", later.size(),
+                             on_other);
+  else expect_eq("later jobs filled during the decode", 0, on_other);
+  wait_quiet();
+  foreach (later[n])
+    expect_true($sformatf("later tag %0d filled", later[n]), bof_fill_cycle.exists(later[n]));
+
+  // The pipeline takes jobs again once the block_on_fault job has ended
+  hold_rdm_except(0);
+  d = small_desc();
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  send_on(d, 1, 1, 0, tag);
+  release_rdm();
+  wait_quiet();
+
+  // A block_on_fault job may go to a pipeline that holds only other jobs
+  $display("[%0d] bof_pipe: block_on_fault job behind a plain decode on pipeline 0", cycle);
+  d = small_desc();
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  prog_dec_delay[d.tag] = 400;
+  send_on(d, 1, 1, 0, plain);
+  d = small_desc();
+  d.block_on_fault = 1;
+  d.tag = next_tag++;
+  program_job(d.tag, 0);
+  prog_dec_delay[d.tag] = 200;
+  send_on(d, 2, 0, 0, held);
+  expect_true($sformatf("tag %0d filled while plain tag %0d decodes", held, plain),
+              !done_cycle.exists(plain));
+  release_rdm();
+  wait_quiet();
+
+  // Aborted or failed block_on_fault jobs free their pipeline too
+  $display("[%0d] bof_pipe: failed block_on_fault fills and decodes", cycle);
+  for (int n = 0; n < 4; n++) begin
+    d = small_desc();
+    d.block_on_fault = 1;
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    if (n % 2 == 0) prog_rdm_status[d.tag] = DMA_FAULT;
+    else prog_dec_status[d.tag] = DMA_FAULT;
+    send_on(d, 1, 0, 0, held);
+    release_rdm();
+    wait_quiet();
+    hold_rdm_except(0);
+    d = small_desc();
+    d.tag = next_tag++;
+    program_job(d.tag, 0);
+    send_on(d, 2, 1, 0, tag);
+    release_rdm();
+    wait_quiet();
+  end
+
+  // Random traffic with block_on_fault on every other queue, checked by the
+  // bound assertions
+  $display("[%0d] bof_pipe: random traffic with block_on_fault jobs", cycle);
+  cfg_wq_pr_enable <= 8'b0101_0101;
+  rdm_ready_pct = 60;
+  dec_ready_pct = 60;
+  for (int n = 0; n < 120; n++) begin
+    d = small_desc();
+    d.tag = next_tag++;
+    d.block_on_fault = (n % 3 == 0);
+    program_job(d.tag, 5);
+    prog_dec_delay[d.tag] = $urandom_range(0, 120);
+    send(d, 1 + $urandom_range(0, ROWS_USED - 1), d.block_on_fault ? 2 * $urandom_range(0, 3) :
+                                                                     $urandom_range(0, 7), tag);
+  end
+  wait_quiet();
+  bof_watch = 0;
+  cfg_wq_pr_enable <= '0;
+  rdm_ready_pct = 100;
+  dec_ready_pct = 100;
+endtask

@@ -1081,6 +1081,7 @@ endtask
 `include "tb_lgz_fec_mix_tests.svh"
 `include "tb_lgz_fec_pr_tests.svh"
 `include "tb_lgz_fec_prcase_tests.svh"
+`include "tb_lgz_fec_review_tests.svh"
 
 // Select the test
 initial begin
@@ -1175,6 +1176,8 @@ initial begin
     "pr_case_two_forced": test_pr_case_two_forced();
     "pr_case_install_over": test_pr_case_install_over();
     "pr_case_inval_hidden": test_pr_case_inval_hidden();
+    "pr_held_flow": test_pr_held_flow();
+    "pr_tail_flow": test_pr_tail_flow();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
