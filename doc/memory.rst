@@ -17,19 +17,23 @@ stream ports are ``DEC_NUM`` copies of the signal, pipeline p in
 bits [p*w +: w], and the generate block ``g_pipe[p]`` holds their four stream
 modules.
 
-======================  =======================================================
-module                  role
-======================  =======================================================
-``lgz_dma``             lookup, AR and AW arbitration, write data order, routing
-                        of R and B by ID, outstanding counts
-``lgz_dma_rd``          one read stream: landing buffer, burst tracking,
-                        shifting memory beats into stream beats
-``lgz_dma_wr``          one write stream: shifting stream beats into memory
-                        beats with strobes, write buffer, burst tracking
-``lgz_dma_walk``        cuts a stream into bursts and translates each one
-``lgz_dma_buf``         RAM-backed FIFO with a two-entry output stage
-``lgz_atc``             translation cache, request slots, invalidation
-======================  =======================================================
+=======================  ======================================================
+module                   role
+=======================  ======================================================
+``lgz_dma``              the streams, the translation cache and the issue
+                         modules, wired by client
+``lgz_dma_lookup``       lookup arbitration and the registered lookup
+``lgz_dma_read_issue``   AR arbitration, routing of R by ID, outstanding reads
+``lgz_dma_write_issue``  AW arbitration, write data order, routing of B by ID,
+                         outstanding writes
+``lgz_dma_rd``           one read stream: landing buffer, burst tracking,
+                         shifting memory beats into stream beats
+``lgz_dma_wr``           one write stream: shifting stream beats into memory
+                         beats with strobes, write buffer, burst tracking
+``lgz_dma_walk``         cuts a stream into bursts and translates each one
+``lgz_dma_buf``          RAM-backed FIFO with a two-entry output stage
+``lgz_atc``              translation cache, request slots, invalidation
+=======================  ======================================================
 
 Streams and bursts
 ------------------
@@ -123,6 +127,96 @@ issued bursts retire. When a fault is found on a burst inside a page whose
 earlier bursts were already written (the page was invalidated and then denied
 in between), those earlier bursts are not counted in ``done_bytes``.
 
+Page-fault state of a stream
+----------------------------
+
+Every stream except the record stream can wait for a page instead of ending
+with FAULT. The stream's burst walker holds this page-fault state, and the
+page request unit ``lgz_dma_page`` sends the requests and routes the
+responses. The tag of a stream's page request is its AXI ID (0 to 5 and 8 to
+11, as in the client table above), so each tag belongs to exactly one stream
+and a stream has at most one page request outstanding.
+
+A client asks for page requests with ``cmd_block`` beside its command. Only
+such a stream's faults are recoverable: a denied completion for the page of
+its burst, or a lookup that hits an entry without the stream's access. A
+completion that is granted without the access is installed, and the lookup
+that follows hits the entry and shows the fault. A stream without
+``cmd_block`` ends with FAULT as before.
+
+=======  ==================================================================
+state    what the walker does
+=======  ==================================================================
+ALLOC    waits for a page request slot, holding the burst's reservation
+PAGE     its request is granted, and it waits for the response
+ASK      after SUCCESS, asks again with a forced lookup
+=======  ==================================================================
+
+The walker stops at the faulting burst. Bursts that it issued before complete
+as usual, and a read stream keeps delivering their data. Each stream has one
+burst in translation at a time, and the next burst is looked up only after the
+previous one is issued, so no other burst of the stream holds a translation.
+A FAULT answer takes no in-use count, and neither does a denied completion, so
+a waiting stream holds no count, and an invalidation that the host sends
+before its answer completes once the issued bursts retire. The cache
+therefore needs no port that gives counts back.
+
+``lgz_dma_page`` keeps the number of page requests that are granted and not
+yet answered. A waiting stream is granted, round robin among the waiting
+streams, while that number is below ``cfg_pr_alloc`` and the request output
+register is free. The number counts a request from its grant, before its
+handshake, so the requests outstanding at the port never exceed
+``PR_ALLOC``. When you lower ``PR_ALLOC`` below the number, no request is
+granted until enough responses have arrived. ``preq_*`` comes from registers.
+
+A response is taken in the cycle it arrives (``prsp_ready`` is high outside
+reset). It goes to the stream whose request with that tag has had its
+handshake. Its code decides the end:
+
+=========  ================================================================
+code       what the stream does
+=========  ================================================================
+SUCCESS    looks the burst up again with ``lk_force``, so the page is
+           translated anew by a request slot of its own, then issues the
+           burst once the translation hits
+INVALID    ends with FAULT and ``done_pr`` 1
+FAILURE    ends with FAULT and ``done_pr`` 2 (code 3 too)
+=========  ================================================================
+
+A forced lookup that finds no free slot asks again, still forced. When the
+translation after SUCCESS is denied or still lacks the access, the stream ends
+with FAULT and ``done_pr`` 3, without a second request. ``done_bytes`` and
+``done_addr`` are those of the faulting burst, as for any FAULT.
+
+A cancel, or a bus error of an earlier burst, ends a stream that waits for
+allocation at once, with CANCELLED or BUS_ERROR. A stream whose request is
+granted keeps its tag until the response, discards it and then ends with the
+same status. A fault that arrives while the stream is stopping ends the stream
+at once with that status.
+
+``pr_wait`` is high while the walker is in ALLOC or PAGE, and after SUCCESS
+until the faulting burst is issued or the stream ends.
+
+A response whose tag has no request past its handshake changes no state, and
+``prlog_valid`` pulses with its tag. ``stat_pr_sent`` pulses for each request
+handshake and ``stat_pr_failed`` for each response INVALID or FAILURE to an
+outstanding request. The three pulses come from registers, one cycle after
+their handshake. During reset ``preq_valid`` and ``prsp_ready`` are low, and
+the unit forgets every outstanding request.
+
+The time from the answer that shows a fault to ``preq_valid`` is two cycles
+when allocation allows and no other stream waits, and one more cycle for
+every other waiting stream ahead in the round robin, so at most 11 cycles
+with two pipelines and ``preq_ready`` high. A completion that is granted
+without the access shows the fault only at the lookup after its install, so
+from that completion the time also includes the install and one lookup.
+After SUCCESS, the forced lookup waits for at most one lookup of every other
+stream (10 cycles), and the request slot raises ``xreq_valid`` four cycles
+after the grant, so the translation request follows the response within 15
+cycles when a slot is free. ``mem_pr_success`` measured at most 14 cycles
+from a completion to its page request, with ten streams faulting at once,
+and ``mem_pr_budget`` at most 2 and 6 cycles with every stream busy.
+
 Translation cache
 -----------------
 
@@ -173,6 +267,49 @@ A stale completion is never installed, and its bursts ask again, so they
 translate the page anew. The stale bit is read when the slot is installed,
 not when its completion arrives.
 
+An invalidation matches every valid entry of its range, visible or not,
+because an entry also becomes invisible when a newer translation of its page
+is installed over it, and a burst may still count on it.
+
+Page requests
+-------------
+
+A stream of a ``block_on_fault`` job that meets a fault stops at the faulting
+burst and sends a page request from ``lgz_dma``. The cache takes part in two
+ways: a forced lookup, which ``lk_force`` marks beside ``lk_valid``, and the
+install over an existing entry.
+
+A stream sends a forced lookup for its faulting burst when it resumes after
+SUCCESS, and only for that burst. The forced lookup never counts a hit and
+never merges into an outstanding slot. In stage 2 it takes a free slot, or
+answers RETRY when none is free, and the stream then asks again with a
+forced lookup. When it takes a slot it marks every other outstanding slot of
+the PASID whose 2 MB region holds the page stale, in the same way as an
+invalidation, because their answers may predate the host's change. Later
+lookups of the page merge into the forced slot as into any other. After the
+WAIT answer the stream's lookups of the burst are ordinary ones.
+
+A forced slot that is marked stale, by an invalidation or by a later forced
+lookup of the page, is not freed. When its stale completion arrives, or when
+it is parked and would be dropped, the slot sends its translation request
+again with the same tag and its stale bit clear, and its bursts keep
+waiting. A resumed burst therefore only ever sees an answer that was given
+after its page response. An invalidation does not wait for the request that
+is sent again.
+
+Every install hides each other visible entry of the same PASID and privilege
+whose span overlaps the new entry's span, and the victim is never hidden. A
+hidden entry is freed once its count drains, like an invalidated entry, so
+one page never has two visible entries. A lookup in stage 1 that matched a
+hidden entry is not counted in stage 2, by the same check again that covers
+an invalidation.
+
+A stopped stream must hold no count, so that an invalidation that the host
+sends before its answer can complete (DR-16). The DMA unit meets this
+without a port of its own: a stream has at most one burst in translation,
+it looks a burst up only after the previous one is issued, and a FAULT
+answer takes no count.
+
 Rules found by the models
 -------------------------
 
@@ -199,7 +336,30 @@ installed, and its stale bit is read at install.    mem_cx_requalify
 A lookup that would merge into a slot freed in the  mem_cx_merge
 same cycle asks again, because that slot's wake-up
 has already gone out.
+A stopped stream holds no count of a burst that     PR-1
+was looked up and not issued (DR-16).
+A forced lookup takes a slot of its own and never    PR-2
+merges into an earlier request (DR-17).
+A forced lookup marks the earlier requests of its    PR-3
+page stale (DR-17).
+A stale forced request is sent again and keeps its   PR-4, atc_forced_stale
+waiters.
+An install hides the other visible entries of its    PR-5, atc_install_over
+page.
+An invalidation matches invisible entries that are   PR-6, atc_inval_hidden
+still counted.
 ==================================================  ==========================
+
+The cases named PR-n are described in ``dv/tests/cases/murphi_cases.rst``
+for the top-level tests. The ``atc_`` tests are those of the cache's unit
+testbench.
+
+The models also bound the DMA unit. A burst that holds a count and cannot
+issue because an earlier burst of its stream still waits for its
+translation keeps an entry from being a victim. The number of such bursts
+over all streams must stay below the 64 entries, or every entry can be held
+while the earlier bursts wait for a victim. The DMA unit has none, because
+it looks bursts up in order, one at a time per stream.
 
 Decisions
 ---------
@@ -211,11 +371,17 @@ These points are not fixed by the specification and were decided here:
   256 beats per read client while 64 reads can still be outstanding.
 * Privilege is part of an entry's tag. An invalidation matches both privilege
   levels of its PASID.
-* A hit on an entry without the needed permission ends the stream with
-  FAULT, and the page is not requested again.
+* A hit on an entry without the needed permission ends a stream without
+  ``cmd_block`` with FAULT, and the page is not requested again. A stream
+  with ``cmd_block`` sends a page request instead.
 * BUS_ERROR and CANCELLED report 0 bytes and address 0.
 * Invalidation completions follow request order because requests run one at a
   time.
+* A stale forced request is sent again rather than waking its bursts, which
+  the message model showed necessary when two streams fault on one page.
+* An install hides the older entries of its page at the install and not at
+  the forced lookup, so other streams keep hitting the old entry until the
+  new answer is in.
 
 Verification
 ------------
@@ -236,6 +402,18 @@ stream is compared with what the client sent, and in the alignment, 2 MB,
 cancel and random tests the 64 bytes on either side are compared with what was
 there before. The tests are listed in ``dv/tests/mem.tests`` and
 run with ``make test``.
+
+The testbench's page request agent takes every request, checks that its tag
+belongs to a stream and is not outstanding, that its access matches the
+stream and that no more than ``PR_ALLOC`` are outstanding, and answers as
+each test plans the page: with a response code, with or without making the
+page present, and optionally after invalidating a range and waiting for the
+completion. A reset drops every request without an answer. At the end of
+each test the statistics pulses and the stray-response log are compared
+with the agent's counts. ``lgz_dma_chk`` checks the page requests at the
+ports and the routing of each response, and ``lgz_dma_walk_chk`` checks
+that a waiting walker holds no translation or lookup, issues nothing and
+resumes at the burst that faulted.
 
 =====================  =========================================================
 test                   case
@@ -269,10 +447,60 @@ mem_pipes_interleave   random streams on the eight pipeline clients at once,
 mem_pipes_fair         equal loads on both pipelines with the outstanding
                        limits reached: when one pipeline ends, the other has
                        moved at least 85% of its beats
+mem_pr_success         an absent page in mid-stream and on the first page of
+                       all ten streams at once, and copy-on-write upgrades of
+                       every write stream after an invalidation, each ending
+                       OK with one page request, and a record fault without
+                       one
+mem_pr_fail            INVALID, FAILURE, code 3, SUCCESS that leaves the page
+                       denied or read-only, and streams without
+                       ``cmd_block``, with status, ``done_pr``, bytes and
+                       address checked
+mem_pr_alloc           ``PR_ALLOC`` 1 with ten faulting streams, and 4 lowered
+                       to 1 with four requests outstanding
+mem_pr_cancel          cancel while waiting for allocation (no request, end
+                       at once) and while the request is outstanding (end
+                       after the response, no translation request)
+mem_pr_stray           responses with no request, beside an outstanding
+                       request, logged with their tags
+mem_pr_inval_cow       copy-on-write of HARQ writes whose host invalidates a
+                       range and a whole PASID before it answers, while the
+                       stream's earlier writes are outstanding
+mem_pr_older_answer    an older read-only answer for the page held in flight
+                       until after SUCCESS
+mem_pr_reset           a reset with ten page requests outstanding, then the
+                       same faults again
+mem_pr_budget          the fault and resume budgets with every stream busy
 =====================  =========================================================
 
 Each ``mem_cx_`` test checks that its race was reached at least once, by
 counting the event inside the cache.
+
+The cache also has a testbench of its own in ``dv/tb/atc``, which drives
+``lgz_atc`` alone with a translation agent whose answers each test plans, and
+binds ``dv/sva/lgz_atc_chk.sv``. Its tests are listed in
+``dv/tests/atc.tests``. Expected pages come from the test's own agent.
+
+=====================  =========================================================
+test                   case
+=====================  =========================================================
+atc_install_over       a forced lookup of a cached read-only page answers WAIT
+                       on a slot of its own, the old entry answers HIT (and
+                       FAULT for a write) until the forced answer is installed,
+                       and every lookup after the install gets the new page,
+                       while a burst still counts on the old entry
+atc_inval_hidden       an invalidation of a page whose old entry a forced
+                       install hid while a burst counts on it completes only
+                       after that burst retires, once with the install before
+                       the invalidation and once with the invalidation right
+                       behind the completion
+atc_forced_stale       a second forced lookup of a page marks the first forced
+                       request stale, whose answer is then asked again under
+                       the same tag without waking its waiters, and both
+                       answers are installed in the order they arrive; an
+                       older plain request marked by a forced lookup is not
+                       installed and its waiters ask again
+=====================  =========================================================
 
 Known limits
 ------------

@@ -443,13 +443,13 @@ shared units are vectors named as below, and the wires that stay inside a
 pipeline (rate dematcher to input buffers) are declared in the generate
 block. The job index is 4 bits (16 entries).
 
-The job unit assigns each valid decode job, in dispatch order, to a
-pipeline whose rate dematcher is ready and whose core has a free input
-buffer, the lower index when both are. It takes at most one rate
-dematcher start per cycle, and never takes a job's start before the start
-of an earlier decode job. Each pipeline starts its decodes in the order of
-its fills. Cancels name the job index, and each pipeline acts only on a
-job that it holds.
+The job unit assigns the oldest valid decode job whose context and HARQ
+waits are clear to the lowest pipeline whose rate dematcher is ready, whose
+core has a free input buffer and which reports no page wait. A later job
+can be assigned before an earlier one that waits. It takes at most one rate
+dematcher start per cycle. Each pipeline starts its decodes in the order of
+its fills. Cancels name the job index, and each pipeline acts only on a job
+that it holds.
 
 The job unit gives the register unit two signals per pipeline:
 ``stat_dec_start``, a pulse for each decode start taken, and
@@ -604,6 +604,97 @@ After a fault, a read stream delivers no more beats and ends; a write
 stream accepts and discards the client's remaining beats, then ends. A
 client has one stream open at a time.
 
+Page request signals between units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every client stream except records gains three signals. The client takes
+``cmd_block`` from the descriptor's ``block_on_fault`` bit, and passes
+``done_pr`` to the job unit beside the stream's status. ``pr_wait`` is
+high from the cycle after the stream meets a recoverable fault until it
+issues the faulting burst again or ends, which covers the wait for
+allocation, the outstanding request and the translation after SUCCESS.
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+cmd_block           1      with ``cmd_valid``: faults of this stream are
+                           recoverable (client to DMA)
+pr_wait             1      level: the stream waits for a page (DMA to
+                           client)
+done_pr             2      with ``done_valid`` and FAULT: ``PR_OUT_*`` of
+                           the fault (DMA to client), 0 otherwise
+==================  =====  ==================================================
+
+The clients report the outcome and their waits to the job unit. A pipeline
+cannot take an assignment while ``rdm_pr_wait`` or ``dec_pr_wait`` of it is
+high.
+
+==================  ==========  =============================================
+signal              width       meaning
+==================  ==========  =============================================
+rdm_done_pr         DEC_NUM x2  with ``rdm_done_valid``, ``done_pr`` of the
+                                reported stream
+rdm_pr_wait         DEC_NUM     OR of the three streams' ``pr_wait``
+dec_done_pr         DEC_NUM x2  with ``dec_done_valid``, the output
+                                stream's ``done_pr``
+dec_pr_wait         DEC_NUM     the output stream's ``pr_wait``
+enc_done_pr         2           with ``enc_done_valid``, ``done_pr`` of the
+                                reported stream
+enc_pr_wait         1           OR of the encoder streams' ``pr_wait``
+==================  ==========  =============================================
+
+The register unit drives the configuration, and the DMA unit reports its
+events:
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+cfg_wq_pr_enable    8      ``WQ_CFG.pr_enable`` of each work queue (to the
+                           job unit and the scheduler)
+cfg_pr_alloc        4      ``PR_ALLOC`` (to the DMA unit)
+cfg_pr_pool_dec     4      ``PR_POOL`` decoder field (to the job unit)
+cfg_pr_pool_enc     4      ``PR_POOL`` encoder field (to the job unit)
+stat_pr_sent        1      pulse: a page request handshake (DMA to
+                           registers)
+stat_pr_failed      1      pulse: a response INVALID or FAILURE for an
+                           outstanding request
+prlog_valid         1      pulse: a response whose tag has no outstanding
+                           request (DMA to registers, error-log code 5)
+prlog_tag           4
+==================  =====  ==================================================
+
+The job unit counts, per engine, the live entries whose work queue had
+``pr_enable`` at dispatch, and tells the scheduler when that count has
+reached the engine's pool. The scheduler keeps such an engine's
+``pr_enable`` work queues out of its choice while the signal is high and
+while it holds a ``pr_enable`` descriptor of that engine that the job unit
+has not yet taken, and in the cycle after the job unit takes one, so the count never passes the pool. The job unit also takes no descriptor of a ``pr_enable`` work queue while that engine's pool is full. The count includes
+an entry from the cycle after its dispatch handshake.
+
+==================  =====  ==================================================
+signal              width  meaning
+==================  =====  ==================================================
+dec_pr_full         1      level: the decoder's pool is full (job unit to
+                           scheduler)
+enc_pr_full         1      the same for the encoder
+==================  =====  ==================================================
+
+Inside the DMA unit, the cache's lookup gains ``lk_force``. A forced lookup
+never hits and never merges into an outstanding request: it takes a free
+request slot of its own (result WAIT with that slot, or RETRY when no slot
+is free), and marks every outstanding request of the same PASID whose 2 MB
+region holds the page, so that its completion is not installed and its
+waiters are woken to look up again. A forced request that is itself marked
+so, by a later forced request or an invalidation, is sent again with the
+same tag after its completion and keeps its waiters, because waiters woken
+to look up again would hit the old entry and fail although the host has
+fixed the page (a counterexample of the translation message model). Later lookups of the page merge into the forced slot. Its
+completion is installed over a cached entry of the same page, which becomes
+invisible and is freed when its in-use count drains. A stream has at most
+one burst in translation, and a fault answer takes no count, so a stream
+that stops at a faulting burst holds no count to give back and the cache
+needs no port for it.
+
 Job unit to rate dematcher
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -627,41 +718,22 @@ rdm_done_bytes      32
 rdm_done_addr       64
 rdm_cancel          1      level, with ``rdm_cancel_job``: stop the job
 rdm_cancel_job      4
-hx_valid            2      HARQ write slots of this rate dematcher (below)
-hx_job              2x4
-hx_pasid            2x20
-hx_first            2x64   first byte of the slot's HARQ image
-hx_last             2x64   last byte, ``harq_addr`` + 3K + 11
-peer_valid          2      the other pipeline's ``hx_*`` (0 with one
-peer_job            2x4    pipeline)
-peer_pasid          2x20
-peer_first          2x64
-peer_last           2x64
 ==================  =====  ==================================================
 
 The rate dematcher raises ``rdm_start_ready`` for the next job as soon as
 the previous job has folded and handed every HARQ write beat to the DMA,
 so at most two jobs are between start and done, the second one reading its
 input while the first one waits for its HARQ write responses. A job's HARQ
-read starts with its input stream, subject to the slot rule below. A
-failure of the HARQ read is reported only when the input stream has ended
+read starts with its input stream. The job unit starts a job with
+harq_in or harq_out only after every earlier job of its PASID on an
+overlapping image has finished with it, so the rate dematcher never waits
+for another job. A failure of the HARQ read is reported only when the input stream has ended
 well, so an input failure is the one reported when both fail. A cancelled
 job is reported with status CANCELLED, stream 0, bytes and address 0,
 after every open stream of the job has ended. After any job that ends
 before its folding completes, it clears the deinterleave buffer before the
 next job.
 
-A slot of ``hx_*`` holds a job of this rate dematcher that has harq_in or
-harq_out set, from the second cycle after its start handshake until its last HARQ
-stream has ended (the write stream with harq_out, else the read stream) or
-the job has ended without opening it. In the cycle after its start handshake a job with
-harq_in or harq_out records every valid slot, its own dematcher's and the
-peer's, that has the job's PASID and whose range overlaps the job's own
-image. Its HARQ read, or its folding when it has harq_out alone, begins
-only when every recorded slot is invalid or holds another job. Job indices
-of live entries are unique and starts are taken in dispatch order, so
-every recorded slot belongs to an earlier job. This replaces release 1.0's
-wait for the previous job's HARQ write stream.
 
 Rate dematcher to input buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -65,6 +65,7 @@ typedef struct {
   int reserved_word;
   logic [31:0] reserved_bits;
   bit crc_attach;
+  bit block_on_fault;
 } code_t;
 
 typedef enum int {
@@ -109,6 +110,9 @@ typedef struct {
   bit checked;
   longint lost_cycle;
   byte unsigned rec_snapshot[32];
+  bit pr_enable_seen;
+  int unsigned pr_seen;
+  bit pr_shared;
 } job_t;
 
 // Decode jobs, context closes and command ends in dispatch order, not yet run in the model
@@ -138,6 +142,7 @@ int unsigned input_owner[longint unsigned];
 int fill_pipe[int unsigned];
 int unsigned page_owner[longint unsigned];
 int unsigned vpage_owner[page_key_t];
+longint unsigned pa_vpage[longint unsigned];
 int unsigned record_unaligned_percent;
 int unsigned order_q[string][$];
 model_step_t model_steps[$];
@@ -174,6 +179,24 @@ int unsigned count_dec_started;
 int unsigned count_dec_unsure;
 longint unsigned sum_ok_cycles;
 longint unsigned sum_held_cycles;
+
+// Page requests: pr_enable of each work queue as written, the agent's counts at the last
+// clear, and whether the test checks the page request statistics at its end
+bit wq_pr_enable[8];
+int unsigned pr_sent_base;
+int unsigned pr_failed_base;
+bit check_pr_stats;
+
+// Streams that wait for a page: from the page request to its response, the stream may issue
+// nothing at or past its faulting page
+typedef struct {
+  int unsigned id;
+  logic [3:0] tag;
+  bit write;
+  longint unsigned vpn;
+  longint unsigned last;
+} pr_wait_t;
+pr_wait_t pr_waits[$];
 
 // Portal responses before the last reset, by the interface rules
 int unsigned refused_base;
@@ -328,6 +351,7 @@ function automatic code_t default_code(int k, int f = 0);
   code.reserved_word = 0;
   code.reserved_bits = 0;
   code.crc_attach = 0;
+  code.block_on_fault = 0;
   return code;
 endfunction
 
@@ -348,7 +372,8 @@ function automatic void build_words(code_t code, logic [31:0] tag, longint unsig
                                     longint unsigned rec_va, output logic [31:0] words[16]);
   foreach (words[i]) words[i] = 0;
   words[0] = code.opcode[7:0] | code.overlap << 8 | code.out_llr << 9 | code.harq_in << 10 |
-        code.harq_out << 11 | code.irq << 12 | code.stop[1:0] << 16 | code.tb_first << 18 |
+        code.harq_out << 11 | code.irq << 12 | code.block_on_fault << 13 | code.stop[1:0] << 16 |
+        code.tb_first << 18 |
         code.tb_last << 19 | code.cb_crc24b << 20 | code.crc_attach << 21 | code.tb << 22 |
         code.tb_ctx[3:0] << 24;
   words[1] = code.k[12:0] | code.f[5:0] << 16 | code.half_iters[4:0] << 24;
@@ -402,7 +427,10 @@ function automatic void own_pages(int unsigned id, int unsigned pasid, longint u
                                   longint unsigned length);
   longint unsigned pa;
   for (longint unsigned page = va >> 12; page <= (va + length - 1) >> 12; page++) begin
-    if (va_to_pa(pasid, page << 12, pa)) page_owner[pa>>12] = id;
+    if (va_to_pa(pasid, page << 12, pa)) begin
+      page_owner[pa>>12] = id;
+      pa_vpage[pa>>12] = page;
+    end
     vpage_owner[key(pasid, page)] = id;
   end
 endfunction
@@ -709,15 +737,74 @@ function automatic void note_command();
   if (model_steps.size() == 1) model_drain();
 endfunction
 
-// Take every command and row abort that a test writes to CMD
+// Take every command and row abort that a test writes to CMD, and follow pr_enable and
+// PR_ALLOC as they are written
 always @(posedge clk) begin
   logic [7:0] row;
+  bit written;
   row = pwdata[15:8];
-  if (rst_n && psel && penable && pready && pwrite && !pslverr && paddr[11:2] == REG_CMD[11:2]) begin
+  written = rst_n && psel && penable && pready && pwrite && !pslverr;
+  if (written && paddr[11:2] == REG_CMD[11:2]) begin
     note_command();
     if (pwdata[1:0] == 2'd1 && !pwdata[2] && row_pasid.exists(row)) note_row_abort(row_pasid[row]);
   end
+  if (written && paddr[11:7] == 5'b00010 && paddr[3:2] == 2'd0)
+    wq_pr_enable[paddr[6:4]] = pwdata[2];
+  if (written && paddr[11:2] == REG_PR_ALLOC[11:2]) xlate.pr_alloc = pwdata[3:0];
+  if (!rst_n) foreach (wq_pr_enable[q]) wq_pr_enable[q] = 0;
 end
+
+// Find the job whose stream of this tag covers a page request's page
+function automatic void note_page_request(logic [3:0] tag, logic [19:0] pasid, logic priv,
+                                          logic [51:0] vpn, logic write);
+  longint unsigned first;
+  longint unsigned length;
+  int unsigned found;
+  int stream;
+  bit encoder;
+  encoder = tag == 4'd4 || tag == 4'd5;
+  stream = encoder ? (tag == 4'd4 ? 0 : 3) : int'(tag[1:0]);
+  found = 0;
+  foreach (jobs[id]) begin
+    if (found != 0) break;
+    if (jobs[id].state != JOB_ACCEPTED || jobs[id].pasid[19:0] != pasid) continue;
+    if ((jobs[id].code.opcode == OP_ENCODE) != encoder) continue;
+    case (stream)
+      0: begin
+        first  = jobs[id].in_va;
+        length = jobs[id].in_len;
+      end
+      1, 2: begin
+        first  = jobs[id].harq_va;
+        length = jobs[id].harq_len;
+        if (stream == 1 ? !jobs[id].code.harq_in : !jobs[id].code.harq_out) length = 0;
+      end
+      default: begin
+        first  = jobs[id].out_va;
+        length = encoder ? (jobs[id].code.e + 7) / 8 : out_bytes_of(jobs[id].code);
+      end
+    endcase
+    if (length == 0 || vpn < first >> 12 || vpn > (first + length - 1) >> 12) continue;
+
+    // Pass over a job whose stream of this kind already waits, as when two jobs share a page
+    if (stream_waits(id, tag)) continue;
+    found = id;
+  end
+  if (found == 0) begin
+    fail($sformatf("page request: tag %0d for vpn %h of pasid %h matches no stream of a job", tag,
+                   vpn, pasid));
+    return;
+  end
+  jobs[found].pr_seen++;
+  pr_waits.push_back('{id: found, tag: tag, write: write, vpn: vpn, last: (first + length - 1) >> 12});
+  $display("[%0d] page request tag %0d of job %0d, vpn %h %s", cycle, tag, found, vpn,
+           write ? "write" : "read");
+  if (!jobs[found].code.block_on_fault)
+    fail($sformatf("page request: tag %0d for job %0d, which has no block_on_fault", tag, found));
+  if (priv !== jobs[found].priv)
+    fail($sformatf("page request: tag %0d carries priv %b, job %0d has %b", tag, priv, found,
+                   jobs[found].priv));
+endfunction
 
 // Note a dispatch seen on the scheduler to job unit interface
 function automatic void note_dispatch(logic [511:0] desc, logic [19:0] pasid, bit decoder);
@@ -738,6 +825,7 @@ function automatic void note_dispatch(logic [511:0] desc, logic [19:0] pasid, bi
   jobs[id].dec_engine = decoder;
   jobs[id].dispatch_seq = dispatch_count++;
   jobs[id].dispatch_cycle = cycle;
+  jobs[id].pr_enable_seen = wq_pr_enable[jobs[id].wq];
   dispatch_order.push_back(id);
   if (decoder) begin
     model_steps.push_back('{close: 0, unblock: 0, id: id, pasid: 0});
@@ -777,11 +865,13 @@ function automatic void check_record(int unsigned id);
     end_stream = job.bus_error_stream;
   end
   for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, job.words[i]);
+  lgz_model_set_pr_enable(job.wq, FOLLOW_DISPATCH ? job.pr_enable_seen : wq_pr_enable[job.wq]);
   status = lgz_model_run_end(job.pasid, job.wq, end_status, end_stream);
   for (int i = 0; i < 8; i++) begin
     expected[i] = lgz_model_rec_word(i);
     mask[i] = '1;
   end
+  check_page_requests(id, status, expected[0]);
   if (record_word0_free.exists(id)) mask[0] &= ~record_word0_free[id];
   jobs[id].status  = status;
   jobs[id].checked = 1;
@@ -835,6 +925,41 @@ function automatic void check_record(int unsigned id);
       "[%0d] record job %0d pasid %h wq %0d K %0d: status %0d field %0d half-iters %0d cycles %0d",
       cycle, id, job.pasid, job.wq, job.code.k, job.record[0][7:0], job.record[0][15:8],
       job.record[0][28:24], job.record[4]);
+endfunction
+
+// Compare the page requests seen for a job with the model's. Streams that end while another
+// of the job still runs leave the count open on that side: a decode job's HARQ read may ask
+// for pages after its input has failed, and its input may stop asking once its HARQ read has.
+function automatic void check_page_requests(int unsigned id, int status, logic [31:0] word0);
+  int unsigned model_count;
+  bit exact;
+  bit at_least;
+  job_t job;
+  job = jobs[id];
+  model_count = lgz_model_pr_requests();
+  if (status == ST_ABORTED || status == ST_BUS_ERROR) return;
+
+  // Jobs that fault on one page at once each send a request, where the model's serial run
+  // sends one, so a test that shares a page leaves the count open
+  if (job.pr_shared) return;
+  exact = 1;
+  at_least = 0;
+  if (status == ST_FAULT && job.code.opcode == OP_DECODE) begin
+    if (word0[15:8] == STREAM_INPUT && job.code.harq_in) begin
+      exact = 0;
+      at_least = 1;
+    end else if (word0[15:8] == STREAM_HARQ_RD) exact = 0;
+  end
+  if (exact ? job.pr_seen != model_count :
+      at_least ? job.pr_seen < model_count : job.pr_seen > model_count)
+    fail($sformatf(
+         "page request: job %0d sent %0d page requests, the model %s %0d",
+         id,
+         job.pr_seen,
+         exact ? "asks for" : at_least ? "asks for at least" : "asks for at most",
+         model_count
+         ));
+  if (model_count != 0) cover_hit("page_request");
 endfunction
 
 // Count what a checked decode job tells of the decoder statistics
@@ -990,11 +1115,46 @@ always @(posedge clk) begin
     end
   end
 
+  if (rst_n && preq_valid && preq_ready)
+    note_page_request(preq_tag, preq_pasid, preq_priv, preq_vpn, preq_write);
+  if (rst_n && m_arvalid && m_arready) check_pr_wait(0, m_araddr, m_aruser[19:0]);
+  if (rst_n && m_awvalid && m_awready) check_pr_wait(1, m_awaddr, m_awuser[19:0]);
+  if (rst_n && prsp_valid && prsp_ready) begin
+    for (int i = pr_waits.size() - 1; i >= 0; i--) if (pr_waits[i].tag == prsp_tag) pr_waits.delete(i);
+  end
+  if (!rst_n) pr_waits.delete();
+
   // Follow dispatches, then take landed records
   if (rst_n && dec_dispatch === 1'b1) note_dispatch(dec_dispatch_desc, dec_dispatch_pasid, 1);
   if (rst_n && enc_dispatch === 1'b1) note_dispatch(enc_dispatch_desc, enc_dispatch_pasid, 0);
   take_write_events();
 end
+
+// Tell whether a job's stream of a tag's kind has a page request outstanding
+function automatic bit stream_waits(int unsigned id, logic [3:0] tag);
+  foreach (pr_waits[i]) if (pr_waits[i].id == id && pr_waits[i].tag[2:0] == tag[2:0]) return 1;
+  return 0;
+endfunction
+
+// Fail an access of a waiting stream at or past its faulting page
+function automatic void check_pr_wait(bit write, logic [63:0] addr, logic [19:0] pasid);
+  longint unsigned vpn;
+  if (pr_waits.size() == 0 || !pa_vpage.exists(addr >> 12)) return;
+  vpn = pa_vpage[addr>>12];
+  foreach (pr_waits[i]) begin
+    if (pr_waits[i].write != write || jobs[pr_waits[i].id].pasid[19:0] != pasid) continue;
+    if (vpn >= pr_waits[i].vpn && vpn <= pr_waits[i].last)
+      fail($sformatf(
+           "page request: %s at %h (vpn %h) while the stream of tag %0d of job %0d waits for vpn %h",
+           write ? "write" : "read",
+           addr,
+           vpn,
+           pr_waits[i].tag,
+           pr_waits[i].id,
+           pr_waits[i].vpn
+           ));
+  end
+endfunction
 
 function automatic void check_user(string kind, int unsigned id, logic [63:0] addr,
                                    logic [20:0] user);
@@ -1131,6 +1291,8 @@ function automatic void clear_counts();
   refused_base = portal.answered_refused;
   malformed_base = portal.answered_malformed;
   dropped_base = portal.answered_dropped;
+  pr_sent_base = xlate.pr_sent;
+  pr_failed_base = xlate.pr_failed;
 endfunction
 
 // Reset the block and its environment, then enable every work queue
@@ -1222,7 +1384,15 @@ task automatic finish_test(int unsigned quiet_cycles = 2000, bit check_stats = 1
     apb.expect_read(REG_STAT_MALFORMED, portal.answered_malformed - malformed_base);
     apb.expect_read(REG_STAT_HALF_ITERS, count_half_iters);
     check_dec_stats();
+
+    // Count page requests and failed responses at the ports
+    if (check_pr_stats || xlate.pr_sent != pr_sent_base) begin
+      apb.expect_read(REG_STAT_PR_SENT, xlate.pr_sent - pr_sent_base);
+      apb.expect_read(REG_STAT_PR_FAILED, xlate.pr_failed - pr_failed_base);
+    end
   end
+  if (xlate.pr_outstanding() != 0)
+    fail($sformatf("page request: %0d still outstanding at the end", xlate.pr_outstanding()));
   if (model_steps.size() != 0) begin
     fail($sformatf(
          "model: %0d dispatched decode jobs never checked, the first job %0d",
@@ -1239,6 +1409,10 @@ task automatic finish_test(int unsigned quiet_cycles = 2000, bit check_stats = 1
            memory.reads_done, memory.writes_done, memory.max_reads, memory.max_writes);
   $display("translation: %0d requests, %0d denials, %0d invalidations", xlate.requests_seen,
            xlate.denials_sent, xlate.invalidations_done);
+  if (xlate.pr_sent != 0 || xlate.pr_answered != 0)
+    $display("page requests: %0d sent since the last reset, %0d answered, %0d failed, %0d dropped, %0d strays, at most %0d outstanding",
+             xlate.pr_sent, xlate.pr_answered, xlate.pr_failed, xlate.pr_dropped,
+             xlate.pr_strays_sent, xlate.pr_max_outstanding);
   if (portal.retries != 0) cover_hit("portal_retry");
   if (count_dropped != 0) cover_hit("portal_drop");
   if (memory.max_reads > 1) cover_hit("reads_overlapped");
