@@ -12,7 +12,10 @@ code review of the RTL and testbench before release 1.0 added CR-1 to CR-9.
 The second decoder pipeline was reviewed like the plan, by a reviewer who
 worked from the requirements and the plan alone, and added DR-12 to DR-15.
 A code review of release 1.0 added CR-10 to CR-13, and a code review of
-the two-pipeline code added CR-14 to CR-17.
+the two-pipeline code added CR-14 to CR-17. The plan for page requests was
+reviewed like the plan, by a reviewer who worked from the requirements and
+the plan alone, and added DR-16 to DR-20. A code review of the page request
+RTL added CR-18 to CR-20.
 The tests named here are registered in
 ``dv/tests`` and run by ``make test``. ``make model``, ``make synth`` and
 ``make accuracy`` run outside CI.
@@ -386,3 +389,91 @@ The tests named here are registered in
        whole encoder is still not signed off, and the miss is a known
        issue.
      - ``make pnr PNR_UNIT=lgz_enc``
+   * - DR-16
+     - A ``block_on_fault`` HARQ write meets a read-only page and sends a
+       page request while later bursts of its stream hold in-use counts.
+       The host invalidates the page before it answers, the invalidation
+       waits for the counts, the counts for the bursts and the bursts for
+       the answer, and every later invalidation stops too.
+     - high
+     - A waiting stream holds no count: a stream has at most one burst in
+       translation, and a fault answer takes no count, so it stops with
+       none and looks its burst up again on resume. The message model
+       checks the general case with give-back.
+     - ``make model``, ``mem_pr_inval_cow``, ``pr_cow_harq``,
+       ``pr_case_give_back``
+   * - DR-17
+     - A read-only answer to an older translation request for a page is in
+       flight when SUCCESS arrives. The forced translation request merges
+       into it, gets read-only, and the job ends with FAULT although the
+       host fixed the page; unmerged, the older answer could land after the
+       new one and leave two entries.
+     - high
+     - The forced request takes its own slot, never merges, marks older
+       requests of the page so their answers are not installed, and is
+       installed over any entry of the page. The message model found that
+       a forced request marked by a later one must be sent again with its
+       waiters kept.
+     - ``make model``, ``atc_forced_stale``, ``atc_install_over``,
+       ``mem_pr_older_answer``, ``pr_older_answer``,
+       ``pr_case_two_forced``, ``pr_case_forced_slot``
+   * - DR-18
+     - A job waiting for an output page keeps its pipeline preferred by the
+       assigner, so other tenants' jobs fill there and wait; a last CB or a
+       HARQ retransmission queued behind a waiting job stops its pipeline
+       for every tenant.
+     - high
+     - A pipeline with a page wait takes no assignment. A decode job starts
+       only when its per-entry context and HARQ wait masks are clear, and
+       the oldest startable job goes first, so independent jobs pass.
+     - ``job_wait_pass``, ``job_pr_wait``, ``pr_other_rate``,
+       ``harq_pair``, ``tb_abort_wait``
+   * - DR-19
+     - A ``pr_enable`` flow whose head waits for a page keeps submitting
+       short jobs that end and cannot retire behind it, until they fill
+       the decoder's share of the job table and dispatch stops for every
+       tenant.
+     - high
+     - At most ``PR_POOL`` entries of each engine belong to ``pr_enable``
+       work queues, and the scheduler keeps such work queues out of its
+       choice while the pool is full.
+     - ``job_pr_pool``, ``sfq_pr_pool``, ``sfq_pr_pool_lag``,
+       ``pr_pool_flow``
+   * - DR-20
+     - A page request is outstanding when the block is reset; the host
+       answers it after the reset and a new fault on the same stream
+       reuses the tag and takes the old answer.
+     - high
+     - The environment drops every page request outstanding when the
+       block's reset asserts (interface specification, Reset), and the
+       testbench's agent does so.
+     - ``mem_pr_reset``, ``pr_reset``, ``pr_reset_dec1``
+   * - CR-18
+     - Software lowers ``PR_POOL`` while a ``pr_enable`` descriptor waits
+       at the decoder dispatch port and the pool is then full. The job
+       unit refused the descriptor, the scheduler cannot take it back, and
+       the dispatch port was held for every work queue for the whole page
+       latency.
+     - medium
+     - POOL_FIX
+     - POOL_TEST
+   * - CR-19
+     - A job of another flow is assigned to a pipeline just before that
+       pipeline's ``block_on_fault`` job meets a fault on its output
+       write. It waits there for the page, holds its own flow's
+       retirement, and its flow's ended jobs fill the decoder's share of
+       the job table, so every tenant stops.
+     - high
+     - A pipeline that holds a ``block_on_fault`` decode job takes no other
+       job until that job has ended its last stream, so no job is held
+       behind another job's page wait. Such a pipeline overlaps no fill
+       with a decode for those jobs.
+     - ``job_bof_pipe``, ``job_dec1_bof_pipe``, ``pr_held_flow``
+   * - CR-20
+     - The same as CR-19 through the tail of a HARQ write that faults after
+       the rate dematcher has handed its last beat on and taken the next
+       job.
+     - high
+     - The rule of CR-19: the HARQ write tail keeps its job unfinished, so
+       the pipeline takes no other job until it ends.
+     - ``pr_tail_flow``, ``job_bof_pipe``
