@@ -285,13 +285,28 @@ Each engine counts its entries whose work queue had ``pr_enable`` in the
 cycle of the dispatch handshake, from the next cycle until the entry frees.
 ``dec_pr_full`` and ``enc_pr_full`` are high while the count is at least
 the engine's ``PR_POOL`` field. The scheduler keeps the engine's
-``pr_enable`` work queues out of its choice while the signal is high. The
-job unit also takes no descriptor of a ``pr_enable`` work queue while its
-engine's pool is full, so the count never rises past the pool even when
-software lowers ``PR_POOL`` or sets ``pr_enable`` while the scheduler holds
-such a descriptor. Such a descriptor then waits at the dispatch port until
-the count falls below the pool. After ``PR_POOL`` is lowered below the
-count, the count only falls.
+``pr_enable`` work queues out of its choice while the signal is high, so
+in normal operation the count never passes the pool.
+
+The job unit takes every descriptor at a dispatch port whatever the count,
+because the scheduler cannot withdraw a descriptor that it has chosen. If
+the unit refused it, the port would stay held for every work queue of the
+engine until the entries of the page request work queues retired, which can
+take a whole page wait. A lowered ``PR_POOL`` or a newly set ``pr_enable``
+therefore takes effect at the scheduler's next choice. The descriptor that
+the scheduler had already chosen for each engine, at the port or on its way
+there, is still taken, and it counts in the pool if its work queue has
+``pr_enable`` in the cycle of the handshake. The count can then stand above
+the new pool by the entries already held plus at most one per engine. From
+then on it only falls until it is below the pool.
+
+The count rises only in one of two cases:
+
+* it is below the pool in the cycle of the handshake;
+* the pool, or the ``pr_enable`` bit of the descriptor's work queue,
+  changed after the previous handshake of that port. The scheduler chooses
+  for a port only while the port is empty, so only such a descriptor can
+  have been chosen under the old setting.
 
 Commands
 --------
@@ -397,6 +412,10 @@ unit:
   ``pr_enable`` work queues per engine, kept from the dispatch handshakes,
   the retirements and the interrupt handshakes, compared with
   ``PR_POOL`` every cycle;
+* a job of a ``pr_enable`` work queue is taken with its engine's reference
+  count at or above the pool only if the scheduler model chose it no later
+  than the cycle in which the pool or the work queue's ``pr_enable`` last
+  changed;
 * each pipeline's decode starts follow its fills, skipping only jobs whose
   fill failed or that an abort ended;
 * a last CB's ``dec_start_ctx`` equals a reference fold, in dispatch order,
@@ -531,10 +550,17 @@ job_pr_wait            no assignment to a pipeline whose rate dematcher or
 job_pr_pool            stalled engines with pools of 3 and 2: the pools fill,
                        other work queues still dispatch; pools lowered below
                        the counts with the engines running, then raised
+job_pr_pool_lower      stalled engines: the decoder pool lowered from 3 to 1
+                       while a page request job waits at the port, then
+                       ``pr_enable`` set for a work queue whose job waits at
+                       the port with the pool full. Each held job is taken
+                       within 100 cycles, later jobs of other work queues
+                       dispatch, later page request jobs wait until the count
+                       is below the pool
 job_dec1_*             order, ctx, abort_row, enc_mixed, reset, ctx_pipes,
                        dr12_wq, full_table, regs, stats, ctx_abort,
-                       ctx_queued, wait_pass, pr_wait and pr_pool with one
-                       pipeline
+                       ctx_queued, wait_pass, pr_wait, pr_pool and
+                       pr_pool_lower with one pipeline
 =====================  ========================================================
 
 Each of the eight tests added for two pipelines was run on a copy of the
@@ -580,9 +606,11 @@ check the following:
   (a_harq_mask_older_live, a_ctx_mask_older_live).
 * No job is assigned to a pipeline that waits for a page, and no encode job
   is started while the encoder waits for one.
-* Each engine's count of ``pr_enable`` entries stays within its pool, or
-  only falls after the pool was lowered (a_pool_dec_bound,
-  a_pool_enc_bound), and the full signals follow that count.
+* Each engine's count of ``pr_enable`` entries rises only from below its
+  pool, or by a descriptor taken after the pool or its work queue's
+  ``pr_enable`` changed since the port's previous handshake
+  (a_pool_dec_bound, a_pool_enc_bound), and the full signals follow that
+  count.
 * Each core starts the oldest job filled on its pipeline that has not
   ended (a_dec_fill_order), and a last CB only when it is the oldest
   pending event of its context (a_ctx_read_order). The context events of
@@ -594,6 +622,12 @@ check the following:
 * The engines end their jobs in start order, and the record stream answers a
   record only after its data beat. The formal proof of the job table assumes
   both.
+* The formal proof of the job table also assumes the scheduler's pool rule:
+  a descriptor of a ``pr_enable`` work queue is presented only while the
+  engine's pool is not full, or after the pool or that work queue's
+  ``pr_enable`` changed since the port's previous handshake, or while it is
+  the same descriptor held from the cycle before. Its pool bounds then check
+  the unit's count and full signals against that rule.
 * No more than 16 jobs are outstanding, and no engine holds more than 14.
 * A dispatch takes a free entry, the engine counts match the entries in
   use, and the age matrix allocates and retires only matching entries.

@@ -333,8 +333,6 @@ module lgz_job (
   wire [POS_W-1:0] enc_keep;
   wire dec_room;
   wire enc_room;
-  wire dec_pr_block;
-  wire enc_pr_block;
   wire disp_open;
   wire dec_want;
   wire enc_want;
@@ -473,21 +471,21 @@ module lgz_job (
   assign dec_room = (free_count > dec_keep);
   assign enc_room = (free_count > enc_keep);
 
-  // Compare each engine's page request entries with its pool. A descriptor
-  // of a page request work queue is not taken while its pool is full, so the
-  // count never passes the pool, also when software lowers the pool or sets
-  // pr_enable while the scheduler holds such a descriptor.
+  // Compare each engine's page request entries with its pool. The scheduler
+  // chooses no page request work queue while the pool is full, and a chosen
+  // descriptor is taken whatever the count, because the scheduler cannot
+  // withdraw it and would hold the port for every work queue. After software
+  // lowers the pool or sets pr_enable, the count can stand above the pool
+  // until entries retire.
   assign dec_pr_full = (dec_pr_count >= {1'b0, cfg_pr_pool_dec});
   assign enc_pr_full = (enc_pr_count >= {1'b0, cfg_pr_pool_enc});
-  assign dec_pr_block = dec_pr_full && cfg_wq_pr_enable[dec_disp_wq];
-  assign enc_pr_block = enc_pr_full && cfg_wq_pr_enable[enc_disp_wq];
 
   // Take one dispatch at a time, alternating when both engines want one
   assign disp_open = live && check_ready && !check_valid;
-  assign dec_want = dec_disp_valid && dec_room && !dec_pr_block;
-  assign enc_want = enc_disp_valid && enc_room && !enc_pr_block;
-  assign dec_disp_ready = disp_open && dec_room && !dec_pr_block && !(enc_want && disp_prefer_enc);
-  assign enc_disp_ready = disp_open && enc_room && !enc_pr_block && !(dec_want && !disp_prefer_enc);
+  assign dec_want = dec_disp_valid && dec_room;
+  assign enc_want = enc_disp_valid && enc_room;
+  assign dec_disp_ready = disp_open && dec_room && !(enc_want && disp_prefer_enc);
+  assign enc_disp_ready = disp_open && enc_room && !(dec_want && !disp_prefer_enc);
   assign dec_disp_take = dec_disp_valid && dec_disp_ready;
   assign enc_disp_take = enc_disp_valid && enc_disp_ready;
   assign disp_take = dec_disp_take || enc_disp_take;
