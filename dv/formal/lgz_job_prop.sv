@@ -548,6 +548,24 @@ module lgz_job_prop (
   logic [2:0] past_pool_enc_count;
   logic [3:0] past_pool_dec;
   logic [3:0] past_pool_enc;
+  logic [3:0] seen_pool_dec;
+  logic [3:0] seen_pool_enc;
+  logic [7:0] seen_pr_enable;
+  logic dec_pool_moved;
+  logic enc_pool_moved;
+  logic [7:0] dec_pr_moved;
+  logic [7:0] enc_pr_moved;
+  logic [7:0] pr_enable_moved;
+  logic dec_excused;
+  logic enc_excused;
+  logic past_dec_excused;
+  logic past_enc_excused;
+  logic dec_kept;
+  logic enc_kept;
+  logic [2:0] past_dec_wq;
+  logic [2:0] past_enc_wq;
+  logic past_dec_pr_held;
+  logic past_enc_pr_held;
 
   assign rdm_take = rdm_start_valid & rdm_start_ready;
   assign dec_take = dec_start_valid & dec_start_ready;
@@ -757,10 +775,10 @@ module lgz_job_prop (
       a_no_encode_in_page_wait : assert (!(u_job.u_start.enc_issue && enc_pr_wait));
       a_pool_dec_bound :
       assert ((pool_dec_count <= past_pool_dec_count) ||
-              ({1'b0, past_pool_dec_count} < past_pool_dec));
+              ({1'b0, past_pool_dec_count} < past_pool_dec) || past_dec_excused);
       a_pool_enc_bound :
       assert ((pool_enc_count <= past_pool_enc_count) ||
-              ({1'b0, past_pool_enc_count} < past_pool_enc));
+              ({1'b0, past_pool_enc_count} < past_pool_enc) || past_enc_excused);
     end
   end
 
@@ -768,6 +786,61 @@ module lgz_job_prop (
   always @(*) begin
     pool_dec_count = 3'($countones(pool_dec & ~(u_job.entry_free & ~past_free)));
     pool_enc_count = 3'($countones(pool_enc & ~(u_job.entry_free & ~past_free)));
+  end
+
+  // Track changes of the pools and of pr_enable since each port's last take.
+  // The scheduler chooses a descriptor for a port only while the port is
+  // empty, so a descriptor that a change excuses was chosen before it.
+  always @(posedge clk) begin
+    seen_pool_dec <= cfg_pr_pool_dec;
+    seen_pool_enc <= cfg_pr_pool_enc;
+    seen_pr_enable <= cfg_wq_pr_enable;
+    past_dec_wq <= dec_disp_wq;
+    past_enc_wq <= enc_disp_wq;
+  end
+
+  always @(*) begin
+    pr_enable_moved = started ? (cfg_wq_pr_enable ^ seen_pr_enable) : 8'd0;
+    dec_excused = dec_pool_moved || (started && (cfg_pr_pool_dec != seen_pool_dec)) ||
+                  dec_pr_moved[dec_disp_wq] || pr_enable_moved[dec_disp_wq];
+    enc_excused = enc_pool_moved || (started && (cfg_pr_pool_enc != seen_pool_enc)) ||
+                  enc_pr_moved[enc_disp_wq] || pr_enable_moved[enc_disp_wq];
+    dec_kept = past_dec_pr_held && (dec_disp_wq == past_dec_wq);
+    enc_kept = past_enc_pr_held && (enc_disp_wq == past_enc_wq);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_pool_moved <= 1'b0;
+      enc_pool_moved <= 1'b0;
+      dec_pr_moved <= '0;
+      enc_pr_moved <= '0;
+      past_dec_excused <= 1'b0;
+      past_enc_excused <= 1'b0;
+      past_dec_pr_held <= 1'b0;
+      past_enc_pr_held <= 1'b0;
+    end else begin
+      dec_pool_moved <= !dec_accept && (dec_pool_moved || (cfg_pr_pool_dec != seen_pool_dec));
+      enc_pool_moved <= !enc_accept && (enc_pool_moved || (cfg_pr_pool_enc != seen_pool_enc));
+      dec_pr_moved <= dec_accept ? 8'd0 : (dec_pr_moved | pr_enable_moved);
+      enc_pr_moved <= enc_accept ? 8'd0 : (enc_pr_moved | pr_enable_moved);
+      past_dec_excused <= dec_excused;
+      past_enc_excused <= enc_excused;
+      past_dec_pr_held <= dec_disp_valid && !dec_disp_ready && cfg_wq_pr_enable[dec_disp_wq];
+      past_enc_pr_held <= enc_disp_valid && !enc_disp_ready && cfg_wq_pr_enable[enc_disp_wq];
+    end
+  end
+
+  // Scheduler: a descriptor of a page request work queue reaches a port only
+  // while the engine's pool is not full, unless a change excuses it. One that
+  // waits at the port stays allowed, as the count only falls until it is taken.
+  always @(*) begin
+    if (started && rst_n) begin
+      assume (!(dec_disp_valid && cfg_wq_pr_enable[dec_disp_wq]) || !dec_pr_full || dec_excused ||
+              dec_kept);
+      assume (!(enc_disp_valid && cfg_wq_pr_enable[enc_disp_wq]) || !enc_pr_full || enc_excused ||
+              enc_kept);
+    end
   end
 
   // Pools of 1 to 3 entries, so that a small table fills them

@@ -165,6 +165,19 @@ module lgz_job_chk #(
   int pool_dec_count;
   int pool_enc_count;
 
+  // Changes of the pools and of pr_enable since each port's last take
+  bit [3:0] seen_pool_dec;
+  bit [3:0] seen_pool_enc;
+  bit [7:0] seen_pr_enable;
+  bit seen_valid;
+  bit dec_pool_moved;
+  bit enc_pool_moved;
+  bit [7:0] dec_pr_moved;
+  bit [7:0] enc_pr_moved;
+  logic [7:0] pr_enable_moved;
+  logic dec_excused;
+  logic enc_excused;
+
   assign rdm_take = rdm_start_valid & rdm_start_ready;
   assign dec_take = dec_start_valid & dec_start_ready;
 
@@ -531,20 +544,56 @@ module lgz_job_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) enc_issue |-> !enc_pr_wait)
   else $error("encode job started while the encoder waits for a page");
 
+  // Excuse a take from the pool when the pool or the work queue's pr_enable
+  // changed since the port's previous take. The scheduler chooses for a port
+  // only while it is empty, so such a descriptor was chosen under the old
+  // setting and is taken whatever the count.
+  always @(posedge clk) begin
+    seen_pool_dec <= cfg_pr_pool_dec;
+    seen_pool_enc <= cfg_pr_pool_enc;
+    seen_pr_enable <= cfg_wq_pr_enable;
+    seen_valid <= 1'b1;
+  end
+
+  always_comb begin
+    pr_enable_moved = seen_valid ? (cfg_wq_pr_enable ^ seen_pr_enable) : 8'd0;
+    dec_excused = dec_pool_moved || (seen_valid && (cfg_pr_pool_dec != seen_pool_dec)) ||
+                  dec_pr_moved[dec_disp_wq] || pr_enable_moved[dec_disp_wq];
+    enc_excused = enc_pool_moved || (seen_valid && (cfg_pr_pool_enc != seen_pool_enc)) ||
+                  enc_pr_moved[enc_disp_wq] || pr_enable_moved[enc_disp_wq];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_pool_moved <= 1'b0;
+      enc_pool_moved <= 1'b0;
+      dec_pr_moved <= '0;
+      enc_pr_moved <= '0;
+    end else begin
+      dec_pool_moved <= !(dec_disp_valid && dec_disp_ready) &&
+                        (dec_pool_moved || (seen_valid && (cfg_pr_pool_dec != seen_pool_dec)));
+      enc_pool_moved <= !(enc_disp_valid && enc_disp_ready) &&
+                        (enc_pool_moved || (seen_valid && (cfg_pr_pool_enc != seen_pool_enc)));
+      dec_pr_moved <= (dec_disp_valid && dec_disp_ready) ? 8'd0 : (dec_pr_moved | pr_enable_moved);
+      enc_pr_moved <= (enc_disp_valid && enc_disp_ready) ? 8'd0 : (enc_pr_moved | pr_enable_moved);
+    end
+  end
+
   // Each engine's page request entries stay within its pool: the count
-  // rises only from below the pool register of the cycle of the take, so
-  // after the pool is lowered below the count, the count only falls
+  // rises only from below the pool register of the cycle of the take, or by
+  // a descriptor that a change excuses, so after the pool is lowered below
+  // the count, the count only falls once those are taken
   a_pool_dec_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pool_dec_count <= $past(pool_dec_count) ||
-                   $past(pool_dec_count) < $past(cfg_pr_pool_dec))
+                   $past(pool_dec_count) < $past(cfg_pr_pool_dec) || $past(dec_excused))
   else $error("%0d decoder entries of page request work queues, pool %0d", pool_dec_count,
               cfg_pr_pool_dec);
 
   a_pool_enc_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pool_enc_count <= $past(pool_enc_count) ||
-                   $past(pool_enc_count) < $past(cfg_pr_pool_enc))
+                   $past(pool_enc_count) < $past(cfg_pr_pool_enc) || $past(enc_excused))
   else $error("%0d encoder entries of page request work queues, pool %0d", pool_enc_count,
               cfg_pr_pool_enc);
 
