@@ -598,6 +598,10 @@ function automatic int disp_choice(ref int unsigned queue[$], input logic pool_f
   return -1;
 endfunction
 
+// Cycles of each port's last choice, for the pool rule
+longint dec_chosen_cycle = 0;
+longint enc_chosen_cycle = 0;
+
 // Scheduler stand-in
 initial begin
   dec_disp_valid = 1'b0;
@@ -612,6 +616,7 @@ initial begin
       automatic int unsigned tag = sub_q[disp_choice(sub_q, dec_pr_full)];
       automatic int my_epoch = epoch;
       sub_q.delete(disp_choice(sub_q, dec_pr_full));
+      dec_chosen_cycle = cycle;
       disp_busy = 1;
       repeat ($urandom_range(0, disp_gap_max)) @(posedge clk);
       dec_disp_valid <= 1'b1;
@@ -659,6 +664,7 @@ initial begin
       automatic int unsigned tag = sub_enc_q[disp_choice(sub_enc_q, enc_pr_full)];
       automatic int my_epoch = epoch;
       sub_enc_q.delete(disp_choice(sub_enc_q, enc_pr_full));
+      enc_chosen_cycle = cycle;
       disp_enc_busy = 1;
       repeat ($urandom_range(0, disp_gap_max)) @(posedge clk);
       enc_disp_valid <= 1'b1;
@@ -1478,6 +1484,34 @@ int pool_ref_max[2];
 int pool_full_cycles[2];
 int unsigned pool_irq_tag = 0;
 int pool_irqs_left = 0;
+int pool_excused_takes[2];
+longint pool_moved_cycle[2] = '{0, 0};
+longint pr_moved_cycle[8];
+logic [3:0] pool_seen[2];
+logic [7:0] pr_enable_seen;
+
+// Note the cycles at which the pools and pr_enable change
+always @(posedge clk) begin
+  if (cfg_pr_pool_dec !== pool_seen[0]) pool_moved_cycle[0] = cycle;
+  if (cfg_pr_pool_enc !== pool_seen[1]) pool_moved_cycle[1] = cycle;
+  for (int q = 0; q < 8; q++) if (cfg_wq_pr_enable[q] !== pr_enable_seen[q]) pr_moved_cycle[q] = cycle;
+  pool_seen = '{cfg_pr_pool_dec, cfg_pr_pool_enc};
+  pr_enable_seen = cfg_wq_pr_enable;
+end
+
+// Check a take against the pool: below the pool, or chosen before the pool or
+// the work queue's pr_enable last changed. The change is seen at the same edge
+// as a choice made under the new setting, so a change in the choice's cycle
+// counts as later.
+task automatic pool_take_check(int engine, int wq, longint chosen, int pool);
+  bit excused;
+  if (pool_ref[engine] < pool) return;
+  excused = (pool_moved_cycle[engine] >= chosen) || (pr_moved_cycle[wq] >= chosen);
+  if (excused) pool_excused_takes[engine]++;
+  expect_true($sformatf("%s page request job of wq %0d taken with %0d pool entries of %0d, chosen at %0d, pool changed at %0d, pr_enable at %0d",
+                        engine ? "encoder" : "decoder", wq, pool_ref[engine], pool, chosen,
+                        pool_moved_cycle[engine], pr_moved_cycle[wq]), excused);
+endtask
 
 task automatic pool_free(int unsigned tag);
   if (pool_counted.exists(tag) && pool_counted[tag]) pool_ref[job_enc[tag]]--;
@@ -1497,6 +1531,10 @@ always @(posedge clk) begin
               enc_pr_full);
     pool_full_cycles[0] += dec_pr_full;
     pool_full_cycles[1] += enc_pr_full;
+    if (dec_disp_valid && dec_disp_ready && cfg_wq_pr_enable[dec_disp_wq])
+      pool_take_check(0, dec_disp_wq, dec_chosen_cycle, cfg_pr_pool_dec);
+    if (enc_disp_valid && enc_disp_ready && cfg_wq_pr_enable[enc_disp_wq])
+      pool_take_check(1, enc_disp_wq, enc_chosen_cycle, cfg_pr_pool_enc);
     if (dec_disp_valid && dec_disp_ready) begin
       pool_counted[dec_disp_desc[DESC_TAG_LSB+:32]] = cfg_wq_pr_enable[dec_disp_wq];
       pool_ref[0] += cfg_wq_pr_enable[dec_disp_wq];

@@ -2251,6 +2251,7 @@ task automatic test_pr_pool();
   cfg_pr_pool_enc <= 2;
   repeat (2) @(posedge clk);
   pool_ref_max = '{0, 0};
+  pool_excused_takes = '{0, 0};
 
   $display("[%0d] pr_pool: engines stalled, pools of 3 and 2", cycle);
   pool_fill(6, 1, 0);
@@ -2268,8 +2269,8 @@ task automatic test_pr_pool();
   expect_eq("jobs of other work queues dispatched", 0, queued_on(0) + queued_on(4));
   expect_eq("decoder jobs of pr_enable work queues held back", 7, queued_on(1) + queued_on(2));
 
-  // Lower the pools below the counts: nothing more is taken and the counts
-  // only fall as the engines run
+  // Lower the pools below the counts: no job was chosen before the change,
+  // so nothing more is taken and the counts only fall as the engines run
   $display("[%0d] pr_pool: pools lowered to 1 with the engines running", cycle);
   cfg_pr_pool_dec <= 1;
   cfg_pr_pool_enc <= 1;
@@ -2303,6 +2304,121 @@ task automatic test_pr_pool();
   wait_quiet();
   $display("[%0d] pr_pool: full %0d and %0d cycles", cycle, pool_full_cycles[0],
            pool_full_cycles[1]);
+  expect_eq("decoder takes at a full pool", 0, pool_excused_takes[0]);
+  expect_eq("encoder takes at a full pool", 0, pool_excused_takes[1]);
+  cfg_wq_pr_enable <= '0;
+  cfg_pr_pool_dec <= PR_POOL_RESET;
+  cfg_pr_pool_enc <= PR_POOL_RESET;
+endtask
+
+// Wait for a descriptor of a work queue that waits at the decoder port
+task automatic wait_port_held(int wq, string what, output bit held);
+  held = 0;
+  for (int n = 0; n < 400 && !held; n++) begin
+    @(posedge clk);
+    held = dec_disp_valid && !dec_disp_ready && (dec_disp_wq == wq);
+  end
+  expect_true($sformatf("%s: a wq %0d descriptor waits at the decoder port", what, wq), held);
+endtask
+
+// Wait for the decoder port to take what it holds
+task automatic wait_port_taken(string what, int limit);
+  int waited = 0;
+  while (dec_disp_valid && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  $display("[%0d] %s: waited %0d cycles, descriptor still at the port: %0d", cycle, what, waited,
+           dec_disp_valid);
+  expect_true($sformatf("%s: the held descriptor was taken within %0d cycles", what, limit),
+              !dec_disp_valid);
+endtask
+
+// A change that fills the pool under a descriptor already at the port
+task automatic test_pr_pool_lower();
+  bit held;
+  int count_at_change;
+  rdm_ready_pct = 0;
+  dec_ready_pct = 0;
+  enc_ready_pct = 0;
+  cfg_wq_pr_enable <= 8'b0000_0010;
+  cfg_pr_pool_dec <= 3;
+  repeat (2) @(posedge clk);
+  pool_excused_takes = '{0, 0};
+
+  // Lower the pool while the third page request job waits at the port
+  $display("[%0d] pr_pool_lower: pool of 3, engines stalled", cycle);
+  pool_fill(1, 1, 0);
+  repeat (100) @(posedge clk);
+  expect_eq("decoder pool entries before the burst", 1, pool_ref[0]);
+  dispatch_hold = 1;
+  pool_fill(2, 1, 0);
+  dispatch_hold = 0;
+  wait_port_held(1, "pr_pool_lower", held);
+  count_at_change = pool_ref[0];
+  cfg_pr_pool_dec <= 1;
+  @(posedge clk);
+  $display("[%0d] pr_pool_lower: pool lowered to 1 with %0d entries and a wq 1 descriptor at the port",
+           cycle, count_at_change);
+  expect_eq("decoder pool entries when the pool was lowered", 2, count_at_change);
+  expect_true("decoder pool full after lowering", dec_pr_full);
+  wait_port_taken("pr_pool_lower", 100);
+  repeat (20) @(posedge clk);
+  expect_eq("decoder pool entries after the take", 3, pool_ref[0]);
+  expect_eq("takes excused by the lowered pool", 1, pool_excused_takes[0]);
+
+  // Let other work queues pass while later page request jobs wait
+  pool_fill(1, 1, 0);
+  pool_fill(2, 0, 0);
+  pool_fill(1, 3, 0);
+  repeat (400) @(posedge clk);
+  $display("[%0d] pr_pool_lower: %0d pool entries, %0d jobs of wq 1 and %0d of wq 0 and 3 queued",
+           cycle, pool_ref[0], queued_on(1), queued_on(0) + queued_on(3));
+  expect_eq("jobs of other work queues dispatched", 0, queued_on(0) + queued_on(3));
+  expect_eq("page request job held back", 1, queued_on(1));
+  expect_eq("decoder pool entries while held back", 3, pool_ref[0]);
+
+  // Run the engines: the count only falls until it is below the pool
+  rdm_ready_pct = 100;
+  dec_ready_pct = 100;
+  enc_ready_pct = 100;
+  while (pool_ref[0] > 1) @(posedge clk);
+  pool_ref_max = '{pool_ref[0], pool_ref[1]};
+  wait_quiet();
+  expect_true("decoder pool stayed at 1 once reached", pool_ref_max[0] <= 1);
+  expect_eq("takes excused after the pool was lowered", 1, pool_excused_takes[0]);
+
+  // Set pr_enable of a work queue while its descriptor waits at the port
+  $display("[%0d] pr_pool_lower: pool of 1, pr_enable set with a wq 0 descriptor at the port", cycle);
+  rdm_ready_pct = 0;
+  dec_ready_pct = 0;
+  enc_ready_pct = 0;
+  pool_fill(1, 1, 0);
+  repeat (100) @(posedge clk);
+  expect_eq("decoder pool entries before pr_enable", 1, pool_ref[0]);
+  dispatch_hold = 1;
+  pool_fill(2, 0, 0);
+  dispatch_hold = 0;
+  wait_port_held(0, "pr_pool_lower", held);
+  cfg_wq_pr_enable <= 8'b0000_0011;
+  @(posedge clk);
+  wait_port_taken("pr_pool_lower", 100);
+  repeat (20) @(posedge clk);
+  expect_eq("decoder pool entries after pr_enable", 2, pool_ref[0]);
+  expect_eq("takes excused by pr_enable", 2, pool_excused_takes[0]);
+  pool_fill(1, 0, 0);
+  pool_fill(1, 3, 0);
+  repeat (400) @(posedge clk);
+  expect_eq("job of a work queue without pr_enable dispatched", 0, queued_on(3));
+  expect_eq("job of the newly enabled work queue held back", 1, queued_on(0));
+  rdm_ready_pct = 100;
+  dec_ready_pct = 100;
+  enc_ready_pct = 100;
+  while (pool_ref[0] > 1) @(posedge clk);
+  pool_ref_max = '{pool_ref[0], pool_ref[1]};
+  wait_quiet();
+  expect_true("decoder pool stayed at 1 after pr_enable", pool_ref_max[0] <= 1);
+  expect_eq("takes excused in the test", 2, pool_excused_takes[0]);
   cfg_wq_pr_enable <= '0;
   cfg_pr_pool_dec <= PR_POOL_RESET;
   cfg_pr_pool_enc <= PR_POOL_RESET;
@@ -2351,6 +2467,7 @@ initial begin
     "wait_pass": test_wait_pass();
     "pr_wait": test_pr_wait();
     "pr_pool": test_pr_pool();
+    "pr_pool_lower": test_pr_pool_lower();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   finish_test();
