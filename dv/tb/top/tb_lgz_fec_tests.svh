@@ -1080,6 +1080,7 @@ endtask
 `include "tb_lgz_fec_queued_tests.svh"
 `include "tb_lgz_fec_mix_tests.svh"
 `include "tb_lgz_fec_pr_tests.svh"
+`include "tb_lgz_fec_pool_tests.svh"
 
 // Select the test
 initial begin
@@ -1168,6 +1169,7 @@ initial begin
     "pr_reset": test_pr_reset();
     "pr_stray": test_pr_stray();
     "pr_random": test_pr_random();
+    "pr_pool_lower": test_pr_pool_lower();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
