@@ -1082,6 +1082,7 @@ endtask
 `include "tb_lgz_fec_pr_tests.svh"
 `include "tb_lgz_fec_prcase_tests.svh"
 `include "tb_lgz_fec_review_tests.svh"
+`include "tb_lgz_fec_pool_tests.svh"
 
 // Select the test
 initial begin
@@ -1178,6 +1179,7 @@ initial begin
     "pr_case_inval_hidden": test_pr_case_inval_hidden();
     "pr_held_flow": test_pr_held_flow();
     "pr_tail_flow": test_pr_tail_flow();
+    "pr_pool_lower": test_pr_pool_lower();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
