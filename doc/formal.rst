@@ -412,6 +412,23 @@ it has cores, the two-pipeline job table's proof took 377 and 470 seconds to
 depth 23 in two runs, its cover 27 and 57 seconds, and its seven planted
 faults 9 to 55 seconds each.
 
+The release 1.2 code has 29 proof jobs and 68 planted faults. In its one
+``make formal`` run with three jobs at a time, while the machine ran eight
+to ten times as many processes as it has cores, 80 of the 83 jobs of that
+time passed and three reached the 20-minute limit of a job: the job table's
+bounded check, the scheduler's rotation proof and the portal's induction.
+None of them had an answer against it. Each job got about an eighth of a
+core then, and the rotation proof's solver had used 2.5 minutes of processor
+time after 18 minutes, close to its whole time in earlier runs. Run again
+one at a time with a limit of 90 minutes under the same load, the rotation
+proof passed in 1,733 s, the portal's induction in 226 s and the job table's
+bounded check in 1,083 s. The page request unit's proofs took 71 s (free
+``cfg_pr_alloc``) and 132 s (fixed), its cover 11 s, and the walker's proof
+511 s. The fourteen planted faults added for the page request unit and the
+walker's page wait were run on their own, and each was caught in 5 to 12 s.
+``dv/formal/times.txt`` holds the times of that run, of the three runs
+again and of those fourteen faults.
+
 Planted faults
 --------------
 
