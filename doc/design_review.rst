@@ -455,8 +455,12 @@ The tests named here are registered in
        the dispatch port was held for every work queue for the whole page
        latency.
      - medium
-     - POOL_FIX
-     - POOL_TEST
+     - The job unit takes a descriptor at the dispatch port whatever the
+       pool count. After a lowered pool, or a work queue newly given
+       ``pr_enable``, the count can stand above the pool by the entries
+       already held and one descriptor per engine chosen before the change,
+       and then only falls.
+     - ``job_pr_pool_lower``, ``job_dec1_pr_pool_lower``, ``pr_pool_lower``
    * - CR-19
      - A job of another flow is assigned to a pipeline just before that
        pipeline's ``block_on_fault`` job meets a fault on its output

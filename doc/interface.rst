@@ -790,7 +790,11 @@ behind it in that stage waits with it:
 * At most ``PR_POOL`` job table entries of each engine belong to jobs of
   ``pr_enable`` work queues. While an engine's pool is full, the scheduler
   dispatches no job of that engine's ``pr_enable`` work queues, and the
-  other work queues go on. A flow whose first job waits for a page, with
+  other work queues go on. After you lower ``PR_POOL``, or set
+  ``pr_enable`` on a work queue, the count can stand above the pool by the
+  entries already held and one descriptor per engine that the scheduler
+  chose before the change, until those entries retire. A flow whose first
+  job waits for a page, with
   later jobs that ended and cannot retire before it, therefore never fills
   the job table for other work queues.
 

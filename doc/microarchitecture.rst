@@ -668,7 +668,7 @@ The job unit counts, per engine, the live entries whose work queue had
 reached the engine's pool. The scheduler keeps such an engine's
 ``pr_enable`` work queues out of its choice while the signal is high and
 while it holds a ``pr_enable`` descriptor of that engine that the job unit
-has not yet taken, and in the cycle after the job unit takes one, so the count never passes the pool. The job unit also takes no descriptor of a ``pr_enable`` work queue while that engine's pool is full. The count includes
+has not yet taken, and in the cycle after the job unit takes one, so the count never passes the pool. The job unit takes a descriptor at the dispatch port whatever the count, so a lowered pool never holds the port. The count includes
 an entry from the cycle after its dispatch handshake.
 
 ==================  =====  ==================================================
