@@ -855,11 +855,15 @@ module lgz_job_prop (
   end
 
   // Reach the record of a job while an older job of another flow still
-  // waits for its record, and a last CB's decode start after an earlier CB
-  // of its context decoded on the other pipeline
+  // waits for its record, a last CB's decode start after an earlier CB
+  // of its context decoded on the other pipeline, and a take that a change
+  // lets pass a full pool
   always @(*) begin
     if (started && rst_n) begin
       c_flow_passes : cover (watch_record && (watch_total != 3'd0) && (records == 5'd0));
+      c_pool_excused :
+      cover (past_dec_excused && (pool_dec_count > past_pool_dec_count) &&
+             ({1'b0, past_pool_dec_count} >= past_pool_dec));
       c_ctx_other_pipe :
       cover ((dec_take[1] && dec_take_last[1]) && (slot_pipe[0] == 1'b0) && slot_tb[0] &&
              (slot_ctx[0] == dec_take_ctx[1]) && !slot_decoding[0] && !slot_filled[0]);
