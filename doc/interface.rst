@@ -787,16 +787,21 @@ behind it in that stage waits with it:
   finished with the image (section Memory and translation). The oldest
   decode job that can start goes first, so later jobs that depend on
   nothing pass one that waits.
-* At most ``PR_POOL`` job table entries of each engine belong to jobs of
-  ``pr_enable`` work queues. While an engine's pool is full, the scheduler
-  dispatches no job of that engine's ``pr_enable`` work queues, and the
-  other work queues go on. After you lower ``PR_POOL``, or set
-  ``pr_enable`` on a work queue, the count can stand above the pool by the
-  entries already held and one descriptor per engine that the scheduler
-  chose before the change, until those entries retire. A flow whose first
-  job waits for a page, with
-  later jobs that ended and cannot retire before it, therefore never fills
-  the job table for other work queues.
+* In normal operation at most ``PR_POOL`` job table entries of each engine
+  belong to jobs of ``pr_enable`` work queues. While an engine's pool is
+  full, the scheduler chooses no job of that engine's ``pr_enable`` work
+  queues, and the other work queues go on. A flow whose first job waits for
+  a page, with later jobs that ended and cannot retire before it, therefore
+  never fills the job table for other work queues.
+* A write that lowers ``PR_POOL``, or that sets ``pr_enable`` in
+  ``WQ_CFG``, takes effect at the scheduler's next choice for each engine.
+  The job that the scheduler had already chosen for an engine is still
+  dispatched, and counts in the pool if its work queue has ``pr_enable``
+  when it is dispatched. The engine's count can therefore stand above the
+  new value by the entries already held plus at most one. It then only
+  falls as those entries retire, and no further job of the engine's
+  ``pr_enable`` work queues is dispatched until it is below the new value.
+  Jobs of the other work queues are dispatched throughout.
 
 Abort and reset
 ~~~~~~~~~~~~~~~

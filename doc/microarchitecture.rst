@@ -665,11 +665,17 @@ prlog_tag           4
 
 The job unit counts, per engine, the live entries whose work queue had
 ``pr_enable`` at dispatch, and tells the scheduler when that count has
-reached the engine's pool. The scheduler keeps such an engine's
-``pr_enable`` work queues out of its choice while the signal is high and
-while it holds a ``pr_enable`` descriptor of that engine that the job unit
-has not yet taken, and in the cycle after the job unit takes one, so the count never passes the pool. The job unit takes a descriptor at the dispatch port whatever the count, so a lowered pool never holds the port. The count includes
-an entry from the cycle after its dispatch handshake.
+reached the engine's pool. The count includes an entry from the cycle after
+its dispatch handshake. The scheduler keeps such an engine's ``pr_enable``
+work queues out of its choice while the signal is high, while it holds a
+``pr_enable`` descriptor of that engine that the job unit has not yet
+taken, and in the cycle after the job unit takes one. In normal operation
+the count therefore never passes the pool. The job unit takes every
+descriptor at a dispatch port whatever the count, because the scheduler
+cannot withdraw a descriptor that it has chosen, and a refused one would
+hold the port for every work queue of the engine. A change of ``PR_POOL``
+or of ``pr_enable`` reaches only the scheduler's next choice, so the count
+can pass a lowered pool by one descriptor per engine.
 
 ==================  =====  ==================================================
 signal              width  meaning
