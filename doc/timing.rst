@@ -722,9 +722,9 @@ rate dematcher RTL is that of commit dfb02de (git shows no change to
 registers, and an estimate of +4 ps, and the machine's out-of-memory killer
 ended its global placement after 25 minutes at 3.7 GB, while other work
 held most of the 24 GB. The layout was resumed from its last finished
-step (``make pnr-layout PNR_UNIT=lgz_rdm PNR_RESUME=1``) and had not
-finished when these figures were written, so the proof was not run, and
-``lgz_rdm`` is not signed off.
+step (``make pnr-layout PNR_UNIT=lgz_rdm PNR_RESUME=1``), finished its
+placement and was stopped in the clock tree step to free the machine, so
+the proof was not run, and ``lgz_rdm`` is not signed off.
 
 Slack under 20 ps is thin for a sign-off, because detailed routing and
 extraction move it by that much. In this table fast-corner hold slack is
