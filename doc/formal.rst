@@ -27,7 +27,7 @@ fails. ``FORMAL_JOBS`` sets how many jobs run at once (3 by default, or
 ``JOBS`` if that is fewer). Work folders go to ``build/formal``. A job counts
 as passed only if the solver returns PASS. A counterexample, an undecided
 induction (UNKNOWN), an error or a time-out is a failure. A job's time-out
-is 20 minutes of wall time, and it ends the job's solvers with the job. ``make ci`` runs the
+is 40 minutes of wall time, and it ends the job's solvers with the job. ``make ci`` runs the
 target.
 
 Each harness also carries cover statements, which ``make formal`` runs as

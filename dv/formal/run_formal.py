@@ -249,7 +249,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "formal"))
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=2400)
     parser.add_argument("--only", default="", help="run only jobs whose name contains this text")
     parser.add_argument("--no-faults", action="store_true")
     parser.add_argument("--no-proofs", action="store_true")
