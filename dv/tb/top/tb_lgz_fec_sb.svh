@@ -922,10 +922,11 @@ endfunction
 
 // Compare the page requests seen for a job with the model's. Streams that end while another
 // of the job still runs leave the count open on that side: a decode job's HARQ read may ask
-// for pages after its input has failed, and its input may stop asking once its HARQ read has.
+// for pages after its input has failed, and once its HARQ read has failed, its input may stop
+// asking and its HARQ write, which writes folded rows while the HARQ read still waits, may
+// have asked already.
 function automatic void check_page_requests(int unsigned id, int status, logic [31:0] word0);
   int unsigned model_count;
-  bit exact;
   bit at_least;
   job_t job;
   job = jobs[id];
@@ -935,23 +936,14 @@ function automatic void check_page_requests(int unsigned id, int status, logic [
   // Jobs that fault on one page at once each send a request, where the model's serial run
   // sends one, so a test that shares a page leaves the count open
   if (job.pr_shared) return;
-  exact = 1;
   at_least = 0;
   if (status == ST_FAULT && job.code.opcode == OP_DECODE) begin
-    if (word0[15:8] == STREAM_INPUT && job.code.harq_in) begin
-      exact = 0;
-      at_least = 1;
-    end else if (word0[15:8] == STREAM_HARQ_RD) exact = 0;
+    if (word0[15:8] == STREAM_INPUT && job.code.harq_in) at_least = 1;
+    else if (word0[15:8] == STREAM_HARQ_RD) return;
   end
-  if (exact ? job.pr_seen != model_count :
-      at_least ? job.pr_seen < model_count : job.pr_seen > model_count)
-    fail($sformatf(
-         "page request: job %0d sent %0d page requests, the model %s %0d",
-         id,
-         job.pr_seen,
-         exact ? "asks for" : at_least ? "asks for at least" : "asks for at most",
-         model_count
-         ));
+  if (at_least ? job.pr_seen < model_count : job.pr_seen != model_count)
+    fail($sformatf("page request: job %0d sent %0d page requests, the model asks for %s%0d", id,
+                   job.pr_seen, at_least ? "at least " : "", model_count));
   if (model_count != 0) cover_hit("page_request");
 endfunction
 
