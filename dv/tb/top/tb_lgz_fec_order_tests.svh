@@ -290,12 +290,13 @@ task automatic test_harq_read_after_b();
     end
   end
 
-  // The block must have taken a retransmission while its predecessor's writes waited
+  // A job on an image starts only once the earlier jobs' HARQ writes to it have their B
+  // responses, so no reader may have read its input before them
   $display("[%0d] harq_read_after_b: %0d of %0d HARQ readers started their input before the last earlier B, %0d right behind a job on the same image",
            cycle, held, readers, held_same);
-  if (held_same == 0)
-    fail("harq_read_after_b: no retransmission started while its predecessor's HARQ writes waited for B");
-  else cover_hit("harq_read_held");
+  if (held != 0)
+    fail($sformatf("harq_read_after_b: %0d retransmissions started before their predecessor's HARQ writes had their B responses",
+                   held));
   finish_test();
 endtask
 

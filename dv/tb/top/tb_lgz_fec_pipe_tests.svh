@@ -503,7 +503,7 @@ endtask
 // A transport block spread over both pipelines.
 //
 // CB0 of a block on context 7 decodes for about 3,900 cycles on pipeline 0, while the last CB
-// (stop rule 2) fills pipeline 1 and must wait for CB0's fold. While it waits, a 3-CB block of
+// (stop rule 2) must not start, not even its input, before CB0's fold. While it waits, a 3-CB block of
 // the same PASID reopens context 7 with a short first CB that ends its decode before the
 // waiting CB. The inputs carry the block CRC, so the last CBs pass only when each reads the
 // right value. A block of another PASID on context 8 runs at the same time.
@@ -536,18 +536,18 @@ task automatic test_tb_split();
   follow_job(first_block[0]);
   track_job(first_block[1]);
 
-  // Wait for the first CB's decode, and until the last CB has read its input and folded it
+  // Wait for the first CB's decode; the last CB must not read its input while CB0 decodes
   wait_decodes("tb_split", earlier, 1, now);
   lines = line_count(jobs[first_block[1]].in_va, jobs[first_block[1]].in_len);
-  while (track_read_beats[track_slot(first_block[1], AREA_INPUT)] < lines &&
-         jobs[first_block[1]].state != JOB_DONE)
-    @(posedge clk);
   repeat (1400) @(posedge clk);
   read_pipe_stats(now);
-  $display("[%0d] tb_split: last CB %0d has its input, %0d decodes started", cycle,
-           first_block[1], started_since(earlier, now, 0) + started_since(earlier, now, 1));
+  $display("[%0d] tb_split: last CB %0d has read %0d of its %0d input lines, %0d decodes started",
+           cycle, first_block[1], track_read_beats[track_slot(first_block[1], AREA_INPUT)], lines,
+           started_since(earlier, now, 0) + started_since(earlier, now, 1));
   if (output_aw_first.exists(first_block[0]) || jobs[first_block[0]].state == JOB_DONE)
-    fail("tb_split: the first CB ended before the last CB had its input, so nothing waited");
+    fail("tb_split: the first CB ended within 1,400 cycles of its decode start, so nothing waited");
+  else if (track_read_beats[track_slot(first_block[1], AREA_INPUT)] != 0)
+    fail("tb_split: the last CB read its input before the first CB's fold");
   else if (started_since(earlier, now, 0) + started_since(earlier, now, 1) != 1)
     fail($sformatf(
          "tb_split: %0d decodes started while the first CB decodes; the last CB must wait for its fold",
