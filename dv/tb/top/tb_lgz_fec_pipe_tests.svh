@@ -594,7 +594,7 @@ endtask
 // Stop an earlier CB of a block while its last CB waits on the other pipeline.
 //
 // CB0 has E = 131,071, so its front end keeps pipeline 0 busy for about 4,100 cycles, and the
-// last CB fills pipeline 1 and waits for CB0. The command (a work-queue abort or a row abort)
+// last CB waits in the job table, unstarted, for CB0. The command (a work-queue abort or a row abort)
 // targets both CBs, so both must end ABORTED and the command must report done. A job of another
 // flow that was assigned behind the waiting CB must then run. In the third phase CB0 faults on a
 // late input page instead, and in the fourth the last CB sits on another work queue than CB0,
@@ -652,11 +652,8 @@ task automatic abort_wait_phase(string phase, int unsigned pasid, int unsigned w
     end
   end
 
-  // Wait until the last CB has its input while CB0 still reads its own
-  lines = line_count(jobs[block[1]].in_va, jobs[block[1]].in_len);
-  while (track_read_beats[track_slot(block[1], AREA_INPUT)] < lines &&
-         jobs[block[1]].state != JOB_DONE)
-    @(posedge clk);
+  // Wait until the last CB is dispatched; it must not start while CB0 still reads its input
+  while (!jobs[block[1]].dispatched && jobs[block[1]].state != JOB_DONE) @(posedge clk);
   code = default_code(1056);
   code.half_iters = 4;
   other = submit(PASID_B, 4, code, LLR_CODEWORD);
@@ -670,6 +667,8 @@ task automatic abort_wait_phase(string phase, int unsigned pasid, int unsigned w
     fail($sformatf("tb_abort_wait: %s, CB0 read all its input before the last CB waited", phase));
   if (started_since(earlier, now, 0) + started_since(earlier, now, 1) != 0)
     fail($sformatf("tb_abort_wait: %s, a decode started before CB0 ended", phase));
+  if (track_read_beats[track_slot(block[1], AREA_INPUT)] != 0)
+    fail($sformatf("tb_abort_wait: %s, the last CB read its input before CB0 ended", phase));
 
   // End CB0 by the phase's means
   if (kind != END_FAULT) begin
