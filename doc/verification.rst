@@ -769,6 +769,62 @@ besides the ``CAPS`` check.
      - decodes alone 14 to 15, both engines 16 to 18
      - 15 and 18
 
+Page requests
+~~~~~~~~~~~~~
+
+The translation agent keeps, per page, whether it is present and writable
+and how a page request for it is answered (SUCCESS, INVALID or FAILURE,
+after 50 to 5,000 cycles). For a write to a read-only page it invalidates
+the page first and waits for the completion. It drops every outstanding
+page request when reset asserts, and fails the test on a tag that names no
+stream, a second outstanding request on a tag, more than ``PR_ALLOC``
+outstanding, a wrong access or a page whose translation never lacked the
+access. The reference model takes the same per-page answers, so records,
+bytes and fault addresses stay exact. The scoreboard matches each page
+request to its job and stream, compares each job's request count with the
+model, fails any access at or past the faulting page while the stream
+waits, and checks ``STAT_PR_SENT`` and ``STAT_PR_FAILED`` at the end.
+
+=========================  ===================================================
+test                       case
+=========================  ===================================================
+``pr_decode_absent``       input, HARQ read, HARQ write and output pages all
+                           absent at first, with the fault-to-request and
+                           SUCCESS-to-translation latencies (also ``_dec1``)
+``pr_encode_absent``       an encode job likewise, with a read-only output
+``pr_cow_harq``            copy-on-write of a HARQ page, the host
+                           invalidating before it answers
+``pr_older_answer``        an older read-only answer in flight or installed
+                           when SUCCESS arrives
+``pr_invalid_failure``     INVALID, FAILURE, code 3 and still denied after
+                           SUCCESS on every stream (also ``_dec1``)
+``pr_no_block``            a job without ``block_on_fault`` on an absent page
+``pr_not_enabled``         ``block_on_fault`` without ``pr_enable`` (code 14)
+``pr_alloc_one``           ``PR_ALLOC`` of 1 with several faulting streams
+``pr_other_rate``          the other pipeline's rate while one waits 20,000
+                           cycles on its output, then on a HARQ write, with a
+                           later CB and a retransmission queued behind
+``pr_pool_flow``           a ``pr_enable`` flow submitting short jobs behind
+                           its waiting head while other queues run
+``pr_pool_lower``          ``PR_POOL`` lowered while a descriptor waits at
+                           the dispatch port
+``pr_held_flow``           a job of another flow never held behind an output
+                           page wait
+``pr_tail_flow``           the same behind a HARQ write tail that faults
+``pr_abort``               PASID and WQ aborts with a request outstanding and
+                           with a stream waiting for allocation
+``pr_invalidate``          an invalidation during the page request and during
+                           the translation after SUCCESS
+``pr_reset``               a reset with requests outstanding, an access in
+                           the first cycle after it and a new fault on the
+                           same streams (also ``_dec1``)
+``pr_stray``               responses with no outstanding request
+``pr_random_1``            random traffic with random absent and read-only
+                           pages and answers (also ``pr_random_dec1``)
+``pr_case_*``              one test for each top-level case of the
+                           translation models (``dv/tests/cases``)
+=========================  ===================================================
+
 Results
 -------
 

@@ -857,7 +857,7 @@ task automatic test_portal_apb_irq();
   apb.write(12'h044, 32'h1, 1);
   apb.write(REG_ID, 32'h1, 1);
   apb.write(REG_SALT_PERIOD, 32'h40, 1, 4'h3);
-  apb.expect_read(REG_CAPS, 32'h0001_0008 | DEC_NUM << 8);
+  apb.expect_read(REG_CAPS, 32'h0001_0008 | DEC_NUM << 8 | (4 * DEC_NUM + 2) << 20);
 
   $display("[%0d] portal_apb_irq: interrupts after records", cycle);
   for (int i = 0; i < 4; i++) begin
