@@ -1156,8 +1156,6 @@ parse.
      - ``dec_bad_qpp``
    * - ``invalidation_waits_for_write``
      - ``invalidate_held_write``
-   * - ``harq_read_held``
-     - ``harq_read_after_b``
    * - ``aborted_at_input``, ``aborted_at_decode``,
        ``aborted_at_harq_write``, ``aborted_at_output``,
        ``aborted_with_record_pending``
