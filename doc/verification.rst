@@ -882,7 +882,9 @@ The target fails on any of the following:
 * a line of the coverage data or a cover line of a log that does not parse.
 
 A test, file or cover point named in the README's known-issues list is
-reported and does not fail. A file that holds only instances and continuous
+reported and does not fail. A test that fails in the coverage build alone is
+listed in ``dv/coverage/known.txt`` instead, which only this target reads, so
+``make test`` and ``make mutants`` still fail on it. A file that holds only instances and continuous
 assignments has no line or branch that Verilator counts, and it passes once
 a top-level run has passed, because that run elaborates every file of the
 shipped build. The target ends with ``coverage: N passed, N failed``, where

@@ -17,7 +17,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "scripts"))
-from run_tests import TIMES, read_durations, read_known, slot  # noqa: E402
+from run_tests import TIMES, read_build_known, read_durations, read_known, slot  # noqa: E402
 
 TARGET = 90.0
 TOP_BENCH = "tb_lgz_fec"
@@ -330,8 +330,10 @@ def main():
     folder.mkdir(parents=True, exist_ok=True)
     started = time.time()
 
-    # Misses named in the README's known-issues list are reported, not failed
+    # Misses named in the README's known-issues list, and failures of this build alone
+    # named in its own list, are reported, not failed
     known = read_known(ROOT / "README.rst")
+    known.update(read_build_known(ROOT / "dv/coverage/known.txt"))
 
     names = read_names(pathlib.Path(args.tests)) if args.tests else []
     tests = [] if args.report_only else read_tests(set(names))

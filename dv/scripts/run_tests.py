@@ -83,7 +83,11 @@ def read_tests(paths):
 
 
 def read_known(path):
-    """Tests named in the README's known-issues list, with the line that names them."""
+    """Tests named in the README's known-issues list, with the line that names them.
+
+    These are excused in every build. A failure seen in one build alone is listed in that
+    build's own file (read_build_known), so that the other builds still fail on it.
+    """
     known = {}
     if not path.exists():
         return known
@@ -99,6 +103,21 @@ def read_known(path):
             for token in re.findall(r"``([^` ]+)``", line):
                 if "/" in token:
                     known[token.split("/")[-1]] = line.strip(" *-")
+    return known
+
+
+def read_build_known(path):
+    """Tests whose failures one build alone excuses: lines of group/name and a reason."""
+    known = {}
+    if not path.exists():
+        return known
+    for line in path.read_text().splitlines():
+        words = line.split("#", 1)[0].split(None, 1)
+        if not words:
+            continue
+        if "/" not in words[0] or len(words) < 2:
+            raise SystemExit(f"{path}: expected group/name and a reason: {line}")
+        known[words[0].split("/")[-1]] = words[1].strip()
     return known
 
 
