@@ -33,9 +33,12 @@ lint:
 	done; \
 	echo "lint: $$pass passed, $$fail failed"; test $$fail -eq 0 && test $$pass -gt 0
 
-# Self-checking simulation tests, longest first, with compiled designs kept
+# Self-checking simulation tests, longest first, with compiled designs kept.
+# TEST_ARGS passes runner options, such as --only NAME --seeds 24-35.
+TEST_ARGS ?=
+
 test:
-	@$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/tests --cache $(BUILD)/sim_cache
+	@$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/tests --cache $(BUILD)/sim_cache $(TEST_ARGS)
 
 # Whole-design read for latches, loops and drivers
 elab:

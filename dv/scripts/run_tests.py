@@ -102,6 +102,21 @@ def read_known(path):
     return known
 
 
+def parse_seeds(text):
+    """Seeds of a list such as 1-12 or 3,7,24."""
+    seeds = []
+    for part in text.split(","):
+        first, _, last = part.strip().partition("-")
+        if not first.isdigit() or (last and not last.isdigit()):
+            raise SystemExit(f"--seeds: cannot read '{part}'")
+        seeds += range(int(first), int(last or first) + 1)
+    return seeds
+
+
+def label(test):
+    return f"{test['group']}/{test.get('label', test['name'])}"
+
+
 def test_command(test, cache=None):
     """The command line of a registered test, or (None, reason) when it cannot be built."""
     if "command" in test:
@@ -196,7 +211,7 @@ def expected_seconds(tests, durations):
 
 
 def run_one(test, build, timeout, cache=None):
-    folder = build / test["group"] / test["name"]
+    folder = build / label(test)
     folder.mkdir(parents=True, exist_ok=True)
     command, why = test_command(test, cache)
     if command is None:
@@ -235,6 +250,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--cache", default="", help="folder where the simulator may keep compiled designs")
     parser.add_argument("--only", action="append", default=[], help="test or group name")
+    parser.add_argument("--seeds", default="",
+                        help="run each selected test once per seed (for example 24-35), each in a folder of its own")
     parser.add_argument("--times-from", default="", help="write the table of test times from this log and stop")
     parser.add_argument("lists", nargs="*")
     args = parser.parse_args()
@@ -246,6 +263,10 @@ def main():
     tests = read_tests(lists)
     if args.only:
         tests = [t for t in tests if t["name"] in args.only or t["group"] in args.only]
+    if args.seeds:
+        # Draw the random choices of each test again, once per seed
+        tests = [dict(t, seed=str(seed), label=f"{t['name']}_seed{seed}")
+                 for t in tests if "filelist" in t for seed in parse_seeds(args.seeds)]
     known = read_known(ROOT / "README.rst")
     build = ROOT / args.build
     build.mkdir(parents=True, exist_ok=True)
@@ -268,7 +289,7 @@ def main():
         futures = [pool.submit(run_one, t, build, args.timeout, cache) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             test, ok, why, seconds = future.result()
-            name = f"{test['group']}/{test['name']}"
+            name = label(test)
             if seconds > 0:
                 durations[name] = seconds
             if ok:
@@ -283,7 +304,7 @@ def main():
                 print(f"FAIL  {name}  {why}", flush=True)
     durations_file.write_text("".join(f"{name} {seconds:.1f}\n" for name, seconds in sorted(durations.items())))
 
-    busy = sum(durations.get(f"{t['group']}/{t['name']}", 0.0) for t in tests)
+    busy = sum(durations.get(label(t), 0.0) for t in tests)
     print(f"tests: {time.time() - started:.0f} s on {args.jobs} workers, {busy:.0f} s summed over the tests")
     print(f"tests: {known_failed} failing tests named in the known-issues list of README.rst")
     print(f"test: {passed} passed, {failed} failed")
