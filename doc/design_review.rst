@@ -268,14 +268,14 @@ The tests named here are registered in
        cycle later. J2 reads H while J1 still writes it, combines with
        zeros, and the two write-backs race.
      - high
-     - Each rate dematcher shows its jobs that touch a HARQ image (PASID
-       and byte range) in two slots. A job records, at its start, the
-       overlapping slots of the same PASID, both its own dematcher's and
-       the other one's, and starts its HARQ read, or its folding when it
-       only writes, when they have ended.
-     - ``rdm_peer_wait``, ``rdm_own_wait``, ``rdm_fold_wait``,
-       ``rdm_peer_free``, ``rdm_share``, ``harq_pair``,
-       ``harq_pair_host_latency``, ``harq_pair_write_at_b``
+     - Each job table entry keeps a HARQ wait mask (``lgz_job_wait``) of
+       the earlier jobs of its PASID whose image overlaps its own and that
+       have not finished with it. A job with harq_in or harq_out is started
+       on neither pipeline until its mask is clear.
+     - ``job_wait_pass``, ``job_dec1_wait_pass``, ``harq_pair``,
+       ``harq_pair_host_latency``, ``harq_pair_write_at_b``, ``make
+       formal`` (``a_start_image_clear`` and the planted fault
+       ``job_harq_no_wait``)
    * - DR-14
      - With retirement in dispatch order over both engines and 16 entries,
        a long job on one pipeline (W=64 and 16 half-iterations, 3,928

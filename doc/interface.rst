@@ -297,9 +297,11 @@ and sends a retried write again before any later one. A malformed write is
 refused again if it is sent unchanged.
 
 An accepted job stays outstanding, and counts against its entry's quota,
-until the B response of its completion record. The count is decremented in
-that cycle. When an accept and a retirement of the same entry fall in one
-cycle, both take effect, and the quota check uses the count before both.
+until the B response of its completion record. The count is decremented
+three cycles after the cycle of that B response, so a write whose address
+and last data beat are in by the cycle after it still sees the old count.
+When an accept and a retirement of the same entry fall in one cycle, both
+take effect, and the quota check uses the count before both.
 
 Permission table
 ~~~~~~~~~~~~~~~~
@@ -401,7 +403,7 @@ code    field              fails when
 9       W                  decode job: W odd, W < 16 or W > 64
 10      reserved           a reserved bit is set, or a decode-only bit
                            of an encode job
-11      stop               stop = 3, or stop = 2 on a CB without tb and
+11      stop               stop = 3, or stop = 2 on a CB that lacks tb or
                            tb_last
 12      tb_ctx             TB context rules (below)
 13      f1, f2             f1 >= K or f2 >= K
@@ -477,7 +479,9 @@ been handled:
   waits with a job).
 
 The TB check of a last CB passes when the value it read, times x^len, plus
-its own payload CRC of the half-iteration, is zero. With stop rule 2,
+its own payload CRC of the half-iteration, is zero. A CB with both tb_first
+and tb_last is checked from a context of 0, for stop rule 2 and
+tb_crc_pass. With stop rule 2,
 decoding stops after the first half-iteration whose TB check passes. The
 record's tb_crc_pass flag reports the check after the last half-iteration
 done for every OK last CB, whatever the stop rule. A first CB of the next
@@ -489,9 +493,10 @@ ends it with ABORTED. A CB that fails validation has no event.
 A CB that an abort ends before an engine starts it, in the job table or
 before its dispatch, still takes its turn in dispatch order: it opens or
 closes its context by the rules above and is settled without a fold, so the
-CBs that follow it find the context open or closed as if it had run. A
-drain ends no CB, so every CB of a drained target folds or settles by its
-own status.
+CBs that follow it find the context open or closed as if it had run. The
+exception is a CB that an abort of its PASID row ends, which opens and
+closes no context. A drain ends no CB, so every CB of a drained target
+folds or settles by its own status.
 
 Output
 ------
@@ -612,8 +617,9 @@ Memory and translation
 Every host access is translated through the block's cache of 64
 translations, tagged by PASID and virtual page. The cache sends a request
 for a missing page and goes on serving hits to other pages. An
-invalidation request makes the matching translations unusable at once. Its
-completion is sent only when no access that used a matching translation is
+invalidation request makes the matching translations unusable at once. A
+2 MB translation matches when any of its 4 KB pages lies in the range. The
+invalidation's completion is sent only when no access that used a matching translation is
 still outstanding on the memory master (the last R beat or the B response
 has been received), including an access that used a translation that a
 newer translation of the same page has replaced, and no translation request that the invalidation
@@ -623,9 +629,10 @@ order of their requests.
 
 The translation agent answers every request with the physical page and
 the permissions of the requested page for the request's PASID and
-privilege, or denies it. The block has no time-out, so a request that is
-never answered holds its job, and the records of the later jobs of that
-engine wait behind it. The streams need these permissions:
+privilege, or denies it. The translation agent must keep taking translation
+requests while an invalidation is outstanding. The block has no time-out,
+so a request that is never answered holds its job, and the records of the
+later jobs of that engine wait behind it. The streams need these permissions:
 
 =====================  ==========
 stream                 permission
@@ -650,7 +657,8 @@ it. A retransmission therefore always combines with the image that its
 predecessor wrote, and jobs that share an image see it as if they had run
 one after the other in dispatch order, whichever decoder pipeline runs
 each of them. Jobs of other PASIDs, jobs with disjoint images and jobs
-with neither flag never wait for each other.
+with neither flag never wait for each other, but a job's HARQ write still
+waits for the HARQ write responses of the previous job on its pipeline.
 
 Page requests
 -------------
@@ -772,11 +780,13 @@ behind it in that stage waits with it:
   HARQ streams) or its core (output stream). A pipeline that holds a
   decode job with ``block_on_fault`` takes no other job until that job has
   ended its last stream, and a pipeline with a stream in a page wait takes
-  none either. So no job is ever held behind another job's page wait, and
+  none either. So no job is assigned behind another job's page wait, and
   decode jobs that do not depend on the waiting job run on the other
-  pipeline. A pipeline that runs ``block_on_fault`` jobs therefore
-  overlaps no fill with a decode, which lowers its rate for those jobs
-  only.
+  pipeline, unless every pipeline holds a waiting ``block_on_fault`` decode
+  job (always, with one pipeline). Other decode jobs then wait until one of
+  them ends, for as long as the host takes to answer. A pipeline that runs
+  ``block_on_fault`` jobs therefore overlaps no fill with a decode, which
+  lowers its rate for those jobs only.
 * The encoder is one engine for every encoder work queue, so an encode job
   that waits for a page holds the encoding of every PASID until it
   resumes or ends.
@@ -874,12 +884,16 @@ refuses new portal writes for the target (reason 10), completes its
 queued jobs with ABORTED records through the normal dispatch path, stops
 its jobs in flight at the next half-iteration or DMA burst boundary with
 ABORTED records, and reports done when the target has no outstanding job.
-A job whose engine has already ended, with every data write answered, is
-not stopped and retires with its own status.
+A job whose last data write got its B response at least four cycles (three
+for an encode job) before the cycle in which the ``CMD`` write has
+``pready`` high is not stopped and retires with its own status. A job
+dispatched while an abort of its target is in force ends ABORTED, whatever
+its descriptor.
 Drain refuses new writes for the target and reports done when its
 outstanding count reaches zero. The target stays blocked until the next
-command. One command runs at a time; a write of ``CMD`` while one is busy is
-refused with PSLVERR.
+command. A ``CMD`` write with operation 0 runs as a command that does
+nothing, and an earlier block stays. One command runs at a time; a write of
+``CMD`` while one is busy is refused with PSLVERR.
 
 Registers
 ---------
@@ -918,9 +932,11 @@ offset  name              type  fields
                                 job table entries that jobs of
                                 ``pr_enable`` work queues may hold, 1 to 14
                                 each, reset 7 each
-0x100   WQ_CFG(q)         RW    at 0x100 + 16q: [0] enable, [1] engine
-                                (0 decoder, 1 encoder), [2] pr_enable (jobs
-                                may ask for page requests), [15:8] WRR weight
+0x100   WQ_CFG(q)         RW    at 0x100 + 16q: [0] enable (new writes are
+                                retried while clear; queued jobs still run),
+                                [1] engine (0 decoder, 1 encoder),
+                                [2] pr_enable (jobs may ask for page
+                                requests), [15:8] WRR weight
 0x104   WQ_LIMIT(q)       RW    [9:0] descriptor limit, 0 means 512
 0x108   WQ_QUANTUM(q)     RW    [23:0] DRR quantum in engine cycles
 0x10C   WQ_DEPTH(q)       RO    [9:0] queued descriptors, not counting one
@@ -963,8 +979,7 @@ write-only register (``CMD``, ``ERRLOG_POP``) returns 0, and so do
 wrap at 2^32 and are cleared by a write of any value; an event in the cycle
 of that write counts from the new value. Entries of one cycle are logged in the order portal, job unit, page response. ``ERRLOG_COUNT.overflow`` is set
 when an entry is lost to a full log and cleared when a pop empties the log.
-A ``CMD`` write with operation 0 runs as a command that does nothing. A
-``PTAB_CMD`` write completes before the table has answered it, and its
+A ``PTAB_CMD`` write completes before the table has answered it, and its
 outcome (``PTAB_CMD.refused``, or the staging registers after a row read)
 is seen by every later access. When a
 record write fails, the job's own interrupt is still sent, followed by the
@@ -1103,5 +1118,5 @@ record, word 1 is 768 (the output bytes), bits 28:24 of word 0 give the
 half-iterations done and bit 16 whether the CRC24B passed. For an OK encode
 record, word 1 is 2,306 and word 4 is 1,058. Words 5 and 6 return the tag,
 the PASID and the work queue for every status, so a record can be matched to
-its job. The job stops counting against the row's quota in the cycle of
+its job. The job stops counting against the row's quota three cycles after
 the record's B response.

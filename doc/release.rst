@@ -116,11 +116,14 @@ unit                 change in release 1.1
 ``lgz_job``          16 entries with two kept for each engine, assignment of
                      decode jobs to pipelines, retirement per flow, the 16
                      transport-block contexts with their event order and fold
-                     (``lgz_job_ctx``), cancels by job index
-``lgz_rdm``          two HARQ image slots, a HARQ read or first HARQ write
-                     that waits for the overlapping slots of its PASID on
-                     both rate dematchers, images that wrap past the top of
-                     the address space compared as two ranges
+                     (``lgz_job_ctx``), cancels by job index, a HARQ wait
+                     mask per entry (``lgz_job_wait``) that starts a HARQ
+                     job only once the earlier jobs of its PASID on an
+                     overlapping image have finished with it, images that
+                     wrap past the top of the address space compared as two
+                     ranges
+``lgz_rdm``          none for two pipelines, because the job unit keeps the
+                     order of jobs on one HARQ image
 ``lgz_dec``          takes the context value at decode start and returns the
                      payload CRC and its shift at done, so ``lgz_crc`` keeps
                      no running context
@@ -196,10 +199,9 @@ DR-12    every end of a CB settles its context event,     ``job_dr12_wq``,
          and an abort or cancel ends a waiting last CB    ``job_dr12_row``,
                                                           ``job_ctx_pipes``,
                                                           ``tb_abort_wait``
-DR-13    HARQ image slots, and the wait on overlapping    ``rdm_peer_wait``,
-         slots of the same PASID                          ``rdm_share``,
-                                                          ``harq_pair`` and
-                                                          its two variants
+DR-13    the job unit's HARQ wait mask: a HARQ job        ``job_wait_pass``,
+         starts only once the earlier jobs of its PASID   ``harq_pair`` and
+         on an overlapping image have finished with it    its two variants
 DR-14    retirement per flow                              ``job_flow_retire``,
                                                           ``short_past_long``,
                                                           ``table_full``

@@ -183,7 +183,9 @@ Admission timing
 ----------------
 
 A portal write is decided two cycles after both its address and its last
-data beat are in, and one write can be decided per cycle. The rules of the
+data beat are in, while fewer than three B responses, counting the one in
+decision, wait for ``s_bready``. With three waiting, the write waits until
+the host takes one. One write can be decided per cycle. The rules of the
 Legazpi-FEC interface specification (section Ordering) for requests in one
 cycle refer to this decision cycle. A retirement (``ret_valid``) or a table
 request (``ptab_req``) in the decision cycle meets the write's decision. A table write changes the
