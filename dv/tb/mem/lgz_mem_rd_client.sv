@@ -225,4 +225,64 @@ module lgz_mem_rd_client (
     end
   endtask
 
+  // Offer a command with cancel already high, as a client does that is
+  // cancelled before the handshake, and expect a prompt CANCELLED end
+  task automatic cancel_at_command(int unsigned pasid, longint unsigned addr, int unsigned len,
+                                   int unsigned bound);
+    int unsigned cycles;
+    bit taken;
+    @(negedge clk);
+    busy = 1;
+    pasid_now = pasid;
+    addr_now = addr;
+    len_now = len;
+    beats_total = (len + 63) / 64;
+    beats_seen = 0;
+    done_seen = 0;
+    waited = 0;
+    wait_cycles = 0;
+    cancel = 1;
+    cmd_valid = 1;
+    cmd_pasid = pasid[19:0];
+    cmd_priv = priv;
+    cmd_addr = addr;
+    cmd_len = len;
+    cmd_block = block;
+    cycles = 0;
+    @(posedge clk);
+    while (!cmd_ready && cycles < bound) begin
+      @(posedge clk);
+      cycles++;
+    end
+    taken = cmd_ready;
+    @(negedge clk);
+    cmd_valid = 0;
+    if (!taken) begin
+      mismatch($sformatf("stream va %h: command not taken in %0d cycles while cancel is high",
+                         addr, bound));
+      cancel = 0;
+      busy = 0;
+      return;
+    end
+    cycles = 0;
+    while (!done_seen && cycles < bound) begin
+      @(posedge clk);
+      cycles++;
+    end
+    @(negedge clk);
+    cancel = 0;
+    if (!done_seen) begin
+      mismatch($sformatf("stream va %h taken with cancel high has not ended in %0d cycles", addr,
+                         bound));
+      wait_done();
+    end else begin
+      busy = 0;
+      streams++;
+    end
+    if (status_seen != 2'd3 || bytes_seen != 0 || beats_seen != 0) begin
+      mismatch($sformatf("stream va %h taken with cancel high: status %0d, %0d bytes, %0d beats",
+                         addr, status_seen, bytes_seen, beats_seen));
+    end
+  endtask
+
 endmodule

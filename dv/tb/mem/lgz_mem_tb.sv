@@ -1598,6 +1598,90 @@ module lgz_mem_tb;
     join
   endtask
 
+  // A command offered while cancel is already high is taken, moves nothing and
+  // ends with CANCELLED, and the client's next stream runs as usual
+  localparam int unsigned CANCEL_BOUND = 16;
+
+  task automatic cancel_at_command(int unsigned c, int unsigned pasid, longint unsigned va,
+                                   int unsigned len);
+    case (c)
+      0: u_rin.cancel_at_command(pasid, va, len, CANCEL_BOUND);
+      1: u_hrd.cancel_at_command(pasid, va, len, CANCEL_BOUND);
+      2: u_erd.cancel_at_command(pasid, va, len, CANCEL_BOUND);
+      3: u_hwr.cancel_at_command(pasid, va, len, CANCEL_BOUND);
+      4: u_owr.cancel_at_command(pasid, va, len, CANCEL_BOUND);
+      5: u_ewr.cancel_at_command(pasid, va, len, CANCEL_BOUND);
+      6: u_rec.cancel_at_command(pasid, va, len, CANCEL_BOUND);
+      7: u_rin1.cancel_at_command(pasid, va, len, CANCEL_BOUND);
+      8: u_hrd1.cancel_at_command(pasid, va, len, CANCEL_BOUND);
+      9: u_hwr1.cancel_at_command(pasid, va, len, CANCEL_BOUND);
+      default: u_owr1.cancel_at_command(pasid, va, len, CANCEL_BOUND);
+    endcase
+  endtask
+
+  task automatic plain_stream(int unsigned c, int unsigned pasid, longint unsigned va,
+                              int unsigned len);
+    case (c)
+      0: u_rin.read_stream(pasid, va, len);
+      1: u_hrd.read_stream(pasid, va, len);
+      2: u_erd.read_stream(pasid, va, len);
+      3: u_hwr.write_stream(pasid, va, len);
+      4: u_owr.write_stream(pasid, va, len);
+      5: u_ewr.write_stream(pasid, va, len);
+      6: u_rec.write_stream(pasid, va, len);
+      7: u_rin1.read_stream(pasid, va, len);
+      8: u_hrd1.read_stream(pasid, va, len);
+      9: u_hwr1.write_stream(pasid, va, len);
+      default: u_owr1.write_stream(pasid, va, len);
+    endcase
+  endtask
+
+  task automatic test_cancel_command();
+    string names[11] = '{"rin 0", "hrd 0", "erd", "hwr 0", "owr 0", "ewr", "rec", "rin 1", "hrd 1",
+                         "hwr 1", "owr 1"};
+    int unsigned pasid[11];
+    int unsigned len[11];
+    longint unsigned va[11];
+    int unsigned requests;
+    for (int c = 0; c < 11; c++) begin
+      pasid[c] = (c % 2) ? PASID_B : PASID_A;
+      len[c] = 2000 + 517 * c;
+      va[c] = alloc_buffer(pasid[c], len[c] + 64, 0, 0) + 5 * c;
+      fill(pasid[c], va[c], len[c]);
+    end
+
+    // Take each client alone
+    for (int c = 0; c < 11; c++) begin
+      clear_burst_counts();
+      requests = u_xlate.requests_seen;
+      $display("cancel_command: %s offers %0d bytes with cancel high", names[c], len[c]);
+      cancel_at_command(c, pasid[c], va[c], len[c]);
+      for (int id = 0; id < 16; id++) begin
+        check(ar_bursts[id] + aw_bursts[id] == 0, $sformatf(
+              "%s: %0d bursts with ID %0d from a stream taken with cancel high", names[c],
+              ar_bursts[id] + aw_bursts[id], id));
+      end
+      check(u_xlate.requests_seen == requests, $sformatf(
+            "%s: a translation request from a stream taken with cancel high", names[c]));
+      $display("cancel_command: %s streams %0d bytes after it", names[c], len[c]);
+      plain_stream(c, pasid[c], va[c], len[c]);
+    end
+
+    // Take every client at once, beside streams of the others
+    $display("cancel_command: every client at once");
+    clear_burst_counts();
+    for (int c = 0; c < 11; c++) begin
+      fork
+        automatic int unsigned k = c;
+        begin
+          cancel_at_command(k, pasid[k], va[k], len[k]);
+          plain_stream(k, pasid[k], va[k], len[k]);
+        end
+      join_none
+    end
+    wait fork;
+  endtask
+
   // Error responses end the stream with BUS_ERROR
   task automatic test_bus_error();
     longint unsigned read_va;
@@ -2463,6 +2547,7 @@ module lgz_mem_tb;
       "backpressure": test_backpressure(12);
       "reset": test_reset(3);
       "cancel": test_cancel();
+      "cancel_command": test_cancel_command();
       "bus_error": test_bus_error();
       "client_ids": test_client_ids();
       "pipes_interleave": test_pipes_interleave(10);
