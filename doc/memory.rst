@@ -438,6 +438,10 @@ mem_backpressure       random streams with backpressure on every channel
 mem_reset              reset in mid-traffic, then streams opened in the first
                        cycle after it
 mem_cancel             cancel of a read and a write with transfers outstanding
+mem_cancel_command     a command offered with ``cancel`` already high on each
+                       client, alone and all at once, taken within 16 cycles
+                       and ended CANCELLED without a lookup, then a plain
+                       stream
 mem_bus_error          SLVERR on a read and DECERR on a write
 mem_client_ids         one stream on each client alone, whose bursts all carry
                        the client's ID and user bits

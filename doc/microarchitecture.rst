@@ -604,6 +604,12 @@ After a fault, a read stream delivers no more beats and ends; a write
 stream accepts and discards the client's remaining beats, then ends. A
 client has one stream open at a time.
 
+A command is taken whether or not ``cancel`` is high, and a stream whose
+command is taken while ``cancel`` is high ends with CANCELLED without a
+burst. A client may therefore raise ``cancel`` as soon as it offers the
+command, and it must keep ``cancel`` low while it offers the command of a
+job that it does not cancel.
+
 Page request signals between units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -524,10 +524,13 @@ module lgz_dma_stream_chk #(
     input logic done_valid,
     input logic [1:0] done_status,
     input logic [31:0] done_bytes,
+    input logic cancel,
+    input logic lk_req,
     output logic [32:0] beats,
     output logic [32:0] total
 );
   logic open;
+  logic cancel_taken;
   logic [31:0] length;
 
   assign total = ({1'b0, length} + 33'd63) >> 6;
@@ -536,15 +539,20 @@ module lgz_dma_stream_chk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open  <= 1'b0;
+      cancel_taken <= 1'b0;
       beats <= '0;
     end else begin
       if (cmd_valid && cmd_ready) begin
         open   <= 1'b1;
+        cancel_taken <= cancel;
         length <= cmd_len;
         beats  <= '0;
       end else begin
         if (beat_taken) beats <= beats + 1'b1;
-        if (done_valid) open <= 1'b0;
+        if (done_valid) begin
+          open <= 1'b0;
+          cancel_taken <= 1'b0;
+        end
       end
     end
   end
@@ -557,6 +565,29 @@ module lgz_dma_stream_chk #(
   a_one_stream :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> !open || done_valid)
   else $error("%s stream takes a command while one is open", DIRECTION);
+
+  // A cancel never holds back a command, so a client that cancels the job
+  // whose command it offers cannot wait on itself
+  a_take_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live && cmd_valid && (!open || done_valid) |-> cmd_ready)
+  else $error("%s stream holds back a command with no stream open, cancel %0d", DIRECTION, cancel);
+
+  a_cancel_take_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid && cmd_ready && cancel |-> ##[1:8] done_valid)
+  else $error("%s stream taken with cancel high has not ended within 8 cycles", DIRECTION);
+
+  a_cancel_take_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) open && cancel_taken |-> !lk_req)
+  else $error("%s stream taken with cancel high asks for a translation", DIRECTION);
+
+  a_cancel_take_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && cancel_taken |-> done_status == 2'd3 && done_bytes == '0)
+  else
+    $error("%s stream taken with cancel high ends with status %0d, %0d bytes", DIRECTION,
+           done_status, done_bytes);
 
   a_beat_open :
   assert property (@(posedge clk) disable iff (!rst_n) beat_offered || done_valid |-> open)
@@ -590,7 +621,8 @@ module lgz_dma_rd_chk (
     input logic done_valid,
     input logic [1:0] done_status,
     input logic [31:0] done_bytes,
-    input logic cancel
+    input logic cancel,
+    input logic lk_req
 );
   logic [32:0] beats;
   logic [32:0] total;
@@ -610,6 +642,8 @@ module lgz_dma_rd_chk (
       .done_valid  (done_valid),
       .done_status (done_status),
       .done_bytes  (done_bytes),
+      .cancel      (cancel),
+      .lk_req      (lk_req),
       .beats       (beats),
       .total       (total)
   );
@@ -640,7 +674,8 @@ bind lgz_dma_rd lgz_dma_rd_chk u_rd_chk (
     .done_valid (done_valid),
     .done_status(done_status),
     .done_bytes (done_bytes),
-    .cancel     (cancel)
+    .cancel     (cancel),
+    .lk_req     (lk_req)
 );
 
 // Write stream checker
@@ -655,7 +690,9 @@ module lgz_dma_wr_chk (
     input logic wr_ready,
     input logic done_valid,
     input logic [1:0] done_status,
-    input logic [31:0] done_bytes
+    input logic [31:0] done_bytes,
+    input logic cancel,
+    input logic lk_req
 );
   logic [32:0] beats;
   logic [32:0] total;
@@ -675,6 +712,8 @@ module lgz_dma_wr_chk (
       .done_valid  (done_valid),
       .done_status (done_status),
       .done_bytes  (done_bytes),
+      .cancel      (cancel),
+      .lk_req      (lk_req),
       .beats       (beats),
       .total       (total)
   );
@@ -696,7 +735,9 @@ bind lgz_dma_wr lgz_dma_wr_chk u_wr_chk (
     .wr_ready   (wr_ready),
     .done_valid (done_valid),
     .done_status(done_status),
-    .done_bytes (done_bytes)
+    .done_bytes (done_bytes),
+    .cancel     (cancel),
+    .lk_req     (lk_req)
 );
 
 // Burst walker checker

@@ -170,8 +170,10 @@ module lgz_dma_wr (
   /* verilator lint_on UNUSEDSIGNAL */
   wire finish;
 
-  // Open a stream
-  assign cmd_ready = live && !active && !cancel && !walk_busy;
+  // Take a command even while cancel is high, because a client may cancel the
+  // job whose command it still offers. The stream then ends with CANCELLED
+  // before its first lookup.
+  assign cmd_ready = live && !active && !walk_busy;
   assign cmd_take = cmd_valid && cmd_ready;
   assign in_total = {beat_high, beat_low[LEN_W/2-1:BEAT_OFF_W]};
   assign mem_total = {memory_high, memory_low[LEN_W/2-1:BEAT_OFF_W]};
@@ -310,7 +312,7 @@ module lgz_dma_wr (
       sizing <= {sizing[1:0], cmd_take};
       if (cmd_take) begin
         active <= 1'b1;
-        cancel_seen <= 1'b0;
+        cancel_seen <= cancel;
         bus_error <= 1'b0;
         in_count <= {COUNT_W{1'b0}};
         mem_count <= {COUNT_W{1'b0}};
