@@ -134,6 +134,7 @@ module lgz_rdm_tb;
   int hwr_done_wait;
   int hrd_done_wait;
   int hrd_last_wait;
+  bit hrd_last_page;
   bit hrd_done_with_rin;
   int errors;
   longint cycle;
@@ -262,6 +263,28 @@ module lgz_rdm_tb;
       done_cycle <= cycle;
       done_count <= done_count + 1;
       if (rdm_done_status != DMA_OK) done_failed <= done_failed + 1;
+    end
+  end
+
+  // Flag a HARQ write command or beat before both reads of the job ended with OK
+  logic job_rin_ok = 1'b0;
+  logic job_hrd_ok = 1'b0;
+  int write_early = 0;
+  always @(posedge clk) begin
+    if (!rst_n || (rdm_start_valid && rdm_start_ready)) begin
+      job_rin_ok <= 1'b0;
+      job_hrd_ok <= 1'b0;
+    end else begin
+      if ((hwr_cmd_valid || hwr_wr_valid) && (!job_rin_ok || (current.harq_in && !job_hrd_ok)))
+      begin
+        if (write_early < 5) begin
+          $error("HARQ write %s offered before the input and HARQ read ended with OK",
+                 hwr_cmd_valid ? "command" : "beat");
+        end
+        write_early <= write_early + 1;
+      end
+      if (rin_done_valid && (rin_done_status == DMA_OK)) job_rin_ok <= 1'b1;
+      if (hrd_done_valid && (hrd_done_status == DMA_OK)) job_hrd_ok <= 1'b1;
     end
   end
 
@@ -397,7 +420,9 @@ module lgz_rdm_tb;
         if ((beat == beats - 1) && (hrd_last_wait > 0) && !last_held) begin
           last_held = 1'b1;
           hrd_rd_valid <= 1'b0;
+          hrd_page_held = hrd_last_page;
           for (int n = 0; (n < hrd_last_wait) && rst_n && !hrd_cancel; n++) @(negedge clk);
+          hrd_page_held = 1'b0;
           continue;
         end
         for (int i = 0; i < 64; i++) begin
@@ -750,6 +775,17 @@ module lgz_rdm_tb;
     end
   endtask
 
+  // Check that the job's HARQ write was first offered after its HARQ read ended
+  task automatic check_write_after_read(string name);
+    $display("[%0d] %s: HARQ read ended %0d, HARQ write first offered %0d", cycle, name,
+             hrd_done_cycle, hwr_offer_cycle);
+    if ((hwr_offer_cycle >= 0) && (hwr_offer_cycle <= hrd_done_cycle)) begin
+      $error("%s: HARQ write offered in cycle %0d, before the HARQ read ended in cycle %0d", name,
+             hwr_offer_cycle, hrd_done_cycle);
+      errors++;
+    end
+  endtask
+
   // Compare every decoder input with the model
   task automatic check_job(job_t j);
     int lanes = (j.k % 32 == 0) ? 16 : (j.k % 16 == 0) ? 8 : 4;
@@ -911,6 +947,7 @@ module lgz_rdm_tb;
     hwr_done_wait = 0;
     hrd_done_wait = 0;
     hrd_last_wait = 0;
+    hrd_last_page = 1'b0;
     hrd_done_with_rin = 1'b0;
     errors = 0;
     lgz_model_reset();
@@ -1460,6 +1497,47 @@ module lgz_rdm_tb;
           errors++;
         end
       end
+      "harq_order": begin
+        int streams;
+
+        // Hold the last beat of a K=1024 image for 3000 cycles
+        hrd_last_wait = 3000;
+        j = new_job(1024, 16, 3000, 0, 0, 1, 1, 1);
+        full_job(j, cycles);
+        check_write_after_read("late last HARQ read beat");
+
+        // The same while the HARQ read waits for a page
+        hrd_last_page = 1'b1;
+        j = new_job(1024, 16, 2600, 2, 0, 1, 1, 2);
+        j.block = 1'b1;
+        full_job(j, cycles);
+        check_write_after_read("HARQ read waiting for a page");
+        hrd_last_page = 1'b0;
+
+        // Fail the late last beat, after which no HARQ write may open
+        hrd_last_wait = 600;
+        hrd_fault_beat = 48;
+        j = new_job(1024, 16, 3000, 1, 0, 1, 1, 3);
+        load_job(j);
+        streams = hwr_streams;
+        run_job(j, status, cycles);
+        check_end("late HARQ read fault", DMA_FAULT, STREAM_HARQ_RD, 48 * 64,
+                  j.harq_addr + 48 * 64);
+        if (hwr_streams != streams || hwr_offer_cycle >= 0) begin
+          $error("late HARQ read fault: a HARQ write was offered in cycle %0d", hwr_offer_cycle);
+          errors++;
+        end
+        hrd_fault_beat = -1;
+        j = new_job(528, 8, 1700, 3, 0, 1, 1, 4);
+        full_job(j, cycles);
+
+        // Hold the last beat of the largest image
+        hrd_last_wait = 3000;
+        j = new_job(6144, 24, 18444, 1, 0, 1, 1, 5);
+        full_job(j, cycles);
+        check_write_after_read("late last HARQ read beat at K=6144");
+        hrd_last_wait = 0;
+      end
       "budget": begin
         j = new_job(6144, 0, 18444, 0, 0, 1, 1, 1);
         full_job(j, cycles);
@@ -1476,13 +1554,14 @@ module lgz_rdm_tb;
     endcase
 
     repeat (10) @(negedge clk);
-    errors += u_dut.u_rdm_chk.failures + u_dut.u_dibuf.u_dibuf_chk.failures;
+    errors += write_early + u_dut.u_rdm_chk.failures + u_dut.u_dibuf.u_dibuf_chk.failures;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
 
   // Let the streams wait for pages at random, and compare the unit's report with their OR
+  bit hrd_page_held = 1'b0;
   int pr_wait_checks = 0;
   int pr_wait_high = 0;
   always @(negedge clk) begin
@@ -1492,7 +1571,7 @@ module lgz_rdm_tb;
       if ($urandom_range(19) == 0) hwr_pr_wait <= !hwr_pr_wait;
     end else begin
       rin_pr_wait <= 1'b0;
-      hrd_pr_wait <= 1'b0;
+      hrd_pr_wait <= hrd_page_held;
       hwr_pr_wait <= 1'b0;
     end
   end
