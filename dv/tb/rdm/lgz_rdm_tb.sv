@@ -407,6 +407,15 @@ module lgz_rdm_tb;
       last_held = 1'b0;
       repeat ($urandom_range(6)) @(negedge clk);
       while (beat < beats) begin
+        // Hold back the last beat when a test asks, before it arrives or faults
+        if ((beat == beats - 1) && (hrd_last_wait > 0) && !last_held && rst_n && !hrd_cancel) begin
+          last_held = 1'b1;
+          hrd_rd_valid <= 1'b0;
+          hrd_page_held = hrd_last_page;
+          for (int n = 0; (n < hrd_last_wait) && rst_n && !hrd_cancel; n++) @(negedge clk);
+          hrd_page_held = 1'b0;
+          continue;
+        end
         if (!rst_n || hrd_cancel || ((hrd_fault_beat >= 0) && (beat == hrd_fault_beat))) begin
           cut = 1'b1;
           break;
@@ -414,15 +423,6 @@ module lgz_rdm_tb;
         if (coin()) begin
           hrd_rd_valid <= 1'b0;
           @(negedge clk);
-          continue;
-        end
-        // Hold back the last beat when a test asks
-        if ((beat == beats - 1) && (hrd_last_wait > 0) && !last_held) begin
-          last_held = 1'b1;
-          hrd_rd_valid <= 1'b0;
-          hrd_page_held = hrd_last_page;
-          for (int n = 0; (n < hrd_last_wait) && rst_n && !hrd_cancel; n++) @(negedge clk);
-          hrd_page_held = 1'b0;
           continue;
         end
         for (int i = 0; i < 64; i++) begin
