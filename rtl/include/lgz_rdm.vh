@@ -23,6 +23,10 @@ localparam RDM_SIZE_W = 6;
 localparam RDM_HFIFO_DEPTH = 4;
 localparam RDM_HFIFO_AW = 2;
 
+// HARQ image store, one whole image of the largest K
+localparam RDM_HSTORE_DEPTH = (3 * K_MAX + 12 + 63) / 64;
+localparam RDM_HSTORE_AW = 9;
+
 // Job states
 localparam RDM_ST_SWEEP = 3'd0;
 localparam RDM_ST_IDLE = 3'd1;

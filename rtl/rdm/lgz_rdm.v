@@ -215,6 +215,7 @@ module lgz_rdm (
   reg hrd_req;
   reg hrd_open;
   reg hrd_ok;
+  reg hwr_due;
   reg hwr_req;
   reg hwr_open;
   reg hwr_ok;
@@ -244,6 +245,7 @@ module lgz_rdm (
   wire job_active;
   wire fail_now;
   wire streams_idle;
+  wire reads_ok;
 
   // Sub-module links
   wire walk_start;
@@ -312,6 +314,7 @@ module lgz_rdm (
   assign fail_now = job_active && (rin_fail || (hrd_fail && rin_ok) || held_fire || hwr_fail ||
                                    cancel_hit);
   assign streams_idle = !rin_req && !rin_open && !hrd_req && !hrd_open && !hwr_req && !hwr_open;
+  assign reads_ok = rin_ok && (!job_harq_in || hrd_ok);
 
   // Size the circular buffer
   assign rows_sum = {1'b0, rdm_start_desc[DESC_K_LSB+:K_W]} + 14'd35;
@@ -503,6 +506,7 @@ module lgz_rdm (
       hrd_req <= 1'b0;
       hrd_open <= 1'b0;
       hrd_ok <= 1'b0;
+      hwr_due <= 1'b0;
       hwr_req <= 1'b0;
       hwr_open <= 1'b0;
       hwr_ok <= 1'b0;
@@ -521,6 +525,7 @@ module lgz_rdm (
       if (state == RDM_ST_SETUP) begin
         rin_req <= !fail_now;
         hrd_req <= job_harq_in && !fail_now;
+        hwr_due <= job_harq_out && !fail_now;
         rin_ok <= 1'b0;
         hrd_ok <= 1'b0;
         hwr_ok <= 1'b0;
@@ -533,10 +538,7 @@ module lgz_rdm (
       end
       if (rin_done_valid) begin
         rin_open <= 1'b0;
-        if (!fail_now && (state != RDM_ST_ABORT)) begin
-          rin_ok  <= 1'b1;
-          hwr_req <= job_harq_out;
-        end
+        if (!fail_now && (state != RDM_ST_ABORT)) rin_ok <= 1'b1;
       end
       if (hrd_cmd_valid && hrd_cmd_ready) begin
         hrd_req  <= 1'b0;
@@ -553,6 +555,13 @@ module lgz_rdm (
         held_addr   <= hrd_done_addr;
         held_pr     <= hrd_done_pr;
       end
+      // Open the HARQ write once both reads have ended well, so that a failed read leaves the
+      // stored image as it was
+      if (hwr_due && reads_ok && job_active && !fail_now) begin
+        hwr_due <= 1'b0;
+        hwr_req <= 1'b1;
+      end
+      if (state == RDM_ST_ABORT) hwr_due <= 1'b0;
       if (hwr_cmd_valid && hwr_cmd_ready) begin
         hwr_req  <= 1'b0;
         hwr_open <= 1'b1;
@@ -627,7 +636,7 @@ module lgz_rdm (
   assign rdm_pr_wait = rin_pr_wait || hrd_pr_wait || hwr_pr_wait;
   assign hwr_cancel = write_tail ? (tail_cancelled || tail_cancel_hit) :
                       ((state == RDM_ST_ABORT) && hwr_open);
-  assign hwr_wr_valid = hwr_beat_valid && !harq_drain;
+  assign hwr_wr_valid = hwr_beat_valid && hwr_open && !write_tail && !harq_drain;
 
   // Take no read beat while in reset or sweeping
   assign rin_rd_ready = rin_fifo_ready && (state != RDM_ST_SWEEP);

@@ -28,6 +28,10 @@ module lgz_rdm_hunpack (
   input wire [3:0] chunk_words;
   input wire flush;
 
+  localparam [RDM_HSTORE_AW-1:0] STORE_LAST = RDM_HSTORE_DEPTH - 1;
+  localparam [RDM_HSTORE_AW:0] STORE_FULL = RDM_HSTORE_DEPTH;
+  localparam [RDM_HFIFO_AW:0] QUEUE_FULL = RDM_HFIFO_DEPTH;
+
   reg [3:0] ptr;
   wire head_valid;
   wire [BEAT_W-1:0] head_data;
@@ -36,9 +40,18 @@ module lgz_rdm_hunpack (
   reg [RDM_CHUNK_BYTES*8-1:0] picked;
   reg [4:0] word_index;
   integer i;
-  // The queue depth is not needed, because the head beat is read in place.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [RDM_HFIFO_AW:0] count;
+
+  // Image store
+  reg [RDM_HSTORE_AW-1:0] store_write;
+  reg [RDM_HSTORE_AW-1:0] store_read;
+  reg [RDM_HSTORE_AW:0] store_count;
+  reg fetch_pending;
+  wire store_push;
+  wire store_fetch;
+  wire [BEAT_W-1:0] store_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire queue_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Count in 4-byte words, because every chunk size and offset is a multiple of 4
@@ -55,7 +68,51 @@ module lgz_rdm_hunpack (
     end
   end
 
-  // Queue the read beats
+  // Take every beat of the image into the store, so that the read can end while folding
+  // waits for the HARQ write, which opens only after the read has ended
+  assign beat_ready = (store_count != STORE_FULL);
+  assign store_push = beat_valid && beat_ready && !drain;
+  assign store_fetch = (store_count != {(RDM_HSTORE_AW + 1) {1'b0}}) && !drain &&
+                       ({1'b0, count} + {{RDM_HFIFO_AW{1'b0}}, fetch_pending} < {1'b0, QUEUE_FULL});
+
+  lgz_ram_1r1w #(
+      .DEPTH (RDM_HSTORE_DEPTH),
+      .WIDTH (BEAT_W),
+      .ADDR_W(RDM_HSTORE_AW)
+  ) u_store (
+      .clk  (clk),
+      .re   (store_fetch),
+      .raddr(store_read),
+      .rdata(store_data),
+      .we   (store_push),
+      .waddr(store_write),
+      .wdata(beat_data)
+  );
+
+  // Step the store pointers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_write <= {RDM_HSTORE_AW{1'b0}};
+      store_read <= {RDM_HSTORE_AW{1'b0}};
+      store_count <= {(RDM_HSTORE_AW + 1) {1'b0}};
+      fetch_pending <= 1'b0;
+    end else if (drain) begin
+      store_write <= {RDM_HSTORE_AW{1'b0}};
+      store_read <= {RDM_HSTORE_AW{1'b0}};
+      store_count <= {(RDM_HSTORE_AW + 1) {1'b0}};
+      fetch_pending <= 1'b0;
+    end else begin
+      fetch_pending <= store_fetch;
+      if (store_push) store_write <= (store_write == STORE_LAST) ? {RDM_HSTORE_AW{1'b0}} :
+                                                                  store_write + 1'b1;
+      if (store_fetch) store_read <= (store_read == STORE_LAST) ? {RDM_HSTORE_AW{1'b0}} :
+                                                                 store_read + 1'b1;
+      if (store_push && !store_fetch) store_count <= store_count + 1'b1;
+      else if (store_fetch && !store_push) store_count <= store_count - 1'b1;
+    end
+  end
+
+  // Queue the fetched beats
   lgz_fifo #(
       .WIDTH (BEAT_W),
       .DEPTH (RDM_HFIFO_DEPTH),
@@ -63,9 +120,9 @@ module lgz_rdm_hunpack (
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (beat_valid),
-      .in_ready (beat_ready),
-      .in_data  (beat_data),
+      .in_valid (fetch_pending && !drain),
+      .in_ready (queue_ready),
+      .in_data  (store_data),
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head_data),

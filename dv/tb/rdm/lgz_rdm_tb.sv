@@ -293,7 +293,6 @@ module lgz_rdm_tb;
   logic [DMA_STATUS_W-1:0] rin_done_seen = DMA_OK;
   longint hrd_done_cycle = -1;
   longint rin_cancel_cycle = -1;
-  longint hrd_cancel_cycle = -1;
 
   // Input LLR stream
   initial begin
@@ -763,14 +762,6 @@ module lgz_rdm_tb;
     end
     if (hwr_streams != streams_before) begin
       $error("%s: a HARQ write stream was opened after the HARQ read failed", name);
-      errors++;
-    end
-  endtask
-
-  // Check that the HARQ read was still open, and was cancelled, when the job ended
-  task automatic check_read_cancelled(string name);
-    if ((hrd_cancel_cycle < job_first) || (hrd_done_cycle < job_first)) begin
-      $error("%s: the open HARQ read was not cancelled before the job was reported", name);
       errors++;
     end
   endtask
@@ -1274,16 +1265,16 @@ module lgz_rdm_tb;
         full_job(j, cycles);
       end
       "harq_write_early": begin
-        // Hold the HARQ read done back so the HARQ write fails before the write tail
+        // Hold the HARQ read done back, so that the HARQ write must wait for it, and fail the write
         j = new_job(1024, 16, 2000, 0, 0, 1, 1, 1);
         load_job(j);
         hrd_done_wait  = 300;
         hwr_fault_beat = 10;
         hwr_done_wait  = 4;
         run_job(j, status, cycles);
-        check_read_cancelled("HARQ write failed before the write tail");
-        check_end("HARQ write failed before the write tail", DMA_FAULT, STREAM_HARQ_WR, 10 * 64,
-                  j.harq_addr + 10 * 64);
+        check_write_after_read("HARQ write failed behind a late HARQ read done");
+        check_end("HARQ write failed behind a late HARQ read done", DMA_FAULT, STREAM_HARQ_WR,
+                  10 * 64, j.harq_addr + 10 * 64);
         hrd_done_wait = 0;
         hwr_fault_beat = -1;
         hwr_done_wait = 0;
@@ -1297,9 +1288,9 @@ module lgz_rdm_tb;
         hwr_fault_beat = 0;
         hwr_done_wait  = 2;
         run_job(j, status, cycles);
-        check_read_cancelled("K=40 HARQ write failed before the write tail");
-        check_end("K=40 HARQ write failed before the write tail", DMA_FAULT, STREAM_HARQ_WR, 0,
-                  j.harq_addr);
+        check_write_after_read("K=40 HARQ write failed behind a late HARQ read done");
+        check_end("K=40 HARQ write failed behind a late HARQ read done", DMA_FAULT, STREAM_HARQ_WR,
+                  0, j.harq_addr);
         hrd_done_wait = 0;
         hwr_fault_beat = -1;
         hwr_done_wait = 0;
@@ -1385,7 +1376,7 @@ module lgz_rdm_tb;
         check_pr("held HARQ read fault after a page request", PR_OUT_DENIED);
         hrd_fault_beat = -1;
 
-        // A HARQ write that fails before the write tail, and one that fails in it
+        // A HARQ write that fails behind a late HARQ read done, and one without a HARQ read
         j = new_job(1024, 16, 2000, 0, 0, 1, 1, 6);
         j.block = 1'b1;
         load_job(j);
@@ -1394,9 +1385,9 @@ module lgz_rdm_tb;
         hwr_fault_pr = PR_OUT_DENIED;
         hwr_done_wait = 4;
         run_job(j, status, cycles);
-        check_end("HARQ write fault before the tail", DMA_FAULT, STREAM_HARQ_WR, 10 * 64,
+        check_end("HARQ write fault behind a late HARQ read done", DMA_FAULT, STREAM_HARQ_WR, 10 * 64,
                   j.harq_addr + 10 * 64);
-        check_pr("HARQ write fault before the tail", PR_OUT_DENIED);
+        check_pr("HARQ write fault behind a late HARQ read done", PR_OUT_DENIED);
         hrd_done_wait = 0;
         hwr_done_wait = 0;
         j = new_job(1024, 16, 2000, 0, 0, 0, 1, 7);
@@ -1596,7 +1587,6 @@ module lgz_rdm_tb;
     end
     if (hrd_done_valid) hrd_done_cycle <= cycle;
     if (rin_cancel) rin_cancel_cycle <= cycle;
-    if (hrd_cancel) hrd_cancel_cycle <= cycle;
   end
 
 endmodule
