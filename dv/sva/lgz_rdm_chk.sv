@@ -24,7 +24,10 @@ module lgz_rdm_chk (
     input logic rin_cmd_ready,
     input logic [118:0] rin_cmd_bits,
     input logic rin_cancel,
-    input logic rin_ok,
+    input logic rin_done_valid,
+    input logic [1:0] rin_done_status,
+    input logic hrd_done_valid,
+    input logic [1:0] hrd_done_status,
     input logic hrd_cmd_valid,
     input logic hrd_cmd_ready,
     input logic [118:0] hrd_cmd_bits,
@@ -98,12 +101,33 @@ module lgz_rdm_chk (
     $error("HARQ write beat dropped or changed before it was taken");
   end
 
-  // Open the HARQ write stream only after the input stream ended well
-  a_harq_after_input :
-  assert property (@(posedge clk) disable iff (!rst_n) hwr_cmd_valid |-> rin_ok)
+  // Note which reads of the running job have ended with OK
+  logic job_harq_in;
+  logic input_ok;
+  logic harq_read_ok;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_harq_in <= 1'b0;
+      input_ok <= 1'b0;
+      harq_read_ok <= 1'b0;
+    end else if (rdm_start_valid && rdm_start_ready) begin
+      job_harq_in <= start_harq_in;
+      input_ok <= 1'b0;
+      harq_read_ok <= 1'b0;
+    end else begin
+      if (rin_done_valid && (rin_done_status == 2'd0)) input_ok <= 1'b1;
+      if (hrd_done_valid && (hrd_done_status == 2'd0)) harq_read_ok <= 1'b1;
+    end
+  end
+
+  // Offer no HARQ write command or beat before both reads of the job ended with OK
+  a_harq_write_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hwr_cmd_valid || hwr_wr_valid |-> input_ok && (!job_harq_in || harq_read_ok))
   else begin
     failures++;
-    $error("HARQ write stream opened before the input stream ended");
+    $error("HARQ write %s offered before the input and HARQ read ended with OK",
+           hwr_cmd_valid ? "command" : "beat");
   end
 
   // Track the buffer lent by the job unit, which the done of an earlier job
@@ -362,7 +386,10 @@ bind lgz_rdm lgz_rdm_chk u_rdm_chk (
     .rin_cmd_ready  (rin_cmd_ready),
     .rin_cmd_bits   ({rin_cmd_pasid, rin_cmd_priv, rin_cmd_addr, rin_cmd_len, 2'b00}),
     .rin_cancel     (rin_cancel),
-    .rin_ok         (rin_ok),
+    .rin_done_valid (rin_done_valid),
+    .rin_done_status(rin_done_status),
+    .hrd_done_valid (hrd_done_valid),
+    .hrd_done_status(hrd_done_status),
     .hrd_cmd_valid  (hrd_cmd_valid),
     .hrd_cmd_ready  (hrd_cmd_ready),
     .hrd_cmd_bits   ({hrd_cmd_pasid, hrd_cmd_priv, hrd_cmd_addr, hrd_cmd_len, 2'b00}),
