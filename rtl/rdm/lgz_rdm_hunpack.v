@@ -28,8 +28,10 @@ module lgz_rdm_hunpack (
   input wire [3:0] chunk_words;
   input wire flush;
 
-  localparam [RDM_HSTORE_AW-1:0] STORE_LAST = RDM_HSTORE_DEPTH - 1;
-  localparam [RDM_HSTORE_AW:0] STORE_FULL = RDM_HSTORE_DEPTH;
+  localparam integer STORE_LAST_INDEX = RDM_HSTORE_DEPTH - 1;
+  localparam integer STORE_FULL_COUNT = RDM_HSTORE_DEPTH;
+  localparam [RDM_HSTORE_AW-1:0] STORE_LAST = STORE_LAST_INDEX[RDM_HSTORE_AW-1:0];
+  localparam [RDM_HSTORE_AW:0] STORE_FULL = STORE_FULL_COUNT[RDM_HSTORE_AW:0];
   localparam [RDM_HFIFO_AW:0] QUEUE_FULL = RDM_HFIFO_DEPTH;
 
   reg [3:0] ptr;
