@@ -589,14 +589,17 @@ carries bytes = ceil(E/8), cycles = the encoder cycle function of the
 microarchitecture specification (section Encoder cost) and flags and
 half_iters of 0. This cycles figure is the encoder's cost estimate, not a
 measured time. A FAULT or BUS_ERROR on one
-stream ends the job, and no later stream of the job starts. When the HARQ
-read or write faults, the HARQ image is undefined. A decode job reads its
-input and its HARQ image together, then writes the HARQ image and then the
-output. When both reads fail, the record reports the input stream, and a
-HARQ read can have been issued for a job whose input faults. No HARQ write
-is issued before both reads have ended well. When a record's own write
-faults or gets an error response, the block logs it and sends the error
-interrupt.
+stream ends the job, and no later stream of the job starts. A decode job
+reads its input and its HARQ image together, then writes the HARQ image and
+then the output. When both reads fail, the record reports the input stream,
+and a HARQ read can have been issued for a job whose input faults. No HARQ
+write burst or HARQ write page request is issued before both reads have
+ended well, that is, before every beat of both has returned with an OKAY
+response. A HARQ read that waits for a page therefore holds back the HARQ
+write, and a job whose input or HARQ read fails leaves its HARQ image
+unchanged. When the HARQ write faults, the HARQ image is undefined. When a
+record's own write faults or gets an error response, the block logs it and
+sends the error interrupt.
 
 The records of one (PASID, WQ) pair follow the order of its accepted
 portal writes, also when the work queue is bound to the other engine while

@@ -730,7 +730,8 @@ The rate dematcher raises ``rdm_start_ready`` for the next job as soon as
 the previous job has folded and handed every HARQ write beat to the DMA,
 so at most two jobs are between start and done, the second one reading its
 input while the first one waits for its HARQ write responses. A job's HARQ
-read starts with its input stream. The job unit starts a job with
+read starts with its input stream, and its HARQ write only after both of
+them have ended with OK. The job unit starts a job with
 harq_in or harq_out only after every earlier job of its PASID on an
 overlapping image has finished with it, so the rate dematcher never waits
 for another job. A failure of the HARQ read is reported only when the input stream has ended

@@ -25,15 +25,20 @@ When you start a job on ``rdm_start_*``, the unit goes through four steps.
    The column and row of k0 are found by a five-step shift-and-subtract
    division by R (or 2R when k0 lies in the interlaced part). The input
    stream (``rin_``) is opened for E bytes at in_addr and, with harq_in,
-   the HARQ read stream (``hrd_``) for the image, so that the image is
-   already in the DMA's landing buffer when folding starts.
+   the HARQ read stream (``hrd_``) for the image. The unit takes the image
+   into its HARQ image store as fast as the DMA delivers it. The store is a
+   RAM of 289 beats, one image of K=6144, so the HARQ read never waits for
+   folding.
 2. **Front end.** The circular buffer is walked from k0, one group of up to
    32 positions per cycle, and the input LLRs are written into the
    deinterleave buffer.
 3. **Folding.** The deinterleave buffer is read in folded order, combined
    with the HARQ image and written to the input buffer. The HARQ write
-   stream (``hwr_``) is opened when the input stream has ended with status
-   OK.
+   stream (``hwr_``) is opened when the input stream and, with harq_in, the
+   HARQ read stream have both ended with status OK, and its beats are
+   offered only while it is open. Until then folding stops when the image
+   writer's four-beat queue is full. In the budget case below the image has
+   arrived before folding starts, so the write opens when the input ends.
 4. **Completion.** ``rdm_done_valid`` is pulsed when the last row and the
    tail values are written and every open stream has ended, which for
    ``hwr_`` means that every B response has arrived.
@@ -77,7 +82,9 @@ beats still arriving, and waits until every open stream has sent its done.
 It then pulses ``rdm_done_valid`` with the status, stream code, bytes and
 address of the first failing stream. For a cancel the status is CANCELLED
 and the stream code, bytes and address are 0. No later stream of the job
-is opened after a failure.
+is opened after a failure. A HARQ read that fails, or waits for a page,
+therefore holds back the whole HARQ write with its page requests, and the
+stored image is left as it was.
 
 After every job that ends this way, and after reset, the whole
 deinterleave buffer is cleared by a sweep of 193 cycles, in which
@@ -122,9 +129,12 @@ The unit testbench (``dv/tb/rdm``) writes random LLRs and a random HARQ
 image into the reference model's memory, runs the model on the same
 descriptor and serves the three streams with its own responders. These
 add random backpressure and latency on every handshake (30 % by default,
-set by ``+busy``). A test can also hold back the last HARQ read beat or the
-HARQ read's done, or end a failed HARQ read in the cycle in which the input
-stream ends. The HARQ write responder makes the written bytes visible
+set by ``+busy``). A test can also hold back the last HARQ read beat (with
+the HARQ read's ``pr_wait`` high if it asks) or the HARQ read's done, or end
+a failed HARQ read in the cycle in which the input stream ends. In every
+test the testbench fails a HARQ write command or beat that is offered
+before the input and, with harq_in, the HARQ read of the job have ended
+with OK. The HARQ write responder makes the written bytes visible
 to the HARQ read responder only when it sends the stream's done, so a read
 that overtook the write responses would combine with the old image. Every
 input-buffer value, the twelve tails and, with
@@ -176,10 +186,10 @@ rdm_harq_held        a HARQ read FAULT at its first beat while the input still
                      read, the input and CANCELLED, no HARQ write may open,
                      and a good job follows each
 rdm_harq_held_busy   as rdm_harq_held with 60 % backpressure
-rdm_write_early      a HARQ write FAULT (K=1024 after 10 beats, K=40 at the
-                     first) while the HARQ read's done is held back, so the
-                     job fails before the write tail and the open HARQ read
-                     must be cancelled; a good job follows each
+rdm_write_early      the HARQ read's done held back, with a HARQ write FAULT
+                     (K=1024 after 10 beats, K=40 at the first); the write
+                     must be offered only after that done, and its FAULT
+                     reported; a good job follows each
 rdm_tail_wait        the last HARQ read beat held back 150 cycles, which
                      holds the tails alone at K=1024 and K=6144 and the last
                      four tail bytes at K=40, checked against the model
@@ -202,13 +212,21 @@ rdm_share            20 random jobs on two images of two PASIDs, some of them
                      only after the earlier jobs on its image are done; at
                      least four jobs must be held
 rdm_share_busy       as rdm_share with 60 % backpressure
+rdm_harq_order       the last HARQ read beat held back 3,000 cycles at
+                     K=1024 and K=6144, then 3,000 cycles with the HARQ
+                     read's ``pr_wait`` high (block_on_fault), then 600
+                     cycles before it faults; the HARQ write must be offered
+                     only after the read ended with OK, and never after the
+                     fault; a good job follows the fault
+rdm_harq_order_busy  as rdm_harq_order with 60 % backpressure
 rdm_harq_chk         the HARQ image order checker on its own, with seven
                      cases it must flag and seven it must pass
 ===================  ==========================================================
 
 Bound assertions (``dv/sva/lgz_rdm_chk.sv``) check that stream commands
-and HARQ write beats hold until taken, that the HARQ write stream opens only
-after the input stream ended, that a HARQ read opens only when no earlier
+and HARQ write beats hold until taken, that no HARQ write command or beat
+is offered before the input and, with harq_in, the HARQ read of the job
+have ended with OK, that a HARQ read opens only when no earlier
 job's HARQ write stream of the same PASID on an overlapping image is open
 (a rule of the job unit that the testbench keeps), that every stream
 command carries the job's ``block_on_fault`` bit, that ``rdm_pr_wait`` is
@@ -243,7 +261,7 @@ responder adds up to 20 cycles before its done.
 ===========================================  ==========  ============  =======
 figure                                       target      measured      met
 ===========================================  ==========  ============  =======
-K=6144, E=18444, RV0, HARQ in and out        1,300       1,278 cycles  yes
+K=6144, E=18444, RV0, HARQ in and out        1,300       1,281 cycles  yes
 front end of that job                                    653 cycles
-folding, tails and stream ends of that job               625 cycles
+folding, tails and stream ends of that job               628 cycles
 ===========================================  ==========  ============  =======
