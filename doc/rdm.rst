@@ -219,7 +219,7 @@ rdm_harq_order       the last HARQ read beat held back 3,000 cycles at
                      only after the read ended with OK, and never after the
                      fault; a good job follows the fault
 rdm_harq_order_busy  as rdm_harq_order with 60 % backpressure
-rdm_harq_chk         the HARQ image order checker on its own, with seven
+rdm_harq_chk         the HARQ image order checker on its own, with nine
                      cases it must flag and seven it must pass
 ===================  ==========================================================
 
@@ -247,8 +247,9 @@ its HARQ write stream, and a read from the start of a job with harq_in
 until the done of its HARQ read stream, both ending at the job's done if
 the stream never opened. The checker fails when a HARQ read or write of a
 job opens while an earlier job of the same PASID with an overlapping image
-has its write pending, or when a HARQ write opens while such a job has its
-read pending. An image that wraps past the top of the 64-bit address space
+has its write pending, when a HARQ write opens while such a job has its
+read pending, or when a job's HARQ write opens before its own HARQ read
+has ended with OK. An image that wraps past the top of the 64-bit address space
 is compared as two ranges.
 
 Results

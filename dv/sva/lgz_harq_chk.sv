@@ -6,7 +6,8 @@
 // stream never opens. Earlier is taken from the order of the start handshakes, which the job
 // unit gives jobs on one image in dispatch order. A dematcher opens its HARQ streams only for
 // the job it runs, its most recent start, and a write stream that outlives that job belongs
-// to the job that opened it.
+// to the job that opened it. A job's own HARQ write opens only after its own HARQ read has
+// ended with OK.
 module lgz_harq_chk #(
     parameter int PIPES  = 2,
     parameter bit REPORT = 1'b1
@@ -23,6 +24,7 @@ module lgz_harq_chk #(
     input logic [PIPES-1:0] hrd_cmd_valid,
     input logic [PIPES-1:0] hrd_cmd_ready,
     input logic [PIPES-1:0] hrd_done_valid,
+    input logic [PIPES*2-1:0] hrd_done_status,
     input logic [PIPES-1:0] hwr_cmd_valid,
     input logic [PIPES-1:0] hwr_cmd_ready,
     input logic [PIPES-1:0] hwr_done_valid
@@ -43,6 +45,8 @@ module lgz_harq_chk #(
   logic [63:0] last[JOBS];
   logic read_pending[JOBS];
   logic write_pending[JOBS];
+  logic harq_in[JOBS];
+  logic read_ok[JOBS];
 
   // The job that each pipeline runs, and the job of its open streams
   int running[PIPES];
@@ -57,6 +61,8 @@ module lgz_harq_chk #(
         live[j] <= 1'b0;
         read_pending[j] <= 1'b0;
         write_pending[j] <= 1'b0;
+        harq_in[j] <= 1'b0;
+        read_ok[j] <= 1'b0;
       end
       for (int p = 0; p < PIPES; p++) begin
         running[p] <= -1;
@@ -71,6 +77,7 @@ module lgz_harq_chk #(
       for (int p = 0; p < PIPES; p++) begin
         if (hrd_done_valid[p] && reader[p] >= 0) begin
           read_pending[reader[p]] <= 1'b0;
+          read_ok[reader[p]] <= (hrd_done_status[p*2+:2] == 2'd0);
           reader[p] <= -1;
         end
         if (hwr_done_valid[p] && writer[p] >= 0) begin
@@ -108,6 +115,8 @@ module lgz_harq_chk #(
           last[j] <= desc[HARQ_ADDR_LSB+:64] + 64'(desc[K_LSB+:13]) * 64'd3 + 64'd11;
           read_pending[j] <= desc[HARQ_IN];
           write_pending[j] <= desc[HARQ_OUT];
+          harq_in[j] <= desc[HARQ_IN];
+          read_ok[j] <= 1'b0;
         end
       end
       next_number <= count;
@@ -171,6 +180,17 @@ module lgz_harq_chk #(
     end
   end
 
+  // Find, for each HARQ write command, whether the running job's own HARQ read has not yet
+  // ended with OK
+  logic [PIPES-1:0] own_read_open;
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      int j;
+      j = running[p];
+      own_read_open[p] = (j >= 0) && harq_in[j] && !read_ok[j];
+    end
+  end
+
   for (genvar p = 0; p < PIPES; p++) begin : g_pipe
     a_read_after_write :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -199,6 +219,20 @@ module lgz_harq_chk #(
                  p, running[p], write_blocker[p]);
       end
     end
+
+    a_write_after_own_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hwr_cmd_valid[p] && hwr_cmd_ready[p] |-> !own_read_open[p])
+    else begin
+      failures++;
+      if (REPORT) begin
+        $error("pipeline %0d opened a HARQ write of job %0d before its HARQ read ended with OK", p,
+               running[p]);
+      end else begin
+        $display("[harq] pipeline %0d opened a HARQ write of job %0d before its HARQ read ended with OK",
+                 p, running[p]);
+      end
+    end
   end
 endmodule
 
@@ -219,6 +253,7 @@ bind lgz_fec lgz_harq_chk #(
     .hrd_cmd_valid (rdm_hrd_cmd_valid),
     .hrd_cmd_ready (rdm_hrd_cmd_ready),
     .hrd_done_valid(rdm_hrd_done_valid),
+    .hrd_done_status(rdm_hrd_done_status),
     .hwr_cmd_valid (rdm_hwr_cmd_valid),
     .hwr_cmd_ready (rdm_hwr_cmd_ready),
     .hwr_done_valid(rdm_hwr_done_valid)

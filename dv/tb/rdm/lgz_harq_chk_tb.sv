@@ -15,6 +15,7 @@ module lgz_harq_chk_tb;
   logic [1:0] hrd_cmd_valid = '0;
   logic [1:0] hrd_cmd_ready = '0;
   logic [1:0] hrd_done_valid = '0;
+  logic [3:0] hrd_done_status = '0;
   logic [1:0] hwr_cmd_valid = '0;
   logic [1:0] hwr_cmd_ready = '0;
   logic [1:0] hwr_done_valid = '0;
@@ -37,6 +38,7 @@ module lgz_harq_chk_tb;
       .hrd_cmd_valid (hrd_cmd_valid),
       .hrd_cmd_ready (hrd_cmd_ready),
       .hrd_done_valid(hrd_done_valid),
+      .hrd_done_status(hrd_done_status),
       .hwr_cmd_valid (hwr_cmd_valid),
       .hwr_cmd_ready (hwr_cmd_ready),
       .hwr_done_valid(hwr_done_valid)
@@ -97,11 +99,13 @@ module lgz_harq_chk_tb;
     hwr_cmd_ready[pipe] <= 1'b0;
   endtask
 
-  task automatic read_done(int pipe);
+  task automatic read_done(int pipe, logic [1:0] status = 2'd0);
     @(negedge clk);
     hrd_done_valid[pipe] <= 1'b1;
+    hrd_done_status[pipe*2+:2] <= status;
     @(negedge clk);
     hrd_done_valid[pipe] <= 1'b0;
+    hrd_done_status[pipe*2+:2] <= 2'd0;
   endtask
 
   task automatic write_done(int pipe);
@@ -158,6 +162,7 @@ module lgz_harq_chk_tb;
     job_done(0, 1);
     start(1, 2, 5, IMAGE, 1, 1);
     read_open(1);
+    read_done(1);
     write_open(1);
     expect_failures("earlier job ended early", 0, seen);
 
@@ -214,13 +219,25 @@ module lgz_harq_chk_tb;
     read_open(0);
     expect_failures("own write tail", 1, seen);
 
-    // A job's own write does not order its own read
+    // A job's own write opens only after its own read ended with OK
     seen = u_chk.failures;
     start(0, 1, 5, IMAGE, 1, 1);
     read_open(0);
     write_open(0);
     read_done(0);
-    expect_failures("own job", 0, seen);
+    expect_failures("own write before own read ended", 1, seen);
+    seen = u_chk.failures;
+    start(0, 1, 5, IMAGE, 1, 1);
+    read_open(0);
+    read_done(0);
+    write_open(0);
+    expect_failures("own write after own read", 0, seen);
+    seen = u_chk.failures;
+    start(0, 1, 5, IMAGE, 1, 1);
+    read_open(0);
+    read_done(0, 2'd1);
+    write_open(0);
+    expect_failures("own write after a failed own read", 1, seen);
 
     // A write that wraps past the top of the address space, read in its low part and beside it
     seen = u_chk.failures;
