@@ -229,8 +229,9 @@ module lgz_harq_chk #(
         $error("pipeline %0d opened a HARQ write of job %0d before its HARQ read ended with OK", p,
                running[p]);
       end else begin
-        $display("[harq] pipeline %0d opened a HARQ write of job %0d before its HARQ read ended with OK",
-                 p, running[p]);
+        $display(
+            "[harq] pipeline %0d opened a HARQ write of job %0d before its HARQ read ended with OK",
+            p, running[p]);
       end
     end
   end
@@ -241,20 +242,20 @@ endmodule
 bind lgz_fec lgz_harq_chk #(
     .PIPES($bits(rdm_start_ready))
 ) u_harq_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .start_valid   (job_rdm_start_valid),
-    .start_ready   (rdm_start_ready),
-    .start_job     (job_rdm_start_job),
-    .start_desc    (job_rdm_start_desc),
-    .start_pasid   (job_rdm_start_pasid),
-    .done_valid    (rdm_done_valid),
-    .done_job      (rdm_done_job),
-    .hrd_cmd_valid (rdm_hrd_cmd_valid),
-    .hrd_cmd_ready (rdm_hrd_cmd_ready),
-    .hrd_done_valid(rdm_hrd_done_valid),
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .start_valid    (job_rdm_start_valid),
+    .start_ready    (rdm_start_ready),
+    .start_job      (job_rdm_start_job),
+    .start_desc     (job_rdm_start_desc),
+    .start_pasid    (job_rdm_start_pasid),
+    .done_valid     (rdm_done_valid),
+    .done_job       (rdm_done_job),
+    .hrd_cmd_valid  (rdm_hrd_cmd_valid),
+    .hrd_cmd_ready  (rdm_hrd_cmd_ready),
+    .hrd_done_valid (rdm_hrd_done_valid),
     .hrd_done_status(rdm_hrd_done_status),
-    .hwr_cmd_valid (rdm_hwr_cmd_valid),
-    .hwr_cmd_ready (rdm_hwr_cmd_ready),
-    .hwr_done_valid(rdm_hwr_done_valid)
+    .hwr_cmd_valid  (rdm_hwr_cmd_valid),
+    .hwr_cmd_ready  (rdm_hwr_cmd_ready),
+    .hwr_done_valid (rdm_hwr_done_valid)
 );

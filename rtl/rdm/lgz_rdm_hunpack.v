@@ -105,10 +105,10 @@ module lgz_rdm_hunpack (
       fetch_pending <= 1'b0;
     end else begin
       fetch_pending <= store_fetch;
-      if (store_push) store_write <= (store_write == STORE_LAST) ? {RDM_HSTORE_AW{1'b0}} :
-                                                                  store_write + 1'b1;
-      if (store_fetch) store_read <= (store_read == STORE_LAST) ? {RDM_HSTORE_AW{1'b0}} :
-                                                                 store_read + 1'b1;
+      if (store_push)
+        store_write <= (store_write == STORE_LAST) ? {RDM_HSTORE_AW{1'b0}} : store_write + 1'b1;
+      if (store_fetch)
+        store_read <= (store_read == STORE_LAST) ? {RDM_HSTORE_AW{1'b0}} : store_read + 1'b1;
       if (store_push && !store_fetch) store_count <= store_count + 1'b1;
       else if (store_fetch && !store_push) store_count <= store_count - 1'b1;
     end

@@ -26,22 +26,22 @@ module lgz_harq_chk_tb;
       .PIPES (2),
       .REPORT(1'b0)
   ) u_chk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start_valid   (start_valid),
-      .start_ready   (start_ready),
-      .start_job     (start_job),
-      .start_desc    (start_desc),
-      .start_pasid   (start_pasid),
-      .done_valid    (done_valid),
-      .done_job      (done_job),
-      .hrd_cmd_valid (hrd_cmd_valid),
-      .hrd_cmd_ready (hrd_cmd_ready),
-      .hrd_done_valid(hrd_done_valid),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start_valid    (start_valid),
+      .start_ready    (start_ready),
+      .start_job      (start_job),
+      .start_desc     (start_desc),
+      .start_pasid    (start_pasid),
+      .done_valid     (done_valid),
+      .done_job       (done_job),
+      .hrd_cmd_valid  (hrd_cmd_valid),
+      .hrd_cmd_ready  (hrd_cmd_ready),
+      .hrd_done_valid (hrd_done_valid),
       .hrd_done_status(hrd_done_status),
-      .hwr_cmd_valid (hwr_cmd_valid),
-      .hwr_cmd_ready (hwr_cmd_ready),
-      .hwr_done_valid(hwr_done_valid)
+      .hwr_cmd_valid  (hwr_cmd_valid),
+      .hwr_cmd_ready  (hwr_cmd_ready),
+      .hwr_done_valid (hwr_done_valid)
   );
 
   // A K=1024 image is 3084 bytes

@@ -269,7 +269,7 @@ module lgz_rdm_tb;
   // Flag a HARQ write command or beat before both reads of the job ended with OK
   logic job_rin_ok = 1'b0;
   logic job_hrd_ok = 1'b0;
-  int write_early = 0;
+  int   write_early = 0;
   always @(posedge clk) begin
     if (!rst_n || (rdm_start_valid && rdm_start_ready)) begin
       job_rin_ok <= 1'b0;
@@ -1385,8 +1385,8 @@ module lgz_rdm_tb;
         hwr_fault_pr = PR_OUT_DENIED;
         hwr_done_wait = 4;
         run_job(j, status, cycles);
-        check_end("HARQ write fault behind a late HARQ read done", DMA_FAULT, STREAM_HARQ_WR, 10 * 64,
-                  j.harq_addr + 10 * 64);
+        check_end("HARQ write fault behind a late HARQ read done", DMA_FAULT, STREAM_HARQ_WR,
+                  10 * 64, j.harq_addr + 10 * 64);
         check_pr("HARQ write fault behind a late HARQ read done", PR_OUT_DENIED);
         hrd_done_wait = 0;
         hwr_done_wait = 0;
