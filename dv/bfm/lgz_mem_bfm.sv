@@ -57,6 +57,8 @@ module lgz_mem_bfm #(
   //   hold_b() gives writes that start in a physical range a B latency of
   //   their own. With log_lines set, the cycle of every read request and of
   //   every B response is kept per 64-byte line.
+  //   hold_read() gives the next reads that overlap a physical range a latency
+  //   of their own, and an error response if one is given.
   int unsigned latency_min = 4;
   int unsigned latency_max = 40;
   int unsigned write_latency_min = 4;
@@ -104,6 +106,17 @@ module lgz_mem_bfm #(
 
   // Physical ranges with their own B latency
   b_range_t b_ranges[$];
+
+  // Physical ranges whose next reads get their own latency and response
+  typedef struct {
+    longint unsigned first;
+    longint unsigned last;
+    int unsigned latency;
+    bit [1:0] resp;
+    int unsigned uses;
+  } read_rule_t;
+  read_rule_t read_rules[$];
+  int unsigned read_rules_applied;
 
   // Cycles of read requests and B responses by line
   longint line_read_times[longint unsigned][$];
@@ -164,6 +177,27 @@ module lgz_mem_bfm #(
                                  int unsigned latency_min, int unsigned latency_max);
     b_ranges.push_back('{first: first, last: last, latency_min: latency_min,
                          latency_max: latency_max});
+  endfunction
+
+  function automatic void hold_read(longint unsigned first, longint unsigned last,
+                                    int unsigned latency, bit [1:0] resp = 2'b00,
+                                    int unsigned uses = 1);
+    read_rules.push_back('{first: first, last: last, latency: latency, resp: resp, uses: uses});
+  endfunction
+
+  // Apply the first live read rule that a burst overlaps
+  function automatic void apply_read_rule(ref burst_t burst);
+    longint unsigned last;
+    last = burst.addr + 64 * burst.beats - 1;
+    foreach (read_rules[i]) begin
+      if (read_rules[i].uses == 0) continue;
+      if (burst.addr > read_rules[i].last || last < read_rules[i].first) continue;
+      burst.ready_time = cycle + read_rules[i].latency;
+      if (read_rules[i].resp != 2'b00) burst.resp = read_rules[i].resp;
+      read_rules[i].uses--;
+      read_rules_applied++;
+      return;
+    end
   endfunction
 
   function automatic longint write_delay(longint unsigned addr);
@@ -283,6 +317,7 @@ module lgz_mem_bfm #(
         burst.sent = 0;
         burst.resp = response_for(burst.addr);
         burst.ready_time = cycle + delay();
+        if (read_rules.size() != 0) apply_read_rule(burst);
         burst.serial = access_issue(burst.pasid, burst.addr, burst.beats, 0, $time);
         if (order_check) check_read_order(burst.addr, burst.beats);
         if (log_lines) begin

@@ -80,6 +80,8 @@ static int pr_enable[WQ_NUM];
 static int run_wq;
 static int run_requests;
 static int run_failed;
+static int run_stream;
+static int run_stream_requests[5];
 static uint16_t cb_map[3 * (LGZ_POS_MAX + 31)];
 
 /* Sparse memory */
@@ -127,6 +129,7 @@ static int page_access(int pasid, uint64_t vpn) {
 static int page_request(int pasid, uint64_t vpn, int need) {
   struct page *p = page_find(pasid, vpn, 1);
   run_requests++;
+  run_stream_requests[run_stream]++;
   if (p->response != PR_SUCCESS) {
     run_failed++;
     return p->response == PR_INVALID ? PR_ENDED_INVALID : PR_ENDED_FAILURE;
@@ -155,8 +158,11 @@ static int stream_fault(int pasid, uint64_t addr, uint64_t length, int need, int
   *pr = PR_NONE;
   if (length == 0) return 0;
   uint64_t first = addr >> PAGE_BITS;
-  uint64_t last = (addr + length - 1) >> PAGE_BITS;
-  for (uint64_t vpn = first; vpn <= last; vpn++) {
+  uint64_t count = ((addr & (PAGE_SIZE - 1)) + length + PAGE_SIZE - 1) >> PAGE_BITS;
+
+  /* Walk the pages modulo 2^64, since a buffer may wrap past address 0 */
+  for (uint64_t n = 0; n < count; n++) {
+    uint64_t vpn = (first + n) & (UINT64_MAX >> PAGE_BITS);
     if ((page_access(pasid, vpn) & need) == need) continue;
     if (may_request) {
       int outcome = page_request(pasid, vpn, need);
@@ -232,6 +238,9 @@ void lgz_model_set_pr_enable(int wq, int enable) {
 }
 
 int lgz_model_pr_requests(void) { return run_requests; }
+int lgz_model_pr_stream_requests(int stream) {
+  return stream >= 0 && stream < 5 ? run_stream_requests[stream] : 0;
+}
 int lgz_model_pr_failed(void) { return run_failed; }
 
 /* Descriptor fields */
@@ -440,10 +449,12 @@ static int run_decode(int pasid) {
   int out_len = D_OUT_LLR ? k - f : (k - f + 7) / 8;
 
   /* Check the streams in their order */
+  run_stream = STREAM_INPUT;
   if (stream_fault(pasid, in_addr, (uint64_t)e, ACCESS_READ, requests, &fault_addr, &pr)) {
     record_fault(STREAM_INPUT, in_addr, fault_addr, pr);
     return STATUS_FAULT;
   }
+  run_stream = STREAM_HARQ_RD;
   if (D_HARQ_IN &&
       stream_fault(pasid, harq_addr, harq_len, ACCESS_READ, requests, &fault_addr, &pr)) {
     record_fault(STREAM_HARQ_RD, harq_addr, fault_addr, pr);
@@ -496,6 +507,7 @@ static int run_decode(int pasid) {
             (uint8_t)lgz_dec_llr[s][pos];
     for (int s = 0; s < 3; s++)
       for (int t = 0; t < 4; t++) buffer[3 * k + 4 * s + t] = (uint8_t)lgz_dec_llr[s][k + t];
+    run_stream = STREAM_HARQ_WR;
     if (stream_fault(pasid, harq_addr, harq_len, ACCESS_WRITE, requests, &fault_addr, &pr)) {
       stream_write(pasid, harq_addr, buffer, fault_addr - harq_addr);
       record_fault(STREAM_HARQ_WR, harq_addr, fault_addr, pr);
@@ -541,6 +553,7 @@ static int run_decode(int pasid) {
     else if (lgz_dec_hard(last, f + j))
       buffer[j / 8] |= (uint8_t)(1u << (j % 8));
   }
+  run_stream = STREAM_OUTPUT;
   if (stream_fault(pasid, out_addr, (uint64_t)out_len, ACCESS_WRITE, requests, &fault_addr,
                    &pr)) {
     stream_write(pasid, out_addr, buffer, fault_addr - out_addr);
@@ -630,6 +643,8 @@ int lgz_model_run_end(int pasid, int wq, int status_end, int stream_end) {
   run_wq = wq;
   run_requests = 0;
   run_failed = 0;
+  memset(run_stream_requests, 0, sizeof run_stream_requests);
+  run_stream = 0;
   record_clear(pasid, wq);
   end_status = status_end;
   end_stream = stream_end;

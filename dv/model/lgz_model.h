@@ -47,6 +47,9 @@ int lgz_model_out_bytes(void);
 int lgz_model_pr_requests(void);
 int lgz_model_pr_failed(void);
 
+/* Page requests of the last run by record stream code (1 input to 4 output) */
+int lgz_model_pr_stream_requests(int stream);
+
 /* Page request capacity, refused register writes and stream tags */
 int lgz_model_pr_capacity(int dec_num);
 int lgz_model_reg_refused(int dec_num, int addr, int value);

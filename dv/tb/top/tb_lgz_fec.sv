@@ -47,6 +47,7 @@ module tb_lgz_fec;
   );
   import "DPI-C" function int lgz_model_pr_requests();
   import "DPI-C" function int lgz_model_pr_failed();
+  import "DPI-C" function int lgz_model_pr_stream_requests(int stream);
   import "DPI-C" function int lgz_model_pr_capacity(int dec_num);
   import "DPI-C" function int lgz_model_reg_refused(
     int dec_num,
@@ -792,6 +793,7 @@ module tb_lgz_fec;
   endfunction
 
   `include "tb_lgz_fec_sb.svh"
+  `include "tb_lgz_fec_harq_order.svh"
   `include "tb_lgz_fec_tests.svh"
 
   // Keep the trace's processes last, so that the random streams of the processes above stay

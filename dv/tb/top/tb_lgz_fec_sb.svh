@@ -112,6 +112,7 @@ typedef struct {
   byte unsigned rec_snapshot[32];
   bit pr_enable_seen;
   int unsigned pr_seen;
+  int unsigned pr_write_seen;
   bit pr_shared;
 } job_t;
 
@@ -513,6 +514,7 @@ function automatic int unsigned submit(
 
   build_words(code, 32'hC0DE_0000 | id, job.in_va, job.harq_va, job.out_va, job.rec_va, job.words);
   jobs[id] = job;
+  order_note_job(id);
   if (send)
     portal.post(id, pasid, priv, deferrable, wq, pack_words(job.words), 64 * $urandom_range(63, 0));
   return id;
@@ -570,10 +572,16 @@ function automatic int unsigned compare_buffer(int unsigned id, string name, lon
   return mismatches;
 endfunction
 
-// Find a later job on this HARQ image
+// Tell whether two HARQ images overlap, modulo 2^64
+function automatic bit harq_overlap(int unsigned id, int unsigned other);
+  return jobs[other].harq_va - jobs[id].harq_va < 64'(jobs[id].harq_len) ||
+      jobs[id].harq_va - jobs[other].harq_va < 64'(jobs[other].harq_len);
+endfunction
+
+// Find a later job on an image that overlaps this one
 function automatic int unsigned harq_shared_with(int unsigned id);
   foreach (jobs[other]) begin
-    if (other != id && jobs[other].harq_va == jobs[id].harq_va &&
+    if (other != id && harq_overlap(id, other) &&
           jobs[other].pasid == jobs[id].pasid &&
           (jobs[other].state == JOB_ACCEPTED || jobs[other].state == JOB_POSTED ||
            (jobs[other].state == JOB_DONE && !jobs[other].checked)))
@@ -796,6 +804,7 @@ function automatic void note_page_request(logic [3:0] tag, logic [19:0] pasid, l
     return;
   end
   jobs[found].pr_seen++;
+  if (write) jobs[found].pr_write_seen++;
   pr_waits.push_back('{id: found, tag: tag, write: write, vpn: vpn, last: (first + length - 1) >> 12});
   $display("[%0d] page request tag %0d of job %0d, vpn %h %s", cycle, tag, found, vpn,
            write ? "write" : "read");
@@ -930,10 +939,11 @@ endfunction
 // Compare the page requests seen for a job with the model's. Streams that end while another
 // of the job still runs leave the count open on that side: a decode job's HARQ read may ask
 // for pages after its input has failed, and once its HARQ read has failed, its input may stop
-// asking and its HARQ write, which writes folded rows while the HARQ read still waits, may
-// have asked already.
+// asking. Its HARQ write, which starts only after both reads have ended well, never asks.
 function automatic void check_page_requests(int unsigned id, int status, logic [31:0] word0);
   int unsigned model_count;
+  int unsigned model_input;
+  int unsigned model_harq_read;
   bit at_least;
   job_t job;
   job = jobs[id];
@@ -946,7 +956,25 @@ function automatic void check_page_requests(int unsigned id, int status, logic [
   at_least = 0;
   if (status == ST_FAULT && job.code.opcode == OP_DECODE) begin
     if (word0[15:8] == STREAM_INPUT && job.code.harq_in) at_least = 1;
-    else if (word0[15:8] == STREAM_HARQ_RD) return;
+    else if (word0[15:8] == STREAM_HARQ_RD) begin
+      model_input = lgz_model_pr_stream_requests(STREAM_INPUT);
+      model_harq_read = lgz_model_pr_stream_requests(STREAM_HARQ_RD);
+      if (lgz_model_pr_stream_requests(STREAM_HARQ_WR) != 0)
+        fail($sformatf("model: job %0d has a HARQ write page request after its HARQ read fault",
+                       id));
+      if (job.pr_write_seen != 0 || job.pr_seen < model_harq_read ||
+          job.pr_seen > model_input + model_harq_read)
+        fail($sformatf(
+             "page request: job %0d sent %0d page requests (%0d for writes) and ended with a HARQ read fault, the model asks for %0d to %0d and none for writes",
+             id,
+             job.pr_seen,
+             job.pr_write_seen,
+             model_harq_read,
+             model_input + model_harq_read
+             ));
+      if (model_count != 0) cover_hit("page_request");
+      return;
+    end
   end
   if (at_least ? job.pr_seen < model_count : job.pr_seen != model_count)
     fail($sformatf("page request: job %0d sent %0d page requests, the model asks for %s%0d", id,

@@ -1083,6 +1083,7 @@ endtask
 `include "tb_lgz_fec_prcase_tests.svh"
 `include "tb_lgz_fec_review_tests.svh"
 `include "tb_lgz_fec_pool_tests.svh"
+`include "tb_lgz_fec_harq_order_tests.svh"
 
 // Select the test
 initial begin
@@ -1180,6 +1181,10 @@ initial begin
     "pr_held_flow": test_pr_held_flow();
     "pr_tail_flow": test_pr_tail_flow();
     "pr_pool_lower": test_pr_pool_lower();
+    "harq_write_after_read": test_harq_write_after_read();
+    "harq_read_error": test_harq_read_error();
+    "harq_read_page_wait": test_harq_read_page_wait();
+    "harq_image_wrap": test_harq_image_wrap();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
