@@ -75,7 +75,7 @@ task automatic test_harq_write_after_read();
   finish_test();
 endtask
 
-// Answer the first HARQ read burst with SLVERR: no HARQ write, the image as it was
+// Answer the last HARQ read burst late with SLVERR: no HARQ write, the image as it was
 task automatic test_harq_read_error();
   string test;
   code_t code;
@@ -93,11 +93,12 @@ task automatic test_harq_read_error();
   id = submit(PASID_A, 0, code, LLR_CODEWORD, 1, 0, 0, 0, 1);
   for (int unsigned i = 0; i < jobs[id].harq_len; i++)
     image_bytes.push_back(va_read8(PASID_A, jobs[id].harq_va + i));
-  void'(va_to_pa(PASID_A, jobs[id].harq_va, pa));
-  memory.hold_read(pa & ~64'h3F, pa | 64'h3F, 20, 2'b10);
+  void'(va_to_pa(PASID_A, jobs[id].harq_va + jobs[id].harq_len - 1, pa));
+  memory.hold_read(pa & ~64'h3F, pa | 64'h3F, 3000, 2'b10);
   jobs[id].bus_error_stream = STREAM_HARQ_RD;
   jobs[id].expect_status = ST_BUS_ERROR;
-  $display("[%0d] %s: job %0d gets SLVERR on the HARQ read burst at pa %h", cycle, test, id, pa);
+  $display("[%0d] %s: job %0d gets SLVERR 3000 cycles late on the last HARQ read burst, at pa %h",
+           cycle, test, id, pa);
   order_wait_checked(test, id, 40000);
 
   // Check that no HARQ write was issued and that the image kept its bytes
