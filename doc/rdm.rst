@@ -213,9 +213,9 @@ rdm_share            20 random jobs on two images of two PASIDs, some of them
                      least four jobs must be held
 rdm_share_busy       as rdm_share with 60 % backpressure
 rdm_harq_order       the last HARQ read beat held back 3,000 cycles at
-                     K=1024 and K=6144, then 3,000 cycles with the HARQ
-                     read's ``pr_wait`` high (block_on_fault), then 600
-                     cycles before it faults; the HARQ write must be offered
+                     K=1024, again with the HARQ read's ``pr_wait`` high
+                     (block_on_fault) and at K=6144, and 600 cycles before
+                     it faults at K=1024; the HARQ write must be offered
                      only after the read ended with OK, and never after the
                      fault; a good job follows the fault
 rdm_harq_order_busy  as rdm_harq_order with 60 % backpressure
