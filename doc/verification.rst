@@ -825,6 +825,34 @@ test                       case
                            translation models (``dv/tests/cases``)
 =========================  ===================================================
 
+HARQ order
+~~~~~~~~~~
+
+In every top-level test a monitor ties each input read, HARQ read and HARQ
+write burst to its job by AXI ID and physical page. It fails a HARQ write
+request that is issued before the job's input and HARQ image have returned
+every line with an OKAY response. When a job ends with a HARQ read fault,
+the scoreboard requires no HARQ write page request, the model's count of
+HARQ read requests and at most the model's count of input requests. The
+memory model can hold or fail the next reads of a physical range.
+
+=========================  ===================================================
+test                       case
+=========================  ===================================================
+``harq_write_after_read``  the last HARQ read burst of a K=1,024 job held
+                           3,000 cycles while memory answers the rest at
+                           once (also ``_dec1``)
+``harq_read_error``        the same burst answered with SLVERR: no HARQ
+                           write and the image unchanged (also ``_dec1``)
+``harq_read_page_wait``    a HARQ read waiting 3,000 cycles for its second
+                           page while its first page is read-only, answered
+                           SUCCESS and then INVALID (also ``_dec1``)
+``harq_image_wrap``        an image that wraps past address 0, and a later
+                           job of the same PASID on its wrapped part whose
+                           HARQ read must follow the earlier job's last HARQ
+                           write response (also ``_dec1``)
+=========================  ===================================================
+
 Results
 -------
 
