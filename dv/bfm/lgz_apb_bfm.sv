@@ -29,6 +29,10 @@ module lgz_apb_bfm (
   int unsigned last_waits = 0;
   bit busy = 0;
 
+  // Drive a new random PWDATA on a read in each phase. A read's PWDATA is of no
+  // meaning, so APB lets it change between the phases.
+  bit read_wdata_change = 0;
+
   typedef struct {
     bit is_write;
     logic [11:0] addr;
@@ -66,13 +70,14 @@ module lgz_apb_bfm (
     penable <= 0;
     pwrite <= request.is_write;
     paddr <= request.addr;
-    pwdata <= request.is_write ? request.wdata : 32'h0;
+    pwdata <= request.is_write ? request.wdata : read_wdata_change ? $urandom : 32'h0;
     pstrb <= request.is_write ? request.strobe : 4'h0;
     pprot <= 3'b000;
     @(posedge clk);
 
     // Access phase, held until pready
     penable <= 1;
+    if (!request.is_write && read_wdata_change) pwdata <= ~pwdata;
     waits = 0;
     @(posedge clk);
     while (rst_n && !pready && waits < wait_limit) begin

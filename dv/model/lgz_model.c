@@ -77,6 +77,8 @@ static int last_pasid;
 static int end_status;
 static int end_stream;
 static int pr_enable[WQ_NUM];
+/* Engine that dispatched the next job: 0 decoder, 1 encoder, -1 not known */
+static int dispatch_engine = -1;
 static int run_wq;
 static int run_requests;
 static int run_failed;
@@ -170,6 +172,7 @@ static int stream_fault(int pasid, uint64_t addr, uint64_t length, int need, int
 }
 
 void lgz_model_reset(void) {
+  dispatch_engine = -1;
   for (int slot = 0; slot < HASH_SIZE; slot++) {
     struct page *p = pages[slot];
     while (p) {
@@ -226,6 +229,8 @@ void lgz_model_page_response(int pasid, long long vpn, int code, int grant) {
 }
 
 int lgz_model_page_state(int pasid, long long vpn) { return page_access(pasid, (uint64_t)vpn); }
+
+void lgz_model_set_engine(int engine) { dispatch_engine = engine; }
 
 void lgz_model_set_pr_enable(int wq, int enable) {
   if (wq >= 0 && wq < WQ_NUM) pr_enable[wq] = enable != 0;
@@ -295,6 +300,7 @@ static int check_desc(int pasid, int wq) {
   int encode = opcode == 2;
 
   if (opcode != 1 && opcode != 2) return 1;
+  if (dispatch_engine >= 0 && encode != dispatch_engine) return 1;
   if (lgz_k_index(k) < 0) return 2;
   if (f > 63 || f >= k) return 3;
   if (encode && D_CRC_ATTACH && f + 24 >= k) return 3;

@@ -19,6 +19,7 @@ void lgz_model_page_access(int pasid, long long vpn, int read, int write);
 void lgz_model_page_response(int pasid, long long vpn, int code, int grant);
 int lgz_model_page_state(int pasid, long long vpn);
 void lgz_model_set_pr_enable(int wq, int enable);
+void lgz_model_set_engine(int engine);
 
 /* Job level: descriptor words 0..15, then run one dispatched job */
 void lgz_model_set_desc_word(int index, int value);

@@ -45,6 +45,7 @@ module tb_lgz_fec;
     int wq,
     int enable
   );
+  import "DPI-C" function void lgz_model_set_engine(int engine);
   import "DPI-C" function int lgz_model_pr_requests();
   import "DPI-C" function int lgz_model_pr_failed();
   import "DPI-C" function int lgz_model_pr_capacity(int dec_num);

@@ -806,6 +806,15 @@ function automatic void note_page_request(logic [3:0] tag, logic [19:0] pasid, l
                    jobs[found].priv));
 endfunction
 
+// Find the undispatched job that a descriptor belongs to, or 0
+function automatic int unsigned job_of_descriptor(logic [511:0] desc, logic [19:0] pasid);
+  foreach (jobs[id]) begin
+    if (!jobs[id].dispatched && jobs[id].pasid[19:0] == pasid && pack_words(jobs[id].words) == desc)
+      return id;
+  end
+  return 0;
+endfunction
+
 // Note a dispatch seen on the scheduler to job unit interface
 function automatic void note_dispatch(logic [511:0] desc, logic [19:0] pasid, bit decoder);
   logic [31:0] tag;
@@ -813,10 +822,11 @@ function automatic void note_dispatch(logic [511:0] desc, logic [19:0] pasid, bi
   tag = desc[6*32+:32];
   id  = tag[15:0];
 
-  // Leave raw portal writes, which the scoreboard does not follow. Every job's tag holds
-  // its number in bits 15:0.
-  if (!jobs.exists(id)) return;
-  if (jobs[id].words[6] != tag || jobs[id].pasid[19:0] != pasid) return;
+  // Leave raw portal writes, which the scoreboard does not follow. A job's tag holds its
+  // number in bits 15:0, and a job that a test gave another tag is found by its descriptor.
+  if (!jobs.exists(id) || jobs[id].words[6] != tag || jobs[id].pasid[19:0] != pasid)
+    id = job_of_descriptor(desc, pasid);
+  if (id == 0) return;
   if (jobs[id].dispatched) begin
     fail($sformatf("dispatch: job %0d dispatched a second time", id));
     return;
@@ -866,7 +876,11 @@ function automatic void check_record(int unsigned id);
   end
   for (int i = 0; i < 16; i++) lgz_model_set_desc_word(i, job.words[i]);
   lgz_model_set_pr_enable(job.wq, FOLLOW_DISPATCH ? job.pr_enable_seen : wq_pr_enable[job.wq]);
+
+  // Refuse a job that the other engine took after its work queue was bound to it
+  lgz_model_set_engine(FOLLOW_DISPATCH && job.dispatched ? !job.dec_engine : -1);
   status = lgz_model_run_end(job.pasid, job.wq, end_status, end_stream);
+  lgz_model_set_engine(-1);
   for (int i = 0; i < 8; i++) begin
     expected[i] = lgz_model_rec_word(i);
     mask[i] = '1;

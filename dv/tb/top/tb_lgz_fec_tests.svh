@@ -1083,6 +1083,7 @@ endtask
 `include "tb_lgz_fec_prcase_tests.svh"
 `include "tb_lgz_fec_review_tests.svh"
 `include "tb_lgz_fec_pool_tests.svh"
+`include "tb_lgz_fec_hazard_tests.svh"
 
 // Select the test
 initial begin
@@ -1180,6 +1181,12 @@ initial begin
     "pr_held_flow": test_pr_held_flow();
     "pr_tail_flow": test_pr_tail_flow();
     "pr_pool_lower": test_pr_pool_lower();
+    "abort_output_command": test_abort_output_command();
+    "rebind_to_encoder": test_rebind_held(1);
+    "rebind_to_decoder": test_rebind_held(0);
+    "flow_table_share": test_flow_table_share();
+    "tag_repeat": test_tag_repeat();
+    "apb_read_wdata": test_apb_read_wdata();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
