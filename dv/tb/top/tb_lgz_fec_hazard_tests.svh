@@ -159,6 +159,7 @@ task automatic test_rebind_held(bit to_encoder);
         xlate.hold_page(PASID_A, page);
       wait_accepted(id);
     end
+    jobs[id].expect_status = -1;
     ids.push_back(id);
   end
   foreach (ids[n]) wait_accepted(ids[n]);
@@ -176,7 +177,7 @@ task automatic test_rebind_held(bit to_encoder);
 
   // Check the record order of the flow, and that the other engine refused the rest
   for (int n = 0; n < ids.size(); n++) begin
-    if (jobs[ids[n]].dispatched && jobs[ids[n]].dec_engine == to_encoder) other_engine++;
+    if (jobs[ids[n]].dispatched && jobs[ids[n]].dec_engine != to_encoder) other_engine++;
     if (jobs[ids[n]].status == ST_DESC_ERROR && jobs[ids[n]].record[0][15:8] == 1) refused++;
     if (n != 0 && jobs[ids[n]].record_cycle <= jobs[ids[n-1]].record_cycle)
       fail($sformatf("%s: record of job %0d (status %0d) at cycle %0d, not after job %0d's (status %0d) at %0d",
