@@ -1084,6 +1084,7 @@ endtask
 `include "tb_lgz_fec_review_tests.svh"
 `include "tb_lgz_fec_pool_tests.svh"
 `include "tb_lgz_fec_harq_order_tests.svh"
+`include "tb_lgz_fec_hazard_tests.svh"
 
 // Select the test
 initial begin
@@ -1185,6 +1186,12 @@ initial begin
     "harq_read_error": test_harq_read_error();
     "harq_read_page_wait": test_harq_read_page_wait();
     "harq_image_wrap": test_harq_image_wrap();
+    "abort_output_command": test_abort_output_command();
+    "rebind_to_encoder": test_rebind_held(1);
+    "rebind_to_decoder": test_rebind_held(0);
+    "flow_table_share": test_flow_table_share();
+    "tag_repeat": test_tag_repeat();
+    "apb_read_wdata": test_apb_read_wdata();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
