@@ -80,6 +80,8 @@ module lgz_job_chk #(
     input wire [ENTRY_NUM-1:0] entry_free,
     input wire [ENTRY_NUM-1:0] entry_ended,
     input wire [ENTRY_NUM-1:0] entry_last,
+    input wire record_active,
+    input wire [3:0] record_entry,
     input wire [4:0] dec_count,
     input wire [4:0] enc_count,
     input wire ctx_join,
@@ -105,6 +107,7 @@ module lgz_job_chk #(
 );
 
   typedef struct {
+    bit [3:0] entry;
     bit [31:0] tag;
     bit [19:0] pasid;
     bit [7:0] handle;
@@ -133,13 +136,12 @@ module lgz_job_chk #(
   bit [15:0] in_rdm[DEC_NUM];
   bit [15:0] in_dec[DEC_NUM];
   bit [15:0] in_enc;
-  bit [31:0] engine_tag[16];
   int unsigned entry_seq[16];
   int unsigned disp_seq;
   int core_jobs[DEC_NUM];
   bit [3:0] ctx_q[16][$];
   bit [3:0] entry_ctx[16];
-  logic [15:0] tag_held;
+  logic record_held;
   logic [DEC_NUM-1:0] rdm_take;
   logic [DEC_NUM-1:0] dec_take;
   logic [DEC_NUM-1:0] dec_fill_ok;
@@ -154,8 +156,8 @@ module lgz_job_chk #(
   // Shadow of each entry's HARQ image and page request pool membership
   bit entry_harq[16];
   bit [19:0] entry_pasid[16];
-  bit [64:0] entry_first[16];
-  bit [64:0] entry_last_byte[16];
+  bit [63:0] entry_first[16];
+  bit [63:0] entry_length[16];
   bit [ENTRY_NUM-1:0] pool_dec;
   bit [ENTRY_NUM-1:0] pool_enc;
   bit [ENTRY_NUM-1:0] prev_rdm_pick;
@@ -194,10 +196,12 @@ module lgz_job_chk #(
     return '0;
   endfunction
 
-  // Position of the recorded job, and whether an older job of its flow is open
+  // Position of the recorded job, found by the entry that the unit records,
+  // and whether an older job of its flow is open. Tags need not be unique.
   function automatic int record_position();
+    if (!record_active) return -1;
     for (int n = 0; n < open_q.size(); n++) begin
-      if (open_q[n].tag == rec_wr_data[191:160] && open_q[n].pasid == rec_wr_data[211:192]) return n;
+      if (open_q[n].entry == record_entry) return n;
     end
     return -1;
   endfunction
@@ -219,6 +223,13 @@ module lgz_job_chk #(
     return 0;
   endfunction
 
+  // Two images, taken as arcs of the circle of 64-bit addresses, meet when
+  // either one holds the other's first byte
+  function automatic bit images_meet(bit [63:0] first_a, bit [63:0] length_a, bit [63:0] first_b,
+                                     bit [63:0] length_b);
+    return (first_b - first_a < length_a) || (first_a - first_b < length_b);
+  endfunction
+
   // Earlier live entries on an overlapping image of the same PASID, from the
   // shadow and not from the unit's masks
   function automatic logic [ENTRY_NUM-1:0] image_blockers(bit [3:0] job);
@@ -226,8 +237,8 @@ module lgz_job_chk #(
     if (!entry_harq[job]) return found;
     for (int k = 0; k < ENTRY_NUM; k++) begin
       if (k != job && entry_harq[k] && entry_image_live[k] && entry_seq[k] < entry_seq[job] &&
-          entry_pasid[k] == entry_pasid[job] && entry_first[k] <= entry_last_byte[job] &&
-          entry_first[job] <= entry_last_byte[k])
+          entry_pasid[k] == entry_pasid[job] &&
+          images_meet(entry_first[k], entry_length[k], entry_first[job], entry_length[job]))
         found[k] = 1'b1;
     end
     return found;
@@ -243,7 +254,9 @@ module lgz_job_chk #(
     record_pos = record_position() + int'(version & 0);
     record_flow_ok = record_pos >= 0 && !older_of_flow(record_pos);
     record_fields_ok = record_pos >= 0 && command_addr == open_q[record_pos].addr &&
-        command_pasid == open_q[record_pos].pasid;
+        command_pasid == open_q[record_pos].pasid &&
+        rec_wr_data[191:160] == open_q[record_pos].tag &&
+        rec_wr_data[211:192] == open_q[record_pos].pasid;
     for (int p = 0; p < DEC_NUM; p++) begin
       dec_fill_ok[p] = fill_head_ok(p, dec_start_job[p*4+:4]);
       dec_ctx_ok[p] = !entry_last[dec_start_job[p*4+:4]] ||
@@ -312,20 +325,19 @@ module lgz_job_chk #(
         entry_harq[alloc_entry] = !(enc_disp_valid && enc_disp_ready) &&
             (dec_disp_desc[10] || dec_disp_desc[11]);
         entry_pasid[alloc_entry] = dec_disp_pasid;
-        entry_first[alloc_entry] = {1'b0, dec_disp_desc[383:320]};
-        entry_last_byte[alloc_entry] = {1'b0, dec_disp_desc[383:320]} +
-            65'(3 * dec_disp_desc[44:32]) + 65'd11;
+        entry_first[alloc_entry] = dec_disp_desc[383:320];
+        entry_length[alloc_entry] = 64'(3 * dec_disp_desc[44:32]) + 64'd12;
       end
 
       // Dispatch
       if (dec_disp_valid && dec_disp_ready) begin
-        open_q.push_back('{dec_disp_desc[223:192], dec_disp_pasid, dec_disp_handle, dec_disp_wq,
-                           dec_disp_desc[511:448], 1'b0});
+        open_q.push_back('{alloc_entry, dec_disp_desc[223:192], dec_disp_pasid, dec_disp_handle,
+                           dec_disp_wq, dec_disp_desc[511:448], 1'b0});
         dec_held++;
       end
       if (enc_disp_valid && enc_disp_ready) begin
-        open_q.push_back('{enc_disp_desc[223:192], enc_disp_pasid, enc_disp_handle, enc_disp_wq,
-                           enc_disp_desc[511:448], 1'b1});
+        open_q.push_back('{alloc_entry, enc_disp_desc[223:192], enc_disp_pasid, enc_disp_handle,
+                           enc_disp_wq, enc_disp_desc[511:448], 1'b1});
         enc_held++;
       end
       if (disp_take) entry_seq[alloc_entry] = ++disp_seq;
@@ -369,12 +381,10 @@ module lgz_job_chk #(
         if (rdm_take[p]) begin
           rdm_order_q[p].push_back(rdm_start_job[p*4+:4]);
           fill_q[p].push_back(rdm_start_job[p*4+:4]);
-          engine_tag[rdm_start_job[p*4+:4]] = rdm_start_desc[p*512+192+:32];
           in_rdm[p][rdm_start_job[p*4+:4]] = 1'b1;
         end
         if (dec_take[p]) begin
           dec_order_q[p].push_back(dec_start_job[p*4+:4]);
-          engine_tag[dec_start_job[p*4+:4]] = dec_start_desc[p*512+192+:32];
           in_dec[p][dec_start_job[p*4+:4]] = 1'b1;
           while (fill_q[p].size() > 0 && fill_q[p][0] != dec_start_job[p*4+:4])
             void'(fill_q[p].pop_front());
@@ -393,7 +403,6 @@ module lgz_job_chk #(
       end
       if (enc_start_valid && enc_start_ready) begin
         enc_order_q.push_back(enc_start_job);
-        engine_tag[enc_start_job] = enc_start_desc[223:192];
         in_enc[enc_start_job] = 1'b1;
       end
 
@@ -408,14 +417,11 @@ module lgz_job_chk #(
     end
   end
 
-  // Jobs that an engine holds, by tag
+  // Whether an engine still holds the job of the record entry
   always_comb begin
-    for (int j = 0; j < 16; j++) begin
-      tag_held[j] = in_enc[j] && (engine_tag[j] == rec_wr_data[191:160]);
-      for (int p = 0; p < DEC_NUM; p++) begin
-        if ((in_rdm[p][j] || in_dec[p][j]) && (engine_tag[j] == rec_wr_data[191:160]))
-          tag_held[j] = 1'b1;
-      end
+    record_held = in_enc[record_entry];
+    for (int p = 0; p < DEC_NUM; p++) begin
+      if (in_rdm[p][record_entry] || in_dec[p][record_entry]) record_held = 1'b1;
     end
   end
 
@@ -689,7 +695,8 @@ module lgz_job_chk #(
                    record_flow_ok && rec_wr_data[31])
   else
     $error(
-        "record with tag %h is not the oldest open job of its row and WQ", rec_wr_data[191:160]
+        "record of entry %0d with tag %h is not the oldest open job of its row and WQ", record_entry,
+        rec_wr_data[191:160]
     );
 
   a_record_first :
@@ -699,11 +706,17 @@ module lgz_job_chk #(
   a_record_fields :
   assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && rec_wr_ready |->
                    record_fields_ok)
-  else $error("record command at %h is not the address of the recorded job", command_addr);
+  else
+    $error(
+        "record of entry %0d with tag %h and command at %h does not match the job of the entry",
+        record_entry,
+        rec_wr_data[191:160],
+        command_addr
+    );
 
   a_record_done :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && rec_wr_ready |-> tag_held == '0)
-  else $error("record with tag %h written while an engine holds the job", rec_wr_data[191:160]);
+  assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && rec_wr_ready |-> !record_held)
+  else $error("record of entry %0d written while an engine holds its job", record_entry);
 
   a_record_single :
   assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && rec_wr_ready |-> records_open == 0)
@@ -869,6 +882,8 @@ bind lgz_job lgz_job_chk #(
     .entry_free     (entry_free),
     .entry_ended    (ended),
     .entry_last     (entry_last),
+    .record_active  (rec_active),
+    .record_entry   (rec_entry),
     .dec_count      (dec_count),
     .enc_count      (enc_count),
     .ctx_join       (u_ctx.join_valid),
@@ -1014,17 +1029,24 @@ module lgz_job_wait_chk #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire range_valid,
     input wire join_valid,
     input wire [3:0] join_entry,
     input wire [ENTRY_NUM-1:0] image_live,
     input wire [ENTRY_NUM-1:0] harq_mask[ENTRY_NUM]
 );
 
+  // Cycles from a range to its join that the image compares need, as the
+  // formal proof of the wait masks assumes
+  localparam int Settle = 3;
+
   // Join order of the entries, shadowed from the joins
   int unsigned join_seq[ENTRY_NUM];
   int unsigned joins;
   logic [ENTRY_NUM-1:0] past_live;
   logic masks_ok;
+  logic range_open;
+  int range_age;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1038,6 +1060,29 @@ module lgz_job_wait_chk #(
       end
     end
   end
+
+  // Follow the job in the checks from its range to its join
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_open <= 1'b0;
+      range_age  <= 0;
+    end else if (range_valid) begin
+      range_open <= 1'b1;
+      range_age  <= 1;
+    end else begin
+      if (join_valid) range_open <= 1'b0;
+      if (range_age < Settle) range_age <= range_age + 1;
+    end
+  end
+
+  a_range_one :
+  assert property (@(posedge clk) disable iff (!rst_n) range_valid |-> !range_open)
+  else $error("an image taken while the job before it is still in the checks");
+
+  a_join_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   join_valid |-> range_open && range_age >= Settle && !range_valid)
+  else $error("a job joined %0d cycles after its image was taken", range_age);
 
   // A mask names only entries that joined earlier and were finishing with
   // their image in the cycle before
@@ -1059,12 +1104,13 @@ endmodule
 bind lgz_job_wait lgz_job_wait_chk #(
     .ENTRY_NUM(ENTRY_NUM)
 ) u_lgz_job_wait_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .join_valid(join_valid),
-    .join_entry(join_entry),
-    .image_live(image_live),
-    .harq_mask (harq_mask)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .range_valid(range_valid),
+    .join_valid (join_valid),
+    .join_entry (join_entry),
+    .image_live (image_live),
+    .harq_mask  (harq_mask)
 );
 
 // Context wait masks

@@ -65,11 +65,21 @@ module lgz_job_wait (
     check_last <= {1'b0, check_first} + image_span;
   end
 
-  // Compare the images, one entry per comparator pair
+  // Compare the images, one entry per comparator pair. An image whose last
+  // byte carries into bit IMAGE_W wraps past the top of the address space and
+  // is taken as two ranges. It then meets the other image when either first
+  // byte lies at or below the other image's last byte, modulo the space, and
+  // two wrapping images always meet at the top byte.
   always @(posedge clk) begin
     for (i = 0; i < ENTRY_NUM; i = i + 1) begin
-      overlap[i] <= ({1'b0, check_first} <= entry_last[i]) &&
-                    ({1'b0, entry_first[i]} <= check_last);
+      if (check_last[IMAGE_W] || entry_last[i][IMAGE_W]) begin
+        overlap[i] <= (check_last[IMAGE_W] && entry_last[i][IMAGE_W]) ||
+                      (check_first <= entry_last[i][IMAGE_W-1:0]) ||
+                      (entry_first[i] <= check_last[IMAGE_W-1:0]);
+      end else begin
+        overlap[i] <= (check_first <= entry_last[i][IMAGE_W-1:0]) &&
+                      (entry_first[i] <= check_last[IMAGE_W-1:0]);
+      end
     end
   end
 
