@@ -40,12 +40,18 @@ module lgz_csr_chk #(
       paddr
   ) && $stable(
       pwrite
-  ) && $stable(
+  ))
+  else $error("APB address or direction changed between setup and access");
+
+  // Hold the data and strobes of a write only. APB4 defines neither for a
+  // read, and the block ignores both there.
+  a_write_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable && pwrite |=> $stable(
       pwdata
   ) && $stable(
       pstrb
   ))
-  else $error("APB address or data changed between setup and access");
+  else $error("APB write data or strobes changed between setup and access");
 
   a_wait_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> !pready)
