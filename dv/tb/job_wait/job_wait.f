@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/job/lgz_job_wait.v
+dv/tb/job_wait/tb_job_wait.sv
