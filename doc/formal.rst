@@ -159,6 +159,13 @@ unit                  property               statement
 ``lgz_job``           a_ctx_read_order       a last CB starts its decode only when no
                                              earlier CB of its context is filling,
                                              filled and waiting, or decoding
+``lgz_job_wait``      a_join_mask            the HARQ mask of each joining entry names
+                                             exactly the other HARQ entries that are
+                                             live, of the same PASID, and whose image
+                                             meets its own on the address circle
+``lgz_job_wait``      a_join_clear           ``harq_clear`` of that entry in the next
+                                             cycle is low exactly when the mask names a
+                                             live entry
 ``lgz_sfq``           a_flow_dec,            a chosen flow's jobs leave on either
                       a_flow_enc             engine in arrival order, each once, and
                                              only after they arrived
@@ -221,7 +228,7 @@ memory path and counts the walker's own cycles from its ports as the harness
 does. The job table's properties run in ``lgz_job_chk`` as a_record_order,
 a_record_fields, a_record_first, a_record_done, a_ret_has_job, a_ret_order,
 a_rdm_one_start, a_rdm_start_order, a_dec_fill_order and a_ctx_read_order,
-which follow every job by its tag or entry instead of a chosen one, and
+which follow every job by its table entry instead of a chosen one, and
 a_ctx_event_order adds the order of the context events inside the unit. Both
 checkers also check the assumptions of their proofs (a_result_granted and
 a_wait_not_woken of the walker, a_rdm_done_order, a_dec_done_order,
@@ -288,6 +295,12 @@ other assumptions describe a well-behaved environment:
   contexts 0 and 1. The harness writes its own job numbers into the tags,
   which the unit never reads, and takes at most seven jobs after a reset, as
   many as its numbers can tell apart.
+* The HARQ wait harness takes one image at a time and joins it at least
+  three cycles later, with no other image taken in between, which
+  ``lgz_job_wait_chk`` checks in simulation (a_range_one, a_join_settled).
+  Depth 10 checks the join of a second job against the first at step 9.
+  The bounded search with Yices or Bitwuzla had not finished step 9 after 15
+  minutes, so the job uses abc bmc3.
 * The scheduler sees a fixed configuration and a fixed PASID per row, and
   the portal never enqueues into a full store.
 * The scheduler's rotation proof fixes the configuration (salt period 1, both
@@ -317,6 +330,9 @@ job                    size                        result
                        pipelines and the encoder
 ``lgz_job`` cover      the same                    cover, depth 23, reached at
                                                    step 22
+``lgz_job_wait``       16 entries, 16 address      bounded, depth 10 (abc bmc3)
+                       bits, wrapping at 2^16
+``lgz_job_wait`` cover the same                    cover, depth 10
 ``lgz_sfq``            2 work queues, 2 rows,      bounded, depth 19 (abc bmc3)
                        8 slots, 64 buckets, free
                        bucket, cost and turn end

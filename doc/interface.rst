@@ -641,7 +641,8 @@ Before the host unmaps or reuses a page that a job may still use, it sends
 an invalidation of the page and waits for its completion.
 
 A job with harq_in or harq_out touches its HARQ image (the 3K + 12 bytes
-from ``harq_addr``) only after every earlier job of the same PASID whose
+from ``harq_addr``, which wrap past the top of the address space to address
+0 and are then compared as two ranges) only after every earlier job of the same PASID whose
 image overlaps its own has finished with the image: the earlier job's HARQ
 writes have their B responses, its HARQ read has ended when it has no
 HARQ write, or it has ended without touching the image. The job does not

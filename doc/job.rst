@@ -262,13 +262,17 @@ startable while both are clear:
 ``lgz_job_wait`` keeps the images and the HARQ masks. It takes the image
 of each dispatched job, adds 3K + 11 in the next cycle and compares the
 image with every entry's image in the cycle after, one comparator pair per
-entry. The checks take at least five cycles, so the compares are settled
-when the job joins. Each wait bit of a mask is ANDed with the current state
+entry. An image whose last byte passes the top of the address space wraps
+to address 0 and is compared as two ranges. The compares need three cycles
+from the dispatch, and the checks take at least four, so the compares are
+settled when the job joins. Each wait bit of a mask is ANDed with the current state
 of its entry, so a mask clears in the cycle its last predecessor finishes.
 
 The parameter ``IMAGE_W`` sets how many address bits the images keep, all
-64 in every build. The formal harness keeps its HARQ addresses below 256
-and sets it to 16, so that the proof does not carry 64-bit compares.
+64 in every build. The formal harness of the job table keeps its HARQ
+addresses below 256 and sets it to 16, so that the proof does not carry
+64-bit compares. The proof of ``lgz_job_wait`` alone also sets it to 16, and
+its images wrap at 2^16 as the build's wrap at 2^64.
 
 The pick of the oldest startable job is one AND-OR level per entry over
 the age matrix, with the two mask-clear bits in its mask, and it is
@@ -597,6 +601,14 @@ consecutive cycles while its start port is busy, and the stand-in rate
 dematcher holds one job at a time, so no test reaches that case, and the
 proof of the job table does not reach it within its depth either.
 
+The testbench in ``dv/tb/job_wait`` (tests ``job_wait`` and
+``job_wait_seed2``) runs ``lgz_job_wait`` alone at full width. It takes
+directed images that wrap past address 0 and 3,000 random jobs with first
+bytes near the top of the address space, near 0, near earlier images or
+anywhere, and compares each joined mask and ``harq_clear`` with a
+reference that takes images as arcs of the 64-bit address circle. The
+formal job ``lgz_job_wait`` checks the same at 16 address bits.
+
 Bound assertions (``dv/sva/lgz_job_chk.sv`` and ``dv/sva/lgz_csr_chk.sv``)
 check the following:
 
@@ -607,17 +619,23 @@ check the following:
   record per job.
 * Each record follows its own command, which carries the job's record
   address and PASID, and no record is written while an engine still holds
-  its job.
+  its job. The checker follows each job by its table entry and takes the
+  recorded entry from the record writer, because tags need not be unique.
+  The record must carry the tag and PASID of that entry's job
+  (a_record_fields).
 * At most one rate dematcher start is taken per cycle (a_rdm_one_start),
   and each assignment picks the oldest job that could start in the cycle
   before (a_rdm_start_order).
 * No assigned decode job waits for another job: a last CB is filled only
   with its context mask clear (a_rdm_start_ctx_clear), and a HARQ job only
   when no earlier live job of its PASID on an overlapping image, found from
-  the checker's own copy of the descriptors, is still waiting for a fill or
-  filling (a_rdm_start_image_free).
+  the checker's own copy of the descriptors with images taken as arcs of
+  the 64-bit address circle, is still waiting for a fill or filling
+  (a_rdm_start_image_free).
 * The wait masks name only older entries that are still live
-  (a_harq_mask_older_live, a_ctx_mask_older_live).
+  (a_harq_mask_older_live, a_ctx_mask_older_live), and a job joins at
+  least three cycles after its image was taken, with no other image taken
+  in between (a_join_settled, a_range_one).
 * No job is assigned to a pipeline that waits for a page, and no encode job
   is started while the encoder waits for one.
 * Each engine's count of ``pr_enable`` entries rises only from below its
@@ -651,3 +669,6 @@ check the following:
   is high while the core holds a job.
 * The block target changes only by command.
 * The APB protocol holds, and the error log's count matches its pushes and pops.
+  Address and direction are stable from the setup phase to the access
+  phase for every transfer (a_access_stable), data and strobes only for a
+  write (a_write_stable).
