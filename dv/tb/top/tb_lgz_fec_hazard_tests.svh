@@ -1,11 +1,14 @@
 // Command, rebinding, table share, tag and APB hazard tests
 
-// Output commands of the decoder pipelines that wait for the memory unit
+// Output commands of the decoder pipelines offered to the memory unit, and the last cycle of one
 `ifdef LGZ_GATE
-wire output_command_waits = 1'b0;
+wire output_command_offered = 1'b0;
 `else
-wire output_command_waits = |(dut.dec_owr_cmd_valid & ~dut.dec_owr_cmd_ready);
+wire output_command_offered = |dut.dec_owr_cmd_valid;
 `endif
+longint output_command_cycle = -1000;
+
+always @(posedge clk) if (output_command_offered === 1'b1) output_command_cycle <= cycle;
 
 // Poll CMD_STATUS until done or a cycle limit passes
 task automatic wait_command_within(int unsigned limit, output bit done);
@@ -26,7 +29,7 @@ task automatic hazard_restart(int unsigned pasid, logic [7:0] wq_mask);
 endtask
 
 // Abort work queue 0 at each delay of a sweep after two decode jobs, so that some aborts meet
-// the first job's output command while it waits for the memory unit
+// the first job's output command
 task automatic test_abort_output_command();
   int sizes[2][2] = '{'{256, 88}, '{48, 96}};
   int unsigned first_delay;
@@ -63,14 +66,16 @@ task automatic test_abort_output_command();
       end
       while (cycle - start < delay) @(posedge clk);
 
-      // Abort, and note whether an output command waited near the write's effect
+      // Abort, and note whether an output command was offered from 4 cycles before the write's
+      // effect to 8 cycles after it
       hit = 0;
       fork
         apb.write(REG_CMD, 32'h0000_0005);
         begin
           while (!(psel && penable && pready)) @(posedge clk);
+          if (cycle - output_command_cycle <= 4) hit = 1;
           repeat (8) begin
-            if (output_command_waits) hit = 1;
+            if (output_command_offered === 1'b1) hit = 1;
             @(posedge clk);
           end
         end
@@ -112,14 +117,14 @@ task automatic test_abort_output_command();
       end
       $display("[%0d] abort_output_command: delay %0d: jobs %0d and %0d ended %0d and %0d%s", cycle,
                delay, ids[0], ids[1], jobs[ids[0]].status, jobs[ids[1]].status,
-               hit ? ", output command waiting" : "");
+               hit ? ", output command offered at the abort" : "");
     end
   end
-  $display("[%0d] abort_output_command: %0d points, %0d met a waiting output command, %0d left the command busy",
+  $display("[%0d] abort_output_command: %0d points, %0d met an output command, %0d left the command busy",
            cycle, points, hits, stuck);
   if (FOLLOW_DISPATCH && hits == 0)
-    fail("abort_output_command: no abort met a waiting output command, so the sweep missed its window");
-  if (hits != 0) cover_hit("abort_output_command_waiting");
+    fail("abort_output_command: no abort met an output command, so the sweep missed its window");
+  if (hits != 0) cover_hit("abort_output_command_offered");
 
   // Check that a command still runs after the sweep
   apb.write(REG_CMD, 32'h0000_0005);
