@@ -49,10 +49,15 @@ module tb_sfq;
   reg [WQ_NUM-1:0] cfg_wq_pr_enable = '0;
   reg dec_pr_full = 1'b0;
   reg enc_pr_full = 1'b0;
-  wire [BUCKET_W-1:0] dec_disp_bucket = '0;
-  wire [BUCKET_W-1:0] enc_disp_bucket = '0;
+  wire [BUCKET_W-1:0] dec_disp_bucket;
+  wire [BUCKET_W-1:0] enc_disp_bucket;
 
-  // Jobs held by the job unit stand-in
+  // Jobs held by the job unit stand-in. Each bucket holds at most HOLD_LIMIT
+  // jobs from its dispatch to its retirement, as the scheduler's
+  // specification gives it.
+  localparam int HOLD_LIMIT = 8;
+  int bucket_held[int];
+  int bucket_held_peak = 0;
   typedef struct {
     int tag;
     int flow;
@@ -97,6 +102,7 @@ module tb_sfq;
       .dec_disp_pasid (dec_disp_pasid),
       .dec_disp_priv  (dec_disp_priv),
       .dec_disp_wq    (dec_disp_wq),
+      .dec_disp_bucket(dec_disp_bucket),
       .enc_disp_valid (enc_disp_valid),
       .enc_disp_ready (enc_disp_ready),
       .enc_disp_desc  (enc_disp_desc),
@@ -104,6 +110,10 @@ module tb_sfq;
       .enc_disp_pasid (enc_disp_pasid),
       .enc_disp_priv  (enc_disp_priv),
       .enc_disp_wq    (enc_disp_wq),
+      .enc_disp_bucket(enc_disp_bucket),
+      .hold_ret_valid (hold_ret_valid),
+      .hold_ret_wq    (hold_ret_wq),
+      .hold_ret_bucket(hold_ret_bucket),
       .cfg_wq_engine  (cfg_wq_engine),
       .cfg_wq_weight  (cfg_wq_weight),
       .cfg_wq_quantum (cfg_wq_quantum),
@@ -494,6 +504,15 @@ module tb_sfq;
     else job.ends = cycle + $urandom_range(1, 20);
     held.push_back(job);
     held_count[engine]++;
+    bucket_held[wq*BUCKET_NUM+bucket] = bucket_held.exists(wq*BUCKET_NUM+bucket) ?
+        bucket_held[wq*BUCKET_NUM+bucket] + 1 : 1;
+    if (bucket_held[wq*BUCKET_NUM+bucket] > bucket_held_peak)
+      bucket_held_peak = bucket_held[wq*BUCKET_NUM+bucket];
+    if (bucket_held[wq*BUCKET_NUM+bucket] > HOLD_LIMIT) begin
+      $error("WQ %0d bucket %0d holds %0d jobs, limit %0d", wq, bucket,
+             bucket_held[wq*BUCKET_NUM+bucket], HOLD_LIMIT);
+      errors++;
+    end
     flow_held[job.flow]++;
     if (flow_held[job.flow] > flow_held_peak[job.flow])
       flow_held_peak[job.flow] = flow_held[job.flow];
@@ -502,6 +521,7 @@ module tb_sfq;
   always @(posedge clk) begin
     if (!rst_n) begin
       held.delete();
+      bucket_held.delete();
       held_count[0] = 0;
       held_count[1] = 0;
       for (int f = 0; f < FLOWS; f++) flow_held[f] = 0;
@@ -520,6 +540,7 @@ module tb_sfq;
         hold_ret_wq <= held[chosen].wq[WQ_W-1:0];
         hold_ret_bucket <= held[chosen].bucket[BUCKET_W-1:0];
         held_count[held[chosen].engine]--;
+        bucket_held[held[chosen].wq*BUCKET_NUM+held[chosen].bucket]--;
         flow_held[held[chosen].flow]--;
         flow_retired_at[held[chosen].flow] = cycle;
         held.delete(chosen);
@@ -645,6 +666,7 @@ module tb_sfq;
     end
     $display("checks: %0d jobs dispatched in flow order, %0d costs, %0d buckets, %0d salt steps",
              enq_total, cost_checked, hash_checked, salt_steps);
+    $display("checks: at most %0d jobs of one bucket held, limit %0d", bucket_held_peak, HOLD_LIMIT);
   endtask
 
   // Random traffic on several flows and work queues
@@ -1239,9 +1261,7 @@ module tb_sfq;
 
   // A long job of one flow with its ended short jobs must not take every
   // entry of the decoder, so another flow's jobs are taken and retire while
-  // the long job runs. Each bucket holds at most HOLD_LIMIT jobs from its
-  // dispatch to its retirement, as the scheduler's specification gives it.
-  localparam int HOLD_LIMIT = 8;
+  // the long job runs.
 
   task automatic test_flow_hold();
     int long_tag;
