@@ -195,6 +195,11 @@ localparam SALT_W = 16;
 localparam [SALT_W-1:0] SALT_SEED = 16'hACE1;
 localparam PERIOD_W = 16;
 
+// One job per bucket between dispatch and retirement, so the proof reaches
+// the limit within its depth
+localparam BUCKET_HOLD_MAX = 1;
+localparam HOLD_W = 1;
+
 // Descriptor store entry
 localparam STORE_W = DESC_W + PASID_W + 1;
 localparam META_W = HANDLE_W + COST_W;
