@@ -225,6 +225,16 @@ module lgz_sfq_prop #(
       a_one_engine : assert (!(watch_dec && watch_enc));
       a_stored : assert (stored <= 5'(SLOT_NUM));
       a_hold_limit : assert (!u_sfq.w_disp || !u_sfq.bucket_full[{u_sfq.w_wq, u_sfq.w_bucket}]);
+      // Take a turn only in a bucket below its limit, and choose no work
+      // queue whose job waits in the other engine's output register. These
+      // fail a few cycles before the dispatch that would break the limit or
+      // the flow order, which lies beyond the proof's depth.
+      a_turn_open : assert ((u_sfq.state != 4'd1) || !u_sfq.bucket_full[{u_sfq.fsm_wq,
+          u_sfq.sfq_keep_s1 ? u_sfq.sfq_from_s1 : u_sfq.turn_next}]);
+      a_pick_dec : assert (!((u_sfq.state == 4'd0) && (u_sfq.can_dec || u_sfq.can_enc) &&
+          !u_sfq.pick_engine && enc_disp_valid && (enc_disp_wq == u_sfq.pick_wq)));
+      a_pick_enc : assert (!((u_sfq.state == 4'd0) && (u_sfq.can_dec || u_sfq.can_enc) &&
+          u_sfq.pick_engine && dec_disp_valid && (dec_disp_wq == u_sfq.pick_wq)));
     end
   end
 
