@@ -825,6 +825,36 @@ test                       case
                            translation models (``dv/tests/cases``)
 =========================  ===================================================
 
+Commands, rebinding and shared state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests meet a command, a rebinding, a tag or a bus phase on state that
+another job or access holds. The reference model refuses with code 1 a job
+that the scoreboard saw the other engine dispatch, and the scoreboard finds
+a job whose tag is not its own by its whole descriptor.
+
+==========================  ==================================================
+test                        case
+==========================  ==================================================
+``abort_output_command``    abort of a work queue at every second cycle from
+                            200 to 470 cycles after two short decode jobs;
+                            each point needs both records, ``CMD_STATUS``
+                            done and a release that is taken, and the sweep
+                            must meet an offered output command (also
+                            ``_dec1``)
+``rebind_to_encoder``       ``WQ_CFG`` engine change while the flow's first
+                            job waits for a translation and a later one waits
+                            at the dispatch port; records in write order
+                            (also ``rebind_to_decoder`` and ``_dec1``)
+``flow_table_share``        a long job's flow submits 20 short jobs, and
+                            another flow's 4 short jobs, in another bucket,
+                            must all have records before the long job
+``tag_repeat``              four jobs on three work queues and both engines
+                            with tag 0 (also ``_dec1``)
+``apb_read_wdata``          reads of ``ID`` and ``VERSION`` whose PWDATA
+                            changes between the setup and access phases
+==========================  ==================================================
+
 Results
 -------
 
