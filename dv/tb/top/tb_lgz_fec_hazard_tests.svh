@@ -53,8 +53,9 @@ task automatic test_abort_output_command();
   bring_up();
   add_pasid(PASID_A, 8'h01);
   foreach (sizes[pair]) begin
-    $display("[%0d] abort_output_command: K %0d then K %0d, abort at %0d to %0d cycles in steps of %0d",
-             cycle, sizes[pair][0], sizes[pair][1], first_delay, last_delay, step);
+    $display(
+        "[%0d] abort_output_command: K %0d then K %0d, abort at %0d to %0d cycles in steps of %0d",
+        cycle, sizes[pair][0], sizes[pair][1], first_delay, last_delay, step);
     for (int unsigned delay = first_delay; delay <= last_delay; delay += step) begin
       start = cycle;
       foreach (ids[n]) begin
@@ -87,7 +88,10 @@ task automatic test_abort_output_command();
         stuck++;
         fail($sformatf(
              "abort_output_command: K %0d then K %0d, abort %0d cycles after the writes: CMD_STATUS still busy 4000 cycles after the abort",
-             sizes[pair][0], sizes[pair][1], delay));
+             sizes[pair][0],
+             sizes[pair][1],
+             delay
+             ));
         hazard_restart(PASID_A, 8'h01);
         continue;
       end
@@ -96,32 +100,38 @@ task automatic test_abort_output_command();
       repeat (2) @(posedge clk);
       foreach (ids[n]) begin
         if (jobs[ids[n]].state != JOB_DONE)
-          fail($sformatf("abort_output_command: delay %0d: the abort was done before the record of job %0d",
-                         delay, ids[n]));
+          fail($sformatf(
+               "abort_output_command: delay %0d: the abort was done before the record of job %0d",
+               delay,
+               ids[n]
+               ));
       end
       apb.write(REG_CMD, 32'h0000_0007);
       wait_command_within(4000, done);
       if (!done) begin
-        fail($sformatf("abort_output_command: delay %0d: the release after the abort never reported done",
-                       delay));
+        fail($sformatf(
+             "abort_output_command: delay %0d: the release after the abort never reported done",
+             delay
+             ));
         hazard_restart(PASID_A, 8'h01);
         continue;
       end
       start = cycle;
       while (pending_jobs() != 0 && cycle - start < 20000) @(posedge clk);
       if (pending_jobs() != 0) begin
-        fail($sformatf("abort_output_command: delay %0d: %0d jobs without a record", delay,
-                       pending_jobs()));
+        fail($sformatf(
+             "abort_output_command: delay %0d: %0d jobs without a record", delay, pending_jobs()));
         hazard_restart(PASID_A, 8'h01);
         continue;
       end
-      $display("[%0d] abort_output_command: delay %0d: jobs %0d and %0d ended %0d and %0d%s", cycle,
-               delay, ids[0], ids[1], jobs[ids[0]].status, jobs[ids[1]].status,
+      $display("[%0d] abort_output_command: delay %0d: jobs %0d and %0d ended %0d and %0d%s",
+               cycle, delay, ids[0], ids[1], jobs[ids[0]].status, jobs[ids[1]].status,
                hit ? ", output command offered at the abort" : "");
     end
   end
-  $display("[%0d] abort_output_command: %0d points, %0d met an output command, %0d left the command busy",
-           cycle, points, hits, stuck);
+  $display(
+      "[%0d] abort_output_command: %0d points, %0d met an output command, %0d left the command busy",
+      cycle, points, hits, stuck);
   if (FOLLOW_DISPATCH && hits == 0)
     fail("abort_output_command: no abort met an output command, so the sweep missed its window");
   if (hits != 0) cover_hit("abort_output_command_offered");
@@ -159,9 +169,12 @@ task automatic test_rebind_held(bit to_encoder);
       id = submit(PASID_A, 0, code, LLR_CODEWORD);
     end else id = submit_encode(PASID_A, 0, enc_code(40));
     if (n == 0) begin
-      for (longint unsigned page = jobs[id].in_va >> 12;
-           page <= (jobs[id].in_va + jobs[id].in_len - 1) >> 12; page++)
-        xlate.hold_page(PASID_A, page);
+      for (
+          longint unsigned page = jobs[id].in_va >> 12;
+          page <= (jobs[id].in_va + jobs[id].in_len - 1) >> 12;
+          page++
+      )
+      xlate.hold_page(PASID_A, page);
       wait_accepted(id);
     end
     jobs[id].expect_status = -1;
@@ -185,17 +198,28 @@ task automatic test_rebind_held(bit to_encoder);
     if (jobs[ids[n]].dispatched && jobs[ids[n]].dec_engine != to_encoder) other_engine++;
     if (jobs[ids[n]].status == ST_DESC_ERROR && jobs[ids[n]].record[0][15:8] == 1) refused++;
     if (n != 0 && jobs[ids[n]].record_cycle <= jobs[ids[n-1]].record_cycle)
-      fail($sformatf("%s: record of job %0d (status %0d) at cycle %0d, not after job %0d's (status %0d) at %0d",
-                     name, ids[n], jobs[ids[n]].status, jobs[ids[n]].record_cycle, ids[n-1],
-                     jobs[ids[n-1]].status, jobs[ids[n-1]].record_cycle));
+      fail($sformatf(
+           "%s: record of job %0d (status %0d) at cycle %0d, not after job %0d's (status %0d) at %0d",
+           name,
+           ids[n],
+           jobs[ids[n]].status,
+           jobs[ids[n]].record_cycle,
+           ids[n-1],
+           jobs[ids[n-1]].status,
+           jobs[ids[n-1]].record_cycle
+           ));
   end
   $display("[%0d] %s: %0d jobs taken by the other engine, %0d refused with field 1", cycle, name,
            other_engine, refused);
   if (FOLLOW_DISPATCH && other_engine == 0)
     fail($sformatf("%s: the other engine took no job after the rebinding", name));
   if (refused != other_engine)
-    fail($sformatf("%s: %0d jobs refused with field 1 for %0d taken by the other engine", name,
-                   refused, other_engine));
+    fail($sformatf(
+         "%s: %0d jobs refused with field 1 for %0d taken by the other engine",
+         name,
+         refused,
+         other_engine
+         ));
   finish_test();
 endtask
 
@@ -215,8 +239,9 @@ task automatic test_flow_table_share();
       flow_b = candidates[i];
   end
   if (flow_b == 0) fail("flow_table_share: no second PASID in another bucket");
-  $display("[%0d] flow_table_share: pasid %h in bucket %0d of work queue 0, pasid %h in bucket %0d of work queue 1",
-           cycle, PASID_A, bucket_of(PASID_A, 16'hACE1), flow_b, bucket_of(flow_b, 16'hACE1 ^ 16'd1));
+  $display(
+      "[%0d] flow_table_share: pasid %h in bucket %0d of work queue 0, pasid %h in bucket %0d of work queue 1",
+      cycle, PASID_A, bucket_of(PASID_A, 16'hACE1), flow_b, bucket_of(flow_b, 16'hACE1 ^ 16'd1));
   bring_up();
   add_pasid(PASID_A, 8'h01);
   add_pasid(flow_b, 8'h02);
@@ -236,11 +261,14 @@ task automatic test_flow_table_share();
 
   last_b = 0;
   foreach (ids_b[n]) if (jobs[ids_b[n]].record_cycle > last_b) last_b = jobs[ids_b[n]].record_cycle;
-  $display("[%0d] flow_table_share: last record of pasid %h at %0d, long job's record at %0d", cycle,
-           flow_b, last_b, jobs[long_id].record_cycle);
+  $display("[%0d] flow_table_share: last record of pasid %h at %0d, long job's record at %0d",
+           cycle, flow_b, last_b, jobs[long_id].record_cycle);
   if (last_b >= jobs[long_id].record_cycle)
-    fail($sformatf("flow_table_share: the other flow's last record at %0d came after the long job's at %0d",
-                   last_b, jobs[long_id].record_cycle));
+    fail($sformatf(
+         "flow_table_share: the other flow's last record at %0d came after the long job's at %0d",
+         last_b,
+         jobs[long_id].record_cycle
+         ));
   finish_test();
 endtask
 
@@ -253,7 +281,8 @@ task automatic test_tag_repeat();
   setup_enc_wq(2);
   add_pasid(PASID_A, 8'h07, 64, 0, 0, 8'h06);
   foreach (ids[n]) begin
-    if (queues[n] == 2) ids[n] = submit_encode(PASID_A, 2, enc_code(1056, 0, 1, 1), 1, 0, -1, -1, 0, 0);
+    if (queues[n] == 2)
+      ids[n] = submit_encode(PASID_A, 2, enc_code(1056, 0, 1, 1), 1, 0, -1, -1, 0, 0);
     else begin
       code = default_code(n == 0 ? 1056 : 40);
       code.half_iters = 4;
@@ -262,8 +291,8 @@ task automatic test_tag_repeat();
     jobs[ids[n]].words[6] = 0;
     portal.post(ids[n], PASID_A, 0, 1, queues[n], pack_words(jobs[ids[n]].words));
   end
-  $display("[%0d] tag_repeat: jobs %0d to %0d with tag 0 on work queues 0, 1, 0 and 2", cycle, ids[0],
-           ids[3]);
+  $display("[%0d] tag_repeat: jobs %0d to %0d with tag 0 on work queues 0, 1, 0 and 2", cycle,
+           ids[0], ids[3]);
   wait_all_done();
   foreach (ids[n]) begin
     if (jobs[ids[n]].state == JOB_DONE && jobs[ids[n]].record[5] !== 32'd0)
