@@ -40,19 +40,26 @@ def count(value, key, path):
 
 
 def read_corners(path):
-    """Worst setup and hold slack per corner, and the count of open nets."""
+    """Worst setup, hold, recovery and removal slack per corner, and the count of open nets."""
     if not path.exists():
         raise ReportError(f"missing {path}")
     corners = {}
+    resets = {}
     open_nets = None
     pattern = re.compile(r"^corner (\S+) setup (\S+) hold (\S+)$")
+    reset_pattern = re.compile(r"^corner (\S+) recovery (\S+) pins (\d+) removal (\S+) pins (\d+)$")
     for line in path.read_text(errors="replace").splitlines():
         if line.startswith("corner "):
             match = pattern.match(line)
-            if not match:
-                raise ReportError(f"{path}: line does not parse: {line!r}")
+            reset_match = reset_pattern.match(line)
             try:
-                corners[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+                if match:
+                    corners[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+                elif reset_match:
+                    resets[reset_match.group(1)] = (float(reset_match.group(2)), int(reset_match.group(3)),
+                                                    float(reset_match.group(4)), int(reset_match.group(5)))
+                else:
+                    raise ReportError(f"{path}: line does not parse: {line!r}")
             except ValueError:
                 raise ReportError(f"{path}: slack does not parse: {line!r}")
         elif line.startswith("open nets "):
@@ -63,9 +70,11 @@ def read_corners(path):
     for corner in ("WC", "BC"):
         if corner not in corners:
             raise ReportError(f"{path} has no slack for corner {corner}")
+        if corner not in resets:
+            raise ReportError(f"{path} has no recovery and removal slack for corner {corner}")
     if open_nets is None:
         raise ReportError(f"{path} has no count of open nets")
-    return corners, open_nets
+    return corners, resets, open_nets
 
 
 def read_drc(path):
@@ -131,7 +140,7 @@ def unit_row(work, unit):
     route_path = logs / "5_2_route.json"
     finish = read_metrics(finish_path)
     route = read_metrics(route_path)
-    corners, open_nets = read_corners(logs / "7_corners.log")
+    corners, resets, open_nets = read_corners(logs / "7_corners.log")
     drc = read_drc(reports / "5_route_drc.rpt")
     router_drc = metric(route, "detailedroute__route__drc_errors", route_path)
     fixed = metric(route, "detailedroute__route__drc_errors_not_counted", route_path)
@@ -153,6 +162,9 @@ def unit_row(work, unit):
         "wc_hold": corners["WC"][1],
         "bc_setup": corners["BC"][0],
         "bc_hold": corners["BC"][1],
+        "recovery": min(resets[corner][0] for corner in resets),
+        "removal": min(resets[corner][2] for corner in resets),
+        "reset_pins": min(min(resets[corner][1], resets[corner][3]) for corner in resets),
         "fixed": count(fixed, "detailedroute__route__drc_errors_not_counted", route_path),
         "grid": grid,
         "drop": drop,
@@ -165,7 +177,10 @@ def unit_row(work, unit):
     if row["fixed"]:
         misses.append(f"{row['fixed']} faults among fixed shapes")
     misses += [f"{net} grid broken" for net, good in grid.items() if not good]
-    misses += [f"{name} {row[name]:+.0f} ps" for name in ("wc_setup", "wc_hold", "bc_setup", "bc_hold")
+    if not row["reset_pins"]:
+        misses.append("no recovery or removal check timed")
+    misses += [f"{name} {row[name]:+.0f} ps" for name in ("wc_setup", "wc_hold", "bc_setup", "bc_hold",
+                                                          "recovery", "removal")
                if row[name] < 0]
     misses += [f"{net} IR drop {value * 1000:.1f} mV above {DROP_LIMIT * 1000:.0f} mV"
                for net, value in drop.items() if value > DROP_LIMIT]
@@ -189,13 +204,14 @@ def table(header, lines):
 
 def result_table(rows):
     header = ["make target", "cells", "macros", "area (um2)", "open nets", "DRC",
-              "WC setup", "WC hold", "BC setup", "BC hold"]
+              "WC setup", "WC hold", "BC setup", "BC hold", "recovery", "removal"]
     lines = []
     for row in rows:
         lines.append([target(row), f"{row['cells']:,}", str(row["macros"]),
                       f"{row['area']:,.0f}", str(row["open"]), str(row["drc"]),
                       f"{row['wc_setup']:+.0f} ps", f"{row['wc_hold']:+.0f} ps",
-                      f"{row['bc_setup']:+.0f} ps", f"{row['bc_hold']:+.0f} ps"])
+                      f"{row['bc_setup']:+.0f} ps", f"{row['bc_hold']:+.0f} ps",
+                      f"{row['recovery']:+.0f} ps", f"{row['removal']:+.0f} ps"])
     return table(header, lines)
 
 
