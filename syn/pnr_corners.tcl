@@ -15,6 +15,7 @@ foreach corner [sta::corners] {
 }
 
 # Worst recovery and removal slack at each corner, and the reset pins checked
+puts "reset pins [llength [all_registers -async_pins]]"
 foreach corner [sta::corners] {
   set name [$corner name]
   set line "corner $name"

@@ -48,6 +48,7 @@ def read_corners(path):
     open_nets = None
     pattern = re.compile(r"^corner (\S+) setup (\S+) hold (\S+)$")
     reset_pattern = re.compile(r"^corner (\S+) recovery (\S+) pins (\d+) removal (\S+) pins (\d+)$")
+    reset_pins = None
     for line in path.read_text(errors="replace").splitlines():
         if line.startswith("corner "):
             match = pattern.match(line)
@@ -56,12 +57,17 @@ def read_corners(path):
                 if match:
                     corners[match.group(1)] = (float(match.group(2)), float(match.group(3)))
                 elif reset_match:
-                    resets[reset_match.group(1)] = (float(reset_match.group(2)), int(reset_match.group(3)),
-                                                    float(reset_match.group(4)), int(reset_match.group(5)))
+                    resets[reset_match.group(1)] = (slack_or_none(reset_match.group(2)), int(reset_match.group(3)),
+                                                    slack_or_none(reset_match.group(4)), int(reset_match.group(5)))
                 else:
                     raise ReportError(f"{path}: line does not parse: {line!r}")
             except ValueError:
                 raise ReportError(f"{path}: slack does not parse: {line!r}")
+        elif line.startswith("reset pins "):
+            try:
+                reset_pins = int(line.split()[2])
+            except (IndexError, ValueError):
+                raise ReportError(f"{path}: line does not parse: {line!r}")
         elif line.startswith("open nets "):
             try:
                 open_nets = int(line.split()[2])
@@ -74,7 +80,14 @@ def read_corners(path):
             raise ReportError(f"{path} has no recovery and removal slack for corner {corner}")
     if open_nets is None:
         raise ReportError(f"{path} has no count of open nets")
-    return corners, resets, open_nets
+    if reset_pins is None:
+        raise ReportError(f"{path} has no count of reset pins")
+    return corners, resets, reset_pins, open_nets
+
+
+def slack_or_none(text):
+    """A slack, or None where no path of that check was found."""
+    return None if text == "none" else float(text)
 
 
 def read_drc(path):
@@ -140,7 +153,7 @@ def unit_row(work, unit):
     route_path = logs / "5_2_route.json"
     finish = read_metrics(finish_path)
     route = read_metrics(route_path)
-    corners, resets, open_nets = read_corners(logs / "7_corners.log")
+    corners, resets, reset_pins, open_nets = read_corners(logs / "7_corners.log")
     drc = read_drc(reports / "5_route_drc.rpt")
     router_drc = metric(route, "detailedroute__route__drc_errors", route_path)
     fixed = metric(route, "detailedroute__route__drc_errors_not_counted", route_path)
@@ -162,9 +175,9 @@ def unit_row(work, unit):
         "wc_hold": corners["WC"][1],
         "bc_setup": corners["BC"][0],
         "bc_hold": corners["BC"][1],
-        "recovery": min(resets[corner][0] for corner in resets),
-        "removal": min(resets[corner][2] for corner in resets),
-        "reset_pins": min(min(resets[corner][1], resets[corner][3]) for corner in resets),
+        "reset_pins": reset_pins,
+        "recovery": worst([resets[corner][0] for corner in resets]),
+        "removal": worst([resets[corner][2] for corner in resets]),
         "fixed": count(fixed, "detailedroute__route__drc_errors_not_counted", route_path),
         "grid": grid,
         "drop": drop,
@@ -177,16 +190,28 @@ def unit_row(work, unit):
     if row["fixed"]:
         misses.append(f"{row['fixed']} faults among fixed shapes")
     misses += [f"{net} grid broken" for net, good in grid.items() if not good]
-    if not row["reset_pins"]:
-        misses.append("no recovery or removal check timed")
+    # A unit with reset pins has to show their recovery and removal checks
+    if reset_pins and (row["recovery"] is None or row["removal"] is None):
+        misses.append(f"{reset_pins} reset pins without a recovery or removal check")
     misses += [f"{name} {row[name]:+.0f} ps" for name in ("wc_setup", "wc_hold", "bc_setup", "bc_hold",
                                                           "recovery", "removal")
-               if row[name] < 0]
+               if row[name] is not None and row[name] < 0]
     misses += [f"{net} IR drop {value * 1000:.1f} mV above {DROP_LIMIT * 1000:.0f} mV"
                for net, value in drop.items() if value > DROP_LIMIT]
     row["misses"] = misses
     row["pass"] = not misses
     return row
+
+
+def worst(slacks):
+    """The least slack, or None if a corner found no path of the check."""
+    return None if None in slacks else min(slacks)
+
+
+def reset_slack(row, name):
+    if row[name] is None:
+        return "no reset" if not row["reset_pins"] else "none"
+    return f"{row[name]:+.0f} ps"
 
 
 def target(row):
@@ -211,7 +236,7 @@ def result_table(rows):
                       f"{row['area']:,.0f}", str(row["open"]), str(row["drc"]),
                       f"{row['wc_setup']:+.0f} ps", f"{row['wc_hold']:+.0f} ps",
                       f"{row['bc_setup']:+.0f} ps", f"{row['bc_hold']:+.0f} ps",
-                      f"{row['recovery']:+.0f} ps", f"{row['removal']:+.0f} ps"])
+                      reset_slack(row, "recovery"), reset_slack(row, "removal")])
     return table(header, lines)
 
 
