@@ -3,9 +3,11 @@ Timing
 
 The block runs on one clock of 400 MHz (2,500 ps). Synthesis times it at
 the ASAP7 slow corner (RVT cells, SS libraries) against the constraints in
-``syn/lgz_fec.sdc``: 50 ps clock uncertainty, 500 ps input and output delay
-on every data port, and no timed path from ``rst_n``. All figures below are
-synthesis estimates of the layout, without place and route.
+``syn/lgz_fec.sdc``: 50 ps clock uncertainty, and a maximum delay of 500 ps
+and a minimum of 50 ps on every input and output port. Layout describes how
+``rst_n`` is timed. All figures below are synthesis estimates of the
+layout, without place and route, and were measured while ``rst_n`` was
+still untimed.
 
 You measure a unit with ``make synth SYNTH_TOP=<unit>`` and the whole block
 with ``make synth``. The log in the build folder gives the cell count, the
@@ -375,6 +377,20 @@ routed netlist equal to the RTL. The runs lie in ``build/pnr/<unit>``. The
 flow times the slow (``WC``) and fast (``BC``) corners, with the RAM
 macros' libraries added to both.
 
+The constraints time ``rst_n`` as the output of the block's reset
+synchronizer, launched by ``clk``, with a maximum input delay of 500 ps and
+a minimum of 50 ps (``syn/lgz_fec.sdc`` gives the reasons). In a unit, the
+recovery and removal checks of every register with an asynchronous reset
+are therefore timed at both corners, and so are the synchronous uses of the
+reset, such as ``s_awready`` and the FIFO write enables of ``lgz_portal``.
+In the whole block (``make synth``) ``rst_n`` reaches only the
+synchronizer, whose first stages take it asynchronously, so that path alone
+is untimed, and the release from the synchronizer's last stage is timed
+like any register path. Synthesis reads the same file and times recovery
+as well. ``syn/pnr_corners.tcl`` writes the worst recovery and removal
+slack of each corner with the number of reset pins, and the worst recovery
+path at WC and removal path at BC, to ``7_corners.log``.
+
 The configuration goes beyond the flow's defaults in these settings:
 
 * The flow's macro placer keeps a halo of 10 um (``MACRO_PLACE_HALO``) on
@@ -432,6 +448,8 @@ routed, the router leaves no violation and no fault among fixed shapes
 (which it counts apart from its violations), both supply nets are
 connected, the worst static IR drop at WC is at most 31 mV, no setup or
 hold slack is negative at either corner, and the proof ends in equivalence.
+A unit that has asynchronous reset pins also fails when no recovery or
+removal path is found.
 A second table gives the faults among fixed shapes, the grid checks and the
 worst static IR drop of each supply net at WC, which the script reads from
 the IR sections of the final report's log. A unit with a section missing or
@@ -455,123 +473,120 @@ Unit results
 ~~~~~~~~~~~~
 
 Each row of the two tables below is one ``make pnr`` run to the end, proof
-included. The RTL column gives the RTL that the row was measured on. The
-units whose RTL changed for the second decoder pipeline and the encoder
-cost (``lgz_csr``, ``lgz_job``, ``lgz_itc``, ``lgz_crc``, ``lgz_sfq`` and
-``lgz_dma_walk``), and ``lgz_atc``, were laid out again on commit 30689a2,
-and ``lgz_job`` once more on commit d334ecf, after the change of its
-transport-block context checks under an abort.
-The other rows are those of release 1.0. The configuration of every unit in
-these tables is the same as in release 1.0. The second table gives the
-faults among fixed shapes, the supply connections and the worst static IR
-drop at WC.
+included. The RTL column gives the commit of the RTL that the row was
+measured on. The rows with a slack in the recovery and removal columns were
+laid out on commit 1da2180 with the reset timed (Layout). These two columns
+give the worst recovery and removal slack over both corners, which the
+setup and hold columns already include. ``lgz_siso_lane`` has no reset. The
+rows marked "not timed" are earlier runs with ``rst_n`` untimed, and their
+units were not laid out again: ``lgz_job``, ``lgz_itc``, ``lgz_sfq``,
+``lgz_rdm_fold``, ``lgz_dma_rd`` and ``lgz_dma_wr``, whose RTL is being
+changed and will be laid out on its next version, and ``lgz_rdm_hunpack``
+and ``lgz_enc_rsc``, which were not reached. Their RTL has changed since
+most of these rows were measured (the page request code), so they do not
+sign off the current RTL. The second table gives the faults among fixed
+shapes, the supply connections and the worst static IR drop at WC.
 
-=====================================  =======  ======  ======  ==========  =========  ===  ========  =======  ========  =======
-make target                            RTL      cells   macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold
-=====================================  =======  ======  ======  ==========  =========  ===  ========  =======  ========  =======
-``make pnr PNR_UNIT=lgz_csr``          30689a2  9,241   0       1,274       0          0    +363 ps   +82 ps   +1193 ps  +18 ps
-``make pnr PNR_UNIT=lgz_job``          d334ecf  69,352  8       11,501      0          0    +451 ps   +13 ps   +1009 ps  +15 ps
-``make pnr PNR_UNIT=lgz_portal``       1.0      83,827  0       13,726      0          0    +431 ps   +93 ps   +1077 ps  +15 ps
-``make pnr PNR_UNIT=lgz_itc``          30689a2  28,082  0       3,767       0          0    +1047 ps  +77 ps   +1337 ps  +16 ps
-``make pnr PNR_UNIT=lgz_crc``          30689a2  20,247  8       5,150       0          0    +407 ps   +41 ps   +1253 ps  +13 ps
-``make pnr PNR_UNIT=lgz_sfq``          30689a2  98,579  38      39,410      0          0    +148 ps   +92 ps   +1123 ps  +13 ps
-``make pnr PNR_UNIT=lgz_qpp_gen``      1.0      16,477  0       2,014       0          0    +1063 ps  +50 ps   +1528 ps  +19 ps
-``make pnr PNR_UNIT=lgz_qpp_init``     1.0      7,545   0       1,138       0          0    +1097 ps  +91 ps   +1291 ps  +19 ps
-``make pnr PNR_UNIT=lgz_qpp_master``   1.0      8,267   0       935         0          0    +583 ps   +75 ps   +1296 ps  +19 ps
-``make pnr PNR_UNIT=lgz_qpp_inbuf``    1.0      8,130   8       23,363      0          0    +1036 ps  +41 ps   +1289 ps  +7 ps
-``make pnr PNR_UNIT=lgz_qpp_ext``      1.0      13,512  24      8,286       0          0    +911 ps   +103 ps  +1485 ps  +19 ps
-``make pnr PNR_UNIT=lgz_rdm_walk``     1.0      3,174   0       419         0          0    +565 ps   +86 ps   +1293 ps  +18 ps
-``make pnr PNR_UNIT=lgz_rdm_llr``      1.0      30,045  0       3,538       0          0    +798 ps   +66 ps   +1138 ps  +18 ps
-``make pnr PNR_UNIT=lgz_rdm_fold``     1.0      43,762  0       7,472       0          0    +407 ps   +86 ps   +957 ps   +19 ps
-``make pnr PNR_UNIT=lgz_rdm_hpack``    1.0      11,786  0       1,725       0          0    +1249 ps  +79 ps   +1609 ps  +18 ps
-``make pnr PNR_UNIT=lgz_rdm_hunpack``  1.0      10,169  0       1,500       0          0    +1180 ps  +80 ps   +1414 ps  +25 ps
-``make pnr PNR_UNIT=lgz_atc``          30689a2  50,183  0       7,716       0          0    +257 ps   +90 ps   +981 ps   +19 ps
-``make pnr PNR_UNIT=lgz_dma_rd``       1.0      29,283  16      8,272       0          0    +762 ps   +36 ps   +1180 ps  +16 ps
-``make pnr PNR_UNIT=lgz_dma_wr``       1.0      27,279  9       5,791       0          0    +684 ps   +32 ps   +1338 ps  +19 ps
-``make pnr PNR_UNIT=lgz_dma_walk``     30689a2  4,553   0       519         0          0    +1183 ps  +59 ps   +1325 ps  +19 ps
-``make pnr PNR_UNIT=lgz_dma_buf``      1.0      9,037   8       3,316       0          0    +1255 ps  +41 ps   +1607 ps  +21 ps
-``make pnr PNR_UNIT=lgz_enc_rsc``      1.0      5,442   0       731         0          0    +1106 ps  +55 ps   +1686 ps  +17 ps
-``make pnr PNR_UNIT=lgz_siso_lane``    1.0      28,584  4       4,865       0          0    +173 ps   +30 ps   +1108 ps  +15 ps
-=====================================  =======  ======  ======  ==========  =========  ===  ========  =======  ========  =======
+=====================================  =======  ======  ======  ==========  =========  ===  ========  =======  ========  =======  =========  =========
+make target                            RTL      cells   macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  recovery   removal
+=====================================  =======  ======  ======  ==========  =========  ===  ========  =======  ========  =======  =========  =========
+``make pnr PNR_UNIT=lgz_csr``          1da2180  9,983   0       1,373       0          0    +514 ps   +82 ps   +1258 ps  +17 ps   +1662 ps   +41 ps
+``make pnr PNR_UNIT=lgz_job``          d334ecf  69,352  8       11,501      0          0    +451 ps   +13 ps   +1009 ps  +15 ps   not timed  not timed
+``make pnr PNR_UNIT=lgz_portal``       1da2180  80,931  0       13,507      0          0    +360 ps   +81 ps   +957 ps   +19 ps   +692 ps    +76 ps
+``make pnr PNR_UNIT=lgz_itc``          30689a2  28,082  0       3,767       0          0    +1047 ps  +77 ps   +1337 ps  +16 ps   not timed  not timed
+``make pnr PNR_UNIT=lgz_crc``          1da2180  20,770  8       5,193       0          0    +677 ps   +35 ps   +1368 ps  +18 ps   +1001 ps   +65 ps
+``make pnr PNR_UNIT=lgz_sfq``          30689a2  98,579  38      39,410      0          0    +148 ps   +92 ps   +1123 ps  +13 ps   not timed  not timed
+``make pnr PNR_UNIT=lgz_qpp_gen``      1da2180  16,454  0       2,012       0          0    +1064 ps  +40 ps   +1527 ps  +16 ps   +1821 ps   +43 ps
+``make pnr PNR_UNIT=lgz_qpp_init``     1da2180  7,503   0       1,136       0          0    +1121 ps  +89 ps   +1322 ps  +16 ps   +1752 ps   +53 ps
+``make pnr PNR_UNIT=lgz_qpp_master``   1da2180  7,853   0       930         0          0    +586 ps   +76 ps   +1293 ps  +20 ps   +1606 ps   +38 ps
+``make pnr PNR_UNIT=lgz_qpp_inbuf``    1da2180  8,394   8       23,375      0          0    +1092 ps  +139 ps  +1283 ps  +39 ps   +1656 ps   +96 ps
+``make pnr PNR_UNIT=lgz_qpp_ext``      1da2180  13,228  24      8,267       0          0    +883 ps   +101 ps  +1458 ps  +18 ps   +1332 ps   +112 ps
+``make pnr PNR_UNIT=lgz_rdm_walk``     1da2180  3,141   0       417         0          0    +552 ps   +53 ps   +1298 ps  +18 ps   +1767 ps   +44 ps
+``make pnr PNR_UNIT=lgz_rdm_llr``      1da2180  29,613  0       3,503       0          0    +656 ps   +79 ps   +1159 ps  +20 ps   +1781 ps   +53 ps
+``make pnr PNR_UNIT=lgz_rdm_fold``     1.0      43,762  0       7,472       0          0    +407 ps   +86 ps   +957 ps   +19 ps   not timed  not timed
+``make pnr PNR_UNIT=lgz_rdm_hpack``    1da2180  11,375  0       1,700       0          0    +1275 ps  +72 ps   +1619 ps  +18 ps   +1633 ps   +43 ps
+``make pnr PNR_UNIT=lgz_rdm_hunpack``  1.0      10,169  0       1,500       0          0    +1180 ps  +80 ps   +1414 ps  +25 ps   not timed  not timed
+``make pnr PNR_UNIT=lgz_atc``          1da2180  59,739  0       8,568       0          0    +295 ps   +89 ps   +962 ps   +19 ps   +1356 ps   +57 ps
+``make pnr PNR_UNIT=lgz_dma_rd``       1.0      29,283  16      8,272       0          0    +762 ps   +36 ps   +1180 ps  +16 ps   not timed  not timed
+``make pnr PNR_UNIT=lgz_dma_wr``       1.0      27,279  9       5,791       0          0    +684 ps   +32 ps   +1338 ps  +19 ps   not timed  not timed
+``make pnr PNR_UNIT=lgz_dma_walk``     1da2180  4,591   0       525         0          0    +1082 ps  +62 ps   +1273 ps  +20 ps   +1834 ps   +31 ps
+``make pnr PNR_UNIT=lgz_dma_buf``      1da2180  9,393   8       3,345       0          0    +1234 ps  +32 ps   +1600 ps  +21 ps   +1338 ps   +57 ps
+``make pnr PNR_UNIT=lgz_enc_rsc``      1.0      5,442   0       731         0          0    +1106 ps  +55 ps   +1686 ps  +17 ps   not timed  not timed
+``make pnr PNR_UNIT=lgz_siso_lane``    1.0      28,584  4       4,865       0          0    +173 ps   +30 ps   +1108 ps  +15 ps   not timed  not timed
+=====================================  =======  ======  ======  ==========  =========  ===  ========  =======  ========  =======  =========  =========
 
 =====================================  ==================  =========  ==============  =========  ==============
 make target                            fixed-shape faults  VDD grid   VDD worst drop  VSS grid   VSS worst drop
 =====================================  ==================  =========  ==============  =========  ==============
-``make pnr PNR_UNIT=lgz_csr``          0                   connected  0.7 mV          connected  0.6 mV
+``make pnr PNR_UNIT=lgz_csr``          0                   connected  0.6 mV          connected  0.6 mV
 ``make pnr PNR_UNIT=lgz_job``          0                   connected  3.2 mV          connected  3.3 mV
-``make pnr PNR_UNIT=lgz_portal``       0                   connected  1.0 mV          connected  1.0 mV
+``make pnr PNR_UNIT=lgz_portal``       0                   connected  1.6 mV          connected  1.6 mV
 ``make pnr PNR_UNIT=lgz_itc``          0                   connected  0.7 mV          connected  0.7 mV
 ``make pnr PNR_UNIT=lgz_crc``          0                   connected  3.2 mV          connected  3.1 mV
 ``make pnr PNR_UNIT=lgz_sfq``          0                   connected  3.3 mV          connected  3.4 mV
-``make pnr PNR_UNIT=lgz_qpp_gen``      0                   connected  0.9 mV          connected  1.0 mV
-``make pnr PNR_UNIT=lgz_qpp_init``     0                   connected  1.1 mV          connected  1.0 mV
-``make pnr PNR_UNIT=lgz_qpp_master``   0                   connected  0.7 mV          connected  0.7 mV
-``make pnr PNR_UNIT=lgz_qpp_inbuf``    0                   connected  1.1 mV          connected  1.1 mV
+``make pnr PNR_UNIT=lgz_qpp_gen``      0                   connected  1.0 mV          connected  1.1 mV
+``make pnr PNR_UNIT=lgz_qpp_init``     0                   connected  0.6 mV          connected  0.7 mV
+``make pnr PNR_UNIT=lgz_qpp_master``   0                   connected  0.8 mV          connected  0.9 mV
+``make pnr PNR_UNIT=lgz_qpp_inbuf``    0                   connected  0.7 mV          connected  0.7 mV
 ``make pnr PNR_UNIT=lgz_qpp_ext``      0                   connected  3.4 mV          connected  3.4 mV
-``make pnr PNR_UNIT=lgz_rdm_walk``     0                   connected  0.5 mV          connected  0.6 mV
-``make pnr PNR_UNIT=lgz_rdm_llr``      0                   connected  0.6 mV          connected  0.6 mV
+``make pnr PNR_UNIT=lgz_rdm_walk``     0                   connected  0.5 mV          connected  0.5 mV
+``make pnr PNR_UNIT=lgz_rdm_llr``      0                   connected  0.7 mV          connected  0.8 mV
 ``make pnr PNR_UNIT=lgz_rdm_fold``     0                   connected  0.9 mV          connected  0.8 mV
-``make pnr PNR_UNIT=lgz_rdm_hpack``    0                   connected  0.6 mV          connected  0.5 mV
+``make pnr PNR_UNIT=lgz_rdm_hpack``    0                   connected  0.7 mV          connected  0.7 mV
 ``make pnr PNR_UNIT=lgz_rdm_hunpack``  0                   connected  0.6 mV          connected  0.8 mV
-``make pnr PNR_UNIT=lgz_atc``          0                   connected  1.0 mV          connected  1.0 mV
+``make pnr PNR_UNIT=lgz_atc``          0                   connected  1.3 mV          connected  1.3 mV
 ``make pnr PNR_UNIT=lgz_dma_rd``       0                   connected  3.1 mV          connected  3.2 mV
 ``make pnr PNR_UNIT=lgz_dma_wr``       0                   connected  3.2 mV          connected  3.1 mV
-``make pnr PNR_UNIT=lgz_dma_walk``     0                   connected  0.6 mV          connected  0.7 mV
+``make pnr PNR_UNIT=lgz_dma_walk``     0                   connected  1.1 mV          connected  1.0 mV
 ``make pnr PNR_UNIT=lgz_dma_buf``      0                   connected  3.1 mV          connected  3.2 mV
 ``make pnr PNR_UNIT=lgz_enc_rsc``      0                   connected  0.8 mV          connected  0.8 mV
 ``make pnr PNR_UNIT=lgz_siso_lane``    0                   connected  3.1 mV          connected  3.1 mV
 =====================================  ==================  =========  ==============  =========  ==============
 
-Every unit of this table is signed off. The seven units laid out again
-passed at the first attempt.
+Every row timed with the reset passes, each at the first attempt.
 
-The release 1.0 rows stand because their units synthesize to the same
-netlist from this RTL. None of their files changed, and none of them reads
-a parameter that changed for the second pipeline (``JOB_NUM``, ``JOB_W``,
-``CLIENT_W`` and the client counts among them). ``lgz_dma_rd`` and
-``lgz_dma_wr`` contain ``lgz_dma_walk``, whose state codes moved into
-``rtl/include/lgz_mem.vh`` with the same width and values. Each of these
-sixteen units was synthesized with ``make pnr-synth`` from a copy of the
-release 1.0 tree and from a copy of commit 30689a2, and each pair of
-netlists is identical. ``lgz_dma_walk`` itself was laid out again and gives
-exactly the figures of its release 1.0 layout. ``lgz_atc`` has not changed
-either, but its client fields are ``CLIENT_W`` bits wide, which grew from 3
-to 4, so it was laid out again.
+In ``lgz_portal`` the synchronous uses of the reset now meet WC setup with
++432 ps at ``s_awready`` (``rst_n`` and the AW FIFO's ready) and +532 ps at
+the write pointer of the W FIFO, whose write enable holds ``rst_n``.
 
-``lgz_job`` grew the most. It tracks 16 jobs and holds the transport-block
-contexts, and has 69,352 cells against 47,525 in release 1.0. Its
-descriptor RAM of 16 entries of 512 bits is now larger than 4,096 bits, so
-the RAM wrapper builds it from eight register-file macros. Its WC setup
-slack fell from +732 ps to +451 ps and its WC hold slack is +13 ps. Its
-run on commit 30689a2 gave 71,147 cells, +247 ps and +20 ps.
-``lgz_crc`` no longer holds the contexts and has 1,320 fewer cells. The
-WC setup slack of ``lgz_csr`` fell from +769 ps to +363 ps, on a path from
-the input ``ev_record`` through hold buffers to a statistics counter.
+``lgz_job`` grew the most since release 1.0. It tracks 16 jobs and holds
+the transport-block contexts, and has 69,352 cells against 47,525 in
+release 1.0. Its descriptor RAM of 16 entries of 512 bits is now larger
+than 4,096 bits, so the RAM wrapper builds it from eight register-file
+macros. Its WC setup slack fell from +732 ps to +451 ps and its WC hold
+slack is +13 ps. Its run on commit 30689a2 gave 71,147 cells, +247 ps and
++20 ps.
 
-The seven runs went one after another, each on two cores
-(``NUM_CORES=2``), on a machine that ran other layouts and simulations
-beside them. The times of ``lgz_job`` are those of its run on commit
-30689a2; its run on commit d334ecf took 8.3 minutes at 1.5 GB. The proof column includes the reference synthesis, and the
-largest process is the peak resident size of any one process of the run.
+The runs with the reset timed went two at a time, each on two cores
+(``NUM_CORES=2``), on a machine that ran simulations beside them. The whole
+run includes synthesis, flow, report and proof, and the largest process is
+the peak resident size of any one process of the run.
 
-==================================  =========  =====  =====  =========  ===============
-make target                         synthesis  flow   proof  whole run  largest process
-==================================  =========  =====  =====  =========  ===============
-``make pnr PNR_UNIT=lgz_csr``       3 s        117 s  12 s   2.2 min    0.41 GB
-``make pnr PNR_UNIT=lgz_dma_walk``  2 s        89 s   6 s    1.6 min    0.38 GB
-``make pnr PNR_UNIT=lgz_crc``       8 s        200 s  19 s   3.8 min    0.55 GB
-``make pnr PNR_UNIT=lgz_itc``       9 s        182 s  41 s   3.9 min    0.73 GB
-``make pnr PNR_UNIT=lgz_job``       27 s       431 s  70 s   8.8 min    1.6 GB
-``make pnr PNR_UNIT=lgz_atc``       22 s       384 s  105 s  8.5 min    1.2 GB
-``make pnr PNR_UNIT=lgz_sfq``       47 s       996 s  495 s  25.7 min   2.7 GB
-==================================  =========  =====  =====  =========  ===============
+====================================  =========  ===============
+make target                           whole run  largest process
+====================================  =========  ===============
+``make pnr PNR_UNIT=lgz_csr``         1.1 min    0.41 GB
+``make pnr PNR_UNIT=lgz_portal``      11.4 min   3.16 GB
+``make pnr PNR_UNIT=lgz_crc``         2.0 min    0.57 GB
+``make pnr PNR_UNIT=lgz_atc``         5.8 min    1.28 GB
+``make pnr PNR_UNIT=lgz_dma_walk``    1.1 min    0.38 GB
+``make pnr PNR_UNIT=lgz_qpp_gen``     1.3 min    0.42 GB
+``make pnr PNR_UNIT=lgz_qpp_init``    1.4 min    0.40 GB
+``make pnr PNR_UNIT=lgz_qpp_master``  1.1 min    0.40 GB
+``make pnr PNR_UNIT=lgz_qpp_inbuf``   1.3 min    0.66 GB
+``make pnr PNR_UNIT=lgz_qpp_ext``     1.7 min    0.54 GB
+``make pnr PNR_UNIT=lgz_rdm_walk``    1.0 min    0.38 GB
+``make pnr PNR_UNIT=lgz_rdm_llr``     5.1 min    0.84 GB
+``make pnr PNR_UNIT=lgz_rdm_hpack``   2.5 min    0.42 GB
+``make pnr PNR_UNIT=lgz_dma_buf``     1.6 min    0.41 GB
+====================================  =========  ===============
 
 ``lgz_sfq`` is repaired with a hold margin of 40 ps: with the 20 ps of the
 other units its fast-corner hold once ended at -1 ps, from the arrival
 register (``arrival_desc``) to the write data of a descriptor store macro,
 whose library asks for 50 ps of hold, because detailed routing took 21 ps
-of the margin. In the layout of this RTL its fast-corner hold slack is
-+13 ps, against +24 ps in release 1.0. A run before the scheduler's cost
+of the margin. In its layout on commit 30689a2 its fast-corner hold slack
+is +13 ps, against +24 ps in release 1.0. A run before the scheduler's cost
 stage change missed WC setup by 51 ps, from the input ``enq_desc`` through
 the job cost logic to ``arrival_cost``, which is why the cost is now
 computed from the arrival register (Changes for timing).
@@ -898,8 +913,8 @@ gates appear only in the netlists. ``make synth`` and ``make pnr`` gate by
 default (``tools/README.rst`` names the settings).
 
 Synthesis is told that ``rst_n`` is the reset. Without that, an enable
-that starts at a register cleared by ``rst_n``, which the constraints leave
-untimed, keeps its multiplexer or gets no gate. In the first gated runs all
+that starts at a register cleared by an untimed reset keeps its multiplexer
+or gets no gate. In the first gated runs, while ``rst_n`` was untimed, all
 98,304 bank flops of ``lgz_qpp_outbuf`` kept their multiplexers beside
 their gates, and the 152,856 bank flops of ``lgz_rdm_dibuf`` got no gate.
 
