@@ -481,11 +481,11 @@ setup and hold columns already include. ``lgz_siso_lane`` has no reset. The
 rows marked "not timed" are earlier runs with ``rst_n`` untimed, and their
 units were not laid out again: ``lgz_job``, ``lgz_itc``, ``lgz_sfq``,
 ``lgz_rdm_fold``, ``lgz_dma_rd`` and ``lgz_dma_wr``, whose RTL is being
-changed and will be laid out on its next version, and ``lgz_rdm_hunpack``
-and ``lgz_enc_rsc``, which were not reached. Their RTL has changed since
-most of these rows were measured (the page request code), so they do not
-sign off the current RTL. The second table gives the faults among fixed
-shapes, the supply connections and the worst static IR drop at WC.
+changed and will be laid out on its next version. The RTL of each of them
+but ``lgz_rdm_fold`` has changed since its row was measured (the page
+request code), so these rows do not sign off the current RTL. The second
+table gives the faults among fixed shapes, the supply connections and the
+worst static IR drop at WC.
 
 =====================================  =======  ======  ======  ==========  =========  ===  ========  =======  ========  =======  =========  =========
 make target                            RTL      cells   macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  recovery   removal
@@ -505,14 +505,15 @@ make target                            RTL      cells   macros  area (um2)  open
 ``make pnr PNR_UNIT=lgz_rdm_llr``      1da2180  29,613  0       3,503       0          0    +656 ps   +79 ps   +1159 ps  +20 ps   +1781 ps   +53 ps
 ``make pnr PNR_UNIT=lgz_rdm_fold``     1.0      43,762  0       7,472       0          0    +407 ps   +86 ps   +957 ps   +19 ps   not timed  not timed
 ``make pnr PNR_UNIT=lgz_rdm_hpack``    1da2180  11,375  0       1,700       0          0    +1275 ps  +72 ps   +1619 ps  +18 ps   +1633 ps   +43 ps
-``make pnr PNR_UNIT=lgz_rdm_hunpack``  1.0      10,169  0       1,500       0          0    +1180 ps  +80 ps   +1414 ps  +25 ps   not timed  not timed
+``make pnr PNR_UNIT=lgz_rdm_hunpack``  1da2180  10,136  0       1,498       0          0    +1168 ps  +69 ps   +1415 ps  +26 ps   +1812 ps   +41 ps
 ``make pnr PNR_UNIT=lgz_atc``          1da2180  59,739  0       8,568       0          0    +295 ps   +89 ps   +962 ps   +19 ps   +1356 ps   +57 ps
 ``make pnr PNR_UNIT=lgz_dma_rd``       1.0      29,283  16      8,272       0          0    +762 ps   +36 ps   +1180 ps  +16 ps   not timed  not timed
 ``make pnr PNR_UNIT=lgz_dma_wr``       1.0      27,279  9       5,791       0          0    +684 ps   +32 ps   +1338 ps  +19 ps   not timed  not timed
 ``make pnr PNR_UNIT=lgz_dma_walk``     1da2180  4,591   0       525         0          0    +1082 ps  +62 ps   +1273 ps  +20 ps   +1834 ps   +31 ps
 ``make pnr PNR_UNIT=lgz_dma_buf``      1da2180  9,393   8       3,345       0          0    +1234 ps  +32 ps   +1600 ps  +21 ps   +1338 ps   +57 ps
-``make pnr PNR_UNIT=lgz_enc_rsc``      1.0      5,442   0       731         0          0    +1106 ps  +55 ps   +1686 ps  +17 ps   not timed  not timed
-``make pnr PNR_UNIT=lgz_siso_lane``    1.0      28,584  4       4,865       0          0    +173 ps   +30 ps   +1108 ps  +15 ps   not timed  not timed
+``make pnr PNR_UNIT=lgz_enc_rsc``      1da2180  5,455   0       732         0          0    +1143 ps  +56 ps   +1634 ps  +18 ps   +1676 ps   +32 ps
+``make pnr PNR_UNIT=lgz_siso_lane``    1da2180  28,584  4       4,865       0          0    +173 ps   +30 ps   +1108 ps  +15 ps   no reset   no reset
+``make pnr PNR_UNIT=lgz_enc_in``       1da2180  42,399  2       8,098       0          0    +346 ps   +81 ps   +1377 ps  +13 ps   +1146 ps   +72 ps
 =====================================  =======  ======  ======  ==========  =========  ===  ========  =======  ========  =======  =========  =========
 
 =====================================  ==================  =========  ==============  =========  ==============
@@ -533,17 +534,19 @@ make target                            fixed-shape faults  VDD grid   VDD worst 
 ``make pnr PNR_UNIT=lgz_rdm_llr``      0                   connected  0.7 mV          connected  0.8 mV
 ``make pnr PNR_UNIT=lgz_rdm_fold``     0                   connected  0.9 mV          connected  0.8 mV
 ``make pnr PNR_UNIT=lgz_rdm_hpack``    0                   connected  0.7 mV          connected  0.7 mV
-``make pnr PNR_UNIT=lgz_rdm_hunpack``  0                   connected  0.6 mV          connected  0.8 mV
+``make pnr PNR_UNIT=lgz_rdm_hunpack``  0                   connected  0.9 mV          connected  1.1 mV
 ``make pnr PNR_UNIT=lgz_atc``          0                   connected  1.3 mV          connected  1.3 mV
 ``make pnr PNR_UNIT=lgz_dma_rd``       0                   connected  3.1 mV          connected  3.2 mV
 ``make pnr PNR_UNIT=lgz_dma_wr``       0                   connected  3.2 mV          connected  3.1 mV
 ``make pnr PNR_UNIT=lgz_dma_walk``     0                   connected  1.1 mV          connected  1.0 mV
 ``make pnr PNR_UNIT=lgz_dma_buf``      0                   connected  3.1 mV          connected  3.2 mV
-``make pnr PNR_UNIT=lgz_enc_rsc``      0                   connected  0.8 mV          connected  0.8 mV
+``make pnr PNR_UNIT=lgz_enc_rsc``      0                   connected  0.8 mV          connected  0.9 mV
 ``make pnr PNR_UNIT=lgz_siso_lane``    0                   connected  3.1 mV          connected  3.1 mV
+``make pnr PNR_UNIT=lgz_enc_in``       0                   connected  29.4 mV         connected  29.7 mV
 =====================================  ==================  =========  ==============  =========  ==============
 
 Every row timed with the reset passes, each at the first attempt.
+``lgz_enc_in`` now also meets the IR drop limit (Power grid).
 
 In ``lgz_portal`` the synchronous uses of the reset now meet WC setup with
 +432 ps at ``s_awready`` (``rst_n`` and the AW FIFO's ready) and +532 ps at
@@ -562,24 +565,28 @@ The runs with the reset timed went two at a time, each on two cores
 run includes synthesis, flow, report and proof, and the largest process is
 the peak resident size of any one process of the run.
 
-====================================  =========  ===============
-make target                           whole run  largest process
-====================================  =========  ===============
-``make pnr PNR_UNIT=lgz_csr``         1.1 min    0.41 GB
-``make pnr PNR_UNIT=lgz_portal``      11.4 min   3.16 GB
-``make pnr PNR_UNIT=lgz_crc``         2.0 min    0.57 GB
-``make pnr PNR_UNIT=lgz_atc``         5.8 min    1.28 GB
-``make pnr PNR_UNIT=lgz_dma_walk``    1.1 min    0.38 GB
-``make pnr PNR_UNIT=lgz_qpp_gen``     1.3 min    0.42 GB
-``make pnr PNR_UNIT=lgz_qpp_init``    1.4 min    0.40 GB
-``make pnr PNR_UNIT=lgz_qpp_master``  1.1 min    0.40 GB
-``make pnr PNR_UNIT=lgz_qpp_inbuf``   1.3 min    0.66 GB
-``make pnr PNR_UNIT=lgz_qpp_ext``     1.7 min    0.54 GB
-``make pnr PNR_UNIT=lgz_rdm_walk``    1.0 min    0.38 GB
-``make pnr PNR_UNIT=lgz_rdm_llr``     5.1 min    0.84 GB
-``make pnr PNR_UNIT=lgz_rdm_hpack``   2.5 min    0.42 GB
-``make pnr PNR_UNIT=lgz_dma_buf``     1.6 min    0.41 GB
-====================================  =========  ===============
+=====================================  =========  ===============
+make target                            whole run  largest process
+=====================================  =========  ===============
+``make pnr PNR_UNIT=lgz_csr``          1.1 min    0.41 GB
+``make pnr PNR_UNIT=lgz_portal``       11.4 min   3.16 GB
+``make pnr PNR_UNIT=lgz_crc``          2.0 min    0.57 GB
+``make pnr PNR_UNIT=lgz_atc``          5.8 min    1.28 GB
+``make pnr PNR_UNIT=lgz_dma_walk``     1.1 min    0.38 GB
+``make pnr PNR_UNIT=lgz_qpp_gen``      1.3 min    0.42 GB
+``make pnr PNR_UNIT=lgz_qpp_init``     1.4 min    0.40 GB
+``make pnr PNR_UNIT=lgz_qpp_master``   1.1 min    0.40 GB
+``make pnr PNR_UNIT=lgz_qpp_inbuf``    1.3 min    0.66 GB
+``make pnr PNR_UNIT=lgz_qpp_ext``      1.7 min    0.54 GB
+``make pnr PNR_UNIT=lgz_rdm_walk``     1.0 min    0.38 GB
+``make pnr PNR_UNIT=lgz_rdm_llr``      5.1 min    0.84 GB
+``make pnr PNR_UNIT=lgz_rdm_hpack``    2.5 min    0.42 GB
+``make pnr PNR_UNIT=lgz_rdm_hunpack``  2.9 min    0.41 GB
+``make pnr PNR_UNIT=lgz_dma_buf``      1.6 min    0.41 GB
+``make pnr PNR_UNIT=lgz_enc_rsc``      1.8 min    0.39 GB
+``make pnr PNR_UNIT=lgz_siso_lane``    4.2 min    0.90 GB
+``make pnr PNR_UNIT=lgz_enc_in``       4.0 min    1.43 GB
+=====================================  =========  ===============
 
 ``lgz_sfq`` is repaired with a hold margin of 40 ps: with the 20 ps of the
 other units its fast-corner hold once ended at -1 ps, from the arrival
@@ -868,7 +875,13 @@ CRC24A register itself (``crc_a``), where the worst pins now lie.
 
 The configuration keeps the setting of attempt 2 for ``lgz_enc_in``,
 because it gives the lowest drop, at four times the core area of
-release 1.0 and with +9 ps of fast-corner hold. The whole ``lgz_enc``,
+release 1.0 and with +9 ps of fast-corner hold. The layout of commit
+1da2180 with this setting and the reset timed (Unit results) gives 29.4 mV
+on VDD and 29.7 mV on VSS, within the limit, with 42,399 cells and +13 ps
+of fast-corner hold. Why the drop fell from the 32.8 mV of attempt 2 was
+not examined. The whole encoder's drop with this setting ranged from
+27.2 mV to 53.3 mV with nearly the same cells (below), so a margin of
+1.3 mV is thin. The whole ``lgz_enc``,
 which carries the input stage, takes the same setting. Its layout in
 Large units, with a core of 308,308 um2 and a placement density of 0.12,
 brings its drop from the 119.0 mV and 112.0 mV of release 1.0 down to
