@@ -6,8 +6,8 @@ the ASAP7 slow corner (RVT cells, SS libraries) against the constraints in
 ``syn/lgz_fec.sdc``: 50 ps clock uncertainty, and a maximum delay of 500 ps
 and a minimum of 50 ps on every input and output port. Layout describes how
 ``rst_n`` is timed. All figures below are synthesis estimates of the
-layout, without place and route, and were measured while ``rst_n`` was
-still untimed.
+layout, without place and route. Unless a row says otherwise, they were
+measured while ``rst_n`` was still untimed.
 
 You measure a unit with ``make synth SYNTH_TOP=<unit>`` and the whole block
 with ``make synth``. The log in the build folder gives the cell count, the
@@ -137,19 +137,35 @@ Two decoder pipelines
 ``make synth`` builds the block as the RTL gives it by default, with two
 decoder pipelines (``DEC_NUM`` = 2), and with clock gating.
 
-==============  =========  =========  ==========  ===========  ==========================================================
-make target     cells      registers  area (um2)  worst slack  worst path
-==============  =========  =========  ==========  ===========  ==========================================================
-``make synth``  2,521,322  889,928    596,041.0   +6 ps        ``g_pipe[0].u_dec.u_siso.u_win.beta_ctrl`` to
-                                                               ``g_pipe[0].u_dec.u_siso.g_lane[5].u_lane.beta_reg``
-==============  =========  =========  ==========  ===========  ==========================================================
+==============  =======  =========  =========  ==========  ===========  ============================================================
+make target     RTL      cells      registers  area (um2)  worst slack  worst path
+==============  =======  =========  =========  ==========  ===========  ============================================================
+``make synth``  1da2180  2,508,931  892,263    595,960.5   +27 ps       ``g_pipe[1].u_dec.u_siso.u_win.alpha_code`` to
+                                                                        ``g_pipe[1].u_dec.u_siso.g_lane[9].u_lane.alpha_reg[43]``
+``make synth``  0a86134  2,521,322  889,928    596,041.0   +6 ps        ``g_pipe[0].u_dec.u_siso.u_win.beta_ctrl`` to
+                                                                        ``g_pipe[0].u_dec.u_siso.g_lane[5].u_lane.beta_reg``
+==============  =======  =========  =========  ==========  ===========  ============================================================
 
-The block meets the clock, and its latest path is the SISO window control
-path of release 1.0, in the first pipeline. Synthesis gated 778,651
-register bits with 147,324 clock gates (Clock gating). The row is the RTL
-of commit 0a86134, the release RTL with the encoder's start port
-registered (Large units). The run took 16 minutes with three threads
-(``make synth JOBS=3``) and peaked at 9.5 GB, on a machine shared with
+The block meets the clock, and its latest path is a SISO window control
+path. The first row is timed with the reset as Layout describes, so only
+the path from ``rst_n`` into the synchronizer is untimed. Its run took
+8.4 minutes with two threads (``make synth JOBS=2``) and peaked at 8.0 GB.
+Synthesis gated 780,332 register bits with 147,575 clock gates, and 1,146
+bits keep a multiplexer beside their gate, against 56 in the second row.
+Why that count grew was not examined. The synthesis kept both registers of
+the synchronizer single and gave no warning on the constraints. Its
+netlist, timed as written with the same constraints, has no path from
+``rst_n`` and has timed paths from the synchronizer's last stage to the
+reset pins (recovery) and to synchronous uses of the reset, such as
+``u_portal.u_aw.count``. Those slacks are not figures of the block,
+because the reset net there has its 890,000 pins on one driver, which
+layout buffers (Paths between units).
+
+The second row was timed with ``rst_n`` untimed, on the release RTL with
+the encoder's start port registered (Large units). Synthesis gated 778,651
+register bits with 147,324 clock gates (Clock gating). The run took 16
+minutes with three threads (``make synth JOBS=3``) and peaked at 9.5 GB,
+on a machine shared with
 simulations and coverage builds. An earlier start of it was ended by the
 machine's out-of-memory killer after 3 minutes. The RTL of commit d155bf2,
 the release RTL but for the encoder's cost registers and start port, gave
