@@ -158,8 +158,8 @@ netlist, timed as written with the same constraints, has no path from
 ``rst_n`` and has timed paths from the synchronizer's last stage to the
 reset pins (recovery) and to synchronous uses of the reset, such as
 ``u_portal.u_aw.count``. Those slacks are not figures of the block,
-because the reset net there has its 890,000 pins on one driver, which
-layout buffers (Paths between units).
+because synthesis leaves the reset net unbuffered for layout (Paths
+between units).
 
 The second row was timed with ``rst_n`` untimed, on the release RTL with
 the encoder's start port registered (Large units). Synthesis gated 778,651
