@@ -282,6 +282,9 @@ def main():
     tests = read_tests(lists)
     if args.only:
         tests = [t for t in tests if t["name"] in args.only or t["group"] in args.only]
+        unknown = set(args.only) - {t["name"] for t in tests} - {t["group"] for t in tests}
+        if unknown:
+            raise SystemExit(f"--only names no registered test or group: {', '.join(sorted(unknown))}")
     if args.seeds:
         # Draw the random choices of each test again, once per seed
         tests = [dict(t, seed=str(seed), label=f"{t['name']}_seed{seed}")
