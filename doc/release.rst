@@ -292,11 +292,13 @@ at two pipelines unless the row names one.
    * - the case of the first row with a host memory latency of 300 to 600
        cycles, by the test of release 1.0
      - reported (the test asks 1,800 Mb/s)
-     - 1,740.4 Mb/s (56,485 cycles), a known issue
+     - 1,740.4 Mb/s (56,485 cycles) at the registered seed, one latency
+       draw, a known issue
      - ``make test`` (``throughput_host_latency``)
    * - the same, by the two-pipeline test
      - reported
-     - 1,739.8 Mb/s (56,502 cycles)
+     - 1,739.8 Mb/s (56,502 cycles) at the registered seed, one latency
+       draw
      - ``make test`` (``throughput_dual_host_latency``)
    * - one pipeline, 20 K=6144 jobs as above
      - >= 900 Mb/s
@@ -330,7 +332,8 @@ at two pipelines unless the row names one.
      - >= 0.95
      - 0.9966
      - ``make test`` (``sfq_fair``)
-   * - the same at the top level, scaled to 360 jobs, both pipelines
+   * - the same at the top level, scaled to 360 jobs, both pipelines,
+       the eight PASIDs in distinct buckets
      - >= 0.95
      - 0.9979
      - ``make test`` (``fair_dual``)
@@ -439,7 +442,8 @@ README lists the same issues with their figures.
      - reason
    * - Under a host memory latency of 300 to 600 cycles,
        ``throughput_host_latency`` stays below the 1,800 Mb/s that the
-       test asks of two pipelines (1,740.4 Mb/s). The test stays in and
+       test asks of two pipelines (1,740.4 Mb/s at the registered seed,
+       one latency draw). The test stays in and
        fails. One pipeline meets its 900 Mb/s under the same latency.
      - none
      - Both pipelines fill at once and share the read data channel, so
