@@ -491,56 +491,54 @@ Unit results
 Each row of the two tables below is one ``make pnr`` run to the end, proof
 included. The RTL column gives the commit of the RTL that the row was
 measured on. The rows with a slack in the recovery and removal columns were
-laid out on commit 1da2180 with the reset timed (Layout). These two columns
-give the worst recovery and removal slack over both corners, which the
-setup and hold columns already include. ``lgz_siso_lane`` has no reset. The
-rows marked "not timed" are earlier runs with ``rst_n`` untimed, and their
-units were not laid out again: ``lgz_job``, ``lgz_itc``, ``lgz_sfq``,
-``lgz_rdm_fold``, ``lgz_dma_rd`` and ``lgz_dma_wr``, whose RTL is being
-changed and will be laid out on its next version. The RTL of each of them
-but ``lgz_rdm_fold`` has changed since its row was measured (the page
-request code), so these rows do not sign off the current RTL. The second
-table gives the faults among fixed shapes, the supply connections and the
-worst static IR drop at WC.
+laid out with the reset timed (Layout), on commit 1da2180 or, for the seven
+units laid out last, on commit 7dc2118. Between the two commits the RTL of
+the units of commit 1da2180 did not change but for new constants in the
+rate dematcher's include file, and ``lgz_rdm_walk``, ``lgz_rdm_llr`` and
+``lgz_rdm_hpack`` synthesize to identical netlists from both. These two
+columns give the worst recovery and removal slack over both corners, which
+the setup and hold columns already include. ``lgz_siso_lane`` has no reset.
+The second table gives the faults among fixed shapes, the supply
+connections and the worst static IR drop at WC.
 
-=====================================  =======  ======  ======  ==========  =========  ===  ========  =======  ========  =======  =========  =========
-make target                            RTL      cells   macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  recovery   removal
-=====================================  =======  ======  ======  ==========  =========  ===  ========  =======  ========  =======  =========  =========
-``make pnr PNR_UNIT=lgz_csr``          1da2180  9,983   0       1,373       0          0    +514 ps   +82 ps   +1258 ps  +17 ps   +1662 ps   +41 ps
-``make pnr PNR_UNIT=lgz_job``          d334ecf  69,352  8       11,501      0          0    +451 ps   +13 ps   +1009 ps  +15 ps   not timed  not timed
-``make pnr PNR_UNIT=lgz_portal``       1da2180  80,931  0       13,507      0          0    +360 ps   +81 ps   +957 ps   +19 ps   +692 ps    +76 ps
-``make pnr PNR_UNIT=lgz_itc``          30689a2  28,082  0       3,767       0          0    +1047 ps  +77 ps   +1337 ps  +16 ps   not timed  not timed
-``make pnr PNR_UNIT=lgz_crc``          1da2180  20,770  8       5,193       0          0    +677 ps   +35 ps   +1368 ps  +18 ps   +1001 ps   +65 ps
-``make pnr PNR_UNIT=lgz_sfq``          30689a2  98,579  38      39,410      0          0    +148 ps   +92 ps   +1123 ps  +13 ps   not timed  not timed
-``make pnr PNR_UNIT=lgz_qpp_gen``      1da2180  16,454  0       2,012       0          0    +1064 ps  +40 ps   +1527 ps  +16 ps   +1821 ps   +43 ps
-``make pnr PNR_UNIT=lgz_qpp_init``     1da2180  7,503   0       1,136       0          0    +1121 ps  +89 ps   +1322 ps  +16 ps   +1752 ps   +53 ps
-``make pnr PNR_UNIT=lgz_qpp_master``   1da2180  7,853   0       930         0          0    +586 ps   +76 ps   +1293 ps  +20 ps   +1606 ps   +38 ps
-``make pnr PNR_UNIT=lgz_qpp_inbuf``    1da2180  8,394   8       23,375      0          0    +1092 ps  +139 ps  +1283 ps  +39 ps   +1656 ps   +96 ps
-``make pnr PNR_UNIT=lgz_qpp_ext``      1da2180  13,228  24      8,267       0          0    +883 ps   +101 ps  +1458 ps  +18 ps   +1332 ps   +112 ps
-``make pnr PNR_UNIT=lgz_rdm_walk``     1da2180  3,141   0       417         0          0    +552 ps   +53 ps   +1298 ps  +18 ps   +1767 ps   +44 ps
-``make pnr PNR_UNIT=lgz_rdm_llr``      1da2180  29,613  0       3,503       0          0    +656 ps   +79 ps   +1159 ps  +20 ps   +1781 ps   +53 ps
-``make pnr PNR_UNIT=lgz_rdm_fold``     1.0      43,762  0       7,472       0          0    +407 ps   +86 ps   +957 ps   +19 ps   not timed  not timed
-``make pnr PNR_UNIT=lgz_rdm_hpack``    1da2180  11,375  0       1,700       0          0    +1275 ps  +72 ps   +1619 ps  +18 ps   +1633 ps   +43 ps
-``make pnr PNR_UNIT=lgz_rdm_hunpack``  1da2180  10,136  0       1,498       0          0    +1168 ps  +69 ps   +1415 ps  +26 ps   +1812 ps   +41 ps
-``make pnr PNR_UNIT=lgz_atc``          1da2180  59,739  0       8,568       0          0    +295 ps   +89 ps   +962 ps   +19 ps   +1356 ps   +57 ps
-``make pnr PNR_UNIT=lgz_dma_rd``       1.0      29,283  16      8,272       0          0    +762 ps   +36 ps   +1180 ps  +16 ps   not timed  not timed
-``make pnr PNR_UNIT=lgz_dma_wr``       1.0      27,279  9       5,791       0          0    +684 ps   +32 ps   +1338 ps  +19 ps   not timed  not timed
-``make pnr PNR_UNIT=lgz_dma_walk``     1da2180  4,591   0       525         0          0    +1082 ps  +62 ps   +1273 ps  +20 ps   +1834 ps   +31 ps
-``make pnr PNR_UNIT=lgz_dma_buf``      1da2180  9,393   8       3,345       0          0    +1234 ps  +32 ps   +1600 ps  +21 ps   +1338 ps   +57 ps
-``make pnr PNR_UNIT=lgz_enc_rsc``      1da2180  5,455   0       732         0          0    +1143 ps  +56 ps   +1634 ps  +18 ps   +1676 ps   +32 ps
-``make pnr PNR_UNIT=lgz_siso_lane``    1da2180  28,584  4       4,865       0          0    +173 ps   +30 ps   +1108 ps  +15 ps   no reset   no reset
-``make pnr PNR_UNIT=lgz_enc_in``       1da2180  42,399  2       8,098       0          0    +346 ps   +81 ps   +1377 ps  +13 ps   +1146 ps   +72 ps
-=====================================  =======  ======  ======  ==========  =========  ===  ========  =======  ========  =======  =========  =========
+=====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ========  ========
+make target                            RTL      cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  recovery  removal
+=====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ========  ========
+``make pnr PNR_UNIT=lgz_csr``          1da2180  9,983    0       1,373       0          0    +514 ps   +82 ps   +1258 ps  +17 ps   +1662 ps  +41 ps
+``make pnr PNR_UNIT=lgz_job``          7dc2118  82,788   8       13,472      0          0    +364 ps   +27 ps   +987 ps   +12 ps   +1406 ps  +55 ps
+``make pnr PNR_UNIT=lgz_portal``       1da2180  80,931   0       13,507      0          0    +360 ps   +81 ps   +957 ps   +19 ps   +692 ps   +76 ps
+``make pnr PNR_UNIT=lgz_itc``          7dc2118  28,118   0       3,787       0          0    +1038 ps  +83 ps   +1341 ps  +16 ps   +1217 ps  +50 ps
+``make pnr PNR_UNIT=lgz_crc``          1da2180  20,770   8       5,193       0          0    +677 ps   +35 ps   +1368 ps  +18 ps   +1001 ps  +65 ps
+``make pnr PNR_UNIT=lgz_sfq``          7dc2118  118,500  38      41,866      0          0    +64 ps    +80 ps   +1072 ps  +15 ps   +810 ps   +139 ps
+``make pnr PNR_UNIT=lgz_qpp_gen``      1da2180  16,454   0       2,012       0          0    +1064 ps  +40 ps   +1527 ps  +16 ps   +1821 ps  +43 ps
+``make pnr PNR_UNIT=lgz_qpp_init``     1da2180  7,503    0       1,136       0          0    +1121 ps  +89 ps   +1322 ps  +16 ps   +1752 ps  +53 ps
+``make pnr PNR_UNIT=lgz_qpp_master``   1da2180  7,853    0       930         0          0    +586 ps   +76 ps   +1293 ps  +20 ps   +1606 ps  +38 ps
+``make pnr PNR_UNIT=lgz_qpp_inbuf``    1da2180  8,394    8       23,375      0          0    +1092 ps  +139 ps  +1283 ps  +39 ps   +1656 ps  +96 ps
+``make pnr PNR_UNIT=lgz_qpp_ext``      1da2180  13,228   24      8,267       0          0    +883 ps   +101 ps  +1458 ps  +18 ps   +1332 ps  +112 ps
+``make pnr PNR_UNIT=lgz_rdm_walk``     1da2180  3,141    0       417         0          0    +552 ps   +53 ps   +1298 ps  +18 ps   +1767 ps  +44 ps
+``make pnr PNR_UNIT=lgz_rdm_llr``      1da2180  29,613   0       3,503       0          0    +656 ps   +79 ps   +1159 ps  +20 ps   +1781 ps  +53 ps
+``make pnr PNR_UNIT=lgz_rdm_fold``     7dc2118  43,518   0       7,452       0          0    +277 ps   +94 ps   +875 ps   +19 ps   +1501 ps  +61 ps
+``make pnr PNR_UNIT=lgz_rdm_hpack``    1da2180  11,375   0       1,700       0          0    +1275 ps  +72 ps   +1619 ps  +18 ps   +1633 ps  +43 ps
+``make pnr PNR_UNIT=lgz_rdm_hunpack``  7dc2118  15,473   24      8,879       0          0    +930 ps   +36 ps   +1207 ps  +26 ps   +1063 ps  +58 ps
+``make pnr PNR_UNIT=lgz_atc``          1da2180  59,739   0       8,568       0          0    +295 ps   +89 ps   +962 ps   +19 ps   +1356 ps  +57 ps
+``make pnr PNR_UNIT=lgz_dma_rd``       7dc2118  29,732   16      8,325       0          0    +466 ps   +26 ps   +1277 ps  +15 ps   +1177 ps  +82 ps
+``make pnr PNR_UNIT=lgz_dma_wr``       7dc2118  24,843   9       5,569       0          0    +877 ps   +22 ps   +1206 ps  +18 ps   +1273 ps  +63 ps
+``make pnr PNR_UNIT=lgz_dma_walk``     1da2180  4,591    0       525         0          0    +1082 ps  +62 ps   +1273 ps  +20 ps   +1834 ps  +31 ps
+``make pnr PNR_UNIT=lgz_dma_buf``      1da2180  9,393    8       3,345       0          0    +1234 ps  +32 ps   +1600 ps  +21 ps   +1338 ps  +57 ps
+``make pnr PNR_UNIT=lgz_enc_rsc``      1da2180  5,455    0       732         0          0    +1143 ps  +56 ps   +1634 ps  +18 ps   +1676 ps  +32 ps
+``make pnr PNR_UNIT=lgz_siso_lane``    1da2180  28,584   4       4,865       0          0    +173 ps   +30 ps   +1108 ps  +15 ps   no reset  no reset
+``make pnr PNR_UNIT=lgz_enc_in``       1da2180  42,399   2       8,098       0          0    +346 ps   +81 ps   +1377 ps  +13 ps   +1146 ps  +72 ps
+=====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ========  ========
 
 =====================================  ==================  =========  ==============  =========  ==============
 make target                            fixed-shape faults  VDD grid   VDD worst drop  VSS grid   VSS worst drop
 =====================================  ==================  =========  ==============  =========  ==============
 ``make pnr PNR_UNIT=lgz_csr``          0                   connected  0.6 mV          connected  0.6 mV
-``make pnr PNR_UNIT=lgz_job``          0                   connected  3.2 mV          connected  3.3 mV
+``make pnr PNR_UNIT=lgz_job``          0                   connected  3.2 mV          connected  3.2 mV
 ``make pnr PNR_UNIT=lgz_portal``       0                   connected  1.6 mV          connected  1.6 mV
-``make pnr PNR_UNIT=lgz_itc``          0                   connected  0.7 mV          connected  0.7 mV
+``make pnr PNR_UNIT=lgz_itc``          0                   connected  0.8 mV          connected  0.8 mV
 ``make pnr PNR_UNIT=lgz_crc``          0                   connected  3.2 mV          connected  3.1 mV
-``make pnr PNR_UNIT=lgz_sfq``          0                   connected  3.3 mV          connected  3.4 mV
+``make pnr PNR_UNIT=lgz_sfq``          0                   connected  3.4 mV          connected  3.3 mV
 ``make pnr PNR_UNIT=lgz_qpp_gen``      0                   connected  1.0 mV          connected  1.1 mV
 ``make pnr PNR_UNIT=lgz_qpp_init``     0                   connected  0.6 mV          connected  0.7 mV
 ``make pnr PNR_UNIT=lgz_qpp_master``   0                   connected  0.8 mV          connected  0.9 mV
@@ -550,10 +548,10 @@ make target                            fixed-shape faults  VDD grid   VDD worst 
 ``make pnr PNR_UNIT=lgz_rdm_llr``      0                   connected  0.7 mV          connected  0.8 mV
 ``make pnr PNR_UNIT=lgz_rdm_fold``     0                   connected  0.9 mV          connected  0.8 mV
 ``make pnr PNR_UNIT=lgz_rdm_hpack``    0                   connected  0.7 mV          connected  0.7 mV
-``make pnr PNR_UNIT=lgz_rdm_hunpack``  0                   connected  0.9 mV          connected  1.1 mV
+``make pnr PNR_UNIT=lgz_rdm_hunpack``  0                   connected  3.2 mV          connected  3.3 mV
 ``make pnr PNR_UNIT=lgz_atc``          0                   connected  1.3 mV          connected  1.3 mV
-``make pnr PNR_UNIT=lgz_dma_rd``       0                   connected  3.1 mV          connected  3.2 mV
-``make pnr PNR_UNIT=lgz_dma_wr``       0                   connected  3.2 mV          connected  3.1 mV
+``make pnr PNR_UNIT=lgz_dma_rd``       0                   connected  3.2 mV          connected  3.3 mV
+``make pnr PNR_UNIT=lgz_dma_wr``       0                   connected  3.1 mV          connected  3.1 mV
 ``make pnr PNR_UNIT=lgz_dma_walk``     0                   connected  1.1 mV          connected  1.0 mV
 ``make pnr PNR_UNIT=lgz_dma_buf``      0                   connected  3.1 mV          connected  3.2 mV
 ``make pnr PNR_UNIT=lgz_enc_rsc``      0                   connected  0.8 mV          connected  0.9 mV
@@ -561,20 +559,27 @@ make target                            fixed-shape faults  VDD grid   VDD worst 
 ``make pnr PNR_UNIT=lgz_enc_in``       0                   connected  29.4 mV         connected  29.7 mV
 =====================================  ==================  =========  ==============  =========  ==============
 
-Every row timed with the reset passes, each at the first attempt.
-``lgz_enc_in`` now also meets the IR drop limit (Power grid).
+Every row timed with the reset passes at the first attempt, but for the
+proof of ``lgz_rdm_hunpack`` on commit 7dc2118. Its HARQ image store of 289
+words of 512 bits now lies in 24 register-file macros, and its proof ended
+without an answer (exit 2). ``make pnr-equiv PNR_UNIT=lgz_rdm_hunpack
+EQUIV_GOLDEN_X=dont_care`` then proved the same routed netlist equivalent
+in 10 s. The macro branch of the RAM wrapper
+(``rtl/common/lgz_ram_1r1w.v``) reads its three tile rows with a two-bit
+select, so a select of 3 gives an unknown that synthesis warns of, where
+the flop branch reads zero (Equivalence). ``lgz_enc_in`` now also meets the
+IR drop limit (Power grid).
 
 In ``lgz_portal`` the synchronous uses of the reset now meet WC setup with
 +432 ps at ``s_awready`` (``rst_n`` and the AW FIFO's ready) and +532 ps at
 the write pointer of the W FIFO, whose write enable holds ``rst_n``.
 
-``lgz_job`` grew the most since release 1.0. It tracks 16 jobs and holds
-the transport-block contexts, and has 69,352 cells against 47,525 in
-release 1.0. Its descriptor RAM of 16 entries of 512 bits is now larger
-than 4,096 bits, so the RAM wrapper builds it from eight register-file
-macros. Its WC setup slack fell from +732 ps to +451 ps and its WC hold
-slack is +13 ps. Its run on commit 30689a2 gave 71,147 cells, +247 ps and
-+20 ps.
+``lgz_job`` grew the most since release 1.0. It tracks 16 jobs, holds
+the transport-block contexts and the page request pools, and has 82,788
+cells against 47,525 in release 1.0. Its descriptor RAM of 16 entries of
+512 bits is larger than 4,096 bits, so the RAM wrapper builds it from
+eight register-file macros. Its run on commit d334ecf, with ``rst_n``
+untimed, gave 69,352 cells, +451 ps of WC setup and +13 ps of WC hold.
 
 The runs with the reset timed went two at a time, each on two cores
 (``NUM_CORES=2``), on a machine that ran simulations beside them. The whole
@@ -597,19 +602,27 @@ make target                            whole run  largest process
 ``make pnr PNR_UNIT=lgz_rdm_walk``     1.0 min    0.38 GB
 ``make pnr PNR_UNIT=lgz_rdm_llr``      5.1 min    0.84 GB
 ``make pnr PNR_UNIT=lgz_rdm_hpack``    2.5 min    0.42 GB
-``make pnr PNR_UNIT=lgz_rdm_hunpack``  2.9 min    0.41 GB
+``make pnr PNR_UNIT=lgz_rdm_hunpack``  5.0 min    0.81 GB
 ``make pnr PNR_UNIT=lgz_dma_buf``      1.6 min    0.41 GB
 ``make pnr PNR_UNIT=lgz_enc_rsc``      1.8 min    0.39 GB
 ``make pnr PNR_UNIT=lgz_siso_lane``    4.2 min    0.90 GB
 ``make pnr PNR_UNIT=lgz_enc_in``       4.0 min    1.43 GB
+``make pnr PNR_UNIT=lgz_job``          5.3 min    1.80 GB
+``make pnr PNR_UNIT=lgz_dma_rd``       3.1 min    0.75 GB
+``make pnr PNR_UNIT=lgz_dma_wr``       3.0 min    0.58 GB
+``make pnr PNR_UNIT=lgz_sfq``          15.6 min   3.73 GB
+``make pnr PNR_UNIT=lgz_itc``          3.4 min    0.81 GB
+``make pnr PNR_UNIT=lgz_rdm_fold``     7.1 min    1.18 GB
 =====================================  =========  ===============
 
 ``lgz_sfq`` is repaired with a hold margin of 40 ps: with the 20 ps of the
 other units its fast-corner hold once ended at -1 ps, from the arrival
 register (``arrival_desc``) to the write data of a descriptor store macro,
 whose library asks for 50 ps of hold, because detailed routing took 21 ps
-of the margin. In its layout on commit 30689a2 its fast-corner hold slack
-is +13 ps, against +24 ps in release 1.0. A run before the scheduler's cost
+of the margin. Its layout on commit 7dc2118, with the per-bucket hold
+counters, has 118,500 cells, +64 ps of WC setup and +15 ps of fast-corner
+hold, against 98,579 cells, +148 ps and +13 ps on commit 30689a2 with
+``rst_n`` untimed. A run before the scheduler's cost
 stage change missed WC setup by 51 ps, from the input ``enq_desc`` through
 the job cost logic to ``arrival_cost``, which is why the cost is now
 computed from the arrival register (Changes for timing).
@@ -1157,7 +1170,9 @@ as the enable of the registers behind it (``clock_gates: as_enables``),
 because the RTL has enables where the netlist has gates. The proof says
 nothing of the timing of a gate's enable, which the setup and hold checks
 of the layout's two corners cover. Only a proof that ends in equivalence passes, and every row of the
-two tables above passed it with this job.
+two tables above passed it with this job. The proof of ``lgz_rdm_hunpack``
+on commit 7dc2118 passed only with ``EQUIV_GOLDEN_X=dont_care`` (Unit
+results).
 
 An unknown value in the RTL that the inputs can reach keeps the proof from
 an answer, because the proof asks the netlist to agree with every value of
