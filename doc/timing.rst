@@ -646,8 +646,9 @@ its cost registers below, and again on commit 0a86134, after its start port
 was registered. Each ran on three cores of a machine that ran other work
 beside them, and their times are in Clock gating, below. The other rows are
 those of release 1.0. Every row of this section was timed with ``rst_n``
-untimed. None of these units was laid out again with the reset timed, and
-their reset paths are timed in no layout yet.
+untimed. Of these units only ``lgz_enc_in`` was laid out again with the
+reset timed (Unit results), and the reset paths of the others are timed in
+no layout yet.
 
 ====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======
 make target                           RTL      cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold
