@@ -841,17 +841,6 @@ between dispatch and record. A build with two decoder pipelines
 (``CAPS``) runs two decode jobs at once, and the record does not say which
 pipeline ran a job.
 
-The jobs of one bucket of a work queue hold at most 8 of these places at
-once, from the scheduler's choice to the record. A flow whose long job runs
-can therefore keep at most 7 of its later jobs waiting behind it, and jobs
-of other buckets and work queues still reach a free pipeline. PASIDs whose
-hash falls in one bucket (scheduler description, section Bucket hash and
-salt) share its 8 places until a salt rotation separates them. The limit
-and the page request pool both apply to a ``pr_enable`` work queue, so its
-bucket waits when either is reached. A bucket at its limit is passed over,
-and the work queue serves its other buckets. ``WQ_DEPTH`` keeps counting
-the jobs that wait in the scheduler.
-
 Within a work queue the scheduler serves its buckets by deficit round robin
 in increasing bucket order. After a reset the round of every work queue
 stands at bucket 0 as if that bucket's turn had just ended. Jobs that wait
@@ -883,11 +872,6 @@ translation after SUCCESS and a cached  the new translation replaces the
 translation of the same page            cached one, which drains
 page response and an abort of its job   the abort ends the job after the
                                         response, which is discarded
-``WQ_CFG`` engine change and a job of   the job already chosen goes to the
-the work queue already chosen for the   old engine, and the work queue's
-old engine                              next job goes to the new engine
-                                        only after the block has taken it,
-                                        so the records keep their order
 two streams fault on one page and both  each stream resumes with a
 get SUCCESS                             translation answered after its own
                                         response

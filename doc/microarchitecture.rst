@@ -482,18 +482,7 @@ Scheduler to job unit
 
 One port per engine, prefixed ``dec_disp_`` and ``enc_disp_``: ``valid``,
 ``ready``, ``desc`` (512), ``handle`` (8), ``pasid`` (20), ``priv`` (1),
-``wq`` (3), ``bucket`` (6).
-
-Job unit to scheduler
-~~~~~~~~~~~~~~~~~~~~~
-
-==================  =====  ==================================================
-signal              width  meaning
-==================  =====  ==================================================
-hold_ret_valid      1      pulse: a job table entry is freed
-hold_ret_wq         3      work queue of the freed entry's job
-hold_ret_bucket     6      bucket that dispatched it
-==================  =====  ==================================================
+``wq`` (3).
 
 Job unit to portal and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

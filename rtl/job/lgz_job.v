@@ -10,7 +10,6 @@ module lgz_job (
     dec_disp_pasid,
     dec_disp_priv,
     dec_disp_wq,
-    dec_disp_bucket,
     enc_disp_valid,
     enc_disp_ready,
     enc_disp_desc,
@@ -18,12 +17,8 @@ module lgz_job (
     enc_disp_pasid,
     enc_disp_priv,
     enc_disp_wq,
-    enc_disp_bucket,
     ret_valid,
     ret_handle,
-    hold_ret_valid,
-    hold_ret_wq,
-    hold_ret_bucket,
     blk_valid,
     blk_is_wq,
     blk_index,
@@ -138,8 +133,6 @@ module lgz_job (
   parameter ENTRY_NUM = JOB_NUM;
   // HARQ image address bits compared; builds compare all of them
   parameter IMAGE_W = ADDR_W;
-  // Bucket index of the scheduler, carried back at retirement
-  parameter BUCKET_W = 6;
 
   localparam CRC_W = 24;
   localparam CTX_W = DESC_TB_CTX_W;
@@ -167,7 +160,6 @@ module lgz_job (
   input wire [PASID_W-1:0] dec_disp_pasid;
   input wire dec_disp_priv;
   input wire [WQ_W-1:0] dec_disp_wq;
-  input wire [BUCKET_W-1:0] dec_disp_bucket;
   input wire enc_disp_valid;
   output wire enc_disp_ready;
   input wire [DESC_W-1:0] enc_disp_desc;
@@ -175,12 +167,8 @@ module lgz_job (
   input wire [PASID_W-1:0] enc_disp_pasid;
   input wire enc_disp_priv;
   input wire [WQ_W-1:0] enc_disp_wq;
-  input wire [BUCKET_W-1:0] enc_disp_bucket;
   output wire ret_valid;
   output wire [HANDLE_W-1:0] ret_handle;
-  output wire hold_ret_valid;
-  output wire [WQ_W-1:0] hold_ret_wq;
-  output wire [BUCKET_W-1:0] hold_ret_bucket;
   output wire blk_valid;
   output wire blk_is_wq;
   output wire [HANDLE_W-1:0] blk_index;
@@ -298,7 +286,6 @@ module lgz_job (
   reg [PASID_W-1:0] entry_pasid[0:ENTRY_NUM-1];
   reg [ENTRY_NUM-1:0] entry_priv;
   reg [WQ_W-1:0] entry_wq[0:ENTRY_NUM-1];
-  reg [BUCKET_W-1:0] entry_bucket[0:ENTRY_NUM-1];
   reg [ENTRY_NUM-1:0] entry_irq;
   reg [VECTOR_W-1:0] entry_vector[0:ENTRY_NUM-1];
   reg [31:0] entry_tag[0:ENTRY_NUM-1];
@@ -357,7 +344,6 @@ module lgz_job (
   wire [PASID_W-1:0] disp_pasid;
   wire disp_priv;
   wire [WQ_W-1:0] disp_wq;
-  wire [BUCKET_W-1:0] disp_bucket;
   wire disp_pr;
   wire [ENTRY_NUM-1:0] alloc_sel;
   wire [JOB_W-1:0] alloc_entry;
@@ -509,7 +495,6 @@ module lgz_job (
   assign disp_pasid = enc_disp_take ? enc_disp_pasid : dec_disp_pasid;
   assign disp_priv = enc_disp_take ? enc_disp_priv : dec_disp_priv;
   assign disp_wq = enc_disp_take ? enc_disp_wq : dec_disp_wq;
-  assign disp_bucket = enc_disp_take ? enc_disp_bucket : dec_disp_bucket;
   assign disp_pr = cfg_wq_pr_enable[disp_wq];
 
   // Pick the lowest free entry
@@ -941,7 +926,6 @@ module lgz_job (
         entry_pasid[i] <= disp_pasid;
         entry_priv[i] <= disp_priv;
         entry_wq[i] <= disp_wq;
-        entry_bucket[i] <= disp_bucket;
         entry_irq[i] <= disp_desc[DESC_IRQ];
         entry_vector[i] <= disp_desc[DESC_VECTOR_LSB+:VECTOR_W];
         entry_tag[i] <= disp_desc[DESC_TAG_LSB+:DESC_TAG_W];
@@ -1058,11 +1042,6 @@ module lgz_job (
   assign rec_go = |(cand[PICK_REC*ENTRY_NUM+:ENTRY_NUM] & retirable);
   assign rec_pick = index_of(cand[PICK_REC*ENTRY_NUM+:ENTRY_NUM]);
   assign rec_start = rec_go && rec_start_ready;
-
-  // Give the scheduler back the bucket of each freed entry
-  assign hold_ret_valid = rec_retire;
-  assign hold_ret_wq = entry_wq[rec_entry];
-  assign hold_ret_bucket = entry_bucket[rec_entry];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
