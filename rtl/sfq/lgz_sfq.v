@@ -79,6 +79,7 @@ module lgz_sfq (
   localparam BUCKET_W = $clog2(BUCKET_NUM);
   localparam QBUCKET_NUM = WQ_NUM * BUCKET_NUM;
   localparam QBUCKET_W = WQ_W + BUCKET_W;
+  localparam [WQ_NUM-1:0] WQ_ONE = 1;
 
   // Flow record fields
   localparam REC_BUCKET_LSB = 0;
@@ -215,6 +216,8 @@ module lgz_sfq (
 
   // Dispatch selection
   wire [WQ_NUM-1:0] wq_busy;
+  wire [WQ_NUM-1:0] dec_holds_wq;
+  wire [WQ_NUM-1:0] enc_holds_wq;
   reg sfq_dec_pr_taken_s1;
   reg sfq_enc_pr_taken_s1;
   wire dec_pr_block;
@@ -605,9 +608,15 @@ module lgz_sfq (
   assign wq_ready_dec = ~(cfg_wq_pr_enable & {WQ_NUM{dec_pr_block}});
   assign wq_ready_enc = ~(cfg_wq_pr_enable & {WQ_NUM{enc_pr_block}});
 
+  // Hold back a work queue while the other engine's output holds one of its jobs
+  // A rebound work queue would otherwise pass its older job to the other engine,
+  // and the job unit orders a flow only among the jobs in its table.
+  assign dec_holds_wq = dec_disp_valid ? (WQ_ONE << dec_disp_wq) : {WQ_NUM{1'b0}};
+  assign enc_holds_wq = enc_disp_valid ? (WQ_ONE << enc_disp_wq) : {WQ_NUM{1'b0}};
+
   // Choose an engine with a free output and a waiting work queue
-  assign eligible_dec = wq_busy & ~cfg_wq_engine & wq_ready_dec;
-  assign eligible_enc = wq_busy & cfg_wq_engine & wq_ready_enc;
+  assign eligible_dec = wq_busy & ~cfg_wq_engine & wq_ready_dec & ~enc_holds_wq;
+  assign eligible_enc = wq_busy & cfg_wq_engine & wq_ready_enc & ~dec_holds_wq;
   assign can_dec = (|eligible_dec) && !dec_disp_valid;
   assign can_enc = (|eligible_enc) && !enc_disp_valid;
   assign pick_engine = (can_dec && can_enc) ? !last_engine : can_enc;
