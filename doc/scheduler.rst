@@ -119,7 +119,10 @@ scheduler keeps one descriptor ready in each engine's output register
 (``dec_disp_*``, ``enc_disp_*``), which holds it until the engine takes it.
 
 1. An engine is chosen among those with an empty output register and a
-   non-empty work queue bound to them, alternating when both qualify.
+   non-empty work queue bound to them, alternating when both qualify. A
+   work queue whose job waits in the other engine's output register is
+   passed over until that engine takes the job, so a work queue bound to
+   the other engine keeps the order of its jobs.
 2. The engine's current work queue keeps its turn for ``WQ_CFG.weight``
    dispatches while it has jobs, then the next non-empty work queue of the
    engine takes over. A weight of 0 acts as 1.

@@ -224,8 +224,8 @@ task automatic test_rebind_held(bit to_encoder);
 endtask
 
 // Let one flow's long job and its short jobs behind it run, then give another flow short jobs.
-// The flows are on different work queues and in different buckets, because the job table's
-// share is bounded per bucket.
+// The flows are on different work queues and in different buckets, so that only the job
+// table can keep them apart.
 task automatic test_flow_table_share();
   int unsigned candidates[3] = '{PASID_B, PASID_C, PASID_D};
   int unsigned flow_b;
