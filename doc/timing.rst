@@ -491,8 +491,10 @@ Unit results
 Each row of the two tables below is one ``make pnr`` run to the end, proof
 included. The RTL column gives the commit of the RTL that the row was
 measured on. The rows with a slack in the recovery and removal columns were
-laid out with the reset timed (Layout), on commit 1da2180 or, for the seven
-units laid out last, on commit 7dc2118. Between the two commits the RTL of
+laid out with the reset timed (Layout), on commit 1da2180 or, for the
+units laid out last, on commit 7dc2118. ``lgz_job`` was laid out again on
+commit 173be80, the final RTL, after the job-table bucket limit of commit
+7dc2118 was taken out. Between the first two commits the RTL of
 the units of commit 1da2180 did not change but for new constants in the
 rate dematcher's include file, and ``lgz_rdm_walk``, ``lgz_rdm_llr`` and
 ``lgz_rdm_hpack`` synthesize to identical netlists from both. These two
@@ -505,7 +507,7 @@ connections and the worst static IR drop at WC.
 make target                            RTL      cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  recovery  removal
 =====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ========  ========
 ``make pnr PNR_UNIT=lgz_csr``          1da2180  9,983    0       1,373       0          0    +514 ps   +82 ps   +1258 ps  +17 ps   +1662 ps  +41 ps
-``make pnr PNR_UNIT=lgz_job``          7dc2118  82,788   8       13,472      0          0    +364 ps   +27 ps   +987 ps   +12 ps   +1406 ps  +55 ps
+``make pnr PNR_UNIT=lgz_job``          173be80  82,506   8       13,397      0          0    +353 ps   +15 ps   +1015 ps  +15 ps   +1098 ps  +110 ps
 ``make pnr PNR_UNIT=lgz_portal``       1da2180  80,931   0       13,507      0          0    +360 ps   +81 ps   +957 ps   +19 ps   +692 ps   +76 ps
 ``make pnr PNR_UNIT=lgz_itc``          7dc2118  28,118   0       3,787       0          0    +1038 ps  +83 ps   +1341 ps  +16 ps   +1217 ps  +50 ps
 ``make pnr PNR_UNIT=lgz_crc``          1da2180  20,770   8       5,193       0          0    +677 ps   +35 ps   +1368 ps  +18 ps   +1001 ps  +65 ps
@@ -534,7 +536,7 @@ make target                            RTL      cells    macros  area (um2)  ope
 make target                            fixed-shape faults  VDD grid   VDD worst drop  VSS grid   VSS worst drop
 =====================================  ==================  =========  ==============  =========  ==============
 ``make pnr PNR_UNIT=lgz_csr``          0                   connected  0.6 mV          connected  0.6 mV
-``make pnr PNR_UNIT=lgz_job``          0                   connected  3.2 mV          connected  3.2 mV
+``make pnr PNR_UNIT=lgz_job``          0                   connected  3.4 mV          connected  3.3 mV
 ``make pnr PNR_UNIT=lgz_portal``       0                   connected  1.6 mV          connected  1.6 mV
 ``make pnr PNR_UNIT=lgz_itc``          0                   connected  0.8 mV          connected  0.8 mV
 ``make pnr PNR_UNIT=lgz_crc``          0                   connected  3.2 mV          connected  3.1 mV
