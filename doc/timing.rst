@@ -492,9 +492,9 @@ Each row of the two tables below is one ``make pnr`` run to the end, proof
 included. The RTL column gives the commit of the RTL that the row was
 measured on. The rows with a slack in the recovery and removal columns were
 laid out with the reset timed (Layout), on commit 1da2180 or, for the
-units laid out last, on commit 7dc2118. ``lgz_job`` was laid out again on
-commit 173be80, the final RTL, after the job-table bucket limit of commit
-7dc2118 was taken out. Between the first two commits the RTL of
+units laid out last, on commit 7dc2118. ``lgz_job`` and ``lgz_sfq`` were laid
+out again on commit 173be80, the final RTL, after the job-table bucket limit
+of commit 7dc2118 was taken out. Between the first two commits the RTL of
 the units of commit 1da2180 did not change but for new constants in the
 rate dematcher's include file, and ``lgz_rdm_walk``, ``lgz_rdm_llr`` and
 ``lgz_rdm_hpack`` synthesize to identical netlists from both. These two
@@ -511,7 +511,7 @@ make target                            RTL      cells    macros  area (um2)  ope
 ``make pnr PNR_UNIT=lgz_portal``       1da2180  80,931   0       13,507      0          0    +360 ps   +81 ps   +957 ps   +19 ps   +692 ps   +76 ps
 ``make pnr PNR_UNIT=lgz_itc``          7dc2118  28,118   0       3,787       0          0    +1038 ps  +83 ps   +1341 ps  +16 ps   +1217 ps  +50 ps
 ``make pnr PNR_UNIT=lgz_crc``          1da2180  20,770   8       5,193       0          0    +677 ps   +35 ps   +1368 ps  +18 ps   +1001 ps  +65 ps
-``make pnr PNR_UNIT=lgz_sfq``          7dc2118  118,500  38      41,866      0          0    +64 ps    +80 ps   +1072 ps  +15 ps   +810 ps   +139 ps
+``make pnr PNR_UNIT=lgz_sfq``          173be80  98,357   38      39,441      0          0    +67 ps    +63 ps   +1096 ps  +10 ps   +1229 ps  +89 ps
 ``make pnr PNR_UNIT=lgz_qpp_gen``      1da2180  16,454   0       2,012       0          0    +1064 ps  +40 ps   +1527 ps  +16 ps   +1821 ps  +43 ps
 ``make pnr PNR_UNIT=lgz_qpp_init``     1da2180  7,503    0       1,136       0          0    +1121 ps  +89 ps   +1322 ps  +16 ps   +1752 ps  +53 ps
 ``make pnr PNR_UNIT=lgz_qpp_master``   1da2180  7,853    0       930         0          0    +586 ps   +76 ps   +1293 ps  +20 ps   +1606 ps  +38 ps
@@ -540,7 +540,7 @@ make target                            fixed-shape faults  VDD grid   VDD worst 
 ``make pnr PNR_UNIT=lgz_portal``       0                   connected  1.6 mV          connected  1.6 mV
 ``make pnr PNR_UNIT=lgz_itc``          0                   connected  0.8 mV          connected  0.8 mV
 ``make pnr PNR_UNIT=lgz_crc``          0                   connected  3.2 mV          connected  3.1 mV
-``make pnr PNR_UNIT=lgz_sfq``          0                   connected  3.4 mV          connected  3.3 mV
+``make pnr PNR_UNIT=lgz_sfq``          0                   connected  3.4 mV          connected  3.4 mV
 ``make pnr PNR_UNIT=lgz_qpp_gen``      0                   connected  1.0 mV          connected  1.1 mV
 ``make pnr PNR_UNIT=lgz_qpp_init``     0                   connected  0.6 mV          connected  0.7 mV
 ``make pnr PNR_UNIT=lgz_qpp_master``   0                   connected  0.8 mV          connected  0.9 mV
@@ -621,10 +621,10 @@ make target                            whole run  largest process
 other units its fast-corner hold once ended at -1 ps, from the arrival
 register (``arrival_desc``) to the write data of a descriptor store macro,
 whose library asks for 50 ps of hold, because detailed routing took 21 ps
-of the margin. Its layout on commit 7dc2118, with the per-bucket hold
-counters, has 118,500 cells, +64 ps of WC setup and +15 ps of fast-corner
-hold, against 98,579 cells, +148 ps and +13 ps on commit 30689a2 with
-``rst_n`` untimed. A run before the scheduler's cost
+of the margin. Its layout on commit 173be80, with the reset timed, has
+98,357 cells, +67 ps of WC setup and +10 ps of fast-corner hold, against
+98,579 cells, +148 ps and +13 ps on commit 30689a2 with ``rst_n`` untimed.
+Why the setup slack fell by 81 ps was not examined. A run before the scheduler's cost
 stage change missed WC setup by 51 ps, from the input ``enq_desc`` through
 the job cost logic to ``arrival_cost``, which is why the cost is now
 computed from the arrival register (Changes for timing).
