@@ -91,8 +91,8 @@ module lgz_mem_wr_client (
     while (!pr_wait && !done_seen) @(posedge clk);
   endtask
 
-  task automatic open_stream(int unsigned pasid, longint unsigned addr, int unsigned len);
-    @(negedge clk);
+  // Start a stream's bookkeeping and data, and offer its command
+  task automatic offer_command(int unsigned pasid, longint unsigned addr, int unsigned len);
     busy = 1;
     pasid_now = pasid;
     addr_now = addr;
@@ -111,6 +111,11 @@ module lgz_mem_wr_client (
     cmd_addr  = addr;
     cmd_len   = len;
     cmd_block = block;
+  endtask
+
+  task automatic open_stream(int unsigned pasid, longint unsigned addr, int unsigned len);
+    @(negedge clk);
+    offer_command(pasid, addr, len);
     do @(posedge clk); while (!cmd_ready);
     @(negedge clk);
     cmd_valid = 0;
@@ -235,25 +240,8 @@ module lgz_mem_wr_client (
     int unsigned cycles;
     bit taken;
     @(negedge clk);
-    busy = 1;
-    pasid_now = pasid;
-    addr_now = addr;
-    len_now = len;
-    beats_total = (len + 63) / 64;
-    beats_sent = 0;
-    done_seen = 0;
-    waited = 0;
-    wait_cycles = 0;
-    stop_sending = 0;
-    data_now = new[len];
-    foreach (data_now[i]) data_now[i] = byte'($urandom_range(255, 0));
     cancel = 1;
-    cmd_valid = 1;
-    cmd_pasid = pasid[19:0];
-    cmd_priv = priv;
-    cmd_addr = addr;
-    cmd_len = len;
-    cmd_block = block;
+    offer_command(pasid, addr, len);
     cycles = 0;
     @(posedge clk);
     while (!cmd_ready && cycles < bound) begin
