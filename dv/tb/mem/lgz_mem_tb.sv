@@ -1728,19 +1728,7 @@ module lgz_mem_tb;
       guard = guard_take(pasid, va, len);
       clear_burst_counts();
       $display("client_ids: %0d bytes on %s, expected ID %0d", len, names[c], ids[c]);
-      case (c)
-        0: u_rin.read_stream(pasid, va, len);
-        1: u_hrd.read_stream(pasid, va, len);
-        2: u_erd.read_stream(pasid, va, len);
-        3: u_hwr.write_stream(pasid, va, len);
-        4: u_owr.write_stream(pasid, va, len);
-        5: u_ewr.write_stream(pasid, va, len);
-        6: u_rec.write_stream(pasid, va, len);
-        7: u_rin1.read_stream(pasid, va, len);
-        8: u_hrd1.read_stream(pasid, va, len);
-        9: u_hwr1.write_stream(pasid, va, len);
-        default: u_owr1.write_stream(pasid, va, len);
-      endcase
+      plain_stream(c, pasid, va, len);
       guard_check(guard, len);
       for (int id = 0; id < 16; id++) begin
         int unsigned bursts;
