@@ -442,6 +442,8 @@ mem_cancel_command     a command offered with ``cancel`` already high on each
                        client, alone and all at once, taken within 16 cycles
                        and ended CANCELLED without a lookup, then a plain
                        stream
+mem_cancel_pulse       as mem_cancel_command on each client alone, with
+                       ``cancel`` lowered in the cycle after the handshake
 mem_bus_error          SLVERR on a read and DECERR on a write
 mem_client_ids         one stream on each client alone, whose bursts all carry
                        the client's ID and user bits

@@ -233,7 +233,7 @@ module lgz_mem_rd_client (
   // Offer a command with cancel already high, as a client does that is
   // cancelled before the handshake, and expect a prompt CANCELLED end
   task automatic cancel_at_command(int unsigned pasid, longint unsigned addr, int unsigned len,
-                                   int unsigned bound);
+                                   int unsigned bound, bit pulse = 0);
     int unsigned cycles;
     bit taken;
     @(negedge clk);
@@ -248,6 +248,8 @@ module lgz_mem_rd_client (
     taken = cmd_ready;
     @(negedge clk);
     cmd_valid = 0;
+    // Lower cancel right after the handshake when asked
+    if (pulse) cancel = 0;
     if (!taken) begin
       mismatch($sformatf("stream va %h: command not taken in %0d cycles while cancel is high",
                          addr, bound));

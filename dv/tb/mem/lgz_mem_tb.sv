@@ -1603,19 +1603,19 @@ module lgz_mem_tb;
   localparam int unsigned CANCEL_BOUND = 16;
 
   task automatic cancel_at_command(int unsigned c, int unsigned pasid, longint unsigned va,
-                                   int unsigned len);
+                                   int unsigned len, bit pulse = 0);
     case (c)
-      0: u_rin.cancel_at_command(pasid, va, len, CANCEL_BOUND);
-      1: u_hrd.cancel_at_command(pasid, va, len, CANCEL_BOUND);
-      2: u_erd.cancel_at_command(pasid, va, len, CANCEL_BOUND);
-      3: u_hwr.cancel_at_command(pasid, va, len, CANCEL_BOUND);
-      4: u_owr.cancel_at_command(pasid, va, len, CANCEL_BOUND);
-      5: u_ewr.cancel_at_command(pasid, va, len, CANCEL_BOUND);
-      6: u_rec.cancel_at_command(pasid, va, len, CANCEL_BOUND);
-      7: u_rin1.cancel_at_command(pasid, va, len, CANCEL_BOUND);
-      8: u_hrd1.cancel_at_command(pasid, va, len, CANCEL_BOUND);
-      9: u_hwr1.cancel_at_command(pasid, va, len, CANCEL_BOUND);
-      default: u_owr1.cancel_at_command(pasid, va, len, CANCEL_BOUND);
+      0: u_rin.cancel_at_command(pasid, va, len, CANCEL_BOUND, pulse);
+      1: u_hrd.cancel_at_command(pasid, va, len, CANCEL_BOUND, pulse);
+      2: u_erd.cancel_at_command(pasid, va, len, CANCEL_BOUND, pulse);
+      3: u_hwr.cancel_at_command(pasid, va, len, CANCEL_BOUND, pulse);
+      4: u_owr.cancel_at_command(pasid, va, len, CANCEL_BOUND, pulse);
+      5: u_ewr.cancel_at_command(pasid, va, len, CANCEL_BOUND, pulse);
+      6: u_rec.cancel_at_command(pasid, va, len, CANCEL_BOUND, pulse);
+      7: u_rin1.cancel_at_command(pasid, va, len, CANCEL_BOUND, pulse);
+      8: u_hrd1.cancel_at_command(pasid, va, len, CANCEL_BOUND, pulse);
+      9: u_hwr1.cancel_at_command(pasid, va, len, CANCEL_BOUND, pulse);
+      default: u_owr1.cancel_at_command(pasid, va, len, CANCEL_BOUND, pulse);
     endcase
   endtask
 
@@ -1680,6 +1680,41 @@ module lgz_mem_tb;
       join_none
     end
     wait fork;
+  endtask
+
+  // Cancel high only in the cycle that takes the command still ends the stream
+  // with CANCELLED before its first lookup
+  task automatic test_cancel_pulse();
+    string names[11] = '{"rin 0", "hrd 0", "erd", "hwr 0", "owr 0", "ewr", "rec", "rin 1", "hrd 1",
+                         "hwr 1", "owr 1"};
+    int unsigned pasid[11];
+    int unsigned len[11];
+    longint unsigned va[11];
+    int unsigned requests;
+    for (int c = 0; c < 11; c++) begin
+      pasid[c] = (c % 2) ? PASID_A : PASID_B;
+      len[c] = 1500 + 389 * c;
+      va[c] = alloc_buffer(pasid[c], len[c] + 64, 0, 0) + 3 * c;
+      fill(pasid[c], va[c], len[c]);
+    end
+
+    // Pulse cancel on each client alone
+    for (int c = 0; c < 11; c++) begin
+      clear_burst_counts();
+      requests = u_xlate.requests_seen;
+      $display("cancel_pulse: %s offers %0d bytes with cancel high until the handshake", names[c],
+               len[c]);
+      cancel_at_command(c, pasid[c], va[c], len[c], 1'b1);
+      for (int id = 0; id < 16; id++) begin
+        check(ar_bursts[id] + aw_bursts[id] == 0, $sformatf(
+              "%s: %0d bursts with ID %0d from a stream taken with a cancel pulse", names[c],
+              ar_bursts[id] + aw_bursts[id], id));
+      end
+      check(u_xlate.requests_seen == requests, $sformatf(
+            "%s: a translation request from a stream taken with a cancel pulse", names[c]));
+      $display("cancel_pulse: %s streams %0d bytes after it", names[c], len[c]);
+      plain_stream(c, pasid[c], va[c], len[c]);
+    end
   endtask
 
   // Error responses end the stream with BUS_ERROR
@@ -2536,6 +2571,7 @@ module lgz_mem_tb;
       "reset": test_reset(3);
       "cancel": test_cancel();
       "cancel_command": test_cancel_command();
+      "cancel_pulse": test_cancel_pulse();
       "bus_error": test_bus_error();
       "client_ids": test_client_ids();
       "pipes_interleave": test_pipes_interleave(10);
