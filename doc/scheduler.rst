@@ -200,6 +200,8 @@ Verification
 The scheduler's testbench checks every dispatch against the flow's
 submission order and the descriptor's contents, every cost and bucket
 against its own implementation of the formulas above, and every salt step.
+It also fails a cycle in which both output registers hold jobs of one work
+queue.
 Because the cost is taken from the raw fields, a quarter of the jobs in the
 ``basic``, ``engines`` and ``reset`` tests carry a K, window or
 half-iteration count that validation would refuse.
@@ -224,6 +226,11 @@ test                      result
                           half-iterations within 3 % of their mean
 ``sfq_wrr``               100 and 300 dispatches from two work queues
                           with weights 1 and 3
+``sfq_rebind``            work queue 0 rebound to each engine in turn
+                          while the engine it leaves holds its oldest
+                          job for 300 cycles: the new engine takes none
+                          of its jobs until that job leaves, and all 14
+                          jobs leave in flow order
 ``sfq_rotate``            3,000 jobs with salt period 2, of which 2,580
                           hashed away from their flow's queued jobs and
                           1,996 after two or more rotations, all in flow

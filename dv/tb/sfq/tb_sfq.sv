@@ -343,13 +343,16 @@ module tb_sfq;
     return desc;
   endfunction
 
+  // Tag of a job that its engine held when its work queue was rebound
+  int rebind_tag = -1;
+
   // Check each dispatch against the head of its flow
   task automatic check_dispatch(input int engine, input bit [DESC_W-1:0] desc, input int handle,
                                 input int pasid, input bit priv, input int wq);
     int tag, flow, expected;
     tag  = desc[DESC_TAG_LSB+:32];
     flow = flow_of(wq, handle);
-    if (cfg_wq_engine[wq] != engine) begin
+    if (cfg_wq_engine[wq] != engine && tag != rebind_tag) begin
       $error("job tag %0d of WQ %0d left on engine %0d", tag, wq, engine);
       errors++;
     end
@@ -402,6 +405,7 @@ module tb_sfq;
   int busy[STANDIN_MAX];
   longint standin_time[STANDIN_MAX];
   int enc_busy = 0;
+  bit engine_hold[2] = '{1'b0, 1'b0};
 
   always @(posedge clk) begin
     int free;
@@ -442,8 +446,17 @@ module tb_sfq;
       if (enc_busy > 0) enc_busy = enc_busy - 1;
       enc_disp_ready <= enc_busy == 0;
     end else begin
-      dec_disp_ready <= ($urandom_range(1, 100) <= ready_percent);
-      enc_disp_ready <= ($urandom_range(1, 100) <= ready_percent);
+      dec_disp_ready <= !engine_hold[0] && ($urandom_range(1, 100) <= ready_percent);
+      enc_disp_ready <= !engine_hold[1] && ($urandom_range(1, 100) <= ready_percent);
+    end
+  end
+
+  // Never hold one work queue's jobs in both output registers
+  always @(posedge clk) begin
+    if (rst_n && dec_disp_valid && enc_disp_valid && dec_disp_wq == enc_disp_wq) begin
+      $error("WQ %0d has a job in both output registers, tags %0d and %0d", dec_disp_wq,
+             dec_disp_desc[DESC_TAG_LSB+:32], enc_disp_desc[DESC_TAG_LSB+:32]);
+      errors++;
     end
   end
 
@@ -870,6 +883,41 @@ module tb_sfq;
     end
   endtask
 
+  // Rebind a work queue while the engine it leaves holds its oldest job
+  task automatic test_rebind();
+    int held_tag;
+    int start;
+    for (int old_engine = 0; old_engine < 2; old_engine++) begin
+      $display("rebind: WQ 0 from engine %0d to engine %0d with its oldest job held", old_engine,
+               1 - old_engine);
+      cfg_wq_engine[0] = old_engine[0];
+      engine_hold[old_engine] = 1'b1;
+      for (int i = 0; i < 6; i++) enqueue(0, 3, 'h2345, 1'b0, random_desc(4));
+      enqueue(1, 4, 'h3456, 1'b1, random_desc(4));
+
+      // Wait for the oldest job in the old engine's output register
+      start = cycle;
+      while (!(old_engine == 0 ? dec_disp_valid : enc_disp_valid) && cycle - start < 2000)
+        @(negedge clk);
+      if (!(old_engine == 0 ? dec_disp_valid : enc_disp_valid)) begin
+        $error("rebind: engine %0d holds no job after %0d cycles", old_engine, cycle - start);
+        errors++;
+      end
+      held_tag = old_engine == 0 ? dec_disp_desc[DESC_TAG_LSB+:32] :
+          enc_disp_desc[DESC_TAG_LSB+:32];
+      rebind_tag = held_tag;
+
+      // Let the new engine take jobs while the old one still holds
+      cfg_wq_engine[0] = 1'b1 - old_engine[0];
+      repeat (300) @(negedge clk);
+      $display("[%0d] rebind: tag %0d held, %0d of %0d jobs dispatched", cycle, held_tag,
+               disp_total, enq_total);
+      engine_hold[old_engine] = 1'b0;
+      drain(20000);
+      rebind_tag = -1;
+    end
+  endtask
+
   // Salt rotation while flows still have queued jobs, and paused flows
   task automatic test_rotate();
     cfg_salt_period = 16'd2;
@@ -1101,6 +1149,7 @@ module tb_sfq;
       "drr": test_drr();
       "wrr": test_wrr();
       "engines": test_engines();
+      "rebind": test_rebind();
       "pr_pool": begin
         void'($value$plusargs("pool_lag=%d", pool_lag));
         test_pr_pool();
