@@ -1294,12 +1294,17 @@ checkers take their enable from the shared module ``lgz_first_edge`` in
 Mutants
 -------
 
-``make mutants`` applies the 48 deliberate test bugs of
+``make mutants`` applies the 57 deliberate test bugs of
 ``dv/mutants/mutants.tsv`` to copies of the RTL, one at a time, and runs
 each against its test. Sixteen of them (M37 to M52) were drawn for the
-units that changed in release 1.1. In the last run of all 48 rows, 39 were
-killed, six were proved equivalent, two are waived and M50 survived
-without a proof (``make mutants``). ``dv/mutants/README.rst`` describes the draw and the
+units that changed in release 1.1. Nine (M53 to M61) were planted by hand
+in the lines that the latest changes of release 1.2 mended, which are the
+command cancel of the DMA streams, the HARQ write order and image store of
+the rate dematcher, the scheduler's pass-over of a work queue held by the
+other engine and the job unit's compare of wrapping HARQ images. In the
+last run of all 57 rows, 48 were killed, six were proved equivalent, two
+are waived and M50 survived without a proof (``make mutants``).
+``dv/mutants/README.rst`` describes the draw, the planted rows and the
 rules, and the README's known-issues list names the rows that survive.
 
 CI time
