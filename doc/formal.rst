@@ -332,7 +332,8 @@ job                    size                        result
                                                    step 22
 ``lgz_job_wait``       16 entries, 16 address      bounded, depth 10 (abc bmc3)
                        bits, wrapping at 2^16
-``lgz_job_wait`` cover the same                    cover, depth 10
+``lgz_job_wait``       the same                    cover, depth 10
+cover
 ``lgz_sfq``            2 work queues, 2 rows,      bounded, depth 19 (abc bmc3)
                        8 slots, 64 buckets, free
                        bucket, cost and turn end

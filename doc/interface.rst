@@ -334,48 +334,48 @@ hold four 64-bit virtual addresses, each with its low half in the even
 word. A buffer or record may start at any byte address and may cross
 pages. The job column says which kind of job reads the field.
 
-=====  =====  ==========  ======  ============================================
-word   bits   field       job     meaning
-=====  =====  ==========  ======  ============================================
-0      7:0    opcode      both    0x01 decode, 0x02 encode
-0      8      overlap     decode  overlapped half-iterations
-0      9      out_llr     decode  output 8-bit LLRs instead of hard bits
-0      10     harq_in     decode  combine with the stored HARQ image
-0      11     harq_out    decode  write the combined HARQ image back
-0      12     irq         both    send an interrupt message after the record
-0      13     block_on_   both    on a missing page or a missing permission,
-              fault               send a page request and wait for the page
-                                  instead of ending with FAULT (section Page
-                                  requests)
-0      17:16  stop        decode  0 none, 1 CB CRC24B, 2 TB CRC24A on the
-                                  last CB
-0      18     tb_first    decode  first CB of a transport block
-0      19     tb_last     decode  last CB of a transport block
-0      20     cb_crc24b   both    the CB carries a CRC24B (with crc_attach,
-                                  the encoder attaches CRC24B, not CRC24A)
-0      21     crc_attach  encode  attach a CRC, ignored by a decode job
-0      22     tb          decode  the CB belongs to a transport block on
-                                  tb_ctx
-0      27:24  tb_ctx      decode  TB CRC context, 0 to 15
-1      12:0   K           both    code block size
-1      21:16  F           both    filler bits
-1      28:24  half_iters  decode  maximum half-iterations H
-2      12:0   f1          both    QPP coefficient
-2      28:16  f2          both    QPP coefficient
-3      16:0   E           both    rate-matched length
-3      30:24  W           decode  window length in steps
-4      14:0   k0          both    circular-buffer start position
-4      30:16  Ncb         both    circular-buffer size
-5      10:0   vector      both    interrupt vector
-6      31:0   tag         both    returned in the record
-8-9           in_addr     both    virtual address of the E input LLRs, or of
-                                  the encoder's payload
-10-11         harq_addr   decode  virtual address of the HARQ image, read
-                                  only with harq_in and written only with
-                                  harq_out
-12-13         out_addr    both    virtual address of the output
-14-15         rec_addr    both    virtual address of the completion record
-=====  =====  ==========  ======  ============================================
+=====  =====  ==============  ======  ============================================
+word   bits   field           job     meaning
+=====  =====  ==============  ======  ============================================
+0      7:0    opcode          both    0x01 decode, 0x02 encode
+0      8      overlap         decode  overlapped half-iterations
+0      9      out_llr         decode  output 8-bit LLRs instead of hard bits
+0      10     harq_in         decode  combine with the stored HARQ image
+0      11     harq_out        decode  write the combined HARQ image back
+0      12     irq             both    send an interrupt message after the record
+0      13     block_on_fault  both    on a missing page or a missing permission,
+                                      send a page request and wait for the page
+                                      instead of ending with FAULT (section Page
+                                      requests)
+0      17:16  stop            decode  0 none, 1 CB CRC24B, 2 TB CRC24A on the
+                                      last CB
+0      18     tb_first        decode  first CB of a transport block
+0      19     tb_last         decode  last CB of a transport block
+0      20     cb_crc24b       both    the CB carries a CRC24B (with crc_attach,
+                                      the encoder attaches CRC24B, not CRC24A)
+0      21     crc_attach      encode  attach a CRC, ignored by a decode job
+0      22     tb              decode  the CB belongs to a transport block on
+                                      tb_ctx
+0      27:24  tb_ctx          decode  TB CRC context, 0 to 15
+1      12:0   K               both    code block size
+1      21:16  F               both    filler bits
+1      28:24  half_iters      decode  maximum half-iterations H
+2      12:0   f1              both    QPP coefficient
+2      28:16  f2              both    QPP coefficient
+3      16:0   E               both    rate-matched length
+3      30:24  W               decode  window length in steps
+4      14:0   k0              both    circular-buffer start position
+4      30:16  Ncb             both    circular-buffer size
+5      10:0   vector          both    interrupt vector
+6      31:0   tag             both    returned in the record
+8-9           in_addr         both    virtual address of the E input LLRs, or of
+                                      the encoder's payload
+10-11         harq_addr       decode  virtual address of the HARQ image, read
+                                      only with harq_in and written only with
+                                      harq_out
+12-13         out_addr        both    virtual address of the output
+14-15         rec_addr        both    virtual address of the completion record
+=====  =====  ==============  ======  ============================================
 
 Validation
 ~~~~~~~~~~
@@ -751,8 +751,8 @@ Latency
 interval                                  at most
 ========================================  ====================================
 denied completion, or lookup answer that  16 cycles, when fewer than
-shows a missing access, to ``preq_valid``  ``PR_ALLOC`` requests are
-                                          outstanding
+shows a missing access, to                ``PR_ALLOC`` requests are
+``preq_valid``                            outstanding
 SUCCESS response to the translation       16 cycles, when a translation
 request that follows it                   request slot is free
 ========================================  ====================================

@@ -836,7 +836,7 @@ the scoreboard requires no HARQ write page request, the model's count of
 HARQ read requests and at most the model's count of input requests. The
 memory model can hold or fail the next reads of a physical range.
 
-=========================  ============================================
+=========================  ===================================================
 test                       case
 =========================  ===================================================
 ``harq_write_after_read``  the last HARQ read burst of a K=1,024 job held
@@ -852,7 +852,7 @@ test                       case
                            HARQ read must follow the earlier job's last HARQ
                            write response (also ``_dec1``)
 =========================  ===================================================
-=======
+
 Commands, rebinding and shared state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
