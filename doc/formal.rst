@@ -7,16 +7,19 @@ all-or-nothing commit of the portal, the eviction and invalidation rules of
 the translation cache, the per-flow order of the scheduler over its first
 dispatches and, at a reduced size, across a salt rotation, the per-flow
 record order of the job table with one record per job, its start order over
-two decoder pipelines and the wait of a last CB behind the earlier CBs of its
-context, the progress bound of the DMA burst walker under an environment
-that may stall, the walker's wait for a page request, and the tag and
-allocation rules of the page request unit. Each proof reads the unchanged RTL into a harness
-in ``dv/formal`` that drives every input freely, constrains the environment
-with a few stated assumptions and checks immediate assertions. SymbiYosys
-runs the harnesses with two engines: ``abc pdr`` for unbounded proofs and
-``smtbmc`` for k-induction, bounded checks and cover traces. ``smtbmc`` uses
+two decoder pipelines, the wait of a last CB behind the earlier CBs of its
+context and of a HARQ job behind the earlier jobs on its image, its page
+waits and page request pools, the HARQ wait masks, the progress bound of the
+DMA burst walker under an environment that may stall, the walker's wait for
+a page request, and the tag and allocation rules of the page request unit.
+Each proof reads the unchanged RTL into a harness in ``dv/formal`` that
+drives every input freely, constrains the environment with a few stated
+assumptions and checks immediate assertions. SymbiYosys runs the harnesses
+with three engines: ``abc pdr`` for unbounded proofs, ``abc bmc3`` for the
+bounded checks of the scheduler and the HARQ wait unit, and ``smtbmc`` for
+k-induction, the other bounded checks and cover traces. ``smtbmc`` uses
 Yices, except for the induction of the whole portal and the job table's
-bounded check, which use Bitwuzla.
+bounded check, cover and planted faults, which use Bitwuzla.
 
 Running the proofs
 ------------------
@@ -41,140 +44,171 @@ A harness that needs one row, entry or requester of many takes its index from
 an input in the first cycle and holds it. The solver can choose any index, so
 the property holds for all of them.
 
-====================  =====================  =============================================
-unit                  property               statement
-====================  =====================  =============================================
-``lgz_fifo``          a_no_overflow          ``in_ready`` is low at ``count`` = DEPTH, and
-                                             ``count`` never exceeds DEPTH
-``lgz_fifo``          a_no_underflow         ``out_valid`` is high exactly when ``count``
-                                             is not zero
-``lgz_fifo``          a_count                ``count`` equals accepted minus taken words
-``lgz_fifo``          a_order                a chosen accepted word reaches the head after
-                                             exactly the words ahead of it, unchanged
-``lgz_rr_arb``        a_onehot               at most one grant
-``lgz_rr_arb``        a_subset               no grant without its request
-``lgz_rr_arb``        a_live                 some grant while any request is high
-``lgz_rr_arb``        a_fair                 a request held high sees fewer than N taken
-                                             grants of others before its own is taken
-``lgz_portal``        a_retry_keeps          a write that is not accepted changes no row
-                                             count, no slot count and no queue depth
-``lgz_portal``        a_commit_all           an accepted write raises its row count, the
-                                             slot count and its queue depth by one each
-``lgz_portal``        a_row_count            a row count equals accepts minus retirements
-                                             of that row, so it never underflows
-``lgz_portal``        a_slot_count           the slot count equals accepts minus
-                                             dequeues and stays at or below 512
-``lgz_portal``        a_wq_count             each queue depth equals its accepts minus
-                                             its dequeues
-``lgz_portal``        a_slot_sum             the slot count equals the sum of the eight
-                                             queue depths
-``lgz_portal``        a_accept_only          ``enq_valid`` and ``ev_accept`` agree
-``lgz_portal_table``  a_row_count            as for the portal, with accept and
-                                             retirement driven freely
-``lgz_portal_table``  a_busy_kept            a table write never changes the valid bit
-                                             or PASID of a row with jobs outstanding
-``lgz_atc``           a_victim_idle          an install never replaces an entry that has
-                                             bursts in flight or is counted in stage 2
-``lgz_atc``           a_inv_drained          no invalidation completion is raised while a
-                                             burst that hit an entry matched by that
-                                             invalidation has not retired, whether the
-                                             entry was visible or hidden by a newer
-                                             install
-``lgz_atc``           a_one_visible          no other visible entry of the same PASID
-                                             and privilege overlaps a visible entry's
-                                             span
-``lgz_atc``           a_force_no_use         a forced lookup is never counted as a hit
-``lgz_atc``           a_inuse_count          an entry's in-use count equals its HIT
-                                             answers minus its retirements
-``lgz_dma_walk``      a_burst_bound          a busy walk spends fewer than five cycles
-                                             of its own after its start, its last
-                                             burst, or the last answer that made it
-                                             wait or ask again (WAIT, RETRY, FAULT,
-                                             a wake-up or a page response)
-``lgz_dma_walk``      a_burst_size           no burst carries zero bytes
-``lgz_dma_walk``      a_block_fill           every burst but the last ends at a 512-byte
-                                             boundary
-``lgz_dma_walk``      a_last_rest            the last burst carries exactly the bytes
-                                             left
-``lgz_dma_walk``      a_reserve_held         a lookup, a burst and a release come only
-                                             with the reservation held, and no second
-                                             reservation is taken
-``lgz_dma_walk``      a_burst_hit            a burst follows a HIT answer and carries
-                                             that answer's page and entry
-``lgz_dma_walk``      a_burst_held           a burst that is not taken stays offered,
-                                             unchanged
-``lgz_dma_walk``      a_wait_no_count        while it waits for a page request or its
-                                             response, the walk holds no lookup, no
-                                             HIT and no burst
-``lgz_dma_walk``      a_wait_flag            ``pr_wait`` is high during that wait
-``lgz_dma_walk``      a_req_alloc            ``pr_req`` is raised only in the wait for
-                                             a page request slot
-``lgz_dma_walk``      a_page_granted         the walk waits for a response only to a
-                                             granted request
-``lgz_dma_walk``      a_no_block_wait        only a walk of a blocking stream waits
-                                             for a page
-``lgz_dma_page``      a_grant_one            at most one grant in a cycle
-``lgz_dma_page``      a_grant_asked          no grant without its stream's request
-``lgz_dma_page``      a_grant_below          a grant comes only while fewer requests
-                                             than ``cfg_pr_alloc`` are granted and
-                                             unanswered
-``lgz_dma_page``      a_tag_regrant          a tag is never granted again before its
-                                             response
-``lgz_dma_page``      a_tag_once             a tag is sent once per grant
-``lgz_dma_page``      a_sent_granted         only granted tags are sent
-``lgz_dma_page``      a_rsp_routed           a response reaches exactly the stream of
-                                             its tag when that tag was sent, and a
-                                             stray response reaches none
-``lgz_dma_page``      a_port_held            a request that is not taken stays offered
-                                             with its tag
-``lgz_dma_page``      a_port_tag             every request carries the tag of one of
-                                             the six streams
-``lgz_dma_page``      a_count                the unit's request count equals grants
-                                             minus answers
-``lgz_dma_page``      a_quiet_start          no request and no response ready in the
-                                             first cycle after reset
-``lgz_dma_page``      a_outstanding          with a fixed ``cfg_pr_alloc``, no more
-                                             requests than it are sent and unanswered
-                                             (fixed task only)
-``lgz_job``           a_record_per_job       the records of each flow never outnumber
-                                             its accepted jobs
-``lgz_job``           a_record_order         the n-th record of each flow (row and work
-                                             queue, on either engine) is that of its
-                                             n-th accepted job
-``lgz_job``           a_record_first         every record's data beat follows its own
-                                             command
-``lgz_job``           a_record_fields        a chosen job's record command and record
-                                             carry its address and PASID
-``lgz_job``           a_record_done          a chosen job is recorded only after every
-                                             engine that took it has ended it
-``lgz_job``           a_retire_after_record  retirements never outnumber records
-``lgz_job``           a_retire_order         the retirement after a chosen job's record
-                                             names that job's row
-``lgz_job``           a_rdm_one_start        no two rate dematcher starts are taken in
-                                             one cycle
-``lgz_job``           a_rdm_start_order      each rate dematcher start is of a job
-                                             dispatched after the one started before
-``lgz_job``           a_dec_fill_order       each core starts only jobs filled on its
-                                             own pipeline, in dispatch order
-``lgz_job``           a_ctx_read_order       a last CB starts its decode only when no
-                                             earlier CB of its context is filling,
-                                             filled and waiting, or decoding
-``lgz_job_wait``      a_join_mask            the HARQ mask of each joining entry names
-                                             exactly the other HARQ entries that are
-                                             live, of the same PASID, and whose image
-                                             meets its own on the address circle
-``lgz_job_wait``      a_join_clear           ``harq_clear`` of that entry in the next
-                                             cycle is low exactly when the mask names a
-                                             live entry
-``lgz_sfq``           a_flow_dec,            a chosen flow's jobs leave on either
-                      a_flow_enc             engine in arrival order, each once, and
-                                             only after they arrived
-``lgz_sfq``           a_one_engine           a job of the flow never leaves on both
-                                             engines in one cycle
-``lgz_sfq``           a_none_lost            with every bucket empty and no update under
-                                             way, the scheduler holds no job (rotation
-                                             proof only)
-====================  =====================  =============================================
+====================  =========================  =============================================
+unit                  property                   statement
+====================  =========================  =============================================
+``lgz_fifo``          a_no_overflow              ``in_ready`` is low at ``count`` = DEPTH, and
+                                                 ``count`` never exceeds DEPTH
+``lgz_fifo``          a_no_underflow             ``out_valid`` is high exactly when ``count``
+                                                 is not zero
+``lgz_fifo``          a_count                    ``count`` equals accepted minus taken words
+``lgz_fifo``          a_order                    a chosen accepted word reaches the head after
+                                                 exactly the words ahead of it, unchanged
+``lgz_rr_arb``        a_onehot                   at most one grant
+``lgz_rr_arb``        a_subset                   no grant without its request
+``lgz_rr_arb``        a_live                     some grant while any request is high
+``lgz_rr_arb``        a_fair                     a request held high sees fewer than N taken
+                                                 grants of others before its own is taken
+``lgz_portal``        a_retry_keeps              a write that is not accepted changes no row
+                                                 count, no slot count and no queue depth
+``lgz_portal``        a_commit_all               an accepted write raises its row count, the
+                                                 slot count and its queue depth by one each
+``lgz_portal``        a_row_count                a row count equals accepts minus retirements
+                                                 of that row, so it never underflows
+``lgz_portal``        a_slot_count               the slot count equals accepts minus
+                                                 dequeues and stays at or below 512
+``lgz_portal``        a_wq_count                 each queue depth equals its accepts minus
+                                                 its dequeues
+``lgz_portal``        a_slot_sum                 the slot count equals the sum of the eight
+                                                 queue depths
+``lgz_portal``        a_accept_only              ``enq_valid`` and ``ev_accept`` agree
+``lgz_portal_table``  a_row_count                as for the portal, with accept and
+                                                 retirement driven freely
+``lgz_portal_table``  a_busy_kept                a table write never changes the valid bit
+                                                 or PASID of a row with jobs outstanding
+``lgz_atc``           a_victim_idle              an install never replaces an entry that has
+                                                 bursts in flight or is counted in stage 2
+``lgz_atc``           a_inv_drained              no invalidation completion is raised while a
+                                                 burst that hit an entry matched by that
+                                                 invalidation has not retired, whether the
+                                                 entry was visible or hidden by a newer
+                                                 install
+``lgz_atc``           a_one_visible              no other visible entry of the same PASID
+                                                 and privilege overlaps a visible entry's
+                                                 span
+``lgz_atc``           a_force_no_use             a forced lookup is never counted as a hit
+``lgz_atc``           a_inuse_count              an entry's in-use count equals its HIT
+                                                 answers minus its retirements
+``lgz_atc``           a_pending_step             while an invalidation is pending, its unit
+                                                 waits for the drain or completes
+``lgz_atc``           a_pending_held             while an invalidation is pending, an entry
+                                                 with bursts in flight is valid, matched
+                                                 and hidden
+``lgz_atc``           a_cpl_state                ``inv_cpl_valid`` is high exactly in the
+                                                 completion state
+``lgz_atc``           a_cpl_drained              no entry is valid and matched in the
+                                                 completion state
+``lgz_atc``           a_matched_hidden           a matched entry is never visible
+``lgz_atc``           a_free_unused              an invalid entry has no bursts in flight
+``lgz_atc``           a_visible_valid            a visible entry is valid
+``lgz_atc``           a_stage2_entry             stage 2 marks an entry exactly when the
+                                                 lookup hit it
+``lgz_dma_walk``      a_burst_bound              a busy walk spends fewer than five cycles
+                                                 of its own after its start, its last
+                                                 burst, or the last answer that made it
+                                                 wait or ask again (WAIT, RETRY, FAULT,
+                                                 a wake-up or a page response)
+``lgz_dma_walk``      a_burst_size               no burst carries zero bytes
+``lgz_dma_walk``      a_block_fill               every burst but the last ends at a 512-byte
+                                                 boundary
+``lgz_dma_walk``      a_last_rest                the last burst carries exactly the bytes
+                                                 left
+``lgz_dma_walk``      a_reserve_held             a lookup, a burst and a release come only
+                                                 with the reservation held, and no second
+                                                 reservation is taken
+``lgz_dma_walk``      a_burst_hit                a burst follows a HIT answer and carries
+                                                 that answer's page and entry
+``lgz_dma_walk``      a_burst_held               a burst that is not taken stays offered,
+                                                 unchanged
+``lgz_dma_walk``      a_wait_no_count            while it waits for a page request or its
+                                                 response, the walk holds no lookup, no
+                                                 HIT and no burst
+``lgz_dma_walk``      a_wait_flag                ``pr_wait`` is high during that wait
+``lgz_dma_walk``      a_req_alloc                ``pr_req`` is raised only in the wait for
+                                                 a page request slot
+``lgz_dma_walk``      a_page_granted             the walk waits for a response only to a
+                                                 granted request
+``lgz_dma_walk``      a_no_block_wait            only a walk of a blocking stream waits
+                                                 for a page
+``lgz_dma_page``      a_grant_one                at most one grant in a cycle
+``lgz_dma_page``      a_grant_asked              no grant without its stream's request
+``lgz_dma_page``      a_grant_below              a grant comes only while fewer requests
+                                                 than ``cfg_pr_alloc`` are granted and
+                                                 unanswered
+``lgz_dma_page``      a_tag_regrant              a tag is never granted again before its
+                                                 response
+``lgz_dma_page``      a_tag_once                 a tag is sent once per grant
+``lgz_dma_page``      a_sent_granted             only granted tags are sent
+``lgz_dma_page``      a_rsp_routed               a response reaches exactly the stream of
+                                                 its tag when that tag was sent, and a
+                                                 stray response reaches none
+``lgz_dma_page``      a_port_held                a request that is not taken stays offered
+                                                 with its tag
+``lgz_dma_page``      a_port_tag                 every request carries the tag of one of
+                                                 the six streams
+``lgz_dma_page``      a_count                    the unit's request count equals grants
+                                                 minus answers
+``lgz_dma_page``      a_quiet_start              no request and no response ready in the
+                                                 first cycle after reset
+``lgz_dma_page``      a_outstanding              with a fixed ``cfg_pr_alloc``, no more
+                                                 requests than it are sent and unanswered
+                                                 (fixed task only)
+``lgz_job``           a_record_per_job           the records of each flow never outnumber
+                                                 its accepted jobs
+``lgz_job``           a_record_order             the n-th record of each flow (row and work
+                                                 queue, on either engine) is that of its
+                                                 n-th accepted job
+``lgz_job``           a_record_first             every record's data beat follows its own
+                                                 command
+``lgz_job``           a_record_fields            a chosen job's record command and record
+                                                 carry its address and PASID
+``lgz_job``           a_record_done              a chosen job is recorded only after every
+                                                 engine that took it has ended it
+``lgz_job``           a_retire_after_record      retirements never outnumber records
+``lgz_job``           a_retire_order             the retirement after a chosen job's record
+                                                 names that job's row
+``lgz_job``           a_rdm_one_start            no two rate dematcher starts are taken in
+                                                 one cycle
+``lgz_job``           a_dec_fill_order           each core starts only jobs filled on its
+                                                 own pipeline, in dispatch order
+``lgz_job``           a_ctx_read_order           a last CB starts its decode only when no
+                                                 earlier CB of its context is filling,
+                                                 filled and waiting, or decoding
+``lgz_job``           a_start_ctx_clear          a last CB that is not also a first CB
+                                                 goes to a rate dematcher only when every
+                                                 earlier CB of its context has ended
+``lgz_job``           a_start_image_clear        a job with harq_in or harq_out goes to a
+                                                 rate dematcher only when every earlier
+                                                 job of its PASID whose image overlaps its
+                                                 own has finished with the image
+``lgz_job``           a_no_assign_in_page_wait   no job goes to a pipeline whose rate
+                                                 dematcher or core reports a page wait
+``lgz_job``           a_no_encode_in_page_wait   no encode job starts while the encoder
+                                                 reports a page wait
+``lgz_job``           a_pool_dec_bound,          an engine's count of entries of
+                      a_pool_enc_bound           ``pr_enable`` work queues rises only
+                                                 while it is below ``PR_POOL``, or after a
+                                                 change of ``PR_POOL`` or ``pr_enable``
+                                                 that the engine's next dispatch has not
+                                                 yet followed
+``lgz_job_wait``      a_join_mask                the HARQ mask of each joining entry names
+                                                 exactly the other HARQ entries that are
+                                                 live, of the same PASID, and whose image
+                                                 meets its own on the address circle
+``lgz_job_wait``      a_join_clear               ``harq_clear`` of that entry in the next
+                                                 cycle is low exactly when the mask names a
+                                                 live entry
+``lgz_sfq``           a_flow_dec,                a chosen flow's jobs leave on either
+                      a_flow_enc                 engine in arrival order, each once, and
+                                                 only after they arrived
+``lgz_sfq``           a_one_engine               a job of the flow never leaves on both
+                                                 engines in one cycle
+``lgz_sfq``           a_stored                   the jobs held, arrivals minus dispatches
+                                                 at the ports, never exceed the slots
+``lgz_sfq``           a_none_lost                with every bucket empty and no update under
+                                                 way, the scheduler holds no job (rotation
+                                                 proof only)
+====================  =========================  =============================================
 
 A cycle of the walker is its own unless it waits for an answer that its
 environment has not given yet: a reservation, a lookup grant, the result of a
@@ -198,10 +232,9 @@ hits counts as ended, as the interface specification says.
 
 The bursts in flight of a cache entry are counted from the ports (a HIT answer
 adds one, ``ret_rd_valid`` and ``ret_wr_valid`` each take one away), not from
-the entry's own counter. The translation cache harness adds eight invariants
-that the induction needs (a_pending_step, a_pending_held, a_cpl_state,
-a_cpl_drained, a_matched_hidden, a_free_unused, a_visible_valid and
-a_stage2_entry). They are proved with the rest.
+the entry's own counter. The eight translation cache properties from
+a_pending_step to a_stage2_entry are invariants that the induction needs, and
+they are proved with the rest.
 
 The same properties run in simulation as concurrent assertions of the bound
 checkers where those exist: a_bound, a_full, a_empty, a_count and a_order of
@@ -317,12 +350,20 @@ Sizes and depths
 job                    size                        result
 =====================  ==========================  ===============================
 ``lgz_fifo``           DEPTH 2, 3 and 4, 4 bits    unbounded (pdr)
+``lgz_fifo`` cover     the same                    cover, depth 12
 ``lgz_rr_arb``         N = 3, 4 and 8              unbounded (pdr)
+``lgz_rr_arb`` cover   the same                    cover, depth 12
 ``lgz_portal``         full size                   k-induction, depth 2
+``lgz_portal`` cover   the same                    cover, depth 8
 ``lgz_portal_table``   full size, 256 rows         k-induction, depth 3
+``lgz_portal_table``   the same                    cover, depth 8
+cover
 ``lgz_atc``            4 entries (2 groups of 2),  k-induction, depth 6
                        8 slots, 4-bit counts
+``lgz_atc`` cover      the same                    cover, depth 24
 ``lgz_dma_walk``       full size                   unbounded (pdr)
+``lgz_dma_walk``       the same                    cover, depth 24
+cover
 ``lgz_dma_page``       one pipeline, 6 streams,    unbounded (pdr), free and
                        16 tags                     fixed ``cfg_pr_alloc``
 ``lgz_dma_page``       the same                    cover, depth 12
@@ -438,8 +479,12 @@ it has cores, the two-pipeline job table's proof took 377 and 470 seconds to
 depth 23 in two runs, its cover 27 and 57 seconds, and its seven planted
 faults 9 to 55 seconds each.
 
-The release 1.2 code has 29 proof jobs and 68 planted faults. In its one
-``make formal`` run with three jobs at a time, while the machine ran eight
+``dv/formal`` holds 31 proof jobs and 72 planted faults. The run below
+had 29 proof jobs and 68 planted faults. It came before the HARQ wait
+unit's proof and cover and before the faults ``atc_force_hits``,
+``atc_install_beside``, ``atc_inval_skips_hidden``, ``job_pool_late`` and
+``job_wait_linear``, and it ran a fault ``job_pool_ignored`` that
+``job_pool_late`` has replaced. In that ``make formal`` run with three jobs at a time, while the machine ran eight
 to ten times as many processes as it has cores, 80 of the 83 jobs of that
 time passed and three reached the 20-minute limit of a job: the job table's
 bounded check, the scheduler's rotation proof and the portal's induction.
@@ -465,11 +510,13 @@ fault of ``dv/formal/faults.txt`` to a copy of the RTL file in
 check, which must return a counterexample for that assertion. The bounded
 checks of the fault runs go to depth 10 for the FIFO, 16 for the arbiter, 6 for
 the portal, 8 for the permission table, 20 for the translation cache, where
-an eviction needs five installs, and 16 for the burst walker, the job table
-and the scheduler, and 12 for the page request unit. The job table's faults ``job_two_rdm_starts``,
-``job_dec_any_pipe`` and ``job_ctx_no_wait`` run to depth 23 (task
-``faults_deep``), because a second decode job reaches its rate dematcher
-start at about step 16 and a last CB its decode start at about step 21. The scheduler's fault ``sfq_never_park`` runs on the model
+an eviction needs five installs, 16 for the burst walker, the job table
+and the scheduler, 12 for the page request unit and 10 for the HARQ wait
+unit. The job table's faults ``job_flow_ignored``, ``job_two_rdm_starts``,
+``job_dec_any_pipe``, ``job_ctx_no_wait``, ``job_harq_no_wait`` and
+``job_last_cb_no_wait`` run to depth 23 (task ``faults_deep``), because a
+second decode job reaches its rate dematcher start at about step 16 and a
+last CB its decode start at about step 21. The scheduler's fault ``sfq_never_park`` runs on the model
 with the free bucket, cost and turn end, to depth 18, because with the real
 hash a job is parked only after the first rotation, too late for the fault
 to show within 16 cycles. The fault ``sfq_drop_splice`` runs on the rotation
@@ -479,109 +526,122 @@ because replaying the counterexample to a waveform took longer than finding
 it. Each keeps only the named assertion, so a counterexample without a trace
 still counts as caught by that assertion.
 
-=========================  =================  ==================================
-fault                      caught by          change
-=========================  =================  ==================================
-fifo_write_when_full       a_no_overflow      ``in_ready`` tied high
-fifo_read_when_empty       a_no_underflow     ``out_valid`` tied high
-fifo_count_on_both         a_count            count drops on push with pop
-fifo_write_at_head         a_order            write at the read pointer
-arb_every_masked           a_onehot           masked grant not reduced to one
-arb_unrequested            a_subset           unmasked grant without ``req``
-arb_no_wrap                a_live             no grant once the mask is empty
-arb_keep_winner            a_fair             mask keeps the last winner
-portal_queue_on_retry      a_retry_keeps      queue depth counts retried writes
-portal_partial_commit      a_commit_all       privileged accepts skip the slot
-                                              count
-portal_queue_partial       a_slot_sum         privileged accepts skip the queue
-                                              depth
-portal_slot_enc_deq        a_slot_count       encoder dequeue frees no slot
-portal_wq_enc_deq          a_wq_count         encoder dequeue hits the decoder's
-                                              queue
-portal_accept_event        a_accept_only      ``ev_accept`` on well-formed writes
-portal_retire_with_accept  a_row_count        retirement wins over an accept in
-                                              the same cycle
-table_retire_with_accept   a_row_count        the same fault on the table alone
-table_rename_busy_row      a_busy_kept        busy rows may be renamed
-atc_evict_in_use           a_victim_idle      victims ignore the in-use count
-atc_complete_early         a_inv_drained      completion ignores matched entries
-atc_drop_write_retire      a_inuse_count      write retirements not counted
-atc_apply_stays_visible    a_matched_hidden   apply leaves entries visible
-atc_no_completion          a_cpl_state        completion never raised
-atc_free_in_use            a_free_unused      matched entries freed while used
-atc_stage2_unmarked        a_stage2_entry     stage 2 marks no entry
-atc_install_invalid        a_visible_valid    install leaves the entry invalid
-atc_apply_to_idle          a_pending_step     apply returns to idle
-atc_apply_unmarked         a_pending_held     apply marks no entry
-atc_complete_matched       a_cpl_drained      completion ignores matched entries
-atc_install_beside         a_one_visible      an install leaves the older entry
-                                              of its page visible
-atc_inval_skips_hidden     a_inv_drained      the invalidation matches visible
-                                              entries only
-atc_force_hits             a_force_no_use     a forced lookup takes a hit
-walk_stuck_calc            a_burst_bound      the walker stays in its sizing state
-walk_empty_burst           a_burst_size       the walk starts with nothing left
-walk_short_burst           a_block_fill       a burst stops one byte short of its
-                                              block
-walk_early_last            a_last_rest        every burst is marked last
-walk_result_early          a_burst_hit        the walker leaves its lookup wait
-                                              without the answer
-walk_skip_reserve          a_reserve_held     the walker asks for a lookup without
-                                              a reservation
-walk_drop_burst            a_burst_held       the walker drops a burst that the
-                                              channel did not take
-walk_lose_install_wake     a_burst_bound      the walker ignores the wake-up that
-                                              follows an install
-walk_ask_in_page_wait      a_wait_no_count    the walker asks for a lookup while
-                                              it waits for a page
-walk_page_unflagged        a_wait_flag        ``pr_wait`` low while the walker
-                                              waits for a response
-walk_request_in_page       a_req_alloc        ``pr_req`` stays high while the
-                                              walker waits for the response
-walk_page_ungranted        a_page_granted     the walker waits for a response
-                                              without a grant
-walk_recover_unblocked     a_no_block_wait    a stream that does not block waits
-                                              for a page
-job_retire_tail            a_retire_order     the record names the next entry's
-                                              row
-job_record_tail            a_record_fields    the record goes to the next entry's
-                                              address
-job_record_not_ended       a_record_done      any live entry of an empty flow
-                                              set may retire
-job_flow_ignored           a_record_order     no entry waits for older entries
-                                              of its flow
-job_two_rdm_starts         a_rdm_one_start    a second start is presented on
-                                              another pipeline while one waits
-job_dec_any_pipe           a_dec_fill_order   a core takes a filled job of any
-                                              pipeline
-job_ctx_no_wait            a_ctx_read_order   every entry counts as having no
-                                              earlier context event
-sfq_store_flipped          a_flow_dec         the store writes the descriptor
-                                              inverted
-sfq_never_park             a_flow_dec         a job is never parked behind its
-                                              flow's old bucket
-sfq_drop_splice            a_none_lost        the parked list is never spliced
-page_two_grants            a_grant_one        the arbiter grants every masked
-                                              request
-page_grant_unasked         a_grant_asked      streams that do not ask are
-                                              eligible
-page_regrant_tag           a_tag_regrant      a granted tag may be granted again
-page_past_alloc            a_grant_below      one grant more than
-                                              ``cfg_pr_alloc``
-page_send_twice            a_tag_once         the request stays offered after
-                                              its handshake
-page_tag_of_request        a_sent_granted     the request carries the next tag
-page_stray_routed          a_rsp_routed       a response to an unsent tag is
-                                              routed
-page_load_over_held        a_port_held        a grant replaces a request not
-                                              taken
-page_tag_inverted          a_port_tag         the request carries the inverted
-                                              tag
-page_count_no_answer       a_count            answers do not lower the count
-page_ready_in_reset        a_quiet_start      ``prsp_ready`` is high in reset
-page_fixed_past_alloc      a_outstanding      one request more than
-                                              ``cfg_pr_alloc`` (fixed task)
-=========================  =================  ==================================
+=========================  ========================  ==================================
+fault                      caught by                 change
+=========================  ========================  ==================================
+fifo_write_when_full       a_no_overflow             ``in_ready`` tied high
+fifo_read_when_empty       a_no_underflow            ``out_valid`` tied high
+fifo_count_on_both         a_count                   count drops on push with pop
+fifo_write_at_head         a_order                   write at the read pointer
+arb_every_masked           a_onehot                  masked grant not reduced to one
+arb_unrequested            a_subset                  unmasked grant without ``req``
+arb_no_wrap                a_live                    no grant once the mask is empty
+arb_keep_winner            a_fair                    mask keeps the last winner
+portal_queue_on_retry      a_retry_keeps             queue depth counts retried writes
+portal_partial_commit      a_commit_all              privileged accepts skip the slot
+                                                     count
+portal_queue_partial       a_slot_sum                privileged accepts skip the queue
+                                                     depth
+portal_slot_enc_deq        a_slot_count              encoder dequeue frees no slot
+portal_wq_enc_deq          a_wq_count                encoder dequeue hits the decoder's
+                                                     queue
+portal_accept_event        a_accept_only             ``ev_accept`` on well-formed writes
+portal_retire_with_accept  a_row_count               retirement wins over an accept in
+                                                     the same cycle
+table_retire_with_accept   a_row_count               the same fault on the table alone
+table_rename_busy_row      a_busy_kept               busy rows may be renamed
+atc_evict_in_use           a_victim_idle             victims ignore the in-use count
+atc_complete_early         a_inv_drained             completion ignores matched entries
+atc_drop_write_retire      a_inuse_count             write retirements not counted
+atc_apply_stays_visible    a_matched_hidden          apply leaves entries visible
+atc_no_completion          a_cpl_state               completion never raised
+atc_free_in_use            a_free_unused             matched entries freed while used
+atc_stage2_unmarked        a_stage2_entry            stage 2 marks no entry
+atc_install_invalid        a_visible_valid           install leaves the entry invalid
+atc_apply_to_idle          a_pending_step            apply returns to idle
+atc_apply_unmarked         a_pending_held            apply marks no entry
+atc_complete_matched       a_cpl_drained             completion ignores matched entries
+atc_install_beside         a_one_visible             an install leaves the older entry
+                                                     of its page visible
+atc_inval_skips_hidden     a_inv_drained             the invalidation matches visible
+                                                     entries only
+atc_force_hits             a_force_no_use            a forced lookup takes a hit
+walk_stuck_calc            a_burst_bound             the walker stays in its sizing state
+walk_empty_burst           a_burst_size              the walk starts with nothing left
+walk_short_burst           a_block_fill              a burst stops one byte short of its
+                                                     block
+walk_early_last            a_last_rest               every burst is marked last
+walk_result_early          a_burst_hit               the walker leaves its lookup wait
+                                                     without the answer
+walk_skip_reserve          a_reserve_held            the walker asks for a lookup without
+                                                     a reservation
+walk_drop_burst            a_burst_held              the walker drops a burst that the
+                                                     channel did not take
+walk_lose_install_wake     a_burst_bound             the walker ignores the wake-up that
+                                                     follows an install
+walk_ask_in_page_wait      a_wait_no_count           the walker asks for a lookup while
+                                                     it waits for a page
+walk_page_unflagged        a_wait_flag               ``pr_wait`` low while the walker
+                                                     waits for a response
+walk_request_in_page       a_req_alloc               ``pr_req`` stays high while the
+                                                     walker waits for the response
+walk_page_ungranted        a_page_granted            the walker waits for a response
+                                                     without a grant
+walk_recover_unblocked     a_no_block_wait           a stream that does not block waits
+                                                     for a page
+job_retire_tail            a_retire_order            the record names the next entry's
+                                                     row
+job_record_tail            a_record_fields           the record goes to the next entry's
+                                                     address
+job_record_not_ended       a_record_done             any live entry of an empty flow
+                                                     set may retire
+job_flow_ignored           a_record_order            no entry waits for older entries
+                                                     of its flow
+job_two_rdm_starts         a_rdm_one_start           a second start is presented on
+                                                     another pipeline while one waits
+job_dec_any_pipe           a_dec_fill_order          a core takes a filled job of any
+                                                     pipeline
+job_ctx_no_wait            a_ctx_read_order          every entry counts as having no
+                                                     earlier context event
+job_harq_no_wait           a_start_image_clear       the HARQ wait unit reports every
+                                                     entry's image clear
+job_last_cb_no_wait        a_start_ctx_clear         a last CB is startable without
+                                                     its context clear
+job_assign_in_page_wait    a_no_assign_in_page_wait  a rate dematcher's page wait does
+                                                     not hold back an assignment
+job_encode_in_page_wait    a_no_encode_in_page_wait  the encoder's page wait does not
+                                                     hold back an encode start
+job_pool_late              a_pool_dec_bound          the decoder's pool counts as full
+                                                     only above ``PR_POOL``
+job_wait_linear            a_join_mask               images that wrap past the top of
+                                                     the address space are compared as
+                                                     one range
+sfq_store_flipped          a_flow_dec                the store writes the descriptor
+                                                     inverted
+sfq_never_park             a_flow_dec                a job is never parked behind its
+                                                     flow's old bucket
+sfq_drop_splice            a_none_lost               the parked list is never spliced
+page_two_grants            a_grant_one               the arbiter grants every masked
+                                                     request
+page_grant_unasked         a_grant_asked             streams that do not ask are
+                                                     eligible
+page_regrant_tag           a_tag_regrant             a granted tag may be granted again
+page_past_alloc            a_grant_below             one grant more than
+                                                     ``cfg_pr_alloc``
+page_send_twice            a_tag_once                the request stays offered after
+                                                     its handshake
+page_tag_of_request        a_sent_granted            the request carries the next tag
+page_stray_routed          a_rsp_routed              a response to an unsent tag is
+                                                     routed
+page_load_over_held        a_port_held               a grant replaces a request not
+                                                     taken
+page_tag_inverted          a_port_tag                the request carries the inverted
+                                                     tag
+page_count_no_answer       a_count                   answers do not lower the count
+page_ready_in_reset        a_quiet_start             ``prsp_ready`` is high in reset
+page_fixed_past_alloc      a_outstanding             one request more than
+                                                     ``cfg_pr_alloc`` (fixed task)
+=========================  ========================  ==================================
 
 The four walker faults from ``walk_result_early`` on need the freed
 environment. Applied to the earlier
