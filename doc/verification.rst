@@ -168,7 +168,12 @@ Running
 Each test is one line of ``dv/tests/top.tests``. The runner of ``make
 test`` compiles ``dv/tb/top/top.f`` with assertions on and runs the top
 module with the test's seed and plusargs. A test passes when the simulator
-exits with 0 and prints ``TEST PASSED``. ``+TEST=name`` selects the test,
+exits with 0 and prints ``TEST PASSED``. Every failed check of a bound
+checker or a bus model also counts in the package ``lgz_check_pkg``, and
+the final line of every testbench, top level and units, reads ``TEST
+FAILED`` with that count when it is not 0, even if the testbench's own
+counters are clean. In the coverage build a failed assertion stops the run
+at once, so it ends without a final line and fails. ``+TEST=name`` selects the test,
 ``+MAX_CYCLES=n`` sets the watchdog (400,000 cycles unless given) and
 ``+JOBS=n`` sets the job count of the random and multi-PASID tests.
 ``+TRACE`` logs every handshake on the memory, translation, interrupt and

@@ -301,12 +301,16 @@ module lgz_portal_bfm (
   function automatic void note_response(write_t write, logic [1:0] bresp, logic buser);
     if (is_malformed(write)) begin
       answered_malformed++;
-      if (bresp != 2'b10 || buser != 1'b0)
+      if (bresp != 2'b10 || buser != 1'b0) begin
+        lgz_check_pkg::fail();
         $error("portal: malformed write id %0d got BRESP %0d BUSER %0d, expected SLVERR and 0",
                write.id, bresp, buser);
+      end
     end else begin
-      if (write.raw && bresp != 2'b00)
+      if (write.raw && bresp != 2'b00) begin
+        lgz_check_pkg::fail();
         $error("portal: well-formed raw write id %0d got BRESP %0d", write.id, bresp);
+      end
       if (!buser) answered_refused++;
     end
     if (!write.user[21] && !buser) answered_dropped++;
@@ -442,6 +446,7 @@ module lgz_portal_bfm (
       // Take a write response
       if (s_bvalid && s_bready) begin
         if (inflight.size() == 0) begin
+          lgz_check_pkg::fail();
           $error("portal: B response id %h with no write outstanding", s_bid);
         end else begin
           done = inflight.pop_front();
@@ -449,6 +454,7 @@ module lgz_portal_bfm (
           thread_busy[thread] = 0;
           done.tries++;
           if (s_bid != done.awid) begin
+            lgz_check_pkg::fail();
             $error("portal: B response id %h, expected %h for write id %0d", s_bid, done.awid,
                    done.id);
           end
@@ -472,6 +478,7 @@ module lgz_portal_bfm (
             if (s_buser && !done.raw) accepted_ids.push_back(done.id);
             void'(threads[thread].pop_front());
           end else if (s_bresp != 2'b00) begin
+            lgz_check_pkg::fail();
             $error("portal: well-formed write id %0d got BRESP %0d", done.id, s_bresp);
             results[done.id].status = RESULT_RETRIED;
             void'(threads[thread].pop_front());

@@ -1,6 +1,7 @@
 +define+LGZ_GATE
 +incdir+rtl/include
 +incdir+dv/tb/top
+dv/sva/lgz_check_pkg.sv
 -f dv/model/model.f
 dv/sva/lgz_first_edge.sv
 dv/sva/lgz_common_chk.sv

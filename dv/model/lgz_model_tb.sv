@@ -197,7 +197,7 @@ module lgz_model_tb;
     test_round_trip(6144, 0);
     test_fault();
     if (errors == 0) $display("TEST PASSED");
-    else $display("%0d checks failed", errors);
+    else $display("TEST FAILED: %0d checks failed", errors);
     $finish;
   end
 

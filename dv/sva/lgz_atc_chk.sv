@@ -84,19 +84,31 @@ module lgz_atc_chk (
     a_no_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
       int'(ent_inuse[e]) + int'(use_vec[e]) >= int'(ret_rd_vec[e]) + int'(ret_wr_vec[e]))
-    else $error("entry %0d: retire notice with an in-use count of %0d", e, ent_inuse[e]);
+    else begin
+      lgz_check_pkg::fail();
+      $error("entry %0d: retire notice with an in-use count of %0d", e, ent_inuse[e]);
+    end
 
     a_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) !(use_vec[e] && ent_inuse[e] == 7'h7F))
-    else $error("entry %0d: in-use count overflows", e);
+    else begin
+      lgz_check_pkg::fail();
+      $error("entry %0d: in-use count overflows", e);
+    end
 
     a_free_unused :
     assert property (@(posedge clk) disable iff (!rst_n) !ent_valid[e] |-> ent_inuse[e] == 7'd0)
-    else $error("entry %0d: free with an in-use count of %0d", e, ent_inuse[e]);
+    else begin
+      lgz_check_pkg::fail();
+      $error("entry %0d: free with an in-use count of %0d", e, ent_inuse[e]);
+    end
 
     a_matched_hidden :
     assert property (@(posedge clk) disable iff (!rst_n) ent_matched[e] |-> !ent_visible[e])
-    else $error("entry %0d: matched by an invalidation but still visible", e);
+    else begin
+      lgz_check_pkg::fail();
+      $error("entry %0d: matched by an invalidation but still visible", e);
+    end
   end
 
   // Compare each entry with the one installed in the last cycle
@@ -118,42 +130,63 @@ module lgz_atc_chk (
   // One visible entry per page, checked where entries become visible
   a_one_visible :
   assert property (@(posedge clk) disable iff (!rst_n) install_q |-> overlap == '0)
-  else $error("entry %0d installed beside visible entries %h of its page", installed_q, overlap);
+  else begin
+    lgz_check_pkg::fail();
+    $error("entry %0d installed beside visible entries %h of its page", installed_q, overlap);
+  end
 
   // Forced lookups
   a_force_no_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
     l2_valid && l2_force |-> !l2_use && res_kind != XL_HIT)
-  else $error("forced lookup answered from the cache");
+  else begin
+    lgz_check_pkg::fail();
+    $error("forced lookup answered from the cache");
+  end
 
   a_force_own_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
     l2_valid && l2_force && (alloc_vec == '0) |-> res_kind != 2'd1)
-  else $error("forced lookup waits on a slot it did not take");
+  else begin
+    lgz_check_pkg::fail();
+    $error("forced lookup waits on a slot it did not take");
+  end
 
   for (genvar s = 0; s < 8; s++) begin : g_slot
     a_forced_keeps_waiters :
     assert property (@(posedge clk) disable iff (!rst_n)
       slot_forced[s] && slot_stale[s] && slot_state[s] != SLOT_FREE |->
         !(wake_inst_valid && wake_inst_slot == s))
-    else $error("stale forced slot %0d woke its waiters", s);
+    else begin
+      lgz_check_pkg::fail();
+      $error("stale forced slot %0d woke its waiters", s);
+    end
   end
 
   a_forced_cpl_no_wake :
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_take && slot_forced[xcpl_tag] && slot_stale[xcpl_tag] |-> !wake_cpl_valid)
-  else $error("stale forced slot %0d woke its waiters on its completion", xcpl_tag);
+  else begin
+    lgz_check_pkg::fail();
+    $error("stale forced slot %0d woke its waiters on its completion", xcpl_tag);
+  end
 
   // Uses and replacements
   a_use_visible :
   assert property (@(posedge clk) disable iff (!rst_n) l2_use |-> ent_visible[l2_entry])
-  else $error("entry %0d counted for a hit while invisible", l2_entry);
+  else begin
+    lgz_check_pkg::fail();
+    $error("entry %0d counted for a hit while invisible", l2_entry);
+  end
 
   a_victim_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     install |-> !ent_valid[victim_entry] ||
                 (ent_visible[victim_entry] && ent_inuse[victim_entry] == 7'd0))
-  else $error("entry %0d replaced while in use or reserved", victim_entry);
+  else begin
+    lgz_check_pkg::fail();
+    $error("entry %0d replaced while in use or reserved", victim_entry);
+  end
 
   a_install_lands :
   assert property (@(posedge clk) disable iff (!rst_n) install |=> ent_valid[$past(
@@ -163,23 +196,35 @@ module lgz_atc_chk (
   )] && !ent_matched[$past(
       victim_entry
   )])
-  else $error("installed entry %0d is not valid and visible", $past(victim_entry));
+  else begin
+    lgz_check_pkg::fail();
+    $error("installed entry %0d is not valid and visible", $past(victim_entry));
+  end
 
   a_no_stale_install :
   assert property (@(posedge clk) disable iff (!rst_n)
     install |-> !slot_stale[inst_slot] && !(inv_apply && inv_slot_match[inst_slot]))
-  else $error("slot %0d installed although an invalidation overlapped it", inst_slot);
+  else begin
+    lgz_check_pkg::fail();
+    $error("slot %0d installed although an invalidation overlapped it", inst_slot);
+  end
 
   a_victim_not_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(install && l2_use && victim_entry == l2_entry))
-  else $error("entry %0d replaced in the cycle of a counted hit", victim_entry);
+  else begin
+    lgz_check_pkg::fail();
+    $error("entry %0d replaced in the cycle of a counted hit", victim_entry);
+  end
 
   // Completions match waiting slots
   a_cpl_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
     xcpl_valid && xcpl_ready |-> slot_state[xcpl_tag] == SLOT_SENT)
-  else $error("translation completion for slot %0d, which is not waiting", xcpl_tag);
+  else begin
+    lgz_check_pkg::fail();
+    $error("translation completion for slot %0d, which is not waiting", xcpl_tag);
+  end
 
   a_inv_drained :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
@@ -189,7 +234,10 @@ module lgz_atc_chk (
   ) & $past(
       ent_matched
   ))))
-  else $error("invalidation completed with matched entries left");
+  else begin
+    lgz_check_pkg::fail();
+    $error("invalidation completed with matched entries left");
+  end
 
   // Invalidation completions in request order
   always @(posedge clk or negedge rst_n) begin
@@ -197,12 +245,15 @@ module lgz_atc_chk (
       inv_order.delete();
     end else begin
       if (inv_cpl_valid && inv_cpl_ready) begin
-        if (inv_order.size() == 0)
+        if (inv_order.size() == 0) begin
+          lgz_check_pkg::fail();
           $error("invalidation completion %0d with none taken", inv_cpl_tag);
-        else begin
+        end else begin
           tag_out = inv_order.pop_front();
-          if (tag_out != inv_cpl_tag)
+          if (tag_out != inv_cpl_tag) begin
+            lgz_check_pkg::fail();
             $error("invalidation completion %0d, expected %0d", inv_cpl_tag, tag_out);
+          end
         end
       end
       if (inv_req_valid && inv_req_ready) inv_order.push_back(inv_req_tag);
@@ -319,12 +370,18 @@ module lgz_atc_drain_chk (
 
   a_port_drained :
   assert property (@(posedge clk) disable iff (!rst_n) inv_cpl_valid |-> busy == '0)
-  else $error("invalidation completed with bursts outstanding on matched entries %h", $sampled(busy));
+  else begin
+    lgz_check_pkg::fail();
+    $error("invalidation completed with bursts outstanding on matched entries %h", $sampled(busy));
+  end
 
   for (genvar e = 0; e < 64; e++) begin : g_entry
     a_retire_used :
     assert property (@(posedge clk) disable iff (!rst_n) bursts[e] >= 0)
-    else $error("entry %0d retired more bursts than it answered", e);
+    else begin
+      lgz_check_pkg::fail();
+      $error("entry %0d retired more bursts than it answered", e);
+    end
   end
 endmodule
 

@@ -12,10 +12,16 @@ module lgz_hs_chk #(
 );
   a_hold: assert property (@(posedge clk) disable iff (!rst_n)
     valid && !ready |=> valid && $stable(data))
-    else $error("handshake dropped or changed before ready");
+    else begin
+      lgz_check_pkg::fail();
+      $error("handshake dropped or changed before ready");
+    end
   a_known: assert property (@(posedge clk) disable iff (!rst_n)
     !$isunknown(valid))
-    else $error("valid is unknown");
+    else begin
+      lgz_check_pkg::fail();
+      $error("valid is unknown");
+    end
 endmodule
 
 module lgz_fifo_chk #(
@@ -33,20 +39,35 @@ module lgz_fifo_chk #(
   input logic [ADDR_W:0] count
 );
   a_bound: assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH)
-    else $error("fifo count above depth");
+    else begin
+      lgz_check_pkg::fail();
+      $error("fifo count above depth");
+    end
   a_full: assert property (@(posedge clk) disable iff (!rst_n)
     (count == DEPTH) |-> !in_ready)
-    else $error("fifo takes data when full");
+    else begin
+      lgz_check_pkg::fail();
+      $error("fifo takes data when full");
+    end
   a_empty: assert property (@(posedge clk) disable iff (!rst_n)
     (count == 0) |-> !out_valid)
-    else $error("fifo offers data when empty");
+    else begin
+      lgz_check_pkg::fail();
+      $error("fifo offers data when empty");
+    end
   a_out_hold: assert property (@(posedge clk) disable iff (!rst_n)
     out_valid && !out_ready |=> out_valid && $stable(out_data))
-    else $error("fifo head changed before it was taken");
+    else begin
+      lgz_check_pkg::fail();
+      $error("fifo head changed before it was taken");
+    end
   a_count: assert property (@(posedge clk) disable iff (!rst_n)
     1'b1 |=> count == $past(count) + ($past(in_valid && in_ready) ? 1 : 0)
                                    - ($past(out_valid && out_ready) ? 1 : 0))
-    else $error("fifo count does not follow its handshakes");
+    else begin
+      lgz_check_pkg::fail();
+      $error("fifo count does not follow its handshakes");
+    end
 endmodule
 
 module lgz_rr_arb_chk #(
@@ -58,11 +79,20 @@ module lgz_rr_arb_chk #(
   input logic [N-1:0] grant
 );
   a_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
-    else $error("arbiter grants more than one");
+    else begin
+      lgz_check_pkg::fail();
+      $error("arbiter grants more than one");
+    end
   a_subset: assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req) == '0)
-    else $error("arbiter grants without a request");
+    else begin
+      lgz_check_pkg::fail();
+      $error("arbiter grants without a request");
+    end
   a_live: assert property (@(posedge clk) disable iff (!rst_n) (|req) |-> (|grant))
-    else $error("arbiter idles with a request");
+    else begin
+      lgz_check_pkg::fail();
+      $error("arbiter idles with a request");
+    end
 endmodule
 
 module lgz_ram_sp_chk #(
@@ -81,7 +111,10 @@ module lgz_ram_sp_chk #(
   );
 
   a_range: assert property (@(posedge clk) armed && ce |-> !$isunknown(addr) && addr < DEPTH)
-    else $error("single-port RAM address out of range");
+    else begin
+      lgz_check_pkg::fail();
+      $error("single-port RAM address out of range");
+    end
 endmodule
 
 module lgz_ram_1r1w_chk #(
@@ -102,9 +135,15 @@ module lgz_ram_1r1w_chk #(
   );
 
   a_rrange: assert property (@(posedge clk) armed && re |-> !$isunknown(raddr) && raddr < DEPTH)
-    else $error("RAM read address out of range");
+    else begin
+      lgz_check_pkg::fail();
+      $error("RAM read address out of range");
+    end
   a_wrange: assert property (@(posedge clk) armed && we |-> !$isunknown(waddr) && waddr < DEPTH)
-    else $error("RAM write address out of range");
+    else begin
+      lgz_check_pkg::fail();
+      $error("RAM write address out of range");
+    end
 endmodule
 
 bind lgz_fifo lgz_fifo_chk #(
@@ -198,7 +237,10 @@ module lgz_fifo_order_chk #(
 
   a_order: assert property (@(posedge clk) disable iff (!rst_n)
     (int'(count) == level) && (!out_valid || (out_data == expected)))
-    else $error("fifo head %h, expected %h with %0d words queued", out_data, expected, level);
+    else begin
+      lgz_check_pkg::fail();
+      $error("fifo head %h, expected %h with %0d words queued", out_data, expected, level);
+    end
 endmodule
 
 bind lgz_fifo lgz_fifo_order_chk #(
@@ -242,7 +284,10 @@ module lgz_rr_arb_fair_chk #(
 
   for (genvar i = 0; i < N; i++) begin : g_req
     a_fair: assert property (@(posedge clk) disable iff (!rst_n) passed_over[i] < N)
-      else $error("request %0d passed over %0d times", i, passed_over[i]);
+      else begin
+        lgz_check_pkg::fail();
+        $error("request %0d passed over %0d times", i, passed_over[i]);
+      end
   end
 endmodule
 

@@ -44,6 +44,7 @@ module lgz_crc_chk (
     in_valid && in_last |-> ##CRC_LAT verdict_valid)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("no verdict CRC_LAT cycles after the last hard bit");
   end
 
@@ -53,6 +54,7 @@ module lgz_crc_chk (
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("verdict without a last hard bit CRC_LAT cycles before");
   end
 
@@ -66,6 +68,7 @@ module lgz_crc_chk (
   ) && verdict_shift != 0)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("verdict with an unknown payload CRC or a zero or unknown shift");
   end
 
@@ -74,6 +77,7 @@ module lgz_crc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !job_load && !base_pending)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("hard bits arrived before the start context was shifted");
   end
 
@@ -83,6 +87,7 @@ module lgz_crc_chk (
     prep_start && prep_busy |-> !(job_load && job_table_set == prep_set))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("table preparation restarted over the set of the loading job");
   end
 
@@ -92,6 +97,7 @@ module lgz_crc_chk (
       !(prep_start && prep_table_set == job_table_set))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("job loaded while its tables are still being filled");
   end
 
@@ -100,6 +106,7 @@ module lgz_crc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && prep_busy |-> prep_set != active_set)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("table set %0d filled while the decoding job reads it", prep_set);
   end
 
@@ -156,6 +163,7 @@ module lgz_dec_prep_chk (
   assert property (@(posedge clk) disable iff (!rst_n) job_load |-> ready[load_set] && match)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("job loaded from buffer %0d without its own prepared tables", load_set);
   end
 
@@ -165,6 +173,7 @@ module lgz_dec_prep_chk (
     request && pending |-> request_buf != load_set)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("preparation requested for buffer %0d, which a started job holds", request_buf);
   end
 

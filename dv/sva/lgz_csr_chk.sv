@@ -29,11 +29,17 @@ module lgz_csr_chk #(
   // APB protocol
   a_enable_in_select :
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel)
-  else $error("penable without psel");
+  else begin
+    lgz_check_pkg::fail();
+    $error("penable without psel");
+  end
 
   a_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
-  else $error("APB setup phase not followed by an access phase");
+  else begin
+    lgz_check_pkg::fail();
+    $error("APB setup phase not followed by an access phase");
+  end
 
   a_access_stable :
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> $stable(
@@ -41,7 +47,10 @@ module lgz_csr_chk #(
   ) && $stable(
       pwrite
   ))
-  else $error("APB address or direction changed between setup and access");
+  else begin
+    lgz_check_pkg::fail();
+    $error("APB address or direction changed between setup and access");
+  end
 
   // Hold the data and strobes of a write only. APB4 defines neither for a
   // read, and the block ignores both there.
@@ -51,11 +60,17 @@ module lgz_csr_chk #(
   ) && $stable(
       pstrb
   ))
-  else $error("APB write data or strobes changed between setup and access");
+  else begin
+    lgz_check_pkg::fail();
+    $error("APB write data or strobes changed between setup and access");
+  end
 
   a_wait_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> !pready)
-  else $error("pready high in the first access cycle");
+  else begin
+    lgz_check_pkg::fail();
+    $error("pready high in the first access cycle");
+  end
 
   // Mark a setup phase seen out of reset. An access set up while the reset
   // synchronizer runs may wait longer (interface specification, Reset).
@@ -67,15 +82,24 @@ module lgz_csr_chk #(
 
   a_ready_second_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready && setup_live |=> pready)
-  else $error("pready low in the second access cycle");
+  else begin
+    lgz_check_pkg::fail();
+    $error("pready low in the second access cycle");
+  end
 
   a_access_ends :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |=> !penable)
-  else $error("access phase held after pready");
+  else begin
+    lgz_check_pkg::fail();
+    $error("access phase held after pready");
+  end
 
   a_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable)
-  else $error("pslverr outside an access phase");
+  else begin
+    lgz_check_pkg::fail();
+    $error("pslverr outside an access phase");
+  end
 
   // Constant registers, read in the cycle that completes the access
   logic read_done;
@@ -88,12 +112,18 @@ module lgz_csr_chk #(
   a_caps_pipelines :
   assert property (@(posedge clk) disable iff (!rst_n)
     read_done && word_addr == 12'h004 |-> !pslverr && prdata[11:8] == DEC_NUM[3:0])
-  else $error("CAPS gives %0d decoder pipelines, the build has %0d", prdata[11:8], DEC_NUM);
+  else begin
+    lgz_check_pkg::fail();
+    $error("CAPS gives %0d decoder pipelines, the build has %0d", prdata[11:8], DEC_NUM);
+  end
 
   a_version :
   assert property (@(posedge clk) disable iff (!rst_n)
     read_done && word_addr == 12'h00C |-> !pslverr && prdata == 32'h0001_0002)
-  else $error("VERSION reads %h", prdata);
+  else begin
+    lgz_check_pkg::fail();
+    $error("VERSION reads %h", prdata);
+  end
 
   // Page request capacity and limits
   localparam int PR_CAPACITY = 4 * DEC_NUM + 2;
@@ -108,41 +138,62 @@ module lgz_csr_chk #(
   a_caps_pr_capacity :
   assert property (@(posedge clk) disable iff (!rst_n)
     read_done && word_addr == 12'h004 |-> prdata[23:20] == 4'(PR_CAPACITY))
-  else $error("CAPS gives a page request capacity of %0d, expected %0d", prdata[23:20], PR_CAPACITY);
+  else begin
+    lgz_check_pkg::fail();
+    $error("CAPS gives a page request capacity of %0d, expected %0d", prdata[23:20], PR_CAPACITY);
+  end
 
   a_pr_alloc_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
     access_done && pwrite && word_addr == 12'h034 && alloc_bad |-> pslverr)
-  else $error("PR_ALLOC write of %0d accepted", pwdata[3:0]);
+  else begin
+    lgz_check_pkg::fail();
+    $error("PR_ALLOC write of %0d accepted", pwdata[3:0]);
+  end
 
   a_pr_pool_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
     access_done && pwrite && word_addr == 12'h038 && pool_bad |-> pslverr)
-  else $error("PR_POOL write of %h accepted", pwdata);
+  else begin
+    lgz_check_pkg::fail();
+    $error("PR_POOL write of %h accepted", pwdata);
+  end
 
   a_pr_alloc_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     cfg_pr_alloc != 4'd0 && cfg_pr_alloc <= 4'(PR_CAPACITY))
-  else $error("PR_ALLOC holds %0d", cfg_pr_alloc);
+  else begin
+    lgz_check_pkg::fail();
+    $error("PR_ALLOC holds %0d", cfg_pr_alloc);
+  end
 
   a_pr_pool_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     cfg_pr_pool_dec != 4'd0 && cfg_pr_pool_dec <= 4'd14 && cfg_pr_pool_enc != 4'd0 &&
     cfg_pr_pool_enc <= 4'd14)
-  else $error("PR_POOL holds %0d and %0d", cfg_pr_pool_dec, cfg_pr_pool_enc);
+  else begin
+    lgz_check_pkg::fail();
+    $error("PR_POOL holds %0d and %0d", cfg_pr_pool_dec, cfg_pr_pool_enc);
+  end
 
   // An accepted write takes effect at the end of its access
   a_pr_alloc_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     write_done && word_addr == 12'h034 |=> cfg_pr_alloc == $past(pwdata[3:0]))
-  else $error("PR_ALLOC holds %0d after a write of %0d", cfg_pr_alloc, $past(pwdata[3:0]));
+  else begin
+    lgz_check_pkg::fail();
+    $error("PR_ALLOC holds %0d after a write of %0d", cfg_pr_alloc, $past(pwdata[3:0]));
+  end
 
   a_pr_pool_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     write_done && word_addr == 12'h038 |=>
       cfg_pr_pool_dec == $past(pwdata[3:0]) && cfg_pr_pool_enc == $past(pwdata[11:8]))
-  else $error("PR_POOL holds %0d and %0d after a write of %h", cfg_pr_pool_dec, cfg_pr_pool_enc,
-              $past(pwdata));
+  else begin
+    lgz_check_pkg::fail();
+    $error("PR_POOL holds %0d and %0d after a write of %h", cfg_pr_pool_dec, cfg_pr_pool_enc,
+           $past(pwdata));
+  end
 
   // Pipeline statistics: a write clears a counter, and the events of the
   // write's own cycle count from the new value
@@ -169,32 +220,50 @@ module lgz_csr_chk #(
       a_dec_jobs_read :
       assert property (@(posedge clk) disable iff (!rst_n)
         read_done && word_addr == 12'h240 + 8 * p |-> !pslverr && prdata == $past(dec_jobs[p]))
-      else $error("STAT_DEC_JOBS(%0d) reads %0d, expected %0d", p, prdata, $past(dec_jobs[p]));
+      else begin
+        lgz_check_pkg::fail();
+        $error("STAT_DEC_JOBS(%0d) reads %0d, expected %0d", p, prdata, $past(dec_jobs[p]));
+      end
 
       a_dec_busy_read :
       assert property (@(posedge clk) disable iff (!rst_n)
         read_done && word_addr == 12'h244 + 8 * p |-> !pslverr && prdata == $past(dec_busy[p]))
-      else $error("STAT_DEC_BUSY(%0d) reads %0d, expected %0d", p, prdata, $past(dec_busy[p]));
+      else begin
+        lgz_check_pkg::fail();
+        $error("STAT_DEC_BUSY(%0d) reads %0d, expected %0d", p, prdata, $past(dec_busy[p]));
+      end
     end else begin : g_absent
       a_dec_unmapped :
       assert property (@(posedge clk) disable iff (!rst_n)
         psel && penable && pready && (word_addr == 12'h240 + 8 * p || word_addr == 12'h244 + 8 * p) |-> pslverr)
-      else $error("statistics of missing pipeline %0d answered without PSLVERR", p);
+      else begin
+        lgz_check_pkg::fail();
+        $error("statistics of missing pipeline %0d answered without PSLVERR", p);
+      end
     end
   end
 
   // Requests to the portal and the job unit
   a_ptab_reply :
   assert property (@(posedge clk) disable iff (!rst_n) ptab_ack |-> $past(ptab_req))
-  else $error("table reply without a request");
+  else begin
+    lgz_check_pkg::fail();
+    $error("table reply without a request");
+  end
 
   a_cmd_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |=> !cmd_valid)
-  else $error("cmd_valid longer than one cycle");
+  else begin
+    lgz_check_pkg::fail();
+    $error("cmd_valid longer than one cycle");
+  end
 
   a_cmd_done_answers :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |=> !cmd_done)
-  else $error("cmd_done in the cycle after a command");
+  else begin
+    lgz_check_pkg::fail();
+    $error("cmd_done in the cycle after a command");
+  end
 
 endmodule
 
@@ -212,7 +281,10 @@ module lgz_csr_errlog_chk (
   // Log bounds and accounting
   a_count_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) count <= 16)
-  else $error("error log holds %0d entries", count);
+  else begin
+    lgz_check_pkg::fail();
+    $error("error log holds %0d entries", count);
+  end
 
   // Count the pushes and the pop of each cycle
   int unsigned pushes;
@@ -223,12 +295,18 @@ module lgz_csr_errlog_chk (
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n)
     1'b1 |=> count == $past(expected_count) || ($past(expected_count) > 16 && count == 16 && overflow))
-  else $error("error log count %0d does not follow pushes and pops", count);
+  else begin
+    lgz_check_pkg::fail();
+    $error("error log count %0d does not follow pushes and pops", count);
+  end
 
   a_overflow_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
                    count == 16 && !pop && (first_valid || second_valid || third_valid) |=> overflow)
-  else $error("push into a full log without the overflow mark");
+  else begin
+    lgz_check_pkg::fail();
+    $error("push into a full log without the overflow mark");
+  end
 
 endmodule
 

@@ -204,7 +204,10 @@ module lgz_dma_chk #(
     a_sleep_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
       walk_state[s] == W_SLEEP |-> !slot_free[walk_slot[s]])
-    else $error("stream with ID %0d waits on slot %0d, which is free", stream_id(s), walk_slot[s]);
+    else begin
+      lgz_check_pkg::fail();
+      $error("stream with ID %0d waits on slot %0d, which is free", stream_id(s), walk_slot[s]);
+    end
   end
 
   // Each burst carries the ID of its stream and the PASID and privilege
@@ -250,48 +253,75 @@ module lgz_dma_chk #(
 
   a_ar_grant_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ar_grant))
-  else $error("read bursts of two streams granted at once");
+  else begin
+    lgz_check_pkg::fail();
+    $error("read bursts of two streams granted at once");
+  end
 
   a_aw_grant_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aw_grant))
-  else $error("write bursts of two streams granted at once");
+  else begin
+    lgz_check_pkg::fail();
+    $error("write bursts of two streams granted at once");
+  end
 
   a_ar_id :
   assert property (@(posedge clk) disable iff (!rst_n)
     |ar_grant |=> m_arvalid && m_arid == $past(ar_want_id) && m_aruser == $past(ar_want_user))
-  else $error("read burst with ID %0d and user bits %h, expected %0d and %h", m_arid, m_aruser,
-              $past(ar_want_id), $past(ar_want_user));
+  else begin
+    lgz_check_pkg::fail();
+    $error("read burst with ID %0d and user bits %h, expected %0d and %h", m_arid, m_aruser,
+           $past(ar_want_id), $past(ar_want_user));
+  end
 
   a_aw_id :
   assert property (@(posedge clk) disable iff (!rst_n)
     |aw_grant |=> m_awvalid && m_awid == $past(aw_want_id) && m_awuser == $past(aw_want_user))
-  else $error("write burst with ID %0d and user bits %h, expected %0d and %h", m_awid, m_awuser,
-              $past(aw_want_id), $past(aw_want_user));
+  else begin
+    lgz_check_pkg::fail();
+    $error("write burst with ID %0d and user bits %h, expected %0d and %h", m_awid, m_awuser,
+           $past(aw_want_id), $past(aw_want_user));
+  end
 
   a_r_route :
   assert property (@(posedge clk) disable iff (!rst_n) r_mine == r_want)
-  else $error("read data with ID %0d delivered to ports %b", m_rid, r_mine);
+  else begin
+    lgz_check_pkg::fail();
+    $error("read data with ID %0d delivered to ports %b", m_rid, r_mine);
+  end
 
   a_b_route :
   assert property (@(posedge clk) disable iff (!rst_n) b_mine == b_want)
-  else $error("write response with ID %0d delivered to ports %b", m_bid, b_mine);
+  else begin
+    lgz_check_pkg::fail();
+    $error("write response with ID %0d delivered to ports %b", m_bid, b_mine);
+  end
 
   // Burst form
   a_ar_4k :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_arvalid |-> m_araddr[5:0] == 6'd0 && {1'b0, m_araddr[11:6]} + {1'b0, m_arlen[5:0]} < 7'd64
                   && m_arlen < 8'd64)
-  else $error("read burst at %h of %0d beats crosses 4 KB", m_araddr, m_arlen + 1);
+  else begin
+    lgz_check_pkg::fail();
+    $error("read burst at %h of %0d beats crosses 4 KB", m_araddr, m_arlen + 1);
+  end
 
   a_aw_4k :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_awvalid |-> m_awaddr[5:0] == 6'd0 && {1'b0, m_awaddr[11:6]} + {1'b0, m_awlen[5:0]} < 7'd64
                   && m_awlen < 8'd64)
-  else $error("write burst at %h of %0d beats crosses 4 KB", m_awaddr, m_awlen + 1);
+  else begin
+    lgz_check_pkg::fail();
+    $error("write burst at %h of %0d beats crosses 4 KB", m_awaddr, m_awlen + 1);
+  end
 
   a_ready_high :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_rready && m_bready)
-  else $error("m_rready or m_bready low outside reset");
+  else begin
+    lgz_check_pkg::fail();
+    $error("m_rready or m_bready low outside reset");
+  end
 
   // Outstanding limits and issue under a counted translation
   always @(posedge clk or negedge rst_n) begin
@@ -313,8 +343,10 @@ module lgz_dma_chk #(
       end
       for (int r = 0; r < READS; r++) begin
         if (ar_grant[r]) begin
-          if (!ent_visible[rd_entry[r]] && ent_inuse[rd_entry[r]] == 0)
+          if (!ent_visible[rd_entry[r]] && ent_inuse[rd_entry[r]] == 0) begin
+            lgz_check_pkg::fail();
             $error("read issued with entry %0d, which no count holds", rd_entry[r]);
+          end
           reads.push_back('{id: stream_id(read_stream(r)), pasid: ar_pasid[20*r+:20], vpn: rd_vpn[r],
                           entry: rd_entry[r], generation: generation[rd_entry[r]], issued: cycle
                           });
@@ -322,8 +354,10 @@ module lgz_dma_chk #(
       end
       for (int w = 0; w < WRITES; w++) begin
         if (aw_grant[w]) begin
-          if (!ent_visible[wr_entry[w]] && ent_inuse[wr_entry[w]] == 0)
+          if (!ent_visible[wr_entry[w]] && ent_inuse[wr_entry[w]] == 0) begin
+            lgz_check_pkg::fail();
             $error("write issued with entry %0d, which no count holds", wr_entry[w]);
+          end
           writes.push_back('{id: stream_id(write_stream(w)), pasid: aw_pasid[20*w+:20], vpn: wr_vpn[w],
                            entry: wr_entry[w], generation: generation[wr_entry[w]], issued: cycle
                            });
@@ -335,20 +369,36 @@ module lgz_dma_chk #(
         reads_out--;
         index = -1;
         foreach (reads[i]) if (index < 0 && reads[i].id == m_rid) index = i;
-        if (index < 0) $error("read data for ID %0d with nothing outstanding", m_rid);
-        else reads.delete(index);
+        if (index < 0) begin
+          lgz_check_pkg::fail();
+          $error("read data for ID %0d with nothing outstanding", m_rid);
+        end else reads.delete(index);
       end
       if (m_bvalid && m_bready) begin
         writes_out--;
         index = -1;
         foreach (writes[i]) if (index < 0 && writes[i].id == m_bid) index = i;
-        if (index < 0) $error("write response for ID %0d with nothing outstanding", m_bid);
-        else writes.delete(index);
+        if (index < 0) begin
+          lgz_check_pkg::fail();
+          $error("write response for ID %0d with nothing outstanding", m_bid);
+        end else writes.delete(index);
       end
-      if (reads_out > DMA_READS_MAX) $error("%0d reads outstanding", reads_out);
-      if (writes_out > DMA_WRITES_MAX) $error("%0d writes outstanding", writes_out);
-      if (reads.size() > DMA_READS_MAX) $error("%0d reads issued and not retired", reads.size());
-      if (writes.size() > DMA_WRITES_MAX) $error("%0d writes issued and not retired", writes.size());
+      if (reads_out > DMA_READS_MAX) begin
+        lgz_check_pkg::fail();
+        $error("%0d reads outstanding", reads_out);
+      end
+      if (writes_out > DMA_WRITES_MAX) begin
+        lgz_check_pkg::fail();
+        $error("%0d writes outstanding", writes_out);
+      end
+      if (reads.size() > DMA_READS_MAX) begin
+        lgz_check_pkg::fail();
+        $error("%0d reads issued and not retired", reads.size());
+      end
+      if (writes.size() > DMA_WRITES_MAX) begin
+        lgz_check_pkg::fail();
+        $error("%0d writes issued and not retired", writes.size());
+      end
 
       // Nothing issued before the invalidation applied to a page in its range,
       // and nothing that used a matched entry, is outstanding at its completion
@@ -360,12 +410,16 @@ module lgz_dma_chk #(
         inv_t inv;
         inv = invs.pop_front();
         foreach (reads[i]) begin
-          if (old_use(reads[i], inv))
+          if (old_use(reads[i], inv)) begin
+            lgz_check_pkg::fail();
             $error("invalidation completed while a read of page %h is outstanding", reads[i].vpn);
+          end
         end
         foreach (writes[i]) begin
-          if (old_use(writes[i], inv))
+          if (old_use(writes[i], inv)) begin
+            lgz_check_pkg::fail();
             $error("invalidation completed while a write of page %h is outstanding", writes[i].vpn);
+          end
         end
       end
     end
@@ -386,32 +440,46 @@ module lgz_dma_chk #(
       pr_granted = 0;
     end else begin
       if (pr_load) begin
-        if (pr_granted >= cfg_pr_alloc)
+        if (pr_granted >= cfg_pr_alloc) begin
+          lgz_check_pkg::fail();
           $error("page request granted with %0d granted and unanswered, PR_ALLOC %0d", pr_granted,
                  cfg_pr_alloc);
+        end
         pr_granted++;
       end
       if (preq_valid && preq_ready) begin
-        if (tag_sent[preq_tag]) $error("page request tag %0d reused before its response", preq_tag);
+        if (tag_sent[preq_tag]) begin
+          lgz_check_pkg::fail();
+          $error("page request tag %0d reused before its response", preq_tag);
+        end
         tag_sent[preq_tag] = 1;
         pr_sent++;
       end
       if (prsp_valid && prsp_ready && tag_sent[prsp_tag]) begin
-        if (pr_rsp_valid != (1 << prsp_tag))
+        if (pr_rsp_valid != (1 << prsp_tag)) begin
+          lgz_check_pkg::fail();
           $error("page response tag %0d delivered to streams %b", prsp_tag, pr_rsp_valid);
+        end
         tag_sent[prsp_tag] = 0;
         pr_sent--;
         pr_granted--;
       end else if (pr_rsp_valid != '0) begin
+        lgz_check_pkg::fail();
         $error("page response delivered to streams %b with no request of theirs out", pr_rsp_valid);
       end
-      if (pr_sent > pr_granted) $error("%0d page requests sent, %0d granted", pr_sent, pr_granted);
+      if (pr_sent > pr_granted) begin
+        lgz_check_pkg::fail();
+        $error("%0d page requests sent, %0d granted", pr_sent, pr_granted);
+      end
     end
   end
 
   a_pr_quiet_start :
   assert property (@(posedge clk) disable iff (!rst_n) !live |-> !preq_valid && !prsp_ready)
-  else $error("page request port active in the first cycle after reset");
+  else begin
+    lgz_check_pkg::fail();
+    $error("page request port active in the first cycle after reset");
+  end
 
   // A stream waits for allocation at most one grant of every other stream
   for (genvar s = 0; s < STREAMS - 1; s++) begin : g_alloc_wait
@@ -424,8 +492,11 @@ module lgz_dma_chk #(
 
     a_alloc_wait :
     assert property (@(posedge clk) disable iff (!rst_n) open_cycles < STREAMS - 1)
-    else $error("stream with ID %0d waited %0d open cycles for allocation", stream_id(s),
-                open_cycles);
+    else begin
+      lgz_check_pkg::fail();
+      $error("stream with ID %0d waited %0d open cycles for allocation", stream_id(s),
+             open_cycles);
+    end
   end
 
 endmodule
@@ -560,49 +631,74 @@ module lgz_dma_stream_chk #(
   a_quiet_start :
   assert property (@(posedge clk) disable iff (!rst_n)
     !live |-> !cmd_ready && !beat_offered && !done_valid)
-  else $error("%s stream active in the first cycle after reset", DIRECTION);
+  else begin
+    lgz_check_pkg::fail();
+    $error("%s stream active in the first cycle after reset", DIRECTION);
+  end
 
   a_one_stream :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> !open || done_valid)
-  else $error("%s stream takes a command while one is open", DIRECTION);
+  else begin
+    lgz_check_pkg::fail();
+    $error("%s stream takes a command while one is open", DIRECTION);
+  end
 
   // A cancel never holds back a command, so a client that cancels the job
   // whose command it offers cannot wait on itself
   a_take_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     live && cmd_valid && (!open || done_valid) |-> cmd_ready)
-  else $error("%s stream holds back a command with no stream open, cancel %0d", DIRECTION, cancel);
+  else begin
+    lgz_check_pkg::fail();
+    $error("%s stream holds back a command with no stream open, cancel %0d", DIRECTION, cancel);
+  end
 
   a_cancel_take_ends :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_valid && cmd_ready && cancel |-> ##[1:8] done_valid)
-  else $error("%s stream taken with cancel high has not ended within 8 cycles", DIRECTION);
+  else begin
+    lgz_check_pkg::fail();
+    $error("%s stream taken with cancel high has not ended within 8 cycles", DIRECTION);
+  end
 
   a_cancel_take_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) open && cancel_taken |-> !lk_req)
-  else $error("%s stream taken with cancel high asks for a translation", DIRECTION);
+  else begin
+    lgz_check_pkg::fail();
+    $error("%s stream taken with cancel high asks for a translation", DIRECTION);
+  end
 
   a_cancel_take_status :
   assert property (@(posedge clk) disable iff (!rst_n)
     done_valid && cancel_taken |-> done_status == 2'd3 && done_bytes == '0)
-  else
+  else begin
+    lgz_check_pkg::fail();
     $error("%s stream taken with cancel high ends with status %0d, %0d bytes", DIRECTION,
            done_status, done_bytes);
+  end
 
   a_beat_open :
   assert property (@(posedge clk) disable iff (!rst_n) beat_offered || done_valid |-> open)
-  else $error("%s beat or end with no stream open", DIRECTION);
+  else begin
+    lgz_check_pkg::fail();
+    $error("%s beat or end with no stream open", DIRECTION);
+  end
 
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid)
-  else $error("%s stream ends twice", DIRECTION);
+  else begin
+    lgz_check_pkg::fail();
+    $error("%s stream ends twice", DIRECTION);
+  end
 
   a_ok_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
     done_valid && done_status == 2'd0 |-> beats == total && done_bytes == length)
-  else
+  else begin
+    lgz_check_pkg::fail();
     $error("%s stream ends OK after %0d of %0d beats, %0d bytes", DIRECTION, beats, total,
            done_bytes);
+  end
 
 endmodule
 
@@ -651,12 +747,18 @@ module lgz_dma_rd_chk (
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     rd_valid && !rd_ready && !cancel |=> (rd_valid && $stable({rd_data, rd_last})) || cancel)
-  else $error("read beat dropped or changed before it was taken");
+  else begin
+    lgz_check_pkg::fail();
+    $error("read beat dropped or changed before it was taken");
+  end
 
   a_last_place :
   assert property (@(posedge clk) disable iff (!rst_n)
     rd_valid && rd_ready |-> rd_last == (beats == total - 1'b1))
-  else $error("rd_last %0d on beat %0d of %0d", rd_last, beats, total);
+  else begin
+    lgz_check_pkg::fail();
+    $error("rd_last %0d on beat %0d of %0d", rd_last, beats, total);
+  end
 
 endmodule
 
@@ -720,7 +822,10 @@ module lgz_dma_wr_chk (
 
   a_beat_bound :
   assert property (@(posedge clk) disable iff (!rst_n) wr_ready |-> beats < total)
-  else $error("write stream takes beat %0d of %0d", beats + 1, total);
+  else begin
+    lgz_check_pkg::fail();
+    $error("write stream takes beat %0d of %0d", beats + 1, total);
+  end
 
 endmodule
 
@@ -837,53 +942,80 @@ module lgz_dma_walk_chk (
   // later, and never wakes a slot in the cycle that it answers WAIT on it
   a_result_granted :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> lookup_open)
-  else $error("lookup result without a granted lookup");
+  else begin
+    lgz_check_pkg::fail();
+    $error("lookup result without a granted lookup");
+  end
 
   a_wait_not_woken :
   assert property (@(posedge clk) disable iff (!rst_n)
                    res_valid && (res_kind == XL_WAIT) |->
                    !((wake_cpl_valid && (wake_cpl_slot == res_slot)) ||
                      (wake_inst_valid && (wake_inst_slot == res_slot))))
-  else $error("slot %0d woken in the cycle of its WAIT answer", res_slot);
+  else begin
+    lgz_check_pkg::fail();
+    $error("slot %0d woken in the cycle of its WAIT answer", res_slot);
+  end
 
   // Progress within five cycles of the last answer
   a_burst_bound :
   assert property (@(posedge clk) disable iff (!rst_n) since < 5)
-  else $error("walker made no progress for %0d cycles of its own", since);
+  else begin
+    lgz_check_pkg::fail();
+    $error("walker made no progress for %0d cycles of its own", since);
+  end
 
   // Burst form
   a_burst_size :
   assert property (@(posedge clk) disable iff (!rst_n) ch_valid |-> chunk_bytes != '0)
-  else $error("burst of zero bytes");
+  else begin
+    lgz_check_pkg::fail();
+    $error("burst of zero bytes");
+  end
 
   a_block_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ch_valid && !chunk_last |-> {1'b0, next_addr[8:0]} + chunk_bytes == 10'd512)
-  else $error("burst at %h stops before its 512-byte boundary", next_addr);
+  else begin
+    lgz_check_pkg::fail();
+    $error("burst at %h stops before its 512-byte boundary", next_addr);
+  end
 
   a_last_rest :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ch_valid && chunk_last |-> {22'd0, chunk_bytes} == remain)
-  else $error("last burst of %0d bytes leaves %0d", chunk_bytes, remain);
+  else begin
+    lgz_check_pkg::fail();
+    $error("last burst of %0d bytes leaves %0d", chunk_bytes, remain);
+  end
 
   // Reservation, translation and hold of each burst
   a_reserve_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(reserve && held) && !(unreserve && !held) && !(lk_req && !held) &&
                    !(ch_valid && !held))
-  else $error("reservation taken twice, released unheld, or missing at a lookup or burst");
+  else begin
+    lgz_check_pkg::fail();
+    $error("reservation taken twice, released unheld, or missing at a lookup or burst");
+  end
 
   a_burst_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ch_valid |-> hit_open && (ch_addr[63:12] == hit_ppn) && (ch_entry == hit_entry))
-  else $error("burst at %h without the HIT answer of its lookup", ch_addr);
+  else begin
+    lgz_check_pkg::fail();
+    $error("burst at %h without the HIT answer of its lookup", ch_addr);
+  end
 
   a_burst_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ch_valid && !ch_ready |=> ch_valid && $stable(
       {ch_addr, ch_len, ch_entry, ch_pasid, ch_priv}
   ))
-  else $error("burst dropped or changed before it was taken");
+  else begin
+    lgz_check_pkg::fail();
+    $error("burst dropped or changed before it was taken");
+  end
 
   // A stream in a page wait holds no translation and issues nothing; it
   // resumes at the burst that faulted
@@ -903,26 +1035,41 @@ module lgz_dma_walk_chk (
   a_wait_no_count :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (state == W_ALLOC || state == W_PAGE) |-> !hit_open && !lookup_open)
-  else $error("stream holds a translation or a lookup while it waits for a page");
+  else begin
+    lgz_check_pkg::fail();
+    $error("stream holds a translation or a lookup while it waits for a page");
+  end
 
   a_wait_no_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (state == W_ALLOC || state == W_PAGE) |-> !ch_valid && !lk_req)
-  else $error("stream issues or looks up while it waits for a page");
+  else begin
+    lgz_check_pkg::fail();
+    $error("stream issues or looks up while it waits for a page");
+  end
 
   a_resume_same :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ch_valid && resumed |-> next_addr == fault_addr_seen)
-  else $error("stream resumed at %h, its fault was at %h", next_addr, fault_addr_seen);
+  else begin
+    lgz_check_pkg::fail();
+    $error("stream resumed at %h, its fault was at %h", next_addr, fault_addr_seen);
+  end
 
   a_wait_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (state == W_ALLOC || state == W_PAGE) |-> pr_wait)
-  else $error("pr_wait low while the stream waits for a page");
+  else begin
+    lgz_check_pkg::fail();
+    $error("pr_wait low while the stream waits for a page");
+  end
 
   a_req_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) pr_req |-> state == W_ALLOC)
-  else $error("page request outside the wait for allocation");
+  else begin
+    lgz_check_pkg::fail();
+    $error("page request outside the wait for allocation");
+  end
 
 endmodule
 

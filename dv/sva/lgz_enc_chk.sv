@@ -51,6 +51,7 @@ module lgz_enc_rsc_chk (
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("two lanes read one bank in the same cycle");
   end
 
@@ -61,6 +62,7 @@ module lgz_enc_rsc_chk (
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("a bank is read for a lane whose position it does not hold");
   end
 
@@ -69,6 +71,7 @@ module lgz_enc_rsc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> in_range(lane_pos, cur_k))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("an interleaved position reached K or beyond");
   end
 
@@ -80,6 +83,7 @@ module lgz_enc_rsc_chk (
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("rate matcher claim dropped or changed before it was taken");
   end
 
@@ -102,6 +106,7 @@ module lgz_enc_rsc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cw_valid |-> loading && (cw_index == next_group))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("group %0d out of order or outside a claimed job", cw_index);
   end
 
@@ -110,6 +115,7 @@ module lgz_enc_rsc_chk (
     cw_tail_valid |-> loading && !cw_valid && ({next_group, 3'b000} == cur_k))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("tail before the last group or outside a claimed job");
   end
 
@@ -117,6 +123,7 @@ module lgz_enc_rsc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rm_load_drop |-> loading && !cw_valid && !cw_tail_valid)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("load drop without a claimed job, or with data in the same cycle");
   end
 
@@ -124,6 +131,7 @@ module lgz_enc_rsc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(state))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("RSC state unknown");
   end
 endmodule
@@ -181,6 +189,7 @@ module lgz_enc_chk #(
       !erd_rd_ready && !ewr_cmd_valid && !ewr_wr_valid)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("a port is active during reset");
   end
 
@@ -190,6 +199,7 @@ module lgz_enc_chk #(
     enc_start_valid && enc_start_ready |-> !live[enc_start_job])
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("job %0d started while the encoder still holds it", enc_start_job);
   end
 
@@ -201,6 +211,7 @@ module lgz_enc_chk #(
     enc_done_valid |-> !live[enc_done_job] && live_before[enc_done_job])
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("job %0d reported while not held", enc_done_job);
   end
 
@@ -210,6 +221,7 @@ module lgz_enc_chk #(
     report |-> !(start_pending && head_job == start_job) && !(size_pending && head_job == size_job))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("job %0d reported before its cycle figure was written", head_job);
   end
 
@@ -221,6 +233,7 @@ module lgz_enc_chk #(
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("input stream command dropped or changed before it was taken");
   end
 
@@ -231,6 +244,7 @@ module lgz_enc_chk #(
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("output stream command dropped or changed before it was taken");
   end
 
@@ -242,6 +256,7 @@ module lgz_enc_chk #(
   )))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("output beat dropped or changed before it was taken");
   end
 
@@ -250,6 +265,7 @@ module lgz_enc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) in_pass |-> full_ready)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("filled-buffer queue overflow");
   end
 
@@ -257,6 +273,7 @@ module lgz_enc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rmq_push |-> rmq_ready)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("rate matcher job queue overflow");
   end
 
@@ -265,6 +282,7 @@ module lgz_enc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) om_ready |-> (out_state == 3'd2))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("rate matcher word taken outside the output stream");
   end
 
@@ -272,6 +290,7 @@ module lgz_enc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({out_state, buf_busy, live}))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("encoder control state unknown");
   end
 endmodule
@@ -364,12 +383,18 @@ module lgz_enc_pr_chk (
 );
   a_pr_wait_or :
   assert property (@(posedge clk) disable iff (!rst_n) enc_pr_wait == (erd_pr_wait || ewr_pr_wait))
-  else $error("enc_pr_wait is %0d with stream waits %b", enc_pr_wait, {erd_pr_wait, ewr_pr_wait});
+  else begin
+    lgz_check_pkg::fail();
+    $error("enc_pr_wait is %0d with stream waits %b", enc_pr_wait, {erd_pr_wait, ewr_pr_wait});
+  end
 
   a_done_pr_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
     enc_done_valid && enc_done_pr != 2'd0 |-> enc_done_status == 2'd1)
-  else $error("done with page request outcome %0d and status %0d", enc_done_pr, enc_done_status);
+  else begin
+    lgz_check_pkg::fail();
+    $error("done with page request outcome %0d and status %0d", enc_done_pr, enc_done_status);
+  end
 endmodule
 
 bind lgz_enc lgz_enc_pr_chk u_enc_pr_chk (

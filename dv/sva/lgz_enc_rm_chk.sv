@@ -51,6 +51,7 @@ module lgz_enc_rm_chk (
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("output word dropped or changed before it was taken");
   end
 
@@ -58,6 +59,7 @@ module lgz_enc_rm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({om_valid, rm_job_ready}))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("output valid or job ready is unknown");
   end
 
@@ -69,6 +71,7 @@ module lgz_enc_rm_chk (
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("job claim dropped or changed before it was taken");
   end
 
@@ -78,6 +81,7 @@ module lgz_enc_rm_chk (
     (cw_valid || cw_tail_valid) && !rm_load_drop |-> load_state == ST_LOAD)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("codeword group without a claimed store");
   end
 
@@ -86,6 +90,7 @@ module lgz_enc_rm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(cw_valid && cw_tail_valid))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("codeword group and tail in one cycle");
   end
 
@@ -94,6 +99,7 @@ module lgz_enc_rm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> load_state == ST_LOAD)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("interleaver row written into a store that is not loading");
   end
 
@@ -102,6 +108,7 @@ module lgz_enc_rm_chk (
     wr_en |-> !((load_sel == out_sel) && ((out_store_state == ST_OUT) || (out_store_state == ST_FULL))))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("interleaver row written into the store being output");
   end
 
@@ -110,6 +117,7 @@ module lgz_enc_rm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) grp_valid |-> out_store_state == ST_OUT)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("group read from a store that is not being output");
   end
 
@@ -119,6 +127,7 @@ module lgz_enc_rm_chk (
     !((state0 == ST_LOAD) && (state1 == ST_LOAD)))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("both stores loading");
   end
 
@@ -126,6 +135,7 @@ module lgz_enc_rm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !((state0 == ST_OUT) && (state1 == ST_OUT)))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("both stores being output");
   end
 
@@ -146,6 +156,7 @@ module lgz_enc_rm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) idle_cycles < IDLE_LIMIT)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("no output word for %0d cycles while a job is being output", IDLE_LIMIT);
   end
 
@@ -155,6 +166,7 @@ module lgz_enc_rm_chk (
     om_valid && om_ready && !rm_out_drop |-> om_last == (words + 1 == int'(cfg_words)))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("last flag on word %0d of a job of %0d words", words + 1, cfg_words);
   end
 
@@ -184,6 +196,7 @@ module lgz_enc_rm_pack_chk (
   assert property (@(posedge clk) disable iff (!rst_n) push && !pop |-> fifo_count < 5'(DEPTH))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("output queue overflow");
   end
 
@@ -193,6 +206,7 @@ module lgz_enc_rm_pack_chk (
     compact_valid |-> compact_mask == ((65'd1 << compact_count) - 65'd1))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("compaction left mask %h for %0d positions", compact_mask, compact_count);
   end
 endmodule
@@ -222,6 +236,7 @@ module lgz_enc_rm_line_chk (
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> wr_addr < 7'(WORDS))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("linear copy word %0d written, the copy holds %0d", $sampled(wr_addr), WORDS);
   end
 
@@ -229,6 +244,7 @@ module lgz_enc_rm_line_chk (
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !running)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("linear copy written while it is read");
   end
 
@@ -238,6 +254,7 @@ module lgz_enc_rm_line_chk (
     start |-> (size != 13'd0) && (size <= 13'(WORDS * 64)))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("linear copy of %0d bits", $sampled(size));
   end
 
@@ -246,6 +263,7 @@ module lgz_enc_rm_line_chk (
   assert property (@(posedge clk) disable iff (!rst_n) lin_issue |-> pos < line_bits)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("linear copy read at bit %0d of %0d", $sampled(pos), $sampled(line_bits));
   end
 
@@ -255,6 +273,7 @@ module lgz_enc_rm_line_chk (
     lin_valid |-> (lin_count != 7'd0) && (lin_count <= 7'd64))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("linear copy group of %0d bits", $sampled(lin_count));
   end
 

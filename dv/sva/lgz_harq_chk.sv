@@ -198,6 +198,7 @@ module lgz_harq_chk #(
     else begin
       failures++;
       if (REPORT) begin
+        lgz_check_pkg::fail();
         $error("pipeline %0d opened a HARQ read of job %0d while earlier job %0d still writes the image",
                p, running[p], read_blocker[p]);
       end else begin
@@ -212,6 +213,7 @@ module lgz_harq_chk #(
     else begin
       failures++;
       if (REPORT) begin
+        lgz_check_pkg::fail();
         $error("pipeline %0d opened a HARQ write of job %0d while earlier job %0d still uses the image",
                p, running[p], write_blocker[p]);
       end else begin
@@ -226,6 +228,7 @@ module lgz_harq_chk #(
     else begin
       failures++;
       if (REPORT) begin
+        lgz_check_pkg::fail();
         $error("pipeline %0d opened a HARQ write of job %0d before its HARQ read ended with OK", p,
                running[p]);
       end else begin

@@ -94,6 +94,7 @@ module lgz_itc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rd_acq |=> rd_acq || rd_valid && rd_first_pair)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("acquisition reads not followed by pair 0");
   end
 
@@ -101,6 +102,7 @@ module lgz_itc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_first_pair |-> $past(rd_acq))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("pair 0 read without acquisition reads before it");
   end
 
@@ -109,6 +111,7 @@ module lgz_itc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_last_pair |=> rd_valid)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("read stream broken inside a half-iteration");
   end
 
@@ -116,6 +119,7 @@ module lgz_itc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_last |=> wr_valid)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("write stream broken inside a half-iteration");
   end
 
@@ -125,6 +129,7 @@ module lgz_itc_chk (
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("lane output and write token out of step");
   end
 
@@ -132,6 +137,7 @@ module lgz_itc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> dec_active)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("read outside a job");
   end
 
@@ -139,6 +145,7 @@ module lgz_itc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) job_load |-> !dec_active && !init_busy)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("job loaded while another decodes or start values are pending");
   end
 
@@ -152,6 +159,7 @@ module lgz_itc_chk (
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("output command dropped or changed before it was taken");
   end
 
@@ -162,6 +170,7 @@ module lgz_itc_chk (
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("output beat dropped or changed before it was taken");
   end
 
@@ -170,6 +179,7 @@ module lgz_itc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) start_taken |-> !$isunknown(dec_start_job))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("start taken with an unknown job index");
   end
 
@@ -177,6 +187,7 @@ module lgz_itc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) start_taken |-> !held[dec_start_job])
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("job %0d started again while the core still holds it", dec_start_job);
   end
 
@@ -186,6 +197,7 @@ module lgz_itc_chk (
   ) && held[dec_done_job])
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("done for job %0d, which the core does not hold", dec_done_job);
   end
 
@@ -193,6 +205,7 @@ module lgz_itc_chk (
   assert property (@(posedge clk) armed && !rst_n |-> !dec_start_ready && !dec_done_valid && !dec_buf_free)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("start ready, done or buffer free high in reset");
   end
 
@@ -206,6 +219,7 @@ module lgz_itc_chk (
   ) && dec_done_shift != 0)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("OK done for job %0d with an unknown payload CRC or shift", dec_done_job);
   end
 
@@ -213,6 +227,7 @@ module lgz_itc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dec_done_valid |=> !dec_done_valid)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("done held for two cycles");
   end
 
@@ -283,17 +298,26 @@ module lgz_dec_pr_chk (
   a_owr_block :
   assert property (@(posedge clk) disable iff (!rst_n)
     owr_cmd_valid |-> blocks.size() != 0 && owr_cmd_block == blocks[0])
-  else $error("output stream opened with block_on_fault %0d, the job has %0d", owr_cmd_block,
-              blocks.size() != 0 ? blocks[0] : 1'b0);
+  else begin
+    lgz_check_pkg::fail();
+    $error("output stream opened with block_on_fault %0d, the job has %0d", owr_cmd_block,
+           blocks.size() != 0 ? blocks[0] : 1'b0);
+  end
 
   a_pr_wait :
   assert property (@(posedge clk) disable iff (!rst_n) dec_pr_wait == owr_pr_wait)
-  else $error("dec_pr_wait is %0d, the output stream's wait %0d", dec_pr_wait, owr_pr_wait);
+  else begin
+    lgz_check_pkg::fail();
+    $error("dec_pr_wait is %0d, the output stream's wait %0d", dec_pr_wait, owr_pr_wait);
+  end
 
   a_done_pr_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
     dec_done_valid && dec_done_pr != 2'd0 |-> dec_done_status == 2'd1)
-  else $error("done with page request outcome %0d and status %0d", dec_done_pr, dec_done_status);
+  else begin
+    lgz_check_pkg::fail();
+    $error("done with page request outcome %0d and status %0d", dec_done_pr, dec_done_status);
+  end
 endmodule
 
 bind lgz_dec lgz_dec_pr_chk u_dec_pr_chk (

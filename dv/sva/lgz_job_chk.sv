@@ -440,7 +440,10 @@ module lgz_job_chk #(
     ) && $stable(
         rdm_start_priv[p]
     ))
-    else $error("rdm_start of pipeline %0d dropped or changed before ready", p);
+    else begin
+      lgz_check_pkg::fail();
+      $error("rdm_start of pipeline %0d dropped or changed before ready", p);
+    end
 
     a_dec_start_stable :
     assert property (@(posedge clk) disable iff (!rst_n) dec_start_valid[p] && !dec_start_ready[p] |=>
@@ -457,71 +460,110 @@ module lgz_job_chk #(
     ) && $stable(
         dec_start_ctx[p*24+:24]
     ))
-    else $error("dec_start of pipeline %0d dropped or changed before ready", p);
+    else begin
+      lgz_check_pkg::fail();
+      $error("dec_start of pipeline %0d dropped or changed before ready", p);
+    end
 
     // Each pipeline takes a job once and ends only jobs it holds, in start order
     a_rdm_once :
     assert property (@(posedge clk) disable iff (!rst_n)
                      rdm_take[p] |-> !in_rdm[p][rdm_start_job[p*4+:4]] &&
                      !in_dec[p][rdm_start_job[p*4+:4]])
-    else $error("job %0d started on rate dematcher %0d twice", rdm_start_job[p*4+:4], p);
+    else begin
+      lgz_check_pkg::fail();
+      $error("job %0d started on rate dematcher %0d twice", rdm_start_job[p*4+:4], p);
+    end
 
     a_dec_once :
     assert property (@(posedge clk) disable iff (!rst_n)
                      dec_take[p] |-> !in_dec[p][dec_start_job[p*4+:4]])
-    else $error("job %0d started on core %0d twice", dec_start_job[p*4+:4], p);
+    else begin
+      lgz_check_pkg::fail();
+      $error("job %0d started on core %0d twice", dec_start_job[p*4+:4], p);
+    end
 
     a_rdm_done_order :
     assert property (@(posedge clk) disable iff (!rst_n)
                      rdm_done_valid[p] |-> rdm_order_q[p].size() > 0 &&
                      rdm_done_job[p*4+:4] == rdm_order_q[p][0])
-    else $error("rdm_done of pipeline %0d for job %0d out of start order", p, rdm_done_job[p*4+:4]);
+    else begin
+      lgz_check_pkg::fail();
+      $error("rdm_done of pipeline %0d for job %0d out of start order", p, rdm_done_job[p*4+:4]);
+    end
 
     a_dec_done_order :
     assert property (@(posedge clk) disable iff (!rst_n)
                      dec_done_valid[p] |-> dec_order_q[p].size() > 0 &&
                      dec_done_job[p*4+:4] == dec_order_q[p][0])
-    else $error("dec_done of pipeline %0d for job %0d out of start order", p, dec_done_job[p*4+:4]);
+    else begin
+      lgz_check_pkg::fail();
+      $error("dec_done of pipeline %0d for job %0d out of start order", p, dec_done_job[p*4+:4]);
+    end
 
     a_rdm_cancel_known :
     assert property (@(posedge clk) disable iff (!rst_n) rdm_cancel[p] |-> in_rdm[p][rdm_cancel_job[p*4+:4]])
-    else $error("rdm_cancel of pipeline %0d for job %0d that it does not hold", p,
-                rdm_cancel_job[p*4+:4]);
+    else begin
+      lgz_check_pkg::fail();
+      $error("rdm_cancel of pipeline %0d for job %0d that it does not hold", p,
+             rdm_cancel_job[p*4+:4]);
+    end
 
     a_dec_cancel_known :
     assert property (@(posedge clk) disable iff (!rst_n) dec_cancel[p] |-> in_dec[p][dec_cancel_job[p*4+:4]])
-    else $error("dec_cancel of pipeline %0d for job %0d that it does not hold", p,
-                dec_cancel_job[p*4+:4]);
+    else begin
+      lgz_check_pkg::fail();
+      $error("dec_cancel of pipeline %0d for job %0d that it does not hold", p,
+             dec_cancel_job[p*4+:4]);
+    end
 
     // A pipeline decodes in the order of its fills
     a_dec_fill_order :
     assert property (@(posedge clk) disable iff (!rst_n) dec_take[p] |-> dec_fill_ok[p])
-    else $error("core %0d started job %0d ahead of an earlier fill", p, dec_start_job[p*4+:4]);
+    else begin
+      lgz_check_pkg::fail();
+      $error("core %0d started job %0d ahead of an earlier fill", p, dec_start_job[p*4+:4]);
+    end
 
     // A last CB reads its context only after every earlier event of it
     a_ctx_read_order :
     assert property (@(posedge clk) disable iff (!rst_n) dec_take[p] |-> dec_ctx_ok[p])
-    else $error("last CB job %0d started with earlier context events pending", dec_start_job[p*4+:4]);
+    else begin
+      lgz_check_pkg::fail();
+      $error("last CB job %0d started with earlier context events pending", dec_start_job[p*4+:4]);
+    end
 
     // Statistics follow the decode handshakes
     a_stat_start :
     assert property (@(posedge clk) disable iff (!rst_n) ##1 stat_dec_start[p] == $past(dec_take[p]))
-    else $error("stat_dec_start of pipeline %0d is not its decode start", p);
+    else begin
+      lgz_check_pkg::fail();
+      $error("stat_dec_start of pipeline %0d is not its decode start", p);
+    end
 
     a_stat_busy :
     assert property (@(posedge clk) disable iff (!rst_n) stat_dec_busy[p] == (core_jobs[p] > 0))
-    else $error("stat_dec_busy of pipeline %0d with %0d jobs in its core", p, core_jobs[p]);
+    else begin
+      lgz_check_pkg::fail();
+      $error("stat_dec_busy of pipeline %0d with %0d jobs in its core", p, core_jobs[p]);
+    end
   end
 
   // One rate dematcher start a cycle, in dispatch order
   a_rdm_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(rdm_take) <= 1)
-  else $error("two rate dematcher starts in one cycle");
+  else begin
+    lgz_check_pkg::fail();
+    $error("two rate dematcher starts in one cycle");
+  end
 
   a_rdm_start_order :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !rdm_pass_bad)
-  else $error("rate dematcher start passed an older job that could start");
+  else begin
+    lgz_check_pkg::fail();
+    $error("rate dematcher start passed an older job that could start");
+  end
 
   // No assigned decode job waits for another job: at its fill a last CB has
   // every earlier event of its context behind it, and a HARQ job no earlier
@@ -531,24 +573,36 @@ module lgz_job_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
                      rdm_take[p] && entry_last[rdm_start_job[p*4+:4]] |->
                      entry_ctx_clear[rdm_start_job[p*4+:4]])
-    else $error("last CB job %0d filled with earlier context events pending", rdm_start_job[p*4+:4]);
+    else begin
+      lgz_check_pkg::fail();
+      $error("last CB job %0d filled with earlier context events pending", rdm_start_job[p*4+:4]);
+    end
 
     a_rdm_start_image_free :
     assert property (@(posedge clk) disable iff (!rst_n) rdm_take[p] |-> harq_blockers == '0)
-    else $error("HARQ job %0d filled while earlier jobs %h on its image are unfinished",
-                rdm_start_job[p*4+:4], harq_blockers);
+    else begin
+      lgz_check_pkg::fail();
+      $error("HARQ job %0d filled while earlier jobs %h on its image are unfinished",
+             rdm_start_job[p*4+:4], harq_blockers);
+    end
 
     // A pipeline that waits for a page is assigned nothing
     a_rdm_no_assign_in_page_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
                      rdm_issue && rdm_issue_pipe[p] |-> !rdm_pr_wait[p] && !dec_pr_wait[p])
-    else $error("job assigned to pipeline %0d while it waits for a page", p);
+    else begin
+      lgz_check_pkg::fail();
+      $error("job assigned to pipeline %0d while it waits for a page", p);
+    end
   end
 
   // No encode start while the encoder waits for a page
   a_enc_no_start_in_page_wait :
   assert property (@(posedge clk) disable iff (!rst_n) enc_issue |-> !enc_pr_wait)
-  else $error("encode job started while the encoder waits for a page");
+  else begin
+    lgz_check_pkg::fail();
+    $error("encode job started while the encoder waits for a page");
+  end
 
   // Excuse a take from the pool when the pool or the work queue's pr_enable
   // changed since the port's previous take. The scheduler chooses for a port
@@ -593,32 +647,47 @@ module lgz_job_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    pool_dec_count <= $past(pool_dec_count) ||
                    $past(pool_dec_count) < $past(cfg_pr_pool_dec) || $past(dec_excused))
-  else $error("%0d decoder entries of page request work queues, pool %0d", pool_dec_count,
-              cfg_pr_pool_dec);
+  else begin
+    lgz_check_pkg::fail();
+    $error("%0d decoder entries of page request work queues, pool %0d", pool_dec_count,
+           cfg_pr_pool_dec);
+  end
 
   a_pool_enc_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pool_enc_count <= $past(pool_enc_count) ||
                    $past(pool_enc_count) < $past(cfg_pr_pool_enc) || $past(enc_excused))
-  else $error("%0d encoder entries of page request work queues, pool %0d", pool_enc_count,
-              cfg_pr_pool_enc);
+  else begin
+    lgz_check_pkg::fail();
+    $error("%0d encoder entries of page request work queues, pool %0d", pool_enc_count,
+           cfg_pr_pool_enc);
+  end
 
   a_pool_dec_full :
   assert property (@(posedge clk) disable iff (!rst_n)
                    dec_pr_full == (pool_dec_count >= cfg_pr_pool_dec))
-  else $error("dec_pr_full %0d with %0d entries in a pool of %0d", dec_pr_full, pool_dec_count,
-              cfg_pr_pool_dec);
+  else begin
+    lgz_check_pkg::fail();
+    $error("dec_pr_full %0d with %0d entries in a pool of %0d", dec_pr_full, pool_dec_count,
+           cfg_pr_pool_dec);
+  end
 
   a_pool_enc_full :
   assert property (@(posedge clk) disable iff (!rst_n)
                    enc_pr_full == (pool_enc_count >= cfg_pr_pool_enc))
-  else $error("enc_pr_full %0d with %0d entries in a pool of %0d", enc_pr_full, pool_enc_count,
-              cfg_pr_pool_enc);
+  else begin
+    lgz_check_pkg::fail();
+    $error("enc_pr_full %0d with %0d entries in a pool of %0d", enc_pr_full, pool_enc_count,
+           cfg_pr_pool_enc);
+  end
 
   // Context events of one context follow dispatch order
   a_ctx_event_order :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_event |-> ctx_event_ok)
-  else $error("context event of job %0d ahead of an earlier job of its context", ctx_event_entry);
+  else begin
+    lgz_check_pkg::fail();
+    $error("context event of job %0d ahead of an earlier job of its context", ctx_event_entry);
+  end
 
   a_rec_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rec_cmd_valid && !rec_cmd_ready |=>
@@ -631,14 +700,20 @@ module lgz_job_chk #(
   ) && $stable(
       rec_cmd_len
   ))
-  else $error("rec_cmd dropped or changed before ready");
+  else begin
+    lgz_check_pkg::fail();
+    $error("rec_cmd dropped or changed before ready");
+  end
 
   a_rec_wr_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && !rec_wr_ready |=>
                    rec_wr_valid && $stable(
       rec_wr_data
   ))
-  else $error("rec_wr dropped or changed before ready");
+  else begin
+    lgz_check_pkg::fail();
+    $error("rec_wr dropped or changed before ready");
+  end
 
   a_irq_stable :
   assert property (@(posedge clk) disable iff (!rst_n) irq_valid && !irq_ready |=>
@@ -647,7 +722,10 @@ module lgz_job_chk #(
   ) && $stable(
       irq_pasid
   ))
-  else $error("interrupt message dropped or changed before ready");
+  else begin
+    lgz_check_pkg::fail();
+    $error("interrupt message dropped or changed before ready");
+  end
 
   a_enc_start_stable :
   assert property (@(posedge clk) disable iff (!rst_n) enc_start_valid && !enc_start_ready |=>
@@ -660,7 +738,10 @@ module lgz_job_chk #(
   ) && $stable(
       enc_start_priv
   ))
-  else $error("enc_start dropped or changed before ready");
+  else begin
+    lgz_check_pkg::fail();
+    $error("enc_start dropped or changed before ready");
+  end
 
   a_enc_disp_stable :
   assert property (@(posedge clk) disable iff (!rst_n) enc_disp_valid && !enc_disp_ready |=>
@@ -669,7 +750,10 @@ module lgz_job_chk #(
   ) && $stable(
       enc_disp_handle
   ))
-  else $error("encoder dispatch dropped or changed before ready");
+  else begin
+    lgz_check_pkg::fail();
+    $error("encoder dispatch dropped or changed before ready");
+  end
 
   a_disp_stable :
   assert property (@(posedge clk) disable iff (!rst_n) dec_disp_valid && !dec_disp_ready |=>
@@ -678,119 +762,179 @@ module lgz_job_chk #(
   ) && $stable(
       dec_disp_handle
   ))
-  else $error("dispatch dropped or changed before ready");
+  else begin
+    lgz_check_pkg::fail();
+    $error("dispatch dropped or changed before ready");
+  end
 
   // One record per job, in dispatch order within each row and work queue
   a_ret_has_job :
   assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> retire_handle_q.size() > 0)
-  else $error("ret_valid for handle %0d with no record written", ret_handle);
+  else begin
+    lgz_check_pkg::fail();
+    $error("ret_valid for handle %0d with no record written", ret_handle);
+  end
 
   a_ret_order :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ret_valid && retire_handle_q.size() > 0 |-> ret_handle == retire_handle_q[0])
-  else $error("ret_handle %0d is not the job of the last record", ret_handle);
+  else begin
+    lgz_check_pkg::fail();
+    $error("ret_handle %0d is not the job of the last record", ret_handle);
+  end
 
   a_record_order :
   assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && rec_wr_ready |->
                    record_flow_ok && rec_wr_data[31])
-  else
+  else begin
+    lgz_check_pkg::fail();
     $error(
         "record of entry %0d with tag %h is not the oldest open job of its row and WQ", record_entry,
         rec_wr_data[191:160]
-    );
+        );
+  end
 
   a_record_first :
   assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && rec_wr_ready |-> command_open)
-  else $error("record data beat without its command");
+  else begin
+    lgz_check_pkg::fail();
+    $error("record data beat without its command");
+  end
 
   a_record_fields :
   assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && rec_wr_ready |->
                    record_fields_ok)
-  else
+  else begin
+    lgz_check_pkg::fail();
     $error(
         "record of entry %0d with tag %h and command at %h does not match the job of the entry",
         record_entry,
         rec_wr_data[191:160],
         command_addr
-    );
+        );
+  end
 
   a_record_done :
   assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && rec_wr_ready |-> !record_held)
-  else $error("record of entry %0d written while an engine holds its job", record_entry);
+  else begin
+    lgz_check_pkg::fail();
+    $error("record of entry %0d written while an engine holds its job", record_entry);
+  end
 
   a_record_single :
   assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid && rec_wr_ready |-> records_open == 0)
-  else $error("second record written before the first retired");
+  else begin
+    lgz_check_pkg::fail();
+    $error("second record written before the first retired");
+  end
 
   a_record_stream :
   assert property (@(posedge clk) disable iff (!rst_n) rec_cmd_valid |-> rec_cmd_len == 32)
-  else $error("record stream of %0d bytes", rec_cmd_len);
+  else begin
+    lgz_check_pkg::fail();
+    $error("record stream of %0d bytes", rec_cmd_len);
+  end
 
   // Entries are shared, and each engine leaves two to the other
   a_jobs_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) dec_held + enc_held <= ENTRY_NUM)
-  else $error("%0d jobs outstanding in a %0d-entry table", dec_held + enc_held, ENTRY_NUM);
+  else begin
+    lgz_check_pkg::fail();
+    $error("%0d jobs outstanding in a %0d-entry table", dec_held + enc_held, ENTRY_NUM);
+  end
 
   a_dec_share :
   assert property (@(posedge clk) disable iff (!rst_n) dec_held <= ENTRY_NUM - 2)
-  else $error("decoder holds %0d entries", dec_held);
+  else begin
+    lgz_check_pkg::fail();
+    $error("decoder holds %0d entries", dec_held);
+  end
 
   a_enc_share :
   assert property (@(posedge clk) disable iff (!rst_n) enc_held <= ENTRY_NUM - 2)
-  else $error("encoder holds %0d entries", enc_held);
+  else begin
+    lgz_check_pkg::fail();
+    $error("encoder holds %0d entries", enc_held);
+  end
 
   a_disp_one :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(dec_disp_valid && dec_disp_ready && enc_disp_valid && enc_disp_ready))
-  else $error("both dispatch ports taken in one cycle");
+  else begin
+    lgz_check_pkg::fail();
+    $error("both dispatch ports taken in one cycle");
+  end
 
   // The encoder takes each job once and ends only jobs it holds
   a_enc_once :
   assert property (@(posedge clk) disable iff (!rst_n)
                    enc_start_valid && enc_start_ready |-> !in_enc[enc_start_job])
-  else $error("job %0d started on the encoder twice", enc_start_job);
+  else begin
+    lgz_check_pkg::fail();
+    $error("job %0d started on the encoder twice", enc_start_job);
+  end
 
   a_enc_done_known :
   assert property (@(posedge clk) disable iff (!rst_n) enc_done_valid |-> in_enc[enc_done_job])
-  else $error("enc_done for job %0d that the encoder does not hold", enc_done_job);
+  else begin
+    lgz_check_pkg::fail();
+    $error("enc_done for job %0d that the encoder does not hold", enc_done_job);
+  end
 
   a_enc_cancel_known :
   assert property (@(posedge clk) disable iff (!rst_n) enc_cancel |-> in_enc[enc_cancel_job])
-  else $error("enc_cancel for job %0d that the encoder does not hold", enc_cancel_job);
+  else begin
+    lgz_check_pkg::fail();
+    $error("enc_cancel for job %0d that the encoder does not hold", enc_cancel_job);
+  end
 
   a_enc_done_order :
   assert property (@(posedge clk) disable iff (!rst_n)
                    enc_done_valid |-> enc_order_q.size() > 0 && enc_done_job == enc_order_q[0])
-  else $error("enc_done for job %0d out of start order", enc_done_job);
+  else begin
+    lgz_check_pkg::fail();
+    $error("enc_done for job %0d out of start order", enc_done_job);
+  end
 
   // A dispatch takes a free entry, and the counts name every used entry
   a_take_free :
   assert property (@(posedge clk) disable iff (!rst_n) disp_take |-> entry_free[alloc_entry])
-  else $error("dispatch taken into entry %0d, which is in use", alloc_entry);
+  else begin
+    lgz_check_pkg::fail();
+    $error("dispatch taken into entry %0d, which is in use", alloc_entry);
+  end
 
   a_counts_match_table :
   assert property (@(posedge clk) disable iff (!rst_n) ENTRY_NUM - $countones(
       entry_free
   ) == dec_count + enc_count)
-  else
+  else begin
+    lgz_check_pkg::fail();
     $error(
         "%0d entries in use, %0d counted",
         ENTRY_NUM - $countones(
             entry_free
         ),
         dec_count + enc_count
-    );
+        );
+  end
 
   // The memory path answers a record after its command and data beat, as
   // the formal harness assumes
   a_rec_done_after_data :
   assert property (@(posedge clk) disable iff (!rst_n) rec_done_valid |-> data_open)
-  else $error("record write answered before its data beat");
+  else begin
+    lgz_check_pkg::fail();
+    $error("record write answered before its data beat");
+  end
 
   // Commands
   a_cmd_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_done |=> !cmd_done)
-  else $error("cmd_done longer than one cycle");
+  else begin
+    lgz_check_pkg::fail();
+    $error("cmd_done longer than one cycle");
+  end
 
   a_blk_by_command :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(
@@ -798,7 +942,10 @@ module lgz_job_chk #(
   ) |-> $past(
       cmd_valid
   ))
-  else $error("block target changed without a command");
+  else begin
+    lgz_check_pkg::fail();
+    $error("block target changed without a command");
+  end
 
 endmodule
 
@@ -934,16 +1081,25 @@ module lgz_job_order_chk #(
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !live[alloc_entry])
-  else $error("entry %0d allocated while live", alloc_entry);
+  else begin
+    lgz_check_pkg::fail();
+    $error("entry %0d allocated while live", alloc_entry);
+  end
 
   a_retire_live :
   assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> live[retire_entry])
-  else $error("entry %0d retired while free", retire_entry);
+  else begin
+    lgz_check_pkg::fail();
+    $error("entry %0d retired while free", retire_entry);
+  end
 
   // The age row of a retiring entry names only live entries
   a_retire_row_live :
   assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> (older_of_retire & ~live) == '0)
-  else $error("age row of retiring entry %0d names a free entry", retire_entry);
+  else begin
+    lgz_check_pkg::fail();
+    $error("age row of retiring entry %0d names a free entry", retire_entry);
+  end
 
 endmodule
 
@@ -995,13 +1151,19 @@ module lgz_job_check_chk #(
   // Contexts open only as a job leaves the checks
   a_ctx_open_at_end :
   assert property (@(posedge clk) disable iff (!rst_n) (ctx_open & ~$past(ctx_open)) != '0 |-> out_valid)
-  else $error("context opened outside the end of a check");
+  else begin
+    lgz_check_pkg::fail();
+    $error("context opened outside the end of a check");
+  end
 
   // A job that a row abort hit opens no context
   a_ctx_row_abort_opens_none :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && $past(row_hit_any) |-> (ctx_open & ~$past(ctx_open)) == '0)
-  else $error("a job hit by a row abort opened context bits %h", ctx_open & ~$past(ctx_open));
+  else begin
+    lgz_check_pkg::fail();
+    $error("a job hit by a row abort opened context bits %h", ctx_open & ~$past(ctx_open));
+  end
 
 endmodule
 
@@ -1077,12 +1239,18 @@ module lgz_job_wait_chk #(
 
   a_range_one :
   assert property (@(posedge clk) disable iff (!rst_n) range_valid |-> !range_open)
-  else $error("an image taken while the job before it is still in the checks");
+  else begin
+    lgz_check_pkg::fail();
+    $error("an image taken while the job before it is still in the checks");
+  end
 
   a_join_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
                    join_valid |-> range_open && range_age >= Settle && !range_valid)
-  else $error("a job joined %0d cycles after its image was taken", range_age);
+  else begin
+    lgz_check_pkg::fail();
+    $error("a job joined %0d cycles after its image was taken", range_age);
+  end
 
   // A mask names only entries that joined earlier and were finishing with
   // their image in the cycle before
@@ -1097,7 +1265,10 @@ module lgz_job_wait_chk #(
 
   a_harq_mask_older_live :
   assert property (@(posedge clk) disable iff (!rst_n) masks_ok)
-  else $error("a HARQ wait mask names an entry that is not an older job on its image");
+  else begin
+    lgz_check_pkg::fail();
+    $error("a HARQ wait mask names an entry that is not an older job on its image");
+  end
 
 endmodule
 
@@ -1150,7 +1321,10 @@ module lgz_job_ctx_mask_chk #(
 
   a_ctx_mask_older_live :
   assert property (@(posedge clk) disable iff (!rst_n) masks_ok)
-  else $error("a context wait mask names an entry that is not an older pending event");
+  else begin
+    lgz_check_pkg::fail();
+    $error("a context wait mask names an entry that is not an older pending event");
+  end
 
 endmodule
 
@@ -1222,8 +1396,11 @@ module lgz_job_bof_chk #(
 
     a_rdm_no_start_behind_bof :
     assert property (@(posedge clk) disable iff (!rst_n) rdm_take[p] |-> others == '0)
-    else $error("pipeline %0d filled job %0d while it holds unfinished block_on_fault jobs %h",
-                p, rdm_start_job[p*JOB_W+:JOB_W], others);
+    else begin
+      lgz_check_pkg::fail();
+      $error("pipeline %0d filled job %0d while it holds unfinished block_on_fault jobs %h",
+             p, rdm_start_job[p*JOB_W+:JOB_W], others);
+    end
 
     assign bof_started[p] = rdm_take[p] && rdm_start_desc[p*DESC_W+BlockOnFault];
 

@@ -55,20 +55,30 @@ module lgz_portal_chk (
   // Enqueue only with a free slot and below the queue's limit
   a_enq_slot :
   assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> used_slots < 10'd512)
-  else $error("enqueue with %0d slots used", $sampled(used_slots));
+  else begin
+    lgz_check_pkg::fail();
+    $error("enqueue with %0d slots used", $sampled(used_slots));
+  end
 
   a_enq_limit :
   assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> wq_depth[enq_wq*10+:10] < enq_limit)
-  else $error("enqueue to WQ %0d at its limit", $sampled(enq_wq));
+  else begin
+    lgz_check_pkg::fail();
+    $error("enqueue to WQ %0d at its limit", $sampled(enq_wq));
+  end
 
   // Enqueue exactly the accepted well-formed writes
   a_enq_is_accept :
   assert property (@(posedge clk) disable iff (!rst_n) enq_valid == (p1_valid && !p1_malformed && accept))
-  else $error("enqueue and accept disagree");
+  else begin
+    lgz_check_pkg::fail();
+    $error("enqueue and accept disagree");
+  end
 
   a_row_count :
   assert property (@(posedge clk) disable iff (!rst_n) p1_valid |-> look_count == shadow_row[look_row])
-  else
+  else begin
+    lgz_check_pkg::fail();
     $error(
         "row %0d count %0d, expected %0d from accepts and retirements",
         $sampled(
@@ -80,17 +90,22 @@ module lgz_portal_chk (
         $sampled(
             shadow_row[look_row]
         )
-    );
+        );
+  end
 
   a_slot_count :
   assert property (@(posedge clk) disable iff (!rst_n) used_slots == shadow_slots)
-  else $error("used slots %0d, expected %0d", $sampled(used_slots), $sampled(shadow_slots));
+  else begin
+    lgz_check_pkg::fail();
+    $error("used slots %0d, expected %0d", $sampled(used_slots), $sampled(shadow_slots));
+  end
 
   generate
     for (genvar q = 0; q < 8; q++) begin : g_wq
       a_wq_count :
       assert property (@(posedge clk) disable iff (!rst_n) wq_depth[q*10+:10] == shadow_wq[q])
-      else
+      else begin
+        lgz_check_pkg::fail();
         $error(
             "WQ %0d depth %0d, expected %0d",
             q,
@@ -100,7 +115,8 @@ module lgz_portal_chk (
             $sampled(
                 shadow_wq[q]
             )
-        );
+            );
+      end
     end
   endgenerate
 
@@ -114,7 +130,10 @@ module lgz_portal_chk (
   ) && $stable(
       s_buser
   ))
-  else $error("B response changed before it was taken");
+  else begin
+    lgz_check_pkg::fail();
+    $error("B response changed before it was taken");
+  end
 
   a_r_stable :
   assert property (@(posedge clk) disable iff (!rst_n) s_rvalid && !s_rready |=> s_rvalid && $stable(
@@ -122,7 +141,10 @@ module lgz_portal_chk (
   ) && $stable(
       s_rlast
   ))
-  else $error("R beat changed before it was taken");
+  else begin
+    lgz_check_pkg::fail();
+    $error("R beat changed before it was taken");
+  end
 
 endmodule
 
@@ -173,7 +195,10 @@ module lgz_portal_sum_chk (
 
   a_slot_sum :
   assert property (@(posedge clk) disable iff (!rst_n) int'(used_slots) == depth_sum)
-  else $error("used slots %0d, queue depths add up to %0d", $sampled(used_slots), $sampled(depth_sum));
+  else begin
+    lgz_check_pkg::fail();
+    $error("used slots %0d, queue depths add up to %0d", $sampled(used_slots), $sampled(depth_sum));
+  end
 endmodule
 
 bind lgz_portal lgz_portal_sum_chk u_portal_sum_chk (
@@ -199,7 +224,11 @@ module lgz_portal_table_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     table_write && (row_count[ptab_row] != 10'd0) |->
       (row_valid[ptab_row] == ptab_wvalid) && (row_pasid[ptab_row] == ptab_wpasid))
-  else $error("row %0d renamed with %0d jobs outstanding", $sampled(ptab_row), $sampled(row_count[ptab_row]));
+  else begin
+    lgz_check_pkg::fail();
+    $error("row %0d renamed with %0d jobs outstanding", $sampled(ptab_row),
+           $sampled(row_count[ptab_row]));
+  end
 endmodule
 
 bind lgz_portal_table lgz_portal_table_chk u_portal_table_chk (

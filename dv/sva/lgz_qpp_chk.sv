@@ -84,6 +84,7 @@ module lgz_qpp_chk (
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("read banks collide in one cycle (code %0d, acquisition %0d, keys %h %h)", rd_code,
            rd_acq, rd_keys_even, rd_keys_odd);
   end
@@ -97,6 +98,7 @@ module lgz_qpp_chk (
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("write banks collide in one cycle");
   end
 
@@ -105,6 +107,7 @@ module lgz_qpp_chk (
     !(inw_valid && ram_read && inw_buf == cfg_in_buf))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("input buffer written and read in one cycle");
   end
 
@@ -114,6 +117,7 @@ module lgz_qpp_chk (
     !(str_valid && ((out_write && out_buf == str_buf) || (out_write_q && out_buf_q == str_buf))))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("output buffer written and streamed in one cycle");
   end
 
@@ -122,6 +126,7 @@ module lgz_qpp_chk (
     gen_skip |-> !(rd_code && (rd_valid || rd_acq)))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("generators still skip to iB - Ab at an interleaved read");
   end
 
@@ -129,6 +134,7 @@ module lgz_qpp_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rd_acq |-> !rd_valid)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("acquisition read flagged together with a pair read");
   end
 

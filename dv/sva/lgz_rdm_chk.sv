@@ -68,6 +68,7 @@ module lgz_rdm_chk (
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("input stream command dropped or changed before it was taken");
   end
   a_hrd_cmd :
@@ -77,6 +78,7 @@ module lgz_rdm_chk (
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("HARQ read command dropped or changed before it was taken");
   end
   a_hwr_cmd :
@@ -86,6 +88,7 @@ module lgz_rdm_chk (
   ))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("HARQ write command dropped or changed before it was taken");
   end
 
@@ -98,6 +101,7 @@ module lgz_rdm_chk (
   )))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("HARQ write beat dropped or changed before it was taken");
   end
 
@@ -126,6 +130,7 @@ module lgz_rdm_chk (
     hwr_cmd_valid || hwr_wr_valid |-> input_ok && (!job_harq_in || harq_read_ok))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("HARQ write %s offered before the input and HARQ read ended with OK",
            hwr_cmd_valid ? "command" : "beat");
   end
@@ -193,6 +198,7 @@ module lgz_rdm_chk (
     hrd_cmd_valid && hrd_cmd_ready |-> !read_conflict)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("HARQ read opened while job %0d still waits for HARQ write responses on the image",
            write_job);
   end
@@ -219,6 +225,7 @@ module lgz_rdm_chk (
     rdm_done_valid |-> (order_head != order_tail) && (order[order_head[1:0]] == rdm_done_job))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("done for job %0d out of start order", rdm_done_job);
   end
 
@@ -226,6 +233,7 @@ module lgz_rdm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (order_tail - order_head) <= 3'd2)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("more than two jobs between start and done");
   end
 
@@ -234,6 +242,7 @@ module lgz_rdm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) write_tail |-> hwr_open)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("write tail without an open HARQ write stream");
   end
 
@@ -245,6 +254,7 @@ module lgz_rdm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) inw_valid |-> owned && (inw_buf == job_buf))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("input buffer written outside the job's own buffer");
   end
   a_tail_owner :
@@ -252,6 +262,7 @@ module lgz_rdm_chk (
     tail_valid |-> owned && (tail_buf == job_buf))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("tail values written outside the job's own buffer");
   end
 
@@ -262,12 +273,14 @@ module lgz_rdm_chk (
     rdm_done_valid |=> !rdm_done_valid || (rdm_done_job != $past(rdm_done_job)))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("done of job %0d held for more than one cycle", rdm_done_job);
   end
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rdm_start_ready |-> (state == ST_IDLE))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("start taken outside the idle state");
   end
 
@@ -283,6 +296,7 @@ module lgz_rdm_chk (
     (state != ST_IDLE) && (state != ST_SWEEP) |-> job_block == block_of_start)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("job holds block_on_fault %0d, its start gave %0d", job_block, block_of_start);
   end
 
@@ -292,6 +306,7 @@ module lgz_rdm_chk (
       (!hwr_cmd_valid || hwr_cmd_block == job_block))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("stream command without the job's block_on_fault bit");
   end
 
@@ -301,6 +316,7 @@ module lgz_rdm_chk (
     rdm_pr_wait == (rin_pr_wait || hrd_pr_wait || hwr_pr_wait))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("rdm_pr_wait is %0d with stream waits %b", rdm_pr_wait,
            {rin_pr_wait, hrd_pr_wait, hwr_pr_wait});
   end
@@ -311,6 +327,7 @@ module lgz_rdm_chk (
     rdm_done_valid && rdm_done_pr != 2'd0 |-> rdm_done_status == 2'd1)
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("done of job %0d with page request outcome %0d and status %0d", rdm_done_job,
            rdm_done_pr, rdm_done_status);
   end
@@ -340,6 +357,7 @@ module lgz_rdm_dibuf_chk (
   )))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("a placed group does not hit one distinct bank per LLR");
   end
 
@@ -350,6 +368,7 @@ module lgz_rdm_dibuf_chk (
   ) == f1_len))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("a fold segment does not hit one distinct bank per position");
   end
 
@@ -358,6 +377,7 @@ module lgz_rdm_dibuf_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (sweep || fold_mode) |-> (p3_hit == '0))
   else begin
     failures++;
+    lgz_check_pkg::fail();
     $error("front-end write during the sweep or the fold");
   end
 endmodule

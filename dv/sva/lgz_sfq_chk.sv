@@ -65,21 +65,31 @@ module lgz_sfq_chk (
   // Enqueue only into a free slot
   a_enq_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> alloc_valid)
-  else $error("enqueue with no free descriptor slot");
+  else begin
+    lgz_check_pkg::fail();
+    $error("enqueue with no free descriptor slot");
+  end
 
   a_enq_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> !slot_queued[alloc_slot])
-  else $error("slot %0d handed out while still queued", $sampled(alloc_slot));
+  else begin
+    lgz_check_pkg::fail();
+    $error("slot %0d handed out while still queued", $sampled(alloc_slot));
+  end
 
   // Release only queued slots
   a_release_queued :
   assert property (@(posedge clk) disable iff (!rst_n) w_disp |-> slot_queued[w_slot])
-  else $error("slot %0d released while free", $sampled(w_slot));
+  else begin
+    lgz_check_pkg::fail();
+    $error("slot %0d released while free", $sampled(w_slot));
+  end
 
   // Leave each flow in its enqueue order
   a_flow_order :
   assert property (@(posedge clk) disable iff (!rst_n) w_disp |-> slot_seq[w_slot] == flow_out[w_flow])
-  else
+  else begin
+    lgz_check_pkg::fail();
     $error(
         "flow %0d dispatched job %0d of its sequence, expected %0d",
         $sampled(
@@ -91,22 +101,32 @@ module lgz_sfq_chk (
         $sampled(
             flow_out[w_flow]
         )
-    );
+        );
+  end
 
   // Hold no job once every bucket is empty and no update is under way
   a_none_lost :
   assert property (@(posedge clk) disable iff (!rst_n) !lists_busy && !enq_valid && !w_enq && !w_disp
                    |-> slot_queued == '0)
-  else $error("%0d jobs held with every bucket empty", $countones($sampled(slot_queued)));
+  else begin
+    lgz_check_pkg::fail();
+    $error("%0d jobs held with every bucket empty", $countones($sampled(slot_queued)));
+  end
 
   // Show a job that left the queue count at the engine port in the next cycle
   a_dec_follows_deq :
   assert property (@(posedge clk) disable iff (!rst_n) deq_dec_valid |=> dec_disp_valid)
-  else $error("decoder job left the queue count but is not offered in the next cycle");
+  else begin
+    lgz_check_pkg::fail();
+    $error("decoder job left the queue count but is not offered in the next cycle");
+  end
 
   a_enc_follows_deq :
   assert property (@(posedge clk) disable iff (!rst_n) deq_enc_valid |=> enc_disp_valid)
-  else $error("encoder job left the queue count but is not offered in the next cycle");
+  else begin
+    lgz_check_pkg::fail();
+    $error("encoder job left the queue count but is not offered in the next cycle");
+  end
 
   // Hold each dispatch until it is taken
   a_dec_stable :
@@ -120,7 +140,10 @@ module lgz_sfq_chk (
   ) && $stable(
       dec_disp_wq
   ))
-  else $error("decoder dispatch changed before it was taken");
+  else begin
+    lgz_check_pkg::fail();
+    $error("decoder dispatch changed before it was taken");
+  end
 
   a_enc_stable :
   assert property (@(posedge clk) disable iff (!rst_n) enc_disp_valid && !enc_disp_ready |=>
@@ -133,7 +156,10 @@ module lgz_sfq_chk (
   ) && $stable(
       enc_disp_wq
   ))
-  else $error("encoder dispatch changed before it was taken");
+  else begin
+    lgz_check_pkg::fail();
+    $error("encoder dispatch changed before it was taken");
+  end
 
   // Choose no page request work queue of an engine whose pool is full or that
   // still holds a page request job the job unit has not taken
@@ -141,13 +167,19 @@ module lgz_sfq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid && !pick_engine && cfg_wq_pr_enable[pick_wq] |->
       !dec_pr_full && !(dec_disp_valid && cfg_wq_pr_enable[dec_disp_wq]))
-  else $error("decoder work queue %0d chosen with its page request pool closed", $sampled(pick_wq));
+  else begin
+    lgz_check_pkg::fail();
+    $error("decoder work queue %0d chosen with its page request pool closed", $sampled(pick_wq));
+  end
 
   a_enc_pool_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid && pick_engine && cfg_wq_pr_enable[pick_wq] |->
       !enc_pr_full && !(enc_disp_valid && cfg_wq_pr_enable[enc_disp_wq]))
-  else $error("encoder work queue %0d chosen with its page request pool closed", $sampled(pick_wq));
+  else begin
+    lgz_check_pkg::fail();
+    $error("encoder work queue %0d chosen with its page request pool closed", $sampled(pick_wq));
+  end
 
 endmodule
 
@@ -212,11 +244,17 @@ module lgz_sfq_free_chk (
   // Lose no slot and hand out none twice
   a_slots_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) held + taken == 512)
-  else $error("free list holds %0d slots with %0d handed out", $sampled(held), $sampled(taken));
+  else begin
+    lgz_check_pkg::fail();
+    $error("free list holds %0d slots with %0d handed out", $sampled(held), $sampled(taken));
+  end
 
   a_alloc_valid :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> alloc_valid)
-  else $error("slot taken from an empty free list");
+  else begin
+    lgz_check_pkg::fail();
+    $error("slot taken from an empty free list");
+  end
 
 endmodule
 

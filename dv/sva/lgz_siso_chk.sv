@@ -37,15 +37,24 @@ module lgz_siso_chk (
 
   a_start_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) pair_start |-> remaining == 0)
-  else $error("hi_start while %0d pairs of the previous half-iteration are due", remaining);
+  else begin
+    lgz_check_pkg::fail();
+    $error("hi_start while %0d pairs of the previous half-iteration are due", remaining);
+  end
 
   a_valid_window :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> pair_start || remaining > 0)
-  else $error("in_valid outside the B/2 cycles after hi_start");
+  else begin
+    lgz_check_pkg::fail();
+    $error("in_valid outside the B/2 cycles after hi_start");
+  end
 
   a_no_gap :
   assert property (@(posedge clk) disable iff (!rst_n) remaining > 0 |-> in_valid)
-  else $error("in_valid dropped inside a half-iteration");
+  else begin
+    lgz_check_pkg::fail();
+    $error("in_valid dropped inside a half-iteration");
+  end
 
   // Acquisition pairs in a run of Ab/2 = min(floor(W/4), B/2) that ends
   // just before pair 0
@@ -62,21 +71,33 @@ module lgz_siso_chk (
 
   a_acq_count :
   assert property (@(posedge clk) disable iff (!rst_n) pair_start |-> acq_count == half_border)
-  else $error("%0d acquisition pairs before pair 0, expected %0d", acq_count, half_border);
+  else begin
+    lgz_check_pkg::fail();
+    $error("%0d acquisition pairs before pair 0, expected %0d", acq_count, half_border);
+  end
 
   a_acq_run_end :
   assert property (@(posedge clk) disable iff (!rst_n) in_acq ##1 !in_acq |-> pair_start)
-  else $error("acquisition pairs not followed by pair 0");
+  else begin
+    lgz_check_pkg::fail();
+    $error("acquisition pairs not followed by pair 0");
+  end
 
   a_acq_before_start :
   assert property (@(posedge clk) disable iff (!rst_n) pair_start |-> $past(in_acq))
-  else $error("pair 0 without acquisition pairs just before it");
+  else begin
+    lgz_check_pkg::fail();
+    $error("pair 0 without acquisition pairs just before it");
+  end
 
   // One output per input pair, W/2 + A + SISO_OUT_DELAY cycles later, with
   // the lag of the window length in force when the pair arrived
   a_out_count :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == out_due[0])
-  else $error("out_valid does not follow in_valid by W/2 + %0d cycles", ACQ_STEPS + OUT_DELAY);
+  else begin
+    lgz_check_pkg::fail();
+    $error("out_valid does not follow in_valid by W/2 + %0d cycles", ACQ_STEPS + OUT_DELAY);
+  end
 
 endmodule
 
@@ -93,15 +114,24 @@ module lgz_siso_win_chk (
   // A window starts only when the previous one has finished
   a_acq_single :
   assert property (@(posedge clk) disable iff (!rst_n) acq_fire |-> !acq_busy)
-  else $error("acquisition started while another runs");
+  else begin
+    lgz_check_pkg::fail();
+    $error("acquisition started while another runs");
+  end
 
   a_border_alone :
   assert property (@(posedge clk) disable iff (!rst_n) border_pre |-> !acq_fire && !acq_busy)
-  else $error("border acquisition overlaps a window acquisition");
+  else begin
+    lgz_check_pkg::fail();
+    $error("border acquisition overlaps a window acquisition");
+  end
 
   a_beta_single :
   assert property (@(posedge clk) disable iff (!rst_n) beta_fire |-> !beta_busy)
-  else $error("beta window started while another runs");
+  else begin
+    lgz_check_pkg::fail();
+    $error("beta window started while another runs");
+  end
 
 endmodule
 
@@ -172,20 +202,28 @@ module lgz_siso_lane_chk (
   assert property (@(posedge clk) armed && lane_active && alpha_valid |-> widest(
       1'b1, alpha_in, alpha_delta
   ) < LIMIT)
-  else $error("alpha compare reaches %0d", widest(1'b1, $sampled(alpha_in), $sampled(alpha_delta)));
+  else begin
+    lgz_check_pkg::fail();
+    $error("alpha compare reaches %0d", widest(1'b1, $sampled(alpha_in), $sampled(alpha_delta)));
+  end
 
   a_acq_bound :
   assert property (@(posedge clk) armed && lane_active && acq_valid && !acq_load |-> widest(
       1'b0, acq_in, acq_delta
   ) < LIMIT)
-  else
+  else begin
+    lgz_check_pkg::fail();
     $error("acquisition compare reaches %0d", widest(1'b0, $sampled(acq_in), $sampled(acq_delta)));
+  end
 
   a_beta_bound :
   assert property (@(posedge clk) armed && lane_active && beta_valid |-> widest(
       1'b0, beta_in, beta_delta
   ) < LIMIT)
-  else $error("beta compare reaches %0d", widest(1'b0, $sampled(beta_in), $sampled(beta_delta)));
+  else begin
+    lgz_check_pkg::fail();
+    $error("beta compare reaches %0d", widest(1'b0, $sampled(beta_in), $sampled(beta_delta)));
+  end
 
 endmodule
 
@@ -234,7 +272,10 @@ module lgz_siso_win_load_chk (
 );
   a_load_valid :
   assert property (@(posedge clk) disable iff (!rst_n) alpha_load |-> alpha_valid)
-  else $error("alpha load without a valid pair");
+  else begin
+    lgz_check_pkg::fail();
+    $error("alpha load without a valid pair");
+  end
 endmodule
 
 bind lgz_siso_win lgz_siso_win_load_chk u_siso_win_load_chk (

@@ -1,3 +1,4 @@
+dv/sva/lgz_check_pkg.sv
 dv/sva/lgz_first_edge.sv
 dv/sva/lgz_common_chk.sv
 dv/sva/lgz_portal_chk.sv

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+dv/sva/lgz_check_pkg.sv
 -f rtl/common/files.f
 -f rtl/atc/files.f
 dv/sva/lgz_first_edge.sv

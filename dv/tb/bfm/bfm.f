@@ -1,4 +1,5 @@
 +incdir+rtl/include
+dv/sva/lgz_check_pkg.sv
 dv/bfm/lgz_bfm_pkg.sv
 dv/bfm/lgz_portal_bfm.sv
 dv/bfm/lgz_mem_bfm.sv

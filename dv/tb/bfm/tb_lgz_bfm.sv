@@ -625,8 +625,8 @@ module tb_lgz_bfm;
     page_request_test();
     check(xlate.idle(), "translation: agent still busy at the end");
     errors += check_errors;
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
+    if (errors == 0 && lgz_check_pkg::failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors, %0d checker failures", errors, lgz_check_pkg::failures);
     $finish;
   end
 

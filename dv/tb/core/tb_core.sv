@@ -1550,8 +1550,9 @@ module tb_core;
       errors++;
     end
     errors += dut.u_qpp.u_chk.failures + dut.u_crc.u_chk.failures + dut.u_itc_chk.failures;
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
+    if (errors == 0 && lgz_check_pkg::failures == 0) $display("TEST PASSED");
+    else
+      $display("TEST FAILED with %0d errors, %0d checker failures", errors, lgz_check_pkg::failures);
     $finish;
   end
 

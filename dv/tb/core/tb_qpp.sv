@@ -328,8 +328,9 @@ module tb_qpp;
     run_size(6144, 6143, 6143);
 
     $display("%0d checks, %0d errors", checks, errors);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
+    if (errors == 0 && lgz_check_pkg::failures == 0) $display("TEST PASSED");
+    else
+      $display("TEST FAILED with %0d errors, %0d checker failures", errors, lgz_check_pkg::failures);
     $finish;
   end
 

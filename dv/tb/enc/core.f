@@ -1,4 +1,5 @@
 +incdir+rtl/include
+dv/sva/lgz_check_pkg.sv
 -f rtl/common/files.f
 rtl/enc/lgz_enc_in.v
 rtl/enc/lgz_enc_rsc.v

@@ -912,8 +912,9 @@ module tb_enc;
     end
     errors += dut.u_enc_chk.failures + dut.u_rsc.u_enc_rsc_chk.failures;
     $display("%0d jobs reported, %0d outputs checked against the model", reported, out_ok);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
+    if (errors == 0 && lgz_check_pkg::failures == 0) $display("TEST PASSED");
+    else
+      $display("TEST FAILED with %0d errors, %0d checker failures", errors, lgz_check_pkg::failures);
     $finish;
   end
 

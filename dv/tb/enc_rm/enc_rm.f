@@ -1,4 +1,5 @@
 +incdir+rtl/include
+dv/sva/lgz_check_pkg.sv
 rtl/common/lgz_ram_1r1w.v
 rtl/enc/lgz_enc_rm_store.v
 rtl/enc/lgz_enc_rm_walk.v

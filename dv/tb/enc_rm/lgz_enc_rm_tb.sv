@@ -739,8 +739,9 @@ module lgz_enc_rm_tb;
       $error("no job was checked");
       errors++;
     end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
+    if (errors == 0 && lgz_check_pkg::failures == 0) $display("TEST PASSED");
+    else
+      $display("TEST FAILED with %0d errors, %0d checker failures", errors, lgz_check_pkg::failures);
     $finish;
   end
 

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/tb/job
+dv/sva/lgz_check_pkg.sv
 -f rtl/common/files.f
 -f rtl/job/files.f
 -f rtl/csr/files.f

@@ -1786,7 +1786,9 @@ task automatic finish_test();
            dec_held_max, enc_held_max);
   $display("[%0d] %s: %0d records, %0d checks, %0d errors", cycle, test_name, records_seen, checks,
            errors);
-  if (errors == 0 && checks > 0) $display("TEST PASSED");
-  else $error("TEST FAILED with %0d errors in %0d checks", errors, checks);
+  if (errors == 0 && checks > 0 && lgz_check_pkg::failures == 0) $display("TEST PASSED");
+  else
+    $error("TEST FAILED with %0d errors in %0d checks, %0d checker failures", errors, checks,
+           lgz_check_pkg::failures);
   $finish;
 endtask

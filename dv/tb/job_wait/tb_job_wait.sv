@@ -164,8 +164,8 @@ module tb_job_wait;
       errors++;
       $display("ERROR no wait between a wrapping and a plain image was reached");
     end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
+    if (errors == 0 && lgz_check_pkg::failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors, %0d checker failures", errors, lgz_check_pkg::failures);
     $finish;
   end
 

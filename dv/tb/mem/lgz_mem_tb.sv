@@ -2577,8 +2577,10 @@ module lgz_mem_tb;
              u_pr.requests_seen, u_pr.responses_sent, u_pr.strays_sent);
     $display("test %s: most reads %0d, most writes %0d, %0d errors", test_name, u_mem.max_reads,
              u_mem.max_writes, errors);
-    if (errors == 0) $display("TEST PASSED");
-    else $error("test %s failed with %0d errors", test_name, errors);
+    if (errors == 0 && lgz_check_pkg::failures == 0) $display("TEST PASSED");
+    else
+      $error("TEST FAILED: test %s with %0d errors, %0d checker failures", test_name, errors,
+             lgz_check_pkg::failures);
     $finish;
   end
 

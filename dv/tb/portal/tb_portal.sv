@@ -1275,8 +1275,8 @@ module tb_portal;
     endcase
     settle();
     check_events();
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
+    if (errors == 0 && lgz_check_pkg::failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors, %0d checker failures", errors, lgz_check_pkg::failures);
     $finish;
   end
 

@@ -255,8 +255,9 @@ module lgz_harq_chk_tb;
     read_open(1);
     expect_failures("beside a wrapping write", 0, seen);
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
+    if (errors == 0 && lgz_check_pkg::failures == 0) $display("TEST PASSED");
+    else
+      $display("TEST FAILED with %0d errors, %0d checker failures", errors, lgz_check_pkg::failures);
     $finish;
   end
 

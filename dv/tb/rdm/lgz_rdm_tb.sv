@@ -1546,8 +1546,9 @@ module lgz_rdm_tb;
 
     repeat (10) @(negedge clk);
     errors += write_early + u_dut.u_rdm_chk.failures + u_dut.u_dibuf.u_dibuf_chk.failures;
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
+    if (errors == 0 && lgz_check_pkg::failures == 0) $display("TEST PASSED");
+    else
+      $display("TEST FAILED with %0d errors, %0d checker failures", errors, lgz_check_pkg::failures);
     $finish;
   end
 

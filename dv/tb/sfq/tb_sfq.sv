@@ -1119,8 +1119,8 @@ module tb_sfq;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     final_checks();
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
+    if (errors == 0 && lgz_check_pkg::failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors, %0d checker failures", errors, lgz_check_pkg::failures);
     $finish;
   end
 

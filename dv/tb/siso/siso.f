@@ -1,4 +1,5 @@
 +incdir+rtl/include
+dv/sva/lgz_check_pkg.sv
 rtl/common/lgz_ram_1r1w.v
 -f rtl/siso/files.f
 dv/sva/lgz_first_edge.sv

@@ -640,8 +640,8 @@ module tb_siso;
     end
 
     $display("%0d lane outputs checked, %0d errors", checked, errors);
-    if (errors == 0 && checked > 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
+    if (errors == 0 && checked > 0 && lgz_check_pkg::failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors, %0d checker failures", errors, lgz_check_pkg::failures);
     $finish;
   end
 

@@ -1453,8 +1453,11 @@ task automatic finish_test(int unsigned quiet_cycles = 2000, bit check_stats = 1
   if (xlate.denials_sent != 0) cover_hit("translation_denied");
   if (xlate.invalidations_done != 0) cover_hit("invalidation");
   foreach (cover_hits[name]) $display("cover: %s %0d", name, cover_hits[name]);
-  if (tb_errors + check_errors + apb.errors + irq.errors == 0) $display("TEST PASSED");
-  else $display("TEST FAILED: %0d errors", tb_errors + check_errors + apb.errors + irq.errors);
+  if (tb_errors + check_errors + apb.errors + irq.errors == 0 && lgz_check_pkg::failures == 0)
+    $display("TEST PASSED");
+  else
+    $display("TEST FAILED: %0d errors, %0d checker failures",
+             tb_errors + check_errors + apb.errors + irq.errors, lgz_check_pkg::failures);
   $finish;
 endtask
 
