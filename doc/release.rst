@@ -49,10 +49,12 @@ What you will see
 
 **Job table and record order.** The job table holds 16 jobs between
 dispatch and record, against eight in release 1.0. Two entries are kept
-for each engine, so one engine alone can hold 14. A valid decode job goes, in
-dispatch order, to a pipeline whose rate dematcher can start and whose core
-has a free input buffer, the lower index when both can. Each pipeline
-starts its decodes in the order of its fills.
+for each engine, so one engine alone can hold 14. The oldest valid decode
+job that waits for no other job goes to a pipeline whose rate dematcher can
+start and whose core has a free input buffer, the lower index when both
+can. A job is never assigned to a pipeline and then made to wait there, so
+later jobs that wait for nothing pass one that waits. Each pipeline starts
+its decodes in the order of its fills.
 
 Records now retire per flow. The records of one (PASID, work queue) pair
 follow the order of its accepted portal writes, also when the work queue is
@@ -69,27 +71,33 @@ context strictly in dispatch order:
 * A CB that ends OK folds the CRC of its payload into the context.
 * A CB that ends with FAULT, BUS_ERROR or ABORTED leaves the context as it
   was.
-* A last CB reads the context when its decode starts, so its decode waits
-  until every earlier CB of its context has ended. Its input is read and
-  dematched while it waits.
+* A last CB reads the context when its decode starts. It goes to a
+  pipeline only when every earlier CB of its context has been folded or
+  settled, so neither its input read nor a pipeline waits for them.
 * A first CB of the next transport block on the same context folds only
   after that last CB has ended.
 
 An abort of the row or the work queue of a waiting last CB, or a cancel of
-it, ends it with ABORTED. When a last CB lands on the other pipeline than
-the CB before it, its core can stand idle for up to one CB decode. In
-release 1.0 a CB folded when its decode ended, even if its output write
-then failed, and a first CB cleared the context when its decode started.
+it, ends it with ABORTED. In release 1.0 a CB folded when its decode ended,
+even if its output write then failed, and a first CB cleared the context
+when its decode started.
 
 **HARQ image order.** A job with harq_in or harq_out waits only for the
-earlier jobs of its own PASID whose HARQ image overlaps its own. Its HARQ
-read, or its first HARQ write when it has harq_out alone, starts once each
-such job has finished with the image: its HARQ writes have their B
-responses, its HARQ read has ended when it writes no image, or it has ended
-without touching the image. Jobs that share an image therefore see it in
-dispatch order, whichever pipeline runs them, and jobs of other PASIDs or
-with disjoint images never wait for each other. Release 1.0 held every
-HARQ read behind the HARQ writes of every earlier job.
+earlier jobs of its own PASID whose HARQ image overlaps its own. It goes to
+a pipeline once each such job has finished with the image: its HARQ writes
+have their B responses, its HARQ read has ended when it writes no image, or
+it has ended without touching the image. Jobs that share an image therefore
+see it in dispatch order, whichever pipeline runs them, and jobs of other
+PASIDs or with disjoint images never wait for each other. Release 1.0 held
+every HARQ read behind the HARQ writes of every earlier job.
+
+Each rate dematcher reads a job's whole HARQ image into a store of its own
+(``lgz_rdm_hunpack``), one image of K=6144, as fast as memory delivers it.
+It opens the job's HARQ write only after the input read and the HARQ read
+have both ended with OK, so no HARQ write burst or HARQ write page request
+is issued before both reads have ended well. A HARQ read that waits for a
+page therefore holds back the HARQ write, and a job whose input or HARQ
+read fails leaves its image unchanged.
 
 **Encoder cycle function.** The encoder's cost now charges the slower walk
 of the rate matcher for a matrix of fewer than 64 rows (K below 2,016),
@@ -116,14 +124,16 @@ unit                 change in release 1.1
 ``lgz_job``          16 entries with two kept for each engine, assignment of
                      decode jobs to pipelines, retirement per flow, the 16
                      transport-block contexts with their event order and fold
-                     (``lgz_job_ctx``), cancels by job index, a HARQ wait
-                     mask per entry (``lgz_job_wait``) that starts a HARQ
-                     job only once the earlier jobs of its PASID on an
-                     overlapping image have finished with it, images that
-                     wrap past the top of the address space compared as two
-                     ranges
-``lgz_rdm``          none for two pipelines, because the job unit keeps the
-                     order of jobs on one HARQ image
+                     (``lgz_job_ctx``), cancels by job index, a last CB
+                     started only once the earlier CBs of its context are
+                     folded or settled, a HARQ wait mask per entry
+                     (``lgz_job_wait``) that starts a HARQ job only once the
+                     earlier jobs of its PASID on an overlapping image have
+                     finished with it, images that wrap past the top of the
+                     address space compared as two ranges
+``lgz_rdm``          a store of one whole HARQ image, and the HARQ write
+                     opened only after the input and the HARQ read have
+                     ended with OK
 ``lgz_dec``          takes the context value at decode start and returns the
                      payload CRC and its shift at done, so ``lgz_crc`` keeps
                      no running context
