@@ -149,9 +149,9 @@ responses. The checks are:
   fault or bus error on the HARQ write). The sum of ``STAT_DEC_BUSY`` lies
   between the engine cycles of the OK decode records and the cycles from
   each decode job's dispatch to its record's B response, both included.
-  When no two decode jobs were ever between dispatch and record at once,
-  pipeline 0 took them all, because an idle block assigns a job to the
-  lower index, so the other pipeline's statistics must read 0.
+  The interface specification does not say which of two free pipelines
+  takes a job, so the scoreboard expects no count of one pipeline. Tests
+  that place a job on a given pipeline check its statistics themselves.
 * Every AR and AW to a job's pages carries the job's PASID and privileged
   bit, and so does every translation request for them.
 * Ready and valid outputs are low in reset and in the two synchronizer
@@ -255,6 +255,11 @@ the first has started reading its input.
    * - ``fault_then_short``
      - A K=6144 job denied on its last input page, then short jobs of
        another PASID whose unreceived positions must be 0 (R-4).
+   * - ``error_next_job``, ``error_next_job_dec1``
+     - A K=512 job with DECERR on its input, and a K=1056 job submitted as
+       soon as the first record is checked, while the failed job's rate
+       dematcher may still clear its buffer. The scoreboard takes the
+       second job on either pipeline.
    * - ``pasid_row_rewrite``
      - PASID change and valid clear of a row with four jobs queued are
        refused, a quota change is not; after the jobs retire the change is

@@ -149,8 +149,6 @@ int unsigned order_q[string][$];
 model_step_t model_steps[$];
 int unsigned dispatch_order[$];
 int unsigned dispatch_count;
-int unsigned dec_in_flight;
-int unsigned dec_in_flight_max;
 int unsigned late_records;
 int unsigned row_pasid[int unsigned];
 
@@ -700,7 +698,6 @@ function automatic void record_landed(int unsigned id, write_event_t event_info)
   if (job.no_record) fail($sformatf("record: job %0d wrote a record to a denied page", id));
   if (job.code.irq) irq.expect_irq(job.code.vector[10:0], job.pasid[19:0], event_info.time_done);
   if (job.dispatched && job.dec_engine) begin
-    if (dec_in_flight != 0) dec_in_flight--;
     model_drain();
     return;
   end
@@ -848,8 +845,6 @@ function automatic void note_dispatch(logic [511:0] desc, logic [19:0] pasid, bi
   dispatch_order.push_back(id);
   if (decoder) begin
     model_steps.push_back('{close: 0, unblock: 0, id: id, pasid: 0});
-    dec_in_flight++;
-    if (dec_in_flight > dec_in_flight_max) dec_in_flight_max = dec_in_flight;
   end
 endfunction
 
@@ -1069,7 +1064,6 @@ function automatic void abandon_jobs();
   if (model_steps.size() != 0)
     fail($sformatf("model: %0d steps left after the reset", model_steps.size()));
   model_steps.delete();
-  dec_in_flight = 0;
   row_pasid.delete();
   foreach (order_q[name]) order_q[name].delete();
   irq.drop_expected();
@@ -1321,7 +1315,6 @@ function automatic void clear_counts();
   count_dec_unsure = 0;
   sum_ok_cycles = 0;
   sum_held_cycles = 0;
-  dec_in_flight_max = dec_in_flight;
   refused_base = portal.answered_refused;
   malformed_base = portal.answered_malformed;
   dropped_base = portal.answered_dropped;
@@ -1353,9 +1346,10 @@ task automatic bring_up(bit first = 1);
   for (int wq = 0; wq < 8; wq++) setup_wq(wq);
 endtask
 
-// Check the decoder statistics against the checked decode jobs. Sum over the
-// pipelines, and per pipeline when no two decode jobs were ever held at once,
-// because an idle block assigns a job to pipeline 0.
+// Check the decoder statistics against the checked decode jobs, summed over the
+// pipelines. The interface leaves open which of two free pipelines takes a job,
+// and a pipeline that sweeps after a failed job is not free, so no count of
+// one pipeline is expected.
 task automatic check_dec_stats();
   logic [31:0] started[DEC_NUM];
   logic [31:0] busy[DEC_NUM];
@@ -1383,12 +1377,6 @@ task automatic check_dec_stats();
          sum_ok_cycles,
          sum_held_cycles
          ));
-  if (FOLLOW_DISPATCH && dec_in_flight_max <= 1 && count_dec_unsure == 0) begin
-    for (int p = 1; p < DEC_NUM; p++) begin
-      if (started[p] != 0 || busy[p] != 0)
-        fail($sformatf("statistics: pipeline %0d ran a decode, though no two were ever held", p));
-    end
-  end
 endtask
 
 // Drain and report

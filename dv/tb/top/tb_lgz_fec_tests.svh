@@ -19,6 +19,8 @@ task automatic test_smoke();
   code.vector = 11'd33;
   id = submit(PASID_A, 0, code, LLR_CODEWORD, 1, 0, 0, 0, 1);
   wait_job(id);
+  // Expect the job on pipeline 0, the lower of two free pipelines
+  apb.expect_read(REG_STAT_DEC_JOBS, 32'd1);
   finish_test();
 endtask
 
@@ -497,6 +499,27 @@ task automatic test_fault_then_short();
   code.e = 2000;
   code.harq_out = 1;
   void'(submit(PASID_B, 0, code, LLR_CODEWORD));
+  finish_test();
+endtask
+
+// Submit a decode job as soon as the record of a job that failed on its input is checked, while
+// the failed job's rate dematcher may still clear its buffer
+task automatic test_error_next_job();
+  code_t code;
+  int unsigned id;
+  longint unsigned pa;
+  bring_up();
+  add_pasid(PASID_A, 8'h01);
+  code = default_code(512);
+  id   = submit(PASID_A, 0, code, LLR_CODEWORD);
+  void'(va_to_pa(PASID_A, jobs[id].in_va, pa));
+  inject_error(pa, 2'b11);
+  jobs[id].bus_error_stream = STREAM_INPUT;
+  jobs[id].expect_status = ST_BUS_ERROR;
+  $display("[%0d] error_next_job: K 512 with DECERR on the input", cycle);
+  order_wait_checked("error_next_job", id, 40000);
+  $display("[%0d] error_next_job: record checked, next job submitted", cycle);
+  void'(submit(PASID_A, 0, default_code(1056), LLR_CODEWORD));
   finish_test();
 endtask
 
@@ -1106,6 +1129,7 @@ initial begin
     "tb_context": test_tb_context();
     "harq_retx": test_harq_retx();
     "fault_then_short": test_fault_then_short();
+    "error_next_job": test_error_next_job();
     "pasid_row_rewrite": test_pasid_row_rewrite();
     "reset_mid_traffic": test_reset_mid_traffic();
     "random": test_random();
