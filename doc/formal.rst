@@ -479,12 +479,17 @@ it has cores, the two-pipeline job table's proof took 377 and 470 seconds to
 depth 23 in two runs, its cover 27 and 57 seconds, and its seven planted
 faults 9 to 55 seconds each.
 
-``dv/formal`` holds 31 proof jobs and 72 planted faults. The run below
-had 29 proof jobs and 68 planted faults. It came before the HARQ wait
+``dv/formal`` holds 31 proof jobs and 72 planted faults. The runs below
+covered 29 proof jobs and 68 planted faults. They came before the HARQ wait
 unit's proof and cover and before the faults ``atc_force_hits``,
 ``atc_install_beside``, ``atc_inval_skips_hidden``, ``job_pool_late`` and
 ``job_wait_linear``, and it ran a fault ``job_pool_ignored`` that
-``job_pool_late`` has replaced. In that ``make formal`` run with three jobs at a time, while the machine ran eight
+``job_pool_late`` has replaced. Run on their own afterwards, one job at a
+time by the script of ``make formal`` while the machine ran several times as
+many processes as it has cores, those five faults were each caught in 3 to
+12 s, the HARQ wait unit's bounded check passed at depth 10 in 185 s and its
+cover in 2 s. ``dv/formal/times.txt`` has no times for them. In the one
+``make formal`` run with three jobs at a time, while the machine ran eight
 to ten times as many processes as it has cores, 80 of the 83 jobs of that
 time passed and three reached the 20-minute limit of a job: the job table's
 bounded check, the scheduler's rotation proof and the portal's induction.
