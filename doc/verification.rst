@@ -149,9 +149,9 @@ responses. The checks are:
   fault or bus error on the HARQ write). The sum of ``STAT_DEC_BUSY`` lies
   between the engine cycles of the OK decode records and the cycles from
   each decode job's dispatch to its record's B response, both included.
-  When no two decode jobs were ever between dispatch and record at once,
-  pipeline 0 took them all, because an idle block assigns a job to the
-  lower index, so the other pipeline's statistics must read 0.
+  The interface specification does not say which of two free pipelines
+  takes a job, so the scoreboard expects no count of one pipeline. Tests
+  that place a job on a given pipeline check its statistics themselves.
 * Every AR and AW to a job's pages carries the job's PASID and privileged
   bit, and so does every translation request for them.
 * Ready and valid outputs are low in reset and in the two synchronizer
@@ -168,7 +168,12 @@ Running
 Each test is one line of ``dv/tests/top.tests``. The runner of ``make
 test`` compiles ``dv/tb/top/top.f`` with assertions on and runs the top
 module with the test's seed and plusargs. A test passes when the simulator
-exits with 0 and prints ``TEST PASSED``. ``+TEST=name`` selects the test,
+exits with 0 and prints ``TEST PASSED``. Every failed check of a bound
+checker or a bus model also counts in the package ``lgz_check_pkg``, and
+the final line of every testbench, top level and units, reads ``TEST
+FAILED`` with that count when it is not 0, even if the testbench's own
+counters are clean. In the coverage build a failed assertion stops the run
+at once, so it ends without a final line and fails. ``+TEST=name`` selects the test,
 ``+MAX_CYCLES=n`` sets the watchdog (400,000 cycles unless given) and
 ``+JOBS=n`` sets the job count of the random and multi-PASID tests.
 ``+TRACE`` logs every handshake on the memory, translation, interrupt and
@@ -250,6 +255,11 @@ the first has started reading its input.
    * - ``fault_then_short``
      - A K=6144 job denied on its last input page, then short jobs of
        another PASID whose unreceived positions must be 0 (R-4).
+   * - ``error_next_job``, ``error_next_job_dec1``
+     - A K=512 job with DECERR on its input, and a K=1056 job submitted as
+       soon as the first record is checked, while the failed job's rate
+       dematcher may still clear its buffer. The scoreboard takes the
+       second job on either pipeline.
    * - ``pasid_row_rewrite``
      - PASID change and valid clear of a row with four jobs queued are
        refused, a quota change is not; after the jobs retire the change is
@@ -836,7 +846,7 @@ the scoreboard requires no HARQ write page request, the model's count of
 HARQ read requests and at most the model's count of input requests. The
 memory model can hold or fail the next reads of a physical range.
 
-=========================  ============================================
+=========================  ===================================================
 test                       case
 =========================  ===================================================
 ``harq_write_after_read``  the last HARQ read burst of a K=1,024 job held
@@ -852,7 +862,7 @@ test                       case
                            HARQ read must follow the earlier job's last HARQ
                            write response (also ``_dec1``)
 =========================  ===================================================
-=======
+
 Commands, rebinding and shared state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
