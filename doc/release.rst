@@ -5,6 +5,346 @@ Legazpi-FEC is the LTE-Advanced turbo decoder and encoder offload that host
 processes share through eight work-queue portals. Each release below gives
 its contents, its sign-off and its figures, the newest first.
 
+Release 1.2
+-----------
+
+Release 1.2 adds page requests for recoverable faults to release 1.1. A job
+that asks for them waits while the host maps a missing page or upgrades a
+read-only one, instead of ending with FAULT. The ``VERSION`` register reads
+0x00010002. The release also changes when a decode job starts and how the
+rate dematcher holds the HARQ image. Everything that this section does not
+name works as in release 1.1.
+
+Page requests
+~~~~~~~~~~~~~
+
+You opt in twice. The work queue must allow page requests
+(``WQ_CFG.pr_enable``), and the descriptor must ask for them
+(``block_on_fault``). When a stream of such a job needs a page whose
+translation is denied or lacks the stream's access, the stream stops at
+that burst and sends a page request on the new page request streams. Its
+tag names the stream. After a SUCCESS response the block asks for a new
+translation of the page and the stream goes on from the faulting burst.
+INVALID, FAILURE, or a page still denied after SUCCESS ends the job with
+FAULT, and the record's new ``pr`` field says which. A job with ``block_on_fault`` on a work
+queue without ``pr_enable`` fails validation with code 14. A record write
+never sends a page request.
+
+A waiting job holds only its own engine stage. A pipeline that holds a
+``block_on_fault`` decode job takes no other job until that job has ended
+its last stream, so no job is held behind another job's page. ``PR_ALLOC``
+bounds the page requests outstanding at the host, and ``PR_POOL`` bounds
+for each engine the job table entries that jobs of ``pr_enable`` work
+queues may hold. The interface specification (section Page requests) gives
+the responses, the latencies, the host's duties and the rules for aborts
+and resets.
+
+What else you will see
+~~~~~~~~~~~~~~~~~~~~~~
+
+**Start rule.** A decode job goes to a pipeline only when it waits for no
+other job. The oldest valid decode job that waits for nothing goes to a
+pipeline whose rate dematcher can start and whose core has a free input
+buffer, the lower index when both can. A job is never assigned to a
+pipeline and then made to wait there, so later jobs that wait for nothing
+pass one that waits. Each pipeline starts its decodes in the order of its
+fills.
+
+**Transport-block contexts.** A last CB still reads its context when its
+decode starts. It now goes to a pipeline only when every earlier CB of its
+context has been folded or settled, so neither its input read nor a
+pipeline waits for them, and no core stands idle behind it.
+
+**HARQ image order.** The job unit keeps the order of jobs on one HARQ
+image, with a wait mask per table entry (``lgz_job_wait``), and the rate
+dematchers no longer hold HARQ image slots. A job with harq_in or harq_out
+waits only for the earlier jobs of its own PASID whose HARQ image overlaps
+its own. It goes to a pipeline once each such job has finished with the
+image, where release 1.1 started the job and held only its HARQ read or
+first HARQ write. Images that wrap past the top of the address space are
+compared as two ranges.
+
+**HARQ image store.** Each rate dematcher reads a job's whole HARQ image
+into a store of its own (``lgz_rdm_hunpack``), one image of K=6144, as
+fast as memory delivers it. It opens the job's HARQ write only after the
+input read and the HARQ read have both ended with OK, so no HARQ write
+burst or HARQ write page request is issued before both reads have ended
+well. A HARQ read that waits for a page therefore holds back the HARQ
+write, and a job whose input or HARQ read fails leaves its image unchanged.
+
+**Translation.** After a SUCCESS response the translation cache sends a
+translation request for the page even when it holds a translation of it.
+The request takes a slot of its own, its answer replaces any cached
+translation of the page, and the answer of an older request for that page
+is not installed. The block may send such a request again with the same
+tag (interface specification, Translation streams).
+
+**Commands and rebinding.** A DMA stream takes a command that its client
+offers while cancelling it, and ends that stream at once, so an abort that
+meets a decode job's output command completes. The scheduler passes over a
+work queue whose job waits in the other engine's output register, so a
+work queue bound to the other engine keeps its record order.
+
+Units
+~~~~~
+
+===================  ==========================================================
+unit                 change in release 1.2
+===================  ==========================================================
+``lgz_fec``          the page request ports, registers and pools wired at the
+                     top
+``lgz_job``          the start rule, wait masks per entry for contexts and
+                     HARQ images, the page request pools, validation code 14
+                     and the ``pr`` field, with the start, result and wait
+                     logic in modules of their own (``lgz_job_start``,
+                     ``lgz_job_result``, ``lgz_job_wait``)
+``lgz_rdm``          the HARQ image store, the HARQ write opened after both
+                     reads ended with OK, no HARQ image slots, page request
+                     signals passed through
+``lgz_dma``          a page-fault state for every stream but records, a
+                     round-robin page request unit (``lgz_dma_page``), the
+                     forced lookup after SUCCESS, commands taken while
+                     cancel is high, and the lookup, read issue and write
+                     issue in modules of their own
+``lgz_atc``          forced lookups in a slot of their own, installs over an
+                     older entry of the page, invalidations that match the
+                     entries such an install hid, and the invalidation
+                     sequencer in a module of its own (``lgz_atc_inv``)
+``lgz_sfq``          ``pr_enable`` work queues held while their engine's pool
+                     is full, and the pass-over of a work queue held at the
+                     other engine
+``lgz_csr``          the page request registers and statistics, error-log
+                     code 5, ``VERSION`` 1.2
+``lgz_dec``,         page request signals passed through their streams
+``lgz_enc``
+===================  ==========================================================
+
+``lgz_portal``, ``lgz_qpp``, ``lgz_siso`` and ``lgz_crc`` have the source of
+release 1.1, and of the encoder only ``lgz_enc`` itself changed.
+
+Ports, descriptor and record
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================================  ============================================
+item                                change
+==================================  ============================================
+``preq_*`` and ``prsp_*``           new page request and page response streams
+descriptor word 0 bit 13            ``block_on_fault``, reserved in release 1.1
+validation code 14                  ``block_on_fault`` on a work queue without
+                                    ``pr_enable``
+record word 0 bits 21:20            ``pr``, the outcome of a FAULT's page
+                                    request
+==================================  ============================================
+
+The interface specification gives each in its sections Page request
+streams, Descriptor, Validation and Completion record.
+
+Registers
+~~~~~~~~~
+
+======  =================  ===================================================
+offset  register           change
+======  =================  ===================================================
+0x004   CAPS               new field [23:20], page request capacity
+0x00C   VERSION            minor version 2
+0x034   PR_ALLOC           new, page requests the host accepts at once
+0x038   PR_POOL            new, decoder and encoder pools
+0x100   WQ_CFG(q)          new bit [2], ``pr_enable``
+0x224   STAT_PR_SENT       new
+0x228   STAT_PR_FAILED     new
+0x304   ERRLOG_HEAD        new code 5, a page response without a request
+======  =================  ===================================================
+
+The interface specification (section Registers) gives every field and
+reset value. The register header ``sw/include/lgz_fec_regs.h`` carries the
+new version, registers and fields, and ``model_regs_header`` checks them
+against the RTL's register map.
+
+Compatibility
+~~~~~~~~~~~~~
+
+* Every register of release 1.1 keeps its offset and fields. The new
+  registers take offsets that release 1.1 left unmapped.
+* Software that checks ``VERSION`` must accept the value of release 1.2.
+* A job without ``block_on_fault`` runs as in release 1.1 on any work
+  queue, and its FAULT records carry ``pr`` 0. A descriptor that sets bit
+  13 of word 0 failed check 10 in release 1.1, and now fails check 14 on a
+  work queue without ``pr_enable``.
+* With ``pr_enable`` clear on every work queue the block sends no page
+  request, and you can hold ``prsp_valid`` low.
+* The translation agent must answer the translation request that follows a
+  SUCCESS response, and the one sent again under the same tag, like any
+  other. At a reset the environment drops every outstanding page request
+  without an answer (interface specification, Reset).
+* A HARQ job and a last CB now start later than in release 1.1, and
+  independent decode jobs pass them. The records of one (PASID, work
+  queue) pair keep their order.
+* A job whose input or HARQ read fails leaves its HARQ image unchanged,
+  where release 1.1 left it undefined after a HARQ read fault.
+
+Review findings
+~~~~~~~~~~~~~~~
+
+The plan for page requests was reviewed like the plan of the block, which
+added DR-16 to DR-20, and a code review of the page request RTL added
+CR-18 to CR-20. The Design review document gives each failing case.
+
+=======  ===============================================  =====================
+finding  change                                           tests
+=======  ===============================================  =====================
+DR-16    a waiting stream holds no in-use count, so an    ``mem_pr_inval_cow``,
+         invalidation sent before the answer completes    ``pr_cow_harq``,
+                                                          ``pr_case_give_back``
+DR-17    the forced translation request takes its own     ``atc_forced_stale``,
+         slot, never merges, and is installed over any    ``pr_older_answer``,
+         entry of its page                                ``pr_case_two_forced``
+DR-18    a pipeline with a page wait takes no             ``job_wait_pass``,
+         assignment, and the start rule                   ``pr_other_rate``,
+                                                          ``harq_pair``
+DR-19    the page request pools of ``PR_POOL``            ``job_pr_pool``,
+                                                          ``sfq_pr_pool``,
+                                                          ``pr_pool_flow``
+DR-20    the environment drops outstanding page           ``mem_pr_reset``,
+         requests at reset                                ``pr_reset``
+CR-18    the job unit takes a dispatched descriptor       ``job_pr_pool_lower``,
+         whatever the pool count                          ``pr_pool_lower``
+CR-19    a pipeline that holds a ``block_on_fault``       ``job_bof_pipe``,
+         decode job takes no other job until it ends      ``pr_held_flow``
+CR-20    the same rule through the HARQ write tail        ``pr_tail_flow``
+=======  ===============================================  =====================
+
+Building
+~~~~~~~~
+
+You build release 1.2 as release 1.1. The file list ``rtl/lgz_fec.f``
+holds the new files, ``DEC_NUM`` keeps its meaning, and the page request
+capacity in ``CAPS`` follows the pipeline count. Connect the page request
+streams where you instantiate ``lgz_fec``.
+
+Sign-off steps
+~~~~~~~~~~~~~~
+
+The sign-off steps are those of release 1.1, with these changes:
+
+* ``make test`` adds the tests of the verification plan's sections Page
+  requests, HARQ order, and Commands, rebinding and shared state, and the
+  new unit tests. ``make test TEST_ARGS=...`` passes options to the test
+  runner, for example a list of seeds.
+* ``make coverage`` counts the runs that fail in the coverage build alone
+  as known, and ``make test`` still fails on them.
+* ``make formal`` adds the proofs and planted faults of the page request
+  unit, the walker's page wait and the HARQ wait unit (Formal proofs and
+  coverage).
+* ``make model`` checks page requests, the forced translation request and
+  the install over an older entry (Murphi models of the translation cache).
+* ``make mutants`` adds nine rows planted by hand, M53 to M61, in the lines
+  that the last changes mended (Mutants).
+* ``make pnr`` times the reset as a port launched by the clock, so it also
+  checks recovery and removal (Timing, Layout).
+
+Figures
+~~~~~~~
+
+Each figure names its make target and the commit it was measured on.
+Commit 173be80 has the RTL of release 1.2 as it stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 16 28
+
+   * - figure
+     - target
+     - release 1.2
+     - make target
+   * - decoded throughput, 40 K=6144 jobs, two pipelines, with a host
+       memory latency of 300 to 600 cycles, over 12 draws of the latencies
+     - reported (the test asks 1,800 Mb/s)
+     - 1,701.6 to 1,753.0 Mb/s (commit 6357000, not the final RTL), a
+       known issue
+     - ``make test TEST_ARGS="--only throughput_host_latency --seeds
+       24-35"``
+   * - layout of each unit and part of up to 120,000 cells with the reset
+       timed: routed, no DRC violation, setup and hold slack >= 0 at both
+       corners, IR drop <= 31 mV at WC, proved equal
+     - every unit
+     - 24 of 24. ``lgz_job`` and ``lgz_sfq`` on commit 173be80, the others
+       on commits 1da2180 and 7dc2118 with the unit RTL of release 1.2.
+       ``lgz_rdm_hunpack`` is proved equal only with the reference's
+       unknowns free (Timing, Unit results)
+     - ``make pnr PNR_UNIT=<unit>``
+   * - whole-block synthesis at two pipelines, slow corner, 400 MHz, with
+       the reset timed
+     - slack >= 0
+     - +27 ps, 2,508,931 cells (commit 1da2180, not the final RTL)
+     - ``make synth``
+   * - mutants killed or proved equivalent
+     - all, at most two waived
+     - 56 of 57 (48 killed, 6 proved equivalent, 2 waived). M50 survives
+       without a proof, a known issue
+     - ``make mutants``
+   * - Murphi models passing, each design choice needed
+     - all
+     - both models hold, and each of the 16 design choices gives its
+       counterexample
+     - ``make model``
+
+The mutant run names no commit. Its rows M53 to M61 lie in lines that
+only the RTL of release 1.2 has. ``make accuracy`` was not run again. Git
+shows no change since commit 177deaf to the decoder model
+(``dv/model/lgz_model_dec.c`` and ``lgz_model_code.c``), to the SISO and QPP
+RTL and include files or to the study's scripts, so the figures of release
+1.1 stand for the decoder. The model's job wrapper changed for page
+requests, and the study has not run on it.
+
+Not signed off
+~~~~~~~~~~~~~~
+
+Release 1.2 is not signed off. These steps have no figure on the RTL of
+release 1.2 and count as not run:
+
+* ``make lint``, ``make elab``, ``make test`` and ``make coverage`` as
+  whole targets. The simulation figures of the README other than the
+  throughput under host latency are those of release 1.1.
+* ``make formal`` as one target. The Formal proofs and coverage document
+  (Sizes and depths) gives the partial runs and their results.
+* ``make synth`` of the whole block, and with it ``make gate-reset`` and
+  ``make gate-test``.
+* ``make pnr`` of the large units with the reset timed: ``lgz_rdm``,
+  ``lgz_dma``, ``lgz_siso``, ``lgz_qpp``, ``lgz_rdm_dibuf``,
+  ``lgz_qpp_outbuf``, ``lgz_enc`` and ``lgz_enc_rm``.
+* New mutant rows drawn for the units that changed, and a review of the
+  HARQ image store by a reviewer outside its design.
+
+Known issues
+~~~~~~~~~~~~
+
+The README lists every known issue of release 1.2 with its figures. None
+of them is a known data corruption or hang. These are new in this release:
+
+* ``top/flow_table_share`` fails. A flow's ended jobs behind its own long
+  job can hold every decoder entry of the job table, so other flows wait
+  for that job, although the interface specification (Ordering) lets a long
+  job hold back only its own flow. The scheduler bounds no flow's share of
+  the table.
+* A pipeline that holds a ``block_on_fault`` decode job overlaps no fill
+  with a decode, so it runs such jobs at about half its rate.
+* In the coverage build alone, the job checker's ``a_rdm_start_image_free``
+  fired in ``random_mix_4`` and in runs of an earlier form of the code, and
+  ``bfm_selftest`` fails. The same runs pass in the simulator, and an RTL
+  fault is not ruled out for the first.
+* The routed ``lgz_rdm_hunpack`` is proved equal to its RTL only with the
+  reference's unknowns free.
+* An invalidation whose first page lies above its last matches no
+  translation, which the interface specification does not state.
+* The top-level HARQ order check credits a read to every live job that
+  shares its buffer, and does not check bursts to a page remapped after
+  submission. No cover point shows a retransmission dispatched while its
+  predecessor's writes still wait.
+* The job table's fill-order guard is reached by no test and no proof.
+* The DMA page-fault RTL was checked against the extended translation
+  models only after it was written, and the message model leaves out
+  PASIDs, privilege, 2 MB pages, reset and cancel.
+
 Release 1.1
 -----------
 
@@ -49,12 +389,10 @@ What you will see
 
 **Job table and record order.** The job table holds 16 jobs between
 dispatch and record, against eight in release 1.0. Two entries are kept
-for each engine, so one engine alone can hold 14. The oldest valid decode
-job that waits for no other job goes to a pipeline whose rate dematcher can
-start and whose core has a free input buffer, the lower index when both
-can. A job is never assigned to a pipeline and then made to wait there, so
-later jobs that wait for nothing pass one that waits. Each pipeline starts
-its decodes in the order of its fills.
+for each engine, so one engine alone can hold 14. A valid decode job goes,
+in dispatch order, to a pipeline whose rate dematcher can start and whose
+core has a free input buffer, the lower index when both can. Each pipeline
+starts its decodes in the order of its fills.
 
 Records now retire per flow. The records of one (PASID, work queue) pair
 follow the order of its accepted portal writes, also when the work queue is
@@ -71,33 +409,27 @@ context strictly in dispatch order:
 * A CB that ends OK folds the CRC of its payload into the context.
 * A CB that ends with FAULT, BUS_ERROR or ABORTED leaves the context as it
   was.
-* A last CB reads the context when its decode starts. It goes to a
-  pipeline only when every earlier CB of its context has been folded or
-  settled, so neither its input read nor a pipeline waits for them.
+* A last CB reads the context when its decode starts, so its decode waits
+  until every earlier CB of its context has ended. Its input is read and
+  dematched while it waits.
 * A first CB of the next transport block on the same context folds only
   after that last CB has ended.
 
 An abort of the row or the work queue of a waiting last CB, or a cancel of
-it, ends it with ABORTED. In release 1.0 a CB folded when its decode ended,
-even if its output write then failed, and a first CB cleared the context
-when its decode started.
+it, ends it with ABORTED. When a last CB lands on the other pipeline than
+the CB before it, its core can stand idle for up to one CB decode. In
+release 1.0 a CB folded when its decode ended, even if its output write
+then failed, and a first CB cleared the context when its decode started.
 
 **HARQ image order.** A job with harq_in or harq_out waits only for the
-earlier jobs of its own PASID whose HARQ image overlaps its own. It goes to
-a pipeline once each such job has finished with the image: its HARQ writes
-have their B responses, its HARQ read has ended when it writes no image, or
-it has ended without touching the image. Jobs that share an image therefore
-see it in dispatch order, whichever pipeline runs them, and jobs of other
-PASIDs or with disjoint images never wait for each other. Release 1.0 held
-every HARQ read behind the HARQ writes of every earlier job.
-
-Each rate dematcher reads a job's whole HARQ image into a store of its own
-(``lgz_rdm_hunpack``), one image of K=6144, as fast as memory delivers it.
-It opens the job's HARQ write only after the input read and the HARQ read
-have both ended with OK, so no HARQ write burst or HARQ write page request
-is issued before both reads have ended well. A HARQ read that waits for a
-page therefore holds back the HARQ write, and a job whose input or HARQ
-read fails leaves its image unchanged.
+earlier jobs of its own PASID whose HARQ image overlaps its own. Its HARQ
+read, or its first HARQ write when it has harq_out alone, starts once each
+such job has finished with the image: its HARQ writes have their B
+responses, its HARQ read has ended when it writes no image, or it has ended
+without touching the image. Jobs that share an image therefore see it in
+dispatch order, whichever pipeline runs them, and jobs of other PASIDs or
+with disjoint images never wait for each other. Release 1.0 held every
+HARQ read behind the HARQ writes of every earlier job.
 
 **Encoder cycle function.** The encoder's cost now charges the slower walk
 of the rate matcher for a matrix of fewer than 64 rows (K below 2,016),
@@ -124,16 +456,11 @@ unit                 change in release 1.1
 ``lgz_job``          16 entries with two kept for each engine, assignment of
                      decode jobs to pipelines, retirement per flow, the 16
                      transport-block contexts with their event order and fold
-                     (``lgz_job_ctx``), cancels by job index, a last CB
-                     started only once the earlier CBs of its context are
-                     folded or settled, a HARQ wait mask per entry
-                     (``lgz_job_wait``) that starts a HARQ job only once the
-                     earlier jobs of its PASID on an overlapping image have
-                     finished with it, images that wrap past the top of the
-                     address space compared as two ranges
-``lgz_rdm``          a store of one whole HARQ image, and the HARQ write
-                     opened only after the input and the HARQ read have
-                     ended with OK
+                     (``lgz_job_ctx``), cancels by job index
+``lgz_rdm``          two HARQ image slots, a HARQ read or first HARQ write
+                     that waits for the overlapping slots of its PASID on
+                     both rate dematchers, images that wrap past the top of
+                     the address space compared as two ranges
 ``lgz_dec``          takes the context value at decode start and returns the
                      payload CRC and its shift at done, so ``lgz_crc`` keeps
                      no running context
@@ -150,8 +477,8 @@ unit                 change in release 1.1
 ``lgz_sfq``          encode jobs charged by the encoder cycle function
 ===================  ==========================================================
 
-``lgz_portal``, ``lgz_atc``, ``lgz_qpp`` and ``lgz_siso`` have the source
-of release 1.0. The translation cache reads the client number width from
+In release 1.1 ``lgz_portal``, ``lgz_atc``, ``lgz_qpp`` and ``lgz_siso``
+kept the source of release 1.0. The translation cache reads the client number width from
 the memory include file, which grew from 3 to 4 bits for the 11 streams.
 
 Registers
@@ -209,9 +536,10 @@ DR-12    every end of a CB settles its context event,     ``job_dr12_wq``,
          and an abort or cancel ends a waiting last CB    ``job_dr12_row``,
                                                           ``job_ctx_pipes``,
                                                           ``tb_abort_wait``
-DR-13    the job unit's HARQ wait mask: a HARQ job        ``job_wait_pass``,
-         starts only once the earlier jobs of its PASID   ``harq_pair`` and
-         on an overlapping image have finished with it    its two variants
+DR-13    HARQ image slots, and the wait on overlapping    ``rdm_peer_wait``,
+         slots of the same PASID                          ``rdm_share``,
+                                                          ``harq_pair`` and
+                                                          its two variants
 DR-14    retirement per flow                              ``job_flow_retire``,
                                                           ``short_past_long``,
                                                           ``table_full``
@@ -441,7 +769,7 @@ Known issues
 Each issue is classed as a missing feature, a data corruption or a hang,
 or as none of these. Release 1.1 has every feature of the requirements and
 the second decoder pipeline, and no known data corruption or hang. The
-README lists the same issues with their figures.
+README of release 1.1 listed the same issues with their figures.
 
 .. list-table::
    :header-rows: 1
