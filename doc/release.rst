@@ -26,9 +26,9 @@ that burst and sends a page request on the new page request streams. Its
 tag names the stream. After a SUCCESS response the block asks for a new
 translation of the page and the stream goes on from the faulting burst.
 INVALID, FAILURE, or a page still denied after SUCCESS ends the job with
-FAULT, and the record's new ``pr`` field says which. A job with ``block_on_fault`` on a work
-queue without ``pr_enable`` fails validation with code 14. A record write
-never sends a page request.
+FAULT, and the record's new ``pr`` field says which. A job with
+``block_on_fault`` on a work queue without ``pr_enable`` fails validation
+with code 14. A record write never sends a page request.
 
 A waiting job holds only its own engine stage. A pipeline that holds a
 ``block_on_fault`` decode job takes no other job until that job has ended
@@ -42,10 +42,9 @@ and resets.
 What else you will see
 ~~~~~~~~~~~~~~~~~~~~~~
 
-**Start rule.** A decode job goes to a pipeline only when it waits for no
-other job. The oldest valid decode job that waits for nothing goes to a
-pipeline whose rate dematcher can start and whose core has a free input
-buffer, the lower index when both can. A job is never assigned to a
+**Start rule.** The oldest valid decode job that waits for no other job
+goes to a pipeline whose rate dematcher can start and whose core has a free
+input buffer, the lower index when both can. A job is never assigned to a
 pipeline and then made to wait there, so later jobs that wait for nothing
 pass one that waits. Each pipeline starts its decodes in the order of its
 fills.
