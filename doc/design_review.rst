@@ -128,7 +128,8 @@ The tests named here are registered in
      - high
      - A job's HARQ read waits for the B responses of the previous job's
        HARQ writes. The next job's input read may start before them.
-     - ``harq_retx``, ``harq_retx_host_latency``, ``rdm_write_tail``
+     - ``harq_retx``, ``harq_retx_host_latency``, ``rdm_write_tail``,
+       ``harq_largest``, ``harq_chain_mix``
    * - R-4
      - LLRs of a job that faults before folding remain in the deinterleave
        buffer and enter the next job of another PASID.
@@ -273,7 +274,8 @@ The tests named here are registered in
        have not finished with it. A job with harq_in or harq_out is started
        on neither pipeline until its mask is clear.
      - ``job_wait_pass``, ``job_dec1_wait_pass``, ``harq_pair``,
-       ``harq_pair_host_latency``, ``harq_pair_write_at_b``, ``make
+       ``harq_pair_host_latency``, ``harq_pair_write_at_b``,
+       ``harq_chain_mix``, ``make
        formal`` (``a_start_image_clear`` and the planted fault
        ``job_harq_no_wait``)
    * - DR-14

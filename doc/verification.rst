@@ -834,9 +834,10 @@ request that is issued before the job's input and HARQ image have returned
 every line with an OKAY response. When a job ends with a HARQ read fault,
 the scoreboard requires no HARQ write page request, the model's count of
 HARQ read requests and at most the model's count of input requests. The
-memory model can hold or fail the next reads of a physical range.
+memory model can hold or fail the next reads of a physical range, or fail
+only the beats inside it.
 
-=========================  ============================================
+=========================  ===================================================
 test                       case
 =========================  ===================================================
 ``harq_write_after_read``  the last HARQ read burst of a K=1,024 job held
@@ -851,8 +852,57 @@ test                       case
                            job of the same PASID on its wrapped part whose
                            HARQ read must follow the earlier job's last HARQ
                            write response (also ``_dec1``)
+``harq_largest``           K=6,144 with E = 131,071 and Ncb = 18,528, HARQ in
+                           and out at redundancy version 0 and then 2, on a
+                           fresh image and on an image of another PASID that
+                           wraps past address 0, with the first read burst of
+                           each image page held 5,000 cycles. Each job's
+                           first HARQ write must follow its last read beat,
+                           and both images must equal the model's
+                           (also ``_dec1``)
+``harq_chain_mix``         six K=2,048 jobs of one PASID on one image over two
+                           work queues, with every combination of harq_in and
+                           harq_out, then a K=1,024 image inside it and a K=40
+                           image across its end. HARQ write responses come
+                           200 to 900 cycles late, and a read that overlaps
+                           an unanswered write fails. A K=1,056 job with
+                           harq_in alone has its last image line held 3,000
+                           cycles, and the next job on that image, which has
+                           harq_out alone, must not read its input before
+                           that line has returned. Records, LLR outputs and
+                           the three images must equal the model's combining
+                           in dispatch order (also ``_dec1``)
+``harq_read_bus_error``    DECERR on the first beat of the image (K=1,024
+                           after 1,500 cycles, K=6,144 at once) and SLVERR on
+                           the last beat alone (K=2,048 at once, K=6,144
+                           after 2,500 cycles). Each job must end with
+                           BUS_ERROR on the HARQ read after exactly one error
+                           beat, with no HARQ write and its image unchanged,
+                           and a job that then combines with that image must
+                           match the model. With ``block_on_fault``, DECERR
+                           on the first beat while the HARQ read waits for
+                           its second page, answered SUCCESS 6,000 cycles
+                           after the request: the record must follow the
+                           answer, with no translation request for the page
+                           after it. Last, SLVERR on the last beat after a
+                           SUCCESS answered 3,000 cycles late (also
+                           ``_dec1``)
+``harq_held_abort_reset``  a K=2,048 job whose HARQ write responses are held
+                           5,000 cycles, and behind it on pipeline 0 a job of
+                           another PASID that has read its input and image.
+                           That job must not write its image before the
+                           responses. An abort of its row must end it with
+                           ABORTED, no HARQ write and its image unchanged,
+                           and later jobs must combine with both images as
+                           the model does. The same hold is then met by a
+                           reset, after which no memory request may come in
+                           400 cycles, and jobs that combine with the two
+                           images (one given new bytes, the other taken as
+                           host memory holds it) must match the model. At
+                           two pipelines a job whose input translation waits
+                           keeps pipeline 1's rate dematcher busy
+                           (also ``_dec1``)
 =========================  ===================================================
-=======
 Commands, rebinding and shared state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1263,7 +1313,8 @@ Design review cases
      - none at the top level (scheduler unit test)
    * - R-3
      - ``harq_retx``, ``harq_retx_host_latency``, ``harq_write_at_b``,
-       ``harq_retx_write_at_b``, ``harq_read_after_b``
+       ``harq_retx_write_at_b``, ``harq_read_after_b``, ``harq_largest``,
+       ``harq_chain_mix``
    * - R-4
      - ``fault_then_short``
    * - R-5
@@ -1471,8 +1522,10 @@ These weaknesses of the top-level tests are known:
   model comparison.
 * When a reset abandons a decode job, the decode jobs dispatched after it
   that already have records are still checked, without the abandoned job's
-  effect on a shared HARQ image or TB context. No test shares an image or a
-  context across a reset.
+  effect on a shared HARQ image or TB context. ``harq_held_abort_reset``
+  uses two HARQ images again after a reset, but only once the model has
+  taken their bytes from host memory, and no test shares a TB context
+  across a reset.
 * The model takes a job aborted by a command to have passed validation, so
   its TB context is opened or closed. The specification does not say
   whether a queued job that a command ends at dispatch is validated, and no
@@ -1523,6 +1576,12 @@ These weaknesses of the top-level tests are known:
   line, not how many bursts it still issues after the command, and it does
   not check the HARQ image of an aborted job, which the specification
   leaves open.
+* ``harq_held_abort_reset`` takes the abort rule (a job is stopped at the
+  next DMA burst boundary) to mean that a job that has issued no HARQ write
+  burst issues none after the abort, and so requires its image unchanged.
+  It sets no bound on the delay of the ABORTED record, which waits for the
+  held HARQ write responses of the job ahead on the pipeline, because the
+  specification gives no figure.
 * The reference model has no abort timing, so ``abort_points`` takes the
   status of a job caught between its last data write response and its
   record from the model's normal run of the job. The test only reports

@@ -58,7 +58,8 @@ module lgz_mem_bfm #(
   //   their own. With log_lines set, the cycle of every read request and of
   //   every B response is kept per 64-byte line.
   //   hold_read() gives the next reads that overlap a physical range a latency
-  //   of their own, and an error response if one is given.
+  //   of their own, and an error response if one is given. With lines_only
+  //   set, the error response goes to the beats inside the range alone.
   int unsigned latency_min = 4;
   int unsigned latency_max = 40;
   int unsigned write_latency_min = 4;
@@ -81,6 +82,9 @@ module lgz_mem_bfm #(
     int unsigned sent;
     bit [1:0] resp;
     longint ready_time;
+    longint unsigned error_first;
+    longint unsigned error_last;
+    bit [1:0] error_resp;
   } burst_t;
 
   typedef struct {
@@ -114,6 +118,7 @@ module lgz_mem_bfm #(
     int unsigned latency;
     bit [1:0] resp;
     int unsigned uses;
+    bit lines_only;
   } read_rule_t;
   read_rule_t read_rules[$];
   int unsigned read_rules_applied;
@@ -181,8 +186,9 @@ module lgz_mem_bfm #(
 
   function automatic void hold_read(longint unsigned first, longint unsigned last,
                                     int unsigned latency, bit [1:0] resp = 2'b00,
-                                    int unsigned uses = 1);
-    read_rules.push_back('{first: first, last: last, latency: latency, resp: resp, uses: uses});
+                                    int unsigned uses = 1, bit lines_only = 0);
+    read_rules.push_back('{first: first, last: last, latency: latency, resp: resp, uses: uses,
+                           lines_only: lines_only});
   endfunction
 
   // Apply the first live read rule that a burst overlaps
@@ -193,7 +199,11 @@ module lgz_mem_bfm #(
       if (read_rules[i].uses == 0) continue;
       if (burst.addr > read_rules[i].last || last < read_rules[i].first) continue;
       burst.ready_time = cycle + read_rules[i].latency;
-      if (read_rules[i].resp != 2'b00) burst.resp = read_rules[i].resp;
+      if (read_rules[i].lines_only) begin
+        burst.error_first = read_rules[i].first;
+        burst.error_last  = read_rules[i].last;
+        burst.error_resp  = read_rules[i].resp;
+      end else if (read_rules[i].resp != 2'b00) burst.resp = read_rules[i].resp;
       read_rules[i].uses--;
       read_rules_applied++;
       return;
@@ -317,6 +327,7 @@ module lgz_mem_bfm #(
         burst.sent = 0;
         burst.resp = response_for(burst.addr);
         burst.ready_time = cycle + delay();
+        burst.error_resp = 2'b00;
         if (read_rules.size() != 0) apply_read_rule(burst);
         burst.serial = access_issue(burst.pasid, burst.addr, burst.beats, 0, $time);
         if (order_check) check_read_order(burst.addr, burst.beats);
@@ -409,6 +420,8 @@ module lgz_mem_bfm #(
 
       // Offer the next read beat
       if (!r_hold) begin
+        longint unsigned beat_addr;
+        bit [1:0] beat_resp;
         chosen = -1;
         if (chance(data_percent)) begin
           if (!interleave && read_q[r_current].size() != 0 && read_q[r_current][0].sent != 0)
@@ -419,10 +432,15 @@ module lgz_mem_bfm #(
           burst = read_q[chosen][0];
           r_current = chosen[ID_W-1:0];
           r_hold = 1;
+          beat_addr = burst.addr + 64 * burst.sent;
+          beat_resp = burst.resp;
+          if (burst.error_resp != 2'b00 && beat_addr <= burst.error_last &&
+              beat_addr + 63 >= burst.error_first)
+            beat_resp = burst.error_resp;
           m_rvalid <= 1;
           m_rid <= chosen[ID_W-1:0];
-          m_rresp <= burst.resp;
-          if (burst.resp != 2'b00) m_rdata <= '0;
+          m_rresp <= beat_resp;
+          if (beat_resp != 2'b00) m_rdata <= '0;
           else if (write_at_b) m_rdata <= read_image[burst.serial][burst.sent];
           else m_rdata <= phys_read_line(burst.addr + 64 * burst.sent);
           m_rlast <= burst.sent == burst.beats - 1;

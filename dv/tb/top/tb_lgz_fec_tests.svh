@@ -1085,6 +1085,7 @@ endtask
 `include "tb_lgz_fec_pool_tests.svh"
 `include "tb_lgz_fec_harq_order_tests.svh"
 `include "tb_lgz_fec_hazard_tests.svh"
+`include "tb_lgz_fec_harq_store_tests.svh"
 
 // Select the test
 initial begin
@@ -1186,6 +1187,10 @@ initial begin
     "harq_read_error": test_harq_read_error();
     "harq_read_page_wait": test_harq_read_page_wait();
     "harq_image_wrap": test_harq_image_wrap();
+    "harq_largest": test_harq_largest();
+    "harq_chain_mix": test_harq_chain_mix();
+    "harq_read_bus_error": test_harq_read_bus_error();
+    "harq_held_abort_reset": test_harq_held_abort_reset();
     "abort_output_command": test_abort_output_command();
     "rebind_to_encoder": test_rebind_held(1);
     "rebind_to_decoder": test_rebind_held(0);
