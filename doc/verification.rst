@@ -879,19 +879,26 @@ test                       case
                            BUS_ERROR on the HARQ read after exactly one error
                            beat, with no HARQ write and its image unchanged,
                            and a job that then combines with that image must
-                           match the model. With ``block_on_fault``, DECERR
-                           on the first beat while the HARQ read waits for
-                           its second page, answered SUCCESS 6,000 cycles
-                           after the request: the record must follow the
-                           answer, with no translation request for the page
-                           after it. Last, SLVERR on the last beat after a
-                           SUCCESS answered 3,000 cycles late (also
+                           match the model. SLVERR on the last input beat,
+                           and then on the first input beat 1,500 cycles
+                           after DECERR on the first HARQ beat, must both be
+                           reported on the input. With ``block_on_fault``,
+                           DECERR on the first beat while the HARQ read
+                           waits for its second page, answered SUCCESS 6,000
+                           cycles after the request: the record must follow
+                           the answer, with no translation request for the
+                           page after it. Last, SLVERR on the last beat after
+                           a SUCCESS answered 3,000 cycles late (also
                            ``_dec1``)
-``harq_held_abort_reset``  a K=2,048 job whose HARQ write responses are held
+``harq_held_image``        a K=2,048 job whose HARQ write responses are held
                            5,000 cycles, and behind it on pipeline 0 a job of
                            another PASID that has read its input and image.
                            That job must not write its image before the
-                           responses. An abort of its row must end it with
+                           responses. It must end well and match the model
+                           when those responses are SLVERR, and also when its
+                           image pages are moved and invalidated while it
+                           waits, so that its write must take the new
+                           translations. An abort of its row must end it with
                            ABORTED, no HARQ write and its image unchanged,
                            and later jobs must combine with both images as
                            the model does. The same hold is then met by a
@@ -1522,7 +1529,7 @@ These weaknesses of the top-level tests are known:
   model comparison.
 * When a reset abandons a decode job, the decode jobs dispatched after it
   that already have records are still checked, without the abandoned job's
-  effect on a shared HARQ image or TB context. ``harq_held_abort_reset``
+  effect on a shared HARQ image or TB context. ``harq_held_image``
   uses two HARQ images again after a reset, but only once the model has
   taken their bytes from host memory, and no test shares a TB context
   across a reset.
@@ -1576,7 +1583,7 @@ These weaknesses of the top-level tests are known:
   line, not how many bursts it still issues after the command, and it does
   not check the HARQ image of an aborted job, which the specification
   leaves open.
-* ``harq_held_abort_reset`` takes the abort rule (a job is stopped at the
+* ``harq_held_image`` takes the abort rule (a job is stopped at the
   next DMA burst boundary) to mean that a job that has issued no HARQ write
   burst issues none after the abort, and so requires its image unchanged.
   It sets no bound on the delay of the ABORTED record, which waits for the

@@ -10,6 +10,7 @@ int unsigned store_requests_after_reset;
 // Read beats with an error response, and their count when the last failing job was set up
 int unsigned store_error_beats;
 int unsigned store_error_base;
+int unsigned store_error_expected;
 
 // Each job's last read beat as it stood at its first HARQ write, before later jobs on the
 // same image could add theirs
@@ -322,18 +323,42 @@ task automatic store_read_error_job(string test, int unsigned wq, bit block_on_f
   void'(va_to_pa(PASID_A, line_va, pa));
   memory.hold_read(pa & ~64'h3F, pa | 64'h3F, latency, resp, 1, 1);
   store_error_base = store_error_beats;
+  store_error_expected = 1;
   jobs[id].bus_error_stream = STREAM_HARQ_RD;
   jobs[id].expect_status = ST_BUS_ERROR;
   $display("[%0d] %s: job %0d (K %0d) gets %s on the HARQ line at va %h alone, %0d cycles late",
            cycle, test, id, k, resp == 2'b11 ? "DECERR" : "SLVERR", line_va, latency);
 endtask
 
-// Require exactly one read beat with an error response since the failing job was set up
+// Require the read beats with an error response that the failing job was given
 function automatic void store_expect_one_error(string test, int unsigned id);
-  if (store_error_beats - store_error_base != 1)
-    fail($sformatf("%s: %0d read beats with an error response for job %0d, expected 1", test,
-                   store_error_beats - store_error_base, id));
+  if (store_error_beats - store_error_base != store_error_expected)
+    fail($sformatf("%s: %0d read beats with an error response for job %0d, expected %0d", test,
+                   store_error_beats - store_error_base, id, store_error_expected));
 endfunction
+
+// Fail the input on one beat, and the HARQ read on its first beat at once if asked
+task automatic store_input_error_job(string test, bit last_beat, int unsigned latency,
+                                     bit harq_error, output int unsigned id);
+  code_t code;
+  longint unsigned pa;
+  code = order_code(2048);
+  code.half_iters = 2;
+  id = submit(PASID_A, PLAIN_WQ, code, LLR_CODEWORD, 1, 0, 0, 0, 1);
+  void'(va_to_pa(PASID_A, last_beat ? jobs[id].in_va + jobs[id].in_len - 1 : jobs[id].in_va, pa));
+  memory.hold_read(pa & ~64'h3F, pa | 64'h3F, latency, 2'b10, 1, 1);
+  if (harq_error) begin
+    void'(va_to_pa(PASID_A, jobs[id].harq_va, pa));
+    memory.hold_read(pa & ~64'h3F, pa | 64'h3F, 0, 2'b11, 1, 1);
+  end
+  store_error_base = store_error_beats;
+  store_error_expected = harq_error ? 2 : 1;
+  jobs[id].bus_error_stream = STREAM_INPUT;
+  jobs[id].expect_status = ST_BUS_ERROR;
+  $display("[%0d] %s: job %0d gets SLVERR on its %s input line, %0d cycles late%s", cycle, test, id,
+           last_beat ? "last" : "first", latency,
+           harq_error ? ", and DECERR at once on its first HARQ line" : "");
+endtask
 
 // Follow a failed job with one that combines with the same image, which must be as it was
 task automatic store_follow(string test, int unsigned failed, int unsigned wq);
@@ -378,6 +403,12 @@ task automatic test_harq_read_bus_error();
   store_read_error_job(test, PLAIN_WQ, 0, 1, 0, 2'b10, 0, 2048, id);
   store_follow(test, id, PLAIN_WQ);
   store_read_error_job(test, PLAIN_WQ, 0, 1, 2500, 2'b10, 0, 6144, id);
+  store_follow(test, id, PLAIN_WQ);
+
+  // Fail the input alone on its last beat, then both reads with the HARQ read failing first
+  store_input_error_job(test, 1, 0, 0, id);
+  store_follow(test, id, PLAIN_WQ);
+  store_input_error_job(test, 0, 1500, 1, id);
   store_follow(test, id, PLAIN_WQ);
 
   // Let the HARQ read wait for its second page while a burst of its first page gets DECERR
@@ -432,21 +463,30 @@ function automatic int unsigned store_row(int unsigned pasid);
   return pasid_set(pasid) * 4;
 endfunction
 
-// Hold job one's HARQ write responses and let a job of another PASID on the same pipeline
-// read its input and image behind it, so that its image waits in the store
-task automatic store_hold_behind(string test, output int unsigned first, output int unsigned held,
-                                 output int unsigned blocker);
+// Hold job one's HARQ write responses, with SLVERR if asked, and let a job of another PASID on
+// the same pipeline read its input and image behind it, so that its image waits in the store
+task automatic store_hold_behind(string test, bit write_error, output int unsigned first,
+                                 output int unsigned held, output int unsigned blocker);
   code_t code;
   longint start;
+  longint unsigned pa;
   code = default_code(2048);
-  code.harq_in = 1;
+  code.harq_in = !write_error;
   code.harq_out = 1;
   code.half_iters = 2;
   first = submit(PASID_A, 0, code, LLR_CODEWORD, 1, 0, 0, 0, 1);
   hold_image_b(first, 5000, 5000);
+  if (write_error) begin
+    for (longint unsigned page = jobs[first].harq_va >> 12;
+         page <= (jobs[first].harq_va + jobs[first].harq_len - 1) >> 12; page++) begin
+      if (va_to_pa(PASID_A, page << 12, pa)) inject_error(pa, 2'b10);
+    end
+    jobs[first].bus_error_stream = STREAM_HARQ_WR;
+    jobs[first].expect_status = ST_BUS_ERROR;
+  end
   wait_started(first);
-  $display("[%0d] %s: job %0d started, the B responses of its HARQ writes held 5000 cycles", cycle,
-           test, first);
+  $display("[%0d] %s: job %0d started, the B responses of its HARQ writes held 5000 cycles%s",
+           cycle, test, first, write_error ? " and answered SLVERR" : "");
 
   // Keep the other pipeline's rate dematcher on a job whose input translation waits
   blocker = 0;
@@ -481,8 +521,9 @@ task automatic store_hold_behind(string test, output int unsigned first, output 
     fail($sformatf("%s: job %0d ended before its held HARQ write responses", test, first));
 endtask
 
-// Abort a job whose image waits in the store, then reset while another one waits
-task automatic test_harq_held_abort_reset();
+// Fail the HARQ write of the job ahead of a held image, abort a job whose image waits in the
+// store, then reset while another one waits
+task automatic test_harq_held_image();
   string test;
   code_t code;
   int unsigned first;
@@ -492,14 +533,51 @@ task automatic test_harq_held_abort_reset();
   longint taken;
   longint done;
   byte unsigned image[$];
-  test = "harq_held_abort_reset";
+  longint unsigned first_vpn;
+  longint unsigned last_vpn;
+  logic [7:0] tag;
+  test = "harq_held_image";
   bring_up();
   add_pasid(PASID_A, 8'h01, 16);
   add_pasid(PASID_B, 8'h02, 16);
   add_pasid(PASID_C, 8'h04, 16);
 
+  // Let the held job write after SLVERR responses of the job ahead, and end well
+  store_hold_behind(test, 1, first, held, blocker);
+  xlate.release_pages();
+  order_wait_checked(test, first, 40000);
+  order_wait_checked(test, held, 40000);
+  if (blocker != 0) order_wait_checked(test, blocker, 40000);
+  $display("[%0d] %s: job %0d ended with status %0d after the SLVERR responses of job %0d", cycle,
+           test, held, jobs[held].status, first);
+  for (longint unsigned page = jobs[first].harq_va >> 12;
+       page <= (jobs[first].harq_va + jobs[first].harq_len - 1) >> 12; page++) begin
+    longint unsigned pa;
+    if (va_to_pa(PASID_A, page << 12, pa)) clear_error(pa);
+  end
+  memory.b_ranges.delete();
+  store_compare_image(test, held);
+
+  // Move the held image to new pages and invalidate them while it waits: its write must go there
+  store_hold_behind(test, 0, first, held, blocker);
+  first_vpn = jobs[held].harq_va >> 12;
+  last_vpn = (jobs[held].harq_va + jobs[held].harq_len - 1) >> 12;
+  for (longint unsigned vpn = first_vpn; vpn <= last_vpn; vpn++) move_page(PASID_B, vpn);
+  tag = xlate.invalidate(PASID_B, 0, first_vpn, last_vpn);
+  xlate.wait_invalidation(tag);
+  $display("[%0d] %s: pages %h to %h of job %0d moved and invalidated while its image is held",
+           cycle, test, first_vpn, last_vpn, held);
+  if (jobs[first].state == JOB_DONE || order_first_write.exists(held))
+    fail($sformatf("%s: the invalidation completed after the hold of job %0d had ended", test, held));
+  xlate.release_pages();
+  order_wait_checked(test, first, 40000);
+  order_wait_checked(test, held, 40000);
+  if (blocker != 0) order_wait_checked(test, blocker, 40000);
+  memory.b_ranges.delete();
+  store_compare_image(test, held);
+
   // Abort the held job's row
-  store_hold_behind(test, first, held, blocker);
+  store_hold_behind(test, 0, first, held, blocker);
   jobs[held].allow_aborted = 1;
   jobs[held].expect_status = ST_ABORTED;
   store_snapshot(held, image);
@@ -534,7 +612,7 @@ task automatic test_harq_held_abort_reset();
   wait_all_done();
 
   // Reset while the next held job waits for the write responses of the job ahead of it
-  store_hold_behind(test, first, held, blocker);
+  store_hold_behind(test, 0, first, held, blocker);
   $display("[%0d] %s: reset with %0d jobs pending", cycle, test, pending_jobs());
   @(negedge clk);
   set_reset(0);

@@ -1190,7 +1190,7 @@ initial begin
     "harq_largest": test_harq_largest();
     "harq_chain_mix": test_harq_chain_mix();
     "harq_read_bus_error": test_harq_read_bus_error();
-    "harq_held_abort_reset": test_harq_held_abort_reset();
+    "harq_held_image": test_harq_held_image();
     "abort_output_command": test_abort_output_command();
     "rebind_to_encoder": test_rebind_held(1);
     "rebind_to_decoder": test_rebind_held(0);
