@@ -910,6 +910,7 @@ test                       case
                            keeps pipeline 1's rate dematcher busy
                            (also ``_dec1``)
 =========================  ===================================================
+
 Commands, rebinding and shared state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
