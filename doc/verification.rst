@@ -835,7 +835,9 @@ every line with an OKAY response. When a job ends with a HARQ read fault,
 the scoreboard requires no HARQ write page request, the model's count of
 HARQ read requests and at most the model's count of input requests. The
 memory model can hold or fail the next reads of a physical range, or fail
-only the beats inside it.
+only the beats inside it. The tests below compare every line that an image
+touches with the model, so that a write without its strobes shows in the
+bytes around the image.
 
 =========================  ===================================================
 test                       case
@@ -895,10 +897,11 @@ test                       case
                            another PASID that has read its input and image.
                            That job must not write its image before the
                            responses. It must end well and match the model
-                           when those responses are SLVERR, and also when its
-                           image pages are moved and invalidated while it
-                           waits, so that its write must take the new
-                           translations. An abort of its row must end it with
+                           when those responses are SLVERR, when its image
+                           pages are moved and invalidated while it waits,
+                           so that its write must take the new translations,
+                           and when the job ahead is aborted. An abort of its
+                           own row must end it with
                            ABORTED, no HARQ write and its image unchanged,
                            and later jobs must combine with both images as
                            the model does. The same hold is then met by a

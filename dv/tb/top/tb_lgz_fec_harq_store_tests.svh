@@ -66,12 +66,17 @@ function automatic void store_expect_unchanged(string test, int unsigned id,
     fail($sformatf("%s: job %0d issued %0d HARQ write bursts", test, id, order_write_bursts[id]));
 endfunction
 
-// Compare a HARQ image with the model's memory, whatever jobs wrote it last
+// Compare the lines of a HARQ image with the model's memory, whatever jobs wrote it last. The
+// bytes of its first and last lines outside the image show a write without its strobes.
 function automatic void store_compare_image(string test, int unsigned id);
   int unsigned mismatches;
-  mismatches = compare_buffer(id, "harq", jobs[id].harq_va, jobs[id].harq_len);
-  $display("[%0d] %s: HARQ image at %h (%0d bytes) has %0d bytes unlike the model", cycle, test,
-           jobs[id].harq_va, jobs[id].harq_len, mismatches);
+  longint unsigned first;
+  longint unsigned length;
+  first = jobs[id].harq_va & ~64'h3F;
+  length = 64 * order_line_count(jobs[id].harq_va, jobs[id].harq_len);
+  mismatches = compare_buffer(id, "harq lines", first, int'(length));
+  $display("[%0d] %s: HARQ image at %h (%0d bytes in %0d lines) has %0d bytes unlike the model",
+           cycle, test, jobs[id].harq_va, jobs[id].harq_len, length / 64, mismatches);
 endfunction
 
 // Copy host bytes into the model, for an image whose contents a reset left undefined
@@ -571,6 +576,23 @@ task automatic test_harq_held_image();
     fail($sformatf("%s: the invalidation completed after the hold of job %0d had ended", test, held));
   xlate.release_pages();
   order_wait_checked(test, first, 40000);
+  order_wait_checked(test, held, 40000);
+  if (blocker != 0) order_wait_checked(test, blocker, 40000);
+  memory.b_ranges.delete();
+  store_compare_image(test, held);
+
+  // Abort the job ahead while its write responses are held: the held job must still end well
+  store_hold_behind(test, 0, first, held, blocker);
+  jobs[first].allow_aborted = 1;
+  jobs[first].expect_status = ST_ABORTED;
+  run_abort(0, store_row(PASID_A), taken, done);
+  $display("[%0d] %s: abort of row %0d, the row of job %0d ahead, done %0d cycles after the command",
+           cycle, test, store_row(PASID_A), first, done - taken);
+  if (jobs[first].state != JOB_DONE || jobs[first].status != ST_ABORTED)
+    fail($sformatf("%s: job %0d has state %s status %0d after the abort, expected an ABORTED record",
+                   test, first, jobs[first].state.name(), jobs[first].status));
+  release_target(0, store_row(PASID_A));
+  xlate.release_pages();
   order_wait_checked(test, held, 40000);
   if (blocker != 0) order_wait_checked(test, blocker, 40000);
   memory.b_ranges.delete();
