@@ -835,9 +835,10 @@ every line with an OKAY response. When a job ends with a HARQ read fault,
 the scoreboard requires no HARQ write page request, the model's count of
 HARQ read requests and at most the model's count of input requests. The
 memory model can hold or fail the next reads of a physical range, or fail
-only the beats inside it. The tests below compare every line that an image
-touches with the model, so that a write without its strobes shows in the
-bytes around the image.
+only the beats inside it. ``harq_largest``, ``harq_chain_mix`` and
+``harq_held_image`` compare every line that an image touches with the
+model, so that a write without its strobes shows in the bytes around the
+image.
 
 =========================  ===================================================
 test                       case
