@@ -899,20 +899,21 @@ test                       case
                            That job must not write its image before the
                            responses. It must end well and match the model
                            when those responses are SLVERR, when its image
-                           pages are moved and invalidated while it waits,
-                           so that its write must take the new translations,
-                           and when the job ahead is aborted. An abort of its
-                           own row must end it with
-                           ABORTED, no HARQ write and its image unchanged,
-                           and later jobs must combine with both images as
-                           the model does. The same hold is then met by a
-                           reset, after which no memory request may come in
-                           400 cycles, and jobs that combine with the two
-                           images (one given new bytes, the other taken as
-                           host memory holds it) must match the model. At
-                           two pipelines a job whose input translation waits
-                           keeps pipeline 1's rate dematcher busy
-                           (also ``_dec1``)
+                           pages are moved and invalidated while it waits, so
+                           that its write must take the new translations, and
+                           when the job ahead is aborted. An abort of its own
+                           row must end it with ABORTED, no HARQ write and its
+                           image unchanged, and later jobs must combine with
+                           both images as the model does. The same hold is
+                           then met by a reset, and again once the held job
+                           has issued its first HARQ write burst with write
+                           data taken slowly. No memory request may come in
+                           the 400 cycles after each reset, and jobs that
+                           combine with the two images (one given new bytes,
+                           the other taken as host memory holds it) must match
+                           the model. At two pipelines a job whose input
+                           translation waits keeps pipeline 1's rate dematcher
+                           busy (also ``_dec1``)
 =========================  ===================================================
 
 Commands, rebinding and shared state

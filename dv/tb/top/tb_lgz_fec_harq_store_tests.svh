@@ -538,6 +538,7 @@ task automatic test_harq_held_image();
   longint taken;
   longint done;
   byte unsigned image[$];
+  longint start;
   longint unsigned first_vpn;
   longint unsigned last_vpn;
   logic [7:0] tag;
@@ -635,6 +636,27 @@ task automatic test_harq_held_image();
 
   // Reset while the next held job waits for the write responses of the job ahead of it
   store_hold_behind(test, 0, first, held, blocker);
+  store_reset(test);
+  store_after_reset(test, first, held);
+
+  // Reset again once the held job has issued its first HARQ write burst, with slow write data
+  add_pasid(PASID_C, 8'h04, 16);
+  store_hold_behind(test, 0, first, held, blocker);
+  memory.ready_percent = 15;
+  start = cycle;
+  while (!order_first_write.exists(held) && cycle - start < 20000) @(posedge clk);
+  if (!order_first_write.exists(held))
+    fail($sformatf("%s: job %0d issued no HARQ write within 20000 cycles", test, held));
+  $display("[%0d] %s: job %0d issued its first HARQ write burst, %0d of its lines", cycle, test,
+           held, order_lines_written.exists(held) ? order_lines_written[held].size() : 0);
+  store_reset(test);
+  memory.ready_percent = 80;
+  store_after_reset(test, first, held);
+  finish_test();
+endtask
+
+// Reset the block, and require no memory request in the 400 cycles after it
+task automatic store_reset(string test);
   $display("[%0d] %s: reset with %0d jobs pending", cycle, test, pending_jobs());
   @(negedge clk);
   set_reset(0);
@@ -651,8 +673,12 @@ task automatic test_harq_held_image();
   if (store_requests_after_reset != 0)
     fail($sformatf("%s: %0d cycles with a memory request after reset, before any job", test,
                    store_requests_after_reset));
+endtask
 
-  // Give the held image new bytes, take the other as the host holds it, and combine with both
+// Give the held image new bytes, take the other as the host holds it, and combine with both
+task automatic store_after_reset(string test, int unsigned first, int unsigned held);
+  code_t code;
+  int unsigned ids[$];
   for (int wq = 0; wq < 8; wq++) setup_wq(wq);
   add_pasid(PASID_A, 8'h01, 16);
   add_pasid(PASID_B, 8'h02, 16);
@@ -662,10 +688,10 @@ task automatic test_harq_held_image();
   code = order_code(2048);
   code.half_iters = 2;
   code.out_llr = 1;
-  id = submit(PASID_B, 1, code, LLR_CODEWORD, 1, 0, jobs[held].harq_va);
-  code = order_code(2048);
-  code.half_iters = 2;
-  void'(submit(PASID_A, 0, code, LLR_CODEWORD, 1, 0, jobs[first].harq_va));
-  order_wait_checked(test, id, 40000);
-  finish_test();
+  ids.push_back(submit(PASID_B, 1, code, LLR_CODEWORD, 1, 0, jobs[held].harq_va));
+  code.out_llr = 0;
+  ids.push_back(submit(PASID_A, 0, code, LLR_CODEWORD, 1, 0, jobs[first].harq_va));
+  foreach (ids[i]) order_wait_checked(test, ids[i], 40000);
+  store_compare_image(test, ids[0]);
+  store_compare_image(test, ids[1]);
 endtask
