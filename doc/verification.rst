@@ -894,24 +894,28 @@ test                       case
                            a SUCCESS answered 3,000 cycles late (also
                            ``_dec1``)
 ``harq_held_image``        a K=2,048 job whose HARQ write responses are held
-                           5,000 cycles, and behind it on pipeline 0 a job of
-                           another PASID that has read its input and image.
-                           That job must not write its image before the
-                           responses. It must end well and match the model
-                           when those responses are SLVERR, when its image
-                           pages are moved and invalidated while it waits, so
-                           that its write must take the new translations, and
-                           when the job ahead is aborted. An abort of its own
-                           row must end it with ABORTED, no HARQ write and its
-                           image unchanged, and later jobs must combine with
-                           both images as the model does. The same hold is
-                           then met by a reset, and again once the held job
-                           has issued its first HARQ write burst with write
-                           data taken slowly. No memory request may come in
-                           the 400 cycles after each reset, and jobs that
-                           combine with the two images (one given new bytes,
-                           the other taken as host memory holds it) must match
-                           the model. At two pipelines a job whose input
+                           3,000 cycles, and behind it on pipeline 0 a job
+                           with a disjoint image: of another PASID on its own
+                           image or at the same virtual address, or of the
+                           same PASID with an image that starts at the next
+                           byte. That job must read its input and image before
+                           the job ahead has any HARQ write response, and must
+                           not write its image before them. It must end well
+                           and match the model when those responses are
+                           SLVERR, when its image pages are moved and
+                           invalidated while it waits, so that its write must
+                           take the new translations, and when the job ahead
+                           is aborted. An abort of its own row must end it
+                           with ABORTED, no HARQ write and its image
+                           unchanged, and later jobs must combine with both
+                           images as the model does. The same hold is then met
+                           by a reset, and again once the held job has issued
+                           its first HARQ write burst with write data taken
+                           slowly. No memory request may come in the 400
+                           cycles after each reset, and jobs that combine with
+                           the two images (one given new bytes, the other
+                           taken as host memory holds it) must match the
+                           model. At two pipelines a job whose input
                            translation waits keeps pipeline 1's rate dematcher
                            busy (also ``_dec1``)
 =========================  ===================================================

@@ -468,19 +468,37 @@ function automatic int unsigned store_row(int unsigned pasid);
   return pasid_set(pasid) * 4;
 endfunction
 
-// Hold job one's HARQ write responses, with SLVERR if asked, and let a job of another PASID on
-// the same pipeline read its input and image behind it, so that its image waits in the store
-task automatic store_hold_behind(string test, bit write_error, output int unsigned first,
-                                 output int unsigned held, output int unsigned blocker);
+// Places of the held job's image
+localparam int STORE_OWN_IMAGE = 0;
+localparam int STORE_SAME_ADDRESS = 1;
+localparam int STORE_NEXT_BYTE = 2;
+
+// Hold job one's HARQ write responses, with SLVERR if asked, and let a job with a disjoint image
+// on the same pipeline read its input and image behind it, so that its image waits in the store.
+// The held job is of another PASID, on its own image or at the same address, or of the same
+// PASID with an image that starts at the byte after job one's.
+task automatic store_hold_behind(string test, bit write_error, int place,
+                                 output int unsigned first, output int unsigned held,
+                                 output int unsigned blocker);
   code_t code;
   longint start;
   longint unsigned pa;
+  longint unsigned region;
+  longint unsigned held_va;
+  int unsigned length;
   code = default_code(2048);
   code.harq_in = !write_error;
   code.harq_out = 1;
   code.half_iters = 2;
-  first = submit(PASID_A, 0, code, LLR_CODEWORD, 1, 0, 0, 0, 1);
-  hold_image_b(first, 5000, 5000);
+  length = 3 * 2048 + 12;
+  region = 0;
+  if (place == STORE_NEXT_BYTE) begin
+    region = alloc_buffer(PASID_A, 2 * length);
+    for (int unsigned i = 0; i < 2 * length; i++)
+      host_write8(PASID_A, region + i, llr_value(LLR_RANDOM));
+  end
+  first = submit(PASID_A, 0, code, LLR_CODEWORD, 1, 0, region, 0, 1);
+  hold_image_b(first, 3000, 3000);
   if (write_error) begin
     for (longint unsigned page = jobs[first].harq_va >> 12;
          page <= (jobs[first].harq_va + jobs[first].harq_len - 1) >> 12; page++) begin
@@ -490,7 +508,7 @@ task automatic store_hold_behind(string test, bit write_error, output int unsign
     jobs[first].expect_status = ST_BUS_ERROR;
   end
   wait_started(first);
-  $display("[%0d] %s: job %0d started, the B responses of its HARQ writes held 5000 cycles%s",
+  $display("[%0d] %s: job %0d started, the B responses of its HARQ writes held 3000 cycles%s",
            cycle, test, first, write_error ? " and answered SLVERR" : "");
 
   // Keep the other pipeline's rate dematcher on a job whose input translation waits
@@ -503,13 +521,27 @@ task automatic store_hold_behind(string test, bit write_error, output int unsign
   $display("[%0d] %s: job %0d issued every HARQ write burst", cycle, test, first);
   repeat (200) @(posedge clk);
 
+  // Place the held job's image
+  held_va = 0;
+  if (place == STORE_NEXT_BYTE) held_va = region + length;
+  if (place == STORE_SAME_ADDRESS) begin
+    held_va = jobs[first].harq_va;
+    for (longint unsigned page = held_va >> 12; page <= (held_va + length - 1) >> 12; page++)
+      map_4k(PASID_B, page, alloc_ppn());
+    for (int unsigned i = 0; i < length; i++)
+      host_write8(PASID_B, held_va + i, llr_value(LLR_RANDOM));
+  end
+
   // Submit the held job and wait for the end of its reads
   code = default_code(2048);
   code.harq_in = 1;
   code.harq_out = 1;
   code.half_iters = 2;
   code.out_llr = 1;
-  held = submit(PASID_B, 1, code, LLR_CODEWORD, 1, 0, 0, 0, 1);
+  if (place == STORE_NEXT_BYTE) held = submit(PASID_A, 0, code, LLR_CODEWORD, 1, 0, held_va);
+  else held = submit(PASID_B, 1, code, LLR_CODEWORD, 1, 0, held_va, 0, 1);
+  $display("[%0d] %s: job %0d of pasid %h has its image at %h, job %0d at %h", cycle, test, held,
+           jobs[held].pasid, jobs[held].harq_va, first, jobs[first].harq_va);
   start = cycle;
   while (!store_reads_done(held) && cycle - start < 6000) @(posedge clk);
   repeat (200) @(posedge clk);
@@ -522,8 +554,9 @@ task automatic store_hold_behind(string test, bit write_error, output int unsign
   if (order_first_write.exists(held))
     fail($sformatf("%s: job %0d wrote its image at %0d, before the responses of job %0d", test,
                    held, order_first_write[held], first));
-  if (jobs[first].state == JOB_DONE)
-    fail($sformatf("%s: job %0d ended before its held HARQ write responses", test, first));
+  if (jobs[first].state == JOB_DONE || order_last_write_b.exists(first))
+    fail($sformatf("%s: job %0d had HARQ write responses before job %0d read its image", test,
+                   first, held));
 endtask
 
 // Fail the HARQ write of the job ahead of a held image, abort a job whose image waits in the
@@ -549,7 +582,7 @@ task automatic test_harq_held_image();
   add_pasid(PASID_C, 8'h04, 16);
 
   // Let the held job write after SLVERR responses of the job ahead, and end well
-  store_hold_behind(test, 1, first, held, blocker);
+  store_hold_behind(test, 1, STORE_SAME_ADDRESS, first, held, blocker);
   xlate.release_pages();
   order_wait_checked(test, first, 40000);
   order_wait_checked(test, held, 40000);
@@ -565,7 +598,7 @@ task automatic test_harq_held_image();
   store_compare_image(test, held);
 
   // Move the held image to new pages and invalidate them while it waits: its write must go there
-  store_hold_behind(test, 0, first, held, blocker);
+  store_hold_behind(test, 0, STORE_OWN_IMAGE, first, held, blocker);
   first_vpn = jobs[held].harq_va >> 12;
   last_vpn = (jobs[held].harq_va + jobs[held].harq_len - 1) >> 12;
   for (longint unsigned vpn = first_vpn; vpn <= last_vpn; vpn++) move_page(PASID_B, vpn);
@@ -583,7 +616,7 @@ task automatic test_harq_held_image();
   store_compare_image(test, held);
 
   // Abort the job ahead while its write responses are held: the held job must still end well
-  store_hold_behind(test, 0, first, held, blocker);
+  store_hold_behind(test, 0, STORE_OWN_IMAGE, first, held, blocker);
   jobs[first].allow_aborted = 1;
   jobs[first].expect_status = ST_ABORTED;
   run_abort(0, store_row(PASID_A), taken, done);
@@ -600,7 +633,7 @@ task automatic test_harq_held_image();
   store_compare_image(test, held);
 
   // Abort the held job's row
-  store_hold_behind(test, 0, first, held, blocker);
+  store_hold_behind(test, 0, STORE_OWN_IMAGE, first, held, blocker);
   jobs[held].allow_aborted = 1;
   jobs[held].expect_status = ST_ABORTED;
   store_snapshot(held, image);
@@ -635,13 +668,13 @@ task automatic test_harq_held_image();
   wait_all_done();
 
   // Reset while the next held job waits for the write responses of the job ahead of it
-  store_hold_behind(test, 0, first, held, blocker);
+  store_hold_behind(test, 0, STORE_OWN_IMAGE, first, held, blocker);
   store_reset(test);
   store_after_reset(test, first, held);
 
   // Reset again once the held job has issued its first HARQ write burst, with slow write data
   add_pasid(PASID_C, 8'h04, 16);
-  store_hold_behind(test, 0, first, held, blocker);
+  store_hold_behind(test, 0, STORE_NEXT_BYTE, first, held, blocker);
   memory.ready_percent = 15;
   start = cycle;
   while (!order_first_write.exists(held) && cycle - start < 20000) @(posedge clk);
@@ -683,12 +716,13 @@ task automatic store_after_reset(string test, int unsigned first, int unsigned h
   add_pasid(PASID_A, 8'h01, 16);
   add_pasid(PASID_B, 8'h02, 16);
   for (int unsigned i = 0; i < jobs[held].harq_len; i++)
-    host_write8(PASID_B, jobs[held].harq_va + i, llr_value(LLR_RANDOM));
+    host_write8(jobs[held].pasid, jobs[held].harq_va + i, llr_value(LLR_RANDOM));
   store_sync_model(first);
   code = order_code(2048);
   code.half_iters = 2;
   code.out_llr = 1;
-  ids.push_back(submit(PASID_B, 1, code, LLR_CODEWORD, 1, 0, jobs[held].harq_va));
+  ids.push_back(submit(jobs[held].pasid, jobs[held].wq, code, LLR_CODEWORD, 1, 0,
+                       jobs[held].harq_va));
   code.out_llr = 0;
   ids.push_back(submit(PASID_A, 0, code, LLR_CODEWORD, 1, 0, jobs[first].harq_va));
   foreach (ids[i]) order_wait_checked(test, ids[i], 40000);
