@@ -206,7 +206,11 @@ task automatic test_harq_largest();
   foreach (ids[i]) store_expect_after_reads(test, ids[i]);
   store_compare_image(test, first_a);
   store_compare_image(test, first_b);
-  if (memory.read_rules_applied == 0) fail($sformatf("%s: no HARQ read burst was held", test));
+  $display("[%0d] %s: %0d of %0d held read bursts met", cycle, test, memory.read_rules_applied,
+           memory.read_rules.size());
+  if (memory.read_rules_applied != memory.read_rules.size())
+    fail($sformatf("%s: %0d HARQ read bursts were held, expected one for each of %0d image pages",
+                   test, memory.read_rules_applied, memory.read_rules.size()));
   finish_test();
 endtask
 
