@@ -1,13 +1,13 @@
 // HARQ image store tests
 
-// First input request of each job and the pipeline that read it
+// First input read per job
 longint store_first_input[int unsigned];
 int store_pipe[int unsigned];
 
-// Memory requests seen since a reset, for the checks that follow one
+// Memory requests since reset
 int unsigned store_requests_after_reset;
 
-// Read beats with an error response, and their count when the last failing job was set up
+// Error read beats
 int unsigned store_error_beats;
 int unsigned store_error_base;
 int unsigned store_error_expected;
@@ -16,7 +16,7 @@ int unsigned store_error_expected;
 // same image could add theirs
 longint store_reads_end_at_write[int unsigned];
 
-// A job without harq_in that writes an image after a job that only reads it
+// Write after read pair
 int unsigned store_watch_reader;
 int unsigned store_watch_writer;
 bit store_watch_seen;
@@ -46,14 +46,14 @@ always @(posedge clk) begin
   else if (m_arvalid || m_awvalid || m_wvalid) store_requests_after_reset++;
 end
 
-// Copy a job's HARQ image out of host memory
+// Copy a HARQ image
 function automatic void store_snapshot(int unsigned id, ref byte unsigned image[$]);
   image.delete();
   for (int unsigned i = 0; i < jobs[id].harq_len; i++)
     image.push_back(va_read8(jobs[id].pasid, jobs[id].harq_va + i));
 endfunction
 
-// Require that a job's HARQ image still holds its snapshot
+// Check an image unchanged
 function automatic void store_expect_unchanged(string test, int unsigned id,
                                                byte unsigned image[$]);
   int unsigned changed;
@@ -86,7 +86,7 @@ function automatic void store_sync_model(int unsigned id);
                          va_read8(jobs[id].pasid, jobs[id].harq_va + i));
 endfunction
 
-// Tell whether a job has delivered every line of its HARQ image
+// Test the image read end
 function automatic bit store_image_done(int unsigned id);
   return order_lines_image.exists(id) &&
       order_lines_image[id].size() >= order_line_count(jobs[id].harq_va, jobs[id].harq_len);
@@ -467,7 +467,7 @@ task automatic test_harq_read_bus_error();
   finish_test();
 endtask
 
-// Find the table row of a PASID
+// Find a PASID's row
 function automatic int unsigned store_row(int unsigned pasid);
   return pasid_set(pasid) * 4;
 endfunction
