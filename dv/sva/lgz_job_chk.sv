@@ -151,7 +151,6 @@ module lgz_job_chk #(
   logic record_flow_ok;
   logic record_fields_ok;
   int record_pos;
-  int unsigned shadow_version;
 
   // Shadow of each entry's HARQ image and page request pool membership
   bit entry_harq[16];
@@ -190,35 +189,39 @@ module lgz_job_chk #(
     return index;
   endfunction
 
+  // Give these functions every value they read as an argument. The coverage
+  // build keeps functions out of line, and there an always_comb is not woken
+  // by a variable that only a called function reads.
+
   // Job of the rate dematcher start taken this cycle
-  function automatic bit [3:0] taken_rdm_job();
-    for (int p = 0; p < DEC_NUM; p++) if (rdm_take[p]) return rdm_start_job[p*4+:4];
+  function automatic bit [3:0] taken_rdm_job(logic [DEC_NUM-1:0] take, logic [DEC_NUM*4-1:0] jobs);
+    for (int p = 0; p < DEC_NUM; p++) if (take[p]) return jobs[p*4+:4];
     return '0;
   endfunction
 
   // Position of the recorded job, found by the entry that the unit records,
   // and whether an older job of its flow is open. Tags need not be unique.
-  function automatic int record_position();
-    if (!record_active) return -1;
-    for (int n = 0; n < open_q.size(); n++) begin
-      if (open_q[n].entry == record_entry) return n;
+  function automatic int record_position(job_t queue[$], bit active, bit [3:0] entry);
+    if (!active) return -1;
+    for (int n = 0; n < queue.size(); n++) begin
+      if (queue[n].entry == entry) return n;
     end
     return -1;
   endfunction
 
-  function automatic bit older_of_flow(int position);
+  function automatic bit older_of_flow(job_t queue[$], int position);
     for (int n = 0; n < position; n++) begin
-      if (open_q[n].handle == open_q[position].handle && open_q[n].wq == open_q[position].wq)
-        return 1;
+      if (queue[n].handle == queue[position].handle && queue[n].wq == queue[position].wq) return 1;
     end
     return 0;
   endfunction
 
   // Earlier entries of a pipeline's fill order that ended without a decode
-  function automatic bit fill_head_ok(int p, bit [3:0] job);
-    for (int n = 0; n < fill_q[p].size(); n++) begin
-      if (fill_q[p][n] == job) return 1;
-      if (!entry_ended[fill_q[p][n]]) return 0;
+  function automatic bit fill_head_ok(bit [3:0] fills[$], logic [ENTRY_NUM-1:0] ended,
+                                      bit [3:0] job);
+    for (int n = 0; n < fills.size(); n++) begin
+      if (fills[n] == job) return 1;
+      if (!ended[fills[n]]) return 0;
     end
     return 0;
   endfunction
@@ -232,13 +235,14 @@ module lgz_job_chk #(
 
   // Earlier live entries on an overlapping image of the same PASID, from the
   // shadow and not from the unit's masks
-  function automatic logic [ENTRY_NUM-1:0] image_blockers(bit [3:0] job);
+  function automatic logic [ENTRY_NUM-1:0] image_blockers(
+      bit [3:0] job, bit harq[16], logic [ENTRY_NUM-1:0] live, int unsigned seq[16],
+      bit [19:0] pasid[16], bit [63:0] first[16], bit [63:0] length[16]);
     logic [ENTRY_NUM-1:0] found = '0;
-    if (!entry_harq[job]) return found;
+    if (!harq[job]) return found;
     for (int k = 0; k < ENTRY_NUM; k++) begin
-      if (k != job && entry_harq[k] && entry_image_live[k] && entry_seq[k] < entry_seq[job] &&
-          entry_pasid[k] == entry_pasid[job] &&
-          images_meet(entry_first[k], entry_length[k], entry_first[job], entry_length[job]))
+      if (k != job && harq[k] && live[k] && seq[k] < seq[job] && pasid[k] == pasid[job] &&
+          images_meet(first[k], length[k], first[job], length[job]))
         found[k] = 1'b1;
     end
     return found;
@@ -247,18 +251,27 @@ module lgz_job_chk #(
   // Decide the shadow checks before the edge, so that the assertions sample
   // them and not the shadow updated at the edge
   always_comb begin
-    automatic int unsigned version = shadow_version;
-    harq_blockers = image_blockers(taken_rdm_job());
+    harq_blockers = image_blockers(
+      taken_rdm_job(
+        rdm_take, rdm_start_job
+      ),
+      entry_harq,
+      entry_image_live,
+      entry_seq,
+      entry_pasid,
+      entry_first,
+      entry_length
+    );
     pool_dec_count = $countones(pool_dec & ~(entry_free & ~past_free));
     pool_enc_count = $countones(pool_enc & ~(entry_free & ~past_free));
-    record_pos = record_position() + int'(version & 0);
-    record_flow_ok = record_pos >= 0 && !older_of_flow(record_pos);
+    record_pos = record_position(open_q, record_active, record_entry);
+    record_flow_ok = record_pos >= 0 && !older_of_flow(open_q, record_pos);
     record_fields_ok = record_pos >= 0 && command_addr == open_q[record_pos].addr &&
         command_pasid == open_q[record_pos].pasid &&
         rec_wr_data[191:160] == open_q[record_pos].tag &&
         rec_wr_data[211:192] == open_q[record_pos].pasid;
     for (int p = 0; p < DEC_NUM; p++) begin
-      dec_fill_ok[p] = fill_head_ok(p, dec_start_job[p*4+:4]);
+      dec_fill_ok[p] = fill_head_ok(fill_q[p], entry_ended, dec_start_job[p*4+:4]);
       dec_ctx_ok[p] = !entry_last[dec_start_job[p*4+:4]] ||
           (ctx_q[entry_ctx[dec_start_job[p*4+:4]]].size() > 0 &&
            ctx_q[entry_ctx[dec_start_job[p*4+:4]]][0] == dec_start_job[p*4+:4]);
@@ -290,7 +303,6 @@ module lgz_job_chk #(
       enc_order_q.delete();
       in_enc = '0;
       disp_seq = 0;
-      shadow_version <= 0;
       rdm_pass_bad <= 1'b0;
       prev_rdm_pick <= '0;
       pool_dec <= '0;
@@ -298,8 +310,6 @@ module lgz_job_chk #(
       past_free <= '1;
       for (int k = 0; k < 16; k++) entry_harq[k] = 1'b0;
     end else begin
-      shadow_version <= shadow_version + 1;
-
       // Judge an assignment before this edge moves the shadow, and report it
       // a cycle later: Verilator otherwise samples the moved shadow. The job
       // assigned is the oldest that could start when it was picked.
@@ -344,7 +354,7 @@ module lgz_job_chk #(
 
       // Records and retirements
       if (rec_wr_valid && rec_wr_ready) begin
-        found = record_position();
+        found = record_position(open_q, record_active, record_entry);
         if (found >= 0) begin
           retire_handle_q.push_back(open_q[found].handle);
           retire_enc_q.push_back(open_q[found].enc);
