@@ -100,6 +100,17 @@ module lgz_xlate_agent #(
     bit released;
   } page_request_t;
 
+  // Page request port as sampled at an edge
+  typedef struct {
+    logic valid;
+    logic ready;
+    logic [3:0] tag;
+    logic [19:0] pasid;
+    logic priv;
+    logic [51:0] vpn;
+    logic write;
+  } page_port_t;
+
   // Page request seen, answered or dropped, for the tests
   typedef struct {
     logic [3:0] tag;
@@ -443,8 +454,12 @@ module lgz_xlate_agent #(
       xreq_ready <= $urandom_range(99, 0) < ready_percent;
       inv_cpl_ready <= $urandom_range(99, 0) < ready_percent;
 
-      take_page_request();
-      answer_page_requests();
+      // Pass the page ports to the tasks as arguments. The coverage build keeps
+      // tasks out of line, and there a port read only inside a task may be
+      // sampled after this edge's updates.
+      take_page_request('{valid: preq_valid, ready: preq_ready_q, tag: preq_tag,
+                        pasid: preq_pasid, priv: preq_priv, vpn: preq_vpn, write: preq_write});
+      answer_page_requests(prsp_valid && prsp_ready);
     end
   end
 
@@ -452,48 +467,48 @@ module lgz_xlate_agent #(
   always @(posedge clk) cycle++;
 
   // Take a page request and check it against the port rules
-  task automatic take_page_request();
+  task automatic take_page_request(page_port_t port);
     page_request_t entry;
     page_event_t event_info;
     page_key_t page;
-    if (preq_valid && preq_valid_since < 0) preq_valid_since = cycle;
-    if (!(preq_valid && preq_ready_q)) return;
-    page = key(preq_pasid, preq_vpn);
-    if (!pr_tag_valid(preq_tag))
-      report_error($sformatf("page request: tag %0d names no stream of the build", preq_tag));
-    else if (preq_write !== pr_tag_write(preq_tag))
+    if (port.valid && preq_valid_since < 0) preq_valid_since = cycle;
+    if (!(port.valid && port.ready)) return;
+    page = key(port.pasid, port.vpn);
+    if (!pr_tag_valid(port.tag))
+      report_error($sformatf("page request: tag %0d names no stream of the build", port.tag));
+    else if (port.write !== pr_tag_write(port.tag))
       report_error($sformatf("page request: tag %0d asks for %s access, its stream needs %s",
-                             preq_tag, preq_write ? "write" : "read",
-                             pr_tag_write(preq_tag) ? "write" : "read"));
-    if (pr_tag_busy[preq_tag])
-      report_error($sformatf("page request: tag %0d sent again before its response", preq_tag));
+                             port.tag, port.write ? "write" : "read",
+                             pr_tag_write(port.tag) ? "write" : "read"));
+    if (pr_tag_busy[port.tag])
+      report_error($sformatf("page request: tag %0d sent again before its response", port.tag));
     if (pr_outstanding() >= pr_alloc)
       report_error($sformatf("page request: tag %0d makes %0d outstanding, PR_ALLOC is %0d",
-                             preq_tag, pr_outstanding() + 1, pr_alloc));
-    if (preq_write ? !lacked_write.exists(page) : !lacked_read.exists(page))
+                             port.tag, pr_outstanding() + 1, pr_alloc));
+    if (port.write ? !lacked_write.exists(page) : !lacked_read.exists(page))
       report_error($sformatf(
                    "page request: tag %0d for vpn %h of pasid %h (%s), whose translation never lacked the access",
-                   preq_tag, preq_vpn, preq_pasid, preq_write ? "write" : "read"));
-    entry.tag = preq_tag;
-    entry.pasid = preq_pasid;
-    entry.priv = preq_priv;
-    entry.vpn = preq_vpn;
-    entry.write = preq_write;
+                   port.tag, port.vpn, port.pasid, port.write ? "write" : "read"));
+    entry.tag = port.tag;
+    entry.pasid = port.pasid;
+    entry.priv = port.priv;
+    entry.vpn = port.vpn;
+    entry.write = port.write;
     entry.sent_cycle = cycle;
-    entry.answer = page_answer_of(preq_pasid, preq_vpn);
+    entry.answer = page_answer_of(port.pasid, port.vpn);
     entry.answer_time = cycle + (entry.answer.latency != 0 ? longint'(entry.answer.latency) :
         longint'($urandom_range(pr_latency_max, pr_latency_min)));
     entry.inv_queued = 0;
     entry.inv_tag = 0;
     entry.released = !entry.answer.hold;
     pr_pending.push_back(entry);
-    pr_tag_busy[preq_tag] = 1;
+    pr_tag_busy[port.tag] = 1;
     pr_sent++;
     if (pr_outstanding() > pr_max_outstanding) pr_max_outstanding = pr_outstanding();
-    event_info.tag = preq_tag;
-    event_info.pasid = preq_pasid;
-    event_info.vpn = preq_vpn;
-    event_info.write = preq_write;
+    event_info.tag = port.tag;
+    event_info.pasid = port.pasid;
+    event_info.vpn = port.vpn;
+    event_info.write = port.write;
     event_info.sent_cycle = cycle;
     event_info.valid_cycle = preq_valid_since;
     event_info.answer_cycle = 0;
@@ -504,10 +519,10 @@ module lgz_xlate_agent #(
   endtask
 
   // Answer due page requests, invalidating the page first where the answer asks for it
-  task automatic answer_page_requests();
+  task automatic answer_page_requests(bit response_taken);
     int due[$];
     int index;
-    if (prsp_valid && prsp_ready) begin
+    if (response_taken) begin
       prsp_hold = 0;
       last_prsp_cycle = cycle;
       if (prsp_stray) begin
