@@ -935,6 +935,8 @@ The target fails on any of the following:
 
 * a testbench that does not build, or a run that fails, crashes or passes
   its time-out (30 minutes of wall time);
+* a function of the RTL or of a checker that reads module variables and is
+  not listed in ``dv/coverage/impure.txt`` (see Build below);
 * a file below 90% of its lines or branches;
 * a cover point of the table below that no passing top-level run hit;
 * a line of the coverage data or a cover line of a log that does not parse.
@@ -959,11 +961,21 @@ could not build in the 23 GB of this machine. A trial that kept only the
 tests' tasks out of line still took Verilator past 11 GB. With every task
 and function out of line, the top-level model is 47 MB of C++ in 269 files,
 and Verilator needs 0.4 GB and under a minute. Verilator 5.052 refuses ``no_inline`` for
-single tasks in a control file, so the option applies to the RTL too. The
-IMPURE warnings that it raises are waived. They name the static locals of
-Verilog-2005 functions and one signal (``cfg_out_llr``) that the function
-``out_bytes`` of ``lgz_qpp`` reads, and that function is called only in a
-clocked block.
+single tasks in a control file, so the option applies to the RTL too.
+
+Out of line, a function is not ordered by the module variables that it
+reads. An ``always_comb`` is then not woken by a variable that only a called
+function reads, and a clocked block can see a signal that only its task
+reads with the value after the edge. Verilator flags each such function with
+an IMPURE warning. The build keeps these warnings, and the runner fails a
+testbench build on a flagged function in ``rtl/`` or ``dv/sva/`` that
+``dv/coverage/impure.txt`` does not list with its reason. The listed RTL
+functions read only their own locals, except ``out_bytes`` of ``lgz_qpp``,
+which reads the input ``cfg_out_llr`` and is called only in a clocked
+block. The function ``old_use`` of the DMA checker reads only variables
+that the clocked block calling it writes. The job unit checker and the translation agent give their functions
+every signal they read as an argument. The warnings on the testbenches and
+the other bus models are not checked, and not all of them were read.
 
 The per-cycle code is compiled with ``-O1`` and the construction code with
 ``-O0`` (``--opt-fast`` and ``--opt-slow`` of ``dv/coverage/run_coverage.py``).

@@ -25,6 +25,8 @@ PLAN = ROOT / "doc" / "verification.rst"
 RTL_LIST = ROOT / "rtl" / "lgz_fec.f"
 LEFT_OUT = ROOT / "dv" / "coverage" / "left_out.txt"
 LEFT_OUT_HEADING = "Runs left out of coverage"
+IMPURE_LIST = ROOT / "dv" / "coverage" / "impure.txt"
+IMPURE_CHECKED = ("rtl/", "dv/sva/")
 
 
 def read_tests(names):
@@ -130,6 +132,37 @@ def read_exclusions(path):
     return rules
 
 
+def read_impure(path):
+    """Reviewed functions that read module variables: (file, function) to reason."""
+    entries = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        fields = [field.strip() for field in text.split(" | ")]
+        if len(fields) != 3 or not all(fields):
+            raise SystemExit(f"{path}:{number}: expected 'file | function | reason'")
+        entries[(fields[0], fields[1])] = fields[2]
+    return entries
+
+
+def unreviewed_impure(log_text, reviewed):
+    """Functions of the RTL and checkers that Verilator flags as reading module variables
+    out of line and that the reviewed list does not name."""
+    found = set()
+    for text in log_text.splitlines():
+        if not text.startswith("%Warning-IMPURE:"):
+            continue
+        match = re.match(r"%Warning-IMPURE: ([^:\s]+):\d+:\d+: .*'([^']+)'\s*$", text)
+        if not match:
+            found.add(f"unparsed warning: {text[:120]}")
+            continue
+        path, name = match.group(1), match.group(2).rsplit(".", 1)[-1]
+        if path.startswith(IMPURE_CHECKED) and (path, name) not in reviewed:
+            found.add(f"{path}: {name}")
+    return sorted(found)
+
+
 def build(filelist, top, folder, threads, opt_fast, opt_slow):
     """Compile one testbench with coverage, C sources first with gcc."""
     folder.mkdir(parents=True, exist_ok=True)
@@ -144,12 +177,12 @@ def build(filelist, top, folder, threads, opt_fast, opt_slow):
             return False, f"gcc failed on {cfile}: {result.stderr[-2000:]}"
         objects.append(str(obj))
     # Keep tasks and functions out of line. Inlined, the top-level test dispatcher becomes one
-    # coroutine of about two million lines that the C++ compiler cannot build in memory. The
-    # IMPURE warnings that this raises name the static locals of Verilog-2005 functions and one
-    # signal read by a function of lgz_qpp that is called only in a clocked block.
+    # coroutine of about two million lines that the C++ compiler cannot build in memory. Out of
+    # line, a function that reads a module variable is not ordered by that variable, so the
+    # IMPURE warnings are kept and checked below for the RTL and the checkers.
     command = ["verilator", "--binary", "--coverage-line", "--coverage-user", "--assert", "--timing",
                "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-Wno-MULTIDRIVEN", "-fno-inline-funcs", "-Wno-IMPURE", "--output-split", "5000",
+               "-Wno-MULTIDRIVEN", "-fno-inline-funcs", "-Wwarn-IMPURE", "--output-split", "5000",
                "--output-split-cfuncs", "500", "-j", str(threads), "--top-module", top,
                "-Mdir", str(folder / "obj"), "-o", "sim"]
     # Optimize the per-cycle code, and leave the code that runs once at construction unoptimized
@@ -166,6 +199,10 @@ def build(filelist, top, folder, threads, opt_fast, opt_slow):
     if process.returncode != 0:
         return False, (f"verilator exited {process.returncode} after {time.time() - start:.0f} s, "
                        f"see {folder / 'build.log'}")
+    unreviewed = unreviewed_impure((folder / "build.log").read_text(errors="replace"), read_impure(IMPURE_LIST))
+    if unreviewed:
+        return False, (f"functions that read module variables, not in {IMPURE_LIST.relative_to(ROOT)}: "
+                       + ", ".join(unreviewed))
     # Drop the generated C++ and objects, which take gigabytes, and keep the binary
     for item in (folder / "obj").iterdir():
         if item.name != "sim" and item.is_file():
