@@ -534,9 +534,10 @@ README lists the same issues with their figures.
      - none
      - The two entries kept for each engine stop one engine's backlog from
        holding up the other.
-   * - The coverage build turns off function inlining and waives its
-       warnings on impure functions. CI on two cores is estimated at about
-       112 minutes, far over the half-hour aim.
+   * - The coverage build turns off function inlining, and it checks its
+       warnings on impure functions for the RTL and the checkers alone. CI
+       on two cores is estimated at about 112 minutes, far over the
+       half-hour aim.
      - none
      - This concerns the coverage build and the CI time alone, not the
        shipped RTL. The time is spent simulating, not compiling.
