@@ -973,9 +973,10 @@ testbench build on a flagged function in ``rtl/`` or ``dv/sva/`` that
 functions read only their own locals, except ``out_bytes`` of ``lgz_qpp``,
 which reads the input ``cfg_out_llr`` and is called only in a clocked
 block. The function ``old_use`` of the DMA checker reads only variables
-that the clocked block calling it writes. The job unit checker and the translation agent give their functions
-every signal they read as an argument. The warnings on the testbenches and
-the other bus models are not checked, and not all of them were read.
+that the clocked block calling it writes. The functions of the job unit
+checker read only their arguments, and the translation agent passes its
+page request ports to its tasks as arguments. The warnings on the
+testbenches and bus models are not checked, and not all of them were read.
 
 The per-cycle code is compiled with ``-O1`` and the construction code with
 ``-O0`` (``--opt-fast`` and ``--opt-slow`` of ``dv/coverage/run_coverage.py``).
