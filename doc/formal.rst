@@ -174,6 +174,12 @@ unit                  property               statement
 ``lgz_sfq``           a_none_lost            with every bucket empty and no update under
                                              way, the scheduler holds no job (rotation
                                              proof only)
+``lgz_sfq``           a_pick_dec,            no work queue is chosen for an engine
+                      a_pick_enc             while the other engine's output register
+                                             holds one of its jobs
+``lgz_sfq``           a_turn_open,           a decoder turn and a decoder dispatch go
+                      a_hold_limit           only to a bucket below its limit of held
+                                             decode jobs
 ====================  =====================  =============================================
 
 A cycle of the walker is its own unless it waits for an answer that its
@@ -252,7 +258,13 @@ The scheduler order properties have no concurrent form in the bound
 checkers. The scheduler testbench checks the same order in simulation with
 its scoreboard. a_none_lost has a concurrent form in the scheduler checker,
 which was seen to fail in ``sfq_rotate`` on a copy of the RTL carrying the
-planted fault ``sfq_drop_splice``.
+planted fault ``sfq_drop_splice``. a_pick_dec and a_pick_enc have their
+concurrent forms a_dec_after_enc and a_enc_after_dec in the scheduler
+checker, and a_hold_limit has one of the same name, which the
+``sfq_rebind`` and ``sfq_flow_hold`` tests run. a_turn_open has no
+concurrent form, and the testbench's count of held decode jobs per bucket
+checks its outcome in simulation. The ``sfq_enc_hold`` test checks that
+the encoder has no limit.
 
 Assumptions
 -----------
@@ -301,8 +313,13 @@ other assumptions describe a well-behaved environment:
   Depth 10 checks the join of a second job against the first at step 9.
   The bounded search with Yices or Bitwuzla had not finished step 9 after 15
   minutes, so the job uses abc bmc3.
-* The scheduler sees a fixed configuration and a fixed PASID per row, and
-  the portal never enqueues into a full store.
+* The scheduler sees a fixed configuration and a fixed PASID per row, except
+  that any work queue may be bound to the other engine in any cycle, and the
+  portal never enqueues into a full store. The job unit takes at most one
+  job per cycle and retires the decode jobs it took in the order of its
+  takes, whenever the environment chooses, giving back their buckets. At
+  the proof's size a bucket may hold one decode job, so the limit is reached
+  within the depth.
 * The scheduler's rotation proof fixes the configuration (salt period 1, both
   work queues on the decoder, weight 1, quantum 4,000) and the rows' PASIDs
   (0x00011 and 0x00ABC), keeps both engines ready and asserts reset only at
@@ -560,6 +577,11 @@ sfq_store_flipped          a_flow_dec         the store writes the descriptor
 sfq_never_park             a_flow_dec         a job is never parked behind its
                                               flow's old bucket
 sfq_drop_splice            a_none_lost        the parked list is never spliced
+sfq_rebind_overtake        a_pick_enc         the encoder may take a work queue
+                                              whose job waits in the decoder's
+                                              output register
+sfq_hold_unbounded         a_turn_open        a bucket at its limit stays in
+                                              the decoder's busy map
 page_two_grants            a_grant_one        the arbiter grants every masked
                                               request
 page_grant_unasked         a_grant_asked      streams that do not ask are

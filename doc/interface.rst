@@ -841,6 +841,23 @@ between dispatch and record. A build with two decoder pipelines
 (``CAPS``) runs two decode jobs at once, and the record does not say which
 pipeline ran a job.
 
+The decode jobs of one bucket of a work queue bound to the decoder hold at
+most 8 of these places at once. A job counts from the scheduler's choice
+until its entry is freed after the record and its interrupt message, if
+any. A flow whose long decode job runs can therefore keep at most 7 of its
+later decode jobs waiting behind it, and the other 6 of the decoder's 14
+places stay open to other buckets and work queues. PASIDs whose hash falls
+in one bucket (scheduler description, section Bucket hash and salt) share
+its 8 places until a salt rotation moves one of them. A flow whose bucket
+changes at a rotation leaves its dispatched jobs counted in the old bucket
+until they retire. A bucket at its limit is passed over like an empty one,
+and the work queue serves its other buckets. ``WQ_DEPTH`` keeps counting
+the jobs that wait in the scheduler. Encode jobs have no such limit,
+because the encoder runs its jobs in order and no ended encode job waits
+for an older one. The limit and the page request pool (``PR_POOL``) both
+apply to a decoder ``pr_enable`` work queue. The limit is the same in the
+one-pipeline build.
+
 Within a work queue the scheduler serves its buckets by deficit round robin
 in increasing bucket order. After a reset the round of every work queue
 stands at bucket 0 as if that bucket's turn had just ended. Jobs that wait
@@ -872,6 +889,11 @@ translation after SUCCESS and a cached  the new translation replaces the
 translation of the same page            cached one, which drains
 page response and an abort of its job   the abort ends the job after the
                                         response, which is discarded
+``WQ_CFG`` engine change and a job of   the job already chosen goes to the
+the work queue already chosen for the   old engine, and the work queue's
+old engine                              next job goes to the new engine
+                                        only after the block has taken it,
+                                        so the records keep their order
 two streams fault on one page and both  each stream resumes with a
 get SUCCESS                             translation answered after its own
                                         response

@@ -26,6 +26,8 @@ flow records        2048 x 50  per (row, work queue): bucket, queued count,
 deficits            512 x 25   deficit carried by a bucket between its turns
 heads and tails     512 x 9    registers, with a busy bit per bucket
 free list           512 x 9    RAM ring behind a four-entry flop buffer
+held counts         512 x 4    registers, jobs of each bucket between dispatch
+                               and retirement
 ==================  =========  ================================================
 
 A slot that was never used since reset is handed out from a counter, so the
@@ -119,10 +121,12 @@ scheduler keeps one descriptor ready in each engine's output register
 (``dec_disp_*``, ``enc_disp_*``), which holds it until the engine takes it.
 
 1. An engine is chosen among those with an empty output register and a
-   non-empty work queue bound to them, alternating when both qualify. A
-   work queue whose job waits in the other engine's output register is
-   passed over until that engine takes the job, so a work queue bound to
-   the other engine keeps the order of its jobs.
+   non-empty work queue bound to them, alternating when both qualify. For
+   the decoder a work queue counts only if one of its buckets with jobs is
+   below its limit of job table places (section Job table share). A work
+   queue whose job waits in the other engine's output register is passed
+   over until that engine takes the job, so a work queue bound to the
+   other engine keeps the order of its jobs.
 2. The engine's current work queue keeps its turn for ``WQ_CFG.weight``
    dispatches while it has jobs, then the next non-empty work queue of the
    engine takes over. A weight of 0 acts as 1.
@@ -139,12 +143,14 @@ scheduler keeps one descriptor ready in each engine's output register
 The search for the next non-empty bucket takes two cycles. The first
 registers the work queue's 64 busy bits, the busy bits above the current
 bucket, and one summary bit for each group of eight buckets (below 16
-buckets, for each half of the buckets). The second
+buckets, for each half of the buckets). For a decoder dispatch the busy
+bits leave out the buckets at their limit. The second
 picks the first busy group and then the first busy bucket in it, from the
 buckets above the current one if there are any, else from the lowest. A
-bucket empties only when its last job leaves, after the search, so the
-registered bits can only miss a bucket that an enqueue has just filled. The
-order is then the one that the enqueue would give a cycle later.
+bucket empties or reaches its limit only when a job leaves, after the
+search, so the registered bits can only miss a bucket that an enqueue has
+just filled or a retirement has just opened. The order is then the one
+that the enqueue or the retirement would give a cycle later.
 
 The cost is the decoder or encoder cycle function of the Legazpi-FEC
 microarchitecture (section Cost functions), chosen by the work queue's
@@ -157,6 +163,73 @@ section is 64 or more, but a small matrix with a short circular buffer can
 cost up to the saturated 65,535.
 A smaller quantum is correct but takes several visits per job. A quantum
 of 0 acts as 1.
+
+Rebinding a work queue
+----------------------
+
+A job takes the engine that its work queue is bound to when the scheduler
+chooses it, and the job unit enters jobs in its table in the order in which
+it takes them from the two output registers. After ``WQ_CFG.engine`` of a
+work queue changes, the job that the old engine's output register holds is
+still taken by the old engine. The work queue is not chosen for the new
+engine until the job unit has taken that job, so the new engine's jobs of
+the work queue enter the table after it, and the records of each flow keep
+their order. The job in the old register fails check 1 when its opcode
+does not match the old engine, and so does every queued job of the work
+queue that is dispatched to an engine of the other kind.
+
+The scheduler chooses one job at a time, and a choice starts only when the
+previous job has reached its output register, so no job of the work queue
+is between the store and an output register when the next choice is made.
+
+Job table share
+---------------
+
+The decode jobs of each bucket of a work queue may hold at most 8 places of
+the job table (``BUCKET_HOLD_MAX``), counted from the cycle in which the
+bucket dispatches them to the decoder until the job unit frees their
+entries. The jobs counted are those in the decoder output register, in
+validation and in the job table. For a decoder dispatch a bucket at its
+limit is left out of the busy map, so its work queue serves its other
+buckets, and a work queue whose buckets with jobs are all at their limit is
+skipped by the weighted round robin like an empty one. A bucket that
+reaches its limit during its turn ends the turn and loses its deficit, like
+a bucket that empties, so its deficit cannot grow by a quantum on every
+turn that the limit cuts short.
+
+The limit exists because the job unit retires a flow's jobs in order. A
+long decode job and the short jobs of its flow that ended behind it would
+otherwise hold every decoder entry, and jobs of other flows would wait for
+the long job although a pipeline is free. The job unit takes every
+dispatched job, so the bound acts in the scheduler's choice, as the page
+request pools do.
+
+The limit of 8 leaves 6 of the decoder's 14 entries to other buckets. A
+single flow still keeps both decoder pipelines busy, because it needs at
+most a job filling, a job decoding and a job writing its output on each
+pipeline, one job in validation and one in the output register. The limit
+is the same in the one-pipeline build.
+
+Encode jobs have no limit. The encoder runs its jobs in order, so no ended
+encode job waits for an older one that still runs. Encoder dispatches are
+not counted, and a work queue bound to the encoder sees every busy bucket.
+A work queue that is bound to the encoder while its decode jobs are still
+counted passes its queued jobs to the encoder at once, and the counts fall
+as the decode jobs retire.
+
+Every decoder dispatch carries its bucket (``dec_disp_bucket``), and the
+job unit keeps it with the entry. When it frees a decoder entry it gives
+the bucket back with the entry's work queue (``hold_ret_*``). The scheduler
+registers the return and lowers the count a cycle later. The counts are
+registers, so the busy map, the limit and the open map of a work queue are
+read in one cycle without a search.
+
+The limit applies to a bucket, not to a PASID. PASIDs that hash to one
+bucket of a work queue share its 8 places until a salt rotation moves one
+of them. A flow whose bucket changes at a rotation leaves its dispatched
+jobs counted in the old bucket until they retire. A flow's job is counted
+in the bucket that dispatched it, which for a job parked at a rotation is
+the bucket its parked list joined.
 
 Page request pools
 ------------------
@@ -175,8 +248,11 @@ holds:
 * the job unit took such a descriptor in the cycle before.
 
 The last case covers a full signal that the job unit forms from a register
-a cycle after its count, so the count never passes the pool. Other work
-queues of the engine are chosen as before. A work queue that is not ready
+a cycle after its count, so the count never passes the pool. On the
+decoder the pool and the bucket limit both apply. A bucket of a decoder
+``pr_enable`` work queue is served only while the decoder's pool is open
+and the bucket is below its limit. Other work queues of the engine are
+chosen as before. A work queue that is not ready
 is skipped by the weighted round robin like an empty one, and its buckets
 keep their deficits and their place in the round. The ``pr_enable`` bit is
 read in the cycle of the choice, so a change of ``WQ_CFG`` applies to the
@@ -215,7 +291,7 @@ order, the portal's counts and the handshakes. All results below come from
 ========================  ===============================================
 test                      result
 ========================  ===============================================
-``sfq_fair``              Jain's index of decoder time 0.9966 over 4,000
+``sfq_fair``              Jain's index of decoder time 0.9969 over 4,000
                           jobs of 8 PASIDs on one work queue, one PASID
                           submitting ten times as often, salt period 64,
                           K drawn from the LTE sizes, 11 half-iterations
@@ -245,12 +321,33 @@ test                      result
                           1,500 more with pools of 1
 ``sfq_pr_pool_lag``       as ``sfq_pr_pool`` with the full signals a cycle
                           late
+``sfq_rebind``            a work queue rebound from the decoder to the
+                          encoder and back while one of its jobs waits in
+                          the old engine's output register, jobs queued
+                          and submitted after the rebinding, then 2,000
+                          jobs with 63 random rebindings of four work
+                          queues, every flow taken in submission order
+``sfq_flow_hold``         flow A holds a long job for 5,000 cycles with
+                          20 short jobs behind it, and reaches 8 held
+                          jobs. Flow B's 4 jobs on another work queue,
+                          submitted at cycle 337, are taken and retire by
+                          cycle 463, while A's long job ends at cycle
+                          5,017
 ``portal_back_to_back``   64 writes answered in 64 consecutive cycles
 ========================  ===============================================
 
 The job unit stand-in of the ``sfq_pr_pool`` tests keeps the pools from
 the dispatch handshakes, retires each job after 1 to 300 cycles, and fails
-the test when a dispatch brings a pool above its size. A bound assertion
+the test when a dispatch brings a pool above its size. A second stand-in,
+used by every test, holds each taken job until it ends, retires the jobs
+of each flow in order and gives back their buckets. It fails a test when a
+bucket holds more than 8 jobs. In the ``sfq_rebind`` and
+``sfq_flow_hold`` tests it takes jobs only while the engine holds fewer
+than its entries (3 for each engine in the first, 14 for the decoder in
+the second). Bound assertions check that no work queue is chosen for an
+engine while the other engine's output register holds one of its jobs,
+that no bucket at its limit dispatches, and that no return reaches a
+bucket that holds no job. A bound assertion
 checks that no ``pr_enable`` work queue is chosen while its engine's full
 signal is high or its output register holds a ``pr_enable`` descriptor.
 

@@ -195,6 +195,24 @@ localparam SALT_W = 16;
 localparam [SALT_W-1:0] SALT_SEED = 16'hACE1;
 localparam PERIOD_W = 16;
 
+// One job per bucket between dispatch and retirement in the proofs, so they
+// reach the limit within their depth, and the block's limit in the covers,
+// so the parked job's dispatch stays within their depth
+bmc: localparam BUCKET_HOLD_MAX = 1;
+bmc: localparam HOLD_W = 1;
+faults: localparam BUCKET_HOLD_MAX = 1;
+faults: localparam HOLD_W = 1;
+faults_cut: localparam BUCKET_HOLD_MAX = 1;
+faults_cut: localparam HOLD_W = 1;
+rotation: localparam BUCKET_HOLD_MAX = 1;
+rotation: localparam HOLD_W = 1;
+faults_rotation: localparam BUCKET_HOLD_MAX = 1;
+faults_rotation: localparam HOLD_W = 1;
+cover: localparam BUCKET_HOLD_MAX = 8;
+cover: localparam HOLD_W = 4;
+rotation_cover: localparam BUCKET_HOLD_MAX = 8;
+rotation_cover: localparam HOLD_W = 4;
+
 // Descriptor store entry
 localparam STORE_W = DESC_W + PASID_W + 1;
 localparam META_W = HANDLE_W + COST_W;

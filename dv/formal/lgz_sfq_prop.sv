@@ -25,7 +25,10 @@ module lgz_sfq_prop #(
     input logic [19:0] pasid_in_0,
     input logic [19:0] pasid_in_1,
     input logic [WQ_W-1:0] watch_wq_in,
-    input logic [HANDLE_W-1:0] watch_handle_in
+    input logic [HANDLE_W-1:0] watch_handle_in,
+    input logic rebind_in,
+    input logic [WQ_W-1:0] rebind_wq_in,
+    input logic ret_in
 );
   localparam int TAG_LSB = 16;
 
@@ -52,6 +55,10 @@ module lgz_sfq_prop #(
   logic [WQ_NUM*24-1:0] cfg_wq_quantum;
   logic [15:0] cfg_salt_period;
   logic [19:0] row_pasid[2];
+  logic [$clog2(BUCKET_NUM)-1:0] dec_disp_bucket;
+  logic hold_ret_valid;
+  logic [WQ_W-1:0] hold_ret_wq;
+  logic [$clog2(BUCKET_NUM)-1:0] hold_ret_bucket;
 
   lgz_sfq #(
       .BUCKET_NUM(BUCKET_NUM)
@@ -75,6 +82,7 @@ module lgz_sfq_prop #(
       .dec_disp_pasid (dec_disp_pasid),
       .dec_disp_priv  (dec_disp_priv),
       .dec_disp_wq    (dec_disp_wq),
+      .dec_disp_bucket(dec_disp_bucket),
       .enc_disp_valid (enc_disp_valid),
       .enc_disp_ready (enc_disp_ready),
       .enc_disp_desc  (enc_disp_desc),
@@ -82,6 +90,9 @@ module lgz_sfq_prop #(
       .enc_disp_pasid (enc_disp_pasid),
       .enc_disp_priv  (enc_disp_priv),
       .enc_disp_wq    (enc_disp_wq),
+      .hold_ret_valid (hold_ret_valid),
+      .hold_ret_wq    (hold_ret_wq),
+      .hold_ret_bucket(hold_ret_bucket),
       .cfg_wq_engine  (cfg_wq_engine),
       .cfg_wq_weight  (cfg_wq_weight),
       .cfg_wq_quantum (cfg_wq_quantum),
@@ -101,8 +112,10 @@ module lgz_sfq_prop #(
   always @(*) if (!started) assume (!rst_n);
 
   // Take the configuration, the rows' PASIDs and the watched flow in the first
-  // cycle and hold them, because the SystemVerilog reader ignores anyconst
+  // cycle and hold them, because the SystemVerilog reader ignores anyconst.
+  // A work queue may be bound to the other engine in any later cycle.
   always @(posedge clk) begin
+    if (started && rebind_in) cfg_wq_engine[rebind_wq_in] <= !cfg_wq_engine[rebind_wq_in];
     if (!started) begin
       cfg_wq_engine <= engine_in;
       cfg_wq_weight <= weight_in;
@@ -128,6 +141,43 @@ module lgz_sfq_prop #(
   assign enq_pasid = row_pasid[enq_handle];
 
   logic [4:0] stored;
+
+  // Retire the taken decode jobs in the order of their takes, whenever the
+  // environment chooses, and give their buckets back
+  localparam int QBUCKET_W = WQ_W + $clog2(BUCKET_NUM);
+
+  logic [QBUCKET_W-1:0] taken_bucket[SLOT_NUM];
+  logic [4:0] taken_count;
+  logic take_dec;
+  logic take_enc;
+  logic ret_fire;
+
+  assign take_dec = dec_disp_valid && dec_disp_ready;
+  assign take_enc = enc_disp_valid && enc_disp_ready;
+  assign ret_fire = ret_in && (taken_count != '0);
+  assign hold_ret_valid = ret_fire;
+  assign {hold_ret_wq, hold_ret_bucket} = taken_bucket[0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_count <= '0;
+    end else begin
+      logic [4:0] count;
+      count = taken_count;
+      if (ret_fire) begin
+        for (int i = 0; i < SLOT_NUM - 1; i++) taken_bucket[i] <= taken_bucket[i+1];
+        count = count - 5'd1;
+      end
+      if (take_dec && count < 5'(SLOT_NUM)) begin
+        taken_bucket[count] <= {dec_disp_wq, dec_disp_bucket};
+        count = count + 5'd1;
+      end
+      taken_count <= count;
+    end
+  end
+
+  // Take one job per cycle, as the job unit does
+  always @(*) if (started && rst_n) assume (!(take_dec && take_enc));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) stored <= '0;
@@ -168,6 +218,18 @@ module lgz_sfq_prop #(
       a_flow_enc : assert (!watch_enc || ((disp_seq < enq_seq) && (enc_disp_desc[TAG_LSB+:8] == disp_seq)));
       a_one_engine : assert (!(watch_dec && watch_enc));
       a_stored : assert (stored <= 5'(SLOT_NUM));
+      a_hold_limit : assert (!u_sfq.w_disp || u_sfq.w_engine ||
+          !u_sfq.bucket_full[{u_sfq.w_wq, u_sfq.w_bucket}]);
+      // Take a decoder turn only in a bucket below its limit, and choose no work
+      // queue whose job waits in the other engine's output register. These
+      // fail a few cycles before the dispatch that would break the limit or
+      // the flow order, which lies beyond the proof's depth.
+      a_turn_open : assert ((u_sfq.state != 4'd1) || u_sfq.fsm_engine || !u_sfq.bucket_full[{u_sfq.fsm_wq,
+          u_sfq.sfq_keep_s1 ? u_sfq.sfq_from_s1 : u_sfq.turn_next}]);
+      a_pick_dec : assert (!((u_sfq.state == 4'd0) && (u_sfq.can_dec || u_sfq.can_enc) &&
+          !u_sfq.pick_engine && enc_disp_valid && (enc_disp_wq == u_sfq.pick_wq)));
+      a_pick_enc : assert (!((u_sfq.state == 4'd0) && (u_sfq.can_dec || u_sfq.can_enc) &&
+          u_sfq.pick_engine && dec_disp_valid && (dec_disp_wq == u_sfq.pick_wq)));
     end
   end
 
@@ -211,6 +273,7 @@ module lgz_sfq_prop #(
     end
     assume (dec_disp_ready && enc_disp_ready && (enq_wq == '0));
     assume (!enq_valid || ((env_cycle <= 8'd16) && (stored < 5'd3)));
+    assume (!rebind_in);
   end
 `endif
 
@@ -228,6 +291,7 @@ module lgz_sfq_prop #(
     end
     assume (dec_disp_ready && enc_disp_ready && !enq_priv && (half_iters_in == 5'd2) && !overlap_in);
     assume ((enq_wq == '0) && (enq_handle == '0));
+    assume (!rebind_in);
     assume (enq_valid == (rst_n && ((env_cycle == 8'd1) || (env_cycle == 8'd2) || (env_cycle == 8'd15))));
   end
 `endif

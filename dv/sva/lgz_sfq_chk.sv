@@ -9,6 +9,7 @@ module lgz_sfq_chk (
     input wire alloc_valid,
     input wire [8:0] alloc_slot,
     input wire w_disp,
+    input wire w_engine,
     input wire [8:0] w_slot,
     input wire [10:0] w_flow,
     input wire w_enq,
@@ -32,7 +33,10 @@ module lgz_sfq_chk (
     input wire enc_pr_full,
     input wire pick_valid,
     input wire pick_engine,
-    input wire [2:0] pick_wq
+    input wire [2:0] pick_wq,
+    input wire disp_bucket_full,
+    input wire ret_valid,
+    input wire ret_bucket_empty
 );
 
   // Shadow of queued slots and per-flow sequence numbers
@@ -149,6 +153,27 @@ module lgz_sfq_chk (
       !enc_pr_full && !(enc_disp_valid && cfg_wq_pr_enable[enc_disp_wq]))
   else $error("encoder work queue %0d chosen with its page request pool closed", $sampled(pick_wq));
 
+  // Choose no work queue for an engine while the other engine's output
+  // register holds one of its jobs
+  a_dec_after_enc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid && !pick_engine |-> !(enc_disp_valid && (enc_disp_wq == pick_wq)))
+  else $error("work queue %0d chosen for the decoder with its job in the encoder register", $sampled(pick_wq));
+
+  a_enc_after_dec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid && pick_engine |-> !(dec_disp_valid && (dec_disp_wq == pick_wq)))
+  else $error("work queue %0d chosen for the encoder with its job in the decoder register", $sampled(pick_wq));
+
+  // Dispatch no decode job from a bucket at its limit, and give back only held jobs
+  a_hold_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) w_disp && !w_engine |-> !disp_bucket_full)
+  else $error("decode job dispatched from a bucket that holds its limit");
+
+  a_hold_return :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> !ret_bucket_empty)
+  else $error("retirement given back to a bucket that holds no job");
+
 endmodule
 
 bind lgz_sfq lgz_sfq_chk u_sfq_chk (
@@ -160,6 +185,7 @@ bind lgz_sfq lgz_sfq_chk u_sfq_chk (
     .alloc_valid    (alloc_valid),
     .alloc_slot     (alloc_slot),
     .w_disp         (w_disp),
+    .w_engine       (w_engine),
     .w_slot         (w_slot),
     .deq_dec_valid  (deq_dec_valid),
     .deq_enc_valid  (deq_enc_valid),
@@ -183,7 +209,10 @@ bind lgz_sfq lgz_sfq_chk u_sfq_chk (
     .enc_pr_full    (enc_pr_full),
     .pick_valid     ((state == S_IDLE) && (can_dec || can_enc)),
     .pick_engine    (pick_engine),
-    .pick_wq        (pick_wq)
+    .pick_wq        (pick_wq),
+    .disp_bucket_full(bucket_full[hold_add_qbucket]),
+    .ret_valid      (sfq_ret_valid_s1),
+    .ret_bucket_empty(hold_count[sfq_ret_qbucket_s1*HOLD_W+:HOLD_W] == {HOLD_W{1'b0}})
 );
 
 // Free list checker

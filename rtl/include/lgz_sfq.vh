@@ -19,6 +19,10 @@ localparam SALT_W = 16;
 localparam [SALT_W-1:0] SALT_SEED = 16'hACE1;
 localparam PERIOD_W = 16;
 
+// Jobs of one bucket between dispatch and retirement
+localparam BUCKET_HOLD_MAX = 8;
+localparam HOLD_W = 4;
+
 // Descriptor store entry
 localparam STORE_W = DESC_W + PASID_W + 1;
 localparam META_W = HANDLE_W + COST_W;

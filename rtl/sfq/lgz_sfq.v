@@ -20,6 +20,7 @@ module lgz_sfq (
     dec_disp_pasid,
     dec_disp_priv,
     dec_disp_wq,
+    dec_disp_bucket,
     enc_disp_valid,
     enc_disp_ready,
     enc_disp_desc,
@@ -27,6 +28,9 @@ module lgz_sfq (
     enc_disp_pasid,
     enc_disp_priv,
     enc_disp_wq,
+    hold_ret_valid,
+    hold_ret_wq,
+    hold_ret_bucket,
     cfg_wq_engine,
     cfg_wq_weight,
     cfg_wq_quantum,
@@ -40,6 +44,8 @@ module lgz_sfq (
 
   // Buckets per work queue, a power of two from 4 on
   parameter BUCKET_NUM = 64;
+
+  localparam BUCKET_W = $clog2(BUCKET_NUM);
 
   input wire clk;
   input wire rst_n;
@@ -60,6 +66,7 @@ module lgz_sfq (
   output reg [PASID_W-1:0] dec_disp_pasid;
   output reg dec_disp_priv;
   output reg [WQ_W-1:0] dec_disp_wq;
+  output reg [BUCKET_W-1:0] dec_disp_bucket;
   output reg enc_disp_valid;
   input wire enc_disp_ready;
   output reg [DESC_W-1:0] enc_disp_desc;
@@ -67,6 +74,9 @@ module lgz_sfq (
   output reg [PASID_W-1:0] enc_disp_pasid;
   output reg enc_disp_priv;
   output reg [WQ_W-1:0] enc_disp_wq;
+  input wire hold_ret_valid;
+  input wire [WQ_W-1:0] hold_ret_wq;
+  input wire [BUCKET_W-1:0] hold_ret_bucket;
   input wire [WQ_NUM-1:0] cfg_wq_engine;
   input wire [WQ_NUM*WEIGHT_W-1:0] cfg_wq_weight;
   input wire [WQ_NUM*QUANTUM_W-1:0] cfg_wq_quantum;
@@ -76,10 +86,8 @@ module lgz_sfq (
   input wire enc_pr_full;
 
   // Buckets of all work queues
-  localparam BUCKET_W = $clog2(BUCKET_NUM);
   localparam QBUCKET_NUM = WQ_NUM * BUCKET_NUM;
   localparam QBUCKET_W = WQ_W + BUCKET_W;
-  localparam [WQ_NUM-1:0] WQ_ONE = 1;
 
   // Flow record fields
   localparam REC_BUCKET_LSB = 0;
@@ -109,6 +117,9 @@ module lgz_sfq (
   localparam GROUP_W = BUCKET_W - MEMBER_W;
 
   localparam [FLOW_COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [HOLD_W-1:0] HOLD_ONE = 1;
+  localparam [HOLD_W-1:0] HOLD_FULL = BUCKET_HOLD_MAX;
+  localparam [WQ_NUM-1:0] WQ_ONE = 1;
 
   // Bucket lists
   // Heads and tails are wide registers, not RAMs, because the write stage
@@ -214,8 +225,17 @@ module lgz_sfq (
   wire [STORE_W-1:0] store_rdata;
   wire [DEFICIT_W-1:0] deficit_rdata;
 
+  // Jobs that each bucket holds between its dispatch and its retirement
+  reg [QBUCKET_NUM*HOLD_W-1:0] hold_count;
+  reg sfq_ret_valid_s1;
+  reg [QBUCKET_W-1:0] sfq_ret_qbucket_s1;
+  wire [QBUCKET_W-1:0] hold_add_qbucket;
+  wire [QBUCKET_NUM-1:0] bucket_full;
+  wire [QBUCKET_NUM-1:0] bucket_open;
+
   // Dispatch selection
   wire [WQ_NUM-1:0] wq_busy;
+  wire [WQ_NUM-1:0] wq_open;
   wire [WQ_NUM-1:0] dec_holds_wq;
   wire [WQ_NUM-1:0] enc_holds_wq;
   reg sfq_dec_pr_taken_s1;
@@ -577,11 +597,50 @@ module lgz_sfq (
   assign deq_enc_valid = w_disp && w_engine;
   assign deq_enc_wq = w_wq;
 
-  // Flag the work queues with jobs
+  // Register the retirements from the job unit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfq_ret_valid_s1   <= 1'b0;
+      sfq_ret_qbucket_s1 <= {QBUCKET_W{1'b0}};
+    end else begin
+      sfq_ret_valid_s1   <= hold_ret_valid;
+      sfq_ret_qbucket_s1 <= {hold_ret_wq, hold_ret_bucket};
+    end
+  end
+
+  // Count each bucket's decode jobs from dispatch to retirement
+  // A bucket at its limit is left out of the decoder's map, so the count
+  // never passes the limit: it only grows by a decoder dispatch from the
+  // bucket, which is chosen after the previous dispatch's count has been
+  // written.
+  assign hold_add_qbucket = {w_wq, w_bucket};
+
+  genvar qbucket;
+  generate
+    for (qbucket = 0; qbucket < QBUCKET_NUM; qbucket = qbucket + 1) begin : g_hold
+      localparam [QBUCKET_W-1:0] INDEX = qbucket;
+      wire hold_add = w_disp && !w_engine && (hold_add_qbucket == INDEX);
+      wire hold_sub = sfq_ret_valid_s1 && (sfq_ret_qbucket_s1 == INDEX);
+      wire [HOLD_W-1:0] count = hold_count[qbucket*HOLD_W+:HOLD_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) hold_count[qbucket*HOLD_W+:HOLD_W] <= {HOLD_W{1'b0}};
+        else if (hold_add && !hold_sub) hold_count[qbucket*HOLD_W+:HOLD_W] <= count + HOLD_ONE;
+        else if (hold_sub && !hold_add) hold_count[qbucket*HOLD_W+:HOLD_W] <= count - HOLD_ONE;
+      end
+
+      assign bucket_full[qbucket] = (count >= HOLD_FULL);
+    end
+  endgenerate
+
+  assign bucket_open = bucket_busy & ~bucket_full;
+
+  // Flag the work queues with jobs, and those with a bucket open to the decoder
   genvar queue;
   generate
     for (queue = 0; queue < WQ_NUM; queue = queue + 1) begin : g_wq_busy
       assign wq_busy[queue] = |bucket_busy[queue*BUCKET_NUM+:BUCKET_NUM];
+      assign wq_open[queue] = |bucket_open[queue*BUCKET_NUM+:BUCKET_NUM];
     end
   endgenerate
 
@@ -615,7 +674,7 @@ module lgz_sfq (
   assign enc_holds_wq = enc_disp_valid ? (WQ_ONE << enc_disp_wq) : {WQ_NUM{1'b0}};
 
   // Choose an engine with a free output and a waiting work queue
-  assign eligible_dec = wq_busy & ~cfg_wq_engine & wq_ready_dec & ~enc_holds_wq;
+  assign eligible_dec = wq_open & ~cfg_wq_engine & wq_ready_dec & ~enc_holds_wq;
   assign eligible_enc = wq_busy & cfg_wq_engine & wq_ready_enc & ~dec_holds_wq;
   assign can_dec = (|eligible_dec) && !dec_disp_valid;
   assign can_enc = (|eligible_enc) && !enc_disp_valid;
@@ -630,16 +689,18 @@ module lgz_sfq (
 
   // Look at the current bucket of the chosen work queue
   assign fsm_qbucket = {fsm_wq, fsm_bucket};
-  assign fsm_map = bucket_busy[fsm_wq*BUCKET_NUM+:BUCKET_NUM];
+  assign fsm_map = fsm_engine ? bucket_busy[fsm_wq*BUCKET_NUM+:BUCKET_NUM] :
+                   bucket_open[fsm_wq*BUCKET_NUM+:BUCKET_NUM];
   assign fsm_from = drr_bucket[fsm_wq];
 
   // Keep the busy buckets above the current one
   assign fsm_after = fsm_map & (({BUCKET_NUM{1'b1}} << fsm_from) << 1);
 
-  // Take the next busy bucket in index order, wrapping round to the lowest
-  // The map was taken in S_SCAN. Buckets only empty when a job leaves, which
-  // is after S_TURN, so the map can only miss a bucket that an enqueue filled
-  // since, and that bucket is served when the round comes back to it.
+  // Take the next open bucket in index order, wrapping round to the lowest
+  // The map was taken in S_SCAN. Buckets only empty or reach their limit when
+  // a job leaves, which is after S_TURN, so the map can only miss a bucket
+  // that an enqueue filled or a retirement opened since, and that bucket is
+  // served when the round comes back to it.
   assign turn_next = (|sfq_after_groups_s1) ? first_bucket(sfq_after_s1, sfq_after_groups_s1) :
                      (|sfq_map_groups_s1) ? first_bucket(sfq_map_s1, sfq_map_groups_s1) : sfq_from_s1;
   assign fsm_quantum = cfg_wq_quantum[fsm_wq*QUANTUM_W+:QUANTUM_W];
@@ -730,6 +791,9 @@ module lgz_sfq (
         end
 
         // Keep the bucket while its turn lasts, else move on
+        // A bucket that reached its limit loses its deficit like one that
+        // emptied. Keeping it would let the deficit grow by a quantum on every
+        // turn that the limit cuts short.
         S_TURN: begin
           if (sfq_keep_s1) begin
             fsm_bucket <= sfq_from_s1;
@@ -812,6 +876,7 @@ module lgz_sfq (
       dec_disp_priv <= store_rdata[STORE_W-1];
       dec_disp_handle <= w_handle;
       dec_disp_wq <= w_wq;
+      dec_disp_bucket <= w_bucket;
     end
     if (w_disp && w_engine) begin
       enc_disp_desc <= store_rdata[DESC_W-1:0];

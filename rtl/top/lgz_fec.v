@@ -120,6 +120,8 @@ module lgz_fec (
   `include "lgz_params.vh"
 
   localparam CRC_W = 24;
+  localparam SFQ_BUCKET_NUM = 64;
+  localparam SFQ_BUCKET_W = $clog2(SFQ_BUCKET_NUM);
 
   genvar p;
 
@@ -284,6 +286,10 @@ module lgz_fec (
   // Job unit to portal
   wire job_ret_valid;
   wire [HANDLE_W-1:0] job_ret_handle;
+  wire job_hold_ret_valid;
+  wire [WQ_W-1:0] job_hold_ret_wq;
+  wire [SFQ_BUCKET_W-1:0] job_hold_ret_bucket;
+  wire [SFQ_BUCKET_W-1:0] sfq_dec_disp_bucket;
   wire job_blk_valid;
   wire job_blk_is_wq;
   wire [HANDLE_W-1:0] job_blk_index;
@@ -665,7 +671,9 @@ module lgz_fec (
   );
 
   // Fair queue
-  lgz_sfq u_sfq (
+  lgz_sfq #(
+    .BUCKET_NUM(SFQ_BUCKET_NUM)
+  ) u_sfq (
     .clk            (clk),
     .rst_n          (rst_sync_n),
     .enq_valid      (portal_enq_valid),
@@ -685,6 +693,7 @@ module lgz_fec (
     .dec_disp_pasid (sfq_dec_disp_pasid),
     .dec_disp_priv  (sfq_dec_disp_priv),
     .dec_disp_wq    (sfq_dec_disp_wq),
+    .dec_disp_bucket(sfq_dec_disp_bucket),
     .enc_disp_valid (sfq_enc_disp_valid),
     .enc_disp_ready (job_enc_disp_ready),
     .enc_disp_desc  (sfq_enc_disp_desc),
@@ -692,6 +701,9 @@ module lgz_fec (
     .enc_disp_pasid (sfq_enc_disp_pasid),
     .enc_disp_priv  (sfq_enc_disp_priv),
     .enc_disp_wq    (sfq_enc_disp_wq),
+    .hold_ret_valid (job_hold_ret_valid),
+    .hold_ret_wq    (job_hold_ret_wq),
+    .hold_ret_bucket(job_hold_ret_bucket),
     .cfg_wq_engine  (csr_cfg_wq_engine),
     .cfg_wq_weight  (csr_cfg_wq_weight),
     .cfg_wq_quantum (csr_cfg_wq_quantum),
@@ -703,7 +715,8 @@ module lgz_fec (
 
   // Job unit
   lgz_job #(
-    .DEC_NUM(DEC_NUM)
+    .DEC_NUM (DEC_NUM),
+    .BUCKET_W(SFQ_BUCKET_W)
   ) u_job (
     .clk                (clk),
     .rst_n              (rst_sync_n),
@@ -714,6 +727,7 @@ module lgz_fec (
     .dec_disp_pasid     (sfq_dec_disp_pasid),
     .dec_disp_priv      (sfq_dec_disp_priv),
     .dec_disp_wq        (sfq_dec_disp_wq),
+    .dec_disp_bucket    (sfq_dec_disp_bucket),
     .enc_disp_valid     (sfq_enc_disp_valid),
     .enc_disp_ready     (job_enc_disp_ready),
     .enc_disp_desc      (sfq_enc_disp_desc),
@@ -723,6 +737,9 @@ module lgz_fec (
     .enc_disp_wq        (sfq_enc_disp_wq),
     .ret_valid          (job_ret_valid),
     .ret_handle         (job_ret_handle),
+    .hold_ret_valid     (job_hold_ret_valid),
+    .hold_ret_wq        (job_hold_ret_wq),
+    .hold_ret_bucket    (job_hold_ret_bucket),
     .blk_valid          (job_blk_valid),
     .blk_is_wq          (job_blk_is_wq),
     .blk_index          (job_blk_index),

@@ -49,6 +49,38 @@ module tb_sfq;
   reg [WQ_NUM-1:0] cfg_wq_pr_enable = '0;
   reg dec_pr_full = 1'b0;
   reg enc_pr_full = 1'b0;
+  wire [BUCKET_W-1:0] dec_disp_bucket;
+
+  // Jobs held by the job unit stand-in. Each bucket holds at most HOLD_LIMIT
+  // decode jobs from their dispatch to their retirement, as the scheduler's
+  // specification gives it. Encode jobs have no limit.
+  localparam int HOLD_LIMIT = 8;
+  int bucket_held[int];
+  int tag_bucket[int];
+  bit flow_moved[FLOWS];
+  int enc_flow_held_peak = 0;
+  int bucket_held_peak = 0;
+  typedef struct {
+    int tag;
+    int flow;
+    int wq;
+    int bucket;
+    bit engine;
+    longint ends;
+  } held_t;
+
+  held_t held[$];
+  bit table_mode = 1'b0;
+  int table_entries[2] = '{14, 2};
+  bit table_open[2] = '{1'b1, 1'b1};
+  int held_count[2];
+  int flow_held[FLOWS];
+  int flow_held_peak[FLOWS];
+  longint end_after[int];
+  longint flow_retired_at[FLOWS];
+  reg hold_ret_valid = 1'b0;
+  reg [WQ_W-1:0] hold_ret_wq = '0;
+  reg [BUCKET_W-1:0] hold_ret_bucket = '0;
 
   lgz_sfq #(
       .BUCKET_NUM(BUCKET_NUM)
@@ -72,6 +104,7 @@ module tb_sfq;
       .dec_disp_pasid (dec_disp_pasid),
       .dec_disp_priv  (dec_disp_priv),
       .dec_disp_wq    (dec_disp_wq),
+      .dec_disp_bucket(dec_disp_bucket),
       .enc_disp_valid (enc_disp_valid),
       .enc_disp_ready (enc_disp_ready),
       .enc_disp_desc  (enc_disp_desc),
@@ -79,6 +112,9 @@ module tb_sfq;
       .enc_disp_pasid (enc_disp_pasid),
       .enc_disp_priv  (enc_disp_priv),
       .enc_disp_wq    (enc_disp_wq),
+      .hold_ret_valid (hold_ret_valid),
+      .hold_ret_wq    (hold_ret_wq),
+      .hold_ret_bucket(hold_ret_bucket),
       .cfg_wq_engine  (cfg_wq_engine),
       .cfg_wq_weight  (cfg_wq_weight),
       .cfg_wq_quantum (cfg_wq_quantum),
@@ -235,11 +271,16 @@ module tb_sfq;
     // Count moves of a flow that still has queued jobs
     bucket = model_bucket(pasid, wq_salt[wq]);
     if (flow_queued[flow] > 0 && bucket != flow_bucket[flow]) begin
+      flow_moved[flow] = 1'b1;
       moved_busy++;
       if (wq_rotations[wq] - flow_rotation_seen[flow] >= 2) moved_paused++;
     end
     flow_bucket[flow] = bucket;
     flow_rotation_seen[flow] = wq_rotations[wq];
+
+    // Expect the hashed bucket at dispatch while the flow has never moved
+    // A moved flow's later jobs leave from the bucket of its parked list.
+    if (cfg_salt_period == 0 && !flow_moved[flow]) tag_bucket[tag] = bucket;
     flow_queued[flow]++;
     queued[wq]++;
     enq_total++;
@@ -344,12 +385,14 @@ module tb_sfq;
   endfunction
 
   // Check each dispatch against the head of its flow
+  bit engine_check = 1'b1;
+
   task automatic check_dispatch(input int engine, input bit [DESC_W-1:0] desc, input int handle,
                                 input int pasid, input bit priv, input int wq);
     int tag, flow, expected;
     tag  = desc[DESC_TAG_LSB+:32];
     flow = flow_of(wq, handle);
-    if (cfg_wq_engine[wq] != engine) begin
+    if (engine_check && cfg_wq_engine[wq] != engine) begin
       $error("job tag %0d of WQ %0d left on engine %0d", tag, wq, engine);
       errors++;
     end
@@ -441,9 +484,93 @@ module tb_sfq;
       dec_disp_ready <= free != 0;
       if (enc_busy > 0) enc_busy = enc_busy - 1;
       enc_disp_ready <= enc_busy == 0;
-    end else begin
+    end else if (!table_mode) begin
       dec_disp_ready <= ($urandom_range(1, 100) <= ready_percent);
       enc_disp_ready <= ($urandom_range(1, 100) <= ready_percent);
+    end
+  end
+
+  // Job unit stand-in
+  // Every job that an engine takes is held until it retires. It ends after
+  // its stand-in's time, after the time a test gives its tag, or else after
+  // 1 to 20 cycles, and retires once it has ended and every older held job of
+  // its flow has retired, at most one job per cycle. In table mode each
+  // engine takes a job only while it holds fewer than its entries.
+
+  task automatic hold_job(input bit engine, input bit [DESC_W-1:0] desc, input int handle,
+                          input int wq, input int bucket);
+    held_t job;
+    job.tag = desc[DESC_TAG_LSB+:32];
+    job.flow = flow_of(wq, handle);
+    job.wq = wq;
+    job.bucket = bucket;
+    job.engine = engine;
+    if (end_after.exists(job.tag)) job.ends = cycle + end_after[job.tag];
+    else if (standin_mode) job.ends = cycle + model_cost(desc, engine);
+    else job.ends = cycle + $urandom_range(1, 20);
+    held.push_back(job);
+    held_count[engine]++;
+    flow_held[job.flow]++;
+    if (flow_held[job.flow] > flow_held_peak[job.flow])
+      flow_held_peak[job.flow] = flow_held[job.flow];
+    if (engine) begin
+      if (flow_held[job.flow] > enc_flow_held_peak) enc_flow_held_peak = flow_held[job.flow];
+      return;
+    end
+
+    // Count the decode job in the bucket its PASID hashed to at enqueue
+    if (tag_bucket.exists(job.tag) && tag_bucket[job.tag] != bucket) begin
+      $error("tag %0d left the decoder with bucket %0d, hashed to bucket %0d", job.tag, bucket,
+             tag_bucket[job.tag]);
+      errors++;
+    end
+    bucket_held[wq*BUCKET_NUM+bucket] = bucket_held.exists(wq*BUCKET_NUM+bucket) ?
+        bucket_held[wq*BUCKET_NUM+bucket] + 1 : 1;
+    if (bucket_held[wq*BUCKET_NUM+bucket] > bucket_held_peak)
+      bucket_held_peak = bucket_held[wq*BUCKET_NUM+bucket];
+    if (bucket_held[wq*BUCKET_NUM+bucket] > HOLD_LIMIT) begin
+      $error("WQ %0d bucket %0d holds %0d decode jobs, limit %0d", wq, bucket,
+             bucket_held[wq*BUCKET_NUM+bucket], HOLD_LIMIT);
+      errors++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held.delete();
+      bucket_held.delete();
+      held_count[0] = 0;
+      held_count[1] = 0;
+      for (int f = 0; f < FLOWS; f++) flow_held[f] = 0;
+      hold_ret_valid <= 1'b0;
+    end else begin
+      bit seen[int];
+      int chosen;
+      seen.delete();
+      chosen = -1;
+      for (int i = 0; i < held.size() && chosen < 0; i++) begin
+        if (!seen.exists(held[i].flow) && held[i].ends <= cycle) chosen = i;
+        seen[held[i].flow] = 1'b1;
+      end
+      // Give back the bucket of a decode job only
+      hold_ret_valid <= (chosen >= 0) && !held[chosen].engine;
+      if (chosen >= 0) begin
+        hold_ret_wq <= held[chosen].wq[WQ_W-1:0];
+        hold_ret_bucket <= held[chosen].bucket[BUCKET_W-1:0];
+        held_count[held[chosen].engine]--;
+        if (!held[chosen].engine) bucket_held[held[chosen].wq*BUCKET_NUM+held[chosen].bucket]--;
+        flow_held[held[chosen].flow]--;
+        flow_retired_at[held[chosen].flow] = cycle;
+        held.delete(chosen);
+      end
+      if (dec_disp_valid && dec_disp_ready)
+        hold_job(1'b0, dec_disp_desc, dec_disp_handle, dec_disp_wq, dec_disp_bucket);
+      if (enc_disp_valid && enc_disp_ready)
+        hold_job(1'b1, enc_disp_desc, enc_disp_handle, enc_disp_wq, 0);
+      if (table_mode) begin
+        dec_disp_ready <= table_open[0] && (held_count[0] < table_entries[0]);
+        enc_disp_ready <= table_open[1] && (held_count[1] < table_entries[1]);
+      end
     end
   end
 
@@ -557,6 +684,8 @@ module tb_sfq;
     end
     $display("checks: %0d jobs dispatched in flow order, %0d costs, %0d buckets, %0d salt steps",
              enq_total, cost_checked, hash_checked, salt_steps);
+    $display("checks: at most %0d decode jobs of one bucket held, limit %0d", bucket_held_peak,
+             HOLD_LIMIT);
   endtask
 
   // Random traffic on several flows and work queues
@@ -1057,6 +1186,285 @@ module tb_sfq;
     drain(2000000);
   endtask
 
+  // Build a short decode job: K=40, two half-iterations
+  function automatic bit [DESC_W-1:0] short_desc();
+    bit [DESC_W-1:0] desc;
+    desc = '0;
+    desc[DESC_OPCODE_LSB+:8] = OP_DECODE;
+    desc[DESC_K_LSB+:13] = 40;
+    desc[DESC_HI_LSB+:5] = 2;
+    desc[DESC_WIN_LSB+:7] = 32;
+    desc[DESC_E_LSB+:17] = 132;
+    return desc;
+  endfunction
+
+  // Wait until the engine's output register has held a job for some cycles
+  task automatic wait_held(input bit engine, input int cycles);
+    int still;
+    still = 0;
+    while (still < cycles) begin
+      @(negedge clk);
+      if (engine ? (enc_disp_valid && !enc_disp_ready) : (dec_disp_valid && !dec_disp_ready))
+        still++;
+      else still = 0;
+    end
+  endtask
+
+  // Bind a work queue to the other engine while its jobs sit in the store,
+  // in an engine's output register and in the job unit's table. The order of
+  // the takes is the order in which the job unit enters jobs in its table,
+  // so every flow must be taken in submission order across both engines.
+  task automatic test_rebind();
+    int first;
+    int rebinds = 0;
+    bit sending;
+    engine_check = 1'b0;
+    table_mode = 1'b1;
+    table_entries[0] = 3;
+    table_entries[1] = 3;
+    cfg_wq_engine = '0;
+
+    // Decoder to encoder
+    $display("rebind: WQ 0 on the decoder, first job held for 3000 cycles, 21 jobs, table of 3");
+    first = tag_next;
+    end_after[first] = 3000;
+    for (int i = 0; i < 21; i++) enqueue(0, 3, 'h5A5A5, 1'b0, short_desc());
+    wait_held(1'b0, 40);
+    $display("[%0d] rebind: %0d taken, one in the decoder register, WQ 0 to the encoder", cycle,
+             disp_total);
+    @(posedge clk);
+    #1 cfg_wq_engine[0] = 1'b1;
+    @(negedge clk);
+    for (int i = 0; i < 3; i++) enqueue(0, 3, 'h5A5A5, 1'b0, short_desc());
+    drain(100000);
+    $display("[%0d] rebind: %0d jobs taken", cycle, disp_total);
+
+    // Encoder to decoder
+    $display("rebind: WQ 0 on the encoder, first job held for 3000 cycles, 12 jobs");
+    first = tag_next;
+    end_after[first] = 3000;
+    for (int i = 0; i < 12; i++) enqueue(0, 3, 'h5A5A5, 1'b0, short_desc());
+    wait_held(1'b1, 40);
+    $display("[%0d] rebind: %0d taken, one in the encoder register, WQ 0 to the decoder", cycle,
+             disp_total);
+    @(posedge clk);
+    #1 cfg_wq_engine[0] = 1'b0;
+    @(negedge clk);
+    for (int i = 0; i < 3; i++) enqueue(0, 3, 'h5A5A5, 1'b0, short_desc());
+    drain(100000);
+    $display("[%0d] rebind: %0d jobs taken", cycle, disp_total);
+
+    // Random rebinding of four work queues under random backpressure
+    $display("rebind: 2000 jobs on 4 work queues, each rebound every 20 to 400 cycles");
+    table_mode = 1'b0;
+    ready_percent = 30;
+    sending = 1'b1;
+    fork
+      begin
+        random_traffic(2000, 4, 6, 40);
+        sending = 1'b0;
+      end
+      begin
+        // Change the binding just after a clock edge, so an enqueue's cost
+        // and its engine come from the same binding
+        while (sending) begin
+          repeat ($urandom_range(20, 400)) @(posedge clk);
+          #1 cfg_wq_engine[$urandom_range(0, 3)] ^= 1'b1;
+          rebinds++;
+        end
+      end
+    join
+    $display("rebind: %0d rebindings", rebinds);
+    drain(400000);
+  endtask
+
+  // A long job of one flow with its ended short jobs must not take every
+  // entry of the decoder, so another work queue's flow and a flow of another
+  // bucket of the same work queue are taken and retire while the long job
+  // runs.
+
+  task automatic test_flow_hold();
+    int long_tag;
+    longint long_taken;
+    longint long_ends;
+    int b_taken;
+    int c_taken;
+    int c_pasid;
+    longint b_last;
+    longint c_last;
+    int flow_b;
+    int flow_c;
+    flow_b = flow_of(1, 2);
+    flow_c = flow_of(0, 3);
+    table_mode = 1'b1;
+    table_entries[0] = 14;
+    table_entries[1] = 2;
+
+    // Find a PASID for flow C outside flow A's bucket
+    c_pasid = 'hC0C0C;
+    while (model_bucket(c_pasid, wq_salt[0]) == model_bucket('hA0A0A, wq_salt[0])) c_pasid++;
+    $display("flow_hold: flow A (WQ 0, bucket %0d) K=6144 job held 5000 cycles, then 20 K=40 jobs",
+             model_bucket('hA0A0A, wq_salt[0]));
+    long_tag = tag_next;
+    end_after[long_tag] = 5000;
+    begin
+      bit [DESC_W-1:0] desc;
+      desc = short_desc();
+      desc[DESC_K_LSB+:13] = 6144;
+      desc[DESC_HI_LSB+:5] = 16;
+      desc[DESC_WIN_LSB+:7] = 64;
+      enqueue(0, 1, 'hA0A0A, 1'b0, desc);
+    end
+    while (flow_held[flow_of(0, 1)] == 0) @(negedge clk);
+    long_taken = cycle;
+    long_ends  = long_taken + 5000;
+    for (int i = 0; i < 20; i++) begin
+      end_after[tag_next] = 90;
+      enqueue(0, 1, 'hA0A0A, 1'b0, short_desc());
+    end
+    repeat (300) @(negedge clk);
+    $display("[%0d] flow_hold: A holds %0d entries", cycle, flow_held[flow_of(0, 1)]);
+    $display("[%0d] flow_hold: B (WQ 1) and C (WQ 0, bucket %0d) submit 4 K=40 jobs each", cycle,
+             model_bucket(c_pasid, wq_salt[0]));
+    if (flow_held[flow_of(0, 1)] != HOLD_LIMIT) begin
+      $error("flow_hold: flow A holds %0d decoder entries, expected the limit of %0d",
+             flow_held[flow_of(0, 1)], HOLD_LIMIT);
+      errors++;
+    end
+    for (int i = 0; i < 4; i++) begin
+      end_after[tag_next] = 90;
+      enqueue(1, 2, 'hB0B0B, 1'b0, short_desc());
+      end_after[tag_next] = 90;
+      enqueue(0, 3, c_pasid, 1'b0, short_desc());
+    end
+    while ((flow_jobs[flow_b] < 4 || flow_jobs[flow_c] < 4) && cycle < long_ends) @(negedge clk);
+    b_taken = flow_jobs[flow_b];
+    c_taken = flow_jobs[flow_c];
+    while ((flow_held[flow_b] != 0 || flow_held[flow_c] != 0) && cycle < long_ends) @(negedge clk);
+    b_last = flow_retired_at[flow_b];
+    c_last = flow_retired_at[flow_c];
+    $display("[%0d] flow_hold: B had %0d of 4 jobs taken, last retirement at %0d", cycle, b_taken,
+             b_last);
+    $display("[%0d] flow_hold: C had %0d of 4 jobs taken, last retirement at %0d", cycle, c_taken,
+             c_last);
+    $display("[%0d] flow_hold: A's long job ends at %0d", cycle, long_ends);
+    if (b_taken != 4 || flow_held[flow_b] != 0) begin
+      $error("flow_hold: flow B waited for flow A's long job");
+      errors++;
+    end
+    if (c_taken != 4 || flow_held[flow_c] != 0) begin
+      $error("flow_hold: flow C waited for flow A's long job");
+      errors++;
+    end
+    drain(100000);
+    while (held.size() != 0) @(negedge clk);
+    $display("flow_hold: flow A peaked at %0d held jobs, limit %0d", flow_held_peak[flow_of(0, 1)],
+             HOLD_LIMIT);
+    if (flow_held_peak[flow_of(0, 1)] > HOLD_LIMIT) begin
+      $error("flow_hold: flow A held %0d jobs, above the limit of %0d",
+             flow_held_peak[flow_of(0, 1)], HOLD_LIMIT);
+      errors++;
+    end
+  endtask
+
+  function automatic bit [DESC_W-1:0] short_enc_desc();
+    bit [DESC_W-1:0] desc;
+    desc = '0;
+    desc[DESC_OPCODE_LSB+:8] = OP_ENCODE;
+    desc[DESC_K_LSB+:13] = 40;
+    desc[DESC_E_LSB+:17] = 132;
+    desc[DESC_NCB_LSB+:15] = 132;
+    return desc;
+  endfunction
+
+  // Encode jobs have no bucket limit: one encoder flow behind its long job
+  // fills every encoder entry. A decoder work queue whose bucket is at its
+  // limit and that is bound to the encoder passes its other jobs to the
+  // encoder at once. The encoder's work queue, bound to the decoder
+  // afterwards, finds its bucket's full limit, because encode jobs were
+  // never counted.
+
+  task automatic test_enc_hold();
+    int long_tag;
+    longint long_ends;
+    table_mode = 1'b1;
+    table_entries[0] = 14;
+    table_entries[1] = 14;
+    cfg_wq_engine = 8'b0000_0100;
+
+    $display(
+        "enc_hold: encoder flow E (WQ 2) job held 3000 cycles, then 20 jobs, 14 encoder entries");
+    long_tag = tag_next;
+    end_after[long_tag] = 3000;
+    enqueue(2, 4, 'hE0E0E, 1'b0, short_enc_desc());
+    while (flow_held[flow_of(2, 4)] == 0) @(negedge clk);
+    long_ends = cycle + 3000;
+    for (int i = 0; i < 20; i++) begin
+      end_after[tag_next] = 90;
+      enqueue(2, 4, 'hE0E0E, 1'b0, short_enc_desc());
+    end
+    repeat (400) @(negedge clk);
+    $display("[%0d] enc_hold: E holds %0d encoder entries", cycle, flow_held[flow_of(2, 4)]);
+    if (flow_held[flow_of(2, 4)] != table_entries[1]) begin
+      $error("enc_hold: flow E holds %0d encoder entries, expected all %0d", flow_held[flow_of(2, 4)],
+             table_entries[1]);
+      errors++;
+    end
+    drain(100000);
+    while (held.size() != 0) @(negedge clk);
+
+    $display("enc_hold: decoder flow D (WQ 3) job held 3000 cycles, then 12 jobs");
+    $display("enc_hold: WQ 3 goes to the encoder with its bucket at the limit");
+    long_tag = tag_next;
+    end_after[long_tag] = 3000;
+    enqueue(3, 5, 'hD0D0D, 1'b0, short_desc());
+    while (flow_held[flow_of(3, 5)] == 0) @(negedge clk);
+    long_ends = cycle + 3000;
+    for (int i = 0; i < 12; i++) begin
+      end_after[tag_next] = 90;
+      enqueue(3, 5, 'hD0D0D, 1'b0, short_desc());
+    end
+    repeat (300) @(negedge clk);
+    $display("[%0d] enc_hold: D holds %0d decoder entries", cycle, flow_held[flow_of(3, 5)]);
+    if (flow_held[flow_of(3, 5)] != HOLD_LIMIT) begin
+      $error("enc_hold: flow D holds %0d decoder entries, expected the limit of %0d",
+             flow_held[flow_of(3, 5)], HOLD_LIMIT);
+      errors++;
+    end
+    #1 cfg_wq_engine[3] = 1'b1;
+    @(negedge clk);
+    while (flow_jobs[flow_of(3, 5)] < 13 && cycle < long_ends) @(negedge clk);
+    $display("[%0d] enc_hold: D had %0d of 13 jobs taken, its long job ends at %0d", cycle,
+             flow_jobs[flow_of(3, 5)], long_ends);
+    if (flow_jobs[flow_of(3, 5)] != 13) begin
+      $error("enc_hold: the encoder waited for the decoder's limit on a rebound work queue");
+      errors++;
+    end
+    drain(100000);
+    while (held.size() != 0) @(negedge clk);
+
+    $display("enc_hold: WQ 2 to the decoder, flow E's decode job held 3000 cycles, then 12 jobs");
+    cfg_wq_engine[2] = 1'b0;
+    long_tag = tag_next;
+    end_after[long_tag] = 3000;
+    enqueue(2, 4, 'hE0E0E, 1'b0, short_desc());
+    while (flow_held[flow_of(2, 4)] == 0) @(negedge clk);
+    for (int i = 0; i < 12; i++) begin
+      end_after[tag_next] = 90;
+      enqueue(2, 4, 'hE0E0E, 1'b0, short_desc());
+    end
+    repeat (300) @(negedge clk);
+    $display("[%0d] enc_hold: E holds %0d decoder entries", cycle, flow_held[flow_of(2, 4)]);
+    if (flow_held[flow_of(2, 4)] != HOLD_LIMIT) begin
+      $error("enc_hold: flow E holds %0d decoder entries, expected the limit of %0d",
+             flow_held[flow_of(2, 4)], HOLD_LIMIT);
+      errors++;
+    end
+    drain(100000);
+    while (held.size() != 0) @(negedge clk);
+    $display("enc_hold: encoder flows peaked at %0d held jobs", enc_flow_held_peak);
+  endtask
+
   // Reset in mid-traffic, then traffic from the first cycle after reset
   task automatic test_reset();
     ready_percent = 50;
@@ -1115,6 +1523,9 @@ module tb_sfq;
         test_enc_fair();
       end
       "reset": test_reset();
+      "rebind": test_rebind();
+      "flow_hold": test_flow_hold();
+      "enc_hold": test_enc_hold();
       "round_start": test_round_start();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
