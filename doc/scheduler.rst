@@ -302,14 +302,14 @@ test                      result
                           with weights 1 and 3
 ``sfq_rotate``            3,000 jobs with salt period 2, of which 2,580
                           hashed away from their flow's queued jobs and
-                          1,996 after two or more rotations, all in flow
+                          1,985 after two or more rotations, all in flow
                           order
 ``sfq_round_start``       four jobs in buckets 0, 8, 38 and 57 queued
                           right after reset leave in the order 8, 38, 57,
                           0, as the testbench's model of the round start
                           predicts
 ``sfq_b16_rotate``        3,000 jobs at 16 buckets with salt period 2,
-                          of which 2,436 hashed away from their flow's
+                          of which 2,508 hashed away from their flow's
                           queued jobs, all in flow order
 ``sfq_b8_round_start``    four jobs in buckets 0, 1, 4 and 7 of 8 leave
                           in the order 1, 4, 7, 0, as the model predicts
@@ -327,12 +327,19 @@ test                      result
                           and submitted after the rebinding, then 2,000
                           jobs with 63 random rebindings of four work
                           queues, every flow taken in submission order
-``sfq_flow_hold``         flow A holds a long job for 5,000 cycles with
-                          20 short jobs behind it, and reaches 8 held
-                          jobs. Flow B's 4 jobs on another work queue,
-                          submitted at cycle 337, are taken and retire by
-                          cycle 463, while A's long job ends at cycle
-                          5,017
+``sfq_flow_hold``         flow A holds a long decode job for 5,000 cycles
+                          with 20 short jobs behind it, and holds exactly
+                          8 decoder entries. Flow B's 4 jobs on another
+                          work queue and flow C's 4 jobs in another bucket
+                          of A's work queue, submitted at cycle 337, are
+                          taken and retire by cycle 540, while A's long
+                          job ends at cycle 5,017
+``sfq_enc_hold``          an encoder flow with a job held for 3,000 cycles
+                          fills all 14 encoder entries. A decoder flow at
+                          its limit of 8 has its other 5 jobs taken by the
+                          encoder at once when its work queue is bound to
+                          the encoder. The encoder's work queue, bound to
+                          the decoder, then reaches the full limit of 8
 ``portal_back_to_back``   64 writes answered in 64 consecutive cycles
 ========================  ===============================================
 
@@ -340,14 +347,16 @@ The job unit stand-in of the ``sfq_pr_pool`` tests keeps the pools from
 the dispatch handshakes, retires each job after 1 to 300 cycles, and fails
 the test when a dispatch brings a pool above its size. A second stand-in,
 used by every test, holds each taken job until it ends, retires the jobs
-of each flow in order and gives back their buckets. It fails a test when a
-bucket holds more than 8 jobs. In the ``sfq_rebind`` and
-``sfq_flow_hold`` tests it takes jobs only while the engine holds fewer
-than its entries (3 for each engine in the first, 14 for the decoder in
-the second). Bound assertions check that no work queue is chosen for an
-engine while the other engine's output register holds one of its jobs,
-that no bucket at its limit dispatches, and that no return reaches a
-bucket that holds no job. A bound assertion
+of each flow in order and gives back the buckets of the decode jobs. It
+fails a test when a bucket holds more than 8 decode jobs, or when a decode
+job leaves from a bucket other than its PASID's hash while its flow has not
+moved. In the ``sfq_rebind``, ``sfq_flow_hold`` and ``sfq_enc_hold`` tests
+it takes jobs only while the engine holds fewer than its entries (3 for
+each engine in the first, 14 for the decoder in the others and 14 for the
+encoder in the last). Bound assertions check that no work queue is chosen
+for an engine while the other engine's output register holds one of its
+jobs, that no bucket at its limit dispatches a decode job, and that no
+return reaches a bucket that holds no job. A bound assertion
 checks that no ``pr_enable`` work queue is chosen while its engine's full
 signal is high or its output register holds a ``pr_enable`` descriptor.
 
