@@ -19,7 +19,7 @@ localparam SALT_W = 16;
 localparam [SALT_W-1:0] SALT_SEED = 16'hACE1;
 localparam PERIOD_W = 16;
 
-// Jobs of one bucket between dispatch and retirement
+// Decode jobs of one bucket between dispatch and retirement
 localparam BUCKET_HOLD_MAX = 8;
 localparam HOLD_W = 4;
 
