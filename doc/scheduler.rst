@@ -276,6 +276,8 @@ Verification
 The scheduler's testbench checks every dispatch against the flow's
 submission order and the descriptor's contents, every cost and bucket
 against its own implementation of the formulas above, and every salt step.
+It also fails a cycle in which both output registers hold jobs of one work
+queue.
 Because the cost is taken from the raw fields, a quarter of the jobs in the
 ``basic``, ``engines`` and ``reset`` tests carry a K, window or
 half-iteration count that validation would refuse.
@@ -300,6 +302,11 @@ test                      result
                           half-iterations within 3 % of their mean
 ``sfq_wrr``               100 and 300 dispatches from two work queues
                           with weights 1 and 3
+``sfq_rebind``            work queue 0 rebound to each engine in turn
+                          while the engine it leaves holds its oldest
+                          job for 300 cycles: the new engine takes none
+                          of its jobs until that job leaves, and all 14
+                          jobs leave in flow order
 ``sfq_rotate``            3,000 jobs with salt period 2, of which 2,580
                           hashed away from their flow's queued jobs and
                           1,985 after two or more rotations, all in flow
@@ -321,7 +328,7 @@ test                      result
                           1,500 more with pools of 1
 ``sfq_pr_pool_lag``       as ``sfq_pr_pool`` with the full signals a cycle
                           late
-``sfq_rebind``            a work queue rebound from the decoder to the
+``sfq_rebind_table``      a work queue rebound from the decoder to the
                           encoder and back while one of its jobs waits in
                           the old engine's output register, jobs queued
                           and submitted after the rebinding, then 2,000
@@ -350,10 +357,11 @@ used by every test, holds each taken job until it ends, retires the jobs
 of each flow in order and gives back the buckets of the decode jobs. It
 fails a test when a bucket holds more than 8 decode jobs, or when a decode
 job leaves from a bucket other than its PASID's hash while its flow has not
-moved. In the ``sfq_rebind``, ``sfq_flow_hold`` and ``sfq_enc_hold`` tests
-it takes jobs only while the engine holds fewer than its entries (3 for
-each engine in the first, 14 for the decoder in the others and 14 for the
-encoder in the last). Bound assertions check that no work queue is chosen
+moved. In the ``sfq_rebind_table``, ``sfq_flow_hold`` and
+``sfq_enc_hold`` tests it takes jobs only while the engine holds fewer than
+its entries. Each engine has 3 entries in the first test. The decoder has
+14 in the other two, and the encoder 2 in ``sfq_flow_hold`` and 14 in
+``sfq_enc_hold``. Bound assertions check that no work queue is chosen
 for an engine while the other engine's output register holds one of its
 jobs, that no bucket at its limit dispatches a decode job, and that no
 return reaches a bucket that holds no job. A bound assertion
