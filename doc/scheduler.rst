@@ -347,6 +347,10 @@ test                      result
                           encoder at once when its work queue is bound to
                           the encoder. The encoder's work queue, bound to
                           the decoder, then reaches the full limit of 8
+``sfq_limit_deficit``     with a quantum of ten job costs, flow A's first
+                          turn ends at its limit after 8 jobs, and its
+                          next turn after its long job has retired
+                          serves 10 jobs, so the limit took A's deficit
 ``portal_back_to_back``   64 writes answered in 64 consecutive cycles
 ========================  ===============================================
 

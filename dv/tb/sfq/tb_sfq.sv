@@ -1513,6 +1513,66 @@ module tb_sfq;
     $display("enc_hold: encoder flows peaked at %0d held jobs", enc_flow_held_peak);
   endtask
 
+  // A bucket that reaches its limit during its turn ends the turn and loses
+  // its deficit. With a quantum of ten job costs, flow A's first turn stops
+  // at the limit after 8 jobs, and its next turn, once its long job has
+  // retired, serves exactly 10 jobs, not the 12 that a kept deficit would
+  // give. Flow C in another bucket stays backlogged throughout.
+
+  task automatic test_limit_deficit();
+    int cost;
+    int c_pasid;
+    int flow_a;
+    int flow_c;
+    int runs[$];
+    int run_flow[$];
+    flow_a = flow_of(0, 1);
+    flow_c = flow_of(0, 3);
+    table_mode = 1'b1;
+    table_entries[0] = 14;
+    table_entries[1] = 2;
+    cost = model_cost(short_desc(), 1'b0);
+    cfg_wq_quantum[0+:24] = 24'(10 * cost);
+    c_pasid = 'hC0C0C;
+    while (model_bucket(c_pasid, wq_salt[0]) == model_bucket('hA0A0A, wq_salt[0])) c_pasid++;
+    $display("limit_deficit: job cost %0d, quantum %0d, flow A held 500 cycles by its first job",
+             cost, 10 * cost);
+    end_after[tag_next] = 500;
+    for (int i = 0; i < 40; i++) enqueue(0, 1, 'hA0A0A, 1'b0, short_desc());
+    repeat (200) @(negedge clk);
+    $display("[%0d] limit_deficit: A holds %0d entries, flow C submits 150 jobs", cycle,
+             flow_held[flow_a]);
+    for (int i = 0; i < 150; i++) enqueue(0, 3, c_pasid, 1'b0, short_desc());
+    drain(100000);
+    while (held.size() != 0) @(negedge clk);
+
+    // Split the work queue's dispatches into runs of one flow
+    foreach (dispatch_log[i]) begin
+      if (runs.size() > 0 && run_flow[$] == dispatch_log[i]) runs[$]++;
+      else begin
+        runs.push_back(1);
+        run_flow.push_back(dispatch_log[i]);
+      end
+    end
+    if (runs.size() < 4 || run_flow[0] != flow_a || run_flow[1] != flow_c ||
+        run_flow[2] != flow_a) begin
+      $error("limit_deficit: expected runs of A, C, A, C, seen %0d runs", runs.size());
+      errors++;
+    end else begin
+      $display("limit_deficit: A's first run %0d jobs, C's run %0d, A's second run %0d jobs",
+               runs[0], runs[1], runs[2]);
+      if (runs[0] != HOLD_LIMIT) begin
+        $error("limit_deficit: A's first turn served %0d jobs, expected the limit of %0d", runs[0],
+               HOLD_LIMIT);
+        errors++;
+      end
+      if (runs[2] != 10) begin
+        $error("limit_deficit: A's turn after the limit served %0d jobs, expected 10", runs[2]);
+        errors++;
+      end
+    end
+  endtask
+
   // Reset in mid-traffic, then traffic from the first cycle after reset
   task automatic test_reset();
     ready_percent = 50;
@@ -1575,6 +1635,7 @@ module tb_sfq;
       "rebind_table": test_rebind_table();
       "flow_hold": test_flow_hold();
       "enc_hold": test_enc_hold();
+      "limit_deficit": test_limit_deficit();
       "round_start": test_round_start();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
