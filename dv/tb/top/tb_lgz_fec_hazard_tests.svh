@@ -225,12 +225,20 @@ endtask
 
 // Let one flow's long job and its short jobs behind it run, then give another flow short jobs.
 // The flows are on different work queues and in different buckets, so that only the job
-// table can keep them apart.
+// table can keep them apart. The long flow's bucket holds at most 8 entries, so its eighth
+// short job waits in the scheduler until the long job retires, and the other flow's jobs go
+// before it. With two pipelines the other flow's records must also come before the long job's.
+// With one pipeline the long job holds the pipeline, so only the first order applies.
 task automatic test_flow_table_share();
   int unsigned candidates[3] = '{PASID_B, PASID_C, PASID_D};
   int unsigned flow_b;
   int unsigned long_id;
+  int unsigned ids_a[$];
   int unsigned ids_b[$];
+  int unsigned beyond_id;
+  int left_a;
+  int left_max;
+  int waited;
   longint last_b;
   code_t code;
   flow_b = 0;
@@ -250,25 +258,219 @@ task automatic test_flow_table_share();
   code.half_iters = 16;
   code.window = 64;
   long_id = submit(PASID_A, 0, code, LLR_RANDOM);
+  ids_a.push_back(long_id);
   wait_started(long_id);
   $display("[%0d] flow_table_share: long job %0d reads its input, 20 short jobs behind it", cycle,
            long_id);
-  for (int n = 0; n < 20; n++) void'(submit(PASID_A, 0, default_code(40), LLR_CODEWORD));
-  repeat (300) @(posedge clk);
+  for (int n = 0; n < 20; n++) ids_a.push_back(submit(PASID_A, 0, default_code(40), LLR_CODEWORD));
+  beyond_id = ids_a[BUCKET_HOLD_MAX];
+  foreach (ids_a[n]) wait_accepted(ids_a[n]);
+
+  // Wait until the long flow's bucket reaches its limit
+  left_max = 0;
+  waited   = 0;
+  while (left_max < BUCKET_HOLD_MAX && waited < 1000 && jobs[long_id].state != JOB_DONE) begin
+    count_left(ids_a, 0, left_a);
+    if (left_a > left_max) left_max = left_a;
+    waited += 10;
+  end
+  repeat (100) @(posedge clk);
+  count_left(ids_a, 0, left_a);
+  if (left_a > left_max) left_max = left_a;
+  $display("[%0d] flow_table_share: %0d jobs of pasid %h out of work queue 0", cycle, left_max,
+           PASID_A);
+  if (jobs[long_id].state == JOB_DONE)
+    fail("flow_table_share: the long job ended before its bucket was measured");
+  else if (left_max != BUCKET_HOLD_MAX)
+    fail($sformatf(
+         "flow_table_share: %0d jobs of the long flow left their queue, its bucket holds %0d",
+         left_max,
+         BUCKET_HOLD_MAX
+         ));
   $display("[%0d] flow_table_share: 4 short jobs of the other flow", cycle);
   for (int n = 0; n < 4; n++) ids_b.push_back(submit(flow_b, 1, default_code(40), LLR_CODEWORD));
   wait_all_done();
 
   last_b = 0;
   foreach (ids_b[n]) if (jobs[ids_b[n]].record_cycle > last_b) last_b = jobs[ids_b[n]].record_cycle;
-  $display("[%0d] flow_table_share: last record of pasid %h at %0d, long job's record at %0d",
-           cycle, flow_b, last_b, jobs[long_id].record_cycle);
-  if (last_b >= jobs[long_id].record_cycle)
+  $display(
+      "[%0d] flow_table_share: last record of pasid %h at %0d, long job's record at %0d, record of job %0d beyond the bucket's share at %0d",
+      cycle, flow_b, last_b, jobs[long_id].record_cycle, beyond_id, jobs[beyond_id].record_cycle);
+  if (last_b >= jobs[beyond_id].record_cycle)
+    fail($sformatf(
+         "flow_table_share: the other flow's last record at %0d came after the record at %0d of job %0d, the first beyond the long flow's bucket share",
+         last_b,
+         jobs[beyond_id].record_cycle,
+         beyond_id
+         ));
+  if (DEC_NUM > 1 && last_b >= jobs[long_id].record_cycle)
     fail($sformatf(
          "flow_table_share: the other flow's last record at %0d came after the long job's at %0d",
          last_b,
          jobs[long_id].record_cycle
          ));
+  finish_test();
+endtask
+
+// Find a PASID whose table set is free, in the bucket of work queue 2 that same_bucket asks for
+function automatic int unsigned bucket_candidate(ref bit set_used[64], input int bucket,
+                                                 input bit same_bucket);
+  int unsigned candidate;
+  candidate = 20'h0_0101;
+  for (int n = 0; n < 4096; n++) begin
+    candidate = (candidate + 20'h0_3391) & 20'hF_FFFF;
+    if (set_used[pasid_set(candidate)]) continue;
+    if ((bucket_of(candidate, salt_after(2, 0)) == bucket) != same_bucket) continue;
+    set_used[pasid_set(candidate)] = 1;
+    return candidate;
+  end
+  return 0;
+endfunction
+
+// Poll the jobs of a list that have left their work queue until they reach a count. Fail when a
+// sample passes the places that the list may hold.
+task automatic wait_left(string phase, int unsigned ids[$], int unsigned wq, int target, int limit,
+                         output int left);
+  int waited;
+  waited = 0;
+  do begin
+    count_left(ids, wq, left);
+    if (left > limit)
+      fail($sformatf(
+           "bucket_hold: %s, %0d jobs out of work queue %0d, more than the %0d places they may hold",
+           phase,
+           left,
+           wq,
+           limit
+           ));
+    waited += 10;
+  end while (left < target && waited < 1000);
+  repeat (200) @(posedge clk);
+  count_left(ids, wq, left);
+  $display("[%0d] bucket_hold: %s, %0d jobs out of work queue %0d", cycle, phase, left, wq);
+endtask
+
+// Hold the first decode job of a flow at its input translation, so that no job of the flow
+// retires, and check the places of the job table that the flow's bucket takes.
+//
+// A flow of 12 jobs on work queue 0 takes exactly 8 places, and 6 jobs of another work queue
+// then leave their queue as well. Two PASIDs in one bucket of work queue 2 take 8 places together,
+// and a third PASID in another bucket of that work queue then gets its 4 jobs out. An encode
+// flow of 18 jobs takes the encoder's 14 entries and its dispatch port, since the encoder has no
+// such limit.
+task automatic test_bucket_hold();
+  bit set_used[64];
+  int unsigned shared_first;
+  int unsigned shared_second;
+  int unsigned other;
+  int shared_bucket;
+  int unsigned ids[$];
+  int unsigned others[$];
+  int unsigned id;
+  int left;
+  logic [31:0] depth;
+  code_t code;
+  bring_up();
+  set_used[pasid_set(PASID_A)] = 1;
+  set_used[pasid_set(PASID_B)] = 1;
+  shared_first = bucket_candidate(set_used, -1, 0);
+  shared_bucket = bucket_of(shared_first, salt_after(2, 0));
+  shared_second = bucket_candidate(set_used, shared_bucket, 1);
+  other = bucket_candidate(set_used, shared_bucket, 0);
+  if (shared_second == 0 || other == 0) fail("bucket_hold: no PASIDs for the shared bucket");
+  $display(
+      "[%0d] bucket_hold: pasids %h and %h in bucket %0d of work queue 2, pasid %h in bucket %0d",
+      cycle, shared_first, shared_second, shared_bucket, other, bucket_of(other, salt_after(2, 0)));
+  add_pasid(PASID_A, 8'h09, 64, 0, 0, 8'h06);
+  add_pasid(PASID_B, 8'h02);
+  add_pasid(shared_first, 8'h04);
+  add_pasid(shared_second, 8'h04);
+  add_pasid(other, 8'h04);
+  setup_enc_wq(3);
+  code = default_code(40);
+  code.half_iters = 2;
+
+  // One flow fills its bucket, another work queue takes the other places
+  $display("[%0d] bucket_hold: 12 jobs of pasid %h on work queue 0, the first held", cycle,
+           PASID_A);
+  for (int n = 0; n < 12; n++) begin
+    id = submit(PASID_A, 0, code, LLR_CODEWORD);
+    if (n == 0) xlate.hold_page(PASID_A, jobs[id].in_va >> 12);
+    ids.push_back(id);
+  end
+  foreach (ids[n]) wait_accepted(ids[n]);
+  wait_left("one flow", ids, 0, BUCKET_HOLD_MAX, BUCKET_HOLD_MAX, left);
+  if (left != BUCKET_HOLD_MAX)
+    fail($sformatf(
+         "bucket_hold: one flow, %0d jobs out of work queue 0, expected %0d", left, BUCKET_HOLD_MAX
+         ));
+  for (int n = 0; n < 6; n++) others.push_back(submit(PASID_B, 1, code, LLR_CODEWORD));
+  foreach (others[n]) wait_accepted(others[n]);
+  repeat (300) @(posedge clk);
+  apb.read(REG_WQ_DEPTH + 16, depth);
+  $display("[%0d] bucket_hold: %0d of 6 jobs of work queue 1 still queued", cycle, depth[9:0]);
+  if (depth[9:0] != 0)
+    fail($sformatf(
+         "bucket_hold: %0d jobs of work queue 1 queued beside a bucket at its limit", depth[9:0]));
+  apb.expect_read(REG_WQ_DEPTH, 12 - BUCKET_HOLD_MAX, 32'h3FF);
+  xlate.release_pages();
+  wait_all_done();
+
+  // Two PASIDs in one bucket share its places
+  $display("[%0d] bucket_hold: 6 jobs each of pasids %h and %h, the first of each held", cycle,
+           shared_first, shared_second);
+  ids.delete();
+  for (int n = 0; n < 12; n++) begin
+    id = submit(n % 2 == 0 ? shared_first : shared_second, 2, code, LLR_CODEWORD);
+    if (n < 2) xlate.hold_page(jobs[id].pasid, jobs[id].in_va >> 12);
+    ids.push_back(id);
+  end
+  foreach (ids[n]) wait_accepted(ids[n]);
+  wait_left("shared bucket", ids, 2, BUCKET_HOLD_MAX, BUCKET_HOLD_MAX, left);
+  if (left != BUCKET_HOLD_MAX)
+    fail($sformatf(
+         "bucket_hold: shared bucket, %0d jobs of its two PASIDs out of work queue 2, expected %0d",
+         left,
+         BUCKET_HOLD_MAX
+         ));
+  others.delete();
+  for (int n = 0; n < 4; n++) others.push_back(submit(other, 2, code, LLR_CODEWORD));
+  foreach (others[n]) wait_accepted(others[n]);
+  repeat (300) @(posedge clk);
+  apb.read(REG_WQ_DEPTH + 16 * 2, depth);
+  $display("[%0d] bucket_hold: %0d jobs queued on work queue 2 with pasid %h's 4 added", cycle,
+           depth[9:0], other);
+  if (depth[9:0] != 12 - BUCKET_HOLD_MAX)
+    fail($sformatf(
+         "bucket_hold: %0d jobs queued on work queue 2, expected the shared bucket's %0d",
+         depth[9:0],
+         12 - BUCKET_HOLD_MAX
+         ));
+  xlate.release_pages();
+  wait_all_done();
+
+  // One encode flow takes the encoder's share
+  $display("[%0d] bucket_hold: %0d encode jobs of pasid %h on work queue 3, the first held", cycle,
+           BLOCKERS_MAX, PASID_A);
+  ids.delete();
+  for (int n = 0; n < BLOCKERS_MAX; n++) begin
+    code = enc_code(40);
+    code.e = 64;
+    id = submit_encode(PASID_A, 3, code);
+    if (n == 0) xlate.hold_page(PASID_A, jobs[id].in_va >> 12);
+    ids.push_back(id);
+  end
+  foreach (ids[n]) wait_accepted(ids[n]);
+  wait_left("encode flow", ids, 3, JOB_TABLE_SIZE - ENGINE_RESERVE,
+            JOB_TABLE_SIZE - ENGINE_RESERVE + 1, left);
+  if (left < JOB_TABLE_SIZE - ENGINE_RESERVE)
+    fail($sformatf(
+         "bucket_hold: encode flow, %0d jobs out of work queue 3, the encoder's share is %0d",
+         left,
+         JOB_TABLE_SIZE - ENGINE_RESERVE
+         ));
+  xlate.release_pages();
+  wait_all_done();
   finish_test();
 endtask
 

@@ -934,67 +934,91 @@ function automatic int unsigned jobs_open(int unsigned ids[$]);
   return count;
 endfunction
 
-// Sample the jobs that have left the queues and have no record, by engine. A job is counted
-// only if it was accepted and is no longer in its queue's WQ_DEPTH, so the figure can exceed
-// the job table by the descriptor that the scheduler may hold at each dispatch port.
-task automatic sample_table(int unsigned decodes[$], int unsigned encodes[$], output int dec_held,
-                            output int enc_held);
-  logic [31:0] dec_depth;
-  logic [31:0] enc_depth;
-  apb.read(REG_WQ_DEPTH, dec_depth);
-  apb.read(REG_WQ_DEPTH + 16 * 2, enc_depth);
-  repeat (2) @(posedge clk);
-  dec_held = int'(jobs_open(decodes)) - int'(dec_depth[9:0]);
-  enc_held = int'(jobs_open(encodes)) - int'(enc_depth[9:0]);
+// Sample the jobs that have left the queues and have no record, by decode flow and engine. A job
+// is counted only if it was accepted and is no longer in its queue's WQ_DEPTH, so the figure can
+// exceed the job table by the descriptor that the scheduler may hold at each dispatch port. Each
+// decode flow has a work queue of its own, so its figure is the share of its bucket.
+task automatic sample_table(int unsigned first[$], int unsigned second[$], int unsigned encodes[$],
+                            output int first_held, output int second_held, output int enc_held);
+  count_left(first, 0, first_held);
+  count_left(second, 1, second_held);
+  count_left(encodes, 2, enc_held);
 endtask
+
+// Check the decode flows of a table sample against the share of a bucket
+function automatic void check_bucket_share(string phase, int first_held, int second_held);
+  if (first_held > BUCKET_HOLD_MAX || second_held > BUCKET_HOLD_MAX)
+    fail($sformatf("table_full: %s, %0d and %0d decode jobs of the two flows out of their queues, a bucket holds at most %0d",
+                   phase, first_held, second_held, BUCKET_HOLD_MAX));
+endfunction
 
 // Fill the job table of 16 with both engines.
 //
-// Eighteen long decodes (W=64, 16 half-iterations) queue first, then ten encodes with E =
-// 131,071. While both engines are backlogged every entry is in use. The testbench follows the
-// jobs between queue and record: no decode job may wait past the reserve (14 entries plus one at
-// the dispatch port), the encoder must get its reserve, and together the engines must hold the
-// whole table. The count is a lower bound of the table in use plus the two dispatch ports.
+// Eighteen long decodes (W=64, 16 half-iterations) queue first, nine on each of work queues 0 and
+// 1, so that two scheduler buckets hold them, then ten encodes with E = 131,071 on work queue 2.
+// While both engines are backlogged every entry is in use. The testbench follows the jobs between
+// queue and record: no decode job may wait past the reserve (14 entries plus one at the dispatch
+// port), no bucket may hold more than 8 decode jobs, the encoder must get its reserve, and
+// together the engines must hold the whole table. The count is a lower bound of the table in use
+// plus the two dispatch ports. With 14 entries and the port, one bucket must reach its 8.
 task automatic test_table_full();
+  int unsigned first[$];
+  int unsigned second[$];
   int unsigned decodes[$];
   int unsigned encodes[$];
   code_t code;
+  int first_held;
+  int second_held;
   int dec_held;
   int enc_held;
   int dec_max;
+  int bucket_max;
   int enc_at_full;
   int both_max;
   int unsigned samples;
+  int unsigned id;
   longint phase_start;
   longint first_encode_record;
   pipe_bring_up("table_full");
   setup_enc_wq(2);
-  add_pasid(PASID_A, 8'h05, 64, 0, 0, 8'h06);
+  add_pasid(PASID_A, 8'h07, 64, 0, 0, 8'h06);
 
-  // Queue a decode backlog
-  $display("[%0d] table_full: 18 long decodes on queue 0", cycle);
+  // Queue a decode backlog in two buckets
+  $display("[%0d] table_full: 18 long decodes on queues 0 and 1", cycle);
   for (int i = 0; i < 18; i++) begin
     code = default_code(6144);
     code.window = 64;
     code.half_iters = 16;
-    code.out_llr = i % 2;
-    decodes.push_back(submit(PASID_A, 0, code, LLR_RANDOM));
+    code.out_llr = (i / 2) % 2;
+    id = submit(PASID_A, i % 2, code, LLR_RANDOM);
+    decodes.push_back(id);
+    if (i % 2 == 0) first.push_back(id);
+    else second.push_back(id);
   end
   foreach (decodes[i]) wait_accepted(decodes[i]);
   dec_max = 0;
+  bucket_max = 0;
   phase_start = cycle;
   while (cycle - phase_start < 3000) begin
-    sample_table(decodes, encodes, dec_held, enc_held);
+    sample_table(first, second, encodes, first_held, second_held, enc_held);
+    dec_held = first_held + second_held;
     if (dec_held > dec_max) dec_max = dec_held;
+    if (first_held > bucket_max) bucket_max = first_held;
+    if (second_held > bucket_max) bucket_max = second_held;
+    check_bucket_share("decodes alone", first_held, second_held);
     if (dec_held > JOB_TABLE_SIZE - ENGINE_RESERVE + 1)
       fail($sformatf("table_full: %0d decode jobs out of their queue, more than the decoder's share",
                      dec_held));
     repeat (40) @(posedge clk);
   end
-  $display("[%0d] table_full: at most %0d decode jobs between queue and record", cycle, dec_max);
+  $display("[%0d] table_full: at most %0d decode jobs between queue and record, %0d of one bucket",
+           cycle, dec_max, bucket_max);
   if (dec_max < JOB_TABLE_SIZE - ENGINE_RESERVE)
     fail($sformatf("table_full: the decoder took only %0d jobs with a backlog, its share is %0d",
                    dec_max, JOB_TABLE_SIZE - ENGINE_RESERVE));
+  if (bucket_max < BUCKET_HOLD_MAX)
+    fail($sformatf("table_full: no bucket held more than %0d decode jobs with a backlog, its share is %0d",
+                   bucket_max, BUCKET_HOLD_MAX));
 
   // Queue an encode backlog as well
   $display("[%0d] table_full: 10 encodes with E = 131071 on queue 2", cycle);
@@ -1009,12 +1033,14 @@ task automatic test_table_full();
   phase_start = cycle;
   first_encode_record = 0;
   while (jobs_open(encodes) != 0 && jobs_open(decodes) > 4) begin
-    sample_table(decodes, encodes, dec_held, enc_held);
+    sample_table(first, second, encodes, first_held, second_held, enc_held);
+    dec_held = first_held + second_held;
     samples++;
     if (dec_held + enc_held > both_max) begin
       both_max = dec_held + enc_held;
       enc_at_full = enc_held;
     end
+    check_bucket_share("encodes waiting", first_held, second_held);
     if (dec_held + enc_held > JOB_TABLE_SIZE + 2)
       fail($sformatf("table_full: %0d jobs out of their queues, more than the table and the two dispatch ports",
                      dec_held + enc_held));

@@ -428,6 +428,11 @@ task automatic test_retry_no_state();
   code_t long_code;
   int unsigned id;
   int unsigned filler[$];
+  int unsigned filler_first[$];
+  int unsigned filler_second[$];
+  int left_first;
+  int left_second;
+  logic [31:0] depth_second;
   int unsigned row_c;
   int unsigned row_d;
   int unsigned unknown_pasid;
@@ -458,18 +463,33 @@ task automatic test_retry_no_state();
 
   // Queue checks
   expect_retry(PASID_A, 4, code, 6, pasid_set(PASID_A) * 4);
-  $display("[%0d] retry_no_state: fill the decoder so that queue 1 holds a job", cycle);
+  // Fill the decoder from two buckets, queues 0 and 5, since one bucket holds at most 8 entries
+  $display("[%0d] retry_no_state: fill the decoder from queues 0 and 5 so that queue 1 holds a job",
+           cycle);
   long_code = default_code(6144);
   long_code.half_iters = 16;
   long_code.window = 64;
-  for (int i = 0; i < BLOCKERS_MAX; i++)
-    filler.push_back(submit(PASID_A, 0, long_code, LLR_CODEWORD));
+  for (int i = 0; i < BLOCKERS_MAX; i++) begin
+    id = submit(PASID_A, i % 2 == 0 ? 0 : 5, long_code, LLR_CODEWORD);
+    filler.push_back(id);
+    if (i % 2 == 0) filler_first.push_back(id);
+    else filler_second.push_back(id);
+  end
   foreach (filler[i]) wait_accepted(filler[i]);
 
   // Let the engine take all it can, so that the next job of queue 1 stays queued
   repeat (300) @(posedge clk);
+  count_left(filler_first, 0, left_first);
+  count_left(filler_second, 5, left_second);
+  $display("[%0d] retry_no_state: %0d and %0d jobs of queues 0 and 5 out of their queues", cycle,
+           left_first, left_second);
+  if (left_first > BUCKET_HOLD_MAX || left_second > BUCKET_HOLD_MAX)
+    fail($sformatf("retry_no_state: %0d and %0d jobs of queues 0 and 5 left their queues, a bucket holds at most %0d",
+                   left_first, left_second, BUCKET_HOLD_MAX));
   apb.read(REG_WQ_DEPTH, data);
-  if (data[9:0] == 0) fail("retry_no_state: the decoder took every job of queue 0");
+  apb.read(REG_WQ_DEPTH + 16 * 5, depth_second);
+  if (data[9:0] + depth_second[9:0] == 0)
+    fail("retry_no_state: the decoder took every job of queues 0 and 5");
   apb.write(REG_WQ_LIMIT + 16 * 1, 32'd1);
   id = submit(PASID_A, 1, default_code(48), LLR_CODEWORD);
   wait_accepted(id);

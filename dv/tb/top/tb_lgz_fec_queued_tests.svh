@@ -4,25 +4,36 @@ localparam int QUEUED_FILLERS = 16;
 localparam int unsigned QUEUED_WQ = 1;
 localparam int unsigned GOING_WQ = 2;
 localparam int unsigned BLOCKER_WQ = 4;
+localparam int unsigned BLOCKER_WQ_SECOND = 5;
 
 // Post K=40 jobs of another PASID, the first ones with their input translation held so that
-// they stop every decoder pipeline
+// they stop every decoder pipeline. The jobs alternate between two work queues, because the
+// jobs of one bucket hold at most 8 of the decoder's 14 entries.
 function automatic void post_blockers(int count, int held, ref int unsigned blockers[$]);
   code_t code;
   int unsigned id;
   code = default_code(40);
   code.half_iters = 2;
   for (int n = 0; n < count; n++) begin
-    id = submit(PASID_B, BLOCKER_WQ, code, LLR_RANDOM);
+    id = submit(PASID_B, n % 2 == 0 ? BLOCKER_WQ : BLOCKER_WQ_SECOND, code, LLR_RANDOM);
     if (n < held) xlate.hold_page(PASID_B, jobs[id].in_va >> 12);
     blockers.push_back(id);
   end
 endfunction
 
-// Wait until the blockers are accepted and the dispatch has stopped behind them
+// Wait until the blockers are accepted and the dispatch has stopped behind them, then check
+// that neither blocker bucket holds more than its share
 task automatic settle_blockers(int unsigned blockers[$]);
+  int unsigned by_queue[2][$];
+  int left[2];
   foreach (blockers[i]) wait_accepted(blockers[i]);
   repeat (300) @(posedge clk);
+  foreach (blockers[i]) by_queue[jobs[blockers[i]].wq == BLOCKER_WQ_SECOND].push_back(blockers[i]);
+  count_left(by_queue[0], BLOCKER_WQ, left[0]);
+  count_left(by_queue[1], BLOCKER_WQ_SECOND, left[1]);
+  if (left[0] > BUCKET_HOLD_MAX || left[1] > BUCKET_HOLD_MAX)
+    fail($sformatf("tb_abort_queued: %0d and %0d blockers of queues %0d and %0d out of their queues, a bucket holds at most %0d",
+                   left[0], left[1], BLOCKER_WQ, BLOCKER_WQ_SECOND, BUCKET_HOLD_MAX));
 endtask
 
 // Wait until the job unit has taken a job
@@ -182,7 +193,7 @@ task automatic test_tb_abort_queued();
   int unsigned noisy;
   bring_up();
   add_pasid(PASID_A, 8'h06);
-  add_pasid(PASID_B, 8'h10);
+  add_pasid(PASID_B, 8'h30);
   add_pasid(PASID_C, 8'h04);
 
   // Leave a running CRC that is not zero on context 9

@@ -127,6 +127,9 @@ typedef struct {
 // Jobs that a test may hold in the job table before one stays queued, above its 16 entries
 localparam int BLOCKERS_MAX = 18;
 
+// Places of the job table that the decode jobs of one scheduler bucket may hold
+localparam int BUCKET_HOLD_MAX = 8;
+
 // Input LLR patterns
 localparam int LLR_CODEWORD = 0;
 localparam int LLR_RANDOM = 1;
@@ -1258,6 +1261,18 @@ endtask
 
 task automatic wait_accepted(int unsigned id);
   while (jobs[id].state == JOB_POSTED) @(posedge clk);
+endtask
+
+// Count the jobs of a list that have left their work queue and have no record yet. WQ_DEPTH is
+// read first, so a record that lands during the count can only lower the figure.
+task automatic count_left(int unsigned ids[$], int unsigned wq, output int left);
+  logic [31:0] depth;
+  int open;
+  apb.read(REG_WQ_DEPTH + 16 * wq, depth);
+  repeat (2) @(posedge clk);
+  open = 0;
+  foreach (ids[i]) if (jobs[ids[i]].state == JOB_ACCEPTED) open++;
+  left = open - int'(depth[9:0]);
 endtask
 
 task automatic wait_all_done();

@@ -1190,6 +1190,7 @@ initial begin
     "rebind_to_encoder": test_rebind_held(1);
     "rebind_to_decoder": test_rebind_held(0);
     "flow_table_share": test_flow_table_share();
+    "bucket_hold": test_bucket_hold();
     "tag_repeat": test_tag_repeat();
     "apb_read_wdata": test_apb_read_wdata();
     default: $fatal(1, "unknown test %s", test_name);

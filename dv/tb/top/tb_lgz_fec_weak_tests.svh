@@ -7,30 +7,43 @@ localparam int unsigned PASID_HOLD = 20'h3_A5C3;
 // other jobs may run on another decoder pipeline, but their records wait behind the held job
 // of their own flow, so they keep their entries. An engine holds at most its share of the 16
 // table entries and one descriptor in its dispatch register, so BLOCKERS_MAX jobs leave at
-// least one queued.
+// least one queued. The decode jobs of one bucket hold at most 8 entries, so a decoder hold
+// with a second queue alternates its jobs between the two queues and holds the first job of
+// each.
 task automatic hold_engine(string name, int unsigned pasid, int unsigned wq, bit encode,
-                           int unsigned settle = 300);
+                           int unsigned settle = 300, int second_wq = -1);
   int unsigned ids[$];
+  int unsigned queue;
   logic [31:0] depth;
+  logic [31:0] depth_second;
   code_t code;
   for (int i = 0; i < BLOCKERS_MAX; i++) begin
+    queue = second_wq >= 0 && i % 2 == 1 ? second_wq : wq;
     if (encode) begin
       code   = enc_code(40);
       code.e = 64;
-      ids.push_back(submit_encode(pasid, wq, code));
+      ids.push_back(submit_encode(pasid, queue, code));
     end else begin
       code = default_code(40);
       code.half_iters = 2;
-      ids.push_back(submit(pasid, wq, code, LLR_CODEWORD));
+      ids.push_back(submit(pasid, queue, code, LLR_CODEWORD));
     end
-    if (i == 0) xlate.hold_page(pasid, jobs[ids[0]].in_va >> 12);
+    if (i == 0 || (second_wq >= 0 && i == 1)) xlate.hold_page(pasid, jobs[ids[i]].in_va >> 12);
   end
   foreach (ids[i]) wait_accepted(ids[i]);
   repeat (settle) @(posedge clk);
   apb.read(REG_WQ_DEPTH + 16 * wq, depth);
-  if (depth[9:0] == 0)
+  depth_second = 0;
+  if (second_wq >= 0) apb.read(REG_WQ_DEPTH + 16 * second_wq, depth_second);
+  if (depth[9:0] + depth_second[9:0] == 0)
     fail($sformatf(
-         "%s: the %s took every holding job of queue %0d", name, encode ? "encoder" : "decoder", wq
+         "%s: the %s took every holding job of queue %0d%s",
+         name,
+         encode ? "encoder" : "decoder",
+         wq,
+         second_wq >= 0 ? $sformatf(
+             " and %0d", second_wq
+         ) : ""
          ));
 endtask
 
@@ -278,7 +291,7 @@ task automatic test_salt_hash_steps();
   bit chosen;
   int unsigned enqueued[$];
   bring_up();
-  add_pasid(PASID_A, 8'h02, 64, 0, 0, 8'h06);
+  add_pasid(PASID_A, 8'h06, 64, 0, 0, 8'h06);
   set_used[pasid_set(PASID_A)] = 1;
 
   // Pick flows in distinct table sets
@@ -349,8 +362,10 @@ task automatic test_salt_hash_steps();
       break;
     end
 
-    // Queue one job per flow while the engine is held by jobs of queue 1
-    hold_engine("salt_hash_steps", PASID_A, 1, encode, 100);
+    // Queue one job per flow while the engine is held by jobs of queue 1, and of queue 2 for the
+    // decoder, whose buckets hold at most 8 entries each
+    if (encode) hold_engine("salt_hash_steps", PASID_A, 1, encode, 100);
+    else hold_engine("salt_hash_steps", PASID_A, 1, encode, 100, 2);
     ids.delete();
     foreach (flows[f]) begin
       if (encode) begin
