@@ -410,7 +410,9 @@ the first has started reading its input.
        ``STAT_RETRIED`` and, for reasons 2 to 5, the error log (code 1, its
        reason, WQ and PASID). Queue depth, the row's outstanding count and
        ``STAT_ACCEPTED`` stay as they were, no record appears, and every
-       PASID then runs a job.
+       PASID then runs a job. For the full queue, long jobs of two work
+       queues fill the decoder, and neither bucket may hold more than 8
+       of them.
    * - ``retry_store_full``
      - 530 short jobs of one PASID on one queue fill the descriptor store
        faster than the decoder empties it. A write of another PASID to
@@ -602,8 +604,9 @@ the first has started reading its input.
        of work queue 0. Steps 0 to 47 cover every step that
        ``salt_rotation`` (46 dispatches on queue 0 in all) and
        ``salt_hash_order`` can reach. In each round the
-       engine is held as in ``multi_pasid_full``, seven PASIDs queue one job
-       each on queue 0, and their dispatch order must be the
+       engine is held as in ``multi_pasid_full``, the decoder by two work
+       queues because one bucket holds at most 8 of its entries, seven
+       PASIDs queue one job each on queue 0, and their dispatch order must be the
        increasing bucket order after the bucket served last, with each
        bucket computed from the scheduler's hash and salt. Every eighth
        round runs on the decoder, the others on the encoder.
@@ -690,12 +693,13 @@ other test.
        retried and ``CAPS`` must give two pipelines. The pipeline
        statistics must read 0, and one job on each pipeline must run.
    * - ``table_full``
-     - Eighteen long decodes, then ten encodes with E = 131,071. The test
-       counts the jobs that have left their queues and have no record.
-       Decode jobs alone must reach the decoder's share of 14 and stay
-       within 15, and with both engines backlogged the count must reach 16
-       with at least two encodes and stay within 18, while an encode record
-       lands. The count also takes in a descriptor that the scheduler holds
+     - Eighteen long decodes, nine on each of two work queues, then ten
+       encodes with E = 131,071. The test counts the jobs that have left
+       their queues and have no record. Decode jobs alone must reach the
+       decoder's share of 14 and stay within 15, one work queue's bucket
+       must reach 8, and no bucket may pass 8. With both engines
+       backlogged the count must reach 16 with at least two encodes and
+       stay within 18, while an encode record lands. The count also takes in a descriptor that the scheduler holds
        at each dispatch port, which ``WQ_DEPTH`` no longer counts, so it is
        a bound and not the table's exact use.
    * - ``throughput_dual``
@@ -874,9 +878,19 @@ test                        case
                             job waits for a translation and a later one waits
                             at the dispatch port; records in write order
                             (also ``rebind_to_decoder`` and ``_dec1``)
-``flow_table_share``        a long job's flow submits 20 short jobs, and
+``flow_table_share``        a long job's flow submits 20 short jobs, of
+                            which exactly 8 jobs leave its queue, and
                             another flow's 4 short jobs, in another bucket,
-                            must all have records before the long job
+                            must all have records before the long job's
+                            flow's ninth job and, with two pipelines, before
+                            the long job (also ``_dec1``)
+``bucket_hold``             with the first job of each flow held at its
+                            input translation, 12 jobs of one flow leave 4
+                            queued and 6 jobs of another work queue all
+                            leave, two PASIDs in one bucket leave 4 of 12
+                            queued while a third bucket of the work queue
+                            is served, and 18 encode jobs of one flow take
+                            at least 14 places (also ``_dec1``)
 ``tag_repeat``              four jobs on three work queues and both engines
                             with tag 0 (also ``_dec1``)
 ``apb_read_wdata``          reads of ``ID`` and ``VERSION`` whose PWDATA
