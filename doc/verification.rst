@@ -889,8 +889,11 @@ test                        case
                             queued and 6 jobs of another work queue all
                             leave, two PASIDs in one bucket leave 4 of 12
                             queued while a third bucket of the work queue
-                            is served, and 18 encode jobs of one flow take
-                            at least 14 places (also ``_dec1``)
+                            is served, 18 encode jobs of one flow take at
+                            least 14 places, and a flow whose bucket changes
+                            at a salt step after 8 dispatches gets 7 more
+                            jobs out, while its first 8 stay counted in the
+                            old bucket (also ``_dec1``)
 ``tag_repeat``              four jobs on three work queues and both engines
                             with tag 0 (also ``_dec1``)
 ``apb_read_wdata``          reads of ``ID`` and ``VERSION`` whose PWDATA

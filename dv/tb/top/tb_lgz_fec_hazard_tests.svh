@@ -357,7 +357,9 @@ endtask
 // then leave their queue as well. Two PASIDs in one bucket of work queue 2 take 8 places together,
 // and a third PASID in another bucket of that work queue then gets its 4 jobs out. An encode
 // flow of 18 jobs takes the encoder's 14 entries and its dispatch port, since the encoder has no
-// such limit.
+// such limit. A flow whose bucket changes at a salt step after its first 8 dispatches then takes
+// the decoder's other 6 entries and its dispatch port from the new bucket, while its first 8 stay
+// counted in the old one.
 task automatic test_bucket_hold();
   bit set_used[64];
   int unsigned shared_first;
@@ -367,6 +369,7 @@ task automatic test_bucket_hold();
   int unsigned ids[$];
   int unsigned others[$];
   int unsigned id;
+  int unsigned rotating;
   int left;
   logic [31:0] depth;
   code_t code;
@@ -468,6 +471,53 @@ task automatic test_bucket_hold();
          "bucket_hold: encode flow, %0d jobs out of work queue 3, the encoder's share is %0d",
          left,
          JOB_TABLE_SIZE - ENGINE_RESERVE
+         ));
+  xlate.release_pages();
+  wait_all_done();
+
+  // Rotate the salt of work queue 4 after the flow's first 8 dispatches
+  rotating = 0;
+  for (int n = 0; n < 4096 && rotating == 0; n++) begin
+    id = (20'h0_0101 + 20'h0_3391 * (n + 1)) & 20'hF_FFFF;
+    if (set_used[pasid_set(id)]) continue;
+    if (bucket_of(id, salt_after(4, 0)) == bucket_of(id, salt_after(4, 1))) continue;
+    set_used[pasid_set(id)] = 1;
+    rotating = id;
+  end
+  if (rotating == 0) fail("bucket_hold: no PASID that a salt step moves");
+  add_pasid(rotating, 8'h10);
+  apb.write(REG_SALT_PERIOD, BUCKET_HOLD_MAX);
+  $display("[%0d] bucket_hold: pasid %h in bucket %0d of work queue 4, %0d after a salt step",
+           cycle, rotating, bucket_of(rotating, salt_after(4, 0)), bucket_of(rotating, salt_after(
+                                                                             4, 1)));
+  code = default_code(40);
+  code.half_iters = 2;
+  ids.delete();
+  for (int n = 0; n < BUCKET_HOLD_MAX; n++) begin
+    id = submit(rotating, 4, code, LLR_CODEWORD);
+    if (n == 0) xlate.hold_page(rotating, jobs[id].in_va >> 12);
+    ids.push_back(id);
+  end
+  foreach (ids[n]) wait_accepted(ids[n]);
+  wait_left("before the salt step", ids, 4, BUCKET_HOLD_MAX, BUCKET_HOLD_MAX, left);
+  if (left != BUCKET_HOLD_MAX)
+    fail($sformatf(
+         "bucket_hold: before the salt step, %0d jobs out of work queue 4, expected %0d",
+         left,
+         BUCKET_HOLD_MAX
+         ));
+
+  // The flow's next jobs fill its new bucket up to the decoder's free places and port
+  for (int n = 0; n < BUCKET_HOLD_MAX; n++) ids.push_back(submit(rotating, 4, code, LLR_CODEWORD));
+  foreach (ids[n]) wait_accepted(ids[n]);
+  wait_left("after the salt step", ids, 4, JOB_TABLE_SIZE - ENGINE_RESERVE + 1,
+            JOB_TABLE_SIZE - ENGINE_RESERVE + 1, left);
+  if (left != JOB_TABLE_SIZE - ENGINE_RESERVE + 1)
+    fail($sformatf(
+         "bucket_hold: after the salt step, %0d jobs out of work queue 4, expected %0d with the old bucket's %0d still counted there",
+         left,
+         JOB_TABLE_SIZE - ENGINE_RESERVE + 1,
+         BUCKET_HOLD_MAX
          ));
   xlate.release_pages();
   wait_all_done();
