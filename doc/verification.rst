@@ -538,12 +538,16 @@ the first has started reading its input.
      - Two PASIDs in different buckets of one work queue with a quantum of
        300 cycles: 12 jobs of one (K=40, W=16, H=6, cost 226) queued before
        18 of the other (H=2, cost 94), while the decoder is held by jobs of
-       another queue whose input translations are withheld. Costs come
+       two other queues whose input translations are withheld, since one
+       bucket holds at most 8 decoder entries. Costs come
        from the reference model's cost function, and the dispatch order from
        the scheduler to job unit interface. Up to the dispatch that empties a
        flow, the two flows' decoder cycles must stay less than the quantum
        plus the larger cost apart, which deficit round robin guarantees and
-       first-come service breaks after three jobs.
+       first-come service breaks after three jobs. The work queue has
+       ``pr_enable`` with the page request pool of 7, so neither bucket
+       reaches its limit of 8 decoder entries, which would end its turn
+       and take its deficit.
    * - ``wrr_share``
      - Three work queues of the decoder with weights 3, 1 and 0 (which acts
        as 1) queue 12, 5 and 5 jobs of two PASIDs each, costing 94, 226 and
@@ -555,8 +559,8 @@ the first has started reading its input.
        backlogged each queue's count after n dispatches must stay within
        its weight of n times its weight over the sum of the weights.
    * - ``deficit_carry``
-     - Two flows in different buckets of one work queue, queued behind a held
-       decoder. With a quantum of 300, 5 jobs of cost 160 and 9 of cost 94
+     - Two flows in different buckets of one work queue, queued behind a
+       decoder held by jobs of two other queues. With a quantum of 300, 5 jobs of cost 160 and 9 of cost 94
        must leave in the order that the carried deficit gives (two of the
        dearer jobs in each later turn), and with a quantum of 100, 3 jobs of
        cost 226 must each wait three turns while 6 jobs of cost 94 leave one
@@ -565,8 +569,8 @@ the first has started reading its input.
    * - ``multi_pasid_full``
      - Five PASIDs on four decoder queues, three of them with limits of 1,
        2 and 3 descriptors, and a quota of 1 to 3 per row. In each of three
-       phases the decoder is held by jobs of another queue whose first
-       input translation is held back, and 12 random writes, one in eight
+       phases the decoder is held by jobs of two other queues, each with
+       its first input translation held back, and 12 random writes, one in eight
        not deferrable, are posted. While the decoder is held no descriptor
        leaves the store, so the testbench decides every answer, retries
        included, from the portal rules (queue limit, then quota) and counts

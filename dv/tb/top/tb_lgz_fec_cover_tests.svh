@@ -63,7 +63,9 @@ endfunction
 // queue up to the one that empties a flow, in dispatch order. Serving in arrival order gives Y
 // three jobs (3 c_Y > Q + c_Y) before X's first, a turn that ignores the quantum empties a whole
 // bucket, and a round robin that charges a job instead of its cost gives Y c_Y - c_X more per
-// round, so each breaks the bound.
+// round, so each breaks the bound. Work queue 0 has pr_enable, so that its page request pool of 7
+// keeps both buckets below their limit of 8 decoder entries. A bucket at its limit would end its
+// turn and lose its deficit, while a full pool leaves deficits and turns as they are.
 task automatic test_fair_share();
   localparam int QUANTUM = 300;
   localparam int X_JOBS = 18;
@@ -77,6 +79,7 @@ task automatic test_fair_share();
   int unsigned order[$];
   int unsigned id;
   logic [31:0] depth;
+  logic [31:0] depth_second;
   code_t code;
   longint served_x;
   longint served_y;
@@ -108,14 +111,17 @@ task automatic test_fair_share();
            cycle, flow_x, bucket_x, flow_y, bucket_y, QUANTUM);
   add_pasid(flow_x, 8'h01, 64);
   add_pasid(flow_y, 8'h01, 64);
-  add_pasid(PASID_C, 8'h02, 64);
+  add_pasid(PASID_C, 8'h06, 64);
   setup_wq(0, 1, 0, QUANTUM);
+  apb.write(REG_WQ_CFG, {16'd0, 8'd1, 8'd5});
+  apb.expect_read(REG_PR_POOL, {20'd0, 4'd7, 4'd0, 4'd7});
   portal.issue_percent = 100;
 
-  // Fill the decoder's job table with jobs of another queue whose input cannot be translated,
-  // until one of them stays queued
+  // Fill the decoder's job table with jobs of queues 1 and 2 whose input cannot be translated,
+  // until one of them stays queued. One bucket holds at most 8 decoder entries.
+  depth_second = 0;
   do begin
-    id = submit(PASID_C, 1, default_code(40), LLR_CODEWORD);
+    id = submit(PASID_C, blockers.size() % 2 == 0 ? 1 : 2, default_code(40), LLR_CODEWORD);
     for (
         longint unsigned page = jobs[id].in_va >> 12;
         page <= (jobs[id].in_va + jobs[id].in_len - 1) >> 12;
@@ -126,11 +132,12 @@ task automatic test_fair_share();
     wait_accepted(id);
     repeat (150) @(posedge clk);
     apb.read(REG_WQ_DEPTH + 16 * 1, depth);
-  end while (depth[9:0] == 0 && blockers.size() < BLOCKERS_MAX);
-  if (depth[9:0] == 0)
+    apb.read(REG_WQ_DEPTH + 16 * 2, depth_second);
+  end while (depth[9:0] + depth_second[9:0] == 0 && blockers.size() < BLOCKERS_MAX);
+  if (depth[9:0] + depth_second[9:0] == 0)
     fail($sformatf("fair_share: the decoder still takes jobs with %0d blocked", BLOCKERS_MAX));
   $display("[%0d] fair_share: decoder held by %0d jobs, %0d still queued", cycle, blockers.size(),
-           depth[9:0]);
+           depth[9:0] + depth_second[9:0]);
 
   // Queue Y's jobs, then X's once Y's are in
   for (int n = 0; n < Y_JOBS + X_JOBS; n++) begin

@@ -2,19 +2,23 @@
 
 // Hold the decoder with short jobs of one queue whose input is never translated. Six go at once,
 // then one at a time until one stays queued, which takes the decoder's share of the 16 entries of
-// the job table and at most two more.
+// the job table and at most two more. The decode jobs of one bucket hold at most 8 entries, so
+// with a second queue the jobs alternate between the two queues.
 task automatic hold_decoder(string test, int unsigned pasid, int unsigned wq,
-                            ref int unsigned blockers[$]);
+                            ref int unsigned blockers[$], input int second_wq = -1);
   int unsigned id;
   logic [31:0] depth;
+  logic [31:0] depth_second;
   code_t code;
   code = default_code(40);
   code.window = 16;
   code.half_iters = 2;
   blockers.delete();
   depth = 0;
+  depth_second = 0;
   do begin
-    id = submit(pasid, wq, code, LLR_CODEWORD);
+    id = submit(pasid, second_wq >= 0 && blockers.size() % 2 == 1 ? second_wq : wq, code,
+                LLR_CODEWORD);
     for (
         longint unsigned page = jobs[id].in_va >> 12;
         page <= (jobs[id].in_va + jobs[id].in_len - 1) >> 12;
@@ -26,11 +30,13 @@ task automatic hold_decoder(string test, int unsigned pasid, int unsigned wq,
     foreach (blockers[i]) wait_accepted(blockers[i]);
     repeat (150) @(posedge clk);
     apb.read(REG_WQ_DEPTH + 16 * wq, depth);
-  end while (depth[9:0] == 0 && blockers.size() < BLOCKERS_MAX);
-  if (depth[9:0] == 0)
+    if (second_wq >= 0) apb.read(REG_WQ_DEPTH + 16 * second_wq, depth_second);
+  end while (depth[9:0] + depth_second[9:0] == 0 && blockers.size() < BLOCKERS_MAX);
+  if (depth[9:0] + depth_second[9:0] == 0)
     fail($sformatf("%s: the decoder still takes jobs with %0d blocked", test, BLOCKERS_MAX));
-  $display("[%0d] %s: decoder held by %0d jobs of queue %0d, %0d still queued", cycle, test,
-           blockers.size(), wq, depth[9:0]);
+  $display("[%0d] %s: decoder held by %0d jobs of queue %0d%s, %0d still queued", cycle, test,
+           blockers.size(), wq, second_wq >= 0 ? $sformatf(" and %0d", second_wq) : "",
+           depth[9:0] + depth_second[9:0]);
 endtask
 
 
@@ -294,7 +300,7 @@ task automatic run_deficit_case(int unsigned wq, int quantum, int x_jobs, int x_
            y_jobs, y_half_iters);
 
   // Queue both flows behind a held decoder
-  hold_decoder("deficit_carry", PASID_C, 1, blockers);
+  hold_decoder("deficit_carry", PASID_C, 1, blockers, 3);
   for (int n = 0; n < x_jobs + y_jobs; n++) begin
     code = default_code(40);
     code.window = 16;
@@ -351,7 +357,7 @@ task automatic test_deficit_carry();
   bring_up();
   add_pasid(PASID_A, 8'h05, 64);
   add_pasid(PASID_B, 8'h05, 64);
-  add_pasid(PASID_C, 8'h02, 64);
+  add_pasid(PASID_C, 8'h0A, 64);
   portal.issue_percent = 100;
   run_deficit_case(0, 300, 5, 4, 9, 2);
   run_deficit_case(2, 100, 3, 6, 6, 2);

@@ -154,7 +154,7 @@ task automatic test_multi_pasid_full();
     full_quota[row] = $urandom_range(3, 1);
     add_pasid(pasids[i], masks[i], full_quota[row], ways[i]);
   end
-  add_pasid(PASID_HOLD, 8'h80, 64, 0);
+  add_pasid(PASID_HOLD, 8'hC0, 64, 0);
   for (int q = 0; q < 4; q++) begin
     full_limit[q] = q == 3 ? 0 : q + 1;
     setup_wq(q, q + 1, full_limit[q], 4000);
@@ -174,7 +174,7 @@ task automatic test_multi_pasid_full();
   for (int phase = 0; phase < phases; phase++) begin
 
     // Hold the decoder. Every earlier job has its record, so the queues and counts start at 0.
-    hold_engine("multi_pasid_full", PASID_HOLD, 7, 0);
+    hold_engine("multi_pasid_full", PASID_HOLD, 7, 0, 300, 6);
     for (int q = 0; q < 4; q++) begin
       full_depth[q] = 0;
       apb.expect_read(REG_WQ_DEPTH + 16 * q, 0, 32'h3FF);
