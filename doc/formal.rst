@@ -261,7 +261,7 @@ which was seen to fail in ``sfq_rotate`` on a copy of the RTL carrying the
 planted fault ``sfq_drop_splice``. a_pick_dec and a_pick_enc have their
 concurrent forms a_dec_after_enc and a_enc_after_dec in the scheduler
 checker, and a_hold_limit has one of the same name, which the
-``sfq_rebind`` and ``sfq_flow_hold`` tests run. a_turn_open has no
+``sfq_rebind_table`` and ``sfq_flow_hold`` tests run. a_turn_open has no
 concurrent form, and the testbench's count of held decode jobs per bucket
 checks its outcome in simulation. The ``sfq_enc_hold`` test checks that
 the encoder has no limit.

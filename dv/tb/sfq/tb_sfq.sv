@@ -384,6 +384,9 @@ module tb_sfq;
     return desc;
   endfunction
 
+  // Tag of a job that its engine held when its work queue was rebound
+  int rebind_tag = -1;
+
   // Check each dispatch against the head of its flow
   bit engine_check = 1'b1;
 
@@ -392,7 +395,7 @@ module tb_sfq;
     int tag, flow, expected;
     tag  = desc[DESC_TAG_LSB+:32];
     flow = flow_of(wq, handle);
-    if (engine_check && cfg_wq_engine[wq] != engine) begin
+    if (engine_check && cfg_wq_engine[wq] != engine && tag != rebind_tag) begin
       $error("job tag %0d of WQ %0d left on engine %0d", tag, wq, engine);
       errors++;
     end
@@ -445,6 +448,7 @@ module tb_sfq;
   int busy[STANDIN_MAX];
   longint standin_time[STANDIN_MAX];
   int enc_busy = 0;
+  bit engine_hold[2] = '{1'b0, 1'b0};
 
   always @(posedge clk) begin
     int free;
@@ -485,8 +489,17 @@ module tb_sfq;
       if (enc_busy > 0) enc_busy = enc_busy - 1;
       enc_disp_ready <= enc_busy == 0;
     end else if (!table_mode) begin
-      dec_disp_ready <= ($urandom_range(1, 100) <= ready_percent);
-      enc_disp_ready <= ($urandom_range(1, 100) <= ready_percent);
+      dec_disp_ready <= !engine_hold[0] && ($urandom_range(1, 100) <= ready_percent);
+      enc_disp_ready <= !engine_hold[1] && ($urandom_range(1, 100) <= ready_percent);
+    end
+  end
+
+  // Never hold one work queue's jobs in both output registers
+  always @(posedge clk) begin
+    if (rst_n && dec_disp_valid && enc_disp_valid && dec_disp_wq == enc_disp_wq) begin
+      $error("WQ %0d has a job in both output registers, tags %0d and %0d", dec_disp_wq,
+             dec_disp_desc[DESC_TAG_LSB+:32], enc_disp_desc[DESC_TAG_LSB+:32]);
+      errors++;
     end
   end
 
@@ -999,6 +1012,41 @@ module tb_sfq;
     end
   endtask
 
+  // Rebind a work queue while the engine it leaves holds its oldest job
+  task automatic test_rebind();
+    int held_tag;
+    int start;
+    for (int old_engine = 0; old_engine < 2; old_engine++) begin
+      $display("rebind: WQ 0 from engine %0d to engine %0d with its oldest job held", old_engine,
+               1 - old_engine);
+      cfg_wq_engine[0] = old_engine[0];
+      engine_hold[old_engine] = 1'b1;
+      for (int i = 0; i < 6; i++) enqueue(0, 3, 'h2345, 1'b0, random_desc(4));
+      enqueue(1, 4, 'h3456, 1'b1, random_desc(4));
+
+      // Wait for the oldest job in the old engine's output register
+      start = cycle;
+      while (!(old_engine == 0 ? dec_disp_valid : enc_disp_valid) && cycle - start < 2000)
+        @(negedge clk);
+      if (!(old_engine == 0 ? dec_disp_valid : enc_disp_valid)) begin
+        $error("rebind: engine %0d holds no job after %0d cycles", old_engine, cycle - start);
+        errors++;
+      end
+      held_tag = old_engine == 0 ? dec_disp_desc[DESC_TAG_LSB+:32] :
+          enc_disp_desc[DESC_TAG_LSB+:32];
+      rebind_tag = held_tag;
+
+      // Let the new engine take jobs while the old one still holds
+      cfg_wq_engine[0] = 1'b1 - old_engine[0];
+      repeat (300) @(negedge clk);
+      $display("[%0d] rebind: tag %0d held, %0d of %0d jobs dispatched", cycle, held_tag,
+               disp_total, enq_total);
+      engine_hold[old_engine] = 1'b0;
+      drain(20000);
+      rebind_tag = -1;
+    end
+  endtask
+
   // Salt rotation while flows still have queued jobs, and paused flows
   task automatic test_rotate();
     cfg_salt_period = 16'd2;
@@ -1214,7 +1262,7 @@ module tb_sfq;
   // in an engine's output register and in the job unit's table. The order of
   // the takes is the order in which the job unit enters jobs in its table,
   // so every flow must be taken in submission order across both engines.
-  task automatic test_rebind();
+  task automatic test_rebind_table();
     int first;
     int rebinds = 0;
     bit sending;
@@ -1225,37 +1273,37 @@ module tb_sfq;
     cfg_wq_engine = '0;
 
     // Decoder to encoder
-    $display("rebind: WQ 0 on the decoder, first job held for 3000 cycles, 21 jobs, table of 3");
+    $display("rebind_table: WQ 0 on the decoder, first job held 3000 cycles, 21 jobs, table of 3");
     first = tag_next;
     end_after[first] = 3000;
     for (int i = 0; i < 21; i++) enqueue(0, 3, 'h5A5A5, 1'b0, short_desc());
     wait_held(1'b0, 40);
-    $display("[%0d] rebind: %0d taken, one in the decoder register, WQ 0 to the encoder", cycle,
+    $display("[%0d] rebind_table: %0d taken, one in the decoder register, WQ 0 to the encoder", cycle,
              disp_total);
     @(posedge clk);
     #1 cfg_wq_engine[0] = 1'b1;
     @(negedge clk);
     for (int i = 0; i < 3; i++) enqueue(0, 3, 'h5A5A5, 1'b0, short_desc());
     drain(100000);
-    $display("[%0d] rebind: %0d jobs taken", cycle, disp_total);
+    $display("[%0d] rebind_table: %0d jobs taken", cycle, disp_total);
 
     // Encoder to decoder
-    $display("rebind: WQ 0 on the encoder, first job held for 3000 cycles, 12 jobs");
+    $display("rebind_table: WQ 0 on the encoder, first job held for 3000 cycles, 12 jobs");
     first = tag_next;
     end_after[first] = 3000;
     for (int i = 0; i < 12; i++) enqueue(0, 3, 'h5A5A5, 1'b0, short_desc());
     wait_held(1'b1, 40);
-    $display("[%0d] rebind: %0d taken, one in the encoder register, WQ 0 to the decoder", cycle,
+    $display("[%0d] rebind_table: %0d taken, one in the encoder register, WQ 0 to the decoder", cycle,
              disp_total);
     @(posedge clk);
     #1 cfg_wq_engine[0] = 1'b0;
     @(negedge clk);
     for (int i = 0; i < 3; i++) enqueue(0, 3, 'h5A5A5, 1'b0, short_desc());
     drain(100000);
-    $display("[%0d] rebind: %0d jobs taken", cycle, disp_total);
+    $display("[%0d] rebind_table: %0d jobs taken", cycle, disp_total);
 
     // Random rebinding of four work queues under random backpressure
-    $display("rebind: 2000 jobs on 4 work queues, each rebound every 20 to 400 cycles");
+    $display("rebind_table: 2000 jobs on 4 work queues, each rebound every 20 to 400 cycles");
     table_mode = 1'b0;
     ready_percent = 30;
     sending = 1'b1;
@@ -1274,7 +1322,7 @@ module tb_sfq;
         end
       end
     join
-    $display("rebind: %0d rebindings", rebinds);
+    $display("rebind_table: %0d rebindings", rebinds);
     drain(400000);
   endtask
 
@@ -1509,6 +1557,7 @@ module tb_sfq;
       "drr": test_drr();
       "wrr": test_wrr();
       "engines": test_engines();
+      "rebind": test_rebind();
       "pr_pool": begin
         void'($value$plusargs("pool_lag=%d", pool_lag));
         test_pr_pool();
@@ -1523,7 +1572,7 @@ module tb_sfq;
         test_enc_fair();
       end
       "reset": test_reset();
-      "rebind": test_rebind();
+      "rebind_table": test_rebind_table();
       "flow_hold": test_flow_hold();
       "enc_hold": test_enc_hold();
       "round_start": test_round_start();
