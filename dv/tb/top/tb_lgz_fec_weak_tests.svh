@@ -13,20 +13,20 @@ localparam int unsigned PASID_HOLD = 20'h3_A5C3;
 task automatic hold_engine(string name, int unsigned pasid, int unsigned wq, bit encode,
                            int unsigned settle = 300, int second_wq = -1);
   int unsigned ids[$];
-  int unsigned queue;
+  int unsigned target_wq;
   logic [31:0] depth;
   logic [31:0] depth_second;
   code_t code;
   for (int i = 0; i < BLOCKERS_MAX; i++) begin
-    queue = second_wq >= 0 && i % 2 == 1 ? second_wq : wq;
+    target_wq = second_wq >= 0 && i % 2 == 1 ? second_wq : wq;
     if (encode) begin
       code   = enc_code(40);
       code.e = 64;
-      ids.push_back(submit_encode(pasid, queue, code));
+      ids.push_back(submit_encode(pasid, target_wq, code));
     end else begin
       code = default_code(40);
       code.half_iters = 2;
-      ids.push_back(submit(pasid, queue, code, LLR_CODEWORD));
+      ids.push_back(submit(pasid, target_wq, code, LLR_CODEWORD));
     end
     if (i == 0 || (second_wq >= 0 && i == 1)) xlate.hold_page(pasid, jobs[ids[i]].in_va >> 12);
   end
