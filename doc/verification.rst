@@ -420,7 +420,9 @@ the first has started reading its input.
        ``STAT_RETRIED`` and, for reasons 2 to 5, the error log (code 1, its
        reason, WQ and PASID). Queue depth, the row's outstanding count and
        ``STAT_ACCEPTED`` stay as they were, no record appears, and every
-       PASID then runs a job.
+       PASID then runs a job. For the full queue, long jobs of two work
+       queues fill the decoder, and neither bucket may hold more than 8
+       of them.
    * - ``retry_store_full``
      - 530 short jobs of one PASID on one queue fill the descriptor store
        faster than the decoder empties it. A write of another PASID to
@@ -546,12 +548,16 @@ the first has started reading its input.
      - Two PASIDs in different buckets of one work queue with a quantum of
        300 cycles: 12 jobs of one (K=40, W=16, H=6, cost 226) queued before
        18 of the other (H=2, cost 94), while the decoder is held by jobs of
-       another queue whose input translations are withheld. Costs come
+       two other queues whose input translations are withheld, since one
+       bucket holds at most 8 decoder entries. Costs come
        from the reference model's cost function, and the dispatch order from
        the scheduler to job unit interface. Up to the dispatch that empties a
        flow, the two flows' decoder cycles must stay less than the quantum
        plus the larger cost apart, which deficit round robin guarantees and
-       first-come service breaks after three jobs.
+       first-come service breaks after three jobs. The work queue has
+       ``pr_enable`` with the page request pool of 7, so neither bucket
+       reaches its limit of 8 decoder entries, which would end its turn
+       and take its deficit.
    * - ``wrr_share``
      - Three work queues of the decoder with weights 3, 1 and 0 (which acts
        as 1) queue 12, 5 and 5 jobs of two PASIDs each, costing 94, 226 and
@@ -563,8 +569,8 @@ the first has started reading its input.
        backlogged each queue's count after n dispatches must stay within
        its weight of n times its weight over the sum of the weights.
    * - ``deficit_carry``
-     - Two flows in different buckets of one work queue, queued behind a held
-       decoder. With a quantum of 300, 5 jobs of cost 160 and 9 of cost 94
+     - Two flows in different buckets of one work queue, queued behind a
+       decoder held by jobs of two other queues. With a quantum of 300, 5 jobs of cost 160 and 9 of cost 94
        must leave in the order that the carried deficit gives (two of the
        dearer jobs in each later turn), and with a quantum of 100, 3 jobs of
        cost 226 must each wait three turns while 6 jobs of cost 94 leave one
@@ -573,8 +579,8 @@ the first has started reading its input.
    * - ``multi_pasid_full``
      - Five PASIDs on four decoder queues, three of them with limits of 1,
        2 and 3 descriptors, and a quota of 1 to 3 per row. In each of three
-       phases the decoder is held by jobs of another queue whose first
-       input translation is held back, and 12 random writes, one in eight
+       phases the decoder is held by jobs of two other queues, each with
+       its first input translation held back, and 12 random writes, one in eight
        not deferrable, are posted. While the decoder is held no descriptor
        leaves the store, so the testbench decides every answer, retries
        included, from the portal rules (queue limit, then quota) and counts
@@ -612,8 +618,9 @@ the first has started reading its input.
        of work queue 0. Steps 0 to 47 cover every step that
        ``salt_rotation`` (46 dispatches on queue 0 in all) and
        ``salt_hash_order`` can reach. In each round the
-       engine is held as in ``multi_pasid_full``, seven PASIDs queue one job
-       each on queue 0, and their dispatch order must be the
+       engine is held as in ``multi_pasid_full``, the decoder by two work
+       queues because one bucket holds at most 8 of its entries, seven
+       PASIDs queue one job each on queue 0, and their dispatch order must be the
        increasing bucket order after the bucket served last, with each
        bucket computed from the scheduler's hash and salt. Every eighth
        round runs on the decoder, the others on the encoder.
@@ -700,12 +707,13 @@ other test.
        retried and ``CAPS`` must give two pipelines. The pipeline
        statistics must read 0, and one job on each pipeline must run.
    * - ``table_full``
-     - Eighteen long decodes, then ten encodes with E = 131,071. The test
-       counts the jobs that have left their queues and have no record.
-       Decode jobs alone must reach the decoder's share of 14 and stay
-       within 15, and with both engines backlogged the count must reach 16
-       with at least two encodes and stay within 18, while an encode record
-       lands. The count also takes in a descriptor that the scheduler holds
+     - Eighteen long decodes, nine on each of two work queues, then ten
+       encodes with E = 131,071. The test counts the jobs that have left
+       their queues and have no record. Decode jobs alone must reach the
+       decoder's share of 14 and stay within 15, one work queue's bucket
+       must reach 8, and no bucket may pass 8. With both engines
+       backlogged the count must reach 16 with at least two encodes and
+       stay within 18, while an encode record lands. The count also takes in a descriptor that the scheduler holds
        at each dispatch port, which ``WQ_DEPTH`` no longer counts, so it is
        a bound and not the table's exact use.
    * - ``throughput_dual``
@@ -951,9 +959,22 @@ test                        case
                             job waits for a translation and a later one waits
                             at the dispatch port; records in write order
                             (also ``rebind_to_decoder`` and ``_dec1``)
-``flow_table_share``        a long job's flow submits 20 short jobs, and
+``flow_table_share``        a long job's flow submits 20 short jobs, of
+                            which exactly 8 jobs leave its queue, and
                             another flow's 4 short jobs, in another bucket,
-                            must all have records before the long job
+                            must all have records before the long job's
+                            flow's ninth job and, with two pipelines, before
+                            the long job (also ``_dec1``)
+``bucket_hold``             with the first job of each flow held at its
+                            input translation, 12 jobs of one flow leave 4
+                            queued and 6 jobs of another work queue all
+                            leave, two PASIDs in one bucket leave 4 of 12
+                            queued while a third bucket of the work queue
+                            is served, 18 encode jobs of one flow take at
+                            least 14 places, and a flow whose bucket changes
+                            at a salt step after 8 dispatches gets 7 more
+                            jobs out, while its first 8 stay counted in the
+                            old bucket (also ``_dec1``)
 ``tag_repeat``              four jobs on three work queues and both engines
                             with tag 0 (also ``_dec1``)
 ``apb_read_wdata``          reads of ``ID`` and ``VERSION`` whose PWDATA
