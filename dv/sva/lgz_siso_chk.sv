@@ -90,6 +90,34 @@ module lgz_siso_chk (
     $error("pair 0 without acquisition pairs just before it");
   end
 
+  // Configuration held from the first hi_start to the last output. The
+  // window control registers what it forms from cfg_win and cfg_sub_len and
+  // uses it from pair 0 on, one cycle late.
+  logic start_seen;
+  logic [8:0] sub_len_last;
+  logic [6:0] win_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_seen   <= 1'b0;
+      sub_len_last <= '0;
+      win_last     <= '0;
+    end else begin
+      start_seen   <= hi_start;
+      sub_len_last <= cfg_sub_len;
+      win_last     <= cfg_win;
+    end
+  end
+
+  a_cfg_held :
+  assert property (@(posedge clk) disable iff (!rst_n) start_seen || out_due != '0 |->
+      cfg_sub_len == sub_len_last && cfg_win == win_last)
+  else begin
+    lgz_check_pkg::fail();
+    $error("configuration changed from B=%0d W=%0d to B=%0d W=%0d in a half-iteration",
+           $sampled(sub_len_last), $sampled(win_last), $sampled(cfg_sub_len), $sampled(cfg_win));
+  end
+
   // One output per input pair, W/2 + A + SISO_OUT_DELAY cycles later, with
   // the lag of the window length in force when the pair arrived
   a_out_count :

@@ -132,7 +132,37 @@ module lgz_siso_win (
   wire [HALF_WIN_W-1:0] quarter_win = {1'b0, cfg_win[WIN_W-1:2]};
   wire [HALF_WIN_W-1:0] half_border = ({2'b00, quarter_win} < half_sub) ? quarter_win :
       half_sub[HALF_WIN_W-1:0];
-  wire [HALF_SUB_W-1:0] alpha_store_pair = half_sub - {2'b00, half_border};
+
+  // Register the values formed from the configuration. The configuration is
+  // held from the first acquisition pair, at least one cycle before pair 0,
+  // so every use sees the value of the running job.
+  reg [HALF_SUB_W-1:0] half_sub_q;
+  reg [HALF_WIN_W-1:0] half_win_q;
+  reg [HALF_WIN_W-1:0] half_border_q;
+  reg [HALF_WIN_W-1:0] border_top_q;
+  reg [HALF_SUB_W-1:0] alpha_store_pair_q;
+  reg [HALF_WIN_W-1:0] tap_index_q;
+  reg [HALF_WIN_W-1:0] border_index_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_sub_q         <= {HALF_SUB_W{1'b0}};
+      half_win_q         <= {HALF_WIN_W{1'b0}};
+      half_border_q      <= {HALF_WIN_W{1'b0}};
+      border_top_q       <= {HALF_WIN_W{1'b0}};
+      alpha_store_pair_q <= {HALF_SUB_W{1'b0}};
+      tap_index_q        <= {HALF_WIN_W{1'b0}};
+      border_index_q     <= {HALF_WIN_W{1'b0}};
+    end else begin
+      half_sub_q         <= half_sub;
+      half_win_q         <= half_win;
+      half_border_q      <= half_border;
+      border_top_q       <= half_border - 1'b1;
+      alpha_store_pair_q <= half_sub - {2'b00, half_border};
+      tap_index_q        <= half_win + 6'd3;
+      border_index_q     <= half_win + 6'd5 - half_border;
+    end
+  end
 
   // Track the arriving pair's window
   reg [WIN_IDX_W-1:0] arrival_win;
@@ -147,23 +177,50 @@ module lgz_siso_win (
   reg [SISO_RING_AW-1:0] ring_ptr;
   reg [SISO_CAP_AW-1:0] cap_ptr;
 
-  wire [WIN_IDX_W-1:0] pair_win = hi_start ? {WIN_IDX_W{1'b0}} : arrival_win;
-  wire [PAIR_IDX_W-1:0] pair_idx = hi_start ? {PAIR_IDX_W{1'b0}} : arrival_pair;
-  wire [HALF_SUB_W-1:0] pair_remain = hi_start ? half_sub : arrival_remain;
-  wire [HALF_SUB_W-1:0] pair_count = hi_start ? {HALF_SUB_W{1'b0}} : arrival_count;
+  // Form pair 0 from the configuration alone
+  wire start_win_last = (half_sub_q <= {2'b00, half_win_q});
+  wire [HALF_WIN_W-1:0] start_half_len = start_win_last ? half_sub_q[HALF_WIN_W-1:0] : half_win_q;
+  wire start_win_end = (start_half_len == 6'd1);
+  wire [HALF_SUB_W-1:0] start_after = half_sub_q - {2'b00, half_win_q};
+  wire start_from_end = (start_after <= ACQ_PAIRS);
+  wire [ACQ_PAIR_W-1:0] start_acq = (start_after > ACQ_PAIRS) ? ACQ_PAIRS[ACQ_PAIR_W-1:0] :
+      start_after[ACQ_PAIR_W-1:0];
+  wire start_capture = (half_border_q != 0);
+  wire start_store = (alpha_store_pair_q == 0);
+  wire start_parity = !hi_first && !code_parity[hi_code];
+  wire [WIN_IDX_W-1:0] start_next_win = {{(WIN_IDX_W - 1) {1'b0}}, start_win_end};
+  wire [PAIR_IDX_W-1:0] start_next_pair = {{(PAIR_IDX_W - 1) {1'b0}}, !start_win_end};
+  wire [HALF_SUB_W-1:0] start_next_remain = start_win_end ? start_after : half_sub_q;
+
+  // Form the later pairs from the arrival registers
+  wire arrival_win_last = (arrival_remain <= {2'b00, half_win_q});
+  wire [HALF_WIN_W-1:0] arrival_half_len = arrival_win_last ? arrival_remain[HALF_WIN_W-1:0] :
+      half_win_q;
+  wire arrival_win_end = ({1'b0, arrival_pair} == arrival_half_len - 1'b1);
+  wire [HALF_SUB_W-1:0] arrival_after = arrival_remain - {2'b00, half_win_q};
+  wire arrival_from_end = (arrival_after <= ACQ_PAIRS);
+  wire [ACQ_PAIR_W-1:0] arrival_acq = (arrival_after > ACQ_PAIRS) ? ACQ_PAIRS[ACQ_PAIR_W-1:0] :
+      arrival_after[ACQ_PAIR_W-1:0];
+  wire arrival_capture = (arrival_count < {2'b00, half_border_q});
+  wire arrival_store = (arrival_count == alpha_store_pair_q);
+  wire [WIN_IDX_W-1:0] arrival_next_win = arrival_win_end ? arrival_win + 1'b1 : arrival_win;
+  wire [PAIR_IDX_W-1:0] arrival_next_pair = arrival_win_end ? {PAIR_IDX_W{1'b0}} :
+      arrival_pair + 1'b1;
+  wire [HALF_SUB_W-1:0] arrival_next_remain = arrival_win_end ? arrival_after : arrival_remain;
+
+  // Select with hi_start only at the last multiplexer
   wire pair_code = hi_start ? hi_code : arrival_code;
   wire pair_first = hi_start ? hi_first : arrival_first;
-  wire pair_parity = hi_start ? (!hi_first && !code_parity[hi_code]) : arrival_parity;
+  wire pair_parity = hi_start ? start_parity : arrival_parity;
+  wire pair_open = hi_start || (arrival_pair == 0);
+  wire pair_capture = in_valid && (hi_start ? start_capture : arrival_capture);
+  wire pair_store = hi_start ? start_store : arrival_store;
   wire [SISO_CAP_AW-1:0] pair_cap_base = hi_start ? cap_ptr : arrival_cap_base;
-  wire pair_capture = in_valid && (pair_count < {2'b00, half_border});
-
-  wire pair_win_last = (pair_remain <= {2'b00, half_win});
-  wire [HALF_WIN_W-1:0] pair_half_len = pair_win_last ? pair_remain[HALF_WIN_W-1:0] : half_win;
-  wire pair_win_end = ({1'b0, pair_idx} == pair_half_len - 1'b1);
-  wire [HALF_SUB_W-1:0] remain_after = pair_remain - {2'b00, half_win};
-  wire pair_from_end = (remain_after <= ACQ_PAIRS);
-  wire [ACQ_PAIR_W-1:0] pair_acq = (remain_after > ACQ_PAIRS) ? ACQ_PAIRS[ACQ_PAIR_W-1:0] :
-      remain_after[ACQ_PAIR_W-1:0];
+  wire [HALF_SUB_W-1:0] pair_next_count = hi_start ? {{(HALF_SUB_W - 1) {1'b0}}, 1'b1} :
+      arrival_count + 1'b1;
+  wire [WIN_IDX_W-1:0] pair_next_win = hi_start ? start_next_win : arrival_next_win;
+  wire [PAIR_IDX_W-1:0] pair_next_pair = hi_start ? start_next_pair : arrival_next_pair;
+  wire [HALF_SUB_W-1:0] pair_next_remain = hi_start ? start_next_remain : arrival_next_remain;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,23 +236,17 @@ module lgz_siso_win (
       ring_ptr         <= {SISO_RING_AW{1'b0}};
       cap_ptr          <= {SISO_CAP_AW{1'b0}};
     end else begin
-      if (in_valid && hi_start) code_parity[hi_code] <= pair_parity;
+      if (in_valid && hi_start) code_parity[hi_code] <= start_parity;
       if (in_valid) begin
         arrival_code     <= pair_code;
         arrival_first    <= pair_first;
         arrival_parity   <= pair_parity;
         arrival_cap_base <= pair_cap_base;
-        arrival_count    <= pair_count + 1'b1;
-        if (pair_win_end) begin
-          arrival_pair <= {PAIR_IDX_W{1'b0}};
-          arrival_win <= pair_win + 1'b1;
-          arrival_remain <= remain_after;
-        end else begin
-          arrival_pair <= pair_idx + 1'b1;
-          arrival_win <= pair_win;
-          arrival_remain <= pair_remain;
-        end
-        ring_ptr <= ring_ptr + 1'b1;
+        arrival_count    <= pair_next_count;
+        arrival_pair     <= pair_next_pair;
+        arrival_win      <= pair_next_win;
+        arrival_remain   <= pair_next_remain;
+        ring_ptr         <= ring_ptr + 1'b1;
       end
       if (pair_capture) cap_ptr <= cap_ptr + 1'b1;
     end
@@ -250,7 +301,7 @@ module lgz_siso_win (
       arrival_acq_d <= in_acq;
       arrival_load_acq_d <= in_acq && !acq_arrival_d;
       arrival_load_pair_d <= in_valid && hi_start;
-      arrival_store_d <= in_valid && (pair_count == alpha_store_pair);
+      arrival_store_d <= in_valid && pair_store;
       arrival_code_d <= in_acq ? hi_code : pair_code;
       arrival_first_d <= in_acq ? hi_first : pair_first;
       arrival_ptr_d <= ring_ptr;
@@ -270,20 +321,31 @@ module lgz_siso_win (
   // Delay window events to the acquisition start
   reg [SISO_EVENT_DEPTH-1:0] event_valid;
   reg [EVENT_W-1:0] event_data[0:SISO_EVENT_DEPTH-1];
-  wire [EVENT_W-1:0] event_new = {
-    pair_cap_base,
+  wire [EVENT_W-1:0] start_event = {
+    cap_ptr,
     ring_ptr,
-    pair_half_len,
-    pair_win,
-    pair_acq,
-    pair_from_end,
-    pair_win_last,
-    pair_first,
-    pair_parity,
-    pair_code
+    start_half_len,
+    {WIN_IDX_W{1'b0}},
+    start_acq,
+    start_from_end,
+    start_win_last,
+    hi_first,
+    start_parity,
+    hi_code
   };
-  wire [HALF_WIN_W-1:0] tap_index = half_win + 6'd3;
-  wire [HALF_WIN_W-1:0] border_index = half_win + 6'd5 - half_border;
+  wire [EVENT_W-1:0] arrival_event = {
+    arrival_cap_base,
+    ring_ptr,
+    arrival_half_len,
+    arrival_win,
+    arrival_acq,
+    arrival_from_end,
+    arrival_win_last,
+    arrival_first,
+    arrival_parity,
+    arrival_code
+  };
+  wire [EVENT_W-1:0] event_new = hi_start ? start_event : arrival_event;
   wire [SISO_EVENT_DEPTH-2:0] event_keep;
   integer e;
   genvar k;
@@ -291,7 +353,7 @@ module lgz_siso_win (
   // Drop an event at the tap, so that a later change of W cannot tap it again
   generate
     for (k = 0; k < SISO_EVENT_DEPTH - 1; k = k + 1) begin : g_keep
-      assign event_keep[k] = ({26'd0, tap_index} > k);
+      assign event_keep[k] = ({26'd0, tap_index_q} > k);
     end
   endgenerate
 
@@ -299,7 +361,7 @@ module lgz_siso_win (
     if (!rst_n) begin
       event_valid <= {SISO_EVENT_DEPTH{1'b0}};
     end else begin
-      event_valid <= {event_valid[SISO_EVENT_DEPTH-2:0] & event_keep, in_valid && (pair_idx == 0)};
+      event_valid <= {event_valid[SISO_EVENT_DEPTH-2:0] & event_keep, in_valid && pair_open};
     end
   end
 
@@ -324,11 +386,11 @@ module lgz_siso_win (
     border_tap_valid = 1'b0;
     border_tap_data = event_data[0];
     for (tap = 0; tap < SISO_EVENT_DEPTH; tap = tap + 1) begin
-      if ({26'd0, tap_index} == tap) begin
+      if ({26'd0, tap_index_q} == tap) begin
         tap_valid = event_valid[tap];
         tap_data  = event_data[tap];
       end
-      if ({26'd0, border_index} == tap) begin
+      if ({26'd0, border_index_q} == tap) begin
         border_tap_valid = event_valid[tap] && event_data[tap][EVENT_LAST];
         border_tap_data  = event_data[tap];
       end
@@ -345,7 +407,7 @@ module lgz_siso_win (
 
   wire border_read_valid = border_arm || border_read_busy;
   wire [EVENT_W-1:0] border_read_data = border_arm ? border_arm_event : border_read_event;
-  wire [HALF_WIN_W-1:0] border_read_pair = border_arm ? half_border - 1'b1 : border_read_left;
+  wire [HALF_WIN_W-1:0] border_read_pair = border_arm ? border_top_q : border_read_left;
 
   assign cap_re = border_read_valid;
   assign cap_raddr = border_read_data[EVENT_CAP_LSB+:SISO_CAP_AW] + border_read_pair[SISO_CAP_AW-1:0];
@@ -503,7 +565,7 @@ module lgz_siso_win (
   assign read_ctrl[CTRL_LOAD] = read_load;
   assign read_ctrl[CTRL_LOAD_END] = read_event[EVENT_LAST];
   assign read_ctrl[CTRL_BORDER] = read_valid && (read_win == 0) &&
-      ({1'b0, read_pair} == half_border - 1'b1);
+      ({1'b0, read_pair} == border_top_q);
   assign read_ctrl[CTRL_STORE_ACQ] = read_valid && (read_win != 0) && (read_pair == ACQ_PAIRS);
   assign read_ctrl[CTRL_STORE_END] = read_valid && read_load && read_event[EVENT_LAST] &&
       (read_win != 0) && (read_half_len <= ACQ_PAIRS);
