@@ -68,6 +68,11 @@ out_valid           high for B/2 consecutive cycles per half-iteration, from
 ==================  ==========================================================
 
 Ab = min(2 floor(W/4), B) is formed from ``cfg_win`` and ``cfg_sub_len``.
+The schedule unit registers Ab/2, the tap indices and the halves of B and W,
+and forms the controls of pair 0 from these registers. ``hi_start`` and the
+configuration ports therefore reach only the last multiplexer before a
+register, and pair 0 uses the configuration of the cycle before it. This is
+why you must hold the configuration from the first ``hi_start``.
 The next ``hi_start`` may come at any time from B/2 + Ab/2 cycles after the
 previous one. With overlap on it comes exactly B/2 + Ab/2 cycles later, and
 with overlap off B/2 + L cycles later, so the acquisition pairs then arrive
@@ -184,21 +189,20 @@ Timing
 ------
 
 The synthesis figures below are for the whole of ``lgz_siso`` with the RAM
-wrappers mapped to macros, at the slow corner (RVT, SS) with a 2,500 ps
-clock and the block's port delays. Synthesis gives up spare time for area,
-so the slack is small by construction. Its own estimate for a build for
-speed is about 760 ps to spare. The figures were measured with
-``make synth SYNTH_TOP=lgz_siso SYNTH_LIST="rtl/siso/files.f
-rtl/common/lgz_ram_1r1w.v"``. No layout has been run.
+wrappers mapped to macros and clock gating, at the slow corner (RVT, SS)
+with a 2,500 ps clock and the block's port delays. Synthesis gives up spare
+time for area, so the slack is small by construction. Its own estimate for a
+build for speed is about 880 ps to spare. The figures were measured with
+``make synth SYNTH_TOP=lgz_siso``. The layouts of the unit are listed in the
+Timing document, section Layout.
 
 ==========================  =================================================
 figure                      value
 ==========================  =================================================
-cells                       252,476 (area 52,104 um2)
-registers                   47,953
-worst setup slack           +1 ps, by the synthesis estimate of the layout
-worst path                  alpha load control to the alpha metrics
-                            of lane 0
+cells                       262,371 (area 57,032 um2)
+registers                   62,806
+worst setup slack           +8 ps, by the synthesis estimate of the layout
+worst path                  ``u_win.beta_ctrl`` to the beta metrics of lane 7
 ==========================  =================================================
 
 Verification
@@ -243,6 +247,8 @@ below 1024, that ``in_valid`` is high exactly in the B/2 cycles from
 ``hi_start``, and that ``out_valid`` follows ``in_valid`` by W/2 +
 ``ACQ_LEN`` + ``SISO_OUT_DELAY`` cycles, with the W in force when the pair
 arrived. This gives one output per input pair in every half-iteration.
+It also asserts that ``cfg_win`` and ``cfg_sub_len`` stay unchanged from
+the cycle after a ``hi_start`` until the last output that is due.
 The checker computes the compared difference from the 11-bit modulo metric
 difference, so it cannot see a metric spread that has already wrapped past
 1024.
