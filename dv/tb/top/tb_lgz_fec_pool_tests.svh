@@ -4,6 +4,7 @@
 // PR_POOL is lowered while a descriptor of a page request work queue waits at
 // the decoder dispatch port. The other work queues must go on while the pool
 // is full.
+`ifndef LGZ_GATE
 task automatic test_pr_pool_lower();
   localparam int WAIT = 15000;
   code_t code;
@@ -88,3 +89,10 @@ task automatic test_pr_pool_lower();
                    worst_stuck));
   finish_test();
 endtask
+`else
+// Fail on a netlist, which has none of the internal signals this test reads
+task automatic test_pr_pool_lower();
+  fail("pr_pool_lower: needs internal signals of the RTL, which a netlist does not have");
+  finish_test();
+endtask
+`endif

@@ -2,6 +2,7 @@
 
 // Hold one tenant's output write for a page, and keep the other tenants'
 // jobs ending
+`ifndef LGZ_GATE
 task automatic test_pr_held_flow();
   localparam int WAIT = 15000;
   code_t code;
@@ -60,9 +61,17 @@ task automatic test_pr_held_flow();
                    worst_gap));
   finish_test();
 endtask
+`else
+// Fail on a netlist, which has none of the internal signals this test reads
+task automatic test_pr_held_flow();
+  fail("pr_held_flow: needs internal signals of the RTL, which a netlist does not have");
+  finish_test();
+endtask
+`endif
 
 // Fault the tail of a HARQ write after the rate dematcher has handed its
 // last beat to the DMA, and keep the other tenants' jobs ending
+`ifndef LGZ_GATE
 task automatic test_pr_tail_flow();
   localparam int WAIT = 15000;
   code_t code;
@@ -142,3 +151,10 @@ task automatic test_pr_tail_flow();
                    worst_gap));
   finish_test();
 endtask
+`else
+// Fail on a netlist, which has none of the internal signals this test reads
+task automatic test_pr_tail_flow();
+  fail("pr_tail_flow: needs internal signals of the RTL, which a netlist does not have");
+  finish_test();
+endtask
+`endif
