@@ -140,6 +140,8 @@ decoder pipelines (``DEC_NUM`` = 2), and with clock gating.
 ==============  =======  =========  =========  ==========  ===========  ============================================================
 make target     RTL      cells      registers  area (um2)  worst slack  worst path
 ==============  =======  =========  =========  ==========  ===========  ============================================================
+``make synth``  dd5d301  2,521,413  894,580    611,019.9   +15 ps       ``g_pipe[0].u_dec.u_siso.u_win.alpha_load_acq`` to
+                                                                        ``g_pipe[0].u_dec.u_siso.g_lane[12].u_lane.alpha_reg[43]``
 ``make synth``  1da2180  2,508,931  892,263    595,960.5   +27 ps       ``g_pipe[1].u_dec.u_siso.u_win.alpha_code`` to
                                                                         ``g_pipe[1].u_dec.u_siso.g_lane[9].u_lane.alpha_reg[43]``
 ``make synth``  0a86134  2,521,322  889,928    596,041.0   +6 ps        ``g_pipe[0].u_dec.u_siso.u_win.beta_ctrl`` to
@@ -147,11 +149,17 @@ make target     RTL      cells      registers  area (um2)  worst slack  worst pa
 ==============  =======  =========  =========  ==========  ===========  ============================================================
 
 The block meets the clock, and its latest path is a SISO window control
-path. The first row is timed with the reset as Layout describes, so only
-the path from ``rst_n`` into the synchronizer is untimed. Its run took
+path. The first row is the final RTL of release 1.2, with the job table
+share of the scheduler and the registered window values of the SISO
+window control. Its run took 8.1 minutes with three threads (``make synth
+JOBS=3``) and peaked at 9.5 GB. Synthesis gated 782,549 register bits with
+148,121 clock gates, and 1,146 bits keep a multiplexer beside their gate.
+The first two rows are timed with the reset as Layout describes, so only
+the path from ``rst_n`` into the synchronizer is untimed. The run of the
+second row took
 8.4 minutes with two threads (``make synth JOBS=2``) and peaked at 8.0 GB.
 Synthesis gated 780,332 register bits with 147,575 clock gates, and 1,146
-bits keep a multiplexer beside their gate, against 56 in the second row.
+bits keep a multiplexer beside their gate, against 56 in the third row.
 Why that count grew was not examined. The synthesis kept both registers of
 the synchronizer single and gave no warning on the constraints. Its
 netlist, timed as written with the same constraints, has no path from
@@ -161,7 +169,7 @@ reset pins (recovery) and to synchronous uses of the reset, such as
 because synthesis leaves the reset net unbuffered for layout (Paths
 between units).
 
-The second row was timed with ``rst_n`` untimed, on the release RTL with
+The third row was timed with ``rst_n`` untimed, on the release RTL with
 the encoder's start port registered (Large units). Synthesis gated 778,651
 register bits with 147,324 clock gates (Clock gating). The run took 16
 minutes with three threads (``make synth JOBS=3``) and peaked at 9.5 GB,
@@ -1225,16 +1233,18 @@ Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
 The whole-block netlist of ``make synth`` with two decoder pipelines
-(commit 0a86134: 2,521,322 cells, 889,928 registers and 147,324 clock
-gates, +6 ps estimated at the slow corner) runs in the simulator with the
+(commit dd5d301: 2,521,413 cells, 894,580 registers and 148,121 clock
+gates, +15 ps estimated at the slow corner) runs in the simulator with the
 platform's cell models, without timing, and with the RAM macro models in
 ``dv/gate``. The clock gate's model is a latch that is open while the clock
 is low and an AND gate, so an unknown enable gives an unknown clock to the
 flops behind it. The macro models read on a read strobe, hold their read
 data otherwise and return the old word on a same-address write, as the flop
-build of the RAM wrappers does. The second pipeline adds only instances of
-the same two macros, and the ports of ``lgz_fec`` are those of release 1.0,
-so the gate testbenches needed no change.
+build of the RAM wrappers does. The netlist of the final RTL holds 22
+instances of ``fakeram7_256x256`` and 420 of ``fakeregfile_128x64``, the
+two macros that these models cover. The gate testbenches build the
+top-level testbench of the RTL, with the page request ports of release 1.2,
+against the netlist.
 
 =====================================  ========================================  ==========
 make target                            check                                     result
@@ -1256,7 +1266,13 @@ make target                            check                                    
                                        model
 =====================================  ========================================  ==========
 
-Both passed on the netlist of commit 0a86134, the release RTL with the
+Both passed on the netlist of the final RTL of release 1.2 (``make
+synth`` of commit dd5d301, the first row of Synthesis), the reset check in
+14 s at 4.5 GB and the ``smoke`` test in 1 minute 29 seconds at 5.8 GB.
+The gate-level testbench builds every top-level test, and three page
+request tests that read internal signals of the RTL (``pr_held_flow``,
+``pr_tail_flow``, ``pr_pool_lower``) are built for a netlist as tests
+that fail at once. Both also passed on the netlist of commit 0a86134, the release RTL with the
 encoder's start port registered, the reset check in 57 s at 4.5 GB and the
 ``smoke`` test in 4 minutes 2 seconds at 6.1 GB, on a machine shared with
 simulations and coverage builds. All 26 checks of the reset run passed. On
