@@ -84,6 +84,14 @@ meets a decode job's output command completes. The scheduler passes over a
 work queue whose job waits in the other engine's output register, so a
 work queue bound to the other engine keeps its record order.
 
+**Job table share.** The decode jobs of one bucket of a work queue hold at
+most 8 of the job table's 14 decoder places, from the scheduler's choice
+until their entries are freed. A flow's short jobs that ended behind its own
+long decode job therefore leave room for other flows, which reach a free
+pipeline. A bucket at its limit is passed over like an empty one and loses
+its deficit. Encode jobs have no such limit (interface specification,
+Ordering, and the scheduler description, section Job table share).
+
 Units
 ~~~~~
 
@@ -110,16 +118,20 @@ unit                 change in release 1.2
                      entries such an install hid, and the invalidation
                      sequencer in a module of its own (``lgz_atc_inv``)
 ``lgz_sfq``          ``pr_enable`` work queues held while their engine's pool
-                     is full, and the pass-over of a work queue held at the
-                     other engine
+                     is full, the pass-over of a work queue held at the
+                     other engine, and the limit of 8 decoder places per
+                     bucket
+``lgz_siso``         the window control registers the values that it forms
+                     from its configuration, for timing, with the same
+                     outputs in every cycle
 ``lgz_csr``          the page request registers and statistics, error-log
                      code 5, ``VERSION`` 1.2
 ``lgz_dec``,         page request signals passed through their streams
 ``lgz_enc``
 ===================  ==========================================================
 
-``lgz_portal``, ``lgz_qpp``, ``lgz_siso`` and ``lgz_crc`` have the source of
-release 1.1, and of the encoder only ``lgz_enc`` itself changed.
+``lgz_portal``, ``lgz_qpp`` and ``lgz_crc`` have the source of release
+1.1, and of the encoder only ``lgz_enc`` itself changed.
 
 Ports, descriptor and record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -178,6 +190,8 @@ Compatibility
 * A HARQ job and a last CB now start later than in release 1.1, and
   independent decode jobs pass them. The records of one (PASID, work
   queue) pair keep their order.
+* One flow can no longer fill the decoder's places of the job table. Its
+  decode jobs beyond 8 wait in the scheduler and count in ``WQ_DEPTH``.
 * A job whose input or HARQ read fails leaves its HARQ image unchanged,
   where release 1.1 left it undefined after a HARQ read fault.
 
@@ -229,15 +243,20 @@ The sign-off steps are those of release 1.1, with these changes:
   requests, HARQ order, and Commands, rebinding and shared state, and the
   new unit tests. ``make test TEST_ARGS=...`` passes options to the test
   runner, for example a list of seeds.
-* ``make coverage`` counts the runs that fail in the coverage build alone
-  as known, and ``make test`` still fails on them.
+* ``make coverage`` fails a testbench build on a function of the RTL or of
+  a checker that reads module variables, unless its reviewed list names it
+  (verification plan, Build). Its list of runs that fail in the coverage
+  build alone is empty.
+* Every testbench ends with TEST FAILED when a bound checker's assertion
+  fired, and the gate-level testbench builds the tests that read internal
+  signals of the RTL as tests that fail on a netlist.
 * ``make formal`` adds the proofs and planted faults of the page request
   unit, the walker's page wait and the HARQ wait unit (Formal proofs and
   coverage).
 * ``make model`` checks page requests, the forced translation request and
   the install over an older entry (Murphi models of the translation cache).
-* ``make mutants`` adds nine rows planted by hand, M53 to M61, in the lines
-  that the last changes mended (Mutants).
+* ``make mutants`` adds eleven rows planted by hand, M53 to M63, in the
+  lines that the last changes mended and in the bucket limit (Mutants).
 * ``make pnr`` times the reset as a port launched by the clock, so it also
   checks recovery and removal (Timing, Layout).
 
