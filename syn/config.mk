@@ -39,11 +39,16 @@ export TNS_END_PERCENT = 100
 # Repair hold with room to spare, because detailed routing moves the fast
 # corner's hold slack by a few picoseconds after the last repair
 export HOLD_SLACK_MARGIN = 20
-# Give lgz_sfq and the whole lgz_qpp twice that, because detailed routing
-# took more than 20 ps of hold slack in their layouts (lgz_sfq at its
-# descriptor store's write pins)
-ifneq ($(filter $(DESIGN_NAME),lgz_sfq lgz_qpp),)
+# Give lgz_sfq twice that, because detailed routing took more than 20 ps
+# of hold slack at its descriptor store's write pins
+ifneq ($(filter $(DESIGN_NAME),lgz_sfq),)
 export HOLD_SLACK_MARGIN = 40
+endif
+# Give the whole lgz_qpp 100 ps. After global routing the wire estimate to
+# a write data pin of its extrinsic store was 73 ps slower than the routed
+# wire, so a repair with 40 ps left -11 ps of hold there.
+ifneq ($(filter $(DESIGN_NAME),lgz_qpp),)
+export HOLD_SLACK_MARGIN = 100
 endif
 
 # Free the clock-gate cells that the netlist uses, and keep the platform's
