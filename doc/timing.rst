@@ -443,10 +443,12 @@ The configuration goes beyond the flow's defaults in these settings:
   stops the run if a macro has signal pins on more than one edge.
 * Hold is repaired with 20 ps in hand (``HOLD_SLACK_MARGIN``), because
   without it ``lgz_csr`` ended at -1 ps of hold slack at the fast corner
-  after detailed routing. ``lgz_sfq`` and the whole ``lgz_qpp`` are
-  repaired with 40 ps, because detailed routing took more than 20 ps of
-  hold slack in their layouts (in ``lgz_sfq`` at the write data of its
-  descriptor store macros).
+  after detailed routing. ``lgz_sfq`` is repaired with 40 ps, because
+  detailed routing took more than 20 ps of hold slack at the write data of
+  its descriptor store macros. The whole ``lgz_qpp`` is repaired with
+  100 ps (commit d6a26e0), because after global routing the wire estimate
+  to a write data pin of its extrinsic store was 73 ps slower than the
+  routed wire, and a repair with 40 ps left -11 ps there (Large units).
 * A second hold repair runs after the clock tree (``syn/pnr_hold.tcl``),
   twice, each time with a limit of one new buffer per cell. The minimum
   port delays count from the ideal clock edge while the tree puts 150 to
@@ -501,11 +503,12 @@ included. The RTL column gives the commit of the RTL that the row was
 measured on. The rows with a slack in the recovery and removal columns were
 laid out with the reset timed (Layout), on commit 1da2180 or, for the
 units laid out last, on commit 7dc2118. ``lgz_job`` and ``lgz_sfq`` were laid
-out again on commit 173be80, the final RTL, after the job-table bucket limit
-of commit 7dc2118 was taken out. Between the first two commits the RTL of
-the units of commit 1da2180 did not change but for new constants in the
-rate dematcher's include file, and ``lgz_rdm_walk``, ``lgz_rdm_llr`` and
-``lgz_rdm_hpack`` synthesize to identical netlists from both. These two
+out again on commit 9607ab4, whose RTL of both units is that of the final
+code, with the job table's bucket limit for decode jobs alone. Between
+commits 1da2180 and 7dc2118 the RTL of the units of commit 1da2180 did not
+change but for new constants in the rate dematcher's include file, and
+``lgz_rdm_walk``, ``lgz_rdm_llr`` and ``lgz_rdm_hpack`` synthesize to
+identical netlists from both. These two
 columns give the worst recovery and removal slack over both corners, which
 the setup and hold columns already include. ``lgz_siso_lane`` has no reset.
 The second table gives the faults among fixed shapes, the supply
@@ -515,11 +518,11 @@ connections and the worst static IR drop at WC.
 make target                            RTL      cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  recovery  removal
 =====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ========  ========
 ``make pnr PNR_UNIT=lgz_csr``          1da2180  9,983    0       1,373       0          0    +514 ps   +82 ps   +1258 ps  +17 ps   +1662 ps  +41 ps
-``make pnr PNR_UNIT=lgz_job``          173be80  82,506   8       13,397      0          0    +353 ps   +15 ps   +1015 ps  +15 ps   +1098 ps  +110 ps
+``make pnr PNR_UNIT=lgz_job``          9607ab4  79,739   8       13,216      0          0    +414 ps   +22 ps   +993 ps   +7 ps    +1418 ps  +65 ps
 ``make pnr PNR_UNIT=lgz_portal``       1da2180  80,931   0       13,507      0          0    +360 ps   +81 ps   +957 ps   +19 ps   +692 ps   +76 ps
 ``make pnr PNR_UNIT=lgz_itc``          7dc2118  28,118   0       3,787       0          0    +1038 ps  +83 ps   +1341 ps  +16 ps   +1217 ps  +50 ps
 ``make pnr PNR_UNIT=lgz_crc``          1da2180  20,770   8       5,193       0          0    +677 ps   +35 ps   +1368 ps  +18 ps   +1001 ps  +65 ps
-``make pnr PNR_UNIT=lgz_sfq``          173be80  98,357   38      39,441      0          0    +67 ps    +63 ps   +1096 ps  +10 ps   +1229 ps  +89 ps
+``make pnr PNR_UNIT=lgz_sfq``          9607ab4  120,486  38      42,141      0          0    +85 ps    +102 ps  +1093 ps  +30 ps   +765 ps   +170 ps
 ``make pnr PNR_UNIT=lgz_qpp_gen``      1da2180  16,454   0       2,012       0          0    +1064 ps  +40 ps   +1527 ps  +16 ps   +1821 ps  +43 ps
 ``make pnr PNR_UNIT=lgz_qpp_init``     1da2180  7,503    0       1,136       0          0    +1121 ps  +89 ps   +1322 ps  +16 ps   +1752 ps  +53 ps
 ``make pnr PNR_UNIT=lgz_qpp_master``   1da2180  7,853    0       930         0          0    +586 ps   +76 ps   +1293 ps  +20 ps   +1606 ps  +38 ps
@@ -544,11 +547,11 @@ make target                            RTL      cells    macros  area (um2)  ope
 make target                            fixed-shape faults  VDD grid   VDD worst drop  VSS grid   VSS worst drop
 =====================================  ==================  =========  ==============  =========  ==============
 ``make pnr PNR_UNIT=lgz_csr``          0                   connected  0.6 mV          connected  0.6 mV
-``make pnr PNR_UNIT=lgz_job``          0                   connected  3.4 mV          connected  3.3 mV
+``make pnr PNR_UNIT=lgz_job``          0                   connected  3.2 mV          connected  3.1 mV
 ``make pnr PNR_UNIT=lgz_portal``       0                   connected  1.6 mV          connected  1.6 mV
 ``make pnr PNR_UNIT=lgz_itc``          0                   connected  0.8 mV          connected  0.8 mV
 ``make pnr PNR_UNIT=lgz_crc``          0                   connected  3.2 mV          connected  3.1 mV
-``make pnr PNR_UNIT=lgz_sfq``          0                   connected  3.4 mV          connected  3.4 mV
+``make pnr PNR_UNIT=lgz_sfq``          0                   connected  3.4 mV          connected  3.2 mV
 ``make pnr PNR_UNIT=lgz_qpp_gen``      0                   connected  1.0 mV          connected  1.1 mV
 ``make pnr PNR_UNIT=lgz_qpp_init``     0                   connected  0.6 mV          connected  0.7 mV
 ``make pnr PNR_UNIT=lgz_qpp_master``   0                   connected  0.8 mV          connected  0.9 mV
@@ -585,16 +588,18 @@ In ``lgz_portal`` the synchronous uses of the reset now meet WC setup with
 the write pointer of the W FIFO, whose write enable holds ``rst_n``.
 
 ``lgz_job`` grew the most since release 1.0. It tracks 16 jobs, holds
-the transport-block contexts and the page request pools, and has 82,788
+the transport-block contexts and the page request pools, and has 79,739
 cells against 47,525 in release 1.0. Its descriptor RAM of 16 entries of
 512 bits is larger than 4,096 bits, so the RAM wrapper builds it from
 eight register-file macros. Its run on commit d334ecf, with ``rst_n``
 untimed, gave 69,352 cells, +451 ps of WC setup and +13 ps of WC hold.
 
 The runs with the reset timed went two at a time, each on two cores
-(``NUM_CORES=2``), on a machine that ran simulations beside them. The whole
-run includes synthesis, flow, report and proof, and the largest process is
-the peak resident size of any one process of the run.
+(``NUM_CORES=2``), on a machine that ran simulations beside them. The runs
+of ``lgz_job`` and ``lgz_sfq`` on commit 9607ab4 ran at a load average of
+about 40 to 50. The whole run includes synthesis, flow, report and proof,
+and the largest process is the peak resident size of any one process of
+the run.
 
 =====================================  =========  ===============
 make target                            whole run  largest process
@@ -617,10 +622,10 @@ make target                            whole run  largest process
 ``make pnr PNR_UNIT=lgz_enc_rsc``      1.8 min    0.39 GB
 ``make pnr PNR_UNIT=lgz_siso_lane``    4.2 min    0.90 GB
 ``make pnr PNR_UNIT=lgz_enc_in``       4.0 min    1.43 GB
-``make pnr PNR_UNIT=lgz_job``          5.3 min    1.80 GB
+``make pnr PNR_UNIT=lgz_job``          10.4 min   1.93 GB
 ``make pnr PNR_UNIT=lgz_dma_rd``       3.1 min    0.75 GB
 ``make pnr PNR_UNIT=lgz_dma_wr``       3.0 min    0.58 GB
-``make pnr PNR_UNIT=lgz_sfq``          15.6 min   3.73 GB
+``make pnr PNR_UNIT=lgz_sfq``          32.4 min   3.53 GB
 ``make pnr PNR_UNIT=lgz_itc``          3.4 min    0.81 GB
 ``make pnr PNR_UNIT=lgz_rdm_fold``     7.1 min    1.18 GB
 =====================================  =========  ===============
@@ -629,10 +634,11 @@ make target                            whole run  largest process
 other units its fast-corner hold once ended at -1 ps, from the arrival
 register (``arrival_desc``) to the write data of a descriptor store macro,
 whose library asks for 50 ps of hold, because detailed routing took 21 ps
-of the margin. Its layout on commit 173be80, with the reset timed, has
-98,357 cells, +67 ps of WC setup and +10 ps of fast-corner hold, against
-98,579 cells, +148 ps and +13 ps on commit 30689a2 with ``rst_n`` untimed.
-Why the setup slack fell by 81 ps was not examined. A run before the scheduler's cost
+of the margin. Its layout on commit 9607ab4, with the reset timed and the
+bucket limit for decode jobs, has 120,486 cells, +85 ps of WC setup and
++30 ps of fast-corner hold, against 98,579 cells, +148 ps and +13 ps on
+commit 30689a2 with ``rst_n`` untimed. Why the count grew by 21,907 cells
+was not examined. A run before the scheduler's cost
 stage change missed WC setup by 51 ps, from the input ``enq_desc`` through
 the job cost logic to ``arrival_cost``, which is why the cost is now
 computed from the arrival register (Changes for timing).
@@ -645,20 +651,127 @@ also laid out alone (above). The whole units, the two flop buffers and the
 whole ``lgz_rdm`` are each laid out in one run, so paths between parts are
 timed after routing in these rows.
 
-The RTL column gives the RTL that each row was measured on. ``lgz_rdm``,
-``lgz_enc_rm``, ``lgz_enc`` and ``lgz_dma`` were laid out again on the RTL
-of release 1.1, and commit e561eb4 adds only the layout setting of
-``lgz_enc`` (Power grid, below) to commit 30689a2. ``lgz_rdm`` was laid out
-once more on commit dfb02de, after the change of its setup cycle below. The
-RTL of ``lgz_dma`` has not changed since commit 30689a2. ``lgz_enc`` was
-laid out once more on commit 6bfdc20, the release RTL, after the change of
-its cost registers below, and again on commit 0a86134, after its start port
-was registered. Each ran on three cores of a machine that ran other work
-beside them, and their times are in Clock gating, below. The other rows are
-those of release 1.0. Every row of this section was timed with ``rst_n``
-untimed. Of these units only ``lgz_enc_in`` was laid out again with the
-reset timed (Unit results), and the reset paths of the others are timed in
-no layout yet.
+The first two tables give the layouts of the final RTL, with ``rst_n``
+timed as Layout describes. Each row ran the steps of ``make pnr`` in turn
+(``make pnr-synth pnr-layout``, ``syn/pnr_report.py`` and ``make
+pnr-equiv``), so that a proof could also run where the report failed. The
+RTL column gives the commit that each row was measured on. The RTL of each
+unit on that commit is that of the final code, but for the first
+``lgz_siso`` row. The recovery and removal
+columns give the worst slack over both corners.
+
+====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ========  =======
+make target                           RTL      cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  recovery  removal
+====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ========  =======
+``make pnr PNR_UNIT=lgz_qpp_outbuf``  5610d22  208,392  0       43,724      0          0    +832 ps   +77 ps   +1400 ps  +16 ps   +1544 ps  +148 ps
+``make pnr PNR_UNIT=lgz_siso``        5610d22  359,037  64      68,832      0          0    -14 ps    +16 ps   +808 ps   +6 ps    +718 ps   +176 ps
+``make pnr PNR_UNIT=lgz_siso``        fcada46  339,801  64      67,220      0          0    +245 ps   +48 ps   +911 ps   +15 ps   +495 ps   +161 ps
+``make pnr PNR_UNIT=lgz_enc_rm``      5610d22  117,253  0       22,973      0          0    +88 ps    +80 ps   +1109 ps  +14 ps   +1218 ps  +75 ps
+``make pnr PNR_UNIT=lgz_enc``         5610d22  218,422  2       38,456      0          0    +308 ps   +75 ps   +1252 ps  +12 ps   +499 ps   +163 ps
+``make pnr PNR_UNIT=lgz_qpp``         5610d22  347,739  35      89,343      0          0    +289 ps   +46 ps   +997 ps   -11 ps   +797 ps   +176 ps
+``make pnr PNR_UNIT=lgz_qpp``         d6a26e0  371,901  35      91,854      0          0    +237 ps   +110 ps  +989 ps   +48 ps   +739 ps   +230 ps
+``make pnr PNR_UNIT=lgz_rdm``         5610d22  543,209  24      105,582     0          0    +73 ps    +39 ps   +852 ps   +5 ps    +483 ps   +140 ps
+====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ========  =======
+
+====================================  =======  ==================  ==============  ==============  ==================
+make target                           RTL      fixed-shape faults  VDD worst drop  VSS worst drop  proof
+====================================  =======  ==================  ==============  ==============  ==================
+``make pnr PNR_UNIT=lgz_qpp_outbuf``  5610d22  0                   0.8 mV          0.9 mV          equivalent
+``make pnr PNR_UNIT=lgz_siso``        5610d22  0                   13.8 mV         12.4 mV         no answer (exit 2)
+``make pnr PNR_UNIT=lgz_siso``        fcada46  0                   3.9 mV          3.6 mV          not run
+``make pnr PNR_UNIT=lgz_enc_rm``      5610d22  0                   0.9 mV          0.8 mV          equivalent
+``make pnr PNR_UNIT=lgz_enc``         5610d22  0                   57.6 mV         51.5 mV         not run
+``make pnr PNR_UNIT=lgz_qpp``         5610d22  0                   3.2 mV          3.3 mV          equivalent
+``make pnr PNR_UNIT=lgz_qpp``         d6a26e0  0                   3.3 mV          3.3 mV          not run
+``make pnr PNR_UNIT=lgz_rdm``         5610d22  0                   3.2 mV          3.4 mV          no answer (exit 2)
+====================================  =======  ==================  ==============  ==============  ==================
+
+Every row routes without a violation or a fault among fixed shapes, and
+both supply nets are connected in each. ``lgz_qpp_outbuf`` and
+``lgz_enc_rm`` meet every check and were proved equivalent. ``lgz_dma``
+has no row, because its layout with the reset timed did not finish.
+
+The first ``lgz_siso`` layout, on the window control before commit fcada46,
+missed WC setup by 14 ps from the input ``cfg_win[2]`` to
+``u_win.border_arm_event[1]``, and by 8 ps from ``hi_start`` to
+``u_win.arrival_remain[1]``. Each path carried 47 or more hold buffers
+(1,341 ps and 1,676 ps), which pad the 50 ps minimum input delay for the
+acquisition store's address pins and for the first pair's load. The window
+control now registers what it forms from ``cfg_win`` and ``cfg_sub_len``,
+and ``hi_start`` only selects between the first pair's values and those of
+the ``arrival_*`` registers. The layout of commit fcada46 meets both
+corners, and its latest WC setup path runs from the input ``cfg_sub_len[7]``
+to the new register ``u_win.border_index_q[4]`` (+245 ps). Its proof was not
+run. Both proofs of the first layout ended without an answer when their
+1,800 s budget ran out, the default job after 30.1 minutes at 6.5 GB and the
+job with ``EQUIV_GOLDEN_X=dont_care`` after 29.1 minutes at 13.4 GB.
+
+The first ``lgz_qpp`` layout missed fast-corner hold by 11 ps at a write
+data pin of the extrinsic store's register files, from
+``bank_ext_even_q[143]`` through one inverter. Timed after global routing,
+the same path had +67 ps, because the estimate gave the inverter's wire 121
+ps of delay where the routed wire has 48 ps. So the repair after global
+routing, which aims for 40 ps in hand, left it alone. The second layout
+(commit d6a26e0) repairs the whole ``lgz_qpp`` with a hold margin of 100 ps
+and changes nothing else. It meets every check of the report with +48 ps of
+fast-corner hold, at the same kind of pin, and has 24,162 cells more. Its
+proof was not run. The first layout's routed netlist was proved equivalent
+in 2.9 minutes at 8.5 GB.
+
+``lgz_rdm`` meets every check of the report. Its 24 macros are the
+register files of the HARQ image store in ``u_hunpack``. Its latest WC setup
+path runs from the input ``rin_done_valid`` to ``fail_addr[32]`` through 51
+hold buffers (+73 ps), and its fast-corner hold slack is +5 ps, from
+``u_dibuf.seg_data[19]`` to ``u_fold.ct_data1[371]``. Its proof under the
+default job ended without an answer when its 1,800 s budget ran out, after
+30.1 minutes at up to 14.9 GB, and the machine's out-of-memory killer had
+ended one step of its search. Synthesis warns that the macro branch of the
+RAM wrapper reads past its last tile row in the HARQ image store, the
+unknown that also kept the proof of ``lgz_rdm_hunpack`` from an answer (Unit
+results). A proof with ``EQUIV_GOLDEN_X=dont_care`` was not run.
+
+The fourth layout of the whole ``lgz_enc`` meets both corners with the
+reset timed, and misses the IR drop limit alone, with 57.6 mV on VDD and
+51.5 mV on VSS. Its latest WC setup path runs inside the input stage, from
+``u_in.word_index[1]`` to ``u_in.word_crc_a[17]`` (+308 ps), and the read
+address path that missed fast-corner hold by 1 ps before now meets. Power
+grid, below, gives the cause of the drop. Its proof (about 6.7 GB) was not
+run, because the shared machine could not give it the memory in time. No
+further layout of the whole encoder was run.
+
+``lgz_rdm_dibuf`` was not laid out alone with the reset timed. Its run was
+stopped in the clock tree step to free memory for the other layouts. The
+deinterleave buffer is timed with the reset inside the whole ``lgz_rdm``
+(``u_dibuf``), and its release 1.0 layout alone, with ``rst_n`` untimed,
+is in the tables below.
+
+The layout of ``lgz_dma`` on commit 5610d22 stopped in detailed routing,
+with 1,743 violations and unrouted nets left, so the report and the proof
+did not run, and the unit fails. After global routing the flow estimated
+-43.5 ps of WC setup at 7 endpoints and +12.0 ps of hold. The hold repairs
+added 56,788 buffers after the clock tree and 24,912 after global routing,
+so that the unit had 532,754 instances with its 134 macros, against 440,335
+cells in the layout of commit 30689a2 with ``rst_n`` untimed. The standard
+cells then filled 59,103 um2 of the 80,363 um2 of rows between the macros,
+and global routing left 1,537 edges of its grid over capacity. Most of the
+router's last violations lie in two places at the lower and left edges of
+the core. Why this run needs that many hold buffers was not examined. A
+second attempt with a lower utilization for ``lgz_dma`` was not run, because
+it takes about an hour on the shared machine. The machine's out-of-memory
+killer ended the run twice, in global routing and in detailed routing, and
+each time it was resumed from its last finished step (``make pnr-layout
+PNR_UNIT=lgz_dma PNR_RESUME=1``).
+
+The tables below give the earlier layouts of these units, all with
+``rst_n`` untimed. ``lgz_rdm``, ``lgz_enc_rm``, ``lgz_enc`` and ``lgz_dma``
+were laid out again on the RTL of release 1.1, and commit e561eb4 adds only
+the layout setting of ``lgz_enc`` (Power grid, below) to commit 30689a2.
+``lgz_rdm`` was laid out once more on commit dfb02de, after the change of
+its setup cycle below. ``lgz_enc`` was laid out once more on commit
+6bfdc20, after the change of its cost registers below, and again on commit
+0a86134, after its start port was registered. Each ran on three cores of a
+machine that ran other work beside them, and their times are in Clock
+gating, below. The other rows are those of release 1.0.
 
 ====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======
 make target                           RTL      cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold
@@ -696,20 +809,20 @@ make target                           fixed-shape faults  VDD grid   VDD worst d
 
 Every row routes without a violation or a fault among fixed shapes and has
 both supply nets connected. The rows of release 1.0 meet both corners, and
-every routed netlist of them was proved equivalent to its RTL. Of them all
-but ``lgz_enc_in`` are signed off, and ``lgz_enc_in`` misses the IR drop
-limit (Power grid, below). ``lgz_qpp`` is repaired with a hold margin of
-40 ps, as ``lgz_sfq`` is, because an earlier run with 20 ps missed
-fast-corner hold by 5 ps.
+every routed netlist of them was proved equivalent to its RTL, but
+``lgz_enc_in`` misses the IR drop limit (Power grid, below). The release 1.0
+``lgz_qpp`` was repaired with a hold margin of 40 ps, because an earlier
+run with 20 ps missed fast-corner hold by 5 ps.
 
-Of the rows of release 1.1, ``lgz_enc_rm`` and ``lgz_dma`` are signed off,
-and each ``make pnr`` run ended with its proof (``lgz_dma`` with ``make
-pnr-equiv`` after the run). The first runs of ``lgz_rdm`` and ``lgz_enc``
-missed WC setup, on the two paths below, and ``lgz_enc`` also missed the
-IR drop limit with 33.3 mV (Power grid). ``make pnr`` stops at the failed
-report, and the routed ``lgz_enc`` was then proved equivalent with ``make
-pnr-equiv``. The routed ``lgz_rdm`` of that run was not proved, because its
-proof needs up to 12 GB and the shared machine did not have that much free.
+Of the rows of release 1.1, ``lgz_enc_rm`` and ``lgz_dma`` passed every
+check, and each ``make pnr`` run ended with its proof (``lgz_dma`` with
+``make pnr-equiv`` after the run). The first runs of ``lgz_rdm`` and
+``lgz_enc`` missed WC setup, on the two paths below, and ``lgz_enc`` also
+missed the IR drop limit with 33.3 mV (Power grid). ``make pnr`` stops at
+the failed report, and the routed ``lgz_enc`` was then proved equivalent
+with ``make pnr-equiv``. The routed ``lgz_rdm`` of that run was not proved,
+because its proof needs up to 12 GB and the shared machine did not have that
+much free.
 
 Both first misses lie on a path from an input port through logic of the
 start cycle to a register, where the hold repair has padded the port:
@@ -770,9 +883,8 @@ Every other check of the report passes. ``make pnr`` stops at the failed
 report, and ``make pnr-equiv PNR_UNIT=lgz_enc`` then proved the routed
 netlist equivalent to the RTL in 6.5 minutes at 6.7 GB, with the reference.
 An earlier start of the same proof was ended by the machine's out-of-memory
-killer after 270 s of search, without an answer. A second layout was not
-run, because neither miss lies on a path that a change of the start port
-would move (README, Known issues).
+killer after 270 s of search, without an answer. The layout with the reset
+timed, above, was the fourth and last of the whole encoder.
 
 The layout of ``lgz_rdm`` on the changed RTL (commit dfb02de, the release
 RTL of the unit) meets WC setup with +284 ps and every other check of the
@@ -788,19 +900,18 @@ ended its global placement after 25 minutes at 3.7 GB, while other work
 held most of the 24 GB. The layout was resumed from its last finished
 step (``make pnr-layout PNR_UNIT=lgz_rdm PNR_RESUME=1``), finished its
 placement and was stopped in the clock tree step to free the machine, so
-the proof was not run, and ``lgz_rdm`` is not signed off.
+the proof was not run. The layout of ``lgz_rdm`` with the reset timed is in
+the first table of this section.
 
 Slack under 20 ps is thin for a sign-off, because detailed routing and
-extraction move it by that much. In this table fast-corner hold slack is
-under 20 ps in every row but ``lgz_enc_in``: +4 ps in ``lgz_rdm``, +8 ps
-and +6 ps in the first two ``lgz_enc`` rows, whose third row misses by
-1 ps, +9 ps in ``lgz_qpp``, +10 ps in ``lgz_dma``, +11 ps in
-``lgz_siso``, +13 ps in ``lgz_rdm_dibuf`` and ``lgz_enc_rm`` and +15 ps in
-``lgz_qpp_outbuf``. WC hold slack is +6 ps in ``lgz_dma``. No setup slack
-that is met is under 20 ps. The minimum port delays count from the ideal
-clock edge while the clock tree puts 140 to 750 ps of latency at the
-registers, so every input port of a large unit needs many hold buffers
-against its 50 ps minimum delay, and detailed routing takes a few
+extraction move it by that much. In the first table of this section,
+fast-corner hold slack is under 20 ps in ``lgz_rdm`` (+5 ps), ``lgz_enc``
+(+12 ps), ``lgz_enc_rm`` (+14 ps), the second ``lgz_siso`` row (+15 ps) and
+``lgz_qpp_outbuf`` (+16 ps), and the first ``lgz_qpp`` row misses by 11 ps.
+No setup slack that is met is under 20 ps. The minimum port delays count
+from the ideal clock edge while the clock tree puts 140 to 750 ps of latency
+at the registers, so every input port of a large unit needs many hold
+buffers against its 50 ps minimum delay, and detailed routing takes a few
 picoseconds of the 20 ps margin that the repair leaves.
 
 The output buffer of ``lgz_qpp`` registers its write port, and its banks
@@ -865,9 +976,9 @@ with its own grid.
 
 ``syn/pnr_report.py`` fails a unit whose worst static IR drop at WC, on
 either supply net, exceeds 31 mV, 5% of the 630 mV supply. The drop of
-every layout is in the supply table of Unit results, below. It is 0.5 to
-8.1 mV in every unit but ``lgz_enc_in`` and the whole ``lgz_enc``, which
-carries it.
+every layout is in the supply tables of Unit results and Large units,
+below. It is 0.5 to 13.8 mV in every unit but ``lgz_enc_in`` and the whole
+``lgz_enc``, which carries it.
 
 In ``lgz_enc_in`` the worst pins are not at the macros but in the standard
 cells of the input stage's CRC word share, a cluster of some 200 XOR and
@@ -922,7 +1033,7 @@ release 1.0 and with +9 ps of fast-corner hold. The layout of commit
 on VDD and 29.7 mV on VSS, within the limit, with 42,399 cells and +13 ps
 of fast-corner hold. Why the drop fell from the 32.8 mV of attempt 2 was
 not examined. The whole encoder's drop with this setting ranged from
-27.2 mV to 53.3 mV with nearly the same cells (below), so a margin of
+27.2 mV to 57.6 mV with nearly the same cells (below), so a margin of
 1.3 mV is thin. The whole ``lgz_enc``,
 which carries the input stage, takes the same setting. Its layout in
 Large units, with a core of 308,308 um2 and a placement density of 0.12,
@@ -942,9 +1053,18 @@ units). The third, on commit 0a86134 with the start port registered, gave
 outside the flow, gave the same 51.6 mV and put the worst pins at about
 (49 um, 293 um), on XOR and XNOR cells whose outputs reach the CRC24A word
 share register (``u_in.word_crc_a``), so the cause is again that word
-share. The drop of this setting thus ranges from 27.2 mV to 53.3 mV with
-the placement of nearly the same cells, and the one layout within the
-limit was the exception. No other setting was tried on the whole encoder.
+share. The fourth, on commit 5610d22 with the reset timed (Large units),
+gave 57.6 mV on VDD and 51.5 mV on VSS. The pin voltages of both nets at
+WC, written from the finished layout outside the flow, give the same
+figures and put every pin above 20 mV in a patch of about 56 um by 25 um
+around (508 um, 234 um). It holds 282 logic cells, 240 of them XOR and
+XNOR cells, and 15 bits of ``u_in.word_crc_a``, so the cause is once more
+the word share. The drop of this setting thus ranges from 27.2 mV to
+57.6 mV with the placement of nearly the same cells, and the one layout
+within the limit was the exception. No other setting was tried on the
+whole encoder. A change that would lower the drop builds the word share
+differently, for example over two stages, or changes the grid or the
+density of the unit, and each needs the encoder's tests and a new layout.
 The misses are listed in the README's known issues.
 
 A run of the whole ``lgz_qpp`` with this grid but before clock gating
@@ -1049,17 +1169,26 @@ the layout of Large units ends at +4 ps.
 The times of the large layouts are below. The largest process is the
 largest resident size of any one step.
 
-====================================  =======  =========  ======  =======  ==============
-make target                           RTL      synthesis  flow    proof    largest process
-====================================  =======  =========  ======  =======  ==============
-``make pnr PNR_UNIT=lgz_qpp_outbuf``  1.0      33 s       20 min  225 s    3.9 GB
-``make pnr PNR_UNIT=lgz_rdm_dibuf``   1.0      3.5 min    27 min  190 s    9.0 GB
-``make pnr PNR_UNIT=lgz_rdm``         1.0      6 min      43 min  343 s    12.0 GB
-``make pnr PNR_UNIT=lgz_rdm``         30689a2  4.9 min    81 min  not run  6.2 GB
-``make pnr PNR_UNIT=lgz_enc_rm``      30689a2  64 s       11 min  185 s    4.5 GB
-``make pnr PNR_UNIT=lgz_enc``         e561eb4  94 s       24 min  413 s    6.2 GB
-``make pnr PNR_UNIT=lgz_enc``         0a86134  2.6 min    29 min  383 s    6.7 GB
-====================================  =======  =========  ======  =======  ==============
+====================================  =======  =========  =======  =======  ===============
+make target                           RTL      synthesis  flow     proof    largest process
+====================================  =======  =========  =======  =======  ===============
+``make pnr PNR_UNIT=lgz_qpp_outbuf``  1.0      33 s       20 min   225 s    3.9 GB
+``make pnr PNR_UNIT=lgz_rdm_dibuf``   1.0      3.5 min    27 min   190 s    9.0 GB
+``make pnr PNR_UNIT=lgz_rdm``         1.0      6 min      43 min   343 s    12.0 GB
+``make pnr PNR_UNIT=lgz_rdm``         30689a2  4.9 min    81 min   not run  6.2 GB
+``make pnr PNR_UNIT=lgz_enc_rm``      30689a2  64 s       11 min   185 s    4.5 GB
+``make pnr PNR_UNIT=lgz_enc``         e561eb4  94 s       24 min   413 s    6.2 GB
+``make pnr PNR_UNIT=lgz_enc``         0a86134  2.6 min    29 min   383 s    6.7 GB
+``make pnr PNR_UNIT=lgz_qpp_outbuf``  5610d22  32 s       9.0 min  130 s    3.9 GB
+``make pnr PNR_UNIT=lgz_dma``         5610d22  40 s       55 min   not run  7.0 GB
+``make pnr PNR_UNIT=lgz_siso``        5610d22  1.5 min    32 min   1,806 s  13.4 GB
+``make pnr PNR_UNIT=lgz_siso``        fcada46  10.5 min   12 min   not run  5.2 GB
+``make pnr PNR_UNIT=lgz_enc_rm``      5610d22  37 s       6.3 min  84 s     4.6 GB
+``make pnr PNR_UNIT=lgz_enc``         5610d22  43 s       8.2 min  not run  4.0 GB
+``make pnr PNR_UNIT=lgz_qpp``         5610d22  1.6 min    35 min   174 s    8.5 GB
+``make pnr PNR_UNIT=lgz_qpp``         d6a26e0  1.1 min    18 min   not run  4.4 GB
+``make pnr PNR_UNIT=lgz_rdm``         5610d22  8.4 min    34 min   1,806 s  14.9 GB
+====================================  =======  =========  =======  =======  ===============
 
 The three runs of release 1.0 used 3, 3 and 4 cores on a machine shared
 with other jobs, so the times are long against those of the other large
@@ -1078,6 +1207,17 @@ pnr-equiv`` after the failed report, and that of ``lgz_rdm`` was not run
 without the reference, which took under 5 s. The last row ran at a load
 average of 50 to 76, its flow peaked at 3.9 GB in detailed routing, and its
 proof ran as ``make pnr-equiv`` after the failed report.
+
+The runs with the reset timed used 3 cores each, at a load average of 4 to
+70, on a machine shared with simulations, a whole-block synthesis and a
+continuous integration run. For them the proof column includes the
+reference. The largest process of ``lgz_siso`` on commit 5610d22 was its
+proof with ``EQUIV_GOLDEN_X=dont_care``, that of ``lgz_enc_rm``, the
+first ``lgz_qpp`` and ``lgz_rdm`` the proof, and that of the others
+detailed routing.
+The flow of ``lgz_dma`` stopped in detailed routing (Large units). Its
+time is the sum of its steps, without the two tries that the machine's
+out-of-memory killer ended.
 
 The first gated layout of ``lgz_qpp_outbuf`` missed sign-off with 1,024
 faults among fixed shapes. The repair had sized most gates up, some to the
@@ -1225,9 +1365,13 @@ open-tool stand-in that the tool notes describe (sequential equivalence on
 AIG files) was tried on ``lgz_enc_in`` in an earlier round and gave no
 answer in 2,400 s, so no result rests on it.
 
-The block as a whole is signed off unit by unit, with the rate dematcher,
-the QPP unit, ``lgz_dma`` and ``lgz_siso`` also whole, and the encoder by
-its rate matcher and RSC pair only (Large units).
+The block as a whole is laid out unit by unit, with the rate dematcher,
+the QPP unit, ``lgz_dma``, ``lgz_siso`` and the encoder also whole (Large
+units). With the reset timed, ``lgz_qpp_outbuf`` and ``lgz_enc_rm`` meet
+every check and were proved equivalent. The proofs of
+the whole ``lgz_rdm`` and of the first ``lgz_siso`` layout ended without an
+answer, those of the second ``lgz_qpp`` and ``lgz_siso`` layouts and of
+``lgz_enc`` were not run, and the layout of ``lgz_dma`` did not finish.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
