@@ -682,14 +682,15 @@ make target                           RTL      fixed-shape faults  VDD worst dro
 ``make pnr PNR_UNIT=lgz_enc_rm``      5610d22  0                   0.9 mV          0.8 mV          equivalent
 ``make pnr PNR_UNIT=lgz_enc``         5610d22  0                   57.6 mV         51.5 mV         not run
 ``make pnr PNR_UNIT=lgz_qpp``         5610d22  0                   3.2 mV          3.3 mV          equivalent
-``make pnr PNR_UNIT=lgz_qpp``         d6a26e0  0                   3.3 mV          3.3 mV          not run
+``make pnr PNR_UNIT=lgz_qpp``         d6a26e0  0                   3.3 mV          3.3 mV          equivalent
 ``make pnr PNR_UNIT=lgz_rdm``         5610d22  0                   3.2 mV          3.4 mV          no answer (exit 2)
 ====================================  =======  ==================  ==============  ==============  ==================
 
 Every row routes without a violation or a fault among fixed shapes, and
-both supply nets are connected in each. ``lgz_qpp_outbuf`` and
-``lgz_enc_rm`` meet every check and were proved equivalent. ``lgz_dma``
-has no row, because its layout with the reset timed did not finish.
+both supply nets are connected in each. ``lgz_qpp_outbuf``, ``lgz_enc_rm``
+and the second ``lgz_qpp`` layout meet every check and were proved
+equivalent. ``lgz_dma`` has no row, because its layout with the reset timed
+did not finish.
 
 The first ``lgz_siso`` layout, on the window control before commit fcada46,
 missed WC setup by 14 ps from the input ``cfg_win[2]`` to
@@ -714,9 +715,9 @@ ps of delay where the routed wire has 48 ps. So the repair after global
 routing, which aims for 40 ps in hand, left it alone. The second layout
 (commit d6a26e0) repairs the whole ``lgz_qpp`` with a hold margin of 100 ps
 and changes nothing else. It meets every check of the report with +48 ps of
-fast-corner hold, at the same kind of pin, and has 24,162 cells more. Its
-proof was not run. The first layout's routed netlist was proved equivalent
-in 2.9 minutes at 8.5 GB.
+fast-corner hold, at the same kind of pin, and has 24,162 cells more. The
+routed netlists of both layouts were proved equivalent, in 2.9 and 3.0
+minutes at 8.5 GB.
 
 ``lgz_rdm`` meets every check of the report. Its 24 macros are the
 register files of the HARQ image store in ``u_hunpack``. Its latest WC setup
@@ -728,7 +729,9 @@ default job ended without an answer when its 1,800 s budget ran out, after
 ended one step of its search. Synthesis warns that the macro branch of the
 RAM wrapper reads past its last tile row in the HARQ image store, the
 unknown that also kept the proof of ``lgz_rdm_hunpack`` from an answer (Unit
-results). A proof with ``EQUIV_GOLDEN_X=dont_care`` was not run.
+results). A proof with ``EQUIV_GOLDEN_X=dont_care`` was stopped without an
+answer about 100 s into its search, when it reached 13.2 GB, so that the
+machine kept memory for its other work.
 
 The fourth layout of the whole ``lgz_enc`` meets both corners with the
 reset timed, and misses the IR drop limit alone, with 57.6 mV on VDD and
@@ -1186,7 +1189,7 @@ make target                           RTL      synthesis  flow     proof    larg
 ``make pnr PNR_UNIT=lgz_enc_rm``      5610d22  37 s       6.3 min  84 s     4.6 GB
 ``make pnr PNR_UNIT=lgz_enc``         5610d22  43 s       8.2 min  not run  4.0 GB
 ``make pnr PNR_UNIT=lgz_qpp``         5610d22  1.6 min    35 min   174 s    8.5 GB
-``make pnr PNR_UNIT=lgz_qpp``         d6a26e0  1.1 min    18 min   not run  4.4 GB
+``make pnr PNR_UNIT=lgz_qpp``         d6a26e0  1.1 min    18 min   180 s    8.5 GB
 ``make pnr PNR_UNIT=lgz_rdm``         5610d22  8.4 min    34 min   1,806 s  14.9 GB
 ====================================  =======  =========  =======  =======  ===============
 
@@ -1213,7 +1216,7 @@ The runs with the reset timed used 3 cores each, at a load average of 4 to
 continuous integration run. For them the proof column includes the
 reference. The largest process of ``lgz_siso`` on commit 5610d22 was its
 proof with ``EQUIV_GOLDEN_X=dont_care``, that of ``lgz_enc_rm``, the
-first ``lgz_qpp`` and ``lgz_rdm`` the proof, and that of the others
+two ``lgz_qpp`` layouts and ``lgz_rdm`` the proof, and that of the others
 detailed routing.
 The flow of ``lgz_dma`` stopped in detailed routing (Large units). Its
 time is the sum of its steps, without the two tries that the machine's
@@ -1370,8 +1373,9 @@ the QPP unit, ``lgz_dma``, ``lgz_siso`` and the encoder also whole (Large
 units). With the reset timed, ``lgz_qpp_outbuf`` and ``lgz_enc_rm`` meet
 every check and were proved equivalent. The proofs of
 the whole ``lgz_rdm`` and of the first ``lgz_siso`` layout ended without an
-answer, those of the second ``lgz_qpp`` and ``lgz_siso`` layouts and of
-``lgz_enc`` were not run, and the layout of ``lgz_dma`` did not finish.
+answer, those of the second ``lgz_siso`` layout and of ``lgz_enc`` were not
+run, and the layout of ``lgz_dma`` did not finish. The second ``lgz_qpp``
+layout meets every check and was proved equivalent.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
