@@ -678,7 +678,7 @@ make target                           RTL      fixed-shape faults  VDD worst dro
 ====================================  =======  ==================  ==============  ==============  ==================
 ``make pnr PNR_UNIT=lgz_qpp_outbuf``  5610d22  0                   0.8 mV          0.9 mV          equivalent
 ``make pnr PNR_UNIT=lgz_siso``        5610d22  0                   13.8 mV         12.4 mV         no answer (exit 2)
-``make pnr PNR_UNIT=lgz_siso``        fcada46  0                   3.9 mV          3.6 mV          not run
+``make pnr PNR_UNIT=lgz_siso``        fcada46  0                   3.9 mV          3.6 mV          equivalent
 ``make pnr PNR_UNIT=lgz_enc_rm``      5610d22  0                   0.9 mV          0.8 mV          equivalent
 ``make pnr PNR_UNIT=lgz_enc``         5610d22  0                   57.6 mV         51.5 mV         not run
 ``make pnr PNR_UNIT=lgz_qpp``         5610d22  0                   3.2 mV          3.3 mV          equivalent
@@ -687,9 +687,9 @@ make target                           RTL      fixed-shape faults  VDD worst dro
 ====================================  =======  ==================  ==============  ==============  ==================
 
 Every row routes without a violation or a fault among fixed shapes, and
-both supply nets are connected in each. ``lgz_qpp_outbuf``, ``lgz_enc_rm``
-and the second ``lgz_qpp`` layout meet every check and were proved
-equivalent. ``lgz_dma`` has no row, because its layout with the reset timed
+both supply nets are connected in each. ``lgz_qpp_outbuf``, ``lgz_enc_rm``,
+the second ``lgz_siso`` layout and the second ``lgz_qpp`` layout meet every
+check and were proved equivalent. ``lgz_dma`` has no row, because its layout with the reset timed
 did not finish.
 
 The first ``lgz_siso`` layout, on the window control before commit fcada46,
@@ -702,8 +702,9 @@ control now registers what it forms from ``cfg_win`` and ``cfg_sub_len``,
 and ``hi_start`` only selects between the first pair's values and those of
 the ``arrival_*`` registers. The layout of commit fcada46 meets both
 corners, and its latest WC setup path runs from the input ``cfg_sub_len[7]``
-to the new register ``u_win.border_index_q[4]`` (+245 ps). Its proof was not
-run. Both proofs of the first layout ended without an answer when their
+to the new register ``u_win.border_index_q[4]`` (+245 ps). Its routed
+netlist was proved equivalent under the default job in 5.6 minutes at
+10.1 GB. Both proofs of the first layout ended without an answer when their
 1,800 s budget ran out, the default job after 30.1 minutes at 6.5 GB and the
 job with ``EQUIV_GOLDEN_X=dont_care`` after 29.1 minutes at 13.4 GB.
 
