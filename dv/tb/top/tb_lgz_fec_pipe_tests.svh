@@ -180,6 +180,9 @@ function automatic longint unsigned write_llrs(int unsigned pasid, bit coded[$],
   return va;
 endfunction
 
+// Payload bits of each CB input, by PASID and input address
+bit tb_payload[string][$];
+
 // Build the inputs of the CBs of a transport block from a random payload. Each CB with
 // cb_crc24b carries its CRC24B, and the last CB of a block with tb set ends with the CRC24A of
 // the block's payload positions, so that the block's CRC passes once every CB decodes right.
@@ -201,7 +204,37 @@ function automatic void tb_inputs(int unsigned pasid, code_t codes[$],
     if (last) append_parity(payload, crc24(block, POLY_CRC24A));
     model_encode(codes[c], payload, codes[c].cb_crc24b, coded);
     inputs.push_back(write_llrs(pasid, coded, llr_mode));
+    tb_payload[$sformatf("%h:%h", pasid, inputs[c])] = payload;
   end
+endfunction
+
+// Require a CB's output to carry the payload of its input
+function automatic void expect_decoded(string test, int unsigned id);
+  bit sent[$];
+  bit seen;
+  byte unsigned value;
+  int unsigned wrong;
+  string key;
+  key = $sformatf("%h:%h", jobs[id].pasid, jobs[id].in_va);
+  if (!tb_payload.exists(key)) begin
+    fail($sformatf("%s: job %0d has no payload on record", test, id));
+    return;
+  end
+  sent  = tb_payload[key];
+  wrong = 0;
+  foreach (sent[i]) begin
+    if (jobs[id].code.out_llr) begin
+      value = va_read8(jobs[id].pasid, jobs[id].out_va + i);
+      seen  = value[7];
+    end else begin
+      value = va_read8(jobs[id].pasid, jobs[id].out_va + i / 8);
+      seen  = value[i%8];
+    end
+    if (seen != sent[i]) wrong++;
+  end
+  if (wrong != 0)
+    fail($sformatf(
+         "%s: job %0d decoded %0d of its %0d payload bits wrongly", test, id, wrong, sent.size()));
 endfunction
 
 // Check the testbench CRCs against the model's CRC attach, which the stimulus relies on
@@ -242,10 +275,10 @@ endfunction
 
 // Submit the CBs of a transport block with their inputs
 function automatic void submit_tb(int unsigned pasid, int unsigned wq, code_t codes[$],
-                                  ref int unsigned ids[$]);
+                                  ref int unsigned ids[$], input int llr_mode = LLR_CODEWORD);
   longint unsigned inputs[$];
-  tb_inputs(pasid, codes, inputs);
-  foreach (codes[c]) ids.push_back(submit(pasid, wq, codes[c], LLR_CODEWORD, 1, 0, 0, inputs[c]));
+  tb_inputs(pasid, codes, inputs, llr_mode);
+  foreach (codes[c]) ids.push_back(submit(pasid, wq, codes[c], llr_mode, 1, 0, 0, inputs[c]));
 endfunction
 
 // Build one CB of a transport block on a context
@@ -507,6 +540,10 @@ endtask
 // the same PASID reopens context 7 with a short first CB that ends its decode before the
 // waiting CB. The inputs carry the block CRC, so the last CBs pass only when each reads the
 // right value. A block of another PASID on context 8 runs at the same time.
+//
+// The inputs are strong codewords. With the codeword pattern some LLRs are zero or of the wrong
+// sign, and the K=40 CB of two half-iterations then decodes wrongly for some payloads, after
+// which no block CRC can hold. Every CB's output is checked against its payload first.
 task automatic test_tb_split();
   code_t codes[$];
   int unsigned first_block[$];
@@ -532,7 +569,7 @@ task automatic test_tb_split();
   codes[1].harq_out = 1;
   $display("[%0d] tb_split: 2-CB block on context 7, first CB W=64 with 16 half-iterations",
            cycle);
-  submit_tb(PASID_A, 0, codes, first_block);
+  submit_tb(PASID_A, 0, codes, first_block, LLR_STRONG);
   follow_job(first_block[0]);
   track_job(first_block[1]);
 
@@ -565,7 +602,7 @@ task automatic test_tb_split();
   codes[1].stop = STOP_CB;
   codes[2].overlap = 1;
   $display("[%0d] tb_split: 3-CB block reopens context 7 while the last CB waits", cycle);
-  submit_tb(PASID_A, 0, codes, second_block);
+  submit_tb(PASID_A, 0, codes, second_block, LLR_STRONG);
 
   // Run a block of another PASID alongside
   codes.delete();
@@ -574,7 +611,7 @@ task automatic test_tb_split();
   codes.push_back(tb_code(2048, 0, 8, 0, 1));
   codes[1].overlap = 1;
   codes[2].out_llr = 1;
-  submit_tb(PASID_B, 1, codes, other_block);
+  submit_tb(PASID_B, 1, codes, other_block, LLR_STRONG);
 
   wait_all_done();
   if (!output_aw_first.exists(first_block[0]))
@@ -585,6 +622,9 @@ task automatic test_tb_split();
     if (started_since(earlier, later, p) == 0)
       fail($sformatf("tb_split: pipeline %0d started no decode", p));
   end
+  foreach (first_block[i]) expect_decoded("tb_split", first_block[i]);
+  foreach (second_block[i]) expect_decoded("tb_split", second_block[i]);
+  foreach (other_block[i]) expect_decoded("tb_split", other_block[i]);
   expect_tb_pass("tb_split", first_block[1]);
   expect_tb_pass("tb_split", second_block[2]);
   expect_tb_pass("tb_split", other_block[2]);
