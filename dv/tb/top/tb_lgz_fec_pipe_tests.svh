@@ -541,9 +541,10 @@ endtask
 // waiting CB. The inputs carry the block CRC, so the last CBs pass only when each reads the
 // right value. A block of another PASID on context 8 runs at the same time.
 //
-// The inputs are strong codewords. With the codeword pattern some LLRs are zero or of the wrong
-// sign, and the K=40 CB of two half-iterations then decodes wrongly for some payloads, after
-// which no block CRC can hold. Every CB's output is checked against its payload first.
+// The block with the K=40 CB of two half-iterations gets strong codewords, because with the
+// codeword pattern some LLRs are zero or of the wrong sign and that CB then decodes wrongly for
+// some payloads, after which no block CRC can hold. Every CB's output is checked against its
+// payload first.
 task automatic test_tb_split();
   code_t codes[$];
   int unsigned first_block[$];
@@ -569,7 +570,7 @@ task automatic test_tb_split();
   codes[1].harq_out = 1;
   $display("[%0d] tb_split: 2-CB block on context 7, first CB W=64 with 16 half-iterations",
            cycle);
-  submit_tb(PASID_A, 0, codes, first_block, LLR_STRONG);
+  submit_tb(PASID_A, 0, codes, first_block);
   follow_job(first_block[0]);
   track_job(first_block[1]);
 
@@ -611,7 +612,7 @@ task automatic test_tb_split();
   codes.push_back(tb_code(2048, 0, 8, 0, 1));
   codes[1].overlap = 1;
   codes[2].out_llr = 1;
-  submit_tb(PASID_B, 1, codes, other_block, LLR_STRONG);
+  submit_tb(PASID_B, 1, codes, other_block);
 
   wait_all_done();
   if (!output_aw_first.exists(first_block[0]))
