@@ -317,21 +317,18 @@ requests, and the study has not run on it.
 Not signed off
 ~~~~~~~~~~~~~~
 
-Release 1.2 is not signed off. These steps have no figure on the RTL of
-release 1.2 and count as not run:
+Release 1.2 is not signed off, because four large units miss a step of
+their sign-off with the reset timed (Timing, Large units):
 
-* ``make lint``, ``make elab``, ``make test`` and ``make coverage`` as
-  whole targets. The simulation figures of the README other than the
-  throughput under host latency are those of release 1.1.
-* ``make formal`` as one target. The Formal proofs and coverage document
-  (Sizes and depths) gives the partial runs and their results.
-* ``make synth`` of the whole block, and with it ``make gate-reset`` and
-  ``make gate-test``.
-* ``make pnr`` of the large units with the reset timed: ``lgz_rdm``,
-  ``lgz_dma``, ``lgz_siso``, ``lgz_qpp``, ``lgz_rdm_dibuf``,
-  ``lgz_qpp_outbuf``, ``lgz_enc`` and ``lgz_enc_rm``.
-* New mutant rows drawn for the units that changed, and a review of the
-  HARQ image store by a reviewer outside its design.
+* ``lgz_rdm`` meets every check of the layout report, but no proof of its
+  routed netlist has an answer.
+* ``lgz_enc`` misses the IR drop limit with 57.6 mV, and its proof was not
+  run.
+* ``lgz_dma`` did not route with the reset timed.
+* ``lgz_rdm_dibuf`` was laid out only inside the whole ``lgz_rdm``.
+
+The HARQ image store was not read by a reviewer outside its design. Its
+black-box tests were written from the specification alone.
 
 Known issues
 ~~~~~~~~~~~~
@@ -339,19 +336,16 @@ Known issues
 The README lists every known issue of release 1.2 with its figures. None
 of them is a known data corruption or hang. These are new in this release:
 
-* ``top/flow_table_share`` fails. A flow's ended jobs behind its own long
-  job can hold every decoder entry of the job table, so other flows wait
-  for that job, although the interface specification (Ordering) lets a long
-  job hold back only its own flow. The scheduler bounds no flow's share of
-  the table.
+* A bucket at its limit of 8 decoder places ends its turn and loses its
+  deficit, so while one flow's bucket is at its limit the other buckets of
+  its work queue are served alone, and the deficit round robin's bound
+  between flows does not hold then.
 * A pipeline that holds a ``block_on_fault`` decode job overlaps no fill
   with a decode, so it runs such jobs at about half its rate.
-* In the coverage build alone, the job checker's ``a_rdm_start_image_free``
-  fired in ``random_mix_4`` and in runs of an earlier form of the code, and
-  ``bfm_selftest`` fails. The same runs pass in the simulator, and an RTL
-  fault is not ruled out for the first.
 * The routed ``lgz_rdm_hunpack`` is proved equal to its RTL only with the
-  reference's unknowns free.
+  reference's unknowns free, and the routed ``lgz_rdm`` has no proof with
+  an answer. ``lgz_enc`` misses the IR drop limit, ``lgz_dma`` did not
+  route with the reset timed, and ``lgz_rdm_dibuf`` was not laid out alone.
 * An invalidation whose first page lies above its last matches no
   translation, which the interface specification does not state.
 * The top-level HARQ order check credits a read to every live job that
