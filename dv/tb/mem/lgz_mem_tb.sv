@@ -1636,36 +1636,47 @@ module lgz_mem_tb;
     endcase
   endtask
 
-  task automatic test_cancel_command();
+  // Take each client's command under cancel, then a plain stream, one client at a time
+  task automatic cancel_each_client(string test, string how, bit pulse, int unsigned pasid[11],
+                                    longint unsigned va[11], int unsigned len[11]);
     string names[11] = '{"rin 0", "hrd 0", "erd", "hwr 0", "owr 0", "ewr", "rec", "rin 1", "hrd 1",
                          "hwr 1", "owr 1"};
-    int unsigned pasid[11];
-    int unsigned len[11];
-    longint unsigned va[11];
     int unsigned requests;
-    for (int c = 0; c < 11; c++) begin
-      pasid[c] = (c % 2) ? PASID_B : PASID_A;
-      len[c] = 2000 + 517 * c;
-      va[c] = alloc_buffer(pasid[c], len[c] + 64, 0, 0) + 5 * c;
-      fill(pasid[c], va[c], len[c]);
-    end
-
-    // Take each client alone
     for (int c = 0; c < 11; c++) begin
       clear_burst_counts();
       requests = u_xlate.requests_seen;
-      $display("cancel_command: %s offers %0d bytes with cancel high", names[c], len[c]);
-      cancel_at_command(c, pasid[c], va[c], len[c]);
+      $display("%s: %s offers %0d bytes with %s", test, names[c], len[c], how);
+      cancel_at_command(c, pasid[c], va[c], len[c], pulse);
       for (int id = 0; id < 16; id++) begin
         check(ar_bursts[id] + aw_bursts[id] == 0, $sformatf(
-              "%s: %0d bursts with ID %0d from a stream taken with cancel high", names[c],
-              ar_bursts[id] + aw_bursts[id], id));
+              "%s: %0d bursts with ID %0d from a stream taken with %s", names[c],
+              ar_bursts[id] + aw_bursts[id], id, how));
       end
       check(u_xlate.requests_seen == requests, $sformatf(
-            "%s: a translation request from a stream taken with cancel high", names[c]));
-      $display("cancel_command: %s streams %0d bytes after it", names[c], len[c]);
+            "%s: a translation request from a stream taken with %s", names[c], how));
+      $display("%s: %s streams %0d bytes after it", test, names[c], len[c]);
       plain_stream(c, pasid[c], va[c], len[c]);
     end
+  endtask
+
+  // Allocate and fill one buffer per client
+  task automatic cancel_buffers(bit swap, int unsigned base, int unsigned step, int unsigned skew,
+                                output int unsigned pasid[11], output longint unsigned va[11],
+                                output int unsigned len[11]);
+    for (int c = 0; c < 11; c++) begin
+      pasid[c] = ((c % 2) != swap) ? PASID_B : PASID_A;
+      len[c] = base + step * c;
+      va[c] = alloc_buffer(pasid[c], len[c] + 64, 0, 0) + skew * c;
+      fill(pasid[c], va[c], len[c]);
+    end
+  endtask
+
+  task automatic test_cancel_command();
+    int unsigned pasid[11];
+    int unsigned len[11];
+    longint unsigned va[11];
+    cancel_buffers(1'b0, 2000, 517, 5, pasid, va, len);
+    cancel_each_client("cancel_command", "cancel high", 1'b0, pasid, va, len);
 
     // Take every client at once, beside streams of the others
     $display("cancel_command: every client at once");
@@ -1685,36 +1696,11 @@ module lgz_mem_tb;
   // Cancel high only in the cycle that takes the command still ends the stream
   // with CANCELLED before its first lookup
   task automatic test_cancel_pulse();
-    string names[11] = '{"rin 0", "hrd 0", "erd", "hwr 0", "owr 0", "ewr", "rec", "rin 1", "hrd 1",
-                         "hwr 1", "owr 1"};
     int unsigned pasid[11];
     int unsigned len[11];
     longint unsigned va[11];
-    int unsigned requests;
-    for (int c = 0; c < 11; c++) begin
-      pasid[c] = (c % 2) ? PASID_A : PASID_B;
-      len[c] = 1500 + 389 * c;
-      va[c] = alloc_buffer(pasid[c], len[c] + 64, 0, 0) + 3 * c;
-      fill(pasid[c], va[c], len[c]);
-    end
-
-    // Pulse cancel on each client alone
-    for (int c = 0; c < 11; c++) begin
-      clear_burst_counts();
-      requests = u_xlate.requests_seen;
-      $display("cancel_pulse: %s offers %0d bytes with cancel high until the handshake", names[c],
-               len[c]);
-      cancel_at_command(c, pasid[c], va[c], len[c], 1'b1);
-      for (int id = 0; id < 16; id++) begin
-        check(ar_bursts[id] + aw_bursts[id] == 0, $sformatf(
-              "%s: %0d bursts with ID %0d from a stream taken with a cancel pulse", names[c],
-              ar_bursts[id] + aw_bursts[id], id));
-      end
-      check(u_xlate.requests_seen == requests, $sformatf(
-            "%s: a translation request from a stream taken with a cancel pulse", names[c]));
-      $display("cancel_pulse: %s streams %0d bytes after it", names[c], len[c]);
-      plain_stream(c, pasid[c], va[c], len[c]);
-    end
+    cancel_buffers(1'b1, 1500, 389, 3, pasid, va, len);
+    cancel_each_client("cancel_pulse", "a cancel pulse", 1'b1, pasid, va, len);
   endtask
 
   // Error responses end the stream with BUS_ERROR
