@@ -322,9 +322,9 @@ their sign-off with the reset timed (Timing, Large units):
 
 * ``lgz_rdm`` meets every check of the layout report, but no proof of its
   routed netlist has an answer.
-* ``lgz_enc`` misses the IR drop limit with 57.6 mV, and its proof was not
-  run.
-* ``lgz_dma`` did not route with the reset timed.
+* ``lgz_enc`` misses the IR drop limit with 57.6 mV.
+* ``lgz_dma`` misses hold by 10 ps at WC and 18 ps at BC in its second
+  layout with the reset timed, and its first did not route.
 * ``lgz_rdm_dibuf`` was laid out only inside the whole ``lgz_rdm``.
 
 The HARQ image store was not read by a reviewer outside its design. Its
@@ -344,8 +344,8 @@ of them is a known data corruption or hang. These are new in this release:
   with a decode, so it runs such jobs at about half its rate.
 * The routed ``lgz_rdm_hunpack`` is proved equal to its RTL only with the
   reference's unknowns free, and the routed ``lgz_rdm`` has no proof with
-  an answer. ``lgz_enc`` misses the IR drop limit, ``lgz_dma`` did not
-  route with the reset timed, and ``lgz_rdm_dibuf`` was not laid out alone.
+  an answer. ``lgz_enc`` misses the IR drop limit, ``lgz_dma`` misses hold
+  by up to 18 ps, and ``lgz_rdm_dibuf`` was not laid out alone.
 * An invalidation whose first page lies above its last matches no
   translation, which the interface specification does not state.
 * The top-level HARQ order check credits a read to every live job that
