@@ -31,6 +31,12 @@ ifneq ($(filter $(DESIGN_NAME),lgz_enc_in lgz_enc),)
 export CORE_UTILIZATION = 10
 export PLACE_DENSITY_LB_ADDON = 0.0
 endif
+# Give lgz_dma a larger core. With the reset timed, its hold buffers filled
+# most of the rows between its 134 macros at 40%, and detailed routing left
+# 1,743 violations near the core's edges (timing document, Large units).
+ifneq ($(filter $(DESIGN_NAME),lgz_dma),)
+export CORE_UTILIZATION = 30
+endif
 # Keep 10 um around each RAM macro to give the router room at the edge
 # where the macro's M4 pins crowd
 export MACRO_PLACE_HALO = 10 10
