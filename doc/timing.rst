@@ -449,6 +449,9 @@ The configuration goes beyond the flow's defaults in these settings:
   100 ps (commit d6a26e0), because after global routing the wire estimate
   to a write data pin of its extrinsic store was 73 ps slower than the
   routed wire, and a repair with 40 ps left -11 ps there (Large units).
+* ``lgz_dma`` is laid out at a utilization of 30% (``CORE_UTILIZATION``),
+  because at 40% its hold buffers filled most of the rows between its 134
+  macros, and detailed routing could not finish (Large units).
 * A second hold repair runs after the clock tree (``syn/pnr_hold.tcl``),
   twice, each time with a limit of one new buffer per cell. The minimum
   port delays count from the ideal clock edge while the tree puts 150 to
@@ -664,6 +667,7 @@ columns give the worst slack over both corners.
 make target                           RTL      cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  recovery  removal
 ====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ========  =======
 ``make pnr PNR_UNIT=lgz_qpp_outbuf``  5610d22  208,392  0       43,724      0          0    +832 ps   +77 ps   +1400 ps  +16 ps   +1544 ps  +148 ps
+``make pnr PNR_UNIT=lgz_dma``         2663555  478,437  134     95,231      0          0    +130 ps   -10 ps   +1048 ps  -18 ps   +852 ps   +129 ps
 ``make pnr PNR_UNIT=lgz_siso``        5610d22  359,037  64      68,832      0          0    -14 ps    +16 ps   +808 ps   +6 ps    +718 ps   +176 ps
 ``make pnr PNR_UNIT=lgz_siso``        fcada46  339,801  64      67,220      0          0    +245 ps   +48 ps   +911 ps   +15 ps   +495 ps   +161 ps
 ``make pnr PNR_UNIT=lgz_enc_rm``      5610d22  117,253  0       22,973      0          0    +88 ps    +80 ps   +1109 ps  +14 ps   +1218 ps  +75 ps
@@ -677,10 +681,11 @@ make target                           RTL      cells    macros  area (um2)  open
 make target                           RTL      fixed-shape faults  VDD worst drop  VSS worst drop  proof
 ====================================  =======  ==================  ==============  ==============  ==================
 ``make pnr PNR_UNIT=lgz_qpp_outbuf``  5610d22  0                   0.8 mV          0.9 mV          equivalent
+``make pnr PNR_UNIT=lgz_dma``         2663555  0                   4.0 mV          3.4 mV          equivalent
 ``make pnr PNR_UNIT=lgz_siso``        5610d22  0                   13.8 mV         12.4 mV         no answer (exit 2)
 ``make pnr PNR_UNIT=lgz_siso``        fcada46  0                   3.9 mV          3.6 mV          not run
 ``make pnr PNR_UNIT=lgz_enc_rm``      5610d22  0                   0.9 mV          0.8 mV          equivalent
-``make pnr PNR_UNIT=lgz_enc``         5610d22  0                   57.6 mV         51.5 mV         not run
+``make pnr PNR_UNIT=lgz_enc``         5610d22  0                   57.6 mV         51.5 mV         equivalent
 ``make pnr PNR_UNIT=lgz_qpp``         5610d22  0                   3.2 mV          3.3 mV          equivalent
 ``make pnr PNR_UNIT=lgz_qpp``         d6a26e0  0                   3.3 mV          3.3 mV          equivalent
 ``make pnr PNR_UNIT=lgz_rdm``         5610d22  0                   3.2 mV          3.4 mV          no answer (exit 2)
@@ -689,8 +694,7 @@ make target                           RTL      fixed-shape faults  VDD worst dro
 Every row routes without a violation or a fault among fixed shapes, and
 both supply nets are connected in each. ``lgz_qpp_outbuf``, ``lgz_enc_rm``
 and the second ``lgz_qpp`` layout meet every check and were proved
-equivalent. ``lgz_dma`` has no row, because its layout with the reset timed
-did not finish.
+equivalent.
 
 The first ``lgz_siso`` layout, on the window control before commit fcada46,
 missed WC setup by 14 ps from the input ``cfg_win[2]`` to
@@ -738,9 +742,9 @@ reset timed, and misses the IR drop limit alone, with 57.6 mV on VDD and
 51.5 mV on VSS. Its latest WC setup path runs inside the input stage, from
 ``u_in.word_index[1]`` to ``u_in.word_crc_a[17]`` (+308 ps), and the read
 address path that missed fast-corner hold by 1 ps before now meets. Power
-grid, below, gives the cause of the drop. Its proof (about 6.7 GB) was not
-run, because the shared machine could not give it the memory in time. No
-further layout of the whole encoder was run.
+grid, below, gives the cause of the drop. ``make pnr-equiv PNR_UNIT=lgz_enc``
+proved its routed netlist equivalent after the failed report. No further
+layout of the whole encoder was run.
 
 ``lgz_rdm_dibuf`` was not laid out alone with the reset timed. Its run was
 stopped in the clock tree step to free memory for the other layouts. The
@@ -748,22 +752,34 @@ deinterleave buffer is timed with the reset inside the whole ``lgz_rdm``
 (``u_dibuf``), and its release 1.0 layout alone, with ``rst_n`` untimed,
 is in the tables below.
 
-The layout of ``lgz_dma`` on commit 5610d22 stopped in detailed routing,
-with 1,743 violations and unrouted nets left, so the report and the proof
-did not run, and the unit fails. After global routing the flow estimated
--43.5 ps of WC setup at 7 endpoints and +12.0 ps of hold. The hold repairs
-added 56,788 buffers after the clock tree and 24,912 after global routing,
-so that the unit had 532,754 instances with its 134 macros, against 440,335
-cells in the layout of commit 30689a2 with ``rst_n`` untimed. The standard
-cells then filled 59,103 um2 of the 80,363 um2 of rows between the macros,
-and global routing left 1,537 edges of its grid over capacity. Most of the
-router's last violations lie in two places at the lower and left edges of
-the core. Why this run needs that many hold buffers was not examined. A
-second attempt with a lower utilization for ``lgz_dma`` was not run, because
-it takes about an hour on the shared machine. The machine's out-of-memory
-killer ended the run twice, in global routing and in detailed routing, and
-each time it was resumed from its last finished step (``make pnr-layout
-PNR_UNIT=lgz_dma PNR_RESUME=1``).
+``lgz_dma`` was laid out twice with the reset timed. The first layout, on
+commit 5610d22 at the usual utilization of 40%, stopped in detailed routing
+with 1,743 violations and unrouted nets left, so its report and proof did
+not run. After global routing the flow estimated -43.5 ps of WC setup and
++12.0 ps of hold. Its hold repairs had added 56,788 buffers after the clock
+tree and 24,912 after global routing, so that the unit had 532,754
+instances with its 134 macros, against 440,335 cells in the layout of
+commit 30689a2 with ``rst_n`` untimed. The standard cells then filled
+59,103 um2 of the 80,363 um2 of rows between the macros, and global routing
+left 1,537 edges of its grid over capacity. Why that run needed so many
+hold buffers was not examined. The machine's out-of-memory killer ended
+that run twice, in global routing and in detailed routing, and each time it
+was resumed from its last finished step (``make pnr-layout PNR_UNIT=lgz_dma
+PNR_RESUME=1``).
+
+The second layout (commit 2663555) lays out ``lgz_dma`` at a utilization of
+30%, with a core of 230,380 um2 against 172,800 um2, and changes nothing
+else. It routes without a violation and meets setup at both corners, and
+its routed netlist was proved equivalent. It misses hold by 10 ps at WC and
+by 18 ps at BC. The earliest BC hold path runs from the input
+``m_rdata[470]`` through 14 hold buffers and an inverter that drives four
+register files, to the write data pin ``wdata_in[22]`` of one of them in
+``g_pipe[0].u_rin.u_land``. The routed wire from that inverter to the pin
+has 109 ps of delay, and after global routing the flow estimated +18 ps of
+hold. This is the same kind of miss as in the first ``lgz_qpp`` layout, and
+its fix is the same layout setting, a larger hold margin for ``lgz_dma``. A
+third layout was not run, so the second is the best of the unit with the
+reset timed.
 
 The tables below give the earlier layouts of these units, all with
 ``rst_n`` untimed. ``lgz_rdm``, ``lgz_enc_rm``, ``lgz_enc`` and ``lgz_dma``
@@ -910,7 +926,8 @@ Slack under 20 ps is thin for a sign-off, because detailed routing and
 extraction move it by that much. In the first table of this section,
 fast-corner hold slack is under 20 ps in ``lgz_rdm`` (+5 ps), ``lgz_enc``
 (+12 ps), ``lgz_enc_rm`` (+14 ps), the second ``lgz_siso`` row (+15 ps) and
-``lgz_qpp_outbuf`` (+16 ps), and the first ``lgz_qpp`` row misses by 11 ps.
+``lgz_qpp_outbuf`` (+16 ps). The first ``lgz_qpp`` row misses by 11 ps, and
+the ``lgz_dma`` row by 10 ps at WC and 18 ps at BC.
 No setup slack that is met is under 20 ps. The minimum port delays count
 from the ideal clock edge while the clock tree puts 140 to 750 ps of latency
 at the registers, so every input port of a large unit needs many hold
@@ -1184,10 +1201,11 @@ make target                           RTL      synthesis  flow     proof    larg
 ``make pnr PNR_UNIT=lgz_enc``         0a86134  2.6 min    29 min   383 s    6.7 GB
 ``make pnr PNR_UNIT=lgz_qpp_outbuf``  5610d22  32 s       9.0 min  130 s    3.9 GB
 ``make pnr PNR_UNIT=lgz_dma``         5610d22  40 s       55 min   not run  7.0 GB
+``make pnr PNR_UNIT=lgz_dma``         2663555  42 s       24 min   177 s    5.8 GB
 ``make pnr PNR_UNIT=lgz_siso``        5610d22  1.5 min    32 min   1,806 s  13.4 GB
 ``make pnr PNR_UNIT=lgz_siso``        fcada46  10.5 min   12 min   not run  5.2 GB
 ``make pnr PNR_UNIT=lgz_enc_rm``      5610d22  37 s       6.3 min  84 s     4.6 GB
-``make pnr PNR_UNIT=lgz_enc``         5610d22  43 s       8.2 min  not run  4.0 GB
+``make pnr PNR_UNIT=lgz_enc``         5610d22  43 s       8.2 min  134 s    6.8 GB
 ``make pnr PNR_UNIT=lgz_qpp``         5610d22  1.6 min    35 min   174 s    8.5 GB
 ``make pnr PNR_UNIT=lgz_qpp``         d6a26e0  1.1 min    18 min   180 s    8.5 GB
 ``make pnr PNR_UNIT=lgz_rdm``         5610d22  8.4 min    34 min   1,806 s  14.9 GB
@@ -1215,10 +1233,10 @@ The runs with the reset timed used 3 cores each, at a load average of 4 to
 70, on a machine shared with simulations, a whole-block synthesis and a
 continuous integration run. For them the proof column includes the
 reference. The largest process of ``lgz_siso`` on commit 5610d22 was its
-proof with ``EQUIV_GOLDEN_X=dont_care``, that of ``lgz_enc_rm``, the
-two ``lgz_qpp`` layouts and ``lgz_rdm`` the proof, and that of the others
-detailed routing.
-The flow of ``lgz_dma`` stopped in detailed routing (Large units). Its
+proof with ``EQUIV_GOLDEN_X=dont_care``, that of ``lgz_enc_rm``,
+``lgz_enc``, the two ``lgz_qpp`` layouts and ``lgz_rdm`` the proof, and
+that of the others detailed routing.
+The first flow of ``lgz_dma`` stopped in detailed routing (Large units). Its
 time is the sum of its steps, without the two tries that the machine's
 out-of-memory killer ended.
 
@@ -1319,14 +1337,14 @@ Equivalence
 (``6_final.v``) equals its RTL, with the RAM macros compared at their pins.
 The proof takes the inner stages that the unit's synthesis kept as hints,
 lists ``clk`` as the only clock, and leaves the registers without reset free
-at power-up. With clock gating the job also takes each library clock gate
-as the enable of the registers behind it (``clock_gates: as_enables``),
-because the RTL has enables where the netlist has gates. The proof says
-nothing of the timing of a gate's enable, which the setup and hold checks
-of the layout's two corners cover. Only a proof that ends in equivalence passes, and every row of the
-two tables above passed it with this job. The proof of ``lgz_rdm_hunpack``
-on commit 7dc2118 passed only with ``EQUIV_GOLDEN_X=dont_care`` (Unit
-results).
+at power-up. With clock gating the job also takes each library clock gate as
+the enable of the registers behind it (``clock_gates: as_enables``), because
+the RTL has enables where the netlist has gates. The proof says nothing of
+the timing of a gate's enable, which the setup and hold checks of the
+layout's two corners cover. Only a proof that ends in equivalence passes,
+and every row of the two tables above passed it with this job. The proof of
+``lgz_rdm_hunpack`` on commit 7dc2118 passed only with
+``EQUIV_GOLDEN_X=dont_care`` (Unit results).
 
 An unknown value in the RTL that the inputs can reach keeps the proof from
 an answer, because the proof asks the netlist to agree with every value of
@@ -1370,12 +1388,12 @@ answer in 2,400 s, so no result rests on it.
 
 The block as a whole is laid out unit by unit, with the rate dematcher,
 the QPP unit, ``lgz_dma``, ``lgz_siso`` and the encoder also whole (Large
-units). With the reset timed, ``lgz_qpp_outbuf`` and ``lgz_enc_rm`` meet
-every check and were proved equivalent. The proofs of
-the whole ``lgz_rdm`` and of the first ``lgz_siso`` layout ended without an
-answer, those of the second ``lgz_siso`` layout and of ``lgz_enc`` were not
-run, and the layout of ``lgz_dma`` did not finish. The second ``lgz_qpp``
-layout meets every check and was proved equivalent.
+units). With the reset timed, ``lgz_qpp_outbuf``, ``lgz_enc_rm`` and the
+second ``lgz_qpp`` layout meet every check and were proved equivalent. The
+routed ``lgz_enc`` and the second ``lgz_dma`` layout were proved equivalent
+but miss the IR drop limit and hold. The proofs of the whole ``lgz_rdm`` and
+of the first ``lgz_siso`` layout ended without an answer, and that of the
+second ``lgz_siso`` layout was not run.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
