@@ -737,7 +737,7 @@ unknown that also kept the proof of ``lgz_rdm_hunpack`` from an answer (Unit
 results). A proof with ``EQUIV_GOLDEN_X=dont_care`` was stopped without an
 answer about 100 s into its search, when it reached 13.2 GB, so that the
 machine kept memory for its other work. The layout was run once more on
-the same RTL (commit ca6f887's rate dematcher, ``make pnr-synth pnr-layout
+the same RTL (commit 5ccc97b, ``make pnr-synth pnr-layout
 PNR_UNIT=lgz_rdm NUM_CORES=3``), with the same cells and slacks, and its
 default proof again ran out of its 1,800 s budget without an answer, at up
 to 14.1 GB, after the out-of-memory killer had ended its largest step while
