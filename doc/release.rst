@@ -264,7 +264,10 @@ Figures
 ~~~~~~~
 
 Each figure names its make target and the commit it was measured on.
-Commit 173be80 has the RTL of release 1.2 as it stands.
+Commit ca6f887 has the RTL of release 1.2, and the later commits change
+documents, layout settings and one memory testbench task only. The
+README's Measured results give the other simulation figures of release
+1.2, from the integration run of that commit.
 
 .. list-table::
    :header-rows: 1
@@ -274,31 +277,54 @@ Commit 173be80 has the RTL of release 1.2 as it stands.
      - target
      - release 1.2
      - make target
+   * - the integration run: lint, elaboration, tests, coverage, proofs and
+       mutants
+     - all pass
+     - 1,033 passed, 0 failed (commit ca6f887), with
+       ``throughput_host_latency`` and M50 as known issues
+     - ``bash .ci/run``
    * - decoded throughput, 40 K=6144 jobs, two pipelines, with a host
        memory latency of 300 to 600 cycles, over 12 draws of the latencies
      - reported (the test asks 1,800 Mb/s)
-     - 1,701.6 to 1,753.0 Mb/s (commit 6357000, not the final RTL), a
-       known issue
+     - 1,701.6 to 1,753.0 Mb/s (commit 6357000, before the last changes
+       of the scheduler and the SISO window control), a known issue
      - ``make test TEST_ARGS="--only throughput_host_latency --seeds
+       24-35"``
+   * - the same with one pipeline and 20 jobs
+     - >= 900 Mb/s
+     - 902.7 to 908.3 Mb/s (commit 5610d22)
+     - ``make test TEST_ARGS="--only throughput_host_latency_dec1 --seeds
        24-35"``
    * - layout of each unit and part of up to 120,000 cells with the reset
        timed: routed, no DRC violation, setup and hold slack >= 0 at both
        corners, IR drop <= 31 mV at WC, proved equal
      - every unit
-     - 24 of 24. ``lgz_job`` and ``lgz_sfq`` on commit 173be80, the others
+     - 24 of 24. ``lgz_job`` and ``lgz_sfq`` on commit 9607ab4, the others
        on commits 1da2180 and 7dc2118 with the unit RTL of release 1.2.
        ``lgz_rdm_hunpack`` is proved equal only with the reference's
        unknowns free (Timing, Unit results)
      - ``make pnr PNR_UNIT=<unit>``
+   * - the same for the large units
+     - every unit
+     - 4 of 8: ``lgz_siso``, ``lgz_qpp``, ``lgz_qpp_outbuf`` and
+       ``lgz_enc_rm``. ``lgz_rdm`` has no proof with an answer,
+       ``lgz_enc`` misses the IR drop, ``lgz_dma`` misses hold by 18 ps,
+       and ``lgz_rdm_dibuf`` was laid out only inside ``lgz_rdm`` (Timing,
+       Large units)
+     - ``make pnr PNR_UNIT=<unit>``
    * - whole-block synthesis at two pipelines, slow corner, 400 MHz, with
        the reset timed
      - slack >= 0
-     - +27 ps, 2,508,931 cells (commit 1da2180, not the final RTL)
+     - +15 ps, 2,521,413 cells (commit dd5d301)
      - ``make synth``
+   * - the synthesized netlist from reset, and the ``smoke`` test on it
+     - pass
+     - both pass (commit dd5d301)
+     - ``make gate-reset``, ``make gate-test GATE_TEST=smoke``
    * - mutants killed or proved equivalent
      - all, at most two waived
-     - 56 of 57 (48 killed, 6 proved equivalent, 2 waived). M50 survives
-       without a proof, a known issue
+     - 58 of 59 (50 killed, 6 proved equivalent, 2 waived, commit
+       ca6f887). M50 survives without a proof, a known issue
      - ``make mutants``
    * - Murphi models passing, each design choice needed
      - all
@@ -306,13 +332,14 @@ Commit 173be80 has the RTL of release 1.2 as it stands.
        counterexample
      - ``make model``
 
-The mutant run names no commit. Its rows M53 to M61 lie in lines that
-only the RTL of release 1.2 has. ``make accuracy`` was not run again. Git
-shows no change since commit 177deaf to the decoder model
-(``dv/model/lgz_model_dec.c`` and ``lgz_model_code.c``), to the SISO and QPP
-RTL and include files or to the study's scripts, so the figures of release
-1.1 stand for the decoder. The model's job wrapper changed for page
-requests, and the study has not run on it.
+``make accuracy`` was not run again. Git shows no change since commit
+177deaf to the decoder model (``dv/model/lgz_model_dec.c`` and
+``lgz_model_code.c``), to the QPP RTL or to the study's scripts. The SISO
+window control changed its registers for timing only, with the same
+outputs in every cycle, and the decode tests that compare every output
+with the model pass on it, so the figures of release 1.1 stand for the
+decoder. The model's job wrapper changed for page requests, and the study
+has not run on it.
 
 Not signed off
 ~~~~~~~~~~~~~~
