@@ -1218,16 +1218,18 @@ coverage-all`` was not run, so the unit runs were not examined.
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-One run of ``make coverage`` inside ``make ci`` (6 jobs, a fresh clone of
-the release code, the machine also running layouts) took 342 s for the
-builds and runs. The top-level testbench took 244 s to build (273 s of CPU
-time, 4 compile jobs). The 272 passing runs cover 2,239 of 2,250 lines
-(99.5%) and 1,813 of 1,824 branches (99.4%) of the 62 RTL files, every
-file reaches 90% of its lines and branches, and every cover point of the
-table below was hit. The lowest files are ``lgz_dec_prep.v`` (92.3% of
-branches), ``lgz_sfq_free.v`` (92.9% of branches) and
-``lgz_dma_walk.v`` (95.0% of branches). The report lists every missed line
-and branch (``build/coverage/report.txt``).
+One run of ``make coverage`` inside ``make ci`` (5 jobs, a fresh clone of
+commit ca6f887, the final RTL of release 1.2, on a machine that also ran
+layouts) took 2,949 s for the builds and runs. The top-level testbench took
+562 s to build at two pipelines and 360 s at one (4 compile jobs each). Its
+422 passing runs (15 long runs that add no line, branch or cover point are
+left out by ``dv/coverage/left_out.txt``) cover 2,503 of 2,519 lines
+(99.4%) and 2,001 of 2,010 branches (99.6%) of the 73 RTL files, every file
+reaches 90% of its lines and branches, and every cover point of the table
+below was hit. The lowest files are ``lgz_rdm.v`` (91.4% of lines),
+``lgz_sfq_cost.v`` (91.7% of branches), ``lgz_dec_prep.v`` (92.3% of
+branches) and ``lgz_sfq_free.v`` (92.9% of branches). The report lists
+every missed line and branch (``build/coverage/report.txt``).
 
 An earlier run had found two causes of failure only in this build, both
 fixed: two unit testbenches assigned one variable with blocking and
