@@ -286,13 +286,12 @@ README's Measured results give the other simulation figures of release
    * - decoded throughput, 40 K=6144 jobs, two pipelines, with a host
        memory latency of 300 to 600 cycles, over 12 draws of the latencies
      - reported (the test asks 1,800 Mb/s)
-     - 1,701.6 to 1,753.0 Mb/s (commit 6357000, before the last changes
-       of the scheduler and the SISO window control), a known issue
+     - 1,699.2 to 1,765.0 Mb/s (commit a5bc02c), a known issue
      - ``make test TEST_ARGS="--only throughput_host_latency --seeds
        24-35"``
    * - the same with one pipeline and 20 jobs
      - >= 900 Mb/s
-     - 902.7 to 908.3 Mb/s (commit 5610d22)
+     - 903.0 to 907.5 Mb/s (commit a5bc02c)
      - ``make test TEST_ARGS="--only throughput_host_latency_dec1 --seeds
        24-35"``
    * - layout of each unit and part of up to 120,000 cells with the reset
