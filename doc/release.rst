@@ -305,11 +305,10 @@ README's Measured results give the other simulation figures of release
      - ``make pnr PNR_UNIT=<unit>``
    * - the same for the large units
      - every unit
-     - 4 of 8: ``lgz_siso``, ``lgz_qpp``, ``lgz_qpp_outbuf`` and
-       ``lgz_enc_rm``. ``lgz_rdm`` has no proof with an answer,
-       ``lgz_enc`` misses the IR drop, ``lgz_dma`` misses hold by 18 ps,
-       and ``lgz_rdm_dibuf`` was laid out only inside ``lgz_rdm`` (Timing,
-       Large units)
+     - 5 of 8: ``lgz_siso``, ``lgz_qpp``, ``lgz_qpp_outbuf``,
+       ``lgz_rdm_dibuf`` and ``lgz_enc_rm``. ``lgz_rdm`` has no proof with
+       an answer, ``lgz_enc`` misses the IR drop and ``lgz_dma`` misses
+       hold by 18 ps (Timing, Large units)
      - ``make pnr PNR_UNIT=<unit>``
    * - whole-block synthesis at two pipelines, slow corner, 400 MHz, with
        the reset timed
@@ -343,7 +342,7 @@ has not run on it.
 Not signed off
 ~~~~~~~~~~~~~~
 
-Release 1.2 is not signed off, because four large units miss a step of
+Release 1.2 is not signed off, because three large units miss a step of
 their sign-off with the reset timed (Timing, Large units):
 
 * ``lgz_rdm`` meets every check of the layout report, but no proof of its
@@ -351,7 +350,6 @@ their sign-off with the reset timed (Timing, Large units):
 * ``lgz_enc`` misses the IR drop limit with 57.6 mV.
 * ``lgz_dma`` misses hold by 10 ps at WC and 18 ps at BC in its second
   layout with the reset timed, and its first did not route.
-* ``lgz_rdm_dibuf`` was laid out only inside the whole ``lgz_rdm``.
 
 The HARQ image store was not read by a reviewer outside its design. Its
 black-box tests were written from the specification alone.
@@ -370,8 +368,8 @@ of them is a known data corruption or hang. These are new in this release:
   with a decode, so it runs such jobs at about half its rate.
 * The routed ``lgz_rdm_hunpack`` is proved equal to its RTL only with the
   reference's unknowns free, and the routed ``lgz_rdm`` has no proof with
-  an answer. ``lgz_enc`` misses the IR drop limit, ``lgz_dma`` misses hold
-  by up to 18 ps, and ``lgz_rdm_dibuf`` was not laid out alone.
+  an answer. ``lgz_enc`` misses the IR drop limit, and ``lgz_dma`` misses
+  hold by up to 18 ps.
 * An invalidation whose first page lies above its last matches no
   translation, which the interface specification does not state.
 * The top-level HARQ order check credits a read to every live job that

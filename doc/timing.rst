@@ -667,6 +667,7 @@ columns give the worst slack over both corners.
 make target                           RTL      cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  recovery  removal
 ====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ========  =======
 ``make pnr PNR_UNIT=lgz_qpp_outbuf``  5610d22  208,392  0       43,724      0          0    +832 ps   +77 ps   +1400 ps  +16 ps   +1544 ps  +148 ps
+``make pnr PNR_UNIT=lgz_rdm_dibuf``   5f725b6  433,560  0       82,250      0          0    +407 ps   +77 ps   +1252 ps  +15 ps   +486 ps   +207 ps
 ``make pnr PNR_UNIT=lgz_dma``         2663555  478,437  134     95,231      0          0    +130 ps   -10 ps   +1048 ps  -18 ps   +852 ps   +129 ps
 ``make pnr PNR_UNIT=lgz_siso``        5610d22  359,037  64      68,832      0          0    -14 ps    +16 ps   +808 ps   +6 ps    +718 ps   +176 ps
 ``make pnr PNR_UNIT=lgz_siso``        fcada46  339,801  64      67,220      0          0    +245 ps   +48 ps   +911 ps   +15 ps   +495 ps   +161 ps
@@ -681,6 +682,7 @@ make target                           RTL      cells    macros  area (um2)  open
 make target                           RTL      fixed-shape faults  VDD worst drop  VSS worst drop  proof
 ====================================  =======  ==================  ==============  ==============  ==================
 ``make pnr PNR_UNIT=lgz_qpp_outbuf``  5610d22  0                   0.8 mV          0.9 mV          equivalent
+``make pnr PNR_UNIT=lgz_rdm_dibuf``   5f725b6  0                   0.9 mV          1.0 mV          equivalent
 ``make pnr PNR_UNIT=lgz_dma``         2663555  0                   4.0 mV          3.4 mV          equivalent
 ``make pnr PNR_UNIT=lgz_siso``        5610d22  0                   13.8 mV         12.4 mV         no answer (exit 2)
 ``make pnr PNR_UNIT=lgz_siso``        fcada46  0                   3.9 mV          3.6 mV          equivalent
@@ -753,11 +755,13 @@ grid, below, gives the cause of the drop. ``make pnr-equiv PNR_UNIT=lgz_enc``
 proved its routed netlist equivalent after the failed report. No further
 layout of the whole encoder was run.
 
-``lgz_rdm_dibuf`` was not laid out alone with the reset timed. Its run was
-stopped in the clock tree step to free memory for the other layouts. The
-deinterleave buffer is timed with the reset inside the whole ``lgz_rdm``
-(``u_dibuf``), and its release 1.0 layout alone, with ``rst_n`` untimed,
-is in the tables below.
+``lgz_rdm_dibuf`` was laid out alone with the reset timed on commit
+5f725b6, whose RTL of the buffer is that of release 1.0. It meets every
+check of the report, and its routed netlist was proved equivalent under the
+default job in 4.0 minutes at 9.3 GB. Its synthesis and flow took 61
+minutes on two cores (``NUM_CORES=2``) beside an integration run, at up to
+5.9 GB. A first start was stopped in the clock tree step to free memory for
+the other layouts.
 
 ``lgz_dma`` was laid out twice with the reset timed. The first layout, on
 commit 5610d22 at the usual utilization of 40%, stopped in detailed routing
@@ -1216,6 +1220,7 @@ make target                           RTL      synthesis  flow     proof    larg
 ``make pnr PNR_UNIT=lgz_qpp``         5610d22  1.6 min    35 min   174 s    8.5 GB
 ``make pnr PNR_UNIT=lgz_qpp``         d6a26e0  1.1 min    18 min   180 s    8.5 GB
 ``make pnr PNR_UNIT=lgz_rdm``         5610d22  8.4 min    34 min   1,806 s  14.9 GB
+``make pnr PNR_UNIT=lgz_rdm_dibuf``   5f725b6  61 min together      239 s    9.3 GB
 ====================================  =======  =========  =======  =======  ===============
 
 The three runs of release 1.0 used 3, 3 and 4 cores on a machine shared
@@ -1395,9 +1400,9 @@ answer in 2,400 s, so no result rests on it.
 
 The block as a whole is laid out unit by unit, with the rate dematcher,
 the QPP unit, ``lgz_dma``, ``lgz_siso`` and the encoder also whole (Large
-units). With the reset timed, ``lgz_qpp_outbuf``, ``lgz_enc_rm``, the
-second ``lgz_siso`` layout and the second ``lgz_qpp`` layout meet every
-check and were proved equivalent. The routed ``lgz_enc`` and the second
+units). With the reset timed, ``lgz_qpp_outbuf``, ``lgz_rdm_dibuf``,
+``lgz_enc_rm``, the second ``lgz_siso`` layout and the second ``lgz_qpp``
+layout meet every check and were proved equivalent. The routed ``lgz_enc`` and the second
 ``lgz_dma`` layout were proved equivalent but miss the IR drop limit and
 hold. The proofs of the whole ``lgz_rdm`` and of the first ``lgz_siso``
 layout ended without an answer.
