@@ -1220,7 +1220,7 @@ make target                           RTL      synthesis  flow     proof    larg
 ``make pnr PNR_UNIT=lgz_qpp``         5610d22  1.6 min    35 min   174 s    8.5 GB
 ``make pnr PNR_UNIT=lgz_qpp``         d6a26e0  1.1 min    18 min   180 s    8.5 GB
 ``make pnr PNR_UNIT=lgz_rdm``         5610d22  8.4 min    34 min   1,806 s  14.9 GB
-``make pnr PNR_UNIT=lgz_rdm_dibuf``   5f725b6  61 min together      239 s    9.3 GB
+``make pnr PNR_UNIT=lgz_rdm_dibuf``   5f725b6  in flow    61 min   239 s    9.3 GB
 ====================================  =======  =========  =======  =======  ===============
 
 The three runs of release 1.0 used 3, 3 and 4 cores on a machine shared
