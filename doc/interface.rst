@@ -837,26 +837,39 @@ submission order. Jobs of different work queues, or different PASIDs, may
 complete in any order, and a long job of one PASID does not hold back the
 records of other PASIDs or work queues. Interrupt messages follow their
 records' B responses in the same order. The block holds up to 16 jobs
-between dispatch and record. A build with two decoder pipelines
-(``CAPS``) runs two decode jobs at once, and the record does not say which
-pipeline ran a job.
+between dispatch and record, and the record does not say which pipeline
+ran a job.
 
-The decode jobs of one bucket of a work queue bound to the decoder hold at
-most 8 of these places at once. A job counts from the scheduler's choice
-until its entry is freed after the record and its interrupt message, if
-any. A flow whose long decode job runs can therefore keep at most 7 of its
-later decode jobs waiting behind it, and the other 6 of the decoder's 14
-places stay open to other buckets and work queues. PASIDs whose hash falls
-in one bucket (scheduler description, section Bucket hash and salt) share
-its 8 places until a salt rotation moves one of them. A flow whose bucket
-changes at a rotation leaves its dispatched jobs counted in the old bucket
-until they retire. A bucket at its limit is passed over like an empty one,
-and the work queue serves its other buckets. ``WQ_DEPTH`` keeps counting
-the jobs that wait in the scheduler. Encode jobs have no such limit,
-because the encoder runs its jobs in order and no ended encode job waits
-for an older one. The limit and the page request pool (``PR_POOL``) both
-apply to a decoder ``pr_enable`` work queue. The limit is the same in the
-one-pipeline build.
+A build with two decoder pipelines (``CAPS``) runs two decode jobs at once.
+Each decode job goes to the pipeline with the least decode work ahead of
+it, counted in the decoder cost of the microarchitecture (section Cost
+functions) for the jobs that hold the pipeline's input buffers, where a
+job's remaining cost falls by one in each cycle of its decode. A pipeline
+that waits for a page, or that holds a ``block_on_fault`` job that may
+still fault, takes no job. When the pipeline with the least work ahead
+cannot take the job yet, because its rate dematcher is busy or both its
+input buffers are held, the job waits for it. A decode job that arrives
+while one pipeline is idle therefore starts on that pipeline at once, and a
+short job is not started behind a long decode while the other pipeline has
+less work ahead.
+
+The decode jobs of one flow, a PASID on a work queue bound to the decoder,
+hold at most 8 of the 16 places at once. A job counts from the scheduler's
+choice until its entry is freed after the record and its interrupt
+message, if any. A flow whose long decode job runs can therefore keep at
+most 7 of its later decode jobs waiting behind it, however many salt
+rotations pass, and the other 6 of the decoder's 14 places stay open to
+other flows. The scheduler counts the places in the flow's bucket
+(scheduler description, section Job table share), so PASIDs whose hash
+falls in one bucket share its 8 places. When a salt rotation moves a flow
+to another bucket, the flow's dispatched jobs move with it and are counted
+in the new bucket until they retire, which can take that bucket past 8. A
+bucket at or past its limit is passed over like an empty one, and the work
+queue serves its other buckets. ``WQ_DEPTH`` keeps counting the jobs that
+wait in the scheduler. Encode jobs have no such limit, because the encoder
+runs its jobs in order and no ended encode job waits for an older one. The
+limit and the page request pool (``PR_POOL``) both apply to a decoder
+``pr_enable`` work queue. The limit is the same in the one-pipeline build.
 
 Within a work queue the scheduler serves its buckets by deficit round robin
 in increasing bucket order. After a reset the round of every work queue
@@ -897,9 +910,9 @@ old engine                              next job goes to the new engine
 two streams fault on one page and both  each stream resumes with a
 get SUCCESS                             translation answered after its own
                                         response
-a newer translation of a page installed an invalidation of the page
-while an access that used the older     completes after that access
-one is outstanding                      retires
+a newer translation of a page,          an invalidation of the page
+installed while an access that used     completes after that access
+the older one is outstanding            retires
 ======================================  =====================================
 
 Abort and drain
