@@ -1,6 +1,9 @@
 // Scheduler checker
 
-module lgz_sfq_chk (
+module lgz_sfq_chk #(
+    parameter int QBUCKET_NUM = 512,
+    parameter int HELD_W = 5
+) (
     input wire clk,
     input wire rst_n,
     input wire enq_valid,
@@ -34,9 +37,14 @@ module lgz_sfq_chk (
     input wire pick_valid,
     input wire pick_engine,
     input wire [2:0] pick_wq,
-    input wire disp_bucket_full,
-    input wire ret_valid,
-    input wire ret_bucket_empty
+    input wire disp_flow_full,
+    input wire disp_own_bucket,
+    input wire w_ret,
+    input wire ret_flow_empty,
+    input wire ret_in_valid,
+    input wire ret_in_ready,
+    input wire hold_inc,
+    input wire [QBUCKET_NUM*HELD_W-1:0] bucket_held
 );
 
   // Shadow of queued slots and per-flow sequence numbers
@@ -197,18 +205,75 @@ module lgz_sfq_chk (
     pick_valid && pick_engine |-> !(dec_disp_valid && (dec_disp_wq == pick_wq)))
   else $error("work queue %0d chosen for the encoder with its job in the decoder register", $sampled(pick_wq));
 
-  // Dispatch no decode job from a bucket at its limit, and give back only held jobs
+  // Dispatch no decode job of a flow that holds its limit, and give back only held jobs
   a_hold_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) w_disp && !w_engine |-> !disp_bucket_full)
-  else $error("decode job dispatched from a bucket that holds its limit");
+  assert property (@(posedge clk) disable iff (!rst_n) w_disp && !w_engine |-> !disp_flow_full)
+  else begin
+    lgz_check_pkg::fail();
+    $error("decode job dispatched for flow %0d, which holds its limit", $sampled(w_flow));
+  end
 
   a_hold_return :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> !ret_bucket_empty)
-  else $error("retirement given back to a bucket that holds no job");
+  assert property (@(posedge clk) disable iff (!rst_n) w_ret |-> !ret_flow_empty)
+  else begin
+    lgz_check_pkg::fail();
+    $error("retirement given back to flow %0d, which holds no job", $sampled(w_flow));
+  end
+
+  // Dispatch a job only from its flow's present bucket
+  a_disp_own_bucket :
+  assert property (@(posedge clk) disable iff (!rst_n) w_disp |-> disp_own_bucket)
+  else begin
+    lgz_check_pkg::fail();
+    $error("flow %0d dispatched from a bucket other than its own", $sampled(w_flow));
+  end
+
+  // Queue every retirement
+  a_ret_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_in_valid |-> ret_in_ready)
+  else begin
+    lgz_check_pkg::fail();
+    $error("retirement queue overflows");
+  end
+
+  // Keep the bucket counts equal to the decode jobs held in all, and that sum
+  // within the output register and the job unit's 14 decoder entries, so no
+  // count wraps
+  localparam int HELD_BOUND = 15;
+  int held_total;
+  int held_sum;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_total <= 0;
+    else held_total <= held_total + (hold_inc ? 1 : 0) - (w_ret ? 1 : 0);
+  end
+
+  always @(*) begin
+    held_sum = 0;
+    for (int b = 0; b < QBUCKET_NUM; b++) held_sum += int'(bucket_held[b*HELD_W+:HELD_W]);
+  end
+
+  a_held_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) held_sum == held_total)
+  else begin
+    lgz_check_pkg::fail();
+    $error("buckets count %0d held decode jobs, %0d dispatched and not retired", $sampled(held_sum),
+           $sampled(held_total));
+  end
+
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) held_total <= HELD_BOUND)
+  else begin
+    lgz_check_pkg::fail();
+    $error("%0d decode jobs held, above %0d", $sampled(held_total), HELD_BOUND);
+  end
 
 endmodule
 
-bind lgz_sfq lgz_sfq_chk u_sfq_chk (
+bind lgz_sfq lgz_sfq_chk #(
+    .QBUCKET_NUM(QBUCKET_NUM),
+    .HELD_W     (BUCKET_HELD_W)
+) u_sfq_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .enq_valid      (arrival_valid),
@@ -242,9 +307,14 @@ bind lgz_sfq lgz_sfq_chk u_sfq_chk (
     .pick_valid     ((state == S_IDLE) && (can_dec || can_enc)),
     .pick_engine    (pick_engine),
     .pick_wq        (pick_wq),
-    .disp_bucket_full(bucket_full[hold_add_qbucket]),
-    .ret_valid      (sfq_ret_valid_s1),
-    .ret_bucket_empty(hold_count[sfq_ret_qbucket_s1*HOLD_W+:HOLD_W] == {HOLD_W{1'b0}})
+    .disp_flow_full (rec_hold >= HOLD_FULL),
+    .disp_own_bucket(rec_bucket == w_bucket),
+    .w_ret          (w_ret),
+    .ret_flow_empty (rec_hold == {HOLD_W{1'b0}}),
+    .ret_in_valid   (sfq_ret_valid_s1),
+    .ret_in_ready   (ret_in_ready),
+    .hold_inc       (hold_inc),
+    .bucket_held    (bucket_held)
 );
 
 // Free list checker

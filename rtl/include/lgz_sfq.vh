@@ -19,9 +19,15 @@ localparam SALT_W = 16;
 localparam [SALT_W-1:0] SALT_SEED = 16'hACE1;
 localparam PERIOD_W = 16;
 
-// Decode jobs of one bucket between dispatch and retirement
+// Decode jobs of one flow between dispatch and retirement, and their sum
+// over the flows of one bucket, which can pass the limit after a move
 localparam BUCKET_HOLD_MAX = 8;
 localparam HOLD_W = 4;
+localparam BUCKET_HELD_W = 5;
+
+// Retirements waiting for the update pipeline
+localparam RET_NUM = 16;
+localparam RET_W = 4;
 
 // Descriptor store entry
 localparam STORE_W = DESC_W + PASID_W + 1;

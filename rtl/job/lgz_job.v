@@ -10,7 +10,6 @@ module lgz_job (
     dec_disp_pasid,
     dec_disp_priv,
     dec_disp_wq,
-    dec_disp_bucket,
     enc_disp_valid,
     enc_disp_ready,
     enc_disp_desc,
@@ -22,7 +21,7 @@ module lgz_job (
     ret_handle,
     hold_ret_valid,
     hold_ret_wq,
-    hold_ret_bucket,
+    hold_ret_handle,
     blk_valid,
     blk_is_wq,
     blk_index,
@@ -137,8 +136,6 @@ module lgz_job (
   parameter ENTRY_NUM = JOB_NUM;
   // HARQ image address bits compared; builds compare all of them
   parameter IMAGE_W = ADDR_W;
-  // Scheduler bucket of a decode job, carried back at retirement
-  parameter BUCKET_W = 6;
 
   localparam CRC_W = 24;
   localparam CTX_W = DESC_TB_CTX_W;
@@ -166,7 +163,6 @@ module lgz_job (
   input wire [PASID_W-1:0] dec_disp_pasid;
   input wire dec_disp_priv;
   input wire [WQ_W-1:0] dec_disp_wq;
-  input wire [BUCKET_W-1:0] dec_disp_bucket;
   input wire enc_disp_valid;
   output wire enc_disp_ready;
   input wire [DESC_W-1:0] enc_disp_desc;
@@ -178,7 +174,7 @@ module lgz_job (
   output wire [HANDLE_W-1:0] ret_handle;
   output wire hold_ret_valid;
   output wire [WQ_W-1:0] hold_ret_wq;
-  output wire [BUCKET_W-1:0] hold_ret_bucket;
+  output wire [HANDLE_W-1:0] hold_ret_handle;
   output wire blk_valid;
   output wire blk_is_wq;
   output wire [HANDLE_W-1:0] blk_index;
@@ -296,7 +292,6 @@ module lgz_job (
   reg [PASID_W-1:0] entry_pasid[0:ENTRY_NUM-1];
   reg [ENTRY_NUM-1:0] entry_priv;
   reg [WQ_W-1:0] entry_wq[0:ENTRY_NUM-1];
-  reg [BUCKET_W-1:0] entry_bucket[0:ENTRY_NUM-1];
   reg [ENTRY_NUM-1:0] entry_irq;
   reg [VECTOR_W-1:0] entry_vector[0:ENTRY_NUM-1];
   reg [31:0] entry_tag[0:ENTRY_NUM-1];
@@ -937,7 +932,6 @@ module lgz_job (
         entry_pasid[i] <= disp_pasid;
         entry_priv[i] <= disp_priv;
         entry_wq[i] <= disp_wq;
-        entry_bucket[i] <= dec_disp_bucket;
         entry_irq[i] <= disp_desc[DESC_IRQ];
         entry_vector[i] <= disp_desc[DESC_VECTOR_LSB+:VECTOR_W];
         entry_tag[i] <= disp_desc[DESC_TAG_LSB+:DESC_TAG_W];
@@ -1055,10 +1049,10 @@ module lgz_job (
   assign rec_pick = index_of(cand[PICK_REC*ENTRY_NUM+:ENTRY_NUM]);
   assign rec_start = rec_go && rec_start_ready;
 
-  // Give the scheduler back the bucket of each freed decoder entry
+  // Give the scheduler back the flow of each freed decoder entry
   assign hold_ret_valid = rec_retire && !entry_enc[rec_entry];
   assign hold_ret_wq = entry_wq[rec_entry];
-  assign hold_ret_bucket = entry_bucket[rec_entry];
+  assign hold_ret_handle = entry_handle[rec_entry];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

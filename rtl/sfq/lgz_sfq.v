@@ -20,7 +20,6 @@ module lgz_sfq (
     dec_disp_pasid,
     dec_disp_priv,
     dec_disp_wq,
-    dec_disp_bucket,
     enc_disp_valid,
     enc_disp_ready,
     enc_disp_desc,
@@ -30,7 +29,7 @@ module lgz_sfq (
     enc_disp_wq,
     hold_ret_valid,
     hold_ret_wq,
-    hold_ret_bucket,
+    hold_ret_handle,
     cfg_wq_engine,
     cfg_wq_weight,
     cfg_wq_quantum,
@@ -66,7 +65,6 @@ module lgz_sfq (
   output reg [PASID_W-1:0] dec_disp_pasid;
   output reg dec_disp_priv;
   output reg [WQ_W-1:0] dec_disp_wq;
-  output reg [BUCKET_W-1:0] dec_disp_bucket;
   output reg enc_disp_valid;
   input wire enc_disp_ready;
   output reg [DESC_W-1:0] enc_disp_desc;
@@ -76,7 +74,7 @@ module lgz_sfq (
   output reg [WQ_W-1:0] enc_disp_wq;
   input wire hold_ret_valid;
   input wire [WQ_W-1:0] hold_ret_wq;
-  input wire [BUCKET_W-1:0] hold_ret_bucket;
+  input wire [HANDLE_W-1:0] hold_ret_handle;
   input wire [WQ_NUM-1:0] cfg_wq_engine;
   input wire [WQ_NUM*WEIGHT_W-1:0] cfg_wq_weight;
   input wire [WQ_NUM*QUANTUM_W-1:0] cfg_wq_quantum;
@@ -96,7 +94,8 @@ module lgz_sfq (
   localparam REC_PBUCKET_LSB = REC_PCOUNT_LSB + FLOW_COUNT_W;
   localparam REC_PHEAD_LSB = REC_PBUCKET_LSB + BUCKET_W;
   localparam REC_PTAIL_LSB = REC_PHEAD_LSB + SLOT_W;
-  localparam FLOW_REC_W = REC_PTAIL_LSB + SLOT_W;
+  localparam REC_HOLD_LSB = REC_PTAIL_LSB + SLOT_W;
+  localparam FLOW_REC_W = REC_HOLD_LSB + HOLD_W;
 
   // Dispatch states
   localparam STATE_W = 4;
@@ -119,6 +118,8 @@ module lgz_sfq (
   localparam [FLOW_COUNT_W-1:0] COUNT_ONE = 1;
   localparam [HOLD_W-1:0] HOLD_ONE = 1;
   localparam [HOLD_W-1:0] HOLD_FULL = BUCKET_HOLD_MAX;
+  localparam [BUCKET_HELD_W-1:0] HELD_ONE = 1;
+  localparam [BUCKET_HELD_W-1:0] HELD_FULL = BUCKET_HOLD_MAX;
   localparam [WQ_NUM-1:0] WQ_ONE = 1;
 
   // Bucket lists
@@ -174,6 +175,7 @@ module lgz_sfq (
   // Update pipeline, read stage
   wire disp_req;
   wire disp_grant;
+  wire ret_grant;
   wire r_valid;
   wire [FLOW_W-1:0] r_flow;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -186,6 +188,7 @@ module lgz_sfq (
   // Update pipeline, write stage
   reg w_enq;
   reg w_disp;
+  reg w_ret;
   reg [FLOW_W-1:0] w_flow;
   reg w_flow_valid;
   reg [WQ_W-1:0] w_wq;
@@ -207,6 +210,7 @@ module lgz_sfq (
   wire [BUCKET_W-1:0] rec_pbucket;
   wire [SLOT_W-1:0] rec_phead;
   wire [SLOT_W-1:0] rec_ptail;
+  wire [HOLD_W-1:0] rec_hold;
   wire [QBUCKET_W-1:0] enq_qbucket;
   wire [QBUCKET_W-1:0] disp_qbucket;
   wire [QBUCKET_W-1:0] splice_qbucket;
@@ -225,11 +229,28 @@ module lgz_sfq (
   wire [STORE_W-1:0] store_rdata;
   wire [DEFICIT_W-1:0] deficit_rdata;
 
-  // Jobs that each bucket holds between its dispatch and its retirement
-  reg [QBUCKET_NUM*HOLD_W-1:0] hold_count;
+  // Decode jobs held by the flows of each bucket, and the retirements
+  // waiting for the update pipeline
+  reg [QBUCKET_NUM*BUCKET_HELD_W-1:0] bucket_held;
   reg sfq_ret_valid_s1;
-  reg [QBUCKET_W-1:0] sfq_ret_qbucket_s1;
-  wire [QBUCKET_W-1:0] hold_add_qbucket;
+  reg [FLOW_W-1:0] sfq_ret_flow_s1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker only, because the job unit bounds the returns
+  wire ret_in_ready;
+  wire [RET_W:0] ret_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ret_pending;
+  wire [FLOW_W-1:0] ret_flow;
+  wire move;
+  wire transfer;
+  wire hold_inc;
+  wire held_add_en;
+  wire held_sub_en;
+  wire [BUCKET_W-1:0] held_to;
+  wire [QBUCKET_W-1:0] held_add_qbucket;
+  wire [QBUCKET_W-1:0] held_sub_qbucket;
+  wire [BUCKET_HELD_W-1:0] held_add;
+  wire [BUCKET_HELD_W-1:0] held_sub;
   wire [QBUCKET_NUM-1:0] bucket_full;
   wire [QBUCKET_NUM-1:0] bucket_open;
 
@@ -258,6 +279,7 @@ module lgz_sfq (
   wire [BUCKET_NUM-1:0] fsm_map;
   wire [BUCKET_W-1:0] fsm_from;
   wire [BUCKET_NUM-1:0] fsm_after;
+  wire map_empty;
   wire [BUCKET_W-1:0] turn_next;
   wire [QUANTUM_W-1:0] fsm_quantum;
   wire [DEFICIT_W-1:0] fsm_deficit;
@@ -375,11 +397,12 @@ module lgz_sfq (
       .cost  (arrival_cost)
   );
 
-  // Give the read stage to an enqueue first
+  // Give the read stage to an enqueue first, then to a retirement
   assign disp_req = (state == S_COMMIT);
-  assign disp_grant = disp_req && !arrival_valid;
-  assign r_valid = arrival_valid || disp_grant;
-  assign r_flow = arrival_valid ? {arrival_wq, arrival_handle} : {fsm_wq, fsm_handle};
+  assign ret_grant = ret_pending && !arrival_valid;
+  assign disp_grant = disp_req && !arrival_valid && !ret_pending;
+  assign r_valid = arrival_valid || ret_grant || disp_grant;
+  assign r_flow = arrival_valid ? {arrival_wq, arrival_handle} : ret_pending ? ret_flow : {fsm_wq, fsm_handle};
 
   lgz_sfq_free u_free (
       .clk          (clk),
@@ -397,7 +420,7 @@ module lgz_sfq (
       .ADDR_W(SLOT_W)
   ) u_store (
       .clk  (clk),
-      .ce   (r_valid),
+      .ce   (arrival_valid || disp_grant),
       .we   (arrival_valid),
       .addr (arrival_valid ? alloc_slot : fsm_slot),
       .wdata({arrival_priv, arrival_pasid, arrival_desc}),
@@ -413,7 +436,7 @@ module lgz_sfq (
       .re   (r_valid),
       .raddr(r_flow),
       .rdata(flow_rdata),
-      .we   (w_enq || w_disp),
+      .we   (w_enq || w_disp || w_ret),
       .waddr(w_flow),
       .wdata(rec_out)
   );
@@ -427,9 +450,11 @@ module lgz_sfq (
     if (!rst_n) begin
       w_enq  <= 1'b0;
       w_disp <= 1'b0;
+      w_ret  <= 1'b0;
     end else begin
       w_enq  <= arrival_valid;
       w_disp <= disp_grant;
+      w_ret  <= ret_grant;
     end
   end
 
@@ -451,6 +476,8 @@ module lgz_sfq (
       w_slot <= fsm_slot;
       w_next <= next_eff;
       w_engine <= fsm_engine;
+    end else if (ret_grant) begin
+      w_wq <= ret_flow[FLOW_W-1-:WQ_W];
     end
   end
 
@@ -463,6 +490,7 @@ module lgz_sfq (
   assign rec_pbucket = rec_in[REC_PBUCKET_LSB+:BUCKET_W];
   assign rec_phead = rec_in[REC_PHEAD_LSB+:SLOT_W];
   assign rec_ptail = rec_in[REC_PTAIL_LSB+:SLOT_W];
+  assign rec_hold = rec_in[REC_HOLD_LSB+:HOLD_W];
 
   // Look up the buckets of this update
   assign enq_tail = bucket_tail[enq_qbucket*SLOT_W+:SLOT_W];
@@ -531,12 +559,17 @@ module lgz_sfq (
         rec_out[REC_BUCKET_LSB+:BUCKET_W] = w_bucket;
         rec_out[REC_COUNT_LSB+:FLOW_COUNT_W] = rec_count + 1'b1;
       end
-    end else if (splice) begin
-      rec_out[REC_BUCKET_LSB+:BUCKET_W] = rec_pbucket;
-      rec_out[REC_COUNT_LSB+:FLOW_COUNT_W] = rec_pcount;
-      rec_out[REC_PCOUNT_LSB+:FLOW_COUNT_W] = {FLOW_COUNT_W{1'b0}};
+    end else if (w_disp) begin
+      if (splice) begin
+        rec_out[REC_BUCKET_LSB+:BUCKET_W] = rec_pbucket;
+        rec_out[REC_COUNT_LSB+:FLOW_COUNT_W] = rec_pcount;
+        rec_out[REC_PCOUNT_LSB+:FLOW_COUNT_W] = {FLOW_COUNT_W{1'b0}};
+      end else begin
+        rec_out[REC_COUNT_LSB+:FLOW_COUNT_W] = rec_count - 1'b1;
+      end
+      if (hold_inc) rec_out[REC_HOLD_LSB+:HOLD_W] = rec_hold + HOLD_ONE;
     end else begin
-      rec_out[REC_COUNT_LSB+:FLOW_COUNT_W] = rec_count - 1'b1;
+      rec_out[REC_HOLD_LSB+:HOLD_W] = rec_hold - HOLD_ONE;
     end
   end
 
@@ -568,7 +601,7 @@ module lgz_sfq (
       if (w_disp && last_in_bucket) bucket_busy[disp_qbucket] <= 1'b0;
       if (w_disp && splice) bucket_busy[splice_qbucket] <= 1'b1;
       if (w_enq || w_disp) flow_valid[w_flow] <= 1'b1;
-      fwd_valid <= w_enq || w_disp;
+      fwd_valid <= w_enq || w_disp || w_ret;
       fwd_flow  <= w_flow;
       fwd_rec   <= rec_out;
     end
@@ -597,39 +630,69 @@ module lgz_sfq (
   assign deq_enc_valid = w_disp && w_engine;
   assign deq_enc_wq = w_wq;
 
-  // Register the retirements from the job unit
+  // Register the retirements from the job unit and queue them
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sfq_ret_valid_s1   <= 1'b0;
-      sfq_ret_qbucket_s1 <= {QBUCKET_W{1'b0}};
-    end else begin
-      sfq_ret_valid_s1   <= hold_ret_valid;
-      sfq_ret_qbucket_s1 <= {hold_ret_wq, hold_ret_bucket};
-    end
+    if (!rst_n) sfq_ret_valid_s1 <= 1'b0;
+    else sfq_ret_valid_s1 <= hold_ret_valid;
   end
 
-  // Count each bucket's decode jobs from dispatch to retirement
-  // A bucket at its limit is left out of the decoder's map, so the count
-  // never passes the limit: it only grows by a decoder dispatch from the
-  // bucket, which is chosen after the previous dispatch's count has been
-  // written.
-  assign hold_add_qbucket = {w_wq, w_bucket};
+  always @(posedge clk) begin
+    sfq_ret_flow_s1 <= {hold_ret_wq, hold_ret_handle};
+  end
+
+  // Size the queue for every decode job that can be counted at once
+  // A dispatch enters the read stage only with the queue empty, and no job
+  // is counted between dispatches without one, so the queue never holds
+  // more than the output register and the job unit's decoder entries.
+  lgz_fifo #(
+      .WIDTH (FLOW_W),
+      .DEPTH (RET_NUM),
+      .ADDR_W(RET_W)
+  ) u_ret (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sfq_ret_valid_s1),
+      .in_ready (ret_in_ready),
+      .in_data  (sfq_ret_flow_s1),
+      .out_valid(ret_pending),
+      .out_ready(ret_grant),
+      .out_data (ret_flow),
+      .count    (ret_count)
+  );
+
+  // Count each bucket's held decode jobs in the flows' present buckets
+  // A flow that moves at an enqueue or a splice takes its held jobs along,
+  // and a decoder dispatch adds one in the bucket the flow ends in. The
+  // count of a bucket is at most the 15 decode jobs that the output
+  // register and the job unit's decoder entries can hold.
+  assign move = w_enq && !park && (rec_bucket != w_bucket);
+  assign transfer = move || (w_disp && splice);
+  assign hold_inc = w_disp && !w_engine;
+  assign held_add_en = transfer || hold_inc;
+  assign held_sub_en = transfer || w_ret;
+  assign held_to = (w_disp && splice) ? rec_pbucket : w_bucket;
+  assign held_add_qbucket = {w_wq, held_to};
+  assign held_sub_qbucket = {w_wq, rec_bucket};
+  assign held_add = (transfer ? {{(BUCKET_HELD_W - HOLD_W) {1'b0}}, rec_hold} : {BUCKET_HELD_W{1'b0}}) +
+      (hold_inc ? HELD_ONE : {BUCKET_HELD_W{1'b0}});
+  assign held_sub = transfer ? {{(BUCKET_HELD_W - HOLD_W) {1'b0}}, rec_hold} : HELD_ONE;
 
   genvar qbucket;
   generate
-    for (qbucket = 0; qbucket < QBUCKET_NUM; qbucket = qbucket + 1) begin : g_hold
+    for (qbucket = 0; qbucket < QBUCKET_NUM; qbucket = qbucket + 1) begin : g_held
       localparam [QBUCKET_W-1:0] INDEX = qbucket;
-      wire hold_add = w_disp && !w_engine && (hold_add_qbucket == INDEX);
-      wire hold_sub = sfq_ret_valid_s1 && (sfq_ret_qbucket_s1 == INDEX);
-      wire [HOLD_W-1:0] count = hold_count[qbucket*HOLD_W+:HOLD_W];
+      wire add_hit = held_add_en && (held_add_qbucket == INDEX);
+      wire sub_hit = held_sub_en && (held_sub_qbucket == INDEX);
+      wire [BUCKET_HELD_W-1:0] count = bucket_held[qbucket*BUCKET_HELD_W+:BUCKET_HELD_W];
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) hold_count[qbucket*HOLD_W+:HOLD_W] <= {HOLD_W{1'b0}};
-        else if (hold_add && !hold_sub) hold_count[qbucket*HOLD_W+:HOLD_W] <= count + HOLD_ONE;
-        else if (hold_sub && !hold_add) hold_count[qbucket*HOLD_W+:HOLD_W] <= count - HOLD_ONE;
+        if (!rst_n) bucket_held[qbucket*BUCKET_HELD_W+:BUCKET_HELD_W] <= {BUCKET_HELD_W{1'b0}};
+        else if (add_hit || sub_hit)
+          bucket_held[qbucket*BUCKET_HELD_W+:BUCKET_HELD_W] <= count +
+              (add_hit ? held_add : {BUCKET_HELD_W{1'b0}}) - (sub_hit ? held_sub : {BUCKET_HELD_W{1'b0}});
       end
 
-      assign bucket_full[qbucket] = (count >= HOLD_FULL);
+      assign bucket_full[qbucket] = (count >= HELD_FULL);
     end
   endgenerate
 
@@ -697,12 +760,15 @@ module lgz_sfq (
   assign fsm_after = fsm_map & (({BUCKET_NUM{1'b1}} << fsm_from) << 1);
 
   // Take the next open bucket in index order, wrapping round to the lowest
-  // The map was taken in S_SCAN. Buckets only empty or reach their limit when
-  // a job leaves, which is after S_TURN, so the map can only miss a bucket
-  // that an enqueue filled or a retirement opened since, and that bucket is
-  // served when the round comes back to it.
+  // The map was taken in S_SCAN, and a flow that moves at an enqueue can
+  // close a bucket in any cycle, so the map can be empty although S_IDLE
+  // saw an open bucket. S_TURN then ends the pass without a turn. A bucket
+  // that closes after S_SCAN still serves its head, because that flow's
+  // held jobs were below the limit in the map and only its own dispatch
+  // raises them.
+  assign map_empty = !(|sfq_map_groups_s1);
   assign turn_next = (|sfq_after_groups_s1) ? first_bucket(sfq_after_s1, sfq_after_groups_s1) :
-                     (|sfq_map_groups_s1) ? first_bucket(sfq_map_s1, sfq_map_groups_s1) : sfq_from_s1;
+                     first_bucket(sfq_map_s1, sfq_map_groups_s1);
   assign fsm_quantum = cfg_wq_quantum[fsm_wq*QUANTUM_W+:QUANTUM_W];
   assign fsm_deficit = drr_deficit[fsm_wq];
 
@@ -801,9 +867,13 @@ module lgz_sfq (
           end else begin
             if (drr_turn[fsm_wq]) deficit_valid[{fsm_wq, sfq_from_s1}] <= 1'b0;
             drr_turn[fsm_wq] <= 1'b0;
-            drr_bucket[fsm_wq] <= turn_next;
-            fsm_bucket <= turn_next;
-            state <= S_DEFICIT;
+            if (map_empty) begin
+              state <= S_IDLE;
+            end else begin
+              drr_bucket[fsm_wq] <= turn_next;
+              fsm_bucket <= turn_next;
+              state <= S_DEFICIT;
+            end
           end
         end
 
@@ -876,7 +946,6 @@ module lgz_sfq (
       dec_disp_priv <= store_rdata[STORE_W-1];
       dec_disp_handle <= w_handle;
       dec_disp_wq <= w_wq;
-      dec_disp_bucket <= w_bucket;
     end
     if (w_disp && w_engine) begin
       enc_disp_desc <= store_rdata[DESC_W-1:0];

@@ -121,7 +121,6 @@ module lgz_fec (
 
   localparam CRC_W = 24;
   localparam SFQ_BUCKET_NUM = 64;
-  localparam SFQ_BUCKET_W = $clog2(SFQ_BUCKET_NUM);
 
   genvar p;
 
@@ -288,8 +287,7 @@ module lgz_fec (
   wire [HANDLE_W-1:0] job_ret_handle;
   wire job_hold_ret_valid;
   wire [WQ_W-1:0] job_hold_ret_wq;
-  wire [SFQ_BUCKET_W-1:0] job_hold_ret_bucket;
-  wire [SFQ_BUCKET_W-1:0] sfq_dec_disp_bucket;
+  wire [HANDLE_W-1:0] job_hold_ret_handle;
   wire job_blk_valid;
   wire job_blk_is_wq;
   wire [HANDLE_W-1:0] job_blk_index;
@@ -693,7 +691,6 @@ module lgz_fec (
     .dec_disp_pasid (sfq_dec_disp_pasid),
     .dec_disp_priv  (sfq_dec_disp_priv),
     .dec_disp_wq    (sfq_dec_disp_wq),
-    .dec_disp_bucket(sfq_dec_disp_bucket),
     .enc_disp_valid (sfq_enc_disp_valid),
     .enc_disp_ready (job_enc_disp_ready),
     .enc_disp_desc  (sfq_enc_disp_desc),
@@ -703,7 +700,7 @@ module lgz_fec (
     .enc_disp_wq    (sfq_enc_disp_wq),
     .hold_ret_valid (job_hold_ret_valid),
     .hold_ret_wq    (job_hold_ret_wq),
-    .hold_ret_bucket(job_hold_ret_bucket),
+    .hold_ret_handle(job_hold_ret_handle),
     .cfg_wq_engine  (csr_cfg_wq_engine),
     .cfg_wq_weight  (csr_cfg_wq_weight),
     .cfg_wq_quantum (csr_cfg_wq_quantum),
@@ -715,8 +712,7 @@ module lgz_fec (
 
   // Job unit
   lgz_job #(
-    .DEC_NUM (DEC_NUM),
-    .BUCKET_W(SFQ_BUCKET_W)
+    .DEC_NUM(DEC_NUM)
   ) u_job (
     .clk                (clk),
     .rst_n              (rst_sync_n),
@@ -727,7 +723,6 @@ module lgz_fec (
     .dec_disp_pasid     (sfq_dec_disp_pasid),
     .dec_disp_priv      (sfq_dec_disp_priv),
     .dec_disp_wq        (sfq_dec_disp_wq),
-    .dec_disp_bucket    (sfq_dec_disp_bucket),
     .enc_disp_valid     (sfq_enc_disp_valid),
     .enc_disp_ready     (job_enc_disp_ready),
     .enc_disp_desc      (sfq_enc_disp_desc),
@@ -739,7 +734,7 @@ module lgz_fec (
     .ret_handle         (job_ret_handle),
     .hold_ret_valid     (job_hold_ret_valid),
     .hold_ret_wq        (job_hold_ret_wq),
-    .hold_ret_bucket    (job_hold_ret_bucket),
+    .hold_ret_handle    (job_hold_ret_handle),
     .blk_valid          (job_blk_valid),
     .blk_is_wq          (job_blk_is_wq),
     .blk_index          (job_blk_index),

@@ -53,10 +53,9 @@ module tb_job;
   // Job unit to portal and registers
   logic ret_valid;
   logic [HANDLE_W-1:0] ret_handle;
-  logic [5:0] dec_disp_bucket;
   logic hold_ret_valid;
   logic [WQ_W-1:0] hold_ret_wq;
-  logic [5:0] hold_ret_bucket;
+  logic [HANDLE_W-1:0] hold_ret_handle;
   logic blk_valid;
   logic blk_is_wq;
   logic [HANDLE_W-1:0] blk_index;
@@ -285,7 +284,6 @@ module tb_job;
       .dec_disp_pasid     (dec_disp_pasid),
       .dec_disp_priv      (dec_disp_priv),
       .dec_disp_wq        (dec_disp_wq),
-      .dec_disp_bucket    (dec_disp_bucket),
       .enc_disp_valid     (enc_disp_valid),
       .enc_disp_ready     (enc_disp_ready),
       .enc_disp_desc      (enc_disp_desc),
@@ -297,7 +295,7 @@ module tb_job;
       .ret_handle         (ret_handle),
       .hold_ret_valid     (hold_ret_valid),
       .hold_ret_wq        (hold_ret_wq),
-      .hold_ret_bucket    (hold_ret_bucket),
+      .hold_ret_handle    (hold_ret_handle),
       .blk_valid          (blk_valid),
       .blk_is_wq          (blk_is_wq),
       .blk_index          (blk_index),

@@ -602,33 +602,32 @@ endfunction
 longint dec_chosen_cycle = 0;
 longint enc_chosen_cycle = 0;
 
-// Scheduler buckets given back at retirement
-// Each decode dispatch carries a bucket made from its tag, and each freed
-// decoder entry must give back the work queue and bucket of a decode job taken
-// and not yet given back. Encode jobs hold no bucket, so an encoder entry gives
-// nothing back.
-int bucket_held[int];
-int bucket_returns = 0;
+// Scheduler flows given back at retirement
+// Each freed decoder entry must give back the work queue and row of a decode
+// job taken and not yet given back. Encode jobs are not counted, so an encoder
+// entry gives nothing back.
+int flow_held[int];
+int flow_returns = 0;
 
 always @(posedge clk) begin
   if (!rst_n) begin
-    bucket_held.delete();
+    flow_held.delete();
   end else begin
     if (hold_ret_valid) begin
-      automatic int key = hold_ret_wq * 64 + hold_ret_bucket;
+      automatic int key = hold_ret_wq * 256 + hold_ret_handle;
       checks++;
-      bucket_returns++;
-      if (!bucket_held.exists(key) || bucket_held[key] == 0) begin
-        $error("entry freed with WQ %0d bucket %0d, which holds no job", hold_ret_wq,
-               hold_ret_bucket);
+      flow_returns++;
+      if (!flow_held.exists(key) || flow_held[key] == 0) begin
+        $error("entry freed with WQ %0d row %0d, which holds no decode job", hold_ret_wq,
+               hold_ret_handle);
         errors++;
       end else begin
-        bucket_held[key]--;
+        flow_held[key]--;
       end
     end
     if (dec_disp_valid && dec_disp_ready) begin
-      automatic int key = dec_disp_wq * 64 + dec_disp_bucket;
-      bucket_held[key] = bucket_held.exists(key) ? bucket_held[key] + 1 : 1;
+      automatic int key = dec_disp_wq * 256 + dec_disp_handle;
+      flow_held[key] = flow_held.exists(key) ? flow_held[key] + 1 : 1;
     end
   end
 end
@@ -641,7 +640,6 @@ initial begin
   dec_disp_pasid = '0;
   dec_disp_priv = 1'b0;
   dec_disp_wq = '0;
-  dec_disp_bucket = '0;
   forever begin
     @(posedge clk);
     if (rst_n && !dispatch_hold && sub_q.size() > 0 && disp_choice(sub_q, dec_pr_full) >= 0) begin
@@ -657,7 +655,6 @@ initial begin
       dec_disp_pasid <= job_pasid[tag][PASID_W-1:0];
       dec_disp_priv <= job_priv[tag][0];
       dec_disp_wq <= job_wq[tag][WQ_W-1:0];
-      dec_disp_bucket <= tag[5:0];
       do @(posedge clk); while (!dec_disp_ready && epoch == my_epoch);
       dec_disp_valid <= 1'b0;
       if (epoch != my_epoch) begin
@@ -1817,10 +1814,10 @@ task automatic finish_test();
            cycle, test_name, records_enc, records_crossed);
   $display("[%0d] %s: at most %0d decode and %0d encode jobs outstanding", cycle, test_name,
            dec_held_max, enc_held_max);
-  $display("[%0d] %s: %0d buckets given back at retirement", cycle, test_name, bucket_returns);
-  foreach (bucket_held[key]) begin
-    expect_eq($sformatf("decode jobs still held by WQ %0d bucket %0d", key / 64, key % 64), 0,
-              bucket_held[key]);
+  $display("[%0d] %s: %0d flows given back at retirement", cycle, test_name, flow_returns);
+  foreach (flow_held[key]) begin
+    expect_eq($sformatf("decode jobs still held by WQ %0d row %0d", key / 256, key % 256), 0,
+              flow_held[key]);
   end
   $display("[%0d] %s: %0d records, %0d checks, %0d errors", cycle, test_name, records_seen, checks,
            errors);

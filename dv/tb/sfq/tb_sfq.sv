@@ -49,22 +49,23 @@ module tb_sfq;
   reg [WQ_NUM-1:0] cfg_wq_pr_enable = '0;
   reg dec_pr_full = 1'b0;
   reg enc_pr_full = 1'b0;
-  wire [BUCKET_W-1:0] dec_disp_bucket;
 
-  // Jobs held by the job unit stand-in. Each bucket holds at most HOLD_LIMIT
+  // Jobs held by the job unit stand-in. Each flow holds at most HOLD_LIMIT
   // decode jobs from their dispatch to their retirement, as the scheduler's
   // specification gives it. Encode jobs have no limit.
   localparam int HOLD_LIMIT = 8;
-  int bucket_held[int];
+  localparam int DEC_ENTRIES = 14;
   int tag_bucket[int];
   bit flow_moved[FLOWS];
   int enc_flow_held_peak = 0;
-  int bucket_held_peak = 0;
+  int flow_dec_held[FLOWS];
+  int flow_dec_peak = 0;
+  longint flow_first_ret[FLOWS];
   typedef struct {
     int tag;
     int flow;
     int wq;
-    int bucket;
+    int handle;
     bit engine;
     longint ends;
   } held_t;
@@ -78,9 +79,10 @@ module tb_sfq;
   int flow_held_peak[FLOWS];
   longint end_after[int];
   longint flow_retired_at[FLOWS];
+  longint flow_take_at[FLOWS];
   reg hold_ret_valid = 1'b0;
   reg [WQ_W-1:0] hold_ret_wq = '0;
-  reg [BUCKET_W-1:0] hold_ret_bucket = '0;
+  reg [HANDLE_W-1:0] hold_ret_handle = '0;
 
   lgz_sfq #(
       .BUCKET_NUM(BUCKET_NUM)
@@ -104,7 +106,6 @@ module tb_sfq;
       .dec_disp_pasid (dec_disp_pasid),
       .dec_disp_priv  (dec_disp_priv),
       .dec_disp_wq    (dec_disp_wq),
-      .dec_disp_bucket(dec_disp_bucket),
       .enc_disp_valid (enc_disp_valid),
       .enc_disp_ready (enc_disp_ready),
       .enc_disp_desc  (enc_disp_desc),
@@ -114,7 +115,7 @@ module tb_sfq;
       .enc_disp_wq    (enc_disp_wq),
       .hold_ret_valid (hold_ret_valid),
       .hold_ret_wq    (hold_ret_wq),
-      .hold_ret_bucket(hold_ret_bucket),
+      .hold_ret_handle(hold_ret_handle),
       .cfg_wq_engine  (cfg_wq_engine),
       .cfg_wq_weight  (cfg_wq_weight),
       .cfg_wq_quantum (cfg_wq_quantum),
@@ -422,6 +423,7 @@ module tb_sfq;
       errors++;
     end
     dispatch_log.push_back(flow);
+    flow_take_at[flow] = cycle;
     flow_time[flow] += jobs[tag].cost;
     flow_jobs[flow]++;
     flow_queued[flow]--;
@@ -489,7 +491,8 @@ module tb_sfq;
       if (enc_busy > 0) enc_busy = enc_busy - 1;
       enc_disp_ready <= enc_busy == 0;
     end else if (!table_mode) begin
-      dec_disp_ready <= !engine_hold[0] && ($urandom_range(1, 100) <= ready_percent);
+      dec_disp_ready <= !engine_hold[0] && (held_count[0] < DEC_ENTRIES) &&
+          ($urandom_range(1, 100) <= ready_percent);
       enc_disp_ready <= !engine_hold[1] && ($urandom_range(1, 100) <= ready_percent);
     end
   end
@@ -511,12 +514,12 @@ module tb_sfq;
   // engine takes a job only while it holds fewer than its entries.
 
   task automatic hold_job(input bit engine, input bit [DESC_W-1:0] desc, input int handle,
-                          input int wq, input int bucket);
+                          input int wq);
     held_t job;
     job.tag = desc[DESC_TAG_LSB+:32];
     job.flow = flow_of(wq, handle);
     job.wq = wq;
-    job.bucket = bucket;
+    job.handle = handle;
     job.engine = engine;
     if (end_after.exists(job.tag)) job.ends = cycle + end_after[job.tag];
     else if (standin_mode) job.ends = cycle + model_cost(desc, engine);
@@ -531,30 +534,37 @@ module tb_sfq;
       return;
     end
 
-    // Count the decode job in the bucket its PASID hashed to at enqueue
-    if (tag_bucket.exists(job.tag) && tag_bucket[job.tag] != bucket) begin
-      $error("tag %0d left the decoder with bucket %0d, hashed to bucket %0d", job.tag, bucket,
-             tag_bucket[job.tag]);
-      errors++;
-    end
-    bucket_held[wq*BUCKET_NUM+bucket] = bucket_held.exists(wq*BUCKET_NUM+bucket) ?
-        bucket_held[wq*BUCKET_NUM+bucket] + 1 : 1;
-    if (bucket_held[wq*BUCKET_NUM+bucket] > bucket_held_peak)
-      bucket_held_peak = bucket_held[wq*BUCKET_NUM+bucket];
-    if (bucket_held[wq*BUCKET_NUM+bucket] > HOLD_LIMIT) begin
-      $error("WQ %0d bucket %0d holds %0d decode jobs, limit %0d", wq, bucket,
-             bucket_held[wq*BUCKET_NUM+bucket], HOLD_LIMIT);
+    // Count the decode job in its flow
+    flow_dec_held[job.flow]++;
+    if (flow_dec_held[job.flow] > flow_dec_peak) flow_dec_peak = flow_dec_held[job.flow];
+    if (flow_dec_held[job.flow] > HOLD_LIMIT) begin
+      $error("flow (row %0d, WQ %0d) holds %0d decode jobs, limit %0d", handle, wq,
+             flow_dec_held[job.flow], HOLD_LIMIT);
       errors++;
     end
   endtask
 
+  // Expect the hashed bucket at dispatch while the flow has never moved
+  always @(negedge clk) begin
+    if (rst_n && dut.w_disp) begin
+      int tag;
+      tag = dut.store_rdata[DESC_TAG_LSB+:32];
+      if (tag_bucket.exists(tag) && int'(dut.w_bucket) != tag_bucket[tag]) begin
+        $error("tag %0d left bucket %0d, hashed to bucket %0d", tag, dut.w_bucket, tag_bucket[tag]);
+        errors++;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       held.delete();
-      bucket_held.delete();
       held_count[0] = 0;
       held_count[1] = 0;
-      for (int f = 0; f < FLOWS; f++) flow_held[f] = 0;
+      for (int f = 0; f < FLOWS; f++) begin
+        flow_held[f] = 0;
+        flow_dec_held[f] = 0;
+      end
       hold_ret_valid <= 1'b0;
     end else begin
       bit seen[int];
@@ -565,21 +575,24 @@ module tb_sfq;
         if (!seen.exists(held[i].flow) && held[i].ends <= cycle) chosen = i;
         seen[held[i].flow] = 1'b1;
       end
-      // Give back the bucket of a decode job only
+      // Give back the flow of a decode job only
       hold_ret_valid <= (chosen >= 0) && !held[chosen].engine;
       if (chosen >= 0) begin
         hold_ret_wq <= held[chosen].wq[WQ_W-1:0];
-        hold_ret_bucket <= held[chosen].bucket[BUCKET_W-1:0];
+        hold_ret_handle <= held[chosen].handle[HANDLE_W-1:0];
         held_count[held[chosen].engine]--;
-        if (!held[chosen].engine) bucket_held[held[chosen].wq*BUCKET_NUM+held[chosen].bucket]--;
+        if (!held[chosen].engine) begin
+          flow_dec_held[held[chosen].flow]--;
+          if (flow_first_ret[held[chosen].flow] < 0) flow_first_ret[held[chosen].flow] = cycle;
+        end
         flow_held[held[chosen].flow]--;
         flow_retired_at[held[chosen].flow] = cycle;
         held.delete(chosen);
       end
       if (dec_disp_valid && dec_disp_ready)
-        hold_job(1'b0, dec_disp_desc, dec_disp_handle, dec_disp_wq, dec_disp_bucket);
+        hold_job(1'b0, dec_disp_desc, dec_disp_handle, dec_disp_wq);
       if (enc_disp_valid && enc_disp_ready)
-        hold_job(1'b1, enc_disp_desc, enc_disp_handle, enc_disp_wq, 0);
+        hold_job(1'b1, enc_disp_desc, enc_disp_handle, enc_disp_wq);
       if (table_mode) begin
         dec_disp_ready <= table_open[0] && (held_count[0] < table_entries[0]);
         enc_disp_ready <= table_open[1] && (held_count[1] < table_entries[1]);
@@ -665,6 +678,7 @@ module tb_sfq;
       wq_rotations[q] = 0;
       wq_since_rotate[q] = 0;
     end
+    for (int f = 0; f < FLOWS; f++) flow_first_ret[f] = -1;
   endtask
 
   task automatic drain(input int limit);
@@ -697,7 +711,7 @@ module tb_sfq;
     end
     $display("checks: %0d jobs dispatched in flow order, %0d costs, %0d buckets, %0d salt steps",
              enq_total, cost_checked, hash_checked, salt_steps);
-    $display("checks: at most %0d decode jobs of one bucket held, limit %0d", bucket_held_peak,
+    $display("checks: at most %0d decode jobs of one flow held, limit %0d", flow_dec_peak,
              HOLD_LIMIT);
   endtask
 
@@ -1573,6 +1587,348 @@ module tb_sfq;
     end
   endtask
 
+
+  // Held jobs follow their flow across salt rotations
+
+  // Build a long decode job: K=6144, 16 half-iterations, W=64
+  function automatic bit [DESC_W-1:0] long_desc();
+    bit [DESC_W-1:0] desc;
+    desc = short_desc();
+    desc[DESC_K_LSB+:13] = 6144;
+    desc[DESC_HI_LSB+:5] = 16;
+    desc[DESC_WIN_LSB+:7] = 64;
+    return desc;
+  endfunction
+
+  // Step the salt model several times
+  function automatic int salt_after(int salt, int steps);
+    int value;
+    value = salt;
+    for (int i = 0; i < steps; i++) value = model_salt_step(value);
+    return value;
+  endfunction
+
+  // Submit one job of a flow that ends the given cycles after its take
+  task automatic enqueue_held(input int wq, input int handle, input int pasid,
+                              input bit [DESC_W-1:0] desc, input int hold);
+    end_after[tag_next] = hold;
+    enqueue(wq, handle, pasid, 1'b0, desc);
+  endtask
+
+  // Wait until a flow has had a number of jobs taken, or fail after a bound
+  task automatic wait_taken(input int flow, input int count, input int limit, input string name);
+    int start;
+    start = cycle;
+    while (flow_jobs[flow] < count && cycle - start < limit) @(negedge clk);
+    if (flow_jobs[flow] < count) begin
+      $error("%s: flow %0d had %0d of %0d jobs taken after %0d cycles", name, flow, flow_jobs[flow],
+             count, limit);
+      errors++;
+    end
+  endtask
+
+  // Compare the salt model with the salt in use
+  task automatic check_salt(input int wq, input int expected, input string name);
+    if (wq_salt[wq] != expected || int'(dut.salt[wq]) != expected) begin
+      $error("%s: WQ %0d salt %04h, model %04h, expected %04h", name, wq, dut.salt[wq], wq_salt[wq],
+             expected);
+      errors++;
+    end
+  endtask
+
+  // Check that a flow on another work queue is served while a long job holds
+  task automatic check_other_flow(input int flow_other, input int wq, input int handle,
+                                  input int pasid, input longint long_ends, input string name);
+    int start;
+    $display("[%0d] %s: WQ %0d row %0d submits 4 K=40 jobs", cycle, name, wq, handle);
+    start = flow_jobs[flow_other];
+    for (int i = 0; i < 4; i++) enqueue_held(wq, handle, pasid, short_desc(), 90);
+    while ((flow_jobs[flow_other] < start + 4 || flow_held[flow_other] != 0) && cycle < long_ends)
+      @(negedge clk);
+    $display("[%0d] %s: the other flow had %0d of 4 jobs taken, last retirement at %0d", cycle, name,
+             flow_jobs[flow_other] - start, flow_retired_at[flow_other]);
+    if (flow_jobs[flow_other] != start + 4 || flow_held[flow_other] != 0) begin
+      $error("%s: the other flow waited for the long job, which ends at %0d", name, long_ends);
+      errors++;
+    end
+  endtask
+
+  // A flow that moves at an enqueue takes its held jobs along: 8 jobs held,
+  // then 13 more after the salt has rotated 8 times, which hash elsewhere
+  task automatic test_share_move();
+    int flow_a, salt0, pasid_a;
+    longint long_ends;
+    flow_a = flow_of(0, 1);
+    table_mode = 1'b1;
+    table_entries[0] = DEC_ENTRIES;
+    table_entries[1] = 2;
+    cfg_salt_period = 16'd1;
+    salt0 = wq_salt[0];
+    pasid_a = 'hA0A0A;
+    while (model_bucket(pasid_a, salt0) == model_bucket(pasid_a, salt_after(salt0, 8))) pasid_a++;
+    $display("share_move: salt period 1, flow A (PASID %05h) K=6144 job held 5000 cycles, 7 K=40 jobs",
+             pasid_a);
+    enqueue_held(0, 1, pasid_a, long_desc(), 5000);
+    for (int i = 0; i < 7; i++) enqueue_held(0, 1, pasid_a, short_desc(), 90);
+    wait_taken(flow_a, 8, 2000, "share_move");
+    long_ends = flow_take_at[flow_a] + 5000 - 7;
+    repeat (200) @(negedge clk);
+    check_salt(0, salt_after(salt0, 8), "share_move");
+    $display("[%0d] share_move: A holds %0d, moves from bucket %0d to %0d with 13 K=40 jobs", cycle,
+             flow_dec_held[flow_a], model_bucket(pasid_a, salt0), model_bucket(pasid_a, wq_salt[0]));
+    for (int i = 0; i < 13; i++) enqueue_held(0, 1, pasid_a, short_desc(), 90);
+    repeat (300) @(negedge clk);
+    $display("[%0d] share_move: A holds %0d decoder entries", cycle, flow_dec_held[flow_a]);
+    if (flow_dec_held[flow_a] != HOLD_LIMIT) begin
+      $error("share_move: flow A holds %0d decode jobs, expected the limit of %0d",
+             flow_dec_held[flow_a], HOLD_LIMIT);
+      errors++;
+    end
+    check_other_flow(flow_of(1, 2), 1, 2, 'hB0B0B, long_ends, "share_move");
+    drain(100000);
+    while (held.size() != 0) @(negedge clk);
+  endtask
+
+  // A flow whose parked list is spliced takes its held jobs to the target
+  // bucket: the long job, then three jobs, of which the first is taken
+  // before 17 more arrive, parked behind the other two
+  int cover_splice_held = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && dut.w_disp && dut.splice && dut.rec_hold != 0) cover_splice_held++;
+  end
+
+  task automatic test_share_splice();
+    int flow_a, s0, s1, s2, pasid_a;
+    longint long_ends;
+    flow_a = flow_of(0, 1);
+    table_mode = 1'b1;
+    table_entries[0] = DEC_ENTRIES;
+    table_entries[1] = 2;
+    cfg_salt_period = 16'd1;
+    s0 = wq_salt[0];
+    s1 = salt_after(s0, 1);
+    s2 = salt_after(s0, 2);
+    pasid_a = 'hA0A0A;
+    while (model_bucket(pasid_a, s0) == model_bucket(pasid_a, s1) ||
+           model_bucket(pasid_a, s1) == model_bucket(pasid_a, s2) ||
+           model_bucket(pasid_a, s0) == model_bucket(pasid_a, s2))
+      pasid_a++;
+    $display("share_splice: flow A (PASID %05h) in buckets %0d, %0d, %0d at the first three salts",
+             pasid_a, model_bucket(pasid_a, s0), model_bucket(pasid_a, s1), model_bucket(pasid_a, s2));
+    enqueue_held(0, 1, pasid_a, long_desc(), 5000);
+    wait_taken(flow_a, 1, 2000, "share_splice");
+    long_ends = flow_take_at[flow_a] + 5000;
+    for (int i = 0; i < 3; i++) enqueue_held(0, 1, pasid_a, short_desc(), 90);
+    wait_taken(flow_a, 2, 2000, "share_splice");
+    check_salt(0, s2, "share_splice");
+    $display("[%0d] share_splice: two jobs wait in bucket %0d, 17 jobs hash to bucket %0d", cycle,
+             model_bucket(pasid_a, s1), model_bucket(pasid_a, s2));
+    for (int i = 0; i < 17; i++) enqueue_held(0, 1, pasid_a, short_desc(), 90);
+    repeat (300) @(negedge clk);
+    $display("[%0d] share_splice: A holds %0d decoder entries, %0d splices moved held jobs", cycle,
+             flow_dec_held[flow_a], cover_splice_held);
+    if (flow_dec_held[flow_a] != HOLD_LIMIT) begin
+      $error("share_splice: flow A holds %0d decode jobs, expected the limit of %0d",
+             flow_dec_held[flow_a], HOLD_LIMIT);
+      errors++;
+    end
+    if (cover_splice_held == 0) begin
+      $error("share_splice: no splice of a flow with held jobs was reached");
+      errors++;
+    end
+    check_other_flow(flow_of(1, 2), 1, 2, 'hB0B0B, long_ends, "share_splice");
+    drain(100000);
+    while (held.size() != 0) @(negedge clk);
+  endtask
+
+  // A flow that moves into a bucket whose flow holds jobs takes it past the
+  // limit, and neither flow's next job is taken until the sum is below it
+  task automatic test_share_over();
+    int flow_a, flow_c, flow_d, s0, s1, pasid_a, pasid_c, pasid_d, bucket_a, bucket_c;
+    longint a_first, c_last;
+    flow_a = flow_of(0, 1);
+    flow_c = flow_of(0, 3);
+    flow_d = flow_of(0, 5);
+    table_mode = 1'b1;
+    table_entries[0] = DEC_ENTRIES;
+    table_entries[1] = 2;
+    cfg_salt_period = 16'd0;
+    s0 = wq_salt[0];
+    s1 = salt_after(s0, 1);
+
+    // Keep C in its bucket across the rotation, and move A into it
+    pasid_c = 'hC0C0C;
+    while (model_bucket(pasid_c, s0) != model_bucket(pasid_c, s1)) pasid_c++;
+    bucket_c = model_bucket(pasid_c, s0);
+    pasid_a = 'hA0A0A;
+    while (model_bucket(pasid_a, s1) != bucket_c || model_bucket(pasid_a, s0) == bucket_c) pasid_a++;
+    bucket_a = model_bucket(pasid_a, s0);
+    pasid_d = 'hD0D0D;
+    while (model_bucket(pasid_d, s0) == bucket_a || model_bucket(pasid_d, s0) == bucket_c) pasid_d++;
+    $display("share_over: C holds 3 jobs in bucket %0d for 1500 cycles, A 8 in bucket %0d for 3000",
+             bucket_c, bucket_a);
+    enqueue_held(0, 3, pasid_c, long_desc(), 1500);
+    for (int i = 0; i < 2; i++) enqueue_held(0, 3, pasid_c, short_desc(), 90);
+    enqueue_held(0, 1, pasid_a, long_desc(), 3000);
+    for (int i = 0; i < 7; i++) enqueue_held(0, 1, pasid_a, short_desc(), 90);
+    wait_taken(flow_c, 3, 2000, "share_over");
+    wait_taken(flow_a, 8, 2000, "share_over");
+
+    // Rotate the salt once with a job of a third flow
+    cfg_salt_period = 16'd1;
+    enqueue_held(0, 5, pasid_d, short_desc(), 20);
+    wait_taken(flow_d, 1, 2000, "share_over");
+    cfg_salt_period = 16'd0;
+    check_salt(0, s1, "share_over");
+    $display("[%0d] share_over: A (%0d held) and C (%0d held) submit one job each, both to bucket %0d",
+             cycle, flow_dec_held[flow_a], flow_dec_held[flow_c], bucket_c);
+    enqueue_held(0, 1, pasid_a, short_desc(), 90);
+    enqueue_held(0, 3, pasid_c, short_desc(), 90);
+    wait_taken(flow_a, 9, 10000, "share_over");
+    wait_taken(flow_c, 4, 10000, "share_over");
+    a_first = flow_first_ret[flow_a];
+    c_last = flow_retired_at[flow_c];
+    $display("[%0d] share_over: C's last held job retired at %0d, A's first at %0d", cycle, c_last,
+             a_first);
+    $display("[%0d] share_over: A's job taken at %0d, C's at %0d", cycle, flow_take_at[flow_a],
+             flow_take_at[flow_c]);
+    if (a_first < 0 || flow_take_at[flow_a] <= a_first || flow_take_at[flow_c] <= a_first) begin
+      $error("share_over: a job of the bucket was taken while it held 8 or more");
+      errors++;
+    end
+    if (!(c_last < a_first)) begin
+      $error("share_over: C's held jobs did not retire before A's, so the shared limit was not shown");
+      errors++;
+    end
+    drain(100000);
+    while (held.size() != 0) @(negedge clk);
+  endtask
+
+  // Retirements that arrive during a burst of enqueues are queued and all
+  // counted: flow C's 5 jobs retire in the burst, and C's 8 later jobs then
+  // take the 6 free entries, while flow A, which moved in the burst, waits
+  int ret_count_peak = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && int'(dut.ret_count) > ret_count_peak) ret_count_peak = int'(dut.ret_count);
+  end
+
+  task automatic test_share_burst();
+    int flow_a, flow_c, pasid_a, salt0;
+    longint c_take, burst_start, burst_end;
+    flow_a = flow_of(0, 1);
+    flow_c = flow_of(1, 2);
+    table_mode = 1'b1;
+    table_entries[0] = DEC_ENTRIES;
+    table_entries[1] = 2;
+    cfg_salt_period = 16'd1;
+    cfg_wq_engine = 8'b0000_0100;
+    salt0 = wq_salt[0];
+    pasid_a = 'hA0A0A;
+    while (model_bucket(pasid_a, salt0) == model_bucket(pasid_a, salt_after(salt0, 8))) pasid_a++;
+    $display("share_burst: flow A holds 8 decode jobs, flow C (WQ 1) 5 that end 600 cycles after the first");
+    enqueue_held(0, 1, pasid_a, long_desc(), 4000);
+    for (int i = 0; i < 7; i++) enqueue_held(0, 1, pasid_a, short_desc(), 90);
+    enqueue_held(1, 2, 'hC0C0C, short_desc(), 600);
+    for (int i = 0; i < 4; i++) enqueue_held(1, 2, 'hC0C0C, short_desc(), 90);
+    wait_taken(flow_c, 1, 2000, "share_burst");
+    c_take = flow_take_at[flow_c];
+    wait_taken(flow_a, 8, 2000, "share_burst");
+    wait_taken(flow_c, 5, 2000, "share_burst");
+    while (cycle < c_take + 500) @(negedge clk);
+
+    // Fill the read stage with enqueues while C's jobs retire
+    $display("[%0d] share_burst: 300 enqueues back to back, C's first job ends at %0d", cycle,
+             c_take + 600);
+    burst_start = cycle;
+    for (int i = 0; i < 300; i++) begin
+      if (i == 150) enqueue_held(0, 1, pasid_a, short_desc(), 90);
+      else if (i >= 160 && i < 168) enqueue_held(1, 2, 'hC0C0C, short_desc(), 3000);
+      else enqueue(2, 4, 'hE0E0E, 1'b0, short_enc_desc());
+    end
+    burst_end = cycle;
+    repeat (400) @(negedge clk);
+    $display("[%0d] share_burst: burst ended at %0d, %0d retirements queued at most", cycle,
+             burst_end, ret_count_peak);
+    $display("[%0d] share_burst: C holds %0d decode jobs, A %0d", cycle, flow_dec_held[flow_c],
+             flow_dec_held[flow_a]);
+    $display("[%0d] share_burst: C's held jobs retired from %0d to %0d", cycle, flow_first_ret[flow_c],
+             flow_retired_at[flow_c]);
+    if (flow_first_ret[flow_c] <= burst_start || flow_retired_at[flow_c] >= burst_end) begin
+      $error("share_burst: C's jobs did not retire during the burst");
+      errors++;
+    end
+    if (ret_count_peak < 5) begin
+      $error("share_burst: only %0d retirements were queued at once, expected C's 5",
+             ret_count_peak);
+      errors++;
+    end
+    if (flow_dec_held[flow_c] != DEC_ENTRIES - HOLD_LIMIT || flow_dec_held[flow_a] != HOLD_LIMIT) begin
+      $error("share_burst: C holds %0d and A %0d, expected %0d and %0d", flow_dec_held[flow_c],
+             flow_dec_held[flow_a], DEC_ENTRIES - HOLD_LIMIT, HOLD_LIMIT);
+      errors++;
+    end
+    drain(100000);
+    while (held.size() != 0) @(negedge clk);
+  endtask
+
+  // A flow that moves into the only open bucket of a work queue right after
+  // the scheduler chose that work queue leaves its search with no bucket.
+  // The next job of the bucket and the moved flow's job wait until the
+  // moved flow's long job retires.
+  int cover_empty_map = 0;
+  int cover_closed_dispatch = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && dut.state == 4'd1 && !dut.sfq_keep_s1 && dut.map_empty) cover_empty_map++;
+    if (rst_n && dut.w_disp && !dut.w_engine && dut.bucket_full[{dut.w_wq, dut.w_bucket}])
+      cover_closed_dispatch++;
+  end
+
+  task automatic test_share_guard();
+    table_mode = 1'b1;
+    table_entries[0] = DEC_ENTRIES;
+    table_entries[1] = 2;
+    $display("share_guard: 16 rounds, flow A with 8 held jobs moves into flow C's bucket 0 to 7 cycles after C's job");
+    for (int round = 0; round < 16; round++) begin
+      int gap, row_a, row_c, salt0, salt8, pasid_a, pasid_c, bucket;
+      gap = round % 8;
+      row_a = 1 + round;
+      row_c = 40 + round;
+      salt0 = wq_salt[0];
+      salt8 = salt_after(salt0, 8);
+      pasid_a = 'hA0000 + round * 4096;
+      while (model_bucket(pasid_a, salt0) == model_bucket(pasid_a, salt8)) pasid_a++;
+      bucket = model_bucket(pasid_a, salt8);
+      pasid_c = 'hC0000 + round * 4096;
+      while (model_bucket(pasid_c, salt8) != bucket) pasid_c++;
+
+      cfg_salt_period = 16'd1;
+      enqueue_held(0, row_a, pasid_a, long_desc(), 300);
+      for (int i = 0; i < 7; i++) enqueue_held(0, row_a, pasid_a, short_desc(), 90);
+      wait_taken(flow_of(0, row_a), 8, 2000, "share_guard");
+      cfg_salt_period = 16'd0;
+      check_salt(0, salt8, "share_guard");
+      enqueue_held(0, row_c, pasid_c, short_desc(), 90);
+      repeat (gap) @(negedge clk);
+      enqueue_held(0, row_a, pasid_a, short_desc(), 90);
+      drain(10000);
+      while (held.size() != 0) @(negedge clk);
+      if (flow_jobs[flow_of(0, row_a)] != 9 || flow_jobs[flow_of(0, row_c)] != 1) begin
+        $error("share_guard: round %0d: A had %0d of 9 and C %0d of 1 jobs taken", round,
+               flow_jobs[flow_of(0, row_a)], flow_jobs[flow_of(0, row_c)]);
+        errors++;
+      end
+    end
+    $display("share_guard: %0d searches found no open bucket, %0d jobs left a bucket at its limit",
+             cover_empty_map, cover_closed_dispatch);
+    if (cover_empty_map == 0) begin
+      $error("share_guard: no search found its work queue without an open bucket");
+      errors++;
+    end
+  endtask
+
   // Reset in mid-traffic, then traffic from the first cycle after reset
   task automatic test_reset();
     ready_percent = 50;
@@ -1636,6 +1992,11 @@ module tb_sfq;
       "flow_hold": test_flow_hold();
       "enc_hold": test_enc_hold();
       "limit_deficit": test_limit_deficit();
+      "share_move": test_share_move();
+      "share_splice": test_share_splice();
+      "share_over": test_share_over();
+      "share_burst": test_share_burst();
+      "share_guard": test_share_guard();
       "round_start": test_round_start();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
