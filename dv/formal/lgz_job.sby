@@ -48,4 +48,6 @@ opt_clean
 ../../rtl/include/lgz_regs.vh
 ../../rtl/include/lgz_job.vh
 ../../rtl/include/lgz_gf2.vh
+../../rtl/include/lgz_sfq.vh
+../../rtl/include/lgz_dec_cost.vh
 lgz_job_prop.sv

@@ -82,6 +82,7 @@ word: opt_clean
 ../../rtl/sfq/lgz_sfq.v
 ../../rtl/include/lgz_desc.vh
 ../../rtl/include/lgz_enc_cost.vh
+../../rtl/include/lgz_dec_cost.vh
 lgz_sfq_prop.sv
 
 [file lgz_params.vh]

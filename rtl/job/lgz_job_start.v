@@ -54,6 +54,8 @@ module lgz_job_start (
 );
   `include "lgz_params.vh"
   `include "lgz_desc.vh"
+  `include "lgz_sfq.vh"
+  `include "lgz_dec_cost.vh"
 
   parameter DEC_NUM = 2;
   parameter ENTRY_NUM = JOB_NUM;
@@ -61,6 +63,7 @@ module lgz_job_start (
   localparam CRC_W = 24;
   localparam BUF_NUM = 2 * DEC_NUM;
   localparam [ENTRY_NUM-1:0] ONE_HOT = 1;
+  localparam WORK_W = COST_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -144,7 +147,11 @@ module lgz_job_start (
 
   wire rdm_go;
   wire rdm_issue;
+  wire [DEC_NUM-1:0] pipe_free;
+  wire [DEC_NUM-1:0] pipe_eligible;
   wire [DEC_NUM-1:0] pipe_open;
+  wire [DEC_NUM-1:0] pipe_pref;
+  wire work_stale;
   wire [DEC_NUM-1:0] rdm_pipe_sel;
   wire rdm_pipe_index;
   wire [DEC_NUM-1:0] rdm_pick_buf;
@@ -177,25 +184,103 @@ module lgz_job_start (
     end
   endfunction
 
-  // Assign the oldest startable decode job to the lowest pipeline that can
-  // fill a buffer. A pipeline whose streams wait for a page takes nothing
-  // new, and neither does one that holds a block_on_fault job that may
-  // still meet a fault, so no job is ever held behind another job's page.
+  // Offer the oldest startable decode job to the eligible pipeline with the
+  // least decode work ahead, and hold it while that pipeline is not open. A
+  // pipeline that waits for a page, or holds a block_on_fault job that may
+  // still fault, is not eligible, so no job is held behind another job's
+  // page. The wait always ends: the jobs in the preferred pipeline's buffers
+  // wait for no later job, so they decode and free their buffers, and a
+  // pipeline that starts to wait for a page drops out of the choice.
   assign rdm_go = |(rdm_cand & rdm_mask);
   assign rdm_cand_entry = index_of(rdm_cand);
 
   genvar q;
   generate
     for (q = 0; q < DEC_NUM; q = q + 1) begin : g_open
-      assign pipe_open[q] = rdm_start_ready[q] && !(buf_busy[2*q] && buf_busy[2*q+1]) &&
-                            !rdm_pr_wait[q] && !dec_pr_wait[q] && !pipe_bof[q];
+      assign pipe_free[q] = rdm_start_ready[q] && !(buf_busy[2*q] && buf_busy[2*q+1]);
+      assign pipe_eligible[q] = !rdm_pr_wait[q] && !dec_pr_wait[q] && !pipe_bof[q];
+      assign pipe_open[q] = pipe_free[q] && pipe_eligible[q];
       assign rdm_pick_buf[q] = buf_busy[2*q];
     end
   endgenerate
 
-  assign rdm_pipe_sel = pipe_open & (~pipe_open + 1'b1);
+  generate
+    if (DEC_NUM > 1) begin : g_work
+      reg [COST_W-1:0] buf_work[0:BUF_NUM-1];
+      reg [BUF_NUM-1:0] buf_decoding;
+      reg [BUF_NUM-1:0] buf_load;
+      reg [BUF_NUM-1:0] buf_start;
+      reg work_changed;
+      reg rdm_desc_new;
+      reg second_less;
+      wire [COST_W-1:0] rdm_cost;
+      wire [WORK_W-1:0] work_first;
+      wire [WORK_W-1:0] work_second;
+      integer w;
+
+      // Charge the buffer of a new fill once its descriptor is in
+      assign rdm_cost = lgz_dec_cost(rdm_desc);
+
+      always @(*) begin
+        for (w = 0; w < BUF_NUM; w = w + 1) begin
+          buf_load[w] = rdm_desc_new && rdm_load_pipe[w>>1] && (rdm_buf == w[0]) && buf_busy[w] &&
+                        !buf_clear[w];
+          buf_start[w] = dec_take[w>>1] && (dec_start_buf[w>>1] == w[0]);
+        end
+      end
+
+      // Count down from the decode start, and drop the rest when the buffer frees
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          buf_decoding <= {BUF_NUM{1'b0}};
+          for (w = 0; w < BUF_NUM; w = w + 1) buf_work[w] <= {COST_W{1'b0}};
+        end else begin
+          for (w = 0; w < BUF_NUM; w = w + 1) begin
+            if (buf_clear[w]) begin
+              buf_decoding[w] <= 1'b0;
+              buf_work[w] <= {COST_W{1'b0}};
+            end else begin
+              if (buf_start[w]) buf_decoding[w] <= 1'b1;
+              if (buf_load[w]) buf_work[w] <= rdm_cost;
+              else if (buf_decoding[w] && (buf_work[w] != {COST_W{1'b0}}))
+                buf_work[w] <= buf_work[w] - 1'b1;
+            end
+          end
+        end
+      end
+
+      // Compare the pipelines a cycle ahead to keep the sums off the issue
+      // path. A load or a free makes the compare stale, so no fill is issued
+      // in the cycle after one. A countdown step seen a cycle late is harmless.
+      assign work_first  = {1'b0, buf_work[0]} + {1'b0, buf_work[1]};
+      assign work_second = {1'b0, buf_work[2]} + {1'b0, buf_work[3]};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rdm_desc_new <= 1'b0;
+          second_less  <= 1'b0;
+          work_changed <= 1'b0;
+        end else begin
+          rdm_desc_new <= rdm_loading;
+          second_less  <= (work_second < work_first);
+          work_changed <= (|buf_load) || (|buf_clear);
+        end
+      end
+
+      assign work_stale   = work_changed;
+
+      // Prefer the eligible pipeline with less work, the lower one on a tie
+      assign pipe_pref[0] = pipe_eligible[0] && !(pipe_eligible[1] && second_less);
+      assign pipe_pref[1] = pipe_eligible[1] && !(pipe_eligible[0] && !second_less);
+    end else begin : g_one
+      assign work_stale = 1'b0;
+      assign pipe_pref  = pipe_eligible;
+    end
+  endgenerate
+
+  assign rdm_pipe_sel = pipe_pref & pipe_open;
   assign rdm_pipe_index = (DEC_NUM > 1) && rdm_pipe_sel[DEC_NUM-1];
-  assign rdm_issue = rdm_go && (|pipe_open) && !rdm_loading && !(|rdm_start_valid);
+  assign rdm_issue = rdm_go && (|rdm_pipe_sel) && !rdm_loading && !(|rdm_start_valid) && !work_stale;
   assign rdm_take = rdm_start_valid & rdm_start_ready;
 
   // Start each pipeline's decodes in the order of its fills
