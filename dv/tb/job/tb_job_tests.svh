@@ -1290,7 +1290,7 @@ task automatic test_enc_reset();
   end
 endtask
 
-// Pipeline steering: hold the other rate dematchers, send, and wait for the start
+// Pipeline steering: keep the other pipelines out, send, and wait for the start
 task automatic wait_rdm_start(int unsigned tag, int limit = 5000);
   int waited = 0;
   while (!job_pipe.exists(tag) && waited < limit) begin
@@ -1301,16 +1301,18 @@ task automatic wait_rdm_start(int unsigned tag, int limit = 5000);
               job_pipe.exists(tag));
 endtask
 
-task automatic hold_rdm_except(int pipe);
-  for (int p = 0; p < DEC_NUM; p++) pipe_rdm_hold[p] = (p != pipe);
+// A pipeline that waits for a page takes no job, whatever its work ahead,
+// so a page wait on every other pipeline steers the next fill
+task automatic steer_to(int pipe);
+  for (int p = 0; p < DEC_NUM; p++) pipe_rdm_pr_wait[p] = (p != pipe);
 endtask
 
-task automatic release_rdm();
-  for (int p = 0; p < DEC_NUM; p++) pipe_rdm_hold[p] = 0;
+task automatic steer_release();
+  for (int p = 0; p < DEC_NUM; p++) pipe_rdm_pr_wait[p] = 0;
 endtask
 
 task automatic send_on(desc_t d, int row, int wq, int pipe, output int unsigned tag);
-  hold_rdm_except(pipe);
+  steer_to(pipe);
   send(d, row, wq, tag);
   wait_rdm_start(tag);
   expect_eq($sformatf("pipeline of tag %0d", tag), pipe, job_pipe.exists(tag) ? job_pipe[tag] : -1);
@@ -1353,7 +1355,7 @@ task automatic test_flow_retire();
   while (dec_cur_tag[DEC_NUM-1] != long_tag) @(posedge clk);
 
   // Keep the long job's pipeline from filling more, so short jobs use pipeline 0
-  hold_rdm_except(0);
+  steer_to(0);
   for (int n = 0; n < 3; n++) begin
     d = small_desc();
     d.tag = next_tag++;
@@ -1386,7 +1388,7 @@ task automatic test_flow_retire();
     expect_true($sformatf("tag %0d of the long job's flow waits for its record", same_flow[n]),
                 !job_retired[same_flow[n]]);
   end
-  release_rdm();
+  steer_release();
 endtask
 
 // Context events with CBs on both pipelines
@@ -1417,7 +1419,7 @@ task automatic test_ctx_pipes();
   send_on(d, 1, 1, 0, next_first);
   make_cb(d, 5, 0, 1, 2);
   send_on(d, 1, 1, 0, next_last);
-  release_rdm();
+  steer_release();
   wait_quiet();
   expect_true("the last CB read its context", last_start_cycle.exists(last_tag));
   expect_true("the next TB's last CB read its context", last_start_cycle.exists(next_last));
@@ -1467,7 +1469,7 @@ task automatic dr12_case(bit is_wq, bit last_elsewhere);
   if (DEC_NUM > 1) prog_rdm_delay[d.tag] = 3000;
   else prog_dec_delay[d.tag] = 3000;
   send_on(d, 2, 2, 0, first_tag);
-  release_rdm();
+  steer_release();
   make_cb(d, 9, 0, 1, 2);
   send(d, 2, last_elsewhere ? 3 : 2, last_tag);
 
@@ -1495,7 +1497,7 @@ task automatic dr12_case(bit is_wq, bit last_elsewhere);
   send_on(d, 3, 4, 0, first_tag);
   make_cb(d, 9, 0, 1, 2);
   send_on(d, 3, 4, other, last_tag);
-  release_rdm();
+  steer_release();
   wait_quiet();
   expect_true("the next TB's last CB read its context", last_start_cycle.exists(last_tag));
 endtask
@@ -1537,11 +1539,32 @@ task automatic test_full_table();
   enc_ready_pct = 100;
 endtask
 
-// Assignment: the lower pipeline that can fill, one start at a time in dispatch order
+// Decoder cost of a valid decode descriptor, from the cycle function of
+// the microarchitecture (section Cost functions)
+function automatic int spec_dec_cost(desc_t d);
+  int p = (d.k % 32 == 0) ? 16 : ((d.k % 16 == 0) ? 8 : 4);
+  int b = d.k / p;
+  int border = (d.w / 4 < b / 2) ? d.w / 4 : b / 2;
+  int latency = d.w / 2 + 8 + 12;
+  if (d.overlap) return d.hi * (b / 2 + border) + latency + 24;
+  return border + d.hi * (b / 2 + latency) + 24;
+endfunction
+
+// Decode job of a given size with no early stop
+function automatic desc_t sized_desc(int k, int hi, int w);
+  desc_t d = base_desc(k);
+  d.overlap = 0;
+  d.stop = 0;
+  d.hi = hi;
+  d.w = w;
+  d.tag = next_tag++;
+  return d;
+endfunction
+
+// Assignment: the pipeline with less work ahead, one start at a time in dispatch order
 task automatic assign_step(string what, int expected_pipe);
   int unsigned tag;
-  desc_t d = small_desc();
-  d.tag = next_tag++;
+  desc_t d = sized_desc(512, 4, 32);
   program_job(d.tag, 0);
   prog_rdm_delay[d.tag] = 3;
   send(d, 1 + d.tag % ROWS_USED, d.tag % 8, tag);
@@ -1562,14 +1585,14 @@ task automatic test_assign();
   rdm_ready_pct = 100;
   dec_ready_pct = 100;
   for (int p = 0; p < DEC_NUM; p++) pipe_dec_hold[p] = 1;
-  $display("[%0d] assign: cores stalled, rate dematchers steered", cycle);
-  assign_step("both ready", 0);
+  $display("[%0d] assign: cores stalled, jobs of equal cost", cycle);
+  assign_step("both idle", 0);
   if (DEC_NUM > 1) begin
     pipe_rdm_hold[0] = 1;
-    assign_step("pipeline 0 not ready", 1);
+    assign_step("pipeline 0 holds work, its rate dematcher busy", 1);
     pipe_rdm_hold[0] = 0;
-    assign_step("both ready, one buffer each", 0);
-    assign_step("pipeline 0 full", 1);
+    assign_step("equal work, one buffer each", 0);
+    assign_step("pipeline 0 holds more work", 1);
     assign_step("both full", -1);
     pipe_dec_hold[1] = 0;
     wait_rdm_start(next_tag - 1);
@@ -1601,6 +1624,221 @@ task automatic test_assign();
              dec_starts[p]);
     expect_true($sformatf("pipeline %0d used", p), rdm_starts[p] > 20);
   end
+endtask
+
+// Pipeline choice by decode work ahead
+task automatic choice_send(desc_t d, int row, int wq, int rdm_delay, int dec_delay,
+                           output int unsigned tag);
+  program_job(d.tag, 0);
+  prog_rdm_delay[d.tag] = rdm_delay;
+  prog_dec_delay[d.tag] = dec_delay;
+  prog_out_delay[d.tag] = 4;
+  send(d, row, wq, tag);
+endtask
+
+task automatic choice_expect(string what, int unsigned tag, int expected_pipe, int limit = 200);
+  wait_rdm_start(tag, limit);
+  expect_eq($sformatf("%s: pipeline of tag %0d", what, tag), expected_pipe,
+            job_pipe.exists(tag) ? job_pipe[tag] : -1);
+endtask
+
+task automatic choice_no_fill(string what, int unsigned tag, int cycles = 300);
+  repeat (cycles) @(posedge clk);
+  expect_true($sformatf("%s: tag %0d has no fill after %0d cycles", what, tag, cycles),
+              !job_pipe.exists(tag));
+endtask
+
+task automatic wait_in_core(int unsigned tag, int pipe, output longint started);
+  int waited = 0;
+  while (dec_cur_tag[pipe] != tag && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  started = cycle;
+  expect_true($sformatf("tag %0d decodes on pipeline %0d", tag, pipe), dec_cur_tag[pipe] == tag);
+endtask
+
+task automatic choice_quiet();
+  for (int p = 0; p < DEC_NUM; p++) begin
+    pipe_rdm_hold[p] = 0;
+    pipe_dec_hold[p] = 0;
+    pipe_rdm_pr_wait[p] = 0;
+    pipe_dec_pr_wait[p] = 0;
+  end
+  wait_quiet();
+endtask
+
+task automatic test_pipe_choice();
+  int unsigned long_tag;
+  int unsigned mid_tag;
+  int unsigned tag;
+  int unsigned late_tag;
+  longint started;
+  int long_cost;
+  int mid_cost;
+  desc_t long_desc;
+  desc_t mid_desc;
+  desc_t d;
+  rdm_ready_pct = 100;
+  dec_ready_pct = 100;
+  long_desc = sized_desc(6144, 16, 64);
+  long_cost = spec_dec_cost(long_desc);
+  mid_desc = sized_desc(2048, 8, 32);
+  mid_cost = spec_dec_cost(mid_desc);
+  $display("[%0d] pipe_choice: long job costs %0d cycles, middle job %0d", cycle, long_cost,
+           mid_cost);
+  if (DEC_NUM < 2) begin
+    $display("[%0d] pipe_choice: one pipeline, every job on pipeline 0", cycle);
+    choice_send(long_desc, 1, 0, 20, 3000, long_tag);
+    choice_expect("idle pipeline", long_tag, 0);
+    choice_send(sized_desc(40, 2, 32), 2, 1, 5, 20, tag);
+    choice_expect("second buffer behind a long decode", tag, 0);
+    choice_quiet();
+    return;
+  end
+
+  // An idle pipeline takes a short job at once, not a busy core's second buffer
+  $display("[%0d] pipe_choice: idle pipeline against a long decode", cycle);
+  choice_send(long_desc, 1, 0, 20, 3000, long_tag);
+  choice_expect("both idle", long_tag, 0);
+  wait_in_core(long_tag, 0, started);
+  repeat (200) @(posedge clk);
+  choice_send(sized_desc(40, 2, 32), 2, 1, 5, 20, tag);
+  choice_expect("short job beside a long decode", tag, 1, 60);
+  choice_quiet();
+
+  // A job waits for the pipeline with less work while its rate dematcher is busy
+  $display("[%0d] pipe_choice: wait for the busy rate dematcher of the lighter pipeline", cycle);
+  long_desc.tag = next_tag++;
+  choice_send(long_desc, 1, 0, 20, 3000, long_tag);
+  choice_expect("both idle", long_tag, 0);
+  wait_in_core(long_tag, 0, started);
+  pipe_dec_hold[1] = 1;
+  mid_desc.tag = next_tag++;
+  choice_send(mid_desc, 2, 1, 5, 20, mid_tag);
+  choice_expect("middle job beside a long decode", mid_tag, 1);
+  repeat (10) @(posedge clk);
+  pipe_rdm_hold[1] = 1;
+  choice_send(sized_desc(40, 2, 32), 3, 2, 5, 20, tag);
+  choice_no_fill("rate dematcher 1 busy, pipeline 0 open with more work", tag);
+  pipe_rdm_hold[1] = 0;
+  choice_expect("rate dematcher 1 ready again", tag, 1);
+  choice_quiet();
+
+  // Equal work goes to pipeline 0, and waits for it while its rate dematcher is busy
+  $display("[%0d] pipe_choice: ties with the cores stalled", cycle);
+  for (int p = 0; p < DEC_NUM; p++) pipe_dec_hold[p] = 1;
+  d = sized_desc(512, 4, 32);
+  choice_send(d, 1, 0, 3, 20, tag);
+  choice_expect("tie at no work", tag, 0);
+  d.tag = next_tag++;
+  choice_send(d, 2, 1, 3, 20, tag);
+  choice_expect("pipeline 1 without work", tag, 1);
+  d.tag = next_tag++;
+  choice_send(d, 3, 2, 3, 20, tag);
+  choice_expect("tie at one job each", tag, 0);
+  choice_quiet();
+  for (int p = 0; p < DEC_NUM; p++) pipe_dec_hold[p] = 1;
+  d.tag = next_tag++;
+  choice_send(d, 1, 0, 3, 20, tag);
+  choice_expect("tie at no work", tag, 0);
+  d.tag = next_tag++;
+  choice_send(d, 2, 1, 3, 20, tag);
+  choice_expect("pipeline 1 without work", tag, 1);
+  repeat (10) @(posedge clk);
+  pipe_rdm_hold[0] = 1;
+  d.tag = next_tag++;
+  choice_send(d, 3, 2, 3, 20, tag);
+  choice_no_fill("tie at one job each, rate dematcher 0 busy", tag);
+  pipe_rdm_hold[0] = 0;
+  choice_expect("tie, rate dematcher 0 ready again", tag, 0);
+  choice_quiet();
+
+  // A page-waiting pipeline is passed over even with less work ahead
+  $display("[%0d] pipe_choice: page waits", cycle);
+  for (int p = 0; p < DEC_NUM; p++) pipe_dec_hold[p] = 1;
+  mid_desc.tag = next_tag++;
+  choice_send(mid_desc, 1, 0, 3, 20, mid_tag);
+  choice_expect("both idle", mid_tag, 0);
+  pipe_rdm_pr_wait[1] = 1;
+  choice_send(sized_desc(40, 2, 32), 2, 1, 3, 20, tag);
+  choice_expect("rate dematcher 1 waits for a page", tag, 0);
+  choice_quiet();
+  for (int p = 0; p < DEC_NUM; p++) pipe_dec_hold[p] = 1;
+  mid_desc.tag = next_tag++;
+  choice_send(mid_desc, 1, 0, 3, 20, mid_tag);
+  choice_expect("both idle", mid_tag, 0);
+  pipe_dec_pr_wait[1] = 1;
+  choice_send(sized_desc(40, 2, 32), 2, 1, 3, 20, tag);
+  choice_expect("core 1 waits for a page", tag, 0);
+  choice_quiet();
+  for (int p = 0; p < DEC_NUM; p++) pipe_dec_hold[p] = 1;
+  mid_desc.tag = next_tag++;
+  choice_send(mid_desc, 1, 0, 3, 20, mid_tag);
+  choice_expect("both idle", mid_tag, 0);
+  pipe_rdm_pr_wait[1] = 1;
+  pipe_rdm_hold[0] = 1;
+  choice_send(sized_desc(40, 2, 32), 2, 1, 3, 20, tag);
+  choice_no_fill("pipeline 1 waits for a page, rate dematcher 0 busy", tag);
+  pipe_rdm_pr_wait[1] = 0;
+  choice_expect("page wait of pipeline 1 over", tag, 1);
+  choice_quiet();
+
+  // A pipeline with a block_on_fault job that may still fault is passed over
+  $display("[%0d] pipe_choice: block_on_fault job on the lighter pipeline", cycle);
+  cfg_wq_pr_enable <= 8'b0000_0010;
+  repeat (2) @(posedge clk);
+  for (int p = 0; p < DEC_NUM; p++) pipe_dec_hold[p] = 1;
+  mid_desc.tag = next_tag++;
+  choice_send(mid_desc, 1, 0, 3, 20, mid_tag);
+  choice_expect("both idle", mid_tag, 0);
+  d = sized_desc(40, 2, 32);
+  d.block_on_fault = 1;
+  choice_send(d, 2, 1, 3, 20, tag);
+  choice_expect("block_on_fault job, pipeline 1 without work", tag, 1);
+  choice_send(sized_desc(40, 2, 32), 3, 2, 3, 20, tag);
+  choice_expect("pipeline 1 holds a block_on_fault job", tag, 0);
+  choice_quiet();
+  cfg_wq_pr_enable <= '0;
+  repeat (2) @(posedge clk);
+
+  // An early-stopped decode gives back the rest of its cost with its buffer
+  $display("[%0d] pipe_choice: early stop frees the work of a long job", cycle);
+  long_desc.tag = next_tag++;
+  choice_send(long_desc, 1, 0, 20, 300, long_tag);
+  choice_expect("both idle", long_tag, 0);
+  wait_in_core(long_tag, 0, started);
+  pipe_dec_hold[1] = 1;
+  mid_desc.tag = next_tag++;
+  choice_send(mid_desc, 2, 1, 5, 20, mid_tag);
+  choice_expect("middle job beside a long decode", mid_tag, 1);
+  while (dec_cur_tag[0] == long_tag) @(posedge clk);
+  repeat (20) @(posedge clk);
+  choice_send(sized_desc(40, 2, 32), 3, 2, 5, 20, tag);
+  choice_expect("long job stopped early, its buffer free", tag, 0);
+  choice_quiet();
+
+  // The work of a decode falls by one each cycle from its start
+  $display("[%0d] pipe_choice: countdown of a long decode against a stalled core", cycle);
+  long_desc.tag = next_tag++;
+  choice_send(long_desc, 1, 0, 20, 6000, long_tag);
+  choice_expect("both idle", long_tag, 0);
+  wait_in_core(long_tag, 0, started);
+  pipe_dec_hold[1] = 1;
+  mid_desc.tag = next_tag++;
+  choice_send(mid_desc, 2, 1, 5, 20, mid_tag);
+  choice_expect("middle job beside a long decode", mid_tag, 1);
+  while (cycle < started + long_cost - mid_cost - 250) @(posedge clk);
+  choice_send(sized_desc(40, 2, 32), 3, 2, 5, 20, tag);
+  choice_expect($sformatf("long job at about %0d cycles of work", mid_cost + 250), tag, 1);
+  late_tag = tag;
+  d = sized_desc(40, 2, 32);
+  while (cycle < started + long_cost - mid_cost - spec_dec_cost(d) + 250) @(posedge clk);
+  choice_send(d, 4, 3, 5, 20, tag);
+  choice_expect($sformatf("long job at about %0d cycles of work, pipeline 1 full",
+                          mid_cost + spec_dec_cost(d) - 250), tag, 0);
+  expect_true("tag of the first countdown step filled", job_pipe.exists(late_tag));
+  choice_quiet();
 endtask
 
 // Transport blocks on both pipelines with work-queue aborts between them.
@@ -1990,7 +2228,7 @@ task automatic pass_case(bit harq);
   end
   prog_rdm_delay[d.tag] = 1500;
   send_on(d, 1, 2, 0, first_tag);
-  release_rdm();
+  steer_release();
 
   // The job that must wait
   if (harq) begin
@@ -2065,7 +2303,7 @@ task automatic fill_order_case();
   program_job(d.tag, 0);
   prog_rdm_delay[d.tag] = 300;
   send_on(d, 1, 2, 1, first_tag);
-  hold_rdm_except(0);
+  steer_to(0);
   d = small_desc();
   d.harq_in = 1;
   d.harq_out = 1;
@@ -2088,7 +2326,7 @@ task automatic fill_order_case();
   while (!job_in_core.exists(pass_tag) && !job_in_core.exists(wait_tag)) @(posedge clk);
   expect_true("the passing job decodes first on pipeline 0",
               job_in_core.exists(pass_tag) && !job_in_core.exists(wait_tag));
-  release_rdm();
+  steer_release();
   wait_quiet();
 endtask
 
@@ -2460,6 +2698,7 @@ initial begin
     "dr12_row": test_dr12(0);
     "full_table": test_full_table();
     "assign": test_assign();
+    "pipe_choice": test_pipe_choice();
     "ctx_abort": test_ctx_abort();
     "rebind": test_rebind();
     "ctx_queued": test_ctx_queued();
@@ -2527,7 +2766,7 @@ task automatic test_bof_pipe();
   prog_dec_delay[d.tag] = 900;
   prog_out_delay[d.tag] = 60;
   send_on(d, 1, 0, 0, held);
-  release_rdm();
+  steer_release();
 
   // Send later jobs while it decodes; pipeline 0 keeps a free buffer and a
   // ready rate dematcher throughout
@@ -2553,12 +2792,12 @@ task automatic test_bof_pipe();
     expect_true($sformatf("later tag %0d filled", later[n]), bof_fill_cycle.exists(later[n]));
 
   // The pipeline takes jobs again once the block_on_fault job has ended
-  hold_rdm_except(0);
+  steer_to(0);
   d = small_desc();
   d.tag = next_tag++;
   program_job(d.tag, 0);
   send_on(d, 1, 1, 0, tag);
-  release_rdm();
+  steer_release();
   wait_quiet();
 
   // A block_on_fault job may go to a pipeline that holds only other jobs
@@ -2576,7 +2815,7 @@ task automatic test_bof_pipe();
   send_on(d, 2, 0, 0, held);
   expect_true($sformatf("tag %0d filled while plain tag %0d decodes", held, plain),
               !done_cycle.exists(plain));
-  release_rdm();
+  steer_release();
   wait_quiet();
 
   // Aborted or failed block_on_fault jobs free their pipeline too
@@ -2589,14 +2828,14 @@ task automatic test_bof_pipe();
     if (n % 2 == 0) prog_rdm_status[d.tag] = DMA_FAULT;
     else prog_dec_status[d.tag] = DMA_FAULT;
     send_on(d, 1, 0, 0, held);
-    release_rdm();
+    steer_release();
     wait_quiet();
-    hold_rdm_except(0);
+    steer_to(0);
     d = small_desc();
     d.tag = next_tag++;
     program_job(d.tag, 0);
     send_on(d, 2, 1, 0, tag);
-    release_rdm();
+    steer_release();
     wait_quiet();
   end
 
