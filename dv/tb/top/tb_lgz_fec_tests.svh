@@ -1109,6 +1109,7 @@ endtask
 `include "tb_lgz_fec_harq_order_tests.svh"
 `include "tb_lgz_fec_hazard_tests.svh"
 `include "tb_lgz_fec_harq_store_tests.svh"
+`include "tb_lgz_fec_pick_tests.svh"
 
 // Select the test
 initial begin
@@ -1222,6 +1223,7 @@ initial begin
     "bucket_hold": test_bucket_hold();
     "tag_repeat": test_tag_repeat();
     "apb_read_wdata": test_apb_read_wdata();
+    "pipe_pick_idle", "pipe_pick_stream", "pipe_pick_two_long", "pipe_pick_page_wait": run_pick_test(test_name);
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
