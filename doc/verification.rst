@@ -639,7 +639,14 @@ they see the pipelines through ``STAT_DEC_JOBS(p)`` and ``STAT_DEC_BUSY(p)``
 only, read before and after each step. Where a case needs a job on a given
 pipeline, the test relies on the assignment rule of the microarchitecture
 document (section Decoder pipelines): a job goes to a pipeline whose rate
-dematcher can start, the lower index when both can. Inputs that must pass a
+dematcher can start, the lower index when both can. The ``pipe_pick`` tests
+rely instead on the choice by work ahead of the interface specification
+(section Ordering), and never on which of two idle pipelines takes a job.
+Their latency bound of 1,000 cycles covers a K=40 job's 94 cycles of
+decoder cost and the translations and memory round trips of its streams,
+with the host latencies that they set (memory at most 20 cycles,
+translation at most 30), and leaves the rest to the block's fixed
+latencies. Inputs that must pass a
 CRC are codewords of a random payload, encoded by the reference model's
 encoder with the block's CRC24A or the CB's CRC24B in place. Each test
 first checks its own CRC24A and CRC24B against the model's CRC attach. All
@@ -734,6 +741,33 @@ other test.
        run out, the record cycles of each PASID, summed over both
        pipelines, must give Jain's index of at least 0.95. The rest of the
        heavy PASID's jobs is then aborted.
+   * - ``pipe_pick_idle``
+     - A K=6144 job (W=64, H=16, no stop rule) alone on the block, then,
+       300 cycles into its decode, a K=40 job (H=2, W=16) of another flow.
+       The short job must start on the other pipeline, and its record must
+       land within 1,000 cycles of its portal write and before the long
+       job's record.
+   * - ``pipe_pick_stream``
+     - The same long job, then 12 K=40 jobs of four other flows in six
+       pairs 250 cycles apart, so that the second of a pair is dispatched
+       while the first fills (at least one pair must show it). All 12 must
+       start on the other pipeline and land before the long record, each
+       within 1,000 cycles plus the cost of the short jobs still open when
+       it was posted.
+   * - ``pipe_pick_two_long``
+     - Four long jobs (E = 8,000) of one flow and eight K=40 jobs of four
+       others, posted back to back. The set must end within three quarters
+       of the summed decoder cost, which one pipeline alone would need at
+       least, and each pipeline must hold a job for at least one long
+       decode.
+   * - ``pipe_pick_page_wait``
+     - A short job with block_on_fault, posted while a long job decodes,
+       must go to the idle pipeline and wait there 10,000 cycles for its
+       input page. A short job of a third flow must then start elsewhere
+       and land before the page answer. Then a long job with
+       block_on_fault decodes on one pipeline and a plain long job on the
+       other, and a short job must start on the plain job's pipeline,
+       although the other has less work ahead.
 
 ``fair_dual`` queues 360 jobs of eight PASIDs (176 of the seven light
 ones, 184 of the heavy one) behind 16 holding jobs, and about 45,900
