@@ -396,6 +396,7 @@ task automatic test_pipe_pick_page_wait();
   code = pick_long_code();
   code.block_on_fault = 1;
   pick_start_long("pipe_pick_page_wait", PASID_A, PR_WQ, code, bof_id, bof_pipe, started);
+  follow_job(bof_id);
   pick_start_long("pipe_pick_page_wait", PASID_B, PLAIN_WQ, pick_long_code(), long_id, long_pipe,
                   base);
   if (long_pipe == bof_pipe)
