@@ -263,6 +263,7 @@ task automatic test_pipe_pick_two_long();
   longint first;
   longint last;
   longint elapsed;
+  bit held;
   int n;
   pipe_stats_t earlier;
   pipe_stats_t later;
@@ -307,18 +308,23 @@ task automatic test_pipe_pick_two_long();
   show_pipe_stats("pipe_pick_two_long", earlier, later);
   $display("[%0d] pipe_pick_two_long: set ended in %0d cycles, one pipeline needs %0d, half of that is %0d",
            cycle, elapsed, one_pipe, one_pipe / 2);
-  if (4 * elapsed > 3 * one_pipe)
+  held = 1;
+  if (4 * elapsed > 3 * one_pipe) begin
+    held = 0;
     fail($sformatf("pipe_pick_two_long: %0d cycles for the set, above three quarters of the %0d that one pipeline needs",
                    elapsed, one_pipe));
+  end
   for (int p = 0; p < PIPE_COUNT; p++) begin
-    if (busy_since(earlier, later, p) < long_engine)
+    if (busy_since(earlier, later, p) < long_engine) begin
+      held = 0;
       fail($sformatf("pipe_pick_two_long: pipeline %0d held a job for %0d cycles, less than one long decode of %0d",
                      p, busy_since(earlier, later, p), long_engine));
+    end
   end
   if (started_since(earlier, later, 0) + started_since(earlier, later, 1) != ids.size())
     fail($sformatf("pipe_pick_two_long: %0d decodes started, expected %0d",
                    started_since(earlier, later, 0) + started_since(earlier, later, 1), ids.size()));
-  cover_hit("pipe_pick_two_long");
+  else if (held) cover_hit("pipe_pick_two_long");
   finish_test();
 endtask
 
