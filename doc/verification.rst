@@ -820,6 +820,19 @@ besides the ``CAPS`` check.
    * - jobs out of their queues without a record (``table_full``)
      - decodes alone 14 to 15, both engines 16 to 18
      - 15 and 18
+   * - short record beside a long decode (``pipe_pick_idle``, commit
+       3e2133c, also seeds 24 to 26)
+     - at most 1,000 cycles after its write
+     - 384 cycles (377 to 396)
+   * - stream of 12 short jobs beside a long decode
+       (``pipe_pick_stream``, commit 3e2133c, also seeds 24 to 26)
+     - each within 1,000 cycles plus the cost of the short jobs open
+       before it, all before the long record
+     - worst 964 cycles (942 to 991), least margin 412 cycles (385 to 453)
+   * - four long and eight short jobs (``pipe_pick_two_long``, commit
+       3e2133c, also seeds 24 to 26)
+     - at most 12,396 cycles, three quarters of one pipeline's 16,528
+     - 10,651 cycles (10,623 to 10,795)
 
 Page requests
 ~~~~~~~~~~~~~
