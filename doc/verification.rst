@@ -789,7 +789,8 @@ Run by hand on the one-pipeline build (``dv/tb/top/top_dec1.f``), where a
 long job must hold back the jobs behind it, ``short_past_long`` fails
 because every short record lands after the long job's, and ``pipes_busy``
 fails its checks of the second pipeline and of the summed busy cycles,
-besides the ``CAPS`` check.
+besides the ``CAPS`` check. ``pipe_pick_two_long`` fails there as well: its set
+takes 20,584 cycles against the bound of 12,396 (commit 3e2133c).
 
 .. list-table::
    :header-rows: 1
