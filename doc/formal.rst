@@ -211,9 +211,12 @@ unit                  property                   statement
 ``lgz_sfq``           a_pick_dec,                no work queue is chosen for an engine
                       a_pick_enc                 while the other engine's output register
                                                  holds one of its jobs
-``lgz_sfq``           a_turn_open,               a decoder turn and a decoder dispatch go
-                      a_hold_limit               only to a bucket below its limit of held
-                                                 decode jobs
+``lgz_sfq``           a_hold_limit               a decode job is dispatched only for a flow
+                                                 below its limit of held decode jobs
+``lgz_sfq``           a_turn_open,               a decoder search takes no bucket at its
+                      a_turn_found               limit, and a search that finds no bucket
+                                                 returns to the choice of a work queue
+``lgz_sfq``           a_ret_room                 the retirement queue never overflows
 ====================  =========================  =============================================
 
 A cycle of the walker is its own unless it waits for an answer that its
@@ -293,10 +296,11 @@ its scoreboard. a_none_lost has a concurrent form in the scheduler checker,
 which was seen to fail in ``sfq_rotate`` on a copy of the RTL carrying the
 planted fault ``sfq_drop_splice``. a_pick_dec and a_pick_enc have their
 concurrent forms a_dec_after_enc and a_enc_after_dec in the scheduler
-checker, and a_hold_limit has one of the same name, which the
-``sfq_rebind_table`` and ``sfq_flow_hold`` tests run. a_turn_open has no
-concurrent form, and the testbench's count of held decode jobs per bucket
-checks its outcome in simulation. The ``sfq_enc_hold`` test checks that
+checker, and a_hold_limit and a_ret_room have ones of the same name, which
+every scheduler test runs. a_turn_open and a_turn_found have no concurrent
+form. The testbench's count of held decode jobs per flow checks their
+outcome in simulation, and ``sfq_share_guard`` reaches a search that finds
+no bucket. The ``sfq_enc_hold`` test checks that
 the encoder has no limit.
 
 Assumptions
@@ -350,9 +354,11 @@ other assumptions describe a well-behaved environment:
   that any work queue may be bound to the other engine in any cycle, and the
   portal never enqueues into a full store. The job unit takes at most one
   job per cycle and retires the decode jobs it took in the order of its
-  takes, whenever the environment chooses, giving back their buckets. At
-  the proof's size a bucket may hold one decode job, so the limit is reached
-  within the depth.
+  takes, whenever the environment chooses, giving back their work queue
+  and row. At the proof's size a flow may hold one decode job, so the limit
+  is reached within the depth, and the four flows hold at most four, which
+  sets the retirement queue to four entries and the bucket counts to 3
+  bits.
 * The scheduler's rotation proof fixes the configuration (salt period 1, both
   work queues on the decoder, weight 1, quantum 4,000) and the rows' PASIDs
   (0x00011 and 0x00ABC), keeps both engines ready and asserts reset only at
@@ -496,7 +502,7 @@ it has cores, the two-pipeline job table's proof took 377 and 470 seconds to
 depth 23 in two runs, its cover 27 and 57 seconds, and its seven planted
 faults 9 to 55 seconds each.
 
-``dv/formal`` holds 31 proof jobs and 72 planted faults. The runs below
+``dv/formal`` holds 31 proof jobs and 75 planted faults. The runs below
 covered 29 proof jobs and 68 planted faults. They came before the HARQ wait
 unit's proof and cover and before the faults ``atc_force_hits``,
 ``atc_install_beside``, ``atc_inval_skips_hidden``, ``job_pool_late`` and
@@ -541,9 +547,9 @@ second decode job reaches its rate dematcher start at about step 16 and a
 last CB its decode start at about step 21. The scheduler's fault ``sfq_never_park`` runs on the model
 with the free bucket, cost and turn end, to depth 18, because with the real
 hash a job is parked only after the first rotation, too late for the fault
-to show within 16 cycles. The fault ``sfq_drop_splice`` runs on the rotation
-proof's model to depth 26, which holds the second job's dispatch, where the
-splice is due. The scheduler's fault runs write no trace,
+to show within 16 cycles. The faults ``sfq_drop_splice`` and ``sfq_move_held_left`` run on the
+rotation proof's model to depth 26, which holds the second job's dispatch,
+where the splice is due, or where the moved flow's job leaves. The scheduler's fault runs write no trace,
 because replaying the counterexample to a waveform took longer than finding
 it. Each keeps only the named assertion, so a counterexample without a trace
 still counts as caught by that assertion.
@@ -648,6 +654,9 @@ sfq_rebind_overtake        a_pick_enc                the encoder may take a work
                                                      output register
 sfq_hold_unbounded         a_turn_open               a bucket at its limit stays in
                                                      the decoder's busy map
+sfq_move_held_left         a_hold_limit              a flow that moves at an enqueue
+                                                     leaves its held jobs counted in
+                                                     its old bucket
 page_two_grants            a_grant_one               the arbiter grants every masked
                                                      request
 page_grant_unasked         a_grant_asked             streams that do not ask are

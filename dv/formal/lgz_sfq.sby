@@ -195,7 +195,7 @@ localparam SALT_W = 16;
 localparam [SALT_W-1:0] SALT_SEED = 16'hACE1;
 localparam PERIOD_W = 16;
 
-// One job per bucket between dispatch and retirement in the proofs, so they
+// One job per flow between dispatch and retirement in the proofs, so they
 // reach the limit within their depth, and the block's limit in the covers,
 // so the parked job's dispatch stays within their depth
 bmc: localparam BUCKET_HOLD_MAX = 1;
@@ -212,6 +212,31 @@ cover: localparam BUCKET_HOLD_MAX = 8;
 cover: localparam HOLD_W = 4;
 rotation_cover: localparam BUCKET_HOLD_MAX = 8;
 rotation_cover: localparam HOLD_W = 4;
+
+// A bucket counts the held jobs of its flows, at most one for each of the
+// four flows in the proofs, and in the covers at most the harness's taken
+// jobs and the output register. The retirement queue holds at most as many.
+bmc: localparam BUCKET_HELD_W = 3;
+bmc: localparam RET_NUM = 4;
+bmc: localparam RET_W = 2;
+faults: localparam BUCKET_HELD_W = 3;
+faults: localparam RET_NUM = 4;
+faults: localparam RET_W = 2;
+faults_cut: localparam BUCKET_HELD_W = 3;
+faults_cut: localparam RET_NUM = 4;
+faults_cut: localparam RET_W = 2;
+rotation: localparam BUCKET_HELD_W = 3;
+rotation: localparam RET_NUM = 4;
+rotation: localparam RET_W = 2;
+faults_rotation: localparam BUCKET_HELD_W = 3;
+faults_rotation: localparam RET_NUM = 4;
+faults_rotation: localparam RET_W = 2;
+cover: localparam BUCKET_HELD_W = 4;
+cover: localparam RET_NUM = 8;
+cover: localparam RET_W = 3;
+rotation_cover: localparam BUCKET_HELD_W = 4;
+rotation_cover: localparam RET_NUM = 8;
+rotation_cover: localparam RET_W = 3;
 
 // Descriptor store entry
 localparam STORE_W = DESC_W + PASID_W + 1;

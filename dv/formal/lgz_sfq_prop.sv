@@ -55,10 +55,9 @@ module lgz_sfq_prop #(
   logic [WQ_NUM*24-1:0] cfg_wq_quantum;
   logic [15:0] cfg_salt_period;
   logic [19:0] row_pasid[2];
-  logic [$clog2(BUCKET_NUM)-1:0] dec_disp_bucket;
   logic hold_ret_valid;
   logic [WQ_W-1:0] hold_ret_wq;
-  logic [$clog2(BUCKET_NUM)-1:0] hold_ret_bucket;
+  logic [HANDLE_W-1:0] hold_ret_handle;
 
   lgz_sfq #(
       .BUCKET_NUM(BUCKET_NUM)
@@ -82,7 +81,6 @@ module lgz_sfq_prop #(
       .dec_disp_pasid (dec_disp_pasid),
       .dec_disp_priv  (dec_disp_priv),
       .dec_disp_wq    (dec_disp_wq),
-      .dec_disp_bucket(dec_disp_bucket),
       .enc_disp_valid (enc_disp_valid),
       .enc_disp_ready (enc_disp_ready),
       .enc_disp_desc  (enc_disp_desc),
@@ -92,7 +90,7 @@ module lgz_sfq_prop #(
       .enc_disp_wq    (enc_disp_wq),
       .hold_ret_valid (hold_ret_valid),
       .hold_ret_wq    (hold_ret_wq),
-      .hold_ret_bucket(hold_ret_bucket),
+      .hold_ret_handle(hold_ret_handle),
       .cfg_wq_engine  (cfg_wq_engine),
       .cfg_wq_weight  (cfg_wq_weight),
       .cfg_wq_quantum (cfg_wq_quantum),
@@ -103,6 +101,7 @@ module lgz_sfq_prop #(
   );
 
   logic started;
+  logic turn_unfound;
   logic [WQ_W-1:0] watch_wq;
   logic [HANDLE_W-1:0] watch_handle;
 
@@ -110,6 +109,12 @@ module lgz_sfq_prop #(
   initial started = 1'b0;
   always @(posedge clk) started <= 1'b1;
   always @(*) if (!started) assume (!rst_n);
+
+  // Note a search that ended with no bucket to serve
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) turn_unfound <= 1'b0;
+    else turn_unfound <= (u_sfq.state == 4'd1) && !u_sfq.sfq_keep_s1 && u_sfq.map_empty;
+  end
 
   // Take the configuration, the rows' PASIDs and the watched flow in the first
   // cycle and hold them, because the SystemVerilog reader ignores anyconst.
@@ -143,10 +148,8 @@ module lgz_sfq_prop #(
   logic [4:0] stored;
 
   // Retire the taken decode jobs in the order of their takes, whenever the
-  // environment chooses, and give their buckets back
-  localparam int QBUCKET_W = WQ_W + $clog2(BUCKET_NUM);
-
-  logic [QBUCKET_W-1:0] taken_bucket[SLOT_NUM];
+  // environment chooses, and give their flows back
+  logic [WQ_W+HANDLE_W-1:0] taken_flow[SLOT_NUM];
   logic [4:0] taken_count;
   logic take_dec;
   logic take_enc;
@@ -156,7 +159,7 @@ module lgz_sfq_prop #(
   assign take_enc = enc_disp_valid && enc_disp_ready;
   assign ret_fire = ret_in && (taken_count != '0);
   assign hold_ret_valid = ret_fire;
-  assign {hold_ret_wq, hold_ret_bucket} = taken_bucket[0];
+  assign {hold_ret_wq, hold_ret_handle} = taken_flow[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -165,11 +168,11 @@ module lgz_sfq_prop #(
       logic [4:0] count;
       count = taken_count;
       if (ret_fire) begin
-        for (int i = 0; i < SLOT_NUM - 1; i++) taken_bucket[i] <= taken_bucket[i+1];
+        for (int i = 0; i < SLOT_NUM - 1; i++) taken_flow[i] <= taken_flow[i+1];
         count = count - 5'd1;
       end
       if (take_dec && count < 5'(SLOT_NUM)) begin
-        taken_bucket[count] <= {dec_disp_wq, dec_disp_bucket};
+        taken_flow[count] <= {dec_disp_wq, dec_disp_handle};
         count = count + 5'd1;
       end
       taken_count <= count;
@@ -218,14 +221,18 @@ module lgz_sfq_prop #(
       a_flow_enc : assert (!watch_enc || ((disp_seq < enq_seq) && (enc_disp_desc[TAG_LSB+:8] == disp_seq)));
       a_one_engine : assert (!(watch_dec && watch_enc));
       a_stored : assert (stored <= 5'(SLOT_NUM));
-      a_hold_limit : assert (!u_sfq.w_disp || u_sfq.w_engine ||
-          !u_sfq.bucket_full[{u_sfq.w_wq, u_sfq.w_bucket}]);
-      // Take a decoder turn only in a bucket below its limit, and choose no work
-      // queue whose job waits in the other engine's output register. These
-      // fail a few cycles before the dispatch that would break the limit or
-      // the flow order, which lies beyond the proof's depth.
-      a_turn_open : assert ((u_sfq.state != 4'd1) || u_sfq.fsm_engine || !u_sfq.bucket_full[{u_sfq.fsm_wq,
-          u_sfq.sfq_keep_s1 ? u_sfq.sfq_from_s1 : u_sfq.turn_next}]);
+      // Dispatch a decode job only while its flow holds fewer than the limit,
+      // and queue every retirement
+      a_hold_limit : assert (!u_sfq.w_disp || u_sfq.w_engine || (u_sfq.rec_hold < u_sfq.HOLD_FULL));
+      a_ret_room : assert (!u_sfq.sfq_ret_valid_s1 || u_sfq.ret_in_ready);
+      // Take no bucket at its limit into a decoder search, start no turn after
+      // a search that found none, and choose no work queue whose job waits in
+      // the other engine's output register. These fail a few cycles before
+      // the dispatch that would break the limit or the flow order, which lies
+      // beyond the proof's depth.
+      a_turn_open : assert ((u_sfq.state != 4'd7) || u_sfq.fsm_engine ||
+          ((u_sfq.fsm_map & u_sfq.bucket_full[u_sfq.fsm_wq*BUCKET_NUM+:BUCKET_NUM]) == '0));
+      a_turn_found : assert (!turn_unfound || (u_sfq.state == 4'd0));
       a_pick_dec : assert (!((u_sfq.state == 4'd0) && (u_sfq.can_dec || u_sfq.can_enc) &&
           !u_sfq.pick_engine && enc_disp_valid && (enc_disp_wq == u_sfq.pick_wq)));
       a_pick_enc : assert (!((u_sfq.state == 4'd0) && (u_sfq.can_dec || u_sfq.can_enc) &&
