@@ -357,9 +357,8 @@ endtask
 // then leave their queue as well. Two PASIDs in one bucket of work queue 2 take 8 places together,
 // and a third PASID in another bucket of that work queue then gets its 4 jobs out. An encode
 // flow of 18 jobs takes the encoder's 14 entries and its dispatch port, since the encoder has no
-// such limit. A flow whose bucket changes at a salt step after its first 8 dispatches then takes
-// the decoder's other 6 entries and its dispatch port from the new bucket, while its first 8 stay
-// counted in the old one.
+// such limit. A flow whose bucket changes at a salt step after its first 8 dispatches takes those
+// 8 held jobs to its new bucket, so none of its later jobs leaves while they are held.
 task automatic test_bucket_hold();
   bit set_used[64];
   int unsigned shared_first;
@@ -507,16 +506,14 @@ task automatic test_bucket_hold();
          BUCKET_HOLD_MAX
          ));
 
-  // The flow's next jobs fill its new bucket up to the decoder's free places and port
+  // The flow's next jobs hash to the new bucket, where its held jobs are counted now
   for (int n = 0; n < BUCKET_HOLD_MAX; n++) ids.push_back(submit(rotating, 4, code, LLR_CODEWORD));
   foreach (ids[n]) wait_accepted(ids[n]);
-  wait_left("after the salt step", ids, 4, JOB_TABLE_SIZE - ENGINE_RESERVE + 1,
-            JOB_TABLE_SIZE - ENGINE_RESERVE + 1, left);
-  if (left != JOB_TABLE_SIZE - ENGINE_RESERVE + 1)
+  wait_left("after the salt step", ids, 4, BUCKET_HOLD_MAX, BUCKET_HOLD_MAX, left);
+  if (left != BUCKET_HOLD_MAX)
     fail($sformatf(
-         "bucket_hold: after the salt step, %0d jobs out of work queue 4, expected %0d with the old bucket's %0d still counted there",
+         "bucket_hold: after the salt step, %0d jobs out of work queue 4, expected the flow's %0d held in its new bucket",
          left,
-         JOB_TABLE_SIZE - ENGINE_RESERVE + 1,
          BUCKET_HOLD_MAX
          ));
   xlate.release_pages();

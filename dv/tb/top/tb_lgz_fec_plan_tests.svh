@@ -277,10 +277,11 @@ task automatic test_salt_hash_order();
   int unsigned candidate;
   int bucket;
   logic [31:0] depth;
+  logic [31:0] depth_second;
   code_t code;
   bit matched;
   bring_up();
-  add_pasid(PASID_A, 8'h02, 64, 0);
+  add_pasid(PASID_A, 8'h06, 64, 0);
   set_used[pasid_set(PASID_A)] = 1;
 
   // Pick flows in distinct sets: seven buckets above 0, one in bucket 0 and one sharing a bucket
@@ -307,21 +308,23 @@ task automatic test_salt_hash_order();
     int salt_steps;
     salt_steps = 9 * round;
 
-    // Hold the decoder with jobs of another queue
-    $display("[%0d] salt_hash_order: round %0d, %0d long jobs on queue 1 hold the decoder", cycle,
-             round, BLOCKERS_MAX);
+    // Hold the decoder with jobs of two other queues, because one flow holds at most 8 places
+    $display("[%0d] salt_hash_order: round %0d, %0d long jobs on queues 1 and 2 hold the decoder",
+             cycle, round, BLOCKERS_MAX);
     filler.delete();
     for (int i = 0; i < BLOCKERS_MAX; i++) begin
       code = default_code(2048);
       code.half_iters = 12;
-      filler.push_back(submit(PASID_A, 1, code, LLR_CODEWORD));
+      filler.push_back(submit(PASID_A, 1 + i % 2, code, LLR_CODEWORD));
     end
     foreach (filler[i]) wait_accepted(filler[i]);
 
     // Give the engine time to take all it can, so that queue 0 waits from its first job on
     repeat (300) @(posedge clk);
     apb.read(REG_WQ_DEPTH + 16, depth);
-    if (depth[9:0] == 0) fail("salt_hash_order: the decoder took every job of queue 1");
+    apb.read(REG_WQ_DEPTH + 32, depth_second);
+    if (depth[9:0] + depth_second[9:0] == 0)
+      fail("salt_hash_order: the decoder took every job of queues 1 and 2");
 
     // Queue one job per flow on queue 0 while none of them can be dispatched
     ids.delete();

@@ -98,7 +98,7 @@ task automatic test_wrr_share();
   bring_up();
   add_pasid(PASID_A, 8'h1C, 64);
   add_pasid(PASID_B, 8'h1C, 64);
-  add_pasid(PASID_C, 8'h02, 64);
+  add_pasid(PASID_C, 8'h22, 64);
   total_weight = 0;
   foreach (effective[q]) effective[q] = 1;
   for (int q = 0; q < QUEUES; q++) begin
@@ -111,8 +111,8 @@ task automatic test_wrr_share();
   $display("[%0d] wrr_share: weights %0d, %0d and %0d on queues %0d to %0d, salt period 1", cycle,
            weights[0], weights[1], weights[2], FIRST_WQ, FIRST_WQ + QUEUES - 1);
 
-  // Queue every job behind a held decoder
-  hold_decoder("wrr_share", PASID_C, 1, blockers);
+  // Queue every job behind a decoder held by two flows, because one flow holds at most 8 places
+  hold_decoder("wrr_share", PASID_C, 1, blockers, 5);
   for (int q = 0; q < QUEUES; q++) begin
     for (int n = 0; n < counts[q]; n++) begin
       code = default_code(40);
