@@ -128,13 +128,12 @@ encoder would stand idle behind an unrelated engine.
 
 The job unit takes every dispatched job while its engine has room, so it
 bounds no flow itself. A flow's share of the decoder entries is bounded by
-the scheduler, which dispatches at most 8 decode jobs of one bucket until
+the scheduler, which dispatches at most 8 decode jobs of one flow until
 their entries are freed (scheduler description, section Job table share).
-Each decoder entry keeps the bucket that came with its dispatch
-(``dec_disp_bucket``), and the unit gives the bucket and the entry's work
-queue back on ``hold_ret_*`` in the cycle in which it frees the entry. An
-encoder entry gives nothing back. The entry is freed after the record's
-last step, so a bucket's count covers the interrupt messages as well.
+The unit gives the entry's work queue and row back on ``hold_ret_*`` in the
+cycle in which it frees a decoder entry. An encoder entry gives nothing
+back. The entry is freed after the record's last step, so a flow's count
+covers the interrupt messages as well.
 
 The check of code 6 walks the permuted columns of the sub-block
 interleaver, one per cycle, until it finds a non-NULL position. For every

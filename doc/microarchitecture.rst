@@ -482,8 +482,7 @@ Scheduler to job unit
 
 One port per engine, prefixed ``dec_disp_`` and ``enc_disp_``: ``valid``,
 ``ready``, ``desc`` (512), ``handle`` (8), ``pasid`` (20), ``priv`` (1),
-``wq`` (3). The decoder port adds ``dec_disp_bucket`` (6), the bucket
-that dispatched the job.
+``wq`` (3).
 
 Job unit to scheduler
 ~~~~~~~~~~~~~~~~~~~~~
@@ -493,7 +492,7 @@ signal              width  meaning
 ==================  =====  ==================================================
 hold_ret_valid      1      pulse: a decoder entry of the job table is freed
 hold_ret_wq         3      work queue of the freed entry's job
-hold_ret_bucket     6      bucket that dispatched it
+hold_ret_handle     8      table row of that job
 ==================  =====  ==================================================
 
 Job unit to portal and registers

@@ -84,12 +84,15 @@ meets a decode job's output command completes. The scheduler passes over a
 work queue whose job waits in the other engine's output register, so a
 work queue bound to the other engine keeps its record order.
 
-**Job table share.** The decode jobs of one bucket of a work queue hold at
-most 8 of the job table's 14 decoder places, from the scheduler's choice
-until their entries are freed. A flow's short jobs that ended behind its own
-long decode job therefore leave room for other flows, which reach a free
-pipeline. A bucket at its limit is passed over like an empty one and loses
-its deficit. Encode jobs have no such limit (interface specification,
+**Job table share.** The decode jobs of one flow, a PASID on a work queue
+bound to the decoder, hold at most 8 of the job table's 14 decoder places,
+from the scheduler's choice until their entries are freed, however many
+salt rotations pass. A flow's short jobs that ended behind its own long
+decode job therefore leave room for other flows, which reach a free
+pipeline. The scheduler counts the places in the flow's bucket, and a flow
+that a salt rotation moves to another bucket takes its held jobs along. A
+bucket at or past its limit is passed over like an empty one and loses its
+deficit. Encode jobs have no such limit (interface specification,
 Ordering, and the scheduler description, section Job table share).
 
 Units
@@ -120,7 +123,7 @@ unit                 change in release 1.2
 ``lgz_sfq``          ``pr_enable`` work queues held while their engine's pool
                      is full, the pass-over of a work queue held at the
                      other engine, and the limit of 8 decoder places per
-                     bucket
+                     flow, counted in the flow's bucket
 ``lgz_siso``         the window control registers the values that it forms
                      from its configuration, for timing, with the same
                      outputs in every cycle
@@ -255,8 +258,9 @@ The sign-off steps are those of release 1.1, with these changes:
   coverage).
 * ``make model`` checks page requests, the forced translation request and
   the install over an older entry (Murphi models of the translation cache).
-* ``make mutants`` adds eleven rows planted by hand, M53 to M63, in the
-  lines that the last changes mended and in the bucket limit (Mutants).
+* ``make mutants`` adds fourteen rows planted by hand, M53 to M66, in the
+  lines that the last changes mended, in the bucket limit and in the
+  per-flow count of held decode jobs (Mutants).
 * ``make pnr`` times the reset as a port launched by the clock, so it also
   checks recovery and removal (Timing, Layout).
 

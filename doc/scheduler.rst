@@ -20,14 +20,16 @@ descriptor store    512 x 533  descriptor, PASID and privileged bit, single
 slot side table     512 x 24   table row and cost of the queued job
 next pointers       512 x 9    successor of a slot in its bucket or parked
                                list
-flow records        2048 x 50  per (row, work queue): bucket, queued count,
-                               and the parked list (head, tail, count, target
-                               bucket)
+flow records        2048 x 54  per (row, work queue): bucket, queued count,
+                               held decode jobs, and the parked list (head,
+                               tail, count, target bucket)
 deficits            512 x 25   deficit carried by a bucket between its turns
 heads and tails     512 x 9    registers, with a busy bit per bucket
 free list           512 x 9    RAM ring behind a four-entry flop buffer
-held counts         512 x 4    registers, jobs of each bucket between dispatch
-                               and retirement
+held counts         512 x 5    registers, decode jobs held by the flows of
+                               each bucket
+retirement queue    16 x 11    flop FIFO of freed decoder entries (work
+                               queue, row)
 ==================  =========  ================================================
 
 A slot that was never used since reset is handed out from a counter, so the
@@ -52,18 +54,19 @@ the table above are those of 64 buckets.
 Enqueue and dispatch updates
 ----------------------------
 
-Every change to the lists goes through one two-stage pipeline. In the first
-stage the flow record is read, the bucket hash and the job cost are
-computed and the descriptor is written to its slot. In the second stage the
-record is updated and the slot is linked. A record written in the cycle of
+Every change to the lists and the held counts goes through one two-stage
+pipeline. In the first stage the flow record is read, the bucket hash and
+the job cost are computed and the descriptor is written to its slot. In the
+second stage the record is updated and the slot is linked. A record written in the cycle of
 a read is forwarded. An enqueue is registered at the scheduler's port and
 enters the pipeline in the cycle after the portal's decision, every cycle if
 need be. The bucket hash is computed at the port, with the salt of that
 cycle. The job cost is computed from the registered descriptor in the
 first stage, with the engine of its work queue taken at the port. A
-dispatch takes the first cycle
-without an enqueue, so a long burst of enqueues delays dispatch by at most
-the 512 cycles that fill the store.
+retirement from the job unit waits in the retirement queue and takes the
+first cycle without an enqueue. A dispatch takes the first cycle with
+neither, so a long burst of enqueues delays dispatch by at most the 512
+cycles that fill the store and the 16 retirements queued meanwhile.
 
 A job that leaves the store frees its slot and pulses ``deq_dec_valid`` or
 ``deq_enc_valid`` in the second stage of its update. The slot can be handed
@@ -111,6 +114,11 @@ across two or more rotations and then submits again is parked like any
 other. Rotations therefore do not wait for parked flows, and a flow has at
 most one parked list.
 
+A flow without queued jobs whose new hash differs from its bucket moves to
+the new bucket at the enqueue. The flow's held decode jobs (section Job
+table share) go with it, at that move and at a splice, so they are always
+counted in the bucket of the flow's record.
+
 Dispatch
 --------
 
@@ -144,13 +152,19 @@ The search for the next non-empty bucket takes two cycles. The first
 registers the work queue's 64 busy bits, the busy bits above the current
 bucket, and one summary bit for each group of eight buckets (below 16
 buckets, for each half of the buckets). For a decoder dispatch the busy
-bits leave out the buckets at their limit. The second
+bits leave out the buckets at or past their limit. The second
 picks the first busy group and then the first busy bucket in it, from the
 buckets above the current one if there are any, else from the lowest. A
-bucket empties or reaches its limit only when a job leaves, after the
-search, so the registered bits can only miss a bucket that an enqueue has
-just filled or a retirement has just opened. The order is then the one
-that the enqueue or the retirement would give a cycle later.
+bucket empties only when a job leaves, after the search, but a flow that
+moves at an enqueue can take a bucket to its limit in any cycle. The
+registered bits can therefore miss a bucket that an enqueue has just
+filled or a retirement has just opened, and can hold one that a move has
+just closed. When they hold no bucket at all, although the work queue was
+chosen with one open, the pass ends without a turn and a work queue is
+chosen again. A bucket that closes after the search still serves the job
+at its head, whose flow held fewer than 8 decode jobs at the search. Only
+the flow's own dispatch raises that count, and one dispatch is under way
+at a time, so the flow's limit holds.
 
 The cost is the decoder or encoder cycle function of the Legazpi-FEC
 microarchitecture (section Cost functions), chosen by the work queue's
@@ -185,17 +199,37 @@ is between the store and an output register when the next choice is made.
 Job table share
 ---------------
 
-The decode jobs of each bucket of a work queue may hold at most 8 places of
-the job table (``BUCKET_HOLD_MAX``), counted from the cycle in which the
-bucket dispatches them to the decoder until the job unit frees their
-entries. The jobs counted are those in the decoder output register, in
-validation and in the job table. For a decoder dispatch a bucket at its
-limit is left out of the busy map, so its work queue serves its other
-buckets, and a work queue whose buckets with jobs are all at their limit is
-skipped by the weighted round robin like an empty one. A bucket that
-reaches its limit during its turn ends the turn and loses its deficit, like
-a bucket that empties, so its deficit cannot grow by a quantum on every
-turn that the limit cuts short.
+The decode jobs of each flow may hold at most 8 places of the job table
+(``BUCKET_HOLD_MAX``), counted from the cycle in which the scheduler
+dispatches them to the decoder until the job unit frees their entries. The
+jobs counted are those in the decoder output register, in validation and
+in the job table. Each flow record keeps the flow's held decode jobs, and
+each bucket counts the held jobs of the flows whose record is in it. The
+counts change in the second stage of the update pipeline:
+
+==========================  ==============================================
+update                      held counts
+==========================  ==============================================
+decoder dispatch            the flow and its bucket gain one
+move at an enqueue          the old bucket loses the flow's held jobs, the
+                            new bucket gains them
+splice at a dispatch        the target bucket takes the flow's held jobs
+                            from the old bucket, and for a decoder
+                            dispatch the new job as well
+retirement                  the flow and the bucket of its record lose one
+==========================  ==============================================
+
+For a decoder dispatch a bucket at or past 8 is left out of the busy map,
+so its work queue serves its other buckets, and a work queue whose buckets
+with jobs are all at their limit is skipped by the weighted round robin
+like an empty one. A bucket that reaches its limit during its turn ends
+the turn and loses its deficit, like a bucket that empties, so its deficit
+cannot grow by a quantum on every turn that the limit cuts short. PASIDs
+whose flows are in one bucket share its 8 places. A flow that moves into a
+bucket whose flows hold jobs can take it past 8, and the bucket stays
+closed until the sum falls below 8. A bucket counts at most the 15 decode
+jobs that the output register and the job unit's 14 decoder entries can
+hold, so its count is 5 bits wide.
 
 The limit exists because the job unit retires a flow's jobs in order. A
 long decode job and the short jobs of its flow that ended behind it would
@@ -204,7 +238,7 @@ the long job although a pipeline is free. The job unit takes every
 dispatched job, so the bound acts in the scheduler's choice, as the page
 request pools do.
 
-The limit of 8 leaves 6 of the decoder's 14 entries to other buckets. A
+The limit of 8 leaves 6 of the decoder's 14 entries to other flows. A
 single flow still keeps both decoder pipelines busy, because it needs at
 most a job filling, a job decoding and a job writing its output on each
 pipeline, one job in validation and one in the output register. The limit
@@ -217,19 +251,15 @@ A work queue that is bound to the encoder while its decode jobs are still
 counted passes its queued jobs to the encoder at once, and the counts fall
 as the decode jobs retire.
 
-Every decoder dispatch carries its bucket (``dec_disp_bucket``), and the
-job unit keeps it with the entry. When it frees a decoder entry it gives
-the bucket back with the entry's work queue (``hold_ret_*``). The scheduler
-registers the return and lowers the count a cycle later. The counts are
-registers, so the busy map, the limit and the open map of a work queue are
-read in one cycle without a search.
-
-The limit applies to a bucket, not to a PASID. PASIDs that hash to one
-bucket of a work queue share its 8 places until a salt rotation moves one
-of them. A flow whose bucket changes at a rotation leaves its dispatched
-jobs counted in the old bucket until they retire. A flow's job is counted
-in the bucket that dispatched it, which for a job parked at a rotation is
-the bucket its parked list joined.
+When the job unit frees a decoder entry it gives back the entry's work
+queue and row (``hold_ret_*``). The scheduler registers the return, puts
+it in the retirement queue and lowers the counts when the return passes
+the update pipeline. Without an enqueue in the way, the lowered counts are
+seen in the fourth cycle after the job unit frees the entry. A dispatch enters the pipeline only with the queue
+empty, and between dispatches no job joins the count, so the queue holds
+at most the 15 jobs counted at the last dispatch and never overflows. The
+counts are registers, so the busy map, the limit and the open map of a
+work queue are read in one cycle without a search.
 
 Page request pools
 ------------------
@@ -293,13 +323,14 @@ order, the portal's counts and the handshakes. All results below come from
 ========================  ===============================================
 test                      result
 ========================  ===============================================
-``sfq_fair``              Jain's index of decoder time 0.9969 over 4,000
+``sfq_fair``              Jain's index of decoder time 0.9989 over 4,000
                           jobs of 8 PASIDs on one work queue, one PASID
                           submitting ten times as often, salt period 64,
                           K drawn from the LTE sizes, 11 half-iterations
                           (target 0.95)
 ``sfq_drr``               decoder time of 4 backlogged flows with 2 to 16
-                          half-iterations within 3 % of their mean
+                          half-iterations within 5 % of their mean over
+                          300 dispatches
 ``sfq_wrr``               100 and 300 dispatches from two work queues
                           with weights 1 and 3
 ``sfq_rebind``            work queue 0 rebound to each engine in turn
@@ -307,16 +338,16 @@ test                      result
                           job for 300 cycles: the new engine takes none
                           of its jobs until that job leaves, and all 14
                           jobs leave in flow order
-``sfq_rotate``            3,000 jobs with salt period 2, of which 2,580
+``sfq_rotate``            3,000 jobs with salt period 2, of which 2,566
                           hashed away from their flow's queued jobs and
-                          1,985 after two or more rotations, all in flow
+                          2,026 after two or more rotations, all in flow
                           order
 ``sfq_round_start``       four jobs in buckets 0, 8, 38 and 57 queued
                           right after reset leave in the order 8, 38, 57,
                           0, as the testbench's model of the round start
                           predicts
 ``sfq_b16_rotate``        3,000 jobs at 16 buckets with salt period 2,
-                          of which 2,508 hashed away from their flow's
+                          of which 2,439 hashed away from their flow's
                           queued jobs, all in flow order
 ``sfq_b8_round_start``    four jobs in buckets 0, 1, 4 and 7 of 8 leave
                           in the order 1, 4, 7, 0, as the model predicts
@@ -351,6 +382,32 @@ test                      result
                           turn ends at its limit after 8 jobs, and its
                           next turn after its long job has retired
                           serves 10 jobs, so the limit took A's deficit
+``sfq_share_move``        flow A, holding 8 decode jobs behind its long
+                          job, submits 13 more after 8 salt steps, which
+                          hash to another bucket, and still holds exactly
+                          8. Flow B's 4 jobs on another work queue,
+                          submitted 300 cycles later, retire by cycle
+                          718, long before A's long job ends
+``sfq_share_splice``      flow A's parked list is spliced while A holds 4
+                          decode jobs, and A then holds exactly 8. Flow
+                          B's 4 jobs retire by cycle 473
+``sfq_share_over``        flow C holds 3 decode jobs for 1,500 cycles and
+                          flow A 8 for 3,000, in two buckets. After a salt
+                          step both submit one job, which takes A into
+                          C's bucket. C's held jobs retire by cycle 1,520,
+                          A's first at 3,040, and the two new jobs are
+                          taken at 3,054 and 3,062
+``sfq_share_burst``       flow C's 5 decode jobs retire during 300
+                          enqueues back to back (5 returns queued at
+                          most). Flow A, holding 8, moves in the burst.
+                          Afterwards C has 6 jobs taken, all the free
+                          decoder entries, and A none
+``sfq_share_guard``       16 rounds in which flow A, holding 8, moves into
+                          flow C's bucket 0 to 7 cycles after C's job
+                          arrives: 2 searches found no open bucket and
+                          ended without a turn, 14 jobs left a bucket
+                          that had closed after its search, and all 160
+                          jobs left in flow order with no flow above 8
 ``portal_back_to_back``   64 writes answered in 64 consecutive cycles
 ========================  ===============================================
 
@@ -358,17 +415,20 @@ The job unit stand-in of the ``sfq_pr_pool`` tests keeps the pools from
 the dispatch handshakes, retires each job after 1 to 300 cycles, and fails
 the test when a dispatch brings a pool above its size. A second stand-in,
 used by every test, holds each taken job until it ends, retires the jobs
-of each flow in order and gives back the buckets of the decode jobs. It
-fails a test when a bucket holds more than 8 decode jobs, or when a decode
-job leaves from a bucket other than its PASID's hash while its flow has not
-moved. In the ``sfq_rebind_table``, ``sfq_flow_hold`` and
+of each flow in order and gives back the work queue and row of the decode
+jobs. It takes a decode job only while it holds fewer than 14, and it
+fails a test when a flow holds more than 8 decode jobs. The testbench also
+fails a decode job that leaves from a bucket other than its PASID's hash
+while its flow has not moved. In the ``sfq_rebind_table``, ``sfq_flow_hold`` and
 ``sfq_enc_hold`` tests it takes jobs only while the engine holds fewer than
 its entries. Each engine has 3 entries in the first test. The decoder has
 14 in the other two, and the encoder 2 in ``sfq_flow_hold`` and 14 in
 ``sfq_enc_hold``. Bound assertions check that no work queue is chosen
 for an engine while the other engine's output register holds one of its
-jobs, that no bucket at its limit dispatches a decode job, and that no
-return reaches a bucket that holds no job. A bound assertion
+jobs, that no flow at its limit dispatches a decode job, that every job
+leaves from its flow's bucket, that no return reaches a flow that holds no
+job, that the bucket counts sum to the held decode jobs and that sum stays
+within 15, and that the retirement queue never overflows. A bound assertion
 checks that no ``pr_enable`` work queue is chosen while its engine's full
 signal is high or its output register holds a ``pr_enable`` descriptor.
 

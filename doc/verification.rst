@@ -407,7 +407,7 @@ the first has started reading its input.
        the salt steps that ``salt_hash_steps`` confirms.
    * - ``salt_hash_order``
      - Nine PASIDs each queue one job on a work queue while the decoder is
-       held by jobs of another queue, once after reset and once after nine
+       held by jobs of two other queues, once after reset and once after nine
        salt steps (salt period 1). The dispatch order must be the increasing bucket order from bucket 1 with
        bucket 0 last and shared buckets in enqueue order, with each bucket
        computed from the scheduler's hash and salt. This checks the
@@ -972,9 +972,9 @@ test                        case
                             queued while a third bucket of the work queue
                             is served, 18 encode jobs of one flow take at
                             least 14 places, and a flow whose bucket changes
-                            at a salt step after 8 dispatches gets 7 more
-                            jobs out, while its first 8 stay counted in the
-                            old bucket (also ``_dec1``)
+                            at a salt step after 8 dispatches gets no more
+                            jobs out, because its 8 held jobs are counted
+                            in its new bucket (also ``_dec1``)
 ``tag_repeat``              four jobs on three work queues and both engines
                             with tag 0 (also ``_dec1``)
 ``apb_read_wdata``          reads of ``ID`` and ``VERSION`` whose PWDATA
@@ -1408,7 +1408,7 @@ checkers take their enable from the shared module ``lgz_first_edge`` in
 Mutants
 -------
 
-``make mutants`` applies the 59 deliberate test bugs of
+``make mutants`` applies the 62 deliberate test bugs of
 ``dv/mutants/mutants.tsv`` to copies of the RTL, one at a time, and runs
 each against its test. Sixteen of them (M37 to M52) were drawn for the
 units that changed in release 1.1. Eleven (M53 to M63) were planted by
@@ -1416,7 +1416,9 @@ hand in the lines that the latest changes of release 1.2 mended, which are
 the command cancel of the DMA streams, the HARQ write order and image store
 of the rate dematcher, the scheduler's pass-over of a work queue held by
 the other engine, the job unit's compare of wrapping HARQ images and the
-scheduler's limit of decoder places per bucket. In the last run of all 59
+scheduler's limit of decoder places per bucket. Three more (M64 to M66)
+were planted by hand in the per-flow count of held decode jobs, and each
+was killed by its test when run on its own. In the last run of all 59
 rows (``make mutants`` in the integration run of the final RTL), 50 were
 killed, six were proved equivalent, two are waived and M50 survived
 without a proof.
