@@ -867,7 +867,7 @@ in the new bucket until they retire, which can take that bucket past 8. A
 bucket at or past its limit is passed over like an empty one, and the work
 queue serves its other buckets. A dispatch that the scheduler has already
 chosen when a move closes its bucket still leaves, which can take the
-bucket past 8 too, but never a flow. ``WQ_DEPTH`` keeps counting the jobs that
+bucket past 8 too, though no flow past its own 8. ``WQ_DEPTH`` keeps counting the jobs that
 wait in the scheduler. Encode jobs have no such limit, because the encoder
 runs its jobs in order and no ended encode job waits for an older one. The
 limit and the page request pool (``PR_POOL``) both apply to a decoder
