@@ -1108,6 +1108,7 @@ endtask
 `include "tb_lgz_fec_pool_tests.svh"
 `include "tb_lgz_fec_harq_order_tests.svh"
 `include "tb_lgz_fec_hazard_tests.svh"
+`include "tb_lgz_fec_flow_tests.svh"
 `include "tb_lgz_fec_harq_store_tests.svh"
 
 // Select the test
@@ -1220,6 +1221,10 @@ initial begin
     "rebind_to_decoder": test_rebind_held(0);
     "flow_table_share": test_flow_table_share();
     "bucket_hold": test_bucket_hold();
+    "flow_share_salt": test_flow_share_salt();
+    "flow_share_splice": test_flow_share_splice();
+    "flow_share_period": test_flow_share_period();
+    "flow_share_collide": test_flow_share_collide();
     "tag_repeat": test_tag_repeat();
     "apb_read_wdata": test_apb_read_wdata();
     default: $fatal(1, "unknown test %s", test_name);
