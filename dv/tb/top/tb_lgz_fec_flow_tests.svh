@@ -409,7 +409,8 @@ task automatic test_flow_share_splice();
   $display("[%0d] flow_share_splice: first long job retired, second long job %0d next", cycle,
            second_id);
   wait_started(second_id);
-  repeat (600) @(posedge clk);
+  for (int n = 0; n < BUCKET_HOLD_MAX - 1; n++) wait_job(ids_a[n]);
+  repeat (300) @(posedge clk);
   next_sample(0);
   $display(
       "[%0d] flow_share_splice: %0d jobs queued on work queue 0 while job %0d runs, expecting 2",
