@@ -498,21 +498,26 @@ endfunction
 // With salt period 1, pasid a on work queue 0 submits a long job and 7 short jobs one at a time,
 // each after the last has left the store, so each goes straight to the bucket of the salt of its
 // enqueue and a's places move with it. a's 8 places are then counted in the bucket of its eighth
-// job. Pasid d, whose hash at the next salt step falls in that bucket, submits 3 jobs, which must
-// wait until a's long job retires, because the bucket is at its limit. Pasid e in other buckets
-// submits 2 jobs one at a time, which leave at once, since the work queue serves its other buckets.
+// job, and the salt is frozen with a period of 0. Pasid d, whose hash falls in that bucket, submits
+// 3 jobs, which must wait until a's long job retires, because the bucket is at its limit. Pasid e
+// in another bucket submits 2 jobs one at a time, and pasid f, in a bucket that a has left, 3 jobs
+// at once. Both leave at once, since the work queue serves its other buckets and a bucket that a
+// left keeps none of a's places.
 task automatic test_flow_share_collide();
   int unsigned long_id;
   int unsigned ids_a[$];
   int unsigned ids_d[$];
   int unsigned ids_e[$];
+  int unsigned ids_f[$];
   bit set_used[64];
   int unsigned flow_d;
   int unsigned flow_e;
+  int unsigned flow_f;
   int unsigned steps;
   int unsigned early;
   int shared_bucket;
-  longint last_e;
+  int left_bucket;
+  longint last_other;
   bit reached;
   bring_up();
   add_pasid(PASID_A, 8'h01, 200);
@@ -538,10 +543,14 @@ task automatic test_flow_share_collide();
   repeat (100) @(posedge clk);
   next_sample(0);
   steps = place_ids.size() - place_depth[0];
+  apb.write(REG_SALT_PERIOD, 32'd0);
   shared_bucket = bucket_of(PASID_A, salt_after(0, BUCKET_HOLD_MAX - 1));
+  left_bucket = shared_bucket;
+  for (int k = BUCKET_HOLD_MAX - 2; k >= 0 && left_bucket == shared_bucket; k--)
+    left_bucket = bucket_of(PASID_A, salt_after(0, k));
   $display(
-      "[%0d] flow_share_collide: %0d dispatches from work queue 0, pasid %h's last job went to bucket %0d",
-      cycle, steps, PASID_A, shared_bucket);
+      "[%0d] flow_share_collide: %0d dispatches from work queue 0, salt frozen, pasid %h's places in bucket %0d, bucket %0d left",
+      cycle, steps, PASID_A, shared_bucket, left_bucket);
   if (steps != BUCKET_HOLD_MAX)
     fail($sformatf(
          "flow_share_collide: %0d dispatches from work queue 0 before the shared bucket, expected %0d",
@@ -551,22 +560,28 @@ task automatic test_flow_share_collide();
 
   // Queue the colliding flow behind the full bucket
   flow_d = flow_candidate(set_used, shared_bucket, 1, steps, 1);
-  flow_e = flow_candidate(set_used, shared_bucket, 0, steps, 2);
-  if (flow_d == 0 || flow_e == 0) begin
-    fail("flow_share_collide: no pasid for the shared bucket or for the other buckets");
+  flow_f = flow_candidate(set_used, left_bucket, 1, steps, 1);
+  flow_e = 0;
+  while (flow_e == 0 || bucket_of(flow_e, salt_after(0, steps)) == left_bucket) begin
+    flow_e = flow_candidate(set_used, shared_bucket, 0, steps, 1);
+    if (flow_e == 0) break;
+  end
+  if (flow_d == 0 || flow_e == 0 || flow_f == 0 || left_bucket == shared_bucket) begin
+    fail("flow_share_collide: no pasid for the shared bucket, the left bucket or another bucket");
     stop_places();
     finish_test();
     return;
   end
   add_pasid(flow_d, 8'h01, 200);
   add_pasid(flow_e, 8'h01, 200);
-  $display("[%0d] flow_share_collide: 3 jobs of pasid %h, in bucket %0d at salt step %0d", cycle,
-           flow_d, shared_bucket, steps);
+  add_pasid(flow_f, 8'h01, 200);
+  $display("[%0d] flow_share_collide: 3 jobs of pasid %h in bucket %0d", cycle, flow_d,
+           shared_bucket);
   submit_flow(3, flow_d, 0, ids_d, 0);
 
   // Serve the work queue's other buckets meanwhile
-  $display("[%0d] flow_share_collide: 2 jobs of pasid %h, in buckets %0d and %0d", cycle, flow_e,
-           bucket_of(flow_e, salt_after(0, steps)), bucket_of(flow_e, salt_after(0, steps + 1)));
+  $display("[%0d] flow_share_collide: 2 jobs of pasid %h in bucket %0d", cycle, flow_e, bucket_of(
+           flow_e, salt_after(0, steps)));
   for (int n = 0; n < 2; n++) begin
     submit_flow(1, flow_e, 0, ids_e, 0);
     wait_queued(0, 3, OTHER_FLOW_WAIT, reached);
@@ -581,6 +596,20 @@ task automatic test_flow_share_collide();
            ids_e[$]
            ));
   end
+  $display("[%0d] flow_share_collide: 3 jobs of pasid %h in bucket %0d, which pasid %h left", cycle,
+           flow_f, left_bucket, PASID_A);
+  submit_flow(3, flow_f, 0, ids_f, 0);
+  wait_queued(0, 3, OTHER_FLOW_WAIT, reached);
+  if (!reached)
+    fail($sformatf(
+         "flow_share_collide: cycle %0d, %0d jobs queued on work queue 0, expected pasid %h's 3 alone, %0d cycles after pasid %h's 3 jobs in the bucket that pasid %h left",
+         cycle,
+         place_depth[0],
+         flow_d,
+         OTHER_FLOW_WAIT,
+         flow_f,
+         PASID_A
+         ));
 
   // Require the shared bucket closed until the long job retires
   early = 0;
@@ -598,20 +627,25 @@ task automatic test_flow_share_collide();
       early++;
     end
   end
-  $display("[%0d] flow_share_collide: long job %0d retired, %0d samples with the shared bucket open early",
-           cycle, long_id, early);
+  $display(
+      "[%0d] flow_share_collide: long job %0d retired, %0d samples with the shared bucket open early",
+      cycle, long_id, early);
   expect_limit_reached("before the long job's record");
   wait_all_done();
   stop_places();
 
   // With two pipelines, the other buckets' jobs end before the long job
-  last_e = 0;
-  foreach (ids_e[n]) if (jobs[ids_e[n]].record_cycle > last_e) last_e = jobs[ids_e[n]].record_cycle;
-  if (DEC_NUM > 1 && last_e >= jobs[long_id].record_cycle)
+  last_other = 0;
+  foreach (ids_e[n])
+    if (jobs[ids_e[n]].record_cycle > last_other) last_other = jobs[ids_e[n]].record_cycle;
+  foreach (ids_f[n])
+    if (jobs[ids_f[n]].record_cycle > last_other) last_other = jobs[ids_f[n]].record_cycle;
+  if (DEC_NUM > 1 && last_other >= jobs[long_id].record_cycle)
     fail($sformatf(
-         "flow_share_collide: pasid %h's last record at %0d came after long job %0d's at %0d with two pipelines",
+         "flow_share_collide: the last record of pasids %h and %h at %0d came after long job %0d's at %0d with two pipelines",
          flow_e,
-         last_e,
+         flow_f,
+         last_other,
          long_id,
          jobs[long_id].record_cycle
          ));
