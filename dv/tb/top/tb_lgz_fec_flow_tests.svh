@@ -163,7 +163,7 @@ function automatic code_t short_flow_code();
   return code;
 endfunction
 
-// Submit jobs of the watched flow
+// Submit short jobs and wait until each is accepted
 task automatic submit_flow(int unsigned count, int unsigned pasid, int unsigned wq,
                            ref int unsigned ids[$], input bit watched = 1);
   int unsigned id;
@@ -199,7 +199,7 @@ endtask
 task automatic expect_limit_reached(string phase);
   if (place_phase_max < BUCKET_HOLD_MAX)
     fail($sformatf(
-         "%s: %s, pasid %h held at most %0d places with jobs queued, so the limit of %0d was never reached",
+         "%s: %s, pasid %h held at most %0d places, so the limit of %0d was never reached",
          place_test,
          phase,
          place_pasid,
