@@ -1929,6 +1929,147 @@ module tb_sfq;
     end
   endtask
 
+  // Random flows that share few PASIDs and buckets, with long held jobs, a
+  // salt period of 1, bursts of enqueues and random rebinding. Every
+  // flow must stay within its limit and in submission order, and every job
+  // must leave once the held jobs retire.
+  int stress_move_held = 0;
+  int stress_splice_held = 0;
+  int cover_ret_back_to_back = 0;
+  int cover_disp_at_limit = 0;
+  int cover_map_exit = 0;
+  bit stress_prev_ret = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && dut.move && dut.rec_hold != 0) stress_move_held++;
+    if (rst_n && dut.w_disp && dut.splice && dut.rec_hold != 0) stress_splice_held++;
+    // Count a retirement forwarded to or from an update of the same flow
+    if (rst_n && dut.fwd_valid && dut.fwd_flow == dut.w_flow && (dut.w_ret || stress_prev_ret) &&
+        (dut.w_enq || dut.w_disp || dut.w_ret))
+      cover_ret_back_to_back++;
+    stress_prev_ret = dut.w_ret;
+    if (rst_n && dut.w_disp && !dut.w_engine && dut.bucket_full[{dut.w_wq, dut.w_bucket}])
+      cover_disp_at_limit++;
+    if (rst_n && dut.state == 4'd1 && !dut.sfq_keep_s1 && dut.map_empty) cover_map_exit++;
+  end
+
+  task automatic test_share_stress();
+    int rebinds = 0;
+    int bursts = 0;
+    int long_jobs = 0;
+    bit sending;
+    engine_check = 1'b0;
+    table_mode = 1'b1;
+    table_entries[0] = DEC_ENTRIES;
+    table_entries[1] = 2;
+    cfg_wq_engine = '0;
+    cfg_salt_period = 16'd1;
+    $display("share_stress: 4000 jobs of 24 flows on 4 work queues, 6 PASIDs, salt period 1");
+    sending = 1'b1;
+    fork
+      begin
+        int sent;
+        sent = 0;
+        while (sent < 4000) begin
+          int wq, handle, pasid, run;
+          run = ($urandom_range(1, 100) <= 5) ? $urandom_range(10, 60) : 1;
+          if (run > 1) bursts++;
+          for (int i = 0; i < run && sent < 4000; i++) begin
+            wq = $urandom_range(0, 3);
+            handle = $urandom_range(0, 5);
+            pasid = 'h3A000 + 17 * handle;
+            if (used_slots < SLOT_NUM - 2 && (run > 1 || $urandom_range(1, 100) <= 35)) begin
+              if ($urandom_range(1, 100) <= 4) begin
+                end_after[tag_next] = $urandom_range(800, 3000);
+                long_jobs++;
+              end else begin
+                end_after[tag_next] = $urandom_range(1, 60);
+              end
+              enqueue(wq, handle, pasid, 1'b0, random_desc_any());
+              sent++;
+            end else begin
+              @(negedge clk);
+            end
+          end
+          if (sent % 1000 == 0 && sent != 0 && enq_valid)
+            $display("[%0d] share_stress: %0d jobs sent, %0d taken", cycle, sent, disp_total);
+        end
+        sending = 1'b0;
+      end
+      begin
+        while (sending) begin
+          repeat ($urandom_range(50, 600)) @(posedge clk);
+          #1;
+          if ($urandom_range(0, 3) == 0) begin
+            cfg_wq_engine[$urandom_range(0, 3)] ^= 1'b1;
+            rebinds++;
+          end
+        end
+      end
+    join
+    $display("[%0d] share_stress: %0d bursts, %0d long jobs, %0d rebindings", cycle, bursts, long_jobs,
+             rebinds);
+    drain(400000);
+    while (held.size() != 0) @(negedge clk);
+    // Let all 14 decoder entries retire inside a burst of enqueues
+    begin
+      int flow_a, flow_b, start_a, start_b;
+      longint first_take, burst_start;
+      flow_a = flow_of(0, 10);
+      flow_b = flow_of(1, 11);
+      cfg_wq_engine = 8'b0000_0100;
+      cfg_salt_period = 16'd0;
+      repeat (4) @(negedge clk);
+      $display("[%0d] share_stress: flows A and B hold 8 and 6 jobs that end together in a burst",
+               cycle);
+      for (int i = 0; i < 8; i++) enqueue_held(0, 10, 'hA1A1A, short_desc(), 2000 - 6 * i);
+      for (int i = 0; i < 6; i++) enqueue_held(1, 11, 'hB1B1B, short_desc(), 1950 - 6 * i);
+      first_take = cycle;
+      while (held_count[0] < DEC_ENTRIES && cycle - first_take < 2000) @(negedge clk);
+      if (held_count[0] != DEC_ENTRIES) begin
+        $error("share_stress: %0d of %0d decoder entries held", held_count[0], DEC_ENTRIES);
+        errors++;
+      end
+      ret_count_peak = 0;
+      while (held_count[0] == DEC_ENTRIES && held.size() > 0 &&
+             held[0].ends > cycle + 30) @(negedge clk);
+      burst_start = cycle;
+      for (int i = 0; i < 160; i++) enqueue(2, 4, 'hE0E0E, 1'b0, short_enc_desc());
+      $display("[%0d] share_stress: burst from %0d, %0d decoder entries left, %0d retirements queued at most",
+               cycle, burst_start, held_count[0], ret_count_peak);
+      if (held_count[0] != 0 || ret_count_peak < DEC_ENTRIES) begin
+        $error("share_stress: %0d entries still held and %0d retirements queued, expected 0 and %0d",
+               held_count[0], ret_count_peak, DEC_ENTRIES);
+        errors++;
+      end
+
+      // Expect each flow to take its full limit again at once
+      start_a = flow_jobs[flow_a];
+      start_b = flow_jobs[flow_b];
+      for (int i = 0; i < 8; i++) enqueue_held(0, 10, 'hA1A1A, short_desc(), 3000);
+      for (int i = 0; i < 6; i++) enqueue_held(1, 11, 'hB1B1B, short_desc(), 3000);
+      wait_taken(flow_a, start_a + 8, 1500, "share_stress");
+      wait_taken(flow_b, start_b + 6, 1500, "share_stress");
+      drain(400000);
+      while (held.size() != 0) @(negedge clk);
+    end
+
+    $display("share_stress: %0d moves and %0d splices with held jobs, %0d updates of one flow back to back",
+             stress_move_held, stress_splice_held, cover_ret_back_to_back);
+    $display("share_stress: %0d decode jobs left a bucket at its limit, %0d searches without a bucket",
+             cover_disp_at_limit, cover_map_exit);
+    $display("share_stress: at most %0d decode jobs of one flow, %0d retirements queued at most",
+             flow_dec_peak, ret_count_peak);
+    if (stress_move_held == 0 || stress_splice_held == 0 || cover_ret_back_to_back == 0) begin
+      $error("share_stress: moves, splices or back-to-back updates with held jobs not reached");
+      errors++;
+    end
+    if (flow_dec_peak < HOLD_LIMIT) begin
+      $error("share_stress: no flow reached its limit of %0d", HOLD_LIMIT);
+      errors++;
+    end
+  endtask
+
   // Reset in mid-traffic, then traffic from the first cycle after reset
   task automatic test_reset();
     ready_percent = 50;
@@ -1997,6 +2138,7 @@ module tb_sfq;
       "share_over": test_share_over();
       "share_burst": test_share_burst();
       "share_guard": test_share_guard();
+      "share_stress": test_share_stress();
       "round_start": test_round_start();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
