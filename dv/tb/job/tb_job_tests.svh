@@ -1841,6 +1841,96 @@ task automatic test_pipe_choice();
   choice_quiet();
 endtask
 
+// Work ahead given back by jobs that end without a full decode, and by reset.
+// Pipeline 1 holds a filled job whose core is stalled, so a pipeline 0 that
+// kept the rest of a long job's cost would lose the next job to pipeline 1.
+task automatic pipe_clear_setup(string what, int rdm_status, int dec_delay, int rdm_delay,
+                                output int unsigned long_tag, output int unsigned mid_tag);
+  desc_t long_desc;
+  desc_t mid_desc;
+  longint started;
+  long_desc = sized_desc(6144, 16, 64);
+  long_desc.tag = next_tag++;
+  program_job(long_desc.tag, 0);
+  prog_rdm_status[long_desc.tag] = rdm_status;
+  prog_rdm_delay[long_desc.tag] = rdm_delay;
+  prog_dec_delay[long_desc.tag] = dec_delay;
+  prog_out_delay[long_desc.tag] = 4;
+  send(long_desc, 1, 0, long_tag);
+  choice_expect($sformatf("%s: both idle", what), long_tag, 0);
+  if (rdm_status == DMA_OK) wait_in_core(long_tag, 0, started);
+  pipe_dec_hold[1] = 1;
+  mid_desc = sized_desc(2048, 8, 32);
+  mid_desc.tag = next_tag++;
+  choice_send(mid_desc, 2, 1, 5, 20, mid_tag);
+  choice_expect($sformatf("%s: middle job beside the long job", what), mid_tag, 1);
+  wait_rdm_done(mid_tag);
+endtask
+
+task automatic wait_rdm_done(int unsigned tag, int limit = 2000);
+  int waited = 0;
+  while (rdm_cur_tag[job_pipe.exists(tag) ? job_pipe[tag] : 0] == tag && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  repeat (10) @(posedge clk);
+endtask
+
+task automatic test_pipe_clear();
+  int unsigned long_tag;
+  int unsigned mid_tag;
+  int unsigned tag;
+  rdm_ready_pct = 100;
+  dec_ready_pct = 100;
+  if (DEC_NUM < 2) begin
+    $display("[%0d] pipe_clear: one pipeline, nothing to choose", cycle);
+    return;
+  end
+
+  // An aborted decode gives back the rest of its cost
+  $display("[%0d] pipe_clear: work-queue abort of a long decode on pipeline 0", cycle);
+  pipe_clear_setup("abort", DMA_OK, 6000, 20, long_tag, mid_tag);
+  job_may_abort[long_tag] = 1;
+  run_command(CMD_OP_ABORT, 1, 0);
+  run_command(CMD_OP_RELEASE, 0, 0);
+  while (dec_cur_tag[0] == long_tag) @(posedge clk);
+  repeat (40) @(posedge clk);
+  choice_send(sized_desc(40, 2, 32), 3, 2, 5, 20, tag);
+  choice_expect("abort: pipeline 0 without work", tag, 0);
+  choice_quiet();
+  expect_record("abort: long job", long_tag, ST_ABORTED);
+
+  // A failed fill gives back the cost loaded for it
+  $display("[%0d] pipe_clear: fill of a long job on pipeline 0 faults", cycle);
+  pipe_clear_setup("fill fault", DMA_FAULT, 20, 400, long_tag, mid_tag);
+  while (!job_retired[long_tag]) @(posedge clk);
+  repeat (10) @(posedge clk);
+  choice_send(sized_desc(40, 2, 32), 3, 2, 5, 20, tag);
+  choice_expect("fill fault: pipeline 0 without work", tag, 0);
+  choice_quiet();
+
+  // Reset clears the work of both pipelines
+  $display("[%0d] pipe_clear: reset with a long decode on pipeline 0", cycle);
+  pipe_clear_setup("reset", DMA_OK, 6000, 20, long_tag, mid_tag);
+  repeat (50) @(posedge clk);
+  reset_all();
+  init_done = 1'b1;
+  for (int p = 0; p < DEC_NUM; p++) pipe_dec_hold[p] = 1;
+  choice_send(sized_desc(40, 2, 32), 3, 2, 5, 20, tag);
+  choice_expect("reset: tie at no work", tag, 0);
+  clear_expect_second(tag);
+  choice_quiet();
+endtask
+
+// After a tie at no work, the next job goes to the pipeline still without work
+task automatic clear_expect_second(int unsigned first_tag);
+  int unsigned tag;
+  wait_rdm_done(first_tag);
+  repeat (10) @(posedge clk);
+  choice_send(sized_desc(40, 2, 32), 4, 3, 5, 20, tag);
+  choice_expect("reset: pipeline 1 without work", tag, 1);
+endtask
+
 // Transport blocks on both pipelines with work-queue aborts between them.
 // Row aborts are left out: they close contexts, which the model does not see.
 task automatic test_ctx_abort();
@@ -2699,6 +2789,7 @@ initial begin
     "full_table": test_full_table();
     "assign": test_assign();
     "pipe_choice": test_pipe_choice();
+    "pipe_clear": test_pipe_clear();
     "ctx_abort": test_ctx_abort();
     "rebind": test_rebind();
     "ctx_queued": test_ctx_queued();
