@@ -904,6 +904,9 @@ translation after SUCCESS and a cached  the new translation replaces the
 translation of the same page            cached one, which drains
 page response and an abort of its job   the abort ends the job after the
                                         response, which is discarded
+a flow's move at a salt rotation into   the chosen dispatch leaves, which can
+a bucket and a decoder dispatch         take the bucket past 8 places, never
+already chosen from that bucket         a flow past its own 8
 ``WQ_CFG`` engine change and a job of   the job already chosen goes to the
 the work queue already chosen for the   old engine, and the work queue's
 old engine                              next job goes to the new engine
