@@ -407,7 +407,9 @@ the first has started reading its input.
        the salt steps that ``salt_hash_steps`` confirms.
    * - ``salt_hash_order``
      - Nine PASIDs each queue one job on a work queue while the decoder is
-       held by jobs of another queue, once after reset and once after nine
+       held by 18 long jobs spread over three other queues, 6 to each, so
+       that no flow reaches its limit of 8 places and a job left queued
+       shows the decoder full. This runs once after reset and once after nine
        salt steps (salt period 1). The dispatch order must be the increasing bucket order from bucket 1 with
        bucket 0 last and shared buckets in enqueue order, with each bucket
        computed from the scheduler's hash and salt. This checks the
@@ -561,8 +563,10 @@ the first has started reading its input.
    * - ``wrr_share``
      - Three work queues of the decoder with weights 3, 1 and 0 (which acts
        as 1) queue 12, 5 and 5 jobs of two PASIDs each, costing 94, 226 and
-       160 cycles, behind a decoder held by jobs of a fourth queue, with salt
-       period 1. The queue of every dispatch, in dispatch order,
+       160 cycles, behind a decoder held by jobs of queues 0 and 1, because
+       one flow holds at most 8 places, with salt period 1. The two PASIDs
+       must fall in different buckets of each of the three queues, so that
+       no bucket reaches its limit. The queue of every dispatch, in dispatch order,
        must follow the weighted round robin rules (each queue keeps its
        turn for its weight in dispatches while it has jobs, then the next
        non-empty queue in index order takes over), and while all three are
@@ -1020,9 +1024,11 @@ test                        case
                             queued while a third bucket of the work queue
                             is served, 18 encode jobs of one flow take at
                             least 14 places, and a flow whose bucket changes
-                            at a salt step after 8 dispatches gets 7 more
-                            jobs out, while its first 8 stay counted in the
-                            old bucket (also ``_dec1``)
+                            at a salt step after 8 dispatches gets none of
+                            its next 8 jobs out, because its 8 held jobs
+                            count in its new bucket, while 7 jobs of another
+                            bucket of the work queue all leave (also
+                            ``_dec1``)
 ``tag_repeat``              four jobs on three work queues and both engines
                             with tag 0 (also ``_dec1``)
 ``apb_read_wdata``          reads of ``ID`` and ``VERSION`` whose PWDATA

@@ -357,9 +357,9 @@ endtask
 // then leave their queue as well. Two PASIDs in one bucket of work queue 2 take 8 places together,
 // and a third PASID in another bucket of that work queue then gets its 4 jobs out. An encode
 // flow of 18 jobs takes the encoder's 14 entries and its dispatch port, since the encoder has no
-// such limit. A flow whose bucket changes at a salt step after its first 8 dispatches then takes
-// the decoder's other 6 entries and its dispatch port from the new bucket, while its first 8 stay
-// counted in the old one.
+// such limit. A flow whose bucket changes at a salt step after its first 8 dispatches carries them
+// to its new bucket, so none of its next 8 jobs leaves, and 7 jobs of a PASID in another bucket of
+// the work queue then take the decoder's other 6 entries and its dispatch port.
 task automatic test_bucket_hold();
   bit set_used[64];
   int unsigned shared_first;
@@ -370,6 +370,7 @@ task automatic test_bucket_hold();
   int unsigned others[$];
   int unsigned id;
   int unsigned rotating;
+  int unsigned beside;
   int left;
   logic [31:0] depth;
   code_t code;
@@ -485,7 +486,17 @@ task automatic test_bucket_hold();
     rotating = id;
   end
   if (rotating == 0) fail("bucket_hold: no PASID that a salt step moves");
+  beside = 0;
+  for (int n = 0; n < 4096 && beside == 0; n++) begin
+    id = (20'h0_0101 + 20'h0_3391 * (n + 1)) & 20'hF_FFFF;
+    if (set_used[pasid_set(id)]) continue;
+    if (bucket_of(id, salt_after(4, 1)) == bucket_of(rotating, salt_after(4, 1))) continue;
+    set_used[pasid_set(id)] = 1;
+    beside = id;
+  end
+  if (beside == 0) fail("bucket_hold: no PASID outside the moved flow's new bucket");
   add_pasid(rotating, 8'h10);
+  add_pasid(beside, 8'h10);
   apb.write(REG_SALT_PERIOD, BUCKET_HOLD_MAX);
   $display("[%0d] bucket_hold: pasid %h in bucket %0d of work queue 4, %0d after a salt step",
            cycle, rotating, bucket_of(rotating, salt_after(4, 0)), bucket_of(rotating, salt_after(
@@ -507,18 +518,45 @@ task automatic test_bucket_hold();
          BUCKET_HOLD_MAX
          ));
 
-  // The flow's next jobs fill its new bucket up to the decoder's free places and port
+  // The flow's next jobs hash to its new bucket, which its 8 held jobs have joined
   for (int n = 0; n < BUCKET_HOLD_MAX; n++) ids.push_back(submit(rotating, 4, code, LLR_CODEWORD));
   foreach (ids[n]) wait_accepted(ids[n]);
-  wait_left("after the salt step", ids, 4, JOB_TABLE_SIZE - ENGINE_RESERVE + 1,
+  wait_left("after the salt step", ids, 4, BUCKET_HOLD_MAX, BUCKET_HOLD_MAX, left);
+  if (left != BUCKET_HOLD_MAX)
+    fail($sformatf(
+         "bucket_hold: after the salt step, %0d jobs of pasid %h out of work queue 4, expected its %0d held places",
+         left,
+         rotating,
+         BUCKET_HOLD_MAX
+         ));
+  apb.expect_read(REG_WQ_DEPTH + 16 * 4, BUCKET_HOLD_MAX, 32'h3FF);
+
+  // Another bucket of the work queue takes the decoder's other places and port
+  $display("[%0d] bucket_hold: 7 jobs of pasid %h in bucket %0d of work queue 4, the first held",
+           cycle, beside, bucket_of(beside, salt_after(4, 1)));
+  others.delete();
+  for (int n = 0; n < JOB_TABLE_SIZE - ENGINE_RESERVE + 1 - BUCKET_HOLD_MAX; n++) begin
+    id = submit(beside, 4, code, LLR_CODEWORD);
+    if (n == 0) xlate.hold_page(beside, jobs[id].in_va >> 12);
+    others.push_back(id);
+  end
+  foreach (others[n]) wait_accepted(others[n]);
+  others = {ids, others};
+  wait_left("beside the moved flow", others, 4, JOB_TABLE_SIZE - ENGINE_RESERVE + 1,
             JOB_TABLE_SIZE - ENGINE_RESERVE + 1, left);
   if (left != JOB_TABLE_SIZE - ENGINE_RESERVE + 1)
     fail($sformatf(
-         "bucket_hold: after the salt step, %0d jobs out of work queue 4, expected %0d with the old bucket's %0d still counted there",
+         "bucket_hold: %0d jobs out of work queue 4 with pasid %h beside the moved flow, expected %0d",
          left,
-         JOB_TABLE_SIZE - ENGINE_RESERVE + 1,
-         BUCKET_HOLD_MAX
+         beside,
+         JOB_TABLE_SIZE - ENGINE_RESERVE + 1
          ));
+  left = 0;
+  foreach (others[n]) if (jobs[others[n]].pasid == rotating && jobs[others[n]].dispatched) left++;
+  if (left != BUCKET_HOLD_MAX)
+    fail($sformatf("bucket_hold: %0d jobs of pasid %h dispatched from work queue 4, expected %0d",
+                   left, rotating, BUCKET_HOLD_MAX));
+  apb.expect_read(REG_WQ_DEPTH + 16 * 4, BUCKET_HOLD_MAX, 32'h3FF);
   xlate.release_pages();
   wait_all_done();
   finish_test();

@@ -276,11 +276,12 @@ task automatic test_salt_hash_order();
   bit bucket_used[64];
   int unsigned candidate;
   int bucket;
+  int unsigned queued;
   logic [31:0] depth;
   code_t code;
   bit matched;
   bring_up();
-  add_pasid(PASID_A, 8'h02, 64, 0);
+  add_pasid(PASID_A, 8'h0E, 64, 0);
   set_used[pasid_set(PASID_A)] = 1;
 
   // Pick flows in distinct sets: seven buckets above 0, one in bucket 0 and one sharing a bucket
@@ -307,21 +308,26 @@ task automatic test_salt_hash_order();
     int salt_steps;
     salt_steps = 9 * round;
 
-    // Hold the decoder with jobs of another queue
-    $display("[%0d] salt_hash_order: round %0d, %0d long jobs on queue 1 hold the decoder", cycle,
-             round, BLOCKERS_MAX);
+    // Hold the decoder with jobs of queues 1 to 3. Each of these flows stays below its limit of
+    // 8 places, so a job left in their queues shows that the decoder itself is full.
+    $display("[%0d] salt_hash_order: round %0d, %0d long jobs on queues 1 to 3 hold the decoder",
+             cycle, round, BLOCKERS_MAX);
     filler.delete();
     for (int i = 0; i < BLOCKERS_MAX; i++) begin
       code = default_code(2048);
       code.half_iters = 12;
-      filler.push_back(submit(PASID_A, 1, code, LLR_CODEWORD));
+      filler.push_back(submit(PASID_A, 1 + i % 3, code, LLR_CODEWORD));
     end
     foreach (filler[i]) wait_accepted(filler[i]);
 
     // Give the engine time to take all it can, so that queue 0 waits from its first job on
     repeat (300) @(posedge clk);
-    apb.read(REG_WQ_DEPTH + 16, depth);
-    if (depth[9:0] == 0) fail("salt_hash_order: the decoder took every job of queue 1");
+    queued = 0;
+    for (int wq = 1; wq <= 3; wq++) begin
+      apb.read(REG_WQ_DEPTH + 16 * wq, depth);
+      queued += depth[9:0];
+    end
+    if (queued == 0) fail("salt_hash_order: the decoder took every job of queues 1 to 3");
 
     // Queue one job per flow on queue 0 while none of them can be dispatched
     ids.delete();

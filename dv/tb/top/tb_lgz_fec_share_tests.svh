@@ -60,8 +60,10 @@ endtask
 // acts as 1. They queue 12, 5 and 5 jobs of two PASIDs each, with salt period 1, so that the
 // buckets of every queue rotate at each of its dispatches while the queues compete. The jobs cost
 // 94, 226 and 160 cycles, so that turns counted in cycles instead of dispatches would break the
-// sequence. Everything waits while the decoder is held by jobs of queue 1, the last queue served,
-// so after the release queue 2 is the next non-empty queue. A queue keeps its turn for its weight
+// sequence. Everything waits while the decoder is held by jobs of queues 1 and 0, since one flow
+// holds at most 8 places, and after the release queue 2 is the next non-empty queue whichever of
+// the two was served last. The two PASIDs fall in different buckets of each queue, so that no
+// bucket reaches its limit of 8 places and leaves its queue out of a turn. A queue keeps its turn for its weight
 // in dispatches while it has jobs, and the next non-empty queue in index order then takes over.
 // The testbench predicts from these rules the sequence of queues 2 to 4 (queue 1's queued jobs
 // left out) and compares it with the order of the record writes. It also checks the share that
@@ -98,7 +100,7 @@ task automatic test_wrr_share();
   bring_up();
   add_pasid(PASID_A, 8'h1C, 64);
   add_pasid(PASID_B, 8'h1C, 64);
-  add_pasid(PASID_C, 8'h02, 64);
+  add_pasid(PASID_C, 8'h03, 64);
   total_weight = 0;
   foreach (effective[q]) effective[q] = 1;
   for (int q = 0; q < QUEUES; q++) begin
@@ -111,8 +113,15 @@ task automatic test_wrr_share();
   $display("[%0d] wrr_share: weights %0d, %0d and %0d on queues %0d to %0d, salt period 1", cycle,
            weights[0], weights[1], weights[2], FIRST_WQ, FIRST_WQ + QUEUES - 1);
 
+  // Check that the two PASIDs have buckets of their own in each queue
+  for (int q = FIRST_WQ; q < FIRST_WQ + QUEUES; q++) begin
+    if (bucket_of(flows[0], salt_after(q, 0)) == bucket_of(flows[1], salt_after(q, 0)))
+      fail($sformatf("wrr_share: pasids %h and %h share bucket %0d of queue %0d", flows[0],
+                     flows[1], bucket_of(flows[0], salt_after(q, 0)), q));
+  end
+
   // Queue every job behind a held decoder
-  hold_decoder("wrr_share", PASID_C, 1, blockers);
+  hold_decoder("wrr_share", PASID_C, 1, blockers, 0);
   for (int q = 0; q < QUEUES; q++) begin
     for (int n = 0; n < counts[q]; n++) begin
       code = default_code(40);
