@@ -738,7 +738,9 @@ other test.
        threshold.
    * - ``fair_dual``
      - Eight PASIDs in distinct buckets of one work queue (salt period 0,
-       quantum 500) queue jobs of eight shapes behind a held decoder. Seven
+       quantum 500) queue jobs of eight shapes behind a decoder held by
+       jobs of two other queues, because one flow holds at most 8 places,
+       and every job must still be queued at the release. Seven
        offer about 6,000 cycles of decoder time and one ten times that.
        Jobs are ranked by their first input read, which follows the rate
        dematchers' start order. Up to the last job of the first PASID to
@@ -774,7 +776,7 @@ other test.
        although the other has less work ahead.
 
 ``fair_dual`` queues 360 jobs of eight PASIDs (176 of the seven light
-ones, 184 of the heavy one) behind 16 holding jobs, and about 45,900
+ones, 184 of the heavy one) behind 16 holding jobs, and about 45,600
 cycles are simulated in all, which took about 70 seconds. The fairness
 target of the requirements (4,000 jobs, salt rotation every 64 dispatches)
 is measured in the scheduler testbench instead. At the top level those

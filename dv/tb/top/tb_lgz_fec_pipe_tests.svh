@@ -1177,7 +1177,8 @@ endtask
 // Share of decoder time at the top level with two pipelines.
 //
 // Eight PASIDs in eight distinct buckets of work queue 0 (salt period 0) queue their jobs behind
-// a decoder held by jobs of queue 1 whose input translations are withheld. Each PASID has jobs of
+// a decoder held by jobs of queues 1 and 2 whose input translations are withheld. One flow holds
+// at most 8 places, so the holding jobs alternate between the two queues. Each PASID has jobs of
 // its own shape, and seven of them offer about 6,000 cycles of decoder time while the eighth
 // offers ten times that. After the release, the jobs are ranked by their first input read
 // request, which follows the order in which the pipelines' rate dematchers take them. Up to the
@@ -1203,7 +1204,9 @@ task automatic test_fair_dual();
   int unsigned candidate;
   int unsigned id;
   int unsigned row;
+  int unsigned queued;
   logic [31:0] depth;
+  logic [31:0] depth_second;
   logic [31:0] words[16];
   code_t code;
   longint window_end;
@@ -1219,7 +1222,7 @@ task automatic test_fair_dual();
   pipe_stats_t earlier;
   pipe_stats_t later;
   pipe_bring_up("fair_dual");
-  add_pasid(PASID_HOLD, 8'h02, 64, 0);
+  add_pasid(PASID_HOLD, 8'h06, 64, 0);
   set_used[pasid_set(PASID_HOLD)] = 1;
   setup_wq(0, 1, 0, QUANTUM);
   portal.issue_percent = 100;
@@ -1250,12 +1253,13 @@ task automatic test_fair_dual();
 
   // Hold the decoder with jobs whose input is never translated, until one stays queued
   depth = 0;
+  depth_second = 0;
   start = cycle;
   code  = default_code(40);
   code.window = 16;
   code.half_iters = 2;
-  while (depth[9:0] == 0 && blockers.size() < 24) begin
-    id = submit(PASID_HOLD, 1, code, LLR_CODEWORD);
+  while (depth[9:0] + depth_second[9:0] == 0 && blockers.size() < 24) begin
+    id = submit(PASID_HOLD, 1 + blockers.size() % 2, code, LLR_CODEWORD);
     for (
         longint unsigned page = jobs[id].in_va >> 12;
         page <= (jobs[id].in_va + jobs[id].in_len - 1) >> 12;
@@ -1267,10 +1271,12 @@ task automatic test_fair_dual();
     wait_accepted(id);
     repeat (150) @(posedge clk);
     apb.read(REG_WQ_DEPTH + 16, depth);
+    apb.read(REG_WQ_DEPTH + 32, depth_second);
   end
-  if (depth[9:0] == 0) fail("fair_dual: the decoder still takes jobs with 24 blocked");
-  $display("[%0d] fair_dual: decoder held by %0d jobs, %0d still queued", cycle, blockers.size(),
-           depth[9:0]);
+  if (depth[9:0] + depth_second[9:0] == 0)
+    fail("fair_dual: the decoder still takes jobs with 24 blocked");
+  $display("[%0d] fair_dual: decoder held by %0d jobs of queues 1 and 2, %0d still queued", cycle,
+           blockers.size(), depth[9:0] + depth_second[9:0]);
 
   // Queue every flow's jobs
   for (int f = 0; f < FLOWS; f++) begin
@@ -1286,6 +1292,11 @@ task automatic test_fair_dual();
   foreach (flow_jobs[f, n]) wait_accepted(flow_jobs[f][n]);
   apb.read(REG_WQ_DEPTH, depth);
   $display("[%0d] fair_dual: %0d jobs queued on queue 0, releasing the decoder", cycle, depth[9:0]);
+  queued = 0;
+  foreach (flow_jobs[f]) queued += flow_jobs[f].size();
+  if (depth[9:0] != queued)
+    fail($sformatf("fair_dual: %0d jobs queued on queue 0 before the release, expected %0d",
+                   depth[9:0], queued));
   read_pipe_stats(earlier);
   xlate.release_pages();
 
