@@ -407,7 +407,9 @@ the first has started reading its input.
        the salt steps that ``salt_hash_steps`` confirms.
    * - ``salt_hash_order``
      - Nine PASIDs each queue one job on a work queue while the decoder is
-       held by jobs of two other queues, once after reset and once after nine
+       held by 18 long jobs spread over three other queues, 6 to each, so
+       that no flow reaches its limit of 8 places and a job left queued
+       shows the decoder full. This runs once after reset and once after nine
        salt steps (salt period 1). The dispatch order must be the increasing bucket order from bucket 1 with
        bucket 0 last and shared buckets in enqueue order, with each bucket
        computed from the scheduler's hash and salt. This checks the
@@ -561,8 +563,10 @@ the first has started reading its input.
    * - ``wrr_share``
      - Three work queues of the decoder with weights 3, 1 and 0 (which acts
        as 1) queue 12, 5 and 5 jobs of two PASIDs each, costing 94, 226 and
-       160 cycles, behind a decoder held by jobs of a fourth queue, with salt
-       period 1. The queue of every dispatch, in dispatch order,
+       160 cycles, behind a decoder held by jobs of queues 0 and 1, because
+       one flow holds at most 8 places, with salt period 1. The two PASIDs
+       must fall in different buckets of each of the three queues, so that
+       no bucket reaches its limit. The queue of every dispatch, in dispatch order,
        must follow the weighted round robin rules (each queue keeps its
        turn for its weight in dispatches while it has jobs, then the next
        non-empty queue in index order takes over), and while all three are
@@ -734,7 +738,9 @@ other test.
        threshold.
    * - ``fair_dual``
      - Eight PASIDs in distinct buckets of one work queue (salt period 0,
-       quantum 500) queue jobs of eight shapes behind a held decoder. Seven
+       quantum 500) queue jobs of eight shapes behind a decoder held by
+       jobs of two other queues, because one flow holds at most 8 places,
+       and every job must still be queued at the release. Seven
        offer about 6,000 cycles of decoder time and one ten times that.
        Jobs are ranked by their first input read, which follows the rate
        dematchers' start order. Up to the last job of the first PASID to
@@ -770,7 +776,7 @@ other test.
        although the other has less work ahead.
 
 ``fair_dual`` queues 360 jobs of eight PASIDs (176 of the seven light
-ones, 184 of the heavy one) behind 16 holding jobs, and about 45,900
+ones, 184 of the heavy one) behind 16 holding jobs, and about 45,600
 cycles are simulated in all, which took about 70 seconds. The fairness
 target of the requirements (4,000 jobs, salt rotation every 64 dispatches)
 is measured in the scheduler testbench instead. At the top level those
@@ -1020,9 +1026,11 @@ test                        case
                             queued while a third bucket of the work queue
                             is served, 18 encode jobs of one flow take at
                             least 14 places, and a flow whose bucket changes
-                            at a salt step after 8 dispatches gets no more
-                            jobs out, because its 8 held jobs are counted
-                            in its new bucket (also ``_dec1``)
+                            at a salt step after 8 dispatches gets none of
+                            its next 8 jobs out, because its 8 held jobs
+                            count in its new bucket, while 7 jobs of another
+                            bucket of the work queue all leave (also
+                            ``_dec1``)
 ``tag_repeat``              four jobs on three work queues and both engines
                             with tag 0 (also ``_dec1``)
 ``apb_read_wdata``          reads of ``ID`` and ``VERSION`` whose PWDATA
