@@ -185,6 +185,11 @@ unit                  property                   statement
                                                  dematcher or core reports a page wait
 ``lgz_job``           a_no_encode_in_page_wait   no encode job starts while the encoder
                                                  reports a page wait
+``lgz_job``           a_pipe_choice              a fill goes to a pipeline whose work
+                                                 ahead exceeds that of the other pipeline
+                                                 by at most 2 cycles, unless the other
+                                                 waits for a page or holds an unfinished
+                                                 ``block_on_fault`` job
 ``lgz_job``           a_pool_dec_bound,          an engine's count of entries of
                       a_pool_enc_bound           ``pr_enable`` work queues rises only
                                                  while it is below ``PR_POOL``, or after a
@@ -479,6 +484,18 @@ of its context was filled and decoded on pipeline 0, so depth 23 holds the
 shortest case of the context wait across the pipelines. The cover job leaves
 the assertions out.
 
+For a_pipe_choice the harness keeps its own work count per input buffer.
+It loads the count at the rate dematcher's start handshake with the decoder
+cost that it computes from the descriptor by the cycle function of the
+microarchitecture specification (section Cost functions), lowers it by one
+in each cycle after the core's decode start of that buffer, and clears it
+when the unit frees the buffer. The unit compares the pipelines' sums a
+cycle ahead, so the property lets the chosen pipeline hold up to 2 cycles
+more work than the other, the two countdown steps of that cycle. Within
+depth 23 no count reaches zero. The kept cover ``c_pipe_lighter`` reaches,
+at step 15, a fill of pipeline 1 while pipeline 0 holds work and neither
+waits for a page nor holds a ``block_on_fault`` job.
+
 The release 1.0 proof ran the full eight-entry table with one pipeline to
 depth 21. With two pipelines and the context order, a full 16-entry table
 does not reach that depth in minutes, so the proof runs four entries, where
@@ -496,7 +513,7 @@ it has cores, the two-pipeline job table's proof took 377 and 470 seconds to
 depth 23 in two runs, its cover 27 and 57 seconds, and its seven planted
 faults 9 to 55 seconds each.
 
-``dv/formal`` holds 31 proof jobs and 72 planted faults. The runs below
+``dv/formal`` holds 31 proof jobs and 73 planted faults. The runs below
 covered 29 proof jobs and 68 planted faults. They came before the HARQ wait
 unit's proof and cover and before the faults ``atc_force_hits``,
 ``atc_install_beside``, ``atc_inval_skips_hidden``, ``job_pool_late`` and
@@ -522,6 +539,14 @@ walker's page wait were run on their own, and each was caught in 5 to 12 s.
 ``dv/formal/times.txt`` holds the times of that run, of the three runs
 again and of those fourteen faults.
 
+With the pipeline choice by work ahead in place, ``run_formal.py --only
+lgz_job`` ran the jobs of the job table and the HARQ wait unit again, three
+at a time. The job table's bounded check passed at depth 23 in 736 s and
+its cover in 48 s, the HARQ wait unit's bounded check in 136 s and its
+cover in 2 s, and each of the 14 planted faults of the two units was caught
+in 3 to 51 s, ``job_lowest_open`` in 23 s. ``dv/formal/times.txt`` was not
+rewritten from this run.
+
 Planted faults
 --------------
 
@@ -535,8 +560,8 @@ the portal, 8 for the permission table, 20 for the translation cache, where
 an eviction needs five installs, 16 for the burst walker, the job table
 and the scheduler, 12 for the page request unit and 10 for the HARQ wait
 unit. The job table's faults ``job_flow_ignored``, ``job_two_rdm_starts``,
-``job_dec_any_pipe``, ``job_ctx_no_wait``, ``job_harq_no_wait`` and
-``job_last_cb_no_wait`` run to depth 23 (task ``faults_deep``), because a
+``job_dec_any_pipe``, ``job_ctx_no_wait``, ``job_harq_no_wait``,
+``job_last_cb_no_wait`` and ``job_lowest_open`` run to depth 23 (task ``faults_deep``), because a
 second decode job reaches its rate dematcher start at about step 16 and a
 last CB its decode start at about step 21. The scheduler's fault ``sfq_never_park`` runs on the model
 with the free bucket, cost and turn end, to depth 18, because with the real
@@ -631,6 +656,8 @@ job_last_cb_no_wait        a_start_ctx_clear         a last CB is startable with
                                                      its context clear
 job_assign_in_page_wait    a_no_assign_in_page_wait  a rate dematcher's page wait does
                                                      not hold back an assignment
+job_lowest_open            a_pipe_choice             the lowest open pipeline takes the
+                                                     fill, whatever its work ahead
 job_encode_in_page_wait    a_no_encode_in_page_wait  the encoder's page wait does not
                                                      hold back an encode start
 job_pool_late              a_pool_dec_bound          the decoder's pool counts as full

@@ -755,6 +755,72 @@ module lgz_job_prop (
     end
   end
 
+  // Work ahead of each pipeline: the decoder cost of the microarchitecture
+  // (section Cost functions) of the jobs in its buffers, falling by one in
+  // each cycle of their decodes. A buffer is free again when the unit frees it.
+  function automatic logic [15:0] spec_cost(logic [511:0] desc);
+    logic [12:0] k;
+    logic [15:0] half_iters;
+    logic [15:0] window;
+    logic [15:0] sub_half;
+    logic [15:0] border;
+    logic [15:0] latency;
+    k = desc[K_LSB+:13];
+    half_iters = 16'(desc[56+:5]);
+    window = 16'(desc[120+:7]);
+    if (k % 32 == 0) sub_half = 16'(k) / 32;
+    else if (k % 16 == 0) sub_half = 16'(k) / 16;
+    else sub_half = 16'(k) / 8;
+    border = (window / 4 < sub_half) ? window / 4 : sub_half;
+    latency = window / 2 + 16'd20;
+    if (desc[8]) spec_cost = half_iters * (sub_half + border) + latency + 16'd24;
+    else spec_cost = border + half_iters * (sub_half + latency) + 16'd24;
+  endfunction
+
+  logic [1:0][1:0][15:0] spec_work;
+  logic [1:0][1:0] spec_decoding;
+  logic [1:0][16:0] spec_ahead;
+  logic [1:0] spec_eligible;
+  logic choice_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_work <= '0;
+      spec_decoding <= '0;
+    end else begin
+      for (int p = 0; p < DEC_NUM; p++) begin
+        for (int b = 0; b < 2; b++) begin
+          if (u_job.u_start.buf_clear[2*p+b]) begin
+            spec_work[p][b] <= '0;
+            spec_decoding[p][b] <= 1'b0;
+          end else begin
+            if (dec_take[p] && (dec_start_buf[p] == b[0])) spec_decoding[p][b] <= 1'b1;
+            if (rdm_take[p] && (rdm_start_buf[p] == b[0]) && u_job.u_start.buf_busy[2*p+b])
+              spec_work[p][b] <= spec_cost(rdm_start_desc[p*512+:512]);
+            else if (spec_decoding[p][b] && (spec_work[p][b] != '0))
+              spec_work[p][b] <= spec_work[p][b] - 16'd1;
+          end
+        end
+      end
+    end
+  end
+
+  // Issue a fill only to the eligible pipeline with the least work ahead,
+  // give or take the two countdown steps of the cycle that the choice is
+  // registered in
+  always @(*) begin
+    for (int p = 0; p < DEC_NUM; p++) begin
+      spec_ahead[p] = 17'(spec_work[p][0]) + 17'(spec_work[p][1]);
+      spec_eligible[p] = !rdm_pr_wait[p] && !dec_pr_wait[p] && !u_job.u_start.pipe_bof[p];
+    end
+    choice_ok = 1'b1;
+    for (int p = 0; p < DEC_NUM; p++) begin
+      if (u_job.u_start.rdm_pipe_sel[p] && spec_eligible[1-p] &&
+          (spec_ahead[p] > spec_ahead[1-p] + 17'd2))
+        choice_ok = 1'b0;
+    end
+  end
+
   // Check counts and order
   always @(*) begin
     if (started && rst_n) begin
@@ -777,6 +843,7 @@ module lgz_job_prop (
       assert (!u_job.u_start.rdm_issue ||
               !(|(u_job.u_start.rdm_pipe_sel & (rdm_pr_wait | dec_pr_wait))));
       a_no_encode_in_page_wait : assert (!(u_job.u_start.enc_issue && enc_pr_wait));
+      a_pipe_choice : assert (!u_job.u_start.rdm_issue || choice_ok);
       a_pool_dec_bound :
       assert ((pool_dec_count <= past_pool_dec_count) ||
               ({1'b0, past_pool_dec_count} < past_pool_dec) || past_dec_excused);
@@ -868,6 +935,8 @@ module lgz_job_prop (
       c_pool_excused :
       cover (past_dec_excused && (pool_dec_count > past_pool_dec_count) &&
              ({1'b0, past_pool_dec_count} >= past_pool_dec));
+      c_pipe_lighter : cover (u_job.u_start.rdm_issue && u_job.u_start.rdm_pipe_sel[1] &&
+                              (spec_ahead[0] != 17'd0) && spec_eligible[0]);
       c_ctx_other_pipe :
       cover ((dec_take[1] && dec_take_last[1]) && (slot_pipe[0] == 1'b0) && slot_tb[0] &&
              (slot_ctx[0] == dec_take_ctx[1]) && !slot_decoding[0] && !slot_filled[0]);
