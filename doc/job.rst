@@ -82,16 +82,28 @@ A dispatched job passes through these steps.
    (``lgz_job_order``) knows, for every entry, which live entries are older.
    Every start, cancel and record choice is the oldest entry of a one-hot
    mask, found in one AND-OR level per entry and registered before use.
-3. **Assignment and fill.** The oldest valid decode job that waits for a
-   fill and whose wait masks are clear (section Wait masks) goes to the
-   lowest pipeline whose rate dematcher is ready, whose core has a free
-   input buffer, which reports no page wait on ``rdm_pr_wait`` or
-   ``dec_pr_wait`` and which holds no unfinished ``block_on_fault`` job
-   (section Wait masks). Later jobs that wait for nothing therefore pass a job
-   that waits. Only one start is presented at a time, so at most one start
+3. **Assignment and fill.** The oldest valid decode job that waits for a fill
+   and whose wait masks are clear (section Wait masks) goes to the preferred
+   pipeline. Each input buffer has a work counter. It is loaded with the job's
+   decoder cost (microarchitecture specification, section Cost functions) once
+   the fill's descriptor has been read, falls by one in each cycle from the
+   core's decode start of that buffer, and is cleared when the buffer is
+   freed. The preferred pipeline is the one whose two counters add up to the
+   least, among the pipelines that report no page wait on ``rdm_pr_wait`` or
+   ``dec_pr_wait`` and hold no unfinished ``block_on_fault`` job, and pipeline
+   0 on a tie. The fill is issued once that pipeline's rate dematcher is ready
+   and its core has a free input buffer, and the job waits until then, even
+   while the other pipeline could take it. The wait always ends, because the
+   jobs in the preferred pipeline's buffers wait for no later job and free
+   their buffers once decoded, and a pipeline that begins a page wait leaves
+   the choice. Later jobs that wait for nothing still pass a job that waits
+   for another job. The compare of the sums is registered, and no fill is
+   issued in the cycle after a counter load or a buffer free, when the compare
+   is stale. Only one start is presented at a time, so at most one start
    handshake happens per cycle. Each start lends one of the pipeline's two
-   input buffers, which stays busy until the core pulses ``dec_buf_free``
-   for it, or until the job ends without reaching the core.
+   input buffers, which stays busy until the core pulses ``dec_buf_free`` for
+   it, or until the job ends without reaching the core. The one-pipeline build
+   has no counters.
 4. **Core.** Each pipeline starts its decodes in the order of its fills:
    its oldest filled job is presented on its ``dec_start_*``, and a younger
    one never passes it. Because fills no longer follow dispatch order, each
@@ -557,10 +569,20 @@ job_rebind             a decode job of 3,000 cycles on row 1, work queue 3,
 job_full_table         both engines stalled with 24 jobs offered: the table
                        holds 16, each engine at least two, and a decode job
                        waits at its port
-job_assign             steered readiness: the lower pipeline when both can,
-                       the other when pipeline 0 is not ready or its buffers
-                       are full, no start while every buffer is full; then
-                       200 jobs with random readiness
+job_assign             cores stalled, jobs of one cost: pipeline 0 when both
+                       are idle or hold equal work, pipeline 1 when it holds
+                       less, no start while every buffer is full; then 200
+                       jobs with random readiness
+job_pipe_choice        decoder costs from the cycle function: a short job
+                       beside a long decode goes to the idle pipeline at
+                       once; a job waits for the pipeline with less work
+                       while its rate dematcher is busy; ties go to
+                       pipeline 0 and wait for it; a pipeline with a page
+                       wait or a ``block_on_fault`` job is passed over; an
+                       early-stopped job's buffer free drops its rest of
+                       work; a running decode counts down, checked 250
+                       cycles either side of the crossing; with one
+                       pipeline every job fills pipeline 0
 job_pr_validate        check 14 on both ports with and without ``pr_enable``,
                        behind earlier failing checks, a refused first CB that
                        leaves its context closed, and the pr field of FAULT
@@ -587,8 +609,8 @@ job_pr_pool_lower      stalled engines: the decoder pool lowered from 3 to 1
                        is below the pool
 job_dec1_*             order, ctx, abort_row, enc_mixed, reset, ctx_pipes,
                        dr12_wq, full_table, regs, stats, ctx_abort,
-                       ctx_queued, wait_pass, pr_wait, pr_pool and
-                       pr_pool_lower with one pipeline
+                       ctx_queued, wait_pass, pr_wait, pr_pool,
+                       pr_pool_lower and pipe_choice with one pipeline
 =====================  ========================================================
 
 Each of the eight tests added for two pipelines was run on a copy of the
@@ -604,6 +626,11 @@ applies no context rule to a CB that an abort ends there. job_ctx_queued also fa
 for a CB that a row abort hit, with a_ctx_row_abort_opens_none among its
 errors, and both failed on a copy that counts a row abort only from the
 cycle after its command.
+
+Tests that need a job on a given pipeline steer it there with a page wait
+on the other pipeline, which takes that pipeline out of the choice.
+job_pipe_choice failed with 12 errors on the RTL that gave each job to the
+lowest open pipeline, and job_dec1_pipe_choice passed on it.
 
 job_wait_pass passed on a copy of the RTL without the fill-order mask of
 the core starts. The mask matters only when two fills of one pipeline end in

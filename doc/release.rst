@@ -43,11 +43,16 @@ What else you will see
 ~~~~~~~~~~~~~~~~~~~~~~
 
 **Start rule.** The oldest valid decode job that waits for no other job
-goes to a pipeline whose rate dematcher can start and whose core has a free
-input buffer, the lower index when both can. A job is never assigned to a
-pipeline and then made to wait there, so later jobs that wait for nothing
-pass one that waits. Each pipeline starts its decodes in the order of its
-fills.
+goes to the pipeline with the least decode work ahead, counted in decoder
+cost for the jobs that hold its input buffers, and to pipeline 0 on a tie.
+A pipeline that waits for a page or holds an unfinished ``block_on_fault``
+job is passed over. While the chosen pipeline's rate dematcher is busy or
+both its input buffers are held, the job waits for it, so a short job does
+not queue behind a long decode while the other pipeline has less work. A
+job is never assigned to a pipeline and then made to wait there, so later
+jobs that wait for nothing pass one that waits. Each pipeline starts its
+decodes in the order of its fills. The one-pipeline build fills its
+pipeline whenever it can take a job.
 
 **Transport-block contexts.** A last CB still reads its context when its
 decode starts. It now goes to a pipeline only when every earlier CB of its
@@ -255,8 +260,9 @@ The sign-off steps are those of release 1.1, with these changes:
   coverage).
 * ``make model`` checks page requests, the forced translation request and
   the install over an older entry (Murphi models of the translation cache).
-* ``make mutants`` adds eleven rows planted by hand, M53 to M63, in the
-  lines that the last changes mended and in the bucket limit (Mutants).
+* ``make mutants`` adds thirteen rows planted by hand, M53 to M65, in the
+  lines that the last changes mended, in the bucket limit and in the
+  pipeline choice (Mutants).
 * ``make pnr`` times the reset as a port launched by the clock, so it also
   checks recovery and removal (Timing, Layout).
 

@@ -1408,18 +1408,19 @@ checkers take their enable from the shared module ``lgz_first_edge`` in
 Mutants
 -------
 
-``make mutants`` applies the 59 deliberate test bugs of
+``make mutants`` applies the 61 deliberate test bugs of
 ``dv/mutants/mutants.tsv`` to copies of the RTL, one at a time, and runs
 each against its test. Sixteen of them (M37 to M52) were drawn for the
-units that changed in release 1.1. Eleven (M53 to M63) were planted by
+units that changed in release 1.1. Thirteen (M53 to M65) were planted by
 hand in the lines that the latest changes of release 1.2 mended, which are
 the command cancel of the DMA streams, the HARQ write order and image store
 of the rate dematcher, the scheduler's pass-over of a work queue held by
-the other engine, the job unit's compare of wrapping HARQ images and the
-scheduler's limit of decoder places per bucket. In the last run of all 59
-rows (``make mutants`` in the integration run of the final RTL), 50 were
-killed, six were proved equivalent, two are waived and M50 survived
-without a proof.
+the other engine, the job unit's compare of wrapping HARQ images, the
+scheduler's limit of decoder places per bucket and the job unit's choice
+of pipeline by work ahead. In the last run of the 59 rows that came before
+M64 and M65 (``make mutants`` in the integration run of the earlier RTL),
+50 were killed, six were proved equivalent, two are waived and M50
+survived without a proof. M64 and M65 were run on their own and killed.
 ``dv/mutants/README.rst`` describes the draw, the planted rows and the
 rules, and the README's known-issues list names the rows that survive.
 
