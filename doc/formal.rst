@@ -271,8 +271,9 @@ The walker's properties run in simulation in ``lgz_dma_walk_chk`` (in
 memory path and counts the walker's own cycles from its ports as the harness
 does. The job table's properties run in ``lgz_job_chk`` as a_record_order,
 a_record_fields, a_record_first, a_record_done, a_ret_has_job, a_ret_order,
-a_rdm_one_start, a_rdm_start_order, a_dec_fill_order and a_ctx_read_order,
-which follow every job by its table entry instead of a chosen one, and
+a_rdm_one_start, a_rdm_start_order, a_dec_fill_order, a_ctx_read_order and
+a_rdm_pipe_choice (a_pipe_choice, with the same count of work), which
+follow every job by its table entry instead of a chosen one, and
 a_ctx_event_order adds the order of the context events inside the unit. Both
 checkers also check the assumptions of their proofs (a_result_granted and
 a_wait_not_woken of the walker, a_rdm_done_order, a_dec_done_order,
@@ -289,8 +290,13 @@ and ``job_record_not_ended``, a_ctx_read_order in ``job_ctx_pipes`` with
 ``job_ctx_no_wait``'s fault applied in the job unit instead (the last CB not
 waiting for its context), a_ctx_event_order in ``job_ctx_pipes`` with context
 events that do not wait for earlier ones, and a_rdm_start_order in
-``job_assign`` with ``job_two_rdm_starts``. a_rdm_one_start was not seen to
-fail in simulation.
+``job_assign`` with ``job_two_rdm_starts``. a_rdm_pipe_choice was seen to
+fail in ``job_order`` and ``job_assign`` on the RTL that gave each job to
+the lowest open pipeline, and it held in the 55 tests of the ``job`` group
+and in the top-level tests ``pipes_busy``, ``pipes_reset``,
+``short_past_long``, ``tb_split``, ``throughput_dual``, ``fair_dual``,
+``harq_chain_mix``, ``pr_random_1`` and ``pr_random_dec1``.
+a_rdm_one_start was not seen to fail in simulation.
 
 The scheduler order properties have no concurrent form in the bound
 checkers. The scheduler testbench checks the same order in simulation with

@@ -103,7 +103,10 @@ module lgz_job_chk #(
     input wire rdm_issue,
     input wire [3:0] rdm_issue_entry,
     input wire [DEC_NUM-1:0] rdm_issue_pipe,
-    input wire enc_issue
+    input wire enc_issue,
+    input wire [2*DEC_NUM-1:0] buf_busy,
+    input wire [2*DEC_NUM-1:0] buf_clear,
+    input wire [DEC_NUM-1:0] pipe_bof
 );
 
   typedef struct {
@@ -606,6 +609,70 @@ module lgz_job_chk #(
     end
   end
 
+  // Decoder cost of the microarchitecture (section Cost functions) of a
+  // valid decode descriptor
+  function automatic int spec_dec_cost(bit [511:0] desc);
+    int k = desc[44:32];
+    int half_iters = desc[60:56];
+    int window = desc[126:120];
+    int sub_half = (k % 32 == 0) ? k / 32 : ((k % 16 == 0) ? k / 16 : k / 8);
+    int border = (window / 4 < sub_half) ? window / 4 : sub_half;
+    int latency = window / 2 + 20;
+    if (desc[8]) return half_iters * (sub_half + border) + latency + 24;
+    return border + half_iters * (sub_half + latency) + 24;
+  endfunction
+
+  // Work ahead of each pipeline: the cost of the jobs in its buffers, less
+  // one for each cycle of their decodes, until the unit frees the buffer
+  int spec_work[2*DEC_NUM];
+  bit spec_decoding[2*DEC_NUM];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < 2 * DEC_NUM; b++) begin
+        spec_work[b] <= 0;
+        spec_decoding[b] <= 1'b0;
+      end
+    end else begin
+      for (int b = 0; b < 2 * DEC_NUM; b++) begin
+        if (buf_clear[b]) begin
+          spec_work[b] <= 0;
+          spec_decoding[b] <= 1'b0;
+        end else begin
+          if (dec_start_valid[b/2] && dec_start_ready[b/2] && (dec_start_buf[b/2] == b[0]))
+            spec_decoding[b] <= 1'b1;
+          if (rdm_start_valid[b/2] && rdm_start_ready[b/2] && (rdm_start_buf[b/2] == b[0]) &&
+              buf_busy[b])
+            spec_work[b] <= spec_dec_cost(rdm_start_desc[(b/2)*512+:512]);
+          else if (spec_decoding[b] && (spec_work[b] > 0)) spec_work[b] <= spec_work[b] - 1;
+        end
+      end
+    end
+  end
+
+  // A fill goes to the pipeline with the least work ahead among those with
+  // no page wait and no unfinished block_on_fault job, give or take the two
+  // countdown steps of the cycle in which the unit registers its compare
+  function automatic bit choice_ok();
+    choice_ok = 1'b1;
+    for (int p = 0; p < DEC_NUM; p++) begin
+      for (int q = 0; q < DEC_NUM; q++) begin
+        if ((q != p) && rdm_issue_pipe[p] && !rdm_pr_wait[q] && !dec_pr_wait[q] && !pipe_bof[q] &&
+            (spec_work[2*p] + spec_work[2*p+1] > spec_work[2*q] + spec_work[2*q+1] + 2))
+          choice_ok = 1'b0;
+      end
+    end
+  endfunction
+
+  a_rdm_pipe_choice :
+  assert property (@(posedge clk) disable iff (!rst_n) rdm_issue |-> choice_ok())
+  else begin
+    lgz_check_pkg::fail();
+    $error("fill issued to pipeline mask %b, work ahead %0d+%0d on pipeline 0, %0d+%0d on %0d",
+           rdm_issue_pipe, spec_work[0], spec_work[1], spec_work[2*DEC_NUM-2],
+           spec_work[2*DEC_NUM-1], DEC_NUM - 1);
+  end
+
   // No encode start while the encoder waits for a page
   a_enc_no_start_in_page_wait :
   assert property (@(posedge clk) disable iff (!rst_n) enc_issue |-> !enc_pr_wait)
@@ -1062,7 +1129,10 @@ bind lgz_job lgz_job_chk #(
     .rdm_issue      (u_start.rdm_issue),
     .rdm_issue_entry(u_start.rdm_cand_entry),
     .rdm_issue_pipe (u_start.rdm_pipe_sel),
-    .enc_issue      (u_start.enc_issue)
+    .enc_issue      (u_start.enc_issue),
+    .buf_busy       (u_start.buf_busy),
+    .buf_clear      (u_start.buf_clear),
+    .pipe_bof       (u_start.pipe_bof)
 );
 
 // Age matrix of the job table
