@@ -638,8 +638,9 @@ The tests below need a build with two decoder pipelines and fail when
 they see the pipelines through ``STAT_DEC_JOBS(p)`` and ``STAT_DEC_BUSY(p)``
 only, read before and after each step. Where a case needs a job on a given
 pipeline, the test relies on the assignment rule of the microarchitecture
-document (section Decoder pipelines): a job goes to a pipeline whose rate
-dematcher can start, the lower index when both can. Inputs that must pass a
+document (section Decoder pipelines): a job goes to the pipeline with the
+least decode work ahead, the lower index on a tie, so a job sent to idle
+pipelines goes to pipeline 0. Inputs that must pass a
 CRC are codewords of a random payload, encoded by the reference model's
 encoder with the block's CRC24A or the CB's CRC24B in place. Each test
 first checks its own CRC24A and CRC24B against the model's CRC attach. All
