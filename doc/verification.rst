@@ -642,8 +642,10 @@ The tests below need a build with two decoder pipelines and fail when
 they see the pipelines through ``STAT_DEC_JOBS(p)`` and ``STAT_DEC_BUSY(p)``
 only, read before and after each step. Where a case needs a job on a given
 pipeline, the test relies on the assignment rule of the microarchitecture
-document (section Decoder pipelines): a job goes to a pipeline whose rate
-dematcher can start, the lower index when both can. The ``pipe_pick`` tests
+document (section Decoder pipelines): a job goes to the pipeline with the
+least decode work ahead, and of two that tie, to the lower index that can
+take a fill, so a job sent to idle pipelines goes to pipeline 0. The
+``pipe_pick`` tests
 rely instead on the choice by work ahead of the interface specification
 (section Ordering), and never on which of two idle pipelines takes a job.
 Their latency bound of 1,000 cycles covers a K=40 job's 94 cycles of
@@ -1475,9 +1477,9 @@ the other engine, the job unit's compare of wrapping HARQ images and the
 scheduler's limit of decoder places per bucket. Three more (M64 to M66)
 were planted by hand in the per-flow count of held decode jobs, and two
 (M67, M68) in the job unit's choice of decoder pipeline by work ahead. Each
-was killed by its test when run on its own. In the last run of all 59
-rows (``make mutants`` in the integration run of the final RTL), 50 were
-killed, six were proved equivalent, two are waived and M50 survived
+was killed by its test when run on its own. In the integration run of
+commit ca6f887, before these five rows, ``make mutants`` killed 50 of the
+59 rows, six were proved equivalent, two are waived and M50 survived
 without a proof.
 ``dv/mutants/README.rst`` describes the draw, the planted rows and the
 rules, and the README's known-issues list names the rows that survive.
