@@ -848,7 +848,8 @@ job's remaining cost falls by one in each cycle of its decode. A pipeline
 that waits for a page, or that holds a ``block_on_fault`` job that may
 still fault, takes no job. When the pipeline with the least work ahead
 cannot take the job yet, because its rate dematcher is busy or both its
-input buffers are held, the job waits for it. A decode job that arrives
+input buffers are held, the job waits for it. Of two pipelines with equal
+work ahead, the job takes the first that can take it. A decode job that arrives
 while one pipeline is idle therefore starts on that pipeline at once, and a
 short job is not started behind a long decode while the other pipeline has
 less work ahead.

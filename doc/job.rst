@@ -90,10 +90,13 @@ A dispatched job passes through these steps.
    core's decode start of that buffer, and is cleared when the buffer is
    freed. The preferred pipeline is the one whose two counters add up to the
    least, among the pipelines that report no page wait on ``rdm_pr_wait`` or
-   ``dec_pr_wait`` and hold no unfinished ``block_on_fault`` job, and pipeline
-   0 on a tie. The fill is issued once that pipeline's rate dematcher is ready
-   and its core has a free input buffer, and the job waits until then, even
-   while the other pipeline could take it. The wait always ends, because the
+   ``dec_pr_wait`` and hold no unfinished ``block_on_fault`` job. On a tie
+   both pipelines are preferred. The fill is issued to the lower preferred
+   pipeline whose rate dematcher is ready and whose core has a free input
+   buffer, and the job waits until one is, even while a pipeline with more
+   work could take it. A tie is not held for pipeline 0, because the work
+   counts no fill time, and under long host latencies the job would wait for
+   pipeline 0's busy rate dematcher while pipeline 1 stood idle. The wait always ends, because the
    jobs in the preferred pipeline's buffers wait for no later job and free
    their buffers once decoded, and a pipeline that begins a page wait leaves
    the choice. Later jobs that wait for nothing still pass a job that waits
@@ -576,7 +579,8 @@ job_pipe_choice        decoder costs from the cycle function: a short job
                        beside a long decode goes to the idle pipeline at
                        once; a job waits for the pipeline with less work
                        while its rate dematcher is busy; ties go to
-                       pipeline 0 and wait for it; a pipeline with a page
+                       pipeline 0, or to pipeline 1 while rate dematcher
+                       0 is busy; a pipeline with a page
                        wait or a ``block_on_fault`` job is passed over; an
                        early-stopped job's buffer free drops its rest of
                        work; a running decode counts down, checked 250

@@ -44,7 +44,8 @@ What else you will see
 
 **Start rule.** The oldest valid decode job that waits for no other job
 goes to the pipeline with the least decode work ahead, counted in decoder
-cost for the jobs that hold its input buffers, and to pipeline 0 on a tie.
+cost for the jobs that hold its input buffers, and on a tie to the lower
+pipeline that can take it.
 A pipeline that waits for a page or holds an unfinished ``block_on_fault``
 job is passed over. While the chosen pipeline's rate dematcher is busy or
 both its input buffers are held, the job waits for it, so a short job does

@@ -151,6 +151,7 @@ module lgz_job_start (
   wire [DEC_NUM-1:0] pipe_eligible;
   wire [DEC_NUM-1:0] pipe_open;
   wire [DEC_NUM-1:0] pipe_pref;
+  wire [DEC_NUM-1:0] pipe_take;
   wire work_stale;
   wire [DEC_NUM-1:0] rdm_pipe_sel;
   wire rdm_pipe_index;
@@ -213,6 +214,7 @@ module lgz_job_start (
       reg work_changed;
       reg rdm_desc_new;
       reg second_less;
+      reg work_tie;
       wire [COST_W-1:0] rdm_cost;
       wire [WORK_W-1:0] work_first;
       wire [WORK_W-1:0] work_second;
@@ -259,26 +261,33 @@ module lgz_job_start (
         if (!rst_n) begin
           rdm_desc_new <= 1'b0;
           second_less  <= 1'b0;
+          work_tie     <= 1'b0;
           work_changed <= 1'b0;
         end else begin
           rdm_desc_new <= rdm_loading;
           second_less  <= (work_second < work_first);
+          work_tie     <= (work_second == work_first);
           work_changed <= (|buf_load) || (|buf_clear);
         end
       end
 
       assign work_stale   = work_changed;
 
-      // Prefer the eligible pipeline with less work, the lower one on a tie
+      // Prefer the eligible pipeline with less work, and both on a tie
+      // A tie goes to whichever can take the fill first, because the work
+      // ahead counts no fill time, and a job that waited for pipeline 0's
+      // busy rate dematcher left pipeline 1 idle under long host latencies.
       assign pipe_pref[0] = pipe_eligible[0] && !(pipe_eligible[1] && second_less);
-      assign pipe_pref[1] = pipe_eligible[1] && !(pipe_eligible[0] && !second_less);
+      assign pipe_pref[1] = pipe_eligible[1] && !(pipe_eligible[0] && !second_less && !work_tie);
     end else begin : g_one
       assign work_stale = 1'b0;
       assign pipe_pref  = pipe_eligible;
     end
   endgenerate
 
-  assign rdm_pipe_sel = pipe_pref & pipe_open;
+  // Take the lowest preferred pipeline that is open
+  assign pipe_take = pipe_pref & pipe_open;
+  assign rdm_pipe_sel = pipe_take & (~pipe_take + 1'b1);
   assign rdm_pipe_index = (DEC_NUM > 1) && rdm_pipe_sel[DEC_NUM-1];
   assign rdm_issue = rdm_go && (|rdm_pipe_sel) && !rdm_loading && !(|rdm_start_valid) && !work_stale;
   assign rdm_take = rdm_start_valid & rdm_start_ready;

@@ -1725,7 +1725,7 @@ task automatic test_pipe_choice();
   choice_expect("rate dematcher 1 ready again", tag, 1);
   choice_quiet();
 
-  // Equal work goes to pipeline 0, and waits for it while its rate dematcher is busy
+  // Equal work goes to the lower pipeline that can take the fill
   $display("[%0d] pipe_choice: ties with the cores stalled", cycle);
   for (int p = 0; p < DEC_NUM; p++) pipe_dec_hold[p] = 1;
   d = sized_desc(512, 4, 32);
@@ -1749,9 +1749,8 @@ task automatic test_pipe_choice();
   pipe_rdm_hold[0] = 1;
   d.tag = next_tag++;
   choice_send(d, 3, 2, 3, 20, tag);
-  choice_no_fill("tie at one job each, rate dematcher 0 busy", tag);
+  choice_expect("tie at one job each, rate dematcher 0 busy", tag, 1);
   pipe_rdm_hold[0] = 0;
-  choice_expect("tie, rate dematcher 0 ready again", tag, 0);
   choice_quiet();
 
   // A page-waiting pipeline is passed over even with less work ahead
