@@ -255,9 +255,9 @@ is compared as two ranges.
 Results
 -------
 
-The figures below were measured by ``make test`` (test rdm_budget), from
-the start handshake to ``rdm_done_valid``. The testbench's HARQ write
-responder adds up to 20 cycles before its done.
+The figures below were measured by ``make test`` (test rdm_budget) on
+commit f37c620, from the start handshake to ``rdm_done_valid``. The
+testbench's HARQ write responder adds up to 20 cycles before its done.
 
 ===========================================  ==========  ============  =======
 figure                                       target      measured      met

@@ -749,8 +749,9 @@ averages out over many rotations. ``fair_dual`` therefore uses distinct
 buckets and no rotation, and checks that the scheduler's shares hold with
 two pipelines drawing jobs.
 
-The figures below were measured on the two-pipeline top by the runner of
-``make test`` (``dv/scripts/run_tests.py --only`` with the test's name).
+The figures below were measured on commit f37c620 on the two-pipeline top
+by the runner of ``make test`` (``dv/scripts/run_tests.py --only`` with the
+test's name), each at its registered seed.
 Run by hand on the one-pipeline build (``dv/tb/top/top_dec1.f``), where a
 long job must hold back the jobs behind it, ``short_past_long`` fails
 because every short record lands after the long job's, and ``pipes_busy``
@@ -766,20 +767,20 @@ besides the ``CAPS`` check.
      - measured
    * - throughput, overlap off (``throughput_dual``)
      - at least 1,800 Mb/s
-     - 1,863.4 Mb/s (52,756 cycles)
+     - 1,861.1 Mb/s (52,819 cycles)
    * - throughput, overlap on (``throughput_dual_overlap``)
      - reported
-     - 2,084.0 Mb/s (47,170 cycles)
+     - 2,083.2 Mb/s (47,189 cycles)
    * - throughput, host latency 300 to 600 cycles
        (``throughput_dual_host_latency``)
      - reported
-     - 1,758.8 Mb/s (55,894 cycles)
+     - 1,755.3 Mb/s (56,003 cycles)
    * - decodes per pipeline in the throughput tests
      - reported
      - 20 and 20
    * - Jain's index of decoder time (``fair_dual``)
      - at least 0.95
-     - 0.9979
+     - 0.9984
    * - short records before the long job's record (``short_past_long``)
      - 20 of 20
      - 20 of 20
