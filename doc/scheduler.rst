@@ -318,7 +318,7 @@ count, so the ``sfq_b16_*`` and ``sfq_b8_*`` tests (file lists
 The portal's testbench predicts each response, enqueue and log entry from
 its own model of the checks. Bound assertions check slot ownership, flow
 order, the portal's counts and the handshakes. All results below come from
-``make test``.
+``make test``, and the figure of ``sfq_fair`` from commit f37c620.
 
 ========================  ===============================================
 test                      result
