@@ -293,9 +293,9 @@ events that do not wait for earlier ones, and a_rdm_start_order in
 ``job_assign`` with ``job_two_rdm_starts``. a_rdm_pipe_choice was seen to
 fail in ``job_order`` and ``job_assign`` on the RTL that gave each job to
 the lowest open pipeline, and it held in the 55 tests of the ``job`` group
-and in the top-level tests ``pipes_busy``, ``pipes_reset``,
-``short_past_long``, ``tb_split``, ``throughput_dual``, ``fair_dual``,
-``harq_chain_mix``, ``pr_random_1`` and ``pr_random_dec1``.
+and in the 65 top-level tests whose names contain pipe, dual, split,
+context, harq, ``pr_`` or bof, with ``throughput``, ``throughput_overlap``,
+``throughput_dec1`` and ``short_past_long``.
 a_rdm_one_start was not seen to fail in simulation.
 
 The scheduler order properties have no concurrent form in the bound
