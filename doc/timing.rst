@@ -19,24 +19,25 @@ first, then synthesize again.
 Units
 -----
 
-====================================  =========  =========  ===========  ===============================================
+====================================  =========  =========  ===========  ===================================================
 make target                           cells      registers  worst slack  worst path
-====================================  =========  =========  ===========  ===============================================
+====================================  =========  =========  ===========  ===================================================
 ``make synth SYNTH_TOP=lgz_portal``   73,133     17,212     +15 ps       ``ptab_row`` to ``u_table.set_wqmask``
-``make synth SYNTH_TOP=lgz_sfq``      65,978     14,887     +2 ps        ``w_bucket`` to ``bucket_head``
+``make synth SYNTH_TOP=lgz_sfq``      84,762     17,655     +9 ps        ``fsm_bucket`` to ``drr_deficit``
 ``make synth SYNTH_TOP=lgz_csr``      5,379      1,475      +76 ps       ``paddr`` to ``csr_rdata_s1``
-``make synth SYNTH_TOP=lgz_job``                            +32 ps       ``u_dec_order.head`` to ``entry_vector``
+``make synth SYNTH_TOP=lgz_job``      44,167     13,300     +11 ps       ``u_start.rdm_desc`` to ``u_start.g_work.buf_work``
 ``make synth SYNTH_TOP=lgz_dma``      165,858    35,015     +1 ps        ``u_atc.inv_first`` to ``u_atc.slot_stale``
 ``make synth SYNTH_TOP=lgz_rdm``      629,244    182,749    +30 ps       ``u_llr.ptr`` to ``u_walk.s2_index``
 ``make synth SYNTH_TOP=lgz_siso``     293,106    63,541     +4 ps        ``g_lane[2].u_lane.acq_use_store`` to ``g_lane[6].u_lane.acq_reg``
 ``make synth SYNTH_TOP=lgz_qpp``      325,000    110,510    +24 ps       ``u_wr_master.middle_even_q`` to ``u_wr_master.sorted_even_q``
 ``make synth SYNTH_TOP=lgz_enc``      203,092    66,037     +0 ps        ``u_in.word_index`` to ``u_in.word_crc_a``
 ``make synth SYNTH_TOP=lgz_enc_rm``   146,665    48,251     +38 ps       ``u_sel.s1_row`` to ``u_sel.s2_ya``
-====================================  =========  =========  ===========  ===============================================
+====================================  =========  =========  ===========  ===================================================
 
 Each row was measured after the last change of its unit, and before clock
-gating. Where a cell or
-register count is missing, only the slack and the path were recorded.
+gating, but for ``lgz_sfq`` and ``lgz_job``. Their rows were measured on
+commit f37c620 with clock gating, which ``make synth`` now applies by
+default, in 78 s and 41 s with two threads (``JOBS=2``).
 The latest path of ``lgz_qpp`` runs through the second half of the write
 master sort. Before the sort settings and read selects of the unit had a
 reset, the same target gave +50 ps with 325,782 cells, and the synthesis
@@ -506,8 +507,9 @@ included. The RTL column gives the commit of the RTL that the row was
 measured on. The rows with a slack in the recovery and removal columns were
 laid out with the reset timed (Layout), on commit 1da2180 or, for the
 units laid out last, on commit 7dc2118. ``lgz_job`` and ``lgz_sfq`` were laid
-out again on commit 9607ab4, whose RTL of both units is that of the final
-code, with the job table's bucket limit for decode jobs alone. Between
+out again on commit f37c620, which sends each decode job to the pipeline
+with the least decode work ahead and counts a flow's held decode jobs in
+its current bucket. Between
 commits 1da2180 and 7dc2118 the RTL of the units of commit 1da2180 did not
 change but for new constants in the rate dematcher's include file, and
 ``lgz_rdm_walk``, ``lgz_rdm_llr`` and ``lgz_rdm_hpack`` synthesize to
@@ -521,11 +523,11 @@ connections and the worst static IR drop at WC.
 make target                            RTL      cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  recovery  removal
 =====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ========  ========
 ``make pnr PNR_UNIT=lgz_csr``          1da2180  9,983    0       1,373       0          0    +514 ps   +82 ps   +1258 ps  +17 ps   +1662 ps  +41 ps
-``make pnr PNR_UNIT=lgz_job``          9607ab4  79,739   8       13,216      0          0    +414 ps   +22 ps   +993 ps   +7 ps    +1418 ps  +65 ps
+``make pnr PNR_UNIT=lgz_job``          f37c620  83,586   8       13,575      0          0    +260 ps   +25 ps   +957 ps   +14 ps   +1293 ps  +78 ps
 ``make pnr PNR_UNIT=lgz_portal``       1da2180  80,931   0       13,507      0          0    +360 ps   +81 ps   +957 ps   +19 ps   +692 ps   +76 ps
 ``make pnr PNR_UNIT=lgz_itc``          7dc2118  28,118   0       3,787       0          0    +1038 ps  +83 ps   +1341 ps  +16 ps   +1217 ps  +50 ps
 ``make pnr PNR_UNIT=lgz_crc``          1da2180  20,770   8       5,193       0          0    +677 ps   +35 ps   +1368 ps  +18 ps   +1001 ps  +65 ps
-``make pnr PNR_UNIT=lgz_sfq``          9607ab4  120,486  38      42,141      0          0    +85 ps    +102 ps  +1093 ps  +30 ps   +765 ps   +170 ps
+``make pnr PNR_UNIT=lgz_sfq``          f37c620  126,017  38      43,098      0          0    +74 ps    +82 ps   +1095 ps  +27 ps   +656 ps   +176 ps
 ``make pnr PNR_UNIT=lgz_qpp_gen``      1da2180  16,454   0       2,012       0          0    +1064 ps  +40 ps   +1527 ps  +16 ps   +1821 ps  +43 ps
 ``make pnr PNR_UNIT=lgz_qpp_init``     1da2180  7,503    0       1,136       0          0    +1121 ps  +89 ps   +1322 ps  +16 ps   +1752 ps  +53 ps
 ``make pnr PNR_UNIT=lgz_qpp_master``   1da2180  7,853    0       930         0          0    +586 ps   +76 ps   +1293 ps  +20 ps   +1606 ps  +38 ps
@@ -550,11 +552,11 @@ make target                            RTL      cells    macros  area (um2)  ope
 make target                            fixed-shape faults  VDD grid   VDD worst drop  VSS grid   VSS worst drop
 =====================================  ==================  =========  ==============  =========  ==============
 ``make pnr PNR_UNIT=lgz_csr``          0                   connected  0.6 mV          connected  0.6 mV
-``make pnr PNR_UNIT=lgz_job``          0                   connected  3.2 mV          connected  3.1 mV
+``make pnr PNR_UNIT=lgz_job``          0                   connected  3.1 mV          connected  3.2 mV
 ``make pnr PNR_UNIT=lgz_portal``       0                   connected  1.6 mV          connected  1.6 mV
 ``make pnr PNR_UNIT=lgz_itc``          0                   connected  0.8 mV          connected  0.8 mV
 ``make pnr PNR_UNIT=lgz_crc``          0                   connected  3.2 mV          connected  3.1 mV
-``make pnr PNR_UNIT=lgz_sfq``          0                   connected  3.4 mV          connected  3.2 mV
+``make pnr PNR_UNIT=lgz_sfq``          0                   connected  3.3 mV          connected  5.2 mV
 ``make pnr PNR_UNIT=lgz_qpp_gen``      0                   connected  1.0 mV          connected  1.1 mV
 ``make pnr PNR_UNIT=lgz_qpp_init``     0                   connected  0.6 mV          connected  0.7 mV
 ``make pnr PNR_UNIT=lgz_qpp_master``   0                   connected  0.8 mV          connected  0.9 mV
@@ -591,16 +593,23 @@ In ``lgz_portal`` the synchronous uses of the reset now meet WC setup with
 the write pointer of the W FIFO, whose write enable holds ``rst_n``.
 
 ``lgz_job`` grew the most since release 1.0. It tracks 16 jobs, holds
-the transport-block contexts and the page request pools, and has 79,739
+the transport-block contexts and the page request pools, and has 83,586
 cells against 47,525 in release 1.0. Its descriptor RAM of 16 entries of
 512 bits is larger than 4,096 bits, so the RAM wrapper builds it from
 eight register-file macros. Its run on commit d334ecf, with ``rst_n``
-untimed, gave 69,352 cells, +451 ps of WC setup and +13 ps of WC hold.
+untimed, gave 69,352 cells, +451 ps of WC setup and +13 ps of WC hold,
+and its run on commit 9607ab4, before the choice of pipeline by decode work
+ahead, gave 79,739 cells, +414 ps of WC setup and +7 ps of fast-corner
+hold. On commit f37c620 its latest WC setup path runs inside that choice,
+from ``u_start.rdm_desc[34]`` to ``u_start.g_work.buf_work[2][14]``
+(+260 ps), and its earliest fast-corner hold path from
+``u_wait.check_first[59]`` to ``u_wait.entry_first[1][59]`` (+14 ps).
 
 The runs with the reset timed went two at a time, each on two cores
 (``NUM_CORES=2``), on a machine that ran simulations beside them. The runs
-of ``lgz_job`` and ``lgz_sfq`` on commit 9607ab4 ran at a load average of
-about 40 to 50. The whole run includes synthesis, flow, report and proof,
+of ``lgz_job`` and ``lgz_sfq`` on commit f37c620 ran side by side, on two
+and three cores (``NUM_CORES=3`` for ``lgz_sfq``), at a load average of
+about 55 to 89. The whole run includes synthesis, flow, report and proof,
 and the largest process is the peak resident size of any one process of
 the run.
 
@@ -625,10 +634,10 @@ make target                            whole run  largest process
 ``make pnr PNR_UNIT=lgz_enc_rsc``      1.8 min    0.39 GB
 ``make pnr PNR_UNIT=lgz_siso_lane``    4.2 min    0.90 GB
 ``make pnr PNR_UNIT=lgz_enc_in``       4.0 min    1.43 GB
-``make pnr PNR_UNIT=lgz_job``          10.4 min   1.93 GB
+``make pnr PNR_UNIT=lgz_job``          11.0 min   1.95 GB
 ``make pnr PNR_UNIT=lgz_dma_rd``       3.1 min    0.75 GB
 ``make pnr PNR_UNIT=lgz_dma_wr``       3.0 min    0.58 GB
-``make pnr PNR_UNIT=lgz_sfq``          32.4 min   3.53 GB
+``make pnr PNR_UNIT=lgz_sfq``          17.4 min   3.79 GB
 ``make pnr PNR_UNIT=lgz_itc``          3.4 min    0.81 GB
 ``make pnr PNR_UNIT=lgz_rdm_fold``     7.1 min    1.18 GB
 =====================================  =========  ===============
@@ -637,11 +646,16 @@ make target                            whole run  largest process
 other units its fast-corner hold once ended at -1 ps, from the arrival
 register (``arrival_desc``) to the write data of a descriptor store macro,
 whose library asks for 50 ps of hold, because detailed routing took 21 ps
-of the margin. Its layout on commit 9607ab4, with the reset timed and the
-bucket limit for decode jobs, has 120,486 cells, +85 ps of WC setup and
-+30 ps of fast-corner hold, against 98,579 cells, +148 ps and +13 ps on
-commit 30689a2 with ``rst_n`` untimed. Why the count grew by 21,907 cells
-was not examined. A run before the scheduler's cost
+of the margin. Its layout on commit f37c620, with the reset timed and the
+count of held decode jobs per flow, has 126,017 cells, +74 ps of WC setup
+and +27 ps of fast-corner hold. The layout of commit 9607ab4 gave 120,486
+cells, +85 ps and +30 ps, and that of commit 30689a2 with ``rst_n``
+untimed 98,579 cells, +148 ps and +13 ps. Why the count grew by 21,907
+cells from commit 30689a2 to commit 9607ab4 was not examined. The latest
+WC setup path of commit f37c620 runs from the input ``enq_wq[2]`` through
+the bucket hash to ``arrival_bucket[5]``, and carries 19 hold buffers of
+675 ps in all. The earliest fast-corner hold path still runs from
+``arrival_desc`` to the write data of a descriptor store macro. A run before the scheduler's cost
 stage change missed WC setup by 51 ps, from the input ``enq_desc`` through
 the job cost logic to ``arrival_cost``, which is why the cost is now
 computed from the arrival register (Changes for timing).
