@@ -313,11 +313,11 @@ README's Measured results give the other simulation figures of release
    * - whole-block synthesis at two pipelines, slow corner, 400 MHz, with
        the reset timed
      - slack >= 0
-     - +15 ps, 2,521,413 cells (commit dd5d301)
+     - +35 ps, 2,526,350 cells (commit f37c620)
      - ``make synth``
    * - the synthesized netlist from reset, and the ``smoke`` test on it
      - pass
-     - both pass (commit dd5d301)
+     - both pass (commit f37c620)
      - ``make gate-reset``, ``make gate-test GATE_TEST=smoke``
    * - mutants killed or proved equivalent
      - all, at most two waived
