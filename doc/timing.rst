@@ -154,8 +154,8 @@ make target     RTL      cells      registers  area (um2)  worst slack  worst pa
 The block meets the clock. The first row is the RTL of commit f37c620,
 which sends each decode job to the pipeline with the least decode work
 ahead and counts a flow's held decode jobs in its current bucket. Its
-latest path runs from the select register of the scheduler's deficit store
-to a deficit register, where the earlier rows end in a SISO window control
+latest path runs from the read select register of the scheduler's deficit
+store to a deficit register, where the earlier rows end in a SISO window control
 path. Its run took 6.7 minutes with three threads (``make synth JOBS=3``)
 and peaked at 9.3 GB. Synthesis gated 783,231 register bits with 148,155
 clock gates, 1,146 bits keep a multiplexer beside their gate, and 6,009
@@ -668,10 +668,11 @@ cells from commit 30689a2 to commit 9607ab4 was not examined. The latest
 WC setup path of commit f37c620 runs from the input ``enq_wq[2]`` through
 the bucket hash to ``arrival_bucket[5]``, and carries 19 hold buffers of
 675 ps in all. The earliest fast-corner hold path still runs from
-``arrival_desc`` to the write data of a descriptor store macro. A run before the scheduler's cost
-stage change missed WC setup by 51 ps, from the input ``enq_desc`` through
-the job cost logic to ``arrival_cost``, which is why the cost is now
-computed from the arrival register (Changes for timing).
+``arrival_desc`` to the write data of a descriptor store macro. A run
+before the scheduler's cost stage change missed WC setup by 51 ps, from
+the input ``enq_desc`` through the job cost logic to ``arrival_cost``,
+which is why the cost is now computed from the arrival register (Changes
+for timing).
 
 Large units
 ~~~~~~~~~~~
