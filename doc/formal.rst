@@ -185,6 +185,11 @@ unit                  property                   statement
                                                  dematcher or core reports a page wait
 ``lgz_job``           a_no_encode_in_page_wait   no encode job starts while the encoder
                                                  reports a page wait
+``lgz_job``           a_pipe_choice              a fill goes to a pipeline whose work
+                                                 ahead exceeds that of the other pipeline
+                                                 by at most 2 cycles, unless the other
+                                                 waits for a page or holds an unfinished
+                                                 ``block_on_fault`` job
 ``lgz_job``           a_pool_dec_bound,          an engine's count of entries of
                       a_pool_enc_bound           ``pr_enable`` work queues rises only
                                                  while it is below ``PR_POOL``, or after a
@@ -211,9 +216,12 @@ unit                  property                   statement
 ``lgz_sfq``           a_pick_dec,                no work queue is chosen for an engine
                       a_pick_enc                 while the other engine's output register
                                                  holds one of its jobs
-``lgz_sfq``           a_turn_open,               a decoder turn and a decoder dispatch go
-                      a_hold_limit               only to a bucket below its limit of held
-                                                 decode jobs
+``lgz_sfq``           a_hold_limit               a decode job is dispatched only for a flow
+                                                 below its limit of held decode jobs
+``lgz_sfq``           a_turn_open,               a decoder search takes no bucket at its
+                      a_turn_found               limit, and a search that finds no bucket
+                                                 returns to the choice of a work queue
+``lgz_sfq``           a_ret_room                 the retirement queue never overflows
 ====================  =========================  =============================================
 
 A cycle of the walker is its own unless it waits for an answer that its
@@ -266,8 +274,9 @@ The walker's properties run in simulation in ``lgz_dma_walk_chk`` (in
 memory path and counts the walker's own cycles from its ports as the harness
 does. The job table's properties run in ``lgz_job_chk`` as a_record_order,
 a_record_fields, a_record_first, a_record_done, a_ret_has_job, a_ret_order,
-a_rdm_one_start, a_rdm_start_order, a_dec_fill_order and a_ctx_read_order,
-which follow every job by its table entry instead of a chosen one, and
+a_rdm_one_start, a_rdm_start_order, a_dec_fill_order, a_ctx_read_order and
+a_rdm_pipe_choice (a_pipe_choice, with the same count of work), which
+follow every job by its table entry instead of a chosen one, and
 a_ctx_event_order adds the order of the context events inside the unit. Both
 checkers also check the assumptions of their proofs (a_result_granted and
 a_wait_not_woken of the walker, a_rdm_done_order, a_dec_done_order,
@@ -284,8 +293,13 @@ and ``job_record_not_ended``, a_ctx_read_order in ``job_ctx_pipes`` with
 ``job_ctx_no_wait``'s fault applied in the job unit instead (the last CB not
 waiting for its context), a_ctx_event_order in ``job_ctx_pipes`` with context
 events that do not wait for earlier ones, and a_rdm_start_order in
-``job_assign`` with ``job_two_rdm_starts``. a_rdm_one_start was not seen to
-fail in simulation.
+``job_assign`` with ``job_two_rdm_starts``. a_rdm_pipe_choice was seen to
+fail in ``job_order`` and ``job_assign`` on the RTL that gave each job to
+the lowest open pipeline, and it held in the 55 tests of the ``job`` group
+and in the top-level tests ``pipes_busy``, ``pipes_reset``,
+``short_past_long``, ``tb_split``, ``throughput_dual``, ``fair_dual``,
+``harq_chain_mix``, ``pr_random_1`` and ``pr_random_dec1``.
+a_rdm_one_start was not seen to fail in simulation.
 
 The scheduler order properties have no concurrent form in the bound
 checkers. The scheduler testbench checks the same order in simulation with
@@ -293,10 +307,11 @@ its scoreboard. a_none_lost has a concurrent form in the scheduler checker,
 which was seen to fail in ``sfq_rotate`` on a copy of the RTL carrying the
 planted fault ``sfq_drop_splice``. a_pick_dec and a_pick_enc have their
 concurrent forms a_dec_after_enc and a_enc_after_dec in the scheduler
-checker, and a_hold_limit has one of the same name, which the
-``sfq_rebind_table`` and ``sfq_flow_hold`` tests run. a_turn_open has no
-concurrent form, and the testbench's count of held decode jobs per bucket
-checks its outcome in simulation. The ``sfq_enc_hold`` test checks that
+checker, and a_hold_limit and a_ret_room have ones of the same name, which
+every scheduler test runs. a_turn_open and a_turn_found have no concurrent
+form. The testbench's count of held decode jobs per flow checks their
+outcome in simulation, and ``sfq_share_guard`` reaches a search that finds
+no bucket. The ``sfq_enc_hold`` test checks that
 the encoder has no limit.
 
 Assumptions
@@ -350,9 +365,11 @@ other assumptions describe a well-behaved environment:
   that any work queue may be bound to the other engine in any cycle, and the
   portal never enqueues into a full store. The job unit takes at most one
   job per cycle and retires the decode jobs it took in the order of its
-  takes, whenever the environment chooses, giving back their buckets. At
-  the proof's size a bucket may hold one decode job, so the limit is reached
-  within the depth.
+  takes, whenever the environment chooses, giving back their work queue
+  and row. At the proof's size a flow may hold one decode job, so the limit
+  is reached within the depth, and the four flows hold at most four, which
+  sets the retirement queue to four entries and the bucket counts to 3
+  bits.
 * The scheduler's rotation proof fixes the configuration (salt period 1, both
   work queues on the decoder, weight 1, quantum 4,000) and the rows' PASIDs
   (0x00011 and 0x00ABC), keeps both engines ready and asserts reset only at
@@ -479,6 +496,18 @@ of its context was filled and decoded on pipeline 0, so depth 23 holds the
 shortest case of the context wait across the pipelines. The cover job leaves
 the assertions out.
 
+For a_pipe_choice the harness keeps its own work count per input buffer.
+It loads the count at the rate dematcher's start handshake with the decoder
+cost that it computes from the descriptor by the cycle function of the
+microarchitecture specification (section Cost functions), lowers it by one
+in each cycle after the core's decode start of that buffer, and clears it
+when the unit frees the buffer. The unit compares the pipelines' sums a
+cycle ahead, so the property lets the chosen pipeline hold up to 2 cycles
+more work than the other, the two countdown steps of that cycle. Within
+depth 23 no count reaches zero. The kept cover ``c_pipe_lighter`` reaches,
+at step 15, a fill of pipeline 1 while pipeline 0 holds work and neither
+waits for a page nor holds a ``block_on_fault`` job.
+
 The release 1.0 proof ran the full eight-entry table with one pipeline to
 depth 21. With two pipelines and the context order, a full 16-entry table
 does not reach that depth in minutes, so the proof runs four entries, where
@@ -496,7 +525,7 @@ it has cores, the two-pipeline job table's proof took 377 and 470 seconds to
 depth 23 in two runs, its cover 27 and 57 seconds, and its seven planted
 faults 9 to 55 seconds each.
 
-``dv/formal`` holds 31 proof jobs and 72 planted faults. The runs below
+``dv/formal`` holds 31 proof jobs and 76 planted faults. The runs below
 covered 29 proof jobs and 68 planted faults. They came before the HARQ wait
 unit's proof and cover and before the faults ``atc_force_hits``,
 ``atc_install_beside``, ``atc_inval_skips_hidden``, ``job_pool_late`` and
@@ -522,6 +551,14 @@ walker's page wait were run on their own, and each was caught in 5 to 12 s.
 ``dv/formal/times.txt`` holds the times of that run, of the three runs
 again and of those fourteen faults.
 
+With the pipeline choice by work ahead in place, ``run_formal.py --only
+lgz_job`` ran the jobs of the job table and the HARQ wait unit again, three
+at a time. The job table's bounded check passed at depth 23 in 736 s and
+its cover in 48 s, the HARQ wait unit's bounded check in 136 s and its
+cover in 2 s, and each of the 14 planted faults of the two units was caught
+in 3 to 51 s, ``job_lowest_open`` in 23 s. ``dv/formal/times.txt`` was not
+rewritten from this run.
+
 Planted faults
 --------------
 
@@ -535,15 +572,15 @@ the portal, 8 for the permission table, 20 for the translation cache, where
 an eviction needs five installs, 16 for the burst walker, the job table
 and the scheduler, 12 for the page request unit and 10 for the HARQ wait
 unit. The job table's faults ``job_flow_ignored``, ``job_two_rdm_starts``,
-``job_dec_any_pipe``, ``job_ctx_no_wait``, ``job_harq_no_wait`` and
-``job_last_cb_no_wait`` run to depth 23 (task ``faults_deep``), because a
+``job_dec_any_pipe``, ``job_ctx_no_wait``, ``job_harq_no_wait``,
+``job_last_cb_no_wait`` and ``job_lowest_open`` run to depth 23 (task ``faults_deep``), because a
 second decode job reaches its rate dematcher start at about step 16 and a
 last CB its decode start at about step 21. The scheduler's fault ``sfq_never_park`` runs on the model
 with the free bucket, cost and turn end, to depth 18, because with the real
 hash a job is parked only after the first rotation, too late for the fault
-to show within 16 cycles. The fault ``sfq_drop_splice`` runs on the rotation
-proof's model to depth 26, which holds the second job's dispatch, where the
-splice is due. The scheduler's fault runs write no trace,
+to show within 16 cycles. The faults ``sfq_drop_splice`` and ``sfq_move_held_left`` run on the
+rotation proof's model to depth 26, which holds the second job's dispatch,
+where the splice is due, or where the moved flow's job leaves. The scheduler's fault runs write no trace,
 because replaying the counterexample to a waveform took longer than finding
 it. Each keeps only the named assertion, so a counterexample without a trace
 still counts as caught by that assertion.
@@ -631,6 +668,8 @@ job_last_cb_no_wait        a_start_ctx_clear         a last CB is startable with
                                                      its context clear
 job_assign_in_page_wait    a_no_assign_in_page_wait  a rate dematcher's page wait does
                                                      not hold back an assignment
+job_lowest_open            a_pipe_choice             the lowest open pipeline takes the
+                                                     fill, whatever its work ahead
 job_encode_in_page_wait    a_no_encode_in_page_wait  the encoder's page wait does not
                                                      hold back an encode start
 job_pool_late              a_pool_dec_bound          the decoder's pool counts as full
@@ -648,6 +687,9 @@ sfq_rebind_overtake        a_pick_enc                the encoder may take a work
                                                      output register
 sfq_hold_unbounded         a_turn_open               a bucket at its limit stays in
                                                      the decoder's busy map
+sfq_move_held_left         a_hold_limit              a flow that moves at an enqueue
+                                                     leaves its held jobs counted in
+                                                     its old bucket
 page_two_grants            a_grant_one               the arbiter grants every masked
                                                      request
 page_grant_unasked         a_grant_asked             streams that do not ask are

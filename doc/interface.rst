@@ -848,7 +848,8 @@ job's remaining cost falls by one in each cycle of its decode. A pipeline
 that waits for a page, or that holds a ``block_on_fault`` job that may
 still fault, takes no job. When the pipeline with the least work ahead
 cannot take the job yet, because its rate dematcher is busy or both its
-input buffers are held, the job waits for it. A decode job that arrives
+input buffers are held, the job waits for it. Of two pipelines with equal
+work ahead, the job takes the first that can take it. A decode job that arrives
 while one pipeline is idle therefore starts on that pipeline at once, and a
 short job is not started behind a long decode while the other pipeline has
 less work ahead.
@@ -865,7 +866,9 @@ falls in one bucket share its 8 places. When a salt rotation moves a flow
 to another bucket, the flow's dispatched jobs move with it and are counted
 in the new bucket until they retire, which can take that bucket past 8. A
 bucket at or past its limit is passed over like an empty one, and the work
-queue serves its other buckets. ``WQ_DEPTH`` keeps counting the jobs that
+queue serves its other buckets. A dispatch that the scheduler has already
+chosen when a move closes its bucket still leaves, which can take the
+bucket past 8 too, though no flow past its own 8. ``WQ_DEPTH`` keeps counting the jobs that
 wait in the scheduler. Encode jobs have no such limit, because the encoder
 runs its jobs in order and no ended encode job waits for an older one. The
 limit and the page request pool (``PR_POOL``) both apply to a decoder
@@ -902,6 +905,9 @@ translation after SUCCESS and a cached  the new translation replaces the
 translation of the same page            cached one, which drains
 page response and an abort of its job   the abort ends the job after the
                                         response, which is discarded
+a flow's move at a salt rotation into   the chosen dispatch leaves, which can
+a bucket and a decoder dispatch         take the bucket past 8 places, never
+already chosen from that bucket         a flow past its own 8
 ``WQ_CFG`` engine change and a job of   the job already chosen goes to the
 the work queue already chosen for the   old engine, and the work queue's
 old engine                              next job goes to the new engine

@@ -407,7 +407,9 @@ the first has started reading its input.
        the salt steps that ``salt_hash_steps`` confirms.
    * - ``salt_hash_order``
      - Nine PASIDs each queue one job on a work queue while the decoder is
-       held by jobs of another queue, once after reset and once after nine
+       held by 18 long jobs spread over three other queues, 6 to each, so
+       that no flow reaches its limit of 8 places and a job left queued
+       shows the decoder full. This runs once after reset and once after nine
        salt steps (salt period 1). The dispatch order must be the increasing bucket order from bucket 1 with
        bucket 0 last and shared buckets in enqueue order, with each bucket
        computed from the scheduler's hash and salt. This checks the
@@ -561,8 +563,10 @@ the first has started reading its input.
    * - ``wrr_share``
      - Three work queues of the decoder with weights 3, 1 and 0 (which acts
        as 1) queue 12, 5 and 5 jobs of two PASIDs each, costing 94, 226 and
-       160 cycles, behind a decoder held by jobs of a fourth queue, with salt
-       period 1. The queue of every dispatch, in dispatch order,
+       160 cycles, behind a decoder held by jobs of queues 0 and 1, because
+       one flow holds at most 8 places, with salt period 1. The two PASIDs
+       must fall in different buckets of each of the three queues, so that
+       no bucket reaches its limit. The queue of every dispatch, in dispatch order,
        must follow the weighted round robin rules (each queue keeps its
        turn for its weight in dispatches while it has jobs, then the next
        non-empty queue in index order takes over), and while all three are
@@ -638,8 +642,17 @@ The tests below need a build with two decoder pipelines and fail when
 they see the pipelines through ``STAT_DEC_JOBS(p)`` and ``STAT_DEC_BUSY(p)``
 only, read before and after each step. Where a case needs a job on a given
 pipeline, the test relies on the assignment rule of the microarchitecture
-document (section Decoder pipelines): a job goes to a pipeline whose rate
-dematcher can start, the lower index when both can. Inputs that must pass a
+document (section Decoder pipelines): a job goes to the pipeline with the
+least decode work ahead, and of two that tie, to the lower index that can
+take a fill, so a job sent to idle pipelines goes to pipeline 0. The
+``pipe_pick`` tests
+rely instead on the choice by work ahead of the interface specification
+(section Ordering), and never on which of two idle pipelines takes a job.
+Their latency bound of 1,000 cycles covers a K=40 job's 94 cycles of
+decoder cost and the translations and memory round trips of its streams,
+with the host latencies that they set (memory at most 20 cycles,
+translation at most 30), and leaves the rest to the block's fixed
+latencies. Inputs that must pass a
 CRC are codewords of a random payload, encoded by the reference model's
 encoder with the block's CRC24A or the CB's CRC24B in place. Each test
 first checks its own CRC24A and CRC24B against the model's CRC attach. All
@@ -727,16 +740,45 @@ other test.
        threshold.
    * - ``fair_dual``
      - Eight PASIDs in distinct buckets of one work queue (salt period 0,
-       quantum 500) queue jobs of eight shapes behind a held decoder. Seven
+       quantum 500) queue jobs of eight shapes behind a decoder held by
+       jobs of two other queues, because one flow holds at most 8 places,
+       and every job must still be queued at the release. Seven
        offer about 6,000 cycles of decoder time and one ten times that.
        Jobs are ranked by their first input read, which follows the rate
        dematchers' start order. Up to the last job of the first PASID to
        run out, the record cycles of each PASID, summed over both
        pipelines, must give Jain's index of at least 0.95. The rest of the
        heavy PASID's jobs is then aborted.
+   * - ``pipe_pick_idle``
+     - A K=6144 job (W=64, H=16, no stop rule) alone on the block, then,
+       300 cycles into its decode, a K=40 job (H=2, W=16) of another flow.
+       The short job must start on the other pipeline, and its record must
+       land within 1,000 cycles of its portal write and before the long
+       job's record.
+   * - ``pipe_pick_stream``
+     - The same long job, then 12 K=40 jobs of four other flows in six
+       pairs 250 cycles apart, so that the second of a pair is dispatched
+       while the first fills (at least one pair must show it). All 12 must
+       start on the other pipeline and land before the long record, each
+       within 1,000 cycles plus the cost of the short jobs still open when
+       it was posted.
+   * - ``pipe_pick_two_long``
+     - Four long jobs (E = 8,000) of one flow and eight K=40 jobs of four
+       others, posted back to back. The set must end within three quarters
+       of the summed decoder cost, which one pipeline alone would need at
+       least, and each pipeline must hold a job for at least one long
+       decode.
+   * - ``pipe_pick_page_wait``
+     - A short job with block_on_fault, posted while a long job decodes,
+       must go to the idle pipeline and wait there 10,000 cycles for its
+       input page. A short job of a third flow must then start elsewhere
+       and land before the page answer. Then a long job with
+       block_on_fault decodes on one pipeline and a plain long job on the
+       other, and a short job must start on the plain job's pipeline,
+       although the other has less work ahead.
 
 ``fair_dual`` queues 360 jobs of eight PASIDs (176 of the seven light
-ones, 184 of the heavy one) behind 16 holding jobs, and about 45,900
+ones, 184 of the heavy one) behind 16 holding jobs, and about 45,600
 cycles are simulated in all, which took about 70 seconds. The fairness
 target of the requirements (4,000 jobs, salt rotation every 64 dispatches)
 is measured in the scheduler testbench instead. At the top level those
@@ -755,7 +797,8 @@ Run by hand on the one-pipeline build (``dv/tb/top/top_dec1.f``), where a
 long job must hold back the jobs behind it, ``short_past_long`` fails
 because every short record lands after the long job's, and ``pipes_busy``
 fails its checks of the second pipeline and of the summed busy cycles,
-besides the ``CAPS`` check.
+besides the ``CAPS`` check. ``pipe_pick_two_long`` fails there as well: its set
+takes 20,584 cycles against the bound of 12,396 (commit 3e2133c).
 
 .. list-table::
    :header-rows: 1
@@ -786,6 +829,19 @@ besides the ``CAPS`` check.
    * - jobs out of their queues without a record (``table_full``)
      - decodes alone 14 to 15, both engines 16 to 18
      - 15 and 18
+   * - short record beside a long decode (``pipe_pick_idle``, commit
+       3e2133c, also seeds 24 to 26)
+     - at most 1,000 cycles after its write
+     - 384 cycles (377 to 396)
+   * - stream of 12 short jobs beside a long decode
+       (``pipe_pick_stream``, commit 3e2133c, also seeds 24 to 26)
+     - each within 1,000 cycles plus the cost of the short jobs open
+       before it, all before the long record
+     - worst 964 cycles (942 to 991), least margin 412 cycles (385 to 453)
+   * - four long and eight short jobs (``pipe_pick_two_long``, commit
+       3e2133c, also seeds 24 to 26)
+     - at most 12,396 cycles, three quarters of one pipeline's 16,528
+     - 10,651 cycles (10,623 to 10,795)
 
 Page requests
 ~~~~~~~~~~~~~
@@ -972,9 +1028,11 @@ test                        case
                             queued while a third bucket of the work queue
                             is served, 18 encode jobs of one flow take at
                             least 14 places, and a flow whose bucket changes
-                            at a salt step after 8 dispatches gets 7 more
-                            jobs out, while its first 8 stay counted in the
-                            old bucket (also ``_dec1``)
+                            at a salt step after 8 dispatches gets none of
+                            its next 8 jobs out, because its 8 held jobs
+                            count in its new bucket, while 7 jobs of another
+                            bucket of the work queue all leave (also
+                            ``_dec1``)
 ``tag_repeat``              four jobs on three work queues and both engines
                             with tag 0 (also ``_dec1``)
 ``apb_read_wdata``          reads of ``ID`` and ``VERSION`` whose PWDATA
@@ -1408,7 +1466,7 @@ checkers take their enable from the shared module ``lgz_first_edge`` in
 Mutants
 -------
 
-``make mutants`` applies the 59 deliberate test bugs of
+``make mutants`` applies the 64 deliberate test bugs of
 ``dv/mutants/mutants.tsv`` to copies of the RTL, one at a time, and runs
 each against its test. Sixteen of them (M37 to M52) were drawn for the
 units that changed in release 1.1. Eleven (M53 to M63) were planted by
@@ -1416,9 +1474,12 @@ hand in the lines that the latest changes of release 1.2 mended, which are
 the command cancel of the DMA streams, the HARQ write order and image store
 of the rate dematcher, the scheduler's pass-over of a work queue held by
 the other engine, the job unit's compare of wrapping HARQ images and the
-scheduler's limit of decoder places per bucket. In the last run of all 59
-rows (``make mutants`` in the integration run of the final RTL), 50 were
-killed, six were proved equivalent, two are waived and M50 survived
+scheduler's limit of decoder places per bucket. Three more (M64 to M66)
+were planted by hand in the per-flow count of held decode jobs, and two
+(M67, M68) in the job unit's choice of decoder pipeline by work ahead. Each
+was killed by its test when run on its own. In the integration run of
+commit ca6f887, before these five rows, ``make mutants`` killed 50 of the
+59 rows, six were proved equivalent, two are waived and M50 survived
 without a proof.
 ``dv/mutants/README.rst`` describes the draw, the planted rows and the
 rules, and the README's known-issues list names the rows that survive.

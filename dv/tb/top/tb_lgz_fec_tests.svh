@@ -1108,7 +1108,9 @@ endtask
 `include "tb_lgz_fec_pool_tests.svh"
 `include "tb_lgz_fec_harq_order_tests.svh"
 `include "tb_lgz_fec_hazard_tests.svh"
+`include "tb_lgz_fec_flow_tests.svh"
 `include "tb_lgz_fec_harq_store_tests.svh"
+`include "tb_lgz_fec_pick_tests.svh"
 
 // Select the test
 initial begin
@@ -1220,8 +1222,13 @@ initial begin
     "rebind_to_decoder": test_rebind_held(0);
     "flow_table_share": test_flow_table_share();
     "bucket_hold": test_bucket_hold();
+    "flow_share_salt": test_flow_share_salt();
+    "flow_share_splice": test_flow_share_splice();
+    "flow_share_period": test_flow_share_period();
+    "flow_share_collide": test_flow_share_collide();
     "tag_repeat": test_tag_repeat();
     "apb_read_wdata": test_apb_read_wdata();
+    "pipe_pick_idle", "pipe_pick_stream", "pipe_pick_two_long", "pipe_pick_page_wait": run_pick_test(test_name);
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
