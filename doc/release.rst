@@ -308,8 +308,9 @@ README's Measured results give the other simulation figures of release
        timed: routed, no DRC violation, setup and hold slack >= 0 at both
        corners, IR drop <= 31 mV at WC, proved equal
      - every unit
-     - 24 of 24. ``lgz_job`` and ``lgz_sfq`` on commit f37c620, the others
-       on commits 1da2180 and 7dc2118 with the unit RTL of release 1.2.
+     - 24 of 24. ``lgz_job`` on commit 429877e, ``lgz_sfq`` on commit
+       f37c620, the others on commits 1da2180 and 7dc2118 with the unit
+       RTL of release 1.2.
        ``lgz_rdm_hunpack`` is proved equal only with the reference's
        unknowns free (Timing, Unit results)
      - ``make pnr PNR_UNIT=<unit>``
