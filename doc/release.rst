@@ -324,11 +324,11 @@ README's Measured results give the other simulation figures of release
    * - whole-block synthesis at two pipelines, slow corner, 400 MHz, with
        the reset timed
      - slack >= 0
-     - +35 ps, 2,526,350 cells (commit f37c620)
+     - +78 ps, 2,532,523 cells (commit 429877e)
      - ``make synth``
    * - the synthesized netlist from reset, and the ``smoke`` test on it
      - pass
-     - both pass (commit f37c620)
+     - both pass (commit 429877e)
      - ``make gate-reset``, ``make gate-test GATE_TEST=smoke``
    * - mutants killed or proved equivalent
      - all, at most two waived
