@@ -312,8 +312,9 @@ those of commit ca6f887, whose RTL has neither change.
        timed: routed, no DRC violation, setup and hold slack >= 0 at both
        corners, IR drop <= 31 mV at WC, proved equal
      - every unit
-     - 24 of 24. ``lgz_job`` and ``lgz_sfq`` on commit 9607ab4, the others
-       on commits 1da2180 and 7dc2118 with the unit RTL of release 1.2.
+     - 24 of 24. ``lgz_job`` on commit 429877e, ``lgz_sfq`` on commit
+       f37c620, the others on commits 1da2180 and 7dc2118 with the unit
+       RTL of release 1.2.
        ``lgz_rdm_hunpack`` is proved equal only with the reference's
        unknowns free (Timing, Unit results)
      - ``make pnr PNR_UNIT=<unit>``
@@ -327,11 +328,11 @@ those of commit ca6f887, whose RTL has neither change.
    * - whole-block synthesis at two pipelines, slow corner, 400 MHz, with
        the reset timed
      - slack >= 0
-     - +15 ps, 2,521,413 cells (commit dd5d301)
+     - +78 ps, 2,532,523 cells (commit 429877e)
      - ``make synth``
    * - the synthesized netlist from reset, and the ``smoke`` test on it
      - pass
-     - both pass (commit dd5d301)
+     - both pass (commit 429877e)
      - ``make gate-reset``, ``make gate-test GATE_TEST=smoke``
    * - mutants killed or proved equivalent
      - all, at most two waived

@@ -19,24 +19,27 @@ first, then synthesize again.
 Units
 -----
 
-====================================  =========  =========  ===========  ===============================================
+====================================  =========  =========  ===========  ===================================================
 make target                           cells      registers  worst slack  worst path
-====================================  =========  =========  ===========  ===============================================
+====================================  =========  =========  ===========  ===================================================
 ``make synth SYNTH_TOP=lgz_portal``   73,133     17,212     +15 ps       ``ptab_row`` to ``u_table.set_wqmask``
-``make synth SYNTH_TOP=lgz_sfq``      65,978     14,887     +2 ps        ``w_bucket`` to ``bucket_head``
+``make synth SYNTH_TOP=lgz_sfq``      84,762     17,655     +9 ps        ``fsm_bucket`` to ``drr_deficit``
 ``make synth SYNTH_TOP=lgz_csr``      5,379      1,475      +76 ps       ``paddr`` to ``csr_rdata_s1``
-``make synth SYNTH_TOP=lgz_job``                            +32 ps       ``u_dec_order.head`` to ``entry_vector``
+``make synth SYNTH_TOP=lgz_job``      44,019     13,301     +26 ps       ``u_start.rdm_desc`` to ``u_start.g_work.buf_work``
 ``make synth SYNTH_TOP=lgz_dma``      165,858    35,015     +1 ps        ``u_atc.inv_first`` to ``u_atc.slot_stale``
 ``make synth SYNTH_TOP=lgz_rdm``      629,244    182,749    +30 ps       ``u_llr.ptr`` to ``u_walk.s2_index``
 ``make synth SYNTH_TOP=lgz_siso``     293,106    63,541     +4 ps        ``g_lane[2].u_lane.acq_use_store`` to ``g_lane[6].u_lane.acq_reg``
 ``make synth SYNTH_TOP=lgz_qpp``      325,000    110,510    +24 ps       ``u_wr_master.middle_even_q`` to ``u_wr_master.sorted_even_q``
 ``make synth SYNTH_TOP=lgz_enc``      203,092    66,037     +0 ps        ``u_in.word_index`` to ``u_in.word_crc_a``
 ``make synth SYNTH_TOP=lgz_enc_rm``   146,665    48,251     +38 ps       ``u_sel.s1_row`` to ``u_sel.s2_ya``
-====================================  =========  =========  ===========  ===============================================
+====================================  =========  =========  ===========  ===================================================
 
 Each row was measured after the last change of its unit, and before clock
-gating. Where a cell or
-register count is missing, only the slack and the path were recorded.
+gating, but for ``lgz_sfq`` and ``lgz_job``. These two were measured with
+clock gating, which ``make synth`` now applies by default, ``lgz_sfq`` on
+commit f37c620 and ``lgz_job`` on commit 429877e, in 78 s and 28 s with two
+threads (``JOBS=2``). On commit f37c620 ``lgz_job`` gave 44,167 cells and
++11 ps on the same path.
 The latest path of ``lgz_qpp`` runs through the second half of the write
 master sort. Before the sort settings and read selects of the unit had a
 reset, the same target gave +50 ps with 325,782 cells, and the synthesis
@@ -140,6 +143,10 @@ decoder pipelines (``DEC_NUM`` = 2), and with clock gating.
 ==============  =======  =========  =========  ==========  ===========  ============================================================
 make target     RTL      cells      registers  area (um2)  worst slack  worst path
 ==============  =======  =========  =========  ==========  ===========  ============================================================
+``make synth``  429877e  2,532,523  895,270    612,380.1   +78 ps       ``u_enc.u_in.word_index[2]`` to
+                                                                        ``u_enc.u_in.word_crc_a[23]``
+``make synth``  f37c620  2,526,350  895,269    611,859.1   +35 ps       ``u_sfq.u_deficit.g_macro.tile_rsel_q[1]`` to
+                                                                        ``u_sfq.drr_deficit[7][24]``
 ``make synth``  dd5d301  2,521,413  894,580    611,019.9   +15 ps       ``g_pipe[0].u_dec.u_siso.u_win.alpha_load_acq`` to
                                                                         ``g_pipe[0].u_dec.u_siso.g_lane[12].u_lane.alpha_reg[43]``
 ``make synth``  1da2180  2,508,931  892,263    595,960.5   +27 ps       ``g_pipe[1].u_dec.u_siso.u_win.alpha_code`` to
@@ -148,18 +155,40 @@ make target     RTL      cells      registers  area (um2)  worst slack  worst pa
                                                                         ``g_pipe[0].u_dec.u_siso.g_lane[5].u_lane.beta_reg``
 ==============  =======  =========  =========  ==========  ===========  ============================================================
 
-The block meets the clock, and its latest path is a SISO window control
-path. The first row is the final RTL of release 1.2, with the job table
+The block meets the clock. The first row is the RTL of commit 429877e,
+which sends a decode job on a tie of work ahead to the lower pipeline that
+can take it. Its latest path is the encoder's CRC word share. Its run took
+7.7 minutes with three threads (``make synth JOBS=3``) and peaked at
+9.1 GB. Synthesis gated 783,099 register bits with 148,135 clock gates,
+1,043 bits keep a multiplexer beside their gate, and 6,141 bits in sets
+too small for a gate keep their multiplexers alone. It warns three times
+that the macro branch of a RAM wrapper can read past its last tile row,
+and gives no warning on the constraints.
+
+The second row is the RTL of commit f37c620, which sends each decode job
+to the pipeline with the least decode work ahead and counts a flow's held
+decode jobs in its current bucket. Its latest path runs from the read
+select register of the scheduler's deficit store to a deficit register,
+where the older rows end in a SISO window control path. Its run took
+6.7 minutes with three threads and peaked at 9.3 GB. Synthesis gated
+783,231 register bits with 148,155 clock gates, 1,146 bits keep a
+multiplexer beside their gate, and 6,009 bits keep their multiplexers
+alone, with the same three warnings. The two commits differ only in the
+job unit's start of a decode job, away from both latest paths. Synthesis
+spends spare time on area, and why the latest path moved was not
+examined.
+
+The third row is the final RTL of release 1.2, with the job table
 share of the scheduler and the registered window values of the SISO
 window control. Its run took 8.1 minutes with three threads (``make synth
 JOBS=3``) and peaked at 9.5 GB. Synthesis gated 782,549 register bits with
 148,121 clock gates, and 1,146 bits keep a multiplexer beside their gate.
-The first two rows are timed with the reset as Layout describes, so only
+The first four rows are timed with the reset as Layout describes, so only
 the path from ``rst_n`` into the synchronizer is untimed. The run of the
-second row took
+fourth row took
 8.4 minutes with two threads (``make synth JOBS=2``) and peaked at 8.0 GB.
 Synthesis gated 780,332 register bits with 147,575 clock gates, and 1,146
-bits keep a multiplexer beside their gate, against 56 in the third row.
+bits keep a multiplexer beside their gate, against 56 in the fifth row.
 Why that count grew was not examined. The synthesis kept both registers of
 the synchronizer single and gave no warning on the constraints. Its
 netlist, timed as written with the same constraints, has no path from
@@ -169,7 +198,7 @@ reset pins (recovery) and to synchronous uses of the reset, such as
 because synthesis leaves the reset net unbuffered for layout (Paths
 between units).
 
-The third row was timed with ``rst_n`` untimed, on the release RTL with
+The fifth row was timed with ``rst_n`` untimed, on the release RTL with
 the encoder's start port registered (Large units). Synthesis gated 778,651
 register bits with 147,324 clock gates (Clock gating). The run took 16
 minutes with three threads (``make synth JOBS=3``) and peaked at 9.5 GB,
@@ -506,8 +535,11 @@ included. The RTL column gives the commit of the RTL that the row was
 measured on. The rows with a slack in the recovery and removal columns were
 laid out with the reset timed (Layout), on commit 1da2180 or, for the
 units laid out last, on commit 7dc2118. ``lgz_job`` and ``lgz_sfq`` were laid
-out again on commit 9607ab4, whose RTL of both units is that of the final
-code, with the job table's bucket limit for decode jobs alone. Between
+out again on commit f37c620, which sends each decode job to the pipeline
+with the least decode work ahead and counts a flow's held decode jobs in
+its current bucket, and ``lgz_job`` once more on commit 429877e, which
+sends a job on a tie of work ahead to the lower pipeline that can take it.
+Between
 commits 1da2180 and 7dc2118 the RTL of the units of commit 1da2180 did not
 change but for new constants in the rate dematcher's include file, and
 ``lgz_rdm_walk``, ``lgz_rdm_llr`` and ``lgz_rdm_hpack`` synthesize to
@@ -521,11 +553,11 @@ connections and the worst static IR drop at WC.
 make target                            RTL      cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  recovery  removal
 =====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ========  ========
 ``make pnr PNR_UNIT=lgz_csr``          1da2180  9,983    0       1,373       0          0    +514 ps   +82 ps   +1258 ps  +17 ps   +1662 ps  +41 ps
-``make pnr PNR_UNIT=lgz_job``          9607ab4  79,739   8       13,216      0          0    +414 ps   +22 ps   +993 ps   +7 ps    +1418 ps  +65 ps
+``make pnr PNR_UNIT=lgz_job``          429877e  84,482   8       13,654      0          0    +297 ps   +17 ps   +941 ps   +12 ps   +1363 ps  +100 ps
 ``make pnr PNR_UNIT=lgz_portal``       1da2180  80,931   0       13,507      0          0    +360 ps   +81 ps   +957 ps   +19 ps   +692 ps   +76 ps
 ``make pnr PNR_UNIT=lgz_itc``          7dc2118  28,118   0       3,787       0          0    +1038 ps  +83 ps   +1341 ps  +16 ps   +1217 ps  +50 ps
 ``make pnr PNR_UNIT=lgz_crc``          1da2180  20,770   8       5,193       0          0    +677 ps   +35 ps   +1368 ps  +18 ps   +1001 ps  +65 ps
-``make pnr PNR_UNIT=lgz_sfq``          9607ab4  120,486  38      42,141      0          0    +85 ps    +102 ps  +1093 ps  +30 ps   +765 ps   +170 ps
+``make pnr PNR_UNIT=lgz_sfq``          f37c620  126,017  38      43,098      0          0    +74 ps    +82 ps   +1095 ps  +27 ps   +656 ps   +176 ps
 ``make pnr PNR_UNIT=lgz_qpp_gen``      1da2180  16,454   0       2,012       0          0    +1064 ps  +40 ps   +1527 ps  +16 ps   +1821 ps  +43 ps
 ``make pnr PNR_UNIT=lgz_qpp_init``     1da2180  7,503    0       1,136       0          0    +1121 ps  +89 ps   +1322 ps  +16 ps   +1752 ps  +53 ps
 ``make pnr PNR_UNIT=lgz_qpp_master``   1da2180  7,853    0       930         0          0    +586 ps   +76 ps   +1293 ps  +20 ps   +1606 ps  +38 ps
@@ -550,11 +582,11 @@ make target                            RTL      cells    macros  area (um2)  ope
 make target                            fixed-shape faults  VDD grid   VDD worst drop  VSS grid   VSS worst drop
 =====================================  ==================  =========  ==============  =========  ==============
 ``make pnr PNR_UNIT=lgz_csr``          0                   connected  0.6 mV          connected  0.6 mV
-``make pnr PNR_UNIT=lgz_job``          0                   connected  3.2 mV          connected  3.1 mV
+``make pnr PNR_UNIT=lgz_job``          0                   connected  3.1 mV          connected  3.3 mV
 ``make pnr PNR_UNIT=lgz_portal``       0                   connected  1.6 mV          connected  1.6 mV
 ``make pnr PNR_UNIT=lgz_itc``          0                   connected  0.8 mV          connected  0.8 mV
 ``make pnr PNR_UNIT=lgz_crc``          0                   connected  3.2 mV          connected  3.1 mV
-``make pnr PNR_UNIT=lgz_sfq``          0                   connected  3.4 mV          connected  3.2 mV
+``make pnr PNR_UNIT=lgz_sfq``          0                   connected  3.3 mV          connected  5.2 mV
 ``make pnr PNR_UNIT=lgz_qpp_gen``      0                   connected  1.0 mV          connected  1.1 mV
 ``make pnr PNR_UNIT=lgz_qpp_init``     0                   connected  0.6 mV          connected  0.7 mV
 ``make pnr PNR_UNIT=lgz_qpp_master``   0                   connected  0.8 mV          connected  0.9 mV
@@ -591,16 +623,27 @@ In ``lgz_portal`` the synchronous uses of the reset now meet WC setup with
 the write pointer of the W FIFO, whose write enable holds ``rst_n``.
 
 ``lgz_job`` grew the most since release 1.0. It tracks 16 jobs, holds
-the transport-block contexts and the page request pools, and has 79,739
+the transport-block contexts and the page request pools, and has 84,482
 cells against 47,525 in release 1.0. Its descriptor RAM of 16 entries of
 512 bits is larger than 4,096 bits, so the RAM wrapper builds it from
 eight register-file macros. Its run on commit d334ecf, with ``rst_n``
-untimed, gave 69,352 cells, +451 ps of WC setup and +13 ps of WC hold.
+untimed, gave 69,352 cells, +451 ps of WC setup and +13 ps of WC hold,
+and its run on commit 9607ab4, before the choice of pipeline by decode work
+ahead, gave 79,739 cells, +414 ps of WC setup and +7 ps of fast-corner
+hold. On commit f37c620, with that choice, it gave 83,586 cells, +260 ps
+and +14 ps. On commit 429877e its latest WC setup path runs from the input
+``rdm_done_job[3]`` to the work count ``u_start.g_work.buf_work[0][6]``
+(+297 ps), through 29 hold buffers of 1,013 ps in all, and its earliest
+fast-corner hold path from ``u_rec.handle[1]`` to ``u_rec.ret_handle[1]``
+(+12 ps).
 
 The runs with the reset timed went two at a time, each on two cores
 (``NUM_CORES=2``), on a machine that ran simulations beside them. The runs
-of ``lgz_job`` and ``lgz_sfq`` on commit 9607ab4 ran at a load average of
-about 40 to 50. The whole run includes synthesis, flow, report and proof,
+of ``lgz_job`` and ``lgz_sfq`` on commit f37c620 ran side by side, on two
+and three cores (``NUM_CORES=3`` for ``lgz_sfq``), at a load average of
+about 55 to 89. The run of ``lgz_job`` on commit 429877e, in the table,
+used three cores beside a whole-block synthesis, at a load average of
+about 38 to 75, and that of commit f37c620 took 11.0 minutes. The whole run includes synthesis, flow, report and proof,
 and the largest process is the peak resident size of any one process of
 the run.
 
@@ -625,10 +668,10 @@ make target                            whole run  largest process
 ``make pnr PNR_UNIT=lgz_enc_rsc``      1.8 min    0.39 GB
 ``make pnr PNR_UNIT=lgz_siso_lane``    4.2 min    0.90 GB
 ``make pnr PNR_UNIT=lgz_enc_in``       4.0 min    1.43 GB
-``make pnr PNR_UNIT=lgz_job``          10.4 min   1.93 GB
+``make pnr PNR_UNIT=lgz_job``          5.9 min    1.95 GB
 ``make pnr PNR_UNIT=lgz_dma_rd``       3.1 min    0.75 GB
 ``make pnr PNR_UNIT=lgz_dma_wr``       3.0 min    0.58 GB
-``make pnr PNR_UNIT=lgz_sfq``          32.4 min   3.53 GB
+``make pnr PNR_UNIT=lgz_sfq``          17.4 min   3.79 GB
 ``make pnr PNR_UNIT=lgz_itc``          3.4 min    0.81 GB
 ``make pnr PNR_UNIT=lgz_rdm_fold``     7.1 min    1.18 GB
 =====================================  =========  ===============
@@ -637,14 +680,20 @@ make target                            whole run  largest process
 other units its fast-corner hold once ended at -1 ps, from the arrival
 register (``arrival_desc``) to the write data of a descriptor store macro,
 whose library asks for 50 ps of hold, because detailed routing took 21 ps
-of the margin. Its layout on commit 9607ab4, with the reset timed and the
-bucket limit for decode jobs, has 120,486 cells, +85 ps of WC setup and
-+30 ps of fast-corner hold, against 98,579 cells, +148 ps and +13 ps on
-commit 30689a2 with ``rst_n`` untimed. Why the count grew by 21,907 cells
-was not examined. A run before the scheduler's cost
-stage change missed WC setup by 51 ps, from the input ``enq_desc`` through
-the job cost logic to ``arrival_cost``, which is why the cost is now
-computed from the arrival register (Changes for timing).
+of the margin. Its layout on commit f37c620, with the reset timed and the
+count of held decode jobs per flow, has 126,017 cells, +74 ps of WC setup
+and +27 ps of fast-corner hold. The layout of commit 9607ab4 gave 120,486
+cells, +85 ps and +30 ps, and that of commit 30689a2 with ``rst_n``
+untimed 98,579 cells, +148 ps and +13 ps. Why the count grew by 21,907
+cells from commit 30689a2 to commit 9607ab4 was not examined. The latest
+WC setup path of commit f37c620 runs from the input ``enq_wq[2]`` through
+the bucket hash to ``arrival_bucket[5]``, and carries 19 hold buffers of
+675 ps in all. The earliest fast-corner hold path still runs from
+``arrival_desc`` to the write data of a descriptor store macro. A run
+before the scheduler's cost stage change missed WC setup by 51 ps, from
+the input ``enq_desc`` through the job cost logic to ``arrival_cost``,
+which is why the cost is now computed from the arrival register (Changes
+for timing).
 
 Large units
 ~~~~~~~~~~~
@@ -1411,8 +1460,8 @@ Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
 The whole-block netlist of ``make synth`` with two decoder pipelines
-(commit dd5d301: 2,521,413 cells, 894,580 registers and 148,121 clock
-gates, +15 ps estimated at the slow corner) runs in the simulator with the
+(commit 429877e: 2,532,523 cells, 895,270 registers and 148,135 clock
+gates, +78 ps estimated at the slow corner) runs in the simulator with the
 platform's cell models, without timing, and with the RAM macro models in
 ``dv/gate``. The clock gate's model is a latch that is open while the clock
 is low and an AND gate, so an unknown enable gives an unknown clock to the
@@ -1444,9 +1493,17 @@ make target                            check                                    
                                        model
 =====================================  ========================================  ==========
 
-Both passed on the netlist of the final RTL of release 1.2 (``make
-synth`` of commit dd5d301, the first row of Synthesis), the reset check in
-14 s at 4.5 GB and the ``smoke`` test in 1 minute 29 seconds at 5.8 GB.
+Both passed on the netlist of commit 429877e (``make synth``, the first
+row of Two decoder pipelines), the reset check in 12 s at 4.3 GB with all
+28 of its checks passed, and the ``smoke`` test in 1 minute 33 seconds at
+5.7 GB, on a machine shared with simulations. Both passed on the netlist
+of commit f37c620 as well, in 25 s and 2 minutes 9 seconds. In each run
+the simulator warns that seven checker binds find no target, because the
+checkers bind to modules of the RTL that a flat netlist no longer has.
+Both also passed on
+the netlist of the final RTL of release 1.2 (``make synth`` of commit
+dd5d301), the reset check in 14 s at 4.5 GB and the ``smoke`` test in
+1 minute 29 seconds at 5.8 GB.
 The gate-level testbench builds every top-level test, and three page
 request tests that read internal signals of the RTL (``pr_held_flow``,
 ``pr_tail_flow``, ``pr_pool_lower``) are built for a netlist as tests
