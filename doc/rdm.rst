@@ -256,7 +256,7 @@ Results
 -------
 
 The figures below were measured by ``make test`` (test rdm_budget) on
-commit f37c620, from the start handshake to ``rdm_done_valid``. The
+commit 429877e, from the start handshake to ``rdm_done_valid``. The
 testbench's HARQ write responder adds up to 20 cycles before its done.
 
 ===========================================  ==========  ============  =======

@@ -318,12 +318,12 @@ count, so the ``sfq_b16_*`` and ``sfq_b8_*`` tests (file lists
 The portal's testbench predicts each response, enqueue and log entry from
 its own model of the checks. Bound assertions check slot ownership, flow
 order, the portal's counts and the handshakes. All results below come from
-``make test``, and the figure of ``sfq_fair`` from commit f37c620.
+``make test``, and the figure of ``sfq_fair`` from commit 429877e.
 
 ========================  ===============================================
 test                      result
 ========================  ===============================================
-``sfq_fair``              Jain's index of decoder time 0.9989 over 4,000
+``sfq_fair``              Jain's index of decoder time 0.9936 over 4,000
                           jobs of 8 PASIDs on one work queue, one PASID
                           submitting ten times as often, salt period 64,
                           K drawn from the LTE sizes, 11 half-iterations

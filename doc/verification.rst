@@ -791,7 +791,7 @@ averages out over many rotations. ``fair_dual`` therefore uses distinct
 buckets and no rotation, and checks that the scheduler's shares hold with
 two pipelines drawing jobs.
 
-The figures below were measured on commit f37c620 on the two-pipeline top
+The figures below were measured on commit 429877e on the two-pipeline top
 by the runner of ``make test`` (``dv/scripts/run_tests.py --only`` with the
 test's name), each at its registered seed.
 Run by hand on the one-pipeline build (``dv/tb/top/top_dec1.f``), where a
@@ -810,7 +810,7 @@ takes 20,584 cycles against the bound of 12,396 (commit 3e2133c).
      - measured
    * - throughput, overlap off (``throughput_dual``)
      - at least 1,800 Mb/s
-     - 1,861.1 Mb/s (52,819 cycles)
+     - 1,862.1 Mb/s (52,791 cycles)
    * - throughput, overlap on (``throughput_dual_overlap``)
      - reported
      - 2,083.2 Mb/s (47,189 cycles)
@@ -823,7 +823,7 @@ takes 20,584 cycles against the bound of 12,396 (commit 3e2133c).
      - 20 and 20
    * - Jain's index of decoder time (``fair_dual``)
      - at least 0.95
-     - 0.9984
+     - 0.9979
    * - short records before the long job's record (``short_past_long``)
      - 20 of 20
      - 20 of 20
