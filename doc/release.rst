@@ -274,12 +274,10 @@ Figures
 ~~~~~~~
 
 Each figure names its make target and the commit it was measured on.
-Commit ca6f887 was the integration run of release 1.2. Commit f37c620
-changes the RTL of the job unit, which sends each decode job to the
-pipeline with the least decode work ahead, and of the scheduler, which
-counts a flow's held decode jobs in its present bucket. Commit 429877e
-sends a decode job on a tie of work ahead to the lower pipeline that can
-take it. The README's
+Commit 429877e is the RTL of the last mends of release 1.2, in which the
+job unit sends each decode job to the pipeline with the least decode work
+ahead and the scheduler counts a flow's held decode jobs in its present
+bucket. The ``lgz_sfq`` RTL of commit f37c620 is the same. The README's
 Measured results give the other simulation figures of release 1.2, each
 with its commit. The rows of the integration run and the mutants are
 those of commit ca6f887, whose RTL has none of these changes.
@@ -302,13 +300,13 @@ those of commit ca6f887, whose RTL has none of these changes.
        memory latency of 300 to 600 cycles, over 12 draws of the latencies
      - reported (the test asks 1,800 Mb/s)
      - 1,678.3 to 1,762.4 Mb/s (commit 429877e), a known issue. The same
-       draws gave 1,699.2 to 1,765.0 Mb/s on commit 127fcca and 1,673.9
-       to 1,762.4 Mb/s on commit f37c620
+       draws gave 1,699.2 to 1,765.0 Mb/s on commit 127fcca, before the
+       mends
      - ``make test TEST_ARGS="--only throughput_host_latency --seeds
        24-35"``
    * - the same with one pipeline and 20 jobs
      - >= 900 Mb/s
-     - 903.0 to 907.5 Mb/s (commits a5bc02c, f37c620 and 429877e)
+     - 903.0 to 907.5 Mb/s (commits a5bc02c and 429877e)
      - ``make test TEST_ARGS="--only throughput_host_latency_dec1 --seeds
        24-35"``
    * - layout of each unit and part of up to 120,000 cells with the reset

@@ -653,19 +653,33 @@ module lgz_job_chk #(
   // A fill goes to the pipeline with the least work ahead among those with
   // no page wait and no unfinished block_on_fault job, give or take the two
   // countdown steps of the cycle in which the unit registers its compare
-  function automatic bit choice_ok();
+  function automatic bit choice_ok(input bit [DEC_NUM-1:0] issue_pipe,
+                                   input bit [DEC_NUM-1:0] passed_over,
+                                   input bit [2*DEC_NUM*32-1:0] work);
+    int ahead_p;
+    int ahead_q;
     choice_ok = 1'b1;
     for (int p = 0; p < DEC_NUM; p++) begin
       for (int q = 0; q < DEC_NUM; q++) begin
-        if ((q != p) && rdm_issue_pipe[p] && !rdm_pr_wait[q] && !dec_pr_wait[q] && !pipe_bof[q] &&
-            (spec_work[2*p] + spec_work[2*p+1] > spec_work[2*q] + spec_work[2*q+1] + 2))
+        ahead_p = int'(work[64*p+:32]) + int'(work[64*p+32+:32]);
+        ahead_q = int'(work[64*q+:32]) + int'(work[64*q+32+:32]);
+        if ((q != p) && issue_pipe[p] && !passed_over[q] && (ahead_p > ahead_q + 2))
           choice_ok = 1'b0;
       end
     end
   endfunction
 
+  // Pack the work counts and the pipelines that the choice passes over
+  bit [2*DEC_NUM*32-1:0] spec_work_packed;
+  bit [DEC_NUM-1:0] spec_passed_over;
+
+  always_comb begin
+    for (int b = 0; b < 2 * DEC_NUM; b++) spec_work_packed[32*b+:32] = spec_work[b];
+    spec_passed_over = rdm_pr_wait | dec_pr_wait | pipe_bof;
+  end
+
   a_rdm_pipe_choice :
-  assert property (@(posedge clk) disable iff (!rst_n) rdm_issue |-> choice_ok())
+  assert property (@(posedge clk) disable iff (!rst_n) rdm_issue |-> choice_ok(rdm_issue_pipe, spec_passed_over, spec_work_packed))
   else begin
     lgz_check_pkg::fail();
     $error("fill issued to pipeline mask %b, work ahead %0d+%0d on pipeline 0, %0d+%0d on %0d",
