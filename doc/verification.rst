@@ -458,8 +458,9 @@ the first has started reading its input.
        the model's. Some of the good job's input beats must arrive between
        the bad job's last input beat and its first output write, that is
        while it decodes. With two pipelines, a K=6144 job (W=64, 16
-       half-iterations) and a K=40 job of a third PASID first take both
-       input buffers of pipeline 0, so the bad and the good job must both
+       half-iterations) of a third PASID first decodes on pipeline 0, which
+       leaves pipeline 1 with less work ahead, so the bad and the good job
+       must both
        fill on pipeline 1, and the test fails if they do not. Only the two
        bank checkers of the QPP unit pass conflicts, from the bad job's
        first input read to its first output write; every other assertion

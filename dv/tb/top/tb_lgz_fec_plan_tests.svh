@@ -833,8 +833,7 @@ endtask
 // Keep pipeline 0 without a free input buffer for about 3,900 cycles. A K=6144 job with W=64, 16
 // half-iterations and no stop rule decodes there, and a K=40 job of its own flow fills the second
 // buffer behind it. Each job goes to the lower pipeline that can take it, so pipeline 0 takes both.
-task automatic hold_pipe_zero(string test, output int unsigned long_id,
-                              output int unsigned follower);
+task automatic hold_pipe_zero(string test, output int unsigned long_id);
   code_t code;
   logic [31:0] base;
   apb.read(REG_STAT_DEC_JOBS, base);
@@ -844,31 +843,22 @@ task automatic hold_pipe_zero(string test, output int unsigned long_id,
   code.stop = STOP_NONE;
   long_id = submit(PASID_C, 0, code, LLR_RANDOM);
   wait_pipe_decodes(test, 0, base, 1);
-  code = default_code(40);
-  code.window = 16;
-  code.half_iters = 2;
-  follower = submit(PASID_C, 0, code, LLR_CODEWORD);
-  wait_started(follower);
-  if (!fill_pipe.exists(long_id) || !fill_pipe.exists(follower) || fill_pipe[long_id] != 0 ||
-      fill_pipe[follower] != 0)
-    fail($sformatf("%s: holding jobs %0d and %0d did not both fill on pipeline 0", test, long_id,
-                   follower));
-  $display("[%0d] %s: jobs %0d and %0d hold both input buffers of pipeline 0", cycle, test,
-           long_id, follower);
+  if (!fill_pipe.exists(long_id) || fill_pipe[long_id] != 0)
+    fail($sformatf("%s: holding job %0d did not fill on pipeline 0", test, long_id));
+  $display("[%0d] %s: job %0d decodes on pipeline 0", cycle, test, long_id);
 endtask
 
 // Decode with coefficients that put two lanes in one bank.
 //
 // The good job of another PASID must fill while the bad job decodes. With one pipeline it fills
-// the second input buffer. With two, both jobs are kept on pipeline 1 by holding pipeline 0 first,
-// because a free pipeline 0 would take the good job and its input would overlap the bad decode
-// only by chance.
+// the second input buffer. With two, a long decode on pipeline 0 leaves pipeline 1 with less work
+// ahead, so both jobs go there, because a free pipeline 0 would take the good job and its input
+// would overlap the bad decode only by chance.
 task automatic test_dec_bad_qpp();
   code_t code;
   int unsigned id;
   int unsigned good;
   int unsigned long_id;
-  int unsigned follower;
   int unsigned overlapped;
   longint input_end;
   longint good_beats[$];
@@ -881,7 +871,7 @@ task automatic test_dec_bad_qpp();
   add_pasid(PASID_B, 8'h01);
   add_pasid(PASID_C, 8'h01);
   foreach (sizes[n]) begin
-    if (DEC_NUM > 1) hold_pipe_zero("dec_bad_qpp", long_id, follower);
+    if (DEC_NUM > 1) hold_pipe_zero("dec_bad_qpp", long_id);
     code = default_code(sizes[n], n == 1 ? 11 : 0);
     code.f1 = f1s[n];
     code.f2 = f2s[n];
