@@ -378,6 +378,9 @@ test                      result
                           encoder at once when its work queue is bound to
                           the encoder. The encoder's work queue, bound to
                           the decoder, then reaches the full limit of 8
+``sfq_enc_saturate``      encode jobs of K=40 with Ncb=20 and E up to
+                          131,071: the cost of the longest is charged
+                          65,535, the others their cycle function
 ``sfq_limit_deficit``     with a quantum of ten job costs, flow A's first
                           turn ends at its limit after 8 jobs, and its
                           next turn after its long job has retired

@@ -1196,6 +1196,38 @@ module tb_sfq;
   // Measure fairness of encoder time between PASIDs whose small-matrix jobs are
   // copied linearly by the rate matcher and PASIDs with K=6144 jobs, with an
   // encoder stand-in busy for each job's cost
+  // Encode jobs whose cost passes 16 bits are charged 65,535. A small matrix
+  // with a short circular buffer copies its output in single bits, so K=40,
+  // Ncb=20 and a long E cost about 32 cycles per 64 output bits.
+  task automatic test_enc_saturate();
+    int e_values[4] = '{64, 128000, 130000, 131071};
+    int saturated = 0;
+    int below = 0;
+    cfg_wq_engine = 8'b0100_0000;
+    cfg_wq_quantum[6*24+:24] = 24'd70000;
+    $display("enc_saturate: 4 encode jobs of K=40 Ncb=20 on WQ 6, E from 64 to 131,071");
+    foreach (e_values[i]) begin
+      bit [DESC_W-1:0] desc;
+      int cost;
+      desc = '0;
+      desc[DESC_OPCODE_LSB+:8] = OP_ENCODE;
+      desc[DESC_K_LSB+:13] = 40;
+      desc[DESC_E_LSB+:17] = e_values[i];
+      desc[DESC_NCB_LSB+:15] = 20;
+      cost = model_cost(desc, 1'b1);
+      $display("enc_saturate: E=%0d costs %0d in the model", e_values[i], cost);
+      if (cost == 65535) saturated++;
+      else if (cost > 60000) below++;
+      enqueue(6, 3, 'h5A5A5, 1'b0, desc);
+    end
+    if (saturated == 0 || below == 0) begin
+      $error("enc_saturate: %0d saturated and %0d large unsaturated costs, expected both", saturated,
+             below);
+      errors++;
+    end
+    drain(400000);
+  endtask
+
   task automatic test_enc_fair();
     int pasids[8];
     int quota = 48;
@@ -2132,6 +2164,7 @@ module tb_sfq;
       "rebind_table": test_rebind_table();
       "flow_hold": test_flow_hold();
       "enc_hold": test_enc_hold();
+      "enc_saturate": test_enc_saturate();
       "limit_deficit": test_limit_deficit();
       "share_move": test_share_move();
       "share_splice": test_share_splice();
