@@ -280,7 +280,7 @@ ahead and the scheduler counts a flow's held decode jobs in its present
 bucket. The ``lgz_sfq`` RTL of commit f37c620 is the same. The README's
 Measured results give the other simulation figures of release 1.2, each
 with its commit. The rows of the integration run and the mutants are
-those of commit ca6f887, whose RTL has none of these changes.
+those of commit 64bc65a, whose RTL is that of commit 429877e.
 
 .. list-table::
    :header-rows: 1
@@ -293,7 +293,7 @@ those of commit ca6f887, whose RTL has none of these changes.
    * - the integration run: lint, elaboration, tests, coverage, proofs and
        mutants
      - all pass
-     - 1,033 passed, 0 failed (commit ca6f887), with
+     - 1,088 passed, 0 failed (commit 64bc65a), with
        ``throughput_host_latency`` and M50 as known issues
      - ``bash .ci/run``
    * - decoded throughput, 40 K=6144 jobs, two pipelines, with a host
@@ -337,8 +337,8 @@ those of commit ca6f887, whose RTL has none of these changes.
      - ``make gate-reset``, ``make gate-test GATE_TEST=smoke``
    * - mutants killed or proved equivalent
      - all, at most two waived
-     - 58 of 59 (50 killed, 6 proved equivalent, 2 waived, commit
-       ca6f887). M50 survives without a proof, a known issue
+     - 63 of 64 (55 killed, 6 proved equivalent, 2 waived, commit
+       64bc65a). M50 survives without a proof, a known issue
      - ``make mutants``
    * - Murphi models passing, each design choice needed
      - all

@@ -1278,18 +1278,16 @@ coverage-all`` was not run, so the unit runs were not examined.
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-One run of ``make coverage`` inside ``make ci`` (5 jobs, a fresh clone of
-commit ca6f887, the final RTL of release 1.2, on a machine that also ran
-layouts) took 2,949 s for the builds and runs. The top-level testbench took
-562 s to build at two pipelines and 360 s at one (4 compile jobs each). Its
-422 passing runs (15 long runs that add no line, branch or cover point are
-left out by ``dv/coverage/left_out.txt``) cover 2,503 of 2,519 lines
-(99.4%) and 2,001 of 2,010 branches (99.6%) of the 73 RTL files, every file
-reaches 90% of its lines and branches, and every cover point of the table
-below was hit. The lowest files are ``lgz_rdm.v`` (91.4% of lines),
-``lgz_sfq_cost.v`` (91.7% of branches), ``lgz_dec_prep.v`` (92.3% of
-branches) and ``lgz_sfq_free.v`` (92.9% of branches). The report lists
-every missed line and branch (``build/coverage/report.txt``).
+One run of ``make coverage`` inside ``make ci`` (8 jobs, a fresh clone of
+commit 64bc65a, whose RTL is that of commit 429877e) took 1,496 s from the
+start of the run, beside the other targets. Its passing runs (15 long runs
+that add no line, branch or cover point are left out by
+``dv/coverage/left_out.txt``) cover 2,542 of 2,558 lines (99.4%) and 2,022
+of 2,030 branches (99.6%) of the 74 RTL files, every file reaches 90% of
+its lines and branches, and every cover point of the table below was hit.
+The lowest files are ``lgz_rdm.v`` (91.4% of lines), ``lgz_dec_prep.v``
+(92.3% of branches) and ``lgz_sfq_free.v`` (92.9% of branches). The
+report lists every missed line and branch (``build/coverage/report.txt``).
 
 An earlier run had found two causes of failure only in this build, both
 fixed: two unit testbenches assigned one variable with blocking and
@@ -1480,9 +1478,8 @@ scheduler's limit of decoder places per bucket. Three more (M64 to M66)
 were planted by hand in the per-flow count of held decode jobs, and two
 (M67, M68) in the job unit's choice of decoder pipeline by work ahead. Each
 was killed by its test when run on its own. In the integration run of
-commit ca6f887, before these five rows, ``make mutants`` killed 50 of the
-59 rows, six were proved equivalent, two are waived and M50 survived
-without a proof.
+commit 64bc65a, ``make mutants`` killed 55 of the 64 rows, six were proved
+equivalent, two are waived and M50 survived without a proof.
 ``dv/mutants/README.rst`` describes the draw, the planted rows and the
 rules, and the README's known-issues list names the rows that survive.
 
