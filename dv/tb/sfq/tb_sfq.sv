@@ -1193,9 +1193,6 @@ module tb_sfq;
     drain(8000000);
   endtask
 
-  // Measure fairness of encoder time between PASIDs whose small-matrix jobs are
-  // copied linearly by the rate matcher and PASIDs with K=6144 jobs, with an
-  // encoder stand-in busy for each job's cost
   // Encode jobs whose cost passes 16 bits are charged 65,535. A small matrix
   // with a short circular buffer copies its output in single bits, so K=40,
   // Ncb=20 and a long E cost about 32 cycles per 64 output bits.
@@ -1228,6 +1225,9 @@ module tb_sfq;
     drain(400000);
   endtask
 
+  // Measure fairness of encoder time between PASIDs whose small-matrix jobs are
+  // copied linearly by the rate matcher and PASIDs with K=6144 jobs, with an
+  // encoder stand-in busy for each job's cost
   task automatic test_enc_fair();
     int pasids[8];
     int quota = 48;

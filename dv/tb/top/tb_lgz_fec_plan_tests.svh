@@ -830,9 +830,9 @@ task automatic wait_pipe_decodes(string test, int pipe, logic [31:0] base, int u
                    pipe, jobs_now - base, limit, count));
 endtask
 
-// Keep pipeline 0 without a free input buffer for about 3,900 cycles. A K=6144 job with W=64, 16
-// half-iterations and no stop rule decodes there, and a K=40 job of its own flow fills the second
-// buffer behind it. Each job goes to the lower pipeline that can take it, so pipeline 0 takes both.
+// Keep pipeline 0 decoding for about 3,900 cycles. A K=6144 job with W=64, 16 half-iterations and
+// no stop rule goes there while both pipelines are idle, and its work ahead sends the next jobs to
+// pipeline 1 while it decodes.
 task automatic hold_pipe_zero(string test, output int unsigned long_id);
   code_t code;
   logic [31:0] base;
