@@ -60,6 +60,9 @@ module lgz_mem_bfm #(
   //   hold_read() gives the next reads that overlap a physical range a latency
   //   of their own, and an error response if one is given. With lines_only
   //   set, the error response goes to the beats inside the range alone.
+  //   With +MEM_LATENCY_FIELD=N the command-line latencies are a fixed
+  //   function of the burst's address, its direction and N, so a change in
+  //   the order of requests draws no new latencies.
   int unsigned latency_min = 4;
   int unsigned latency_max = 40;
   int unsigned write_latency_min = 4;
@@ -162,7 +165,10 @@ module lgz_mem_bfm #(
   int unsigned plus_write_max;
   bit plus_read;
   bit plus_write;
+  bit by_address;
+  int unsigned latency_field;
   initial begin
+    by_address = $value$plusargs("MEM_LATENCY_FIELD=%d", latency_field);
     plus_read = $value$plusargs("MEM_READ_LATENCY_MIN=%d", plus_read_min) &&
         $value$plusargs("MEM_READ_LATENCY_MAX=%d", plus_read_max);
     plus_write = $value$plusargs("MEM_WRITE_LATENCY_MIN=%d", plus_write_min) &&
@@ -173,7 +179,19 @@ module lgz_mem_bfm #(
     end
   end
 
-  function automatic longint delay();
+  // Mix a burst address into a latency of the given range
+  function automatic longint address_latency(longint unsigned addr, bit write,
+                                             int unsigned low, int unsigned high);
+    longint unsigned mix;
+    mix = addr ^ (64'(write) << 63) ^ (64'(latency_field) * 64'h9E37_79B9_7F4A_7C15);
+    mix = (mix ^ (mix >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    mix = (mix ^ (mix >> 27)) * 64'h94D0_49BB_1331_11EB;
+    mix = mix ^ (mix >> 31);
+    return longint'(low + mix % (high - low + 1));
+  endfunction
+
+  function automatic longint delay(longint unsigned addr);
+    if (plus_read && by_address) return address_latency(addr, 0, plus_read_min, plus_read_max);
     if (plus_read) return longint'($urandom_range(plus_read_max, plus_read_min));
     return longint'($urandom_range(latency_max, latency_min));
   endfunction
@@ -215,6 +233,8 @@ module lgz_mem_bfm #(
       if (addr >= b_ranges[i].first && addr <= b_ranges[i].last)
         return longint'($urandom_range(b_ranges[i].latency_max, b_ranges[i].latency_min));
     end
+    if (plus_write && by_address)
+      return address_latency(addr, 1, plus_write_min, plus_write_max);
     if (plus_write) return longint'($urandom_range(plus_write_max, plus_write_min));
     return longint'($urandom_range(write_latency_max, write_latency_min));
   endfunction
@@ -326,7 +346,7 @@ module lgz_mem_bfm #(
         burst.beats = m_arlen + 1;
         burst.sent = 0;
         burst.resp = response_for(burst.addr);
-        burst.ready_time = cycle + delay();
+        burst.ready_time = cycle + delay(burst.addr);
         burst.error_resp = 2'b00;
         if (read_rules.size() != 0) apply_read_rule(burst);
         burst.serial = access_issue(burst.pasid, burst.addr, burst.beats, 0, $time);

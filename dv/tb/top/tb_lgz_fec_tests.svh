@@ -802,6 +802,12 @@ task automatic test_throughput();
   xlate.answer_percent = 100;
   portal.issue_percent = 100;
   portal.bready_percent = 100;
+
+  // Answer translations in a fixed time where the memory latencies are fixed by address
+  if ($test$plusargs("MEM_LATENCY_FIELD=")) begin
+    xlate.latency_min = 5;
+    xlate.latency_max = 5;
+  end
   foreach (ids[i]) begin
     code = default_code(6144);
     code.harq_in = 1;
