@@ -64,6 +64,7 @@ module lgz_job_start (
   localparam BUF_NUM = 2 * DEC_NUM;
   localparam [ENTRY_NUM-1:0] ONE_HOT = 1;
   localparam WORK_W = COST_W + 1;
+  localparam [WORK_W:0] PIPE_LEVEL = 1024;
 
   input wire clk;
   input wire rst_n;
@@ -151,6 +152,7 @@ module lgz_job_start (
   wire [DEC_NUM-1:0] pipe_eligible;
   wire [DEC_NUM-1:0] pipe_open;
   wire [DEC_NUM-1:0] pipe_pref;
+  wire [DEC_NUM-1:0] pipe_near;
   wire [DEC_NUM-1:0] pipe_take;
   wire work_stale;
   wire [DEC_NUM-1:0] rdm_pipe_sel;
@@ -185,13 +187,16 @@ module lgz_job_start (
     end
   endfunction
 
-  // Offer the oldest startable decode job to the eligible pipeline with the
-  // least decode work ahead, and hold it while that pipeline is not open. A
-  // pipeline that waits for a page, or holds a block_on_fault job that may
-  // still fault, is not eligible, so no job is held behind another job's
-  // page. The wait always ends: the jobs in the preferred pipeline's buffers
-  // wait for no later job, so they decode and free their buffers, and a
-  // pipeline that starts to wait for a page drops out of the choice.
+  // Give the oldest startable decode job to the open pipeline with the least
+  // decode work ahead. Hold it for a pipeline that is not open only while
+  // every open one has more than PIPE_LEVEL cycles more work, because the
+  // work counts no fill time, and a hold for a busy rate dematcher leaves
+  // the other one idle. A pipeline that waits for a page, or holds a
+  // block_on_fault job that may still fault, is not eligible, so no job is
+  // held behind another job's page. The wait always ends: the jobs in the
+  // held-for pipeline's buffers wait for no later job, so they decode and
+  // free their buffers, and a pipeline that starts to wait for a page drops
+  // out of the choice.
   assign rdm_go = |(rdm_cand & rdm_mask);
   assign rdm_cand_entry = index_of(rdm_cand);
 
@@ -215,6 +220,8 @@ module lgz_job_start (
       reg rdm_desc_new;
       reg second_less;
       reg work_tie;
+      reg first_far;
+      reg second_far;
       wire [COST_W-1:0] rdm_cost;
       wire [WORK_W-1:0] work_first;
       wire [WORK_W-1:0] work_second;
@@ -262,11 +269,15 @@ module lgz_job_start (
           rdm_desc_new <= 1'b0;
           second_less  <= 1'b0;
           work_tie     <= 1'b0;
+          first_far    <= 1'b0;
+          second_far   <= 1'b0;
           work_changed <= 1'b0;
         end else begin
           rdm_desc_new <= rdm_loading;
           second_less  <= (work_second < work_first);
           work_tie     <= (work_second == work_first);
+          first_far    <= ({1'b0, work_first} > {1'b0, work_second} + PIPE_LEVEL);
+          second_far   <= ({1'b0, work_second} > {1'b0, work_first} + PIPE_LEVEL);
           work_changed <= (|buf_load) || (|buf_clear);
         end
       end
@@ -274,19 +285,21 @@ module lgz_job_start (
       assign work_stale   = work_changed;
 
       // Prefer the eligible pipeline with less work, and both on a tie
-      // A tie goes to whichever can take the fill first, because the work
-      // ahead counts no fill time, and a job that waited for pipeline 0's
-      // busy rate dematcher left pipeline 1 idle under long host latencies.
       assign pipe_pref[0] = pipe_eligible[0] && !(pipe_eligible[1] && second_less);
       assign pipe_pref[1] = pipe_eligible[1] && !(pipe_eligible[0] && !second_less && !work_tie);
+
+      // Accept a pipeline within PIPE_LEVEL of the other
+      assign pipe_near[0] = pipe_eligible[0] && !(pipe_eligible[1] && first_far);
+      assign pipe_near[1] = pipe_eligible[1] && !(pipe_eligible[0] && second_far);
     end else begin : g_one
       assign work_stale = 1'b0;
       assign pipe_pref  = pipe_eligible;
+      assign pipe_near  = pipe_eligible;
     end
   endgenerate
 
-  // Take the lowest preferred pipeline that is open
-  assign pipe_take = pipe_pref & pipe_open;
+  // Take the lowest open preferred pipeline, else the lowest open one near it
+  assign pipe_take = (|(pipe_pref & pipe_open)) ? (pipe_pref & pipe_open) : (pipe_near & pipe_open);
   assign rdm_pipe_sel = pipe_take & (~pipe_take + 1'b1);
   assign rdm_pipe_index = (DEC_NUM > 1) && rdm_pipe_sel[DEC_NUM-1];
   assign rdm_issue = rdm_go && (|rdm_pipe_sel) && !rdm_loading && !(|rdm_start_valid) && !work_stale;
