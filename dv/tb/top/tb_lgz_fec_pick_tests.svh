@@ -12,6 +12,13 @@ localparam int PICK_XLATE_LATENCY = 30;
 // decode of these tests would wait 2,000 cycles or more.
 localparam int PICK_SHORT_BOUND = 1000;
 
+// Bound from the portal write of a job that a pipeline can take at once to its first input read.
+// The write passes the portal, the scheduler, validation and the rate dematcher's set-up, which
+// are fixed latencies of the block, and one translation of the input page, at most 30 cycles at
+// the agent. The short job of pipe_pick_no_hold, if it were held until the long decode's cost left
+// fell to the other pipeline's 94 cycles, would read about 700 cycles after its write.
+localparam int PICK_FILL_BOUND = 400;
+
 // Cycles that the cost function adds to a job's engine cycles
 localparam int PICK_JOB_GAP = 24;
 
@@ -427,6 +434,225 @@ task automatic test_pipe_pick_page_wait();
   finish_test();
 endtask
 
+// Wait until the decode on a pipeline has a given cost left, by the pipeline's busy cycles since
+// a reading taken before that decode started. The decode start is told back as well.
+task automatic pick_wait_left(string test, int pipe, pipe_stats_t base, int cost, int left,
+                              output int measured, output longint start);
+  logic [31:0] busy;
+  longint limit;
+  limit = cycle + cost + 1000;
+  do begin
+    apb.read(12'(PIPE_STAT_BUSY + PIPE_STAT_STRIDE * pipe), busy);
+    measured = cost - int'(busy - base.busy[pipe]);
+  end while (measured > left && cycle < limit);
+  start = cycle - longint'(busy - base.busy[pipe]);
+  if (measured > left)
+    fail($sformatf("%s: pipeline %0d still had %0d cycles of cost left at cycle %0d, waited for %0d",
+                   test, pipe, measured, cycle, left));
+endtask
+
+function automatic longint pick_fill_latency(int unsigned id);
+  return pipe_first_read.exists(id) ? pipe_first_read[id] - jobs[id].post_cycle : -1;
+endfunction
+
+// A short job is not held for a busy pipeline when the other takes it at once.
+//
+// Job a (K=6144, W=64, H=16, no stop rule, cost 3,944) decodes alone on pipeline x. 1,000 cycles
+// into its decode, job b (K=40, H=2, W=16, cost 94) of a second flow with E = 12,000 starts on the
+// other pipeline y, whose rate dematcher it keeps for several thousand cycles. When a has about
+// 800 cycles of cost left, job c (K=40, H=2, W=16) of a third flow finds y with b's 94 cycles of
+// work ahead but unable to take a job, and x with about 800 that can take it at once. The two
+// differ by less than 1,024 cycles, so c must start its fill on x at once, start its decode there
+// and land before b and within the record bound below.
+//
+// In the second phase b has E = 4,000 and c is posted when a has about 2,500 cycles left. Until
+// b's front end ends, about 2,000 cycles into a's decode, x has more than 1,024 cycles more work
+// ahead than y, so c must wait for y and start there, and x must start nothing before a's record.
+task automatic test_pipe_pick_no_hold();
+  localparam int LONG_LEFT_NEAR = 800;
+  localparam int LONG_LEFT_FAR = 2500;
+  localparam int FRONT_END_NEAR = 12000;
+  localparam int FRONT_END_FAR = 4000;
+  localparam int HOLD_MARGIN = 1024;
+  code_t code;
+  int unsigned long_id;
+  int unsigned front_id;
+  int unsigned short_id;
+  int long_pipe;
+  int other_pipe;
+  int long_cost;
+  int front_cost;
+  int short_cost;
+  int left;
+  int front_left;
+  longint long_start;
+  longint bound;
+  longint fill;
+  longint latency;
+  bit missed;
+  bit held;
+  pipe_stats_t base;
+  pipe_stats_t started;
+  pipe_stats_t posted;
+  pipe_stats_t after;
+  pipe_bring_up("pipe_pick_no_hold");
+  add_pasid(PASID_A, 8'h01);
+  add_pasid(PASID_B, 8'h02);
+  add_pasid(PASID_C, 8'h04);
+  pick_quiet_host();
+
+  // Phase 1: start the long job
+  read_pipe_stats(base);
+  pick_start_long("pipe_pick_no_hold", PASID_A, 0, pick_long_code(), long_id, long_pipe, started);
+  other_pipe = 1 - long_pipe;
+  long_cost  = job_cost(long_id);
+
+  // Post the job with the long front end
+  pick_wait_left("pipe_pick_no_hold", long_pipe, base, long_cost, long_cost - 1000, left,
+                 long_start);
+  code = pick_short_code();
+  code.e = FRONT_END_NEAR;
+  front_id = submit(PASID_B, 1, code, LLR_CODEWORD);
+  follow_job(front_id);
+  front_cost = job_cost(front_id);
+  $display("[%0d] pipe_pick_no_hold: job %0d (E %0d, cost %0d) posted, long job cost %0d with %0d left",
+           cycle, front_id, code.e, front_cost, long_cost, left);
+
+  // Post the short job once the long decode is nearly done
+  pick_wait_left("pipe_pick_no_hold", long_pipe, base, long_cost, LONG_LEFT_NEAR, left,
+                 long_start);
+  read_pipe_stats(posted);
+  left = long_cost - int'(busy_since(base, posted, long_pipe));
+  if (started_since(base, posted, other_pipe) != 0)
+    fail($sformatf("pipe_pick_no_hold: job %0d started its decode before the short job was posted, the stimulus missed its case",
+                   front_id));
+  short_id = submit(PASID_C, 2, pick_short_code(), LLR_CODEWORD);
+  short_cost = job_cost(short_id);
+  $display("[%0d] pipe_pick_no_hold: short job %0d (cost %0d) posted, work ahead %0d on pipeline %0d, which can take it, and %0d on pipeline %0d, which cannot while job %0d fills",
+           cycle, short_id, short_cost, left, long_pipe, front_cost, other_pipe, front_id);
+
+  // Job c fills on x during a's decode and starts its own decode when a's ends, which is at most
+  // a's cost left after c's write because that cost counts the gap between jobs. Its decode,
+  // output and record then take less than PICK_SHORT_BOUND, which covers a short job from write
+  // to record at the host latencies of this file.
+  bound = left + PICK_SHORT_BOUND;
+  wait_job(short_id);
+  read_pipe_stats(after);
+  fill = pick_fill_latency(short_id);
+  latency = record_latency(short_id);
+  $display("[%0d] pipe_pick_no_hold: short job's first input read %0d cycles after its write (bound %0d, %0d for job %0d on the idle pipeline), record %0d cycles after it (bound %0d)",
+           cycle, fill, PICK_FILL_BOUND, pick_fill_latency(front_id), front_id, latency, bound);
+  $display("[%0d] pipe_pick_no_hold: decodes started since the short write: pipeline %0d %0d, pipeline %0d %0d, job %0d %s",
+           cycle, long_pipe, started_since(posted, after, long_pipe), other_pipe,
+           started_since(posted, after, other_pipe), front_id,
+           jobs[front_id].state == JOB_DONE ? "has its record" : "has no record yet");
+  missed = 0;
+  if (fill < 0 || fill > PICK_FILL_BOUND) begin
+    missed = 1;
+    fail($sformatf("pipe_pick_no_hold: short job %0d read its input %0d cycles after its write, bound %0d, so its fill was held although pipeline %0d could take it at once",
+                   short_id, fill, PICK_FILL_BOUND, long_pipe));
+  end
+  if (latency > bound) begin
+    missed = 1;
+    fail($sformatf("pipe_pick_no_hold: short job %0d took %0d cycles to its record, bound %0d",
+                   short_id, latency, bound));
+  end
+  if (jobs[front_id].state == JOB_DONE && jobs[front_id].record_cycle <= jobs[short_id].record_cycle)
+  begin
+    missed = 1;
+    fail($sformatf("pipe_pick_no_hold: short record at %0d did not come before the record of job %0d at %0d",
+                   jobs[short_id].record_cycle, front_id, jobs[front_id].record_cycle));
+  end
+  if (started_since(posted, after, long_pipe) != 1 || started_since(posted, after, other_pipe) != 0)
+  begin
+    missed = 1;
+    fail($sformatf("pipe_pick_no_hold: the short job did not start on pipeline %0d, which could take it at once",
+                   long_pipe));
+  end
+  if (!missed) cover_hit("pipe_pick_no_hold");
+
+  // Check the starts of the whole phase
+  wait_job(front_id);
+  wait_job(long_id);
+  read_pipe_stats(after);
+  $display("[%0d] pipe_pick_no_hold: record of job %0d %0d cycles after its write, long record %0d cycles after its write",
+           cycle, front_id, record_latency(front_id), record_latency(long_id));
+  show_pipe_stats("pipe_pick_no_hold", base, after);
+  if (started_since(base, after, long_pipe) != 2 || started_since(base, after, other_pipe) != 1)
+    fail($sformatf("pipe_pick_no_hold: pipelines %0d and %0d started %0d and %0d decodes, expected 2 and 1",
+                   long_pipe, other_pipe, started_since(base, after, long_pipe),
+                   started_since(base, after, other_pipe)));
+  wait_all_done();
+
+  // Phase 2: start the long job and the shorter front end
+  read_pipe_stats(base);
+  pick_start_long("pipe_pick_no_hold", PASID_A, 0, pick_long_code(), long_id, long_pipe, started);
+  other_pipe = 1 - long_pipe;
+  long_cost  = job_cost(long_id);
+  code = pick_short_code();
+  code.e = FRONT_END_FAR;
+  front_id = submit(PASID_B, 1, code, LLR_CODEWORD);
+  follow_job(front_id);
+  front_cost = job_cost(front_id);
+  $display("[%0d] pipe_pick_no_hold: job %0d (E %0d, cost %0d) posted", cycle, front_id, code.e,
+           front_cost);
+
+  // Post the short job while the difference is far above the margin
+  pick_wait_left("pipe_pick_no_hold", long_pipe, base, long_cost, LONG_LEFT_FAR, left, long_start);
+  read_pipe_stats(posted);
+  left = long_cost - int'(busy_since(base, posted, long_pipe));
+  if (started_since(base, posted, other_pipe) != 0)
+    fail($sformatf("pipe_pick_no_hold: job %0d started its decode before the short job was posted, the stimulus missed its case",
+                   front_id));
+  short_id = submit(PASID_C, 2, pick_short_code(), LLR_CODEWORD);
+  $display("[%0d] pipe_pick_no_hold: short job %0d posted, work ahead %0d on pipeline %0d, which can take it, and %0d on pipeline %0d, which cannot",
+           cycle, short_id, left, long_pipe, front_cost, other_pipe);
+  wait_job(short_id);
+  read_pipe_stats(after);
+
+  // Require the fill to have ended while the difference was above the margin. It ended before the
+  // job's first output write, so the long cost left at that write is a lower bound.
+  if (!output_aw_first.exists(front_id)) begin
+    front_left = 0;
+    fail($sformatf("pipe_pick_no_hold: job %0d had written no output by the short record, the stimulus missed its case",
+                   front_id));
+  end else begin
+    front_left = long_cost - int'(output_aw_first[front_id] - long_start);
+    if (front_left - front_cost <= HOLD_MARGIN)
+      fail($sformatf("pipe_pick_no_hold: job %0d wrote its output with %0d cycles of long cost left, within %0d of pipeline %0d's %0d, the stimulus missed its case",
+                     front_id, front_left, HOLD_MARGIN, other_pipe, front_cost));
+  end
+  $display("[%0d] pipe_pick_no_hold: job %0d wrote its output with %0d cycles of the long cost left, short job's first input read %0d cycles after its write, record %0d cycles after it",
+           cycle, front_id, front_left, pick_fill_latency(short_id), record_latency(short_id));
+  $display("[%0d] pipe_pick_no_hold: decodes started since the short write: pipeline %0d %0d, pipeline %0d %0d",
+           cycle, long_pipe, started_since(posted, after, long_pipe), other_pipe,
+           started_since(posted, after, other_pipe));
+  held = 1;
+  if (jobs[long_id].state == JOB_DONE && jobs[long_id].record_cycle <= jobs[short_id].record_cycle)
+  begin
+    held = 0;
+    fail($sformatf("pipe_pick_no_hold: short record at %0d came after the long record at %0d",
+                   jobs[short_id].record_cycle, jobs[long_id].record_cycle));
+  end
+  if (started_since(posted, after, other_pipe) != 2 || started_since(posted, after, long_pipe) != 0)
+  begin
+    held = 0;
+    fail($sformatf("pipe_pick_no_hold: pipelines %0d and %0d started %0d and %0d decodes after the short write, expected 0 and 2 (job %0d, then the short job)",
+                   long_pipe, other_pipe, started_since(posted, after, long_pipe),
+                   started_since(posted, after, other_pipe), front_id));
+  end
+  if (held) cover_hit("pipe_pick_held");
+
+  // Check that the long pipeline starts nothing more before the long record
+  wait_job(long_id);
+  read_pipe_stats(after);
+  show_pipe_stats("pipe_pick_no_hold", base, after);
+  if (started_since(base, after, long_pipe) != 1)
+    fail($sformatf("pipe_pick_no_hold: pipeline %0d started %0d decodes by the long record, expected the long job alone",
+                   long_pipe, started_since(base, after, long_pipe)));
+  finish_test();
+endtask
+
 // Select a pipeline choice test
 task automatic run_pick_test(string name);
   case (name)
@@ -434,6 +660,7 @@ task automatic run_pick_test(string name);
     "pipe_pick_stream": test_pipe_pick_stream();
     "pipe_pick_two_long": test_pipe_pick_two_long();
     "pipe_pick_page_wait": test_pipe_pick_page_wait();
+    "pipe_pick_no_hold": test_pipe_pick_no_hold();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

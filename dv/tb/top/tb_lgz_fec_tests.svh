@@ -1234,7 +1234,9 @@ initial begin
     "flow_share_collide": test_flow_share_collide();
     "tag_repeat": test_tag_repeat();
     "apb_read_wdata": test_apb_read_wdata();
-    "pipe_pick_idle", "pipe_pick_stream", "pipe_pick_two_long", "pipe_pick_page_wait": run_pick_test(test_name);
+    "pipe_pick_idle", "pipe_pick_stream", "pipe_pick_two_long", "pipe_pick_page_wait",
+        "pipe_pick_no_hold":
+    run_pick_test(test_name);
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 end
