@@ -777,6 +777,22 @@ other test.
        block_on_fault decodes on one pipeline and a plain long job on the
        other, and a short job must start on the plain job's pipeline,
        although the other has less work ahead.
+   * - ``pipe_pick_no_hold``
+     - The long job of ``pipe_pick_idle``, then a K=40 job of a second
+       flow with E = 12,000, which keeps the other pipeline's rate
+       dematcher for several thousand cycles. When the long decode has
+       about 800 cycles of cost left, a K=40 job of a third flow finds the
+       filling pipeline with 94 cycles of work ahead and the long job's
+       pipeline, which can take it at once, within 1,024 cycles of that.
+       It must read its input within 400 cycles of its portal write, start
+       its decode on the long job's pipeline and land before the second
+       job, within 1,000 cycles plus the long job's cost left at its
+       write. In a second phase the second job has E = 4,000 and the third
+       is posted with about 2,500 cycles of long cost left, so it must wait
+       for the filling pipeline and start there, and the long job's
+       pipeline must start nothing more before the long record. The second
+       job's output must come while the difference still exceeds 1,024
+       cycles, or the test fails for a stimulus that missed its case.
 
 ``fair_dual`` queues 360 jobs of eight PASIDs (176 of the seven light
 ones, 184 of the heavy one) behind 16 holding jobs, and about 45,600
