@@ -216,6 +216,7 @@ module lgz_job_start (
       reg [BUF_NUM-1:0] buf_decoding;
       reg [BUF_NUM-1:0] buf_load;
       reg [BUF_NUM-1:0] buf_start;
+      reg [COST_W-1:0] work_kept[0:BUF_NUM-1];
       reg work_changed;
       reg rdm_desc_new;
       reg second_less;
@@ -235,6 +236,7 @@ module lgz_job_start (
           buf_load[w] = rdm_desc_new && rdm_load_pipe[w>>1] && (rdm_buf == w[0]) && buf_busy[w] &&
                         !buf_clear[w];
           buf_start[w] = dec_take[w>>1] && (dec_start_buf[w>>1] == w[0]);
+          work_kept[w] = buf_clear[w] ? {COST_W{1'b0}} : buf_work[w];
         end
       end
 
@@ -259,10 +261,12 @@ module lgz_job_start (
       end
 
       // Compare the pipelines a cycle ahead to keep the sums off the issue
-      // path. A load or a free makes the compare stale, so no fill is issued
-      // in the cycle after one. A countdown step seen a cycle late is harmless.
-      assign work_first  = {1'b0, buf_work[0]} + {1'b0, buf_work[1]};
-      assign work_second = {1'b0, buf_work[2]} + {1'b0, buf_work[3]};
+      // path, with this cycle's frees applied, because a freed buffer opens
+      // its pipeline in the next cycle. A load makes the compare stale, so no
+      // fill is issued in the cycle after one. A countdown step seen a cycle
+      // late is harmless.
+      assign work_first  = {1'b0, work_kept[0]} + {1'b0, work_kept[1]};
+      assign work_second = {1'b0, work_kept[2]} + {1'b0, work_kept[3]};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -278,7 +282,7 @@ module lgz_job_start (
           work_tie     <= (work_second == work_first);
           first_far    <= ({1'b0, work_first} > {1'b0, work_second} + PIPE_LEVEL);
           second_far   <= ({1'b0, work_second} > {1'b0, work_first} + PIPE_LEVEL);
-          work_changed <= (|buf_load) || (|buf_clear);
+          work_changed <= |buf_load;
         end
       end
 
