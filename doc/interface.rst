@@ -841,18 +841,26 @@ between dispatch and record, and the record does not say which pipeline
 ran a job.
 
 A build with two decoder pipelines (``CAPS``) runs two decode jobs at once.
-Each decode job goes to the pipeline with the least decode work ahead of
-it, counted in the decoder cost of the microarchitecture (section Cost
-functions) for the jobs that hold the pipeline's input buffers, where a
-job's remaining cost falls by one in each cycle of its decode. A pipeline
-that waits for a page, or that holds a ``block_on_fault`` job that may
-still fault, takes no job. When the pipeline with the least work ahead
-cannot take the job yet, because its rate dematcher is busy or both its
-input buffers are held, the job waits for it. Of two pipelines with equal
-work ahead, the job takes the first that can take it. A decode job that arrives
-while one pipeline is idle therefore starts on that pipeline at once, and a
-short job is not started behind a long decode while the other pipeline has
-less work ahead.
+The work ahead of a pipeline is the decoder cost of the microarchitecture
+(section Cost functions) of the jobs that hold the pipeline's input
+buffers, where a job's remaining cost falls by one in each cycle of its
+decode. A pipeline that waits for a page, or that holds a
+``block_on_fault`` job that may still fault, takes no job and is left out
+of the comparison. A pipeline can take a job when its rate dematcher is
+ready and one of its input buffers is free. Each decode job goes to the
+pipeline with the least work ahead once that pipeline can take it, and of
+two pipelines with equal work ahead, to the first that can take it, the
+lower index when both can at once. While the pipeline with the least work
+ahead cannot take the job, the job goes to the other pipeline if that one
+can take it and its work ahead is at most 1,024 cycles more. Otherwise the
+job waits, and it goes to the first pipeline that meets one of these
+rules. The choice compares the work ahead as it stood a cycle earlier, so
+each comparison can be off by up to 2 cycles of work. A decode job that
+arrives while one pipeline is idle therefore starts on that pipeline at
+once, a short job is not started behind a long decode while the other
+pipeline has less work ahead and can take it, and a job waits for a busy
+pipeline only while every pipeline that can take it has more than 1,024
+cycles more work ahead than the busy one.
 
 The decode jobs of one flow, a PASID on a work queue bound to the decoder,
 hold at most 8 of the 16 places at once. A job counts from the scheduler's

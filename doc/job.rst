@@ -83,30 +83,41 @@ A dispatched job passes through these steps.
    Every start, cancel and record choice is the oldest entry of a one-hot
    mask, found in one AND-OR level per entry and registered before use.
 3. **Assignment and fill.** The oldest valid decode job that waits for a fill
-   and whose wait masks are clear (section Wait masks) goes to the preferred
-   pipeline. Each input buffer has a work counter. It is loaded with the job's
-   decoder cost (microarchitecture specification, section Cost functions) once
-   the fill's descriptor has been read, falls by one in each cycle from the
-   core's decode start of that buffer, and is cleared when the buffer is
-   freed. The preferred pipeline is the one whose two counters add up to the
-   least, among the pipelines that report no page wait on ``rdm_pr_wait`` or
-   ``dec_pr_wait`` and hold no unfinished ``block_on_fault`` job. On a tie
-   both pipelines are preferred. The fill is issued to the lower preferred
-   pipeline whose rate dematcher is ready and whose core has a free input
-   buffer, and the job waits until one is, even while a pipeline with more
-   work could take it. A tie is not held for pipeline 0, because the work
-   counts no fill time, and under long host latencies the job would wait for
-   pipeline 0's busy rate dematcher while pipeline 1 stood idle. The wait always ends, because the
-   jobs in the preferred pipeline's buffers wait for no later job and free
+   and whose wait masks are clear (section Wait masks) is assigned to a
+   pipeline by the rule of the interface specification (section Ordering).
+   Each input buffer has a work counter. It is loaded with the job's decoder
+   cost (microarchitecture specification, section Cost functions) once the
+   fill's descriptor has been read, falls by one in each cycle from the core's
+   decode start of that buffer, and is cleared when the buffer is freed. A
+   pipeline's work ahead is the sum of its two counters. A pipeline is
+   eligible when it reports no page wait on ``rdm_pr_wait`` or ``dec_pr_wait``
+   and holds no unfinished ``block_on_fault`` job, and open when it is also
+   ready at its rate dematcher and has a free input buffer in its core. The
+   eligible pipeline with the least work ahead is preferred, and on a tie both
+   are. An eligible pipeline is near when its work ahead is at most
+   ``PIPE_LEVEL`` (1,024) cycles above that of the other eligible pipeline, so
+   a preferred pipeline is always near. The fill is issued to the lowest open
+   preferred pipeline, and when no preferred pipeline is open, to the lowest
+   open near one. Otherwise the job waits for the preferred pipeline, which
+   happens only while every open pipeline has more than ``PIPE_LEVEL`` cycles
+   more work ahead than that one. The near pipeline is taken because the work
+   counts no fill time, and a job held for a busy rate dematcher would leave
+   the other pipeline idle under long host latencies. In back-to-back runs of
+   equal jobs no such hold can arise, because a pipeline whose rate dematcher
+   is filling already carries that job's cost. The wait always ends, because
+   the jobs in the preferred pipeline's buffers wait for no later job and free
    their buffers once decoded, and a pipeline that begins a page wait leaves
    the choice. Later jobs that wait for nothing still pass a job that waits
-   for another job. The compare of the sums is registered, and no fill is
-   issued in the cycle after a counter load or a buffer free, when the compare
-   is stale. Only one start is presented at a time, so at most one start
+   for another job. The compares of the sums and of the margin
+   (``second_less``, ``work_tie``, ``first_far`` and ``second_far``) are
+   registered, and no fill is issued in the cycle after a counter load or a
+   buffer free, when they are stale. A countdown step seen a cycle late is
+   harmless. Only one start is presented at a time, so at most one start
    handshake happens per cycle. Each start lends one of the pipeline's two
    input buffers, which stays busy until the core pulses ``dec_buf_free`` for
    it, or until the job ends without reaching the core. The one-pipeline build
-   has no counters.
+   has no counters, and its pipeline is preferred and near whenever it is
+   eligible.
 4. **Core.** Each pipeline starts its decodes in the order of its fills:
    its oldest filled job is presented on its ``dec_start_*``, and a younger
    one never passes it. Because fills no longer follow dispatch order, each

@@ -444,16 +444,18 @@ pipeline (rate dematcher to input buffers) are declared in the generate
 block. The job index is 4 bits (16 entries).
 
 The job unit assigns the oldest valid decode job whose context and HARQ
-waits are clear to the pipeline with the least decode work ahead, among
-those that report no page wait and hold no unfinished ``block_on_fault``
-job. It keeps one work counter per input buffer, loaded with the decoder
-cost of section Cost functions and counted down during the buffer's
-decode, and it waits for the chosen pipeline's rate dematcher and a free
-input buffer there (job unit description, Assignment and fill). A later
-job can be assigned before an earlier one that waits. It takes at most one
-rate dematcher start per cycle. Each pipeline starts its decodes in the
-order of its fills. Cancels name the job index, and each pipeline acts only
-on a job that it holds.
+waits are clear to one of the pipelines that report no page wait and hold
+no unfinished ``block_on_fault`` job, by the rule of the interface
+specification (section Ordering). It keeps one work counter per input
+buffer, loaded with the decoder cost of section Cost functions and counted
+down during the buffer's decode. It prefers the pipeline with the least
+work ahead, takes the other one instead when only that one can start the
+fill and its work ahead is within the specified margin, and otherwise
+waits for a rate dematcher and a free input buffer (job unit description,
+Assignment and fill). A later job can be assigned before an earlier one
+that waits. It takes at most one rate dematcher start per cycle. Each
+pipeline starts its decodes in the order of its fills. Cancels name the
+job index, and each pipeline acts only on a job that it holds.
 
 The job unit gives the register unit two signals per pipeline:
 ``stat_dec_start``, a pulse for each decode start taken, and

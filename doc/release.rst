@@ -45,15 +45,19 @@ What else you will see
 **Start rule.** The oldest valid decode job that waits for no other job
 goes to the pipeline with the least decode work ahead, counted in decoder
 cost for the jobs that hold its input buffers, and on a tie to the lower
-pipeline that can take it.
-A pipeline that waits for a page or holds an unfinished ``block_on_fault``
-job is passed over. While the chosen pipeline's rate dematcher is busy or
-both its input buffers are held, the job waits for it, so a short job does
-not queue behind a long decode while the other pipeline has less work. A
-job is never assigned to a pipeline and then made to wait there, so later
-jobs that wait for nothing pass one that waits. Each pipeline starts its
-decodes in the order of its fills. The one-pipeline build fills its
-pipeline whenever it can take a job.
+pipeline that can take it. A pipeline that waits for a page or holds an
+unfinished ``block_on_fault`` job is passed over. While the pipeline with
+the least work ahead cannot take the job, because its rate dematcher is
+busy or both its input buffers are held, the job goes to the other
+pipeline if that one can take it with at most 1,024 cycles more work
+ahead, and waits otherwise. A short job therefore does not queue behind a
+long decode while the other pipeline has less work, and a job does not
+wait for a busy rate dematcher while the other pipeline, with nearly as
+little work ahead, could take it. A job is never assigned to a pipeline
+and then made to wait there, so later jobs that wait for nothing pass one
+that waits. Each pipeline starts its decodes in the order of its fills.
+The one-pipeline build fills its pipeline whenever it can take a job. The
+interface specification (section Ordering) gives the rule in full.
 
 **Transport-block contexts.** A last CB still reads its context when its
 decode starts. It now goes to a pipeline only when every earlier CB of its
@@ -274,12 +278,14 @@ Figures
 ~~~~~~~
 
 Each figure names its make target and the commit it was measured on.
-Commit 429877e is the RTL of the last mends of release 1.2, in which the
-job unit sends each decode job to the pipeline with the least decode work
-ahead and the scheduler counts a flow's held decode jobs in its present
-bucket. The ``lgz_sfq`` RTL of commit f37c620 is the same. The README's
-Measured results give the other simulation figures of release 1.2, each
-with its commit. The rows of the integration run and the mutants are
+Commit 429877e is the RTL in which the scheduler counts a flow's held
+decode jobs in its present bucket and the job unit holds each decode job
+for the pipeline with the least decode work ahead. The start rule above
+also lets a job take the other pipeline within a margin of work, and no
+figure below has been measured with it. The ``lgz_sfq`` RTL of commit
+f37c620 is the same as that of commit 429877e. The README's Measured
+results give the other simulation figures of release 1.2, each with its
+commit. The rows of the integration run and the mutants are
 those of commit 64bc65a, whose RTL is that of commit 429877e.
 
 .. list-table::

@@ -642,13 +642,13 @@ The tests below need a build with two decoder pipelines and fail when
 ``CAPS`` gives another count. The record does not name the pipeline, so
 they see the pipelines through ``STAT_DEC_JOBS(p)`` and ``STAT_DEC_BUSY(p)``
 only, read before and after each step. Where a case needs a job on a given
-pipeline, the test relies on the assignment rule of the microarchitecture
-document (section Decoder pipelines): a job goes to the pipeline with the
-least decode work ahead, and of two that tie, to the lower index that can
-take a fill, so a job sent to idle pipelines goes to pipeline 0. The
-``pipe_pick`` tests
-rely instead on the choice by work ahead of the interface specification
-(section Ordering), and never on which of two idle pipelines takes a job.
+pipeline, the test relies on the pipeline choice of the interface
+specification (section Ordering): a job goes to the pipeline with the least
+decode work ahead whenever that pipeline can take it, and of two that tie,
+to the lower index that can take a fill, so a job sent to idle pipelines
+goes to pipeline 0. The ``pipe_pick`` tests rely on the whole rule,
+including the margin of work within which a job is not held for a busy
+pipeline, and never on which of two idle pipelines takes a job.
 Their latency bound of 1,000 cycles covers a K=40 job's 94 cycles of
 decoder cost and the translations and memory round trips of its streams,
 with the host latencies that they set (memory at most 20 cycles,
