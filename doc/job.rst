@@ -102,17 +102,16 @@ A dispatched job passes through these steps.
    happens only while every open pipeline has more than ``PIPE_LEVEL`` cycles
    more work ahead than that one. The near pipeline is taken because the work
    counts no fill time, and a job held for a busy rate dematcher would leave
-   the other pipeline idle under long host latencies. In back-to-back runs of
-   equal jobs no such hold can arise, because a pipeline whose rate dematcher
-   is filling already carries that job's cost. The wait always ends, because
+   the other pipeline idle under long host latencies. The wait always ends, because
    the jobs in the preferred pipeline's buffers wait for no later job and free
    their buffers once decoded, and a pipeline that begins a page wait leaves
    the choice. Later jobs that wait for nothing still pass a job that waits
    for another job. The compares of the sums and of the margin
    (``second_less``, ``work_tie``, ``first_far`` and ``second_far``) are
-   registered, and no fill is issued in the cycle after a counter load or a
-   buffer free, when they are stale. A countdown step seen a cycle late is
-   harmless. Only one start is presented at a time, so at most one start
+   registered from the counters with the cycle's buffer frees applied, so a
+   freed buffer's pipeline can take a fill in the cycle it opens. No fill is
+   issued in the cycle after a counter load, when the compares are stale. A
+   countdown step seen a cycle late is harmless. Only one start is presented at a time, so at most one start
    handshake happens per cycle. Each start lends one of the pipeline's two
    input buffers, which stays busy until the core pulses ``dec_buf_free`` for
    it, or until the job ends without reaching the core. The one-pipeline build
