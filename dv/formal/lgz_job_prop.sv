@@ -778,9 +778,12 @@ module lgz_job_prop (
 
   logic [1:0][1:0][15:0] spec_work;
   logic [1:0][1:0] spec_decoding;
-  logic [1:0][16:0] spec_ahead;
+  logic [1:0][17:0] spec_ahead;
   logic [1:0] spec_eligible;
+  logic [1:0] spec_open;
+  logic [1:0] spec_near;
   logic choice_ok;
+  logic fill_due;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -804,20 +807,37 @@ module lgz_job_prop (
     end
   end
 
-  // Issue a fill only to the eligible pipeline with the least work ahead,
-  // give or take the two countdown steps of the cycle that the choice is
-  // registered in
+  // Issue a fill to an open pipeline with the least work ahead among the
+  // open ones, and never more than 1,024 cycles above an eligible one. Both
+  // bounds allow the two countdown steps of the cycle that the choice is
+  // registered in.
   always @(*) begin
     for (int p = 0; p < DEC_NUM; p++) begin
-      spec_ahead[p] = 17'(spec_work[p][0]) + 17'(spec_work[p][1]);
+      spec_ahead[p] = 18'(spec_work[p][0]) + 18'(spec_work[p][1]);
       spec_eligible[p] = !rdm_pr_wait[p] && !dec_pr_wait[p] && !u_job.u_start.pipe_bof[p];
+      spec_open[p] = spec_eligible[p] && rdm_start_ready[p] &&
+                     !(u_job.u_start.buf_busy[2*p] && u_job.u_start.buf_busy[2*p+1]);
     end
     choice_ok = 1'b1;
     for (int p = 0; p < DEC_NUM; p++) begin
+      if (u_job.u_start.rdm_pipe_sel[p] && spec_open[1-p] &&
+          (spec_ahead[p] > spec_ahead[1-p] + 18'd2))
+        choice_ok = 1'b0;
       if (u_job.u_start.rdm_pipe_sel[p] && spec_eligible[1-p] &&
-          (spec_ahead[p] > spec_ahead[1-p] + 17'd2))
+          (spec_ahead[p] > spec_ahead[1-p] + 18'd1026))
         choice_ok = 1'b0;
     end
+  end
+
+  // Find an open pipeline within 1,024 cycles of the least eligible work
+  // ahead, less the slack, while a fill could issue. It must not be held.
+  always @(*) begin
+    for (int p = 0; p < DEC_NUM; p++) begin
+      spec_near[p] = spec_open[p] &&
+                     (!spec_eligible[1-p] || (spec_ahead[p] + 18'd2 <= spec_ahead[1-p] + 18'd1024));
+    end
+    fill_due = u_job.u_start.rdm_go && !u_job.u_start.rdm_loading && (rdm_start_valid == 2'b00) &&
+               !u_job.u_start.work_stale && (spec_near != 2'b00);
   end
 
   // Check counts and order
@@ -843,6 +863,7 @@ module lgz_job_prop (
               !(|(u_job.u_start.rdm_pipe_sel & (rdm_pr_wait | dec_pr_wait))));
       a_no_encode_in_page_wait : assert (!(u_job.u_start.enc_issue && enc_pr_wait));
       a_pipe_choice : assert (!u_job.u_start.rdm_issue || choice_ok);
+      a_pipe_no_hold : assert (!fill_due || u_job.u_start.rdm_issue);
       a_pool_dec_bound :
       assert ((pool_dec_count <= past_pool_dec_count) ||
               ({1'b0, past_pool_dec_count} < past_pool_dec) || past_dec_excused);
@@ -926,8 +947,8 @@ module lgz_job_prop (
 
   // Reach the record of a job while an older job of another flow still
   // waits for its record, a last CB's decode start after an earlier CB
-  // of its context decoded on the other pipeline, and a take that a change
-  // lets pass a full pool
+  // of its context decoded on the other pipeline, a take that a change
+  // lets pass a full pool, and a fill to the pipeline with more work ahead
   always @(*) begin
     if (started && rst_n) begin
       c_flow_passes : cover (watch_record && (watch_total != 3'd0) && (records == 5'd0));
@@ -935,7 +956,10 @@ module lgz_job_prop (
       cover (past_dec_excused && (pool_dec_count > past_pool_dec_count) &&
              ({1'b0, past_pool_dec_count} >= past_pool_dec));
       c_pipe_lighter : cover (u_job.u_start.rdm_issue && u_job.u_start.rdm_pipe_sel[1] &&
-                              (spec_ahead[0] != 17'd0) && spec_eligible[0]);
+                              (spec_ahead[0] != 18'd0) && spec_eligible[0]);
+      c_pipe_near :
+      cover (u_job.u_start.rdm_issue && u_job.u_start.rdm_pipe_sel[1] && spec_eligible[0] &&
+             (spec_ahead[1] > spec_ahead[0] + 18'd2));
       c_ctx_other_pipe :
       cover ((dec_take[1] && dec_take_last[1]) && (slot_pipe[0] == 1'b0) && slot_tb[0] &&
              (slot_ctx[0] == dec_take_ctx[1]) && !slot_decoding[0] && !slot_filled[0]);
