@@ -100,6 +100,9 @@ module lgz_job_chk #(
     input wire [ENTRY_NUM-1:0] entry_image_live,
     input wire [ENTRY_NUM-1:0] entry_ctx_clear,
     input wire [ENTRY_NUM-1:0] rdm_pick_mask,
+    input wire rdm_go,
+    input wire rdm_loading,
+    input wire work_stale,
     input wire rdm_issue,
     input wire [3:0] rdm_issue_entry,
     input wire [DEC_NUM-1:0] rdm_issue_pipe,
@@ -650,11 +653,20 @@ module lgz_job_chk #(
     end
   end
 
-  // A fill goes to the pipeline with the least work ahead among those with
-  // no page wait and no unfinished block_on_fault job, give or take the two
-  // countdown steps of the cycle in which the unit registers its compare
+  // Work ahead above which a fill may wait for a pipeline that cannot take
+  // it, and the countdown steps of the cycle in which the unit registers
+  // its compares
+  localparam int PipeLevel = 1024;
+  localparam int CompareSlack = 2;
+
+  // A fill goes to the open pipeline with the least work ahead among the
+  // open ones, and never to one with more than PipeLevel cycles more work
+  // than an eligible pipeline. Eligible is no page wait and no unfinished
+  // block_on_fault job, and open adds a ready rate dematcher and a free
+  // input buffer.
   function automatic bit choice_ok(input bit [DEC_NUM-1:0] issue_pipe,
                                    input bit [DEC_NUM-1:0] passed_over,
+                                   input bit [DEC_NUM-1:0] open,
                                    input bit [2*DEC_NUM*32-1:0] work);
     int ahead_p;
     int ahead_q;
@@ -663,27 +675,67 @@ module lgz_job_chk #(
       for (int q = 0; q < DEC_NUM; q++) begin
         ahead_p = int'(work[64*p+:32]) + int'(work[64*p+32+:32]);
         ahead_q = int'(work[64*q+:32]) + int'(work[64*q+32+:32]);
-        if ((q != p) && issue_pipe[p] && !passed_over[q] && (ahead_p > ahead_q + 2))
+        if ((q != p) && issue_pipe[p] && open[q] && (ahead_p > ahead_q + CompareSlack))
+          choice_ok = 1'b0;
+        if ((q != p) && issue_pipe[p] && !passed_over[q] &&
+            (ahead_p > ahead_q + PipeLevel + CompareSlack))
           choice_ok = 1'b0;
       end
     end
   endfunction
 
-  // Pack the work counts and the pipelines that the choice passes over
+  // Whether an open pipeline has work ahead within PipeLevel cycles of the
+  // least eligible one, less the slack, so that a fill must not wait
+  function automatic bit fill_due(input bit [DEC_NUM-1:0] passed_over,
+                                  input bit [DEC_NUM-1:0] open,
+                                  input bit [2*DEC_NUM*32-1:0] work);
+    int least = -1;
+    int ahead;
+    fill_due = 1'b0;
+    for (int p = 0; p < DEC_NUM; p++) begin
+      ahead = int'(work[64*p+:32]) + int'(work[64*p+32+:32]);
+      if (!passed_over[p] && (least < 0 || ahead < least)) least = ahead;
+    end
+    for (int p = 0; p < DEC_NUM; p++) begin
+      ahead = int'(work[64*p+:32]) + int'(work[64*p+32+:32]);
+      if (open[p] && (ahead + CompareSlack <= least + PipeLevel)) fill_due = 1'b1;
+    end
+  endfunction
+
+  // Pack the work counts, the pipelines that the choice passes over and the
+  // open ones
   bit [2*DEC_NUM*32-1:0] spec_work_packed;
   bit [DEC_NUM-1:0] spec_passed_over;
+  bit [DEC_NUM-1:0] spec_open;
+  logic spec_fill_due;
 
   always_comb begin
     for (int b = 0; b < 2 * DEC_NUM; b++) spec_work_packed[32*b+:32] = spec_work[b];
     spec_passed_over = rdm_pr_wait | dec_pr_wait | pipe_bof;
+    for (int p = 0; p < DEC_NUM; p++)
+      spec_open[p] = !spec_passed_over[p] && rdm_start_ready[p] && !(buf_busy[2*p] && buf_busy[2*p+1]);
+    spec_fill_due = rdm_go && !rdm_loading && !(|rdm_start_valid) && !work_stale &&
+        fill_due(spec_passed_over, spec_open, spec_work_packed);
   end
 
   a_rdm_pipe_choice :
-  assert property (@(posedge clk) disable iff (!rst_n) rdm_issue |-> choice_ok(rdm_issue_pipe, spec_passed_over, spec_work_packed))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rdm_issue |-> choice_ok(rdm_issue_pipe, spec_passed_over, spec_open, spec_work_packed))
   else begin
     lgz_check_pkg::fail();
-    $error("fill issued to pipeline mask %b, work ahead %0d+%0d on pipeline 0, %0d+%0d on %0d",
-           rdm_issue_pipe, spec_work[0], spec_work[1], spec_work[2*DEC_NUM-2],
+    $error("fill issued to pipeline mask %b of open mask %b, work ahead %0d+%0d on pipeline 0, %0d+%0d on %0d",
+           rdm_issue_pipe, spec_open, spec_work[0], spec_work[1], spec_work[2*DEC_NUM-2],
+           spec_work[2*DEC_NUM-1], DEC_NUM - 1);
+  end
+
+  // No fill waits while an open pipeline is within PipeLevel of the least
+  // work ahead and a decode job could start
+  a_rdm_pipe_no_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) spec_fill_due |-> rdm_issue)
+  else begin
+    lgz_check_pkg::fail();
+    $error("fill held with open mask %b, work ahead %0d+%0d on pipeline 0, %0d+%0d on %0d",
+           spec_open, spec_work[0], spec_work[1], spec_work[2*DEC_NUM-2],
            spec_work[2*DEC_NUM-1], DEC_NUM - 1);
   end
 
@@ -1140,6 +1192,9 @@ bind lgz_job lgz_job_chk #(
     .entry_image_live(image_live),
     .entry_ctx_clear(ctx_clear),
     .rdm_pick_mask  (pick_mask[PICK_RDM*ENTRY_NUM+:ENTRY_NUM]),
+    .rdm_go         (u_start.rdm_go),
+    .rdm_loading    (u_start.rdm_loading),
+    .work_stale     (u_start.work_stale),
     .rdm_issue      (u_start.rdm_issue),
     .rdm_issue_entry(u_start.rdm_cand_entry),
     .rdm_issue_pipe (u_start.rdm_pipe_sel),
