@@ -1539,6 +1539,10 @@ task automatic test_full_table();
   enc_ready_pct = 100;
 endtask
 
+// Work ahead, in cycles, above which a fill may wait for a pipeline that
+// cannot take it yet
+localparam int PIPE_LEVEL = 1024;
+
 // Decoder cost of a valid decode descriptor, from the cycle function of
 // the microarchitecture (section Cost functions)
 function automatic int spec_dec_cost(desc_t d);
@@ -1658,6 +1662,20 @@ task automatic wait_in_core(int unsigned tag, int pipe, output longint started);
   expect_true($sformatf("tag %0d decodes on pipeline %0d", tag, pipe), dec_cur_tag[pipe] == tag);
 endtask
 
+// Stall both cores and fill one job into each pipeline, so that the work
+// ahead stays at the two costs
+task automatic choice_load(desc_t first, desc_t second);
+  int unsigned tag;
+  for (int p = 0; p < DEC_NUM; p++) pipe_dec_hold[p] = 1;
+  first.tag  = next_tag++;
+  second.tag = next_tag++;
+  choice_send(first, 1, 0, 3, 20, tag);
+  choice_expect("tie at no work", tag, 0);
+  choice_send(second, 2, 1, 3, 20, tag);
+  choice_expect("pipeline 1 without work", tag, 1);
+  repeat (10) @(posedge clk);
+endtask
+
 task automatic choice_quiet();
   for (int p = 0; p < DEC_NUM; p++) begin
     pipe_rdm_hold[p] = 0;
@@ -1676,8 +1694,12 @@ task automatic test_pipe_choice();
   longint started;
   int long_cost;
   int mid_cost;
+  int short_cost;
   desc_t long_desc;
   desc_t mid_desc;
+  desc_t short_desc;
+  desc_t level_desc;
+  desc_t above_desc;
   desc_t d;
   rdm_ready_pct = 100;
   dec_ready_pct = 100;
@@ -1707,7 +1729,8 @@ task automatic test_pipe_choice();
   choice_expect("short job beside a long decode", tag, 1, 60);
   choice_quiet();
 
-  // A job waits for the pipeline with less work while its rate dematcher is busy
+  // A job waits for the pipeline with less work while its rate dematcher is
+  // busy and the open pipeline has more than PIPE_LEVEL cycles more work
   $display("[%0d] pipe_choice: wait for the busy rate dematcher of the lighter pipeline", cycle);
   long_desc.tag = next_tag++;
   choice_send(long_desc, 1, 0, 20, 3000, long_tag);
@@ -1723,6 +1746,85 @@ task automatic test_pipe_choice();
   choice_no_fill("rate dematcher 1 busy, pipeline 0 open with more work", tag);
   pipe_rdm_hold[1] = 0;
   choice_expect("rate dematcher 1 ready again", tag, 1);
+  choice_quiet();
+
+  // Expect each fill from the rule on the costs that the testbench computes
+  short_desc = sized_desc(40, 2, 32);
+  short_cost = spec_dec_cost(short_desc);
+  $display("[%0d] pipe_choice: short job costs %0d cycles, level %0d", cycle, short_cost,
+           PIPE_LEVEL);
+  expect_true("middle and short jobs within the level",
+              mid_cost - short_cost > 2 && mid_cost - short_cost <= PIPE_LEVEL);
+  expect_true("long and short jobs beyond the level", long_cost - short_cost > PIPE_LEVEL);
+
+  // Go to the open pipeline while the lighter one's rate dematcher is busy
+  // and the open one is within PIPE_LEVEL of it
+  $display("[%0d] pipe_choice: open pipeline within the level of a busy lighter one", cycle);
+  choice_load(mid_desc, short_desc);
+  pipe_rdm_hold[1] = 1;
+  d = sized_desc(40, 2, 32);
+  choice_send(d, 3, 2, 3, 20, tag);
+  choice_expect($sformatf("rate dematcher 1 busy, pipeline 0 open with %0d more cycles",
+                          mid_cost - short_cost), tag, 0, 60);
+  pipe_rdm_hold[1] = 0;
+  choice_quiet();
+  choice_load(short_desc, mid_desc);
+  pipe_rdm_hold[0] = 1;
+  d = sized_desc(40, 2, 32);
+  choice_send(d, 3, 2, 3, 20, tag);
+  choice_expect($sformatf("rate dematcher 0 busy, pipeline 1 open with %0d more cycles",
+                          mid_cost - short_cost), tag, 1, 60);
+  pipe_rdm_hold[0] = 0;
+  choice_quiet();
+
+  // Take the level itself, and hold one cycle above it
+  $display("[%0d] pipe_choice: work ahead at the level and one above", cycle);
+  level_desc = sized_desc(832, 16, 32);
+  above_desc = sized_desc(1152, 14, 30);
+  expect_eq("cost at the level", PIPE_LEVEL, spec_dec_cost(level_desc));
+  expect_eq("cost above the level", PIPE_LEVEL + 1, spec_dec_cost(above_desc));
+  for (int p = 0; p < DEC_NUM; p++) pipe_dec_hold[p] = 1;
+  level_desc.tag = next_tag++;
+  choice_send(level_desc, 1, 0, 3, 20, tag);
+  choice_expect("tie at no work", tag, 0);
+  repeat (10) @(posedge clk);
+  pipe_rdm_hold[1] = 1;
+  choice_send(sized_desc(40, 2, 32), 2, 1, 3, 20, tag);
+  choice_expect("rate dematcher 1 busy, pipeline 0 open at the level", tag, 0, 60);
+  pipe_rdm_hold[1] = 0;
+  choice_quiet();
+  for (int p = 0; p < DEC_NUM; p++) pipe_dec_hold[p] = 1;
+  above_desc.tag = next_tag++;
+  choice_send(above_desc, 1, 0, 3, 20, tag);
+  choice_expect("tie at no work", tag, 0);
+  repeat (10) @(posedge clk);
+  pipe_rdm_hold[1] = 1;
+  choice_send(sized_desc(40, 2, 32), 2, 1, 3, 20, tag);
+  choice_no_fill("rate dematcher 1 busy, pipeline 0 open one cycle above the level", tag);
+  pipe_rdm_hold[1] = 0;
+  choice_expect("rate dematcher 1 ready again", tag, 1);
+  choice_quiet();
+
+  // Hold for the busy lighter pipeline 0 while pipeline 1 is beyond the level
+  $display("[%0d] pipe_choice: open pipeline 1 beyond the level of a busy pipeline 0", cycle);
+  choice_load(short_desc, long_desc);
+  pipe_rdm_hold[0] = 1;
+  choice_send(sized_desc(40, 2, 32), 3, 2, 3, 20, tag);
+  choice_no_fill($sformatf("rate dematcher 0 busy, pipeline 1 open with %0d more cycles",
+                           long_cost - short_cost), tag);
+  pipe_rdm_hold[0] = 0;
+  choice_expect("rate dematcher 0 ready again", tag, 0);
+  choice_quiet();
+
+  // Both open within the level: the lighter one, whichever it is
+  $display("[%0d] pipe_choice: both open within the level", cycle);
+  choice_load(mid_desc, short_desc);
+  choice_send(sized_desc(40, 2, 32), 3, 2, 3, 20, tag);
+  choice_expect("both open, pipeline 1 lighter", tag, 1);
+  choice_quiet();
+  choice_load(short_desc, mid_desc);
+  choice_send(sized_desc(40, 2, 32), 3, 2, 3, 20, tag);
+  choice_expect("both open, pipeline 0 lighter", tag, 0);
   choice_quiet();
 
   // Equal work goes to the lower pipeline that can take the fill
