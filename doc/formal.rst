@@ -186,10 +186,19 @@ unit                  property                   statement
 ``lgz_job``           a_no_encode_in_page_wait   no encode job starts while the encoder
                                                  reports a page wait
 ``lgz_job``           a_pipe_choice              a fill goes to a pipeline whose work
-                                                 ahead exceeds that of the other pipeline
-                                                 by at most 2 cycles, unless the other
-                                                 waits for a page or holds an unfinished
-                                                 ``block_on_fault`` job
+                                                 ahead exceeds that of no other open
+                                                 pipeline by more than 2 cycles, and that
+                                                 of no other eligible pipeline by more
+                                                 than 1,026 cycles. A pipeline is
+                                                 eligible while it neither waits for a
+                                                 page nor holds an unfinished
+                                                 ``block_on_fault`` job, and open while it
+                                                 is eligible, its rate dematcher is ready
+                                                 and one of its input buffers is free
+``lgz_job``           a_pipe_no_hold             a fill is issued in every cycle in which
+                                                 a decode job could start and an open
+                                                 pipeline has at most 1,022 cycles more
+                                                 work ahead than the least eligible one
 ``lgz_job``           a_pool_dec_bound,          an engine's count of entries of
                       a_pool_enc_bound           ``pr_enable`` work queues rises only
                                                  while it is below ``PR_POOL``, or after a
@@ -274,8 +283,9 @@ The walker's properties run in simulation in ``lgz_dma_walk_chk`` (in
 memory path and counts the walker's own cycles from its ports as the harness
 does. The job table's properties run in ``lgz_job_chk`` as a_record_order,
 a_record_fields, a_record_first, a_record_done, a_ret_has_job, a_ret_order,
-a_rdm_one_start, a_rdm_start_order, a_dec_fill_order, a_ctx_read_order and
-a_rdm_pipe_choice (a_pipe_choice, with the same count of work), which
+a_rdm_one_start, a_rdm_start_order, a_dec_fill_order, a_ctx_read_order,
+a_rdm_pipe_choice and a_rdm_pipe_no_hold (a_pipe_choice and a_pipe_no_hold,
+with the same count of work), which
 follow every job by its table entry instead of a chosen one, and
 a_ctx_event_order adds the order of the context events inside the unit. Both
 checkers also check the assumptions of their proofs (a_result_granted and
@@ -293,12 +303,17 @@ and ``job_record_not_ended``, a_ctx_read_order in ``job_ctx_pipes`` with
 ``job_ctx_no_wait``'s fault applied in the job unit instead (the last CB not
 waiting for its context), a_ctx_event_order in ``job_ctx_pipes`` with context
 events that do not wait for earlier ones, and a_rdm_start_order in
-``job_assign`` with ``job_two_rdm_starts``. a_rdm_pipe_choice was seen to
-fail in ``job_order`` and ``job_assign`` on the RTL that gave each job to
-the lowest open pipeline, and it held in the 55 tests of the ``job`` group
-and in the 65 top-level tests whose names contain pipe, dual, split,
-context, harq, ``pr_`` or bof, with ``throughput``, ``throughput_overlap``,
-``throughput_dec1`` and ``short_past_long``.
+``job_assign`` with ``job_two_rdm_starts``. The forms of a_rdm_pipe_choice
+and a_rdm_pipe_no_hold for the level of 1,024 cycles held in
+``job_pipe_choice``, ``job_dec1_pipe_choice`` and ``job_pipe_clear`` and in
+the top-level tests ``pipe_pick_idle``, ``pipe_pick_stream``,
+``pipe_pick_two_long``, ``pipe_pick_page_wait``, ``pipe_pick_no_hold``,
+``dec_bad_qpp`` and ``throughput_dual``. The other tests of the ``job``
+group and the other top-level tests were not run with them.
+a_rdm_pipe_no_hold was seen to fail in ``job_pipe_choice`` on a copy of the
+RTL whose fill waits for the pipeline with the least work while that
+pipeline is not open. The new form of a_rdm_pipe_choice was not seen to
+fail in simulation.
 a_rdm_one_start was not seen to fail in simulation.
 
 The scheduler order properties have no concurrent form in the bound
@@ -502,11 +517,20 @@ cost that it computes from the descriptor by the cycle function of the
 microarchitecture specification (section Cost functions), lowers it by one
 in each cycle after the core's decode start of that buffer, and clears it
 when the unit frees the buffer. The unit compares the pipelines' sums a
-cycle ahead, so the property lets the chosen pipeline hold up to 2 cycles
-more work than the other, the two countdown steps of that cycle. Within
+cycle ahead, so both properties allow the two countdown steps of that cycle.
+a_pipe_choice lets the chosen pipeline hold up to 2 cycles more work than
+an open pipeline and up to 1,026 more than an eligible one, and
+a_pipe_no_hold asks for a fill only while an open pipeline is within 1,022
+cycles of the least eligible work ahead. The harness takes the open
+pipelines from ``rdm_start_ready`` and the unit's buffer flags
+(``buf_busy``), and whether a fill could issue from the unit's ``rdm_go``,
+``rdm_loading`` and ``work_stale`` with no start presented. Within
 depth 23 no count reaches zero. The kept cover ``c_pipe_lighter`` reaches,
 at step 15, a fill of pipeline 1 while pipeline 0 holds work and neither
-waits for a page nor holds a ``block_on_fault`` job.
+waits for a page nor holds a ``block_on_fault`` job. The kept cover
+``c_pipe_near`` reaches, at step 15, a fill of pipeline 1 while the
+eligible pipeline 0 has more than 2 cycles less work ahead, which only the
+level allows.
 
 The release 1.0 proof ran the full eight-entry table with one pipeline to
 depth 21. With two pipelines and the context order, a full 16-entry table
@@ -525,7 +549,7 @@ it has cores, the two-pipeline job table's proof took 377 and 470 seconds to
 depth 23 in two runs, its cover 27 and 57 seconds, and its seven planted
 faults 9 to 55 seconds each.
 
-``dv/formal`` holds 31 proof jobs and 76 planted faults. The runs below
+``dv/formal`` holds 31 proof jobs and 79 planted faults. The runs below
 covered 29 proof jobs and 68 planted faults. They came before the HARQ wait
 unit's proof and cover and before the faults ``atc_force_hits``,
 ``atc_install_beside``, ``atc_inval_skips_hidden``, ``job_pool_late`` and
@@ -559,6 +583,18 @@ cover in 2 s, and each of the 14 planted faults of the two units was caught
 in 3 to 51 s, ``job_lowest_open`` in 23 s. ``dv/formal/times.txt`` was not
 rewritten from this run.
 
+With the level of 1,024 cycles in place, ``run_formal.py --only lgz_job``
+ran the jobs of the job table and the HARQ wait unit again, three at a
+time. The job table's cover passed in 67 s, the HARQ wait unit's bounded
+check in 271 s and its cover in 4 s, and each of the 17 planted faults of
+the two units was caught in 3 to 56 s. The four faults of the pipeline
+choice were caught in 26 to 35 s. The job table's bounded check did not
+pass. It reached the 40-minute limit of a job while its solver was on
+step 22, the last of depth 23, after steps 0 to 21 had shown no
+counterexample. It has not been run again without that limit, so a_pipe_choice
+and a_pipe_no_hold are shown to hold to depth 22 only. ``dv/formal/times.txt``
+was not rewritten from this run.
+
 Planted faults
 --------------
 
@@ -573,7 +609,8 @@ an eviction needs five installs, 16 for the burst walker, the job table
 and the scheduler, 12 for the page request unit and 10 for the HARQ wait
 unit. The job table's faults ``job_flow_ignored``, ``job_two_rdm_starts``,
 ``job_dec_any_pipe``, ``job_ctx_no_wait``, ``job_harq_no_wait``,
-``job_last_cb_no_wait`` and ``job_lowest_open`` run to depth 23 (task ``faults_deep``), because a
+``job_last_cb_no_wait``, ``job_lowest_open``, ``job_hold_preferred``, ``job_far_own_work`` and
+``job_far_no_level`` run to depth 23 (task ``faults_deep``), because a
 second decode job reaches its rate dematcher start at about step 16 and a
 last CB its decode start at about step 21. The scheduler's fault ``sfq_never_park`` runs on the model
 with the free bucket, cost and turn end, to depth 18, because with the real
@@ -670,6 +707,14 @@ job_assign_in_page_wait    a_no_assign_in_page_wait  a rate dematcher's page wai
                                                      not hold back an assignment
 job_lowest_open            a_pipe_choice             the lowest open pipeline takes the
                                                      fill, whatever its work ahead
+job_hold_preferred         a_pipe_no_hold            a fill waits for a pipeline with
+                                                     the least work while it is not
+                                                     open, whatever the other's work
+job_far_own_work           a_pipe_choice             pipeline 0 compares its work with
+                                                     its own, so it never counts as
+                                                     too far above pipeline 1
+job_far_no_level           a_pipe_no_hold            pipeline 1 counts as too far above
+                                                     pipeline 0 at any excess of work
 job_encode_in_page_wait    a_no_encode_in_page_wait  the encoder's page wait does not
                                                      hold back an encode start
 job_pool_late              a_pool_dec_bound          the decoder's pool counts as full
