@@ -109,9 +109,12 @@ A dispatched job passes through these steps.
    for another job. The compares of the sums and of the margin
    (``second_less``, ``work_tie``, ``first_far`` and ``second_far``) are
    registered from the counters with the cycle's buffer frees applied, so a
-   freed buffer's pipeline can take a fill in the cycle it opens. No fill is
-   issued in the cycle after a counter load, when the compares are stale. A
-   countdown step seen a cycle late is harmless. Only one start is presented at a time, so at most one start
+   freed buffer's pipeline can take a fill in the cycle it opens. In the
+   cycle after a counter load the compares are stale, and no fill is issued
+   while the loaded pipeline is open. A stale compare understates only the
+   loaded pipeline's work, so a fill that it allows to the other pipeline is
+   also allowed by the fresh one. A countdown step seen a cycle late is
+   harmless. Only one start is presented at a time, so at most one start
    handshake happens per cycle. Each start lends one of the pipeline's two
    input buffers, which stays busy until the core pulses ``dec_buf_free`` for
    it, or until the job ends without reaching the core. The one-pipeline build

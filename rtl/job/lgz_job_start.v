@@ -217,7 +217,7 @@ module lgz_job_start (
       reg [BUF_NUM-1:0] buf_load;
       reg [BUF_NUM-1:0] buf_start;
       reg [COST_W-1:0] work_kept[0:BUF_NUM-1];
-      reg work_changed;
+      reg [DEC_NUM-1:0] work_loaded;
       reg rdm_desc_new;
       reg second_less;
       reg work_tie;
@@ -262,9 +262,8 @@ module lgz_job_start (
 
       // Compare the pipelines a cycle ahead to keep the sums off the issue
       // path, with this cycle's frees applied, because a freed buffer opens
-      // its pipeline in the next cycle. A load makes the compare stale, so no
-      // fill is issued in the cycle after one. A countdown step seen a cycle
-      // late is harmless.
+      // its pipeline in the next cycle. A load makes the compare stale for a
+      // cycle. A countdown step seen a cycle late is harmless.
       assign work_first  = {1'b0, work_kept[0]} + {1'b0, work_kept[1]};
       assign work_second = {1'b0, work_kept[2]} + {1'b0, work_kept[3]};
 
@@ -275,18 +274,21 @@ module lgz_job_start (
           work_tie     <= 1'b0;
           first_far    <= 1'b0;
           second_far   <= 1'b0;
-          work_changed <= 1'b0;
+          work_loaded  <= {DEC_NUM{1'b0}};
         end else begin
           rdm_desc_new <= rdm_loading;
           second_less  <= (work_second < work_first);
           work_tie     <= (work_second == work_first);
           first_far    <= ({1'b0, work_first} > {1'b0, work_second} + PIPE_LEVEL);
           second_far   <= ({1'b0, work_second} > {1'b0, work_first} + PIPE_LEVEL);
-          work_changed <= |buf_load;
+          work_loaded  <= {|buf_load[3:2], |buf_load[1:0]};
         end
       end
 
-      assign work_stale   = work_changed;
+      // Hold the issue after a load only while the loaded pipeline is open.
+      // Otherwise the stale compare can only understate that pipeline's work,
+      // so every fill it allows to the other one is also a fresh choice.
+      assign work_stale   = |(work_loaded & pipe_open);
 
       // Prefer the eligible pipeline with less work, and both on a tie
       assign pipe_pref[0] = pipe_eligible[0] && !(pipe_eligible[1] && second_less);
