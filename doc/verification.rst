@@ -739,6 +739,15 @@ other test.
      - The same with overlap on, and with every memory access answered
        after 300 to 600 cycles. Both report their figure without a
        threshold.
+   * - ``throughput_field8``, ``throughput_field11``,
+       ``throughput_field93``
+     - ``throughput`` at ``DEC_NUM`` = 2 with the memory latencies of 300 to
+       600 cycles fixed by each burst's address and direction
+       (``+MEM_LATENCY_FIELD=N``), so that a change in the order of the
+       requests draws no new latencies, and translations answered in 5
+       cycles. Each fails below 1,686.7 Mb/s (``+RATE_FLOOR``). These three
+       fields of 96 were the slowest for a choice that held a fill for the
+       pipeline with the least work while the other one could take it.
    * - ``fair_dual``
      - Eight PASIDs in distinct buckets of one work queue (salt period 0,
        quantum 500) queue jobs of eight shapes behind a decoder held by
