@@ -590,8 +590,11 @@ job_assign             cores stalled, jobs of one cost: pipeline 0 when both
                        jobs with random readiness
 job_pipe_choice        decoder costs from the cycle function: a short job
                        beside a long decode goes to the idle pipeline at
-                       once; a job waits for the pipeline with less work
-                       while its rate dematcher is busy; ties go to
+                       once; while the lighter pipeline's rate dematcher
+                       is busy, a job goes to the other open pipeline when
+                       its work ahead is at most 1,024 cycles more (checked
+                       at 1,024 and 1,025, both ways) and waits otherwise;
+                       of two open pipelines the lighter takes it; ties go to
                        pipeline 0, or to pipeline 1 while rate dematcher
                        0 is busy; a pipeline with a page
                        wait or a ``block_on_fault`` job is passed over; an
@@ -646,7 +649,10 @@ cycle after its command.
 Tests that need a job on a given pipeline steer it there with a page wait
 on the other pipeline, which takes that pipeline out of the choice.
 job_pipe_choice failed with 12 errors on the RTL that gave each job to the
-lowest open pipeline, and job_dec1_pipe_choice passed on it.
+lowest open pipeline, and job_dec1_pipe_choice passed on it. It failed with
+6 errors and 104 checker failures on the RTL that held every job for the
+pipeline with the least work (commit be92aac), in its segments of a busy
+lighter pipeline within 1,024 cycles.
 
 job_wait_pass passed on a copy of the RTL without the fill-order mask of
 the core starts. The mask matters only when two fills of one pipeline end in
