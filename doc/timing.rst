@@ -143,6 +143,8 @@ decoder pipelines (``DEC_NUM`` = 2), and with clock gating.
 ==============  =======  =========  =========  ==========  ===========  ============================================================
 make target     RTL      cells      registers  area (um2)  worst slack  worst path
 ==============  =======  =========  =========  ==========  ===========  ============================================================
+``make synth``  80d8e9c  2,526,915  895,273    612,003.0   +12 ps       ``g_pipe[0].u_dec.u_siso.u_win.beta_ctrl[1][4]`` to
+                                                                        ``g_pipe[0].u_dec.u_siso.g_lane[2].u_lane.beta_reg[10]``
 ``make synth``  429877e  2,532,523  895,270    612,380.1   +78 ps       ``u_enc.u_in.word_index[2]`` to
                                                                         ``u_enc.u_in.word_crc_a[23]``
 ``make synth``  f37c620  2,526,350  895,269    611,859.1   +35 ps       ``u_sfq.u_deficit.g_macro.tile_rsel_q[1]`` to
@@ -155,7 +157,14 @@ make target     RTL      cells      registers  area (um2)  worst slack  worst pa
                                                                         ``g_pipe[0].u_dec.u_siso.g_lane[5].u_lane.beta_reg``
 ==============  =======  =========  =========  ==========  ===========  ============================================================
 
-The block meets the clock. The first row is the RTL of commit 429877e,
+The block meets the clock. The first row is the RTL of commit 80d8e9c,
+which holds a decode job for a pipeline that cannot take it only beyond
+1,024 cycles of difference in work ahead. Its latest path is a SISO window
+control path, as in the older rows. Its run used three threads
+(``make synth JOBS=3``) on a machine loaded with simulations, and
+synthesis gated 783,210 register bits with 148,152 clock gates, 1,146 bits
+keep a multiplexer beside their gate. It gives the same three warnings on
+the macro branch of the RAM wrappers. The second row is the RTL of commit 429877e,
 which sends a decode job on a tie of work ahead to the lower pipeline that
 can take it. Its latest path is the encoder's CRC word share. Its run took
 7.7 minutes with three threads (``make synth JOBS=3``) and peaked at
@@ -165,7 +174,7 @@ too small for a gate keep their multiplexers alone. It warns three times
 that the macro branch of a RAM wrapper can read past its last tile row,
 and gives no warning on the constraints.
 
-The second row is the RTL of commit f37c620, which sends each decode job
+The third row is the RTL of commit f37c620, which sends each decode job
 to the pipeline with the least decode work ahead and counts a flow's held
 decode jobs in its current bucket. Its latest path runs from the read
 select register of the scheduler's deficit store to a deficit register,
@@ -178,17 +187,17 @@ job unit's start of a decode job, away from both latest paths. Synthesis
 spends spare time on area, and why the latest path moved was not
 examined.
 
-The third row is the final RTL of release 1.2, with the job table
+The fourth row is the final RTL of release 1.2, with the job table
 share of the scheduler and the registered window values of the SISO
 window control. Its run took 8.1 minutes with three threads (``make synth
 JOBS=3``) and peaked at 9.5 GB. Synthesis gated 782,549 register bits with
 148,121 clock gates, and 1,146 bits keep a multiplexer beside their gate.
-The first four rows are timed with the reset as Layout describes, so only
+The first five rows are timed with the reset as Layout describes, so only
 the path from ``rst_n`` into the synchronizer is untimed. The run of the
-fourth row took
+fifth row took
 8.4 minutes with two threads (``make synth JOBS=2``) and peaked at 8.0 GB.
 Synthesis gated 780,332 register bits with 147,575 clock gates, and 1,146
-bits keep a multiplexer beside their gate, against 56 in the fifth row.
+bits keep a multiplexer beside their gate, against 56 in the sixth row.
 Why that count grew was not examined. The synthesis kept both registers of
 the synchronizer single and gave no warning on the constraints. Its
 netlist, timed as written with the same constraints, has no path from
@@ -198,7 +207,7 @@ reset pins (recovery) and to synchronous uses of the reset, such as
 because synthesis leaves the reset net unbuffered for layout (Paths
 between units).
 
-The fifth row was timed with ``rst_n`` untimed, on the release RTL with
+The sixth row was timed with ``rst_n`` untimed, on the release RTL with
 the encoder's start port registered (Large units). Synthesis gated 778,651
 register bits with 147,324 clock gates (Clock gating). The run took 16
 minutes with three threads (``make synth JOBS=3``) and peaked at 9.5 GB,
@@ -1463,8 +1472,8 @@ Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
 The whole-block netlist of ``make synth`` with two decoder pipelines
-(commit 429877e: 2,532,523 cells, 895,270 registers and 148,135 clock
-gates, +78 ps estimated at the slow corner) runs in the simulator with the
+(commit 80d8e9c: 2,526,915 cells, 895,273 registers and 148,152 clock
+gates, +12 ps estimated at the slow corner) runs in the simulator with the
 platform's cell models, without timing, and with the RAM macro models in
 ``dv/gate``. The clock gate's model is a latch that is open while the clock
 is low and an AND gate, so an unknown enable gives an unknown clock to the
@@ -1496,11 +1505,11 @@ make target                            check                                    
                                        model
 =====================================  ========================================  ==========
 
-Both passed on the netlist of commit 429877e (``make synth``, the first
-row of Two decoder pipelines), the reset check in 12 s at 4.3 GB with all
-28 of its checks passed, and the ``smoke`` test in 1 minute 33 seconds at
-5.7 GB, on a machine shared with simulations. Both passed on the netlist
-of commit f37c620 as well, in 25 s and 2 minutes 9 seconds. In each run
+Both passed on the netlist of commit 80d8e9c (``make synth``, the first
+row of Two decoder pipelines), the reset check with all 28 of its checks
+passed, on a machine shared with simulations. Both passed on the netlists
+of commits 429877e and f37c620 as well, the first in 12 s at 4.3 GB and
+1 minute 33 seconds at 5.7 GB. In each run
 the simulator warns that seven checker binds find no target, because the
 checkers bind to modules of the RTL that a flat netlist no longer has.
 Both also passed on
