@@ -588,12 +588,13 @@ ran the jobs of the job table and the HARQ wait unit again, three at a
 time. The job table's cover passed in 67 s, the HARQ wait unit's bounded
 check in 271 s and its cover in 4 s, and each of the 17 planted faults of
 the two units was caught in 3 to 56 s. The four faults of the pipeline
-choice were caught in 26 to 35 s. The job table's bounded check did not
-pass. It reached the 40-minute limit of a job while its solver was on
-step 22, the last of depth 23, after steps 0 to 21 had shown no
-counterexample. It has not been run again without that limit, so a_pipe_choice
-and a_pipe_no_hold are shown to hold to depth 22 only. ``dv/formal/times.txt``
-was not rewritten from this run.
+choice were caught in 26 to 35 s. The job table's bounded check reached
+the 40-minute limit of a job in that run, on step 22, the last of depth
+23, at a load average of 20 to 37. Run again alone on the present RTL
+(``run_formal.py --only lgz_job_bmc --no-faults --timeout 3600``), at a
+similar load, it passed at depth 23 in about 47 minutes, and the integration
+run below gives its time under the runner's limit. ``dv/formal/times.txt``
+was not rewritten from these runs.
 
 Planted faults
 --------------
