@@ -855,7 +855,9 @@ ahead cannot take the job, the job goes to the other pipeline if that one
 can take it and its work ahead is at most 1,024 cycles more. Otherwise the
 job waits, and it goes to the first pipeline that meets one of these
 rules. The choice compares the work ahead as it stood a cycle earlier, so
-each comparison can be off by up to 2 cycles of work. A decode job that
+each comparison can be off by up to 2 cycles of work, and in the cycle
+after a job's cost is first counted on one pipeline, a job for the other
+pipeline can wait that one cycle. A decode job that
 arrives while one pipeline is idle therefore starts on that pipeline at
 once, a short job is not started behind a long decode while the other
 pipeline has less work ahead and can take it, and a job waits for a busy

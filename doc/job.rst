@@ -113,7 +113,7 @@ A dispatched job passes through these steps.
    cycle after a counter load the compares are stale, and no fill is issued
    while the loaded pipeline is open. A stale compare understates only the
    loaded pipeline's work, so a fill that it allows to the other pipeline is
-   also allowed by the fresh one. A countdown step seen a cycle late is
+   also allowed by the fresh one, and a fill that it holds waits one cycle. A countdown step seen a cycle late is
    harmless. Only one start is presented at a time, so at most one start
    handshake happens per cycle. Each start lends one of the pipeline's two
    input buffers, which stays busy until the core pulses ``dec_buf_free`` for

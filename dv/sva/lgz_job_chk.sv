@@ -709,12 +709,22 @@ module lgz_job_chk #(
   bit [DEC_NUM-1:0] spec_open;
   logic spec_fill_due;
 
+  // Cycles since a fill's descriptor load. The unit charges the cost a cycle
+  // after the load and compares a cycle later, so in that cycle a fill to
+  // the other pipeline may wait once on the stale compare.
+  logic [1:0] loading_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) loading_seen <= 2'b00;
+    else loading_seen <= {loading_seen[0], rdm_loading};
+  end
+
   always_comb begin
     for (int b = 0; b < 2 * DEC_NUM; b++) spec_work_packed[32*b+:32] = spec_work[b];
     spec_passed_over = rdm_pr_wait | dec_pr_wait | pipe_bof;
     for (int p = 0; p < DEC_NUM; p++)
       spec_open[p] = !spec_passed_over[p] && rdm_start_ready[p] && !(buf_busy[2*p] && buf_busy[2*p+1]);
-    spec_fill_due = rdm_go && !rdm_loading && !(|rdm_start_valid) && !work_stale &&
+    spec_fill_due = rdm_go && !rdm_loading && !(|rdm_start_valid) && !work_stale && !loading_seen[1] &&
         fill_due(spec_passed_over, spec_open, spec_work_packed);
   end
 
