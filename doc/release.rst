@@ -278,15 +278,11 @@ Figures
 ~~~~~~~
 
 Each figure names its make target and the commit it was measured on.
-Commit 429877e is the RTL in which the scheduler counts a flow's held
-decode jobs in its present bucket and the job unit holds each decode job
-for the pipeline with the least decode work ahead. The start rule above
-also lets a job take the other pipeline within a margin of work, and no
-figure below has been measured with it. The ``lgz_sfq`` RTL of commit
-f37c620 is the same as that of commit 429877e. The README's Measured
-results give the other simulation figures of release 1.2, each with its
-commit. The rows of the integration run and the mutants are
-those of commit 64bc65a, whose RTL is that of commit 429877e.
+Commit 80d8e9c is the final RTL, with the start rule above. Commit 429877e
+held each decode job for the pipeline with the least decode work ahead.
+The ``lgz_sfq`` RTL of commit f37c620 is the same as that of commit
+80d8e9c. The README's Measured results give the other simulation figures
+of release 1.2, each with its commit.
 
 .. list-table::
    :header-rows: 1
@@ -303,23 +299,30 @@ those of commit 64bc65a, whose RTL is that of commit 429877e.
        ``throughput_host_latency`` and M50 as known issues
      - ``bash .ci/run``
    * - decoded throughput, 40 K=6144 jobs, two pipelines, with a host
-       memory latency of 300 to 600 cycles, over 12 draws of the latencies
+       memory latency of 300 to 600 cycles, lowest of any draw of the
+       latencies
      - reported (the test asks 1,800 Mb/s)
-     - 1,678.3 to 1,762.4 Mb/s (commit 429877e), a known issue. The same
-       draws gave 1,699.2 to 1,765.0 Mb/s on commit 127fcca, before the
-       mends
+     - at least 1,580 Mb/s, the mean plus six standard deviations of 48
+       draws, which gave 1,637.7 to 1,767.9 Mb/s (commit 80d8e9c), a known
+       issue
      - ``make test TEST_ARGS="--only throughput_host_latency --seeds
-       24-35"``
-   * - the same with one pipeline and 20 jobs
+       1-48"``
+   * - the same with the latencies fixed by burst address, 96 fields
+     - reported
+     - 1,659.0 to 1,772.1 Mb/s (commit 80d8e9c), the same cycles in every
+       field as commit 127fcca, before the mends
+     - ``throughput`` with ``+MEM_LATENCY_FIELD=1`` to ``96``
+   * - the same with one pipeline and 20 jobs, lowest of any draw
      - >= 900 Mb/s
-     - 903.0 to 907.5 Mb/s (commits a5bc02c and 429877e)
+     - at least 892 Mb/s, a known issue: 48 draws gave 898.2 to 910.0 Mb/s
+       (commit 3ba2567, whose one-pipeline RTL is that of 80d8e9c)
      - ``make test TEST_ARGS="--only throughput_host_latency_dec1 --seeds
-       24-35"``
+       1-48"``
    * - layout of each unit and part of up to 120,000 cells with the reset
        timed: routed, no DRC violation, setup and hold slack >= 0 at both
        corners, IR drop <= 31 mV at WC, proved equal
      - every unit
-     - 24 of 24. ``lgz_job`` on commit 429877e, ``lgz_sfq`` on commit
+     - 24 of 24. ``lgz_job`` on commit 80d8e9c, ``lgz_sfq`` on commit
        f37c620, the others on commits 1da2180 and 7dc2118 with the unit
        RTL of release 1.2.
        ``lgz_rdm_hunpack`` is proved equal only with the reference's
@@ -335,11 +338,11 @@ those of commit 64bc65a, whose RTL is that of commit 429877e.
    * - whole-block synthesis at two pipelines, slow corner, 400 MHz, with
        the reset timed
      - slack >= 0
-     - +78 ps, 2,532,523 cells (commit 429877e)
+     - +12 ps, 2,526,915 cells (commit 80d8e9c)
      - ``make synth``
    * - the synthesized netlist from reset, and the ``smoke`` test on it
      - pass
-     - both pass (commit 429877e)
+     - both pass (commit 80d8e9c)
      - ``make gate-reset``, ``make gate-test GATE_TEST=smoke``
    * - mutants killed or proved equivalent
      - all, at most two waived
