@@ -852,17 +852,20 @@ pipeline with the least work ahead once that pipeline can take it, and of
 two pipelines with equal work ahead, to the first that can take it, the
 lower index when both can at once. While the pipeline with the least work
 ahead cannot take the job, the job goes to the other pipeline if that one
-can take it and its work ahead is at most 1,024 cycles more. Otherwise the
-job waits, and it goes to the first pipeline that meets one of these
-rules. The choice compares the work ahead as it stood a cycle earlier, so
+can take it, its work ahead is at most 1,024 cycles more, and the rate
+dematcher of the pipeline with less work is not in the first 256 cycles of
+a busy stretch (a busy stretch is a run of cycles in which the rate
+dematcher cannot take a start). Otherwise the job waits, and it goes to the
+first pipeline that meets one of these rules. The choice compares the work ahead as it stood a cycle earlier, so
 each comparison can be off by up to 2 cycles of work, and in the cycle
 after a job's cost is first counted on one pipeline, a job for the other
 pipeline can wait that one cycle. A decode job that
 arrives while one pipeline is idle therefore starts on that pipeline at
 once, a short job is not started behind a long decode while the other
-pipeline has less work ahead and can take it, and a job waits for a busy
-pipeline only while every pipeline that can take it has more than 1,024
-cycles more work ahead than the busy one.
+pipeline has less work ahead and can take it or only briefly fills, and a
+job waits for a busy pipeline beyond the first 256 cycles of its rate
+dematcher's busy stretch only while every pipeline that can take it has
+more than 1,024 cycles more work ahead than the busy one.
 
 The decode jobs of one flow, a PASID on a work queue bound to the decoder,
 hold at most 8 of the 16 places at once. A job counts from the scheduler's

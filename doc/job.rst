@@ -94,15 +94,19 @@ A dispatched job passes through these steps.
    and holds no unfinished ``block_on_fault`` job, and open when it is also
    ready at its rate dematcher and has a free input buffer in its core. The
    eligible pipeline with the least work ahead is preferred, and on a tie both
-   are. An eligible pipeline is near when its work ahead is at most
-   ``PIPE_LEVEL`` (1,024) cycles above that of the other eligible pipeline, so
+   are. A counter per rate dematcher counts the cycles of its busy stretch
+   (``rdm_start_ready`` low) up to 256, and the dematcher is fresh while it is
+   busy and its counter is below 256. An eligible pipeline is near when its
+   work ahead is at most ``PIPE_LEVEL`` (1,024) cycles above that of the other
+   eligible pipeline and the other pipeline's rate dematcher is not fresh, so
    a preferred pipeline is always near. The fill is issued to the lowest open
    preferred pipeline, and when no preferred pipeline is open, to the lowest
-   open near one. Otherwise the job waits for the preferred pipeline, which
-   happens only while every open pipeline has more than ``PIPE_LEVEL`` cycles
-   more work ahead than that one. The near pipeline is taken because the work
-   counts no fill time, and a job held for a busy rate dematcher would leave
-   the other pipeline idle under long host latencies. The wait always ends, because
+   open near one. Otherwise the job waits for the preferred pipeline. The near
+   pipeline is taken because the work counts no fill time, and a job held for
+   a long fill would leave the other pipeline idle under long host latencies.
+   A fresh dematcher still holds the job, because a short fill (about 170
+   cycles for K=40) ends before the other pipeline's decode would, and the
+   job would otherwise start behind that decode. The wait always ends, because
    the jobs in the preferred pipeline's buffers wait for no later job and free
    their buffers once decoded, and a pipeline that begins a page wait leaves
    the choice. Later jobs that wait for nothing still pass a job that waits

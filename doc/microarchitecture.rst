@@ -450,7 +450,8 @@ specification (section Ordering). It keeps one work counter per input
 buffer, loaded with the decoder cost of section Cost functions and counted
 down during the buffer's decode. It prefers the pipeline with the least
 work ahead, takes the other one instead when only that one can start the
-fill and its work ahead is within the specified margin, and otherwise
+fill, its work ahead is within the specified margin and the lighter
+pipeline's rate dematcher is past the start of its busy stretch, and otherwise
 waits for a rate dematcher and a free input buffer (job unit description,
 Assignment and fill). A later job can be assigned before an earlier one
 that waits. It takes at most one rate dematcher start per cycle. Each

@@ -50,9 +50,10 @@ unfinished ``block_on_fault`` job is passed over. While the pipeline with
 the least work ahead cannot take the job, because its rate dematcher is
 busy or both its input buffers are held, the job goes to the other
 pipeline if that one can take it with at most 1,024 cycles more work
-ahead, and waits otherwise. A short job therefore does not queue behind a
-long decode while the other pipeline has less work, and a job does not
-wait for a busy rate dematcher while the other pipeline, with nearly as
+ahead and the busy rate dematcher has been busy for 256 cycles or more,
+and waits otherwise. A short job therefore does not queue behind a long
+decode while the other pipeline has less work or only briefly fills, and a
+job does not wait for a long fill while the other pipeline, with nearly as
 little work ahead, could take it. A job is never assigned to a pipeline
 and then made to wait there, so later jobs that wait for nothing pass one
 that waits. Each pipeline starts its decodes in the order of its fills.
