@@ -65,6 +65,7 @@ module lgz_job_start (
   localparam [ENTRY_NUM-1:0] ONE_HOT = 1;
   localparam WORK_W = COST_W + 1;
   localparam [WORK_W:0] PIPE_LEVEL = 1024;
+  localparam FILL_AGE_W = 9;
 
   input wire clk;
   input wire rst_n;
@@ -223,6 +224,9 @@ module lgz_job_start (
       reg work_tie;
       reg first_far;
       reg second_far;
+      reg [FILL_AGE_W-1:0] fill_age_first;
+      reg [FILL_AGE_W-1:0] fill_age_second;
+      wire [DEC_NUM-1:0] fill_fresh;
       wire [COST_W-1:0] rdm_cost;
       wire [WORK_W-1:0] work_first;
       wire [WORK_W-1:0] work_second;
@@ -294,9 +298,28 @@ module lgz_job_start (
       assign pipe_pref[0] = pipe_eligible[0] && !(pipe_eligible[1] && second_less);
       assign pipe_pref[1] = pipe_eligible[1] && !(pipe_eligible[0] && !second_less && !work_tie);
 
+      // Count the cycles of each rate dematcher's busy stretch, up to 256
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fill_age_first  <= {FILL_AGE_W{1'b0}};
+          fill_age_second <= {FILL_AGE_W{1'b0}};
+        end else begin
+          if (rdm_start_ready[0]) fill_age_first <= {FILL_AGE_W{1'b0}};
+          else if (!fill_age_first[FILL_AGE_W-1]) fill_age_first <= fill_age_first + 1'b1;
+          if (rdm_start_ready[1]) fill_age_second <= {FILL_AGE_W{1'b0}};
+          else if (!fill_age_second[FILL_AGE_W-1]) fill_age_second <= fill_age_second + 1'b1;
+        end
+      end
+
+      // A job still waits for a lighter pipeline whose rate dematcher has
+      // been busy for fewer than 256 cycles, because a short fill ends
+      // before the other pipeline's work would, and only a long one leaves
+      // the other pipeline idle for long.
+      assign fill_fresh = ~rdm_start_ready & ~{fill_age_second[FILL_AGE_W-1], fill_age_first[FILL_AGE_W-1]};
+
       // Accept a pipeline within PIPE_LEVEL of the other
-      assign pipe_near[0] = pipe_eligible[0] && !(pipe_eligible[1] && first_far);
-      assign pipe_near[1] = pipe_eligible[1] && !(pipe_eligible[0] && second_far);
+      assign pipe_near[0] = pipe_eligible[0] && !(pipe_eligible[1] && (first_far || fill_fresh[1]));
+      assign pipe_near[1] = pipe_eligible[1] && !(pipe_eligible[0] && (second_far || fill_fresh[0]));
     end else begin : g_one
       assign work_stale = 1'b0;
       assign pipe_pref  = pipe_eligible;
