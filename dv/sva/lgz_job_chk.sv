@@ -684,23 +684,59 @@ module lgz_job_chk #(
     end
   endfunction
 
+  // Busy cycles of a rate dematcher below which a fill still waits for its
+  // lighter pipeline, and the cycles of slack that the check allows past them
+  localparam int FreshCycles = 256;
+  localparam int FreshSlack = 2;
+
   // Whether an open pipeline has work ahead within PipeLevel cycles of the
-  // least eligible one, less the slack, so that a fill must not wait
+  // least eligible one, less the slack, and no lighter eligible pipeline
+  // that cannot take the job has a fresh rate dematcher, so that a fill
+  // must not wait
   function automatic bit fill_due(input bit [DEC_NUM-1:0] passed_over,
                                   input bit [DEC_NUM-1:0] open,
+                                  input bit [DEC_NUM-1:0] fresh,
                                   input bit [2*DEC_NUM*32-1:0] work);
     int least = -1;
-    int ahead;
+    int ahead_p;
+    int ahead_q;
+    bit waits;
     fill_due = 1'b0;
     for (int p = 0; p < DEC_NUM; p++) begin
-      ahead = int'(work[64*p+:32]) + int'(work[64*p+32+:32]);
-      if (!passed_over[p] && (least < 0 || ahead < least)) least = ahead;
+      ahead_p = int'(work[64*p+:32]) + int'(work[64*p+32+:32]);
+      if (!passed_over[p] && (least < 0 || ahead_p < least)) least = ahead_p;
     end
     for (int p = 0; p < DEC_NUM; p++) begin
-      ahead = int'(work[64*p+:32]) + int'(work[64*p+32+:32]);
-      if (open[p] && (ahead + CompareSlack <= least + PipeLevel)) fill_due = 1'b1;
+      ahead_p = int'(work[64*p+:32]) + int'(work[64*p+32+:32]);
+      waits = 1'b0;
+      for (int q = 0; q < DEC_NUM; q++) begin
+        ahead_q = int'(work[64*q+:32]) + int'(work[64*q+32+:32]);
+        if ((q != p) && !passed_over[q] && !open[q] && fresh[q] && (ahead_q < ahead_p + CompareSlack))
+          waits = 1'b1;
+      end
+      if (open[p] && !waits && (ahead_p + CompareSlack <= least + PipeLevel)) fill_due = 1'b1;
     end
   endfunction
+
+  // Count each rate dematcher's busy stretch, up to the end of the slack
+  int spec_busy[DEC_NUM];
+  bit [DEC_NUM-1:0] spec_fresh;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < DEC_NUM; p++) spec_busy[p] <= 0;
+    end else begin
+      for (int p = 0; p < DEC_NUM; p++) begin
+        if (rdm_start_ready[p]) spec_busy[p] <= 0;
+        else if (spec_busy[p] < FreshCycles + FreshSlack) spec_busy[p] <= spec_busy[p] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < DEC_NUM; p++)
+      spec_fresh[p] = !rdm_start_ready[p] && (spec_busy[p] < FreshCycles + FreshSlack);
+  end
 
   // Pack the work counts, the pipelines that the choice passes over and the
   // open ones
@@ -725,7 +761,7 @@ module lgz_job_chk #(
     for (int p = 0; p < DEC_NUM; p++)
       spec_open[p] = !spec_passed_over[p] && rdm_start_ready[p] && !(buf_busy[2*p] && buf_busy[2*p+1]);
     spec_fill_due = rdm_go && !rdm_loading && !(|rdm_start_valid) && !work_stale && !loading_seen[1] &&
-        fill_due(spec_passed_over, spec_open, spec_work_packed);
+        fill_due(spec_passed_over, spec_open, spec_fresh, spec_work_packed);
   end
 
   a_rdm_pipe_choice :
@@ -739,13 +775,14 @@ module lgz_job_chk #(
   end
 
   // No fill waits while an open pipeline is within PipeLevel of the least
-  // work ahead and a decode job could start
+  // work ahead, no lighter pipeline has a fresh rate dematcher, and a
+  // decode job could start
   a_rdm_pipe_no_hold :
   assert property (@(posedge clk) disable iff (!rst_n) spec_fill_due |-> rdm_issue)
   else begin
     lgz_check_pkg::fail();
-    $error("fill held with open mask %b, work ahead %0d+%0d on pipeline 0, %0d+%0d on %0d",
-           spec_open, spec_work[0], spec_work[1], spec_work[2*DEC_NUM-2],
+    $error("fill held with open mask %b, fresh mask %b, work ahead %0d+%0d on pipeline 0, %0d+%0d on %0d",
+           spec_open, spec_fresh, spec_work[0], spec_work[1], spec_work[2*DEC_NUM-2],
            spec_work[2*DEC_NUM-1], DEC_NUM - 1);
   end
 
