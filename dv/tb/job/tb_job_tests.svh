@@ -1652,6 +1652,30 @@ task automatic choice_no_fill(string what, int unsigned tag, int cycles = 300);
               !job_pipe.exists(tag));
 endtask
 
+// Busy cycles in which a rate dematcher holds a fill for its lighter
+// pipeline, and the margin below them in which no fill may start yet
+localparam int FRESH_CYCLES = 256;
+localparam int FRESH_MARGIN = 16;
+
+// Hold the rate dematcher of pipe_busy from now on, and expect no fill of
+// the job until that dematcher has been busy for nearly FRESH_CYCLES, then
+// its fill to pipe_open within 60 cycles of them
+task automatic choice_fresh_send(string what, desc_t d, int pipe_busy, int pipe_open);
+  int unsigned tag;
+  longint held;
+  pipe_rdm_hold[pipe_busy] = 1;
+  held = cycle;
+  choice_send(d, 3, 2, 3, 20, tag);
+  while (cycle < held + FRESH_CYCLES - FRESH_MARGIN) @(posedge clk);
+  expect_true($sformatf("%s: tag %0d has no fill after %0d busy cycles", what, tag, cycle - held),
+              !job_pipe.exists(tag));
+  choice_expect($sformatf("%s, after %0d busy cycles", what, FRESH_CYCLES), tag, pipe_open,
+                FRESH_MARGIN + 60);
+  $display("[%0d] pipe_choice: tag %0d filled by %0d cycles after rate dematcher %0d turned busy",
+           cycle, tag, cycle - held, pipe_busy);
+  pipe_rdm_hold[pipe_busy] = 0;
+endtask
+
 task automatic wait_in_core(int unsigned tag, int pipe, output longint started);
   int waited = 0;
   while (dec_cur_tag[pipe] != tag && waited < 5000) begin
@@ -1757,24 +1781,40 @@ task automatic test_pipe_choice();
               mid_cost - short_cost > 2 && mid_cost - short_cost <= PIPE_LEVEL);
   expect_true("long and short jobs beyond the level", long_cost - short_cost > PIPE_LEVEL);
 
-  // Go to the open pipeline while the lighter one's rate dematcher is busy
-  // and the open one is within PIPE_LEVEL of it
-  $display("[%0d] pipe_choice: open pipeline within the level of a busy lighter one", cycle);
+  // Go to the open pipeline within PIPE_LEVEL once the lighter one's rate
+  // dematcher has been busy for FRESH_CYCLES
+  $display("[%0d] pipe_choice: open pipeline within the level of a long-busy lighter one", cycle);
+  choice_load(mid_desc, short_desc);
+  choice_fresh_send($sformatf("rate dematcher 1 busy, pipeline 0 open with %0d more cycles",
+                              mid_cost - short_cost), sized_desc(40, 2, 32), 1, 0);
+  choice_quiet();
+  choice_load(short_desc, mid_desc);
+  choice_fresh_send($sformatf("rate dematcher 0 busy, pipeline 1 open with %0d more cycles",
+                              mid_cost - short_cost), sized_desc(40, 2, 32), 0, 1);
+  choice_quiet();
+
+  // Wait for the lighter pipeline while its rate dematcher is busy for
+  // fewer than FRESH_CYCLES, and go there once it is ready
+  $display("[%0d] pipe_choice: open pipeline within the level of a briefly busy lighter one", cycle);
   choice_load(mid_desc, short_desc);
   pipe_rdm_hold[1] = 1;
-  d = sized_desc(40, 2, 32);
-  choice_send(d, 3, 2, 3, 20, tag);
-  choice_expect($sformatf("rate dematcher 1 busy, pipeline 0 open with %0d more cycles",
-                          mid_cost - short_cost), tag, 0, 60);
+  started = cycle;
+  choice_send(sized_desc(40, 2, 32), 3, 2, 3, 20, tag);
+  choice_no_fill("rate dematcher 1 busy, pipeline 0 open within the level", tag, 150);
+  expect_true($sformatf("rate dematcher 1 released after %0d busy cycles", cycle - started),
+              cycle - started < FRESH_CYCLES - FRESH_MARGIN);
   pipe_rdm_hold[1] = 0;
+  choice_expect("rate dematcher 1 ready again before its busy limit", tag, 1, 60);
   choice_quiet();
   choice_load(short_desc, mid_desc);
   pipe_rdm_hold[0] = 1;
-  d = sized_desc(40, 2, 32);
-  choice_send(d, 3, 2, 3, 20, tag);
-  choice_expect($sformatf("rate dematcher 0 busy, pipeline 1 open with %0d more cycles",
-                          mid_cost - short_cost), tag, 1, 60);
+  started = cycle;
+  choice_send(sized_desc(40, 2, 32), 3, 2, 3, 20, tag);
+  choice_no_fill("rate dematcher 0 busy, pipeline 1 open within the level", tag, 150);
+  expect_true($sformatf("rate dematcher 0 released after %0d busy cycles", cycle - started),
+              cycle - started < FRESH_CYCLES - FRESH_MARGIN);
   pipe_rdm_hold[0] = 0;
+  choice_expect("rate dematcher 0 ready again before its busy limit", tag, 0, 60);
   choice_quiet();
 
   // Take the level itself, and hold one cycle above it
@@ -1788,10 +1828,7 @@ task automatic test_pipe_choice();
   choice_send(level_desc, 1, 0, 3, 20, tag);
   choice_expect("tie at no work", tag, 0);
   repeat (10) @(posedge clk);
-  pipe_rdm_hold[1] = 1;
-  choice_send(sized_desc(40, 2, 32), 2, 1, 3, 20, tag);
-  choice_expect("rate dematcher 1 busy, pipeline 0 open at the level", tag, 0, 60);
-  pipe_rdm_hold[1] = 0;
+  choice_fresh_send("rate dematcher 1 busy, pipeline 0 open at the level", sized_desc(40, 2, 32), 1, 0);
   choice_quiet();
   for (int p = 0; p < DEC_NUM; p++) pipe_dec_hold[p] = 1;
   above_desc.tag = next_tag++;
