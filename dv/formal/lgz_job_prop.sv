@@ -782,6 +782,8 @@ module lgz_job_prop (
   logic [1:0] spec_eligible;
   logic [1:0] spec_open;
   logic [1:0] spec_near;
+  logic [1:0][8:0] spec_busy;
+  logic [1:0] spec_fresh;
   logic choice_ok;
   logic fill_due;
 
@@ -829,12 +831,34 @@ module lgz_job_prop (
     end
   end
 
+  // Count each rate dematcher's busy stretch, up to 258
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_busy <= '0;
+    end else begin
+      for (int p = 0; p < DEC_NUM; p++) begin
+        if (rdm_start_ready[p]) spec_busy[p] <= '0;
+        else if (spec_busy[p] != 9'd258) spec_busy[p] <= spec_busy[p] + 9'd1;
+      end
+    end
+  end
+
+  // A rate dematcher is fresh in the first 256 cycles of its busy stretch.
+  // The check counts it fresh for two cycles more as slack.
+  always @(*) begin
+    for (int p = 0; p < DEC_NUM; p++) spec_fresh[p] = !rdm_start_ready[p] && (spec_busy[p] < 9'd258);
+  end
+
   // Find an open pipeline within 1,024 cycles of the least eligible work
-  // ahead, less the slack, while a fill could issue. It must not be held.
+  // ahead, less the slack, where every lighter eligible pipeline that cannot
+  // take the job has a rate dematcher that is not fresh, while a fill could
+  // issue. It must not be held.
   always @(*) begin
     for (int p = 0; p < DEC_NUM; p++) begin
       spec_near[p] = spec_open[p] &&
-                     (!spec_eligible[1-p] || (spec_ahead[p] + 18'd2 <= spec_ahead[1-p] + 18'd1024));
+                     (!spec_eligible[1-p] ||
+                      ((spec_ahead[p] + 18'd2 <= spec_ahead[1-p] + 18'd1024) &&
+                       ((spec_ahead[p] + 18'd2 <= spec_ahead[1-p]) || spec_open[1-p] || !spec_fresh[1-p])));
     end
     fill_due = u_job.u_start.rdm_go && !u_job.u_start.rdm_loading && (rdm_start_valid == 2'b00) &&
                !u_job.u_start.work_stale && (spec_near != 2'b00);
@@ -948,7 +972,9 @@ module lgz_job_prop (
   // Reach the record of a job while an older job of another flow still
   // waits for its record, a last CB's decode start after an earlier CB
   // of its context decoded on the other pipeline, a take that a change
-  // lets pass a full pool, and a fill to the pipeline with more work ahead
+  // lets pass a full pool, a fill to the pipeline with more work ahead, and
+  // one while the lighter pipeline has both buffers held and a ready rate
+  // dematcher
   always @(*) begin
     if (started && rst_n) begin
       c_flow_passes : cover (watch_record && (watch_total != 3'd0) && (records == 5'd0));
@@ -959,6 +985,10 @@ module lgz_job_prop (
                               (spec_ahead[0] != 18'd0) && spec_eligible[0]);
       c_pipe_near :
       cover (u_job.u_start.rdm_issue && u_job.u_start.rdm_pipe_sel[1] && spec_eligible[0] &&
+             (spec_ahead[1] > spec_ahead[0] + 18'd2));
+      c_pipe_lighter_full :
+      cover (u_job.u_start.rdm_issue && u_job.u_start.rdm_pipe_sel[1] && spec_eligible[0] &&
+             rdm_start_ready[0] && u_job.u_start.buf_busy[0] && u_job.u_start.buf_busy[1] &&
              (spec_ahead[1] > spec_ahead[0] + 18'd2));
       c_ctx_other_pipe :
       cover ((dec_take[1] && dec_take_last[1]) && (slot_pipe[0] == 1'b0) && slot_tb[0] &&
