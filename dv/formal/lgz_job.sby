@@ -1,5 +1,6 @@
 [tasks]
 bmc
+bmc_pipe
 cover
 faults
 faults_deep
@@ -7,6 +8,8 @@ faults_deep
 [options]
 bmc: mode bmc
 bmc: depth 23
+bmc_pipe: mode bmc
+bmc_pipe: depth 23
 cover: mode cover
 cover: depth 23
 cover: vcd off
@@ -25,6 +28,10 @@ read_slang --top lgz_job_prop lgz_ram_1r1w.v lgz_job_order.v lgz_job_ctx.v lgz_j
 prep -top lgz_job_prop
 # Reach the covers without the assertions, which a cover trace need not keep
 cover: delete t:$check r:FLAVOR=assert %i
+# Split the bounded check in two, the pipeline choice and the rest, because
+# together they ran past the time-out on a loaded machine
+bmc: delete t:$check r:FLAVOR=assert %i n:*a_pipe_choice n:*a_pipe_no_hold %u %i
+bmc_pipe: delete t:$check r:FLAVOR=assert %i n:*a_pipe_choice n:*a_pipe_no_hold %u %d
 flatten
 # Map the memories to flops, because with the solver's arrays every step and
 # every trace took several times longer. The cover and fault jobs write no
