@@ -1,5 +1,6 @@
 [tasks]
 bmc
+bmc_record
 bmc_pipe
 cover
 faults
@@ -8,6 +9,8 @@ faults_deep
 [options]
 bmc: mode bmc
 bmc: depth 23
+bmc_record: mode bmc
+bmc_record: depth 23
 bmc_pipe: mode bmc
 bmc_pipe: depth 23
 cover: mode cover
@@ -28,9 +31,10 @@ read_slang --top lgz_job_prop lgz_ram_1r1w.v lgz_job_order.v lgz_job_ctx.v lgz_j
 prep -top lgz_job_prop
 # Reach the covers without the assertions, which a cover trace need not keep
 cover: delete t:$check r:FLAVOR=assert %i
-# Split the bounded check in two, the pipeline choice and the rest, because
-# together they ran past the time-out on a loaded machine
-bmc: delete t:$check r:FLAVOR=assert %i n:*a_pipe_choice n:*a_pipe_no_hold %u %i
+# Split the bounded check in three, the record order, the pipeline choice
+# and the rest, because together they ran past the time-out on a loaded machine
+bmc: delete t:$check r:FLAVOR=assert %i n:*a_pipe_choice n:*a_pipe_no_hold n:*a_record_* n:*a_retire_* %u %u %u %i
+bmc_record: delete t:$check r:FLAVOR=assert %i n:*a_record_* n:*a_retire_* %u %d
 bmc_pipe: delete t:$check r:FLAVOR=assert %i n:*a_pipe_choice n:*a_pipe_no_hold %u %d
 flatten
 # Map the memories to flops, because with the solver's arrays every step and
