@@ -198,7 +198,9 @@ unit                  property                   statement
 ``lgz_job``           a_pipe_no_hold             a fill is issued in every cycle in which
                                                  a decode job could start and an open
                                                  pipeline has at most 1,022 cycles more
-                                                 work ahead than the least eligible one
+                                                 work ahead than the least eligible one,
+                                                 unless a lighter eligible pipeline that
+                                                 is not open has a fresh rate dematcher
 ``lgz_job``           a_pool_dec_bound,          an engine's count of entries of
                       a_pool_enc_bound           ``pr_enable`` work queues rises only
                                                  while it is below ``PR_POOL``, or after a
@@ -313,7 +315,19 @@ group and the other top-level tests were not run with them.
 a_rdm_pipe_no_hold was seen to fail in ``job_pipe_choice`` on a copy of the
 RTL whose fill waits for the pipeline with the least work while that
 pipeline is not open. The new form of a_rdm_pipe_choice was not seen to
-fail in simulation.
+fail in simulation then.
+
+The form of a_rdm_pipe_no_hold with the fresh rate dematcher counts each
+busy stretch in the checker itself, from ``rdm_start_ready``, and allows
+the same 2 cycles of slack past 256 as the proof. It held with the present
+RTL in ``job_pipe_choice``, ``job_dec1_pipe_choice`` and ``job_pipe_clear``
+and in the top-level tests ``short_past_long``, ``pipe_pick_no_hold``,
+``retry_no_state`` and ``random_mix_4``. The other tests were not run with
+it. In ``job_pipe_choice`` it was seen to fail 116 times on a copy of the
+RTL whose busy rate dematcher stays fresh, 116 times on a copy carrying
+``job_hold_preferred`` and 58 times on a copy carrying
+``job_far_no_level``, and a_rdm_pipe_choice failed once on a copy carrying
+``job_far_own_work``.
 a_rdm_one_start was not seen to fail in simulation.
 
 The scheduler order properties have no concurrent form in the bound
@@ -416,10 +430,18 @@ cover
 ``lgz_dma_page``       one pipeline, 6 streams,    unbounded (pdr), free and
                        16 tags                     fixed ``cfg_pr_alloc``
 ``lgz_dma_page``       the same                    cover, depth 12
-``lgz_job``            4 entries, 2 decoder        bounded, depth 23 (Bitwuzla)
-                       pipelines and the encoder
-``lgz_job`` cover      the same                    cover, depth 23, reached at
-                                                   step 22
+``lgz_job``            4 entries, 2 decoder        bounded, depth 23 (Bitwuzla),
+                       pipelines and the encoder   start order, page waits and
+                                                   pools
+``lgz_job`` record     the same                    bounded, depth 23 (Bitwuzla),
+                                                   record and retirement order
+``lgz_job`` pipe       the same                    bounded, depth 23 (Bitwuzla),
+                                                   a_pipe_choice and
+                                                   a_pipe_no_hold
+``lgz_job`` cover      the same                    cover, depth 23, fails with
+                                                   ``c_pipe_near`` and
+                                                   ``c_pipe_lighter_full`` not
+                                                   reached
 ``lgz_job_wait``       16 entries, 16 address      bounded, depth 10 (abc bmc3)
                        bits, wrapping at 2^16
 ``lgz_job_wait``       the same                    cover, depth 10
@@ -528,9 +550,26 @@ pipelines from ``rdm_start_ready`` and the unit's buffer flags
 depth 23 no count reaches zero. The kept cover ``c_pipe_lighter`` reaches,
 at step 15, a fill of pipeline 1 while pipeline 0 holds work and neither
 waits for a page nor holds a ``block_on_fault`` job. The kept cover
-``c_pipe_near`` reaches, at step 15, a fill of pipeline 1 while the
-eligible pipeline 0 has more than 2 cycles less work ahead, which only the
-level allows.
+``c_pipe_near`` reached, at step 15, a fill of pipeline 1 while the
+eligible pipeline 0 had more than 2 cycles less work ahead, which only the
+level allows, before the rule of the fresh rate dematcher.
+
+A rate dematcher is fresh while it is busy (``rdm_start_ready`` low) and
+has been busy for fewer than 256 cycles of its present stretch. For
+a_pipe_no_hold the harness counts each stretch itself from
+``rdm_start_ready``, from 0 and up to 258, and treats the dematcher as fresh
+while its count is below 258, so the check allows 2 cycles of slack past
+the 256 of the unit. A fill is due only if every lighter eligible pipeline
+that is not open has a dematcher that is not fresh, where lighter means
+that the open pipeline's work ahead plus the 2 cycles of slack exceeds its
+own. Note that within depth 23 no count reaches 256, so in the proof every
+busy rate dematcher is fresh. A fill can then go to the heavier pipeline
+only while the lighter one has both input buffers held and its rate
+dematcher ready, which takes three earlier fills. The cover ``c_pipe_lighter_full``
+asks for that fill, and it is not reached within depth 23, nor is
+``c_pipe_near`` any longer, so the cover job fails. The proof therefore
+never reaches the cases in which the pipeline level or the age of a busy
+stretch lets a fill go to the heavier pipeline.
 
 The release 1.0 proof ran the full eight-entry table with one pipeline to
 depth 21. With two pipelines and the context order, a full 16-entry table
@@ -595,6 +634,19 @@ the 40-minute limit of a job in that run, on step 22, the last of depth
 similar load, it passed at depth 23 in about 47 minutes, and the integration
 run below gives its time under the runner's limit. ``dv/formal/times.txt``
 was not rewritten from these runs.
+
+With the rule of the fresh rate dematcher, the job table's bounded check
+runs as three jobs of depth 23 on disjoint sets of its assertions, which
+the job file picks by deleting the other assertions after ``prep``.
+``lgz_job_bmc`` keeps the start order, page wait and pool properties,
+``lgz_job_bmc_record`` the record and retirement order, and
+``lgz_job_bmc_pipe`` a_pipe_choice and a_pipe_no_hold, so together they
+check every property of the single job to the same depth. Run by
+``run_formal.py --only lgz_job_bmc --no-faults``, two at a time, at a load
+average of about 18, they passed in 218 s, 626 s and 102 s. A split in two
+with the pipeline choice alone passed in 87 s and 1,235 s, so the record
+order is the costly part. ``dv/formal/times.txt`` holds the three times of
+the split in three, entered by hand.
 
 Planted faults
 --------------
@@ -763,6 +815,15 @@ environment. Applied to the earlier
 harness, which answered the walker at once, none of them was found: ``abc
 pdr`` proved the earlier walker harness on each faulty walker. These runs
 were made by hand and are not kept.
+
+With the rule of the fresh rate dematcher, ``job_lowest_open`` is still
+caught, in 31 s, but ``job_hold_preferred``, ``job_far_own_work`` and
+``job_far_no_level`` are not. Each of the three passed its bounded check to
+depth 23 (in 82, 89 and 93 s), because it only changes a fill past a
+lighter pipeline that is not open, and within depth 23 such a pipeline
+always has a fresh rate dematcher (see Sizes and depths). They stay in the list
+and fail ``make formal``. The simulation forms of their properties catch
+all three.
 
 ``page_two_grants`` changes the round-robin arbiter inside the page request
 unit, because the unit passes on the arbiter's grant unchanged.
