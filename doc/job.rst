@@ -591,10 +591,14 @@ job_assign             cores stalled, jobs of one cost: pipeline 0 when both
 job_pipe_choice        decoder costs from the cycle function: a short job
                        beside a long decode goes to the idle pipeline at
                        once; while the lighter pipeline's rate dematcher
-                       is busy, a job goes to the other open pipeline when
-                       its work ahead is at most 1,024 cycles more (checked
-                       at 1,024 and 1,025, both ways) and waits otherwise;
-                       of two open pipelines the lighter takes it; ties go to
+                       is busy, a job waits for it, and goes to the other
+                       open pipeline once that dematcher has been busy for
+                       256 cycles if its work ahead is at most 1,024 cycles
+                       more (no fill in the first 240 busy cycles, the fill
+                       by 316, both ways, and at 1,024), never at 1,025; a
+                       dematcher that is ready again within 256 busy cycles
+                       takes the job itself, both ways; of two open
+                       pipelines the lighter takes it; ties go to
                        pipeline 0, or to pipeline 1 while rate dematcher
                        0 is busy; a pipeline with a page
                        wait or a ``block_on_fault`` job is passed over; an
