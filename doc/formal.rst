@@ -567,7 +567,10 @@ busy rate dematcher is fresh. A fill can then go to the heavier pipeline
 only while the lighter one has both input buffers held and its rate
 dematcher ready, which takes three earlier fills. The cover ``c_pipe_lighter_full``
 asks for that fill, and it is not reached within depth 23, nor is
-``c_pipe_near`` any longer, so the cover job fails. The proof therefore
+``c_pipe_near`` any longer, so the cover job fails. A cover job of depth 32
+with only these two covers, run by hand, reached neither. Why was not
+established. With four entries each engine holds at most two jobs, which
+may keep three held buffers out of reach at any depth. The proof therefore
 never reaches the cases in which the pipeline level or the age of a busy
 stretch lets a fill go to the heavier pipeline.
 
