@@ -649,7 +649,12 @@ check every property of the single job to the same depth. Run by
 average of about 18, they passed in 218 s, 626 s and 102 s. A split in two
 with the pipeline choice alone passed in 87 s and 1,235 s, so the record
 order is the costly part. ``dv/formal/times.txt`` holds the three times of
-the split in three, entered by hand.
+the split in three, entered by hand. ``run_formal.py --only lgz_job``, two
+at a time at a load average of about 20, then took 19 minutes. The three
+bounded checks passed in 243 s, 661 s and 105 s, the HARQ wait unit's
+bounded check in 274 s and its cover in 4 s. The job table's cover failed
+as described above, and 14 of the 17 planted faults of the two units were
+caught, each in 4 to 71 s.
 
 Planted faults
 --------------
