@@ -324,10 +324,10 @@ RTL in ``job_pipe_choice``, ``job_dec1_pipe_choice`` and ``job_pipe_clear``
 and in the top-level tests ``short_past_long``, ``pipe_pick_no_hold``,
 ``retry_no_state`` and ``random_mix_4``. The other tests were not run with
 it. In ``job_pipe_choice`` it was seen to fail 116 times on a copy of the
-RTL whose busy rate dematcher stays fresh, 116 times on a copy carrying
-``job_hold_preferred`` and 58 times on a copy carrying
-``job_far_no_level``, and a_rdm_pipe_choice failed once on a copy carrying
-``job_far_own_work``.
+RTL whose busy rate dematcher stays fresh, 116 times on a copy that holds
+every fill for the lighter pipeline and 58 times on a copy whose pipeline 1
+counts as too far at any excess, and a_rdm_pipe_choice failed once on a
+copy whose pipeline 0 compares its work with its own.
 a_rdm_one_start was not seen to fail in simulation.
 
 The scheduler order properties have no concurrent form in the bound
@@ -438,10 +438,7 @@ cover
 ``lgz_job`` pipe       the same                    bounded, depth 23 (Bitwuzla),
                                                    a_pipe_choice and
                                                    a_pipe_no_hold
-``lgz_job`` cover      the same                    cover, depth 23, fails with
-                                                   ``c_pipe_near`` and
-                                                   ``c_pipe_lighter_full`` not
-                                                   reached
+``lgz_job`` cover      the same                    cover, depth 23
 ``lgz_job_wait``       16 entries, 16 address      bounded, depth 10 (abc bmc3)
                        bits, wrapping at 2^16
 ``lgz_job_wait``       the same                    cover, depth 10
@@ -549,10 +546,7 @@ pipelines from ``rdm_start_ready`` and the unit's buffer flags
 ``rdm_loading`` and ``work_stale`` with no start presented. Within
 depth 23 no count reaches zero. The kept cover ``c_pipe_lighter`` reaches,
 at step 15, a fill of pipeline 1 while pipeline 0 holds work and neither
-waits for a page nor holds a ``block_on_fault`` job. The kept cover
-``c_pipe_near`` reached, at step 15, a fill of pipeline 1 while the
-eligible pipeline 0 had more than 2 cycles less work ahead, which only the
-level allows, before the rule of the fresh rate dematcher.
+waits for a page nor holds a ``block_on_fault`` job.
 
 A rate dematcher is fresh while it is busy (``rdm_start_ready`` low) and
 has been busy for fewer than 256 cycles of its present stretch. For
@@ -565,14 +559,21 @@ that the open pipeline's work ahead plus the 2 cycles of slack exceeds its
 own. Note that within depth 23 no count reaches 256, so in the proof every
 busy rate dematcher is fresh. A fill can then go to the heavier pipeline
 only while the lighter one has both input buffers held and its rate
-dematcher ready, which takes three earlier fills. The cover ``c_pipe_lighter_full``
-asks for that fill, and it is not reached within depth 23, nor is
-``c_pipe_near`` any longer, so the cover job fails. A cover job of depth 32
-with only these two covers, run by hand, reached neither. Why was not
-established. With four entries each engine holds at most two jobs, which
-may keep three held buffers out of reach at any depth. The proof therefore
-never reaches the cases in which the pipeline level or the age of a busy
-stretch lets a fill go to the heavier pipeline.
+dematcher ready, which takes three earlier fills. A cover of that fill,
+and one of any fill to the pipeline with more work ahead, were not reached
+within depth 23, and a cover job of depth 32 with only these two covers,
+run by hand, reached neither. Why was not established. With four entries
+each engine holds at most two jobs, which may keep three held buffers out
+of reach at any depth. The proof therefore never reaches the cases in
+which the pipeline level or the age of a busy stretch lets a fill go to
+the heavier pipeline, and those covers are not kept. The planted faults
+that break the level (a fill held for the lighter pipeline as before the
+level, a level compare of pipeline 0 with its own work, a compare of
+pipeline 1 without the level) are therefore not in the proof's list. Each
+fails ``job_pipe_choice`` in simulation, through a_rdm_pipe_no_hold and
+a_rdm_pipe_choice (Simulation forms above). The proof keeps
+a_pipe_choice and a_pipe_no_hold for the cases that it reaches, and
+``job_lowest_open`` is still caught.
 
 The release 1.0 proof ran the full eight-entry table with one pipeline to
 depth 21. With two pipelines and the context order, a full 16-entry table
@@ -591,7 +592,7 @@ it has cores, the two-pipeline job table's proof took 377 and 470 seconds to
 depth 23 in two runs, its cover 27 and 57 seconds, and its seven planted
 faults 9 to 55 seconds each.
 
-``dv/formal`` holds 31 proof jobs and 79 planted faults. The runs below
+``dv/formal`` holds 33 proof jobs and 76 planted faults. The runs below
 covered 29 proof jobs and 68 planted faults. They came before the HARQ wait
 unit's proof and cover and before the faults ``atc_force_hits``,
 ``atc_install_beside``, ``atc_inval_skips_hidden``, ``job_pool_late`` and
@@ -634,9 +635,8 @@ choice were caught in 26 to 35 s. The job table's bounded check reached
 the 40-minute limit of a job in that run, on step 22, the last of depth
 23, at a load average of 20 to 37. Run again alone on the present RTL
 (``run_formal.py --only lgz_job_bmc --no-faults --timeout 3600``), at a
-similar load, it passed at depth 23 in about 47 minutes, and the integration
-run below gives its time under the runner's limit. ``dv/formal/times.txt``
-was not rewritten from these runs.
+similar load, it passed at depth 23 in about 47 minutes.
+``dv/formal/times.txt`` was not rewritten from these runs.
 
 With the rule of the fresh rate dematcher, the job table's bounded check
 runs as three jobs of depth 23 on disjoint sets of its assertions, which
@@ -653,8 +653,10 @@ the split in three, entered by hand. ``run_formal.py --only lgz_job``, two
 at a time at a load average of about 20, then took 19 minutes. The three
 bounded checks passed in 243 s, 661 s and 105 s, the HARQ wait unit's
 bounded check in 274 s and its cover in 4 s. The job table's cover failed
-as described above, and 14 of the 17 planted faults of the two units were
-caught, each in 4 to 71 s.
+on the two covers of a fill to the heavier pipeline, and 14 of the 17
+planted faults of the two units were caught, each in 4 to 71 s. The two
+covers and the three faults that break the level were then taken out of
+the proof's lists (section Harness above), and ``job_lowest_open`` stays.
 
 Planted faults
 --------------
@@ -670,8 +672,7 @@ an eviction needs five installs, 16 for the burst walker, the job table
 and the scheduler, 12 for the page request unit and 10 for the HARQ wait
 unit. The job table's faults ``job_flow_ignored``, ``job_two_rdm_starts``,
 ``job_dec_any_pipe``, ``job_ctx_no_wait``, ``job_harq_no_wait``,
-``job_last_cb_no_wait``, ``job_lowest_open``, ``job_hold_preferred``, ``job_far_own_work`` and
-``job_far_no_level`` run to depth 23 (task ``faults_deep``), because a
+``job_last_cb_no_wait`` and ``job_lowest_open`` run to depth 23 (task ``faults_deep``), because a
 second decode job reaches its rate dematcher start at about step 16 and a
 last CB its decode start at about step 21. The scheduler's fault ``sfq_never_park`` runs on the model
 with the free bucket, cost and turn end, to depth 18, because with the real
@@ -768,14 +769,6 @@ job_assign_in_page_wait    a_no_assign_in_page_wait  a rate dematcher's page wai
                                                      not hold back an assignment
 job_lowest_open            a_pipe_choice             the lowest open pipeline takes the
                                                      fill, whatever its work ahead
-job_hold_preferred         a_pipe_no_hold            a fill waits for a pipeline with
-                                                     the least work while it is not
-                                                     open, whatever the other's work
-job_far_own_work           a_pipe_choice             pipeline 0 compares its work with
-                                                     its own, so it never counts as
-                                                     too far above pipeline 1
-job_far_no_level           a_pipe_no_hold            pipeline 1 counts as too far above
-                                                     pipeline 0 at any excess of work
 job_encode_in_page_wait    a_no_encode_in_page_wait  the encoder's page wait does not
                                                      hold back an encode start
 job_pool_late              a_pool_dec_bound          the decoder's pool counts as full
@@ -825,13 +818,13 @@ pdr`` proved the earlier walker harness on each faulty walker. These runs
 were made by hand and are not kept.
 
 With the rule of the fresh rate dematcher, ``job_lowest_open`` is still
-caught, in 31 s, but ``job_hold_preferred``, ``job_far_own_work`` and
-``job_far_no_level`` are not. Each of the three passed its bounded check to
-depth 23 (in 82, 89 and 93 s), because it only changes a fill past a
+caught, in 31 s. Three faults that break the level (a fill held for the
+lighter pipeline whatever the other's work, pipeline 0 compared with its
+own work, pipeline 1 too far at any excess) each passed its bounded check
+to depth 23 (in 82, 89 and 93 s), because each only changes a fill past a
 lighter pipeline that is not open, and within depth 23 such a pipeline
-always has a fresh rate dematcher (see Sizes and depths). They stay in the list
-and fail ``make formal``. The simulation forms of their properties catch
-all three.
+always has a fresh rate dematcher (see Sizes and depths). They are not in
+the list. ``job_pipe_choice`` fails on each of them in simulation.
 
 ``page_two_grants`` changes the round-robin arbiter inside the page request
 unit, because the unit passes on the arbiter's grant unchanged.

@@ -660,7 +660,9 @@ job_pipe_choice failed with 12 errors on the RTL that gave each job to the
 lowest open pipeline, and job_dec1_pipe_choice passed on it. It failed with
 6 errors and 104 checker failures on the RTL that held every job for the
 pipeline with the least work (commit be92aac), in its segments of a busy
-lighter pipeline within 1,024 cycles.
+lighter pipeline within 1,024 cycles, and with 7 errors, all in the
+segments of the busy stretch's age, on the RTL with the 1,024-cycle margin
+alone (commit 1fbf2cb).
 
 job_wait_pass passed on a copy of the RTL without the fill-order mask of
 the core starts. The mask matters only when two fills of one pipeline end in

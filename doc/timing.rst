@@ -546,9 +546,10 @@ laid out with the reset timed (Layout), on commit 1da2180 or, for the
 units laid out last, on commit 7dc2118. ``lgz_job`` and ``lgz_sfq`` were laid
 out again on commit f37c620, which sends each decode job to the pipeline
 with the least decode work ahead and counts a flow's held decode jobs in
-its current bucket, and ``lgz_job`` once more on commit 80d8e9c, which
-holds a decode job for a pipeline that cannot take it only while the other
-pipeline has more than 1,024 cycles more work ahead.
+its current bucket, and ``lgz_job`` once more on commit c86c339, which
+holds a decode job for a lighter pipeline that cannot take it through the
+first 256 cycles of its rate dematcher's busy stretch, and after that only
+while the other pipeline has more than 1,024 cycles more work ahead.
 Between
 commits 1da2180 and 7dc2118 the RTL of the units of commit 1da2180 did not
 change but for new constants in the rate dematcher's include file, and
@@ -563,7 +564,7 @@ connections and the worst static IR drop at WC.
 make target                            RTL      cells    macros  area (um2)  open nets  DRC  WC setup  WC hold  BC setup  BC hold  recovery  removal
 =====================================  =======  =======  ======  ==========  =========  ===  ========  =======  ========  =======  ========  ========
 ``make pnr PNR_UNIT=lgz_csr``          1da2180  9,983    0       1,373       0          0    +514 ps   +82 ps   +1258 ps  +17 ps   +1662 ps  +41 ps
-``make pnr PNR_UNIT=lgz_job``          80d8e9c  83,055   8       13,413      0          0    +254 ps   +23 ps   +991 ps   +15 ps   +1367 ps  +81 ps
+``make pnr PNR_UNIT=lgz_job``          c86c339  84,232   8       13,605      0          0    +249 ps   +23 ps   +970 ps   +12 ps   +1195 ps  +84 ps
 ``make pnr PNR_UNIT=lgz_portal``       1da2180  80,931   0       13,507      0          0    +360 ps   +81 ps   +957 ps   +19 ps   +692 ps   +76 ps
 ``make pnr PNR_UNIT=lgz_itc``          7dc2118  28,118   0       3,787       0          0    +1038 ps  +83 ps   +1341 ps  +16 ps   +1217 ps  +50 ps
 ``make pnr PNR_UNIT=lgz_crc``          1da2180  20,770   8       5,193       0          0    +677 ps   +35 ps   +1368 ps  +18 ps   +1001 ps  +65 ps
@@ -592,7 +593,7 @@ make target                            RTL      cells    macros  area (um2)  ope
 make target                            fixed-shape faults  VDD grid   VDD worst drop  VSS grid   VSS worst drop
 =====================================  ==================  =========  ==============  =========  ==============
 ``make pnr PNR_UNIT=lgz_csr``          0                   connected  0.6 mV          connected  0.6 mV
-``make pnr PNR_UNIT=lgz_job``          0                   connected  3.2 mV          connected  3.1 mV
+``make pnr PNR_UNIT=lgz_job``          0                   connected  3.3 mV          connected  3.4 mV
 ``make pnr PNR_UNIT=lgz_portal``       0                   connected  1.6 mV          connected  1.6 mV
 ``make pnr PNR_UNIT=lgz_itc``          0                   connected  0.8 mV          connected  0.8 mV
 ``make pnr PNR_UNIT=lgz_crc``          0                   connected  3.2 mV          connected  3.1 mV
@@ -633,7 +634,7 @@ In ``lgz_portal`` the synchronous uses of the reset now meet WC setup with
 the write pointer of the W FIFO, whose write enable holds ``rst_n``.
 
 ``lgz_job`` grew the most since release 1.0. It tracks 16 jobs, holds
-the transport-block contexts and the page request pools, and has 83,055
+the transport-block contexts and the page request pools, and has 84,232
 cells against 47,525 in release 1.0. Its descriptor RAM of 16 entries of
 512 bits is larger than 4,096 bits, so the RAM wrapper builds it from
 eight register-file macros. Its run on commit d334ecf, with ``rst_n``
@@ -641,20 +642,20 @@ untimed, gave 69,352 cells, +451 ps of WC setup and +13 ps of WC hold,
 and its run on commit 9607ab4, before the choice of pipeline by decode work
 ahead, gave 79,739 cells, +414 ps of WC setup and +7 ps of fast-corner
 hold. On commit f37c620, with that choice, it gave 83,586 cells, +260 ps
-and +14 ps, and on commit 429877e 84,482 cells, +297 ps and +12 ps. On
-commit 80d8e9c its latest WC setup path runs from the input
-``rdm_done_job[4]`` through a buffer free to the margin compare
-``u_start.g_work.first_far`` (+254 ps), and its earliest fast-corner hold
-path from ``u_wait.check_first[47]`` to ``u_wait.entry_first[5][47]``
-(+15 ps).
+and +14 ps, on commit 429877e 84,482 cells, +297 ps and +12 ps, and on
+commit 80d8e9c, with the 1,024-cycle margin alone, 83,055 cells, +254 ps
+and +15 ps. On commit c86c339 its latest WC setup path runs from the input
+``rdm_done_job[1]`` through a buffer free to the margin compare
+``u_start.g_work.second_far`` (+249 ps), and its earliest fast-corner hold
+path from ``u_check.words[13]`` to ``u_check.bad_pr`` (+12 ps).
 
 The runs with the reset timed went two at a time, each on two cores
 (``NUM_CORES=2``), on a machine that ran simulations beside them. The runs
 of ``lgz_job`` and ``lgz_sfq`` on commit f37c620 ran side by side, on two
 and three cores (``NUM_CORES=3`` for ``lgz_sfq``), at a load average of
-about 55 to 89. The run of ``lgz_job`` on commit 80d8e9c, in the table,
-used three cores beside simulations, at a load average of about 20 to 37,
-and took 20.3 minutes, where the run of commit 429877e took 5.9 minutes
+about 55 to 89. The run of ``lgz_job`` on commit c86c339, in the table,
+used two cores beside simulations, at a load average of about 17, and
+took 14.5 minutes, where the run of commit 429877e took 5.9 minutes
 beside a whole-block synthesis. The whole run includes synthesis, flow, report and proof,
 and the largest process is the peak resident size of any one process of
 the run.
@@ -680,7 +681,7 @@ make target                            whole run  largest process
 ``make pnr PNR_UNIT=lgz_enc_rsc``      1.8 min    0.39 GB
 ``make pnr PNR_UNIT=lgz_siso_lane``    4.2 min    0.90 GB
 ``make pnr PNR_UNIT=lgz_enc_in``       4.0 min    1.43 GB
-``make pnr PNR_UNIT=lgz_job``          20.3 min   1.33 GB
+``make pnr PNR_UNIT=lgz_job``          14.5 min   1.33 GB
 ``make pnr PNR_UNIT=lgz_dma_rd``       3.1 min    0.75 GB
 ``make pnr PNR_UNIT=lgz_dma_wr``       3.0 min    0.58 GB
 ``make pnr PNR_UNIT=lgz_sfq``          17.4 min   3.79 GB

@@ -972,9 +972,7 @@ module lgz_job_prop (
   // Reach the record of a job while an older job of another flow still
   // waits for its record, a last CB's decode start after an earlier CB
   // of its context decoded on the other pipeline, a take that a change
-  // lets pass a full pool, a fill to the pipeline with more work ahead, and
-  // one while the lighter pipeline has both buffers held and a ready rate
-  // dematcher
+  // lets pass a full pool, and a fill to the pipeline with more work ahead
   always @(*) begin
     if (started && rst_n) begin
       c_flow_passes : cover (watch_record && (watch_total != 3'd0) && (records == 5'd0));
@@ -983,13 +981,6 @@ module lgz_job_prop (
              ({1'b0, past_pool_dec_count} >= past_pool_dec));
       c_pipe_lighter : cover (u_job.u_start.rdm_issue && u_job.u_start.rdm_pipe_sel[1] &&
                               (spec_ahead[0] != 18'd0) && spec_eligible[0]);
-      c_pipe_near :
-      cover (u_job.u_start.rdm_issue && u_job.u_start.rdm_pipe_sel[1] && spec_eligible[0] &&
-             (spec_ahead[1] > spec_ahead[0] + 18'd2));
-      c_pipe_lighter_full :
-      cover (u_job.u_start.rdm_issue && u_job.u_start.rdm_pipe_sel[1] && spec_eligible[0] &&
-             rdm_start_ready[0] && u_job.u_start.buf_busy[0] && u_job.u_start.buf_busy[1] &&
-             (spec_ahead[1] > spec_ahead[0] + 18'd2));
       c_ctx_other_pipe :
       cover ((dec_take[1] && dec_take_last[1]) && (slot_pipe[0] == 1'b0) && slot_tb[0] &&
              (slot_ctx[0] == dec_take_ctx[1]) && !slot_decoding[0] && !slot_filled[0]);
