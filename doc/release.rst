@@ -279,10 +279,10 @@ Figures
 ~~~~~~~
 
 Each figure names its make target and the commit it was measured on.
-Commit 80d8e9c is the final RTL, with the start rule above. Commit 429877e
+Commit c86c339 is the final RTL, with the start rule above. Commit 429877e
 held each decode job for the pipeline with the least decode work ahead.
 The ``lgz_sfq`` RTL of commit f37c620 is the same as that of commit
-80d8e9c. The README's Measured results give the other simulation figures
+c86c339. The README's Measured results give the other simulation figures
 of release 1.2, each with its commit.
 
 .. list-table::
@@ -303,27 +303,27 @@ of release 1.2, each with its commit.
        memory latency of 300 to 600 cycles, lowest of any draw of the
        latencies
      - reported (the test asks 1,800 Mb/s)
-     - at least 1,580 Mb/s, the mean plus six standard deviations of 48
-       draws, which gave 1,637.7 to 1,767.9 Mb/s (commit 80d8e9c), a known
+     - at least 1,576 Mb/s, the mean plus six standard deviations of 48
+       draws, which gave 1,637.7 to 1,767.9 Mb/s (commit c86c339), a known
        issue
      - ``make test TEST_ARGS="--only throughput_host_latency --seeds
        1-48"``
    * - the same with the latencies fixed by burst address, 96 fields
      - reported
-     - 1,659.0 to 1,772.1 Mb/s (commit 80d8e9c), the same cycles in every
+     - 1,659.0 to 1,772.1 Mb/s (commit c86c339), the same cycles in every
        field as commit 127fcca, before the mends
      - ``throughput`` with ``+MEM_LATENCY_FIELD=1`` to ``96``
    * - the same with one pipeline and 20 jobs, lowest of any draw
      - >= 900 Mb/s
      - at least 892 Mb/s, a known issue: 48 draws gave 898.2 to 910.0 Mb/s
-       (commit 3ba2567, whose one-pipeline RTL is that of 80d8e9c)
+       (commit 3ba2567, whose one-pipeline RTL is that of c86c339)
      - ``make test TEST_ARGS="--only throughput_host_latency_dec1 --seeds
        1-48"``
    * - layout of each unit and part of up to 120,000 cells with the reset
        timed: routed, no DRC violation, setup and hold slack >= 0 at both
        corners, IR drop <= 31 mV at WC, proved equal
      - every unit
-     - 24 of 24. ``lgz_job`` on commit 80d8e9c, ``lgz_sfq`` on commit
+     - 24 of 24. ``lgz_job`` on commit c86c339, ``lgz_sfq`` on commit
        f37c620, the others on commits 1da2180 and 7dc2118 with the unit
        RTL of release 1.2.
        ``lgz_rdm_hunpack`` is proved equal only with the reference's
@@ -339,11 +339,11 @@ of release 1.2, each with its commit.
    * - whole-block synthesis at two pipelines, slow corner, 400 MHz, with
        the reset timed
      - slack >= 0
-     - +12 ps, 2,526,915 cells (commit 80d8e9c)
+     - +37 ps, 2,526,174 cells (commit c86c339)
      - ``make synth``
    * - the synthesized netlist from reset, and the ``smoke`` test on it
      - pass
-     - both pass (commit 80d8e9c)
+     - both pass (commit c86c339)
      - ``make gate-reset``, ``make gate-test GATE_TEST=smoke``
    * - mutants killed or proved equivalent
      - all, at most two waived

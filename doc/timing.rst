@@ -143,8 +143,8 @@ decoder pipelines (``DEC_NUM`` = 2), and with clock gating.
 ==============  =======  =========  =========  ==========  ===========  ============================================================
 make target     RTL      cells      registers  area (um2)  worst slack  worst path
 ==============  =======  =========  =========  ==========  ===========  ============================================================
-``make synth``  80d8e9c  2,526,915  895,273    612,003.0   +12 ps       ``g_pipe[0].u_dec.u_siso.u_win.beta_ctrl[1][4]`` to
-                                                                        ``g_pipe[0].u_dec.u_siso.g_lane[2].u_lane.beta_reg[10]``
+``make synth``  c86c339  2,526,174  895,291    611,892.4   +37 ps       ``u_enc.u_in.word_index[1]`` to
+                                                                        ``u_enc.u_in.word_crc_a[23]``
 ``make synth``  429877e  2,532,523  895,270    612,380.1   +78 ps       ``u_enc.u_in.word_index[2]`` to
                                                                         ``u_enc.u_in.word_crc_a[23]``
 ``make synth``  f37c620  2,526,350  895,269    611,859.1   +35 ps       ``u_sfq.u_deficit.g_macro.tile_rsel_q[1]`` to
@@ -157,13 +157,16 @@ make target     RTL      cells      registers  area (um2)  worst slack  worst pa
                                                                         ``g_pipe[0].u_dec.u_siso.g_lane[5].u_lane.beta_reg``
 ==============  =======  =========  =========  ==========  ===========  ============================================================
 
-The block meets the clock. The first row is the RTL of commit 80d8e9c,
-which holds a decode job for a pipeline that cannot take it only beyond
-1,024 cycles of difference in work ahead. Its latest path is a SISO window
-control path, as in the older rows. Its run used three threads
+The block meets the clock. The first row is the RTL of commit c86c339,
+which holds a decode job for a lighter pipeline through the first 256
+cycles of its rate dematcher's busy stretch, and after that only beyond
+1,024 cycles of difference in work ahead. Its latest path is the encoder's
+CRC word share, as in the second row. Its run used three threads
 (``make synth JOBS=3``) on a machine loaded with simulations, and
-synthesis gated 783,210 register bits with 148,152 clock gates, 1,146 bits
-keep a multiplexer beside their gate. It gives the same three warnings on
+synthesis gated 783,238 register bits with 148,157 clock gates, 1,146 bits
+keep a multiplexer beside their gate. The RTL of commit 80d8e9c, with the
+1,024-cycle margin alone, gave +12 ps and 2,526,915 cells, its latest path
+in the SISO window control. It gives the same three warnings on
 the macro branch of the RAM wrappers. The second row is the RTL of commit 429877e,
 which sends a decode job on a tie of work ahead to the lower pipeline that
 can take it. Its latest path is the encoder's CRC word share. Its run took
@@ -1473,8 +1476,8 @@ Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
 The whole-block netlist of ``make synth`` with two decoder pipelines
-(commit 80d8e9c: 2,526,915 cells, 895,273 registers and 148,152 clock
-gates, +12 ps estimated at the slow corner) runs in the simulator with the
+(commit c86c339: 2,526,174 cells, 895,291 registers and 148,157 clock
+gates, +37 ps estimated at the slow corner) runs in the simulator with the
 platform's cell models, without timing, and with the RAM macro models in
 ``dv/gate``. The clock gate's model is a latch that is open while the clock
 is low and an AND gate, so an unknown enable gives an unknown clock to the
@@ -1506,10 +1509,10 @@ make target                            check                                    
                                        model
 =====================================  ========================================  ==========
 
-Both passed on the netlist of commit 80d8e9c (``make synth``, the first
+Both passed on the netlist of commit c86c339 (``make synth``, the first
 row of Two decoder pipelines), the reset check with all 28 of its checks
 passed, on a machine shared with simulations. Both passed on the netlists
-of commits 429877e and f37c620 as well, the first in 12 s at 4.3 GB and
+of commits 80d8e9c, 429877e and f37c620 as well, that of 429877e in 12 s at 4.3 GB and
 1 minute 33 seconds at 5.7 GB. In each run
 the simulator warns that seven checker binds find no target, because the
 checkers bind to modules of the RTL that a flat netlist no longer has.
