@@ -296,8 +296,9 @@ of release 1.2, each with its commit.
    * - the integration run: lint, elaboration, tests, coverage, proofs and
        mutants
      - all pass
-     - 1,088 passed, 0 failed (commit 64bc65a), with
-       ``throughput_host_latency`` and M50 as known issues
+     - 1,099 passed, 0 failed (commit 0e5f641), with
+       ``throughput_host_latency``, ``throughput_host_latency_dec1_draw47``
+       and M50 as known issues
      - ``bash .ci/run``
    * - decoded throughput, 40 K=6144 jobs, two pipelines, with a host
        memory latency of 300 to 600 cycles, lowest of any draw of the
@@ -348,7 +349,7 @@ of release 1.2, each with its commit.
    * - mutants killed or proved equivalent
      - all, at most two waived
      - 63 of 64 (55 killed, 6 proved equivalent, 2 waived, commit
-       64bc65a). M50 survives without a proof, a known issue
+       0e5f641). M50 survives without a proof, a known issue
      - ``make mutants``
    * - Murphi models passing, each design choice needed
      - all
